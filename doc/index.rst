@@ -1,0 +1,20 @@
+Arroyo-PMU specification
+========================
+
+Power, clock and reset management subsystem for phone application processors: 24 power domains
+with logic and memory retention, LPI P-Channel and Q-Channel device ports, a dependency matrix,
+power-switch sequencers with a shared inrush arbiter, 64 gated clocks with glitch-free muxes and
+dividers, eight PLLs, four DVFS domains, thermal management, 32 reset domains and an APB4 register
+port.
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   sequences
+   units_power
+   units_clock_reset
+   common
+   registers
+   integration
+   testplan

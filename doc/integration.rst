@@ -1,0 +1,151 @@
+Integration
+===========
+
+Top-level ports
+---------------
+
+``arp_pmu_top`` (and the wrappers ``arp_pmu_phone``, ``arp_pmu_bringup``). "async" marks an input
+that is synchronized inside; "aon" an output driven from an aon_clk flop; reset values are those
+after ``por_ni``.
+
+=====================  ===  =======================  ============  ======  ================================
+Port                   Dir  Width                    Domain        Reset   Function
+=====================  ===  =======================  ============  ======  ================================
+aon_clk_i              in   1                        -             -       always-on clock, 200 MHz
+por_ni                 in   1                        async         -       power-on reset, active low
+ref_clk_i              in   1                        -             -       reference clock source
+pll_clk_i              in   NUM_PLL                  -             -       PLL output clocks
+dft_test_en_i          in   1                        static        -       clock gates transparent, reset
+                                                                           synchronizers bypassed
+apb_clk_i              in   1                        -             -       APB clock, 400 MHz
+presetn_i              in   1                        async         -       APB reset, active low
+psel_i .. pprot_i      in   APB4                     apb_clk       -       APB4 requester signals
+pready_o               out  1                        apb_clk       0       APB4 ready (flop)
+prdata_o               out  32                       apb_clk       0       APB4 read data (flop)
+pslverr_o              out  1                        apb_clk       0       APB4 error (flop)
+irq_o                  out  1                        aon           0       interrupt, level
+wake_i                 in   NUM_WAKE                 async         -       wake events, level
+dev_preq_o             out  NUM_PD x NUM_SLOT        aon           0       P-Channel PREQ
+dev_pstate_o           out  NUM_PD x NUM_SLOT x 4    aon           OFF     P-Channel PSTATE
+dev_paccept_i          in   NUM_PD x NUM_SLOT        async         -       P-Channel PACCEPT
+dev_pdeny_i            in   NUM_PD x NUM_SLOT        async         -       P-Channel PDENY
+dev_pactive_i          in   NUM_PD x NUM_SLOT x 4    async         -       P-Channel PACTIVE, bit per mode
+dev_qreqn_o            out  NUM_PD x NUM_SLOT        aon           0       Q-Channel QREQn
+dev_qacceptn_i         in   NUM_PD x NUM_SLOT        async         -       Q-Channel QACCEPTn
+dev_qdeny_i            in   NUM_PD x NUM_SLOT        async         -       Q-Channel QDENY
+dev_qactive_i          in   NUM_PD x NUM_SLOT        async         -       Q-Channel QACTIVE
+brg_qreqn_o            out  NUM_BRIDGE               aon           0       bridge QREQn
+brg_qacceptn_i         in   NUM_BRIDGE               async         -       bridge QACCEPTn
+brg_qdeny_i            in   NUM_BRIDGE               async         -       bridge QDENY
+brg_qactive_i          in   NUM_BRIDGE               async         -       bridge QACTIVE
+lgcpwrn_o, rampwrn_o   out  NUM_PD                   aon           1       logic / RAM power, active low
+lgcretn_o, ramretn_o   out  NUM_PD                   aon           1       logic / RAM retention, active low
+lgc_seg_en_o           out  NUM_PD x NUM_LGC_SEG     aon           0       logic switch segment enable
+lgc_seg_ack_i          in   NUM_PD x NUM_LGC_SEG     async         -       logic segment acknowledge
+ram_seg_en_o           out  NUM_PD x NUM_RAM_SEG     aon           0       RAM switch segment enable
+ram_seg_ack_i          in   NUM_PD x NUM_RAM_SEG     async         -       RAM segment acknowledge
+iso_en_o               out  NUM_PD                   aon           1       isolation clamp enable
+ret_save_o             out  NUM_PD                   aon           0       retention save strobe
+ret_restore_o          out  NUM_PD                   aon           0       retention restore strobe
+gclk_o                 out  NUM_CLK                  output clk    gated   gated output clocks
+clk_qreqn_o            out  NUM_CLK                  aon           0       clock Q-Channel QREQn
+clk_qacceptn_i         in   NUM_CLK                  async         -       clock Q-Channel QACCEPTn
+clk_qdeny_i            in   NUM_CLK                  async         -       clock Q-Channel QDENY
+clk_qactive_i          in   NUM_CLK                  async         -       clock Q-Channel QACTIVE
+warm_rst_ni            in   1                        async         -       warm reset pin, active low
+wdog_rst_ni            in   1                        async         -       watchdog reset pin, active low
+rst_no                 out  NUM_RST                  target clk    0       reset domain outputs, active low
+pll_en_o               out  NUM_PLL                  aon           0       PLL enable
+pll_cfg_o              out  NUM_PLL x 8              aon           0       PLL setting code
+pll_lock_i             in   NUM_PLL                  async         -       PLL lock
+vreg_req_o             out  NUM_DVFS                 aon           0       regulator request
+vreg_code_o            out  NUM_DVFS x 8             aon           0       regulator voltage code
+vreg_ack_i             in   NUM_DVFS                 async         -       regulator acknowledge
+ts_req_o               out  NUM_SENSOR               aon           0       sensor sample request
+ts_ack_i               in   NUM_SENSOR               async         -       sensor acknowledge
+ts_data_i              in   NUM_SENSOR x 10          async         -       temperature, stable with ack
+thermtrip_o            out  1                        aon           0       thermal trip to the board
+=====================  ===  =======================  ============  ======  ================================
+
+Multi-dimensional ports are packed, outer index first (``dev_qreqn_o[d][s]``).
+
+Power switch segments
+---------------------
+
+The project's own request/acknowledge, per segment, four-phase: the switch model closes the
+segment some time after ``en`` rises and then raises ``ack``; it opens the segment after ``en``
+falls and then drops ``ack``. ``ack`` follows ``en``; ``en`` changes only when ``ack`` equals it.
+
+::
+
+   en   ____/~~~~~~~~~~~~~~~~~~~~~~~~~\__________________
+   ack  __________/~~~~~~~~~~~~~~~~~~~~~~~~~~\___________
+            |<-- charge -->|              |<-- discharge
+                           weight released when the sequencer sees ack (next segment may start)
+
+Segments of a chain are enabled in index order, one at a time (each under an inrush grant); a chain
+is turned off by dropping every enable of the chain together.
+
+Isolation, retention and reset
+------------------------------
+
+``iso_en_o`` clamps the domain's outputs while high. ``ret_save_o`` / ``ret_restore_o`` are level
+strobes, high for the programmed SAVE / RESTORE delay (at least one aon_clk cycle), with the
+domain's clocks stopped and its reset as :doc:`sequences` orders. ``rst_no[r]`` falls
+asynchronously and rises synchronously to the clock ``RST_CLK[r]`` (its ungated divider output).
+
+PLL (ports final; unit not yet built)
+-------------------------------------
+
+::
+
+   pll_cfg  ==X=== setting ============================X=====
+   pll_en   ____/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\__________
+   pll_lock ____________/~~~~~~~~~~~~~~\____/~~~~~~~\_________
+                 lock time         lock loss  relock
+
+``pll_cfg_o`` changes only while ``pll_en_o`` is low. ``pll_lock_i`` rises after the lock time and
+falls on lock loss or after ``pll_en_o`` falls. The PLL's clock may stop or be unstable while
+``pll_lock_i`` is low.
+
+Voltage regulator (ports final; unit not yet built)
+---------------------------------------------------
+
+::
+
+   vreg_code ==X=== code =====================X==========
+   vreg_req  ____/~~~~~~~~~~~~~~~~~~~~~~~\_______________
+   vreg_ack  ____________/~~~~~~~~~~~~~~~~~~~~~~\________
+                  settle                     (four-phase)
+
+``vreg_code_o`` is stable while ``vreg_req_o`` or ``vreg_ack_i`` is high; ``vreg_ack_i`` rises when
+the rail has settled at the code.
+
+Thermal sensor (ports final; unit not yet built)
+------------------------------------------------
+
+::
+
+   ts_req   ____/~~~~~~~~~~~~~~~~~~\____________
+   ts_ack   ____________/~~~~~~~~~~~~~~~~~\_____
+   ts_data  ==========X== sample ============X===
+                       stable while ack high
+
+LPI rules the block obeys
+-------------------------
+
+P-Channel (device slots): PSTATE is set before PREQ rises and held stable while PREQ is high; PREQ
+falls only after PACCEPT or PDENY rises; a new PREQ is not raised until PACCEPT and PDENY are both
+low. At reset PREQ is low and PSTATE is OFF; the device samples PSTATE at its reset release.
+
+Q-Channel (device, bridge and clock slots): QREQn changes only when the previous handshake has
+completed (QREQn equal to QACCEPTn and QDENY low, or after a deny QREQn raised again and QDENY
+low); after QDENY the controller raises QREQn before anything else. The controller never
+observes QDENY high with QACCEPTn low from a compliant device. At reset QREQn is low (every domain
+resets OFF); devices reset with QACCEPTn low.
+
+Static topology
+---------------
+
+The wrappers set the tables of :doc:`architecture`; an integrator changes them there. Each entry is
+checked at elaboration.

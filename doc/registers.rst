@@ -1,0 +1,139 @@
+Registers
+=========
+
+APB4, 32-bit data, 16-bit byte address (bits [1:0] ignored). ``arp_reg_pkg`` holds the map; the C
+header ``sw/arp_pmu_regs.h`` matches it.
+
+Access classes
+--------------
+
+The APB slave decides the class from the address alone, in apb_clk (``arp_reg_class``).
+
+=============  ====================================================================================
+Class          Behaviour
+=============  ====================================================================================
+UNMAPPED       PSLVERR in the access phase, no wait state, no effect. Any address not listed below,
+               a per-domain, per-clock or per-reset-domain address past the configured count, and
+               the ranges reserved for the PLL manager (0x2000), DVFS (0x2400) and thermal
+               manager (0x2800).
+RW             Posted write: PREADY high in the first access cycle while the command FIFO has
+               room; byte enables honoured. Read returns the value.
+RO             Write: PSLVERR, no effect. Read returns the value.
+W1C            Posted write, ones clear the written bits (byte enables honoured).
+CMD            Posted command write; PSTRB must be 4'hF, else PSLVERR and no effect. A value check
+               decidable from the data alone is done in apb_clk (PD_REQ mode above 3: PSLVERR,
+               not queued; SYS_RST value other than the key: PSLVERR). Reads return zero.
+CHECKED        Checked write (PD_DEP): travels the command FIFO like every command, waits for the
+               aon response, which carries PSLVERR. PSTRB must be 4'hF.
+=============  ====================================================================================
+
+Every command (posted or not) and every read travels the one command FIFO, so commands take effect
+in APB order and a read returns a value that reflects every earlier write. A posted write completes
+on APB before it takes effect in aon_clk. Reads and checked writes hold the APB access (PREADY low)
+until their response returns. If the FIFO is full, any access waits (PREADY low) until it has room.
+A full policy queue stalls the aon dispatcher, which fills the FIFO: wait states, never an error.
+PPROT is ignored in the first release.
+
+Global registers
+----------------
+
+=======  ===============  ======  ===========  =========================================================
+Offset   Name             Class   Reset        Fields
+=======  ===============  ======  ===========  =========================================================
+0x000    ID               RO      0x41520100   identification and version
+0x004    CONFIG0          RO      config       [7:0] NUM_PD, [15:8] NUM_SLOT, [23:16] NUM_CLK,
+                                               [31:24] NUM_RST
+0x008    CONFIG1          RO      config       [3:0] NUM_PLL, [7:4] NUM_DVFS, [11:8] NUM_SENSOR,
+                                               [15:12] NUM_BRIDGE, [23:16] NUM_WAKE, [27:24] QDEPTH,
+                                               [31:28] reserved (0)
+0x010    IRQ_RAW          W1C     0            bit per source (below); a source event sets its bit
+0x014    IRQ_EN           RW      0            bit per source
+0x018    IRQ_STATUS       RO      0            IRQ_RAW & IRQ_EN; ``irq_o`` is the registered OR
+0x020    PD_DONE          W1C     0            bit d: a request of domain d completed DONE
+0x024    PD_DENY          W1C     0            bit d: a request of domain d completed DENIED
+0x028    PD_FAULT         W1C     0            bit d: domain d entered FAULT
+0x02C    PD_WAKE          W1C     0            bit d: an enabled wake input of domain d rose
+0x030    WAKE_IN          RO      0            synchronized wake_i
+0x040    INRUSH_BUDGET    RW      0x3FF        [9:0] budget
+0x044    INRUSH_AGE       RW      0x40         [7:0] age threshold, aon_clk cycles of waiting
+0x048    INRUSH_STATUS    RO      0            [9:0] weight in use, [16] a weight above the budget
+                                               was granted since the last IRQ_RAW clear (sticky)
+0x04C    ACK_TIMEOUT      RW      0x1000       [15:0] acknowledge timeout, aon_clk cycles; 0 off
+0x050    DLY_PRESCALE     RW      0            [7:0] delay tick = (value + 1) aon_clk cycles
+0x054    DEP_STATUS       RO      0            [0] closure recompute busy, [1] last write refused
+0x058    RST_REASON       RO      POR          arp_rst_cause_t: [0] por, [1] warm, [2] wdog,
+                                               [3] sw_sys, [4] thermal: causes of the last reset
+0x05C    SYS_RST          CMD     -            write 0x5AFE0001: software system reset
+0x060    RST_STATUS       RO      0            bit r: reset domain r released and acknowledged
+=======  ===============  ======  ===========  =========================================================
+
+Interrupt sources (bit of IRQ_RAW, IRQ_EN, IRQ_STATUS): 0 DONE (any PD_DONE bit set), 1 DENIED, 2
+FAULT, 3 DEP_ERR (a dependency write was refused), 4 INRUSH_CFG (a weight above the budget was
+granted alone), 5 WAKE, 6 PLL, 7 DVFS, 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT. Bits 6 to 10 are
+reserved for the PLL manager, DVFS controller and thermal manager and stay zero until those units
+are built. IRQ_RAW bits 0, 1, 2 and 5 are set by the event pulse (the per-domain W1C registers
+record which domain); clearing a per-domain bit does not clear the IRQ_RAW bit. ``irq_o`` is a
+level, registered, high while ``IRQ_RAW & IRQ_EN`` is non-zero.
+
+Per-domain registers
+--------------------
+
+Domain d at 0x0800 + 0x40 * d.
+
+=======  ===============  ========  ===========  ======================================================
+Offset   Name             Class     Reset        Fields
+=======  ===============  ========  ===========  ======================================================
+0x00     PD_REQ           CMD       -            [2:0] requested mode (arp_mode_e: 0 OFF, 1 MEM_RET,
+                                                 2 FULL_RET, 3 ON); 4 to 7: PSLVERR, not queued.
+                                                 Pushed into the domain's request queue.
+0x04     PD_CTRL          RW        0            [0] dynamic mode, [1] distributor mode (0 expander,
+                                                 1 sequencer), [2] latency-critical, [5:4] software
+                                                 floor (dynamic mode), [31:16] idle hysteresis
+0x08     PD_STATUS        RO        0            [1:0] settled mode, [3:2] effective target, [4] busy,
+                                                 [5] fault, [7:6] last result (arp_result_e),
+                                                 [11:8] queue level, [12] clock-gated idle,
+                                                 [13] raised by a child, [14] parents ready,
+                                                 [19:16] fault step, [22:20] fault code
+0x0C     PD_FAULT_CLR     CMD       -            [0] 1: clear FAULT and drive the domain to OFF
+0x10     PD_SLOT          RW        param        [2s+1:2s] slot s type: 0 absent, 1 P-Channel,
+                                                 2 Q-Channel (3 reads back as written, acts absent)
+0x14     PD_WAKE_MASK     RW        0            bit w: wake input w wakes this domain
+0x18     PD_WEIGHT        RW        0x0101       [7:0] logic segment weight, [15:8] RAM segment weight
+0x1C     PD_DEP           CHECKED   0            bit p: domain p is a parent of d. PSLVERR (table
+                                                 unchanged, DEP_ERR) if the row creates a cycle,
+                                                 including bit d itself
+0x20     PD_DLY0          RW        0            delay bytes of steps 0 to 3 (byte n: step 4i+n)
+0x24     PD_DLY1          RW        0            steps 4 to 7
+0x28     PD_DLY2          RW        0            steps 8 to 11
+0x2C     PD_DLY3          RW        0            steps 12 to 15 (13 SAVE, 14 RESTORE, 15 ISO)
+=======  ===============  ========  ===========  ======================================================
+
+Configuration writes (PD_CTRL, PD_SLOT, PD_WEIGHT, delays) take effect at the next decision point
+of the unit that uses them: the slot types and distributor mode are sampled at the start of each
+device channel request; delays at the start of each step; weights at each arbiter request.
+
+Per-clock registers
+-------------------
+
+Clock c at 0x1000 + 8 * c.
+
+=======  ===============  ========  ===========  ======================================================
+Offset   Name             Class     Reset        Fields
+=======  ===============  ========  ===========  ======================================================
+0x0      CLK_CFG          RW        0x100        [3:0] source (0 reference clock, 1 + p PLL p; a value
+                                                 above NUM_PLL selects the reference clock),
+                                                 [7:4] divider ratio minus one, [8] idle auto-gating
+                                                 enable, [23:16] idle hysteresis (aon_clk cycles)
+0x4      CLK_STATUS       RO        0            [0] gate open, [1] QREQn, [2] change in flight,
+                                                 [7:4] source in use, [11:8] ratio minus one in use
+=======  ===============  ========  ===========  ======================================================
+
+Source and ratio changes of a clock in a DVFS domain are ignored while the DVFS controller owns the
+clock; until that unit is built the register drives every clock.
+
+Per reset domain registers
+--------------------------
+
+Reset domain r at 0x1400 + 4 * r: RST_CFG, RW. [2:0] release stage (0 released first), [8]
+software reset of this reset domain (1 asserts, 0 releases), [16] read-only: released and
+acknowledged. Reset value: stage 0, not asserted by software.

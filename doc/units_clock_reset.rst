@@ -1,0 +1,129 @@
+Clock, reset, PLL, DVFS and thermal units
+=========================================
+
+Behaviour at the ports connected in ``arp_pmu_top``. Microarchitecture: :doc:`uarch_clk` and
+:doc:`uarch_rst`.
+
+.. toctree::
+   :maxdepth: 1
+
+   uarch_clk
+   uarch_rst
+
+Clock controller (arp_clk_ctrl, aon_clk)
+----------------------------------------
+
+One control machine per gated clock c, driving the clock's Q-Channel (``qreqn_o[c]``; inputs
+through ``arp_sync2``) and the aon side of its clock generator (``gen_ctl_o[c]``).
+
+- States of a clock: RUN (gate open, QREQn high), STOPPING (QREQn low, waiting), STOPPED (QREQn
+  low, gate closed), OPEN (gate open, QREQn low), EXITING (QREQn high, waiting for QACCEPTn).
+- Stop (RUN -> STOPPED): QREQn falls and ``gate_arm`` rises in the same cycle. The clock generator
+  closes the gate itself once its own synchronized QACCEPTn is low (so the gate closes within the
+  latency target), and reports the closed gate back. On QDENY high the controller drops
+  ``gate_arm``, raises QREQn, waits for QDENY low and QACCEPTn high, and returns to RUN: the clock
+  never stopped.
+- Open (STOPPED -> OPEN): ``gate_arm`` falls; the generator opens the gate; OPEN when the gate is
+  reported open. QREQn stays low.
+- Exit (OPEN -> RUN): QREQn rises only while the gate is reported open; RUN when QACCEPTn is high.
+  So the clock runs before its device leaves the stopped state.
+- Idle auto-gating, when ``autogate_en`` is set and the domain requests RUN: QACTIVE low for
+  ``hyst`` consecutive aon_clk cycles starts a stop; QACTIVE high while stopped by auto-gating
+  (synchronized) opens the gate and exits at once. A deny restarts the hysteresis count.
+- Domain requests (``dom_req_i[d].state``): every clock whose ``CLK_PD`` is d is driven to the
+  requested state (CLKD_STOP, CLKD_OPEN, CLKD_RUN) along the transitions above (from RUN or an
+  idle-gated state to OPEN goes through STOPPED; from STOPPED to RUN goes through OPEN).
+  ``dom_rsp_o[d].state`` equals the request once every clock of d has reached it (a clock
+  idle-gated while the domain requests RUN counts as RUN). If a clock denies during a domain
+  stop, ``dom_rsp_o[d].denied`` rises, the state reported stays CLKD_RUN, and ``denied`` falls
+  when the request returns to CLKD_RUN. ``dom_rsp_o[d].idle``: the domain requests RUN and every
+  clock of d is gated by auto-gating. A domain with no clock answers at once.
+- Source and divider: for a clock outside every DVFS domain (and until the DVFS controller and PLL
+  manager are built, for every clock) ``cfg_i[c].src`` and ``div_m1`` are sent to the generator
+  whenever they differ from what it uses and it is ready (``cfg_valid``/``cfg_ready``). A source
+  value above NUM_PLL is sent as the reference clock (0).
+- Forced release: if a source switch is in flight (``sw_busy``) for ``ack_timeout_i`` aon_clk
+  cycles (0: never), ``force_rel`` rises until the switch completes.
+- DVFS hooks: ``dvfs_div_req_i[k]``/``dvfs_div_ack_o[k]`` (four-phase): apply ``dvfs_div_m1_i[k]`` to
+  every clock of DVFS domain k, acknowledge when all are done. PLL hooks:
+  ``pll_fallback_req_i[p]``/``pll_fallback_ack_o[p]`` (four-phase): move every clock whose source is
+  PLL p to the reference clock, acknowledge when done; on release move them back. Tied idle at the
+  top level until those units are built.
+- Status per clock: ``arp_clk_sts_t``.
+
+Clock generator (arp_clk_gen, one per gated clock)
+--------------------------------------------------
+
+- Glitch-free mux (``arp_clk_mux``) over ``src_clk_i`` (0 reference, 1 + p PLL p), then the integer
+  divider (ratio ``div_m1`` + 1, 1 to 16), then the technology clock gate (``arp_clk_gate``).
+  ``clk_free_o`` is the divider output before the gate (for reset release synchronizers);
+  ``clk_o`` the gated clock.
+- Divider: even ratios and ratio 1 have a 50 % duty cycle; an odd ratio N > 1 has a high phase of
+  (N - 1) / 2 source cycles and a low phase of (N + 1) / 2 source cycles. A new ratio takes
+  effect at an output period boundary; no output pulse (high or low phase) is shorter than the
+  shorter phase of the old and the new setting.
+- Configuration (source, ratio) arrives through ``arp_hs_cdc`` from aon; ``cfg_ready`` returns when
+  the change is complete in the output clock domain.
+- Gate: enable = NOT (synchronized ``gate_arm`` AND synchronized QACCEPTn low), registered in the
+  output clock domain; gate state synchronized back to aon (``gate_open``). Latency target: from
+  the last QACCEPTn falling at the pin to the gate's enable low at most 4 aon_clk cycles with the
+  output clock at or above aon_clk.
+- Nothing wider than the 4-bit divider counter and its registered compare in the output clock
+  domain (625 MHz).
+- Source that stops mid-switch: the mux waits for the old source's enable to fall in the old source
+  domain; if the old source has stopped, aon raises ``force_rel`` after the timeout, which clears
+  the old source's enable asynchronously. A stopped clock cannot glitch, so the forced release is
+  safe; the microarchitecture section gives the hazard analysis.
+
+Reset controller (arp_rst_ctrl)
+-------------------------------
+
+- Sources: power-on (``por_ni``, resets the controller itself and every reset domain output),
+  warm-reset pin, watchdog pin (both synchronized), software system reset (``sys_rst_req_i``),
+  thermal trip (``thermal_trip_i``, from the thermal manager; tied low until it is built), software
+  per reset domain (``cfg_i[r].sw_assert``) and the sequencers (``pd_rst_req_i[d]``).
+- System reset (warm, watchdog, software system, thermal): every reset domain output asserts; the
+  reason register loads the causes seen (replacing the previous value); after the source is gone
+  the reset domains release in stage order. The PMU's own registers are not reset.
+- Per reset domain r: held = system reset active OR ``sw_assert`` OR ``pd_rst_req_i[RST_PD[r]]``.
+  Assertion: an aon flop drives the asynchronous clear of the release synchronizer in the target
+  clock (``arp_rst_sync`` on ``tgt_clk_i[r]``), so ``rst_no[r]`` falls without waiting for the
+  target clock; ``por_ni`` clears it directly. Release: r may release when it is not held and every
+  reset domain of a lower stage that is not held is released and acknowledged. The release
+  acknowledge returns through the cell's acknowledge synchronizer to aon; ``released_o[r]``.
+- ``pd_rst_ack_o[d]``: high when every reset domain of d is asserted; low when every reset domain of
+  d is released and acknowledged (four-phase with ``pd_rst_req_i[d]``). A power domain with no
+  reset domain answers in the next cycle.
+- Reset reason (``reason_o``, ``arp_rst_cause_t``): reset only by power-on (POR value: ``por``
+  bit set).
+
+PLL manager (arp_pll_mgr) -- ports final, unit not yet built
+------------------------------------------------------------
+
+One machine per PLL: OFF; power-up (``pll_en_o`` high with ``pll_cfg_o`` stable); lock wait with
+timeout (``pll_lock_i`` synchronized); LOCKED; monitoring. Lock loss or lock timeout: every clock
+on the PLL moves to the reference clock (``pll_fallback_req``), interrupt, relock (``pll_en_o`` low,
+then high), wait for lock, move the clocks back, report. A DVFS change of PLL setting uses the same
+fallback path. ``pll_cfg_o`` changes only while ``pll_en_o`` is low.
+
+DVFS controller (arp_dvfs) -- ports final, unit not yet built
+-------------------------------------------------------------
+
+Per DVFS domain: a table of ``NUM_OPP`` operating points (voltage code, PLL setting, divider
+ratio) in registers. Software requests an index; a request during a transition replaces the
+pending target. The thermal cap limits the index. Voltage rises before frequency; frequency falls
+before voltage. Same PLL setting: divider change only, through ``dvfs_div_req``; it completes
+within 16 aon_clk cycles after the divider switch. New PLL setting: clocks to the reference clock,
+relock, switch back. Regulator handshake (``vreg_req_o``/``vreg_ack_i`` with ``vreg_code_o``) with
+timeout; a regulator timeout puts the DVFS domain in FAULT at its current point, with an interrupt.
+
+Thermal manager (arp_thermal) -- ports final, unit not yet built
+----------------------------------------------------------------
+
+Samples each sensor at a programmable period through its handshake (``ts_req_o``/``ts_ack_i``,
+``ts_data_i`` stable while the acknowledge is high), averages 2^k samples by accumulate and shift,
+compares against warm, hot and critical thresholds with hysteresis, and drives a cap per DVFS
+domain. A critical trip forces the emergency sequence: every DVFS domain to its lowest point (a
+voltage raise in flight completes its handshake first), every domain in the emergency mask
+requested OFF at top priority in dependency order (a deny is retried), then ``thermtrip_o`` to the
+board once they are OFF or a programmable timeout expires; the reset reason records it.

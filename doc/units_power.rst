@@ -1,0 +1,179 @@
+Power-control units
+===================
+
+This section gives the behaviour that every power-control unit presents at its ports (the ports
+are those connected in ``arp_pmu_top``). Each unit's microarchitecture (state machines, pipeline
+stages, latency in aon_clk cycles) is in its own section.
+
+.. toctree::
+   :maxdepth: 1
+
+   uarch_regs
+   uarch_policy
+   uarch_devch
+   uarch_combiner
+   uarch_dep_matrix
+   uarch_seq
+   uarch_inrush
+
+Register and interrupt block (arp_apb_if, arp_regs, arp_irq)
+------------------------------------------------------------
+
+- ``arp_apb_if`` (apb_clk): APB4 slave. In the setup phase it decodes the access class
+  (``arp_reg_class``) and checks PSTRB and command values; in the access phase it either answers
+  at once (decode error: PSLVERR; posted write: PREADY high in the first access cycle and the
+  command pushed into the FIFO, provided the FIFO has room) or pushes the command and holds PREADY
+  low until the response arrives (reads, checked writes). PREADY is a flop. One transfer at a time
+  (APB4 has no outstanding transfers).
+- Command FIFO (``arp_async_fifo``, apb -> aon) of ``arp_reg_cmd_t``; response FIFO (aon -> apb) of
+  ``arp_reg_rsp_t``. The command FIFO is deep enough that back-to-back posted writes (one per two
+  apb_clk cycles) never see it full while the aon dispatcher drains one command per aon_clk cycle.
+- ``arp_regs`` (aon): the dispatcher pops one command per aon_clk cycle. A PD_REQ command is
+  pushed into its domain's policy queue; if that queue is not ready, the dispatcher stalls (the
+  command stays at the FIFO head). Other writes update registers. A PD_DEP write goes to the
+  dependency matrix and waits for its response; reads go through a pipelined read mux (at least
+  one register stage between the register file and the response FIFO); each response is pushed
+  into the response FIFO in command order.
+- Wake inputs: each ``wake_i`` bit passes an ``arp_sync2``; ``pd_wake_o[d]`` =
+  OR of (synchronized wake AND ``PD_WAKE_MASK[d]``), registered. A rising edge of ``pd_wake_o[d]``
+  is reported by the policy unit as a wake event.
+- The delay tick ``dly_tick_o`` is a pulse every (DLY_PRESCALE + 1) aon_clk cycles (every cycle at
+  reset).
+- ``fault_clr_o[d]`` is a one-cycle pulse on a PD_FAULT_CLR write with bit 0 set.
+- ``sys_rst_req_o`` is a one-cycle pulse on a SYS_RST write of the key.
+- ``arp_irq`` (inside arp_regs): raw status, enable, registered level ``irq_o``. Sources as the
+  register section lists.
+
+Domain policy unit (arp_pd_policy)
+----------------------------------
+
+- Queue: ``QDEPTH`` entries of ``arp_mode_e``; ``push_ready_o`` is high while not full. Requests
+  are executed in order, one transition at a time.
+- Software mode (``dyn_en`` = 0): the own target is the mode at the queue head. A request is popped
+  when its transition completes (DONE, DENIED or FAULT).
+- Dynamic mode (``dyn_en`` = 1): the own target is the highest of the software floor, the device
+  activity (``dev_act_i``: the highest mode any device's PACTIVE bit asks for, ON for any QACTIVE)
+  and ON while the wake level is high. The target rises at once; it falls only after the activity
+  has stayed below the current mode for ``idle_hyst`` consecutive aon_clk cycles. Queue pushes in
+  dynamic mode are accepted and discarded (the queue is flushed while dynamic mode is on).
+- Effective target: ON when ``raise_i`` is high, otherwise the own target.
+- ``need_on_o``: high while the settled mode is ON, while a transition that uses ON
+  (``arp_pair_uses_on``) is in progress or about to start, and while the effective target is ON.
+  ``is_on_o``: high while the settled mode is ON and no transition is in progress.
+- A transition from mode A to effective target B (A != B) starts when the domain is idle, not in
+  FAULT, and: if B is ON or the pair runs through ON, ``parents_ready_i`` is high; if A is ON and B
+  is below ON, ``children_clear_i`` is high (otherwise the domain waits; a wait is not a result).
+- Orchestration, in order:
+
+  1. If A is ON: device channel entry (``devch_req`` with mode B). If the channel answers
+     denied, the request completes DENIED (``evt.denied``), the mode stays A, the queue goes on.
+  2. Sequencer request (``seq_req`` with mode B). Result DONE: the settled mode becomes B. Result
+     DENIED (a clock device denied): device channel exit to ON, then the request completes DENIED.
+     Result FAULT: the request completes FAULT, ``evt.fault`` pulses, the domain waits in FAULT
+     until the sequencer reports the fault cleared, then reads OFF.
+  3. If B is ON: device channel exit (``devch_req`` with mode ON). Then the request completes DONE
+     (``evt.done``).
+
+  A request whose mode equals the settled mode completes DONE at once, without any handshake.
+- Status: the fields of ``arp_pd_sts_t``; ``last_result`` holds the result of the last completed
+  request; ``clk_idle`` is ``clk_idle_i`` while the settled mode is ON.
+
+Device channel controller (arp_devch)
+-------------------------------------
+
+- Slots: ``NUM_SLOT`` external slots, each P-Channel, Q-Channel or absent by ``slot_type_i``
+  (sampled at the start of each request), then ``NUM_BRIDGE`` internal Q-Channel bridge slots, of
+  which only those in ``BRG_MASK`` are present. Chain order: external slots 0 .. NUM_SLOT-1, then
+  bridge slots in bridge order.
+- Every input pin passes an ``arp_sync2``; outputs are flops.
+- A request ``req`` with mode M below ON is an entry: Q-Channel slots drive QREQn low and wait for
+  QACCEPTn low (accept) or QDENY high (deny); P-Channel slots drive PSTATE = ``arp_mode_pstate(M)``,
+  then PREQ high, and wait for PACCEPT (accept) or PDENY (deny), then drop PREQ and wait for the
+  response to fall. A request with mode ON is an exit: Q-Channel slots raise QREQn and wait for
+  QACCEPTn high; P-Channel slots run the PREQ handshake with PSTATE ON.
+- Expander mode: every present slot is requested in the same cycle; responses in any order. If any
+  slot denies, the controller waits for every outstanding response, then backs out exactly the
+  slots that accepted (Q-Channel: QREQn high, wait QACCEPTn high; P-Channel: PREQ handshake back
+  to the previous PSTATE), then answers ``ack`` with ``denied``. A denying Q-Channel slot is
+  completed by raising QREQn and waiting for QDENY to fall.
+- Sequencer mode: entry walks the chain one slot at a time in chain order, each slot's response
+  before the next request; exit runs in reverse chain order. A deny at position k stops the walk
+  and backs out slots k-1 .. 0 in that (reverse) order.
+- A P-Channel deny on an exit is not allowed by this specification's device rules; the controller
+  treats the slot as exited at its old PSTATE and answers without ``denied``.
+- The acknowledge rises when every present slot has completed; it falls after ``req`` falls. With
+  no slot present the acknowledge follows the request in the next cycle.
+- ``act_o``: the highest mode asked by any present slot's synchronized activity (P-Channel: the
+  highest set bit of PACTIVE; Q-Channel: ON while QACTIVE is high; bridge slots: ON while the
+  combiner's QACTIVE is high).
+- LPI rules checked by assertions on every slot: PSTATE stable while PREQ is high; PREQ not
+  raised while PACCEPT or PDENY is still high; QREQn not changed between its change and the
+  response; QDENY and QACCEPTn low never both seen from a device (protocol error flag).
+- Reset: QREQn low, PREQ low, PSTATE OFF (every domain resets OFF).
+
+Q-Channel combiner (arp_qch_combiner)
+-------------------------------------
+
+- ``NUM_PORT`` controller-side Q-Channels (only those in ``PORT_MASK`` are present; the others are
+  ignored and answer nothing), one device-side Q-Channel to the bridge (pins, synchronized inside).
+- The bridge is held quiescent while any present controller holds QREQn low.
+- A controller's QREQn falling is accepted (its QACCEPTn falls) once the bridge is quiescent
+  (bridge QACCEPTn low): at once if another controller already holds it there, otherwise after the
+  combiner has driven the bridge's QREQn low and the bridge accepted.
+- A bridge QDENY denies every controller waiting for entry (their QDENY rises); the combiner then
+  raises the bridge QREQn, and each denied controller's QDENY falls after that controller raises
+  its QREQn and the bridge's QDENY has fallen.
+- A controller raising QREQn while the bridge is held by another controller completes at once
+  (its QACCEPTn rises). The bridge exits (bridge QREQn high, wait QACCEPTn high) only when the
+  last controller exits; that controller's QACCEPTn rises after the bridge's.
+- A controller request arriving while the bridge is exiting waits until the exit completes, then
+  starts a new entry.
+- QACTIVE of the bridge is fanned out to every present controller.
+- Protocol assertions on both sides; reset: bridge QREQn low, every controller QACCEPTn low
+  (every domain resets OFF with its bridges quiescent).
+
+Dependency matrix (arp_dep_matrix)
+----------------------------------
+
+- Table A[child][parent], written one row at a time (``wr_i``, valid/ready; ready is low while
+  the closure is recomputed). ``row_o`` gives the rows for register reads.
+- Cycle check of a row write of child c with parent set P: refused when c is in P or when some p
+  in P has c among its ancestors (T[p][c] of the closure T). A refused write changes nothing;
+  ``rsp_o.done`` pulses with ``error``. An accepted write replaces the row, pulses ``done``, and
+  starts the closure recompute (Warshall, one pivot per cycle, NUM_PD cycles, ``busy_o`` high);
+  the next write waits for it.
+- Outputs, registered, from the current table A: ``raise_o[p]`` = OR over children c of A[c][p] and
+  ``need_on_i[c]``; ``parents_ready_o[c]`` = AND over parents p of ``is_on_i[p]``;
+  ``children_clear_o[p]`` = no child c of p has ``need_on_i[c]`` high.
+- Reprogramming while transitions are in flight: transitions already started complete; the new
+  table governs every decision from the cycle after the write is accepted; a newly added parent of
+  a domain that is ON is raised, and the child is not forced down.
+- Reset: table empty.
+
+Switch sequencer (arp_pd_seq)
+-----------------------------
+
+- Behaviour: :doc:`sequences`. The sequencer holds the domain's hardware mode (``rsp.mode``,
+  OFF at reset) and acknowledges a request only after every step and delay is done.
+- Every segment acknowledge passes an ``arp_sync2``. Outputs are flops.
+- Inrush requests: ``arb_req`` held from request until the segment's synchronized acknowledge is
+  high; ``ram`` gives the weight kind.
+
+Inrush arbiter (arp_inrush_arb)
+-------------------------------
+
+- Requests ``req_i[d]`` (four-phase, ``gnt_o[d]`` follows). The weight of a request is
+  ``lgc_weight_i[d]`` or ``ram_weight_i[d]`` by ``req_i[d].ram``, sampled at grant.
+- ``in_use`` is the sum of the weights of the granted requests not yet released. A request is
+  granted when ``in_use`` + weight <= ``budget_i``. At most one grant per cycle; a grant can be
+  given in every cycle (no bubble); a release (``req`` low after ``gnt``) lowers ``in_use`` so that
+  a grant in the next cycle can use it.
+- Priority: latency-critical requests (``lat_crit_i``) win over the others; within a class, round
+  robin (the last winner has the lowest priority next time).
+- Ageing: a request that has waited ``age_i`` cycles or more without a grant becomes aged; the
+  oldest aged request (ties by round robin) is the only one that may be granted until it is; it is
+  granted when its weight fits.
+- A weight above the budget is granted only when ``in_use`` is zero, alone, and ``cfg_err_o``
+  pulses. Invariant: ``in_use`` <= ``budget_i`` except while such a lone grant is held; asserted and
+  proved formally.
+- ``in_use_o``: the current in-use sum.

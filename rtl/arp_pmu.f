@@ -1,0 +1,23 @@
++incdir+rtl/common
+rtl/pkg/arp_pkg.sv
+rtl/pkg/arp_reg_pkg.sv
+rtl/common/arp_sync2.sv
+rtl/common/arp_rst_sync.sv
+rtl/common/arp_pulse_sync.sv
+rtl/common/arp_hs_cdc.sv
+rtl/common/arp_async_fifo.sv
+rtl/common/arp_clk_gate.sv
+rtl/common/arp_clk_mux.sv
+rtl/regs/arp_apb_if.sv
+rtl/regs/arp_irq.sv
+rtl/regs/arp_regs.sv
+rtl/policy/arp_pd_policy.sv
+rtl/devch/arp_devch.sv
+rtl/qch/arp_qch_combiner.sv
+rtl/dep/arp_dep_matrix.sv
+rtl/seq/arp_pd_seq.sv
+rtl/inrush/arp_inrush_arb.sv
+rtl/clk/arp_clk_ctrl.sv
+rtl/clk/arp_clk_gen.sv
+rtl/rst/arp_rst_ctrl.sv
+rtl/top/arp_pmu_top.sv

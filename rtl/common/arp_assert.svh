@@ -1,0 +1,40 @@
+// Arroyo-PMU assertion macros.
+// Function : one place that decides how assertions are written, so that every module's checks
+//            run in simulation (Verilator --assert), drop out of synthesis (SYNTHESIS defined) and,
+//            for the single-expression form, are also read by the formal flow (FORMAL defined).
+// Latency  : none.
+// Handshake: none.
+//   ARP_ASSERT(name, prop, clk, rst_n)       concurrent property, disabled in reset; simulation
+//   ARP_ASSERT_EXPR(name, expr, clk, rst_n)  clocked assertion of one expression; simulation and
+//                                            formal (the form the formal flow reads)
+//   ARP_ASSUME_EXPR(name, expr, clk, rst_n)  clocked assumption of one expression; formal only
+//   ARP_ASSERT_KNOWN(name, sig, clk, rst_n)  no X or Z on sig out of reset; simulation
+`ifndef ARP_ASSERT_SVH
+`define ARP_ASSERT_SVH
+
+`ifdef SYNTHESIS
+  `define ARP_ASSERT(name, prop, clk, rst_n)
+  `define ARP_ASSERT_EXPR(name, expr, clk, rst_n)
+  `define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
+  `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
+`elsif FORMAL
+  `define ARP_ASSERT(name, prop, clk, rst_n)
+  `define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
+    name: assert property (@(posedge clk) (!(rst_n) || (expr)));
+  `define ARP_ASSUME_EXPR(name, expr, clk, rst_n) \
+    name: assume property (@(posedge clk) (!(rst_n) || (expr)));
+  `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
+`else
+  `define ARP_ASSERT(name, prop, clk, rst_n) \
+    name: assert property (@(posedge clk) disable iff (!(rst_n)) prop) \
+      else $error("assertion %s failed in %m", `"name`");
+  `define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
+    name: assert property (@(posedge clk) (!(rst_n) || (expr))) \
+      else $error("assertion %s failed in %m", `"name`");
+  `define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
+  `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n) \
+    name: assert property (@(posedge clk) disable iff (!(rst_n)) !$isunknown(sig)) \
+      else $error("assertion %s failed in %m", `"name`");
+`endif
+
+`endif
