@@ -13,26 +13,26 @@
 `define ARP_ASSERT_SVH
 
 `ifdef SYNTHESIS
-  `define ARP_ASSERT(name, prop, clk, rst_n)
-  `define ARP_ASSERT_EXPR(name, expr, clk, rst_n)
-  `define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
-  `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
+`define ARP_ASSERT(name, prop, clk, rst_n)
+`define ARP_ASSERT_EXPR(name, expr, clk, rst_n)
+`define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
+`define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
 `elsif FORMAL
-  `define ARP_ASSERT(name, prop, clk, rst_n)
-  `define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
+`define ARP_ASSERT(name, prop, clk, rst_n)
+`define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
     name: assert property (@(posedge clk) (!(rst_n) || (expr)));
-  `define ARP_ASSUME_EXPR(name, expr, clk, rst_n) \
+`define ARP_ASSUME_EXPR(name, expr, clk, rst_n) \
     name: assume property (@(posedge clk) (!(rst_n) || (expr)));
-  `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
+`define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
 `else
-  `define ARP_ASSERT(name, prop, clk, rst_n) \
+`define ARP_ASSERT(name, prop, clk, rst_n) \
     name: assert property (@(posedge clk) disable iff (!(rst_n)) prop) \
       else $error("assertion %s failed in %m", `"name`");
-  `define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
+`define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
     name: assert property (@(posedge clk) (!(rst_n) || (expr))) \
       else $error("assertion %s failed in %m", `"name`");
-  `define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
-  `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n) \
+`define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
+`define ARP_ASSERT_KNOWN(name, sig, clk, rst_n) \
     name: assert property (@(posedge clk) disable iff (!(rst_n)) !$isunknown(sig)) \
       else $error("assertion %s failed in %m", `"name`");
 `endif

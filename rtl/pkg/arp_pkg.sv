@@ -4,60 +4,60 @@
 //            "Low Power Design Using Arm Low Power IP Components", Section 6.2, Tables 1 to 3).
 // Latency  : none (types and constant functions only).
 // Handshake: every *_req_t / *_rsp_t pair is a four-phase level request/acknowledge in aon_clk:
-//            the acknowledge follows the request's level and a request is not withdrawn before it is
-//            acknowledged. Result fields are valid while the acknowledge is high.
+//            the acknowledge follows the request's level and a request is not withdrawn before
+//            it is acknowledged. Result fields are valid while the acknowledge is high.
 package arp_pkg;
 
   // ----------------------------------------------------------------------------------------------
   // Upper bounds of the topology parameters (register fields are sized by these)
   // ----------------------------------------------------------------------------------------------
-  localparam int unsigned MAX_PD     = 32;  // power domains (one register bit each)
-  localparam int unsigned MAX_SLOT   = 4;   // device slots per domain
-  localparam int unsigned MAX_CLK    = 64;  // gated output clocks
-  localparam int unsigned MAX_PLL    = 8;   // PLLs
-  localparam int unsigned MAX_DVFS   = 4;   // DVFS domains
-  localparam int unsigned MAX_OPP    = 16;  // operating points per DVFS domain
-  localparam int unsigned MAX_SENSOR = 8;   // thermal sensors
-  localparam int unsigned MAX_RST    = 32;  // reset domains
-  localparam int unsigned MAX_WAKE   = 32;  // wake inputs
-  localparam int unsigned MAX_BRIDGE = 8;   // bridges (Q-Channel combiners)
-  localparam int unsigned MAX_FANIN  = 4;   // domains joined by one bridge
-  localparam int unsigned MAX_QDEPTH = 8;   // policy request queue depth
-  localparam int unsigned MAX_SEG    = 4;   // switch segments per switch chain
+  localparam int unsigned MAX_PD = 32;  // power domains (one register bit each)
+  localparam int unsigned MAX_SLOT = 4;  // device slots per domain
+  localparam int unsigned MAX_CLK = 64;  // gated output clocks
+  localparam int unsigned MAX_PLL = 8;  // PLLs
+  localparam int unsigned MAX_DVFS = 4;  // DVFS domains
+  localparam int unsigned MAX_OPP = 16;  // operating points per DVFS domain
+  localparam int unsigned MAX_SENSOR = 8;  // thermal sensors
+  localparam int unsigned MAX_RST = 32;  // reset domains
+  localparam int unsigned MAX_WAKE = 32;  // wake inputs
+  localparam int unsigned MAX_BRIDGE = 8;  // bridges (Q-Channel combiners)
+  localparam int unsigned MAX_FANIN = 4;  // domains joined by one bridge
+  localparam int unsigned MAX_QDEPTH = 8;  // policy request queue depth
+  localparam int unsigned MAX_SEG = 4;  // switch segments per switch chain
 
   // ----------------------------------------------------------------------------------------------
   // Named widths
   // ----------------------------------------------------------------------------------------------
-  localparam int unsigned PD_IDX_W    = 5;   // index of a power domain
-  localparam int unsigned CLK_IDX_W   = 6;   // index of a gated clock
-  localparam int unsigned RST_IDX_W   = 5;   // index of a reset domain
-  localparam int unsigned PLL_IDX_W   = 3;   // index of a PLL
-  localparam int unsigned DVFS_IDX_W  = 3;   // index of a DVFS domain, or DVFS_NONE
+  localparam int unsigned PD_IDX_W = 5;  // index of a power domain
+  localparam int unsigned CLK_IDX_W = 6;  // index of a gated clock
+  localparam int unsigned RST_IDX_W = 5;  // index of a reset domain
+  localparam int unsigned PLL_IDX_W = 3;  // index of a PLL
+  localparam int unsigned DVFS_IDX_W = 3;  // index of a DVFS domain, or DVFS_NONE
   localparam logic [DVFS_IDX_W-1:0] DVFS_NONE = 3'd7;  // clock outside every DVFS domain
-  localparam int unsigned MODE_W      = 2;   // arp_mode_e
-  localparam int unsigned PSTATE_W    = 4;   // P-Channel PSTATE
-  localparam int unsigned PACTIVE_W   = 4;   // P-Channel PACTIVE, one bit per arp_mode_e
-  localparam int unsigned STEP_W      = 4;   // arp_step_e
-  localparam int unsigned NUM_DLY     = 16;  // programmable delays per domain, indexed by arp_step_e
-  localparam int unsigned DLY_W       = 8;   // one delay, in delay ticks
-  localparam int unsigned PRESCALE_W  = 8;   // delay tick prescaler
-  localparam int unsigned WEIGHT_W    = 8;   // inrush weight of one segment
-  localparam int unsigned BUDGET_W    = 10;  // inrush budget and in-use sum
-  localparam int unsigned AGE_W       = 8;   // inrush request age threshold
-  localparam int unsigned HYST_W      = 16;  // domain idle hysteresis
-  localparam int unsigned CLK_HYST_W  = 8;   // clock idle auto-gating hysteresis
-  localparam int unsigned TIMEOUT_W   = 16;  // acknowledge timeout
-  localparam int unsigned SRC_W       = 4;   // clock source select: 0 reference, 1+p PLL p
-  localparam int unsigned DIV_W       = 4;   // divider ratio minus one (ratio 1 to 16)
-  localparam int unsigned STAGE_W     = 3;   // reset release stage
-  localparam int unsigned NUM_STAGE   = 8;
-  localparam int unsigned PLL_CFG_W   = 8;   // PLL setting code
-  localparam int unsigned VCODE_W     = 8;   // regulator voltage code
-  localparam int unsigned TEMP_W      = 10;  // sensor temperature code
-  localparam int unsigned OPP_W       = 4;   // operating-point index
-  localparam int unsigned QLEVEL_W    = 4;   // policy queue fill level
-  localparam int unsigned DATA_W      = 32;  // register data
-  localparam int unsigned APB_ADDR_W  = 16;  // APB byte address
+  localparam int unsigned MODE_W = 2;  // arp_mode_e
+  localparam int unsigned PSTATE_W = 4;  // P-Channel PSTATE
+  localparam int unsigned PACTIVE_W = 4;  // P-Channel PACTIVE, one bit per arp_mode_e
+  localparam int unsigned STEP_W = 4;  // arp_step_e
+  localparam int unsigned NUM_DLY = 16;  // programmable delays per domain, indexed by arp_step_e
+  localparam int unsigned DLY_W = 8;  // one delay, in delay ticks
+  localparam int unsigned PRESCALE_W = 8;  // delay tick prescaler
+  localparam int unsigned WEIGHT_W = 8;  // inrush weight of one segment
+  localparam int unsigned BUDGET_W = 10;  // inrush budget and in-use sum
+  localparam int unsigned AGE_W = 8;  // inrush request age threshold
+  localparam int unsigned HYST_W = 16;  // domain idle hysteresis
+  localparam int unsigned CLK_HYST_W = 8;  // clock idle auto-gating hysteresis
+  localparam int unsigned TIMEOUT_W = 16;  // acknowledge timeout
+  localparam int unsigned SRC_W = 4;  // clock source select: 0 reference, 1+p PLL p
+  localparam int unsigned DIV_W = 4;  // divider ratio minus one (ratio 1 to 16)
+  localparam int unsigned STAGE_W = 3;  // reset release stage
+  localparam int unsigned NUM_STAGE = 8;
+  localparam int unsigned PLL_CFG_W = 8;  // PLL setting code
+  localparam int unsigned VCODE_W = 8;  // regulator voltage code
+  localparam int unsigned TEMP_W = 10;  // sensor temperature code
+  localparam int unsigned OPP_W = 4;  // operating-point index
+  localparam int unsigned QLEVEL_W = 4;  // policy queue fill level
+  localparam int unsigned DATA_W = 32;  // register data
+  localparam int unsigned APB_ADDR_W = 16;  // APB byte address
 
   // ----------------------------------------------------------------------------------------------
   // Encodings
@@ -93,10 +93,10 @@ package arp_pkg;
   } arp_step_e;
 
   // P-Channel PSTATE values sent to devices for each domain mode.
-  localparam logic [PSTATE_W-1:0] PSTATE_OFF      = 4'h0;
-  localparam logic [PSTATE_W-1:0] PSTATE_MEM_RET  = 4'h2;
+  localparam logic [PSTATE_W-1:0] PSTATE_OFF = 4'h0;
+  localparam logic [PSTATE_W-1:0] PSTATE_MEM_RET = 4'h2;
   localparam logic [PSTATE_W-1:0] PSTATE_FULL_RET = 4'h5;
-  localparam logic [PSTATE_W-1:0] PSTATE_ON       = 4'h8;
+  localparam logic [PSTATE_W-1:0] PSTATE_ON = 4'h8;
 
   // Type of a device slot, from a register (reset value from a parameter).
   typedef enum logic [1:0] {
@@ -115,11 +115,11 @@ package arp_pkg;
 
   // Cause of a domain fault.
   typedef enum logic [2:0] {
-    FLT_NONE    = 3'd0,
-    FLT_SW_LGC  = 3'd1,  // logic switch segment acknowledge timeout
-    FLT_SW_RAM  = 3'd2,  // RAM switch segment acknowledge timeout
-    FLT_CLK     = 3'd3,  // clock controller acknowledge timeout
-    FLT_RST     = 3'd4   // reset controller acknowledge timeout
+    FLT_NONE   = 3'd0,
+    FLT_SW_LGC = 3'd1,  // logic switch segment acknowledge timeout
+    FLT_SW_RAM = 3'd2,  // RAM switch segment acknowledge timeout
+    FLT_CLK    = 3'd3,  // clock controller acknowledge timeout
+    FLT_RST    = 3'd4   // reset controller acknowledge timeout
   } arp_fault_e;
 
   // State of a power domain's clocks, requested by the sequencer and reported by the clock
@@ -157,29 +157,29 @@ package arp_pkg;
 
   // Per-domain configuration from registers.
   typedef struct packed {
-    logic                             dyn_en;      // dynamic mode
-    arp_mode_e                        floor_mode;  // software floor in dynamic mode
-    logic [HYST_W-1:0]                idle_hyst;   // idle hysteresis, aon_clk cycles
-    arp_dist_e                        dist_mode;   // device channel distributor mode
-    logic                             lat_crit;    // latency-critical inrush class
-    logic [WEIGHT_W-1:0]              lgc_weight;  // inrush weight of one logic segment
-    logic [WEIGHT_W-1:0]              ram_weight;  // inrush weight of one RAM segment
-    logic [NUM_DLY-1:0][DLY_W-1:0]    dly;         // step delays, indexed by arp_step_e
+    logic                          dyn_en;      // dynamic mode
+    arp_mode_e                     floor_mode;  // software floor in dynamic mode
+    logic [HYST_W-1:0]             idle_hyst;   // idle hysteresis, aon_clk cycles
+    arp_dist_e                     dist_mode;   // device channel distributor mode
+    logic                          lat_crit;    // latency-critical inrush class
+    logic [WEIGHT_W-1:0]           lgc_weight;  // inrush weight of one logic segment
+    logic [WEIGHT_W-1:0]           ram_weight;  // inrush weight of one RAM segment
+    logic [NUM_DLY-1:0][DLY_W-1:0] dly;         // step delays, indexed by arp_step_e
   } arp_pd_cfg_t;
 
   // Per-domain status to registers.
   typedef struct packed {
-    arp_mode_e                cur_mode;    // settled mode (the old mode while busy)
-    arp_mode_e                tgt_mode;    // effective target
-    logic                     busy;        // a transition is in progress
-    logic                     fault;       // domain in FAULT
-    arp_result_e              last_result; // result of the last completed request
-    logic [QLEVEL_W-1:0]      q_level;     // request queue fill level
-    logic                     clk_idle;    // ON with every clock idle-gated
-    arp_step_e                fault_step;  // step that timed out
-    arp_fault_e               fault_code;
-    logic                     raise;       // held ON by the dependency matrix
-    logic                     parents_ready;
+    arp_mode_e           cur_mode;       // settled mode (the old mode while busy)
+    arp_mode_e           tgt_mode;       // effective target
+    logic                busy;           // a transition is in progress
+    logic                fault;          // domain in FAULT
+    arp_result_e         last_result;    // result of the last completed request
+    logic [QLEVEL_W-1:0] q_level;        // request queue fill level
+    logic                clk_idle;       // ON with every clock idle-gated
+    arp_step_e           fault_step;     // step that timed out
+    arp_fault_e          fault_code;
+    logic                raise;          // held ON by the dependency matrix
+    logic                parents_ready;
   } arp_pd_sts_t;
 
   // Policy unit -> register/interrupt block: single-cycle event pulses.
@@ -205,14 +205,14 @@ package arp_pkg;
   // Policy unit <-> switch sequencer. The sequencer keeps the domain's hardware mode.
   typedef struct packed {
     logic      req;
-    arp_mode_e mode;      // requested mode
+    arp_mode_e mode;  // requested mode
   } arp_seq_req_t;
 
   typedef struct packed {
     logic        ack;
-    arp_result_e result;     // valid with ack: DONE, DENIED (a clock device denied) or FAULT
-    arp_mode_e   mode;       // hardware mode (updated when a sequence completes)
-    logic        fault;      // level: domain in FAULT until cleared
+    arp_result_e result;      // valid with ack: DONE, DENIED (a clock device denied) or FAULT
+    arp_mode_e   mode;        // hardware mode (updated when a sequence completes)
+    logic        fault;       // level: domain in FAULT until cleared
     arp_step_e   fault_step;
     arp_fault_e  fault_code;
   } arp_seq_rsp_t;
@@ -227,22 +227,20 @@ package arp_pkg;
 
   // Switch sequencer <-> clock controller, per power domain (state match: the response state
   // equals the request state when the domain's clocks have reached it).
-  typedef struct packed {
-    arp_clk_dom_e state;
-  } arp_clk_dom_req_t;
+  typedef struct packed {arp_clk_dom_e state;} arp_clk_dom_req_t;
 
   typedef struct packed {
-    arp_clk_dom_e state;    // state every clock of the domain has reached
-    logic         denied;   // a clock device denied a RUN -> STOP request; state stays RUN
-    logic         idle;     // domain in RUN with every clock idle-gated
+    arp_clk_dom_e state;   // state every clock of the domain has reached
+    logic         denied;  // a clock device denied a RUN -> STOP request; state stays RUN
+    logic         idle;    // domain in RUN with every clock idle-gated
   } arp_clk_dom_rsp_t;
 
   // Per-clock configuration from registers (used for clocks outside any DVFS domain).
   typedef struct packed {
-    logic [CLK_HYST_W-1:0] hyst;        // idle hysteresis, aon_clk cycles
-    logic                  autogate_en; // idle auto-gating on QACTIVE low
-    logic [DIV_W-1:0]      div_m1;      // divider ratio minus one
-    logic [SRC_W-1:0]      src;         // 0 reference clock, 1 + p PLL p
+    logic [CLK_HYST_W-1:0] hyst;         // idle hysteresis, aon_clk cycles
+    logic                  autogate_en;  // idle auto-gating on QACTIVE low
+    logic [DIV_W-1:0]      div_m1;       // divider ratio minus one
+    logic [SRC_W-1:0]      src;          // 0 reference clock, 1 + p PLL p
   } arp_clk_cfg_t;
 
   typedef struct packed {
@@ -276,9 +274,9 @@ package arp_pkg;
 
   // Dependency row write (checked): replace child's parent set.
   typedef struct packed {
-    logic                 valid;
-    logic [PD_IDX_W-1:0]  child;
-    logic [MAX_PD-1:0]    parents;
+    logic                valid;
+    logic [PD_IDX_W-1:0] child;
+    logic [MAX_PD-1:0]   parents;
   } arp_dep_wr_t;
 
   typedef struct packed {
@@ -291,8 +289,8 @@ package arp_pkg;
   // ----------------------------------------------------------------------------------------------
   // One step list: up to four steps, executed from index 0.
   typedef struct packed {
-    logic [2:0]             count;
-    arp_step_e [3:0]        step;   // step[0] first
+    logic [2:0]      count;
+    arp_step_e [3:0] step;   // step[0] first
   } arp_step_list_t;
 
   // Step list of a direct mode pair (Table 3 and the downward pairs it omits). A pair that needs
@@ -302,54 +300,74 @@ package arp_pkg;
     arp_step_list_t l;
     l.count = 3'd0;
     l.step  = {4{STEP_NONE}};
-    unique case ({from_mode, to_mode})
-      {MODE_OFF, MODE_ON}: begin
-        l.count = 3'd2;
+    unique case ({
+      from_mode, to_mode
+    })
+      {
+        MODE_OFF, MODE_ON
+      } : begin
+        l.count   = 3'd2;
         l.step[0] = STEP_LGC_ON;
         l.step[1] = STEP_RAM_ON;
       end
-      {MODE_FULL_RET, MODE_ON}: begin
-        l.count = 3'd4;
+      {
+        MODE_FULL_RET, MODE_ON
+      } : begin
+        l.count   = 3'd4;
         l.step[0] = STEP_LGC_RET_ONRET;
         l.step[1] = STEP_LGC_ONRET_ON;
         l.step[2] = STEP_RAM_RET_ONRET;
         l.step[3] = STEP_RAM_ONRET_ON;
       end
-      {MODE_MEM_RET, MODE_ON}: begin
-        l.count = 3'd3;
+      {
+        MODE_MEM_RET, MODE_ON
+      } : begin
+        l.count   = 3'd3;
         l.step[0] = STEP_LGC_ON;
         l.step[1] = STEP_RAM_RET_ONRET;
         l.step[2] = STEP_RAM_ONRET_ON;
       end
-      {MODE_ON, MODE_OFF}: begin
-        l.count = 3'd2;
+      {
+        MODE_ON, MODE_OFF
+      } : begin
+        l.count   = 3'd2;
         l.step[0] = STEP_RAM_OFF;
         l.step[1] = STEP_LGC_OFF;
       end
-      {MODE_ON, MODE_FULL_RET}: begin
-        l.count = 3'd4;
+      {
+        MODE_ON, MODE_FULL_RET
+      } : begin
+        l.count   = 3'd4;
         l.step[0] = STEP_RAM_ON_ONRET;
         l.step[1] = STEP_RAM_ONRET_RET;
         l.step[2] = STEP_LGC_ON_ONRET;
         l.step[3] = STEP_LGC_ONRET_RET;
       end
-      {MODE_ON, MODE_MEM_RET}: begin
-        l.count = 3'd3;
+      {
+        MODE_ON, MODE_MEM_RET
+      } : begin
+        l.count   = 3'd3;
         l.step[0] = STEP_RAM_ON_ONRET;
         l.step[1] = STEP_RAM_ONRET_RET;
         l.step[2] = STEP_LGC_OFF;
       end
-      {MODE_FULL_RET, MODE_MEM_RET}: begin
-        l.count = 3'd1;
+      {
+        MODE_FULL_RET, MODE_MEM_RET
+      } : begin
+        l.count   = 3'd1;
         l.step[0] = STEP_LGC_OFF;
       end
-      {MODE_FULL_RET, MODE_OFF}: begin
-        l.count = 3'd2;
+      {
+        MODE_FULL_RET, MODE_OFF
+      } : begin
+        l.count   = 3'd2;
         l.step[0] = STEP_RAM_OFF;
         l.step[1] = STEP_LGC_OFF;
       end
-      {MODE_MEM_RET, MODE_OFF}: begin
-        l.count = 3'd1;
+      {
+        MODE_MEM_RET, MODE_OFF
+      } : begin
+        l.count   = 3'd1;
         l.step[0] = STEP_RAM_OFF;
       end
       default: l.count = 3'd0;  // same mode, or a pair that runs through ON
@@ -368,7 +386,7 @@ package arp_pkg;
   // True when a transition involves ON at any point (the dependency rule applies to it).
   function automatic logic arp_pair_uses_on(arp_mode_e from_mode, arp_mode_e to_mode);
     return (from_mode != to_mode) &&
-           (from_mode == MODE_ON || to_mode == MODE_ON || arp_pair_via_on(from_mode, to_mode));
+        (from_mode == MODE_ON || to_mode == MODE_ON || arp_pair_via_on(from_mode, to_mode));
   endfunction
 
   // Control values after a step (Tables 1 and 2): {pwrn, retn} of the switch the step drives.

@@ -41,109 +41,109 @@ package arp_reg_pkg;
   // ----------------------------------------------------------------------------------------------
   // Global registers
   // ----------------------------------------------------------------------------------------------
-  localparam logic [APB_ADDR_W-1:0] REG_ID            = 16'h0000;  // RO
-  localparam logic [APB_ADDR_W-1:0] REG_CONFIG0       = 16'h0004;  // RO
-  localparam logic [APB_ADDR_W-1:0] REG_CONFIG1       = 16'h0008;  // RO
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_RAW       = 16'h0010;  // W1C
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_EN        = 16'h0014;  // RW
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS    = 16'h0018;  // RO: RAW & EN
-  localparam logic [APB_ADDR_W-1:0] REG_PD_DONE       = 16'h0020;  // W1C, bit per domain
-  localparam logic [APB_ADDR_W-1:0] REG_PD_DENY       = 16'h0024;  // W1C, bit per domain
-  localparam logic [APB_ADDR_W-1:0] REG_PD_FAULT      = 16'h0028;  // W1C, bit per domain
-  localparam logic [APB_ADDR_W-1:0] REG_PD_WAKE       = 16'h002C;  // W1C, bit per domain
-  localparam logic [APB_ADDR_W-1:0] REG_WAKE_IN       = 16'h0030;  // RO, synchronized wake_i
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;  // RO
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG0 = 16'h0004;  // RO
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG1 = 16'h0008;  // RO
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_RAW = 16'h0010;  // W1C
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_EN = 16'h0014;  // RW
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0018;  // RO: RAW & EN
+  localparam logic [APB_ADDR_W-1:0] REG_PD_DONE = 16'h0020;  // W1C, bit per domain
+  localparam logic [APB_ADDR_W-1:0] REG_PD_DENY = 16'h0024;  // W1C, bit per domain
+  localparam logic [APB_ADDR_W-1:0] REG_PD_FAULT = 16'h0028;  // W1C, bit per domain
+  localparam logic [APB_ADDR_W-1:0] REG_PD_WAKE = 16'h002C;  // W1C, bit per domain
+  localparam logic [APB_ADDR_W-1:0] REG_WAKE_IN = 16'h0030;  // RO, synchronized wake_i
   localparam logic [APB_ADDR_W-1:0] REG_INRUSH_BUDGET = 16'h0040;  // RW [9:0]
-  localparam logic [APB_ADDR_W-1:0] REG_INRUSH_AGE    = 16'h0044;  // RW [7:0]
+  localparam logic [APB_ADDR_W-1:0] REG_INRUSH_AGE = 16'h0044;  // RW [7:0]
   localparam logic [APB_ADDR_W-1:0] REG_INRUSH_STATUS = 16'h0048;  // RO
-  localparam logic [APB_ADDR_W-1:0] REG_ACK_TIMEOUT   = 16'h004C;  // RW [15:0]
-  localparam logic [APB_ADDR_W-1:0] REG_DLY_PRESCALE  = 16'h0050;  // RW [7:0]
-  localparam logic [APB_ADDR_W-1:0] REG_DEP_STATUS    = 16'h0054;  // RO
-  localparam logic [APB_ADDR_W-1:0] REG_RST_REASON    = 16'h0058;  // RO, reset by power-on only
-  localparam logic [APB_ADDR_W-1:0] REG_SYS_RST       = 16'h005C;  // CMD, key SYS_RST_KEY
-  localparam logic [APB_ADDR_W-1:0] REG_RST_STATUS    = 16'h0060;  // RO, bit per reset domain
+  localparam logic [APB_ADDR_W-1:0] REG_ACK_TIMEOUT = 16'h004C;  // RW [15:0]
+  localparam logic [APB_ADDR_W-1:0] REG_DLY_PRESCALE = 16'h0050;  // RW [7:0]
+  localparam logic [APB_ADDR_W-1:0] REG_DEP_STATUS = 16'h0054;  // RO
+  localparam logic [APB_ADDR_W-1:0] REG_RST_REASON = 16'h0058;  // RO, reset by power-on only
+  localparam logic [APB_ADDR_W-1:0] REG_SYS_RST = 16'h005C;  // CMD, key SYS_RST_KEY
+  localparam logic [APB_ADDR_W-1:0] REG_RST_STATUS = 16'h0060;  // RO, bit per reset domain
 
   localparam logic [31:0] SYS_RST_KEY = 32'h5AFE_0001;
 
   // IRQ_RAW / IRQ_EN / IRQ_STATUS bits
-  localparam int unsigned IRQ_DONE       = 0;   // any PD_DONE bit set
-  localparam int unsigned IRQ_DENIED     = 1;   // any PD_DENY bit set
-  localparam int unsigned IRQ_FAULT      = 2;   // any PD_FAULT bit set
-  localparam int unsigned IRQ_DEP_ERR    = 3;   // a dependency write was refused
-  localparam int unsigned IRQ_INRUSH_CFG = 4;   // a weight above the budget was granted alone
-  localparam int unsigned IRQ_WAKE       = 5;   // any PD_WAKE bit set
-  localparam int unsigned IRQ_PLL        = 6;   // reserved for the PLL manager
-  localparam int unsigned IRQ_DVFS       = 7;   // reserved for the DVFS controller
-  localparam int unsigned IRQ_THERM_WARN = 8;   // reserved for the thermal manager
-  localparam int unsigned IRQ_THERM_HOT  = 9;   // reserved for the thermal manager
+  localparam int unsigned IRQ_DONE = 0;  // any PD_DONE bit set
+  localparam int unsigned IRQ_DENIED = 1;  // any PD_DENY bit set
+  localparam int unsigned IRQ_FAULT = 2;  // any PD_FAULT bit set
+  localparam int unsigned IRQ_DEP_ERR = 3;  // a dependency write was refused
+  localparam int unsigned IRQ_INRUSH_CFG = 4;  // a weight above the budget was granted alone
+  localparam int unsigned IRQ_WAKE = 5;  // any PD_WAKE bit set
+  localparam int unsigned IRQ_PLL = 6;  // reserved for the PLL manager
+  localparam int unsigned IRQ_DVFS = 7;  // reserved for the DVFS controller
+  localparam int unsigned IRQ_THERM_WARN = 8;  // reserved for the thermal manager
+  localparam int unsigned IRQ_THERM_HOT = 9;  // reserved for the thermal manager
   localparam int unsigned IRQ_THERM_CRIT = 10;  // reserved for the thermal manager
-  localparam int unsigned NUM_IRQ        = 11;
+  localparam int unsigned NUM_IRQ = 11;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
   // ----------------------------------------------------------------------------------------------
-  localparam logic [APB_ADDR_W-1:0] PD_BASE   = 16'h0800;
+  localparam logic [APB_ADDR_W-1:0] PD_BASE = 16'h0800;
   localparam logic [APB_ADDR_W-1:0] PD_STRIDE = 16'h0040;
-  localparam logic [5:0] PD_REQ       = 6'h00;  // CMD  [2:0] mode, values above MODE_ON: PSLVERR
-  localparam logic [5:0] PD_CTRL      = 6'h04;  // RW
-  localparam logic [5:0] PD_STATUS    = 6'h08;  // RO
+  localparam logic [5:0] PD_REQ = 6'h00;  // CMD  [2:0] mode, values above MODE_ON: PSLVERR
+  localparam logic [5:0] PD_CTRL = 6'h04;  // RW
+  localparam logic [5:0] PD_STATUS = 6'h08;  // RO
   localparam logic [5:0] PD_FAULT_CLR = 6'h0C;  // CMD  [0] 1: clear FAULT, drive to OFF
-  localparam logic [5:0] PD_SLOT      = 6'h10;  // RW   [2s+1:2s] arp_slot_e of slot s
+  localparam logic [5:0] PD_SLOT = 6'h10;  // RW   [2s+1:2s] arp_slot_e of slot s
   localparam logic [5:0] PD_WAKE_MASK = 6'h14;  // RW   bit per wake input
-  localparam logic [5:0] PD_WEIGHT    = 6'h18;  // RW   [7:0] logic, [15:8] RAM segment weight
-  localparam logic [5:0] PD_DEP       = 6'h1C;  // CHECKED, bit per parent domain
-  localparam logic [5:0] PD_DLY0      = 6'h20;  // RW   delays of steps 0..3, a byte each
-  localparam logic [5:0] PD_DLY1      = 6'h24;  // RW   steps 4..7
-  localparam logic [5:0] PD_DLY2      = 6'h28;  // RW   steps 8..11
-  localparam logic [5:0] PD_DLY3      = 6'h2C;  // RW   steps 12..15
+  localparam logic [5:0] PD_WEIGHT = 6'h18;  // RW   [7:0] logic, [15:8] RAM segment weight
+  localparam logic [5:0] PD_DEP = 6'h1C;  // CHECKED, bit per parent domain
+  localparam logic [5:0] PD_DLY0 = 6'h20;  // RW   delays of steps 0..3, a byte each
+  localparam logic [5:0] PD_DLY1 = 6'h24;  // RW   steps 4..7
+  localparam logic [5:0] PD_DLY2 = 6'h28;  // RW   steps 8..11
+  localparam logic [5:0] PD_DLY3 = 6'h2C;  // RW   steps 12..15
 
   // PD_CTRL fields
-  localparam int unsigned PD_CTRL_DYN_EN    = 0;
+  localparam int unsigned PD_CTRL_DYN_EN = 0;
   localparam int unsigned PD_CTRL_DIST_MODE = 1;
-  localparam int unsigned PD_CTRL_LAT_CRIT  = 2;
-  localparam int unsigned PD_CTRL_FLOOR_LSB = 4;   // [5:4]
-  localparam int unsigned PD_CTRL_HYST_LSB  = 16;  // [31:16]
+  localparam int unsigned PD_CTRL_LAT_CRIT = 2;
+  localparam int unsigned PD_CTRL_FLOOR_LSB = 4;  // [5:4]
+  localparam int unsigned PD_CTRL_HYST_LSB = 16;  // [31:16]
 
   // PD_STATUS fields
-  localparam int unsigned PD_ST_CUR_LSB     = 0;   // [1:0]  settled mode
-  localparam int unsigned PD_ST_TGT_LSB     = 2;   // [3:2]  effective target
-  localparam int unsigned PD_ST_BUSY        = 4;
-  localparam int unsigned PD_ST_FAULT       = 5;
-  localparam int unsigned PD_ST_RESULT_LSB  = 6;   // [7:6]  arp_result_e of the last request
-  localparam int unsigned PD_ST_QLEVEL_LSB  = 8;   // [11:8] queue level
-  localparam int unsigned PD_ST_CLK_IDLE    = 12;
-  localparam int unsigned PD_ST_RAISE       = 13;
+  localparam int unsigned PD_ST_CUR_LSB = 0;  // [1:0]  settled mode
+  localparam int unsigned PD_ST_TGT_LSB = 2;  // [3:2]  effective target
+  localparam int unsigned PD_ST_BUSY = 4;
+  localparam int unsigned PD_ST_FAULT = 5;
+  localparam int unsigned PD_ST_RESULT_LSB = 6;  // [7:6]  arp_result_e of the last request
+  localparam int unsigned PD_ST_QLEVEL_LSB = 8;  // [11:8] queue level
+  localparam int unsigned PD_ST_CLK_IDLE = 12;
+  localparam int unsigned PD_ST_RAISE = 13;
   localparam int unsigned PD_ST_PARENTS_RDY = 14;
-  localparam int unsigned PD_ST_FSTEP_LSB   = 16;  // [19:16] arp_step_e that timed out
-  localparam int unsigned PD_ST_FCODE_LSB   = 20;  // [22:20] arp_fault_e
+  localparam int unsigned PD_ST_FSTEP_LSB = 16;  // [19:16] arp_step_e that timed out
+  localparam int unsigned PD_ST_FCODE_LSB = 20;  // [22:20] arp_fault_e
 
   // ----------------------------------------------------------------------------------------------
   // Per-clock registers: CLK_BASE + c * CLK_STRIDE + offset
   // ----------------------------------------------------------------------------------------------
-  localparam logic [APB_ADDR_W-1:0] CLK_BASE   = 16'h1000;
+  localparam logic [APB_ADDR_W-1:0] CLK_BASE = 16'h1000;
   localparam logic [APB_ADDR_W-1:0] CLK_STRIDE = 16'h0008;
-  localparam logic [2:0] CLK_CFG    = 3'h0;  // RW  arp_clk_cfg_t: [3:0] src [7:4] div_m1
-                                            //     [8] autogate_en [23:16] hyst
+  localparam logic [2:0] CLK_CFG = 3'h0;  // RW  arp_clk_cfg_t: [3:0] src [7:4] div_m1
+                                          //     [8] autogate_en [23:16] hyst
   localparam logic [2:0] CLK_STATUS = 3'h4;  // RO  [0] gate_open [1] qreqn [2] cfg_busy
-                                            //     [7:4] src in use [11:8] div_m1 in use
-  localparam int unsigned CLK_CFG_SRC_LSB  = 0;
-  localparam int unsigned CLK_CFG_DIV_LSB  = 4;
+                                             //     [7:4] src in use [11:8] div_m1 in use
+  localparam int unsigned CLK_CFG_SRC_LSB = 0;
+  localparam int unsigned CLK_CFG_DIV_LSB = 4;
   localparam int unsigned CLK_CFG_AUTOGATE = 8;
   localparam int unsigned CLK_CFG_HYST_LSB = 16;
 
   // ----------------------------------------------------------------------------------------------
   // Per reset domain registers: RST_BASE + r * 4
   // ----------------------------------------------------------------------------------------------
-  localparam logic [APB_ADDR_W-1:0] RST_BASE   = 16'h1400;
+  localparam logic [APB_ADDR_W-1:0] RST_BASE = 16'h1400;
   localparam logic [APB_ADDR_W-1:0] RST_STRIDE = 16'h0004;
   // RST_CFG: RW [2:0] stage, [8] sw_assert; RO [16] released (acknowledged in its target clock)
   localparam int unsigned RST_CFG_STAGE_LSB = 0;
   localparam int unsigned RST_CFG_SW_ASSERT = 8;
-  localparam int unsigned RST_CFG_RELEASED  = 16;
+  localparam int unsigned RST_CFG_RELEASED = 16;
 
   // Ranges reserved for the PLL manager, DVFS controller and thermal manager. Unmapped (PSLVERR)
   // until those units are built.
-  localparam logic [APB_ADDR_W-1:0] PLL_BASE     = 16'h2000;
-  localparam logic [APB_ADDR_W-1:0] DVFS_BASE    = 16'h2400;
+  localparam logic [APB_ADDR_W-1:0] PLL_BASE = 16'h2000;
+  localparam logic [APB_ADDR_W-1:0] DVFS_BASE = 16'h2400;
   localparam logic [APB_ADDR_W-1:0] THERMAL_BASE = 16'h2800;
 
   // Address of a per-domain register.
@@ -162,15 +162,13 @@ package arp_reg_pkg;
   // Access class of a byte address for a configuration. Address bits [1:0] are ignored.
   // The per-block index is taken from the address bits (strides are powers of two), so this
   // decodes with comparators only.
-  function automatic arp_reg_class_e arp_reg_class(logic [APB_ADDR_W-1:0] addr,
-                                                   int unsigned num_pd,
-                                                   int unsigned num_clk,
-                                                   int unsigned num_rst);
+  function automatic arp_reg_class_e arp_reg_class(logic [APB_ADDR_W-1:0] addr, int unsigned num_pd,
+                                                   int unsigned num_clk, int unsigned num_rst);
     logic [APB_ADDR_W-1:0] a;
-    logic [5:0]            pd_off;
-    logic [4:0]            pd_idx;
-    logic [5:0]            clk_idx;
-    logic [4:0]            rst_idx;
+    logic [           5:0] pd_off;
+    logic [           4:0] pd_idx;
+    logic [           5:0] clk_idx;
+    logic [           4:0] rst_idx;
     a       = {addr[APB_ADDR_W-1:2], 2'b00};
     pd_off  = a[5:0];
     pd_idx  = a[10:6];
@@ -181,28 +179,24 @@ package arp_reg_pkg;
         REG_ID[7:0], REG_CONFIG0[7:0], REG_CONFIG1[7:0], REG_IRQ_STATUS[7:0],
         REG_WAKE_IN[7:0], REG_INRUSH_STATUS[7:0], REG_DEP_STATUS[7:0], REG_RST_REASON[7:0],
         REG_RST_STATUS[7:0]:
-          return RC_RO;
-        REG_IRQ_RAW[7:0], REG_PD_DONE[7:0], REG_PD_DENY[7:0], REG_PD_FAULT[7:0],
-        REG_PD_WAKE[7:0]:
-          return RC_W1C;
+        return RC_RO;
+        REG_IRQ_RAW[7:0], REG_PD_DONE[7:0], REG_PD_DENY[7:0], REG_PD_FAULT[7:0], REG_PD_WAKE[7:0]:
+        return RC_W1C;
         REG_IRQ_EN[7:0], REG_INRUSH_BUDGET[7:0], REG_INRUSH_AGE[7:0], REG_ACK_TIMEOUT[7:0],
         REG_DLY_PRESCALE[7:0]:
-          return RC_RW;
-        REG_SYS_RST[7:0]:
-          return RC_CMD;
-        default:
-          return RC_UNMAPPED;
+        return RC_RW;
+        REG_SYS_RST[7:0]: return RC_CMD;
+        default: return RC_UNMAPPED;
       endcase
     end else if (a[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]) begin
       // 0x0800 .. 0x0FFF: per-domain block
       if (32'(pd_idx) >= num_pd) return RC_UNMAPPED;
       unique case (pd_off)
-        PD_REQ, PD_FAULT_CLR:                          return RC_CMD;
-        PD_CTRL, PD_SLOT, PD_WAKE_MASK, PD_WEIGHT,
-        PD_DLY0, PD_DLY1, PD_DLY2, PD_DLY3:            return RC_RW;
-        PD_STATUS:                                     return RC_RO;
-        PD_DEP:                                        return RC_CHECKED;
-        default:                                       return RC_UNMAPPED;
+        PD_REQ, PD_FAULT_CLR: return RC_CMD;
+        PD_CTRL, PD_SLOT, PD_WAKE_MASK, PD_WEIGHT, PD_DLY0, PD_DLY1, PD_DLY2, PD_DLY3: return RC_RW;
+        PD_STATUS: return RC_RO;
+        PD_DEP: return RC_CHECKED;
+        default: return RC_UNMAPPED;
       endcase
     end else if (a[APB_ADDR_W-1:9] == CLK_BASE[APB_ADDR_W-1:9]) begin
       if (32'(clk_idx) >= num_clk) return RC_UNMAPPED;

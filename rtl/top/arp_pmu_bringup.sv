@@ -1,111 +1,112 @@
 // Arroyo-PMU, Bring-up configuration.
-// Function : parameter-only wrapper of arp_pmu_top: three domains of two device slots, eight clocks, two PLLs, one DVFS domain of four points, two sensors, four reset domains.
+// Function : parameter-only wrapper of arp_pmu_top: three domains of two device slots, eight
+//            clocks, two PLLs, one DVFS domain of four points, two sensors, four reset domains.
 //            Static topology tables are built here by constant functions.
 // Latency  : as arp_pmu_top.
 // Handshake: as arp_pmu_top.
 module arp_pmu_bringup
   import arp_pkg::*;
 #(
-  parameter int unsigned NUM_PD      = 3,
-  parameter int unsigned NUM_SLOT    = 2,
-  parameter int unsigned NUM_CLK     = 8,
-  parameter int unsigned NUM_PLL     = 2,
-  parameter int unsigned NUM_DVFS    = 1,
-  parameter int unsigned NUM_OPP     = 4,
-  parameter int unsigned NUM_SENSOR  = 2,
-  parameter int unsigned NUM_RST     = 4,
-  parameter int unsigned NUM_LGC_SEG = 2,
-  parameter int unsigned NUM_RAM_SEG = 1,
-  parameter int unsigned QDEPTH      = 2,
-  parameter int unsigned NUM_BRIDGE  = 2,
-  parameter int unsigned NUM_WAKE    = 4
+    parameter int unsigned NUM_PD      = 3,
+    parameter int unsigned NUM_SLOT    = 2,
+    parameter int unsigned NUM_CLK     = 8,
+    parameter int unsigned NUM_PLL     = 2,
+    parameter int unsigned NUM_DVFS    = 1,
+    parameter int unsigned NUM_OPP     = 4,
+    parameter int unsigned NUM_SENSOR  = 2,
+    parameter int unsigned NUM_RST     = 4,
+    parameter int unsigned NUM_LGC_SEG = 2,
+    parameter int unsigned NUM_RAM_SEG = 1,
+    parameter int unsigned QDEPTH      = 2,
+    parameter int unsigned NUM_BRIDGE  = 2,
+    parameter int unsigned NUM_WAKE    = 4
 ) (
-  // Always-on clock and power-on reset
-  input  logic                                       aon_clk_i,
-  input  logic                                       por_ni,
-  // Clock sources of the output clocks
-  input  logic                                       ref_clk_i,
-  input  logic [NUM_PLL-1:0]                         pll_clk_i,
-  // DFT: clock gates transparent in test
-  input  logic                                       dft_test_en_i,
+    // Always-on clock and power-on reset
+    input logic               aon_clk_i,
+    input logic               por_ni,
+    // Clock sources of the output clocks
+    input logic               ref_clk_i,
+    input logic [NUM_PLL-1:0] pll_clk_i,
+    // DFT: clock gates transparent in test
+    input logic               dft_test_en_i,
 
-  // APB4 register port (apb_clk_i)
-  input  logic                                       apb_clk_i,
-  input  logic                                       presetn_i,
-  input  logic                                       psel_i,
-  input  logic                                       penable_i,
-  input  logic                                       pwrite_i,
-  input  logic [APB_ADDR_W-1:0]                      paddr_i,
-  input  logic [DATA_W-1:0]                          pwdata_i,
-  input  logic [3:0]                                 pstrb_i,
-  input  logic [2:0]                                 pprot_i,
-  output logic                                       pready_o,
-  output logic [DATA_W-1:0]                          prdata_o,
-  output logic                                       pslverr_o,
+    // APB4 register port (apb_clk_i)
+    input  logic                  apb_clk_i,
+    input  logic                  presetn_i,
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [    DATA_W-1:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic                  pready_o,
+    output logic [    DATA_W-1:0] prdata_o,
+    output logic                  pslverr_o,
 
-  // Interrupt (level, aon_clk_i) and wake inputs (asynchronous)
-  output logic                                       irq_o,
-  input  logic [NUM_WAKE-1:0]                        wake_i,
+    // Interrupt (level, aon_clk_i) and wake inputs (asynchronous)
+    output logic                irq_o,
+    input  logic [NUM_WAKE-1:0] wake_i,
 
-  // Device slots: P-Channel signals (asynchronous inputs)
-  output logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_preq_o,
-  output logic [NUM_PD-1:0][NUM_SLOT-1:0][PSTATE_W-1:0]  dev_pstate_o,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_paccept_i,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_pdeny_i,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0][PACTIVE_W-1:0] dev_pactive_i,
-  // Device slots: Q-Channel signals (asynchronous inputs)
-  output logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qreqn_o,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qacceptn_i,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qdeny_i,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qactive_i,
+    // Device slots: P-Channel signals (asynchronous inputs)
+    output logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_preq_o,
+    output logic [NUM_PD-1:0][NUM_SLOT-1:0][ PSTATE_W-1:0] dev_pstate_o,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_paccept_i,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_pdeny_i,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0][PACTIVE_W-1:0] dev_pactive_i,
+    // Device slots: Q-Channel signals (asynchronous inputs)
+    output logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qreqn_o,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qacceptn_i,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qdeny_i,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qactive_i,
 
-  // Bridges: device-side Q-Channel of each combiner (asynchronous inputs)
-  output logic [NUM_BRIDGE-1:0]                      brg_qreqn_o,
-  input  logic [NUM_BRIDGE-1:0]                      brg_qacceptn_i,
-  input  logic [NUM_BRIDGE-1:0]                      brg_qdeny_i,
-  input  logic [NUM_BRIDGE-1:0]                      brg_qactive_i,
+    // Bridges: device-side Q-Channel of each combiner (asynchronous inputs)
+    output logic [NUM_BRIDGE-1:0] brg_qreqn_o,
+    input  logic [NUM_BRIDGE-1:0] brg_qacceptn_i,
+    input  logic [NUM_BRIDGE-1:0] brg_qdeny_i,
+    input  logic [NUM_BRIDGE-1:0] brg_qactive_i,
 
-  // Power switches and retention, per domain (acknowledges asynchronous)
-  output logic [NUM_PD-1:0]                          lgcpwrn_o,
-  output logic [NUM_PD-1:0]                          lgcretn_o,
-  output logic [NUM_PD-1:0]                          rampwrn_o,
-  output logic [NUM_PD-1:0]                          ramretn_o,
-  output logic [NUM_PD-1:0][NUM_LGC_SEG-1:0]         lgc_seg_en_o,
-  input  logic [NUM_PD-1:0][NUM_LGC_SEG-1:0]         lgc_seg_ack_i,
-  output logic [NUM_PD-1:0][NUM_RAM_SEG-1:0]         ram_seg_en_o,
-  input  logic [NUM_PD-1:0][NUM_RAM_SEG-1:0]         ram_seg_ack_i,
-  output logic [NUM_PD-1:0]                          iso_en_o,
-  output logic [NUM_PD-1:0]                          ret_save_o,
-  output logic [NUM_PD-1:0]                          ret_restore_o,
+    // Power switches and retention, per domain (acknowledges asynchronous)
+    output logic [NUM_PD-1:0]                  lgcpwrn_o,
+    output logic [NUM_PD-1:0]                  lgcretn_o,
+    output logic [NUM_PD-1:0]                  rampwrn_o,
+    output logic [NUM_PD-1:0]                  ramretn_o,
+    output logic [NUM_PD-1:0][NUM_LGC_SEG-1:0] lgc_seg_en_o,
+    input  logic [NUM_PD-1:0][NUM_LGC_SEG-1:0] lgc_seg_ack_i,
+    output logic [NUM_PD-1:0][NUM_RAM_SEG-1:0] ram_seg_en_o,
+    input  logic [NUM_PD-1:0][NUM_RAM_SEG-1:0] ram_seg_ack_i,
+    output logic [NUM_PD-1:0]                  iso_en_o,
+    output logic [NUM_PD-1:0]                  ret_save_o,
+    output logic [NUM_PD-1:0]                  ret_restore_o,
 
-  // Gated clocks and their Q-Channels (clock devices' inputs asynchronous)
-  output logic [NUM_CLK-1:0]                         gclk_o,
-  output logic [NUM_CLK-1:0]                         clk_qreqn_o,
-  input  logic [NUM_CLK-1:0]                         clk_qacceptn_i,
-  input  logic [NUM_CLK-1:0]                         clk_qdeny_i,
-  input  logic [NUM_CLK-1:0]                         clk_qactive_i,
+    // Gated clocks and their Q-Channels (clock devices' inputs asynchronous)
+    output logic [NUM_CLK-1:0] gclk_o,
+    output logic [NUM_CLK-1:0] clk_qreqn_o,
+    input  logic [NUM_CLK-1:0] clk_qacceptn_i,
+    input  logic [NUM_CLK-1:0] clk_qdeny_i,
+    input  logic [NUM_CLK-1:0] clk_qactive_i,
 
-  // Resets: pins in (asynchronous, active low) and reset domain outputs (active low, released
-  // synchronously to each reset domain's target clock)
-  input  logic                                       warm_rst_ni,
-  input  logic                                       wdog_rst_ni,
-  output logic [NUM_RST-1:0]                         rst_no,
+    // Resets: pins in (asynchronous, active low) and reset domain outputs (active low, released
+    // synchronously to each reset domain's target clock)
+    input  logic               warm_rst_ni,
+    input  logic               wdog_rst_ni,
+    output logic [NUM_RST-1:0] rst_no,
 
-  // PLLs (lock asynchronous)
-  output logic [NUM_PLL-1:0]                         pll_en_o,
-  output logic [NUM_PLL-1:0][PLL_CFG_W-1:0]          pll_cfg_o,
-  input  logic [NUM_PLL-1:0]                         pll_lock_i,
+    // PLLs (lock asynchronous)
+    output logic [NUM_PLL-1:0]                pll_en_o,
+    output logic [NUM_PLL-1:0][PLL_CFG_W-1:0] pll_cfg_o,
+    input  logic [NUM_PLL-1:0]                pll_lock_i,
 
-  // Voltage regulator, one channel per DVFS domain (acknowledge asynchronous)
-  output logic [NUM_DVFS-1:0]                        vreg_req_o,
-  output logic [NUM_DVFS-1:0][VCODE_W-1:0]           vreg_code_o,
-  input  logic [NUM_DVFS-1:0]                        vreg_ack_i,
+    // Voltage regulator, one channel per DVFS domain (acknowledge asynchronous)
+    output logic [NUM_DVFS-1:0]              vreg_req_o,
+    output logic [NUM_DVFS-1:0][VCODE_W-1:0] vreg_code_o,
+    input  logic [NUM_DVFS-1:0]              vreg_ack_i,
 
-  // Thermal sensors (acknowledge asynchronous, data stable while acknowledge high)
-  output logic [NUM_SENSOR-1:0]                      ts_req_o,
-  input  logic [NUM_SENSOR-1:0]                      ts_ack_i,
-  input  logic [NUM_SENSOR-1:0][TEMP_W-1:0]          ts_data_i,
-  output logic                                       thermtrip_o
+    // Thermal sensors (acknowledge asynchronous, data stable while acknowledge high)
+    output logic [NUM_SENSOR-1:0]             ts_req_o,
+    input  logic [NUM_SENSOR-1:0]             ts_ack_i,
+    input  logic [NUM_SENSOR-1:0][TEMP_W-1:0] ts_data_i,
+    output logic                              thermtrip_o
 );
 
   // Clock c belongs to power domain c mod NUM_PD, so clock d is the first clock of domain d.
@@ -148,8 +149,8 @@ module arp_pmu_bringup
   function automatic logic [MAX_BRIDGE-1:0][MAX_PD-1:0] f_bridge_pd();
     logic [MAX_BRIDGE-1:0][MAX_PD-1:0] t = '0;
     for (int unsigned b = 0; b < NUM_BRIDGE; b++) begin
-      t[b][b]     = 1'b1;
-      t[b][b + 1] = 1'b1;
+      t[b][b]   = 1'b1;
+      t[b][b+1] = 1'b1;
     end
     return t;
   endfunction
@@ -164,97 +165,97 @@ module arp_pmu_bringup
     return t;
   endfunction
 
-  localparam logic [MAX_CLK-1:0][PD_IDX_W-1:0]     CLK_PD        = f_clk_pd();
-  localparam logic [MAX_CLK-1:0][DVFS_IDX_W-1:0]   CLK_DVFS      = f_clk_dvfs();
-  localparam logic [MAX_DVFS-1:0][PLL_IDX_W-1:0]   DVFS_PLL      = f_dvfs_pll();
-  localparam logic [MAX_RST-1:0][PD_IDX_W-1:0]     RST_PD        = f_rst_pd();
-  localparam logic [MAX_RST-1:0][CLK_IDX_W-1:0]    RST_CLK       = f_rst_clk();
-  localparam logic [MAX_BRIDGE-1:0][MAX_PD-1:0]    BRIDGE_PD     = f_bridge_pd();
+  localparam logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = f_clk_pd();
+  localparam logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = f_clk_dvfs();
+  localparam logic [MAX_DVFS-1:0][PLL_IDX_W-1:0] DVFS_PLL = f_dvfs_pll();
+  localparam logic [MAX_RST-1:0][PD_IDX_W-1:0] RST_PD = f_rst_pd();
+  localparam logic [MAX_RST-1:0][CLK_IDX_W-1:0] RST_CLK = f_rst_clk();
+  localparam logic [MAX_BRIDGE-1:0][MAX_PD-1:0] BRIDGE_PD = f_bridge_pd();
   localparam logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = f_slot_type();
 
   arp_pmu_top #(
-    .NUM_PD        (NUM_PD),
-    .NUM_SLOT      (NUM_SLOT),
-    .NUM_CLK       (NUM_CLK),
-    .NUM_PLL       (NUM_PLL),
-    .NUM_DVFS      (NUM_DVFS),
-    .NUM_OPP       (NUM_OPP),
-    .NUM_SENSOR    (NUM_SENSOR),
-    .NUM_RST       (NUM_RST),
-    .NUM_LGC_SEG   (NUM_LGC_SEG),
-    .NUM_RAM_SEG   (NUM_RAM_SEG),
-    .QDEPTH        (QDEPTH),
-    .NUM_BRIDGE    (NUM_BRIDGE),
-    .NUM_WAKE      (NUM_WAKE),
-    .CLK_PD        (CLK_PD),
-    .CLK_DVFS      (CLK_DVFS),
-    .DVFS_PLL      (DVFS_PLL),
-    .RST_PD        (RST_PD),
-    .RST_CLK       (RST_CLK),
-    .BRIDGE_PD     (BRIDGE_PD),
-    .SLOT_TYPE_RST (SLOT_TYPE_RST)
+      .NUM_PD       (NUM_PD),
+      .NUM_SLOT     (NUM_SLOT),
+      .NUM_CLK      (NUM_CLK),
+      .NUM_PLL      (NUM_PLL),
+      .NUM_DVFS     (NUM_DVFS),
+      .NUM_OPP      (NUM_OPP),
+      .NUM_SENSOR   (NUM_SENSOR),
+      .NUM_RST      (NUM_RST),
+      .NUM_LGC_SEG  (NUM_LGC_SEG),
+      .NUM_RAM_SEG  (NUM_RAM_SEG),
+      .QDEPTH       (QDEPTH),
+      .NUM_BRIDGE   (NUM_BRIDGE),
+      .NUM_WAKE     (NUM_WAKE),
+      .CLK_PD       (CLK_PD),
+      .CLK_DVFS     (CLK_DVFS),
+      .DVFS_PLL     (DVFS_PLL),
+      .RST_PD       (RST_PD),
+      .RST_CLK      (RST_CLK),
+      .BRIDGE_PD    (BRIDGE_PD),
+      .SLOT_TYPE_RST(SLOT_TYPE_RST)
   ) u_top (
-    .aon_clk_i       (aon_clk_i),
-    .por_ni          (por_ni),
-    .ref_clk_i       (ref_clk_i),
-    .pll_clk_i       (pll_clk_i),
-    .dft_test_en_i   (dft_test_en_i),
-    .apb_clk_i       (apb_clk_i),
-    .presetn_i       (presetn_i),
-    .psel_i          (psel_i),
-    .penable_i       (penable_i),
-    .pwrite_i        (pwrite_i),
-    .paddr_i         (paddr_i),
-    .pwdata_i        (pwdata_i),
-    .pstrb_i         (pstrb_i),
-    .pprot_i         (pprot_i),
-    .pready_o        (pready_o),
-    .prdata_o        (prdata_o),
-    .pslverr_o       (pslverr_o),
-    .irq_o           (irq_o),
-    .wake_i          (wake_i),
-    .dev_preq_o      (dev_preq_o),
-    .dev_pstate_o    (dev_pstate_o),
-    .dev_paccept_i   (dev_paccept_i),
-    .dev_pdeny_i     (dev_pdeny_i),
-    .dev_pactive_i   (dev_pactive_i),
-    .dev_qreqn_o     (dev_qreqn_o),
-    .dev_qacceptn_i  (dev_qacceptn_i),
-    .dev_qdeny_i     (dev_qdeny_i),
-    .dev_qactive_i   (dev_qactive_i),
-    .brg_qreqn_o     (brg_qreqn_o),
-    .brg_qacceptn_i  (brg_qacceptn_i),
-    .brg_qdeny_i     (brg_qdeny_i),
-    .brg_qactive_i   (brg_qactive_i),
-    .lgcpwrn_o       (lgcpwrn_o),
-    .lgcretn_o       (lgcretn_o),
-    .rampwrn_o       (rampwrn_o),
-    .ramretn_o       (ramretn_o),
-    .lgc_seg_en_o    (lgc_seg_en_o),
-    .lgc_seg_ack_i   (lgc_seg_ack_i),
-    .ram_seg_en_o    (ram_seg_en_o),
-    .ram_seg_ack_i   (ram_seg_ack_i),
-    .iso_en_o        (iso_en_o),
-    .ret_save_o      (ret_save_o),
-    .ret_restore_o   (ret_restore_o),
-    .gclk_o          (gclk_o),
-    .clk_qreqn_o     (clk_qreqn_o),
-    .clk_qacceptn_i  (clk_qacceptn_i),
-    .clk_qdeny_i     (clk_qdeny_i),
-    .clk_qactive_i   (clk_qactive_i),
-    .warm_rst_ni     (warm_rst_ni),
-    .wdog_rst_ni     (wdog_rst_ni),
-    .rst_no          (rst_no),
-    .pll_en_o        (pll_en_o),
-    .pll_cfg_o       (pll_cfg_o),
-    .pll_lock_i      (pll_lock_i),
-    .vreg_req_o      (vreg_req_o),
-    .vreg_code_o     (vreg_code_o),
-    .vreg_ack_i      (vreg_ack_i),
-    .ts_req_o        (ts_req_o),
-    .ts_ack_i        (ts_ack_i),
-    .ts_data_i       (ts_data_i),
-    .thermtrip_o     (thermtrip_o)
+      .aon_clk_i     (aon_clk_i),
+      .por_ni        (por_ni),
+      .ref_clk_i     (ref_clk_i),
+      .pll_clk_i     (pll_clk_i),
+      .dft_test_en_i (dft_test_en_i),
+      .apb_clk_i     (apb_clk_i),
+      .presetn_i     (presetn_i),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .pready_o      (pready_o),
+      .prdata_o      (prdata_o),
+      .pslverr_o     (pslverr_o),
+      .irq_o         (irq_o),
+      .wake_i        (wake_i),
+      .dev_preq_o    (dev_preq_o),
+      .dev_pstate_o  (dev_pstate_o),
+      .dev_paccept_i (dev_paccept_i),
+      .dev_pdeny_i   (dev_pdeny_i),
+      .dev_pactive_i (dev_pactive_i),
+      .dev_qreqn_o   (dev_qreqn_o),
+      .dev_qacceptn_i(dev_qacceptn_i),
+      .dev_qdeny_i   (dev_qdeny_i),
+      .dev_qactive_i (dev_qactive_i),
+      .brg_qreqn_o   (brg_qreqn_o),
+      .brg_qacceptn_i(brg_qacceptn_i),
+      .brg_qdeny_i   (brg_qdeny_i),
+      .brg_qactive_i (brg_qactive_i),
+      .lgcpwrn_o     (lgcpwrn_o),
+      .lgcretn_o     (lgcretn_o),
+      .rampwrn_o     (rampwrn_o),
+      .ramretn_o     (ramretn_o),
+      .lgc_seg_en_o  (lgc_seg_en_o),
+      .lgc_seg_ack_i (lgc_seg_ack_i),
+      .ram_seg_en_o  (ram_seg_en_o),
+      .ram_seg_ack_i (ram_seg_ack_i),
+      .iso_en_o      (iso_en_o),
+      .ret_save_o    (ret_save_o),
+      .ret_restore_o (ret_restore_o),
+      .gclk_o        (gclk_o),
+      .clk_qreqn_o   (clk_qreqn_o),
+      .clk_qacceptn_i(clk_qacceptn_i),
+      .clk_qdeny_i   (clk_qdeny_i),
+      .clk_qactive_i (clk_qactive_i),
+      .warm_rst_ni   (warm_rst_ni),
+      .wdog_rst_ni   (wdog_rst_ni),
+      .rst_no        (rst_no),
+      .pll_en_o      (pll_en_o),
+      .pll_cfg_o     (pll_cfg_o),
+      .pll_lock_i    (pll_lock_i),
+      .vreg_req_o    (vreg_req_o),
+      .vreg_code_o   (vreg_code_o),
+      .vreg_ack_i    (vreg_ack_i),
+      .ts_req_o      (ts_req_o),
+      .ts_ack_i      (ts_ack_i),
+      .ts_data_i     (ts_data_i),
+      .thermtrip_o   (thermtrip_o)
   );
 
 endmodule

@@ -12,114 +12,114 @@
 module arp_pmu_top
   import arp_pkg::*;
 #(
-  parameter int unsigned NUM_PD      = 3,
-  parameter int unsigned NUM_SLOT    = 2,
-  parameter int unsigned NUM_CLK     = 8,
-  parameter int unsigned NUM_PLL     = 2,
-  parameter int unsigned NUM_DVFS    = 1,
-  parameter int unsigned NUM_OPP     = 4,
-  parameter int unsigned NUM_SENSOR  = 2,
-  parameter int unsigned NUM_RST     = 4,
-  parameter int unsigned NUM_LGC_SEG = 2,
-  parameter int unsigned NUM_RAM_SEG = 1,
-  parameter int unsigned QDEPTH      = 2,
-  parameter int unsigned NUM_BRIDGE  = 2,
-  parameter int unsigned NUM_WAKE    = 4,
-  // Static topology (entries past the configured count are ignored)
-  parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0]    CLK_PD    = '0,  // power domain of a clock
-  parameter logic [MAX_CLK-1:0][DVFS_IDX_W-1:0]  CLK_DVFS  = '1,  // DVFS domain or DVFS_NONE
-  parameter logic [MAX_DVFS-1:0][PLL_IDX_W-1:0]  DVFS_PLL  = '0,  // PLL of a DVFS domain
-  parameter logic [MAX_RST-1:0][PD_IDX_W-1:0]    RST_PD    = '0,  // power domain of a reset
-  parameter logic [MAX_RST-1:0][CLK_IDX_W-1:0]   RST_CLK   = '0,  // target clock of a reset
-  parameter logic [MAX_BRIDGE-1:0][MAX_PD-1:0]   BRIDGE_PD = '0,  // domains joined by a bridge
-  parameter logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = '0  // arp_slot_e reset value
+    parameter int unsigned NUM_PD = 3,
+    parameter int unsigned NUM_SLOT = 2,
+    parameter int unsigned NUM_CLK = 8,
+    parameter int unsigned NUM_PLL = 2,
+    parameter int unsigned NUM_DVFS = 1,
+    parameter int unsigned NUM_OPP = 4,
+    parameter int unsigned NUM_SENSOR = 2,
+    parameter int unsigned NUM_RST = 4,
+    parameter int unsigned NUM_LGC_SEG = 2,
+    parameter int unsigned NUM_RAM_SEG = 1,
+    parameter int unsigned QDEPTH = 2,
+    parameter int unsigned NUM_BRIDGE = 2,
+    parameter int unsigned NUM_WAKE = 4,
+    // Static topology (entries past the configured count are ignored)
+    parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
+    parameter logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = '1,  // DVFS domain or DVFS_NONE
+    parameter logic [MAX_DVFS-1:0][PLL_IDX_W-1:0] DVFS_PLL = '0,  // PLL of a DVFS domain
+    parameter logic [MAX_RST-1:0][PD_IDX_W-1:0] RST_PD = '0,  // power domain of a reset
+    parameter logic [MAX_RST-1:0][CLK_IDX_W-1:0] RST_CLK = '0,  // target clock of a reset
+    parameter logic [MAX_BRIDGE-1:0][MAX_PD-1:0] BRIDGE_PD = '0,  // domains joined by a bridge
+    parameter logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = '0  // arp_slot_e reset value
 ) (
-  // Always-on clock and power-on reset
-  input  logic                                       aon_clk_i,
-  input  logic                                       por_ni,
-  // Clock sources of the output clocks
-  input  logic                                       ref_clk_i,
-  input  logic [NUM_PLL-1:0]                         pll_clk_i,
-  // DFT: clock gates transparent in test
-  input  logic                                       dft_test_en_i,
+    // Always-on clock and power-on reset
+    input logic               aon_clk_i,
+    input logic               por_ni,
+    // Clock sources of the output clocks
+    input logic               ref_clk_i,
+    input logic [NUM_PLL-1:0] pll_clk_i,
+    // DFT: clock gates transparent in test
+    input logic               dft_test_en_i,
 
-  // APB4 register port (apb_clk_i)
-  input  logic                                       apb_clk_i,
-  input  logic                                       presetn_i,
-  input  logic                                       psel_i,
-  input  logic                                       penable_i,
-  input  logic                                       pwrite_i,
-  input  logic [APB_ADDR_W-1:0]                      paddr_i,
-  input  logic [DATA_W-1:0]                          pwdata_i,
-  input  logic [3:0]                                 pstrb_i,
-  input  logic [2:0]                                 pprot_i,
-  output logic                                       pready_o,
-  output logic [DATA_W-1:0]                          prdata_o,
-  output logic                                       pslverr_o,
+    // APB4 register port (apb_clk_i)
+    input  logic                  apb_clk_i,
+    input  logic                  presetn_i,
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [    DATA_W-1:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic                  pready_o,
+    output logic [    DATA_W-1:0] prdata_o,
+    output logic                  pslverr_o,
 
-  // Interrupt (level, aon_clk_i) and wake inputs (asynchronous)
-  output logic                                       irq_o,
-  input  logic [NUM_WAKE-1:0]                        wake_i,
+    // Interrupt (level, aon_clk_i) and wake inputs (asynchronous)
+    output logic                irq_o,
+    input  logic [NUM_WAKE-1:0] wake_i,
 
-  // Device slots: P-Channel signals (asynchronous inputs)
-  output logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_preq_o,
-  output logic [NUM_PD-1:0][NUM_SLOT-1:0][PSTATE_W-1:0]  dev_pstate_o,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_paccept_i,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_pdeny_i,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0][PACTIVE_W-1:0] dev_pactive_i,
-  // Device slots: Q-Channel signals (asynchronous inputs)
-  output logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qreqn_o,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qacceptn_i,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qdeny_i,
-  input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qactive_i,
+    // Device slots: P-Channel signals (asynchronous inputs)
+    output logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_preq_o,
+    output logic [NUM_PD-1:0][NUM_SLOT-1:0][ PSTATE_W-1:0] dev_pstate_o,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_paccept_i,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_pdeny_i,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0][PACTIVE_W-1:0] dev_pactive_i,
+    // Device slots: Q-Channel signals (asynchronous inputs)
+    output logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qreqn_o,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qacceptn_i,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qdeny_i,
+    input  logic [NUM_PD-1:0][NUM_SLOT-1:0]                dev_qactive_i,
 
-  // Bridges: device-side Q-Channel of each combiner (asynchronous inputs)
-  output logic [NUM_BRIDGE-1:0]                      brg_qreqn_o,
-  input  logic [NUM_BRIDGE-1:0]                      brg_qacceptn_i,
-  input  logic [NUM_BRIDGE-1:0]                      brg_qdeny_i,
-  input  logic [NUM_BRIDGE-1:0]                      brg_qactive_i,
+    // Bridges: device-side Q-Channel of each combiner (asynchronous inputs)
+    output logic [NUM_BRIDGE-1:0] brg_qreqn_o,
+    input  logic [NUM_BRIDGE-1:0] brg_qacceptn_i,
+    input  logic [NUM_BRIDGE-1:0] brg_qdeny_i,
+    input  logic [NUM_BRIDGE-1:0] brg_qactive_i,
 
-  // Power switches and retention, per domain (acknowledges asynchronous)
-  output logic [NUM_PD-1:0]                          lgcpwrn_o,
-  output logic [NUM_PD-1:0]                          lgcretn_o,
-  output logic [NUM_PD-1:0]                          rampwrn_o,
-  output logic [NUM_PD-1:0]                          ramretn_o,
-  output logic [NUM_PD-1:0][NUM_LGC_SEG-1:0]         lgc_seg_en_o,
-  input  logic [NUM_PD-1:0][NUM_LGC_SEG-1:0]         lgc_seg_ack_i,
-  output logic [NUM_PD-1:0][NUM_RAM_SEG-1:0]         ram_seg_en_o,
-  input  logic [NUM_PD-1:0][NUM_RAM_SEG-1:0]         ram_seg_ack_i,
-  output logic [NUM_PD-1:0]                          iso_en_o,
-  output logic [NUM_PD-1:0]                          ret_save_o,
-  output logic [NUM_PD-1:0]                          ret_restore_o,
+    // Power switches and retention, per domain (acknowledges asynchronous)
+    output logic [NUM_PD-1:0]                  lgcpwrn_o,
+    output logic [NUM_PD-1:0]                  lgcretn_o,
+    output logic [NUM_PD-1:0]                  rampwrn_o,
+    output logic [NUM_PD-1:0]                  ramretn_o,
+    output logic [NUM_PD-1:0][NUM_LGC_SEG-1:0] lgc_seg_en_o,
+    input  logic [NUM_PD-1:0][NUM_LGC_SEG-1:0] lgc_seg_ack_i,
+    output logic [NUM_PD-1:0][NUM_RAM_SEG-1:0] ram_seg_en_o,
+    input  logic [NUM_PD-1:0][NUM_RAM_SEG-1:0] ram_seg_ack_i,
+    output logic [NUM_PD-1:0]                  iso_en_o,
+    output logic [NUM_PD-1:0]                  ret_save_o,
+    output logic [NUM_PD-1:0]                  ret_restore_o,
 
-  // Gated clocks and their Q-Channels (clock devices' inputs asynchronous)
-  output logic [NUM_CLK-1:0]                         gclk_o,
-  output logic [NUM_CLK-1:0]                         clk_qreqn_o,
-  input  logic [NUM_CLK-1:0]                         clk_qacceptn_i,
-  input  logic [NUM_CLK-1:0]                         clk_qdeny_i,
-  input  logic [NUM_CLK-1:0]                         clk_qactive_i,
+    // Gated clocks and their Q-Channels (clock devices' inputs asynchronous)
+    output logic [NUM_CLK-1:0] gclk_o,
+    output logic [NUM_CLK-1:0] clk_qreqn_o,
+    input  logic [NUM_CLK-1:0] clk_qacceptn_i,
+    input  logic [NUM_CLK-1:0] clk_qdeny_i,
+    input  logic [NUM_CLK-1:0] clk_qactive_i,
 
-  // Resets: pins in (asynchronous, active low) and reset domain outputs (active low, released
-  // synchronously to each reset domain's target clock)
-  input  logic                                       warm_rst_ni,
-  input  logic                                       wdog_rst_ni,
-  output logic [NUM_RST-1:0]                         rst_no,
+    // Resets: pins in (asynchronous, active low) and reset domain outputs (active low, released
+    // synchronously to each reset domain's target clock)
+    input  logic               warm_rst_ni,
+    input  logic               wdog_rst_ni,
+    output logic [NUM_RST-1:0] rst_no,
 
-  // PLLs (lock asynchronous)
-  output logic [NUM_PLL-1:0]                         pll_en_o,
-  output logic [NUM_PLL-1:0][PLL_CFG_W-1:0]          pll_cfg_o,
-  input  logic [NUM_PLL-1:0]                         pll_lock_i,
+    // PLLs (lock asynchronous)
+    output logic [NUM_PLL-1:0]                pll_en_o,
+    output logic [NUM_PLL-1:0][PLL_CFG_W-1:0] pll_cfg_o,
+    input  logic [NUM_PLL-1:0]                pll_lock_i,
 
-  // Voltage regulator, one channel per DVFS domain (acknowledge asynchronous)
-  output logic [NUM_DVFS-1:0]                        vreg_req_o,
-  output logic [NUM_DVFS-1:0][VCODE_W-1:0]           vreg_code_o,
-  input  logic [NUM_DVFS-1:0]                        vreg_ack_i,
+    // Voltage regulator, one channel per DVFS domain (acknowledge asynchronous)
+    output logic [NUM_DVFS-1:0]              vreg_req_o,
+    output logic [NUM_DVFS-1:0][VCODE_W-1:0] vreg_code_o,
+    input  logic [NUM_DVFS-1:0]              vreg_ack_i,
 
-  // Thermal sensors (acknowledge asynchronous, data stable while acknowledge high)
-  output logic [NUM_SENSOR-1:0]                      ts_req_o,
-  input  logic [NUM_SENSOR-1:0]                      ts_ack_i,
-  input  logic [NUM_SENSOR-1:0][TEMP_W-1:0]          ts_data_i,
-  output logic                                       thermtrip_o
+    // Thermal sensors (acknowledge asynchronous, data stable while acknowledge high)
+    output logic [NUM_SENSOR-1:0]             ts_req_o,
+    input  logic [NUM_SENSOR-1:0]             ts_ack_i,
+    input  logic [NUM_SENSOR-1:0][TEMP_W-1:0] ts_data_i,
+    output logic                              thermtrip_o
 );
 
   import arp_reg_pkg::*;
@@ -162,131 +162,131 @@ module arp_pmu_top
   // ----------------------------------------------------------------------------------------------
   // Resets of the block itself
   // ----------------------------------------------------------------------------------------------
-  logic aon_rst_n;      // por_ni, asynchronous assertion, release synchronized to aon_clk_i
-  logic apb_rst_n;      // presetn_i and por_ni, release synchronized to apb_clk_i
-  logic fifo_aon_rst_n; // presetn_i and por_ni, release synchronized to aon_clk_i (FIFO ends)
+  logic aon_rst_n;  // por_ni, asynchronous assertion, release synchronized to aon_clk_i
+  logic apb_rst_n;  // presetn_i and por_ni, release synchronized to apb_clk_i
+  logic fifo_aon_rst_n;  // presetn_i and por_ni, release synchronized to aon_clk_i (FIFO ends)
   logic apb_por_n;
 
   assign apb_por_n = presetn_i & por_ni;
 
   arp_rst_sync u_aon_rst_sync (
-    .clk_i      (aon_clk_i),
-    .arst_ni    (por_ni),
-    .test_en_i  (dft_test_en_i),
-    .rst_no     (aon_rst_n),
-    .ack_clk_i  (aon_clk_i),
-    .ack_rst_ni (por_ni),
-    .rel_ack_o  ()
+      .clk_i     (aon_clk_i),
+      .arst_ni   (por_ni),
+      .test_en_i (dft_test_en_i),
+      .rst_no    (aon_rst_n),
+      .ack_clk_i (aon_clk_i),
+      .ack_rst_ni(por_ni),
+      .rel_ack_o ()
   );
 
   arp_rst_sync u_apb_rst_sync (
-    .clk_i      (apb_clk_i),
-    .arst_ni    (apb_por_n),
-    .test_en_i  (dft_test_en_i),
-    .rst_no     (apb_rst_n),
-    .ack_clk_i  (apb_clk_i),
-    .ack_rst_ni (apb_por_n),
-    .rel_ack_o  ()
+      .clk_i     (apb_clk_i),
+      .arst_ni   (apb_por_n),
+      .test_en_i (dft_test_en_i),
+      .rst_no    (apb_rst_n),
+      .ack_clk_i (apb_clk_i),
+      .ack_rst_ni(apb_por_n),
+      .rel_ack_o ()
   );
 
   arp_rst_sync u_fifo_rst_sync (
-    .clk_i      (aon_clk_i),
-    .arst_ni    (apb_por_n),
-    .test_en_i  (dft_test_en_i),
-    .rst_no     (fifo_aon_rst_n),
-    .ack_clk_i  (aon_clk_i),
-    .ack_rst_ni (apb_por_n),
-    .rel_ack_o  ()
+      .clk_i     (aon_clk_i),
+      .arst_ni   (apb_por_n),
+      .test_en_i (dft_test_en_i),
+      .rst_no    (fifo_aon_rst_n),
+      .ack_clk_i (aon_clk_i),
+      .ack_rst_ni(apb_por_n),
+      .rel_ack_o ()
   );
 
   // ----------------------------------------------------------------------------------------------
   // Internal nets
   // ----------------------------------------------------------------------------------------------
   // Register port crossing
-  logic                             cmd_valid;
-  logic                             cmd_ready;
-  arp_reg_cmd_t                     cmd;
-  logic                             rsp_valid;
-  logic                             rsp_ready;
-  arp_reg_rsp_t                     rsp;
+  logic                                                   cmd_valid;
+  logic                                                   cmd_ready;
+  arp_reg_cmd_t                                           cmd;
+  logic                                                   rsp_valid;
+  logic                                                   rsp_ready;
+  arp_reg_rsp_t                                           rsp;
 
   // Register block outputs
-  arp_pol_push_t [NUM_PD-1:0]                pol_push;
-  logic          [NUM_PD-1:0]                pol_push_ready;
-  arp_pd_cfg_t   [NUM_PD-1:0]                pd_cfg;
-  logic          [NUM_PD-1:0][NUM_SLOT-1:0][1:0] slot_type;
-  logic          [NUM_PD-1:0]                pd_wake;
-  logic          [NUM_PD-1:0]                fault_clr;
-  arp_pd_sts_t   [NUM_PD-1:0]                pd_sts;
-  arp_pd_evt_t   [NUM_PD-1:0]                pd_evt;
-  logic          [BUDGET_W-1:0]              inrush_budget;
-  logic          [AGE_W-1:0]                 inrush_age;
-  logic          [BUDGET_W-1:0]              inrush_in_use;
-  logic                                      inrush_cfg_err;
-  logic          [TIMEOUT_W-1:0]             ack_timeout;
-  logic                                      dly_tick;
-  arp_clk_cfg_t  [NUM_CLK-1:0]               clk_cfg;
-  arp_clk_sts_t  [NUM_CLK-1:0]               clk_sts;
-  arp_rst_cfg_t  [NUM_RST-1:0]               rst_cfg;
-  logic          [NUM_RST-1:0]               rst_released;
-  arp_rst_cause_t                            rst_reason;
-  logic                                      sys_rst_req;
+  arp_pol_push_t    [    NUM_PD-1:0]                      pol_push;
+  logic             [    NUM_PD-1:0]                      pol_push_ready;
+  arp_pd_cfg_t      [    NUM_PD-1:0]                      pd_cfg;
+  logic             [    NUM_PD-1:0][  NUM_SLOT-1:0][1:0] slot_type;
+  logic             [    NUM_PD-1:0]                      pd_wake;
+  logic             [    NUM_PD-1:0]                      fault_clr;
+  arp_pd_sts_t      [    NUM_PD-1:0]                      pd_sts;
+  arp_pd_evt_t      [    NUM_PD-1:0]                      pd_evt;
+  logic             [  BUDGET_W-1:0]                      inrush_budget;
+  logic             [     AGE_W-1:0]                      inrush_age;
+  logic             [  BUDGET_W-1:0]                      inrush_in_use;
+  logic                                                   inrush_cfg_err;
+  logic             [ TIMEOUT_W-1:0]                      ack_timeout;
+  logic                                                   dly_tick;
+  arp_clk_cfg_t     [   NUM_CLK-1:0]                      clk_cfg;
+  arp_clk_sts_t     [   NUM_CLK-1:0]                      clk_sts;
+  arp_rst_cfg_t     [   NUM_RST-1:0]                      rst_cfg;
+  logic             [   NUM_RST-1:0]                      rst_released;
+  arp_rst_cause_t                                         rst_reason;
+  logic                                                   sys_rst_req;
 
   // Dependency matrix
-  arp_dep_wr_t                               dep_wr;
-  logic                                      dep_wr_ready;
-  arp_dep_rsp_t                              dep_rsp;
-  logic          [NUM_PD-1:0][NUM_PD-1:0]    dep_row;
-  logic                                      dep_busy;
-  logic          [NUM_PD-1:0]                need_on;
-  logic          [NUM_PD-1:0]                is_on;
-  logic          [NUM_PD-1:0]                raise;
-  logic          [NUM_PD-1:0]                parents_ready;
-  logic          [NUM_PD-1:0]                children_clear;
+  arp_dep_wr_t                                            dep_wr;
+  logic                                                   dep_wr_ready;
+  arp_dep_rsp_t                                           dep_rsp;
+  logic             [    NUM_PD-1:0][    NUM_PD-1:0]      dep_row;
+  logic                                                   dep_busy;
+  logic             [    NUM_PD-1:0]                      need_on;
+  logic             [    NUM_PD-1:0]                      is_on;
+  logic             [    NUM_PD-1:0]                      raise;
+  logic             [    NUM_PD-1:0]                      parents_ready;
+  logic             [    NUM_PD-1:0]                      children_clear;
 
   // Policy <-> device channels, sequencers
-  arp_devch_req_t [NUM_PD-1:0]               devch_req;
-  arp_devch_rsp_t [NUM_PD-1:0]               devch_rsp;
-  arp_mode_e      [NUM_PD-1:0]               dev_act;
-  arp_seq_req_t   [NUM_PD-1:0]               seq_req;
-  arp_seq_rsp_t   [NUM_PD-1:0]               seq_rsp;
+  arp_devch_req_t   [    NUM_PD-1:0]                      devch_req;
+  arp_devch_rsp_t   [    NUM_PD-1:0]                      devch_rsp;
+  arp_mode_e        [    NUM_PD-1:0]                      dev_act;
+  arp_seq_req_t     [    NUM_PD-1:0]                      seq_req;
+  arp_seq_rsp_t     [    NUM_PD-1:0]                      seq_rsp;
 
   // Bridge slots: [domain][bridge] on the device channel side, [bridge][domain] on the
   // combiner side
-  logic [NUM_PD-1:0][NUM_BRIDGE-1:0]         dch_brg_qreqn;
-  logic [NUM_PD-1:0][NUM_BRIDGE-1:0]         dch_brg_qacceptn;
-  logic [NUM_PD-1:0][NUM_BRIDGE-1:0]         dch_brg_qdeny;
-  logic [NUM_PD-1:0][NUM_BRIDGE-1:0]         dch_brg_qactive;
-  logic [NUM_BRIDGE-1:0][NUM_PD-1:0]         cmb_qreqn;
-  logic [NUM_BRIDGE-1:0][NUM_PD-1:0]         cmb_qacceptn;
-  logic [NUM_BRIDGE-1:0][NUM_PD-1:0]         cmb_qdeny;
-  logic [NUM_BRIDGE-1:0][NUM_PD-1:0]         cmb_qactive;
+  logic             [    NUM_PD-1:0][NUM_BRIDGE-1:0]      dch_brg_qreqn;
+  logic             [    NUM_PD-1:0][NUM_BRIDGE-1:0]      dch_brg_qacceptn;
+  logic             [    NUM_PD-1:0][NUM_BRIDGE-1:0]      dch_brg_qdeny;
+  logic             [    NUM_PD-1:0][NUM_BRIDGE-1:0]      dch_brg_qactive;
+  logic             [NUM_BRIDGE-1:0][    NUM_PD-1:0]      cmb_qreqn;
+  logic             [NUM_BRIDGE-1:0][    NUM_PD-1:0]      cmb_qacceptn;
+  logic             [NUM_BRIDGE-1:0][    NUM_PD-1:0]      cmb_qdeny;
+  logic             [NUM_BRIDGE-1:0][    NUM_PD-1:0]      cmb_qactive;
 
   // Sequencers <-> arbiter, clock and reset control
-  arp_arb_req_t     [NUM_PD-1:0]             arb_req;
-  logic             [NUM_PD-1:0]             arb_gnt;
-  logic [NUM_PD-1:0][WEIGHT_W-1:0]           lgc_weight;
-  logic [NUM_PD-1:0][WEIGHT_W-1:0]           ram_weight;
-  logic             [NUM_PD-1:0]             lat_crit;
-  arp_clk_dom_req_t [NUM_PD-1:0]             clk_dom_req;
-  arp_clk_dom_rsp_t [NUM_PD-1:0]             clk_dom_rsp;
-  logic             [NUM_PD-1:0]             pd_rst_req;
-  logic             [NUM_PD-1:0]             pd_rst_ack;
+  arp_arb_req_t     [    NUM_PD-1:0]                      arb_req;
+  logic             [    NUM_PD-1:0]                      arb_gnt;
+  logic             [    NUM_PD-1:0][  WEIGHT_W-1:0]      lgc_weight;
+  logic             [    NUM_PD-1:0][  WEIGHT_W-1:0]      ram_weight;
+  logic             [    NUM_PD-1:0]                      lat_crit;
+  arp_clk_dom_req_t [    NUM_PD-1:0]                      clk_dom_req;
+  arp_clk_dom_rsp_t [    NUM_PD-1:0]                      clk_dom_rsp;
+  logic             [    NUM_PD-1:0]                      pd_rst_req;
+  logic             [    NUM_PD-1:0]                      pd_rst_ack;
 
   // Clock controller <-> generators
-  arp_clkgen_ctl_t  [NUM_CLK-1:0]            gen_ctl;
-  arp_clkgen_sts_t  [NUM_CLK-1:0]            gen_sts;
-  logic             [NUM_CLK-1:0]            clk_free;
-  logic             [NUM_SRC-1:0]            src_clk;
-  logic             [NUM_RST-1:0]            rst_tgt_clk;
+  arp_clkgen_ctl_t  [   NUM_CLK-1:0]                      gen_ctl;
+  arp_clkgen_sts_t  [   NUM_CLK-1:0]                      gen_sts;
+  logic             [   NUM_CLK-1:0]                      clk_free;
+  logic             [   NUM_SRC-1:0]                      src_clk;
+  logic             [   NUM_RST-1:0]                      rst_tgt_clk;
 
   // Hooks of the PLL manager and DVFS controller into the clock controller
-  logic [NUM_DVFS-1:0]                       dvfs_div_req;
-  logic [NUM_DVFS-1:0][DIV_W-1:0]            dvfs_div_m1;
-  logic [NUM_DVFS-1:0]                       dvfs_div_ack;
-  logic [NUM_PLL-1:0]                        pll_fallback_req;
-  logic [NUM_PLL-1:0]                        pll_fallback_ack;
-  logic                                      thermal_trip;
+  logic             [  NUM_DVFS-1:0]                      dvfs_div_req;
+  logic             [  NUM_DVFS-1:0][     DIV_W-1:0]      dvfs_div_m1;
+  logic             [  NUM_DVFS-1:0]                      dvfs_div_ack;
+  logic             [   NUM_PLL-1:0]                      pll_fallback_req;
+  logic             [   NUM_PLL-1:0]                      pll_fallback_ack;
+  logic                                                   thermal_trip;
 
   assign src_clk = {pll_clk_i, ref_clk_i};
 
@@ -294,100 +294,100 @@ module arp_pmu_top
   // Register port and register/interrupt block
   // ----------------------------------------------------------------------------------------------
   arp_apb_if #(
-    .NUM_PD  (NUM_PD),
-    .NUM_CLK (NUM_CLK),
-    .NUM_RST (NUM_RST)
+      .NUM_PD (NUM_PD),
+      .NUM_CLK(NUM_CLK),
+      .NUM_RST(NUM_RST)
   ) u_apb_if (
-    .apb_clk_i      (apb_clk_i),
-    .apb_rst_ni     (apb_rst_n),
-    .psel_i         (psel_i),
-    .penable_i      (penable_i),
-    .pwrite_i       (pwrite_i),
-    .paddr_i        (paddr_i),
-    .pwdata_i       (pwdata_i),
-    .pstrb_i        (pstrb_i),
-    .pprot_i        (pprot_i),
-    .pready_o       (pready_o),
-    .prdata_o       (prdata_o),
-    .pslverr_o      (pslverr_o),
-    .aon_clk_i      (aon_clk_i),
-    .aon_rst_ni     (fifo_aon_rst_n),
-    .cmd_valid_o    (cmd_valid),
-    .cmd_ready_i    (cmd_ready),
-    .cmd_o          (cmd),
-    .rsp_valid_i    (rsp_valid),
-    .rsp_ready_o    (rsp_ready),
-    .rsp_i          (rsp)
+      .apb_clk_i  (apb_clk_i),
+      .apb_rst_ni (apb_rst_n),
+      .psel_i     (psel_i),
+      .penable_i  (penable_i),
+      .pwrite_i   (pwrite_i),
+      .paddr_i    (paddr_i),
+      .pwdata_i   (pwdata_i),
+      .pstrb_i    (pstrb_i),
+      .pprot_i    (pprot_i),
+      .pready_o   (pready_o),
+      .prdata_o   (prdata_o),
+      .pslverr_o  (pslverr_o),
+      .aon_clk_i  (aon_clk_i),
+      .aon_rst_ni (fifo_aon_rst_n),
+      .cmd_valid_o(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_o      (cmd),
+      .rsp_valid_i(rsp_valid),
+      .rsp_ready_o(rsp_ready),
+      .rsp_i      (rsp)
   );
 
   arp_regs #(
-    .NUM_PD      (NUM_PD),
-    .NUM_SLOT    (NUM_SLOT),
-    .NUM_CLK     (NUM_CLK),
-    .NUM_PLL     (NUM_PLL),
-    .NUM_DVFS    (NUM_DVFS),
-    .NUM_SENSOR  (NUM_SENSOR),
-    .NUM_RST     (NUM_RST),
-    .NUM_BRIDGE  (NUM_BRIDGE),
-    .NUM_WAKE    (NUM_WAKE),
-    .QDEPTH      (QDEPTH),
-    .SLOT_TYPE_RST (SLOT_TYPE_RST)
+      .NUM_PD       (NUM_PD),
+      .NUM_SLOT     (NUM_SLOT),
+      .NUM_CLK      (NUM_CLK),
+      .NUM_PLL      (NUM_PLL),
+      .NUM_DVFS     (NUM_DVFS),
+      .NUM_SENSOR   (NUM_SENSOR),
+      .NUM_RST      (NUM_RST),
+      .NUM_BRIDGE   (NUM_BRIDGE),
+      .NUM_WAKE     (NUM_WAKE),
+      .QDEPTH       (QDEPTH),
+      .SLOT_TYPE_RST(SLOT_TYPE_RST)
   ) u_regs (
-    .aon_clk_i        (aon_clk_i),
-    .aon_rst_ni       (aon_rst_n),
-    .cmd_valid_i      (cmd_valid),
-    .cmd_ready_o      (cmd_ready),
-    .cmd_i            (cmd),
-    .rsp_valid_o      (rsp_valid),
-    .rsp_ready_i      (rsp_ready),
-    .rsp_o            (rsp),
-    .pol_push_o       (pol_push),
-    .pol_push_ready_i (pol_push_ready),
-    .pd_cfg_o         (pd_cfg),
-    .slot_type_o      (slot_type),
-    .fault_clr_o      (fault_clr),
-    .pd_sts_i         (pd_sts),
-    .pd_evt_i         (pd_evt),
-    .wake_i           (wake_i),
-    .pd_wake_o        (pd_wake),
-    .dep_wr_o         (dep_wr),
-    .dep_wr_ready_i   (dep_wr_ready),
-    .dep_rsp_i        (dep_rsp),
-    .dep_row_i        (dep_row),
-    .dep_busy_i       (dep_busy),
-    .inrush_budget_o  (inrush_budget),
-    .inrush_age_o     (inrush_age),
-    .inrush_in_use_i  (inrush_in_use),
-    .inrush_cfg_err_i (inrush_cfg_err),
-    .ack_timeout_o    (ack_timeout),
-    .dly_tick_o       (dly_tick),
-    .clk_cfg_o        (clk_cfg),
-    .clk_sts_i        (clk_sts),
-    .rst_cfg_o        (rst_cfg),
-    .rst_released_i   (rst_released),
-    .rst_reason_i     (rst_reason),
-    .sys_rst_req_o    (sys_rst_req),
-    .irq_o            (irq_o)
+      .aon_clk_i       (aon_clk_i),
+      .aon_rst_ni      (aon_rst_n),
+      .cmd_valid_i     (cmd_valid),
+      .cmd_ready_o     (cmd_ready),
+      .cmd_i           (cmd),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_ready_i     (rsp_ready),
+      .rsp_o           (rsp),
+      .pol_push_o      (pol_push),
+      .pol_push_ready_i(pol_push_ready),
+      .pd_cfg_o        (pd_cfg),
+      .slot_type_o     (slot_type),
+      .fault_clr_o     (fault_clr),
+      .pd_sts_i        (pd_sts),
+      .pd_evt_i        (pd_evt),
+      .wake_i          (wake_i),
+      .pd_wake_o       (pd_wake),
+      .dep_wr_o        (dep_wr),
+      .dep_wr_ready_i  (dep_wr_ready),
+      .dep_rsp_i       (dep_rsp),
+      .dep_row_i       (dep_row),
+      .dep_busy_i      (dep_busy),
+      .inrush_budget_o (inrush_budget),
+      .inrush_age_o    (inrush_age),
+      .inrush_in_use_i (inrush_in_use),
+      .inrush_cfg_err_i(inrush_cfg_err),
+      .ack_timeout_o   (ack_timeout),
+      .dly_tick_o      (dly_tick),
+      .clk_cfg_o       (clk_cfg),
+      .clk_sts_i       (clk_sts),
+      .rst_cfg_o       (rst_cfg),
+      .rst_released_i  (rst_released),
+      .rst_reason_i    (rst_reason),
+      .sys_rst_req_o   (sys_rst_req),
+      .irq_o           (irq_o)
   );
 
   // ----------------------------------------------------------------------------------------------
   // Dependency matrix
   // ----------------------------------------------------------------------------------------------
   arp_dep_matrix #(
-    .NUM_PD (NUM_PD)
+      .NUM_PD(NUM_PD)
   ) u_dep (
-    .aon_clk_i        (aon_clk_i),
-    .aon_rst_ni       (aon_rst_n),
-    .wr_i             (dep_wr),
-    .wr_ready_o       (dep_wr_ready),
-    .rsp_o            (dep_rsp),
-    .row_o            (dep_row),
-    .busy_o           (dep_busy),
-    .need_on_i        (need_on),
-    .is_on_i          (is_on),
-    .raise_o          (raise),
-    .parents_ready_o  (parents_ready),
-    .children_clear_o (children_clear)
+      .aon_clk_i       (aon_clk_i),
+      .aon_rst_ni      (aon_rst_n),
+      .wr_i            (dep_wr),
+      .wr_ready_o      (dep_wr_ready),
+      .rsp_o           (dep_rsp),
+      .row_o           (dep_row),
+      .busy_o          (dep_busy),
+      .need_on_i       (need_on),
+      .is_on_i         (is_on),
+      .raise_o         (raise),
+      .parents_ready_o (parents_ready),
+      .children_clear_o(children_clear)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -402,85 +402,85 @@ module arp_pmu_top
     assign lat_crit[d]   = pd_cfg[d].lat_crit;
 
     arp_pd_policy #(
-      .QDEPTH (QDEPTH)
+        .QDEPTH(QDEPTH)
     ) u_policy (
-      .aon_clk_i        (aon_clk_i),
-      .aon_rst_ni       (aon_rst_n),
-      .push_i           (pol_push[d]),
-      .push_ready_o     (pol_push_ready[d]),
-      .cfg_i            (pd_cfg[d]),
-      .wake_i           (pd_wake[d]),
-      .dev_act_i        (dev_act[d]),
-      .raise_i          (raise[d]),
-      .parents_ready_i  (parents_ready[d]),
-      .children_clear_i (children_clear[d]),
-      .need_on_o        (need_on[d]),
-      .is_on_o          (is_on[d]),
-      .devch_req_o      (devch_req[d]),
-      .devch_rsp_i      (devch_rsp[d]),
-      .seq_req_o        (seq_req[d]),
-      .seq_rsp_i        (seq_rsp[d]),
-      .clk_idle_i       (clk_dom_rsp[d].idle),
-      .sts_o            (pd_sts[d]),
-      .evt_o            (pd_evt[d])
+        .aon_clk_i       (aon_clk_i),
+        .aon_rst_ni      (aon_rst_n),
+        .push_i          (pol_push[d]),
+        .push_ready_o    (pol_push_ready[d]),
+        .cfg_i           (pd_cfg[d]),
+        .wake_i          (pd_wake[d]),
+        .dev_act_i       (dev_act[d]),
+        .raise_i         (raise[d]),
+        .parents_ready_i (parents_ready[d]),
+        .children_clear_i(children_clear[d]),
+        .need_on_o       (need_on[d]),
+        .is_on_o         (is_on[d]),
+        .devch_req_o     (devch_req[d]),
+        .devch_rsp_i     (devch_rsp[d]),
+        .seq_req_o       (seq_req[d]),
+        .seq_rsp_i       (seq_rsp[d]),
+        .clk_idle_i      (clk_dom_rsp[d].idle),
+        .sts_o           (pd_sts[d]),
+        .evt_o           (pd_evt[d])
     );
 
     arp_devch #(
-      .NUM_SLOT   (NUM_SLOT),
-      .NUM_BRIDGE (NUM_BRIDGE),
-      .BRG_MASK   (BRG_MASK)
+        .NUM_SLOT  (NUM_SLOT),
+        .NUM_BRIDGE(NUM_BRIDGE),
+        .BRG_MASK  (BRG_MASK)
     ) u_devch (
-      .aon_clk_i      (aon_clk_i),
-      .aon_rst_ni     (aon_rst_n),
-      .req_i          (devch_req[d]),
-      .rsp_o          (devch_rsp[d]),
-      .slot_type_i    (slot_type[d]),
-      .dist_mode_i    (pd_cfg[d].dist_mode),
-      .act_o          (dev_act[d]),
-      .preq_o         (dev_preq_o[d]),
-      .pstate_o       (dev_pstate_o[d]),
-      .paccept_i      (dev_paccept_i[d]),
-      .pdeny_i        (dev_pdeny_i[d]),
-      .pactive_i      (dev_pactive_i[d]),
-      .qreqn_o        (dev_qreqn_o[d]),
-      .qacceptn_i     (dev_qacceptn_i[d]),
-      .qdeny_i        (dev_qdeny_i[d]),
-      .qactive_i      (dev_qactive_i[d]),
-      .brg_qreqn_o    (dch_brg_qreqn[d]),
-      .brg_qacceptn_i (dch_brg_qacceptn[d]),
-      .brg_qdeny_i    (dch_brg_qdeny[d]),
-      .brg_qactive_i  (dch_brg_qactive[d])
+        .aon_clk_i     (aon_clk_i),
+        .aon_rst_ni    (aon_rst_n),
+        .req_i         (devch_req[d]),
+        .rsp_o         (devch_rsp[d]),
+        .slot_type_i   (slot_type[d]),
+        .dist_mode_i   (pd_cfg[d].dist_mode),
+        .act_o         (dev_act[d]),
+        .preq_o        (dev_preq_o[d]),
+        .pstate_o      (dev_pstate_o[d]),
+        .paccept_i     (dev_paccept_i[d]),
+        .pdeny_i       (dev_pdeny_i[d]),
+        .pactive_i     (dev_pactive_i[d]),
+        .qreqn_o       (dev_qreqn_o[d]),
+        .qacceptn_i    (dev_qacceptn_i[d]),
+        .qdeny_i       (dev_qdeny_i[d]),
+        .qactive_i     (dev_qactive_i[d]),
+        .brg_qreqn_o   (dch_brg_qreqn[d]),
+        .brg_qacceptn_i(dch_brg_qacceptn[d]),
+        .brg_qdeny_i   (dch_brg_qdeny[d]),
+        .brg_qactive_i (dch_brg_qactive[d])
     );
 
     arp_pd_seq #(
-      .NUM_LGC_SEG (NUM_LGC_SEG),
-      .NUM_RAM_SEG (NUM_RAM_SEG)
+        .NUM_LGC_SEG(NUM_LGC_SEG),
+        .NUM_RAM_SEG(NUM_RAM_SEG)
     ) u_seq (
-      .aon_clk_i     (aon_clk_i),
-      .aon_rst_ni    (aon_rst_n),
-      .req_i         (seq_req[d]),
-      .rsp_o         (seq_rsp[d]),
-      .fault_clr_i   (fault_clr[d]),
-      .dly_i         (pd_cfg[d].dly),
-      .dly_tick_i    (dly_tick),
-      .ack_timeout_i (ack_timeout),
-      .arb_req_o     (arb_req[d]),
-      .arb_gnt_i     (arb_gnt[d]),
-      .clk_req_o     (clk_dom_req[d]),
-      .clk_rsp_i     (clk_dom_rsp[d]),
-      .rst_req_o     (pd_rst_req[d]),
-      .rst_ack_i     (pd_rst_ack[d]),
-      .lgcpwrn_o     (lgcpwrn_o[d]),
-      .lgcretn_o     (lgcretn_o[d]),
-      .rampwrn_o     (rampwrn_o[d]),
-      .ramretn_o     (ramretn_o[d]),
-      .lgc_seg_en_o  (lgc_seg_en_o[d]),
-      .lgc_seg_ack_i (lgc_seg_ack_i[d]),
-      .ram_seg_en_o  (ram_seg_en_o[d]),
-      .ram_seg_ack_i (ram_seg_ack_i[d]),
-      .iso_en_o      (iso_en_o[d]),
-      .ret_save_o    (ret_save_o[d]),
-      .ret_restore_o (ret_restore_o[d])
+        .aon_clk_i    (aon_clk_i),
+        .aon_rst_ni   (aon_rst_n),
+        .req_i        (seq_req[d]),
+        .rsp_o        (seq_rsp[d]),
+        .fault_clr_i  (fault_clr[d]),
+        .dly_i        (pd_cfg[d].dly),
+        .dly_tick_i   (dly_tick),
+        .ack_timeout_i(ack_timeout),
+        .arb_req_o    (arb_req[d]),
+        .arb_gnt_i    (arb_gnt[d]),
+        .clk_req_o    (clk_dom_req[d]),
+        .clk_rsp_i    (clk_dom_rsp[d]),
+        .rst_req_o    (pd_rst_req[d]),
+        .rst_ack_i    (pd_rst_ack[d]),
+        .lgcpwrn_o    (lgcpwrn_o[d]),
+        .lgcretn_o    (lgcretn_o[d]),
+        .rampwrn_o    (rampwrn_o[d]),
+        .ramretn_o    (ramretn_o[d]),
+        .lgc_seg_en_o (lgc_seg_en_o[d]),
+        .lgc_seg_ack_i(lgc_seg_ack_i[d]),
+        .ram_seg_en_o (ram_seg_en_o[d]),
+        .ram_seg_ack_i(ram_seg_ack_i[d]),
+        .iso_en_o     (iso_en_o[d]),
+        .ret_save_o   (ret_save_o[d]),
+        .ret_restore_o(ret_restore_o[d])
     );
 
     // Bridge slot wiring: transpose [domain][bridge] <-> [bridge][domain]
@@ -504,19 +504,19 @@ module arp_pmu_top
   // ----------------------------------------------------------------------------------------------
   for (genvar b = 0; b < NUM_BRIDGE; b++) begin : g_brg
     arp_qch_combiner #(
-      .NUM_PORT  (NUM_PD),
-      .PORT_MASK (BRIDGE_PD[b][NUM_PD-1:0])
+        .NUM_PORT (NUM_PD),
+        .PORT_MASK(BRIDGE_PD[b][NUM_PD-1:0])
     ) u_combiner (
-      .aon_clk_i      (aon_clk_i),
-      .aon_rst_ni     (aon_rst_n),
-      .ctl_qreqn_i    (cmb_qreqn[b]),
-      .ctl_qacceptn_o (cmb_qacceptn[b]),
-      .ctl_qdeny_o    (cmb_qdeny[b]),
-      .ctl_qactive_o  (cmb_qactive[b]),
-      .dev_qreqn_o    (brg_qreqn_o[b]),
-      .dev_qacceptn_i (brg_qacceptn_i[b]),
-      .dev_qdeny_i    (brg_qdeny_i[b]),
-      .dev_qactive_i  (brg_qactive_i[b])
+        .aon_clk_i     (aon_clk_i),
+        .aon_rst_ni    (aon_rst_n),
+        .ctl_qreqn_i   (cmb_qreqn[b]),
+        .ctl_qacceptn_o(cmb_qacceptn[b]),
+        .ctl_qdeny_o   (cmb_qdeny[b]),
+        .ctl_qactive_o (cmb_qactive[b]),
+        .dev_qreqn_o   (brg_qreqn_o[b]),
+        .dev_qacceptn_i(brg_qacceptn_i[b]),
+        .dev_qdeny_i   (brg_qdeny_i[b]),
+        .dev_qactive_i (brg_qactive_i[b])
     );
   end
 
@@ -524,66 +524,66 @@ module arp_pmu_top
   // Inrush arbiter
   // ----------------------------------------------------------------------------------------------
   arp_inrush_arb #(
-    .NUM_PD (NUM_PD)
+      .NUM_PD(NUM_PD)
   ) u_inrush (
-    .aon_clk_i    (aon_clk_i),
-    .aon_rst_ni   (aon_rst_n),
-    .req_i        (arb_req),
-    .gnt_o        (arb_gnt),
-    .lgc_weight_i (lgc_weight),
-    .ram_weight_i (ram_weight),
-    .lat_crit_i   (lat_crit),
-    .budget_i     (inrush_budget),
-    .age_i        (inrush_age),
-    .in_use_o     (inrush_in_use),
-    .cfg_err_o    (inrush_cfg_err)
+      .aon_clk_i   (aon_clk_i),
+      .aon_rst_ni  (aon_rst_n),
+      .req_i       (arb_req),
+      .gnt_o       (arb_gnt),
+      .lgc_weight_i(lgc_weight),
+      .ram_weight_i(ram_weight),
+      .lat_crit_i  (lat_crit),
+      .budget_i    (inrush_budget),
+      .age_i       (inrush_age),
+      .in_use_o    (inrush_in_use),
+      .cfg_err_o   (inrush_cfg_err)
   );
 
   // ----------------------------------------------------------------------------------------------
   // Clock controller and one clock generator per gated clock
   // ----------------------------------------------------------------------------------------------
   arp_clk_ctrl #(
-    .NUM_PD   (NUM_PD),
-    .NUM_CLK  (NUM_CLK),
-    .NUM_PLL  (NUM_PLL),
-    .NUM_DVFS (NUM_DVFS),
-    .CLK_PD   (CLK_PD),
-    .CLK_DVFS (CLK_DVFS),
-    .DVFS_PLL (DVFS_PLL)
+      .NUM_PD  (NUM_PD),
+      .NUM_CLK (NUM_CLK),
+      .NUM_PLL (NUM_PLL),
+      .NUM_DVFS(NUM_DVFS),
+      .CLK_PD  (CLK_PD),
+      .CLK_DVFS(CLK_DVFS),
+      .DVFS_PLL(DVFS_PLL)
   ) u_clk_ctrl (
-    .aon_clk_i          (aon_clk_i),
-    .aon_rst_ni         (aon_rst_n),
-    .cfg_i              (clk_cfg),
-    .sts_o              (clk_sts),
-    .ack_timeout_i      (ack_timeout),
-    .dom_req_i          (clk_dom_req),
-    .dom_rsp_o          (clk_dom_rsp),
-    .dvfs_div_req_i     (dvfs_div_req),
-    .dvfs_div_m1_i      (dvfs_div_m1),
-    .dvfs_div_ack_o     (dvfs_div_ack),
-    .pll_fallback_req_i (pll_fallback_req),
-    .pll_fallback_ack_o (pll_fallback_ack),
-    .qreqn_o            (clk_qreqn_o),
-    .qacceptn_i         (clk_qacceptn_i),
-    .qdeny_i            (clk_qdeny_i),
-    .qactive_i          (clk_qactive_i),
-    .gen_ctl_o          (gen_ctl),
-    .gen_sts_i          (gen_sts)
+      .aon_clk_i         (aon_clk_i),
+      .aon_rst_ni        (aon_rst_n),
+      .cfg_i             (clk_cfg),
+      .sts_o             (clk_sts),
+      .ack_timeout_i     (ack_timeout),
+      .dom_req_i         (clk_dom_req),
+      .dom_rsp_o         (clk_dom_rsp),
+      .dvfs_div_req_i    (dvfs_div_req),
+      .dvfs_div_m1_i     (dvfs_div_m1),
+      .dvfs_div_ack_o    (dvfs_div_ack),
+      .pll_fallback_req_i(pll_fallback_req),
+      .pll_fallback_ack_o(pll_fallback_ack),
+      .qreqn_o           (clk_qreqn_o),
+      .qacceptn_i        (clk_qacceptn_i),
+      .qdeny_i           (clk_qdeny_i),
+      .qactive_i         (clk_qactive_i),
+      .gen_ctl_o         (gen_ctl),
+      .gen_sts_i         (gen_sts)
   );
 
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_clk
     arp_clk_gen #(
-      .NUM_SRC (NUM_SRC)
+        .NUM_SRC(NUM_SRC)
     ) u_clk_gen (
-      .aon_clk_i     (aon_clk_i),
-      .aon_rst_ni    (aon_rst_n),
-      .src_clk_i     (src_clk),
-      .dft_test_en_i (dft_test_en_i),
-      .ctl_i         (gen_ctl[c]),
-      .sts_o         (gen_sts[c]),
-      .qacceptn_i    (clk_qacceptn_i[c]),
-      .clk_o         (gclk_o[c]),
-      .clk_free_o    (clk_free[c])
+        .aon_clk_i    (aon_clk_i),
+        .aon_rst_ni   (aon_rst_n),
+        .src_clk_i    (src_clk),
+        .dft_test_en_i(dft_test_en_i),
+        .ctl_i        (gen_ctl[c]),
+        .sts_o        (gen_sts[c]),
+        .qacceptn_i   (clk_qacceptn_i[c]),
+        .clk_o        (gclk_o[c]),
+        .clk_free_o   (clk_free[c])
     );
   end
 
@@ -595,25 +595,25 @@ module arp_pmu_top
   end
 
   arp_rst_ctrl #(
-    .NUM_PD  (NUM_PD),
-    .NUM_RST (NUM_RST),
-    .RST_PD  (RST_PD)
+      .NUM_PD (NUM_PD),
+      .NUM_RST(NUM_RST),
+      .RST_PD (RST_PD)
   ) u_rst_ctrl (
-    .aon_clk_i      (aon_clk_i),
-    .aon_rst_ni     (aon_rst_n),
-    .por_ni         (por_ni),
-    .test_en_i      (dft_test_en_i),
-    .warm_rst_ni    (warm_rst_ni),
-    .wdog_rst_ni    (wdog_rst_ni),
-    .sys_rst_req_i  (sys_rst_req),
-    .thermal_trip_i (thermal_trip),
-    .cfg_i          (rst_cfg),
-    .released_o     (rst_released),
-    .reason_o       (rst_reason),
-    .pd_rst_req_i   (pd_rst_req),
-    .pd_rst_ack_o   (pd_rst_ack),
-    .tgt_clk_i      (rst_tgt_clk),
-    .rst_no         (rst_no)
+      .aon_clk_i     (aon_clk_i),
+      .aon_rst_ni    (aon_rst_n),
+      .por_ni        (por_ni),
+      .test_en_i     (dft_test_en_i),
+      .warm_rst_ni   (warm_rst_ni),
+      .wdog_rst_ni   (wdog_rst_ni),
+      .sys_rst_req_i (sys_rst_req),
+      .thermal_trip_i(thermal_trip),
+      .cfg_i         (rst_cfg),
+      .released_o    (rst_released),
+      .reason_o      (rst_reason),
+      .pd_rst_req_i  (pd_rst_req),
+      .pd_rst_ack_o  (pd_rst_ack),
+      .tgt_clk_i     (rst_tgt_clk),
+      .rst_no        (rst_no)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -626,12 +626,12 @@ module arp_pmu_top
   assign pll_fallback_req = '0;
   assign thermal_trip     = 1'b0;
 
-  logic [NUM_PLL-1:0]                  pll_en_q;
-  logic [NUM_PLL-1:0][PLL_CFG_W-1:0]   pll_cfg_q;
-  logic [NUM_DVFS-1:0]                 vreg_req_q;
-  logic [NUM_DVFS-1:0][VCODE_W-1:0]    vreg_code_q;
-  logic [NUM_SENSOR-1:0]               ts_req_q;
-  logic                                thermtrip_q;
+  logic [   NUM_PLL-1:0]                pll_en_q;
+  logic [   NUM_PLL-1:0][PLL_CFG_W-1:0] pll_cfg_q;
+  logic [  NUM_DVFS-1:0]                vreg_req_q;
+  logic [  NUM_DVFS-1:0][  VCODE_W-1:0] vreg_code_q;
+  logic [NUM_SENSOR-1:0]                ts_req_q;
+  logic                                 thermtrip_q;
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_n) begin
     if (!aon_rst_n) begin
