@@ -53,10 +53,10 @@ The step's controls after the step are given by Table 1 or 2. Compared with the 
 
 - **power switch on** (``pwrn`` 1 -> 0: LGC_ON, LGC_RET_ONRET, RAM_ON, RAM_RET_ONRET): the
   retention control is set to its new value, then the switch chain's segments are turned on one at
-  a time, in index order: request the inrush arbiter (``ram`` selects the RAM weight), on grant
-  drive the segment enable high, wait for its synchronized acknowledge high (timeout), drop the
-  arbiter request (which releases the weight), next segment. The ``pwrn`` output falls when the
-  first segment is enabled.
+  a time, in index order: request the inrush arbiter (``ram`` selects the RAM weight), on the
+  grant pulse drive the segment enable high, wait for its synchronized acknowledge high (timeout),
+  pulse the arbiter release (which frees the weight) while requesting the next segment. The
+  ``pwrn`` output falls when the first segment is enabled.
 - **power switch off** (``pwrn`` 0 -> 1: LGC_OFF from ON, LGC_ONRET_RET, RAM_OFF from ON,
   RAM_ONRET_RET): every segment enable of the chain falls in one cycle, ``pwrn`` rises with them,
   then the unit waits for every segment acknowledge low (timeout). No grant is needed.
@@ -94,9 +94,11 @@ Going up to ON (from OFF, MEM_RET or FULL_RET):
 4. Reset release (``rst_req`` low): the reset controller releases the domain's reset domains in
    release-stage order, each synchronized in its target clock and acknowledged back; wait for
    ``rst_ack`` low.
-5. ``STEP_ISO`` delay, then isolation off.
-6. Clock Q-Channels exit: request ``CLKD_RUN`` (QREQn high, QACCEPTn high), wait for it.
-7. Acknowledge the policy unit, which then exits the devices (QREQn high, P-Channel PSTATE ON).
+5. Clock Q-Channels exit (request ``CLKD_RUN``: QREQn high, wait for QACCEPTn high) and, in
+   parallel, the ``STEP_ISO`` delay followed by isolation off. The devices stay quiesced by their
+   own channels meanwhile.
+6. When both are done, acknowledge the policy unit, which then exits the devices (QREQn high,
+   P-Channel PSTATE ON).
 
 Between the lower modes (MEM_RET -> OFF, FULL_RET -> MEM_RET, FULL_RET -> OFF) clocks stay stopped,
 isolation stays on and reset stays asserted: only the switch steps run.
@@ -118,7 +120,7 @@ A timeout waiting for a switch segment acknowledge (either level), for the clock
 reach the requested state, or for the reset controller's acknowledge puts the domain in FAULT:
 
 - every output holds its value at the moment of the timeout; isolation is held on if it was on and
-  is turned on if it was off; the arbiter request is dropped (releasing any weight held);
+  is turned on if it was off; the arbiter request is dropped and any weight held is released;
 - ``rsp.fault`` goes high with the step (``fault_step``, or the step name of the ordering stage:
   ``STEP_ISO`` for clock and reset waits) and the code (``arp_fault_e``); the policy request
   completes with result FAULT and a fault interrupt;
@@ -130,3 +132,13 @@ reach the requested state, or for the reset controller's acknowledge puts the do
 
 The acknowledge timeout is ``ACK_TIMEOUT`` aon_clk cycles, counted from the start of each wait;
 zero disables it.
+
+Wake latency budget
+-------------------
+
+The wake target (Phone: from a wake pin's edge to QREQn high on every Q-Channel device of an OFF
+domain in dynamic mode, parents ON, no inrush contention, models answering at once, minus the
+programmed step delays: at most 40 aon_clk cycles) is met only if every stage is short: wake
+synchronizer and mask (3), policy decision and sequencer start (2), six segments of at most four
+cycles each (24), clocks open, reset release, clock Q-Channel exit in parallel with isolation off,
+and the device exit. Each unit's section gives its own cycle count.

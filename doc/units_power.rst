@@ -156,24 +156,34 @@ Switch sequencer (arp_pd_seq)
 - Behaviour: :doc:`sequences`. The sequencer holds the domain's hardware mode (``rsp.mode``,
   OFF at reset) and acknowledges a request only after every step and delay is done.
 - Every segment acknowledge passes an ``arp_sync2``. Outputs are flops.
-- Inrush requests: ``arb_req`` held from request until the segment's synchronized acknowledge is
-  high; ``ram`` gives the weight kind.
+- Inrush requests (see the arbiter below): ``req`` until the grant pulse, segment enable in the
+  cycle after the grant, ``rel`` in the cycle the segment's synchronized acknowledge is seen, and
+  the next segment's ``req`` in that same cycle. With switch models that answer at once, a segment
+  should take at most four aon_clk cycles from the previous segment's acknowledge being seen to
+  its own being seen (enable flop, two synchronizer flops, grant flop).
 
 Inrush arbiter (arp_inrush_arb)
 -------------------------------
 
-- Requests ``req_i[d]`` (four-phase, ``gnt_o[d]`` follows). The weight of a request is
-  ``lgc_weight_i[d]`` or ``ram_weight_i[d]`` by ``req_i[d].ram``, sampled at grant.
-- ``in_use`` is the sum of the weights of the granted requests not yet released. A request is
-  granted when ``in_use`` + weight <= ``budget_i``. At most one grant per cycle; a grant can be
-  given in every cycle (no bubble); a release (``req`` low after ``gnt``) lowers ``in_use`` so that
-  a grant in the next cycle can use it.
+- Per domain d: ``req_i[d].req`` (level: waiting for a grant), ``req_i[d].ram`` (weight kind),
+  ``req_i[d].rel`` (one-cycle pulse: release the weight held). ``gnt_o[d]`` is a registered
+  one-cycle pulse. The requester drops ``req`` in the cycle after the pulse; it holds the weight
+  until it pulses ``rel``; it holds at most one grant; ``rel`` of one segment and ``req`` of the
+  next may be high in the same cycle.
+- The weight of a grant is ``lgc_weight_i[d]`` or ``ram_weight_i[d]`` by ``ram``, sampled at the
+  grant and remembered until the release (a register change does not alter a held weight).
+- ``in_use`` is the sum of the weights held. A request is granted when ``in_use`` + weight <=
+  ``budget_i``, where ``in_use`` already excludes the weights released in the same cycle. At most
+  one grant per cycle; a grant can be given in every cycle (no bubble).
 - Priority: latency-critical requests (``lat_crit_i``) win over the others; within a class, round
   robin (the last winner has the lowest priority next time).
 - Ageing: a request that has waited ``age_i`` cycles or more without a grant becomes aged; the
   oldest aged request (ties by round robin) is the only one that may be granted until it is; it is
   granted when its weight fits.
 - A weight above the budget is granted only when ``in_use`` is zero, alone, and ``cfg_err_o``
-  pulses. Invariant: ``in_use`` <= ``budget_i`` except while such a lone grant is held; asserted and
-  proved formally.
+  pulses. Invariant: ``in_use`` <= ``budget_i`` except while such a lone grant is held (and except
+  after software lowers the budget below the weights already held: no grant is then given until
+  ``in_use`` fits); asserted and proved formally.
 - ``in_use_o``: the current in-use sum.
+- Latency budget: from a request (with the weight fitting and no competitor) to the grant pulse,
+  one cycle; the sequencer's segment enable rises in the cycle after the grant.

@@ -217,12 +217,15 @@ package arp_pkg;
     arp_fault_e  fault_code;
   } arp_seq_rsp_t;
 
-  // Switch sequencer -> inrush arbiter: four-phase per domain. req high asks for one segment's
-  // weight; gnt follows; the sequencer drops req once the segment acknowledged, which releases
-  // the weight; gnt then drops.
+  // Switch sequencer -> inrush arbiter, per domain. req: level, high while the domain waits for
+  // a grant of one segment's weight (kind by ram). The arbiter answers with gnt_o, a registered
+  // one-cycle pulse; req falls in the cycle after the pulse. The weight is held from the grant until
+  // rel, a one-cycle pulse when the segment's acknowledge is seen. A domain holds at most one
+  // grant; rel of one segment and req of the next may be high in the same cycle.
   typedef struct packed {
     logic req;
     logic ram;  // 0: logic segment weight, 1: RAM segment weight
+    logic rel;  // release the weight held by this domain
   } arp_arb_req_t;
 
   // Switch sequencer <-> clock controller, per power domain (state match: the response state
