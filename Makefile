@@ -1,0 +1,75 @@
+# Arroyo-PMU: lint, test and elaboration checks of both shipped configurations.
+# Each target fails when a tool it needs is missing.
+
+CONFIGS   := phone bringup
+BUILD     := build
+SV_FILES   = $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh' 'dv/*.sv' 'dv/*.svh' 2>/dev/null)
+ASAP7_SEQ_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+
+.PHONY: all lint test elab tools lint-verilator lint-slang lint-format lint-sw clean
+
+all: lint test elab
+
+tools:
+	@for t in verilator slang verible-verilog-format yosys gcc python3; do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# ---------------------------------------------------------------------------------------------
+# lint: Verilator -Wall and slang on each configuration (waivers in lint/verilator.vlt, each
+# with its reason), Verible's format check, and the C driver with -Werror
+# ---------------------------------------------------------------------------------------------
+lint: tools lint-verilator lint-slang lint-format lint-sw
+
+lint-verilator:
+	@for c in $(CONFIGS); do \
+	  echo "verilator -Wall: arp_pmu_$$c"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/arp_pmu_$$c.f \
+	    --top-module arp_pmu_$$c || exit 1; done
+
+lint-slang:
+	@mkdir -p $(BUILD)/lint
+	@for c in $(CONFIGS); do \
+	  echo "slang: arp_pmu_$$c"; \
+	  slang -f rtl/arp_pmu_$$c.f --top arp_pmu_$$c > $(BUILD)/lint/slang_$$c.log 2>&1; \
+	  rc=$$?; cat $(BUILD)/lint/slang_$$c.log; \
+	  [ $$rc -eq 0 ] || exit 1; \
+	  ! grep -q "warning:" $(BUILD)/lint/slang_$$c.log || { echo "slang warnings"; exit 1; }; \
+	done
+
+lint-format:
+	@echo "verible format check: $(words $(SV_FILES)) files"
+	@[ -n "$(SV_FILES)" ] || { echo "no SystemVerilog files found"; exit 1; }
+	@fail=0; for f in $(SV_FILES); do \
+	  verible-verilog-format --flagfile=lint/verible_format.flags --verify $$f >/dev/null 2>&1 \
+	    || { echo "not formatted: $$f"; fail=1; }; done; exit $$fail
+
+lint-sw:
+	@mkdir -p $(BUILD)/lint
+	gcc -std=c99 -Wall -Wextra -Werror -pedantic -Isw -c sw/arp_pmu_drv.c -o $(BUILD)/lint/drv.o
+
+# ---------------------------------------------------------------------------------------------
+# test: every self-checking test in dv/**/tests.txt, fixed seeds
+# ---------------------------------------------------------------------------------------------
+test: tools
+	python3 dv/run_tests.py
+
+# ---------------------------------------------------------------------------------------------
+# elab: Yosys reads each configuration through slang; fails on any latch, combinational loop,
+# undriven or multiply driven net
+# ---------------------------------------------------------------------------------------------
+elab: tools
+	@[ -f "$(ASAP7_SEQ_LIB)" ] || { echo "missing ASAP7 Liberty: $(ASAP7_SEQ_LIB)"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@for c in $(CONFIGS); do \
+	  echo "yosys elab: arp_pmu_$$c"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_$$c.log -p " \
+	    read_liberty -lib $(ASAP7_SEQ_LIB); \
+	    read_slang -D SYNTHESIS -f rtl/arp_pmu_$$c.f --top arp_pmu_$$c; \
+	    hierarchy -check -top arp_pmu_$$c; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert" || { echo "elab failed: see $(BUILD)/elab/elab_$$c.log"; exit 1; }; \
+	done
+	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,143 @@
+#!/usr/bin/env python3
+"""Build and run every self-checking test listed in dv/**/tests.txt with Verilator.
+
+Each line of a tests.txt: <test-name> <tb-top-module> <filelist.f> [plusargs...]
+A test passes when the simulation exits 0, prints "TEST PASSED" and prints no "%Error".
+Tests named in dv/known_failures.txt are run and reported; their failure does not fail the run.
+Closing line: "<N> passed, <M> failed (<K> of the failures are listed known issues)".
+"""
+import concurrent.futures as cf
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "test"
+TEST_TIMEOUT_S = 900
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-j", "4", "-CFLAGS", "-O1",
+]
+
+
+def read_tests():
+    tests = []
+    for path in sorted(ROOT.glob("dv/**/tests.txt")):
+        for num, line in enumerate(path.read_text().splitlines(), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 3:
+                sys.exit(f"{path}:{num}: unparsed line: {line}")
+            tests.append({"name": fields[0], "top": fields[1], "flist": fields[2],
+                          "args": fields[3:], "src": f"{path.relative_to(ROOT)}:{num}"})
+    names = [t["name"] for t in tests]
+    dups = sorted({n for n in names if names.count(n) > 1})
+    if dups:
+        sys.exit(f"duplicate test names: {' '.join(dups)}")
+    return tests
+
+
+def build_key(test):
+    flist = re.sub(r"[^A-Za-z0-9]+", "_", test["flist"])
+    return f"{test['top']}__{flist}"
+
+
+def build(key, top, flist):
+    mdir = BUILD / key
+    log = BUILD / "logs" / f"build_{key}.log"
+    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-f", flist, "-Mdir", str(mdir)]
+    t0 = time.time()
+    res = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                         text=True, check=False)
+    log.write_text(" ".join(cmd) + "\n" + res.stdout)
+    ok = res.returncode == 0 and (mdir / f"V{top}").exists()
+    return key, ok, time.time() - t0
+
+
+def run(test, exe):
+    log = BUILD / "logs" / f"{test['name']}.log"
+    seed = "1"
+    for arg in test["args"]:
+        if arg.startswith("+seed="):
+            seed = arg.split("=", 1)[1]
+    cmd = [str(exe), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *test["args"]]
+    t0 = time.time()
+    try:
+        res = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                             text=True, timeout=TEST_TIMEOUT_S, check=False)
+        out, rc = res.stdout, res.returncode
+    except subprocess.TimeoutExpired as exc:
+        out = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) \
+            else (exc.stdout or "")
+        out += f"\nwall-clock time-out after {TEST_TIMEOUT_S} s\n"
+        rc = -1
+    log.write_text(" ".join(cmd) + "\n" + out)
+    passed = rc == 0 and "TEST PASSED" in out and "%Error" not in out
+    return test["name"], passed, time.time() - t0
+
+
+def main():
+    if shutil.which("verilator") is None:
+        sys.exit("verilator not found")
+    only = set(sys.argv[1:])
+    tests = [t for t in read_tests() if not only or t["name"] in only]
+    if not tests:
+        sys.exit("no tests found")
+    known_path = ROOT / "dv" / "known_failures.txt"
+    known = set()
+    if known_path.exists():
+        for line in known_path.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                known.add(line.split()[0])
+    (BUILD / "logs").mkdir(parents=True, exist_ok=True)
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+
+    builds = {}
+    for t in tests:
+        builds.setdefault(build_key(t), (t["top"], t["flist"]))
+    built = {}
+    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futs = [pool.submit(build, k, top, fl) for k, (top, fl) in builds.items()]
+        for fut in cf.as_completed(futs):
+            key, ok, secs = fut.result()
+            built[key] = ok
+            print(f"build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+
+    results = {}
+    with cf.ThreadPoolExecutor(max_workers=jobs * 2) as pool:
+        futs = {}
+        for t in tests:
+            key = build_key(t)
+            if not built[key]:
+                results[t["name"]] = False
+                print(f"FAIL {t['name']} (build {key} failed)", flush=True)
+                continue
+            exe = BUILD / key / f"V{t['top']}"
+            futs[pool.submit(run, t, exe)] = t
+        for fut in cf.as_completed(futs):
+            name, ok, secs = fut.result()
+            results[name] = ok
+            tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
+            print(f"{tag} {name} ({secs:.0f} s)", flush=True)
+
+    passed = sum(1 for ok in results.values() if ok)
+    failed = [n for n, ok in results.items() if not ok]
+    known_failed = [n for n in failed if n in known]
+    for name in sorted(known & {n for n, ok in results.items() if ok}):
+        print(f"note: {name} is listed as a known failure but passed")
+    print(f"{passed} passed, {len(failed)} failed "
+          f"({len(known_failed)} of the failures are listed known issues)")
+    return 1 if len(failed) > len(known_failed) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

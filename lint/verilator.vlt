@@ -1,0 +1,8 @@
+// Verilator lint waivers. Each waiver names the file and gives its reason.
+`verilator_config
+
+// The packages define every named width, bound and encoding of the project, including those of
+// the PLL, DVFS and thermal interfaces whose units are not yet built; not every constant is
+// referenced in every configuration.
+lint_off -rule UNUSEDPARAM -file "rtl/pkg/arp_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "rtl/pkg/arp_reg_pkg.sv"

@@ -1,0 +1,19 @@
+# OpenROAD flow settings: Phone configuration, synthesis and timing (make synth).
+export DESIGN_NAME     = arp_pmu_phone
+export DESIGN_NICKNAME = arp_pmu_phone
+export PLATFORM        = asap7
+export VERILOG_FILES   = $(shell sed -e '/^+incdir/d' -e 's|^-f .*||' \
+                           $(PROJECT_ROOT)/rtl/arp_pmu.f | sed 's|^|$(PROJECT_ROOT)/|') \
+                         $(PROJECT_ROOT)/rtl/top/arp_pmu_phone.sv
+export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl/common
+export SDC_FILE        = $(PROJECT_ROOT)/syn/constraints.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS      = -noabc
+export ADDER_MAP_FILE  =
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY   = 0.55
