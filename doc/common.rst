@@ -3,7 +3,12 @@ Common cells
 
 Every clock or reset crossing, clock gate and RAM of the design goes through a cell of
 ``rtl/common``. Each cell checks its parameters at elaboration and carries concurrent assertions
-on its handshakes.
+on its handshakes. Microarchitecture, latencies and hazard analysis: :doc:`uarch_common`.
+
+.. toctree::
+   :maxdepth: 1
+
+   uarch_common
 
 arp_sync2
 ---------
@@ -75,7 +80,10 @@ other source's enable is seen off (synchronized into domain i); it turns off whe
 clears the enable chains of every source other than ``sel_i``: it is used only for a source that
 has stopped (a stopped clock cannot glitch), after a timeout. ``en_o[i]`` is the enable in source
 domain i (synchronize before use). After ``rst_ni`` every enable is off and the source selected by
-``sel_i`` turns on after its synchronizer.
+``sel_i`` turns on after its synchronizer. ``force_i`` acts asynchronously (it is not synchronized
+into any source domain), so it must be a flop output, and ``sel_i`` does not change while it is
+high. A ``sel_i`` value at or above ``NUM_SRC`` selects no source (``clk_o`` stays low).
+``NUM_SRC`` is 1 to 16.
 
 Hazards: (1) switching while both sources run: the old enable falls while the old source is low,
 the new enable rises while the new source is low, and the new source waits for the old enable's

@@ -6,3 +6,7 @@
 // referenced in every configuration.
 lint_off -rule UNUSEDPARAM -file "rtl/pkg/arp_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "rtl/pkg/arp_reg_pkg.sv"
+
+// The assertion macros use each module's asynchronous reset as the disable condition of its
+// concurrent assertions; Verilator reports every such reset as also used synchronously.
+lint_off -rule SYNCASYNCNET

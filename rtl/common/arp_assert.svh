@@ -12,17 +12,18 @@
 `ifndef ARP_ASSERT_SVH
 `define ARP_ASSERT_SVH
 
-`ifdef SYNTHESIS
-`define ARP_ASSERT(name, prop, clk, rst_n)
-`define ARP_ASSERT_EXPR(name, expr, clk, rst_n)
-`define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
-`define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
-`elsif FORMAL
+// FORMAL is tested first: the formal flow's reader also defines SYNTHESIS.
+`ifdef FORMAL
 `define ARP_ASSERT(name, prop, clk, rst_n)
 `define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
     name: assert property (@(posedge clk) (!(rst_n) || (expr)));
 `define ARP_ASSUME_EXPR(name, expr, clk, rst_n) \
     name: assume property (@(posedge clk) (!(rst_n) || (expr)));
+`define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
+`elsif SYNTHESIS
+`define ARP_ASSERT(name, prop, clk, rst_n)
+`define ARP_ASSERT_EXPR(name, expr, clk, rst_n)
+`define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
 `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
 `else
 `define ARP_ASSERT(name, prop, clk, rst_n) \
