@@ -49,17 +49,25 @@ Domain policy unit (arp_pd_policy)
 
 - Queue: ``QDEPTH`` entries of ``arp_mode_e``; ``push_ready_o`` is high while not full. Requests
   are executed in order, one transition at a time.
-- Software mode (``dyn_en`` = 0): the own target is the mode at the queue head. A request is popped
-  when its transition completes (DONE, DENIED or FAULT).
+- Software mode (``dyn_en`` = 0): the own target is the mode at the queue head; with the queue
+  empty it stays the mode of the last request served (after a DENIED result: the mode the domain
+  stayed in; after FAULT: OFF), so a domain released by the dependency matrix returns to its own
+  target. A request is popped when the transition that serves it completes (DONE, DENIED or
+  FAULT).
 - Dynamic mode (``dyn_en`` = 1): the own target is the highest of the software floor, the device
   activity (``dev_act_i``: the highest mode any device's PACTIVE bit asks for, ON for any QACTIVE)
   and ON while the wake level is high. The target rises at once; it falls only after the activity
   has stayed below the current mode for ``idle_hyst`` consecutive aon_clk cycles. Queue pushes in
   dynamic mode are accepted and discarded (the queue is flushed while dynamic mode is on).
-- Effective target: ON when ``raise_i`` is high, otherwise the own target.
+- Effective target: ON when ``raise_i`` is high, otherwise the own target. Every transition
+  reports its result (``last_result`` and an event pulse), also one started by ``raise_i`` or by
+  the dynamic target; only the transition that serves a queue entry pops it.
 - ``need_on_o``: high while the settled mode is ON, while a transition that uses ON
   (``arp_pair_uses_on``) is in progress or about to start, and while the effective target is ON.
-  ``is_on_o``: high while the settled mode is ON and no transition is in progress.
+  ``is_on_o``: high while the settled mode is ON, no transition is in progress and the effective
+  target is ON. A transition leaving ON starts only after ``is_on_o`` has been low for one cycle,
+  so that a child's registered ``parents_ready`` has fallen before the parent moves.
+- Dynamic mode details: an ``idle_hyst`` of 0 acts as 1; a deny restarts the hysteresis count.
 - A transition from mode A to effective target B (A != B) starts when the domain is idle, not in
   FAULT, and: if B is ON or the pair runs through ON, ``parents_ready_i`` is high; if A is ON and B
   is below ON, ``children_clear_i`` is high (otherwise the domain waits; a wait is not a result).

@@ -12,6 +12,7 @@ rtl/regs/arp_apb_if.sv
 rtl/regs/arp_irq.sv
 rtl/regs/arp_regs.sv
 rtl/policy/arp_pd_policy.sv
+rtl/devch/arp_devch_slot.sv
 rtl/devch/arp_devch.sv
 rtl/qch/arp_qch_combiner.sv
 rtl/dep/arp_dep_matrix.sv

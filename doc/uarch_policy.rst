@@ -1,0 +1,201 @@
+Domain policy unit microarchitecture (arp_pd_policy)
+====================================================
+
+One instance per power domain, in aon_clk. Behaviour at the ports: :doc:`units_power`, section
+"Domain policy unit". This section gives the structure, the state machine and the cycle counts.
+
+Structure
+---------
+
+::
+
+   push_i --> request queue (QDEPTH x arp_mode_e) --head--+
+                                                          v
+   cfg_i.floor, dev_act_i, wake_i --> act_lvl --> dynamic target (hold + hysteresis counter)
+                                                          |
+                      own target = dyn_en ? dynamic : (queue head, or last popped mode)
+                      effective target = raise_i ? ON : own target
+                                                          |
+   parents_ready_i, children_clear_i, is_on (last cycle) --> start --> transition FSM
+                                                          |      |        |
+                                      need_on_o, is_on_o   devch_req_o  seq_req_o --> sts_o, evt_o
+
+Every decision is combinational from registers and registered inputs and lands in a flop: the
+request flops, the state, the settled mode, the event pulses. ``need_on_o`` and ``is_on_o`` are
+combinational from this unit's registers and the registered inputs; the dependency matrix
+registers them.
+
+Request queue
+-------------
+
+A circular buffer of ``QDEPTH`` entries (write pointer, read pointer, fill count). The pointers
+wrap by comparison with ``QDEPTH - 1`` (no modulo). ``push_ready_o`` is "not full" OR dynamic
+mode. A push is stored only in software mode; in dynamic mode the queue is held empty (pointers
+and count cleared every cycle) and pushes are accepted and discarded.
+
+An entry is popped:
+
+- at once, when the domain is idle, not in FAULT, in software mode and the head equals the
+  settled mode (result DONE, no handshake);
+- when the transition that served it completes (DONE, DENIED or FAULT). A transition serves the
+  head when, at its start, the queue was non-empty in software mode and the head equalled the
+  transition's target. A transition started by ``raise_i`` towards a mode other than the head's
+  does not pop it: the head stays pending until the effective target reaches it.
+
+Own target
+----------
+
+Software mode: the queue head; with an empty queue, the software target register, which holds the
+mode of the last popped request. That register becomes the mode the domain stayed in after a
+DENIED result, OFF after a FAULT, and follows the settled mode while dynamic mode is on. So a
+parent whose OFF request completed, and which a child's raise then brought back ON, returns to
+OFF when the raise falls, while a denied request is not retried by itself.
+
+Dynamic mode: ``act_lvl`` = highest of ``floor_mode``, ``dev_act_i`` and (ON if ``wake_i``). A
+held target ``dyn_hold`` and a 16-bit counter implement the hysteresis:
+
+- ``act_lvl`` >= ``dyn_hold``: ``dyn_hold`` <= ``act_lvl``, counter cleared;
+- ``act_lvl`` < ``dyn_hold``: the counter counts consecutive cycles; at the end of the
+  ``idle_hyst``-th consecutive cycle (``idle_hyst`` = 0 acts as 1) ``dyn_hold`` <= ``act_lvl`` and
+  the counter clears;
+- a DENIED result, or dynamic mode off: ``dyn_hold`` <= settled mode, counter cleared (a deny
+  restarts the hysteresis instead of retrying at once).
+
+The own target in dynamic mode is ``max(act_lvl, dyn_hold)``: a rise takes effect in the same
+cycle as the activity (no register stage), a fall in the cycle after the hysteresis expired. The
+compare ``counter + 1 >= idle_hyst`` is one 17-bit add and compare.
+
+Start rule and dependency outputs
+---------------------------------
+
+With A the settled mode and B the effective target, a transition starts in a cycle where the state
+is IDLE, ``seq_rsp_i.fault`` is low, A != B, both acknowledges (``devch_rsp_i.ack``,
+``seq_rsp_i.ack``) are low (the previous four-phase handshakes have returned to zero), and:
+
+- if B is ON or the pair runs through ON: ``parents_ready_i``;
+- if A is ON and B is below ON: ``children_clear_i`` and ``is_on_o`` was low in the previous cycle.
+
+``need_on_o`` = (A == ON) OR (B == ON) OR the pair (A, B) uses ON while idle, or the pair (A,
+latched target) uses ON while a transition is in progress or the domain is in FAULT.
+
+``is_on_o`` = (A == ON) AND state IDLE AND (B == ON) AND no fault. It is low as soon as the
+domain wants to leave ON, before the transition starts.
+
+Why the extra cycle on leaving ON: the dependency matrix registers its outputs, so a child's start
+in cycle t uses ``parents_ready`` computed from the parent's ``is_on`` of cycle t-1, and the
+parent's start in cycle t uses ``children_clear`` computed from the child's ``need_on`` of t-1.
+Without a rule, a child could start towards ON in the same cycle as the parent starts leaving.
+Requiring the parent's ``is_on_o`` to have been low for one cycle before it leaves makes the two
+starts exclusive: the child needs the parent's ``is_on`` high at t-1, the parent needs it low at
+t-1. Once the child's ``need_on_o`` is high, the parent sees ``children_clear`` low (and
+``raise_i`` high) from the next cycle on. The cost falls on the leaving side only; a wake towards
+ON pays nothing.
+
+Transition state machine
+------------------------
+
+==========  ===============================================================================
+State       Meaning
+==========  ===============================================================================
+IDLE        settled in mode A; no request outstanding
+ENTRY       device channel entry into B (``devch_req`` high, mode B)
+SEQ         sequencer request to B (``seq_req`` high, mode B)
+EXIT        device channel exit (``devch_req`` high, mode ON): after DONE to ON, or after the
+            sequencer's DENIED (then the result is DENIED)
+FAULT       waiting for ``seq_rsp_i.fault`` and ``seq_rsp_i.ack`` low
+==========  ===============================================================================
+
+=========  =====================================================  ========  ======================
+From       Condition (acknowledge seen with its request high)     To        Action
+=========  =====================================================  ========  ======================
+IDLE       ``seq_rsp_i.fault`` high                               FAULT     ``evt.fault``
+IDLE       start, A == ON                                         ENTRY     latch B; devch_req
+IDLE       start, A != ON                                         SEQ       latch B; seq_req
+ENTRY      ack, denied                                            IDLE      result DENIED
+ENTRY      ack, not denied                                        SEQ       seq_req
+SEQ        ack, result DONE, B == ON                              EXIT      devch_req (ON)
+SEQ        ack, result DONE, B != ON                              IDLE      A <= B; result DONE
+SEQ        ack, result DENIED                                     EXIT      devch_req (ON)
+SEQ        ack, result FAULT                                      FAULT     result FAULT,
+                                                                            ``evt.fault``
+EXIT       ack, after DONE                                        IDLE      A <= ON; result DONE
+EXIT       ack, after DENIED                                      IDLE      A <= ON; result DENIED
+FAULT      fault low and ack low                                  IDLE      A <= OFF
+=========  =====================================================  ========  ======================
+
+A result sets ``last_result``, pulses the matching event and pops the head if the transition
+served it. Every transition reports its result, whatever started it (queue head, dynamic target
+or ``raise_i``). After a sequencer DENIED the settled mode is ON: for a pair leaving ON it never
+changed; for a pair through ON the sequencer has brought the domain up to ON before the clock deny.
+During FAULT the settled mode reads the old mode; it becomes OFF when the fault clears. The
+devices keep what they accepted (a FAULT does not touch the device channel).
+
+Request flops: a request rises in the cycle its state is entered if its acknowledge is low (else
+as soon as it is), stays high until its acknowledge is seen and falls in the next cycle; the state
+machine only takes an acknowledge while its own request is high, so a late-falling acknowledge of
+the previous handshake is never taken as an answer. ``devch_req_o.mode`` and ``seq_req_o.mode``
+are stable while the request is high.
+
+Latency (aon_clk cycles)
+------------------------
+
+===========================================================  =====================================
+Path                                                          Cycles
+===========================================================  =====================================
+effective target change to ``seq_req_o`` / ``devch_req_o``   1 (transition not leaving ON)
+effective target falls below ON to ``devch_req_o`` (entry)   2 (``is_on_o`` low for one cycle)
+``wake_i`` (pd_wake) rise to ``seq_req_o``, dynamic mode     1 (parents ready)
+push accepted to request (empty queue, idle)                 2 (queue register, then decision)
+device channel entry ack to ``seq_req_o``                    1
+sequencer ack to device channel exit ``devch_req_o``         1
+last ack to ``evt_o`` pulse, ``sts_o`` settled, busy low     1
+request equal to the settled mode: head visible to ``evt``   1
+``wake_i`` rise to ``evt.wake``                              1
+completion to the next transition's request                  3 (request falls, acknowledge falls,
+                                                             decision)
+dynamic fall: last cycle of activity at the higher level      ``idle_hyst`` (at least 1) + 1 to the
+to request                                                   request
+===========================================================  =====================================
+
+Wake budget share: pd_wake high in cycle T, ``seq_req_o`` high in T+1; after the sequencer's
+acknowledge in cycle S, ``devch_req_o`` is high in S+1 and an expander-mode Q-Channel device sees
+QREQn high in S+2 (see :doc:`uarch_devch`).
+
+Status
+------
+
+``cur_mode`` settled mode; ``tgt_mode`` effective target (combinational); ``busy`` state ENTRY,
+SEQ or EXIT; ``fault`` state FAULT or ``seq_rsp_i.fault``; ``last_result``; ``q_level`` fill
+count; ``clk_idle`` = ``clk_idle_i`` while the settled mode is ON; ``fault_step`` and
+``fault_code`` from the sequencer; ``raise`` and ``parents_ready`` from the dependency matrix.
+``evt_o`` is a register: each field a one-cycle pulse.
+
+Errors
+------
+
+- Device deny: the device channel backs out; DENIED; mode unchanged; the own target becomes the
+  settled mode (software target register, or the dynamic hysteresis restarts).
+- Clock device deny (sequencer DENIED): devices exited to ON, then DENIED.
+- Sequencer FAULT: FAULT result and event; no transition until the sequencer's fault level falls
+  (software clears it through PD_FAULT_CLR); then OFF. Pushes are still queued meanwhile.
+
+Assertions
+----------
+
+Concurrent (simulation): push valid held with its mode while not ready; for both handshakes: the
+request rises only with the acknowledge low, falls only after it, its mode is stable while high;
+the acknowledge rises only while requested and falls only after the request fell. Single
+expressions (simulation and formal): queue level at most ``QDEPTH``; a sequencer acknowledge
+carries a result; never both requests high; a start towards ON only with ``parents_ready_i``; a
+start leaving ON only with ``children_clear_i``; ``need_on_o`` high during every transition that
+uses ON; ``is_on_o`` only while idle; DONE and DENIED never together. Known-value checks on the
+requests, the dependency outputs, status and events.
+
+What was run
+------------
+
+Verilator lint (-Wall) and slang with ``QDEPTH`` 1, 2, 4, 8; Yosys elaboration check (no latch,
+loop, undriven or multiply driven net) with 2 and 4; a smoke simulation (not part of the test suite)
+with behavioural sequencer, devices and dependency model (software requests of every kind, deny at
+each chain position in both distributor modes, clock deny, fault and clear, parent and child
+requests at several relative offsets, dynamic wake, activity and hysteresis).

@@ -1,0 +1,487 @@
+// Domain policy unit: request queue, software and dynamic target, transition orchestration.
+// Function : keeps the domain's settled mode and runs one transition at a time towards the
+//            effective target (ON while raise_i, else the queue head in software mode or the
+//            activity-driven target in dynamic mode): device channel entry when leaving ON,
+//            switch sequencer, device channel exit when reaching ON; rolls back on a deny and
+//            holds the domain in FAULT until the sequencer reports the fault cleared.
+// Latency  : a change of the effective target raises seq_req_o (or devch_req_o) one cycle
+//            later; each acknowledge hands off to the next request in one cycle; a transition
+//            leaving ON starts no earlier than the cycle after is_on_o fell. Events and status
+//            follow a completion by one cycle.
+// Handshake: push_i/push_ready_o valid/ready. devch and seq are four-phase level
+//            request/acknowledge; a request rises only while its acknowledge is low and falls
+//            in the cycle after the acknowledge is seen. evt_o fields are one-cycle pulses.
+module arp_pd_policy
+  import arp_pkg::*;
+#(
+    parameter int unsigned QDEPTH = 2
+) (
+    // Always-on clock and reset
+    input  logic           aon_clk_i,
+    input  logic           aon_rst_ni,
+    // Request queue push from the register block (valid/ready)
+    input  arp_pol_push_t  push_i,
+    output logic           push_ready_o,
+    // Domain configuration and masked wake level
+    input  arp_pd_cfg_t    cfg_i,
+    input  logic           wake_i,
+    // Device activity from the device channel controller
+    input  arp_mode_e      dev_act_i,
+    // Dependency matrix
+    input  logic           raise_i,
+    input  logic           parents_ready_i,
+    input  logic           children_clear_i,
+    output logic           need_on_o,
+    output logic           is_on_o,
+    // Device channel controller (four-phase)
+    output arp_devch_req_t devch_req_o,
+    input  arp_devch_rsp_t devch_rsp_i,
+    // Switch sequencer (four-phase)
+    output arp_seq_req_t   seq_req_o,
+    input  arp_seq_rsp_t   seq_rsp_i,
+    // Clock controller: every clock of the domain idle-gated
+    input  logic           clk_idle_i,
+    // Status and event pulses to the register block
+    output arp_pd_sts_t    sts_o,
+    output arp_pd_evt_t    evt_o
+);
+
+  `include "arp_assert.svh"
+
+  // ----------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ----------------------------------------------------------------------------------------------
+  if (QDEPTH < 1 || QDEPTH > MAX_QDEPTH) begin : g_chk_qdepth
+    $error("arp_pd_policy: QDEPTH out of range");
+  end
+
+  localparam int unsigned PTR_W = (QDEPTH > 1) ? $clog2(QDEPTH) : 1;
+  localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(QDEPTH - 1);
+  localparam logic [QLEVEL_W-1:0] Q_FULL = QLEVEL_W'(QDEPTH);
+
+  // Transition state machine
+  typedef enum logic [2:0] {
+    ST_IDLE  = 3'd0,  // settled, no transition
+    ST_ENTRY = 3'd1,  // device channel entry into the target mode
+    ST_SEQ   = 3'd2,  // switch sequencer request
+    ST_EXIT  = 3'd3,  // device channel exit to ON (after DONE to ON, or after a clock deny)
+    ST_FAULT = 3'd4   // waiting for the sequencer to report the fault cleared
+  } st_e;
+
+  // ----------------------------------------------------------------------------------------------
+  // Registers
+  // ----------------------------------------------------------------------------------------------
+  st_e                        state_q;
+  st_e                        state_d;
+  arp_mode_e                  cur_mode_q;  // settled mode
+  arp_mode_e                  cur_mode_d;
+  arp_mode_e                  tgt_q;  // target of the transition in progress
+  arp_mode_e                  tgt_d;
+  logic                       for_head_q;  // the transition serves the queue head
+  logic                       for_head_d;
+  logic                       deny_exit_q;  // device exit after a clock deny
+  logic                       deny_exit_d;
+  logic                       devch_req_q;
+  logic                       devch_req_d;
+  arp_mode_e                  devch_mode_q;
+  arp_mode_e                  devch_mode_d;
+  logic                       seq_req_q;
+  logic                       seq_req_d;
+  arp_result_e                last_result_q;
+  arp_result_e                last_result_d;
+  arp_pd_evt_t                evt_q;
+  arp_pd_evt_t                evt_d;
+  logic                       wake_q;  // wake level of the previous cycle
+  logic                       is_on_q;  // is_on_o of the previous cycle
+  arp_mode_e                  sw_tgt_q;  // software target once the queue is empty
+  arp_mode_e                  sw_tgt_d;
+  arp_mode_e                  dyn_hold_q;  // dynamic target held through the hysteresis
+  arp_mode_e                  dyn_hold_d;
+  logic        [  HYST_W-1:0] hyst_cnt_q;  // consecutive cycles of lower activity
+  logic        [  HYST_W-1:0] hyst_cnt_d;
+
+  // Request queue
+  arp_mode_e   [  QDEPTH-1:0] q_mem_q;
+  logic        [   PTR_W-1:0] q_wr_ptr_q;
+  logic        [   PTR_W-1:0] q_wr_ptr_d;
+  logic        [   PTR_W-1:0] q_rd_ptr_q;
+  logic        [   PTR_W-1:0] q_rd_ptr_d;
+  logic        [QLEVEL_W-1:0] q_cnt_q;
+  logic        [QLEVEL_W-1:0] q_cnt_d;
+
+  // ----------------------------------------------------------------------------------------------
+  // Combinational signals
+  // ----------------------------------------------------------------------------------------------
+  logic                       q_full;
+  logic                       q_nonempty;
+  logic                       q_push;  // store the pushed mode (software mode only)
+  logic                       q_pop;  // drop the head
+  arp_mode_e                  q_head;
+  arp_mode_e                  act_lvl;  // highest mode asked by floor, devices and wake
+  arp_mode_e                  own_dyn;
+  arp_mode_e                  own_sw;
+  arp_mode_e                  own_tgt;
+  arp_mode_e                  eff_tgt;
+  logic                       hyst_expired;
+  logic                       fault_lvl;  // sequencer reports the domain in FAULT
+  logic                       pair_up;  // pending pair needs ON first (parents_ready)
+  logic                       pair_down;  // pending pair leaves ON (children_clear)
+  logic                       start;  // a transition starts this cycle
+  logic                       pop_now;  // head equals the settled mode: DONE at once
+  logic                       cmpl;  // a transition completes this cycle
+  arp_result_e                cmpl_res;
+  logic                       fault_enter;  // entering FAULT this cycle
+  logic                       deny_cmpl;  // a deny: cancels the own target
+
+  assign fault_lvl = seq_rsp_i.fault;
+
+  // Fields used by other units of the domain (device channel, sequencer, arbiter); the settled
+  // mode is kept here, so the sequencer's copy of the hardware mode is not needed.
+  logic unused_in;
+  assign unused_in = ^{cfg_i.dist_mode, cfg_i.lat_crit, cfg_i.lgc_weight, cfg_i.ram_weight,
+                       cfg_i.dly, seq_rsp_i.mode};
+
+  // ----------------------------------------------------------------------------------------------
+  // Request queue: QDEPTH modes, in order; flushed while dynamic mode is on
+  // ----------------------------------------------------------------------------------------------
+  function automatic logic [PTR_W-1:0] ptr_inc(logic [PTR_W-1:0] p);
+    return (p == PTR_LAST) ? '0 : p + PTR_W'(1);
+  endfunction
+
+  assign q_full       = (q_cnt_q == Q_FULL);
+  assign q_nonempty   = (q_cnt_q != '0);
+  assign q_head       = q_mem_q[q_rd_ptr_q];
+  // Pushes in dynamic mode are accepted and discarded, so the register block never stalls there.
+  assign push_ready_o = !q_full || cfg_i.dyn_en;
+  assign q_push       = push_i.valid && push_ready_o && !cfg_i.dyn_en;
+  assign q_pop        = q_nonempty && (pop_now || (cmpl && for_head_q));
+
+  always_comb begin : p_queue_ptr
+    q_wr_ptr_d = q_wr_ptr_q;
+    q_rd_ptr_d = q_rd_ptr_q;
+    q_cnt_d    = q_cnt_q;
+    if (cfg_i.dyn_en) begin
+      q_wr_ptr_d = '0;
+      q_rd_ptr_d = '0;
+      q_cnt_d    = '0;
+    end else begin
+      if (q_push) q_wr_ptr_d = ptr_inc(q_wr_ptr_q);
+      if (q_pop) q_rd_ptr_d = ptr_inc(q_rd_ptr_q);
+      if (q_push && !q_pop) q_cnt_d = q_cnt_q + QLEVEL_W'(1);
+      else if (q_pop && !q_push) q_cnt_d = q_cnt_q - QLEVEL_W'(1);
+    end
+  end
+
+  // Storage: a datapath register written only at the write pointer.
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      q_mem_q <= {QDEPTH{MODE_OFF}};
+    end else if (q_push) begin
+      q_mem_q[q_wr_ptr_q] <= push_i.mode;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Own target. Software mode: the queue head, or with an empty queue the mode of the last
+  // request popped (so a domain raised by a child returns to it afterwards). Dynamic mode: the
+  // highest of floor, device activity and wake; it rises at once (act_lvl enters own_dyn
+  // directly) and falls to act_lvl at the end of the idle_hyst-th consecutive cycle of lower
+  // activity (idle_hyst 0 acts as 1). While dynamic mode is off the held target follows the
+  // settled mode, so enabling it starts the hysteresis from the current mode.
+  // ----------------------------------------------------------------------------------------------
+  assign act_lvl = arp_mode_max(
+      arp_mode_max(cfg_i.floor_mode, dev_act_i), wake_i ? MODE_ON : MODE_OFF
+  );
+  assign own_dyn = arp_mode_max(act_lvl, dyn_hold_q);
+  assign own_sw = q_nonempty ? q_head : sw_tgt_q;
+  assign own_tgt = cfg_i.dyn_en ? own_dyn : own_sw;
+  assign eff_tgt = raise_i ? MODE_ON : own_tgt;
+  assign hyst_expired = ({1'b0, hyst_cnt_q} + (HYST_W + 1)'(1)) >= {1'b0, cfg_i.idle_hyst};
+
+  // A deny leaves the domain where it is and a fault ends at OFF: either cancels the software
+  // target, so a denied transition is not retried by itself. In dynamic mode the software target
+  // follows the settled mode, so leaving dynamic mode keeps the domain where it is.
+  always_comb begin : p_sw_target
+    sw_tgt_d = sw_tgt_q;
+    if (cfg_i.dyn_en) sw_tgt_d = cur_mode_d;
+    else if (fault_enter) sw_tgt_d = MODE_OFF;
+    else if (deny_cmpl) sw_tgt_d = cur_mode_d;
+    else if (q_pop) sw_tgt_d = q_head;
+  end
+
+  always_comb begin : p_dyn_target
+    dyn_hold_d = dyn_hold_q;
+    hyst_cnt_d = hyst_cnt_q;
+    if (!cfg_i.dyn_en || deny_cmpl) begin
+      dyn_hold_d = cur_mode_d;
+      hyst_cnt_d = '0;
+    end else if (act_lvl >= dyn_hold_q) begin
+      dyn_hold_d = act_lvl;
+      hyst_cnt_d = '0;
+    end else if (hyst_expired) begin
+      dyn_hold_d = act_lvl;
+      hyst_cnt_d = '0;
+    end else begin
+      hyst_cnt_d = hyst_cnt_q + HYST_W'(1);
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Start conditions and dependency outputs
+  // ----------------------------------------------------------------------------------------------
+  // A pair that needs ON on the way (to ON, or through ON) waits for parents_ready_i. A pair
+  // that leaves ON waits for children_clear_i and for is_on_o to have been low for a cycle: the
+  // dependency matrix publishes is_on_o one cycle late, so a child that saw this domain ON in the
+  // previous cycle may start towards ON now; dropping is_on_o first closes that window.
+  assign pair_up = (eff_tgt == MODE_ON) || arp_pair_via_on(cur_mode_q, eff_tgt);
+  assign pair_down = (cur_mode_q == MODE_ON) && (eff_tgt != MODE_ON);
+
+  assign start = (state_q == ST_IDLE) && !fault_lvl && (eff_tgt != cur_mode_q) &&
+      !devch_rsp_i.ack && !seq_rsp_i.ack && (!pair_up || parents_ready_i) &&
+      (!pair_down || (children_clear_i && !is_on_q));
+
+  assign pop_now = (state_q == ST_IDLE) && !fault_lvl && !cfg_i.dyn_en && q_nonempty &&
+      (q_head == cur_mode_q);
+
+  always_comb begin : p_need_on
+    need_on_o = (cur_mode_q == MODE_ON) || (eff_tgt == MODE_ON);
+    if (state_q == ST_IDLE) begin
+      if (arp_pair_uses_on(cur_mode_q, eff_tgt)) need_on_o = 1'b1;
+    end else begin
+      if (arp_pair_uses_on(cur_mode_q, tgt_q)) need_on_o = 1'b1;
+    end
+  end
+
+  // ON, idle, and no transition pending (the effective target is ON as well).
+  assign is_on_o = (cur_mode_q == MODE_ON) && (state_q == ST_IDLE) && (eff_tgt == MODE_ON) &&
+      !fault_lvl;
+
+  // ----------------------------------------------------------------------------------------------
+  // Transition state machine
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_fsm
+    state_d     = state_q;
+    cur_mode_d  = cur_mode_q;
+    tgt_d       = tgt_q;
+    for_head_d  = for_head_q && !cfg_i.dyn_en;
+    deny_exit_d = deny_exit_q;
+    cmpl        = 1'b0;
+    cmpl_res    = RES_NONE;
+    fault_enter = 1'b0;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (fault_lvl) begin
+          state_d     = ST_FAULT;
+          fault_enter = 1'b1;
+        end else if (start) begin
+          tgt_d       = eff_tgt;
+          for_head_d  = !cfg_i.dyn_en && q_nonempty && (q_head == eff_tgt);
+          deny_exit_d = 1'b0;
+          state_d     = (cur_mode_q == MODE_ON) ? ST_ENTRY : ST_SEQ;
+        end
+      end
+      ST_ENTRY: begin
+        if (devch_req_q && devch_rsp_i.ack) begin
+          if (devch_rsp_i.denied) begin
+            cmpl     = 1'b1;
+            cmpl_res = RES_DENIED;
+            state_d  = ST_IDLE;
+          end else begin
+            state_d = ST_SEQ;
+          end
+        end
+      end
+      ST_SEQ: begin
+        if (seq_req_q && seq_rsp_i.ack) begin
+          unique case (seq_rsp_i.result)
+            RES_DENIED: begin
+              deny_exit_d = 1'b1;
+              state_d     = ST_EXIT;
+            end
+            RES_FAULT: begin
+              cmpl        = 1'b1;
+              cmpl_res    = RES_FAULT;
+              fault_enter = 1'b1;
+              state_d     = ST_FAULT;
+            end
+            default: begin
+              if (tgt_q == MODE_ON) begin
+                state_d = ST_EXIT;
+              end else begin
+                cur_mode_d = tgt_q;
+                cmpl       = 1'b1;
+                cmpl_res   = RES_DONE;
+                state_d    = ST_IDLE;
+              end
+            end
+          endcase
+        end
+      end
+      ST_EXIT: begin
+        if (devch_req_q && devch_rsp_i.ack) begin
+          cur_mode_d = MODE_ON;
+          cmpl       = 1'b1;
+          cmpl_res   = deny_exit_q ? RES_DENIED : RES_DONE;
+          state_d    = ST_IDLE;
+        end
+      end
+      ST_FAULT: begin
+        if (!fault_lvl && !seq_rsp_i.ack) begin
+          cur_mode_d = MODE_OFF;
+          state_d    = ST_IDLE;
+        end
+      end
+      default: state_d = ST_IDLE;
+    endcase
+  end
+
+  assign deny_cmpl = cmpl && (cmpl_res == RES_DENIED);
+
+  // ----------------------------------------------------------------------------------------------
+  // Request flops: a request rises when its state is entered and the previous acknowledge has
+  // fallen, stays high until its acknowledge, and falls in the cycle after.
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_devch_req
+    devch_req_d  = devch_req_q;
+    devch_mode_d = devch_mode_q;
+    if (devch_req_q) begin
+      if (devch_rsp_i.ack) devch_req_d = 1'b0;
+    end else if ((state_d == ST_ENTRY || state_d == ST_EXIT) && !devch_rsp_i.ack) begin
+      devch_req_d  = 1'b1;
+      devch_mode_d = (state_d == ST_EXIT) ? MODE_ON : tgt_d;
+    end
+  end
+
+  always_comb begin : p_seq_req
+    seq_req_d = seq_req_q;
+    if (seq_req_q) begin
+      if (seq_rsp_i.ack) seq_req_d = 1'b0;
+    end else if (state_d == ST_SEQ && !seq_rsp_i.ack) begin
+      seq_req_d = 1'b1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Results and events
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_result
+    last_result_d = last_result_q;
+    if (cmpl) last_result_d = cmpl_res;
+    else if (pop_now) last_result_d = RES_DONE;
+  end
+
+  always_comb begin : p_evt
+    evt_d.done   = (cmpl && (cmpl_res == RES_DONE)) || pop_now;
+    evt_d.denied = cmpl && (cmpl_res == RES_DENIED);
+    evt_d.fault  = fault_enter;
+    evt_d.wake   = wake_i && !wake_q;
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Register update
+  // ----------------------------------------------------------------------------------------------
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      state_q       <= ST_IDLE;
+      cur_mode_q    <= MODE_OFF;
+      tgt_q         <= MODE_OFF;
+      for_head_q    <= 1'b0;
+      deny_exit_q   <= 1'b0;
+      devch_req_q   <= 1'b0;
+      devch_mode_q  <= MODE_OFF;
+      seq_req_q     <= 1'b0;
+      last_result_q <= RES_NONE;
+      evt_q         <= '0;
+      wake_q        <= 1'b0;
+      is_on_q       <= 1'b0;
+      sw_tgt_q      <= MODE_OFF;
+      dyn_hold_q    <= MODE_OFF;
+      hyst_cnt_q    <= '0;
+      q_wr_ptr_q    <= '0;
+      q_rd_ptr_q    <= '0;
+      q_cnt_q       <= '0;
+    end else begin
+      state_q       <= state_d;
+      cur_mode_q    <= cur_mode_d;
+      tgt_q         <= tgt_d;
+      for_head_q    <= for_head_d;
+      deny_exit_q   <= deny_exit_d;
+      devch_req_q   <= devch_req_d;
+      devch_mode_q  <= devch_mode_d;
+      seq_req_q     <= seq_req_d;
+      last_result_q <= last_result_d;
+      evt_q         <= evt_d;
+      wake_q        <= wake_i;
+      is_on_q       <= is_on_o;
+      sw_tgt_q      <= sw_tgt_d;
+      dyn_hold_q    <= dyn_hold_d;
+      hyst_cnt_q    <= hyst_cnt_d;
+      q_wr_ptr_q    <= q_wr_ptr_d;
+      q_rd_ptr_q    <= q_rd_ptr_d;
+      q_cnt_q       <= q_cnt_d;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Outputs
+  // ----------------------------------------------------------------------------------------------
+  assign devch_req_o.req  = devch_req_q;
+  assign devch_req_o.mode = devch_mode_q;
+  assign seq_req_o.req    = seq_req_q;
+  assign seq_req_o.mode   = tgt_q;
+  assign evt_o            = evt_q;
+
+  always_comb begin : p_sts
+    sts_o.cur_mode      = cur_mode_q;
+    sts_o.tgt_mode      = eff_tgt;
+    sts_o.busy          = (state_q != ST_IDLE) && (state_q != ST_FAULT);
+    sts_o.fault         = (state_q == ST_FAULT) || fault_lvl;
+    sts_o.last_result   = last_result_q;
+    sts_o.q_level       = q_cnt_q;
+    sts_o.clk_idle      = clk_idle_i && (cur_mode_q == MODE_ON);
+    sts_o.fault_step    = seq_rsp_i.fault_step;
+    sts_o.fault_code    = seq_rsp_i.fault_code;
+    sts_o.raise         = raise_i;
+    sts_o.parents_ready = parents_ready_i;
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------------------------
+  // Queue
+  `ARP_ASSERT_EXPR(a_q_level, q_cnt_q <= Q_FULL, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_push_hold, push_i.valid && !push_ready_o |=> push_i.valid && $stable(push_i.mode),
+              aon_clk_i, aon_rst_ni)
+  // Device channel four-phase handshake
+  `ARP_ASSERT(a_devch_rise, $rose(devch_req_q) |-> $past(!devch_rsp_i.ack), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_devch_fall, $fell(devch_req_q) |-> $past(devch_rsp_i.ack), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_devch_mode, devch_req_q && $past(devch_req_q) |-> $stable(devch_mode_q), aon_clk_i,
+              aon_rst_ni)
+  `ARP_ASSERT(a_devch_ack_rise, $rose(devch_rsp_i.ack) |-> $past(devch_req_q), aon_clk_i,
+              aon_rst_ni)
+  `ARP_ASSERT(a_devch_ack_fall, $fell(devch_rsp_i.ack) |-> $past(!devch_req_q), aon_clk_i,
+              aon_rst_ni)
+  // Sequencer four-phase handshake
+  `ARP_ASSERT(a_seq_rise, $rose(seq_req_q) |-> $past(!seq_rsp_i.ack), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_seq_fall, $fell(seq_req_q) |-> $past(seq_rsp_i.ack), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_seq_mode, seq_req_q && $past(seq_req_q) |-> $stable(tgt_q), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_seq_ack_rise, $rose(seq_rsp_i.ack) |-> $past(seq_req_q), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_seq_ack_fall, $fell(seq_rsp_i.ack) |-> $past(!seq_req_q), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_seq_result, !(seq_req_q && seq_rsp_i.ack) || (seq_rsp_i.result != RES_NONE),
+                   aon_clk_i, aon_rst_ni)
+  // One request at a time towards the two units
+  `ARP_ASSERT_EXPR(a_one_req, !(devch_req_q && seq_req_q), aon_clk_i, aon_rst_ni)
+  // Dependency rule, as seen by this domain
+  `ARP_ASSERT_EXPR(a_up_parents, !(start && pair_up) || parents_ready_i, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_down_children, !(start && pair_down) || children_clear_i, aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_busy_need_on, (state_q == ST_IDLE) || !arp_pair_uses_on(cur_mode_q, tgt_q
+                   ) || need_on_o, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_is_on_idle, !is_on_o || (state_q == ST_IDLE), aon_clk_i, aon_rst_ni)
+  // Events
+  `ARP_ASSERT_EXPR(a_evt_excl, !(evt_q.done && evt_q.denied), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_req, {devch_req_o, seq_req_o}, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_dep, {need_on_o, is_on_o, push_ready_o}, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
+
+endmodule
