@@ -1,0 +1,285 @@
+// Clock monitor of one clock generator's outputs.
+// clk_free_o: every high and low phase is checked against the divider model.
+// - STEADY (setting s, N): high == hi(s, N), low == lo(s, N).
+// - CHANGING from (a, M) to (b, N): every phase >= the shorter of short_phase(a, M) and
+//   short_phase(b, N); for a ratio change on the same source every high phase is an old or a
+//   new high phase and every low phase an old or a new low phase (the ratio changes at a period
+//   boundary). A change becomes STEADY at the first rising edge after the test saw cfg_ready
+//   return (the period in flight then may still be the old one).
+// - UNKNOWN (after reset, before the first change): every phase >= the shortest source phase.
+// clk_o: every high phase of clk_o is a whole high phase of clk_free_o (the gate cuts no pulse).
+// Gate: with the close condition (gate_arm high and QACCEPTn low, both driven by the test) held,
+// no rising edge of clk_o later than close_bound after the condition began; with the open
+// condition held for open_bound, every clk_free_o pulse appears on clk_o.
+class tb_cg_mon;
+  typedef enum int {
+    UNKNOWN,
+    CHANGING,
+    STEADY
+  } state_e;
+
+  string           name;
+  virtual tb_cg_if vif;
+  tb_cg_div_model  model;
+  state_e          state;
+  int              src_new;
+  int unsigned     ratio_new;
+  int              src_old;
+  int unsigned     ratio_old;
+  bit              old_known;
+  bit              pending_steady;
+  longint          tol;
+  longint          t_free_rise;
+  longint          t_free_fall;
+  longint          t_o_rise;
+  longint          n_free_rise;
+  longint          n_o_rise;
+  longint          n_phase;
+  // gate model
+  bit              close_cond;
+  longint          t_cond;  // time the close or open condition began
+  longint          close_bound;
+  longint          open_bound;
+  longint          last_o_rise_after_close;
+  bit              trace;  // +trace: print every phase
+
+  function new(string name, virtual tb_cg_if vif, tb_cg_div_model model);
+    this.name               = name;
+    this.vif                = vif;
+    this.model              = model;
+    state                   = UNKNOWN;
+    src_new                 = 0;
+    ratio_new               = 1;
+    src_old                 = 0;
+    ratio_old               = 1;
+    old_known               = 1'b0;
+    pending_steady          = 1'b0;
+    tol                     = 1;
+    t_free_rise             = -1;
+    t_free_fall             = -1;
+    t_o_rise                = -1;
+    n_free_rise             = 0;
+    n_o_rise                = 0;
+    n_phase                 = 0;
+    close_cond              = 1'b0;
+    t_cond                  = 0;
+    close_bound             = 0;
+    open_bound              = 0;
+    last_o_rise_after_close = -1;
+    trace                   = $test$plusargs("trace");
+  endfunction
+
+  function bit near(longint a, longint b);
+    return (a >= b - tol) && (a <= b + tol);
+  endfunction
+
+  // A change was accepted at the aon side.
+  function void begin_change(int s, int unsigned ratio);
+    old_known      = (state == STEADY);
+    src_old        = src_new;
+    ratio_old      = ratio_new;
+    src_new        = s;
+    ratio_new      = ratio;
+    state          = CHANGING;
+    pending_steady = 1'b0;
+  endfunction
+
+  function string setting_str(int s, int unsigned r);
+    return $sformatf("source %0d ratio %0d (high %0d, low %0d ps)", s, r, model.hi(s, r),
+                     model.lo(s, r));
+  endfunction
+
+  function void check_free_phase(bit was_high, longint len);
+    longint bound;
+    if (trace)
+      $display(
+          "%s: [%0d ps] clk_free_o %s %0d ps (%s)",
+          name,
+          now_ps(),
+          was_high ? "high" : "low",
+          len,
+          state.name()
+      );
+    n_phase++;
+    n_checked++;
+    if (len <= 0) begin
+      check_fail($sformatf("%s: zero-width pulse on clk_free_o", name));
+      return;
+    end
+    case (state)
+      STEADY: begin
+        if (was_high && !near(len, model.hi(src_new, ratio_new)))
+          check_fail($sformatf(
+                     "%s: clk_free_o high phase %0d ps, expected %s",
+                     name,
+                     len,
+                     setting_str(
+                         src_new, ratio_new
+                     )
+                     ));
+        if (!was_high && !near(len, model.lo(src_new, ratio_new)))
+          check_fail($sformatf(
+                     "%s: clk_free_o low phase %0d ps, expected %s",
+                     name,
+                     len,
+                     setting_str(
+                         src_new, ratio_new
+                     )
+                     ));
+      end
+      CHANGING: begin
+        bound = model.short_phase(src_new, ratio_new);
+        if (!old_known) begin
+          if (model.min_any() < bound) bound = model.min_any();
+        end else if (model.short_phase(src_old, ratio_old) < bound) begin
+          bound = model.short_phase(src_old, ratio_old);
+        end
+        if (len < bound - tol)
+          check_fail($sformatf(
+                     {
+                       "%s: clk_free_o %s phase %0d ps during a ",
+                       "change from %s to %s, shorter than %0d ps"
+                     },
+                     name,
+                     was_high ? "high" : "low",
+                     len,
+                     setting_str(
+                         src_old, ratio_old
+                     ),
+                     setting_str(
+                         src_new, ratio_new
+                     ),
+                     bound
+                     ));
+        if (old_known && src_old == src_new) begin
+          if (was_high && !near(
+                  len, model.hi(src_new, ratio_new)
+              ) && !near(
+                  len, model.hi(src_old, ratio_old)
+              ))
+            check_fail($sformatf(
+                       {
+                         "%s: clk_free_o high phase %0d ps during a ratio change %0d ",
+                         "-> %0d on source %0d is neither an old nor a new high phase"
+                       },
+                       name,
+                       len,
+                       ratio_old,
+                       ratio_new,
+                       src_new
+                       ));
+          if (!was_high && !near(
+                  len, model.lo(src_new, ratio_new)
+              ) && !near(
+                  len, model.lo(src_old, ratio_old)
+              ))
+            check_fail($sformatf(
+                       {
+                         "%s: clk_free_o low phase %0d ps during a ratio change %0d ",
+                         "-> %0d on source %0d is neither an old nor a new low phase"
+                       },
+                       name,
+                       len,
+                       ratio_old,
+                       ratio_new,
+                       src_new
+                       ));
+        end
+      end
+      default: begin
+        if (len < model.min_any() - tol)
+          check_fail($sformatf(
+                     {
+                       "%s: clk_free_o %s phase %0d ps before the ",
+                       "first change, shorter than any source phase"
+                     },
+                     name,
+                     was_high ? "high" : "low",
+                     len
+                     ));
+      end
+    endcase
+  endfunction
+
+  task free_mon();
+    longint t;
+    forever begin
+      @(vif.clk_free);
+      t = now_ps();
+      if (!vif.aon_rst_n) begin
+        t_free_rise = -1;
+        t_free_fall = -1;
+      end else if ($isunknown(vif.clk_free)) begin
+        if (t_free_rise >= 0) check_fail($sformatf("%s: clk_free_o unknown", name));
+      end else if (vif.clk_free) begin
+        if (t_free_fall >= 0) check_free_phase(1'b0, t - t_free_fall);
+        if (pending_steady && state == CHANGING) begin
+          state          = STEADY;
+          pending_steady = 1'b0;
+        end
+        t_free_rise = t;
+        n_free_rise++;
+      end else begin
+        if (t_free_rise >= 0) check_free_phase(1'b1, t - t_free_rise);
+        // with the gate settled open, this clk_free_o pulse must have passed to clk_o
+        if (t_free_rise >= 0 && !close_cond && t_free_rise > t_cond + open_bound &&
+            t_o_rise != t_free_rise)
+          check_fail($sformatf(
+                     "%s: clk_free_o pulse at %0d ps missing on clk_o with the gate open",
+                     name,
+                     t_free_rise
+                     ));
+        t_free_fall = t;
+      end
+    end
+  endtask
+
+  task o_mon();
+    longint t;
+    forever begin
+      @(vif.clk_o);
+      t = now_ps();
+      if (!vif.aon_rst_n) begin
+        t_o_rise = -1;
+      end else if ($isunknown(vif.clk_o)) begin
+        if (t_free_rise >= 0) check_fail($sformatf("%s: clk_o unknown", name));
+      end else if (vif.clk_o) begin
+        if (vif.clk_free !== 1'b1)
+          check_fail($sformatf("%s: clk_o rose with clk_free_o low", name));
+        if (close_cond) begin
+          last_o_rise_after_close = t;
+          if (t > t_cond + close_bound + tol)
+            check_fail($sformatf(
+                       {
+                         "%s: clk_o rising edge %0d ps after QACCEPTn ",
+                         "fell with gate_arm high (bound %0d ps)"
+                       },
+                       name,
+                       t - t_cond,
+                       close_bound
+                       ));
+        end
+        t_o_rise = t;
+        n_o_rise++;
+      end else begin
+        if (vif.clk_free !== 1'b0)
+          check_fail($sformatf("%s: clk_o fell while clk_free_o high (gate cut a pulse)", name));
+        else if (t_o_rise >= 0 && t_o_rise != t_free_rise)
+          check_fail($sformatf(
+                     "%s: clk_o high phase %0d ps is not the whole clk_free_o high phase (%0d ps)",
+                     name,
+                     t - t_o_rise,
+                     t - t_free_rise
+                     ));
+      end
+    end
+  endtask
+
+  function void start();
+    fork
+      free_mon();
+      o_mon();
+    join_none
+  endfunction
+
+endclass

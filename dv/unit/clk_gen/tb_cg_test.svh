@@ -1,0 +1,285 @@
+// Test of one arp_clk_gen: aon_clk 200 MHz; the reference clock 100 to 250 MHz, PLL 1 400 to
+// 625 MHz, the other PLLs 100 to 625 MHz, all with random start phases. After reset a random
+// sequence of operations, each on a running clock:
+// - ratio change on the same source, source change (with or without a ratio change), the same
+//   setting again; each waits for cfg_ready and then checks 4 output periods at the new rate;
+// - source change with the old source stopped (high or low) first: the aon side raises
+//   force_rel after the timeout and the change must complete; the old source restarts after;
+// - gate sequences: close (gate_arm, then QACCEPTn falls at a random time: clk_o stops within
+//   the latency bound, clk_free_o keeps running, gate_open falls), open (gate_arm falls: clk_o
+//   resumes, gate_open rises), exit (QACCEPTn rises); a deny (gate_arm with QACCEPTn held
+//   high: the clock never stops); QACCEPTn low with gate_arm low (the gate stays open).
+// Some gate closes run at a setting at or above aon_clk, where the bound is the specification's
+// 4 aon_clk cycles; the largest latency seen is reported. Plusarg +mix=all (default), run (no
+// stopped source) or stop (every other operation stops the old source).
+class tb_cg_test;
+  string           name;
+  virtual tb_cg_if vif;
+  int unsigned     num_src;
+  int unsigned     n_ops;
+  tb_clk_src       src              [16];
+  tb_clk_src       aon;
+  tb_cg_div_model  model;
+  tb_cg_mon        mon;
+  tb_cg_aon        drv;
+  longint          aon_per;
+  int              cur_src;
+  int unsigned     cur_div_m1;
+  int unsigned     n_fast_close;
+  int unsigned     n_close;
+  int unsigned     n_stopped;
+  int unsigned     n_changes;
+  longint          max_fast_latency;
+
+  function new(string name, virtual tb_cg_if vif, virtual tb_src_clk_if cvif, int unsigned num_src,
+               int unsigned n_ops);
+    this.name    = name;
+    this.vif     = vif;
+    this.num_src = num_src;
+    this.n_ops   = n_ops;
+    aon_per      = 5000;
+    model        = new(num_src);
+    for (int s = 0; s < num_src; s++) begin
+      longint per;
+      if (s == 0) per = 2 * urand_range(2000, 5000);  // reference 100 to 250 MHz
+      else if (s == 1) per = 2 * urand_range(800, 1250);  // PLL 400 to 625 MHz
+      else per = 2 * urand_range(800, 5000);  // PLL 100 to 625 MHz
+      src[s]       = new(cvif, s, per / 2, per / 2, urand_range(0, 10000));
+      model.src[s] = src[s];
+      $display("%s: source %0d period %0d ps", name, s, per);
+    end
+    aon              = new(cvif, 15, aon_per / 2, aon_per / 2, urand_range(0, 5000));
+    mon              = new(name, vif, model);
+    drv              = new(name, vif, mon);
+    cur_src          = 0;
+    cur_div_m1       = 0;
+    n_fast_close     = 0;
+    n_close          = 0;
+    n_stopped        = 0;
+    n_changes        = 0;
+    max_fast_latency = 0;
+  endfunction
+
+  function longint out_per();
+    return model.period(cur_src, cur_div_m1 + 1);
+  endfunction
+
+  // Gate bounds for the current setting. Close: the specification's 4 aon_clk cycles when the
+  // output clock is at or above aon_clk; for a slower output clock the enable path (a two-flop
+  // synchronizer and a register in the output clock) gives 4 output periods. Open: 6 output
+  // periods plus 6 aon_clk cycles (no figure in the specification).
+  function void set_gate_bounds();
+    mon.close_bound = (out_per() <= aon_per) ? 4 * aon_per : 4 * out_per();
+    mon.open_bound  = 6 * out_per() + 6 * aon_per;
+  endfunction
+
+  task aon_cycles(int unsigned n);
+    repeat (n) @(posedge vif.aon_clk);
+  endtask
+
+  // Waits until the monitor is in steady state and checks at least 3 rising edges of clk_free_o
+  // in 4 output periods (plus one for the period in flight).
+  task check_running(string what);
+    longint r0;
+    longint t0 = now_ps();
+    while (mon.state != tb_cg_mon::STEADY) begin
+      if (now_ps() - t0 > 4 * model.period(cur_src, 16) + 100000) begin
+        check_fail($sformatf("%s: %s: clk_free_o not in steady state", name, what));
+        return;
+      end
+      delay_ps(100);
+    end
+    r0 = mon.n_free_rise;
+    delay_ps(5 * out_per());
+    if (mon.n_free_rise - r0 < 3)
+      check_fail($sformatf(
+                 "%s: %s: %0d rising edges of clk_free_o in 5 output periods",
+                 name,
+                 what,
+                 mon.n_free_rise - r0
+                 ));
+  endtask
+
+  task change(int s, int unsigned div_m1, string what);
+    drv.configure(s, div_m1);
+    cur_src    = s;
+    cur_div_m1 = div_m1;
+    n_changes++;
+    check_running(what);
+  endtask
+
+  // Source change with the old source stopping at a random level: before the change is
+  // requested (the switch must then need force_rel), or up to three of its periods after the
+  // change was accepted (mid-switch). The change must complete; the old source restarts after.
+  task stopped_change();
+    int          a = cur_src;
+    int          b = urand_range(0, num_src - 1);
+    bit          level = $urandom % 2;
+    bit          stop_first = $urandom % 2;
+    int unsigned div_m1 = $urandom % 16;
+    int unsigned f0 = drv.n_force;
+    if (b == a) b = (a + 1) % num_src;
+    src[a].stop_level = level;
+    drv.force_allowed = 1'b1;
+    if (stop_first) begin
+      src[a].stop_req = 1'b1;
+      wait (src[a].stopped);
+      delay_ps(urand_range(0, 3000));
+    end else begin
+      drv.stop_src   = src[a];
+      drv.stop_delay = urand_range(0, 3 * src[a].period_ps());
+    end
+    $display("%s: [%0d ps] switch from source %0d (stopping %s, %s) to source %0d ratio %0d", name,
+             now_ps(), a, level ? "high" : "low", stop_first ? "before the request" : "mid-switch",
+             b, div_m1 + 1);
+    drv.configure(b, div_m1);
+    cur_src    = b;
+    cur_div_m1 = div_m1;
+    if (stop_first && drv.n_force == f0)
+      check_fail($sformatf("%s: switch from stopped source %0d completed without force_rel", name, a
+                 ));
+    drv.force_allowed = 1'b0;
+    drv.stop_src      = null;
+    src[a].stop_req   = 1'b0;
+    n_stopped++;
+    check_running("after a switch from a stopped source");
+  endtask
+
+  // Close, open and exit of the gate at the current setting.
+  task gate_cycle();
+    longint t0;
+    longint r0;
+    longint slow;
+    set_gate_bounds();
+    slow = (out_per() > aon_per) ? out_per() : aon_per;
+    @(posedge vif.aon_clk);
+    vif.ctl.gate_arm <= 1'b1;
+    delay_ps(urand_range(aon_per / 2, 20 * aon_per));
+    vif.qacceptn                = 1'b0;
+    t0                          = now_ps();
+    mon.t_cond                  = t0;
+    mon.last_o_rise_after_close = -1;
+    mon.close_cond              = 1'b1;
+    delay_ps(mon.close_bound + 2 * out_per());
+    r0 = mon.n_free_rise;
+    delay_ps(4 * out_per());
+    if (mon.n_free_rise - r0 < 3)
+      check_fail($sformatf("%s: clk_free_o stopped with the gate closed", name));
+    if (mon.last_o_rise_after_close >= 0 && out_per() <= aon_per) begin
+      n_fast_close++;
+      if (mon.last_o_rise_after_close - t0 > max_fast_latency)
+        max_fast_latency = mon.last_o_rise_after_close - t0;
+    end
+    n_close++;
+    t0 = now_ps();
+    while (vif.sts.gate_open !== 1'b0) begin
+      if (now_ps() - t0 > 8 * slow) begin
+        check_fail($sformatf("%s: gate_open still high with clk_o stopped", name));
+        break;
+      end
+      @(posedge vif.aon_clk);
+    end
+    aon_cycles(urand_range(1, 20));
+    // open: gate_arm falls, QACCEPTn stays low
+    @(posedge vif.aon_clk);
+    vif.ctl.gate_arm <= 1'b0;
+    #0;
+    mon.close_cond = 1'b0;
+    mon.t_cond     = now_ps();
+    t0             = now_ps();
+    r0             = mon.n_o_rise;
+    delay_ps(mon.open_bound);
+    if (mon.n_o_rise == r0)
+      check_fail($sformatf("%s: clk_o did not resume after gate_arm fell", name));
+    while (vif.sts.gate_open !== 1'b1) begin
+      if (now_ps() - t0 > mon.open_bound + 8 * slow) begin
+        check_fail($sformatf("%s: gate_open low with the gate open", name));
+        break;
+      end
+      @(posedge vif.aon_clk);
+    end
+    delay_ps(urand_range(0, 10 * aon_per));
+    vif.qacceptn = 1'b1;  // exit; the open condition continues
+    delay_ps(4 * out_per());
+  endtask
+
+  // gate_arm with QACCEPTn held high (a deny): the clock never stops.
+  task gate_deny();
+    set_gate_bounds();
+    @(posedge vif.aon_clk);
+    vif.ctl.gate_arm <= 1'b1;
+    delay_ps(mon.open_bound + 4 * out_per());
+    @(posedge vif.aon_clk);
+    vif.ctl.gate_arm <= 1'b0;
+    delay_ps(2 * out_per());
+  endtask
+
+  // QACCEPTn low with gate_arm low: the clock never stops.
+  task qaccept_no_arm();
+    set_gate_bounds();
+    delay_ps(urand_range(0, aon_per));
+    vif.qacceptn = 1'b0;
+    delay_ps(mon.open_bound + 4 * out_per());
+    vif.qacceptn = 1'b1;
+    delay_ps(2 * out_per());
+  endtask
+
+  // A setting at or above aon_clk: PLL 1 at ratio 1 or 2.
+  task fast_gate_cycle();
+    int unsigned div_m1 = ($urandom % 2);
+    if (model.period(1, div_m1 + 1) > aon_per) div_m1 = 0;
+    change(1, div_m1, "fast setting");
+    gate_cycle();
+  endtask
+
+  task run();
+    string mix;
+    delay_ps(1000);  // reset was high since time 0: this assertion is an edge
+    vif.aon_rst_n   = 1'b0;
+    vif.dft_test_en = 1'b0;
+    vif.ctl         = '0;
+    vif.qacceptn    = 1'b1;
+    for (int s = 0; s < num_src; s++) src[s].start();
+    aon.start();
+    mon.start();
+    drv.start();
+    delay_ps(urand_range(20000, 40000));
+    @(negedge vif.aon_clk);
+    vif.aon_rst_n  = 1'b1;
+    // open condition from reset on; the gate is open after reset
+    mon.close_cond = 1'b0;
+    mon.t_cond     = now_ps();
+    set_gate_bounds();
+    mon.open_bound = 100 * aon_per;
+    aon_cycles(50);
+    change(urand_range(0, num_src - 1), $urandom % 16, "first change");
+    if (!$value$plusargs("mix=%s", mix)) mix = "all";
+    if (mix != "all" && mix != "run" && mix != "stop") $fatal(1, "%s: unknown +mix=%s", name, mix);
+    for (int i = 0; i < n_ops; i++) begin
+      int unsigned op = $urandom % 20;
+      // +mix=run: every source keeps running; +mix=stop: every other operation stops a source
+      if (mix == "run" && (op == 12 || op == 13)) op = 2;
+      if (mix == "stop" && (i % 2) == 1) op = 12;
+      aon_cycles(urand_range(0, 40));
+      set_gate_bounds();
+      if (i == n_ops / 3 || i == 2 * n_ops / 3) fast_gate_cycle();
+      else if (op < 7) change(cur_src, $urandom % 16, "ratio change");
+      else if (op < 11) change(urand_range(0, num_src - 1), $urandom % 16, "source change");
+      else if (op < 12) change(cur_src, cur_div_m1, "same setting");
+      else if (op < 14) stopped_change();
+      else if (op < 17) gate_cycle();
+      else if (op < 18) gate_deny();
+      else qaccept_no_arm();
+    end
+    if (n_fast_close == 0) check_fail($sformatf("%s: no gate close at a fast setting ran", name));
+    if (n_stopped == 0 && mix != "run")
+      check_fail($sformatf("%s: no switch from a stopped source ran", name));
+    $display("%s: %0d changes, %0d from a stopped source (%0d forced releases), %0d gate closes",
+             name, n_changes, n_stopped, drv.n_force, n_close);
+    $display("%s", $sformatf({"%s: largest QACCEPTn-fall to last clk_o rising edge at a ",
+                              "setting >= aon_clk: %0d ps (%0.2f aon_clk cycles, bound 4)"}, name,
+                               max_fast_latency, real'(max_fast_latency) / real'(aon_per)));
+    $display("%s: %0d clk_free_o phases checked", name, mon.n_phase);
+  endtask
+
+endclass
