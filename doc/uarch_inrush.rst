@@ -1,0 +1,113 @@
+Inrush arbiter microarchitecture (arp_inrush_arb)
+=================================================
+
+Shared by every switch sequencer. Behaviour at the ports: the inrush arbiter section of
+:doc:`units_power`. File: ``rtl/inrush/arp_inrush_arb.sv``.
+
+Pipeline
+--------
+
+One decision per cycle, made in the cycle of the request; the grant pulse ``gnt_o`` is a flop, so
+the latency from a request (weight fitting, no competitor) to its grant pulse is one cycle, and a
+grant can be given in every cycle, including the cycle of a release. There is no other pipeline
+stage: the release of a segment and the request of the next are in the same cycle, and the next
+grant must follow in the next cycle for a segment to take four cycles.
+
+Decision path, in order:
+
+1. ``waiting[d]`` = ``req`` and (not holding, or releasing in this cycle). In the cycle of its grant
+   pulse a domain still requests but already holds: it is not waiting.
+2. Weight kept = sum over the domains that hold a grant and do not release it in this cycle of
+   their held weight. A balanced adder tree of ceil(log2(NUM_PD)) levels (5 at Phone); the adders
+   map to log-depth carry logic. No running in-use register exists, so the in-use sum cannot drift
+   from the grants held.
+3. Slack = ``budget_i`` - weight kept (signed), then one compare per domain: fit when its weight
+   <= slack, or when the weight kept is zero (a weight above the budget is then granted alone).
+4. Candidates: the oldest aged requests if any request is aged, otherwise the waiting requests that
+   fit. Latency-critical candidates first; round robin within the chosen class (exclusive prefix
+   OR of the last winner, log depth). The pick is granted only if it fits.
+5. The grant vector and the granted weight (one-hot AND-OR mux) are registered.
+
+Estimate at the ASAP7 slow corner (not yet run through synthesis): tree about 1.5 ns, slack and
+compares about 0.6 ns, class and round-robin pick about 0.8 ns, weight mux about 0.3 ns; the
+sequencer's request and release bits add a gate or two after their flops. The 24 age counters,
+the age-order matrix and the over-budget compares are in parallel with the tree, not in series.
+If synthesis shows the path too long, the first cut is to register the slack of the weights that
+are not released in the cycle; that would need the release to be announced one cycle earlier and
+is a change of the sequencer interface, so it is not done now.
+
+State
+-----
+
+==================  =========================  ================================================
+Register            Width                      Content
+==================  =========================  ================================================
+``held_q``          NUM_PD                     domain holds a grant
+``held_w_q``        NUM_PD x 8                 weight sampled at the grant (data, loaded on the
+                                               grant)
+``gnt_q``           NUM_PD                     grant pulse
+``age_cnt_q``       NUM_PD x 8                 cycles waited by the current request, saturating
+``waiting_q``       NUM_PD                     waiting in the previous cycle (arrival detect)
+``older_q``         NUM_PD x NUM_PD            [i][j]: i was waiting when j arrived
+``last_lc_q``,      NUM_PD each                last winner of each class, one-hot (zero after
+``last_nc_q``                                  reset: index 0 first)
+``gnt_w_q``,        8, 13                      status: weight granted last cycle, weight kept
+``in_use_eff_q``                               last cycle
+``cfg_err_q``       1                          pulse: a weight above the budget was granted
+==================  =========================  ================================================
+
+``in_use_o`` = ``in_use_eff_q`` + ``gnt_w_q``: the sum of the weights held in the current cycle,
+an adder of two flops.
+
+Ageing and order
+----------------
+
+``age_cnt_q[d]`` counts the cycles the current request has waited before this one (zero in its
+first cycle) and restarts with every request: between two segments' requests a domain spends at
+least its grant-pulse cycle not waiting. A request is aged when the count is at least ``age_i``
+(so aged in the cycle after it has waited ``age_i`` cycles; ``age_i`` = 0 ages every request at
+once, which makes the arbiter oldest-first).
+
+The order matrix records arrival: when j starts waiting, ``older[i][j]`` is set for every i already
+waiting and ``older[j][*]`` is cleared; requests arriving in the same cycle are tied. The oldest
+aged requests are the aged requests that no other aged request is older than. While any request is
+aged, only these may be granted, and nothing is granted until the one picked (class first, then
+round robin) fits; the others keep waiting. Because ages grow with waiting time, the oldest waiting
+request is aged first, so the order matrix never has to be compared with the counts.
+
+Choices where the specification leaves room
+-------------------------------------------
+
+- Class priority applies among the requests that fit: a latency-critical request that does not fit
+  does not hold back a fitting request of the other class (only ageing blocks).
+- Ties between oldest aged requests (same arrival cycle) are broken by class, then round robin.
+- Each class has its own round-robin pointer (the last winner of that class has the lowest
+  priority within it).
+
+Error behaviour
+---------------
+
+A weight above ``budget_i`` is granted only when the weight kept is zero; ``cfg_err_o`` pulses in
+the cycle of its grant pulse. While it is held nothing else fits (the in-use sum already exceeds the
+budget). If software lowers the budget below the weights held, no grant is given until the weight
+kept fits again. A release of a domain that holds nothing is a requester error (assertion).
+
+Assertions
+----------
+
+Single expressions (``ARP_ASSERT_EXPR``, for the formal flow): in-use sum <= budget, except while a
+lone grant above the budget is held or after the budget was lowered below the weights held (both
+tracked by simulation and formal-only registers); at most one grant per cycle; a grant only to a
+requesting domain; no grant to a domain that holds one (unless it releases in the same cycle);
+release only of a held weight; in-use sum within its 10-bit field. Concurrent: a waiting request
+stays until granted, it falls in the cycle after the grant pulse, and its kind is stable until
+granted. Known values on every output.
+
+What was run
+------------
+
+Verilator ``--lint-only -Wall`` at NUM_PD 24, 3, 32 and 1; slang; Yosys ``read_slang -D SYNTHESIS``
+with ``check -assert``; the Verible format check; a designer's smoke simulation of six sequencers on
+the arbiter (in-use sum checked every cycle against an outside sum of the grants, budget never
+exceeded, a weight above the budget granted alone with the error pulse). The formal proof and the
+unit tests are not written yet.

@@ -1,0 +1,810 @@
+// Switch sequencer of one power domain (power control state machine).
+// Function : keeps the domain's hardware mode (OFF at reset) and runs a request's transition:
+//            going down, clocks stopped, isolation, retention save, reset, then the switch steps;
+//            going up, the switch steps, clocks opened, retention restore, reset release, then
+//            clock exit in parallel with isolation off; between lower modes the steps only; the
+//            pairs that need ON run up to ON and then down. Steps come from arp_step_list, each
+//            followed by its programmable delay. Acknowledge timeout -> FAULT (outputs held,
+//            isolation on, weight released); fault clear drives the domain to OFF.
+// Latency  : request seen in cycle 0: first step in cycle 1; one cycle per ordering-stage
+//            hand-off; a power-on segment 4 cycles with an immediate switch (the next step's first
+//            request in the cycle the last acknowledge is seen); a delay of n ticks adds n ticks.
+//            The microarchitecture section of the specification gives every count.
+// Handshake: req_i / rsp_o four-phase (result valid with ack); clock controller state match;
+//            reset controller rst_req / rst_ack four-phase; arbiter per arp_arb_req_t; segment
+//            en / ack four-phase (acknowledges synchronized in arp_seq_chain).
+module arp_pd_seq
+  import arp_pkg::*;
+#(
+    parameter int unsigned NUM_LGC_SEG = 2,
+    parameter int unsigned NUM_RAM_SEG = 1
+) (
+    // Clock and reset
+    input logic aon_clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic aon_rst_ni,  // also sampled by assertions
+    // verilator lint_on SYNCASYNCNET
+    // Policy unit: transition request and result, fault clear pulse
+    input arp_seq_req_t req_i,
+    output arp_seq_rsp_t rsp_o,
+    input logic fault_clr_i,
+    // Configuration: step delays (delay ticks), delay tick pulse, acknowledge timeout
+    input logic [NUM_DLY-1:0][DLY_W-1:0] dly_i,
+    input logic dly_tick_i,
+    input logic [TIMEOUT_W-1:0] ack_timeout_i,
+    // Inrush arbiter
+    output arp_arb_req_t arb_req_o,
+    input logic arb_gnt_i,
+    // Clock controller: state of the domain's clocks
+    output arp_clk_dom_req_t clk_req_o,
+    input arp_clk_dom_rsp_t clk_rsp_i,
+    // Reset controller: the domain's reset domains
+    output logic rst_req_o,
+    input logic rst_ack_i,
+    // Power and retention controls (active low)
+    output logic lgcpwrn_o,
+    output logic lgcretn_o,
+    output logic rampwrn_o,
+    output logic ramretn_o,
+    // Switch segments (acknowledges asynchronous)
+    output logic [NUM_LGC_SEG-1:0] lgc_seg_en_o,
+    input logic [NUM_LGC_SEG-1:0] lgc_seg_ack_i,
+    output logic [NUM_RAM_SEG-1:0] ram_seg_en_o,
+    input logic [NUM_RAM_SEG-1:0] ram_seg_ack_i,
+    // Isolation and retention strobes
+    output logic iso_en_o,
+    output logic ret_save_o,
+    output logic ret_restore_o
+);
+
+  `include "arp_assert.svh"
+
+  // ----------------------------------------------------------------------------------------------
+  // Parameters
+  // ----------------------------------------------------------------------------------------------
+  if (NUM_LGC_SEG < 1 || NUM_LGC_SEG > MAX_SEG) begin : g_chk_lgc_seg
+    $error("arp_pd_seq: NUM_LGC_SEG out of range");
+  end
+  if (NUM_RAM_SEG < 1 || NUM_RAM_SEG > MAX_SEG) begin : g_chk_ram_seg
+    $error("arp_pd_seq: NUM_RAM_SEG out of range");
+  end
+
+  // Ordering stages of a transition
+  typedef enum logic [3:0] {
+    PH_IDLE,      // no transition; answers requests
+    PH_CLK_STOP,  // down: clocks to CLKD_STOP (or a deny)
+    PH_CLK_BACK,  // down, denied: clocks back to CLKD_RUN
+    PH_ISO,       // down: isolation on (one cycle)
+    PH_ISO_DLY,   // down: STEP_ISO delay
+    PH_SAVE,      // down to FULL_RET: retention save strobe
+    PH_RST_ON,    // down: reset asserted, waiting for the acknowledge
+    PH_STEP,      // a switch step runs
+    PH_STEP_DLY,  // the step's delay
+    PH_CLK_OPEN,  // up: clocks to CLKD_OPEN
+    PH_RESTORE,   // up from FULL_RET: retention restore strobe
+    PH_RST_OFF,   // up: reset released, waiting for the acknowledge
+    PH_EXIT,      // up: clocks to CLKD_RUN, in parallel STEP_ISO delay and isolation off
+    PH_FAULT,     // acknowledge timeout: outputs held until fault clear
+    PH_CLR        // fault clear: driving to OFF, waiting for every segment acknowledge low
+  } phase_e;
+
+  // Kind of a switch step, from the step's controls and the chain's current pwrn
+  typedef enum logic [1:0] {
+    K_RET = 2'd0,  // retention control only
+    K_ON  = 2'd1,  // power switch on: segments walked under grants
+    K_OFF = 2'd2   // power switch off: every enable at once
+  } step_kind_e;
+
+  // ----------------------------------------------------------------------------------------------
+  // State
+  // ----------------------------------------------------------------------------------------------
+  phase_e               ph_q;
+  phase_e               ph_d;
+  arp_mode_e            mode_q;  // hardware mode: changes when a leg of a transition completes
+  arp_mode_e            mode_d;
+  arp_mode_e            tgt_q;  // target of the request
+  arp_mode_e            tgt_d;
+  arp_mode_e            leg_from_q;  // current leg: from -> to (a direct pair of the step table)
+  arp_mode_e            leg_from_d;
+  arp_mode_e            leg_to_q;
+  arp_mode_e            leg_to_d;
+  logic                 via_q;  // a second leg ON -> tgt follows the current one
+  logic                 via_d;
+  arp_step_list_t       steps_q;  // step list of the current leg
+  arp_step_list_t       steps_d;
+  logic           [2:0] nxt_q;  // index of the next step to start
+  logic           [2:0] nxt_d;
+  arp_step_e            run_step_q;  // step running
+  arp_step_e            run_step_d;
+  step_kind_e           run_kind_q;
+  step_kind_e           run_kind_d;
+  logic                 run_ram_q;  // the running step drives the RAM switch
+  logic                 run_ram_d;
+  logic                 go_q;  // start the first step of the leg in this cycle
+  logic                 go_d;
+  logic                 ret_done_q;  // the retention-only step started last cycle is done
+  logic                 ret_done_d;
+  logic                 exit_dly_q;  // PH_EXIT: the isolation delay is counting
+  logic                 exit_dly_d;
+
+  // Controls (every output is a flop)
+  logic                 lgcretn_q;
+  logic                 lgcretn_d;
+  logic                 ramretn_q;
+  logic                 ramretn_d;
+  logic                 iso_q;
+  logic                 iso_d;
+  logic                 save_q;
+  logic                 save_d;
+  logic                 restore_q;
+  logic                 restore_d;
+  logic                 rst_req_q;
+  logic                 rst_req_d;
+  arp_clk_dom_e         clk_req_q;
+  arp_clk_dom_e         clk_req_d;
+
+  // Response
+  logic                 ack_q;
+  logic                 ack_d;
+  arp_result_e          result_q;
+  arp_result_e          result_d;
+  logic                 fault_q;
+  logic                 fault_d;
+  arp_step_e            fault_step_q;
+  arp_step_e            fault_step_d;
+  arp_fault_e           fault_code_q;
+  arp_fault_e           fault_code_d;
+
+  // ----------------------------------------------------------------------------------------------
+  // Switch chains and timers
+  // ----------------------------------------------------------------------------------------------
+  logic                 lgc_on;
+  logic                 lgc_off;
+  logic                 lgc_req;
+  logic                 lgc_rel;
+  logic                 lgc_done;
+  logic                 lgc_wait;
+  logic                 lgc_restart;
+  logic                 lgc_idle;
+  logic                 lgc_pwrn;
+  logic                 ram_on;
+  logic                 ram_off;
+  logic                 ram_req;
+  logic                 ram_rel;
+  logic                 ram_done;
+  logic                 ram_wait;
+  logic                 ram_restart;
+  logic                 ram_idle;
+  logic                 ram_pwrn;
+  logic                 chain_flt;  // enter FAULT: both chains hold
+  logic                 chain_clr;  // fault clear: both chains drop
+
+  arp_seq_chain #(
+      .NUM_SEG(NUM_LGC_SEG)
+  ) u_lgc_chain (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .on_i      (lgc_on),
+      .off_i     (lgc_off),
+      .flt_i     (chain_flt),
+      .clr_i     (chain_clr),
+      .req_o     (lgc_req),
+      .rel_o     (lgc_rel),
+      .gnt_i     (arb_gnt_i),
+      .done_o    (lgc_done),
+      .wait_o    (lgc_wait),
+      .restart_o (lgc_restart),
+      .idle_o    (lgc_idle),
+      .pwrn_o    (lgc_pwrn),
+      .seg_en_o  (lgc_seg_en_o),
+      .seg_ack_i (lgc_seg_ack_i)
+  );
+
+  arp_seq_chain #(
+      .NUM_SEG(NUM_RAM_SEG)
+  ) u_ram_chain (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .on_i      (ram_on),
+      .off_i     (ram_off),
+      .flt_i     (chain_flt),
+      .clr_i     (chain_clr),
+      .req_o     (ram_req),
+      .rel_o     (ram_rel),
+      .gnt_i     (arb_gnt_i),
+      .done_o    (ram_done),
+      .wait_o    (ram_wait),
+      .restart_o (ram_restart),
+      .idle_o    (ram_idle),
+      .pwrn_o    (ram_pwrn),
+      .seg_en_o  (ram_seg_en_o),
+      .seg_ack_i (ram_seg_ack_i)
+  );
+
+  logic             dly_load;
+  logic [DLY_W-1:0] dly_val;
+  logic             dly_done;
+  logic             to_wait;  // waiting for an acknowledge that is not there
+  logic             to_restart;
+  logic             to_expired;
+
+  arp_seq_timer u_timer (
+      .aon_clk_i   (aon_clk_i),
+      .aon_rst_ni  (aon_rst_ni),
+      .dly_load_i  (dly_load),
+      .dly_val_i   (dly_val),
+      .dly_tick_i  (dly_tick_i),
+      .dly_done_o  (dly_done),
+      .to_wait_i   (to_wait),
+      .to_restart_i(to_restart),
+      .to_limit_i  (ack_timeout_i),
+      .to_expired_o(to_expired)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Decoded conditions
+  // ----------------------------------------------------------------------------------------------
+  logic new_req;  // a request not yet answered
+  logic clk_stopped;
+  logic clk_open;
+  logic clk_run;
+  logic clk_denied;
+  logic leg_up;  // current leg ends in ON
+  logic to_full_ret;  // current leg goes down to FULL_RET
+  logic from_full_ret;  // current leg comes up from FULL_RET
+
+  assign new_req       = req_i.req && !ack_q;
+  assign clk_stopped   = (clk_rsp_i.state == CLKD_STOP);
+  assign clk_open      = (clk_rsp_i.state == CLKD_OPEN);
+  assign clk_run       = (clk_rsp_i.state == CLKD_RUN);
+  assign clk_denied    = clk_rsp_i.denied;
+  assign leg_up        = (leg_to_q == MODE_ON);
+  assign to_full_ret   = (leg_to_q == MODE_FULL_RET);
+  assign from_full_ret = (leg_from_q == MODE_FULL_RET);
+
+  // Delays of the ordering stages; the retention strobes last at least one tick
+  logic [DLY_W-1:0] dly_iso;
+  logic [DLY_W-1:0] dly_save;
+  logic [DLY_W-1:0] dly_restore;
+
+  assign dly_iso     = dly_i[STEP_ISO];
+  assign dly_save    = (dly_i[STEP_SAVE] == '0) ? DLY_W'(1) : dly_i[STEP_SAVE];
+  assign dly_restore = (dly_i[STEP_RESTORE] == '0) ? DLY_W'(1) : dly_i[STEP_RESTORE];
+
+  // ----------------------------------------------------------------------------------------------
+  // Step engine. A step starts (go) in the cycle the previous one completes when its delay is
+  // zero, in the last cycle of its delay otherwise, or in the first cycle of PH_STEP (go_q).
+  // ----------------------------------------------------------------------------------------------
+  arp_step_e      go_step;
+  arp_step_ctrl_t go_ctrl;
+  logic           go_cur_pwrn;
+  step_kind_e     go_kind;
+  logic           step_done;  // the running step completes in this cycle
+  logic           run_dly_zero;
+  logic           more_steps;
+  logic           go;
+  logic           steps_end;  // the last step and its delay complete in this cycle
+
+  assign go_step     = steps_q.step[nxt_q[1:0]];
+  assign go_ctrl     = arp_step_ctrl(go_step);
+  assign go_cur_pwrn = go_ctrl.ram ? ram_pwrn : lgc_pwrn;
+
+  always_comb begin
+    if (go_cur_pwrn && !go_ctrl.pwrn) begin
+      go_kind = K_ON;
+    end else if (!go_cur_pwrn && go_ctrl.pwrn) begin
+      go_kind = K_OFF;
+    end else begin
+      go_kind = K_RET;
+    end
+  end
+
+  always_comb begin
+    step_done = 1'b0;
+    if (ph_q == PH_STEP && !go_q) begin
+      unique case (run_kind_q)
+        K_ON, K_OFF: step_done = run_ram_q ? ram_done : lgc_done;
+        default:     step_done = ret_done_q;
+      endcase
+    end
+  end
+
+  assign run_dly_zero = (dly_i[run_step_q] == '0);
+  assign more_steps = (nxt_q < steps_q.count);
+  assign go           = (ph_q == PH_STEP && go_q) ||
+                        (step_done && run_dly_zero && more_steps) ||
+                        (ph_q == PH_STEP_DLY && dly_done && more_steps);
+  assign steps_end    = (step_done && run_dly_zero && !more_steps) ||
+                        (ph_q == PH_STEP_DLY && dly_done && !more_steps);
+
+  assign lgc_on = go && !go_ctrl.ram && go_kind == K_ON;
+  assign lgc_off = go && !go_ctrl.ram && go_kind == K_OFF;
+  assign ram_on = go && go_ctrl.ram && go_kind == K_ON;
+  assign ram_off = go && go_ctrl.ram && go_kind == K_OFF;
+
+  always_comb begin
+    nxt_d      = nxt_q;
+    run_step_d = run_step_q;
+    run_kind_d = run_kind_q;
+    run_ram_d  = run_ram_q;
+    ret_done_d = 1'b0;
+    if (go) begin
+      nxt_d      = nxt_q + 1'b1;
+      run_step_d = go_step;
+      run_kind_d = go_kind;
+      run_ram_d  = go_ctrl.ram;
+      ret_done_d = (go_kind == K_RET);
+    end
+    if (ph_d != PH_STEP && ph_d != PH_STEP_DLY) begin
+      nxt_d = '0;  // the next leg starts from its first step
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Acknowledge waits: what each stage waits for, and the fault it reports on a timeout
+  // ----------------------------------------------------------------------------------------------
+  arp_step_e  to_step;
+  arp_fault_e to_code;
+
+  always_comb begin
+    to_wait = 1'b0;
+    to_step = STEP_ISO;
+    to_code = FLT_CLK;
+    unique case (ph_q)
+      PH_CLK_STOP: to_wait = !clk_stopped && !clk_denied;
+      PH_CLK_BACK: to_wait = !(clk_run && !clk_denied);
+      PH_CLK_OPEN: begin
+        // Reset release waits for the reset acknowledge high first (four-phase)
+        to_wait = !(clk_open && rst_ack_i);
+        to_code = clk_open ? FLT_RST : FLT_CLK;
+      end
+      PH_EXIT:     to_wait = !clk_run;
+      PH_RST_ON: begin
+        to_wait = !rst_ack_i;
+        to_code = FLT_RST;
+      end
+      PH_RST_OFF: begin
+        to_wait = rst_ack_i;
+        to_code = FLT_RST;
+      end
+      PH_STEP: begin
+        to_wait = run_ram_q ? ram_wait : lgc_wait;
+        to_step = run_step_q;
+        to_code = run_ram_q ? FLT_SW_RAM : FLT_SW_LGC;
+      end
+      PH_CLR: begin
+        to_wait = !(lgc_idle && ram_idle);
+        to_step = lgc_idle ? STEP_RAM_OFF : STEP_LGC_OFF;
+        to_code = lgc_idle ? FLT_SW_RAM : FLT_SW_LGC;
+      end
+      default:     ;
+    endcase
+  end
+
+  // Each wait counts from its own start: a stage change, a segment grant or a switch-off
+  assign to_restart = (ph_d != ph_q) || lgc_restart || ram_restart;
+
+  // ----------------------------------------------------------------------------------------------
+  // Ordering stages
+  // ----------------------------------------------------------------------------------------------
+  logic flt_now;  // enter FAULT at the end of this cycle
+
+  assign flt_now   = to_expired;
+  assign chain_flt = flt_now;
+  assign chain_clr = (ph_q == PH_FAULT) && fault_clr_i;
+
+  // Leg start: from the settled hardware mode (or ON after the first leg of a pair through ON)
+  function automatic phase_e leg_first_phase(arp_mode_e from_mode, arp_mode_e to_mode);
+    return (from_mode == MODE_ON && to_mode != MODE_ON) ? PH_CLK_STOP : PH_STEP;
+  endfunction
+
+  always_comb begin
+    ph_d       = ph_q;
+    mode_d     = mode_q;
+    tgt_d      = tgt_q;
+    leg_from_d = leg_from_q;
+    leg_to_d   = leg_to_q;
+    via_d      = via_q;
+    steps_d    = steps_q;
+    go_d       = 1'b0;
+    exit_dly_d = 1'b0;
+    dly_load   = 1'b0;
+    dly_val    = dly_iso;
+    ack_d      = ack_q && req_i.req;  // the acknowledge falls after the request
+    result_d   = result_q;
+    fault_d    = fault_q;
+    unique case (ph_q)
+      PH_IDLE: begin
+        if (new_req) begin
+          if (req_i.mode == mode_q) begin
+            ack_d    = 1'b1;
+            result_d = RES_DONE;
+          end else begin
+            tgt_d      = req_i.mode;
+            via_d      = arp_pair_via_on(mode_q, req_i.mode);
+            leg_from_d = mode_q;
+            leg_to_d   = arp_pair_via_on(mode_q, req_i.mode) ? MODE_ON : req_i.mode;
+            steps_d    = arp_step_list(leg_from_d, leg_to_d);
+            ph_d       = leg_first_phase(leg_from_d, leg_to_d);
+            go_d       = (ph_d == PH_STEP);
+          end
+        end
+      end
+      PH_CLK_STOP: begin
+        if (clk_denied) begin
+          ph_d = PH_CLK_BACK;
+        end else if (clk_stopped) begin
+          ph_d = PH_ISO;
+        end
+      end
+      PH_CLK_BACK: begin
+        if (clk_run && !clk_denied) begin
+          ph_d     = PH_IDLE;
+          via_d    = 1'b0;
+          ack_d    = 1'b1;
+          result_d = RES_DENIED;
+        end
+      end
+      PH_ISO: begin
+        if (dly_iso != '0) begin
+          ph_d     = PH_ISO_DLY;
+          dly_load = 1'b1;
+        end else if (to_full_ret) begin
+          ph_d     = PH_SAVE;
+          dly_load = 1'b1;
+          dly_val  = dly_save;
+        end else begin
+          ph_d = PH_RST_ON;
+        end
+      end
+      PH_ISO_DLY: begin
+        if (dly_done) begin
+          if (to_full_ret) begin
+            ph_d     = PH_SAVE;
+            dly_load = 1'b1;
+            dly_val  = dly_save;
+          end else begin
+            ph_d = PH_RST_ON;
+          end
+        end
+      end
+      PH_SAVE: begin
+        if (dly_done) begin
+          ph_d = PH_RST_ON;
+        end
+      end
+      PH_RST_ON: begin
+        if (rst_ack_i) begin
+          ph_d = PH_STEP;
+          go_d = 1'b1;
+        end
+      end
+      PH_STEP, PH_STEP_DLY: begin
+        if (step_done && !run_dly_zero) begin
+          ph_d     = PH_STEP_DLY;
+          dly_load = 1'b1;
+          dly_val  = dly_i[run_step_q];
+        end else if (go) begin
+          ph_d = PH_STEP;
+        end else if (steps_end) begin
+          if (leg_up) begin
+            ph_d = PH_CLK_OPEN;
+          end else begin
+            // Down or between lower modes: the leg (and the request) is complete
+            ph_d     = PH_IDLE;
+            mode_d   = leg_to_q;
+            ack_d    = 1'b1;
+            result_d = RES_DONE;
+          end
+        end
+      end
+      PH_CLK_OPEN: begin
+        if (clk_open && rst_ack_i) begin
+          if (from_full_ret) begin
+            ph_d     = PH_RESTORE;
+            dly_load = 1'b1;
+            dly_val  = dly_restore;
+          end else begin
+            ph_d = PH_RST_OFF;
+          end
+        end
+      end
+      PH_RESTORE: begin
+        if (dly_done) begin
+          ph_d = PH_RST_OFF;
+        end
+      end
+      PH_RST_OFF: begin
+        if (!rst_ack_i) begin
+          ph_d = PH_EXIT;
+        end
+      end
+      PH_EXIT: begin
+        // First cycle: start the isolation delay; later cycles: count it
+        if (iso_q && !exit_dly_q && dly_iso != '0) begin
+          exit_dly_d = 1'b1;
+          dly_load   = 1'b1;
+        end else if (iso_q && exit_dly_q && !dly_done) begin
+          exit_dly_d = 1'b1;
+        end
+        if (clk_run && !iso_q) begin
+          mode_d = MODE_ON;
+          if (via_q) begin
+            // Second leg of a pair through ON: ON -> target, down
+            via_d      = 1'b0;
+            leg_from_d = MODE_ON;
+            leg_to_d   = tgt_q;
+            steps_d    = arp_step_list(MODE_ON, tgt_q);
+            ph_d       = PH_CLK_STOP;
+          end else begin
+            ph_d     = PH_IDLE;
+            ack_d    = 1'b1;
+            result_d = RES_DONE;
+          end
+        end
+      end
+      PH_FAULT: begin
+        if (new_req) begin
+          ack_d    = 1'b1;
+          result_d = RES_FAULT;
+        end
+        if (fault_clr_i) begin
+          ph_d = PH_CLR;
+        end
+      end
+      PH_CLR: begin
+        if (new_req) begin
+          ack_d    = 1'b1;
+          result_d = RES_FAULT;
+        end
+        if (lgc_idle && ram_idle) begin
+          ph_d    = PH_IDLE;
+          fault_d = 1'b0;
+          mode_d  = MODE_OFF;
+        end
+      end
+      default: ph_d = PH_IDLE;
+    endcase
+    // Acknowledge timeout: the request in progress completes with FAULT
+    if (flt_now) begin
+      ph_d     = PH_FAULT;
+      fault_d  = 1'b1;
+      via_d    = 1'b0;
+      ack_d    = req_i.req;  // answers the pending request, if any
+      result_d = RES_FAULT;
+      go_d     = 1'b0;
+    end
+  end
+
+  // Fault report
+  always_comb begin
+    fault_step_d = fault_step_q;
+    fault_code_d = fault_code_q;
+    if (flt_now) begin
+      fault_step_d = to_step;
+      fault_code_d = to_code;
+    end else if (ph_q == PH_CLR && ph_d == PH_IDLE) begin
+      fault_step_d = STEP_NONE;
+      fault_code_d = FLT_NONE;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Controls. Each changes at the stage boundary where the specification orders it; in FAULT
+  // everything holds except isolation, which is forced on.
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin
+    iso_d     = iso_q;
+    save_d    = save_q;
+    restore_d = restore_q;
+    rst_req_d = rst_req_q;
+    clk_req_d = clk_req_q;
+    // Clocks
+    if (ph_q != PH_CLK_STOP && ph_d == PH_CLK_STOP) begin
+      clk_req_d = CLKD_STOP;
+    end
+    if (ph_d == PH_CLK_BACK) begin
+      clk_req_d = CLKD_RUN;
+    end
+    if (ph_q != PH_CLK_OPEN && ph_d == PH_CLK_OPEN) begin
+      clk_req_d = CLKD_OPEN;
+    end
+    if (ph_d == PH_EXIT) begin
+      clk_req_d = CLKD_RUN;
+    end
+    // Isolation: on entering PH_ISO; off at the end of the exit delay
+    if (ph_d == PH_ISO) begin
+      iso_d = 1'b1;
+    end
+    if (ph_q == PH_EXIT && iso_q) begin
+      if ((!exit_dly_q && dly_iso == '0) || (exit_dly_q && dly_done)) begin
+        iso_d = 1'b0;
+      end
+    end
+    // Retention strobes: high for the whole stage
+    save_d    = (ph_d == PH_SAVE);
+    restore_d = (ph_d == PH_RESTORE);
+    // Reset: asserted on entering PH_RST_ON, released on entering PH_RST_OFF
+    if (ph_d == PH_RST_ON) begin
+      rst_req_d = 1'b1;
+    end
+    if (ph_d == PH_RST_OFF) begin
+      rst_req_d = 1'b0;
+    end
+    // Fault: hold, isolation on
+    if (flt_now) begin
+      iso_d     = 1'b1;
+      save_d    = save_q;
+      restore_d = restore_q;
+      rst_req_d = rst_req_q;
+      clk_req_d = clk_req_q;
+    end else if (ph_q == PH_FAULT) begin
+      save_d    = save_q;
+      restore_d = restore_q;
+    end
+    // Fault clear: drive to the OFF state of the controls
+    if (chain_clr) begin
+      iso_d     = 1'b1;
+      save_d    = 1'b0;
+      restore_d = 1'b0;
+      rst_req_d = 1'b1;
+      clk_req_d = CLKD_STOP;
+    end
+  end
+
+  // Retention controls: set at the start of each step; all high on a fault clear
+  always_comb begin
+    lgcretn_d = lgcretn_q;
+    ramretn_d = ramretn_q;
+    if (go && !go_ctrl.ram) begin
+      lgcretn_d = go_ctrl.retn;
+    end
+    if (go && go_ctrl.ram) begin
+      ramretn_d = go_ctrl.retn;
+    end
+    if (chain_clr) begin
+      lgcretn_d = 1'b1;
+      ramretn_d = 1'b1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Registers
+  // ----------------------------------------------------------------------------------------------
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      ph_q         <= PH_IDLE;
+      mode_q       <= MODE_OFF;
+      tgt_q        <= MODE_OFF;
+      leg_from_q   <= MODE_OFF;
+      leg_to_q     <= MODE_OFF;
+      via_q        <= 1'b0;
+      steps_q      <= '0;
+      nxt_q        <= '0;
+      run_step_q   <= STEP_NONE;
+      run_kind_q   <= K_RET;
+      run_ram_q    <= 1'b0;
+      go_q         <= 1'b0;
+      ret_done_q   <= 1'b0;
+      exit_dly_q   <= 1'b0;
+      lgcretn_q    <= 1'b1;
+      ramretn_q    <= 1'b1;
+      iso_q        <= 1'b1;
+      save_q       <= 1'b0;
+      restore_q    <= 1'b0;
+      rst_req_q    <= 1'b1;
+      clk_req_q    <= CLKD_STOP;
+      ack_q        <= 1'b0;
+      result_q     <= RES_NONE;
+      fault_q      <= 1'b0;
+      fault_step_q <= STEP_NONE;
+      fault_code_q <= FLT_NONE;
+    end else begin
+      ph_q         <= ph_d;
+      mode_q       <= mode_d;
+      tgt_q        <= tgt_d;
+      leg_from_q   <= leg_from_d;
+      leg_to_q     <= leg_to_d;
+      via_q        <= via_d;
+      steps_q      <= steps_d;
+      nxt_q        <= nxt_d;
+      run_step_q   <= run_step_d;
+      run_kind_q   <= run_kind_d;
+      run_ram_q    <= run_ram_d;
+      go_q         <= go_d;
+      ret_done_q   <= ret_done_d;
+      exit_dly_q   <= exit_dly_d;
+      lgcretn_q    <= lgcretn_d;
+      ramretn_q    <= ramretn_d;
+      iso_q        <= iso_d;
+      save_q       <= save_d;
+      restore_q    <= restore_d;
+      rst_req_q    <= rst_req_d;
+      clk_req_q    <= clk_req_d;
+      ack_q        <= ack_d;
+      result_q     <= result_d;
+      fault_q      <= fault_d;
+      fault_step_q <= fault_step_d;
+      fault_code_q <= fault_code_d;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Outputs
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin
+    rsp_o            = '0;
+    rsp_o.ack        = ack_q;
+    rsp_o.result     = result_q;
+    rsp_o.mode       = mode_q;
+    rsp_o.fault      = fault_q;
+    rsp_o.fault_step = fault_step_q;
+    rsp_o.fault_code = fault_code_q;
+  end
+
+  always_comb begin
+    arb_req_o     = '0;
+    arb_req_o.req = lgc_req || ram_req;
+    arb_req_o.ram = ram_req;
+    arb_req_o.rel = lgc_rel || ram_rel;
+  end
+
+  // The clock-idle report goes to the policy unit directly; the sequencer does not use it.
+  logic unused_clk_idle;
+
+  assign unused_clk_idle = clk_rsp_i.idle;
+
+  assign clk_req_o.state = clk_req_q;
+  assign rst_req_o       = rst_req_q;
+  assign lgcpwrn_o       = lgc_pwrn;
+  assign lgcretn_o       = lgcretn_q;
+  assign rampwrn_o       = ram_pwrn;
+  assign ramretn_o       = ramretn_q;
+  assign iso_en_o        = iso_q;
+  assign ret_save_o      = save_q;
+  assign ret_restore_o   = restore_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic ctrl_on;  // the four controls at their ON values
+
+  assign ctrl_on = !lgc_pwrn && lgcretn_q && !ram_pwrn && ramretn_q;
+`endif
+
+  // Policy protocol: a request is held, with its mode, until acknowledged
+  // (it may fall in the cycle the acknowledge is seen)
+  `ARP_ASSERT(a_req_held, req_i.req && !rsp_o.ack |=> req_i.req || rsp_o.ack, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_req_mode_stable, req_i.req && !rsp_o.ack |=> !req_i.req || $stable(req_i.mode),
+              aon_clk_i, aon_rst_ni)
+  // The acknowledge rises only for a pending request
+  `ARP_ASSERT(a_ack_for_req, $rose(rsp_o.ack) |-> $past(req_i.req), aon_clk_i, aon_rst_ni)
+  // Isolation and reset stay on unless the domain's controls are all at ON
+  `ARP_ASSERT_EXPR(a_iso_unless_on, iso_q || ctrl_on, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_rst_unless_on, rst_req_q || ctrl_on, aon_clk_i, aon_rst_ni)
+  // Retention strobes: never both; save with clocks stopped and isolation on; restore with
+  // clocks open and reset held
+  `ARP_ASSERT_EXPR(a_strobe_excl, !(save_q && restore_q), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_save_stopped, !save_q || (clk_req_q == CLKD_STOP && iso_q), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_restore_open, !restore_q || (clk_req_q == CLKD_OPEN && rst_req_q && iso_q),
+                   aon_clk_i, aon_rst_ni)
+  // A grant answers a request of the previous cycle
+  `ARP_ASSERT(a_gnt_after_req, arb_gnt_i |-> $past(arb_req_o.req), aon_clk_i, aon_rst_ni)
+  // Only one chain requests the arbiter at a time
+  `ARP_ASSERT_EXPR(a_one_chain_req, !(lgc_req && ram_req), aon_clk_i, aon_rst_ni)
+  // Isolation is on in FAULT
+  `ARP_ASSERT_EXPR(a_fault_iso, !fault_q || iso_q, aon_clk_i, aon_rst_ni)
+  // Reset is released only after it was acknowledged asserted (four-phase)
+  `ARP_ASSERT(a_rst_four_phase, $fell(rst_req_q) |-> $past(rst_ack_i), aon_clk_i, aon_rst_ni)
+  // A step starts only with a step to run
+  `ARP_ASSERT_EXPR(a_go_step, !go || (more_steps && go_step != STEP_NONE), aon_clk_i, aon_rst_ni)
+
+  `ARP_ASSERT_KNOWN(a_rsp_known, rsp_o, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_arb_known, arb_req_o, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_ctrl_known, {lgcpwrn_o, lgcretn_o, rampwrn_o, ramretn_o, iso_en_o,
+                                   ret_save_o, ret_restore_o, rst_req_o, clk_req_o}, aon_clk_i,
+                    aon_rst_ni)
+
+endmodule
