@@ -146,8 +146,12 @@ switch segment acknowledges            pin -> aon          arp_sync2 (in arp_pd_
 clock QACCEPTn, QDENY, QACTIVE         pin -> aon          arp_sync2 (in arp_clk_ctrl)
 clock QACCEPTn                         pin -> output clk   arp_sync2 (in arp_clk_gen)
 gate arm                               aon -> output clk   arp_sync2 (in arp_clk_gen)
-source select and divider ratio        aon -> output clk   arp_hs_cdc (in arp_clk_gen)
-gate state, switch status              output clk -> aon   arp_sync2 (in arp_clk_gen)
+mux source select                      aon -> each source  arp_clk_mux enable chains (the
+                                                           select is an aon register held stable
+                                                           until the switch completes)
+divider ratio                          aon -> output clk   arp_hs_cdc (in arp_clk_gen)
+ratio-applied toggle, mux enables,     output clk -> aon   arp_sync2 (in arp_clk_gen)
+gate state
 mux source enables                     source i -> j       arp_clk_mux internal arp_sync2
 reset domain release                   aon -> target clk   arp_rst_sync (in arp_rst_ctrl)
 reset release acknowledge              target clk -> aon   arp_rst_sync acknowledge output
@@ -201,6 +205,6 @@ Ordering rules
   its clocks are stopped through each clock's Q-Channel, then isolation, retention save, reset and
   the switch steps follow (:doc:`sequences`).
 - Dependency rule: a domain is ON, or in a transition to or from ON, only while all its parents are
-  ON (:doc:`dep_matrix`).
+  ON (:doc:`units_power`).
 - A policy request completes only after every step and delay is done; the acknowledge of each
   handshake is the completion.

@@ -62,7 +62,9 @@ Clock generator (arp_clk_gen, one per gated clock)
   (N - 1) / 2 source cycles and a low phase of (N + 1) / 2 source cycles. A new ratio takes
   effect at an output period boundary; no output pulse (high or low phase) is shorter than the
   shorter phase of the old and the new setting.
-- Configuration (source, ratio) arrives through ``arp_hs_cdc`` from aon; ``cfg_ready`` returns when
+- Configuration: the source select is an aon register held stable until the mux's enables
+  (synchronized back to aon) show the switch complete; the ratio crosses through ``arp_hs_cdc`` and
+  its application is reported back by a toggle through ``arp_sync2``. ``cfg_ready`` returns when
   the change is complete in the output clock domain.
 - Gate: enable = NOT (synchronized ``gate_arm`` AND synchronized QACCEPTn low), registered in the
   output clock domain; gate state synchronized back to aon (``gate_open``). Latency target: from

@@ -1,0 +1,179 @@
+// Integer clock divider of one output clock (ratio 1 to 16, changeable while running).
+// Function : every flop here is on clk_i (the source mux output), rising edge. Ratio N > 1: a
+//            3-bit phase counter with registered compares drives div_q, high for floor(N/2) and
+//            low for ceil(N/2) source cycles. Ratio 1: div_q stays low and clk_i passes through
+//            an integrated clock gate whose enable is byp_q. clk_o = bypass clock OR div_q.
+//            A new ratio is taken only at an output period boundary (the rising edge that ends a
+//            low phase), so every output phase is a whole phase of the old or the new setting.
+// Latency  : a pending ratio applies at the next period boundary: at most N old source cycles
+//            after cfg_valid_i (N + 1 when going to ratio 1, decided one cycle early).
+// Handshake: cfg_valid_i / cfg_ready_o valid/ready; cfg_ready_o is high in the cycle that applies
+//            the ratio, and applied_tgl_o flips at that edge (completion seen by aon).
+module arp_clk_div
+  import arp_pkg::*;
+(
+    // Source mux output clock and its reset (released synchronously to clk_i)
+    input  logic             clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input  logic             rst_ni,         // also sampled by assertions (disable)
+    // verilator lint_on SYNCASYNCNET
+    // New ratio minus one (valid/ready, from the configuration crossing)
+    input  logic             cfg_valid_i,
+    output logic             cfg_ready_o,
+    input  logic [DIV_W-1:0] cfg_div_m1_i,
+    // Completion: flips once per applied ratio
+    output logic             applied_tgl_o,
+    // Divided clock (before the output gate)
+    output logic             clk_o
+);
+
+  `include "arp_assert.svh"
+
+  localparam int unsigned PH_W = DIV_W - 1;  // phase length minus one, 0 to 7
+
+  if (DIV_W != 4) begin : g_chk_1
+    $error("arp_clk_div: the phase counter assumes ratios 1 to 16 (DIV_W = 4)");
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Registers (all on the rising edge of clk_i)
+  // ----------------------------------------------------------------------------------------------
+  logic            byp_q;  // ratio 1: clk_i passes through the bypass gate
+  logic            byp_d;
+  logic            div_q;  // divided clock level in divided mode, low in bypass
+  logic            div_d;
+  logic [PH_W-1:0] cnt_q;  // source cycles left in the current phase, minus one
+  logic [PH_W-1:0] cnt_d;
+  logic            tc_q;  // registered compare: cnt_q == 0 (phase ends at the next edge)
+  logic            one_q;  // registered compare: cnt_q == 1
+  logic [PH_W-1:0] hm1_q;  // high phase length minus one of the ratio in use
+  logic [PH_W-1:0] lm1_q;  // low phase length minus one of the ratio in use
+  logic            lm1_zero_q;  // registered compare: lm1_q == 0
+  logic            tgl_q;  // completion toggle
+  logic            load_ratio;  // take the new phase lengths
+
+  // ----------------------------------------------------------------------------------------------
+  // New ratio decode (cfg_div_m1_i is a register held stable while cfg_valid_i is high)
+  // ----------------------------------------------------------------------------------------------
+  logic            new_byp;  // new ratio is 1
+  logic [PH_W-1:0] new_hm1;  // floor(N/2) - 1
+  logic [PH_W-1:0] new_lm1;  // ceil(N/2) - 1
+
+  always_comb begin
+    new_byp = (cfg_div_m1_i == '0);
+    new_lm1 = cfg_div_m1_i[DIV_W-1:1];
+    new_hm1 = cfg_div_m1_i[0] ? cfg_div_m1_i[DIV_W-1:1] : (cfg_div_m1_i[DIV_W-1:1] - PH_W'(1));
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Change points
+  // ----------------------------------------------------------------------------------------------
+  logic boundary;  // divided mode: this edge ends a low phase (a period boundary)
+  logic enter_last_low;  // divided mode: this edge starts the last low cycle of the period
+  logic apply_div;  // take a new ratio N > 1 at this edge
+  logic apply_byp;  // take ratio 1 at this edge (effective at the next edge, a boundary)
+
+  always_comb begin
+    boundary       = !byp_q && !div_q && tc_q;
+    enter_last_low = !byp_q && ((div_q && tc_q && lm1_zero_q) || (!div_q && !tc_q && one_q));
+    apply_div      = cfg_valid_i && !new_byp && (byp_q || boundary);
+    apply_byp      = cfg_valid_i && new_byp && (byp_q || enter_last_low);
+    load_ratio     = apply_div;
+    cfg_ready_o    = apply_div || apply_byp;
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Phase counter and divided level
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin
+    byp_d = byp_q;
+    div_d = div_q;
+    cnt_d = cnt_q;
+    if (byp_q) begin
+      // Bypass: every edge is a boundary. Leaving it: one more bypass period (whose low half
+      // the gate now blanks), then the next edge is a divided boundary (cnt 0, level low).
+      div_d = 1'b0;
+      cnt_d = '0;
+      if (apply_div) byp_d = 1'b0;
+    end else begin
+      if (!tc_q) begin
+        cnt_d = cnt_q - PH_W'(1);
+      end else if (div_q) begin
+        div_d = 1'b0;  // high phase ends
+        cnt_d = lm1_q;
+      end else begin
+        div_d = 1'b1;  // low phase ends: period boundary, next period starts high
+        cnt_d = apply_div ? new_hm1 : hm1_q;
+      end
+      // Going to ratio 1: decided at the start of the last low cycle, so the bypass gate is
+      // open during that cycle's low half and its first pulse starts at the boundary edge.
+      if (apply_byp) byp_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      byp_q <= 1'b1;
+      div_q <= 1'b0;
+      cnt_q <= '0;
+      tc_q  <= 1'b1;
+      one_q <= 1'b0;
+      tgl_q <= 1'b0;
+    end else begin
+      byp_q <= byp_d;
+      div_q <= div_d;
+      cnt_q <= cnt_d;
+      tc_q  <= (cnt_d == '0);
+      one_q <= (cnt_d == PH_W'(1));
+      tgl_q <= tgl_q ^ cfg_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hm1_q      <= '0;
+      lm1_q      <= '0;
+      lm1_zero_q <= 1'b1;
+    end else if (load_ratio) begin
+      hm1_q      <= new_hm1;
+      lm1_q      <= new_lm1;
+      lm1_zero_q <= (new_lm1 == '0);
+    end
+  end
+
+  assign applied_tgl_o = tgl_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Output: bypass gate (enable changes only while clk_i is low) OR the divided level. In bypass
+  // div_q is low; in divided mode the bypass gate is closed. Test enable of the bypass gate is
+  // tied low: in test the ratio in use still selects the path.
+  // ----------------------------------------------------------------------------------------------
+  logic byp_clk;
+
+  arp_clk_gate u_byp_gate (
+      .clk_i    (clk_i),
+      .en_i     (byp_q),
+      .test_en_i(1'b0),
+      .clk_o    (byp_clk)
+  );
+
+  assign clk_o = byp_clk | div_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------------------------
+  // A ratio is taken only while offered.
+  `ARP_ASSERT(a_ready_valid, !cfg_ready_o || cfg_valid_i, clk_i, rst_ni)
+  // The divided level is low in bypass, so the OR never sees both paths active.
+  `ARP_ASSERT(a_byp_div_low, !byp_q || !div_q, clk_i, rst_ni)
+  // Bypass is left or entered only with the divided level low from that edge on (the bypass gate
+  // passes its first or last pulse only in a low phase of div_q).
+  `ARP_ASSERT(a_byp_change_low, byp_q != $past(byp_q) |-> !div_q, clk_i, rst_ni)
+  // The registered compares match the counter.
+  `ARP_ASSERT(a_tc_match, tc_q == (cnt_q == '0), clk_i, rst_ni)
+  `ARP_ASSERT(a_one_match, one_q == (cnt_q == PH_W'(1)), clk_i, rst_ni)
+  // The counter never exceeds the phase it counts.
+  `ARP_ASSERT(a_cnt_range, byp_q || (cnt_q <= (div_q ? hm1_q : lm1_q)), clk_i, rst_ni)
+  `ARP_ASSERT_KNOWN(a_div_known, {byp_q, div_q, cnt_q}, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,349 @@
+// Clock generator of one gated output clock.
+// Function : glitch-free source mux over the reference clock and the PLLs, integer divider
+//            (ratio 1 to 16) and the output clock gate. Clocks: an aon_clk sequencer applies a
+//            configuration (the mux select is an aon register held stable until the mux
+//            reports the switch done; the ratio crosses to the mux output through arp_hs_cdc
+//            and the divider applies it at an output period boundary); the divider runs on the
+//            mux output; the gate enable logic runs on the divider output (clk_free_o).
+//            Gate enable = NOT (gate_arm AND QACCEPTn low), both synchronized in the divider
+//            output clock, registered there; its state returns to aon through arp_sync2.
+// Latency  : gate enable low 2 to 3 divider-output edges after QACCEPTn falls at the pin, plus
+//            the enable register: at most 4 edges (3 when the synchronizer resolves at once).
+//            Configuration: see the microarchitecture section.
+// Handshake: ctl_i.cfg_valid / sts_o.cfg_ready valid/ready; cfg_ready is low from the transfer
+//            until the change is complete (mux switched, ratio applied). A ratio increase is
+//            applied before a source switch, a decrease after it. ctl_i.force_rel clears the
+//            old source's enable when the old source has stopped (sts_o.sw_busy for too long).
+module arp_clk_gen
+  import arp_pkg::*;
+#(
+    parameter int unsigned NUM_SRC = 3  // reference clock and every PLL
+) (
+    // Always-on clock and reset
+    input  logic                          aon_clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input  logic                          aon_rst_ni,     // also sampled by assertions (disable)
+    // verilator lint_on SYNCASYNCNET
+    // Clock sources: 0 reference clock, 1 + p PLL p
+    input  logic            [NUM_SRC-1:0] src_clk_i,
+    // DFT: output gate transparent, reset synchronizers bypassed
+    input  logic                          dft_test_en_i,
+    // Clock controller (aon_clk)
+    input  arp_clkgen_ctl_t               ctl_i,
+    output arp_clkgen_sts_t               sts_o,
+    // QACCEPTn of the clock's device (asynchronous)
+    input  logic                          qacceptn_i,
+    // Gated output clock and the divider output before the gate
+    output logic                          clk_o,
+    output logic                          clk_free_o
+);
+
+  `include "arp_assert.svh"
+
+  localparam int unsigned SEL_W = $clog2(NUM_SRC);
+
+  if (NUM_SRC < 2 || NUM_SRC > MAX_PLL + 1) begin : g_chk_1
+    $error("arp_clk_gen: NUM_SRC out of range");
+  end
+  if (SEL_W > SRC_W) begin : g_chk_2
+    $error("arp_clk_gen: source select wider than the configuration field");
+  end
+
+  // Configuration sequencer states (aon_clk)
+  typedef enum logic [2:0] {
+    GS_IDLE     = 3'd0,  // ready for a configuration
+    GS_DIV_REQ  = 3'd1,  // ratio offered to the crossing
+    GS_DIV_WAIT = 3'd2,  // waiting for the divider's completion toggle
+    GS_SW_START = 3'd3,  // waiting for force_rel low, then the new select is driven
+    GS_SW_WAIT  = 3'd4,  // select held, waiting for the mux enables to show the switch done
+    GS_DONE     = 3'd5   // nothing (left) to change: ready next cycle
+  } gen_state_e;
+
+  // ----------------------------------------------------------------------------------------------
+  // Output domain resets: por-derived aon_rst_ni, released in the mux output clock and in the
+  // divider output clock
+  // ----------------------------------------------------------------------------------------------
+  logic mux_clk;  // source mux output: the divider's clock
+  logic div_clk;  // divider output: gate enable logic, reset release synchronizers of the targets
+  logic mux_rst_n;
+  logic div_rst_n;
+  logic unused_rel_ack_mux;
+  logic unused_rel_ack_div;
+
+  arp_rst_sync u_mux_rst_sync (
+      .clk_i     (mux_clk),
+      .arst_ni   (aon_rst_ni),
+      .test_en_i (dft_test_en_i),
+      .rst_no    (mux_rst_n),
+      .ack_clk_i (aon_clk_i),
+      .ack_rst_ni(aon_rst_ni),
+      .rel_ack_o (unused_rel_ack_mux)
+  );
+
+  arp_rst_sync u_div_rst_sync (
+      .clk_i     (div_clk),
+      .arst_ni   (aon_rst_ni),
+      .test_en_i (dft_test_en_i),
+      .rst_no    (div_rst_n),
+      .ack_clk_i (aon_clk_i),
+      .ack_rst_ni(aon_rst_ni),
+      .rel_ack_o (unused_rel_ack_div)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Configuration sequencer (aon_clk)
+  // ----------------------------------------------------------------------------------------------
+  gen_state_e               st_q;
+  gen_state_e               st_d;
+  logic                     ready_q;  // sts_o.cfg_ready
+  logic                     sw_busy_q;  // sts_o.sw_busy
+  logic       [  SEL_W-1:0] sel_q;  // mux select, held stable during a switch
+  logic       [  SEL_W-1:0] src_tgt_q;  // requested source
+  logic       [  DIV_W-1:0] div_tgt_q;  // requested ratio minus one
+  logic       [  DIV_W-1:0] div_cur_q;  // ratio in use by the divider
+  logic                     tgl_exp_q;  // completion toggle value expected after the transfer
+  logic       [NUM_SRC-1:0] en_sync;  // mux source enables, synchronized to aon_clk
+  logic                     tgl_sync;  // divider completion toggle, synchronized to aon_clk
+  logic                     hs_valid;  // ratio offered to the crossing
+  logic                     hs_ready;
+  logic                     accept;  // a configuration is taken this cycle
+  logic       [  SEL_W-1:0] src_new;  // ctl_i.src mapped into range
+  logic                     need_sw;  // accepted configuration changes the source
+  logic                     need_div;  // accepted configuration changes the ratio
+  logic                     div_first;  // ratio increase: divide first, then switch
+  logic                     sw_done;  // mux enables one-hot at the select
+  logic                     div_done;  // divider has applied the transferred ratio
+  logic                     start_sw;  // drive the new select this cycle
+  logic                     div_acc;  // crossing takes the ratio this cycle
+
+  assign accept    = ctl_i.cfg_valid && ready_q;
+  assign src_new   = (32'(ctl_i.src) < NUM_SRC) ? SEL_W'(ctl_i.src) : '0;
+  assign need_sw   = (src_new != sel_q);
+  assign need_div  = (ctl_i.div_m1 != div_cur_q);
+  assign div_first = need_div && (ctl_i.div_m1 > div_cur_q);
+  assign sw_done   = (en_sync == (NUM_SRC'(1) << sel_q));
+  assign div_done  = (tgl_sync == tgl_exp_q);
+  assign hs_valid  = (st_q == GS_DIV_REQ);
+  assign div_acc   = hs_valid && hs_ready;
+  assign start_sw  = (st_q == GS_SW_START) && !ctl_i.force_rel;
+
+  // Ordering: a ratio increase goes before the switch and a decrease after it, so the frequency
+  // in between is below both the old and the new one.
+  always_comb begin
+    st_d = st_q;
+    unique case (st_q)
+      GS_IDLE: begin
+        if (accept) begin
+          if (need_div && (div_first || !need_sw)) st_d = GS_DIV_REQ;
+          else if (need_sw) st_d = GS_SW_START;
+          else st_d = GS_DONE;
+        end
+      end
+      GS_DIV_REQ:  if (div_acc) st_d = GS_DIV_WAIT;
+      GS_DIV_WAIT: begin
+        if (div_done) st_d = (src_tgt_q != sel_q) ? GS_SW_START : GS_IDLE;
+      end
+      GS_SW_START: if (start_sw) st_d = GS_SW_WAIT;
+      GS_SW_WAIT: begin
+        if (sw_done) st_d = (div_tgt_q != div_cur_q) ? GS_DIV_REQ : GS_IDLE;
+      end
+      GS_DONE:     st_d = GS_IDLE;
+      default:     st_d = GS_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      st_q      <= GS_IDLE;
+      ready_q   <= 1'b1;
+      sw_busy_q <= 1'b0;
+    end else begin
+      st_q      <= st_d;
+      ready_q   <= (st_d == GS_IDLE);
+      sw_busy_q <= (st_d == GS_SW_WAIT);
+    end
+  end
+
+  // Requested configuration, captured at the accept
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      src_tgt_q <= '0;
+      div_tgt_q <= '0;
+    end else if (accept) begin
+      src_tgt_q <= src_new;
+      div_tgt_q <= ctl_i.div_m1;
+    end
+  end
+
+  // Mux select: changes only when a switch starts, then held until the next switch
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      sel_q <= '0;
+    end else if (start_sw) begin
+      sel_q <= src_tgt_q;
+    end
+  end
+
+  // Ratio in use and the completion toggle expected from the divider
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      div_cur_q <= '0;
+      tgl_exp_q <= 1'b0;
+    end else begin
+      if (div_acc) tgl_exp_q <= !tgl_exp_q;
+      if ((st_q == GS_DIV_WAIT) && div_done) div_cur_q <= div_tgt_q;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Source mux (enable chains in each source's own domain; the select is this aon register)
+  // ----------------------------------------------------------------------------------------------
+  logic [NUM_SRC-1:0] mux_en;  // en_o[i] in source domain i
+
+  arp_clk_mux #(
+      .NUM_SRC(NUM_SRC)
+  ) u_mux (
+      .clk_i  (src_clk_i),
+      .rst_ni (aon_rst_ni),
+      .sel_i  (sel_q),
+      .force_i(ctl_i.force_rel),
+      .clk_o  (mux_clk),
+      .en_o   (mux_en)
+  );
+
+  arp_sync2 #(
+      .WIDTH    (NUM_SRC),
+      .RESET_VAL('0)
+  ) u_en_sync (
+      .clk_i (aon_clk_i),
+      .rst_ni(aon_rst_ni),
+      .d_i   (mux_en),
+      .q_o   (en_sync)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Ratio crossing (aon_clk -> mux output) and divider (mux output)
+  // ----------------------------------------------------------------------------------------------
+  logic             dcfg_valid;
+  logic             dcfg_ready;
+  logic [DIV_W-1:0] dcfg_div_m1;
+  logic             applied_tgl;  // mux output domain
+
+  arp_hs_cdc #(
+      .WIDTH    (DIV_W),
+      .RESET_VAL('0)
+  ) u_div_cdc (
+      .src_clk_i  (aon_clk_i),
+      .src_rst_ni (aon_rst_ni),
+      .src_valid_i(hs_valid),
+      .src_ready_o(hs_ready),
+      .src_data_i (div_tgt_q),
+      .dst_clk_i  (mux_clk),
+      .dst_rst_ni (mux_rst_n),
+      .dst_valid_o(dcfg_valid),
+      .dst_ready_i(dcfg_ready),
+      .dst_data_o (dcfg_div_m1)
+  );
+
+  arp_clk_div u_div (
+      .clk_i        (mux_clk),
+      .rst_ni       (mux_rst_n),
+      .cfg_valid_i  (dcfg_valid),
+      .cfg_ready_o  (dcfg_ready),
+      .cfg_div_m1_i (dcfg_div_m1),
+      .applied_tgl_o(applied_tgl),
+      .clk_o        (div_clk)
+  );
+
+  arp_sync2 #(
+      .WIDTH    (1),
+      .RESET_VAL(1'b0)
+  ) u_tgl_sync (
+      .clk_i (aon_clk_i),
+      .rst_ni(aon_rst_ni),
+      .d_i   (applied_tgl),
+      .q_o   (tgl_sync)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Output gate (divider output clock): closes once armed and QACCEPTn is low
+  // ----------------------------------------------------------------------------------------------
+  logic arm_sync;  // gate_arm synchronized (reset: armed, as the controller resets STOPPED)
+  logic qacc_sync;  // QACCEPTn synchronized (reset: low, as devices reset accepted)
+  logic gate_en_q;  // registered gate enable
+  logic gate_open_sync;  // gate_en_q synchronized to aon_clk
+
+  arp_sync2 #(
+      .WIDTH    (1),
+      .RESET_VAL(1'b1)
+  ) u_arm_sync (
+      .clk_i (div_clk),
+      .rst_ni(div_rst_n),
+      .d_i   (ctl_i.gate_arm),
+      .q_o   (arm_sync)
+  );
+
+  arp_sync2 #(
+      .WIDTH    (1),
+      .RESET_VAL(1'b0)
+  ) u_qacc_sync (
+      .clk_i (div_clk),
+      .rst_ni(div_rst_n),
+      .d_i   (qacceptn_i),
+      .q_o   (qacc_sync)
+  );
+
+  always_ff @(posedge div_clk or negedge div_rst_n) begin
+    if (!div_rst_n) begin
+      gate_en_q <= 1'b0;
+    end else begin
+      gate_en_q <= !(arm_sync && !qacc_sync);
+    end
+  end
+
+  arp_clk_gate u_gate (
+      .clk_i    (div_clk),
+      .en_i     (gate_en_q),
+      .test_en_i(dft_test_en_i),
+      .clk_o    (clk_o)
+  );
+
+  arp_sync2 #(
+      .WIDTH    (1),
+      .RESET_VAL(1'b0)
+  ) u_open_sync (
+      .clk_i (aon_clk_i),
+      .rst_ni(aon_rst_ni),
+      .d_i   (gate_en_q),
+      .q_o   (gate_open_sync)
+  );
+
+  assign clk_free_o = div_clk;
+
+  always_comb begin
+    sts_o           = '0;
+    sts_o.cfg_ready = ready_q;
+    sts_o.gate_open = gate_open_sync;
+    sts_o.sw_busy   = sw_busy_q;
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions (aon_clk)
+  // ----------------------------------------------------------------------------------------------
+  // A configuration offer holds until taken.
+  `ARP_ASSERT(a_cfg_hold, ctl_i.cfg_valid && !ready_q |=> ctl_i.cfg_valid && $stable
+                          ({ctl_i.src, ctl_i.div_m1}), aon_clk_i, aon_rst_ni)
+  // Ready drops in the cycle after a configuration is taken (the controller relies on it).
+  `ARP_ASSERT(a_ready_drops, accept |=> !ready_q, aon_clk_i, aon_rst_ni)
+  // The select changes only at the start of a switch, with force_rel low.
+  `ARP_ASSERT(a_sel_stable, !$stable(sel_q) |-> $past(start_sw), aon_clk_i, aon_rst_ni)
+  // force_rel only while a switch is in flight.
+  `ARP_ASSERT(a_force_in_switch, ctl_i.force_rel |-> (st_q == GS_SW_WAIT) || $past
+                                 (st_q == GS_SW_WAIT), aon_clk_i, aon_rst_ni)
+  // The controller's source field is in range.
+  `ARP_ASSERT(a_src_range, ctl_i.cfg_valid |-> 32'(ctl_i.src) < NUM_SRC, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_ctl_known, {ctl_i.gate_arm, ctl_i.cfg_valid, ctl_i.force_rel}, aon_clk_i,
+                    aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_sts_known, sts_o, aon_clk_i, aon_rst_ni)
+
+endmodule
