@@ -9,6 +9,8 @@ rtl/common/arp_async_fifo.sv
 rtl/common/arp_clk_gate.sv
 rtl/common/arp_clk_mux.sv
 rtl/regs/arp_apb_if.sv
+rtl/regs/arp_reg_dispatch.sv
+rtl/regs/arp_reg_rdmux.sv
 rtl/regs/arp_irq.sv
 rtl/regs/arp_regs.sv
 rtl/policy/arp_pd_policy.sv
@@ -16,9 +18,13 @@ rtl/devch/arp_devch_slot.sv
 rtl/devch/arp_devch.sv
 rtl/qch/arp_qch_combiner.sv
 rtl/dep/arp_dep_matrix.sv
+rtl/seq/arp_seq_timer.sv
+rtl/seq/arp_seq_chain.sv
 rtl/seq/arp_pd_seq.sv
 rtl/inrush/arp_inrush_arb.sv
+rtl/clk/arp_clk_chan.sv
 rtl/clk/arp_clk_ctrl.sv
+rtl/clk/arp_clk_div.sv
 rtl/clk/arp_clk_gen.sv
 rtl/rst/arp_rst_ctrl.sv
 rtl/top/arp_pmu_top.sv

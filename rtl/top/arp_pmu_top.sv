@@ -129,34 +129,76 @@ module arp_pmu_top
   // ----------------------------------------------------------------------------------------------
   // Elaboration checks
   // ----------------------------------------------------------------------------------------------
-  if (NUM_PD < 1 || NUM_PD > MAX_PD) $error("NUM_PD out of range");
-  if (NUM_SLOT < 1 || NUM_SLOT > MAX_SLOT) $error("NUM_SLOT out of range");
-  if (NUM_CLK < 1 || NUM_CLK > MAX_CLK) $error("NUM_CLK out of range");
-  if (NUM_PLL < 1 || NUM_PLL > MAX_PLL) $error("NUM_PLL out of range");
-  if (NUM_DVFS < 1 || NUM_DVFS > MAX_DVFS) $error("NUM_DVFS out of range");
-  if (NUM_OPP < 2 || NUM_OPP > MAX_OPP) $error("NUM_OPP out of range");
-  if (NUM_SENSOR < 1 || NUM_SENSOR > MAX_SENSOR) $error("NUM_SENSOR out of range");
-  if (NUM_RST < 1 || NUM_RST > MAX_RST) $error("NUM_RST out of range");
-  if (NUM_LGC_SEG < 1 || NUM_LGC_SEG > MAX_SEG) $error("NUM_LGC_SEG out of range");
-  if (NUM_RAM_SEG < 1 || NUM_RAM_SEG > MAX_SEG) $error("NUM_RAM_SEG out of range");
-  if (QDEPTH < 1 || QDEPTH > MAX_QDEPTH) $error("QDEPTH out of range");
-  if (NUM_BRIDGE < 1 || NUM_BRIDGE > MAX_BRIDGE) $error("NUM_BRIDGE out of range");
-  if (NUM_WAKE < 1 || NUM_WAKE > MAX_WAKE) $error("NUM_WAKE out of range");
+  if (NUM_PD < 1 || NUM_PD > MAX_PD) begin : g_err_1
+    $error("NUM_PD out of range");
+  end
+  if (NUM_SLOT < 1 || NUM_SLOT > MAX_SLOT) begin : g_err_2
+    $error("NUM_SLOT out of range");
+  end
+  if (NUM_CLK < 1 || NUM_CLK > MAX_CLK) begin : g_err_3
+    $error("NUM_CLK out of range");
+  end
+  if (NUM_PLL < 1 || NUM_PLL > MAX_PLL) begin : g_err_4
+    $error("NUM_PLL out of range");
+  end
+  if (NUM_DVFS < 1 || NUM_DVFS > MAX_DVFS) begin : g_err_5
+    $error("NUM_DVFS out of range");
+  end
+  if (NUM_OPP < 2 || NUM_OPP > MAX_OPP) begin : g_err_6
+    $error("NUM_OPP out of range");
+  end
+  if (NUM_SENSOR < 1 || NUM_SENSOR > MAX_SENSOR) begin : g_err_7
+    $error("NUM_SENSOR out of range");
+  end
+  if (NUM_RST < 1 || NUM_RST > MAX_RST) begin : g_err_8
+    $error("NUM_RST out of range");
+  end
+  if (NUM_LGC_SEG < 1 || NUM_LGC_SEG > MAX_SEG) begin : g_err_9
+    $error("NUM_LGC_SEG out of range");
+  end
+  if (NUM_RAM_SEG < 1 || NUM_RAM_SEG > MAX_SEG) begin : g_err_10
+    $error("NUM_RAM_SEG out of range");
+  end
+  if (QDEPTH < 1 || QDEPTH > MAX_QDEPTH) begin : g_err_11
+    $error("QDEPTH out of range");
+  end
+  if (NUM_BRIDGE < 1 || NUM_BRIDGE > MAX_BRIDGE) begin : g_err_12
+    $error("NUM_BRIDGE out of range");
+  end
+  if (NUM_WAKE < 1 || NUM_WAKE > MAX_WAKE) begin : g_err_13
+    $error("NUM_WAKE out of range");
+  end
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_chk_clk
-    if (32'(CLK_PD[c]) >= NUM_PD) $error("CLK_PD entry out of range");
-    if (CLK_DVFS[c] != DVFS_NONE && 32'(CLK_DVFS[c]) >= NUM_DVFS) $error("CLK_DVFS bad entry");
+    if (32'(CLK_PD[c]) >= NUM_PD) begin : g_err_14
+      $error("CLK_PD entry out of range");
+    end
+    if (CLK_DVFS[c] != DVFS_NONE && 32'(CLK_DVFS[c]) >= NUM_DVFS) begin : g_err_15
+      $error("CLK_DVFS bad entry");
+    end
   end
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_chk_dvfs
-    if (32'(DVFS_PLL[k]) >= NUM_PLL) $error("DVFS_PLL entry out of range");
+    if (32'(DVFS_PLL[k]) >= NUM_PLL) begin : g_err_16
+      $error("DVFS_PLL entry out of range");
+    end
   end
   for (genvar r = 0; r < NUM_RST; r++) begin : g_chk_rst
-    if (32'(RST_PD[r]) >= NUM_PD) $error("RST_PD entry out of range");
-    if (32'(RST_CLK[r]) >= NUM_CLK) $error("RST_CLK entry out of range");
+    if (32'(RST_PD[r]) >= NUM_PD) begin : g_err_17
+      $error("RST_PD entry out of range");
+    end
+    if (32'(RST_CLK[r]) >= NUM_CLK) begin : g_err_18
+      $error("RST_CLK entry out of range");
+    end
   end
   for (genvar b = 0; b < NUM_BRIDGE; b++) begin : g_chk_brg
-    if ($countones(BRIDGE_PD[b][NUM_PD-1:0]) < 2) $error("a bridge joins fewer than 2 domains");
-    if ($countones(BRIDGE_PD[b][NUM_PD-1:0]) > MAX_FANIN) $error("bridge fan-in above maximum");
-    if (NUM_PD < MAX_PD && BRIDGE_PD[b][MAX_PD-1:NUM_PD] != '0) $error("BRIDGE_PD past NUM_PD");
+    if ($countones(BRIDGE_PD[b][NUM_PD-1:0]) < 2) begin : g_err_19
+      $error("a bridge joins fewer than 2 domains");
+    end
+    if ($countones(BRIDGE_PD[b][NUM_PD-1:0]) > MAX_FANIN) begin : g_err_20
+      $error("bridge fan-in above maximum");
+    end
+    if (NUM_PD < MAX_PD && BRIDGE_PD[b][MAX_PD-1:NUM_PD] != '0) begin : g_err_21
+      $error("BRIDGE_PD past NUM_PD");
+    end
   end
 
   // ----------------------------------------------------------------------------------------------
@@ -166,6 +208,10 @@ module arp_pmu_top
   logic apb_rst_n;  // presetn_i and por_ni, release synchronized to apb_clk_i
   logic fifo_aon_rst_n;  // presetn_i and por_ni, release synchronized to aon_clk_i (FIFO ends)
   logic apb_por_n;
+  // Release acknowledges of the block's own reset synchronizers: nothing waits for them
+  logic aon_rst_rel;
+  logic apb_rst_rel;
+  logic fifo_rst_rel;
 
   assign apb_por_n = presetn_i & por_ni;
 
@@ -176,7 +222,7 @@ module arp_pmu_top
       .rst_no    (aon_rst_n),
       .ack_clk_i (aon_clk_i),
       .ack_rst_ni(por_ni),
-      .rel_ack_o ()
+      .rel_ack_o (aon_rst_rel)
   );
 
   arp_rst_sync u_apb_rst_sync (
@@ -186,7 +232,7 @@ module arp_pmu_top
       .rst_no    (apb_rst_n),
       .ack_clk_i (apb_clk_i),
       .ack_rst_ni(apb_por_n),
-      .rel_ack_o ()
+      .rel_ack_o (apb_rst_rel)
   );
 
   arp_rst_sync u_fifo_rst_sync (
@@ -196,7 +242,7 @@ module arp_pmu_top
       .rst_no    (fifo_aon_rst_n),
       .ack_clk_i (aon_clk_i),
       .ack_rst_ni(apb_por_n),
-      .rel_ack_o ()
+      .rel_ack_o (fifo_rst_rel)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -395,7 +441,7 @@ module arp_pmu_top
   // ----------------------------------------------------------------------------------------------
   for (genvar d = 0; d < NUM_PD; d++) begin : g_pd
     // Bridges that touch this domain
-    localparam logic [NUM_BRIDGE-1:0] BRG_MASK = brg_mask_of(d);
+    localparam logic [NUM_BRIDGE-1:0] BRG_MASK = brg_mask_of(PD_IDX_W'(d));
 
     assign lgc_weight[d] = pd_cfg[d].lgc_weight;
     assign ram_weight[d] = pd_cfg[d].ram_weight;
@@ -493,7 +539,7 @@ module arp_pmu_top
   end
 
   // Bridges touching domain d (constant function over the topology table)
-  function automatic logic [NUM_BRIDGE-1:0] brg_mask_of(int unsigned d);
+  function automatic logic [NUM_BRIDGE-1:0] brg_mask_of(logic [PD_IDX_W-1:0] d);
     logic [NUM_BRIDGE-1:0] m;
     for (int unsigned b = 0; b < NUM_BRIDGE; b++) m[b] = BRIDGE_PD[b][d];
     return m;
@@ -591,7 +637,8 @@ module arp_pmu_top
   // Reset controller
   // ----------------------------------------------------------------------------------------------
   for (genvar r = 0; r < NUM_RST; r++) begin : g_rst_clk
-    assign rst_tgt_clk[r] = clk_free[RST_CLK[r]];
+    localparam int unsigned TGT_CLK = 32'(RST_CLK[r]);
+    assign rst_tgt_clk[r] = clk_free[TGT_CLK];
   end
 
   arp_rst_ctrl #(
@@ -633,8 +680,16 @@ module arp_pmu_top
   logic [NUM_SENSOR-1:0]                ts_req_q;
   logic                                 thermtrip_q;
 
+  // Held at their reset values: each flop loads its reset value every cycle.
   always_ff @(posedge aon_clk_i or negedge aon_rst_n) begin
     if (!aon_rst_n) begin
+      pll_en_q    <= '0;
+      pll_cfg_q   <= '0;
+      vreg_req_q  <= '0;
+      vreg_code_q <= '0;
+      ts_req_q    <= '0;
+      thermtrip_q <= 1'b0;
+    end else begin
       pll_en_q    <= '0;
       pll_cfg_q   <= '0;
       vreg_req_q  <= '0;
@@ -654,6 +709,6 @@ module arp_pmu_top
   // Inputs of the units not yet built
   logic unused_pins;
   assign unused_pins = ^{pll_lock_i, vreg_ack_i, ts_ack_i, ts_data_i, dvfs_div_ack,
-                         pll_fallback_ack};
+                         pll_fallback_ack, aon_rst_rel, apb_rst_rel, fifo_rst_rel};
 
 endmodule
