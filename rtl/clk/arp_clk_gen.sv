@@ -115,6 +115,7 @@ module arp_clk_gen
   logic                     div_done;  // divider has applied the transferred ratio
   logic                     start_sw;  // drive the new select this cycle
   logic                     div_acc;  // crossing takes the ratio this cycle
+  logic                     sw_pend;  // the accepted configuration still has a switch to do
 
   assign accept    = ctl_i.cfg_valid && ready_q;
   assign src_new   = (32'(ctl_i.src) < NUM_SRC) ? SEL_W'(ctl_i.src) : '0;
@@ -126,6 +127,7 @@ module arp_clk_gen
   assign hs_valid  = (st_q == GS_DIV_REQ);
   assign div_acc   = hs_valid && hs_ready;
   assign start_sw  = (st_q == GS_SW_START) && !ctl_i.force_rel;
+  assign sw_pend   = (src_tgt_q != sel_q);
 
   // Ordering: a ratio increase goes before the switch and a decrease after it, so the frequency
   // in between is below both the old and the new one.
@@ -141,11 +143,20 @@ module arp_clk_gen
       end
       GS_DIV_REQ:  if (div_acc) st_d = GS_DIV_WAIT;
       GS_DIV_WAIT: begin
-        if (div_done) st_d = (src_tgt_q != sel_q) ? GS_SW_START : GS_IDLE;
+        // A ratio increase ahead of a switch cannot complete on a stopped old source: once the
+        // controller forces the release, switch first; the ratio transfer still in the
+        // crossing completes on the new source and is then offered again.
+        if (div_done) st_d = sw_pend ? GS_SW_START : GS_IDLE;
+        else if (sw_pend && ctl_i.force_rel) st_d = GS_SW_START;
       end
       GS_SW_START: if (start_sw) st_d = GS_SW_WAIT;
       GS_SW_WAIT: begin
-        if (sw_done) st_d = (div_tgt_q != div_cur_q) ? GS_DIV_REQ : GS_IDLE;
+        // A ratio transfer left in flight by a forced switch completes on the new source.
+        if (sw_done) begin
+          if (!div_done) st_d = GS_DIV_WAIT;
+          else if (div_tgt_q != div_cur_q) st_d = GS_DIV_REQ;
+          else st_d = GS_IDLE;
+        end
       end
       GS_DONE:     st_d = GS_IDLE;
       default:     st_d = GS_IDLE;
@@ -160,7 +171,9 @@ module arp_clk_gen
     end else begin
       st_q      <= st_d;
       ready_q   <= (st_d == GS_IDLE);
-      sw_busy_q <= (st_d == GS_SW_WAIT);
+      // Busy on the switch, and on a ratio change ahead of a switch (the old source may have
+      // stopped, so that change can only finish once the release is forced).
+      sw_busy_q <= (st_d == GS_SW_WAIT) || ((st_d == GS_DIV_WAIT) && sw_pend);
     end
   end
 
@@ -338,8 +351,9 @@ module arp_clk_gen
   // The select changes only at the start of a switch, with force_rel low.
   `ARP_ASSERT(a_sel_stable, !$stable(sel_q) |-> $past(start_sw), aon_clk_i, aon_rst_ni)
   // force_rel only while a switch is in flight.
-  `ARP_ASSERT(a_force_in_switch, ctl_i.force_rel |-> (st_q == GS_SW_WAIT) || $past
-                                 (st_q == GS_SW_WAIT), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_force_in_switch,
+              ctl_i.force_rel |-> (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}) || $past
+              (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}), aon_clk_i, aon_rst_ni)
   // The controller's source field is in range.
   `ARP_ASSERT(a_src_range, ctl_i.cfg_valid |-> 32'(ctl_i.src) < NUM_SRC, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_ctl_known, {ctl_i.gate_arm, ctl_i.cfg_valid, ctl_i.force_rel}, aon_clk_i,
