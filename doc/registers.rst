@@ -57,10 +57,13 @@ Offset   Name             Class   Reset        Fields
 0x040    INRUSH_BUDGET    RW      0x3FF        [9:0] budget
 0x044    INRUSH_AGE       RW      0x40         [7:0] age threshold, aon_clk cycles of waiting
 0x048    INRUSH_STATUS    RO      0            [9:0] weight in use, [16] a weight above the budget
-                                               was granted since the last IRQ_RAW clear (sticky)
+                                               was granted since the last IRQ_RAW clear (sticky;
+                                               it is IRQ_RAW bit 4 read at this address)
 0x04C    ACK_TIMEOUT      RW      0x1000       [15:0] acknowledge timeout, aon_clk cycles; 0 off
 0x050    DLY_PRESCALE     RW      0            [7:0] delay tick = (value + 1) aon_clk cycles
 0x054    DEP_STATUS       RO      0            [0] closure recompute busy, [1] last write refused
+                                               (updated by each PD_DEP write before that write
+                                               completes on APB)
 0x058    RST_REASON       RO      POR          arp_rst_cause_t: [0] por, [1] warm, [2] wdog,
                                                [3] sw_sys, [4] thermal: causes of the last reset
 0x05C    SYS_RST          CMD     -            write 0x5AFE0001: software system reset
@@ -72,8 +75,9 @@ FAULT, 3 DEP_ERR (a dependency write was refused), 4 INRUSH_CFG (a weight above 
 granted alone), 5 WAKE, 6 PLL, 7 DVFS, 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT. Bits 6 to 10 are
 reserved for the PLL manager, DVFS controller and thermal manager and stay zero until those units
 are built. IRQ_RAW bits 0, 1, 2 and 5 are set by the event pulse (the per-domain W1C registers
-record which domain); clearing a per-domain bit does not clear the IRQ_RAW bit. ``irq_o`` is a
-level, registered, high while ``IRQ_RAW & IRQ_EN`` is non-zero.
+record which domain); clearing a per-domain bit does not clear the IRQ_RAW bit. An event in the
+same aon_clk cycle as a write-one-to-clear of its bit (IRQ_RAW or per-domain) leaves the bit set.
+``irq_o`` is a level, registered, high while ``IRQ_RAW & IRQ_EN`` is non-zero.
 
 Per-domain registers
 --------------------

@@ -1,0 +1,261 @@
+Register and interrupt block: microarchitecture
+===============================================
+
+Behaviour at the ports is in :doc:`units_power` (section "Register and interrupt block") and the
+map in :doc:`registers`. This section describes how the block is built and what it costs in
+cycles.
+
+Modules
+-------
+
+====================  ===========  ==============================================================
+Module                Clock        Content
+====================  ===========  ==============================================================
+``arp_apb_if``        apb_clk      APB4 slave: setup-phase decode, transfer state, PREADY, PRDATA
+                                   and PSLVERR flops; the command FIFO (apb -> aon) and the
+                                   response FIFO (aon -> apb), both ``arp_async_fifo``
+``arp_regs``          aon_clk      register storage of the whole map, wake synchronizers and
+                                   masks, delay tick, fault-clear and system-reset pulses; holds
+                                   the three modules below
+``arp_reg_dispatch``  aon_clk      execute register, one-hot decode, policy pushes, checked
+                                   dependency writes, response register
+``arp_reg_rdmux``     aon_clk      pipelined read mux, one register per address block
+``arp_irq``           aon_clk      IRQ_RAW, IRQ_EN, IRQ_STATUS and the ``irq_o`` flop
+====================  ===========  ==============================================================
+
+File order in the file list: ``arp_apb_if.sv``, ``arp_irq.sv``, ``arp_reg_dispatch.sv``,
+``arp_reg_rdmux.sv``, ``arp_regs.sv``.
+
+::
+
+              apb_clk                 |                      aon_clk
+   APB4 --> decode --> cmd_q --> [cmd FIFO 16] --> execute register --+--> register writes
+    ^       (setup)     |             |               (dispatcher)    +--> pol_push_o[d]
+    |                   |             |                               +--> dep_wr_o / dep_rsp_i
+    +-- PREADY/PRDATA <-+-- [rsp FIFO 2] <-- response register <------+<-- read mux stage 1
+        PSLVERR flops                                                  (per block) + OR
+
+APB slave (arp_apb_if)
+----------------------
+
+The slave has four states: IDLE, WAIT_ROOM, PUSH and RSP.
+
+- Setup phase (IDLE, ``psel`` high, ``penable`` low): the address class is decoded from
+  ``paddr`` with ``arp_reg_class`` and the configured sizes, and the checks of :doc:`registers`
+  are made: an unmapped address, a write to a read-only register, a partial PSTRB on a CMD or
+  CHECKED register, a PD_REQ mode above 3 (``pwdata[2]`` set), or a SYS_RST value other than the
+  key. The command (direction, need_rsp, class, word address, strobes, data) is loaded into the
+  command register ``cmd_q`` at the end of the setup cycle. Decode, the checks and this register
+  are the only logic between the APB pins and the FIFO.
+- Decode error: PREADY and PSLVERR are set at the end of the setup cycle, so they are high in the
+  first access cycle (no wait state); nothing is pushed.
+- Posted write (RW, W1C, CMD without error): if the command FIFO has room in the setup cycle,
+  PREADY is set at the end of the setup cycle and the command is pushed in the first access cycle
+  (state PUSH). Room seen in the setup cycle is still there in the next cycle, because only this
+  port writes the FIFO and one transfer is in flight; an assertion checks that the push is taken.
+  If the FIFO is full, the slave waits in WAIT_ROOM (PREADY low) until it has room, then completes
+  the same way.
+- Read or checked write: the command is pushed (PUSH, PREADY low) and the slave waits in RSP for
+  the response at the head of the response FIFO; it pops it, loads PRDATA (zero for a checked
+  write) and PSLVERR, and sets PREADY for one cycle.
+- PREADY, PRDATA and PSLVERR are flops; PSLVERR is high only with PREADY. PPROT is not used.
+
+The response FIFO is always read (``rready`` high). In RSP its head is the response of the
+command in progress, because at most one command with a response is outstanding. Outside RSP a
+response can only be left over from a command issued before an APB-side reset (``presetn_i``
+resets the APB side and both FIFO ends but no aon register); it is discarded.
+
+Command FIFO depth: 16
+~~~~~~~~~~~~~~~~~~~~~~
+
+Back-to-back posted writes arrive at most once every two apb_clk cycles (setup and one access
+cycle), that is every 5 ns at 400 MHz; the dispatcher takes one command per aon_clk cycle, also
+every 5 ns at 200 MHz, and never stalls on a posted write while the policy queues have room. The
+write side does not see the true occupancy but the entries pushed minus the entries whose pop has
+come back through the read pointer synchronizer. The longest time from a push to the write side
+seeing that entry freed is:
+
+=====================================================================  ======================
+Step                                                                   Worst case
+=====================================================================  ======================
+write pointer through the two-flop synchronizer into aon_clk           3 aon_clk edges, 15 ns
+pop (the dispatcher takes the head in the cycle it is valid)           1 aon_clk edge, 5 ns
+read pointer through the two-flop synchronizer into apb_clk            3 apb_clk edges, 7.5 ns
+=====================================================================  ======================
+
+About 27.5 ns, during which at most six more writes arrive: the write side sees at most seven
+entries. Eight entries would be just enough at exactly the nominal frequencies; sixteen leave nine
+entries of margin, which absorbs a frequency mismatch (apb_clk more than twice aon_clk by a
+fraction *f* adds one entry every 1 / *f* back-to-back writes: about 900 writes at 1 %) and a
+few stall cycles. The FIFO is 57 bits x 16 = 912 bits of flops, inside the common FIFO's
+4,096-bit limit. A simulation outside the test suite (ideal synchronizers, ten phase offsets
+between the clocks) saw at most four entries from the write side during 64 back-to-back writes,
+with no wait state.
+
+Response FIFO depth: 2
+~~~~~~~~~~~~~~~~~~~~~~
+
+APB4 has one transfer outstanding, and the dispatcher issues a command with a response only when
+no response is pending, so at most one entry is ever used; two is the smallest depth of the common
+FIFO.
+
+Dispatcher (arp_reg_dispatch)
+-----------------------------
+
+The FIFO head (first-word fall-through) is popped into the execute register when the execute
+stage is free or completes in that cycle. The execute stage decodes the block (global, domain,
+clock, reset domain) and the index into one-hot selects shared by the register writes and the
+read mux, and the kind of command:
+
+==============  ====================================================================  ==========
+Kind            Action                                                                Cycles
+==============  ====================================================================  ==========
+register write  RW merge with byte enables, W1C clear, PD_FAULT_CLR and SYS_RST       1
+                pulses; the registers load at the end of the execute cycle
+read            the read mux's stage 1 samples the addressed register                 1
+PD_REQ          ``pol_push_o[d].valid`` with the mode, held until ``ready``           1 or more
+PD_DEP write    ``dep_wr_o.valid`` held until ``ready``, then wait for                1 or more
+                ``dep_rsp_i.done``; the result goes to the response register
+==============  ====================================================================  ==========
+
+One command is popped per aon_clk cycle, so a stream of posted writes is drained at full rate.
+A policy queue that is not ready stalls the execute stage: the command stays there, the FIFO fills
+behind it, and the APB slave inserts wait states once the FIFO is full. A stall is never an error.
+
+Response path and ordering: a read or checked write is popped only when no response is pending
+and the response FIFO has room. The response then never waits inside the read pipeline (no
+back-pressure into the register stages), and responses leave in command order because there is
+one at a time. Posted writes behind a read keep flowing; they cannot change the read's result
+because the read mux samples the registers in the read's execute cycle.
+
+Checked-write flow: the PD_DEP write is offered to the dependency matrix (``valid`` until
+``ready``; ``ready`` is low while the matrix recomputes its closure after an earlier write). The
+matrix answers with a ``done`` pulse, in the cycle it takes the row or later; ``error`` with
+``done`` means refused. In the ``done`` cycle the execute stage completes, the response register
+loads ``err = error`` and DEP_STATUS[1] (last write refused) and IRQ_RAW[DEP_ERR] are updated, so
+a read issued after the write's completion sees them.
+
+Read mux (arp_reg_rdmux)
+------------------------
+
+Every register presents a 32-bit read word (zero in unmapped positions), formed from its flops or
+its status inputs. The mux has two stages:
+
+1. Stage 1, one register per block: the global block selects one of 32 words by address bits
+   [6:2]; the domain block ANDs each domain's 16 words with its one-hot select and ORs them
+   (Phone: 24 x 16 words); the clock block likewise over 64 x 2 words; the reset block over 32
+   words. A block not addressed loads zero.
+2. Stage 2: the OR of the four block registers, into the dispatcher's response register.
+
+So a read's value is in the response register two cycles after its execute cycle, and the
+response FIFO is written from flops.
+
+Latency
+-------
+
+apb_clk cycles are counted from the setup cycle to the cycle in which PREADY is high, inclusive;
+wait states are the access cycles with PREADY low. Figures marked "measured" come from a
+simulation of ``arp_apb_if`` with ``arp_regs`` at Phone sizes that is not part of the test suite
+(synchronizers resolving in two edges, ten clock phase offsets, all giving the same figures); the
+bounds add one edge per synchronizer for late resolution.
+
+=====================  =========================================  ===============================
+Access                 APB side                                   Effect / components
+=====================  =========================================  ===============================
+posted write           2 apb_clk cycles, 0 wait states (measured  the register is loaded at the
+                       on 64 + 24 back-to-back writes)            4th aon_clk edge after the
+                                                                  FIFO push (measured; 5 with a
+                                                                  late synchronizer): 2
+                                                                  synchronizer edges, pop,
+                                                                  execute
+read                   16 apb_clk cycles, 14 wait states          apb: setup, push; aon: 2 to 3
+                       (measured); at most 19 with late           synchronizer edges, pop,
+                       synchronizers                              execute, read-mux stage,
+                                                                  response register; apb: 2 to
+                                                                  3 synchronizer edges, capture,
+                                                                  PREADY
+checked write          a read's figure, minus one aon_clk cycle   with ``arp_dep_matrix``
+                       (no read-mux stage), plus the aon_clk      (``done`` in the cycle after it
+                       cycles from the cycle the matrix takes     takes the row): 17 apb_clk
+                       the row to the cycle of its ``done``       cycles, 15 wait states
+                       pulse                                      (measured)
+=====================  =========================================  ===============================
+
+A PD_DEP write that follows an accepted one waits in addition for the matrix's closure recompute
+(NUM_PD aon_clk cycles).
+
+Interrupts (arp_irq)
+--------------------
+
+IRQ_RAW bit k is set by a one-cycle event of source k and cleared by a write of one to bit k
+(byte enables honoured); an event in the same cycle as the clear wins, so no event is lost.
+Sources: 0 any domain's done pulse, 1 any denied pulse, 2 any fault pulse, 3 a refused dependency
+write, 4 the inrush arbiter's configuration-error pulse, 5 any domain's wake event; bits 6 to 10
+have no source until the PLL manager, DVFS controller and thermal manager exist and stay zero.
+IRQ_EN is a plain register. ``irq_o`` is a flop loaded with OR(next IRQ_RAW AND next IRQ_EN), so
+it rises in the same cycle as the IRQ_RAW bit that causes it and always equals OR(IRQ_STATUS).
+The per-domain registers PD_DONE, PD_DENY, PD_FAULT and PD_WAKE are set by the same pulses, per
+domain, with the same set-over-clear priority; clearing them does not clear IRQ_RAW. The sticky
+configuration-error bit INRUSH_STATUS[16] is IRQ_RAW bit 4 read at another address.
+
+Other functions
+---------------
+
+- Wake inputs: one ``arp_sync2`` per pin; ``pd_wake_o[d]`` is a flop loaded with
+  OR(synchronized wake AND PD_WAKE_MASK[d]): 3 to 4 aon_clk edges from the pin to the output.
+  WAKE_IN reads the synchronized inputs.
+- Delay tick: an 8-bit counter; ``dly_tick_o`` is a flop that pulses every (DLY_PRESCALE + 1)
+  cycles. The compare is "count >= prescale", so lowering the prescaler restarts the period at
+  once.
+- ``fault_clr_o[d]`` (PD_FAULT_CLR with bit 0 set) and ``sys_rst_req_o`` (SYS_RST with the key,
+  checked again in aon_clk) are flops, one cycle high per write.
+- Slot types: PD_SLOT reads back as written; ``slot_type_o`` maps the undefined value 3 to
+  absent, so the device channel controller only sees defined encodings.
+- Reset values: CLK_CFG 0x100, PD_WEIGHT 0x0101, INRUSH_BUDGET 0x3FF, ACK_TIMEOUT 0x1000,
+  INRUSH_AGE 0x40, PD_SLOT from ``SLOT_TYPE_RST``, everything else zero.
+
+Resets
+------
+
+``arp_regs`` is reset by the aon_clk reset (power-on). ``arp_apb_if``'s APB side is reset by the
+APB reset and its FIFO ends in aon_clk by the FIFO-end reset of the top level (``presetn_i`` and
+``por_ni``, synchronized to aon_clk), so an APB reset alone empties both FIFOs and leaves every
+register as it was. A command that the dispatcher had already popped still completes in aon_clk;
+its response, if any, is either dropped by the response FIFO while that FIFO's write end is in
+reset or discarded by the APB side, which takes no response outside RSP. If software issues a new
+read within a few cycles of an APB-only reset that interrupted a read, the late response of the
+interrupted read could be taken as the new one; this case is not covered by a test.
+
+Assertions
+----------
+
+- APB side: a posted write's push is taken (FIFO push only with room); only decoded, mapped
+  commands are pushed; PREADY only in an access phase and PSLVERR only with PREADY; the
+  requester's setup is followed by an access phase and holds its signals while PREADY is low; no
+  setup phase while a transfer is in progress; PREADY, PSLVERR and the push known.
+- Dispatcher: one-hot decode (at most one block, at most one index per block, exactly one domain
+  for PD_REQ and PD_DEP); commands arrive with a writable class and need_rsp exactly for reads
+  and checked writes; ``pol_push_o[d]``, ``dep_wr_o`` and the response held stable while not
+  taken; pop only when valid; one response in flight, loaded only for the command in flight and
+  never over an unpushed one; a ``done`` pulse only for an issued row write.
+- Read mux: at most one block and one index selected per read. Register block: at most one
+  fault-clear pulse per cycle, one block per write. Interrupts: ``irq_o`` equals
+  OR(IRQ_RAW AND IRQ_EN); an event sets its bit.
+
+Timing
+------
+
+apb_clk (2.5 ns) carries the class decode (comparators on constants), the value checks (a 32-bit
+compare with the key), the transfer state and the FIFO write and read ends. aon_clk (5 ns): the
+longest paths are the FIFO head mux into the execute register, the one-hot decode into the write
+enables of every register, and the stage-1 AND-OR of the domain block (16:1 per domain, then 24
+domains, 32 bits). No synthesis or timing run has been made of these modules yet.
+
+What was run
+------------
+
+Verilator ``--lint-only -Wall`` and slang (no warnings) on ``arp_regs`` and ``arp_apb_if`` at
+Bring-up and Phone sizes; the Yosys elaboration check (``read_slang -D SYNTHESIS``, hierarchy,
+proc, no latch, ``check -assert``) of both at both sizes; the Verible format check; the smoke
+simulation named above, which is not part of the test suite. The unit's tests are written
+separately, from the specification.

@@ -1,0 +1,311 @@
+// APB4 slave of the register block, with the command and response FIFOs to aon_clk.
+// Function : decodes the access class (arp_reg_class) and checks PSTRB and command values in the
+//            setup phase; decode errors complete with PSLVERR; posted writes (RW, W1C, CMD) are
+//            pushed into the command FIFO and complete at once; reads and checked writes push a
+//            command with need_rsp and complete when their response returns. PPROT is ignored.
+// Latency  : apb_clk cycles, from the setup cycle. Decode error and posted write with FIFO room:
+//            PREADY high in the first access cycle (no wait state); the posted command enters
+//            the FIFO at the end of that cycle. Read and checked write: the command enters the
+//            FIFO at the end of the first access cycle; PREADY rises in the cycle after the
+//            response is seen at the FIFO head.
+// Handshake: APB4 (one transfer at a time). Command FIFO read side (aon): cmd_valid_o /
+//            cmd_ready_i / cmd_o, first-word fall-through. Response FIFO write side (aon):
+//            rsp_valid_i / rsp_ready_o / rsp_i.
+// Timing   : apb_clk carries decode, flops and the FIFO ends only; PREADY, PRDATA and PSLVERR
+//            are flops.
+module arp_apb_if
+  import arp_pkg::*;
+  import arp_reg_pkg::*;
+#(
+    parameter int unsigned NUM_PD    = 3,
+    parameter int unsigned NUM_CLK   = 8,
+    parameter int unsigned NUM_RST   = 4,
+    parameter int unsigned CMD_DEPTH = 16,  // command FIFO entries (see the microarchitecture)
+    parameter int unsigned RSP_DEPTH = 2    // response FIFO entries (one response outstanding)
+) (
+    // APB4 requester side (apb_clk_i)
+    input  logic                          apb_clk_i,
+    input  logic                          apb_rst_ni,
+    input  logic                          psel_i,
+    input  logic                          penable_i,
+    input  logic                          pwrite_i,
+    input  logic         [APB_ADDR_W-1:0] paddr_i,
+    input  logic         [    DATA_W-1:0] pwdata_i,
+    input  logic         [           3:0] pstrb_i,
+    input  logic         [           2:0] pprot_i,
+    output logic                          pready_o,
+    output logic         [    DATA_W-1:0] prdata_o,
+    output logic                          pslverr_o,
+    // FIFO ends in the always-on clock (aon_clk_i; aon_rst_ni is the FIFO-end reset)
+    input  logic                          aon_clk_i,
+    input  logic                          aon_rst_ni,
+    // Command FIFO, read side (aon_clk_i)
+    output logic                          cmd_valid_o,
+    input  logic                          cmd_ready_i,
+    output arp_reg_cmd_t                  cmd_o,
+    // Response FIFO, write side (aon_clk_i)
+    input  logic                          rsp_valid_i,
+    output logic                          rsp_ready_o,
+    input  arp_reg_rsp_t                  rsp_i
+);
+
+  `include "arp_assert.svh"
+
+  // ----------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ----------------------------------------------------------------------------------------------
+  if (NUM_PD < 1 || NUM_PD > MAX_PD) begin : g_chk_num_pd
+    $error("arp_apb_if: NUM_PD out of range");
+  end
+  if (NUM_CLK < 1 || NUM_CLK > MAX_CLK) begin : g_chk_num_clk
+    $error("arp_apb_if: NUM_CLK out of range");
+  end
+  if (NUM_RST < 1 || NUM_RST > MAX_RST) begin : g_chk_num_rst
+    $error("arp_apb_if: NUM_RST out of range");
+  end
+  if (CMD_DEPTH < 8 || CMD_DEPTH > 64 || (CMD_DEPTH & (CMD_DEPTH - 1)) != 0) begin : g_chk_cmd_depth
+    $error("arp_apb_if: CMD_DEPTH must be a power of two from 8 to 64");
+  end
+  if (RSP_DEPTH < 2 || RSP_DEPTH > 64 || (RSP_DEPTH & (RSP_DEPTH - 1)) != 0) begin : g_chk_rsp_depth
+    $error("arp_apb_if: RSP_DEPTH must be a power of two from 2 to 64");
+  end
+
+  localparam int unsigned CMD_W = $bits(arp_reg_cmd_t);
+  localparam int unsigned RSP_W = $bits(arp_reg_rsp_t);
+
+  // Transfer state. IDLE: waiting for a setup phase. WAIT_ROOM: posted write whose setup found the
+  // command FIFO full. PUSH: command offered to the FIFO (for a posted write, room is known and
+  // PREADY is high in this cycle). RSP: command pushed, waiting for its response.
+  typedef enum logic [1:0] {
+    ST_IDLE      = 2'd0,
+    ST_WAIT_ROOM = 2'd1,
+    ST_PUSH      = 2'd2,
+    ST_RSP       = 2'd3
+  } apb_state_e;
+
+  apb_state_e                  state_q;
+  apb_state_e                  state_d;
+  arp_reg_cmd_t                cmd_q;  // command of the transfer in progress
+  arp_reg_cmd_t                cmd_d;
+  logic                        cmd_en;
+  logic                        pready_q;
+  logic                        pready_d;
+  logic                        pslverr_q;
+  logic                        pslverr_d;
+  logic           [DATA_W-1:0] prdata_q;
+  logic           [DATA_W-1:0] prdata_d;
+
+  // APB-side FIFO ends
+  logic                        cmd_wvalid;
+  logic                        cmd_wready;
+  logic                        rsp_rvalid;
+  logic                        rsp_rready;
+  arp_reg_rsp_t                rsp_head;
+
+  // ----------------------------------------------------------------------------------------------
+  // Setup-phase decode (address, direction, strobes and data are stable from the setup phase)
+  // ----------------------------------------------------------------------------------------------
+  logic                        setup;
+  arp_reg_class_e              acc_class;
+  logic                        strb_full;
+  logic                        is_pd_req;
+  logic                        is_sys_rst;
+  logic                        bad_value;
+  logic                        dec_err;
+  logic                        dec_posted;
+  logic                        dec_need_rsp;
+
+  assign setup = (state_q == ST_IDLE) && psel_i && !penable_i;
+
+  always_comb begin : p_decode
+    acc_class = arp_reg_class(paddr_i, NUM_PD, NUM_CLK, NUM_RST);
+    strb_full = (pstrb_i == 4'hF);
+    is_pd_req  = (paddr_i[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]) &&
+                 (paddr_i[5:2] == PD_REQ[5:2]);
+    is_sys_rst = (paddr_i[APB_ADDR_W-1:2] == REG_SYS_RST[APB_ADDR_W-1:2]);
+    // PD_REQ: modes 4 to 7 are unsupported. SYS_RST: only the key is accepted.
+    bad_value = (is_pd_req && pwdata_i[2]) || (is_sys_rst && (pwdata_i != SYS_RST_KEY));
+    dec_err = 1'b0;
+    unique case (acc_class)
+      RC_UNMAPPED: dec_err = 1'b1;
+      RC_RO:       dec_err = pwrite_i;
+      RC_CMD:      dec_err = pwrite_i && (!strb_full || bad_value);
+      RC_CHECKED:  dec_err = pwrite_i && !strb_full;
+      default:     dec_err = 1'b0;
+    endcase
+    dec_posted   = pwrite_i && !dec_err && (acc_class != RC_CHECKED);
+    dec_need_rsp = !dec_err && !dec_posted;
+  end
+
+  always_comb begin : p_cmd_next
+    cmd_d.write    = pwrite_i;
+    cmd_d.need_rsp = dec_need_rsp;
+    cmd_d.rclass   = acc_class;
+    cmd_d.addr     = {paddr_i[APB_ADDR_W-1:2], 2'b00};
+    cmd_d.strb     = pwrite_i ? pstrb_i : 4'h0;
+    cmd_d.wdata    = pwrite_i ? pwdata_i : '0;
+    cmd_en         = setup && !dec_err;
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Transfer control
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_state_next
+    state_d   = state_q;
+    pready_d  = 1'b0;
+    pslverr_d = 1'b0;
+    prdata_d  = '0;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (setup) begin
+          if (dec_err) begin
+            // Decode error: PSLVERR in the first access cycle, nothing pushed
+            pready_d  = 1'b1;
+            pslverr_d = 1'b1;
+          end else if (dec_posted) begin
+            // FIFO room seen now stays until this transfer pushes: only this port writes it
+            if (cmd_wready) begin
+              pready_d = 1'b1;
+              state_d  = ST_PUSH;
+            end else begin
+              state_d = ST_WAIT_ROOM;
+            end
+          end else begin
+            state_d = ST_PUSH;
+          end
+        end
+      end
+      ST_WAIT_ROOM: begin
+        if (cmd_wready) begin
+          pready_d = 1'b1;
+          state_d  = ST_PUSH;
+        end
+      end
+      ST_PUSH: begin
+        if (cmd_wready) state_d = cmd_q.need_rsp ? ST_RSP : ST_IDLE;
+      end
+      ST_RSP: begin
+        if (rsp_rvalid) begin
+          pready_d  = 1'b1;
+          pslverr_d = rsp_head.err;
+          prdata_d  = cmd_q.write ? '0 : rsp_head.rdata;
+          state_d   = ST_IDLE;
+        end
+      end
+      default: state_d = ST_IDLE;
+    endcase
+  end
+
+  assign cmd_wvalid = (state_q == ST_PUSH);
+
+  // Any response at the FIFO head outside ST_RSP belongs to a command issued before an APB-side
+  // reset (the aon side is not reset by presetn_i) and is discarded; in ST_RSP the head is the
+  // response of the command in progress, because one command with need_rsp is outstanding.
+  assign rsp_rready = 1'b1;
+
+  always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
+    if (!apb_rst_ni) begin
+      state_q   <= ST_IDLE;
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      pready_q  <= pready_d;
+      pslverr_q <= pslverr_d;
+    end
+  end
+
+  // Command register (datapath): loaded in the setup phase of a transfer that is not an error
+  always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
+    if (!apb_rst_ni) begin
+      cmd_q <= '0;
+    end else if (cmd_en) begin
+      cmd_q <= cmd_d;
+    end
+  end
+
+  // Read data register (datapath): loaded when a transfer completes, zero unless a read
+  always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
+    if (!apb_rst_ni) begin
+      prdata_q <= '0;
+    end else if (pready_d) begin
+      prdata_q <= prdata_d;
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = prdata_q;
+
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+  // ----------------------------------------------------------------------------------------------
+  // Clock-domain crossings
+  // ----------------------------------------------------------------------------------------------
+  logic [CMD_W-1:0] cmd_fifo_rdata;
+  logic [RSP_W-1:0] rsp_fifo_rdata;
+
+  arp_async_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .wclk_i  (apb_clk_i),
+      .wrst_ni (apb_rst_ni),
+      .wvalid_i(cmd_wvalid),
+      .wready_o(cmd_wready),
+      .wdata_i (cmd_q),
+      .rclk_i  (aon_clk_i),
+      .rrst_ni (aon_rst_ni),
+      .rvalid_o(cmd_valid_o),
+      .rready_i(cmd_ready_i),
+      .rdata_o (cmd_fifo_rdata)
+  );
+
+  assign cmd_o = arp_reg_cmd_t'(cmd_fifo_rdata);
+
+  arp_async_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .wclk_i  (aon_clk_i),
+      .wrst_ni (aon_rst_ni),
+      .wvalid_i(rsp_valid_i),
+      .wready_o(rsp_ready_o),
+      .wdata_i (rsp_i),
+      .rclk_i  (apb_clk_i),
+      .rrst_ni (apb_rst_ni),
+      .rvalid_o(rsp_rvalid),
+      .rready_i(rsp_rready),
+      .rdata_o (rsp_fifo_rdata)
+  );
+
+  assign rsp_head = arp_reg_rsp_t'(rsp_fifo_rdata);
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------------------------
+  // A posted write commits PREADY before it pushes: the FIFO must take it in that cycle
+  `ARP_ASSERT_EXPR(a_posted_push_has_room, !(cmd_wvalid && !cmd_q.need_rsp) || cmd_wready,
+                   apb_clk_i, apb_rst_ni)
+  // Command FIFO written only from the command register of a decoded, error-free transfer
+  `ARP_ASSERT_EXPR(a_push_mapped, !cmd_wvalid || (cmd_q.rclass != RC_UNMAPPED), apb_clk_i,
+                   apb_rst_ni)
+  // Completion only in an access phase, and PSLVERR only with PREADY
+  `ARP_ASSERT_EXPR(a_pready_in_access, !pready_q || (psel_i && penable_i), apb_clk_i, apb_rst_ni)
+  `ARP_ASSERT_EXPR(a_pslverr_with_pready, !pslverr_q || pready_q, apb_clk_i, apb_rst_ni)
+  // APB4 requester rules checked at this port: an access phase follows its setup phase, and the
+  // transfer's signals hold while PREADY is low
+  `ARP_ASSERT(a_apb_access_follows_setup, (psel_i && !penable_i) |=> (psel_i && penable_i),
+              apb_clk_i, apb_rst_ni)
+  `ARP_ASSERT(a_apb_stable_in_wait,
+              (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable(paddr_i)
+              && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i)), apb_clk_i, apb_rst_ni)
+  // One transfer at a time: no setup phase is seen while a transfer is in progress
+  `ARP_ASSERT_EXPR(a_one_transfer, !(psel_i && !penable_i) || (state_q == ST_IDLE), apb_clk_i,
+                   apb_rst_ni)
+  `ARP_ASSERT_KNOWN(a_pready_known, pready_o, apb_clk_i, apb_rst_ni)
+  `ARP_ASSERT_KNOWN(a_pslverr_known, pslverr_o, apb_clk_i, apb_rst_ni)
+  `ARP_ASSERT_KNOWN(a_cmd_push_known, cmd_wvalid, apb_clk_i, apb_rst_ni)
+
+endmodule

@@ -1,0 +1,309 @@
+// Command dispatcher of the register block (aon_clk).
+// Function : pops one command per cycle from the command FIFO into the execute register, decodes
+//            its block and index into one-hot selects, and executes it: register writes and reads
+//            complete in the execute cycle; a PD_REQ is offered to its domain's policy queue
+//            (valid/ready, stall while not ready); a PD_DEP write is offered to the dependency
+//            matrix and completes when the matrix answers. Responses of reads and checked writes
+//            go out through the response register in command order.
+// Latency  : aon_clk cycles. Pop to execute: 1 (the command is in the execute register in the
+//            cycle after the pop). Read: response register valid 2 cycles after the execute cycle
+//            (read mux stage, then response register). Checked write: response register valid
+//            in the cycle after the matrix's done pulse.
+// Handshake: command FIFO read side and response FIFO write side valid/ready; pol_push_o and
+//            dep_wr_o valid/ready, held stable until taken; dep_rsp_i.done a one-cycle pulse.
+//            At most one command with a response is in flight: a read or checked write is popped
+//            only when no response is pending and the response FIFO has room, so a response never
+//            waits inside the read pipeline.
+module arp_reg_dispatch
+  import arp_pkg::*;
+  import arp_reg_pkg::*;
+#(
+    parameter int unsigned NUM_PD  = 3,
+    parameter int unsigned NUM_CLK = 8,
+    parameter int unsigned NUM_RST = 4
+) (
+    // Always-on clock and reset
+    input  logic                           aon_clk_i,
+    input  logic                           aon_rst_ni,
+    // Command FIFO, read side
+    input  logic                           cmd_valid_i,
+    output logic                           cmd_ready_o,
+    input  arp_reg_cmd_t                   cmd_i,
+    // Response FIFO, write side
+    output logic                           rsp_valid_o,
+    input  logic                           rsp_ready_i,
+    output arp_reg_rsp_t                   rsp_o,
+    // Policy request queues (valid/ready per domain)
+    output arp_pol_push_t [    NUM_PD-1:0] pol_push_o,
+    input  logic          [    NUM_PD-1:0] pol_push_ready_i,
+    // Dependency matrix row write (valid/ready) and its result pulse
+    output arp_dep_wr_t                    dep_wr_o,
+    input  logic                           dep_wr_ready_i,
+    input  arp_dep_rsp_t                   dep_rsp_i,
+    // Execute stage to the register file and read mux
+    output logic                           reg_we_o,          // register write executes
+    output logic                           rd_o,              // read executes
+    output logic          [APB_ADDR_W-1:0] ex_addr_o,         // byte address of the command
+    output logic          [    DATA_W-1:0] ex_wdata_o,
+    output logic          [           3:0] ex_strb_o,
+    output logic                           glb_sel_o,         // global block addressed
+    output logic          [    NUM_PD-1:0] pd_sel_o,          // domain addressed (one-hot or zero)
+    output logic          [   NUM_CLK-1:0] clk_sel_o,         // clock addressed (one-hot or zero)
+    output logic          [   NUM_RST-1:0] rst_sel_o,         // reset domain addressed
+    // Read mux result (valid in the cycle after rd_o)
+    input  logic                           rd_valid_i,
+    input  logic          [    DATA_W-1:0] rd_data_i
+);
+
+  `include "arp_assert.svh"
+
+  if (NUM_PD < 1 || NUM_PD > MAX_PD) begin : g_chk_num_pd
+    $error("arp_reg_dispatch: NUM_PD out of range");
+  end
+  if (NUM_CLK < 1 || NUM_CLK > MAX_CLK) begin : g_chk_num_clk
+    $error("arp_reg_dispatch: NUM_CLK out of range");
+  end
+  if (NUM_RST < 1 || NUM_RST > MAX_RST) begin : g_chk_num_rst
+    $error("arp_reg_dispatch: NUM_RST out of range");
+  end
+
+  // What the command in the execute register does
+  typedef enum logic [1:0] {
+    K_REG    = 2'd0,  // register write (RW, W1C, PD_FAULT_CLR, SYS_RST): one cycle
+    K_READ   = 2'd1,  // read: one cycle, response from the read mux
+    K_PD_REQ = 2'd2,  // policy request: waits for the domain's queue
+    K_DEP    = 2'd3   // dependency row write: waits for the matrix's answer
+  } ex_kind_e;
+
+  // Execute stage
+  logic                        ex_valid_q;
+  logic                        ex_valid_d;
+  arp_reg_cmd_t                ex_cmd_q;
+  ex_kind_e                    ex_kind;
+  logic                        ex_fire;  // the execute stage completes this cycle
+  logic                        pop;
+  logic                        push_ready_sel;
+  // Dependency write progress
+  logic                        dep_issued_q;  // row write taken by the matrix, waiting for done
+  logic                        dep_issued_d;
+  logic                        dep_hs;
+  logic                        dep_done;
+  // Response path
+  logic                        rsp_busy_q;  // a popped command's response is not yet pushed
+  logic                        rsp_busy_d;
+  logic                        rsp_valid_q;
+  logic                        rsp_valid_d;
+  arp_reg_rsp_t                rsp_q;
+  arp_reg_rsp_t                rsp_d;
+  logic                        rsp_load;
+  logic                        rsp_push;
+
+  // ----------------------------------------------------------------------------------------------
+  // Decode of the execute register (address ranges as arp_reg_class)
+  // ----------------------------------------------------------------------------------------------
+  logic                        glb_blk;
+  logic                        pd_blk;
+  logic                        clk_blk;
+  logic                        rst_blk;
+  logic         [PD_IDX_W-1:0] pd_idx;
+
+  always_comb begin : p_block_decode
+    glb_blk = (ex_cmd_q.addr[APB_ADDR_W-1:7] == '0);
+    pd_blk  = (ex_cmd_q.addr[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]);
+    clk_blk = (ex_cmd_q.addr[APB_ADDR_W-1:9] == CLK_BASE[APB_ADDR_W-1:9]);
+    rst_blk = (ex_cmd_q.addr[APB_ADDR_W-1:7] == RST_BASE[APB_ADDR_W-1:7]);
+    pd_idx  = ex_cmd_q.addr[10:6];
+  end
+
+  always_comb begin : p_index_decode
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      pd_sel_o[d] = pd_blk && (ex_cmd_q.addr[10:6] == PD_IDX_W'(d));
+    end
+    for (int unsigned c = 0; c < NUM_CLK; c++) begin
+      clk_sel_o[c] = clk_blk && (ex_cmd_q.addr[8:3] == CLK_IDX_W'(c));
+    end
+    for (int unsigned r = 0; r < NUM_RST; r++) begin
+      rst_sel_o[r] = rst_blk && (ex_cmd_q.addr[6:2] == RST_IDX_W'(r));
+    end
+  end
+
+  always_comb begin : p_kind_decode
+    if (!ex_cmd_q.write) begin
+      ex_kind = K_READ;
+    end else if (ex_cmd_q.rclass == RC_CHECKED) begin
+      ex_kind = K_DEP;
+    end else if ((ex_cmd_q.rclass == RC_CMD) && pd_blk && (ex_cmd_q.addr[5:2] == PD_REQ[5:2])) begin
+      ex_kind = K_PD_REQ;
+    end else begin
+      ex_kind = K_REG;
+    end
+  end
+
+  assign glb_sel_o  = glb_blk;
+  assign ex_addr_o  = ex_cmd_q.addr;
+  assign ex_wdata_o = ex_cmd_q.wdata;
+  assign ex_strb_o  = ex_cmd_q.strb;
+  assign reg_we_o   = ex_valid_q && (ex_kind == K_REG);
+  assign rd_o       = ex_valid_q && (ex_kind == K_READ);
+
+  // ----------------------------------------------------------------------------------------------
+  // Policy request and dependency write interfaces (held by the execute register until taken)
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_pol_push
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      pol_push_o[d].valid = ex_valid_q && (ex_kind == K_PD_REQ) && pd_sel_o[d];
+      pol_push_o[d].mode  = arp_mode_e'(ex_cmd_q.wdata[MODE_W-1:0]);
+    end
+    push_ready_sel = |(pd_sel_o & pol_push_ready_i);
+  end
+
+  always_comb begin : p_dep_wr
+    dep_wr_o         = '0;
+    dep_wr_o.valid   = ex_valid_q && (ex_kind == K_DEP) && !dep_issued_q;
+    dep_wr_o.child   = pd_idx;
+    dep_wr_o.parents = MAX_PD'(ex_cmd_q.wdata[NUM_PD-1:0]);
+    dep_hs           = dep_wr_o.valid && dep_wr_ready_i;
+    // The matrix may answer in the cycle it takes the write or later
+    dep_done         = dep_rsp_i.done && (dep_issued_q || dep_hs);
+  end
+
+  always_comb begin : p_dep_next
+    dep_issued_d = dep_issued_q;
+    if (ex_fire) begin
+      dep_issued_d = 1'b0;
+    end else if (dep_hs) begin
+      dep_issued_d = 1'b1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Execute stage and pop
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_exec
+    unique case (ex_kind)
+      K_PD_REQ: ex_fire = ex_valid_q && push_ready_sel;
+      K_DEP:    ex_fire = ex_valid_q && dep_done;
+      default:  ex_fire = ex_valid_q;
+    endcase
+    // A command that needs a response is popped only when the response path is free, so the
+    // read mux pipeline never has to hold a result (response FIFO room stays until we push).
+    // (The FIFO head is looked at only while valid: its storage is not reset.)
+    cmd_ready_o = (!ex_valid_q || ex_fire) &&
+                  (!cmd_valid_i || !cmd_i.need_rsp || (!rsp_busy_q && rsp_ready_i));
+    pop = cmd_valid_i && cmd_ready_o;
+    ex_valid_d = pop || (ex_valid_q && !ex_fire);
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Response register
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_rsp_next
+    rsp_push    = rsp_valid_q && rsp_ready_i;
+    rsp_load    = rd_valid_i || (ex_fire && (ex_kind == K_DEP));
+    rsp_d.err   = !rd_valid_i && dep_rsp_i.error;
+    rsp_d.rdata = rd_valid_i ? rd_data_i : '0;
+    rsp_valid_d = rsp_load || (rsp_valid_q && !rsp_push);
+    rsp_busy_d  = rsp_busy_q;
+    if (pop && cmd_i.need_rsp) begin
+      rsp_busy_d = 1'b1;
+    end else if (rsp_push) begin
+      rsp_busy_d = 1'b0;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o       = rsp_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Registers
+  // ----------------------------------------------------------------------------------------------
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      ex_valid_q   <= 1'b0;
+      dep_issued_q <= 1'b0;
+      rsp_busy_q   <= 1'b0;
+      rsp_valid_q  <= 1'b0;
+    end else begin
+      ex_valid_q   <= ex_valid_d;
+      dep_issued_q <= dep_issued_d;
+      rsp_busy_q   <= rsp_busy_d;
+      rsp_valid_q  <= rsp_valid_d;
+    end
+  end
+
+  // Execute register (datapath): loaded on pop
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      ex_cmd_q <= '0;
+    end else if (pop) begin
+      ex_cmd_q <= cmd_i;
+    end
+  end
+
+  // Response data register (datapath): loaded with a read result or a checked-write result
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      rsp_q <= '0;
+    end else if (rsp_load) begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  // need_rsp was used at the pop; the execute stage decodes from the class
+  logic unused_need_rsp;
+  assign unused_need_rsp = ex_cmd_q.need_rsp;
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------------------------
+  logic ex_pd_cmd;  // the execute register holds a command addressed to one domain
+  logic ex_class_writable;
+  logic head_needs_rsp;
+  assign ex_pd_cmd         = ex_valid_q && ((ex_kind == K_PD_REQ) || (ex_kind == K_DEP));
+  assign ex_class_writable = (ex_cmd_q.rclass != RC_UNMAPPED) && (ex_cmd_q.rclass != RC_RO);
+  assign head_needs_rsp    = !cmd_i.write || (cmd_i.rclass == RC_CHECKED);
+  logic dep_wait;  // row write offered and not taken
+  assign dep_wait = dep_wr_o.valid && !dep_wr_ready_i;
+
+  // One-hot decode selects: at most one block, at most one index per block, and a command that
+  // addresses a domain selects exactly one
+  `ARP_ASSERT_EXPR(a_blk_onehot0, $onehot0({glb_blk, pd_blk, clk_blk, rst_blk}), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_pd_sel_onehot0, $onehot0(pd_sel_o), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_clk_sel_onehot0, $onehot0(clk_sel_o), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_rst_sel_onehot0, $onehot0(rst_sel_o), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_pd_cmd_onehot, !ex_pd_cmd || $onehot(pd_sel_o), aon_clk_i, aon_rst_ni)
+  // Commands arrive decoded by the APB slave: no write to an unmapped or read-only register, and
+  // need_rsp exactly for reads and checked writes
+  `ARP_ASSERT_EXPR(a_cmd_class_ok, !ex_valid_q || !ex_cmd_q.write || ex_class_writable, aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_cmd_need_rsp, !cmd_valid_i || (cmd_i.need_rsp == head_needs_rsp), aon_clk_i,
+                   aon_rst_ni)
+  // Valid/ready stability of the dispatcher's outputs
+  for (genvar d = 0; d < NUM_PD; d++) begin : g_push_chk
+    logic push_wait;
+    assign push_wait = pol_push_o[d].valid && !pol_push_ready_i[d];
+    `ARP_ASSERT(a_pol_push_held, push_wait |=> pol_push_o[d].valid, aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT(a_pol_mode_stable, push_wait |=> $stable(pol_push_o[d].mode), aon_clk_i, aon_rst_ni)
+  end
+  `ARP_ASSERT_EXPR(a_pol_push_onehot0, $onehot0(pd_sel_o & {NUM_PD{ex_kind == K_PD_REQ}}),
+                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_dep_wr_held, dep_wait |=> dep_wr_o.valid, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_dep_wr_stable, dep_wait |=> $stable(dep_wr_o), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_rsp_stable, (rsp_valid_o && !rsp_ready_i) |=> (rsp_valid_o && $stable(rsp_o)),
+              aon_clk_i, aon_rst_ni)
+  // FIFO pop only when valid (the FIFO ignores it otherwise, but the execute stage must not)
+  `ARP_ASSERT_EXPR(a_pop_valid, !pop || cmd_valid_i, aon_clk_i, aon_rst_ni)
+  // Response ordering: one response in flight at a time, loaded only for the command in flight,
+  // never over a response not yet pushed, and a done pulse only for an issued row write
+  `ARP_ASSERT_EXPR(a_rsp_one_source, !(rd_valid_i && ex_fire && (ex_kind == K_DEP)), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_rsp_load_in_flight, !rsp_load || (rsp_busy_q && !rsp_valid_q), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_rsp_valid_in_flight, !rsp_valid_q || rsp_busy_q, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_dep_done_expected, !dep_rsp_i.done || dep_issued_q || dep_hs, aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_cmd_ready_known, cmd_ready_o, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_o, aon_clk_i, aon_rst_ni)
+
+endmodule

@@ -1,0 +1,89 @@
+/*
+ * Arroyo-PMU driver: a small set of calls over the register map of arp_pmu_regs.h.
+ *
+ * The integrator supplies the register accessors (function pointers in arp_pmu_t), so the driver
+ * makes no assumption about the bus, the base address or the error reporting of the system:
+ * - read32 / write32 take a byte offset from the block's base address;
+ * - they return 0 when the access completed without error and nonzero when the bus reported an
+ *   error response (APB PSLVERR), if the system can report it; a system that cannot returns 0,
+ *   and the driver then also reads the block's status registers where it matters (checked
+ *   dependency writes: DEP_STATUS).
+ *
+ * Requests are posted writes: a call returns when the write has been accepted, not when the
+ * transition is done. arp_pmu_wait() polls a bounded number of times for the completion.
+ * The calls are not reentrant for one domain: one caller drives a domain's requests.
+ */
+#ifndef ARP_PMU_DRV_H
+#define ARP_PMU_DRV_H
+
+#include <stdint.h>
+
+#include "arp_pmu_regs.h"
+
+/* Return codes */
+#define ARP_PMU_OK          0
+#define ARP_PMU_ERR_BUS     (-1) /* the bus reported an error response */
+#define ARP_PMU_ERR_ARG     (-2) /* argument out of range for this configuration */
+#define ARP_PMU_ERR_TIMEOUT (-3) /* the bounded poll ended without the expected state */
+#define ARP_PMU_ERR_DENIED  (-4) /* the request completed DENIED (a device denied) */
+#define ARP_PMU_ERR_FAULT   (-5) /* the request completed in FAULT */
+#define ARP_PMU_ERR_CYCLE   (-6) /* dependency write refused: it would create a cycle */
+#define ARP_PMU_ERR_ID      (-7) /* identification register does not match */
+
+typedef int (*arp_pmu_read32_fn)(void *ctx, uint32_t offset, uint32_t *value);
+typedef int (*arp_pmu_write32_fn)(void *ctx, uint32_t offset, uint32_t value);
+
+/* One instance of the block. Fill read32, write32 and ctx, then call arp_pmu_init(). */
+typedef struct {
+  arp_pmu_read32_fn  read32;
+  arp_pmu_write32_fn write32;
+  void              *ctx;     /* passed to the accessors unchanged */
+  /* Filled by arp_pmu_init() from CONFIG0 */
+  unsigned num_pd;
+  unsigned num_slot;
+  unsigned num_clk;
+  unsigned num_rst;
+} arp_pmu_t;
+
+/* Decoded PD_STATUS */
+typedef struct {
+  unsigned cur_mode;      /* ARP_MODE_*: settled mode */
+  unsigned tgt_mode;      /* ARP_MODE_*: effective target */
+  int      busy;          /* a transition is in progress */
+  int      fault;         /* the domain is in FAULT */
+  unsigned last_result;   /* ARP_RES_* of the last completed request */
+  unsigned queue_level;   /* requests waiting in the domain's queue */
+  int      clk_idle;      /* ON with every clock idle-gated */
+  int      raised;        /* held ON by a child through the dependency matrix */
+  int      parents_ready; /* every parent is ON */
+  unsigned fault_step;    /* ARP_STEP_* that timed out */
+  unsigned fault_code;    /* ARP_FLT_* */
+} arp_pmu_pd_status_t;
+
+/* Checks the identification register and reads the configuration. */
+int arp_pmu_init(arp_pmu_t *pmu);
+
+/* Queues a mode request (ARP_MODE_*) for domain pd. The domain's completion flags (PD_DONE,
+ * PD_DENY, PD_FAULT bit pd) are cleared first, in the same ordered command stream, so that
+ * arp_pmu_wait() sees only the outcome of this request. */
+int arp_pmu_request(arp_pmu_t *pmu, unsigned pd, unsigned mode);
+
+/* Polls domain pd's completion flags at most max_polls times. Returns ARP_PMU_OK (DONE),
+ * ARP_PMU_ERR_DENIED, ARP_PMU_ERR_FAULT or ARP_PMU_ERR_TIMEOUT. The flag found is cleared. */
+int arp_pmu_wait(arp_pmu_t *pmu, unsigned pd, uint32_t max_polls);
+
+/* Requests a mode and waits for its completion (arp_pmu_request then arp_pmu_wait). */
+int arp_pmu_set_mode(arp_pmu_t *pmu, unsigned pd, unsigned mode, uint32_t max_polls);
+
+/* Reads and decodes PD_STATUS of domain pd. */
+int arp_pmu_status(arp_pmu_t *pmu, unsigned pd, arp_pmu_pd_status_t *status);
+
+/* Replaces the parent set of domain pd (bit p: domain p is a parent). A write that would create a
+ * dependency cycle is refused by the block, with the table unchanged: ARP_PMU_ERR_CYCLE. */
+int arp_pmu_set_parents(arp_pmu_t *pmu, unsigned pd, uint32_t parents);
+
+/* Clears the FAULT of domain pd (the block then drives the domain to OFF) and polls at most
+ * max_polls times until PD_STATUS no longer reports the fault. */
+int arp_pmu_clear_fault(arp_pmu_t *pmu, unsigned pd, uint32_t max_polls);
+
+#endif /* ARP_PMU_DRV_H */

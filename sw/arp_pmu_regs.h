@@ -1,0 +1,291 @@
+/*
+ * Arroyo-PMU register map for software.
+ *
+ * Written by hand from the register package of the RTL (arp_reg_pkg) and kept identical to it:
+ * byte offsets from the block's base address, field positions and masks, and the encodings that
+ * software writes or reads. The specification's register section is the readable form.
+ *
+ * APB4, 32-bit registers, 16-bit byte address space. Access classes: RW (posted write), RO (a
+ * write is refused with a bus error), W1C (write one to clear), CMD (posted command, full 32-bit
+ * writes only; reads return zero), CHECKED (the write waits for its result; a refused write ends
+ * with a bus error).
+ */
+#ifndef ARP_PMU_REGS_H
+#define ARP_PMU_REGS_H
+
+/* ---------------------------------------------------------------------------------------------
+ * Identification
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_ID_VALUE 0x41520100u /* identification, version 1.0 */
+
+/* ---------------------------------------------------------------------------------------------
+ * Global registers (byte offsets)
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_REG_ID            0x0000u /* RO */
+#define ARP_REG_CONFIG0       0x0004u /* RO */
+#define ARP_REG_CONFIG1       0x0008u /* RO */
+#define ARP_REG_IRQ_RAW       0x0010u /* W1C */
+#define ARP_REG_IRQ_EN        0x0014u /* RW */
+#define ARP_REG_IRQ_STATUS    0x0018u /* RO: IRQ_RAW & IRQ_EN */
+#define ARP_REG_PD_DONE       0x0020u /* W1C, bit per domain */
+#define ARP_REG_PD_DENY       0x0024u /* W1C, bit per domain */
+#define ARP_REG_PD_FAULT      0x0028u /* W1C, bit per domain */
+#define ARP_REG_PD_WAKE       0x002Cu /* W1C, bit per domain */
+#define ARP_REG_WAKE_IN       0x0030u /* RO, synchronized wake inputs */
+#define ARP_REG_INRUSH_BUDGET 0x0040u /* RW [9:0] */
+#define ARP_REG_INRUSH_AGE    0x0044u /* RW [7:0] */
+#define ARP_REG_INRUSH_STATUS 0x0048u /* RO */
+#define ARP_REG_ACK_TIMEOUT   0x004Cu /* RW [15:0] */
+#define ARP_REG_DLY_PRESCALE  0x0050u /* RW [7:0] */
+#define ARP_REG_DEP_STATUS    0x0054u /* RO */
+#define ARP_REG_RST_REASON    0x0058u /* RO, reset by power-on only */
+#define ARP_REG_SYS_RST       0x005Cu /* CMD, write ARP_SYS_RST_KEY */
+#define ARP_REG_RST_STATUS    0x0060u /* RO, bit per reset domain */
+
+#define ARP_SYS_RST_KEY 0x5AFE0001u
+
+/* Reset values of the global configuration registers */
+#define ARP_INRUSH_BUDGET_RESET 0x3FFu
+#define ARP_INRUSH_AGE_RESET    0x40u
+#define ARP_ACK_TIMEOUT_RESET   0x1000u
+#define ARP_DLY_PRESCALE_RESET  0x0u
+
+/* CONFIG0 fields */
+#define ARP_CONFIG0_NUM_PD_SHIFT   0u
+#define ARP_CONFIG0_NUM_PD_MASK    0x000000FFu
+#define ARP_CONFIG0_NUM_SLOT_SHIFT 8u
+#define ARP_CONFIG0_NUM_SLOT_MASK  0x0000FF00u
+#define ARP_CONFIG0_NUM_CLK_SHIFT  16u
+#define ARP_CONFIG0_NUM_CLK_MASK   0x00FF0000u
+#define ARP_CONFIG0_NUM_RST_SHIFT  24u
+#define ARP_CONFIG0_NUM_RST_MASK   0xFF000000u
+
+/* CONFIG1 fields */
+#define ARP_CONFIG1_NUM_PLL_SHIFT    0u
+#define ARP_CONFIG1_NUM_PLL_MASK     0x0000000Fu
+#define ARP_CONFIG1_NUM_DVFS_SHIFT   4u
+#define ARP_CONFIG1_NUM_DVFS_MASK    0x000000F0u
+#define ARP_CONFIG1_NUM_SENSOR_SHIFT 8u
+#define ARP_CONFIG1_NUM_SENSOR_MASK  0x00000F00u
+#define ARP_CONFIG1_NUM_BRIDGE_SHIFT 12u
+#define ARP_CONFIG1_NUM_BRIDGE_MASK  0x0000F000u
+#define ARP_CONFIG1_NUM_WAKE_SHIFT   16u
+#define ARP_CONFIG1_NUM_WAKE_MASK    0x00FF0000u
+#define ARP_CONFIG1_QDEPTH_SHIFT     24u
+#define ARP_CONFIG1_QDEPTH_MASK      0x0F000000u
+
+/* IRQ_RAW / IRQ_EN / IRQ_STATUS bits */
+#define ARP_IRQ_DONE_BIT       0u  /* any PD_DONE bit set */
+#define ARP_IRQ_DENIED_BIT     1u  /* any PD_DENY bit set */
+#define ARP_IRQ_FAULT_BIT      2u  /* any PD_FAULT bit set */
+#define ARP_IRQ_DEP_ERR_BIT    3u  /* a dependency write was refused */
+#define ARP_IRQ_INRUSH_CFG_BIT 4u  /* a weight above the budget was granted alone */
+#define ARP_IRQ_WAKE_BIT       5u  /* any PD_WAKE bit set */
+#define ARP_IRQ_PLL_BIT        6u  /* reserved for the PLL manager */
+#define ARP_IRQ_DVFS_BIT       7u  /* reserved for the DVFS controller */
+#define ARP_IRQ_THERM_WARN_BIT 8u  /* reserved for the thermal manager */
+#define ARP_IRQ_THERM_HOT_BIT  9u  /* reserved for the thermal manager */
+#define ARP_IRQ_THERM_CRIT_BIT 10u /* reserved for the thermal manager */
+#define ARP_NUM_IRQ            11u
+
+#define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
+#define ARP_IRQ_DENIED     (1u << ARP_IRQ_DENIED_BIT)
+#define ARP_IRQ_FAULT      (1u << ARP_IRQ_FAULT_BIT)
+#define ARP_IRQ_DEP_ERR    (1u << ARP_IRQ_DEP_ERR_BIT)
+#define ARP_IRQ_INRUSH_CFG (1u << ARP_IRQ_INRUSH_CFG_BIT)
+#define ARP_IRQ_WAKE       (1u << ARP_IRQ_WAKE_BIT)
+#define ARP_IRQ_PLL        (1u << ARP_IRQ_PLL_BIT)
+#define ARP_IRQ_DVFS       (1u << ARP_IRQ_DVFS_BIT)
+#define ARP_IRQ_THERM_WARN (1u << ARP_IRQ_THERM_WARN_BIT)
+#define ARP_IRQ_THERM_HOT  (1u << ARP_IRQ_THERM_HOT_BIT)
+#define ARP_IRQ_THERM_CRIT (1u << ARP_IRQ_THERM_CRIT_BIT)
+#define ARP_IRQ_ALL        ((1u << ARP_NUM_IRQ) - 1u)
+
+/* INRUSH_STATUS fields */
+#define ARP_INRUSH_STATUS_IN_USE_MASK 0x000003FFu /* weight in use */
+#define ARP_INRUSH_STATUS_CFG_ERR     (1u << 16)  /* sticky, cleared with IRQ_RAW bit 4 */
+
+/* DEP_STATUS fields */
+#define ARP_DEP_STATUS_BUSY    (1u << 0) /* closure recompute in progress */
+#define ARP_DEP_STATUS_REFUSED (1u << 1) /* the last dependency write was refused */
+
+/* RST_REASON fields (causes of the last reset) */
+#define ARP_RST_REASON_POR     (1u << 0)
+#define ARP_RST_REASON_WARM    (1u << 1)
+#define ARP_RST_REASON_WDOG    (1u << 2)
+#define ARP_RST_REASON_SW_SYS  (1u << 3)
+#define ARP_RST_REASON_THERMAL (1u << 4)
+
+/* ---------------------------------------------------------------------------------------------
+ * Per-domain registers: ARP_PD_BASE + d * ARP_PD_STRIDE + offset
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_PD_BASE   0x0800u
+#define ARP_PD_STRIDE 0x0040u
+
+#define ARP_PD_REQ       0x00u /* CMD: [2:0] requested mode; 4 to 7 refused */
+#define ARP_PD_CTRL      0x04u /* RW */
+#define ARP_PD_STATUS    0x08u /* RO */
+#define ARP_PD_FAULT_CLR 0x0Cu /* CMD: [0] 1 clears FAULT and drives the domain to OFF */
+#define ARP_PD_SLOT      0x10u /* RW: [2s+1:2s] slot type of slot s */
+#define ARP_PD_WAKE_MASK 0x14u /* RW: bit per wake input */
+#define ARP_PD_WEIGHT    0x18u /* RW: [7:0] logic, [15:8] RAM segment weight */
+#define ARP_PD_DEP       0x1Cu /* CHECKED: bit per parent domain */
+#define ARP_PD_DLY0      0x20u /* RW: delays of steps 0 to 3, a byte each */
+#define ARP_PD_DLY1      0x24u /* RW: steps 4 to 7 */
+#define ARP_PD_DLY2      0x28u /* RW: steps 8 to 11 */
+#define ARP_PD_DLY3      0x2Cu /* RW: steps 12 to 15 */
+
+#define ARP_PD_ADDR(d, off) (ARP_PD_BASE + (unsigned)(d) * ARP_PD_STRIDE + (unsigned)(off))
+
+#define ARP_PD_WEIGHT_RESET 0x0101u
+
+/* PD_CTRL fields */
+#define ARP_PD_CTRL_DYN_EN      (1u << 0)  /* dynamic mode */
+#define ARP_PD_CTRL_DIST_MODE   (1u << 1)  /* 0 expander, 1 sequencer */
+#define ARP_PD_CTRL_LAT_CRIT    (1u << 2)  /* latency-critical inrush class */
+#define ARP_PD_CTRL_FLOOR_SHIFT 4u         /* [5:4] software floor in dynamic mode */
+#define ARP_PD_CTRL_FLOOR_MASK  0x00000030u
+#define ARP_PD_CTRL_HYST_SHIFT  16u        /* [31:16] idle hysteresis, aon_clk cycles */
+#define ARP_PD_CTRL_HYST_MASK   0xFFFF0000u
+
+/* PD_STATUS fields */
+#define ARP_PD_ST_CUR_SHIFT         0u /* [1:0] settled mode */
+#define ARP_PD_ST_CUR_MASK          0x00000003u
+#define ARP_PD_ST_TGT_SHIFT         2u /* [3:2] effective target */
+#define ARP_PD_ST_TGT_MASK          0x0000000Cu
+#define ARP_PD_ST_BUSY              (1u << 4)
+#define ARP_PD_ST_FAULT             (1u << 5)
+#define ARP_PD_ST_RESULT_SHIFT      6u /* [7:6] result of the last request */
+#define ARP_PD_ST_RESULT_MASK       0x000000C0u
+#define ARP_PD_ST_QLEVEL_SHIFT      8u /* [11:8] request queue level */
+#define ARP_PD_ST_QLEVEL_MASK       0x00000F00u
+#define ARP_PD_ST_CLK_IDLE          (1u << 12)
+#define ARP_PD_ST_RAISE             (1u << 13)
+#define ARP_PD_ST_PARENTS_RDY       (1u << 14)
+#define ARP_PD_ST_FSTEP_SHIFT       16u /* [19:16] step that timed out */
+#define ARP_PD_ST_FSTEP_MASK        0x000F0000u
+#define ARP_PD_ST_FCODE_SHIFT       20u /* [22:20] fault code */
+#define ARP_PD_ST_FCODE_MASK        0x00700000u
+
+/* PD_SLOT fields */
+#define ARP_PD_SLOT_SHIFT(s) (2u * (unsigned)(s))
+#define ARP_PD_SLOT_MASK(s)  (3u << ARP_PD_SLOT_SHIFT(s))
+
+/* PD_WEIGHT fields */
+#define ARP_PD_WEIGHT_LGC_SHIFT 0u
+#define ARP_PD_WEIGHT_LGC_MASK  0x000000FFu
+#define ARP_PD_WEIGHT_RAM_SHIFT 8u
+#define ARP_PD_WEIGHT_RAM_MASK  0x0000FF00u
+
+/* Delay registers: the delay of step n is byte (n % 4) of PD_DLY0 + 4 * (n / 4) */
+#define ARP_PD_DLY_ADDR(d, n)  ARP_PD_ADDR((d), ARP_PD_DLY0 + 4u * ((unsigned)(n) / 4u))
+#define ARP_PD_DLY_SHIFT(n)    (8u * ((unsigned)(n) % 4u))
+
+/* ---------------------------------------------------------------------------------------------
+ * Per-clock registers: ARP_CLK_BASE + c * ARP_CLK_STRIDE + offset
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_CLK_BASE   0x1000u
+#define ARP_CLK_STRIDE 0x0008u
+
+#define ARP_CLK_CFG    0x0u /* RW */
+#define ARP_CLK_STATUS 0x4u /* RO */
+
+#define ARP_CLK_ADDR(c, off) (ARP_CLK_BASE + (unsigned)(c) * ARP_CLK_STRIDE + (unsigned)(off))
+
+#define ARP_CLK_CFG_RESET 0x100u /* auto-gating on, ratio 1, reference clock */
+
+/* CLK_CFG fields */
+#define ARP_CLK_CFG_SRC_SHIFT  0u  /* [3:0] 0 reference clock, 1 + p PLL p */
+#define ARP_CLK_CFG_SRC_MASK   0x0000000Fu
+#define ARP_CLK_CFG_DIV_SHIFT  4u  /* [7:4] divider ratio minus one */
+#define ARP_CLK_CFG_DIV_MASK   0x000000F0u
+#define ARP_CLK_CFG_AUTOGATE   (1u << 8)
+#define ARP_CLK_CFG_HYST_SHIFT 16u /* [23:16] idle hysteresis, aon_clk cycles */
+#define ARP_CLK_CFG_HYST_MASK  0x00FF0000u
+
+/* CLK_STATUS fields */
+#define ARP_CLK_ST_GATE_OPEN (1u << 0)
+#define ARP_CLK_ST_QREQN     (1u << 1)
+#define ARP_CLK_ST_CFG_BUSY  (1u << 2)
+#define ARP_CLK_ST_SRC_SHIFT 4u /* [7:4] source in use */
+#define ARP_CLK_ST_SRC_MASK  0x000000F0u
+#define ARP_CLK_ST_DIV_SHIFT 8u /* [11:8] ratio minus one in use */
+#define ARP_CLK_ST_DIV_MASK  0x00000F00u
+
+/* ---------------------------------------------------------------------------------------------
+ * Per reset domain registers: ARP_RST_BASE + r * ARP_RST_STRIDE (RST_CFG)
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_RST_BASE   0x1400u
+#define ARP_RST_STRIDE 0x0004u
+
+#define ARP_RST_ADDR(r) (ARP_RST_BASE + (unsigned)(r) * ARP_RST_STRIDE)
+
+#define ARP_RST_CFG_STAGE_SHIFT 0u /* [2:0] release stage, 0 released first */
+#define ARP_RST_CFG_STAGE_MASK  0x00000007u
+#define ARP_RST_CFG_SW_ASSERT   (1u << 8)  /* software reset of this reset domain */
+#define ARP_RST_CFG_RELEASED    (1u << 16) /* read-only: released and acknowledged */
+
+/* Ranges reserved for the PLL manager, DVFS controller and thermal manager: refused with a bus
+ * error until those units are built. */
+#define ARP_PLL_BASE     0x2000u
+#define ARP_DVFS_BASE    0x2400u
+#define ARP_THERMAL_BASE 0x2800u
+
+/* ---------------------------------------------------------------------------------------------
+ * Encodings
+ * ------------------------------------------------------------------------------------------- */
+/* Power mode (PD_REQ, PD_CTRL floor, PD_STATUS modes) */
+#define ARP_MODE_OFF      0u
+#define ARP_MODE_MEM_RET  1u
+#define ARP_MODE_FULL_RET 2u
+#define ARP_MODE_ON       3u
+
+/* Result of a policy request (PD_STATUS last result) */
+#define ARP_RES_NONE   0u
+#define ARP_RES_DONE   1u
+#define ARP_RES_DENIED 2u
+#define ARP_RES_FAULT  3u
+
+/* Fault code (PD_STATUS) */
+#define ARP_FLT_NONE   0u
+#define ARP_FLT_SW_LGC 1u /* logic switch segment acknowledge timeout */
+#define ARP_FLT_SW_RAM 2u /* RAM switch segment acknowledge timeout */
+#define ARP_FLT_CLK    3u /* clock controller acknowledge timeout */
+#define ARP_FLT_RST    4u /* reset controller acknowledge timeout */
+
+/* Device slot type (PD_SLOT); 3 reads back as written and acts as absent */
+#define ARP_SLOT_ABSENT 0u
+#define ARP_SLOT_PCH    1u
+#define ARP_SLOT_QCH    2u
+
+/* Distributor mode (PD_CTRL) */
+#define ARP_DIST_EXPANDER  0u
+#define ARP_DIST_SEQUENCER 1u
+
+/* Step names: index of a step's delay in PD_DLY0..3, and PD_STATUS fault step */
+#define ARP_STEP_NONE          0u
+#define ARP_STEP_LGC_ON        1u
+#define ARP_STEP_LGC_OFF       2u
+#define ARP_STEP_LGC_ON_ONRET  3u
+#define ARP_STEP_LGC_ONRET_RET 4u
+#define ARP_STEP_LGC_RET_ONRET 5u
+#define ARP_STEP_LGC_ONRET_ON  6u
+#define ARP_STEP_RAM_ON        7u
+#define ARP_STEP_RAM_OFF       8u
+#define ARP_STEP_RAM_ON_ONRET  9u
+#define ARP_STEP_RAM_ONRET_RET 10u
+#define ARP_STEP_RAM_RET_ONRET 11u
+#define ARP_STEP_RAM_ONRET_ON  12u
+#define ARP_STEP_SAVE          13u /* retention save strobe width */
+#define ARP_STEP_RESTORE       14u /* retention restore strobe width */
+#define ARP_STEP_ISO           15u /* isolation settle time */
+#define ARP_NUM_DLY            16u
+
+/* Upper bounds of the configuration (register fields are sized by these) */
+#define ARP_MAX_PD   32u
+#define ARP_MAX_SLOT 4u
+#define ARP_MAX_CLK  64u
+#define ARP_MAX_RST  32u
+#define ARP_MAX_WAKE 32u
+
+#endif /* ARP_PMU_REGS_H */
