@@ -18,3 +18,6 @@ port.
    registers
    integration
    testplan
+   testplan_units_cdc
+   testplan_units_power
+   testplan_clkrst

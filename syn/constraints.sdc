@@ -22,12 +22,25 @@ set_clock_groups -asynchronous {*}$groups
 
 # Ports: inputs are asynchronous (synchronized inside) except the APB bus, which is timed in
 # apb_clk; outputs leave flops. Delays of 20 % of the period on every port.
-set apb_in  [get_ports {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
-set apb_out [get_ports {pready_o prdata_o* pslverr_o}]
-set_input_delay  [expr 0.2 * $apb_period] -clock apb_clk $apb_in
-set_output_delay [expr 0.2 * $apb_period] -clock apb_clk $apb_out
-set aon_in [remove_from_collection [all_inputs] \
-  [concat $apb_in [get_ports {aon_clk_i apb_clk_i ref_clk_i pll_clk_i*}]]]
-set_input_delay [expr 0.2 * $aon_period] -clock aon_clk $aon_in
-set aon_out [remove_from_collection [all_outputs] [concat $apb_out [get_ports {gclk_o* rst_no*}]]]
-set_output_delay [expr 0.2 * $aon_period] -clock aon_clk $aon_out
+set clk_ports {aon_clk_i apb_clk_i ref_clk_i}
+set apb_in_names {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i}
+set apb_out_names {pready_o prdata_o pslverr_o}
+proc arp_base {name} { regsub {\[.*\]$} $name {} base; return $base }
+foreach p [all_inputs] {
+  set base [arp_base [get_full_name $p]]
+  if {[lsearch -exact $clk_ports $base] >= 0 || $base eq "pll_clk_i"} { continue }
+  if {[lsearch -exact $apb_in_names $base] >= 0} {
+    set_input_delay [expr 0.2 * $apb_period] -clock apb_clk $p
+  } else {
+    set_input_delay [expr 0.2 * $aon_period] -clock aon_clk $p
+  }
+}
+foreach p [all_outputs] {
+  set base [arp_base [get_full_name $p]]
+  if {$base eq "gclk_o" || $base eq "rst_no"} { continue }
+  if {[lsearch -exact $apb_out_names $base] >= 0} {
+    set_output_delay [expr 0.2 * $apb_period] -clock apb_clk $p
+  } else {
+    set_output_delay [expr 0.2 * $aon_period] -clock aon_clk $p
+  }
+}
