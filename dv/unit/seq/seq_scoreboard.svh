@@ -1,0 +1,335 @@
+// Scoreboard of the switch sequencer: compares the monitor's event batches, cycle by cycle,
+// with the reference model's expected groups (order, values, same-cycle groups), and checks for
+// each event its minimum delay in ticks, the wait it depends on (seen in the responders'
+// history, with the synchronizer latency for segment acknowledges) and an upper bound on its
+// latency. Handles the FAULT path of a withheld acknowledge (code, step, timeout timing,
+// isolation, release of a held weight, outputs held) and the clear to OFF.
+class seq_scoreboard;
+  typedef enum {
+    S_IDLE,
+    S_SEQ,
+    S_FAULT,
+    S_CLEAR
+  } st_e;
+
+  localparam int unsigned SLACK = 4;
+
+  virtual seq_if vif;
+  seq_monitor mon;
+  seq_ctx ctx;
+  seq_ref_model model;
+  int unsigned prescale = 0;
+  int unsigned timeout = 0;
+
+  st_e st = S_IDLE;
+  int cur_mode = 0;  // settled hardware mode
+  int from_mode;
+  int to_mode;
+  seq_grp exp[$];
+  int gi;
+  seq_exp_t rem[$];
+  longint grp_first;
+  longint grp_last;
+  longint prev_last;
+  longint last_ev[int];  // cycle of the last event per kind * 256 + value
+  // fault plan of the current request
+  bit f_on;
+  seq_wait_e f_wkind;
+  int unsigned f_warg;
+  int f_key;
+  longint clr_cycle;
+  // statistics
+  int unsigned n_req = 0;
+  int unsigned n_events = 0;
+  int unsigned n_faults = 0;
+  int unsigned n_denied = 0;
+  int unsigned n_pairs[4][4];
+
+  function new(virtual seq_if vif, seq_monitor mon, seq_ctx ctx, seq_ref_model model);
+    this.vif   = vif;
+    this.mon   = mon;
+    this.ctx   = ctx;
+    this.model = model;
+  endfunction
+
+  function string exp_str(input seq_exp_t e);
+    return seq_monitor::ev_str(e.kind, e.val);
+  endfunction
+
+  function string rem_str();
+    string s = "";
+    foreach (rem[i]) s = {s, " ", exp_str(rem[i])};
+    return s;
+  endfunction
+
+  // waits of the expected list that a responder can withhold (for fault tests)
+  function void waits(ref seq_wait_e k[$], ref int unsigned a[$]);
+    k.delete();
+    a.delete();
+    foreach (exp[g]) begin
+      foreach (exp[g].evs[i]) begin
+        seq_wait_e w = exp[g].evs[i].wkind;
+        if (w == W_ACK_HI || w == W_CHAIN_LO || w == W_CLK || w == W_RST) begin
+          bit dup = 0;
+          foreach (k[j]) if (k[j] == w && a[j] == exp[g].evs[i].warg) dup = 1;
+          if (!dup) begin
+            k.push_back(w);
+            a.push_back(exp[g].evs[i].warg);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Load the expected list of a request; `plan` selects a withheld wait (fault), see waits().
+  function void start(int from, int to, bit deny, longint req_cycle);
+    model.build(exp, from, to, deny);
+    from_mode = from;
+    to_mode   = to;
+    gi        = -1;
+    rem.delete();
+    prev_last = req_cycle;
+    grp_last  = req_cycle;
+    f_on      = 0;
+    st        = S_SEQ;
+    n_req++;
+    n_pairs[from][to]++;
+  endfunction
+
+  // Replace the list from the group that depends on the withheld wait with the FAULT group.
+  function void plan_fault(seq_wait_e wk, int unsigned wa);
+    int     cut = -1;
+    bit     iso;
+    int     step = arp_pkg::STEP_ISO;
+    int     code;
+    seq_grp g;
+    foreach (exp[i]) if (cut < 0 && exp[i].has_wait(wk, wa)) cut = i;
+    if (cut < 0) $fatal(1, "bench: no group waits on the planned wait");
+    iso = (from_mode != 3);
+    for (int i = 0; i < cut; i++) begin
+      foreach (exp[i].evs[j]) begin
+        if (exp[i].evs[j].kind == EV_ISO) iso = exp[i].evs[j].val;
+        if ((wk == W_ACK_HI && exp[i].evs[j].kind == EV_SEG_ON && exp[i].evs[j].val == wa) ||
+            (wk == W_CHAIN_LO && exp[i].evs[j].kind == EV_CHAIN_OFF && exp[i].evs[j].val == wa))
+          step = exp[i].step;
+      end
+    end
+    case (wk)
+      W_ACK_HI: begin
+        code  = (wa >= 8) ? arp_pkg::FLT_SW_RAM : arp_pkg::FLT_SW_LGC;
+        f_key = EV_SEG_ON * 256 + wa;
+      end
+      W_CHAIN_LO: begin
+        code  = (wa != 0) ? arp_pkg::FLT_SW_RAM : arp_pkg::FLT_SW_LGC;
+        f_key = EV_CHAIN_OFF * 256 + wa;
+      end
+      W_CLK: begin
+        code  = arp_pkg::FLT_CLK;
+        f_key = EV_CLK * 256 + wa;
+      end
+      default: begin
+        code  = arp_pkg::FLT_RST;
+        f_key = EV_RST * 256 + wa;
+      end
+    endcase
+    while (exp.size() > cut) void'(exp.pop_back());
+    g          = new($sformatf("FAULT (withheld %s %0d)", wk.name(), wa));
+    g.no_bound = 1;
+    g.add(EV_FAULT, code * 16 + step);
+    g.add(EV_ACK, arp_pkg::RES_FAULT * 4, -1, W_NONE, 0, 32'hFFFF_FFFC);
+    if (!iso) g.add(EV_ISO, 1);
+    if (wk == W_ACK_HI) g.add(EV_REL, 0);
+    exp.push_back(g);
+    f_on    = 1;
+    f_wkind = wk;
+    f_warg  = wa;
+  endfunction
+
+  function bit ev_match(input seq_exp_t e, input seq_ev_t a);
+    return (e.kind == a.kind) && ((e.val & e.mask) == (a.val & e.mask));
+  endfunction
+
+  function bit wait_true(seq_wait_e w, int unsigned a, longint k);
+    int unsigned i = k % seq_monitor::HLEN;
+    int unsigned j = (k - 1) % seq_monitor::HLEN;
+    case (w)
+      W_GNT:      return mon.h_gnt[i];
+      W_ACK_HI:   return mon.h_ack[a/8][i][a%8] && mon.h_ack[a/8][j][a%8];
+      W_CHAIN_LO: return mon.h_ack[a][i] == 0 && mon.h_ack[a][j] == 0;
+      W_CLK:      return mon.h_clk[i] == a && !mon.h_den[i];
+      W_DENIED:   return mon.h_den[i];
+      W_RST:      return mon.h_rst[i] == a[0];
+      default:    return 1;
+    endcase
+  endfunction
+
+  function void check_event(input seq_exp_t e, input seq_ev_t a, input longint c);
+    longint ref_c = prev_last;
+    string  what = {exp[gi].what, ": ", exp_str(e)};
+    longint ws = prev_last - 1;  // first cycle whose tick may count towards the delay
+    if (exp[gi].same_cycle && grp_first >= 0 && c != grp_first)
+      seq_util::fail($sformatf("%s: not in the same cycle as the rest of its group", what));
+    if (grp_first < 0) grp_first = c;
+    grp_last = c;
+    // the wait it depends on
+    if (e.wkind != W_NONE) begin
+      longint ct = c - 1;
+      if (!wait_true(e.wkind, e.warg, c - 1)) begin
+        seq_util::fail($sformatf("%s: came before %s %0d was seen", what, e.wkind.name(), e.warg));
+      end else begin
+        while (ct > c - 1000 && ct > prev_last && wait_true(e.wkind, e.warg, ct - 1)) ct--;
+        if (e.wkind == W_ACK_HI || e.wkind == W_CHAIN_LO) ct--;  // first cycle of the pin level
+        if (ct > ref_c) ref_c = ct;
+        // a delay that follows a wait starts once the wait is over: after the synchronizer for
+        // the segment acknowledges (seen two cycles after the pin), at once for the reset
+        // acknowledge; one cycle of tolerance as above
+        if (e.wkind == W_CHAIN_LO && ct + 1 > ws) ws = ct + 1;
+        if (e.wkind == W_RST && ct - 1 > ws) ws = ct - 1;
+      end
+    end
+    // minimum delay in ticks (a tick in the cycle before the previous group's last event, or
+    // before the end of the wait, is accepted, so a design that counts from its decision cycle
+    // is not refused)
+    if (e.dly > 0) begin
+      int unsigned t = 0;
+      for (longint k = ws; k <= c - 1; k++) t += mon.h_tick[k%seq_monitor::HLEN];
+      if (t < e.dly)
+        seq_util::fail(
+            $sformatf(
+            "%s: %0d ticks in cycles %0d to %0d, delay is %0d ticks", what, t, ws, c - 1, e.dly));
+    end
+    // latency bound (a grant is followed in the very next cycle, checked above)
+    if (e.wkind != W_GNT && !exp[gi].no_bound) begin
+      longint base = (e.dly > 0) ? longint'((e.dly + 1) * (prescale + 1)) : 0;
+      longint sl = (e.wkind == W_ACK_HI || e.wkind == W_CHAIN_LO) ? SLACK + 2 : SLACK;
+      if (c - ref_c > base + sl)
+        seq_util::fail($sformatf("%s: %0d cycles late (bound %0d)", what, c - ref_c, base + sl));
+    end
+    if (a.kind == EV_FAULT) begin
+      longint st_c = last_ev.exists(f_key) ? last_ev[f_key] : -1;
+      if (timeout != 0 && (c - st_c < timeout - 1 || c - st_c > timeout + 6))
+        seq_util::fail($sformatf(
+                       "FAULT %0d cycles after the wait started (timeout %0d)", c - st_c, timeout));
+    end
+  endfunction
+
+  function void next_group();
+    if (gi >= 0) prev_last = grp_last;
+    gi++;
+    rem       = exp[gi].evs;
+    grp_first = -1;
+  endfunction
+
+  function void group_done();
+    if (gi == exp.size() - 1) begin
+      if (f_on) begin
+        st = S_FAULT;
+        n_faults++;
+      end else begin
+        st = S_IDLE;
+        if (exp[gi].evs[0].val / 4 == arp_pkg::RES_DENIED) n_denied++;
+        else cur_mode = to_mode;
+      end
+    end
+  endfunction
+
+  // One cycle: the batch of events seen in cycle c.
+  function void process(ref seq_ev_t b[$], input longint c);
+    n_events += b.size();
+    // the hardware mode is the old one until the acknowledge (a pair through ON may show ON
+    // while it passes through it: the hardware is in ON then)
+    if (st == S_SEQ && !vif.cb.rsp.ack && vif.cb.rsp.mode != from_mode && !(seq_ref_model::via_on(
+            from_mode, to_mode
+        ) && vif.cb.rsp.mode == 3))
+      seq_util::fail($sformatf(
+                     "rsp.mode %0d during the sequence from %0d", vif.cb.rsp.mode, from_mode));
+    if (st == S_IDLE && vif.cb.rsp.mode != cur_mode)
+      seq_util::fail($sformatf("rsp.mode %0d while settled in %0d", vif.cb.rsp.mode, cur_mode));
+    foreach (b[i]) last_ev[b[i].kind*256+b[i].val] = c;
+    case (st)
+      S_IDLE, S_FAULT: begin
+        foreach (b[i])
+        seq_util::fail($sformatf(
+                       "%s with no sequence running%s",
+                       seq_monitor::ev_str(
+                           b[i].kind, b[i].val
+                       ),
+                       (st == S_FAULT) ? " (domain in FAULT: outputs must hold)" : ""
+                       ));
+      end
+      S_CLEAR: begin
+        foreach (b[i]) begin
+          if (b[i].kind == EV_SEG_ON || b[i].kind == EV_AREQ)
+            seq_util::fail("segment or grant request while clearing a FAULT");
+          if (b[i].kind == EV_FAULT_CLR) check_clear(c);
+        end
+        if (st == S_CLEAR && c == clr_cycle + 6) check_off_outputs("6 cycles after fault_clr");
+      end
+      default: begin
+        seq_ev_t pend         [$] = b;
+        bit      progress = 1;
+        while (pend.size() != 0 && progress) begin
+          progress = 0;
+          if (gi >= 0 && rem.size() == 0) begin
+            if (gi == exp.size() - 1) break;
+            if (!exp[gi+1].may_share && grp_last == c) break;
+            next_group();
+          end
+          if (gi < 0) next_group();
+          for (int i = 0; i < pend.size(); i++) begin
+            for (int j = 0; j < rem.size(); j++) begin
+              if (ev_match(rem[j], pend[i])) begin
+                check_event(rem[j], pend[i], c);
+                rem.delete(j);
+                pend.delete(i);
+                i--;
+                progress = 1;
+                break;
+              end
+            end
+          end
+          if (rem.size() == 0) begin
+            group_done();
+            if (st != S_SEQ) break;
+          end
+        end
+        foreach (pend[i])
+        seq_util::fail($sformatf(
+                       "unexpected %s; expected (%s):%s",
+                       seq_monitor::ev_str(
+                           pend[i].kind, pend[i].val
+                       ),
+                       (gi >= 0 && gi < exp.size()) ? exp[gi].what : "-",
+                       rem_str()
+                       ));
+        if (st == S_SEQ && rem.size() == 0 && gi == exp.size() - 1) group_done();
+      end
+    endcase
+  endfunction
+
+  function void fault_cleared_start(longint c);
+    if (st != S_FAULT) seq_util::fail("bench: fault clear outside FAULT");
+    st        = S_CLEAR;
+    clr_cycle = c;
+  endfunction
+
+  // The OFF values of the specification's reset state and FAULT clear.
+  function void check_off_outputs(string when);
+    if (!vif.cb.iso_en) seq_util::fail({when, ": isolation off"});
+    if (!vif.cb.rst_req) seq_util::fail({when, ": reset not requested"});
+    if (vif.cb.clk_req.state != arp_pkg::CLKD_STOP) seq_util::fail({when, ": clocks not STOP"});
+    if (mon.cur_ctrl() != 4'b1111) seq_util::fail({when, ": controls not all high"});
+    if ((vif.cb.lgc_seg_en | vif.cb.ram_seg_en) != 0) seq_util::fail({when, ": segment enabled"});
+    if (vif.cb.ret_save || vif.cb.ret_restore) seq_util::fail({when, ": save or restore high"});
+    if (vif.cb.arb_req.req) seq_util::fail({when, ": arbiter request high"});
+  endfunction
+
+  function void check_clear(longint c);
+    check_off_outputs("fault cleared");
+    if (!wait_true(W_CHAIN_LO, 0, c - 1) || !wait_true(W_CHAIN_LO, 1, c - 1))
+      seq_util::fail("fault cleared before every segment acknowledge was low");
+    if (vif.cb.rsp.mode != 0) seq_util::fail("mode not OFF after the fault clear");
+    st       = S_IDLE;
+    cur_mode = 0;
+  endfunction
+endclass
