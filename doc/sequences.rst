@@ -64,8 +64,11 @@ The step's controls after the step are given by Table 1 or 2. Compared with the 
   LGC_OFF from FULL_RET, RAM_OFF from a retention state): only ``retn`` changes.
 
 Each step then runs its programmable delay: ``PD_DLYn`` byte of the step (index ``arp_step_e``) in
-delay ticks. A tick is one aon_clk cycle times (``DLY_PRESCALE`` + 1). A delay of zero adds no
-cycle. The segment enables follow the table: a chain's enables are all high exactly when its
+delay ticks. A tick is a pulse every (``DLY_PRESCALE`` + 1) aon_clk cycles from a free-running
+prescaler. A delay of N ticks ends with the N-th tick after the cycle in which the step completed,
+and the next action may start in that tick's cycle: with a prescale of zero the delay is exactly N
+cycles; with a prescale P it lasts from (N - 1)(P + 1) + 1 to N(P + 1) cycles. A delay of zero adds
+no cycle. The segment enables follow the table: a chain's enables are all high exactly when its
 ``pwrn`` is 0 and the step that turned it on has finished walking.
 
 Ordering around the steps

@@ -165,13 +165,15 @@ module arp_inrush_arb
   end
 
   // Oldest aged: aged, and no other aged request is older. Ages grow with waiting time, so the
-  // oldest waiting request is aged as soon as any is.
+  // oldest waiting request is aged as soon as any is. The order of this cycle (older_d) is used,
+  // not the registered one: a request arriving now has stale entries in older_q, and with an age
+  // threshold of zero it is aged in its arrival cycle.
   logic [NUM_PD-1:0][NUM_PD-1:0] older_col;  // [i][j]: j is older than i
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_PD; i++) begin
       for (int unsigned j = 0; j < NUM_PD; j++) begin
-        older_col[i][j] = older_q[j][i];
+        older_col[i][j] = older_d[j][i];
       end
       oldest_aged[i] = aged[i] && ((aged & older_col[i]) == '0);
     end

@@ -187,16 +187,17 @@ class seq_scoreboard;
         if (e.wkind == W_RST && ct - 1 > ws) ws = ct - 1;
       end
     end
-    // minimum delay in ticks (a tick in the cycle before the previous group's last event, or
-    // before the end of the wait, is accepted, so a design that counts from its decision cycle
-    // is not refused)
+    // minimum delay in ticks: the delay ends with its last tick and the next event may be in
+    // that tick's cycle (the specification's sequences section), so the window ends at the event
+    // cycle; it starts one cycle after ws, which keeps the one cycle of tolerance at the start
+    // described above
     if (e.dly > 0) begin
       int unsigned t = 0;
-      for (longint k = ws; k <= c - 1; k++) t += mon.h_tick[k%seq_monitor::HLEN];
+      for (longint k = ws + 1; k <= c; k++) t += mon.h_tick[k%seq_monitor::HLEN];
       if (t < e.dly)
         seq_util::fail(
             $sformatf(
-            "%s: %0d ticks in cycles %0d to %0d, delay is %0d ticks", what, t, ws, c - 1, e.dly));
+            "%s: %0d ticks in cycles %0d to %0d, delay is %0d ticks", what, t, ws + 1, c, e.dly));
     end
     // latency bound (a grant is followed in the very next cycle, checked above)
     if (e.wkind != W_GNT && !exp[gi].no_bound) begin
