@@ -1,0 +1,239 @@
+Test plan: clock and reset outputs at the top level
+===================================================
+
+Top-level tests of the clock controller, the clock generators and the reset controller, seen at
+the pins of ``arp_pmu_phone`` and ``arp_pmu_bringup``. They are written from the specification
+(:doc:`units_clock_reset`, :doc:`sequences`, :doc:`registers`, :doc:`integration`,
+:doc:`architecture`) and the top-level port list only; expected values come from the
+specification's rules and from the environment's reference model, never from the design. Each
+test runs in the top-level environment (APB4 agent, device, switch and clock-device models,
+reference model, scoreboard with its per-cycle ordering invariants, protocol assertions and a clock
+monitor on every ``gclk_o``), has the environment's aon_clk cycle watchdog, and ends with
+``TEST PASSED`` or ``$fatal``. Tests are listed in ``dv/tests/clkrst/tests.txt`` as
+``clkrst_<test>_phone`` and ``clkrst_<test>_bringup`` with fixed seeds; the test bench top is
+``tb_arp_pmu`` and ``+TEST=<name>`` selects the test.
+
+Timing method. The test bench clocks are aon_clk 5 ns, reference clock 4 ns, PLL outputs 1.6,
+2.0, 2.5 and 3.2 ns (repeating over the PLLs); every edge falls on a whole picosecond, so equality
+checks on clock edges use a tolerance of 2 ps. Outputs driven from aon_clk flops are sampled 1 ns
+after each rising edge of aon_clk and timed at that edge; ``gclk_o`` and ``rst_no`` edges are
+timed exactly by event controls. The device models change their outputs at the falling edge of
+aon_clk, so a QACCEPTn edge at the pin is timed at that falling edge.
+
+Clock gate and idle auto-gating (clkrst_gate_*)
+-----------------------------------------------
+
+Two domains ON (Phone: 10, outside every DVFS domain, and 3; Bring-up: 2 and 0). For every source
+and ratio whose output period is at most one aon_clk period (Phone 17 settings, Bring-up 6), twice
+with different clock-device accept latencies (0 to 3 aon_clk cycles), on the clocks of both
+domains in turn: CLK_CFG with auto-gating on and a hysteresis of 6 cycles, QACTIVE low.
+
+=====================================  ============================================  ==============================
+Check                                  How                                           Specification statement
+=====================================  ============================================  ==============================
+gate latency at most 4 aon_clk         from the clock device's QACCEPTn falling at   target "a clock gate closes
+cycles                                 the pin (t0) the last rising edge of          within four cycles of the last
+                                       ``gclk_o`` must come no later than t0 + 4     QACCEPTn falling", output
+                                       aon_clk periods (the edge at which the        clock at or above aon_clk
+                                       registered enable falls still passes and is
+                                       inside that window, so this is a necessary
+                                       condition of the target); the clock must
+                                       then stay stopped for 10 more cycles; each
+                                       figure and the worst one are printed
+gate only after quiescence             at t0 the clock has risen within its period,  clock controller: "gate only
+                                       and it runs during the hysteresis             after QACCEPTn falls"
+hysteresis                             QREQn falls no earlier than 6 cycles after    "QACTIVE low for hyst
+                                       QACTIVE fell at the pin; a QACTIVE low pulse  consecutive aon_clk cycles
+                                       of hyst - 8 cycles (hyst 24) stops nothing    starts a stop"
+status while gated                     CLK_STATUS gate open 0, QREQn 0               CLK_STATUS fields
+wake                                   QACTIVE high: QREQn rises only after a        "QACTIVE high ... opens the
+                                       rising edge of ``gclk_o`` later than the      gate and exits at once"; "exit
+                                       wake; QACCEPTn then rises and the clock       ungates first, then raises
+                                       keeps running                                 QREQn"
+auto-gating disabled                   QACTIVE low for 84 cycles: QREQn stays high   idle auto-gating only when
+                                       and the clock runs every cycle                ``autogate_en`` is set
+deny                                   the clock device denies the stop: the clock   "on QDENY high the controller
+                                       runs through QREQn low, QDENY, QREQn high,    ... raises QREQn ... the clock
+                                       QDENY low; QACCEPTn stays high; the retry     never stopped"; "a deny
+                                       comes at least a full hysteresis after QDENY  restarts the hysteresis count"
+                                       rose and, accepted, gates within the latency
+clock-gated idle                       every clock of a domain idle-gated:           PD_STATUS clock-gated idle;
+                                       PD_STATUS bit 12 set and the mode still ON;   ``dom_rsp.idle``
+                                       cleared after the wake
+no runt pulse                          the clock monitor holds each clock to the     clock generator: no pulse
+                                       shorter phase of its setting through gating   shorter than allowed
+                                       and ungating
+=====================================  ============================================  ==============================
+
+Clock and reset order around power transitions (clkrst_order_*)
+---------------------------------------------------------------
+
+Three domains (Phone: 0, 13, 20; Bring-up: 0, 1, 2), every clock of each on a different source
+and ratio 1 to 3, clock devices answering in 1 to 3 cycles, every step delay 2 ticks and the
+STEP_ISO delay 3; OFF -> ON -> OFF twice per domain.
+
+=====================================  ============================================  ==============================
+Check                                  How                                           Specification statement
+=====================================  ============================================  ==============================
+OFF: clocks stopped before isolation   every clock's QREQn and QACCEPTn fell before  power sequences, going down:
+                                       isolation rose, and each ``gclk_o``'s next    1 clocks stop, 2 isolation on
+                                       edge (last edge + period) was due no later
+                                       than isolation rose and never came
+OFF: gate latency of the domain stop   for each clock at or above aon_clk, no        target "a clock gate closes
+                                       rising edge later than 4 aon_clk periods      within four cycles of the last
+                                       after its QACCEPTn fell (figures printed)     QACCEPTn falling"
+OFF: clock stop after quiescence       at each clock QREQn fall every device slot    "quiescence comes first"
+                                       is quiescent (Q-Channel QREQn and QACCEPTn
+                                       low, P-Channel not ON, no handshake open)
+OFF: reset after isolation             every reset domain of the domain asserts      2 isolation on, then the
+                                       once, at least the STEP_ISO delay after       STEP_ISO delay; 4 reset
+                                       isolation rose, and does not release          asserted
+OFF: switch steps last                 the first segment enable falls after          5 the switch steps
+                                       isolation, after every reset assertion and
+                                       after the last ``gclk_o`` edge
+ON: clocks after power                 first ``gclk_o`` edge of every clock after    going up: 1 steps, 2 clocks
+                                       the last segment enable rose                  on
+ON: gate before QREQn                  each clock toggles before its QREQn rises     "CLKD_OPEN (gates open, each
+                                                                                     clock's QREQn still low)"
+ON: reset after clocks                 every reset domain releases once, after       4 reset release after 2
+                                       every clock of the domain toggled
+ON: clock exit after reset             every clock QREQn rises after the last        5 clock Q-Channels exit after
+                                       reset release                                 4
+ON: isolation off after reset          isolation falls at least the STEP_ISO delay   5 "the STEP_ISO delay followed
+                                       after the last reset release                  by isolation off"
+ON: device exit last                   the first device exit (Q-Channel QREQn rise,  6 "when both are done ... exits
+                                       P-Channel PSTATE ON) after isolation off and  the devices"
+                                       after every clock QACCEPTn rose, with every
+                                       clock toggling
+=====================================  ============================================  ==============================
+
+Divider and source changes while running (clkrst_change_*)
+----------------------------------------------------------
+
+Phone: the three clocks of domain 9 (outside every DVFS domain), 10 changes each. Bring-up: the
+clocks of domain 2 and of domain 0 (DVFS domain 0; the register drives every clock until the DVFS
+controller is built, so these clocks move to a non-DVFS domain when it is), 12 changes each. The
+clocks change in parallel threads while their domain is ON with its devices running. Each change
+is ratio only, source only or both, ratio 1 to 16, source the reference clock, any PLL, or 15
+(above NUM_PLL: the reference clock).
+
+=====================================  ============================================  ==============================
+Check                                  How                                           Specification statement
+=====================================  ============================================  ==============================
+no runt pulse                          before each write the clock monitor's limit   "no output pulse (high or low
+                                       is set to the shorter phase of the old and    phase) is shorter than the
+                                       the new setting; after the change it is the   shorter phase of the old and
+                                       new setting's shorter phase; any shorter      the new setting"; target 5's
+                                       phase fails the test                          clock monitor
+change completes                       CLK_STATUS polled until change in flight 0,   CLK_STATUS; "a source value
+                                       source in use and ratio in use as written     above NUM_PLL is sent as the
+                                       (source above NUM_PLL reads 0), at most 200   reference clock"
+                                       reads; then read once more against the
+                                       reference model
+period and duty                        three periods edge by edge: period = ratio x  divider: ratio div_m1 + 1;
+                                       source period, high phase N/2 (even N, and    "even ratios and ratio 1 have
+                                       half a source period for N = 1) or (N-1)/2    a 50 % duty cycle; an odd
+                                       source periods (odd N)                        ratio N > 1 has a high phase
+                                                                                     of (N - 1) / 2"
+=====================================  ============================================  ==============================
+
+A source switch pauses the output clock (the current period ends, the mux releases the old
+source in its own domain, then enables the new one). While such a change is in flight the test
+widens the environment's run window of that clock (the window its scoreboard uses for "gated
+while its Q-Channel is in RUN") to the old output period, three old and three new source periods,
+two new output periods and one aon_clk cycle, and restores it afterwards; the clock monitor's
+phase check is not widened. The longest gap between rising edges during a change is printed.
+
+Not checked here: the 16-cycle completion of a DVFS frequency change (the DVFS controller is not
+built); the forced release of a stopped source (the PLL models do not stop their clocks; the clock
+generator's unit bench covers it).
+
+Reset sources (clkrst_rstsrc_*)
+-------------------------------
+
+Phone: domains 0, 1, 9, 16 and 23 ON (reset domains 0, 1, 9, 16, 23, 24, 25), the others OFF.
+Bring-up: domains 0 and 2 ON (reset domains 0, 2, 3), domain 1 OFF. Release stages (3 r) mod 4.
+
+=====================================  ============================================  ==============================
+Check                                  How                                           Specification statement
+=====================================  ============================================  ==============================
+power-on reason                        RST_REASON reads 0x01 after power-on          "reset only by power-on (POR
+                                                                                     value: por bit set)"
+system resets assert every output      warm pin, watchdog pin, both pins in the      "System reset (warm, watchdog,
+                                       same cycle (each held 10 cycles), SYS_RST     software system ...): every
+                                       key: every released reset domain asserts;     reset domain output asserts"
+                                       with a pin held, ``rst_no`` is all zero and
+                                       RST_STATUS reads 0
+reset reason                           RST_REASON 0x02, 0x04, 0x06, 0x08: exactly    "the reason register loads the
+                                       the causes of the last reset                  causes seen (replacing the
+                                                                                     previous value)"
+release and held domains               after the source is gone every reset domain   "after the source is gone the
+                                       of an ON domain releases once, in stage       reset domains release in stage
+                                       order; reset domains of OFF domains never     order"; held =
+                                       release; no domain changes its power state;   ``pd_rst_req`` of an OFF
+                                       RST_STATUS against the model                  domain; "the PMU's own
+                                                                                     registers are not reset"
+wrong key                              SYS_RST 0x5AFE0002, 0x00000001 and the key    SYS_RST: "value other than the
+                                       with PSTRB 0111: PSLVERR, no reset edge in    key: PSLVERR"; CMD class
+                                       60 cycles, RST_REASON unchanged               PSTRB rule
+software per-domain reset              RST_CFG sw_assert on a reset domain of an ON  "held = ... OR sw_assert ..."
+                                       domain: only it asserts; RST_STATUS and the
+                                       released bit of RST_CFG against the model;
+                                       RST_REASON unchanged; clearing releases it
+                                       and nothing else moves. On a reset domain of
+                                       an OFF domain: no edge at all
+power-up after resets                  the OFF domain then goes ON and releases its  sequences, reset release
+                                       reset domains
+=====================================  ============================================  ==============================
+
+Staged release (clkrst_stage_*)
+-------------------------------
+
+Random release stages (seeded), with the stage order unlike the index order; the power domain
+with two reset domains (Phone: domain 2 with reset domains 2 and 26; Bring-up: domain 0 with 0 and
+3) gets stage 6 on the lower index and 1 on the higher. Phone: every domain but 5 and 17 ON;
+Bring-up: domains 0 and 2 ON.
+
+=====================================  ============================================  ==============================
+Check                                  How                                           Specification statement
+=====================================  ============================================  ==============================
+staged release after a system reset    software system reset, then warm reset: for   "r may release when it is not
+                                       every reset domain that releases, every       held and every reset domain of
+                                       reset domain not held (ON domain, no software a lower stage that is not held
+                                       reset) of a lower stage released strictly     is released and acknowledged"
+                                       earlier; each not-held one releases exactly
+                                       once; held ones never
+held reset domain does not block       the reset domain of the lowest stage held by  same ("that is not held")
+                                       its software reset during a warm reset: the
+                                       others release in order; clearing the
+                                       software reset releases it
+power-up of many domains               within each power domain the reset domain of  same; sequencers release their
+                                       the lower stage releases first                reset domains in stage order
+OFF -> ON of the two-reset-domain      its reset domains release in stage order,     same
+power domain                           with both stage assignments (6/1, then 0/7);
+                                       no reset domain of another power domain moves
+=====================================  ============================================  ==============================
+
+Across power domains that power up together the rule is not checked: whether a reset domain of
+another domain is still held by its sequencer is not visible at the pins.
+
+What was run
+------------
+
+Each test was compiled with the project's Verilator command (``--binary --timing --assert
+--x-assign unique --x-initial unique``) for each configuration and run on its registered seed, in
+two ways:
+
+- with the runner's arguments (``+verilator+rand+reset+2``, random initial values): all ten fail.
+  The failures come from the design assertions (asynchronous FIFO, APB slave, divider, reset
+  synchronizer) and from the scoreboard (gated clocks of OFF domains toggling right after the
+  power-on reset; on Bring-up a clock that never runs after its domain powers up), not from
+  the checks of these tests; they are listed as known issues;
+- without random initial values: all ten pass. Measured there: auto-gating gate latency, worst
+  2.93 aon_clk cycles on Phone (36 measurements) and 2.70 on Bring-up (14); domain-stop gate
+  latency, worst 2.36 (Phone) and 2.06 (Bring-up) aon_clk cycles; 30 (Phone) and 60 (Bring-up)
+  clock changes with no runt pulse.
+
+Each check was also shown to fail on purpose once (a gate limit of half a cycle, a longer
+STEP_ISO delay, a wrong ratio, a wrong reset reason, a reversed stage comparison), on test copies
+outside the repository.
