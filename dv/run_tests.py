@@ -21,7 +21,7 @@ TEST_TIMEOUT_S = 900
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique",
+    "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge",
     "-j", "4", "-CFLAGS", "-O1",
 ]
 

@@ -12,7 +12,9 @@
 `ifndef ARP_ASSERT_SVH
 `define ARP_ASSERT_SVH
 
-// FORMAL is tested first: the formal flow's reader also defines SYNTHESIS.
+// FORMAL is tested first: the formal flow's reader also defines SYNTHESIS. In simulation no
+// assertion is evaluated in the initialization time step, where flops still hold their random
+// initial values and reset has not yet reached them.
 `ifdef FORMAL
 `define ARP_ASSERT(name, prop, clk, rst_n)
 `define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
@@ -27,14 +29,14 @@
 `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
 `else
 `define ARP_ASSERT(name, prop, clk, rst_n) \
-    name: assert property (@(posedge clk) disable iff (!(rst_n)) prop) \
+    name: assert property (@(posedge clk) disable iff (!(rst_n) || $time == 0) prop) \
       else $error("assertion %s failed in %m", `"name`");
 `define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
-    name: assert property (@(posedge clk) (!(rst_n) || (expr))) \
+    name: assert property (@(posedge clk) (!(rst_n) || $time == 0 || (expr))) \
       else $error("assertion %s failed in %m", `"name`");
 `define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
 `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n) \
-    name: assert property (@(posedge clk) disable iff (!(rst_n)) !$isunknown(sig)) \
+    name: assert property (@(posedge clk) disable iff (!(rst_n) || $time == 0) !$isunknown(sig)) \
       else $error("assertion %s failed in %m", `"name`");
 `endif
 
