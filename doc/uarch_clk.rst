@@ -34,17 +34,19 @@ Flops                                       Clock
 everything in ``arp_clk_ctrl`` and          aon_clk (reset ``aon_rst_ni``)
 ``arp_clk_chan``; the generator's
 configuration sequencer, mux select,
-ratio in use, completion-toggle and
-enable synchronizers, ``gate_open``
+ratio in use, hold flag, completion-toggle
+and enable synchronizers, ``gate_open``
 synchronizer; source side of the ratio
 crossing
 mux enable chains (inside ``arp_clk_mux``)  each source's own clock (reset ``aon_rst_ni``, plus
                                             ``force_rel``)
-divider (``arp_clk_div``: phase counter,    mux output, rising edge (reset ``aon_rst_ni``
-registered compares, divided level,         released by an ``arp_rst_sync`` on the mux output)
-bypass flag, phase lengths, completion
-toggle); destination side of the ratio
-crossing
+divider power-on group (``arp_clk_div``:    mux output, rising edge (reset ``aon_rst_ni``
+bypass flag, run-since-reset marker,        released by an ``arp_rst_sync`` on the mux output)
+completion toggle); destination side of
+the ratio crossing
+divider phase state (``arp_clk_div``:       mux output, rising edge (reset ``aon_rst_ni`` or
+phase counter, registered compares,         ``force_rel``, the divider hold, released by a
+divided level, phase lengths, run marker)   second ``arp_rst_sync`` on the mux output)
 gate-arm and QACCEPTn synchronizers, the    divider output ``clk_free_o``, rising edge (reset
 registered gate enable                      ``aon_rst_ni`` released by an ``arp_rst_sync`` on
                                             the divider output)
@@ -145,12 +147,44 @@ Configuration sequencer (aon_clk), ``cfg_ready`` = state IDLE (a flop):
   decrease); a ratio change alone goes DIV_REQ; no change goes DONE.
 - DIV_REQ: the ratio is offered to ``arp_hs_cdc``; on its ready -> DIV_WAIT (expected completion
   toggle inverted).
-- DIV_WAIT: when the synchronized completion toggle of the divider equals the expected value
-  (the ratio has been applied) -> SW_START if the source still differs, else IDLE.
+- DIV_WAIT (``sw_busy`` while a switch is still to do): when the synchronized completion toggle
+  of the divider equals the expected value (the ratio has been applied) -> SW_START if the
+  source still differs, else DIV_REQ if the divider was held since the transfer (hold flag),
+  else IDLE. With a switch still to do and ``force_rel`` high (the old source has stopped, so
+  the ratio cannot be applied on it) -> SW_START; the transfer stays in the crossing.
 - SW_START: waits for ``force_rel`` low, then drives the new mux select -> SW_WAIT.
 - SW_WAIT (``sw_busy``): the select is held until the synchronized mux enables are one-hot at the
-  selected source -> DIV_REQ if the ratio still differs, else IDLE.
+  selected source -> DIV_WAIT if a transfer is still in flight, else DIV_REQ if the ratio still
+  differs or the hold flag is set, else IDLE.
 - DONE: one cycle, then IDLE.
+
+Forced switch and the divider hold. ``force_rel`` also holds the divider: it drives, together
+with ``aon_rst_ni``, the asynchronous reset of a second ``arp_rst_sync`` on the mux output, whose
+output resets the divider's phase state to ratio 16 at the start of a low phase. Without it a
+ratio increase left in the crossing by a forced switch would be applied only on the new source,
+after some periods at the old ratio on the new source, which may be shorter than every phase of
+both settings (a ratio 1 setting on a slow source followed by a ratio 11 setting on a faster one,
+for example). A ratio-16 phase on the new source is at least as long as every phase of the new
+setting, so the phases on the new source before the ratio applies are not runts. The hold acts
+at the aon edge where ``force_rel`` rises, the edge that also clears the old source's enable
+chain: the mux output is stopped then (the old source has stopped; the new source's enable
+rises only after two to three of its own edges), so the asynchronous reset changes nothing at
+a clock edge. The hold ends two mux output edges after ``force_rel`` falls, the cycle after the
+switch is done. The completion toggle is outside the hold, so ``tgl_exp_q`` stays in step.
+
+Bookkeeping: while ``force_rel`` is high the ratio in use (``div_cur_q``) becomes 16 and the hold
+flag is set; a transfer taken by the crossing clears the flag (a held divider takes no ratio,
+so a transfer taken in the last cycle of a hold is applied after it). A completion seen with the
+flag set is not taken as the ratio in use, as that ratio may have been applied before the hold:
+the target is sent again, and ``cfg_ready`` returns only after a transfer sent after the hold
+has been applied. The ratio is re-applied after every forced switch, also when the target ratio
+is unchanged; this costs one ratio transfer plus up to 16 new-source cycles in a path that has
+already waited for the timeout, and keeps one rule for every forced switch.
+
+The hold is driven by ``force_rel`` itself, not by an AND with a sequencer state flop that would
+limit it to a pending ratio increase: such an AND into an asynchronous reset is glitch-free only
+if its inputs never change in opposite directions at one edge, which a write of
+``ack_timeout_i`` to 0 during a forced switch (``force_rel`` falls) could break.
 
 The order (increase before a switch, decrease after) keeps the intermediate frequency below both
 the old and the new one: source first gives new source / old ratio < new source / new ratio
@@ -171,9 +205,26 @@ Divider (mux output clock)
 Ratio N = ``div_m1`` + 1. N > 1: high phase H = floor(N/2), low phase L = ceil(N/2) source
 cycles (even N: 50 %; odd N: (N-1)/2 high, (N+1)/2 low). Registers: divided level ``div_q``,
 3-bit phase counter (cycles left minus one), registered compares ``cnt == 0`` and ``cnt == 1``,
-H-1 and L-1 of the ratio in use (and ``L-1 == 0``), bypass flag ``byp_q``, completion toggle.
-N = 1: ``div_q`` stays low and the mux output passes through an integrated clock gate enabled by
-``byp_q``. Output = bypass gate output OR ``div_q``; at any time one of the two is low.
+H-1 and L-1 of the ratio in use (and ``L-1 == 0``), bypass flag ``byp_q``, completion toggle,
+and two markers, ``run_q`` (an edge since the phase state's reset) and ``ran_q`` (the phase
+state has run since power-on reset). N = 1: ``div_q`` stays low and the mux output passes
+through an integrated clock gate enabled by the bypass in force. Output = bypass gate output OR
+``div_q``; at any time one of the two is low.
+
+Two reset groups. The phase state (``div_q``, counter, compares, phase lengths, ``run_q``) is
+reset by ``hold_ni``, power-on reset or the divider hold, to ratio 16 at the start of a low
+phase (8 cycles left, none of the change points reached, so no ratio is taken while held). The
+bypass flag, ``ran_q`` and the toggle are reset by power-on reset only: after power-on the
+divider is in bypass (ratio 1, the ratio the aon side and the controller assume), as before the
+hold existed; the phase state values are not used in bypass. The bypass in force is
+``byp_q AND (run_q OR NOT ran_q)``: a hold clears ``run_q`` while ``ran_q`` is set, so the
+bypass ends at once (with the mux output stopped), and ``byp_q`` clears at the next edge. After
+power-on reset ``ran_q`` is low, so ``byp_q`` is in force even if the phase state leaves reset
+one edge after the power-on group (the two synchronizers may resolve on different edges);
+``ran_q`` sets one edge after ``run_q``. The gate's enable is this AND of flops of the mux
+output: it settles within the high half after a rising edge, while the gate's latch is closed,
+and its one asynchronous change (``run_q`` cleared by a hold) happens with the mux output
+stopped.
 
 Ratio-change rule: a pending ratio is taken only at an output period boundary.
 
@@ -195,9 +246,26 @@ bypass (whole L cycles, as ``div_q`` stays low and the gate output is low until 
 a bypass phase. The OR never combines two active inputs: ``div_q`` is low whenever the gate
 enable is high (checked by an assertion) and changes only at rising edges, while the gate output
 changes only with the source. So every phase is a whole phase of the old or the new setting and
-none is shorter than the shorter phase of the two. A source switch does not shorten a phase
-either: the mux output has no pulse shorter than a phase of either source, and the divider counts
-its cycles.
+none is shorter than the shorter phase of the two.
+
+A source switch: the mux output has no pulse shorter than a phase of either source, and the
+divider counts its cycles, so the phase in flight at the switch is at least a whole phase (it
+spans the gap, or the stopped time of a stopped source). After it, with both sources running,
+the divider runs at the ratio in use on the new source: the new ratio (an increase is applied
+before the switch), or for a decrease the old, larger ratio, whose phases on the new source are
+at least those of the new setting (H and L do not fall as N grows; ratio 1 phases are half a
+source period). After a forced switch the divider starts on the new source from the hold state:
+the held low phase lasts the stopped time plus 8 new-source cycles, then ratio-16 periods run
+until the re-sent ratio is applied at a boundary; ratio-16 phases on the new source are at least
+every phase of the new setting. The hold's assertion ends a divided high phase (or the bypass
+gate output) that has lasted at least the stopped time, longer than any phase.
+
+Limit (power-on corner, not covered by the hold): a forced switch away from a source that has
+not run since power-on reset (the divider has not left its power-on state, ``ran_q`` low) leaves
+the divider in bypass on the new source until the re-sent ratio is applied, so a few phases at
+ratio 1 on the new source may be shorter than the new setting's. Telling this case from the
+power-on reset itself would need a flop with both an asynchronous set and reset. It needs a
+reference clock that has not run since power-on reset.
 
 Crossings
 ---------
@@ -214,8 +282,11 @@ ratio applied (toggle)          mux output -> aon         ``arp_sync2``
 mux source enables              each source -> aon        ``arp_sync2`` (switch done)
 gate enable (``gate_open``)     divider output -> aon     ``arp_sync2``
 ``force_rel``                   aon -> source chains      ``arp_clk_mux`` asynchronous clear
-``aon_rst_ni``                  aon -> mux output,        ``arp_rst_sync`` (two)
-                                divider output
+``force_rel`` (divider hold)    aon -> mux output         ``arp_rst_sync`` (asynchronous reset
+                                                          ``aon_rst_ni`` AND NOT ``force_rel``)
+``aon_rst_ni``                  aon -> mux output,        ``arp_rst_sync`` (three: power-on and
+                                divider output            hold on the mux output, one on the
+                                                          divider output)
 ==============================  ========================  =======================================
 
 Forced release: the mux hazards applied here
@@ -232,6 +303,19 @@ Forced release: the mux hazards applied here
 - Old source stopped high: the mux output has been high since the source stopped, at least the
   timeout; clearing the enable ends that phase, longer than any normal phase. The divider counts
   that stretched cycle as one source cycle.
+- Divider hold: asserted at the same edge as the forced clear, with the mux output stopped, and
+  released synchronously in the mux output clock once ``force_rel`` falls. A forced release in
+  DIV_WAIT (the old source is still selected) holds the divider as well; the sequencer then goes
+  to SW_START, where ``force_rel`` falls but the hold's synchronizer, seeing no edge of the
+  stopped mux output, keeps the divider held, and the forced release of SW_WAIT asserts it
+  again. An old source that
+  restarts in between releases the hold on its own edges; the divider then runs at ratio 16 on
+  it, whose phases are at least those of the old setting, and the ratio is sent again after the
+  switch.
+- The hold, like the forced clear, relies on ``force_rel`` rising only while the mux output is
+  stopped. ``ack_timeout_i`` must exceed the longest switch and ratio change with both sources
+  running; a ``force_rel`` that rose after a switch had completed would reset a running divider
+  (the assertion that ``cfg_ready`` is never high with the hold flag set reports it).
 - Old source restarting while ``force_rel`` is high stays cleared; ``force_rel`` falls the cycle
   after the switch completes, and the sequencer does not start another switch until it is low.
 - ``ack_timeout_i`` = 0: no forced release; a switch away from a stopped source then waits until
@@ -265,7 +349,11 @@ DVFS hook (request to acknowledge)            11 (ratio 3 -> 6); from the divide
                                               channel 1, acknowledge 1, about 6
 source switch, both running                   14 (625 MHz PLL -> 400 MHz PLL with a ratio
                                               change), 31 to 49 with the 50 MHz reference
-PLL fallback with the PLL stopped             82 (``ACK_TIMEOUT`` 64 plus the switch)
+PLL fallback with the PLL stopped             82 (``ACK_TIMEOUT`` 64 plus the switch),
+                                              measured before the divider hold; the hold
+                                              adds a ratio change (row above; its first
+                                              boundary comes 8 new-source cycles after the
+                                              hold ends), not measured
 ============================================  ============================================
 
 Errors
@@ -286,9 +374,10 @@ together on a stop; no QDENY with QACCEPTn low while stopping; the configuration
 until taken; the source sent is in range. Controller: request and response encodings valid; DVFS
 and PLL requests held until acknowledged, acknowledges rise only with the request. Generator: the
 configuration offer holds, ready drops after a transfer, the select changes only at the start of
-a switch, ``force_rel`` only during a switch, source in range. Divider: ready only with valid;
-``div_q`` low in bypass; bypass entered and left with ``div_q`` low; the registered compares match
-the counter; the counter within its phase. Known-value checks on the outputs.
+a switch, ``force_rel`` only during a switch, ``cfg_ready`` never high with the hold flag set,
+source in range. Divider: ready only with valid; ``div_q`` low in bypass; bypass entered and
+left with ``div_q`` low; the registered compares match the counter; the counter within its
+phase; no ratio taken in the hold state. Known-value checks on the outputs.
 
 What was run
 ------------
@@ -299,5 +388,9 @@ ASAP7 sequential Liberty read with ``read_liberty -lib``, ``hierarchy``, ``proc`
 and topology tables; Verible format check. A designer's smoke simulation of the controller with
 three generators (domain requests, deny, idle auto-gating, ratio changes over every pair of
 ratios 1 to 16 with a phase-width check, source switches, the DVFS hook and a PLL fallback with
-the PLL stopped). It is not a test of the specification; the unit testbench with its pulse-width
-monitor and the top-level latency measurements are separate.
+the PLL stopped), run before the divider hold was added. It is not a test of the
+specification; the unit testbench with its pulse-width monitor and the top-level latency
+measurements are separate. With the divider hold: every clock generator and common-cell unit
+test and the top-level bring-up tests of the clock gate and on/off sequences pass; the
+generator unit bench also passes on seeds 6 to 45 of each instance and mix, run as a probe
+outside the test list.

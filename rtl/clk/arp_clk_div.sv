@@ -2,20 +2,26 @@
 // Function : every flop here is on clk_i (the source mux output), rising edge. Ratio N > 1: a
 //            3-bit phase counter with registered compares drives div_q, high for floor(N/2) and
 //            low for ceil(N/2) source cycles. Ratio 1: div_q stays low and clk_i passes through
-//            an integrated clock gate whose enable is byp_q. clk_o = bypass clock OR div_q.
+//            an integrated clock gate enabled by the bypass flag. clk_o = bypass clock OR div_q.
 //            A new ratio is taken only at an output period boundary (the rising edge that ends a
 //            low phase), so every output phase is a whole phase of the old or the new setting.
+//            hold_ni (asserted only while clk_i is stopped) resets the phase state to ratio 16 at
+//            the start of a low phase; power-on reset (rst_ni) starts in bypass (ratio 1).
 // Latency  : a pending ratio applies at the next period boundary: at most N old source cycles
-//            after cfg_valid_i (N + 1 when going to ratio 1, decided one cycle early).
+//            after cfg_valid_i (N + 1 when going to ratio 1, decided one cycle early); after a
+//            hold, 8 source cycles after its release at the earliest.
 // Handshake: cfg_valid_i / cfg_ready_o valid/ready; cfg_ready_o is high in the cycle that applies
-//            the ratio, and applied_tgl_o flips at that edge (completion seen by aon).
+//            the ratio, and applied_tgl_o flips at that edge (completion seen by aon). No ratio
+//            is taken while held; the toggle keeps its value through a hold.
 module arp_clk_div
   import arp_pkg::*;
 (
-    // Source mux output clock and its reset (released synchronously to clk_i)
+    // Source mux output clock and its resets (both released synchronously to clk_i): power-on
+    // reset, and the hold (power-on reset or a forced source release) of the phase state
     input  logic             clk_i,
     // verilator lint_off SYNCASYNCNET
     input  logic             rst_ni,         // also sampled by assertions (disable)
+    input  logic             hold_ni,        // also sampled by assertions (disable)
     // verilator lint_on SYNCASYNCNET
     // New ratio minus one (valid/ready, from the configuration crossing)
     input  logic             cfg_valid_i,
@@ -36,10 +42,19 @@ module arp_clk_div
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Registers (all on the rising edge of clk_i)
+  // Registers (all on the rising edge of clk_i). Two reset groups:
+  // - phase state (hold_ni: power-on reset or a forced source release): ratio 16 at the start
+  //   of a low phase. A ratio-16 phase on any source is at least as long as every phase of any
+  //   setting on that source, so the first phases after a forced switch cannot be runts.
+  // - bypass flag, run-since-reset marker and completion toggle (rst_ni: power-on reset only):
+  //   after power-on the divider is in bypass (ratio 1, the ratio the aon side assumes), and
+  //   the toggle keeps the aon side's count of applied ratios through a hold.
   // ----------------------------------------------------------------------------------------------
-  logic            byp_q;  // ratio 1: clk_i passes through the bypass gate
+  logic            byp_q;  // ratio 1 flag (power-on group); the bypass in force is byp
   logic            byp_d;
+  logic            byp;  // bypass in force: byp_q, except after a hold until the flag clears
+  logic            ran_q;  // power-on group: the phase state has run since power-on reset
+  logic            run_q;  // phase state group: at least one edge since its reset
   logic            div_q;  // divided clock level in divided mode, low in bypass
   logic            div_d;
   logic [PH_W-1:0] cnt_q;  // source cycles left in the current phase, minus one
@@ -51,6 +66,12 @@ module arp_clk_div
   logic            lm1_zero_q;  // registered compare: lm1_q == 0
   logic            tgl_q;  // completion toggle
   logic            load_ratio;  // take the new phase lengths
+
+  // A hold clears run_q at once while ran_q stays set, so the bypass ends asynchronously, with
+  // clk_i stopped; byp_q itself clears at the next edge. After power-on reset ran_q is low and
+  // byp_q (set) is in force from the first edge, as the phase state may leave reset an edge
+  // later than the power-on group (two synchronizers).
+  assign byp = byp_q && (run_q || !ran_q);
 
   // ----------------------------------------------------------------------------------------------
   // New ratio decode (cfg_div_m1_i is a register held stable while cfg_valid_i is high)
@@ -73,11 +94,13 @@ module arp_clk_div
   logic apply_div;  // take a new ratio N > 1 at this edge
   logic apply_byp;  // take ratio 1 at this edge (effective at the next edge, a boundary)
 
+  // In the hold state (counter at the top of a low phase) neither change point is reached, so
+  // no ratio is taken while held.
   always_comb begin
-    boundary       = !byp_q && !div_q && tc_q;
-    enter_last_low = !byp_q && ((div_q && tc_q && lm1_zero_q) || (!div_q && !tc_q && one_q));
-    apply_div      = cfg_valid_i && !new_byp && (byp_q || boundary);
-    apply_byp      = cfg_valid_i && new_byp && (byp_q || enter_last_low);
+    boundary       = !byp && !div_q && tc_q;
+    enter_last_low = !byp && ((div_q && tc_q && lm1_zero_q) || (!div_q && !tc_q && one_q));
+    apply_div      = cfg_valid_i && !new_byp && (byp || boundary);
+    apply_byp      = cfg_valid_i && new_byp && (byp || enter_last_low);
     load_ratio     = apply_div;
     cfg_ready_o    = apply_div || apply_byp;
   end
@@ -86,10 +109,10 @@ module arp_clk_div
   // Phase counter and divided level
   // ----------------------------------------------------------------------------------------------
   always_comb begin
-    byp_d = byp_q;
+    byp_d = byp;
     div_d = div_q;
     cnt_d = cnt_q;
-    if (byp_q) begin
+    if (byp) begin
       // Bypass: every edge is a boundary. Leaving it: one more bypass period (whose low half
       // the gate now blanks), then the next edge is a divided boundary (cnt 0, level low).
       div_d = 1'b0;
@@ -111,29 +134,41 @@ module arp_clk_div
     end
   end
 
+  // Power-on group
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       byp_q <= 1'b1;
-      div_q <= 1'b0;
-      cnt_q <= '0;
-      tc_q  <= 1'b1;
-      one_q <= 1'b0;
+      ran_q <= 1'b0;
       tgl_q <= 1'b0;
     end else begin
       byp_q <= byp_d;
-      div_q <= div_d;
-      cnt_q <= cnt_d;
-      tc_q  <= (cnt_d == '0);
-      one_q <= (cnt_d == PH_W'(1));
+      ran_q <= ran_q || run_q;
       tgl_q <= tgl_q ^ cfg_ready_o;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hm1_q      <= '0;
-      lm1_q      <= '0;
-      lm1_zero_q <= 1'b1;
+  // Phase state group: reset state is ratio 16 at the start of a low phase (8 cycles left)
+  always_ff @(posedge clk_i or negedge hold_ni) begin
+    if (!hold_ni) begin
+      run_q <= 1'b0;
+      div_q <= 1'b0;
+      cnt_q <= '1;
+      tc_q  <= 1'b0;
+      one_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+      div_q <= div_d;
+      cnt_q <= cnt_d;
+      tc_q  <= (cnt_d == '0);
+      one_q <= (cnt_d == PH_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge hold_ni) begin
+    if (!hold_ni) begin
+      hm1_q      <= '1;
+      lm1_q      <= '1;
+      lm1_zero_q <= 1'b0;
     end else if (load_ratio) begin
       hm1_q      <= new_hm1;
       lm1_q      <= new_lm1;
@@ -144,15 +179,17 @@ module arp_clk_div
   assign applied_tgl_o = tgl_q;
 
   // ----------------------------------------------------------------------------------------------
-  // Output: bypass gate (enable changes only while clk_i is low) OR the divided level. In bypass
-  // div_q is low; in divided mode the bypass gate is closed. Test enable of the bypass gate is
-  // tied low: in test the ratio in use still selects the path.
+  // Output: bypass gate (its latch takes the enable only while clk_i is low) OR the divided
+  // level. In bypass div_q is low; in divided mode the bypass gate is closed. The enable is a
+  // combination of flops of clk_i, settled before the next falling edge; its one asynchronous
+  // change (run_q cleared by a hold) happens while clk_i is stopped. Test enable of the bypass
+  // gate is tied low: in test the ratio in use still selects the path.
   // ----------------------------------------------------------------------------------------------
   logic byp_clk;
 
   arp_clk_gate u_byp_gate (
       .clk_i    (clk_i),
-      .en_i     (byp_q),
+      .en_i     (byp),
       .test_en_i(1'b0),
       .clk_o    (byp_clk)
   );
@@ -165,15 +202,17 @@ module arp_clk_div
   // A ratio is taken only while offered.
   `ARP_ASSERT(a_ready_valid, !cfg_ready_o || cfg_valid_i, clk_i, rst_ni)
   // The divided level is low in bypass, so the OR never sees both paths active.
-  `ARP_ASSERT(a_byp_div_low, !byp_q || !div_q, clk_i, rst_ni)
+  `ARP_ASSERT(a_byp_div_low, !byp || !div_q, clk_i, rst_ni)
   // Bypass is left or entered only with the divided level low from that edge on (the bypass gate
   // passes its first or last pulse only in a low phase of div_q).
-  `ARP_ASSERT(a_byp_change_low, byp_q != $past(byp_q) |-> !div_q, clk_i, rst_ni)
+  `ARP_ASSERT(a_byp_change_low, byp != $past(byp) |-> !div_q, clk_i, rst_ni)
   // The registered compares match the counter.
-  `ARP_ASSERT(a_tc_match, tc_q == (cnt_q == '0), clk_i, rst_ni)
-  `ARP_ASSERT(a_one_match, one_q == (cnt_q == PH_W'(1)), clk_i, rst_ni)
+  `ARP_ASSERT(a_tc_match, tc_q == (cnt_q == '0), clk_i, hold_ni)
+  `ARP_ASSERT(a_one_match, one_q == (cnt_q == PH_W'(1)), clk_i, hold_ni)
   // The counter never exceeds the phase it counts.
-  `ARP_ASSERT(a_cnt_range, byp_q || (cnt_q <= (div_q ? hm1_q : lm1_q)), clk_i, rst_ni)
-  `ARP_ASSERT_KNOWN(a_div_known, {byp_q, div_q, cnt_q}, clk_i, rst_ni)
+  `ARP_ASSERT(a_cnt_range, byp || (cnt_q <= (div_q ? hm1_q : lm1_q)), clk_i, hold_ni)
+  // No ratio is taken in the hold state.
+  `ARP_ASSERT(a_no_apply_held, !run_q |-> !cfg_ready_o || byp, clk_i, rst_ni)
+  `ARP_ASSERT_KNOWN(a_div_known, {byp, div_q, cnt_q}, clk_i, rst_ni)
 
 endmodule

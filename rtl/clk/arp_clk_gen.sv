@@ -13,7 +13,9 @@
 // Handshake: ctl_i.cfg_valid / sts_o.cfg_ready valid/ready; cfg_ready is low from the transfer
 //            until the change is complete (mux switched, ratio applied). A ratio increase is
 //            applied before a source switch, a decrease after it. ctl_i.force_rel clears the
-//            old source's enable when the old source has stopped (sts_o.sw_busy for too long).
+//            old source's enable when the old source has stopped (sts_o.sw_busy for too long)
+//            and holds the divider at ratio 16 until the switch is done; the ratio is then
+//            applied again on the new source.
 module arp_clk_gen
   import arp_pkg::*;
 #(
@@ -67,8 +69,11 @@ module arp_clk_gen
   logic div_clk;  // divider output: gate enable logic, reset release synchronizers of the targets
   logic mux_rst_n;
   logic div_rst_n;
+  logic hold_req_n;  // divider hold request: power-on reset or a forced release (aon)
+  logic hold_n;  // divider hold, released in the mux output clock
   logic unused_rel_ack_mux;
   logic unused_rel_ack_div;
+  logic unused_rel_ack_hold;
 
   arp_rst_sync u_mux_rst_sync (
       .clk_i     (mux_clk),
@@ -78,6 +83,23 @@ module arp_clk_gen
       .ack_clk_i (aon_clk_i),
       .ack_rst_ni(aon_rst_ni),
       .rel_ack_o (unused_rel_ack_mux)
+  );
+
+  // Divider hold: asserted with force_rel, at the same aon edge that clears the old source's
+  // enable chain, so the mux output is stopped when it acts (the old source has stopped, and the
+  // new one turns on only after its own synchronizer); released two mux output edges after
+  // force_rel falls, that is once the switch is done. force_rel is a flop output reset by
+  // aon_rst_ni (it falls only after aon_rst_ni has fallen), so this AND does not glitch.
+  assign hold_req_n = aon_rst_ni & ~ctl_i.force_rel;
+
+  arp_rst_sync u_hold_sync (
+      .clk_i     (mux_clk),
+      .arst_ni   (hold_req_n),
+      .test_en_i (dft_test_en_i),
+      .rst_no    (hold_n),
+      .ack_clk_i (aon_clk_i),
+      .ack_rst_ni(aon_rst_ni),
+      .rel_ack_o (unused_rel_ack_hold)
   );
 
   arp_rst_sync u_div_rst_sync (
@@ -116,11 +138,13 @@ module arp_clk_gen
   logic                     start_sw;  // drive the new select this cycle
   logic                     div_acc;  // crossing takes the ratio this cycle
   logic                     sw_pend;  // the accepted configuration still has a switch to do
+  logic                     forced_q;  // the divider was held since the last ratio transfer
+  logic                     forced_d;
 
   assign accept    = ctl_i.cfg_valid && ready_q;
   assign src_new   = (32'(ctl_i.src) < NUM_SRC) ? SEL_W'(ctl_i.src) : '0;
   assign need_sw   = (src_new != sel_q);
-  assign need_div  = (ctl_i.div_m1 != div_cur_q);
+  assign need_div  = (ctl_i.div_m1 != div_cur_q) || forced_q;
   assign div_first = need_div && (ctl_i.div_m1 > div_cur_q);
   assign sw_done   = (en_sync == (NUM_SRC'(1) << sel_q));
   assign div_done  = (tgl_sync == tgl_exp_q);
@@ -145,16 +169,23 @@ module arp_clk_gen
       GS_DIV_WAIT: begin
         // A ratio increase ahead of a switch cannot complete on a stopped old source: once the
         // controller forces the release, switch first; the ratio transfer still in the
-        // crossing completes on the new source and is then offered again.
-        if (div_done) st_d = sw_pend ? GS_SW_START : GS_IDLE;
-        else if (sw_pend && ctl_i.force_rel) st_d = GS_SW_START;
+        // crossing completes on the new source. After a hold the ratio is sent again, as the
+        // completed transfer may have been applied before the hold.
+        if (div_done) begin
+          if (sw_pend) st_d = GS_SW_START;
+          else if (forced_q) st_d = GS_DIV_REQ;
+          else st_d = GS_IDLE;
+        end else if (sw_pend && ctl_i.force_rel) begin
+          st_d = GS_SW_START;
+        end
       end
       GS_SW_START: if (start_sw) st_d = GS_SW_WAIT;
       GS_SW_WAIT: begin
-        // A ratio transfer left in flight by a forced switch completes on the new source.
+        // A ratio transfer left in flight by a forced switch completes first; a held divider
+        // runs at ratio 16 and gets the ratio again.
         if (sw_done) begin
           if (!div_done) st_d = GS_DIV_WAIT;
-          else if (div_tgt_q != div_cur_q) st_d = GS_DIV_REQ;
+          else if (forced_q || (div_tgt_q != div_cur_q)) st_d = GS_DIV_REQ;
           else st_d = GS_IDLE;
         end
       end
@@ -197,14 +228,27 @@ module arp_clk_gen
     end
   end
 
-  // Ratio in use and the completion toggle expected from the divider
+  // Divider held since the last ratio transfer: set while force_rel is high, cleared when a
+  // transfer is taken (a transfer taken in the last cycle of a hold is applied after it, as the
+  // held divider takes no ratio).
+  always_comb begin
+    forced_d = forced_q || ctl_i.force_rel;
+    if (div_acc) forced_d = 1'b0;
+  end
+
+  // Ratio in use and the completion toggle expected from the divider. A hold puts the divider at
+  // ratio 16 (the toggle is not reset by it); a completion after a hold is not taken as the
+  // ratio in use, as it may predate the hold: the ratio is sent again.
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       div_cur_q <= '0;
       tgl_exp_q <= 1'b0;
+      forced_q  <= 1'b0;
     end else begin
+      forced_q <= forced_d;
       if (div_acc) tgl_exp_q <= !tgl_exp_q;
-      if ((st_q == GS_DIV_WAIT) && div_done) div_cur_q <= div_tgt_q;
+      if (ctl_i.force_rel) div_cur_q <= '1;
+      else if ((st_q == GS_DIV_WAIT) && div_done && !forced_q) div_cur_q <= div_tgt_q;
     end
   end
 
@@ -261,6 +305,7 @@ module arp_clk_gen
   arp_clk_div u_div (
       .clk_i        (mux_clk),
       .rst_ni       (mux_rst_n),
+      .hold_ni      (hold_n),
       .cfg_valid_i  (dcfg_valid),
       .cfg_ready_o  (dcfg_ready),
       .cfg_div_m1_i (dcfg_div_m1),
@@ -354,6 +399,9 @@ module arp_clk_gen
   `ARP_ASSERT(a_force_in_switch,
               ctl_i.force_rel |-> (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}) || $past
               (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}), aon_clk_i, aon_rst_ni)
+  // Ready only with the divider's ratio known: no hold since the last transfer (a hold after the
+  // switch is done would mean force_rel rose with both sources running).
+  `ARP_ASSERT(a_ready_not_forced, ready_q |-> !forced_q, aon_clk_i, aon_rst_ni)
   // The controller's source field is in range.
   `ARP_ASSERT(a_src_range, ctl_i.cfg_valid |-> 32'(ctl_i.src) < NUM_SRC, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_ctl_known, {ctl_i.gate_arm, ctl_i.cfg_valid, ctl_i.force_rel}, aon_clk_i,
