@@ -1,0 +1,246 @@
+Test plan
+=========
+
+This section lists what the top-level verification environment checks, how each performance
+target is measured, which test covers which feature, and what is not covered yet. Unit test
+benches of the hardest units have test plans of their own.
+
+Environment
+-----------
+
+Plain SystemVerilog classes, virtual interfaces and clocking blocks (no UVM library). The test
+bench top ``tb_arp_pmu`` instantiates ``arp_pmu_phone`` (``+define+ARP_CFG_PHONE``) or
+``arp_pmu_bringup`` (default), with aon_clk 200 MHz, apb_clk 400 MHz, a 250 MHz reference clock
+and PLL clocks of 625, 500, 400 and 312.5 MHz. A test is chosen by ``+TEST=<name>``.
+
+============================  ======================================================================
+Part                          Function
+============================  ======================================================================
+APB4 agent                    Driver and monitor in one: back-to-back transfers (next setup phase in
+                              the cycle the previous access completes) or idle gaps, reads and
+                              writes, PSLVERR checked against the model, wait states counted per
+                              access kind.
+P-Channel / Q-Channel models  One of each per device slot; the Q-Channel model also serves every
+                              bridge and every clock Q-Channel. Random or forced accept and deny,
+                              random latency (zero included), fixed or random activity. LPI
+                              compliant: they answer only a pending request and never show QDENY
+                              with QACCEPTn low; P-Channel denies only entries below ON.
+Switch segment model          Per segment: acknowledge a programmable or random charge time after
+                              the enable rises, a discharge time after it falls; can withhold.
+PLL, regulator, sensor        Behind the interfaces of the integration section; idle while those
+models                        units are not built. Their design-side outputs are checked to stay at
+                              reset values in every cycle.
+Pin monitor                   Samples every always-on pin once per aon_clk cycle (falling edge) and
+                              builds one transition record per domain transition: modes left and
+                              reached, control tuples of every step, cycle of each ordering event,
+                              device entry, deny and back-out order.
+Reference model               Register map (classes, reset values, read-back masks), request
+                              queues, own and effective targets, dependency table with its cycle
+                              check, results, event registers, expected settled state and status
+                              registers. Written from the specification; it never reads the design.
+Scoreboard                    Ordering invariants every cycle, record checks at every transition,
+                              model consistency, register reads against the model.
+Assertions                    APB4 (requester and completer), LPI P-Channel and Q-Channel on every
+                              device slot, bridge and clock Q-Channel (both sides), switch segment
+                              enable rule, every control output known out of reset.
+Clock monitors                One per gated clock: no high or low phase shorter than the shortest
+                              phase of the clock's old and new configuration.
+Coverage                      Covergroups (mode pairs per domain, deny position per distributor
+                              mode, dependency row shapes, inrush contention level, corner cases)
+                              for the simulator's coverage data file, and the same points counted
+                              and printed (``COVERAGE`` lines; ``+COV_FILE=<path>`` writes them).
+Watchdog                      Every test fails after a fixed number of aon_clk cycles; every
+                              transition record fails after 20,000 cycles open; every APB access
+                              fails after 20,000 apb_clk cycles without PREADY.
+============================  ======================================================================
+
+Checks at the pins
+------------------
+
+Every aon_clk cycle, for every domain (the order of the specification's Power sequences section):
+
+- A switch step (a change of ``lgcpwrn``, ``lgcretn``, ``rampwrn``, ``ramretn`` or of a segment
+  enable) only with isolation on, every reset domain of the domain asserted, every clock stopped
+  (QREQn and QACCEPTn low), every device slot quiescent, save and restore low.
+- Retention save only with isolation on, clocks stopped, the domain powered and reset not yet
+  asserted; restore only with isolation on, powered, clocks open (toggling) and reset held.
+- A reset domain is asserted only after isolation on, clock stop, the end of the save strobe and
+  device quiescence; released only when powered, with isolation on, clocks open and restore over.
+- Isolation rises only after the clocks stopped and the devices are quiescent; falls only when
+  powered, with every reset released and the clocks running.
+- A device exit (QREQn rising, or PREQ rising with PSTATE ON) only with isolation off, every clock
+  of the domain in RUN (QREQn and QACCEPTn high; idle-gated clocks excepted) and resets released.
+- A clock stop request (a clock without idle auto-gating) only when every device slot and every
+  bridge of the domain is quiescent. No edge on ``gclk_o`` of a domain's clock while the domain
+  must have its clocks stopped (from isolation on going down until the steps to ON are done).
+  QREQn of a clock rises only while the clock toggles; a clock in RUN toggles.
+- Segments turn on in index order, one per cycle at most, each after the previous one's
+  acknowledge; ``pwrn`` follows the first enable; a chain turns off in one cycle.
+- Inrush: the weights of the segments charging at the pins (enable high, acknowledge low) never
+  exceed the budget (a necessary condition of the arbiter's invariant).
+- A bridge runs (QACCEPTn high) only while every domain it joins is fully ON: so it is quiesced
+  before either domain leaves ON.
+- Dependency rule: a domain that is ON, or in a transition that uses ON, has every parent settled
+  ON; except a parent newly added to an ON child (held until that parent is ON) and a child
+  whose row write is in flight.
+
+At the end of every transition: the control tuples equal the step table of the Power sequences
+section (typed in by the test bench, pairs through ON included), one save strobe exactly for a
+transition to FULL_RET, one restore strobe exactly for FULL_RET to ON; in expander mode every
+present slot is requested in one cycle (a P-Channel request counts from the cycle PSTATE is set),
+in sequencer mode one slot at a time in chain order and exits in reverse order. A denied
+transition switched nothing, backed out every accepted slot (in reverse order in sequencer mode)
+and stopped the sequencer walk at the denying slot. The model checks that the transition follows
+from the queue head, the own target or a dependency raise, and advances.
+
+Settled state: each test waits until every domain reaches the model's expected mode, then reads
+PD_STATUS of every domain, PD_DONE, PD_DENY, PD_FAULT, IRQ_RAW and RST_STATUS and compares them
+with the model.
+
+Interpretations of the specification used by the model
+-------------------------------------------------------
+
+- A request equal to the settled mode of an idle domain completes at once with DONE and sets
+  PD_DONE. The model takes it as completed once it has had 30 aon_clk cycles to reach the design
+  with the domain idle at the pins; a request written after a transition started at the pins waits
+  behind that transition.
+- Every completed transition reports its result (PD_DONE, PD_DENY, last result), also one that
+  comes from a dependency raise or from following the own target after a raise.
+- After a denial the own target is the old mode ("a denial rolls back to the old mode"), also for
+  a transition with no request of its own. The specification does not say what the own target
+  is once the software-mode queue is empty; the model keeps the mode of the last request that
+  completed DONE, and the old mode after a denial.
+- A pair through ON whose down half is denied by a clock device ends at ON with the request DENIED.
+- In a settled state a parent held ON by a child keeps its request for a lower mode queued
+  (PD_STATUS queue level counts it).
+- In FAULT the settled mode, target and busy fields of PD_STATUS are not compared.
+- The queue level of a domain held ON by a child is not compared (a request for its settled mode
+  that arrives as the raise starts may complete at once or wait behind the raise).
+- After a dependency row write, every old and new ancestor of the child may still make one
+  transition to ON that the new table alone would not explain (transitions already started
+  complete).
+
+Performance targets (Phone, aon_clk cycles)
+-------------------------------------------
+
+================  =======================  ===========================================================
+Target            Test                     Measurement
+================  =======================  ===========================================================
+Wake latency      none yet                 Not measured: dynamic mode and wake inputs are not
+40 + delays                                exercised by the top-level tests yet.
+Clock gate        top_clkgate_phone        Per clock, from QACCEPTn falling at the pin (driven by the
+4 cycles                                   model at a known time) to the gate closing, seen at
+                                           ``gclk_o``: the enable falls after the last rising edge
+                                           that passes and before the first suppressed one. The test
+                                           fails if an edge passes later than 4 aon_clk cycles after
+                                           QACCEPTn fell (a gate closing later than the target always
+                                           shows such an edge); the first suppressed edge is reported
+                                           as the upper bound. Idle auto-gating on and off, and the
+                                           domain's own stop; sources 250 MHz (reference), 625 and
+                                           500 MHz (PLL 0, 1), all at or above aon_clk.
+Inrush            top_inrush_phone         Weights 4 per segment, budget 16, charge 100 cycles
+within 10 %                                (logic) and 120 cycles (RAM). Each domain alone: cycles
+                                           from its PD_REQ write completing to the end of its
+                                           transition (every device exited). Then all 24 PD_REQ
+                                           writes back to back (they land in 24 consecutive aon_clk
+                                           cycles, the closest the register port allows), timed from
+                                           the first write. Bound = max(sum over all segments of
+                                           weight x measured charge time / budget, longest domain
+                                           alone); fails if the last domain ends after 1.1 x bound.
+APB zero wait     top_apb_phone            72 PD_REQ writes back to back (three per domain, each queue
+                                           has room) and 48 posted configuration writes: each must
+                                           complete with PREADY high in its first access cycle (wait
+                                           states counted by the agent); consecutive completions
+                                           exactly two apb_clk cycles apart (no idle cycle).
+DVFS 16 cycles    none yet                 Not measured: the DVFS controller is not built. The clock
+                                           monitors check every gated clock for runt pulses in every
+                                           test.
+================  =======================  ===========================================================
+
+Tests
+-----
+
+Every test runs in both configurations (``top_<test>_phone``, ``top_<test>_bringup``).
+
+===================  ==========================================================================
+Test                 What it covers
+===================  ==========================================================================
+reset                Power-on reset from a random state (random pins during reset, random flop
+                     values): every control output known and at reset, clocks gated; posted
+                     writes as the first accesses (no wait state, effect seen); ID, CONFIG0/1 and
+                     every register at its reset value; again after a reset under traffic.
+onoff                OFF -> ON -> OFF of every domain alone and of all together, expander and
+                     sequencer mode; the full order at the pins; status registers.
+apb                  Zero-wait back-to-back policy and configuration writes; decode errors
+                     (unmapped addresses including the reserved PLL, DVFS and thermal ranges and
+                     indices past the configured counts, writes to read-only registers, partial
+                     PSTRB on PD_REQ, PD_FAULT_CLR, SYS_RST and PD_DEP, PD_REQ modes 4 to 7, a
+                     wrong SYS_RST key) answer PSLVERR with no wait state and no effect.
+dep                  A child's ON raises its parents first; a parent's OFF waits (queued, raised);
+                     cycle and self-dependency writes refused with the table unchanged
+                     (DEP_STATUS, DEP_ERR); a parent removed and a parent added while transitions
+                     are in flight; diamond and four-parent rows (Phone).
+deny                 A deny at each device slot and at the bridge slot, expander and sequencer mode,
+                     others accepting first: DENIED, back-out order, nothing switched, PD_DENY,
+                     IRQ_RAW and irq_o; the same request then succeeds.
+bridge               Each bridge runs only with all its domains ON; each domain of a bridge leaves
+                     and returns alone and together.
+timeout              Withheld logic and RAM segment acknowledges: FAULT within the timeout,
+                     isolation and outputs held, fault step and code, PD_FAULT and irq_o;
+                     PD_FAULT_CLR drives the domain OFF; ON works again.
+inrush               The inrush target (above).
+clkgate              The clock-gate target (above), auto-gating on and off.
+corner               A parent OFF and a child ON request in consecutive aon_clk cycles, both orders;
+                     a deny after the other devices accepted, both distributor modes.
+random               Fixed seeds 1 to 3 (all four modes) and 4 (OFF and ON only): random requests,
+                     dependency rows (refused ones included), distributor modes, weights, budget,
+                     delays, latency classes; random device, bridge and clock accept, deny,
+                     latency and activity (idle auto-gating on a quarter of the clocks); random
+                     switch latencies; a power-on reset under traffic; every domain runs OFF and
+                     ON at least once; status after every round.
+===================  ==========================================================================
+
+Corner cases of the requirements
+--------------------------------
+
+=====================================================  ==========================================
+Corner case                                            Status
+=====================================================  ==========================================
+a wake in the same cycle that QACCEPTn falls           not covered (dynamic mode not exercised)
+a deny after other devices have accepted               deny, corner
+a parent OFF and a child ON request in the same cycle  corner (consecutive cycles: the register
+                                                       port takes one command per aon_clk cycle)
+a critical thermal trip in the middle of a voltage     not covered (thermal manager and DVFS
+raise                                                  controller not built)
+PLL lock loss during a clock mux switch                not covered (PLL manager not built)
+dependency reprogramming while transitions are in      dep
+flight
+=====================================================  ==========================================
+
+Not covered yet
+---------------
+
+- The model follows requests and transitions at the pins; around a request written in the same
+  few cycles as a transition starts, its reading of which request a transition belongs to can be
+  wrong (a window of about ten aon_clk cycles). The random test therefore keeps one queue entry
+  free in every domain, so a domain waiting for its children never fills its queue and stalls the
+  register port (which is the specified behaviour of a full queue).
+- Failures of the design's own assertions end a test through the simulator's error output, not
+  through the test's error count: a test can print TEST PASSED and still fail on those lines.
+
+- Dynamic mode (activity, wake inputs, idle hysteresis, software floor) and the wake latency
+  target; PD_WAKE and WAKE_IN are not compared.
+- Warm, watchdog and software system resets, per-reset-domain software reset, reset release
+  stages other than the reset value, and RST_REASON beyond its power-on value.
+- Clock dividers other than ratio 1 and source switches under load; the divider ratio change of
+  the DVFS target.
+- Inrush latency-critical priority, ageing and a weight above the budget (INRUSH_CFG) are not
+  checked for their order, only for the budget at the pins.
+- Clock, reset and switch-off acknowledge timeouts (only switch-on timeouts are provoked).
+- Slot types other than the reset values (absent slots, a P-Channel slot turned Q-Channel).
+- PLL manager, DVFS controller and thermal manager: not built; only their outputs staying at reset
+  are checked.
+- The mode-pair cross (domain x from x to) includes the twelve-per-domain reachable pairs and the
+  four unreachable same-mode bins per domain; the printed count excludes the same-mode bins.
+- Mode-pair coverage in the directed tests is limited to OFF and ON; the retention pairs come from
+  the random test only, so their coverage depends on its seeds.

@@ -1,0 +1,195 @@
+// Functional coverage of the top-level tests: mode pairs per domain, a deny at each chain
+// position in both distributor modes, dependency shapes, inrush contention levels and the
+// requirements' corner cases. Covergroups feed the simulator's coverage data file; the same
+// points are counted here so that each test can print and write what it hit (the simulator's
+// get_coverage() is not usable).
+class arp_coverage;
+
+  localparam int NUM_POS = NUM_SLOT + 1;  // device slots, then "a bridge slot"
+  localparam int NUM_CORNER = 6;
+
+  // Counters behind the covergroups
+  int unsigned pair_hits[NUM_PD][4][4];
+  int unsigned deny_hits[2][NUM_POS];
+  int unsigned deny_partial[2];  // a deny after at least one other slot accepted
+  int unsigned dep_parents[4];  // rows written with 0, 1, 2, 3+ parents
+  int unsigned dep_depth[4];  // longest chain 1, 2, 3, 4+ domains
+  int unsigned dep_refused_self;
+  int unsigned dep_refused_cycle;
+  int unsigned inrush_lvl[5];  // charging weight: 0, <=25 %, <=50 %, <=75 %, <=100 % of budget
+  int unsigned corner[NUM_CORNER];
+  string corner_name[NUM_CORNER];
+
+  int cg_dom;
+  int cg_from;
+  int cg_to;
+  int cg_seqm;
+  int cg_pos;
+  int cg_lvl;
+  int cg_npar;
+  int cg_corner_i;
+
+  covergroup cg_pair;
+    cp_dom: coverpoint cg_dom {bins d[] = {[0 : NUM_PD - 1]};}
+    cp_from: coverpoint cg_from {bins m[] = {[0 : 3]};}
+    cp_to: coverpoint cg_to {bins m[] = {[0 : 3]};}
+    x_pair: cross cp_dom, cp_from, cp_to;
+  endgroup
+
+  covergroup cg_deny;
+    cp_seqm: coverpoint cg_seqm {bins m[] = {0, 1};}
+    cp_pos: coverpoint cg_pos {bins p[] = {[0 : NUM_POS - 1]};}
+    x_deny: cross cp_seqm, cp_pos;
+  endgroup
+
+  covergroup cg_dep;
+    cp_npar: coverpoint cg_npar {bins n[] = {[0 : 3]};}
+  endgroup
+
+  covergroup cg_inrush;
+    cp_lvl: coverpoint cg_lvl {bins l[] = {[0 : 4]};}
+  endgroup
+
+  covergroup cg_corner;
+    cp_corner: coverpoint cg_corner_i {bins c[] = {[0 : NUM_CORNER - 1]};}
+  endgroup
+
+  function new();
+    cg_pair        = new();
+    cg_deny        = new();
+    cg_dep         = new();
+    cg_inrush      = new();
+    cg_corner      = new();
+    corner_name[0] = "wake in the cycle QACCEPTn falls";
+    corner_name[1] = "deny after other devices accepted";
+    corner_name[2] = "parent OFF and child ON requests in the same cycle";
+    corner_name[3] = "critical thermal trip during a voltage raise";
+    corner_name[4] = "PLL lock loss during a clock mux switch";
+    corner_name[5] = "dependency reprogramming with transitions in flight";
+    foreach (pair_hits[d, f, t]) pair_hits[d][f][t] = 0;
+    foreach (deny_hits[m, p]) deny_hits[m][p] = 0;
+    deny_partial = '{0, 0};
+    foreach (dep_parents[i]) dep_parents[i] = 0;
+    foreach (dep_depth[i]) dep_depth[i] = 0;
+    foreach (inrush_lvl[i]) inrush_lvl[i] = 0;
+    foreach (corner[i]) corner[i] = 0;
+    dep_refused_self  = 0;
+    dep_refused_cycle = 0;
+  endfunction
+
+  function void sample_pair(int d, int f, int t);
+    if (f < 0 || t < 0) return;
+    pair_hits[d][f][t]++;
+    cg_dom  = d;
+    cg_from = f;
+    cg_to   = t;
+    cg_pair.sample();
+  endfunction
+
+  function void sample_deny(int d, bit seqm, int pos, int n_accepted);
+    int p;
+    p = (pos >= NUM_SLOT) ? NUM_SLOT : pos;
+    if (p < 0) return;
+    deny_hits[seqm][p]++;
+    if (n_accepted > 0) begin
+      deny_partial[seqm]++;
+      hit_corner(1);
+    end
+    cg_seqm = seqm;
+    cg_pos  = p;
+    cg_deny.sample();
+  endfunction
+
+  function void sample_dep_row(int n_parents, int depth);
+    cg_npar = (n_parents > 3) ? 3 : n_parents;
+    dep_parents[cg_npar]++;
+    dep_depth[(depth>4)?3 : (depth<1?0 : depth-1)]++;
+    cg_dep.sample();
+  endfunction
+
+  function void sample_inrush(int unsigned charging, int unsigned budget);
+    int l;
+    if (budget == 0) return;
+    if (charging == 0) l = 0;
+    else if (charging * 4 <= budget) l = 1;
+    else if (charging * 2 <= budget) l = 2;
+    else if (charging * 4 <= budget * 3) l = 3;
+    else l = 4;
+    inrush_lvl[l]++;
+    cg_lvl = l;
+    cg_inrush.sample();
+  endfunction
+
+  function void hit_corner(int i);
+    corner[i]++;
+    cg_corner_i = i;
+    cg_corner.sample();
+  endfunction
+
+  // Summary lines: what was hit and what was not.
+  function void report(string test, string path);
+    int    fd;
+    int    n_pair;
+    int    n_pair_hit;
+    string s;
+    n_pair     = 0;
+    n_pair_hit = 0;
+    for (int d = 0; d < NUM_PD; d++) begin
+      for (int f = 0; f < 4; f++) begin
+        for (int t = 0; t < 4; t++) begin
+          if (f == t) continue;
+          n_pair++;
+          if (pair_hits[d][f][t] > 0) n_pair_hit++;
+        end
+      end
+    end
+    fd = 0;
+    if (path != "") fd = $fopen(path, "w");
+    s = $sformatf("COVERAGE %s mode pairs %0d/%0d", test, n_pair_hit, n_pair);
+    $display("%s", s);
+    if (fd != 0) $fdisplay(fd, "%s", s);
+    for (int m = 0; m < 2; m++) begin
+      s = $sformatf("COVERAGE %s deny %s positions:", test, m ? "sequencer" : "expander");
+      for (int p = 0; p < NUM_POS; p++) s = {s, $sformatf(" %0d", deny_hits[m][p])};
+      s = {s, $sformatf(" (after partial acceptance %0d)", deny_partial[m])};
+      $display("%s", s);
+      if (fd != 0) $fdisplay(fd, "%s", s);
+    end
+    s = $sformatf(
+        {
+          "COVERAGE %s dependency rows by parents 0/1/2/3+: %0d %0d %0d %0d; ",
+          "depth 1/2/3/4+: %0d %0d %0d %0d; refused self %0d cycle %0d"
+        },
+        test,
+        dep_parents[0],
+        dep_parents[1],
+        dep_parents[2],
+        dep_parents[3],
+        dep_depth[0],
+        dep_depth[1],
+        dep_depth[2],
+        dep_depth[3],
+        dep_refused_self,
+        dep_refused_cycle
+    );
+    $display("%s", s);
+    if (fd != 0) $fdisplay(fd, "%s", s);
+    s = $sformatf(
+        "COVERAGE %s inrush level cycles 0/25/50/75/100%%: %0d %0d %0d %0d %0d",
+        test,
+        inrush_lvl[0],
+        inrush_lvl[1],
+        inrush_lvl[2],
+        inrush_lvl[3],
+        inrush_lvl[4]
+    );
+    $display("%s", s);
+    if (fd != 0) $fdisplay(fd, "%s", s);
+    for (int i = 0; i < NUM_CORNER; i++) begin
+      s = $sformatf("COVERAGE %s corner case \"%s\": %0d", test, corner_name[i], corner[i]);
+      $display("%s", s);
+      if (fd != 0) $fdisplay(fd, "%s", s);
+    end
+    if (fd != 0) $fclose(fd);
+  endfunction
+endclass

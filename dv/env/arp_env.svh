@@ -1,0 +1,267 @@
+// Top-level verification environment: builds the APB agent, the pin driver with every model, the
+// pin monitor, the reference model, the scoreboard and the coverage; runs the per-cycle loop
+// (falling edge of aon_clk: models, monitor, checks) and the cycle watchdog; and gives tests
+// register access checked against the model, power-on reset, and the wait for a settled state.
+class arp_env;
+
+  virtual arp_apb_intf apb_vif;
+  virtual arp_pmu_intf pmu_vif;
+  arp_apb_master       apb;
+  arp_pmu_driver       drv;
+  arp_pin_monitor      mon;
+  arp_reg_model        regs;
+  arp_ref_model        model;
+  arp_scoreboard       sb;
+  arp_coverage         cov;
+  longint              watchdog_cycles;  // the test fails after this many aon_clk cycles
+  string               test_name;
+  int unsigned         n_read_mismatch;
+  int unsigned         post_por_cycles;  // idle aon_clk cycles after a power-on reset
+
+  function new(virtual arp_apb_intf apb_vif, virtual arp_pmu_intf pmu_vif, string test_name);
+    this.apb_vif    = apb_vif;
+    this.pmu_vif    = pmu_vif;
+    this.test_name  = test_name;
+    regs            = new();
+    model           = new(regs);
+    cov             = new();
+    sb              = new(model, cov);
+    apb             = new(apb_vif);
+    drv             = new(pmu_vif);
+    mon             = new(pmu_vif, regs);
+    mon.sb          = sb;
+    watchdog_cycles = 200000;
+    n_read_mismatch = 0;
+    post_por_cycles = 64;
+  endfunction
+
+  function bit [NUM_PD-1:0] mon_needs_on();
+    bit [NUM_PD-1:0] v;
+    for (int d = 0; d < NUM_PD; d++) v[d] = mon.pin_needs_on(d);
+    return v;
+  endfunction
+
+  function longint cycle();
+    return mon.t;
+  endfunction
+
+  task run_loops();
+    fork
+      apb.count_cycles();
+      cycle_loop();
+      watchdog();
+    join_none
+  endtask
+
+  task cycle_loop();
+    forever begin
+      @(negedge pmu_vif.aon_clk);
+      if (pmu_vif.por_n === 1'b1) drv.tick();
+      mon.tick();
+    end
+  endtask
+
+  task watchdog();
+    longint n;
+    n = 0;
+    forever begin
+      @(posedge pmu_vif.aon_clk);
+      n++;
+      if (n > watchdog_cycles) begin
+        $error("WATCHDOG: test %s still running after %0d aon_clk cycles", test_name,
+               watchdog_cycles);
+        $fatal(1, "watchdog expired");
+      end
+    end
+  endtask
+
+  task wait_cycles(int unsigned n);
+    repeat (n) @(negedge pmu_vif.aon_clk);
+  endtask
+
+  // Power-on reset: random input values and random model state during reset, then every model
+  // at its reset state, then release. The reference model and monitor restart from reset.
+  task por(int unsigned cycles = 10);
+    $display("%t power-on reset (%0d cycles)", $realtime, cycles);
+    sb.sys_rst_active  = 1'b1;
+    mon.active         = 1'b0;
+    pmu_vif.clk_mon_en = 1'b0;
+    pmu_vif.por_n      = 1'b0;
+    apb_vif.presetn    = 1'b0;
+    repeat (cycles) begin
+      @(negedge pmu_vif.aon_clk);
+      drv.drive_random();
+    end
+    drv.reset_models();
+    pmu_vif.wake = '0;
+    model.reset();
+    sb.reset();
+    sb.sys_rst_active = 1'b1;
+    wait_cycles(2);
+    pmu_vif.por_n   = 1'b1;
+    apb_vif.presetn = 1'b1;
+    wait_cycles(1);
+    mon.start();
+    sb.sys_rst_active = 1'b0;
+    wait_cycles(8);
+    pmu_vif.clk_mon_en = 1'b1;
+    wait_cycles(post_por_cycles);
+  endtask
+
+  // ---- Register access checked against the model --------------------------------------------
+  function bit is_posted(logic [15:0] addr);
+    arp_reg_model::cls_e  c;
+    arp_reg_model::kind_e k;
+    int unsigned          i;
+    regs.decode(addr, c, k, i);
+    return c inside {arp_reg_model::C_RW, arp_reg_model::C_W1C, arp_reg_model::C_CMD};
+  endfunction
+
+  task write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF, int unsigned idle = 0,
+             output arp_apb_txn t);
+    arp_reg_model::cls_e  c;
+    arp_reg_model::kind_e k;
+    int unsigned          i;
+    regs.decode(addr, c, k, i);
+    t             = new(1'b1, addr, data, strb);
+    t.idle_before = idle;
+    if (k == arp_reg_model::K_PD_DEP) begin
+      // A dependency write: the child's rule check is suspended until the response
+      sb.dep_inflight[i] = 1'b1;
+      t.exp_err          = model.write(addr, data, strb);
+      apb.xfer(t, 1'b0);
+      dep_written(i, t.exp_err);
+      sb.dep_inflight[i] = 1'b0;
+    end else begin
+      t.exp_err = model.write(addr, data, strb);
+      apb.xfer(t, is_posted(addr) && !t.exp_err);
+      if (k == arp_reg_model::K_CLK_CFG && !t.exp_err) clk_cfg_written(i);
+    end
+  endtask
+
+  task wr(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    arp_apb_txn t;
+    write(addr, data, strb, 0, t);
+  endtask
+
+  // After a dependency row write: coverage of the shape, and newly added parents of a child that
+  // is ON are held (the child is not forced down; the parent is raised).
+  function void dep_written(int unsigned c, bit refused);
+    int npar;
+    npar = $countones(model.parents[c]);
+    if (refused) begin
+      if (model.parents[c][c]) cov.dep_refused_self++;
+      else cov.dep_refused_cycle++;
+      return;
+    end
+    cov.sample_dep_row(npar, dep_depth());
+    for (int p = 0; p < NUM_PD; p++) begin
+      if (model.parents[c][p] && mon.pin_needs_on(c) && !mon.pin_on(p)) sb.dep_hold[c][p] = 1'b1;
+    end
+  endfunction
+
+  // Longest parent chain in the model's table (number of domains).
+  function int dep_depth();
+    int depth[NUM_PD];
+    int best;
+    best = 0;
+    for (int i = 0; i < NUM_PD; i++) depth[i] = 1;
+    for (int it = 0; it < NUM_PD; it++) begin
+      for (int c = 0; c < NUM_PD; c++) begin
+        for (int p = 0; p < NUM_PD; p++) begin
+          if (model.parents[c][p] && depth[p] < depth[c] + 1) depth[p] = depth[c] + 1;
+        end
+      end
+    end
+    foreach (depth[i]) if (depth[i] > best) best = depth[i];
+    return best;
+  endfunction
+
+  function void clk_cfg_written(int unsigned c);
+    logic        [31:0] v;
+    int unsigned        src;
+    int unsigned        per;
+    int unsigned        n;
+    real                ph;
+    v   = regs.get_rw(regs.clk_addr(c, 0));
+    src = v[3:0];
+    n   = v[7:4] + 1;
+    per = src_period_ps(src) * n;
+    // The run window covers the slower of the old and the new setting
+    if ((2.0 * per + AON_PERIOD_PS) / 1000.0 > mon.run_win[c]) mon.set_clk_period(c, per);
+    // Shortest phase allowed: the shorter phase of the old and new settings
+    if (n == 1) ph = src_period_ps(src) / 2.0;
+    else if (n % 2 == 0) ph = src_period_ps(src) * n / 2.0;
+    else ph = src_period_ps(src) * (n - 1) / 2.0;
+    ph = ph / 1000.0;
+    if (ph < pmu_vif.gclk_min_phase[c]) pmu_vif.gclk_min_phase[c] = ph;
+  endfunction
+
+  // Read, compare with the model where it predicts the value; returns the data.
+  task read(logic [15:0] addr, output logic [31:0] data, input bit check = 1'b1);
+    arp_apb_txn        t;
+    logic       [31:0] ev;
+    logic       [31:0] em;
+    bit                eerr;
+    t         = new(1'b0, addr);
+    eerr      = model.read(addr, ev, em);
+    t.exp_err = eerr;
+    apb.xfer(t, 1'b0);
+    data = t.rdata;
+    if (check && !eerr && ((t.rdata ^ ev) & em) != 0) begin
+      n_read_mismatch++;
+      $error("READ 0x%04h: 0x%08h, expected 0x%08h (compared bits 0x%08h)", addr, t.rdata, ev, em);
+    end
+  endtask
+
+  task rd(logic [15:0] addr);
+    logic [31:0] v;
+    read(addr, v);
+  endtask
+
+  // ---- Settled state ------------------------------------------------------------------------
+  // Waits until every domain is settled at the model's expected mode and no request is pending;
+  // fails with the domains that did not get there.
+  task wait_settled(int unsigned timeout = 20000, string what = "");
+    int          fm [NUM_PD];
+    bit          ok;
+    int unsigned n;
+    n = 0;
+    do begin
+      wait_cycles(1);
+      model.final_modes(fm);
+      ok = model.queues_empty();
+      for (int d = 0; d < NUM_PD; d++) begin
+        if (fm[d] >= 0 && (mon.rec[d] != null || mon.settled[d] != fm[d])) ok = 1'b0;
+      end
+      n++;
+    end while (!ok && n < timeout);
+    if (!ok) begin
+      for (int d = 0; d < NUM_PD; d++) begin
+        if (fm[d] >= 0 && (mon.rec[d] != null || mon.settled[d] != fm[d])) begin
+          $error("SETTLE %s: PD%0d is %s%s, the model expects %s (%0d requests queued)", what, d,
+                 arp_dom_record::mode_name(mon.settled[d]),
+                 mon.rec[d] != null ? " (in a transition)" : "", arp_dom_record::mode_name(fm[d]),
+                 model.queue[d].size());
+        end
+      end
+      if (!model.queues_empty()) $error("SETTLE %s: the model still holds queued requests", what);
+      sb.n_errors++;
+    end
+    wait_cycles(40);
+  endtask
+
+  // Reads PD_STATUS of every domain and the event registers, compares them with the model.
+  task check_status();
+    for (int d = 0; d < NUM_PD; d++) rd(regs.pd_addr(d, 16'h08));
+    rd(16'h0020);
+    rd(16'h0024);
+    rd(16'h0028);
+    rd(16'h0010);
+    rd(16'h0060);
+  endtask
+
+  function int unsigned total_errors();
+    return sb.n_errors + model.n_errors + apb.n_err_mismatch + n_read_mismatch;
+  endfunction
+endclass

@@ -1,0 +1,25 @@
+// Top-level verification environment package: transactions, agents and models, pin monitor,
+// reference model, scoreboard, coverage and the environment, one class per included file.
+package arp_env_pkg;
+  import arp_tb_cfg_pkg::*;
+
+  typedef class arp_scoreboard;
+  typedef class arp_coverage;
+
+  `include "arp_apb_txn.svh"
+  `include "arp_apb_master.svh"
+  `include "arp_qch_dev.svh"
+  `include "arp_pch_dev.svh"
+  `include "arp_sw_seg.svh"
+  `include "arp_pll_model.svh"
+  `include "arp_vreg_model.svh"
+  `include "arp_ts_model.svh"
+  `include "arp_pmu_driver.svh"
+  `include "arp_reg_model.svh"
+  `include "arp_dom_record.svh"
+  `include "arp_coverage.svh"
+  `include "arp_ref_model.svh"
+  `include "arp_pin_monitor.svh"
+  `include "arp_scoreboard.svh"
+  `include "arp_env.svh"
+endpackage

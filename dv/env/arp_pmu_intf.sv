@@ -1,0 +1,74 @@
+// Always-on side pins of the PMU (everything but APB4), sized for the configuration under test.
+// The device, switch and clock models drive the inputs and the monitor samples the outputs at the
+// falling edge of aon_clk, half a cycle away from the edges where the design's flops change.
+// gclk_rise_t holds the time of the last rising edge of each gated clock, for the clock monitors
+// and the ordering checks.
+interface arp_pmu_intf (
+    input logic aon_clk
+);
+  import arp_tb_cfg_pkg::*;
+
+  logic por_n;
+  logic warm_rst_n;
+  logic wdog_rst_n;
+  logic irq;
+  logic [NUM_WAKE-1:0] wake;
+  // Device slots
+  logic [NUM_PD-1:0][NUM_SLOT-1:0] dev_preq;
+  logic [NUM_PD-1:0][NUM_SLOT-1:0][3:0] dev_pstate;
+  logic [NUM_PD-1:0][NUM_SLOT-1:0] dev_paccept;
+  logic [NUM_PD-1:0][NUM_SLOT-1:0] dev_pdeny;
+  logic [NUM_PD-1:0][NUM_SLOT-1:0][3:0] dev_pactive;
+  logic [NUM_PD-1:0][NUM_SLOT-1:0] dev_qreqn;
+  logic [NUM_PD-1:0][NUM_SLOT-1:0] dev_qacceptn;
+  logic [NUM_PD-1:0][NUM_SLOT-1:0] dev_qdeny;
+  logic [NUM_PD-1:0][NUM_SLOT-1:0] dev_qactive;
+  // Bridges
+  logic [NUM_BRIDGE-1:0] brg_qreqn;
+  logic [NUM_BRIDGE-1:0] brg_qacceptn;
+  logic [NUM_BRIDGE-1:0] brg_qdeny;
+  logic [NUM_BRIDGE-1:0] brg_qactive;
+  // Power switches, isolation, retention
+  logic [NUM_PD-1:0] lgcpwrn;
+  logic [NUM_PD-1:0] lgcretn;
+  logic [NUM_PD-1:0] rampwrn;
+  logic [NUM_PD-1:0] ramretn;
+  logic [NUM_PD-1:0][NUM_LGC_SEG-1:0] lgc_seg_en;
+  logic [NUM_PD-1:0][NUM_LGC_SEG-1:0] lgc_seg_ack;
+  logic [NUM_PD-1:0][NUM_RAM_SEG-1:0] ram_seg_en;
+  logic [NUM_PD-1:0][NUM_RAM_SEG-1:0] ram_seg_ack;
+  logic [NUM_PD-1:0] iso_en;
+  logic [NUM_PD-1:0] ret_save;
+  logic [NUM_PD-1:0] ret_restore;
+  // Gated clocks and their Q-Channels
+  logic [NUM_CLK-1:0] gclk;
+  logic [NUM_CLK-1:0] clk_qreqn;
+  logic [NUM_CLK-1:0] clk_qacceptn;
+  logic [NUM_CLK-1:0] clk_qdeny;
+  logic [NUM_CLK-1:0] clk_qactive;
+  // Resets
+  logic [NUM_RST-1:0] rst_n;
+  // PLLs, regulator, sensors
+  logic [NUM_PLL-1:0] pll_en;
+  logic [NUM_PLL-1:0][7:0] pll_cfg;
+  logic [NUM_PLL-1:0] pll_lock;
+  logic [NUM_DVFS-1:0] vreg_req;
+  logic [NUM_DVFS-1:0][7:0] vreg_code;
+  logic [NUM_DVFS-1:0] vreg_ack;
+  logic [NUM_SENSOR-1:0] ts_req;
+  logic [NUM_SENSOR-1:0] ts_ack;
+  logic [NUM_SENSOR-1:0][9:0] ts_data;
+  logic thermtrip;
+
+  // Last rising edge of each gated clock, and the shortest phase its configuration allows
+  realtime gclk_rise_t[NUM_CLK];
+  realtime gclk_min_phase[NUM_CLK];
+  // Checks of the clock monitors are enabled (off while por_n is low)
+  bit clk_mon_en;
+  int n_runt_total;  // runt pulses seen by the monitors
+
+  for (genvar c = 0; c < NUM_CLK; c++) begin : g_rise
+    always @(posedge gclk[c]) gclk_rise_t[c] = $realtime;
+  end
+
+endinterface

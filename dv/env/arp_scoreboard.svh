@@ -1,0 +1,632 @@
+// Scoreboard: compares what the pins show with the specification and the reference model.
+// Every aon_clk cycle it checks the ordering invariants of the power sequences (quiescence before
+// clock stop, clocks stopped before isolation, save, reset and steps; steps only under isolation
+// and reset; clocks open before restore and reset release; isolation off after reset release;
+// devices exit last), segment order and the inrush budget at the pins, bridges quiesced before
+// either domain leaves ON, the dependency rule, and that the outputs of the units not yet built
+// stay at reset. For every closed transition record it checks the step list, save and restore
+// strobes, device entry, deny and back-out order, and hands the record to the model.
+class arp_scoreboard;
+
+  localparam logic [3:0] TUP_ON = 4'b0101;
+
+  arp_ref_model model;
+  arp_coverage cov;
+  int unsigned n_errors;
+  int unsigned n_records;
+  int unsigned max_errors_print;
+  // Controls set by tests
+  bit sys_rst_active;  // a system or power-on reset is in progress
+  bit fault_expect[NUM_PD];  // a fault is provoked on this domain
+  bit fault_clr_pend[NUM_PD];  // next record of the domain is the fault clear
+  longint rec_timeout;  // cycles a record may stay open
+  bit dep_inflight[NUM_PD];  // a dependency row write of this child is open
+  bit dep_hold[NUM_PD][NUM_PD];  // [child][parent] grandfathered
+  // Previous-cycle state for the clock checks
+  bit must_stop_prev[NUM_PD];
+  // Statistics for the log
+  int unsigned n_deny_records;
+  int unsigned max_charging;
+  bit trace;  // +SB_TRACE: print every closed record
+
+  function new(arp_ref_model model, arp_coverage cov);
+    this.model       = model;
+    this.cov         = cov;
+    n_errors         = 0;
+    n_records        = 0;
+    max_errors_print = 200;
+    rec_timeout      = 20000;
+    trace            = $test$plusargs("SB_TRACE");
+    reset();
+  endfunction
+
+  function void reset();
+    sys_rst_active = 1'b0;
+    for (int d = 0; d < NUM_PD; d++) begin
+      fault_expect[d]   = 1'b0;
+      fault_clr_pend[d] = 1'b0;
+      dep_inflight[d]   = 1'b0;
+      must_stop_prev[d] = 1'b1;
+      for (int p = 0; p < NUM_PD; p++) dep_hold[d][p] = 1'b0;
+    end
+    n_deny_records = 0;
+    max_charging   = 0;
+  endfunction
+
+  int unsigned msg_count[string];
+
+  // Every failure counts; an identical message is printed at most three times.
+  function void fail(string msg);
+    n_errors++;
+    if (!msg_count.exists(msg)) msg_count[msg] = 0;
+    msg_count[msg]++;
+    if (n_errors <= max_errors_print && msg_count[msg] <= 3) $error("SCOREBOARD: %s", msg);
+  endfunction
+
+  // ---- Expected step tuples (from the specification's step table) ---------------------------
+  // Step names as strings: <LGC|RAM>_<from>_<to> or <LGC|RAM>_<ON|OFF>; the switch state after the
+  // step: ON {pwrn 0, retn 1}, ONRET {0, 0}, RET {1, 0}, OFF {1, 1}.
+  static function logic [3:0] apply_step(logic [3:0] tup, string step);
+    bit          ram;
+    string       st;
+    logic  [1:0] v;
+    int          u;
+    ram = (step.substr(0, 2) == "RAM");
+    u   = -1;
+    for (int i = step.len() - 1; i >= 0; i--) begin
+      if (step[i] == "_") begin
+        u = i;
+        break;
+      end
+    end
+    st = step.substr(u + 1, step.len() - 1);
+    case (st)
+      "ON":    v = 2'b01;
+      "ONRET": v = 2'b00;
+      "RET":   v = 2'b10;
+      default: v = 2'b11;
+    endcase
+    if (ram) tup[1:0] = v;
+    else tup[3:2] = v;
+    return tup;
+  endfunction
+
+  static function void step_names(int from_m, int to_m, ref string s[$]);
+    s.delete();
+    case ({
+      from_m[1:0], to_m[1:0]
+    })
+      {2'd0, 2'd3} : s = '{"LGC_ON", "RAM_ON"};
+      {2'd2, 2'd3} : s = '{"LGC_RET_ONRET", "LGC_ONRET_ON", "RAM_RET_ONRET", "RAM_ONRET_ON"};
+      {2'd1, 2'd3} : s = '{"LGC_ON", "RAM_RET_ONRET", "RAM_ONRET_ON"};
+      {2'd3, 2'd0} : s = '{"RAM_OFF", "LGC_OFF"};
+      {2'd3, 2'd2} : s = '{"RAM_ON_ONRET", "RAM_ONRET_RET", "LGC_ON_ONRET", "LGC_ONRET_RET"};
+      {2'd3, 2'd1} : s = '{"RAM_ON_ONRET", "RAM_ONRET_RET", "LGC_OFF"};
+      {2'd2, 2'd1} : s = '{"LGC_OFF"};
+      {2'd2, 2'd0} : s = '{"RAM_OFF", "LGC_OFF"};
+      {2'd1, 2'd0} : s = '{"RAM_OFF"};
+      default:       ;
+    endcase
+  endfunction
+
+  static function logic [3:0] mode_tuple(int m);
+    case (m)
+      3:       return 4'b0101;
+      2:       return 4'b1010;
+      1:       return 4'b1110;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  static function bit via_on(int from_m, int to_m);
+    return (from_m == 0 && to_m == 1) || (from_m == 0 && to_m == 2) || (from_m == 1 && to_m == 2);
+  endfunction
+
+  // Expected control tuples after each step of a transition (pairs through ON included).
+  static function void expected_tuples(int from_m, int to_m, ref logic [3:0] q[$]);
+    string       s   [$];
+    logic  [3:0] tup;
+    q.delete();
+    tup = mode_tuple(from_m);
+    if (via_on(from_m, to_m)) begin
+      step_names(from_m, 3, s);
+      foreach (s[i]) begin
+        tup = apply_step(tup, s[i]);
+        q.push_back(tup);
+      end
+      step_names(3, to_m, s);
+    end else begin
+      step_names(from_m, to_m, s);
+    end
+    foreach (s[i]) begin
+      tup = apply_step(tup, s[i]);
+      q.push_back(tup);
+    end
+  endfunction
+
+  // ---- Per-cycle invariants -----------------------------------------------------------------
+  function void check_cycle(arp_pin_monitor m);
+    int unsigned              charging;
+    int unsigned              budget;
+    bit                       fits;
+    bit          [NUM_PD-1:0] open_on;
+    if (m.vif.pll_en !== '0 || m.vif.pll_cfg !== '0 || m.vif.vreg_req !== '0 ||
+        m.vif.vreg_code !== '0 || m.vif.ts_req !== '0 || m.vif.thermtrip !== 1'b0) begin
+      fail("PLL, regulator, sensor or thermal-trip output left its reset value");
+    end
+    // A request for the settled mode of a domain idle at the pins has completed once it had time
+    // to reach the design and nothing moved
+    model.now = m.t;
+    for (int d = 0; d < NUM_PD; d++) if (m.rec[d] == null) model.drain_same(d, 30);
+    charging = 0;
+    budget   = m.budget;
+    fits     = 1'b1;
+    for (int d = 0; d < NUM_PD; d++) begin
+      logic [31:0] w;
+      w = {16'd0, 8'(m.w_ram[d]), 8'(m.w_lgc[d])};
+      if (w[7:0] > budget || w[15:8] > budget) fits = 1'b0;
+      for (int k = 0; k < NUM_LGC_SEG; k++)
+      if (m.c_lgc_en[d][k] && !m.c_lgc_ack[d][k]) charging += w[7:0];
+      for (int k = 0; k < NUM_RAM_SEG; k++)
+      if (m.c_ram_en[d][k] && !m.c_ram_ack[d][k]) charging += w[15:8];
+      check_domain(m, d);
+    end
+    if (charging > max_charging) max_charging = charging;
+    if (fits && charging > budget) begin
+      fail($sformatf(
+           "inrush: segments charging at the pins weigh %0d, above the budget %0d", charging, budget
+           ));
+    end
+    cov.sample_inrush(charging, budget);
+    // Bridges: a bridge runs only while every domain it joins is fully ON
+    for (int b = 0; b < NUM_BRIDGE; b++) begin
+      if (m.c_bqacc[b] && m.p_bqacc[b]) begin
+        for (int d = 0; d < NUM_PD; d++) begin
+          if (!bridge_pd(b) [d]) continue;
+          if (m.c_tup[d] != TUP_ON || !m.segs_on(d) || m.c_iso[d] || !m.clk_run_state_ng(d)) begin
+            fail($sformatf("bridge %0d is not quiescent while PD%0d is not fully ON", b, d));
+          end
+        end
+      end
+    end
+    // Dependency rule at the pins
+    for (int c = 0; c < NUM_PD; c++) begin
+      if (dep_inflight[c] || !m.pin_needs_on(c)) continue;
+      for (int p = 0; p < NUM_PD; p++) begin
+        if (!model.parents[c][p]) continue;
+        if (dep_hold[c][p]) begin
+          if (m.pin_on(p)) dep_hold[c][p] = 1'b0;
+          continue;
+        end
+        if (!m.pin_on(p)) begin
+          fail($sformatf(
+               {
+                 "dependency: PD%0d is ON or in a transition through ON ",
+                 "while its parent PD%0d is not ON"
+               },
+               c,
+               p
+               ));
+        end
+      end
+    end
+    // Record watchdog
+    for (int d = 0; d < NUM_PD; d++) begin
+      if (m.rec[d] != null && !fault_expect[d] && m.t - m.rec[d].t_open > rec_timeout) begin
+        fail($sformatf("PD%0d: transition open for %0d cycles (stuck)", d, rec_timeout));
+        m.rec[d].t_open = m.t;
+      end
+    end
+  endfunction
+
+  function void check_domain(arp_pin_monitor m, int unsigned d);
+    bit step_ev;
+    bit must_stop;
+    bit fx;
+    fx = fault_expect[d];
+    step_ev = (m.c_tup[d] != m.p_tup[d]) || (m.c_lgc_en[d] != m.p_lgc_en[d]) ||
+        (m.c_ram_en[d] != m.p_ram_en[d]);
+    // Segment chains: in index order, pwrn with the first enable, off all together
+    check_chain(d, 1'b0, m.c_lgc_en[d], m.p_lgc_en[d], m.c_lgc_ack[d], m.c_tup[d][3], fx);
+    check_chain(d, 1'b1, m.c_ram_en[d], m.p_ram_en[d], m.c_ram_ack[d], m.c_tup[d][1], fx);
+    if (fx) begin
+      must_stop_prev[d] = 1'b1;
+      return;
+    end
+    if (step_ev && !(m.c_iso[d] && m.rst_all_low(
+            d
+        ) && m.clk_stopped(
+            d
+        ) && m.dev_quiesced(
+            d
+        ) && !m.c_save[d] && !m.c_rest[d])) begin
+      fail($sformatf(
+           {
+             "PD%0d: switch step without isolation on, reset asserted, clocks stopped and devices ",
+             "quiesced (iso %0b rst_low %0b clk_stopped %0b dev_q %0b save %0b restore %0b)"
+           },
+           d,
+           m.c_iso[d],
+           m.rst_all_low(
+               d
+           ),
+           m.clk_stopped(
+               d
+           ),
+           m.dev_quiesced(
+               d
+           ),
+           m.c_save[d],
+           m.c_rest[d]
+           ));
+    end
+    if (m.c_save[d] && !(m.c_iso[d] && m.clk_stopped(
+            d
+        ) && m.c_tup[d] == TUP_ON && m.segs_on(
+            d
+        ) && m.dev_quiesced(
+            d
+        ) && (m.rst_all_high(
+            d
+        ) || sys_rst_active))) begin
+      fail($sformatf(
+           "PD%0d: retention save outside isolation on, clocks stopped, powered, before reset", d));
+    end
+    if (m.c_rest[d] && !(m.c_iso[d] && m.c_tup[d] == TUP_ON && m.segs_on(
+            d
+        ) && m.clk_all_running(
+            d
+        ) && m.rst_all_low(
+            d
+        ))) begin
+      fail($sformatf(
+           {
+             "PD%0d: retention restore outside isolation on, powered, clocks open, reset held ",
+             "(iso %0b tuple %b resets low %0b stopped clocks:%s)"
+           },
+           d,
+           m.c_iso[d],
+           m.c_tup[d],
+           m.rst_all_low(
+               d
+           ),
+           m.clk_stopped_list(
+               d
+           )
+           ));
+    end
+    if (!sys_rst_active) begin
+      foreach (m.dom_rsts[d][i]) begin
+        int unsigned r;
+        r = m.dom_rsts[d][i];
+        if (m.rst_sw[r]) continue;
+        if (!m.c_rst[r] && m.p_rst[r] && !(m.c_iso[d] && m.clk_stopped(
+                d
+            ) && !m.c_save[d] && m.dev_quiesced(
+                d
+            ))) begin
+          fail($sformatf(
+               "PD%0d: reset domain %0d asserted before isolation, clock stop, save or quiescence",
+               d,
+               r
+               ));
+        end
+        if (m.c_rst[r] && !m.p_rst[r] && !(m.c_tup[d] == TUP_ON && m.segs_on(
+                d
+            ) && m.c_iso[d] && !m.c_rest[d] && m.clk_all_running(
+                d
+            ))) begin
+          fail($sformatf(
+               {
+                 "PD%0d: reset domain %0d released before power, clocks open and restore, ",
+                 "or after isolation off (tuple %b segments on %0b iso %0b restore %0b ",
+                 "stopped clocks:%s)"
+               },
+               d,
+               r,
+               m.c_tup[d],
+               m.segs_on(
+                   d
+               ),
+               m.c_iso[d],
+               m.c_rest[d],
+               m.clk_stopped_list(
+                   d
+               )
+               ));
+        end
+      end
+    end
+    if (!m.c_iso[d] && m.p_iso[d] && !(m.c_tup[d] == TUP_ON && m.segs_on(
+            d
+        ) && m.rst_all_high(
+            d
+        ) && m.clk_all_running(
+            d
+        ))) begin
+      fail($sformatf(
+           {
+             "PD%0d: isolation off before power, reset release and clocks running ",
+             "(tuple %b resets released %0b stopped clocks:%s)"
+           },
+           d,
+           m.c_tup[d],
+           m.rst_all_high(
+               d
+           ),
+           m.clk_stopped_list(
+               d
+           )
+           ));
+    end
+    if (m.c_iso[d] && !m.p_iso[d] && !(m.clk_stopped(d) && m.dev_quiesced(d))) begin
+      fail($sformatf("PD%0d: isolation on before its clocks stopped and devices quiesced", d));
+    end
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      if (m.slot_exit_ev(
+              d, s
+          ) && !(!m.c_iso[d] && m.clk_run_state_ng(
+              d
+          ) && m.rst_all_high(
+              d
+          ))) begin
+        fail($sformatf(
+             {
+               "PD%0d: device slot %0d exit before isolation off, clocks running and reset ",
+               "released (iso %0b clocks in RUN %0b resets released %0b)"
+             },
+             d,
+             s,
+             m.c_iso[d],
+             m.clk_run_state_ng(
+                 d
+             ),
+             m.rst_all_high(
+                 d
+             )
+             ));
+      end
+    end
+    foreach (m.dom_clks[d][i]) begin
+      int unsigned c;
+      c = m.dom_clks[d][i];
+      if (!m.autogate(c) && !m.c_cqreqn[c] && m.p_cqreqn[c] && !m.dev_quiesced(d)) begin
+        fail($sformatf("PD%0d: clock %0d stop requested while a device is not quiescent", d, c));
+      end
+      if (!m.autogate(c) && !m.c_cqreqn[c] && m.p_cqreqn[c]) begin
+        foreach (m.dom_brgs[d][j]) begin
+          if (m.c_bqacc[m.dom_brgs[d][j]]) begin
+            fail($sformatf(
+                 "PD%0d: clock %0d stop requested while bridge %0d is not quiescent",
+                 d,
+                 c,
+                 m.dom_brgs[d][j]
+                 ));
+          end
+        end
+      end
+      if (m.c_cqreqn[c] && !m.p_cqreqn[c] && !m.c_run[c]) begin
+        fail($sformatf("clock %0d: QREQn raised while its gate is closed", c));
+      end
+      if (m.c_cqreqn[c] && m.c_cqacc[c] && m.p_cqreqn[c] && m.p_cqacc[c] && !m.c_run[c]) begin
+        fail($sformatf("clock %0d: gated while its Q-Channel is in RUN (QREQn and QACCEPTn high)", c
+             ));
+      end
+      if (must_stop_prev[d] && m.vif.gclk_rise_t[c] > m.t_prev_rt) begin
+        fail($sformatf("PD%0d: clock %0d toggled while the domain's clocks must be stopped", d, c));
+      end
+    end
+    must_stop         = (m.c_tup[d] != TUP_ON) || !m.segs_on(d) || m.c_save[d] || m.down_phase[d];
+    must_stop_prev[d] = must_stop;
+  endfunction
+
+  function void check_chain(int unsigned d, bit is_ram, logic [3:0] en, logic [3:0] pen,
+                            logic [3:0] ack, logic pwrn, bit fx);
+    int n;
+    int rises;
+    n     = is_ram ? NUM_RAM_SEG : NUM_LGC_SEG;
+    rises = 0;
+    if (pwrn !== ~en[0])
+      fail($sformatf(
+           "PD%0d: %s pwrn %0b with first segment enable %0b",
+           d,
+           is_ram ? "RAM" : "logic",
+           pwrn,
+           en[0]
+           ));
+    for (int k = 0; k < n; k++) begin
+      if (k > 0 && en[k] && !en[k-1])
+        fail($sformatf("PD%0d: %s segment %0d on before %0d", d, is_ram ? "RAM" : "logic", k, k - 1
+             ));
+      if (en[k] && !pen[k]) begin
+        rises++;
+        if (k > 0 && !ack[k-1]) begin
+          fail($sformatf(
+               "PD%0d: %s segment %0d enabled before segment %0d acknowledged",
+               d,
+               is_ram ? "RAM" : "logic",
+               k,
+               k - 1
+               ));
+        end
+      end
+      if (!en[k] && pen[k] && !fx) begin
+        for (int j = 0; j < n; j++) begin
+          if (en[j])
+            fail($sformatf(
+                 "PD%0d: %s chain not turned off in one cycle", d, is_ram ? "RAM" : "logic"));
+        end
+      end
+    end
+    if (rises > 1)
+      fail($sformatf(
+           "PD%0d: %0d %s segments enabled in one cycle", d, rises, is_ram ? "RAM" : "logic"));
+  endfunction
+
+  // ---- Closed records -----------------------------------------------------------------------
+  function void record_closed(arp_pin_monitor m, arp_dom_record r);
+    logic [       3:0] exp_t   [$];
+    int                pres    [$];
+    bit                seqm;
+    bit   [NUM_PD-1:0] open_on;
+    bit                fclr;
+    n_records++;
+    if (trace) begin
+      string x;
+      x = "";
+      foreach (r.entry_order[i]) x = {x, $sformatf(" e%0d@%0d", r.entry_order[i], r.entry_t[i])};
+      foreach (r.backout_order[i]) begin
+        x = {x, $sformatf(" x%0d@%0d", r.backout_order[i], r.backout_t[i])};
+      end
+      $display("%t RECORD %s |%s iso_on %0d rst %0d clk_open %0d rst_rel %0d iso_off %0d",
+               $realtime, r.sprint(), x, r.t_iso_on, r.t_rst_assert, r.t_clk_open, r.t_rst_release,
+               r.t_iso_off);
+    end
+    for (int d = 0; d < NUM_PD; d++) open_on[d] = m.pin_needs_on(d);
+    fclr = fault_clr_pend[r.d];
+    seqm = model.regs.get_rw(model.regs.pd_addr(r.d, 16'h04)) [1];
+    for (int s = 0; s < NUM_SLOT; s++)
+    if (m.slot_type(r.d, s) inside {2'd1, 2'd2}) pres.push_back(s);
+    if (fclr) begin
+      fault_clr_pend[r.d] = 1'b0;
+      fault_expect[r.d]   = 1'b0;
+      model.observe(r, open_on, 1'b1);
+      return;
+    end
+    // Back at ON with nothing switched: only a deny explains it. A clock with idle auto-gating
+    // that denies during the domain's stop counts (its deny cannot be told from an idle one).
+    if (r.to_mode == 3 && r.from_mode == 3 && r.tuples.size() == 0 && !r.denied) begin
+      if (r.clk_deny) r.denied = 1'b1;
+      else
+        fail($sformatf("%s: returned to ON without a deny at any slot, bridge or clock", r.sprint()
+             ));
+    end
+    if (r.denied && r.to_mode == r.from_mode) begin
+      n_deny_records++;
+      check_denied(r, pres, seqm);
+    end else if (r.denied && r.to_mode == 3 && r.from_mode != 3) begin
+      // A pair through ON denied in its down half: the up half's steps, then back to ON
+      n_deny_records++;
+      expected_tuples(r.from_mode, 3, exp_t);
+      if (exp_t != r.tuples) fail($sformatf("%s: steps of a denied pair through ON", r.sprint()));
+      if (r.n_save != 0) fail($sformatf("%s: save strobe in a denied transition", r.sprint()));
+    end else begin
+      expected_tuples(r.from_mode, r.to_mode, exp_t);
+      if (exp_t.size() == 0) begin
+        fail($sformatf("%s: not a transition of the step table", r.sprint()));
+      end else if (exp_t != r.tuples) begin
+        string e;
+        e = "";
+        foreach (exp_t[i]) e = {e, $sformatf(" %b", exp_t[i])};
+        fail($sformatf("%s: step tuples differ from the table:%s", r.sprint(), e));
+      end
+      if (r.n_save != ((r.to_mode == 2) ? 1 : 0)) begin
+        fail($sformatf("%s: %0d retention save strobes", r.sprint(), r.n_save));
+      end
+      if (r.n_restore != ((r.from_mode == 2 && r.to_mode == 3) ? 1 : 0)) begin
+        fail($sformatf("%s: %0d retention restore strobes", r.sprint(), r.n_restore));
+      end
+      if (r.from_mode == 3 && pres.size() > 0) check_entry_order(r, pres, seqm);
+      if (r.to_mode == 3 && r.from_mode != 3 && pres.size() > 0) check_exit_order(r, pres, seqm);
+      cov.sample_pair(r.d, r.from_mode, r.to_mode);
+    end
+    model.observe(r, open_on, 1'b0);
+  endfunction
+
+  function void check_entry_order(arp_dom_record r, int pres[$], bit seqm);
+    if (r.entry_order.size() != pres.size()) begin
+      fail($sformatf(
+           "%s: %0d device entry requests for %0d slots",
+           r.sprint(),
+           r.entry_order.size(),
+           pres.size()
+           ));
+      return;
+    end
+    if (seqm) begin
+      foreach (pres[i]) begin
+        if (r.entry_order[i] != pres[i] || (i > 0 && r.entry_t[i] <= r.entry_t[i-1])) begin
+          fail($sformatf(
+               "%s: sequencer mode entry not in chain order, one slot at a time", r.sprint()));
+          return;
+        end
+      end
+    end else begin
+      foreach (r.entry_t[i]) begin
+        if (r.entry_t[i] != r.entry_t[0]) begin
+          fail($sformatf("%s: expander mode entry requests not in one cycle", r.sprint()));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function void check_exit_order(arp_dom_record r, int pres[$], bit seqm);
+    if (r.backout_order.size() != pres.size()) begin
+      fail($sformatf(
+           "%s: %0d device exit requests for %0d slots",
+           r.sprint(),
+           r.backout_order.size(),
+           pres.size()
+           ));
+      return;
+    end
+    if (seqm) begin
+      foreach (pres[i]) begin
+        int j;
+        j = pres.size() - 1 - i;
+        if (r.backout_order[i] != pres[j] || (i > 0 && r.backout_t[i] <= r.backout_t[i-1])) begin
+          fail($sformatf("%s: sequencer mode exit not in reverse chain order", r.sprint()));
+          return;
+        end
+      end
+    end else begin
+      foreach (r.backout_t[i]) begin
+        if (r.backout_t[i] != r.backout_t[0]) begin
+          fail($sformatf("%s: expander mode exit requests not in one cycle", r.sprint()));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function void check_denied(arp_dom_record r, int pres[$], bit seqm);
+    int acc_exit[$];
+    int pos;
+    if (r.tuples.size() != 0 || r.n_save != 0 || r.t_iso_on >= 0) begin
+      fail($sformatf("%s: denied request switched something (steps, save or isolation)", r.sprint()
+           ));
+    end
+    foreach (r.accepted_slots[i]) begin
+      int f[$];
+      f = r.backout_order.find_first_index(x) with (x == r.accepted_slots[i]);
+      if (f.size() == 0)
+        fail($sformatf("%s: accepted slot %0d not backed out", r.sprint(), r.accepted_slots[i]));
+    end
+    pos = (r.deny_slots.size() > 0) ? r.deny_slots[0] : -1;
+    if (seqm) begin
+      // The walk stops at the denying slot; accepted slots back out in reverse order
+      foreach (r.entry_order[i]) begin
+        if (i >= pres.size() || r.entry_order[i] != pres[i]) begin
+          fail($sformatf("%s: sequencer mode entry walk out of chain order", r.sprint()));
+          break;
+        end
+      end
+      if (pos >= 0 && pos < NUM_SLOT && r.entry_order.size() > 0 && r.entry_order[$] != pos) begin
+        fail($sformatf("%s: sequencer mode walk went past the denying slot %0d", r.sprint(), pos));
+      end
+      foreach (r.backout_order[i]) begin
+        int f[$];
+        f = r.accepted_slots.find_first_index(x) with (x == r.backout_order[i]);
+        if (f.size() > 0) acc_exit.push_back(r.backout_order[i]);
+      end
+      foreach (acc_exit[i]) begin
+        if (acc_exit[i] != r.accepted_slots[r.accepted_slots.size()-1-i]) begin
+          fail($sformatf("%s: sequencer mode back-out not in reverse order", r.sprint()));
+          break;
+        end
+      end
+    end
+    cov.sample_deny(r.d, seqm, pos, r.accepted_slots.size());
+  endfunction
+endclass

@@ -1,0 +1,92 @@
+// Top-level test-bench configuration: sizes and static topology of the configuration under test,
+// typed in from the specification's architecture section (not taken from the design's wrappers).
+// ARP_CFG_PHONE selects Phone; the default is Bring-up.
+package arp_tb_cfg_pkg;
+
+`ifdef ARP_CFG_PHONE
+  localparam string CFG_NAME = "phone";
+  localparam int unsigned NUM_PD = 24;
+  localparam int unsigned NUM_SLOT = 4;
+  localparam int unsigned NUM_CLK = 64;
+  localparam int unsigned NUM_PLL = 8;
+  localparam int unsigned NUM_DVFS = 4;
+  localparam int unsigned NUM_SENSOR = 8;
+  localparam int unsigned NUM_RST = 32;
+  localparam int unsigned NUM_LGC_SEG = 4;
+  localparam int unsigned NUM_RAM_SEG = 2;
+  localparam int unsigned QDEPTH = 4;
+  localparam int unsigned NUM_BRIDGE = 8;
+  localparam int unsigned NUM_WAKE = 32;
+`else
+  localparam string CFG_NAME = "bringup";
+  localparam int unsigned NUM_PD = 3;
+  localparam int unsigned NUM_SLOT = 2;
+  localparam int unsigned NUM_CLK = 8;
+  localparam int unsigned NUM_PLL = 2;
+  localparam int unsigned NUM_DVFS = 1;
+  localparam int unsigned NUM_SENSOR = 2;
+  localparam int unsigned NUM_RST = 4;
+  localparam int unsigned NUM_LGC_SEG = 2;
+  localparam int unsigned NUM_RAM_SEG = 1;
+  localparam int unsigned QDEPTH = 2;
+  localparam int unsigned NUM_BRIDGE = 2;
+  localparam int unsigned NUM_WAKE = 4;
+`endif
+
+  localparam int unsigned NUM_SEG = NUM_LGC_SEG + NUM_RAM_SEG;
+
+  // Clock periods of the test bench, in ps. Output clock sources run at or above aon_clk.
+  localparam int unsigned AON_PERIOD_PS = 5000;  // 200 MHz
+  localparam int unsigned APB_PERIOD_PS = 2500;  // 400 MHz
+  localparam int unsigned REF_PERIOD_PS = 4000;  // 250 MHz reference clock
+
+  // PLL output periods (ps): 625 MHz down to 200 MHz.
+  function automatic int unsigned pll_period_ps(int unsigned p);
+    case (p % 4)
+      0:       return 1600;
+      1:       return 2000;
+      2:       return 2500;
+      default: return 3200;
+    endcase
+  endfunction
+
+  // Period (ps) of clock source s: 0 reference clock, 1 + p PLL p.
+  function automatic int unsigned src_period_ps(int unsigned s);
+    if (s == 0 || s > NUM_PLL) return REF_PERIOD_PS;
+    return pll_period_ps(s - 1);
+  endfunction
+
+  // Static topology, as the specification's architecture section states it.
+  function automatic int unsigned clk_pd(int unsigned c);
+    return c % NUM_PD;
+  endfunction
+
+  function automatic int unsigned rst_pd(int unsigned r);
+    return r % NUM_PD;
+  endfunction
+
+  function automatic int unsigned rst_clk(int unsigned r);
+    return r % NUM_PD;
+  endfunction
+
+  // Bit mask of the domains joined by bridge b.
+  function automatic logic [31:0] bridge_pd(int unsigned b);
+    logic [31:0] m;
+    m = '0;
+`ifdef ARP_CFG_PHONE
+    m[b]   = 1'b1;
+    m[b+8] = 1'b1;
+    if (b < 4) m[b+16] = 1'b1;
+`else
+    m[b]   = 1'b1;
+    m[b+1] = 1'b1;
+`endif
+    return m;
+  endfunction
+
+  // Reset value of a slot type: even slots Q-Channel (2), odd slots P-Channel (1).
+  function automatic logic [1:0] slot_type_rst(int unsigned s);
+    return (s % 2 == 0) ? 2'd2 : 2'd1;
+  endfunction
+
+endpackage

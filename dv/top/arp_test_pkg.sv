@@ -1,0 +1,81 @@
+// Top-level tests, one class per included file, and the selection of a test by name.
+package arp_test_pkg;
+  import arp_tb_cfg_pkg::*;
+  import arp_env_pkg::*;
+
+  `include "arp_test_base.svh"
+  `include "arp_test_reset.svh"
+  `include "arp_test_onoff.svh"
+  `include "arp_test_apb.svh"
+  `include "arp_test_dep.svh"
+  `include "arp_test_deny.svh"
+  `include "arp_test_bridge.svh"
+  `include "arp_test_timeout.svh"
+  `include "arp_test_inrush.svh"
+  `include "arp_test_clkgate.svh"
+  `include "arp_test_random.svh"
+  `include "arp_test_corner.svh"
+  `include "arp_clkrst_tests.svh"
+
+  // The test named by +TEST=<name>; null if there is none of that name.
+  function automatic arp_test_base create_test(string name, arp_env env);
+    case (name)
+      "reset": begin
+        arp_test_reset t;
+        t = new(env);
+        return t;
+      end
+      "onoff": begin
+        arp_test_onoff t;
+        t = new(env);
+        return t;
+      end
+      "apb": begin
+        arp_test_apb t;
+        t = new(env);
+        return t;
+      end
+      "dep": begin
+        arp_test_dep t;
+        t = new(env);
+        return t;
+      end
+      "deny": begin
+        arp_test_deny t;
+        t = new(env);
+        return t;
+      end
+      "bridge": begin
+        arp_test_bridge t;
+        t = new(env);
+        return t;
+      end
+      "timeout": begin
+        arp_test_timeout t;
+        t = new(env);
+        return t;
+      end
+      "inrush": begin
+        arp_test_inrush t;
+        t = new(env);
+        return t;
+      end
+      "clkgate": begin
+        arp_test_clkgate t;
+        t = new(env);
+        return t;
+      end
+      "random": begin
+        arp_test_random t;
+        t = new(env);
+        return t;
+      end
+      "corner": begin
+        arp_test_corner t;
+        t = new(env);
+        return t;
+      end
+      default: return create_clkrst_test(name, env);
+    endcase
+  endfunction
+endpackage

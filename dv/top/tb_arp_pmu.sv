@@ -1,0 +1,185 @@
+// Top-level test bench: the PMU in the configuration chosen by ARP_CFG_PHONE (Phone) or by
+// default (Bring-up), its clocks (aon_clk 200 MHz, apb_clk 400 MHz, reference clock 250 MHz, PLL
+// clocks 625 to 312.5 MHz), the interfaces, the protocol assertions and clock monitors, and the
+// test named by the +TEST=<name> plusarg.
+`ifdef ARP_CFG_PHONE
+`define ARP_TB_DUT arp_pmu_phone
+`else
+`define ARP_TB_DUT arp_pmu_bringup
+`endif
+
+module tb_arp_pmu;
+  import arp_tb_cfg_pkg::*;
+  import arp_env_pkg::*;
+  import arp_test_pkg::*;
+
+  logic               aon_clk;
+  logic               apb_clk;
+  logic               ref_clk;
+  logic [NUM_PLL-1:0] pll_clk;
+  int                 runt    [NUM_CLK];
+
+  arp_apb_intf apb_if (.clk(apb_clk));
+  arp_pmu_intf pmu_if (.aon_clk(aon_clk));
+
+  // Clocks
+  initial begin
+    aon_clk = 1'b0;
+    forever #(AON_PERIOD_PS * 1ps / 2) aon_clk = ~aon_clk;
+  end
+
+  initial begin
+    apb_clk = 1'b0;
+    #(700ps);
+    forever #(APB_PERIOD_PS * 1ps / 2) apb_clk = ~apb_clk;
+  end
+
+  initial begin
+    ref_clk = 1'b0;
+    #(300ps);
+    forever #(REF_PERIOD_PS * 1ps / 2) ref_clk = ~ref_clk;
+  end
+
+  for (genvar p = 0; p < NUM_PLL; p++) begin : g_pll_clk
+    localparam int unsigned HalfPs = pll_period_ps(p) / 2;
+    localparam int unsigned StartPs = 100 + 130 * p;
+    initial begin
+      pll_clk[p] = 1'b0;
+      #(StartPs * 1ps);
+      forever #(HalfPs * 1ps) pll_clk[p] = ~pll_clk[p];
+    end
+  end
+
+  // Resets start high and fall just after time zero, so that every asynchronous reset sees an edge
+  initial begin
+    pmu_if.por_n   = 1'b1;
+    apb_if.presetn = 1'b1;
+    #(1ps);
+    pmu_if.por_n   = 1'b0;
+    apb_if.presetn = 1'b0;
+  end
+
+  initial begin
+    pmu_if.warm_rst_n = 1'b1;
+    pmu_if.wdog_rst_n = 1'b1;
+    pmu_if.wake       = '0;
+    pmu_if.clk_mon_en = 1'b0;
+    apb_if.psel       = 1'b0;
+    apb_if.penable    = 1'b0;
+    apb_if.pwrite     = 1'b0;
+    apb_if.paddr      = '0;
+    apb_if.pwdata     = '0;
+    apb_if.pstrb      = '0;
+    apb_if.pprot      = '0;
+    for (int c = 0; c < NUM_CLK; c++) begin
+      pmu_if.gclk_rise_t[c]    = 0;
+      pmu_if.gclk_min_phase[c] = REF_PERIOD_PS / 2000.0;
+    end
+  end
+
+  // Design under test: the configuration's wrapper
+  `ARP_TB_DUT u_dut (
+      .aon_clk_i     (aon_clk),
+      .por_ni        (pmu_if.por_n),
+      .ref_clk_i     (ref_clk),
+      .pll_clk_i     (pll_clk),
+      .dft_test_en_i (1'b0),
+      .apb_clk_i     (apb_clk),
+      .presetn_i     (apb_if.presetn),
+      .psel_i        (apb_if.psel),
+      .penable_i     (apb_if.penable),
+      .pwrite_i      (apb_if.pwrite),
+      .paddr_i       (apb_if.paddr),
+      .pwdata_i      (apb_if.pwdata),
+      .pstrb_i       (apb_if.pstrb),
+      .pprot_i       (apb_if.pprot),
+      .pready_o      (apb_if.pready),
+      .prdata_o      (apb_if.prdata),
+      .pslverr_o     (apb_if.pslverr),
+      .irq_o         (pmu_if.irq),
+      .wake_i        (pmu_if.wake),
+      .dev_preq_o    (pmu_if.dev_preq),
+      .dev_pstate_o  (pmu_if.dev_pstate),
+      .dev_paccept_i (pmu_if.dev_paccept),
+      .dev_pdeny_i   (pmu_if.dev_pdeny),
+      .dev_pactive_i (pmu_if.dev_pactive),
+      .dev_qreqn_o   (pmu_if.dev_qreqn),
+      .dev_qacceptn_i(pmu_if.dev_qacceptn),
+      .dev_qdeny_i   (pmu_if.dev_qdeny),
+      .dev_qactive_i (pmu_if.dev_qactive),
+      .brg_qreqn_o   (pmu_if.brg_qreqn),
+      .brg_qacceptn_i(pmu_if.brg_qacceptn),
+      .brg_qdeny_i   (pmu_if.brg_qdeny),
+      .brg_qactive_i (pmu_if.brg_qactive),
+      .lgcpwrn_o     (pmu_if.lgcpwrn),
+      .lgcretn_o     (pmu_if.lgcretn),
+      .rampwrn_o     (pmu_if.rampwrn),
+      .ramretn_o     (pmu_if.ramretn),
+      .lgc_seg_en_o  (pmu_if.lgc_seg_en),
+      .lgc_seg_ack_i (pmu_if.lgc_seg_ack),
+      .ram_seg_en_o  (pmu_if.ram_seg_en),
+      .ram_seg_ack_i (pmu_if.ram_seg_ack),
+      .iso_en_o      (pmu_if.iso_en),
+      .ret_save_o    (pmu_if.ret_save),
+      .ret_restore_o (pmu_if.ret_restore),
+      .gclk_o        (pmu_if.gclk),
+      .clk_qreqn_o   (pmu_if.clk_qreqn),
+      .clk_qacceptn_i(pmu_if.clk_qacceptn),
+      .clk_qdeny_i   (pmu_if.clk_qdeny),
+      .clk_qactive_i (pmu_if.clk_qactive),
+      .warm_rst_ni   (pmu_if.warm_rst_n),
+      .wdog_rst_ni   (pmu_if.wdog_rst_n),
+      .rst_no        (pmu_if.rst_n),
+      .pll_en_o      (pmu_if.pll_en),
+      .pll_cfg_o     (pmu_if.pll_cfg),
+      .pll_lock_i    (pmu_if.pll_lock),
+      .vreg_req_o    (pmu_if.vreg_req),
+      .vreg_code_o   (pmu_if.vreg_code),
+      .vreg_ack_i    (pmu_if.vreg_ack),
+      .ts_req_o      (pmu_if.ts_req),
+      .ts_ack_i      (pmu_if.ts_ack),
+      .ts_data_i     (pmu_if.ts_data),
+      .thermtrip_o   (pmu_if.thermtrip)
+  );
+
+  // Protocol assertions at every interface, clock monitors on every gated clock
+  arp_apb_sva u_apb_sva (.bus(apb_if));
+  arp_pmu_sva u_pmu_sva (
+      .pins  (pmu_if),
+      .chk_en(pmu_if.clk_mon_en)
+  );
+
+  for (genvar c = 0; c < NUM_CLK; c++) begin : g_mon
+    arp_gclk_mon u_mon (
+        .gclk        (pmu_if.gclk[c]),
+        .en          (pmu_if.clk_mon_en),
+        .min_phase_ns(pmu_if.gclk_min_phase[c]),
+        .n_runt      (runt[c])
+    );
+  end
+
+  always_comb begin
+    int n;
+    n = 0;
+    for (int c = 0; c < NUM_CLK; c++) n += runt[c];
+    pmu_if.n_runt_total = n;
+  end
+
+  // Test selection and run
+  initial begin
+    string        name;
+    arp_env       env;
+    arp_test_base test;
+    if (!$value$plusargs("TEST=%s", name)) begin
+      $error("no +TEST=<name> given");
+      $fatal(1, "no test");
+    end
+    env  = new(apb_if, pmu_if, name);
+    test = create_test(name, env);
+    if (test == null) begin
+      $error("unknown test %s", name);
+      $fatal(1, "unknown test");
+    end
+    test.run();
+  end
+endmodule

@@ -1,0 +1,14 @@
+-f rtl/arp_pmu.f
+rtl/top/arp_pmu_bringup.sv
++incdir+dv/env
++incdir+dv/top
++incdir+dv/tests/clkrst
+dv/env/arp_tb_cfg_pkg.sv
+dv/env/arp_apb_intf.sv
+dv/env/arp_pmu_intf.sv
+dv/env/arp_env_pkg.sv
+dv/top/arp_test_pkg.sv
+dv/env/arp_apb_sva.sv
+dv/env/arp_pmu_sva.sv
+dv/env/arp_gclk_mon.sv
+dv/top/tb_arp_pmu.sv
