@@ -36,7 +36,8 @@ through ``arp_sync2``) and the aon side of its clock generator (``gen_ctl_o[c]``
   ``dom_rsp_o[d].state`` equals the request once every clock of d has reached it (a clock
   idle-gated while the domain requests RUN counts as RUN). If a clock denies during a domain
   stop, ``dom_rsp_o[d].denied`` rises, the state reported stays CLKD_RUN, and ``denied`` falls
-  when the request returns to CLKD_RUN. ``dom_rsp_o[d].idle``: the domain requests RUN and every
+  once the request is back at CLKD_RUN and every clock of the domain has returned to RUN (the
+  clocks that had accepted the stop exit again first). ``dom_rsp_o[d].idle``: the domain requests RUN and every
   clock of d is gated by auto-gating. A domain with no clock answers at once.
 - Source and divider: for a clock outside every DVFS domain (and until the DVFS controller and PLL
   manager are built, for every clock) ``cfg_i[c].src`` and ``div_m1`` are sent to the generator

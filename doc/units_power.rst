@@ -77,6 +77,9 @@ Domain policy unit (arp_pd_policy)
      denied, the request completes DENIED (``evt.denied``), the mode stays A, the queue goes on.
   2. Sequencer request (``seq_req`` with mode B). Result DONE: the settled mode becomes B. Result
      DENIED (a clock device denied): device channel exit to ON, then the request completes DENIED.
+     On a pair through ON the deny can only come in the down half, with the hardware already ON:
+     the domain then stays ON (settled mode ON, devices exited), the request completes DENIED and
+     the own target becomes ON.
      Result FAULT: the request completes FAULT, ``evt.fault`` pulses, the domain waits in FAULT
      until the sequencer reports the fault cleared, then reads OFF.
   3. If B is ON: device channel exit (``devch_req`` with mode ON). Then the request completes DONE

@@ -198,6 +198,14 @@ module arp_clk_ctrl
       assign all_idle   = &(idle | ~MASK);
       assign any_denied = |(denied & MASK);
 
+      // A denied stop is reported until the request is back at RUN and every clock of the
+      // domain has returned to RUN: the clocks that accepted the stop exit after the deny, and
+      // the sequencer must not let the devices exit before they run again.
+      logic deny_hold_d;
+
+      assign deny_hold_d = (rsp_q[d].denied || any_denied) &&
+          !((dom_req_i[d].state == CLKD_RUN) && all_run && !any_denied);
+
       // The reported state is the last one every clock reached (RUN stays reported after a
       // denied stop).
       always_comb begin
@@ -214,7 +222,7 @@ module arp_clk_ctrl
           rsp_q[d] <= '{state: CLKD_STOP, denied: 1'b0, idle: 1'b0};
         end else begin
           rsp_q[d].state  <= state_d;
-          rsp_q[d].denied <= any_denied;
+          rsp_q[d].denied <= deny_hold_d;
           rsp_q[d].idle   <= (dom_req_i[d].state == CLKD_RUN) && all_idle;
         end
       end
