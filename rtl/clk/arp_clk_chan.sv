@@ -16,9 +16,7 @@ module arp_clk_chan
 (
     // Always-on clock and reset
     input logic aon_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input logic aon_rst_ni,  // also sampled by assertions (disable)
-    // verilator lint_on SYNCASYNCNET
     // Request of this clock's power domain
     input arp_clk_dom_e dom_req_i,
     // Idle auto-gating configuration

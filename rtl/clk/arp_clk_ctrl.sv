@@ -24,9 +24,7 @@ module arp_clk_ctrl
 ) (
     // Always-on clock and reset
     input logic aon_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input logic aon_rst_ni,  // also sampled by assertions (disable)
-    // verilator lint_on SYNCASYNCNET
     // Registers: per-clock configuration and status, acknowledge timeout
     input arp_clk_cfg_t [NUM_CLK-1:0] cfg_i,
     output arp_clk_sts_t [NUM_CLK-1:0] sts_o,

@@ -19,10 +19,8 @@ module arp_clk_div
     // Source mux output clock and its resets (both released synchronously to clk_i): power-on
     // reset, and the hold (power-on reset or a forced source release) of the phase state
     input  logic             clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic             rst_ni,         // also sampled by assertions (disable)
     input  logic             hold_ni,        // also sampled by assertions (disable)
-    // verilator lint_on SYNCASYNCNET
     // New ratio minus one (valid/ready, from the configuration crossing)
     input  logic             cfg_valid_i,
     output logic             cfg_ready_o,

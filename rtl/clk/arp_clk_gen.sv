@@ -23,9 +23,7 @@ module arp_clk_gen
 ) (
     // Always-on clock and reset
     input  logic                          aon_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic                          aon_rst_ni,     // also sampled by assertions (disable)
-    // verilator lint_on SYNCASYNCNET
     // Clock sources: 0 reference clock, 1 + p PLL p
     input  logic            [NUM_SRC-1:0] src_clk_i,
     // DFT: output gate transparent, reset synchronizers bypassed

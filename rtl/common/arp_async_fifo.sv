@@ -19,17 +19,13 @@ module arp_async_fifo #(
 ) (
     // Write clock domain
     input  logic             wclk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic             wrst_ni,   // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     input  logic             wvalid_i,
     output logic             wready_o,
     input  logic [WIDTH-1:0] wdata_i,
     // Read clock domain
     input  logic             rclk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic             rrst_ni,   // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     output logic             rvalid_o,
     input  logic             rready_i,
     output logic [WIDTH-1:0] rdata_o

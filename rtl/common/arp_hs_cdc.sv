@@ -18,17 +18,13 @@ module arp_hs_cdc #(
 ) (
     // Source clock domain
     input  logic             src_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic             src_rst_ni,   // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     input  logic             src_valid_i,
     output logic             src_ready_o,
     input  logic [WIDTH-1:0] src_data_i,
     // Destination clock domain
     input  logic             dst_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic             dst_rst_ni,   // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     output logic             dst_valid_o,
     input  logic             dst_ready_i,
     output logic [WIDTH-1:0] dst_data_o

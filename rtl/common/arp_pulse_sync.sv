@@ -13,16 +13,12 @@
 module arp_pulse_sync (
     // Source clock domain
     input  logic src_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic src_rst_ni,   // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     input  logic src_pulse_i,
     output logic src_busy_o,
     // Destination clock domain
     input  logic dst_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic dst_rst_ni,   // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     output logic dst_pulse_o
 );
 

@@ -16,9 +16,7 @@ module arp_rst_sync #(
 ) (
     // Target clock, asynchronous reset request and synchronized reset
     input  logic clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic arst_ni,     // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     input  logic test_en_i,
     output logic rst_no,
     // Release acknowledge in the requester's clock
@@ -34,9 +32,7 @@ module arp_rst_sync #(
   end
 
   logic [STAGES-1:0] stage_q;  // release shift chain, stage 0 may go metastable on release
-  // verilator lint_off SYNCASYNCNET
   logic              ack_rst_n;  // ack_rst_ni AND arst_ni (also sampled by assertions)
-  // verilator lint_on SYNCASYNCNET
 
   always_ff @(posedge clk_i or negedge arst_ni) begin
     if (!arst_ni) begin

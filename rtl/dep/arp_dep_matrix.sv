@@ -16,9 +16,7 @@ module arp_dep_matrix
 ) (
     // Clock and reset
     input  logic                                  aon_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic                                  aon_rst_ni,       // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     // Register block: checked row writes, their response, read-back and recompute status
     input  arp_dep_wr_t                           wr_i,
     output logic                                  wr_ready_o,

@@ -21,9 +21,7 @@ module arp_inrush_arb
 ) (
     // Clock and reset
     input  logic                                      aon_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic                                      aon_rst_ni,    // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     // Sequencers: requests, releases and grant pulses, one per power domain
     input  arp_arb_req_t [  NUM_PD-1:0]               req_i,
     output logic         [  NUM_PD-1:0]               gnt_o,

@@ -23,9 +23,7 @@ module arp_rst_ctrl
 ) (
     // Always-on clock and reset (power-on, released in aon_clk)
     input  logic                         aon_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic                         aon_rst_ni,      // also sampled by assertions (disable)
-    // verilator lint_on SYNCASYNCNET
     // Power-on reset pin: clears every release synchronizer directly
     input  logic                         por_ni,
     // DFT: reset synchronizers bypassed

@@ -21,9 +21,7 @@ module arp_pd_seq
 ) (
     // Clock and reset
     input logic aon_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input logic aon_rst_ni,  // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     // Policy unit: transition request and result, fault clear pulse
     input arp_seq_req_t req_i,
     output arp_seq_rsp_t rsp_o,

@@ -16,9 +16,7 @@ module arp_seq_chain
 ) (
     // Clock and reset
     input  logic               aon_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic               aon_rst_ni,  // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     // Commands from the step engine (single-cycle, only one at a time)
     input  logic               on_i,        // walk the segments on, from segment 0
     input  logic               off_i,       // every enable low, then wait for every ack low

@@ -13,9 +13,7 @@ module arp_seq_timer
 (
     // Clock and reset
     input  logic                 aon_clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic                 aon_rst_ni,    // also sampled by assertions
-    // verilator lint_on SYNCASYNCNET
     // Delay counter
     input  logic                 dly_load_i,    // load dly_val_i at the end of this cycle
     input  logic [    DLY_W-1:0] dly_val_i,
