@@ -106,11 +106,19 @@ Interpretations of the specification used by the model
   behind that transition.
 - Every completed transition reports its result (PD_DONE, PD_DENY, last result), also one that
   comes from a dependency raise or from following the own target after a raise.
-- After a denial the own target is the old mode ("a denial rolls back to the old mode"), also for
-  a transition with no request of its own. The specification does not say what the own target
-  is once the software-mode queue is empty; the model keeps the mode of the last request that
-  completed DONE, and the old mode after a denial.
-- A pair through ON whose down half is denied by a clock device ends at ON with the request DENIED.
+- The own target follows the policy section of the specification: with the queue empty it is
+  the mode of the last request served, the mode the domain stayed in after a DENIED result, and
+  OFF after FAULT; this holds also for a transition with no request of its own.
+- A pair through ON whose down half is denied by a clock device ends at ON with the request
+  DENIED and the own target ON (policy orchestration, step 2).
+- A clock deny counts as the domain's deny while a clock without idle auto-gating has QREQn low
+  (the domain's stop request). In a domain whose clocks all have idle auto-gating the pins cannot
+  tell a stop from idle gating: there a record that goes from below ON to ON is taken as a denied
+  pair through ON when its target runs through ON and no dependency raise is possible.
+- A request for the old mode at the queue head, followed by a request written before the
+  transition started that explains it, is completed DONE before the transition is assigned, when
+  the own target is the old mode and no raise can explain the transition ("a request whose mode
+  equals the settled mode completes DONE at once", commands reaching the queue in order).
 - In a settled state a parent held ON by a child keeps its request for a lower mode queued
   (PD_STATUS queue level counts it).
 - In FAULT the settled mode, target and busy fields of PD_STATUS are not compared.
@@ -228,12 +236,12 @@ Not covered yet
 - Failures of the design's own assertions end a test through the simulator's error output, not
   through the test's error count: a test can print TEST PASSED and still fail on those lines.
 
-- Dynamic mode (activity, wake inputs, idle hysteresis, software floor) and the wake latency
-  target; PD_WAKE and WAKE_IN are not compared.
-- Warm, watchdog and software system resets, per-reset-domain software reset, reset release
-  stages other than the reset value, and RST_REASON beyond its power-on value.
-- Clock dividers other than ratio 1 and source switches under load; the divider ratio change of
-  the DVFS target.
+- Dynamic mode (activity, wake-driven transitions, idle hysteresis, software floor) and the wake
+  latency target. Wake routing in software mode (WAKE_IN, PD_WAKE_MASK, PD_WAKE, the WAKE
+  interrupt and irq_o) is checked by the wake test against the register section.
+- In this environment's own tests: warm, watchdog and software resets, release stages, clock
+  dividers and source switches. The clock and reset tests of their own test plan section cover
+  them on the same environment. The DVFS divider target is not covered (no DVFS controller).
 - Inrush latency-critical priority, ageing and a weight above the budget (INRUSH_CFG) are not
   checked for their order, only for the budget at the pins.
 - Clock, reset and switch-off acknowledge timeouts (only switch-on timeouts are provoked).

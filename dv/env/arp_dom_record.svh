@@ -11,6 +11,7 @@ class arp_dom_record;
   bit                clk_deny;  // a clock deny was seen (idle auto-gated clocks included)
   bit                fault;  // closed by a fault clear
   bit                passed_on;  // the control tuple reached ON inside a transition from below
+  longint            t_up_run;  // after passed_on: every clock without idle gating in RUN
   longint            t_open;
   longint            t_close;
   // Control tuples {lgcpwrn, lgcretn, rampwrn, ramretn} after each step
@@ -53,6 +54,7 @@ class arp_dom_record;
     clk_deny       = 1'b0;
     fault          = 1'b0;
     passed_on      = 1'b0;
+    t_up_run       = -1;
     t_open         = t;
     t_close        = -1;
     t_dev_entry    = -1;

@@ -432,11 +432,22 @@ class arp_pin_monitor;
         r.deny_slots.push_back(NUM_SLOT + dom_brgs[d][i]);
       end
     end
+    if (r.passed_on && r.t_up_run < 0 && clk_run_state_ng(d)) r.t_up_run = t;
     foreach (dom_clks[d][i]) begin
       int unsigned c;
       c = dom_clks[d][i];
       if (!autogate(c) && c_cqdeny[c] && !p_cqdeny[c]) r.denied = 1'b1;
       if (c_cqdeny[c] && !p_cqdeny[c] && r.t_first_step < 0) r.clk_deny = 1'b1;
+      // The down half of a pair through ON: the up half ended with every clock in RUN, then the
+      // domain's stop request; a deny there, idle auto-gated clocks included, is the domain's
+      if (c_cqdeny[c] && !p_cqdeny[c] && r.t_up_run >= 0 && (!autogate(c) || dom_stop_req(d))) begin
+        r.denied   = 1'b1;
+        r.clk_deny = 1'b1;
+      end
+      if (sb.trace && (c_cqdeny[c] != p_cqdeny[c] || c_cqreqn[c] != p_cqreqn[c])) begin
+        $display("%t TRACE PD%0d clock %0d idle-gated %0b QREQn %0b QACCEPTn %0b QDENY %0b",
+                 $realtime, d, c, autogate(c), c_cqreqn[c], c_cqacc[c], c_cqdeny[c]);
+      end
       if (!autogate(c) && !c_cqreqn[c] && p_cqreqn[c] && r.t_clk_stop_req < 0) r.t_clk_stop_req = t;
     end
     if (r.t_dev_quiesced < 0 && dev_quiesced(d)) r.t_dev_quiesced = t;
@@ -490,6 +501,16 @@ class arp_pin_monitor;
         ) && r.tuples.size() > 0) begin
       close(d, tuple_mode(c_tup[d]));
     end
+  endfunction
+
+  // A stop request of the domain is in progress: a clock without idle auto-gating has QREQn low.
+  // With only idle auto-gated clocks in the domain a stop cannot be told from idle gating at the
+  // pins: no deny counts here, and the model tells a denied pair from its targets.
+  function bit dom_stop_req(int unsigned d);
+    foreach (dom_clks[d][i]) begin
+      if (!autogate(dom_clks[d][i]) && !c_cqreqn[dom_clks[d][i]]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function bit p_rst_all_high(int unsigned d);

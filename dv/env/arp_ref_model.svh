@@ -231,6 +231,13 @@ class arp_ref_model;
     return 1'b0;
   endfunction
 
+  // Request mode m can be the one that started transition r.
+  static function bit explains(arp_dom_record r, int m);
+    if (r.denied && r.to_mode == r.from_mode) return m != r.from_mode;
+    if (r.denied && r.to_mode == 3) return via_on(r.from_mode, m);
+    return m == r.to_mode;
+  endfunction
+
   // An observed transition of domain d closed. Checks it against the model and advances it.
   function void observe(arp_dom_record r, bit [NUM_PD-1:0] open_uses_on, bit fault_clr);
     int unsigned d;
@@ -261,17 +268,38 @@ class arp_ref_model;
     // Requests for the old mode written well before the transition started completed at once;
     // one written after it started waits behind it
     drain_same(d, now - r.t_open + 10);
+    // A request for the old mode at the head, followed by one written before the transition
+    // started that explains it, with the own target at the old mode and no raise possible (a
+    // denied transition or one below ON): only that second request can have started the
+    // transition, and since commands reach the queue in order and a head equal to the settled
+    // mode of an idle domain pops at once, the first one completed before the start
+    while (queue[d].size() > 1 && queue[d][0] == mode[d] && queue_t[d][1] < r.t_open &&
+           sw_tgt[d] == mode[d] && (r.denied || r.to_mode != 3) && explains(
+        r, queue[d][1]
+    )) begin
+      sw_tgt[d] = mode[d];
+      complete(d, R_DONE);
+    end
     h  = (queue[d].size() > 0) ? queue[d][0] : -1;
     // The head as it was when the transition started at the pins (a request written after that
     // cannot have started it)
     hb = (h >= 0 && queue_t[d][0] < r.t_open) ? h : -1;
     g  = raise_grace[d];
     if (r.to_mode == 3) raise_grace[d] = 1'b0;
-    if (r.denied && r.to_mode == 3 && r.from_mode != 3 && h >= 0 && via_on(r.from_mode, h)) begin
-      // A pair through ON whose down half was denied by a clock device: the devices exit and the
-      // request completes DENIED with the domain at ON
+    // A pair through ON ends at ON only when its down half was denied: the deny is seen at the
+    // pins, or (a domain whose clocks all have idle auto-gating, where a stop cannot be told from
+    // idle gating) follows from a pair target with no raise possible
+    if (r.to_mode == 3 && r.from_mode != 3 && via_on(
+            r.from_mode, (hb >= 0) ? hb : sw_tgt[d]
+        ) && (r.denied || !(raise_possible(
+            d, open_uses_on
+        ) || g))) begin
+      // A pair through ON whose down half was denied by a clock device: the domain stays ON with
+      // its devices exited, the transition completes DENIED (popping the head if it served it)
+      // and the own target becomes ON
       mode[d] = 3;
-      complete(d, R_DENIED);
+      if (hb >= 0) complete(d, R_DENIED);
+      else result_event(d, R_DENIED);
       sw_tgt[d] = 3;
     end else if (r.denied && r.to_mode == r.from_mode) begin
       // A denial rolls back to the old mode: the own target becomes the old mode, whether the
@@ -320,7 +348,8 @@ class arp_ref_model;
   // A request of domain d ended in FAULT (seen by the test): the domain waits for a clear.
   function void enter_fault(int unsigned d, int step, int code);
     drain_same(d);
-    if (queue[d].size() == 0) err($sformatf("PD%0d: fault with no request queued", d));
+    // Every transition reports its result: one that served no request pops nothing
+    if (queue[d].size() == 0) result_event(d, R_FAULT);
     else complete(d, R_FAULT);
     fault[d]      = 1'b1;
     fault_step[d] = step;

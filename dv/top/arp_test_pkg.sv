@@ -15,6 +15,7 @@ package arp_test_pkg;
   `include "arp_test_clkgate.svh"
   `include "arp_test_random.svh"
   `include "arp_test_corner.svh"
+  `include "arp_test_wake.svh"
   `include "arp_clkrst_tests.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
@@ -74,6 +75,11 @@ package arp_test_pkg;
         arp_test_corner t;
         t = new(env);
         return t;
+      end
+      "wake": begin
+        arp_test_wake t_wake;
+        t_wake = new(env);
+        return t_wake;
       end
       default: return create_clkrst_test(name, env);
     endcase
