@@ -52,6 +52,8 @@ interface arp_pmu_intf (
   logic [NUM_PLL-1:0] pll_en;
   logic [NUM_PLL-1:0][7:0] pll_cfg;
   logic [NUM_PLL-1:0] pll_lock;
+  // Test-bench control: while bit p is set, PLL p's output clock holds its current level
+  logic [NUM_PLL-1:0] pll_stop;
   logic [NUM_DVFS-1:0] vreg_req;
   logic [NUM_DVFS-1:0][7:0] vreg_code;
   logic [NUM_DVFS-1:0] vreg_ack;

@@ -46,7 +46,12 @@ module tb_arp_pmu;
     initial begin
       pll_clk[p] = 1'b0;
       #(StartPs * 1ps);
-      forever #(HalfPs * 1ps) pll_clk[p] = ~pll_clk[p];
+      // While pll_stop[p] is set the clock holds its level (a stopped PLL); it resumes on the
+      // same half-period grid once cleared
+      forever begin
+        #(HalfPs * 1ps);
+        if (pmu_if.pll_stop[p] !== 1'b1) pll_clk[p] = ~pll_clk[p];
+      end
     end
   end
 
@@ -64,6 +69,7 @@ module tb_arp_pmu;
     pmu_if.wdog_rst_n = 1'b1;
     pmu_if.wake       = '0;
     pmu_if.clk_mon_en = 1'b0;
+    pmu_if.pll_stop   = '0;
     apb_if.psel       = 1'b0;
     apb_if.penable    = 1'b0;
     apb_if.pwrite     = 1'b0;

@@ -1,11 +1,13 @@
 // Top-level clock and reset tests: gate latency and idle auto-gating, clock and reset order
-// around power transitions, divider and source changes while running, reset sources, staged
-// reset release. One class per included file; a test name carries the configuration
-// (clkrst_<test>_phone, clkrst_<test>_bringup) and must match the configuration compiled in.
+// around power transitions, divider and source changes while running, a source switch away from
+// a PLL that stops, reset sources, staged reset release. One class per included file; a test name
+// carries the configuration (clkrst_<test>_phone, clkrst_<test>_bringup) and must match the
+// configuration compiled in.
 `include "arp_clkrst_base.svh"
 `include "arp_test_clk_gate.svh"
 `include "arp_test_clk_order.svh"
 `include "arp_test_clk_change.svh"
+`include "arp_test_clk_stop.svh"
 `include "arp_test_rst_sources.svh"
 `include "arp_test_rst_stage.svh"
 
@@ -15,6 +17,7 @@ function automatic arp_test_base create_clkrst_test(string name, arp_env env);
   arp_test_clk_gate    t_gate;
   arp_test_clk_order   t_order;
   arp_test_clk_change  t_change;
+  arp_test_clk_stop    t_stop;
   arp_test_rst_sources t_rst_src;
   arp_test_rst_stage   t_rst_stage;
   string               base;
@@ -40,6 +43,10 @@ function automatic arp_test_base create_clkrst_test(string name, arp_env env);
     "change": begin
       t_change = new(env, name);
       return t_change;
+    end
+    "stop": begin
+      t_stop = new(env, name);
+      return t_stop;
     end
     "rstsrc": begin
       t_rst_src = new(env, name);
