@@ -120,7 +120,8 @@ either wrapper) are clean. Synthesis and layout targets are not yet part of the 
 - After a forced source switch away from a source that has not run since power-on reset, a few
   output phases at ratio 1 on the new source can be shorter than allowed before the re-sent ratio
   applies; the forced release also assumes ACK_TIMEOUT is longer than any switch with both
-  sources running.
+  sources running, and a ratio increase together with a switch away from a stopped source takes
+  two ACK_TIMEOUT periods (`clkrst_stop_phone` measures 441 cycles with a timeout of 200).
 - The clock-gate latency reaches 4 aon_clk cycles in the worst case of a late-resolving
   synchronizer with an output clock at exactly 200 MHz (simulation does not model
   metastability; measured worst 3.06).
