@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/pkg/arp_pkg.sv
 rtl/pkg/arp_reg_pkg.sv
+rtl/pkg/arp_topo_pkg.sv
 rtl/common/arp_sync2.sv
 rtl/common/arp_rst_sync.sv
 rtl/common/arp_pulse_sync.sv

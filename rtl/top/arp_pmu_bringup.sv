@@ -1,11 +1,12 @@
 // Arroyo-PMU, Bring-up configuration.
 // Function : parameter-only wrapper of arp_pmu_top: three domains of two device slots, eight
 //            clocks, two PLLs, one DVFS domain of four points, two sensors, four reset domains.
-//            Static topology tables are built here by constant functions.
+//            Static topology tables are built here (shared tables from arp_topo_pkg).
 // Latency  : as arp_pmu_top.
 // Handshake: as arp_pmu_top.
 module arp_pmu_bringup
   import arp_pkg::*;
+  import arp_topo_pkg::*;
 #(
     parameter int unsigned NUM_PD      = 3,
     parameter int unsigned NUM_SLOT    = 2,
@@ -109,43 +110,8 @@ module arp_pmu_bringup
     output logic                              thermtrip_o
 );
 
-  // Clock c belongs to power domain c mod NUM_PD, so clock d is the first clock of domain d.
-  // Clocks of domains 0 and 1 form DVFS domain 0, on PLL 0.
-  // Reset domain r belongs to power domain r mod NUM_PD and runs on that domain's first clock.
+  // Topology: the shared tables of arp_topo_pkg, and this configuration's bridges.
   // Bridge b joins domains b and b+1.
-  // Slot 0 resets to Q-Channel, slot 1 to P-Channel.
-  function automatic logic [MAX_CLK-1:0][PD_IDX_W-1:0] f_clk_pd();
-    logic [MAX_CLK-1:0][PD_IDX_W-1:0] t = '0;
-    for (int unsigned c = 0; c < NUM_CLK; c++) t[c] = PD_IDX_W'(c % NUM_PD);
-    return t;
-  endfunction
-
-  function automatic logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] f_clk_dvfs();
-    logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] t = '1;
-    for (int unsigned c = 0; c < NUM_CLK; c++) begin
-      if ((c % NUM_PD) < 2 * NUM_DVFS) t[c] = DVFS_IDX_W'((c % NUM_PD) / 2);
-    end
-    return t;
-  endfunction
-
-  function automatic logic [MAX_DVFS-1:0][PLL_IDX_W-1:0] f_dvfs_pll();
-    logic [MAX_DVFS-1:0][PLL_IDX_W-1:0] t = '0;
-    for (int unsigned k = 0; k < NUM_DVFS; k++) t[k] = PLL_IDX_W'(k);
-    return t;
-  endfunction
-
-  function automatic logic [MAX_RST-1:0][PD_IDX_W-1:0] f_rst_pd();
-    logic [MAX_RST-1:0][PD_IDX_W-1:0] t = '0;
-    for (int unsigned r = 0; r < NUM_RST; r++) t[r] = PD_IDX_W'(r % NUM_PD);
-    return t;
-  endfunction
-
-  function automatic logic [MAX_RST-1:0][CLK_IDX_W-1:0] f_rst_clk();
-    logic [MAX_RST-1:0][CLK_IDX_W-1:0] t = '0;
-    for (int unsigned r = 0; r < NUM_RST; r++) t[r] = CLK_IDX_W'(r % NUM_PD);
-    return t;
-  endfunction
-
   function automatic logic [MAX_BRIDGE-1:0][MAX_PD-1:0] f_bridge_pd();
     logic [MAX_BRIDGE-1:0][MAX_PD-1:0] t = '0;
     for (int unsigned b = 0; b < NUM_BRIDGE; b++) begin
@@ -155,23 +121,17 @@ module arp_pmu_bringup
     return t;
   endfunction
 
-  function automatic logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] f_slot_type();
-    logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] t = '0;
-    for (int unsigned d = 0; d < NUM_PD; d++) begin
-      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-        t[d][s] = (s % 2 == 0) ? SLOT_QCH : SLOT_PCH;
-      end
-    end
-    return t;
-  endfunction
-
-  localparam logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = f_clk_pd();
-  localparam logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = f_clk_dvfs();
-  localparam logic [MAX_DVFS-1:0][PLL_IDX_W-1:0] DVFS_PLL = f_dvfs_pll();
-  localparam logic [MAX_RST-1:0][PD_IDX_W-1:0] RST_PD = f_rst_pd();
-  localparam logic [MAX_RST-1:0][CLK_IDX_W-1:0] RST_CLK = f_rst_clk();
+  localparam logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = arp_topo_clk_pd(NUM_CLK, NUM_PD);
+  localparam logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = arp_topo_clk_dvfs(
+      NUM_CLK, NUM_PD, NUM_DVFS
+  );
+  localparam logic [MAX_DVFS-1:0][PLL_IDX_W-1:0] DVFS_PLL = arp_topo_dvfs_pll(NUM_DVFS);
+  localparam logic [MAX_RST-1:0][PD_IDX_W-1:0] RST_PD = arp_topo_rst_pd(NUM_RST, NUM_PD);
+  localparam logic [MAX_RST-1:0][CLK_IDX_W-1:0] RST_CLK = arp_topo_rst_clk(NUM_RST, NUM_PD);
   localparam logic [MAX_BRIDGE-1:0][MAX_PD-1:0] BRIDGE_PD = f_bridge_pd();
-  localparam logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = f_slot_type();
+  localparam logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = arp_topo_slot_type(
+      NUM_PD, NUM_SLOT
+  );
 
   arp_pmu_top #(
       .NUM_PD       (NUM_PD),
