@@ -91,6 +91,9 @@ noted, in aon_clk cycles. Each is checked by the named test, which fails on a mi
 Also measured: reads and checked writes take up to 14 APB wait states (`top_apb_phone`); no runt
 pulse on any gated clock in any top-level test (clock monitor on every `gclk_o`).
 
+`make lint test elab` from a fresh clone took 5.5 minutes on an 8-core machine (144 tests); a
+2-core machine was not measured and will take several times longer.
+
 `make lint` (Verilator -Wall and slang on both wrappers, Verible format check, the C driver with
 -Werror) and `make elab` (Yosys: no latch, combinational loop, undriven or multiply driven net in
 either wrapper) are clean. Synthesis and layout targets are not yet part of the Makefile.
