@@ -287,6 +287,166 @@ package arp_pkg;
     logic error;  // with done: refused (cycle), table unchanged
   } arp_dep_rsp_t;
 
+  // Emergency request from the thermal manager to every policy unit (level, aon_clk). While off
+  // is high for a domain its effective target is OFF, above its queue, dynamic mode and any raise
+  // from the dependency matrix (a parent still waits for its children); a denied attempt is
+  // retried retry_ival aon_clk cycles later and never completes to software.
+  typedef struct packed {
+    logic [MAX_PD-1:0]    off;         // domain d: emergency OFF request
+    logic [TIMEOUT_W-1:0] retry_ival;  // cycles between a deny and the next attempt
+  } arp_emg_pd_t;
+
+  // Device channel handshake timeout: one-cycle pulse per slot (external slots, then bridge
+  // slots) when a handshake has been waiting for its response for the programmed time.
+  localparam int unsigned DEVCH_TO_W = MAX_SLOT + MAX_BRIDGE;
+
+  // ----------------------------------------------------------------------------------------------
+  // PLL manager
+  // ----------------------------------------------------------------------------------------------
+  // State of one PLL, as reported in PLL_STATUS.
+  typedef enum logic [2:0] {
+    PLL_ST_OFF      = 3'd0,  // enable low, clocks of the PLL on the reference clock
+    PLL_ST_FB_ENTER = 3'd1,  // moving the PLL's clocks to the reference clock
+    PLL_ST_OFF_WAIT = 3'd2,  // enable low for the minimum off time (new setting driven)
+    PLL_ST_LOCKWAIT = 3'd3,  // enable high, waiting for lock (timeout, retries)
+    PLL_ST_FB_EXIT  = 3'd4,  // locked, moving the clocks back onto the PLL
+    PLL_ST_LOCKED   = 3'd5,  // locked and monitored for lock loss
+    PLL_ST_ERROR    = 3'd6   // lock never came after every retry: enable low, clocks on reference
+  } arp_pll_st_e;
+
+  // Shared PLL timing configuration (PLL_TIMING).
+  typedef struct packed {
+    logic [3:0]           loss_filter;   // consecutive cycles of lock low that make a loss (0 as 1)
+    logic [3:0]           retries;       // lock attempts after the first before ERROR
+    logic [7:0]           min_off;       // aon_clk cycles with enable low before a re-enable
+    logic [TIMEOUT_W-1:0] lock_timeout;  // aon_clk cycles of lock wait per attempt; 0: none
+  } arp_pll_timing_t;
+
+  // Software request of one PLL (PLL_CTRL; valid is a one-cycle pulse on each write).
+  typedef struct packed {
+    logic                 valid;
+    logic                 enable;
+    logic [PLL_CFG_W-1:0] cfg;
+  } arp_pll_sw_req_t;
+
+  // DVFS controller -> PLL manager: relock at a new setting (four-phase).
+  typedef struct packed {
+    logic                 req;
+    logic [PLL_CFG_W-1:0] cfg;
+  } arp_pll_cfg_req_t;
+
+  typedef struct packed {
+    logic ack;
+    logic ok;   // valid with ack: locked at the setting (or stored while the PLL is off)
+  } arp_pll_cfg_rsp_t;
+
+  // Status of one PLL (PLL_STATUS).
+  typedef struct packed {
+    logic [7:0]           loss_cnt;  // saturating lock-loss count
+    logic [PLL_CFG_W-1:0] cfg;       // setting in use (pll_cfg_o)
+    logic                 pending;   // a software or DVFS request waits
+    logic                 error;     // lock timeout after every retry
+    logic                 fallback;  // the PLL's clocks are held on the reference clock
+    logic                 locked;    // synchronized lock
+    arp_pll_st_e          state;
+  } arp_pll_sts_t;
+
+  // One-cycle events of one PLL.
+  typedef struct packed {
+    logic lock_err;  // entered ERROR
+    logic loss;      // lock loss detected
+    logic locked;    // reached LOCKED (clocks back on the PLL)
+  } arp_pll_evt_t;
+
+  // ----------------------------------------------------------------------------------------------
+  // DVFS controller
+  // ----------------------------------------------------------------------------------------------
+  // One operating point (OPP_i register).
+  typedef struct packed {
+    logic [DIV_W-1:0]     div_m1;   // divider ratio minus one of every clock of the domain
+    logic [PLL_CFG_W-1:0] pll_cfg;  // setting of the domain's PLL
+    logic [VCODE_W-1:0]   vcode;    // regulator voltage code
+  } arp_opp_t;
+
+  // Regulator timing of one DVFS domain (DVFS_TIMING).
+  typedef struct packed {
+    logic [15:0] timeout;  // aon_clk cycles from request to acknowledge (each phase); 0: none
+    logic [15:0] settle;   // aon_clk cycles after the acknowledge before the next step
+  } arp_dvfs_timing_t;
+
+  // Step in progress of a DVFS domain, as reported in DVFS_STATUS.
+  typedef enum logic [2:0] {
+    DVFS_ST_IDLE    = 3'd0,
+    DVFS_ST_VREG    = 3'd1,  // regulator handshake (request, acknowledge, release)
+    DVFS_ST_SETTLE  = 3'd2,  // settle time after the acknowledge
+    DVFS_ST_PLL     = 3'd3,  // PLL relock at a new setting through the PLL manager
+    DVFS_ST_DIV     = 3'd4,  // divider change through the clock controller
+    DVFS_ST_FAULT   = 3'd5,  // regulator timeout, waiting for software clear
+    DVFS_ST_RECOVER = 3'd6   // after a clear: release the regulator, re-apply the current point
+  } arp_dvfs_st_e;
+
+  typedef struct packed {
+    arp_dvfs_st_e     state;
+    logic             emergency;  // forced to the lowest point by the thermal manager
+    logic             capped;     // effective target below the requested index
+    logic             fault;
+    logic             busy;       // a step is in progress
+    logic [OPP_W-1:0] req_opp;    // last requested index
+    logic [OPP_W-1:0] tgt_opp;    // effective target: min(requested, cap), 0 in an emergency
+    logic [OPP_W-1:0] volt_opp;   // point whose voltage code was last acknowledged
+    logic [OPP_W-1:0] freq_opp;   // point whose PLL setting and ratio are in use
+  } arp_dvfs_sts_t;
+
+  typedef struct packed {
+    logic fault;  // regulator timeout
+    logic done;   // reached the effective target (voltage and frequency)
+  } arp_dvfs_evt_t;
+
+  // ----------------------------------------------------------------------------------------------
+  // Thermal manager
+  // ----------------------------------------------------------------------------------------------
+  // Temperature level of a sensor; the numeric order is the severity order.
+  typedef enum logic [1:0] {
+    TLVL_NORMAL = 2'd0,
+    TLVL_WARM   = 2'd1,
+    TLVL_HOT    = 2'd2,
+    TLVL_CRIT   = 2'd3
+  } arp_tlevel_e;
+
+  // Step of the emergency sequence.
+  typedef enum logic [1:0] {
+    EMG_IDLE    = 2'd0,
+    EMG_DVFS    = 2'd1,  // every DVFS domain to its lowest point
+    EMG_PD_OFF  = 2'd2,  // masked power domains OFF
+    EMG_TRIPPED = 2'd3   // thermtrip_o high until power-on reset
+  } arp_emg_step_e;
+
+  // ----------------------------------------------------------------------------------------------
+  // Unit register files behind the register block (PLL, DVFS and thermal ranges)
+  // ----------------------------------------------------------------------------------------------
+  // Access of one unit range, from the register block's execute stage: wr and rd are one-cycle
+  // strobes; addr is the byte offset inside the range. The access class was checked in apb_clk,
+  // so a unit register file sees only writes to its RW, W1C and CMD registers and reads of
+  // mapped addresses.
+  localparam int unsigned SUB_ADDR_W = 10;  // 1 KiB per unit range
+
+  typedef struct packed {
+    logic                  wr;
+    logic                  rd;
+    logic [SUB_ADDR_W-1:0] addr;
+    logic [3:0]            strb;
+    logic [DATA_W-1:0]     wdata;
+  } arp_sub_req_t;
+
+  // rdata: registered, valid in the cycle after rd and held until the next rd. evt: one-cycle
+  // pulses that set IRQ_RAW bits (meaning per range: the register section lists them).
+  localparam int unsigned SUB_EVT_W = 4;
+
+  typedef struct packed {
+    logic [DATA_W-1:0]    rdata;
+    logic [SUB_EVT_W-1:0] evt;
+  } arp_sub_rsp_t;
+
   // ----------------------------------------------------------------------------------------------
   // Constant tables
   // ----------------------------------------------------------------------------------------------

@@ -61,6 +61,8 @@ package arp_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RST_REASON = 16'h0058;  // RO, reset by power-on only
   localparam logic [APB_ADDR_W-1:0] REG_SYS_RST = 16'h005C;  // CMD, key SYS_RST_KEY
   localparam logic [APB_ADDR_W-1:0] REG_RST_STATUS = 16'h0060;  // RO, bit per reset domain
+  localparam logic [APB_ADDR_W-1:0] REG_DEVCH_TIMEOUT = 16'h0064;  // RW [15:0], 0 off
+  localparam logic [APB_ADDR_W-1:0] REG_PD_DEVCH_TO = 16'h0068;  // W1C, bit per domain
 
   localparam logic [31:0] SYS_RST_KEY = 32'h5AFE_0001;
 
@@ -71,12 +73,14 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_DEP_ERR = 3;  // a dependency write was refused
   localparam int unsigned IRQ_INRUSH_CFG = 4;  // a weight above the budget was granted alone
   localparam int unsigned IRQ_WAKE = 5;  // any PD_WAKE bit set
-  localparam int unsigned IRQ_PLL = 6;  // reserved for the PLL manager
-  localparam int unsigned IRQ_DVFS = 7;  // reserved for the DVFS controller
-  localparam int unsigned IRQ_THERM_WARN = 8;  // reserved for the thermal manager
-  localparam int unsigned IRQ_THERM_HOT = 9;  // reserved for the thermal manager
-  localparam int unsigned IRQ_THERM_CRIT = 10;  // reserved for the thermal manager
-  localparam int unsigned NUM_IRQ = 11;
+  localparam int unsigned IRQ_PLL = 6;  // any PLL_EVT bit set
+  localparam int unsigned IRQ_DVFS = 7;  // any DVFS_EVT bit set
+  localparam int unsigned IRQ_THERM_WARN = 8;  // a sensor entered or left warm
+  localparam int unsigned IRQ_THERM_HOT = 9;  // a sensor entered or left hot
+  localparam int unsigned IRQ_THERM_CRIT = 10;  // critical level, or an emergency step event
+  localparam int unsigned IRQ_SENSOR_FAIL = 11;  // a sensor sample timed out
+  localparam int unsigned IRQ_DEVCH_TO = 12;  // a device channel handshake passed its timeout
+  localparam int unsigned NUM_IRQ = 13;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -95,6 +99,7 @@ package arp_reg_pkg;
   localparam logic [5:0] PD_DLY1 = 6'h24;  // RW   steps 4..7
   localparam logic [5:0] PD_DLY2 = 6'h28;  // RW   steps 8..11
   localparam logic [5:0] PD_DLY3 = 6'h2C;  // RW   steps 12..15
+  localparam logic [5:0] PD_TO_SLOT = 6'h30;  // W1C  [3:0] slot, [15:8] bridge slot timed out
 
   // PD_CTRL fields
   localparam int unsigned PD_CTRL_DYN_EN = 0;
@@ -140,11 +145,106 @@ package arp_reg_pkg;
   localparam int unsigned RST_CFG_SW_ASSERT = 8;
   localparam int unsigned RST_CFG_RELEASED = 16;
 
-  // Ranges reserved for the PLL manager, DVFS controller and thermal manager. Unmapped (PSLVERR)
-  // until those units are built.
+  // ----------------------------------------------------------------------------------------------
+  // Unit ranges: PLL manager, DVFS controller, thermal manager (1 KiB each, SUB_ADDR_W offsets)
+  // ----------------------------------------------------------------------------------------------
   localparam logic [APB_ADDR_W-1:0] PLL_BASE = 16'h2000;
   localparam logic [APB_ADDR_W-1:0] DVFS_BASE = 16'h2400;
   localparam logic [APB_ADDR_W-1:0] THERMAL_BASE = 16'h2800;
+
+  // PLL range. Globals, then PLL p at PLL_P_BASE + p * PLL_P_STRIDE.
+  localparam logic [SUB_ADDR_W-1:0] PLL_TIMING = 10'h000;  // RW  arp_pll_timing_t
+  localparam logic [SUB_ADDR_W-1:0] PLL_EVT = 10'h004;  // W1C [7:0] locked [15:8] loss [23:16] err
+  localparam logic [SUB_ADDR_W-1:0] PLL_P_BASE = 10'h080;
+  localparam logic [SUB_ADDR_W-1:0] PLL_P_STRIDE = 10'h010;
+  localparam logic [3:0] PLL_CTRL = 4'h0;  // RW  [0] enable, [15:8] setting code
+  localparam logic [3:0] PLL_STATUS = 4'h4;  // RO  arp_pll_sts_t
+  localparam logic [3:0] PLL_CMD = 4'h8;  // CMD [0] 1: clear the lock-loss count
+  localparam logic [31:0] PLL_TIMING_RST = 32'h4210_0400;  // filter 4, 2 retries, off 16, 1024
+  localparam int unsigned PLL_EVT_LOCKED_LSB = 0;
+  localparam int unsigned PLL_EVT_LOSS_LSB = 8;
+  localparam int unsigned PLL_EVT_ERR_LSB = 16;
+
+  // DVFS range: DVFS domain k at DVFS_K_STRIDE * k.
+  localparam logic [SUB_ADDR_W-1:0] DVFS_K_STRIDE = 10'h100;
+  localparam logic [7:0] DVFS_REQ = 8'h00;  // CMD [3:0] requested OPP; >= NUM_OPP: PSLVERR
+  localparam logic [7:0] DVFS_TIMING = 8'h04;  // RW  arp_dvfs_timing_t
+  localparam logic [7:0] DVFS_STATUS = 8'h08;  // RO  arp_dvfs_sts_t
+  localparam logic [7:0] DVFS_EVT = 8'h0C;  // W1C [0] done, [1] fault
+  localparam logic [7:0] DVFS_CMD = 8'h10;  // CMD [0] 1: clear FAULT
+  localparam logic [7:0] DVFS_OPP0 = 8'h40;  // RW  OPP_i at 0x40 + 4 i (i < 16): arp_opp_t
+  localparam logic [31:0] DVFS_TIMING_RST = 32'h0100_0010;  // timeout 256, settle 16
+
+  // Thermal range. Globals, then sensor s at TS_S_BASE + s * TS_S_STRIDE.
+  localparam logic [SUB_ADDR_W-1:0] TH_CTRL = 10'h000;  // RW  [7:0] enable, [10:8] average k
+  localparam logic [SUB_ADDR_W-1:0] TH_PERIOD = 10'h004;  // RW  [15:0] period, [31:16] timeout
+  localparam logic [SUB_ADDR_W-1:0] TH_EMG_MASK = 10'h008;  // RW  bit per power domain
+  localparam logic [SUB_ADDR_W-1:0] TH_EMG_TIMING = 10'h00C;  // RW  [15:0] trip timeout x16,
+                                                              //     [31:16] deny retry interval
+  localparam logic [SUB_ADDR_W-1:0] TH_TRIG = 10'h010;  // CMD key TH_TRIG_KEY: start emergency
+  localparam logic [SUB_ADDR_W-1:0] TH_STATUS = 10'h014;  // RO
+  localparam logic [SUB_ADDR_W-1:0] TH_EVT0 = 10'h018;  // W1C warm/hot enter/leave per sensor
+  localparam logic [SUB_ADDR_W-1:0] TH_EVT1 = 10'h01C;  // W1C critical, failed, emergency steps
+  localparam logic [SUB_ADDR_W-1:0] TH_MAP = 10'h020;  // RW  [4s+k] sensor s caps DVFS domain k
+  localparam logic [SUB_ADDR_W-1:0] TH_CAP = 10'h024;  // RW  [8k+3:8k] warm cap, [8k+7:8k+4] hot
+  localparam logic [SUB_ADDR_W-1:0] TS_S_BASE = 10'h080;
+  localparam logic [SUB_ADDR_W-1:0] TS_S_STRIDE = 10'h010;
+  localparam logic [3:0] TS_THR = 4'h0;  // RW  [9:0] warm, [25:16] hot threshold
+  localparam logic [3:0] TS_CRIT = 4'h4;  // RW  [9:0] critical threshold
+  localparam logic [3:0] TS_HYST = 4'h8;  // RW  [7:0] warm, [15:8] hot, [23:16] critical band
+  localparam logic [3:0] TS_STATUS = 4'hC;  // RO  [9:0] average, [13:12] level, [14] failed,
+                                            //     [15] an average completed since enable
+  localparam logic [31:0] TH_TRIG_KEY = 32'h5AFE_0002;
+  localparam logic [31:0] TH_PERIOD_RST = 32'h0100_0040;  // timeout 256, period 64
+  localparam logic [31:0] TH_EMG_TIMING_RST = 32'h0040_0400;  // retry 64, trip timeout 16384
+  localparam logic [31:0] TS_THR_RST = 32'h0320_02BC;  // hot 800, warm 700
+  localparam logic [31:0] TS_CRIT_RST = 32'h0000_0384;  // critical 900
+  localparam logic [31:0] TS_HYST_RST = 32'h0010_1010;  // 16 each
+
+  // Access class inside a unit range (offset a of the range, bits [1:0] zero).
+  function automatic arp_reg_class_e arp_pll_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_pll);
+    if (a == PLL_TIMING) return RC_RW;
+    if (a == PLL_EVT) return RC_W1C;
+    if (a[9:7] == PLL_P_BASE[9:7] && 32'(a[6:4]) < num_pll) begin
+      unique case (a[3:0])
+        PLL_CTRL:   return RC_RW;
+        PLL_STATUS: return RC_RO;
+        PLL_CMD:    return RC_CMD;
+        default:    return RC_UNMAPPED;
+      endcase
+    end
+    return RC_UNMAPPED;
+  endfunction
+
+  function automatic arp_reg_class_e arp_dvfs_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_dvfs,
+                                                    int unsigned num_opp);
+    logic [7:0] off;
+    off = a[7:0];
+    if (32'(a[9:8]) >= num_dvfs) return RC_UNMAPPED;
+    if (off[7:6] == DVFS_OPP0[7:6]) return (32'(off[5:2]) < num_opp) ? RC_RW : RC_UNMAPPED;
+    unique case (off)
+      DVFS_REQ, DVFS_CMD: return RC_CMD;
+      DVFS_TIMING:        return RC_RW;
+      DVFS_STATUS:        return RC_RO;
+      DVFS_EVT:           return RC_W1C;
+      default:            return RC_UNMAPPED;
+    endcase
+  endfunction
+
+  function automatic arp_reg_class_e arp_therm_class(logic [SUB_ADDR_W-1:0] a,
+                                                     int unsigned num_sensor);
+    if (a[9:7] == TS_S_BASE[9:7]) begin
+      if (32'(a[6:4]) >= num_sensor) return RC_UNMAPPED;
+      return (a[3:0] == TS_STATUS) ? RC_RO : RC_RW;
+    end
+    unique case (a)
+      TH_CTRL, TH_PERIOD, TH_EMG_MASK, TH_EMG_TIMING, TH_MAP, TH_CAP: return RC_RW;
+      TH_TRIG:                                                        return RC_CMD;
+      TH_STATUS:                                                      return RC_RO;
+      TH_EVT0, TH_EVT1:                                               return RC_W1C;
+      default:                                                        return RC_UNMAPPED;
+    endcase
+  endfunction
 
   // Address of a per-domain register.
   function automatic logic [APB_ADDR_W-1:0] arp_pd_addr(int unsigned d, logic [5:0] off);
