@@ -14,6 +14,7 @@ port.
    sequences
    units_power
    units_clock_reset
+   units_pll_dvfs_thermal
    common
    registers
    integration

@@ -413,6 +413,35 @@ package arp_pkg;
     TLVL_CRIT   = 2'd3
   } arp_tlevel_e;
 
+  // Thresholds of one sensor (TS_THR, TS_CRIT, TS_HYST). A level is entered when the average
+  // reaches its threshold and left when the average falls below threshold minus band.
+  typedef struct packed {
+    logic [7:0]        crit_band;
+    logic [7:0]        hot_band;
+    logic [7:0]        warm_band;
+    logic [TEMP_W-1:0] crit;
+    logic [TEMP_W-1:0] hot;
+    logic [TEMP_W-1:0] warm;
+  } arp_ts_thr_t;
+
+  // Status of one sensor (TS_STATUS).
+  typedef struct packed {
+    logic              valid;   // an average completed since the sensor was enabled
+    logic              failed;  // a sample timed out (treated as hot) until the sensor is disabled
+    arp_tlevel_e       level;   // level of the last average
+    logic [TEMP_W-1:0] avg;     // last average
+  } arp_ts_sts_t;
+
+  // One-cycle events of one sensor.
+  typedef struct packed {
+    logic failed;
+    logic crit;
+    logic hot_leave;
+    logic hot_enter;
+    logic warm_leave;
+    logic warm_enter;
+  } arp_ts_evt_t;
+
   // Step of the emergency sequence.
   typedef enum logic [1:0] {
     EMG_IDLE    = 2'd0,

@@ -192,8 +192,8 @@ package arp_reg_pkg;
   localparam logic [3:0] TS_THR = 4'h0;  // RW  [9:0] warm, [25:16] hot threshold
   localparam logic [3:0] TS_CRIT = 4'h4;  // RW  [9:0] critical threshold
   localparam logic [3:0] TS_HYST = 4'h8;  // RW  [7:0] warm, [15:8] hot, [23:16] critical band
-  localparam logic [3:0] TS_STATUS = 4'hC;  // RO  [9:0] average, [13:12] level, [14] failed,
-                                            //     [15] an average completed since enable
+  localparam logic [3:0] TS_STATUS = 4'hC;  // RO  arp_ts_sts_t: [9:0] average, [11:10] level,
+                                            //     [12] failed, [13] valid
   localparam logic [31:0] TH_TRIG_KEY = 32'h5AFE_0002;
   localparam logic [31:0] TH_PERIOD_RST = 32'h0100_0040;  // timeout 256, period 64
   localparam logic [31:0] TH_EMG_TIMING_RST = 32'h0040_0400;  // retry 64, trip timeout 16384
