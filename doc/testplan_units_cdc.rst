@@ -122,8 +122,16 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
   new setting ("no output pulse ... shorter than the shorter phase of the old and the new
   setting"); for a ratio change on the same source every high phase is an old or a new high
   phase and every low phase an old or a new low phase ("a new ratio takes effect at an output
-  period boundary"). Before the first change (setting after reset not given by this section)
-  every phase is at least the shortest source phase.
+  period boundary"). Before the first change every phase is at least the shortest source phase.
+  The first change is checked from the setting after power-on reset, source 0 at ratio 1 (the
+  divider section: "after power-on the divider is in bypass (ratio 1, the ratio the aon side and
+  the controller assume)"; the register section gives ``CLK_CFG`` reset value source 0, ratio 1).
+- Power-on corner (``+por_stop``, tests ``clk_gen_*_porstop_*``): source 0 is held (high or low)
+  from before power-on reset until the first change has completed, so it has not run since reset;
+  the first change switches to PLL 1 at a ratio of 2 to 16 (forced release allowed). Every phase
+  must be at least the shorter phase of source 0 at ratio 1 and of the new setting; the ratio-1
+  phases of PLL 1 are shorter than both, so a divider left in bypass on the new source until the
+  re-sent ratio applies fails the test. Then the random operations follow as for ``+mix``.
 - Completion: ``cfg_ready`` low at the aon edge after the acceptance and back within 4,000
   aon_clk cycles (watchdog); the steady-state check applies from the first ``clk_free_o`` rising
   edge after ``cfg_ready`` is seen high (the period in flight may be the old one: "cfg_ready
@@ -154,5 +162,5 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
   gate_arm AND synchronized QACCEPTn low)").
 
 Not covered: ``dft_test_en_i`` is held low (the clock generator section gives no behaviour for
-it); the setting after reset is not checked against a value (the section gives none); the
-source periods stay fixed within a test.
+it); the phases before the first change are not checked against the reset setting (only
+against the shortest source phase); the source periods stay fixed within a test.

@@ -7,6 +7,9 @@
 //   boundary). A change becomes STEADY at the first rising edge after the test saw cfg_ready
 //   return (the period in flight then may still be the old one).
 // - UNKNOWN (after reset, before the first change): every phase >= the shortest source phase.
+//   The setting after power-on reset is the reset value (source 0 at ratio 1, the setting the aon
+//   side and the clock controller assume), so the first change is checked from that setting,
+//   also when source 0 has not run since reset.
 // clk_o: every high phase of clk_o is a whole high phase of clk_free_o (the gate cuts no pulse).
 // Gate: with the close condition (gate_arm high and QACCEPTn low, both driven by the test) held,
 // no rising edge of clk_o later than close_bound after the condition began; with the open
@@ -75,7 +78,8 @@ class tb_cg_mon;
 
   // A change was accepted at the aon side.
   function void begin_change(int s, int unsigned ratio);
-    old_known      = (state == STEADY);
+    // From reset the old setting is the reset value (src_old and ratio_old hold it)
+    old_known      = (state == STEADY) || (state == UNKNOWN);
     src_old        = src_new;
     ratio_old      = ratio_new;
     src_new        = s;

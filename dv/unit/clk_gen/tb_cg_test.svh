@@ -11,7 +11,11 @@
 //   high: the clock never stops); QACCEPTn low with gate_arm low (the gate stays open).
 // Some gate closes run at a setting at or above aon_clk, where the bound is the specification's
 // 4 aon_clk cycles; the largest latency seen is reported. Plusarg +mix=all (default), run (no
-// stopped source) or stop (every other operation stops the old source).
+// stopped source) or stop (every other operation stops the old source). Plusarg +por_stop: the
+// power-on corner: source 0 (the reset selection) is held from before power-on reset until the
+// first change, a switch to PLL 1 at a ratio of 2 to 16, has completed (forced release allowed),
+// so the switch leaves a source that has not run since power-on reset; every phase of it must
+// still be at least the shorter phase of the reset setting and the new one.
 class tb_cg_test;
   string           name;
   virtual tb_cg_if vif;
@@ -232,13 +236,42 @@ class tb_cg_test;
     gate_cycle();
   endtask
 
+  // First change of the power-on corner (+por_stop): source 0 has been stopped since before
+  // power-on reset; switch to PLL 1 at a ratio above 1, so that the ratio-1 phases of PLL 1 are
+  // shorter than both the reset setting's phases and the new setting's.
+  task por_stop_change();
+    int unsigned div_m1 = urand_range(1, 15);
+    $display("%s: [%0d ps] switch from source 0 (stopped %s since before power-on reset) to %s",
+             name, now_ps(), src[0].stop_level ? "high" : "low", setting_str_ratio(1, div_m1 + 1));
+    drv.force_allowed = 1'b1;
+    drv.configure(1, div_m1);
+    cur_src           = 1;
+    cur_div_m1        = div_m1;
+    drv.force_allowed = 1'b0;
+    src[0].stop_req   = 1'b0;
+    n_stopped++;
+    n_changes++;
+    check_running("after a switch from a source stopped since power-on reset");
+  endtask
+
+  function string setting_str_ratio(int s, int unsigned ratio);
+    return mon.setting_str(s, ratio);
+  endfunction
+
   task run();
     string mix;
+    bit    por_stop;
     delay_ps(1000);  // reset was high since time 0: this assertion is an edge
     vif.aon_rst_n   = 1'b0;
     vif.dft_test_en = 1'b0;
     vif.ctl         = '0;
     vif.qacceptn    = 1'b1;
+    por_stop        = $test$plusargs("por_stop");
+    if (por_stop) begin
+      // Held before it starts: at most its first edge comes, before reset is released
+      src[0].stop_level = $urandom % 2;
+      src[0].stop_req   = 1'b1;
+    end
     for (int s = 0; s < num_src; s++) src[s].start();
     aon.start();
     mon.start();
@@ -252,7 +285,8 @@ class tb_cg_test;
     set_gate_bounds();
     mon.open_bound = 100 * aon_per;
     aon_cycles(50);
-    change(urand_range(0, num_src - 1), $urandom % 16, "first change");
+    if (por_stop) por_stop_change();
+    else change(urand_range(0, num_src - 1), $urandom % 16, "first change");
     if (!$value$plusargs("mix=%s", mix)) mix = "all";
     if (mix != "all" && mix != "run" && mix != "stop") $fatal(1, "%s: unknown +mix=%s", name, mix);
     for (int i = 0; i < n_ops; i++) begin
