@@ -450,6 +450,44 @@ package arp_pkg;
     EMG_TRIPPED = 2'd3   // thermtrip_o high until power-on reset
   } arp_emg_step_e;
 
+  // Thermal manager <-> its register file (fields in the register layout, low bits first).
+  localparam int unsigned AVG_K_W = 3;  // averaging exponent: 2^k samples, k 0 to 7
+  localparam int unsigned TS_PERIOD_W = 16;  // sample period, aon_clk cycles
+  localparam int unsigned TRIP_TO_W = 16;  // trip timeout, units of 16 aon_clk cycles
+
+  // Sampling timing shared by every sensor (TH_PERIOD).
+  typedef struct packed {
+    logic [TIMEOUT_W-1:0]   timeout;  // cycles a request waits for its acknowledge; 0: none
+    logic [TS_PERIOD_W-1:0] period;   // cycles between request starts; 0: back to back
+  } arp_ts_timing_t;
+
+  // Emergency timing (TH_EMG_TIMING).
+  typedef struct packed {
+    logic [TIMEOUT_W-1:0] retry_ival;    // cycles between a deny and the next OFF attempt
+    logic [TRIP_TO_W-1:0] trip_timeout;  // 16-cycle units from the start to the trip; 0: none
+  } arp_emg_timing_t;
+
+  // Caps of one DVFS domain (one byte of TH_CAP).
+  typedef struct packed {
+    logic [OPP_W-1:0] hot;   // highest OPP while a mapped sensor is hot, critical or failed
+    logic [OPP_W-1:0] warm;  // highest OPP while the worst mapped sensor is warm
+  } arp_th_cap_t;
+
+  // Emergency status (TH_STATUS [11:8]).
+  typedef struct packed {
+    logic          by_trig;     // started by a TH_TRIG write
+    logic          by_timeout;  // step 3 entered by the trip timeout
+    arp_emg_step_e step;
+  } arp_emg_sts_t;
+
+  // Emergency one-cycle events (TH_EVT1 [19:16]).
+  typedef struct packed {
+    logic trip;      // step 3 entered: thermtrip_o high
+    logic pd_off;    // every masked domain settled OFF
+    logic dvfs_low;  // every DVFS domain at its lowest point (or in FAULT)
+    logic started;   // sequence started: emerg high
+  } arp_emg_evt_t;
+
   // ----------------------------------------------------------------------------------------------
   // Unit register files behind the register block (PLL, DVFS and thermal ranges)
   // ----------------------------------------------------------------------------------------------
