@@ -191,16 +191,16 @@ module arp_pll_regs
   // ----------------------------------------------------------------------------------------------
   // Assertions
   // ----------------------------------------------------------------------------------------------
+  logic wr_mapped;  // a writable register of this range
+  logic rd_mapped;  // a readable register of this range
+
+  assign wr_mapped = sel_timing || sel_evt || (sel_pll && (preg == PLL_CTRL || preg == PLL_CMD));
+  assign rd_mapped = wr_mapped || (sel_pll && (preg == PLL_STATUS));
+
   `ARP_ASSERT_EXPR(a_no_wr_rd, !(sub_req_i.wr && sub_req_i.rd), aon_clk_i, aon_rst_ni)
   // Only RW, W1C and CMD registers are written (the class is checked in apb_clk).
-  `ARP_ASSERT_EXPR(
-      a_wr_class,
-      !sub_req_i.wr || sel_timing || sel_evt || (sel_pll && (preg == PLL_CTRL || preg == PLL_CMD)),
-      aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_EXPR(
-      a_rd_mapped,
-      !sub_req_i.rd || sel_timing || sel_evt || (sel_pll && (preg == PLL_CTRL || preg == PLL_STATUS || preg == PLL_CMD)),
-      aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_wr_class, !sub_req_i.wr || wr_mapped, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_rd_mapped, !sub_req_i.rd || rd_mapped, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_out, {sub_rsp_o, sw_req_o, loss_clr_o, timing_o}, aon_clk_i, aon_rst_ni)
 
 endmodule
