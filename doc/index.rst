@@ -15,6 +15,7 @@ port.
    units_power
    units_clock_reset
    units_pll_dvfs_thermal
+   uarch_thermal
    common
    registers
    integration
