@@ -196,6 +196,10 @@ module arp_emg_seq
   // ----------------------------------------------------------------------------------------------
   // The step never goes back.
   `ARP_ASSERT(a_step_monotonic, step_q >= $past(step_q), aon_clk_i, aon_rst_ni)
+  // Steps are taken in order; only the trip (timeout) skips step 2.
+  `ARP_ASSERT(a_step_order, step_q == $past(step_q)
+              || step_q == EMG_TRIPPED || 2'(step_q) == 2'($past(step_q)) + 2'd1, aon_clk_i,
+              aon_rst_ni)
   // Once high, the trip, the emergency and each OFF request stay high.
   `ARP_ASSERT(a_trip_stays, $past(trip_q) |-> trip_q, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_emerg_stays, $past(emerg_q) |-> emerg_q, aon_clk_i, aon_rst_ni)
