@@ -1,0 +1,247 @@
+// DVFS range register file: per DVFS domain DVFS_REQ, DVFS_TIMING, DVFS_STATUS, DVFS_EVT,
+// DVFS_CMD and the operating-point table OPP_0 .. OPP_{NUM_OPP-1}.
+// Function : holds the timing and the table of each domain (OPP_i reset: voltage code 0x40 + 8 i,
+//            PLL setting 0, ratio minus one NUM_OPP - 1 - i), turns DVFS_REQ writes into index
+//            requests and DVFS_CMD bit 0 into fault clears, collects the controllers' events in
+//            DVFS_EVT (write one to clear, a bit set by hardware in the cycle of a clear stays
+//            set), and serves reads.
+// Latency  : req_valid_o and fault_clr_o pulse in the cycle after the write strobe; a table or
+//            timing write is seen by the controller in the cycle after it; read data is
+//            registered, valid in the cycle after rd and held until the next rd;
+//            sub_rsp_o.evt[0] pulses in the cycle after any event pulse of a controller.
+// Handshake: sub_req_i.wr and sub_req_i.rd are one-cycle strobes; the access class and the
+//            DVFS_REQ index were checked in apb_clk.
+module arp_dvfs_regs
+  import arp_pkg::*;
+  import arp_reg_pkg::*;
+#(
+    parameter int unsigned NUM_DVFS = 1,
+    parameter int unsigned NUM_OPP  = 4
+) (
+    // Always-on clock and reset
+    input  logic                                         aon_clk_i,
+    input  logic                                         aon_rst_ni,   // also for assertions
+    // Register block: accesses of the DVFS range, read data and interrupt events
+    input  arp_sub_req_t                                 sub_req_i,
+    output arp_sub_rsp_t                                 sub_rsp_o,
+    // DVFS controllers, one per domain
+    output arp_opp_t         [NUM_DVFS-1:0][NUM_OPP-1:0] opp_o,
+    output arp_dvfs_timing_t [NUM_DVFS-1:0]              timing_o,
+    output logic             [NUM_DVFS-1:0]              req_valid_o,
+    output logic             [NUM_DVFS-1:0][  OPP_W-1:0] req_opp_o,
+    output logic             [NUM_DVFS-1:0]              fault_clr_o,
+    input  arp_dvfs_sts_t    [NUM_DVFS-1:0]              sts_i,
+    input  arp_dvfs_evt_t    [NUM_DVFS-1:0]              evt_i
+);
+
+  `include "arp_assert.svh"
+
+  if (NUM_DVFS < 1 || NUM_DVFS > MAX_DVFS) begin : g_chk_num_dvfs
+    $error("arp_dvfs_regs: NUM_DVFS out of range");
+  end
+  if (NUM_OPP < 2 || NUM_OPP > MAX_OPP) begin : g_chk_num_opp
+    $error("arp_dvfs_regs: NUM_OPP out of range");
+  end
+
+  localparam int unsigned DOM_W = 2;  // domain index field of an offset
+  localparam int unsigned OPP_BITS = $bits(arp_opp_t);  // implemented bits of OPP_i
+  localparam int unsigned EVT_DONE = 0;  // DVFS_EVT bits
+  localparam int unsigned EVT_FAULT = 1;
+  localparam logic [VCODE_W-1:0] VCODE_RST_BASE = 8'h40;  // OPP_i reset voltage code base
+  localparam int unsigned VCODE_RST_STEP = 8;  // ... and step per point
+
+  // Reset value of OPP_i.
+  function automatic arp_opp_t f_opp_rst(int unsigned i);
+    arp_opp_t e;
+    e.vcode   = VCODE_RST_BASE + VCODE_W'(VCODE_RST_STEP * i);
+    e.pll_cfg = '0;
+    e.div_m1  = DIV_W'(NUM_OPP - 1 - i);
+    return e;
+  endfunction
+
+  // ----------------------------------------------------------------------------------------------
+  // Address decode
+  // ----------------------------------------------------------------------------------------------
+  logic [SUB_ADDR_W-1:0] addr;
+  logic [     DOM_W-1:0] didx;  // domain
+  logic [           7:0] off;  // offset inside the domain block
+  logic                  sel_dom;  // an implemented domain
+  logic                  sel_opp;  // an implemented OPP_i
+  logic [     OPP_W-1:0] oidx;  // i of OPP_i
+
+  assign addr    = {sub_req_i.addr[SUB_ADDR_W-1:2], 2'b00};
+  assign didx    = addr[9:8];
+  assign off     = addr[7:0];
+  assign oidx    = off[5:2];
+  assign sel_dom = (32'(didx) < NUM_DVFS);
+  assign sel_opp = sel_dom && (off[7:6] == DVFS_OPP0[7:6]) && (32'(oidx) < NUM_OPP);
+
+  logic [DATA_W-1:0] wmask;  // byte-lane write mask
+  always_comb begin
+    for (int unsigned b = 0; b < 4; b++) wmask[8*b+:8] = {8{sub_req_i.strb[b]}};
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Per-domain registers
+  // ----------------------------------------------------------------------------------------------
+  logic     [NUM_DVFS-1:0][ DATA_W-1:0] timing_q;
+  logic     [NUM_DVFS-1:0][ DATA_W-1:0] evt_q;
+  logic     [NUM_DVFS-1:0]              req_v_q;
+  logic     [NUM_DVFS-1:0][  OPP_W-1:0] req_opp_q;
+  logic     [NUM_DVFS-1:0]              clr_q;
+  arp_opp_t [NUM_DVFS-1:0][NUM_OPP-1:0] opp_q;
+
+  for (genvar k = 0; k < NUM_DVFS; k++) begin : g_dom
+    logic              wr_dom;
+    logic [DATA_W-1:0] evt_set;
+    logic [DATA_W-1:0] evt_clr;
+
+    assign wr_dom = sub_req_i.wr && (32'(didx) == k);
+
+    always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+      if (!aon_rst_ni) begin
+        timing_q[k] <= DVFS_TIMING_RST;
+      end else if (wr_dom && (off == DVFS_TIMING)) begin
+        timing_q[k] <= (timing_q[k] & ~wmask) | (sub_req_i.wdata & wmask);
+      end
+    end
+
+    always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+      if (!aon_rst_ni) begin
+        req_v_q[k] <= 1'b0;
+        clr_q[k]   <= 1'b0;
+      end else begin
+        req_v_q[k] <= wr_dom && (off == DVFS_REQ);
+        clr_q[k]   <= wr_dom && (off == DVFS_CMD) && sub_req_i.wdata[0];
+      end
+    end
+
+    always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+      if (!aon_rst_ni) begin
+        req_opp_q[k] <= '0;
+      end else if (wr_dom && (off == DVFS_REQ)) begin
+        req_opp_q[k] <= sub_req_i.wdata[OPP_W-1:0];
+      end
+    end
+
+    always_comb begin
+      evt_set            = '0;
+      evt_set[EVT_DONE]  = evt_i[k].done;
+      evt_set[EVT_FAULT] = evt_i[k].fault;
+    end
+    assign evt_clr = (wr_dom && (off == DVFS_EVT)) ? (sub_req_i.wdata & wmask) : '0;
+
+    always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+      if (!aon_rst_ni) begin
+        evt_q[k] <= '0;
+      end else begin
+        evt_q[k] <= (evt_q[k] & ~evt_clr) | evt_set;
+      end
+    end
+
+    for (genvar i = 0; i < NUM_OPP; i++) begin : g_opp
+      logic [OPP_BITS-1:0] cur;
+      logic [OPP_BITS-1:0] msk;
+
+      assign cur = OPP_BITS'(opp_q[k][i]);
+      assign msk = wmask[OPP_BITS-1:0];
+
+      always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+        if (!aon_rst_ni) begin
+          opp_q[k][i] <= f_opp_rst(i);
+        end else if (wr_dom && sel_opp && (32'(oidx) == i)) begin
+          opp_q[k][i] <= arp_opp_t'((cur & ~msk) | (sub_req_i.wdata[OPP_BITS-1:0] & msk));
+        end
+      end
+    end
+
+    assign timing_o[k]    = arp_dvfs_timing_t'(timing_q[k]);
+    assign req_valid_o[k] = req_v_q[k];
+    assign req_opp_o[k]   = req_opp_q[k];
+    assign fault_clr_o[k] = clr_q[k];
+  end
+
+  assign opp_o = opp_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Interrupt event: any controller event
+  // ----------------------------------------------------------------------------------------------
+  logic irq_q;
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |evt_i;
+    end
+  end
+
+  assign sub_rsp_o.evt = {{(SUB_EVT_W - 1) {1'b0}}, irq_q};
+
+  // ----------------------------------------------------------------------------------------------
+  // Read data: per-domain select, then the domain, into one register (CMD registers read zero)
+  // ----------------------------------------------------------------------------------------------
+  logic [NUM_DVFS-1:0][DATA_W-1:0] dom_rd;
+  logic [  DATA_W-1:0]             rdata_d;
+  logic [  DATA_W-1:0]             rdata_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_DVFS; k++) begin
+      dom_rd[k] = '0;
+      if (off[7:6] == DVFS_OPP0[7:6]) begin
+        for (int unsigned i = 0; i < NUM_OPP; i++) begin
+          if (32'(oidx) == i) dom_rd[k] = DATA_W'(opp_q[k][i]);
+        end
+      end else begin
+        unique case (off)
+          DVFS_TIMING: dom_rd[k] = timing_q[k];
+          DVFS_STATUS: dom_rd[k] = DATA_W'(sts_i[k]);
+          DVFS_EVT:    dom_rd[k] = evt_q[k];
+          default:     dom_rd[k] = '0;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    rdata_d = '0;
+    for (int unsigned k = 0; k < NUM_DVFS; k++) begin
+      if (32'(didx) == k) rdata_d = dom_rd[k];
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      rdata_q <= '0;
+    end else if (sub_req_i.rd) begin
+      rdata_q <= rdata_d;
+    end
+  end
+
+  assign sub_rsp_o.rdata = rdata_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------------------------
+  logic wr_mapped;  // a writable register of this range
+  logic rd_mapped;  // a readable register of this range
+
+  assign wr_mapped = sel_dom && (sel_opp || (off == DVFS_REQ) || (off == DVFS_TIMING) ||
+                                 (off == DVFS_EVT) || (off == DVFS_CMD));
+  assign rd_mapped = wr_mapped || (sel_dom && (off == DVFS_STATUS));
+
+  `ARP_ASSERT_EXPR(a_no_wr_rd, !(sub_req_i.wr && sub_req_i.rd), aon_clk_i, aon_rst_ni)
+  // Only RW, W1C and CMD registers are written (the class is checked in apb_clk).
+  `ARP_ASSERT_EXPR(a_wr_class, !sub_req_i.wr || wr_mapped, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_rd_mapped, !sub_req_i.rd || rd_mapped, aon_clk_i, aon_rst_ni)
+  // DVFS_REQ index below NUM_OPP (PSLVERR in apb_clk otherwise).
+  logic wr_req;  // a DVFS_REQ write
+
+  assign wr_req = sub_req_i.wr && sel_dom && (off == DVFS_REQ);
+
+  `ARP_ASSERT_EXPR(a_req_range, !wr_req || (32'(sub_req_i.wdata[OPP_W-1:0]) < NUM_OPP), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_out, {sub_rsp_o, req_valid_o, req_opp_o, fault_clr_o}, aon_clk_i,
+                    aon_rst_ni)
+
+endmodule
