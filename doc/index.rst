@@ -16,6 +16,8 @@ port.
    units_clock_reset
    units_pll_dvfs_thermal
    uarch_thermal
+   uarch_pll
+   uarch_dvfs
    common
    registers
    integration
