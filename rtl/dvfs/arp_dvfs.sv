@@ -126,11 +126,8 @@ module arp_dvfs
   logic         [    OPP_W-1:0] freq_q;  // freq_opp
   logic         [    OPP_W-1:0] freq_d;
   logic         [    OPP_W-1:0] step_q;  // target point of the step in flight
-  logic         [    OPP_W-1:0] step_d;
   logic                         relock_q;  // frequency step: the PLL relocks
-  logic                         relock_d;
   logic                         div_first_q;  // frequency step: divider before the relock
-  logic                         div_first_d;
   logic                         div_done_q;  // frequency step: divider part done
   logic                         div_done_d;
   logic                         rec_q;  // re-applying the frequency point after a fault clear
@@ -138,17 +135,14 @@ module arp_dvfs
   logic                         vreq_q;  // vreg_req_o
   logic                         vreq_d;
   logic         [  VCODE_W-1:0] code_q;  // vreg_code_o
-  logic         [  VCODE_W-1:0] code_d;
   logic                         code_ok_q;  // a code has been acknowledged since reset
   logic                         code_ok_d;
   logic                         dreq_q;  // div_req_o
   logic                         dreq_d;
   logic         [    DIV_W-1:0] div_q;  // div_m1_o
-  logic         [    DIV_W-1:0] div_d;
   logic                         preq_q;  // pll_req_o.req
   logic                         preq_d;
   logic         [PLL_CFG_W-1:0] pcfg_q;  // pll_req_o.cfg
-  logic         [PLL_CFG_W-1:0] pcfg_d;
   logic         [    CNT_W-1:0] cnt_q;  // cycles in the current phase, from 1
   logic                         cnt_rst;  // restart the count at 1
 
@@ -340,69 +334,60 @@ module arp_dvfs
     end
   end
 
-  // Step data: loaded when a step starts, while every request of the domain is low.
-  always_comb begin : p_step_data
-    step_d      = step_q;
-    code_d      = code_q;
-    div_d       = div_q;
-    pcfg_d      = pcfg_q;
-    relock_d    = relock_q;
-    div_first_d = div_first_q;
-    if (go_volt) begin
-      step_d = go_pt;
-      code_d = e_go.vcode;
-    end
-    if (go_freq) begin
-      step_d      = go_pt;
-      div_d       = e_go.div_m1;
-      pcfg_d      = e_go.pll_cfg;
-      relock_d    = relock_go;
-      div_first_d = div_first_go;
-    end
-  end
-
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      st_q      <= DVFS_ST_IDLE;
-      vph_q     <= VPH_SET;
-      volt_q    <= '0;
-      freq_q    <= '0;
-      rec_q     <= 1'b0;
-      vreq_q    <= 1'b0;
-      code_ok_q <= 1'b0;
-      dreq_q    <= 1'b0;
-      preq_q    <= 1'b0;
+      st_q       <= DVFS_ST_IDLE;
+      vph_q      <= VPH_SET;
+      volt_q     <= '0;
+      freq_q     <= '0;
+      rec_q      <= 1'b0;
+      div_done_q <= 1'b0;
+      vreq_q     <= 1'b0;
+      code_ok_q  <= 1'b0;
+      dreq_q     <= 1'b0;
+      preq_q     <= 1'b0;
     end else begin
-      st_q      <= st_d;
-      vph_q     <= vph_d;
-      volt_q    <= volt_d;
-      freq_q    <= freq_d;
-      rec_q     <= rec_d;
-      vreq_q    <= vreq_d;
-      code_ok_q <= code_ok_d;
-      dreq_q    <= dreq_d;
-      preq_q    <= preq_d;
+      st_q       <= st_d;
+      vph_q      <= vph_d;
+      volt_q     <= volt_d;
+      freq_q     <= freq_d;
+      rec_q      <= rec_d;
+      div_done_q <= div_done_d;
+      vreq_q     <= vreq_d;
+      code_ok_q  <= code_ok_d;
+      dreq_q     <= dreq_d;
+      preq_q     <= preq_d;
     end
   end
 
-  // Step data: loaded when a step starts, while every request is low.
+  // Step data: loaded when a step starts, while every request of the domain is low.
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      step_q      <= '0;
-      relock_q    <= 1'b0;
-      div_first_q <= 1'b0;
-      div_done_q  <= 1'b0;
-      code_q      <= '0;
+      step_q <= '0;
+    end else if (go_volt || go_freq) begin
+      step_q <= go_pt;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      code_q <= '0;
+    end else if (go_volt) begin
+      code_q <= e_go.vcode;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
       div_q       <= '0;
       pcfg_q      <= '0;
-    end else begin
-      step_q      <= step_d;
-      relock_q    <= relock_d;
-      div_first_q <= div_first_d;
-      div_done_q  <= div_done_d;
-      code_q      <= code_d;
-      div_q       <= div_d;
-      pcfg_q      <= pcfg_d;
+      relock_q    <= 1'b0;
+      div_first_q <= 1'b0;
+    end else if (go_freq) begin
+      div_q       <= e_go.div_m1;
+      pcfg_q      <= e_go.pll_cfg;
+      relock_q    <= relock_go;
+      div_first_q <= div_first_go;
     end
   end
 
