@@ -122,9 +122,11 @@ each output clock          up to 625     source mux output, divider, gate, the r
 =========================  ============  ==================================================
 
 ``por_ni`` resets the whole block through ``arp_rst_sync`` (asynchronous assertion, release
-synchronized to aon_clk). ``presetn_i`` (with ``por_ni``) resets the APB side and both ends of the
-two register FIFOs, each end through its own reset synchronizer, so that an APB reset alone leaves
-the FIFOs consistent and empty; it does not reset any aon register. Every control output is driven
+synchronized to aon_clk) and, through a second ``arp_rst_sync``, the APB side in apb_clk.
+``presetn_i`` resets only the APB side: it is synchronized into apb_clk and flushes the APB
+slave's transfer state (a response owed to an abandoned transfer is dropped by its epoch); it is
+the reset of no flop, and it does not touch the register FIFOs or any aon register (see
+:doc:`uarch_regs`, "Resets"). Every control output is driven
 from a flop; no input pin reaches an output pin through logic alone.
 
 Crossings
@@ -137,7 +139,8 @@ Signal                                 From -> to          Cell
 =====================================  ==================  ==================================
 APB commands                           apb -> aon          arp_async_fifo
 register responses                     aon -> apb          arp_async_fifo
-por_ni, presetn_i                      pin -> aon, apb     arp_rst_sync
+por_ni                                 pin -> aon, apb     arp_rst_sync
+presetn_i                              pin -> apb          arp_sync2 (in arp_apb_if)
 wake_i                                 pin -> aon          arp_sync2
 device PACCEPT, PDENY, PACTIVE,        pin -> aon          arp_sync2 (in arp_devch)
 QACCEPTn, QDENY, QACTIVE

@@ -18,7 +18,9 @@ pll_clk_i              in   NUM_PLL                  -             -       PLL o
 dft_test_en_i          in   1                        static        -       clock gates transparent, reset
                                                                            synchronizers bypassed
 apb_clk_i              in   1                        -             -       APB clock, 400 MHz
-presetn_i              in   1                        async         -       APB reset, active low
+presetn_i              in   1                        async         -       APB reset, active low;
+                                                                           hold low for 3 apb_clk
+                                                                           rising edges
 psel_i .. pprot_i      in   APB4                     apb_clk       -       APB4 requester signals
 pready_o               out  1                        apb_clk       0       APB4 ready (flop)
 prdata_o               out  32                       apb_clk       0       APB4 read data (flop)

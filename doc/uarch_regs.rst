@@ -60,10 +60,9 @@ The slave has four states: IDLE, WAIT_ROOM, PUSH and RSP.
   write) and PSLVERR, and sets PREADY for one cycle.
 - PREADY, PRDATA and PSLVERR are flops; PSLVERR is high only with PREADY. PPROT is not used.
 
-The response FIFO is always read (``rready`` high). In RSP its head is the response of the
-command in progress, because at most one command with a response is outstanding. Outside RSP a
-response can only be left over from a command issued before an APB-side reset (``presetn_i``
-resets the APB side and both FIFO ends but no aon register); it is discarded.
+The response FIFO is always read (``rready`` high). A response is taken as the transfer's own
+only in RSP and only when it carries the slave's current epoch (next section); any other
+response belongs to a command abandoned by an APB reset and is discarded.
 
 Command FIFO depth: 16
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -217,14 +216,61 @@ Other functions
 Resets
 ------
 
-``arp_regs`` is reset by the aon_clk reset (power-on). ``arp_apb_if``'s APB side is reset by the
-APB reset and its FIFO ends in aon_clk by the FIFO-end reset of the top level (``presetn_i`` and
-``por_ni``, synchronized to aon_clk), so an APB reset alone empties both FIFOs and leaves every
-register as it was. A command that the dispatcher had already popped still completes in aon_clk;
-its response, if any, is either dropped by the response FIFO while that FIFO's write end is in
-reset or discarded by the APB side, which takes no response outside RSP. If software issues a new
-read within a few cycles of an APB-only reset that interrupted a read, the late response of the
-interrupted read could be taken as the new one; this case is not covered by a test.
+Every flop of the block, in both clocks, is reset by the power-on reset only: ``arp_regs``,
+the dispatcher and the FIFOs' aon ends by the aon_clk reset, the APB slave and the FIFOs' apb
+ends by ``por_ni`` through its own reset synchronizer in apb_clk. The APB reset ``presetn_i`` is
+not the reset of any flop.
+
+Why presetn_i is not a flop reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reset asserts asynchronously. Applied to the apb ends of the two FIFOs only, it would put the
+write and read pointers of each FIFO out of step with the other end. Applied to both ends (an
+earlier version did so, through a second synchronizer in aon_clk), its assertion changes the aon
+ends' outputs (command valid, command word, response ready) at an arbitrary point of an aon_clk
+cycle, while the dispatcher that samples them is not in that reset: a command popped at that
+instant could be captured half old, half zero and executed as a write to an arbitrary register.
+And a command already popped before the reset still answers after the release, when its late
+response could be taken by the next read.
+
+APB reset as a flush, and the epoch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``presetn_i`` enters ``arp_apb_if`` through an ``arp_sync2`` (reset value low, so the flush is
+active during power-on reset) and acts, while the synchronized value is low, as a synchronous
+flush of the transfer state:
+
+- The slave goes to IDLE and completes nothing (PREADY, PSLVERR and PRDATA low). A command being
+  pushed in the flush's first cycle still enters the FIFO (a posted write in PUSH has already had
+  its PREADY); a posted write waiting for room and a read or checked write, pushed or not, are
+  abandoned.
+- The FIFOs keep their contents. Commands pushed before the flush execute in aon_clk in order,
+  including an abandoned read or checked write: its effect (for PD_DEP) takes place and its
+  response returns.
+- The slave keeps an epoch (5 bits, reset by power-on only) and a flag "a response is owed" (set
+  when a read or checked write enters the FIFO, cleared when its response is taken). A flush that
+  finds the flag set, or pushes such a command in its first cycle, advances the epoch once and
+  clears the flag. Every command carries the epoch of its transfer; the dispatcher keeps the epoch
+  of the command in flight (taken at its pop, because posted writes behind it may replace the
+  execute register before the response is loaded) and returns it in the response.
+- In RSP the slave takes the response at the FIFO head only if its epoch equals the current one;
+  any other response is popped and dropped. Outside RSP every response is dropped.
+
+Why the epoch never matches a stale response: one command with a response is owed per epoch, and
+the epoch advances only when such a command is abandoned, so each advance since a stale command
+was pushed belongs to a distinct command pushed at or after it; all of these are still owed their
+responses while the stale one is (responses return in command order). Owed commands sit in the
+command FIFO (16), the execute register (1), the response register (1) or the response FIFO (2):
+at most 20 at once, plus the current transfer's, fewer than the 32 epoch values. So the epoch
+cannot wrap onto a stale response's epoch while that response is still on its way, and since
+every stale command was pushed before the current transfer's, its response arrives first and is
+dropped.
+
+Cost and requirement: presetn_i takes effect 2 to 3 apb_clk rising edges after it falls, and
+apb_clk must run while presetn_i is low for at least 3 rising edges (an APB reset held for less
+with the clock stopped is not seen). The first transfer after the reset may wait behind the
+commands still draining, like any transfer. The APB protocol assertions of the slave are off from
+the fall of ``presetn_i`` until the cycle after the flush ends, when the requester is in reset.
 
 Assertions
 ----------
@@ -232,7 +278,8 @@ Assertions
 - APB side: a posted write's push is taken (FIFO push only with room); only decoded, mapped
   commands are pushed; PREADY only in an access phase and PSLVERR only with PREADY; the
   requester's setup is followed by an access phase and holds its signals while PREADY is low; no
-  setup phase while a transfer is in progress; PREADY, PSLVERR and the push known.
+  setup phase while a transfer is in progress; at most one command with a response owed per
+  epoch; no completion in the cycle after a flush; PREADY, PSLVERR and the push known.
 - Dispatcher: one-hot decode (at most one block, at most one index per block, exactly one domain
   for PD_REQ and PD_DEP); commands arrive with a writable class and need_rsp exactly for reads
   and checked writes; ``pol_push_o[d]``, ``dep_wr_o`` and the response held stable while not

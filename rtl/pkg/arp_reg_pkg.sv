@@ -20,20 +20,30 @@ package arp_reg_pkg;
     RC_CHECKED  = 3'd5   // checked write: waits for the aon response, which carries PSLVERR
   } arp_reg_class_e;
 
+  // Epoch of the APB slave: advanced by an APB reset (presetn_i) that leaves a read or checked
+  // write without its response. Commands carry it and responses return it, so that the slave
+  // drops a response of an older epoch. Width: the commands that can be owed a response at once
+  // (command FIFO, execute register, response register and response FIFO) are fewer than 2^5,
+  // and the epoch advances at most once per such command, so it never wraps onto a live one
+  // (the register block's microarchitecture gives the argument).
+  localparam int unsigned REG_EPOCH_W = 5;
+
   // Command from the APB4 slave to the aon register block, through the asynchronous FIFO.
   typedef struct packed {
-    logic                  write;
-    logic                  need_rsp;  // reads and checked writes wait for a response
-    arp_reg_class_e        rclass;
-    logic [APB_ADDR_W-1:0] addr;
-    logic [3:0]            strb;
-    logic [DATA_W-1:0]     wdata;
+    logic [REG_EPOCH_W-1:0] epoch;
+    logic                   write;
+    logic                   need_rsp;  // reads and checked writes wait for a response
+    arp_reg_class_e         rclass;
+    logic [APB_ADDR_W-1:0]  addr;
+    logic [3:0]             strb;
+    logic [DATA_W-1:0]      wdata;
   } arp_reg_cmd_t;
 
   // Response of a read or checked write, through the response FIFO.
   typedef struct packed {
-    logic              err;    // PSLVERR
-    logic [DATA_W-1:0] rdata;
+    logic [REG_EPOCH_W-1:0] epoch;  // epoch of the command answered
+    logic                   err;    // PSLVERR
+    logic [DATA_W-1:0]      rdata;
   } arp_reg_rsp_t;
 
   localparam logic [31:0] ARP_ID_VALUE = 32'h4152_0100;  // identification, version 1.0

@@ -11,8 +11,10 @@
 // Handshake: APB4 (one transfer at a time). Command FIFO read side (aon): cmd_valid_o /
 //            cmd_ready_i / cmd_o, first-word fall-through. Response FIFO write side (aon):
 //            rsp_valid_i / rsp_ready_o / rsp_i.
-// Timing   : apb_clk carries decode, flops and the FIFO ends only; PREADY, PRDATA and PSLVERR
-//            are flops.
+// Reset    : power-on only (apb_rst_ni, aon_rst_ni). presetn_i is synchronized into apb_clk and
+//            acts as a synchronous flush of the transfer state, 2 to 3 apb_clk edges after it
+//            falls; the FIFOs keep their contents, and a response owed at the flush is dropped
+//            by its epoch. PREADY, PRDATA and PSLVERR are flops.
 module arp_apb_if
   import arp_pkg::*;
   import arp_reg_pkg::*;
@@ -25,7 +27,8 @@ module arp_apb_if
 ) (
     // APB4 requester side (apb_clk_i)
     input  logic                          apb_clk_i,
-    input  logic                          apb_rst_ni,
+    input  logic                          apb_rst_ni,   // power-on reset, apb_clk release
+    input  logic                          presetn_i,    // APB reset (asynchronous, synchronized)
     input  logic                          psel_i,
     input  logic                          penable_i,
     input  logic                          pwrite_i,
@@ -36,7 +39,7 @@ module arp_apb_if
     output logic                          pready_o,
     output logic         [    DATA_W-1:0] prdata_o,
     output logic                          pslverr_o,
-    // FIFO ends in the always-on clock (aon_clk_i; aon_rst_ni is the FIFO-end reset)
+    // FIFO ends in the always-on clock (aon_clk_i; aon_rst_ni: power-on reset)
     input  logic                          aon_clk_i,
     input  logic                          aon_rst_ni,
     // Command FIFO, read side (aon_clk_i)
@@ -83,37 +86,50 @@ module arp_apb_if
     ST_RSP       = 2'd3
   } apb_state_e;
 
-  apb_state_e                  state_q;
-  apb_state_e                  state_d;
-  arp_reg_cmd_t                cmd_q;  // command of the transfer in progress
-  arp_reg_cmd_t                cmd_d;
-  logic                        cmd_en;
-  logic                        pready_q;
-  logic                        pready_d;
-  logic                        pslverr_q;
-  logic                        pslverr_d;
-  logic           [DATA_W-1:0] prdata_q;
-  logic           [DATA_W-1:0] prdata_d;
+  apb_state_e state_q;
+  apb_state_e state_d;
+
+  // APB reset (presetn_i) as a synchronous flush, and the epoch it advances
+  logic presetn_sync;
+  logic flush;
+  logic flush_q;  // flush in the previous cycle (assertions)
+  logic [REG_EPOCH_W-1:0] epoch_q;
+  logic [REG_EPOCH_W-1:0] epoch_d;
+  logic owe_q;  // a command with a response was pushed, not yet answered
+  logic owe_d;
+  logic push_rsp;  // a command with a response enters the FIFO now
+  logic rsp_take;  // the response of the transfer in progress is taken
+  logic bus_live;  // APB protocol checks enabled (assertions)
+
+  arp_reg_cmd_t cmd_q;  // command of the transfer in progress
+  arp_reg_cmd_t cmd_d;
+  logic cmd_en;
+  logic pready_q;
+  logic pready_d;
+  logic pslverr_q;
+  logic pslverr_d;
+  logic [DATA_W-1:0] prdata_q;
+  logic [DATA_W-1:0] prdata_d;
 
   // APB-side FIFO ends
-  logic                        cmd_wvalid;
-  logic                        cmd_wready;
-  logic                        rsp_rvalid;
-  logic                        rsp_rready;
-  arp_reg_rsp_t                rsp_head;
+  logic cmd_wvalid;
+  logic cmd_wready;
+  logic rsp_rvalid;
+  logic rsp_rready;
+  arp_reg_rsp_t rsp_head;
 
   // ----------------------------------------------------------------------------------------------
   // Setup-phase decode (address, direction, strobes and data are stable from the setup phase)
   // ----------------------------------------------------------------------------------------------
-  logic                        setup;
-  arp_reg_class_e              acc_class;
-  logic                        strb_full;
-  logic                        is_pd_req;
-  logic                        is_sys_rst;
-  logic                        bad_value;
-  logic                        dec_err;
-  logic                        dec_posted;
-  logic                        dec_need_rsp;
+  logic setup;
+  arp_reg_class_e acc_class;
+  logic strb_full;
+  logic is_pd_req;
+  logic is_sys_rst;
+  logic bad_value;
+  logic dec_err;
+  logic dec_posted;
+  logic dec_need_rsp;
 
   assign setup = (state_q == ST_IDLE) && psel_i && !penable_i;
 
@@ -138,13 +154,14 @@ module arp_apb_if
   end
 
   always_comb begin : p_cmd_next
+    cmd_d.epoch    = epoch_q;
     cmd_d.write    = pwrite_i;
     cmd_d.need_rsp = dec_need_rsp;
     cmd_d.rclass   = acc_class;
     cmd_d.addr     = {paddr_i[APB_ADDR_W-1:2], 2'b00};
     cmd_d.strb     = pwrite_i ? pstrb_i : 4'h0;
     cmd_d.wdata    = pwrite_i ? pwdata_i : '0;
-    cmd_en         = setup && !dec_err;
+    cmd_en         = setup && !dec_err && !flush;
   end
 
   // ----------------------------------------------------------------------------------------------
@@ -185,7 +202,7 @@ module arp_apb_if
         if (cmd_wready) state_d = cmd_q.need_rsp ? ST_RSP : ST_IDLE;
       end
       ST_RSP: begin
-        if (rsp_rvalid) begin
+        if (rsp_take) begin
           pready_d  = 1'b1;
           pslverr_d = rsp_head.err;
           prdata_d  = cmd_q.write ? '0 : rsp_head.rdata;
@@ -194,14 +211,67 @@ module arp_apb_if
       end
       default: state_d = ST_IDLE;
     endcase
+    // APB reset: back to IDLE with no completion. A command being pushed in this cycle still
+    // enters the FIFO (a posted write's PREADY is already given); a transfer waiting for room
+    // or for its response is abandoned, and its response, if any, is dropped by its epoch.
+    if (flush) begin
+      state_d   = ST_IDLE;
+      pready_d  = 1'b0;
+      pslverr_d = 1'b0;
+      prdata_d  = '0;
+    end
   end
 
   assign cmd_wvalid = (state_q == ST_PUSH);
 
-  // Any response at the FIFO head outside ST_RSP belongs to a command issued before an APB-side
-  // reset (the aon side is not reset by presetn_i) and is discarded; in ST_RSP the head is the
-  // response of the command in progress, because one command with need_rsp is outstanding.
+  // The response FIFO is always read. A response is the transfer's own only in ST_RSP and with
+  // the current epoch: one command with a response is outstanding per epoch, and every command
+  // of an older epoch was pushed before the current transfer's, so its response comes first and
+  // is dropped here.
   assign rsp_rready = 1'b1;
+  assign rsp_take   = (state_q == ST_RSP) && rsp_rvalid && (rsp_head.epoch == epoch_q) && !flush;
+  assign push_rsp   = cmd_wvalid && cmd_wready && cmd_q.need_rsp;
+
+  // Epoch: advanced once by a flush that finds a response owed (pushed, or pushed in this cycle,
+  // and not taken), so that response can never match a later transfer.
+  always_comb begin : p_epoch_next
+    owe_d   = owe_q;
+    epoch_d = epoch_q;
+    if (push_rsp) begin
+      owe_d = 1'b1;
+    end else if (rsp_take) begin
+      owe_d = 1'b0;
+    end
+    if (flush && (owe_q || push_rsp)) begin
+      owe_d   = 1'b0;
+      epoch_d = epoch_q + REG_EPOCH_W'(1);
+    end
+  end
+
+  // presetn_i through the two-flop synchronizer; low (flush) while the power-on reset is active
+  arp_sync2 #(
+      .WIDTH    (1),
+      .RESET_VAL(1'b0)
+  ) u_presetn_sync (
+      .clk_i (apb_clk_i),
+      .rst_ni(apb_rst_ni),
+      .d_i   (presetn_i),
+      .q_o   (presetn_sync)
+  );
+
+  assign flush = !presetn_sync;
+
+  always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
+    if (!apb_rst_ni) begin
+      epoch_q <= '0;
+      owe_q   <= 1'b0;
+      flush_q <= 1'b1;
+    end else begin
+      epoch_q <= epoch_d;
+      owe_q   <= owe_d;
+      flush_q <= flush;
+    end
+  end
 
   always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
     if (!apb_rst_ni) begin
@@ -285,6 +355,10 @@ module arp_apb_if
   // ----------------------------------------------------------------------------------------------
   // Assertions
   // ----------------------------------------------------------------------------------------------
+  // Bus checks are off from the fall of presetn_i (the requester is in reset and may drop a
+  // transfer) until the cycle after the flush ends; the slave's own rules hold throughout.
+  assign bus_live = apb_rst_ni && presetn_i && !flush && !flush_q;
+
   // A posted write commits PREADY before it pushes: the FIFO must take it in that cycle
   `ARP_ASSERT_EXPR(a_posted_push_has_room, !(cmd_wvalid && !cmd_q.need_rsp) || cmd_wready,
                    apb_clk_i, apb_rst_ni)
@@ -292,18 +366,22 @@ module arp_apb_if
   `ARP_ASSERT_EXPR(a_push_mapped, !cmd_wvalid || (cmd_q.rclass != RC_UNMAPPED), apb_clk_i,
                    apb_rst_ni)
   // Completion only in an access phase, and PSLVERR only with PREADY
-  `ARP_ASSERT_EXPR(a_pready_in_access, !pready_q || (psel_i && penable_i), apb_clk_i, apb_rst_ni)
+  `ARP_ASSERT_EXPR(a_pready_in_access, !pready_q || (psel_i && penable_i), apb_clk_i, bus_live)
   `ARP_ASSERT_EXPR(a_pslverr_with_pready, !pslverr_q || pready_q, apb_clk_i, apb_rst_ni)
   // APB4 requester rules checked at this port: an access phase follows its setup phase, and the
   // transfer's signals hold while PREADY is low
   `ARP_ASSERT(a_apb_access_follows_setup, (psel_i && !penable_i) |=> (psel_i && penable_i),
-              apb_clk_i, apb_rst_ni)
+              apb_clk_i, bus_live)
   `ARP_ASSERT(a_apb_stable_in_wait,
               (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable(paddr_i)
-              && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i)), apb_clk_i, apb_rst_ni)
+              && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i)), apb_clk_i, bus_live)
   // One transfer at a time: no setup phase is seen while a transfer is in progress
   `ARP_ASSERT_EXPR(a_one_transfer, !(psel_i && !penable_i) || (state_q == ST_IDLE), apb_clk_i,
-                   apb_rst_ni)
+                   bus_live)
+  // At most one command with a response is owed per epoch: none is pushed while one is owed
+  `ARP_ASSERT_EXPR(a_one_owed, !(push_rsp && owe_q), apb_clk_i, apb_rst_ni)
+  // A flush never completes a transfer
+  `ARP_ASSERT_EXPR(a_flush_no_ready, !(flush_q && pready_q), apb_clk_i, apb_rst_ni)
   `ARP_ASSERT_KNOWN(a_pready_known, pready_o, apb_clk_i, apb_rst_ni)
   `ARP_ASSERT_KNOWN(a_pslverr_known, pslverr_o, apb_clk_i, apb_rst_ni)
   `ARP_ASSERT_KNOWN(a_cmd_push_known, cmd_wvalid, apb_clk_i, apb_rst_ni)

@@ -13,7 +13,7 @@
 //            dep_wr_o valid/ready, held stable until taken; dep_rsp_i.done a one-cycle pulse.
 //            At most one command with a response is in flight: a read or checked write is popped
 //            only when no response is pending and the response FIFO has room, so a response never
-//            waits inside the read pipeline.
+//            waits inside the read pipeline. A response carries the epoch of its command.
 module arp_reg_dispatch
   import arp_pkg::*;
   import arp_reg_pkg::*;
@@ -76,36 +76,38 @@ module arp_reg_dispatch
   } ex_kind_e;
 
   // Execute stage
-  logic                        ex_valid_q;
-  logic                        ex_valid_d;
-  arp_reg_cmd_t                ex_cmd_q;
-  ex_kind_e                    ex_kind;
-  logic                        ex_fire;  // the execute stage completes this cycle
-  logic                        pop;
-  logic                        push_ready_sel;
+  logic                           ex_valid_q;
+  logic                           ex_valid_d;
+  arp_reg_cmd_t                   ex_cmd_q;
+  ex_kind_e                       ex_kind;
+  logic                           ex_fire;  // the execute stage completes this cycle
+  logic                           pop;
+  logic                           push_ready_sel;
   // Dependency write progress
-  logic                        dep_issued_q;  // row write taken by the matrix, waiting for done
-  logic                        dep_issued_d;
-  logic                        dep_hs;
-  logic                        dep_done;
+  logic                           dep_issued_q;  // row write taken by the matrix, waiting for done
+  logic                           dep_issued_d;
+  logic                           dep_hs;
+  logic                           dep_done;
   // Response path
-  logic                        rsp_busy_q;  // a popped command's response is not yet pushed
-  logic                        rsp_busy_d;
-  logic                        rsp_valid_q;
-  logic                        rsp_valid_d;
-  arp_reg_rsp_t                rsp_q;
-  arp_reg_rsp_t                rsp_d;
-  logic                        rsp_load;
-  logic                        rsp_push;
+  logic                           rsp_busy_q;  // a popped command's response is not yet pushed
+  logic                           rsp_busy_d;
+  logic                           rsp_valid_q;
+  logic                           rsp_valid_d;
+  arp_reg_rsp_t                   rsp_q;
+  arp_reg_rsp_t                   rsp_d;
+  logic         [REG_EPOCH_W-1:0] rsp_epoch_q;  // epoch of the command in flight
+  logic                           rsp_epoch_en;
+  logic                           rsp_load;
+  logic                           rsp_push;
 
   // ----------------------------------------------------------------------------------------------
   // Decode of the execute register (address ranges as arp_reg_class)
   // ----------------------------------------------------------------------------------------------
-  logic                        glb_blk;
-  logic                        pd_blk;
-  logic                        clk_blk;
-  logic                        rst_blk;
-  logic         [PD_IDX_W-1:0] pd_idx;
+  logic                           glb_blk;
+  logic                           pd_blk;
+  logic                           clk_blk;
+  logic                           rst_blk;
+  logic         [   PD_IDX_W-1:0] pd_idx;
 
   always_comb begin : p_block_decode
     glb_blk = (ex_cmd_q.addr[APB_ADDR_W-1:7] == '0);
@@ -200,6 +202,7 @@ module arp_reg_dispatch
   always_comb begin : p_rsp_next
     rsp_push    = rsp_valid_q && rsp_ready_i;
     rsp_load    = rd_valid_i || (ex_fire && (ex_kind == K_DEP));
+    rsp_d.epoch = rsp_epoch_q;
     rsp_d.err   = !rd_valid_i && dep_rsp_i.error;
     rsp_d.rdata = rd_valid_i ? rd_data_i : '0;
     rsp_valid_d = rsp_load || (rsp_valid_q && !rsp_push);
@@ -240,6 +243,18 @@ module arp_reg_dispatch
     end
   end
 
+  // Epoch of the command in flight (datapath): taken at its pop, because posted commands behind
+  // it may replace the execute register before its response is loaded
+  assign rsp_epoch_en = pop && cmd_i.need_rsp;
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      rsp_epoch_q <= '0;
+    end else if (rsp_epoch_en) begin
+      rsp_epoch_q <= cmd_i.epoch;
+    end
+  end
+
   // Response data register (datapath): loaded with a read result or a checked-write result
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
@@ -249,9 +264,9 @@ module arp_reg_dispatch
     end
   end
 
-  // need_rsp was used at the pop; the execute stage decodes from the class
-  logic unused_need_rsp;
-  assign unused_need_rsp = ex_cmd_q.need_rsp;
+  // need_rsp and the epoch were used at the pop; the execute stage decodes from the class
+  logic unused_ex_bits;
+  assign unused_ex_bits = ^{ex_cmd_q.need_rsp, ex_cmd_q.epoch};
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

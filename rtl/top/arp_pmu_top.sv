@@ -6,8 +6,9 @@
 //            set them. Every control output is driven from a flop.
 // Clocks   : apb_clk_i (APB side), aon_clk_i (everything else), and one output clock domain per
 //            gated clock (source mux, divider, gate, reset release synchronizers).
-// Resets   : por_ni resets the whole block; presetn_i resets the APB side and both ends of the
-//            register FIFOs only; warm, watchdog and software resets drive the reset outputs.
+// Resets   : por_ni resets the whole block; presetn_i flushes the APB slave's transfer state
+//            only (synchronized in it); warm, watchdog and software resets drive the reset
+//            outputs.
 // Handshake: see the specification's integration section for every port's protocol.
 module arp_pmu_top
   import arp_pkg::*;
@@ -204,16 +205,14 @@ module arp_pmu_top
   // ----------------------------------------------------------------------------------------------
   // Resets of the block itself
   // ----------------------------------------------------------------------------------------------
+  // presetn_i is not a reset of any flop: an asynchronous assertion at one end of the register
+  // FIFOs would reach logic of the other clock that it does not reset. The APB slave takes it
+  // through a synchronizer as a flush (see the register block's microarchitecture).
   logic aon_rst_n;  // por_ni, asynchronous assertion, release synchronized to aon_clk_i
-  logic apb_rst_n;  // presetn_i and por_ni, release synchronized to apb_clk_i
-  logic fifo_aon_rst_n;  // presetn_i and por_ni, release synchronized to aon_clk_i (FIFO ends)
-  logic apb_por_n;
+  logic apb_rst_n;  // por_ni, asynchronous assertion, release synchronized to apb_clk_i
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them
   logic aon_rst_rel;
   logic apb_rst_rel;
-  logic fifo_rst_rel;
-
-  assign apb_por_n = presetn_i & por_ni;
 
   arp_rst_sync u_aon_rst_sync (
       .clk_i     (aon_clk_i),
@@ -227,22 +226,12 @@ module arp_pmu_top
 
   arp_rst_sync u_apb_rst_sync (
       .clk_i     (apb_clk_i),
-      .arst_ni   (apb_por_n),
+      .arst_ni   (por_ni),
       .test_en_i (dft_test_en_i),
       .rst_no    (apb_rst_n),
       .ack_clk_i (apb_clk_i),
-      .ack_rst_ni(apb_por_n),
+      .ack_rst_ni(por_ni),
       .rel_ack_o (apb_rst_rel)
-  );
-
-  arp_rst_sync u_fifo_rst_sync (
-      .clk_i     (aon_clk_i),
-      .arst_ni   (apb_por_n),
-      .test_en_i (dft_test_en_i),
-      .rst_no    (fifo_aon_rst_n),
-      .ack_clk_i (aon_clk_i),
-      .ack_rst_ni(apb_por_n),
-      .rel_ack_o (fifo_rst_rel)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -346,6 +335,7 @@ module arp_pmu_top
   ) u_apb_if (
       .apb_clk_i  (apb_clk_i),
       .apb_rst_ni (apb_rst_n),
+      .presetn_i  (presetn_i),
       .psel_i     (psel_i),
       .penable_i  (penable_i),
       .pwrite_i   (pwrite_i),
@@ -357,7 +347,7 @@ module arp_pmu_top
       .prdata_o   (prdata_o),
       .pslverr_o  (pslverr_o),
       .aon_clk_i  (aon_clk_i),
-      .aon_rst_ni (fifo_aon_rst_n),
+      .aon_rst_ni (aon_rst_n),
       .cmd_valid_o(cmd_valid),
       .cmd_ready_i(cmd_ready),
       .cmd_o      (cmd),
@@ -709,6 +699,6 @@ module arp_pmu_top
   // Inputs of the units not yet built
   logic unused_pins;
   assign unused_pins = ^{pll_lock_i, vreg_ack_i, ts_ack_i, ts_data_i, dvfs_div_ack,
-                         pll_fallback_ack, aon_rst_rel, apb_rst_rel, fifo_rst_rel};
+                         pll_fallback_ack, aon_rst_rel, apb_rst_rel};
 
 endmodule
