@@ -112,7 +112,9 @@ Steps. Whenever no step is in progress and ``(volt_opp, freq_opp)`` differs from
 3. voltage down: else (``volt_opp != T``): regulator handshake to ``vcode[T]``, then
    ``volt_opp = T``.
 
-So voltage rises before frequency and frequency falls before voltage, and at every instant the
+A voltage step whose target code equals the code last acknowledged at the pins is taken at once,
+without a regulator handshake (the rail is already there). So voltage rises before frequency and
+frequency falls before voltage, and at every instant the
 frequency in use is allowed by the voltage at the pins. The effective target is evaluated again after
 every step, so a request arriving during a transition replaces the pending target (coalescing: one
 step in flight, the latest target pending, nothing reordered), a cap takes effect at the next step,
