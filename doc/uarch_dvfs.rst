@@ -187,5 +187,13 @@ between two points of the same code (done one cycle after the hook's acknowledge
 (relock, then divider) and down (divider, then relock), coalescing of three requests, a cap, a
 regulator timeout to FAULT and the clear with the re-apply, and an emergency to point 0 with
 ``emg_done_o``; and a register-file smoke run (reset values, byte enables, set over clear, read
-latency). It is not a test of the specification; the unit's tests are written separately from
-the specification.
+latency). A second designer's bench, also outside the repository, ran one domain of 16 points with
+the PLL manager and the clock controller with two clock generators of the repository: every ordered
+pair of ratios 1 to 16 at one voltage code and one PLL setting, at 11 phases of the 625 MHz PLL
+clock against aon_clk, from the divider request's rise to the status showing the target: 11 to
+16 cycles, worst 16 (ratio 16 to 8); the clock's first full period at the new ratio always ended
+earlier. The same bench with random requests, caps, lock losses (with and without the PLL clock
+stopping), regulator delays and missing acknowledges, fault clears and software PLL writes ran 24
+seeds of 400 actions with no assertion failure, ending idle at the requested point, with a check
+that no frequency point is taken above the code acknowledged at the pins. These are not tests of
+the specification; the unit's tests are written separately from the specification.

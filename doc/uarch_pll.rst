@@ -169,5 +169,8 @@ time or no lock, a fallback acknowledge four cycles after the request): enable a
 timeout with two retries to ERROR; DVFS relock to a new setting and to the setting in use; a lock
 low pulse shorter than the filter (no loss) and a longer one (loss, relock, count 1); disable
 from LOCKED; DVFS requests in OFF and ERROR; disable during LOCKWAIT; a DVFS and a software
-request pending together (DVFS first). It is not a test of the specification; the unit's tests
-are written separately from the specification.
+request pending together (DVFS first). A second bench with the DVFS controller and the clock
+controller and generators of the repository ran relocks up and down, lock losses with the PLL clock
+running and stopped, and 24 random seeds of mixed DVFS, lock-loss and software traffic (see the
+DVFS controller's section) with no assertion failure. These are not tests of the specification;
+the unit's tests are written separately from the specification.
