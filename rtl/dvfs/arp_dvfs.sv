@@ -173,13 +173,16 @@ module arp_dvfs
   logic                 go_volt;  // start a regulator handshake to the point go_pt
   logic                 go_freq;  // start a frequency step to the point go_pt
   logic                 go_fend;  // end the frequency step in flight
-  logic                 go_rec;  // the point is the frequency point in use (re-apply)
+  logic                 go_rec;  // a re-apply starts a step: its point is the frequency point
   logic     [OPP_W-1:0] go_pt;
   arp_opp_t             e_go;  // entry of go_pt, read when the step starts
   logic                 relock_go;  // a frequency step to go_pt relocks the PLL
   logic                 div_first_go;  // ... with the divider first (its ratio grows)
   logic                 fend_volt;  // the step's voltage code is already at the pins
 
+  // From flops only (not from the state machine's outputs), so the entry read has no loop
+  // through the next-state logic.
+  assign go_rec       = ((st_q == DVFS_ST_SETTLE) && rec_q) || (st_q == DVFS_ST_RECOVER);
   assign go_pt        = go_rec ? freq_q : tgt;
   assign e_go         = go_rec ? e_freq : e_tgt;
   assign relock_go    = (e_go.pll_cfg != pll_cfg_cur_i);
@@ -206,7 +209,6 @@ module arp_dvfs
     go_volt    = 1'b0;
     go_freq    = 1'b0;
     go_fend    = 1'b0;
-    go_rec     = 1'b0;
     unique case (st_q)
       // Step selection: voltage up, else frequency, else voltage down.
       DVFS_ST_IDLE: begin
@@ -260,7 +262,6 @@ module arp_dvfs
           code_ok_d = 1'b1;
           if (rec_q) begin
             go_freq = 1'b1;
-            go_rec  = 1'b1;
           end else begin
             st_d = DVFS_ST_IDLE;
           end
@@ -309,7 +310,6 @@ module arp_dvfs
         if (!ack_s && (cnt_q >= REL_MIN)) begin
           rec_d   = 1'b1;
           go_volt = 1'b1;
-          go_rec  = 1'b1;
         end else if (tmo) begin
           ev_fault = 1'b1;
           st_d     = DVFS_ST_FAULT;
