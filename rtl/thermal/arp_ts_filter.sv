@@ -131,12 +131,35 @@ module arp_ts_filter
   logic ev_en;  // events only from a compared average
   assign ev_en = en_i && last;
 
+  // Enables of the datapath registers: the accumulator on a sample, a restart or a disable; the
+  // average on a completed average or a disable.
+  logic acc_en;
+  logic avg_en;
+  assign acc_en = !en_i || restart || sample_vld_i;
+  assign avg_en = !en_i || last;
+
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      sum_q        <= '0;
-      cnt_q        <= '0;
+      sum_q <= '0;
+      cnt_q <= '0;
+    end else if (acc_en) begin
+      sum_q <= sum_d;
+      cnt_q <= cnt_d;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      avg_q <= '0;
+    end else if (avg_en) begin
+      avg_q <= avg_d;
+    end
+  end
+
+  // Control state: k in use, valid, level flags and events
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
       k_q          <= '0;
-      avg_q        <= '0;
       valid_q      <= 1'b0;
       warm_q       <= 1'b0;
       hot_q        <= 1'b0;
@@ -147,10 +170,7 @@ module arp_ts_filter
       hot_leave_o  <= 1'b0;
       crit_evt_o   <= 1'b0;
     end else begin
-      sum_q        <= sum_d;
-      cnt_q        <= cnt_d;
       k_q          <= avg_k_i;
-      avg_q        <= avg_d;
       valid_q      <= valid_d;
       warm_q       <= warm_d;
       hot_q        <= hot_d;
