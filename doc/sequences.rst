@@ -91,17 +91,47 @@ and bridge slot of the domain:
 Going up to ON (from OFF, MEM_RET or FULL_RET):
 
 1. The switch steps of the table, with their delays; reset stays asserted, isolation stays on.
-2. Clocks on: request ``CLKD_OPEN`` (gates open, each clock's QREQn still low), wait for it.
+   The first segment's inrush request is made in the cycle the sequencer sees the request.
+2. Clocks open: ``CLKD_OPEN`` (gates open, each clock's QREQn still low) is requested as soon as
+   every logic step of the leg has completed with its delay, which is when the first RAM step
+   starts: the clocks open while the RAM steps run, with reset asserted and isolation on.
 3. FULL_RET only: retention restore, ``ret_restore_o`` high for the ``STEP_RESTORE`` delay (at
-   least one cycle), before reset release.
-4. Reset release (``rst_req`` low): the reset controller releases the domain's reset domains in
-   release-stage order, each synchronized in its target clock and acknowledged back; wait for
-   ``rst_ack`` low.
-5. Clock Q-Channels exit (request ``CLKD_RUN``: QREQn high, wait for QACCEPTn high) and, in
-   parallel, the ``STEP_ISO`` delay followed by isolation off. The devices stay quiesced by their
-   own channels meanwhile.
-6. When both are done, acknowledge the policy unit, which then exits the devices (QREQn high,
-   P-Channel PSTATE ON).
+   least one cycle), once every step is done and the clocks are open, before reset release.
+4. Reset release (``rst_req`` low), once every step and delay is done and the clock controller
+   reports OPEN (and the restore is over): the reset controller releases the domain's reset
+   domains in release-stage order, each synchronized in its target clock and acknowledged back;
+   wait for ``rst_ack`` low.
+5. The ``STEP_ISO`` delay, counted from the cycle the reset acknowledge is seen low, then
+   isolation off; ``CLKD_RUN`` is requested in the cycle the reset acknowledge is seen low.
+6. In the cycle isolation goes off the sequencer acknowledges the policy unit (DONE, mode ON), and
+   the policy unit exits the devices (QREQn high, P-Channel PSTATE ON) while the clock
+   Q-Channels exit (QREQn high, wait for QACCEPTn high). The sequencer takes no further request
+   until every clock of the domain reports RUN; a timeout of that wait puts the domain in FAULT
+   after the request has completed.
+
+For a pair through ON the up leg ends only when the clocks report RUN and isolation is off; then
+the down leg starts (its devices are not exited in between).
+
+Ordering rules, and why the overlaps keep them:
+
+- Power before clocks open: the clocks of a domain open only once its logic is powered (every
+  logic segment acknowledged, the logic steps' delays done). They may open while the RAM segments
+  of the same domain are still turned on, because the RAMs' inputs, the clock among them, come
+  from the domain's logic, which is held in reset: no RAM access can start. Table 3 already powers
+  the logic before the RAM, so the RAM inputs are driven while the RAM is off in every up
+  sequence; the clock is one more such input.
+- Reset held until the clocks run: reset is released only after every switch step (logic and
+  RAM) with its delay is done and the clock controller reports OPEN. The reset synchronizers run
+  on the ungated clocks, so releasing earlier would take the logic out of reset without clock
+  edges; the release therefore waits for OPEN.
+- Ungate before exit: the gates are open (OPEN) before any device or clock Q-Channel exits.
+- Device exit after reset release: a Q-Channel device leaves reset with QACCEPTn low, so QREQn
+  must still be low when its reset is released (the interface leaves reset stopped); the device
+  exit therefore waits for the reset acknowledge, and for isolation off. The clock Q-Channels
+  and the device channels exit in parallel: neither waits for the other, and both find the gates
+  open and reset released.
+- Quiescence first on the way down: unchanged (devices, then clocks, then isolation, save, reset,
+  switches).
 
 Between the lower modes (MEM_RET -> OFF, FULL_RET -> MEM_RET, FULL_RET -> OFF) clocks stay stopped,
 isolation stays on and reset stays asserted: only the switch steps run.
@@ -141,7 +171,52 @@ Wake latency budget
 
 The wake target (Phone: from a wake pin's edge to QREQn high on every Q-Channel device of an OFF
 domain in dynamic mode, parents ON, no inrush contention, models answering at once, minus the
-programmed step delays: at most 40 aon_clk cycles) is met only if every stage is short: wake
-synchronizer and mask (3), policy decision and sequencer start (2), six segments of at most four
-cycles each (24), clocks open, reset release, clock Q-Channel exit in parallel with isolation off,
-and the device exit. Each unit's section gives its own cycle count.
+programmed step delays: at most 40 aon_clk cycles) sets the up path. A serial up path (each stage
+waiting for the previous one, four cycles per segment) adds up to about 50 cycles at Phone (four
+logic and two RAM segments), so the stages overlap where the ordering rules above allow it.
+
+Candidates considered:
+
+- Request the next segment's inrush grant while the current segment's acknowledge is in flight:
+  taken. A segment then costs its enable flop and the two acknowledge synchronizer flops (3
+  cycles, the first segment of a step 4). The arbiter holds two weights of the domain for those
+  cycles, which is conservative against the budget; a second request of a domain is granted only
+  when no other domain's first request waits, so it never delays another domain (the inrush bound
+  is unaffected) and the invariant ``in_use`` <= budget holds (both weights count).
+- Device channel exit in parallel with the clock Q-Channel exit, once the clocks are open and
+  reset is released: taken (step 6 above), saving the clock exit handshake (about 6 cycles).
+- Hand-off cycles between ordering stages: removed where the next stage's condition is known in
+  the same cycle. The first inrush request is made in the cycle the request is seen; the reset
+  release is requested in the cycle the last step ends if the clocks already report OPEN;
+  isolation off (zero ``STEP_ISO`` delay), ``CLKD_RUN`` and the acknowledge to the policy unit
+  are all decided in the cycle the reset acknowledge is seen low.
+- Clocks opening (reset still held) in parallel with the RAM switch steps: taken, after the logic
+  steps (see the ordering rules above). Opening them in parallel with the logic steps is not: the
+  domain's clock tree and flops are in the logic power region.
+- Releasing reset in parallel with the clocks opening: not taken; the reset synchronizers run on
+  the ungated clock, so the release could reach logic whose clock gate is still closed.
+
+Budget at Phone, immediate models, delays zero, cycle numbers counted from the wake pin's edge
+(the aon_clk edge at or after it is edge 1):
+
+==============================================================  =============================
+Stage                                                           Cycles (cumulative)
+==============================================================  =============================
+wake synchronizer (2 flops) and masked ``pd_wake`` register     3 (3)
+policy decision, ``seq_req`` flop                               1 (4)
+first logic segment: request, grant flop, enable flop, 2 sync   4 (8)
+logic segments 2 to 4, 3 cycles each                            9 (17)
+clocks open (requested at the first RAM step), in parallel       7 (24)
+with the two RAM segments (4 + 3 = 7, ending at 24)
+reset release requested, released in the target clock,          6 (30)
+acknowledged back
+isolation off, ``CLKD_RUN``, acknowledge to the policy unit     1 (31)
+policy ``devch_req`` flop, device QREQn flop                    2 (33)
+==============================================================  =============================
+
+About 33 cycles against 40. The clock controller's OPEN answer and the reset controller's release
+are theirs (:doc:`uarch_clk`, :doc:`uarch_rst`). A designer's scratch simulation of the Phone top
+level (not a test of the suite; wake pin raised half a cycle before an aon_clk edge, every model
+answering at once, delays zero) saw QREQn high on all four Q-Channel devices after the 34th edge,
+against 51 to 52 before the overlaps; the figure the README gives is the wake latency test's. Each
+unit's section gives its own cycle count.

@@ -10,28 +10,38 @@ Pipeline
 One decision per cycle, made in the cycle of the request; the grant pulse ``gnt_o`` is a flop, so
 the latency from a request (weight fitting, no competitor) to its grant pulse is one cycle, and a
 grant can be given in every cycle, including the cycle of a release. There is no other pipeline
-stage: the release of a segment and the request of the next are in the same cycle, and the next
-grant must follow in the next cycle for a segment to take four cycles.
+stage. A sequencer asks for the next segment's grant while the current segment's acknowledge is
+in flight (a second request), so with no contention that grant is already held when the
+acknowledge is seen and a segment takes three cycles.
 
 Decision path, in order:
 
-1. ``waiting[d]`` = ``req`` and (not holding, or releasing in this cycle). In the cycle of its grant
-   pulse a domain still requests but already holds: it is not waiting.
-2. Weight kept = sum over the domains that hold a grant and do not release it in this cycle of
-   their held weight. A balanced adder tree of ceil(log2(NUM_PD)) levels (5 at Phone); the adders
-   map to log-depth carry logic. No running in-use register exists, so the in-use sum cannot drift
-   from the grants held.
+1. Grants held after this cycle's release (``held_after``: none, one or two; a release frees the
+   older grant). ``waiting[d]`` = ``req``, not in the cycle of its own grant pulse (the request is
+   still high there but is the one just granted), and fewer than two held after the release. A
+   waiting request is a first request when nothing is held after the release, a second request
+   otherwise.
+2. Weight kept = sum over the domains of the weight they hold after this cycle's release: per
+   domain a two-way mux between the registered sum of its held weights and the registered weight
+   of its newer grant (which is what remains when the older one is released). A balanced adder
+   tree of ceil(log2(NUM_PD)) levels (5 at Phone) of 9-bit leaves; the adders map to log-depth
+   carry logic. No running in-use register exists, so the in-use sum cannot drift from the grants
+   held.
 3. Slack = ``budget_i`` - weight kept (signed), then one compare per domain: fit when its weight
    <= slack, or when the weight kept is zero (a weight above the budget is then granted alone).
-4. Candidates: the oldest aged requests if any request is aged, otherwise the waiting requests that
-   fit. Latency-critical candidates first; round robin within the chosen class (exclusive prefix
-   OR of the last winner, log depth). The pick is granted only if it fits.
+4. Candidates: the oldest aged requests if any first request is aged; otherwise the waiting first
+   requests that fit; if no first request waits at all, the second requests that fit. A second
+   request is never aged, so an early grant never takes budget or a grant cycle that another
+   domain's segment asks for. Latency-critical candidates first; round robin within the chosen
+   class (exclusive prefix OR of the last winner, log depth). The pick is granted only if it
+   fits.
 5. The grant vector and the granted weight (one-hot AND-OR mux) are registered.
 
 Estimate at the ASAP7 slow corner (not yet run through synthesis): tree about 1.5 ns, slack and
 compares about 0.6 ns, class and round-robin pick about 0.8 ns, weight mux about 0.3 ns; the
 sequencer's request and release bits add a gate or two after their flops. The 24 age counters,
-the age-order matrix and the over-budget compares are in parallel with the tree, not in series.
+the age-order matrix and the over-budget compares are in parallel with the tree, not in series;
+the first or second request choice adds a 24-input OR and a mux level to the candidate step.
 If synthesis shows the path too long, the first cut is to register the slack of the weights that
 are not released in the cycle; that would need the release to be announced one cycle earlier and
 is a change of the sequencer interface, so it is not done now.
@@ -42,9 +52,11 @@ State
 ==================  =========================  ================================================
 Register            Width                      Content
 ==================  =========================  ================================================
-``held_q``          NUM_PD                     domain holds a grant
-``held_w_q``        NUM_PD x 8                 weight sampled at the grant (data, loaded on the
-                                               grant)
+``held_q``          NUM_PD x 2                 grants held: none, one, two (``held_e``)
+``sum_w_q``         NUM_PD x 9                 sum of the weights held (data, loaded on a grant
+                                               or a release)
+``rem_w_q``         NUM_PD x 8                 weight of the newer grant when two are held, zero
+                                               otherwise (what remains after a release)
 ``gnt_q``           NUM_PD                     grant pulse
 ``age_cnt_q``       NUM_PD x 8                 cycles waited by the current request, saturating
 ``waiting_q``       NUM_PD                     waiting in the previous cycle (arrival detect)
@@ -63,8 +75,10 @@ Ageing and order
 ----------------
 
 ``age_cnt_q[d]`` counts the cycles the current request has waited before this one (zero in its
-first cycle) and restarts with every request: between two segments' requests a domain spends at
-least its grant-pulse cycle not waiting. A request is aged when the count is at least ``age_i``
+first cycle), as a second request too, and restarts with every request: between two segments'
+requests a domain spends at least its grant-pulse cycle not waiting. Only a first request is
+aged; a second request that becomes a first one (the older grant released) is aged at once if it
+has waited long enough. A request is aged when the count is at least ``age_i``
 (so aged in the cycle after it has waited ``age_i`` cycles; ``age_i`` = 0 ages every request at
 once, which makes the arbiter oldest-first).
 
@@ -98,8 +112,9 @@ Assertions
 Single expressions (``ARP_ASSERT_EXPR``, for the formal flow): in-use sum <= budget, except while a
 lone grant above the budget is held or after the budget was lowered below the weights held (both
 tracked by simulation and formal-only registers); at most one grant per cycle; a grant only to a
-requesting domain; no grant to a domain that holds one (unless it releases in the same cycle);
-release only of a held weight; in-use sum within its 10-bit field. Concurrent: a waiting request
+requesting domain; no grant to a domain that is not waiting (so never a third grant); a second
+request granted only when no first request waits; a domain holding two requests only in a cycle
+that releases one; release only of a held weight; in-use sum within its 10-bit field. Concurrent: a waiting request
 stays until granted, it falls in the cycle after the grant pulse, and its kind is stable until
 granted. Known values on every output.
 

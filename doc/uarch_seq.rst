@@ -44,6 +44,8 @@ State              Action (at entry, visible in its first cycle)        Leaves w
                                                                         ack DONE; down leg ->
                                                                         ``PH_CLK_STOP``; up or
                                                                         lower leg -> ``PH_STEP``
+                                                                        (first step started in
+                                                                        the request's cycle)
 ``PH_CLK_STOP``    ``clk_req_o`` = CLKD_STOP                            ``denied`` ->
                                                                         ``PH_CLK_BACK``; state
                                                                         STOP -> ``PH_ISO``
@@ -55,21 +57,36 @@ State              Action (at entry, visible in its first cycle)        Leaves w
 ``PH_SAVE``        ``ret_save_o`` high (leg to FULL_RET only)           max(1, SAVE delay) ticks
 ``PH_RST_ON``      ``rst_req_o`` high                                   ``rst_ack_i`` high ->
                                                                         ``PH_STEP``
-``PH_STEP``        step engine runs the leg's steps                     last step (and delay)
-                                                                        done: up leg ->
-                                                                        ``PH_CLK_OPEN``; else
-                                                                        ack DONE, mode = leg end
+``PH_STEP``        step engine runs the leg's steps; in an up leg       last step (and delay)
+                   ``clk_req_o`` = CLKD_OPEN from the start of the      done: up leg ->
+                   first RAM step                                       ``PH_CLK_OPEN``, or past
+                                                                        it when the clocks are
+                                                                        already OPEN; else ack
+                                                                        DONE, mode = leg end
 ``PH_STEP_DLY``    the running step's delay                             delay done -> next step
                                                                         or as above
-``PH_CLK_OPEN``    ``clk_req_o`` = CLKD_OPEN                            state OPEN and
-                                                                        ``rst_ack_i`` high
+``PH_CLK_OPEN``    ``clk_req_o`` = CLKD_OPEN (already requested by the  state OPEN and
+                   first RAM step)                                      ``rst_ack_i`` high
 ``PH_RESTORE``     ``ret_restore_o`` high (leg from FULL_RET only)      max(1, RESTORE delay)
                                                                         ticks
-``PH_RST_OFF``     ``rst_req_o`` low                                    ``rst_ack_i`` low
-``PH_EXIT``        ``clk_req_o`` = CLKD_RUN; in parallel STEP_ISO       state RUN and isolation
-                   delay then ``iso_en_o`` low                          off: mode ON; second leg
-                                                                        -> ``PH_CLK_STOP``; else
-                                                                        ack DONE
+``PH_RST_OFF``     ``rst_req_o`` low                                    ``rst_ack_i`` low:
+                                                                        ``clk_req_o`` = CLKD_RUN;
+                                                                        STEP_ISO delay zero:
+                                                                        ``iso_en_o`` low, ack
+                                                                        DONE, mode ON ->
+                                                                        ``PH_RUN_WAIT`` (pair
+                                                                        through ON:
+                                                                        ``PH_EXIT``); else delay
+                                                                        loaded -> ``PH_EXIT``
+``PH_EXIT``        STEP_ISO delay, then ``iso_en_o`` low                delay done: ack DONE,
+                                                                        mode ON ->
+                                                                        ``PH_RUN_WAIT`` (or
+                                                                        ``PH_IDLE`` if RUN); pair
+                                                                        through ON: state RUN and
+                                                                        isolation off: mode ON,
+                                                                        second leg ->
+                                                                        ``PH_CLK_STOP``
+``PH_RUN_WAIT``    request answered; no new request taken               state RUN -> ``PH_IDLE``
 ``PH_FAULT``       outputs held, isolation on                           ``fault_clr_i`` ->
                                                                         ``PH_CLR``
 ``PH_CLR``         isolation on, reset requested, CLKD_STOP requested   both chains idle (every
@@ -82,6 +99,11 @@ The reset release waits for ``rst_ack_i`` high before it drops ``rst_req_o`` (fo
 in practice the acknowledge has long been high. Any state with an acknowledge wait goes to
 ``PH_FAULT`` on a timeout (below).
 
+The request to ON is answered once reset is released and isolation is off, while the clocks
+are still on their way from OPEN to RUN: the policy unit then exits the devices in parallel with
+the clock Q-Channels. ``PH_RUN_WAIT`` keeps the next request out until every clock of the domain
+runs, so a down leg never finds its clocks between OPEN and RUN.
+
 The clock requests are state matches. A stale response cannot complete a wait: each new request
 differs from the state the previous wait ended in (RUN -> STOP, STOP -> OPEN, OPEN -> RUN), and the
 reset acknowledge is a flop of the reset controller that follows the request a cycle later at the
@@ -92,8 +114,10 @@ Step engine
 
 Registers: the leg's step list ``steps_q`` (``arp_step_list_t``), the index of the next step
 ``nxt_q``, the running step ``run_step_q`` with its kind and switch, and ``go_q`` (first step of a
-leg). A step starts (``go``) in the first cycle of ``PH_STEP`` (``go_q``), in the cycle the previous
-step completes when that step's delay is zero, or in the last cycle of the previous step's delay.
+down leg). A step starts (``go``) in the cycle ``PH_IDLE`` takes the request of an up or lower leg
+(the step list then comes from the request and the hardware mode, ``idle_go``), in the first cycle
+of ``PH_STEP`` after a down leg's reset (``go_q``), in the cycle the previous step completes when
+that step's delay is zero, or in the last cycle of the previous step's delay.
 At ``go`` the step's controls come from ``arp_step_ctrl``; its kind from the chain's current
 ``pwrn``:
 
@@ -122,23 +146,31 @@ for its acknowledge), ``C_OFF_WAIT`` (enables dropped, waiting for all acknowled
   -> ``C_OFF_WAIT`` on ``off_i`` (enables and ``pwrn`` change at the end of the cycle).
 - ``C_REQ`` -> ``C_ON_WAIT`` on the grant pulse: enable ``idx`` high and ``pwrn`` low at the end of
   the pulse cycle; ``req`` low from the next cycle.
-- ``C_ON_WAIT``: when the synchronized acknowledge of ``idx`` is high: ``rel`` in that cycle, and
-  for a segment that is not the last also ``req`` of ``idx + 1`` in that cycle (-> ``C_REQ``);
-  the last one -> ``C_IDLE`` with ``done``.
+- ``C_ON_WAIT``, segment ``idx`` not the last: the grant of ``idx + 1`` is requested early, from
+  the second cycle after the grant of ``idx`` (``req`` is low in the cycle after every grant
+  pulse) until its pulse; the pulse sets ``pre`` (grant held, segment not enabled). The arbiter
+  then holds two weights of the domain.
+- ``C_ON_WAIT``: when the synchronized acknowledge of ``idx`` is high: ``rel`` in that cycle;
+  for a segment that is not the last, ``idx + 1`` is enabled at the end of that cycle if its
+  grant is held (``pre``, or its pulse in this cycle; stays ``C_ON_WAIT``), otherwise its request
+  stays high (-> ``C_REQ``); the last one -> ``C_IDLE`` with ``done``.
 - ``C_OFF_WAIT``: the acknowledges are looked at only from the third cycle after the drop, when
   the synchronizers show values sampled after it; then all low -> ``C_IDLE`` with ``done``.
 - Any state -> ``C_HOLD`` on a fault; -> ``C_OFF_WAIT`` on a fault clear (enables low).
 
 Both chains see the domain's grant pulse; a chain takes it only when it requested in the previous
-cycle (only one chain requests at a time). A fault while a weight is held (``C_ON_WAIT``, or a grant
-arriving in or after the fault cycle) gives one ``rel`` pulse in the cycle after.
+cycle (only one chain requests at a time). A fault releases every weight the chain holds, one
+``rel`` pulse per cycle from the cycle after the fault: the segment waiting in ``C_ON_WAIT``, an
+early grant held or arriving in the fault cycle, and a grant arriving in ``C_HOLD`` for a request
+of the fault cycle (a count of owed pulses, at most two).
 
 Timers (arp_seq_timer)
 ----------------------
 
 - Delay: loaded at a stage entry with n, decremented on each ``dly_tick_i``; done in the cycle the
-  count is zero, or one with a tick. Loaded with n at ``PH_ISO_DLY``, ``PH_STEP_DLY`` and the
-  exit isolation delay; with max(1, n) at ``PH_SAVE`` and ``PH_RESTORE``. With
+  count is zero, or one with a tick. Loaded with n at ``PH_ISO_DLY``, ``PH_STEP_DLY`` and
+  ``PH_EXIT`` (in the cycle the reset acknowledge is seen low); with max(1, n) at ``PH_SAVE`` and
+  ``PH_RESTORE``. With
   ``DLY_PRESCALE`` = 0 a delay of n adds exactly n cycles and a strobe of n lasts n cycles.
 - Timeout: counts the cycles of the current wait; cleared when the stage changes, when a segment
   grant starts a segment wait, at a switch-off, and whenever nothing is awaited. The wait that
@@ -150,7 +182,8 @@ Waits and their fault report:
 ======================================  =============================  ===========================
 Wait                                    ``fault_step``                 ``fault_code``
 ======================================  =============================  ===========================
-clock STOP / RUN (back, exit) / OPEN    ``STEP_ISO``                   ``FLT_CLK``
+clock STOP / RUN (back, exit, after     ``STEP_ISO``                   ``FLT_CLK``
+the answer) / OPEN
 reset acknowledge (assert, release;     ``STEP_ISO``                   ``FLT_RST``
 and high before release)
 segment acknowledge high or all low     the running step               ``FLT_SW_LGC`` /
@@ -163,7 +196,9 @@ FAULT
 -----
 
 At the end of the timeout cycle: ``ph_q`` = ``PH_FAULT``, ``rsp_o.fault`` high with step and code,
-the pending request acknowledged with result FAULT, ``iso_en_o`` high, every other output held; the
+the pending request acknowledged with result FAULT (in ``PH_RUN_WAIT`` the request has been
+answered DONE already: the fault level alone reports it), ``iso_en_o`` high, every other output
+held; the
 chains hold their enables and release a held weight (one ``rel`` pulse); the arbiter request is
 low from the next cycle. A request arriving in ``PH_FAULT`` or ``PH_CLR`` is answered at once with
 FAULT. ``fault_clr_i`` in ``PH_FAULT`` drives the OFF controls at the end of that cycle (no grant
@@ -182,46 +217,56 @@ high and the acknowledge low.
 Event                                                  Cycles
 =====================================================  ==========================================
 same-mode request: acknowledge                         1
-up or lower leg: first step starts                     1
+up or lower leg: first step starts                     0 (its first inrush request is in cycle 0)
 down leg: CLKD_STOP requested                          1
-power-on segment, from the previous segment's (or the  4 (request, grant flop, enable flop, two
-step start's) acknowledge seen to its own              synchronizer flops: the arbiter decides in
+first power-on segment of a step, from the step's      4 (grant flop, enable flop, two
+start to its acknowledge seen                          synchronizer flops; the arbiter decides in
                                                        the request cycle)
+further power-on segment, from the previous            3 (enable flop, two synchronizer flops: its
+segment's acknowledge seen to its own                  grant was requested early and has come)
 step boundary with zero delay                          0 (the next step starts in the cycle the
                                                        previous completes; a power-on step's
                                                        request is in that cycle)
 retention-only step                                    1
 power-off step (drop to acknowledges seen low)         3
-each ordering-stage hand-off (a condition seen ->      1
-next stage's outputs)
+up leg: first RAM step starts -> CLKD_OPEN requested   1
+up leg: last step done with the clocks OPEN -> reset   1 (``rst_req_o`` low in the next cycle)
+release requested
+each other ordering-stage hand-off (a condition seen   1
+-> next stage's outputs)
 isolation on -> next stage (ISO delay n)               1 + n
 ``ret_save_o`` / ``ret_restore_o`` width               max(1, n)
-exit: CLKD_RUN requested -> isolation off              1 + n
+reset acknowledge seen low -> isolation off, CLKD_RUN  1 + n (isolation off and the acknowledge in
+and acknowledge visible                                the same cycle)
 completion seen -> acknowledge                         1
 a delay of n ticks                                     adds n ticks
 acknowledge timeout L, wait starting in cycle w        FAULT and acknowledge visible in w + L
 =====================================================  ==========================================
 
-OFF -> ON at Phone (four logic and two RAM segments): the last RAM acknowledge is seen in cycle
-1 + 6 x 4 = 25; then CLKD_OPEN requested (26), reset release requested one cycle after the clock
-controller reports OPEN, CLKD_RUN requested one cycle after the reset acknowledge falls, isolation
-off one cycle later, and the acknowledge one cycle after both isolation off and RUN are seen. The
-sequencer's own share is 29 cycles plus the clock controller's OPEN and RUN answers and the reset
-controller's release. With one-cycle clock and reset models the designer's smoke simulation
-measured 32 cycles from the request to the acknowledge.
+OFF -> ON at Phone (four logic and two RAM segments): the logic acknowledges are seen in cycles
+4, 7, 10 and 13; the RAM step starts in cycle 13 with CLKD_OPEN visible in 14; the RAM
+acknowledges are seen in 17 and 20. The reset release is requested at the end of the cycle in
+which both the last step is done and the clock controller reports OPEN (cycle 20 when OPEN is
+seen by then, its own answer taking six to seven cycles from 14), and the acknowledge to the
+policy unit is visible in the cycle after the reset acknowledge is seen low. The sequencer's own
+share is 21 cycles plus the clock controller's OPEN answer beyond cycle 20 and the reset
+controller's release; the clock Q-Channel exit is no longer on the path to the acknowledge.
 
 Assertions
 ----------
 
 In ``arp_pd_seq``: the policy request is held (with its mode) until acknowledged; the acknowledge
-rises only for a pending request; isolation and reset stay on unless all four controls are at
-their ON values; save and restore never together, save only with clocks stopped and isolation
-on, restore only with clocks open, reset held and isolation on; only one chain requests at a time;
-a grant answers a request of the previous cycle; isolation on in FAULT; reset released only after
-it was acknowledged; a step starts only with a step to run; known values on every output. In
-``arp_seq_chain``: one command at a time, walk and drop only from idle, enables form a thermometer
-code, ``pwrn`` low exactly when an enable is high, a grant finds the chain requesting, the request
-falls in the cycle after the grant. ``ARP_ASSERT_EXPR`` is used for the single-expression ones.
+rises only for a pending request; isolation and reset stay on unless all four controls are at their
+ON values; the clocks leave STOP only with the logic controls at ON; reset is released only with
+every control at ON and the clocks reported OPEN; save and restore never together, save only with
+clocks stopped and isolation on, restore only with clocks open, reset held and isolation on; only
+one chain requests at a time; a grant answers a request of the previous cycle; isolation on in
+FAULT; reset released only after it was acknowledged; a step starts only with a step to run; known
+values on every output. In ``arp_seq_chain``: one command at a time, walk and drop only from idle,
+enables form a thermometer code, ``pwrn`` low exactly when an enable is high, a grant finds the
+chain requesting, the request falls in the cycle after the grant, an early grant is held only while
+a segment with a successor waits, at most two release pulses are owed after a fault.
+``ARP_ASSERT_EXPR`` is used for the single-expression ones.
 
 What was run
 ------------

@@ -167,29 +167,44 @@ Switch sequencer (arp_pd_seq)
 - Behaviour: :doc:`sequences`. The sequencer holds the domain's hardware mode (``rsp.mode``,
   OFF at reset) and acknowledges a request only after every step and delay is done.
 - Every segment acknowledge passes an ``arp_sync2``. Outputs are flops.
-- Inrush requests (see the arbiter below): ``req`` until the grant pulse, segment enable in the
-  cycle after the grant, ``rel`` in the cycle the segment's synchronized acknowledge is seen, and
-  the next segment's ``req`` in that same cycle. With switch models that answer at once, a segment
-  should take at most four aon_clk cycles from the previous segment's acknowledge being seen to
-  its own being seen (enable flop, two synchronizer flops, grant flop).
+- Inrush requests (see the arbiter below): ``req`` until the grant pulse (low in the cycle after
+  it), segment enable in the cycle after the grant, ``rel`` in the cycle the segment's
+  synchronized acknowledge is seen. While a segment's acknowledge is awaited, the chain requests
+  the next segment's grant (from the second cycle after the enabling grant), so it may hold two
+  grants; the next segment's enable then rises at the end of the cycle the current acknowledge is
+  seen. With switch models that answer at once and no contention a segment takes three aon_clk
+  cycles from the previous segment's acknowledge being seen to its own (enable flop, two
+  synchronizer flops), the first segment of a step four (request, grant flop, enable flop, two
+  synchronizer flops less the request cycle shared with the previous step's end).
+- The acknowledge to the policy unit of a transition to ON is given in the cycle isolation goes
+  off, after reset release, while the clock Q-Channels may still be exiting (:doc:`sequences`);
+  the sequencer takes its next request once the clocks report RUN.
 
 Inrush arbiter (arp_inrush_arb)
 -------------------------------
 
 - Per domain d: ``req_i[d].req`` (level: waiting for a grant), ``req_i[d].ram`` (weight kind),
-  ``req_i[d].rel`` (one-cycle pulse: release the weight held). ``gnt_o[d]`` is a registered
-  one-cycle pulse. The requester drops ``req`` in the cycle after the pulse; it holds the weight
-  until it pulses ``rel``; it holds at most one grant; ``rel`` of one segment and ``req`` of the
-  next may be high in the same cycle.
+  ``req_i[d].rel`` (one-cycle pulse: release the oldest weight held). ``gnt_o[d]`` is a
+  registered one-cycle pulse. The requester drops ``req`` in the cycle after the pulse; it holds
+  each weight until a ``rel`` pulse releases it, oldest first; it holds at most two grants (a
+  request while two are held is allowed only in a cycle that releases one); ``rel`` and ``req``
+  may be high in the same cycle.
 - The weight of a grant is ``lgc_weight_i[d]`` or ``ram_weight_i[d]`` by ``ram``, sampled at the
-  grant and remembered until the release (a register change does not alter a held weight).
-- ``in_use`` is the sum of the weights held. A request is granted when ``in_use`` + weight <=
-  ``budget_i``, where ``in_use`` already excludes the weights released in the same cycle. At most
-  one grant per cycle; a grant can be given in every cycle (no bubble).
+  grant and remembered until its release (a register change does not alter a held weight).
+- ``in_use`` is the sum of the weights held (both of a domain holding two). A request is granted
+  when ``in_use`` + weight <= ``budget_i``, where ``in_use`` already excludes the weights
+  released in the same cycle. At most one grant per cycle; a grant can be given in every cycle (no
+  bubble).
+- First and second requests: a request of a domain that holds no grant after this cycle's
+  release is a first request; one of a domain that still holds one is a second request (the next
+  segment's, asked early). A second request is a candidate only in a cycle in which no first
+  request waits, and it never becomes aged; so second requests use only budget and cycles that no
+  other domain asks for.
 - Priority: latency-critical requests (``lat_crit_i``) win over the others; within a class, round
   robin (the last winner has the lowest priority next time).
-- Ageing: a request that has waited ``age_i`` cycles or more without a grant becomes aged; the
-  oldest aged request (ties by round robin) is the only one that may be granted until it is; it is
+- Ageing: a first request that has waited ``age_i`` cycles or more without a grant becomes aged
+  (its wait counts from the request's start, also while it was a second request); the oldest aged
+  request (ties by round robin) is the only one that may be granted until it is; it is
   granted when its weight fits.
 - A weight above the budget is granted only when ``in_use`` is zero, alone, and ``cfg_err_o``
   pulses. Invariant: ``in_use`` <= ``budget_i`` except while such a lone grant is held (and except
