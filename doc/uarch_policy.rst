@@ -158,8 +158,37 @@ to request                                                   request
 ===========================================================  =====================================
 
 Wake budget share: pd_wake high in cycle T, ``seq_req_o`` high in T+1; after the sequencer's
-acknowledge in cycle S, ``devch_req_o`` is high in S+1 and an expander-mode Q-Channel device sees
-QREQn high in S+2 (see :doc:`uarch_devch`).
+acknowledge in cycle S (given once reset is released and isolation is off, while the clock
+Q-Channels still exit, :doc:`sequences`), ``devch_req_o`` is high in S+1 and an expander-mode
+Q-Channel device sees QREQn high in S+2 (see :doc:`uarch_devch`).
+
+Emergency OFF
+-------------
+
+Inputs ``emerg_off_i`` (level) and ``emerg_retry_i`` (cycles), from the thermal manager's
+emergency sequence (``arp_emg_pd_t``: the domain's bit of ``off`` and ``retry_ival``).
+
+- ``eff_tgt`` = OFF while ``emerg_off_i`` is high, ahead of ``raise_i`` and the own target; so
+  ``is_on_o`` is low and no transition starts towards ON.
+- ``q_flush`` = ``dyn_en`` OR ``emerg_off_i``: the queue pointers and count are cleared every
+  cycle, pushes are accepted and dropped, nothing pops; the software target register and the
+  dynamic held target follow the settled mode.
+- The start rule is unchanged apart from the retry wait: a transition in progress completes; a
+  domain in FAULT stays in FAULT; leaving ON waits for ``children_clear_i`` and for ``is_on_o``
+  low in the previous cycle. ``need_on_o`` keeps its definition: with the target OFF it is high
+  only while the settled mode is ON or a transition that uses ON is in progress, so a parent
+  never leaves ON under a child that is still ON.
+- Retry counter ``retry_cnt_q`` (``TIMEOUT_W`` bits): loaded at a DENIED completion while
+  ``emerg_off_i`` is high with ``emerg_retry_i`` - 1 (0 for an interval of 0), decremented every
+  cycle, cleared while ``emerg_off_i`` is low; a start needs it at zero. A deny in cycle c thus
+  allows the next start from cycle c + ``emerg_retry_i`` (and never before c + 3, the return of
+  the handshakes to zero). The denied attempt reports DENIED and the denied event as any other.
+- ``emerg_off_i`` falling: the retry wait ends, the effective target is the normal one again
+  (the software target is the settled mode; dynamic mode and raises act at once).
+
+Latency: ``emerg_off_i`` rising in cycle t with the domain idle in a mode below ON: ``seq_req_o``
+in t+1 (as any target change); with the domain ON: ``devch_req_o`` (entry) in t+2, ``is_on_o``
+having been low for a cycle.
 
 Status
 ------
@@ -188,7 +217,8 @@ the acknowledge rises only while requested and falls only after the request fell
 expressions (simulation and formal): queue level at most ``QDEPTH``; a sequencer acknowledge
 carries a result; never both requests high; a start towards ON only with ``parents_ready_i``; a
 start leaving ON only with ``children_clear_i``; ``need_on_o`` high during every transition that
-uses ON; ``is_on_o`` only while idle; DONE and DENIED never together. Known-value checks on the
+uses ON; ``is_on_o`` only while idle; DONE and DENIED never together; during an emergency, a
+start only towards OFF, the queue empty and a start only with the retry counter at zero. Known-value checks on the
 requests, the dependency outputs, status and events.
 
 What was run

@@ -59,7 +59,21 @@ Domain policy unit (arp_pd_policy)
   and ON while the wake level is high. The target rises at once; it falls only after the activity
   has stayed below the current mode for ``idle_hyst`` consecutive aon_clk cycles. Queue pushes in
   dynamic mode are accepted and discarded (the queue is flushed while dynamic mode is on).
-- Effective target: ON when ``raise_i`` is high, otherwise the own target. Every transition
+- Emergency OFF (``emerg_off_i``, a level from the thermal manager's emergency sequence, and
+  ``emerg_retry_i``, cycles): while it is high the effective target is OFF, above the queue, the
+  dynamic target, wake and ``raise_i``; the queue is held empty and pushes are accepted
+  (``push_ready_o`` high) and dropped; a transition already started completes first; a domain
+  leaving ON still waits for ``children_clear_i`` (the dependency rule holds, and ``need_on_o``
+  stays high while the domain is ON or in a transition that uses ON, since a child may not stay
+  ON under a parent that leaves); a denied attempt completes as usual (result DENIED, denied
+  event) and the next attempt starts no earlier than ``emerg_retry_i`` cycles after the cycle of
+  that completion, for as long as ``emerg_off_i`` stays high; a domain in FAULT stays in FAULT
+  (a software fault clear then ends at OFF). In the product ``emerg_off_i`` falls only with
+  power-on reset; if it falls, the software target is the settled mode (it follows the settled
+  mode during the emergency, as in dynamic mode), so in software mode the domain stays where the
+  emergency left it, while dynamic mode and raises apply again at once.
+- Effective target: OFF during an emergency, else ON when ``raise_i`` is high, otherwise the own
+  target. Every transition
   reports its result (``last_result`` and an event pulse), also one started by ``raise_i`` or by
   the dynamic target; only the transition that serves a queue entry pops it.
 - ``need_on_o``: high while the settled mode is ON, while a transition that uses ON
