@@ -144,8 +144,24 @@ Errors
 - Device deny: back-out as above, ``denied`` with ``ack``. A P-Channel deny on exit: ignored (slot
   stays at its old PSTATE). QDENY with QACCEPTn low from a device (not compliant) or PACCEPT with
   PDENY: assertion; the engine waits (no completion) for a compliant response.
-- A device that never answers leaves the request outstanding; this controller has no timeout (the
-  specification gives none for device channels).
+- A device that never answers leaves the request outstanding (the handshake may not be
+  abandoned); the handshake timeout below reports it.
+
+Handshake timeout
+-----------------
+
+Input ``timeout_i`` (aon_clk cycles, 0 off), output ``to_evt_o`` (bit s: external slot s, bit
+``NUM_SLOT`` + b: bridge slot b), a registered one-cycle pulse per late handshake.
+
+A slot starts only in a cycle in which no other engine stays busy (expander mode starts every slot
+of a phase in one cycle; sequencer mode one at a time), so every handshake in progress began at the
+last start. One counter per domain (``to_cnt_q``, saturating) counts the cycles since that start,
+and a flag (``to_fired_q``) remembers that its pulse was given. In a cycle c with ``to_waited`` =
+0 if a slot starts in c, else ``to_cnt_q``: if the start is armed (not yet fired, or a start in c)
+and ``to_waited`` = ``timeout_i`` - 1, the pulse in c+1 carries every slot still busy after c
+(busy and not completing in c, or starting in c). A slot started in cycle s and not complete by
+s + T - 1 therefore pulses in s + T; the flag then holds until the next start. The handshake is
+not touched: it completes whenever the device answers.
 
 Assertions
 ----------
@@ -158,7 +174,8 @@ PACCEPT with PDENY on a P-Channel slot, no start while busy, no start of an abse
 Controller: four-phase rules of ``req_i`` / ``rsp_o`` (request held until acknowledged, mode stable,
 acknowledge follows the request); at most one busy engine in sequencer mode; no start outside a
 request; no start of an absent slot; a back-out only of accepted slots; no engine busy while
-acknowledging; known values on the response, the activity and every pin output.
+acknowledging; a timeout pulse only for a busy slot and at most one per start; known values on the
+response, the activity, the timeout pulses and every pin output.
 
 What was run
 ------------

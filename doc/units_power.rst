@@ -116,6 +116,14 @@ Device channel controller (arp_devch)
   then PREQ high, and wait for PACCEPT (accept) or PDENY (deny), then drop PREQ and wait for the
   response to fall. A request with mode ON is an exit: Q-Channel slots raise QREQn and wait for
   QACCEPTn high; P-Channel slots run the PREQ handshake with PSTATE ON.
+- Handshake timeout (``timeout_i``, aon_clk cycles, 0 disables): a slot whose handshake
+  (entry, exit, back-out, or the completion of a deny) started in cycle s and has not completed
+  by cycle s + ``timeout_i`` - 1 pulses its bit of ``to_evt_o`` for one cycle in cycle s +
+  ``timeout_i`` (bit s for external slot s, bit ``NUM_SLOT`` + b for bridge slot b); at most
+  one pulse per handshake. The handshake is not abandoned (the LPI rules forbid withdrawing a
+  request before its response): it goes on and completes normally if the device answers later.
+  The register block records the pulses (``PD_DEVCH_TO``, ``PD_TO_SLOT``, interrupt
+  ``IRQ_DEVCH_TO``).
 - Expander mode: every present slot is requested in the same cycle; responses in any order. If any
   slot denies, the controller waits for every outstanding response, then backs out exactly the
   slots that accepted (Q-Channel: QREQn high, wait QACCEPTn high; P-Channel: PREQ handshake back
