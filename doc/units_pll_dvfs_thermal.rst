@@ -175,8 +175,8 @@ of the key; it cannot be cancelled and runs once until power-on reset:
    (event).
 2. ``off`` of ``arp_emg_pd_t`` = TH_EMG_MASK (sampled at this step's start) to the policy units: each
    masked domain is requested OFF above its queue, dynamic mode and any raise; its queue is emptied and
-   requests written meanwhile are dropped; a denied attempt is retried ``retry_ival`` cycles later,
-   never completed to software. A parent leaves ON only after its children (the dependency rule
+   requests written meanwhile are dropped; a denied attempt is reported as usual (status DENIED, the
+   deny event) and retried ``retry_ival`` cycles later: the OFF target is never dropped. A parent leaves ON only after its children (the dependency rule
    holds), so the mask must contain every descendant of a masked domain; a masked domain whose child
    stays ON waits for the timeout. When every masked domain is settled OFF: step 3 (event).
 3. ``thermtrip_o`` high (event); it stays high until power-on reset. The reset controller takes it as

@@ -290,7 +290,7 @@ package arp_pkg;
   // Emergency request from the thermal manager to every policy unit (level, aon_clk). While off
   // is high for a domain its effective target is OFF, above its queue, dynamic mode and any raise
   // from the dependency matrix (a parent still waits for its children); a denied attempt is
-  // retried retry_ival aon_clk cycles later and never completes to software.
+  // reported as usual and retried retry_ival aon_clk cycles later: the OFF target is never dropped.
   typedef struct packed {
     logic [MAX_PD-1:0]    off;         // domain d: emergency OFF request
     logic [TIMEOUT_W-1:0] retry_ival;  // cycles between a deny and the next attempt
