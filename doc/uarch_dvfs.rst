@@ -74,11 +74,12 @@ Step state machine
 ==========  ============================================  =========================================
 State       Does                                          Leaves when (at the next edge)
 ==========  ============================================  =========================================
-IDLE        compares the voltage and frequency points     differ: voltage up (VREG) if the code
-            with ``(T, T)``                               of T is above that of ``volt_opp``; else
+IDLE        compares the voltage and frequency points     differ: voltage up if the code of T is
+            with ``(T, T)``                               above that of ``volt_opp``; else
                                                           frequency if ``freq_opp != T``; else
-                                                          voltage down: VREG, or at once when the
-                                                          code of T is the code at the pins
+                                                          voltage down. A voltage step goes to
+                                                          VREG, or is taken at once when the code
+                                                          of T is the code at the pins
 VREG        SET: ``vreg_code_o`` loaded (at the step      SET: request high (HI). HI: acknowledge
             start); HI: ``vreg_req_o`` high; LO:          seen: request low (LO). LO: acknowledge
             request low                                   seen low: SETTLE. ``timeout`` (non-zero)
@@ -119,13 +120,12 @@ regulator's time, 2 to 3 cycles of synchronizer each way, and ``settle`` cycles.
 Readings of the specification
 -----------------------------
 
-- Voltage step to an unchanged code. A voltage step whose target code equals the code last
-  acknowledged at the pins takes ``volt_opp = T`` with no regulator handshake: in IDLE in one
-  cycle, and at the end of a frequency step to T in the same edge as ``freq_opp``. The rail is
-  already at that code, so no frequency runs above what the voltage at the pins allows. Without
-  it, the specification's measurement (two points with the same voltage code) would need a
-  regulator handshake and the settle time after the divider before the status shows the target.
-  After reset, and after a fault clear, no code counts as acknowledged until a handshake completes.
+- Voltage step to an unchanged code (the specification's rule): a voltage step, up or down,
+  whose target code equals the code last acknowledged at the pins takes ``volt_opp = T`` with no
+  regulator handshake: in IDLE in one cycle, and at the end of a frequency step to T in the same
+  edge as ``freq_opp`` (so a change at fixed voltage ends with the divider's acknowledge). After
+  reset, and after a regulator timeout, no code counts as acknowledged until a handshake
+  completes; the re-apply after a fault clear always makes the handshake.
 - ``busy`` = not FAULT and (a step in flight, or ``(volt_opp, freq_opp) != (T, T)``), so software
   never sees busy low before a step it caused has started. ``capped`` = ``T < req``.
 - The step field shows RECOVER only while the regulator request is released, then VREG, SETTLE,

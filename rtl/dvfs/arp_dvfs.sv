@@ -210,13 +210,12 @@ module arp_dvfs
     go_freq    = 1'b0;
     go_fend    = 1'b0;
     unique case (st_q)
-      // Step selection: voltage up, else frequency, else voltage down.
+      // Step selection: voltage up, else frequency, else voltage down. A voltage step to the
+      // code last acknowledged at the pins is taken at once, with no handshake.
       DVFS_ST_IDLE: begin
         if (!at_tgt) begin
           step_start = 1'b1;
-          if (e_tgt.vcode > vc_volt) begin
-            go_volt = 1'b1;
-          end else if (freq_q != tgt) begin
+          if ((e_tgt.vcode <= vc_volt) && (freq_q != tgt)) begin
             go_freq = 1'b1;
           end else if (code_ok_q && (e_tgt.vcode == code_q)) begin
             volt_d = tgt;
@@ -239,8 +238,9 @@ module arp_dvfs
               vph_d   = VPH_LO;
               cnt_rst = 1'b1;
             end else if (tmo) begin
-              ev_fault = 1'b1;
-              st_d     = DVFS_ST_FAULT;
+              ev_fault  = 1'b1;
+              code_ok_d = 1'b0;
+              st_d      = DVFS_ST_FAULT;
             end
           end
           default: begin
@@ -248,8 +248,9 @@ module arp_dvfs
               cnt_rst = 1'b1;
               st_d    = DVFS_ST_SETTLE;
             end else if (tmo) begin
-              ev_fault = 1'b1;
-              st_d     = DVFS_ST_FAULT;
+              ev_fault  = 1'b1;
+              code_ok_d = 1'b0;
+              st_d      = DVFS_ST_FAULT;
             end
           end
         endcase
@@ -311,8 +312,9 @@ module arp_dvfs
           rec_d   = 1'b1;
           go_volt = 1'b1;
         end else if (tmo) begin
-          ev_fault = 1'b1;
-          st_d     = DVFS_ST_FAULT;
+          ev_fault  = 1'b1;
+          code_ok_d = 1'b0;
+          st_d      = DVFS_ST_FAULT;
         end
       end
       default: st_d = DVFS_ST_FAULT;
