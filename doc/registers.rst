@@ -12,17 +12,18 @@ The APB slave decides the class from the address alone, in apb_clk (``arp_reg_cl
 =============  ====================================================================================
 Class          Behaviour
 =============  ====================================================================================
-UNMAPPED       PSLVERR in the access phase, no wait state, no effect. Any address not listed below,
-               a per-domain, per-clock or per-reset-domain address past the configured count, and
-               the ranges reserved for the PLL manager (0x2000), DVFS (0x2400) and thermal
-               manager (0x2800).
+UNMAPPED       PSLVERR in the access phase, no wait state, no effect. Any address not listed below
+               or in the unit ranges' maps, a per-domain, per-clock, per-reset-domain, per-PLL,
+               per-DVFS-domain, per-point or per-sensor address past the configured count, and a
+               whole unit range while the release does not serve it (see "Unit ranges").
 RW             Posted write: PREADY high in the first access cycle while the command FIFO has
                room; byte enables honoured. Read returns the value.
 RO             Write: PSLVERR, no effect. Read returns the value.
 W1C            Posted write, ones clear the written bits (byte enables honoured).
 CMD            Posted command write; PSTRB must be 4'hF, else PSLVERR and no effect. A value check
                decidable from the data alone is done in apb_clk (PD_REQ mode above 3: PSLVERR,
-               not queued; SYS_RST value other than the key: PSLVERR). Reads return zero.
+               not queued; SYS_RST or TH_TRIG value other than its key: PSLVERR; DVFS_REQ index
+               [3:0] of NUM_OPP or above: PSLVERR, not taken). Reads return zero.
 CHECKED        Checked write (PD_DEP): travels the command FIFO like every command, waits for the
                aon response, which carries PSLVERR. PSTRB must be 4'hF.
 =============  ====================================================================================
@@ -72,10 +73,12 @@ Offset   Name             Class   Reset        Fields
 
 Interrupt sources (bit of IRQ_RAW, IRQ_EN, IRQ_STATUS): 0 DONE (any PD_DONE bit set), 1 DENIED, 2
 FAULT, 3 DEP_ERR (a dependency write was refused), 4 INRUSH_CFG (a weight above the budget was
-granted alone), 5 WAKE, 6 PLL, 7 DVFS, 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT. Bits 6 to 10 are
-reserved for the PLL manager, DVFS controller and thermal manager and stay zero until those units
-are built. IRQ_RAW bits 0, 1, 2 and 5 are set by the event pulse (the per-domain W1C registers
-record which domain); clearing a per-domain bit does not clear the IRQ_RAW bit. An event in the
+granted alone), 5 WAKE, 6 PLL (event bit 0 of the PLL range: a PLL_EVT bit set), 7 DVFS (event
+bit 0 of the DVFS range: a DVFS_EVT bit set), 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT, 11
+SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (reserved: stays zero until the device channel timeout
+registers are mapped). A bit whose unit range is not served stays zero. IRQ_RAW bits 0, 1, 2 and 5 are set
+by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
+does not clear the IRQ_RAW bit. An event in the
 same aon_clk cycle as a write-one-to-clear of its bit (IRQ_RAW or per-domain) leaves the bit set.
 ``irq_o`` is a level, registered, high while ``IRQ_RAW & IRQ_EN`` is non-zero.
 
@@ -100,7 +103,8 @@ Offset   Name             Class     Reset        Fields
                                                  [19:16] fault step, [22:20] fault code
 0x0C     PD_FAULT_CLR     CMD       -            [0] 1: clear FAULT and drive the domain to OFF
 0x10     PD_SLOT          RW        param        [2s+1:2s] slot s type: 0 absent, 1 P-Channel,
-                                                 2 Q-Channel (3 reads back as written, acts absent)
+                                                 2 Q-Channel; 3 is written as absent (stored and
+                                                 read back as 0)
 0x14     PD_WAKE_MASK     RW        0            bit w: wake input w wakes this domain
 0x18     PD_WEIGHT        RW        0x0101       [7:0] logic segment weight, [15:8] RAM segment weight
 0x1C     PD_DEP           CHECKED   0            bit p: domain p is a parent of d. PSLVERR (table
@@ -141,3 +145,16 @@ Per reset domain registers
 Reset domain r at 0x1400 + 4 * r: RST_CFG, RW. [2:0] release stage (0 released first), [8]
 software reset of this reset domain (1 asserts, 0 releases), [16] read-only: released and
 acknowledged. Reset value: stage 0, not asserted by software.
+
+Unit ranges
+-----------
+
+Three 1 KiB ranges belong to the units' register files: PLL manager at 0x2000, DVFS controller at
+0x2400, thermal manager at 0x2800. Their maps, reset values and access classes are in
+:doc:`units_pll_dvfs_thermal` ("Registers"); the class of each address is decided in apb_clk
+(``arp_pll_class``, ``arp_dvfs_class``, ``arp_therm_class``, called by ``arp_reg_class``), so the
+unit's register file sees only writes of class RW, W1C or CMD and reads of mapped addresses. A
+write drives the range's write strobe for one aon_clk cycle in the register block's execute stage;
+a read drives its read strobe and takes the unit's registered read data in the next cycle. The
+package constant ``REG_RANGES_MAPPED`` names the ranges served by this release; a range not served
+decodes UNMAPPED as a whole (PSLVERR on any access).

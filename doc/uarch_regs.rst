@@ -14,17 +14,26 @@ Module                Clock        Content
 ``arp_apb_if``        apb_clk      APB4 slave: setup-phase decode, transfer state, PREADY, PRDATA
                                    and PSLVERR flops; the command FIFO (apb -> aon) and the
                                    response FIFO (aon -> apb), both ``arp_async_fifo``
-``arp_regs``          aon_clk      register storage of the whole map, wake synchronizers and
-                                   masks, delay tick, fault-clear and system-reset pulses; holds
-                                   the three modules below
+``arp_regs``          aon_clk      the aon side: holds the modules below and drives the access
+                                   ports of the three unit ranges
 ``arp_reg_dispatch``  aon_clk      execute register, one-hot decode, policy pushes, checked
                                    dependency writes, response register
-``arp_reg_rdmux``     aon_clk      pipelined read mux, one register per address block
+``arp_reg_rdmux``     aon_clk      pipelined read mux, one register per address block, and the
+                                   unit ranges' registered read data
+``arp_regs_glb``      aon_clk      global registers, per-domain event bits, wake synchronizers,
+                                   delay tick, system-reset pulse, device channel timeout; holds
+                                   ``arp_irq``
 ``arp_irq``           aon_clk      IRQ_RAW, IRQ_EN, IRQ_STATUS and the ``irq_o`` flop
+``arp_regs_pd``       aon_clk      one per power domain: PD_CTRL, PD_SLOT, PD_WAKE_MASK,
+                                   PD_WEIGHT, delays, PD_TO_SLOT, wake level, fault-clear pulse
+``arp_regs_clkrst``   aon_clk      CLK_CFG of every clock and RST_CFG of every reset domain
 ====================  ===========  ==============================================================
 
-File order in the file list: ``arp_apb_if.sv``, ``arp_irq.sv``, ``arp_reg_dispatch.sv``,
-``arp_reg_rdmux.sv``, ``arp_regs.sv``.
+File order in the file list: ``arp_apb_if.sv``, ``arp_reg_dispatch.sv``, ``arp_reg_rdmux.sv``,
+``arp_irq.sv``, ``arp_regs_glb.sv``, ``arp_regs_pd.sv``, ``arp_regs_clkrst.sv``, ``arp_regs.sv``.
+The split follows the address blocks, which are also the read mux's stage-1 blocks: each register
+file receives the execute stage's write strobe already selected for its block (and index) and
+presents its read words; the byte-enable merge is the package function ``arp_wmerge``.
 
 ::
 
@@ -103,15 +112,17 @@ Dispatcher (arp_reg_dispatch)
 
 The FIFO head (first-word fall-through) is popped into the execute register when the execute
 stage is free or completes in that cycle. The execute stage decodes the block (global, domain,
-clock, reset domain) and the index into one-hot selects shared by the register writes and the
-read mux, and the kind of command:
+clock, reset domain, PLL range, DVFS range, thermal range) and the index into one-hot selects
+shared by the register writes and the read mux, and the kind of command:
 
 ==============  ====================================================================  ==========
 Kind            Action                                                                Cycles
 ==============  ====================================================================  ==========
 register write  RW merge with byte enables, W1C clear, PD_FAULT_CLR and SYS_RST       1
-                pulses; the registers load at the end of the execute cycle
-read            the read mux's stage 1 samples the addressed register                 1
+                pulses; the registers load at the end of the execute cycle; a write
+                to a unit range (RW, W1C, CMD) drives that range's ``wr`` strobe
+read            the read mux's stage 1 samples the addressed register; a read of a    1
+                unit range drives its ``rd`` strobe
 PD_REQ          ``pol_push_o[d].valid`` with the mode, held until ``ready``           1 or more
 PD_DEP write    ``dep_wr_o.valid`` held until ``ready``, then wait for                1 or more
                 ``dep_rsp_i.done``; the result goes to the response register
@@ -144,7 +155,11 @@ its status inputs. The mux has two stages:
    [6:2]; the domain block ANDs each domain's 16 words with its one-hot select and ORs them
    (Phone: 24 x 16 words); the clock block likewise over 64 x 2 words; the reset block over 32
    words. A block not addressed loads zero.
-2. Stage 2: the OR of the four block registers, into the dispatcher's response register.
+2. Stage 2: the OR of the four block registers, into the dispatcher's response register. A unit
+   range's read data is registered by the unit's register file in the stage-1 cycle (valid the
+   cycle after ``rd``, held until its next read), so it enters stage 2 ANDed with a flag
+   registered at the read ("this range was read"); the three ranges add three 32-bit AND terms
+   and three flag flops.
 
 So a read's value is in the response register two cycles after its execute cycle, and the
 response FIFO is written from flops.
@@ -189,12 +204,15 @@ Interrupts (arp_irq)
 IRQ_RAW bit k is set by a one-cycle event of source k and cleared by a write of one to bit k
 (byte enables honoured); an event in the same cycle as the clear wins, so no event is lost.
 Sources: 0 any domain's done pulse, 1 any denied pulse, 2 any fault pulse, 3 a refused dependency
-write, 4 the inrush arbiter's configuration-error pulse, 5 any domain's wake event; bits 6 to 10
-have no source until the PLL manager, DVFS controller and thermal manager exist and stay zero.
+write, 4 the inrush arbiter's configuration-error pulse, 5 any domain's wake event, 6 the PLL
+range's ``evt[0]``, 7 the DVFS range's ``evt[0]``, 8 to 11 the thermal range's ``evt[0]`` to
+``evt[3]``, 12 any device channel timeout pulse of any domain (the range event bits not named have
+no interrupt).
 IRQ_EN is a plain register. ``irq_o`` is a flop loaded with OR(next IRQ_RAW AND next IRQ_EN), so
 it rises in the same cycle as the IRQ_RAW bit that causes it and always equals OR(IRQ_STATUS).
-The per-domain registers PD_DONE, PD_DENY, PD_FAULT and PD_WAKE are set by the same pulses, per
-domain, with the same set-over-clear priority; clearing them does not clear IRQ_RAW. The sticky
+The per-domain registers PD_DONE, PD_DENY, PD_FAULT, PD_WAKE and PD_DEVCH_TO, and each domain's
+PD_TO_SLOT bits, are set by the same pulses, per domain (and slot), with the same set-over-clear
+priority; clearing them does not clear IRQ_RAW. The sticky
 configuration-error bit INRUSH_STATUS[16] is IRQ_RAW bit 4 read at another address.
 
 Other functions
@@ -208,8 +226,9 @@ Other functions
   once.
 - ``fault_clr_o[d]`` (PD_FAULT_CLR with bit 0 set) and ``sys_rst_req_o`` (SYS_RST with the key,
   checked again in aon_clk) are flops, one cycle high per write.
-- Slot types: PD_SLOT reads back as written; ``slot_type_o`` maps the undefined value 3 to
-  absent, so the device channel controller only sees defined encodings.
+- Slot types: the undefined value 3 is written as absent: a field written with 3 (or reset to 3
+  by ``SLOT_TYPE_RST``) stores 0, reads back 0, and the device channel controller sees absent
+  (an assertion checks that no field holds 3).
 - Reset values: CLK_CFG 0x100, PD_WEIGHT 0x0101, INRUSH_BUDGET 0x3FF, ACK_TIMEOUT 0x1000,
   INRUSH_AGE 0x40, PD_SLOT from ``SLOT_TYPE_RST``, everything else zero.
 

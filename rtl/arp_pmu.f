@@ -13,6 +13,9 @@ rtl/regs/arp_apb_if.sv
 rtl/regs/arp_reg_dispatch.sv
 rtl/regs/arp_reg_rdmux.sv
 rtl/regs/arp_irq.sv
+rtl/regs/arp_regs_glb.sv
+rtl/regs/arp_regs_pd.sv
+rtl/regs/arp_regs_clkrst.sv
 rtl/regs/arp_regs.sv
 rtl/policy/arp_pd_policy.sv
 rtl/devch/arp_devch_slot.sv

@@ -269,11 +269,27 @@ package arp_reg_pkg;
     return APB_ADDR_W'(RST_BASE + APB_ADDR_W'(r) * RST_STRIDE);
   endfunction
 
+  // Unit ranges served on this release, bit per range: [0] PLL, [1] DVFS, [2] thermal. A range
+  // whose bit is clear decodes UNMAPPED as a whole.
+  localparam int unsigned RANGE_PLL = 0;
+  localparam int unsigned RANGE_DVFS = 1;
+  localparam int unsigned RANGE_THERM = 2;
+  localparam logic [2:0] REG_RANGES_MAPPED = 3'b000;
+
+  // Merge of a write into a register's current read word under its byte enables (RW registers).
+  function automatic logic [DATA_W-1:0] arp_wmerge(logic [DATA_W-1:0] cur, logic [DATA_W-1:0] wdata,
+                                                   logic [3:0] strb);
+    logic [DATA_W-1:0] bmask;
+    bmask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    return (cur & ~bmask) | (wdata & bmask);
+  endfunction
+
   // Access class of a byte address for a configuration. Address bits [1:0] are ignored.
   // The per-block index is taken from the address bits (strides are powers of two), so this
   // decodes with comparators only.
-  function automatic arp_reg_class_e arp_reg_class(logic [APB_ADDR_W-1:0] addr, int unsigned num_pd,
-                                                   int unsigned num_clk, int unsigned num_rst);
+  function automatic arp_reg_class_e arp_reg_class(
+      logic [APB_ADDR_W-1:0] addr, int unsigned num_pd, int unsigned num_clk, int unsigned num_rst,
+      int unsigned num_pll, int unsigned num_dvfs, int unsigned num_opp, int unsigned num_sensor);
     logic [APB_ADDR_W-1:0] a;
     logic [           5:0] pd_off;
     logic [           4:0] pd_idx;
@@ -314,6 +330,15 @@ package arp_reg_pkg;
     end else if (a[APB_ADDR_W-1:7] == RST_BASE[APB_ADDR_W-1:7]) begin
       if (32'(rst_idx) >= num_rst) return RC_UNMAPPED;
       return RC_RW;
+    end else if (a[APB_ADDR_W-1:SUB_ADDR_W] == PLL_BASE[APB_ADDR_W-1:SUB_ADDR_W]) begin
+      if (!REG_RANGES_MAPPED[RANGE_PLL]) return RC_UNMAPPED;
+      return arp_pll_class(a[SUB_ADDR_W-1:0], num_pll);
+    end else if (a[APB_ADDR_W-1:SUB_ADDR_W] == DVFS_BASE[APB_ADDR_W-1:SUB_ADDR_W]) begin
+      if (!REG_RANGES_MAPPED[RANGE_DVFS]) return RC_UNMAPPED;
+      return arp_dvfs_class(a[SUB_ADDR_W-1:0], num_dvfs, num_opp);
+    end else if (a[APB_ADDR_W-1:SUB_ADDR_W] == THERMAL_BASE[APB_ADDR_W-1:SUB_ADDR_W]) begin
+      if (!REG_RANGES_MAPPED[RANGE_THERM]) return RC_UNMAPPED;
+      return arp_therm_class(a[SUB_ADDR_W-1:0], num_sensor);
     end
     return RC_UNMAPPED;
   endfunction

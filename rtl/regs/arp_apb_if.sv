@@ -19,11 +19,15 @@ module arp_apb_if
   import arp_pkg::*;
   import arp_reg_pkg::*;
 #(
-    parameter int unsigned NUM_PD    = 3,
-    parameter int unsigned NUM_CLK   = 8,
-    parameter int unsigned NUM_RST   = 4,
-    parameter int unsigned CMD_DEPTH = 16,  // command FIFO entries (see the microarchitecture)
-    parameter int unsigned RSP_DEPTH = 2    // response FIFO entries (one response outstanding)
+    parameter int unsigned NUM_PD     = 3,
+    parameter int unsigned NUM_CLK    = 8,
+    parameter int unsigned NUM_RST    = 4,
+    parameter int unsigned NUM_PLL    = 2,
+    parameter int unsigned NUM_DVFS   = 1,
+    parameter int unsigned NUM_OPP    = 4,
+    parameter int unsigned NUM_SENSOR = 2,
+    parameter int unsigned CMD_DEPTH  = 16,  // command FIFO entries (see the microarchitecture)
+    parameter int unsigned RSP_DEPTH  = 2    // response FIFO entries (one response outstanding)
 ) (
     // APB4 requester side (apb_clk_i)
     input  logic                          apb_clk_i,
@@ -65,6 +69,18 @@ module arp_apb_if
   end
   if (NUM_RST < 1 || NUM_RST > MAX_RST) begin : g_chk_num_rst
     $error("arp_apb_if: NUM_RST out of range");
+  end
+  if (NUM_PLL < 1 || NUM_PLL > MAX_PLL) begin : g_chk_num_pll
+    $error("arp_apb_if: NUM_PLL out of range");
+  end
+  if (NUM_DVFS < 1 || NUM_DVFS > MAX_DVFS) begin : g_chk_num_dvfs
+    $error("arp_apb_if: NUM_DVFS out of range");
+  end
+  if (NUM_OPP < 2 || NUM_OPP > MAX_OPP) begin : g_chk_num_opp
+    $error("arp_apb_if: NUM_OPP out of range");
+  end
+  if (NUM_SENSOR < 1 || NUM_SENSOR > MAX_SENSOR) begin : g_chk_num_sensor
+    $error("arp_apb_if: NUM_SENSOR out of range");
   end
   if (CMD_DEPTH < 8 || CMD_DEPTH > 64 || (CMD_DEPTH & (CMD_DEPTH - 1)) != 0) begin : g_chk_cmd_depth
     $error("arp_apb_if: CMD_DEPTH must be a power of two from 8 to 64");
@@ -126,6 +142,8 @@ module arp_apb_if
   logic strb_full;
   logic is_pd_req;
   logic is_sys_rst;
+  logic is_dvfs_req;
+  logic is_th_trig;
   logic bad_value;
   logic dec_err;
   logic dec_posted;
@@ -134,13 +152,22 @@ module arp_apb_if
   assign setup = (state_q == ST_IDLE) && psel_i && !penable_i;
 
   always_comb begin : p_decode
-    acc_class = arp_reg_class(paddr_i, NUM_PD, NUM_CLK, NUM_RST);
+    acc_class =
+        arp_reg_class(paddr_i, NUM_PD, NUM_CLK, NUM_RST, NUM_PLL, NUM_DVFS, NUM_OPP, NUM_SENSOR);
     strb_full = (pstrb_i == 4'hF);
     is_pd_req  = (paddr_i[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]) &&
                  (paddr_i[5:2] == PD_REQ[5:2]);
     is_sys_rst = (paddr_i[APB_ADDR_W-1:2] == REG_SYS_RST[APB_ADDR_W-1:2]);
-    // PD_REQ: modes 4 to 7 are unsupported. SYS_RST: only the key is accepted.
-    bad_value = (is_pd_req && pwdata_i[2]) || (is_sys_rst && (pwdata_i != SYS_RST_KEY));
+    // DVFS_REQ of any DVFS domain and TH_TRIG (the class decides whether they are mapped)
+    is_dvfs_req = (paddr_i[APB_ADDR_W-1:SUB_ADDR_W] == DVFS_BASE[APB_ADDR_W-1:SUB_ADDR_W]) &&
+                  (paddr_i[7:2] == DVFS_REQ[7:2]);
+    is_th_trig = (paddr_i[APB_ADDR_W-1:SUB_ADDR_W] == THERMAL_BASE[APB_ADDR_W-1:SUB_ADDR_W]) &&
+                 (paddr_i[SUB_ADDR_W-1:2] == TH_TRIG[SUB_ADDR_W-1:2]);
+    // PD_REQ: modes 4 to 7 are unsupported. SYS_RST and TH_TRIG: only the key is accepted.
+    // DVFS_REQ: an operating point index of NUM_OPP or above does not exist.
+    bad_value = (is_pd_req && pwdata_i[2]) || (is_sys_rst && (pwdata_i != SYS_RST_KEY)) ||
+                (is_dvfs_req && (32'(pwdata_i[OPP_W-1:0]) >= NUM_OPP)) ||
+                (is_th_trig && (pwdata_i != TH_TRIG_KEY));
     dec_err = 1'b0;
     unique case (acc_class)
       RC_UNMAPPED: dec_err = 1'b1;

@@ -50,6 +50,7 @@ module arp_reg_dispatch
     output logic          [    NUM_PD-1:0] pd_sel_o,          // domain addressed (one-hot or zero)
     output logic          [   NUM_CLK-1:0] clk_sel_o,         // clock addressed (one-hot or zero)
     output logic          [   NUM_RST-1:0] rst_sel_o,         // reset domain addressed
+    output logic          [           2:0] sub_sel_o,         // unit range: PLL, DVFS, thermal
     // Read mux result (valid in the cycle after rd_o)
     input  logic                           rd_valid_i,
     input  logic          [    DATA_W-1:0] rd_data_i
@@ -107,14 +108,21 @@ module arp_reg_dispatch
   logic                           pd_blk;
   logic                           clk_blk;
   logic                           rst_blk;
+  logic         [            2:0] sub_blk;
   logic         [   PD_IDX_W-1:0] pd_idx;
 
   always_comb begin : p_block_decode
     glb_blk = (ex_cmd_q.addr[APB_ADDR_W-1:7] == '0);
-    pd_blk  = (ex_cmd_q.addr[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]);
+    pd_blk = (ex_cmd_q.addr[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]);
     clk_blk = (ex_cmd_q.addr[APB_ADDR_W-1:9] == CLK_BASE[APB_ADDR_W-1:9]);
     rst_blk = (ex_cmd_q.addr[APB_ADDR_W-1:7] == RST_BASE[APB_ADDR_W-1:7]);
-    pd_idx  = ex_cmd_q.addr[10:6];
+    sub_blk[RANGE_PLL] =
+        (ex_cmd_q.addr[APB_ADDR_W-1:SUB_ADDR_W] == PLL_BASE[APB_ADDR_W-1:SUB_ADDR_W]);
+    sub_blk[RANGE_DVFS] =
+        (ex_cmd_q.addr[APB_ADDR_W-1:SUB_ADDR_W] == DVFS_BASE[APB_ADDR_W-1:SUB_ADDR_W]);
+    sub_blk[RANGE_THERM] =
+        (ex_cmd_q.addr[APB_ADDR_W-1:SUB_ADDR_W] == THERMAL_BASE[APB_ADDR_W-1:SUB_ADDR_W]);
+    pd_idx = ex_cmd_q.addr[10:6];
   end
 
   always_comb begin : p_index_decode
@@ -142,6 +150,7 @@ module arp_reg_dispatch
   end
 
   assign glb_sel_o  = glb_blk;
+  assign sub_sel_o  = sub_blk;
   assign ex_addr_o  = ex_cmd_q.addr;
   assign ex_wdata_o = ex_cmd_q.wdata;
   assign ex_strb_o  = ex_cmd_q.strb;
@@ -282,8 +291,8 @@ module arp_reg_dispatch
 
   // One-hot decode selects: at most one block, at most one index per block, and a command that
   // addresses a domain selects exactly one
-  `ARP_ASSERT_EXPR(a_blk_onehot0, $onehot0({glb_blk, pd_blk, clk_blk, rst_blk}), aon_clk_i,
-                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_blk_onehot0, $onehot0({glb_blk, pd_blk, clk_blk, rst_blk, sub_blk}),
+                   aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_pd_sel_onehot0, $onehot0(pd_sel_o), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_clk_sel_onehot0, $onehot0(clk_sel_o), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_rst_sel_onehot0, $onehot0(rst_sel_o), aon_clk_i, aon_rst_ni)

@@ -2,8 +2,10 @@
 // Function : selects the read word of the register addressed in the execute stage. Stage 1 (a
 //            register per block): each block selects its word with the dispatcher's one-hot
 //            index select and the word offset, and registers it; blocks not addressed register
-//            zero. Stage 2 (combinational, into the dispatcher's response register): the OR of
-//            the four block registers.
+//            zero. The unit register files (PLL, DVFS, thermal) register their own read data in
+//            the same cycle; a flag per range registers whether that range was read. Stage 2
+//            (combinational, into the dispatcher's response register): the OR of the four block
+//            registers and of each unit's read data masked by its flag.
 // Latency  : rd_valid_o in the cycle after rd_i (one register stage); the values returned are
 //            those of the registers in the rd_i cycle, so a write executed after the read does
 //            not change its result.
@@ -23,7 +25,8 @@ module arp_reg_rdmux
     input  logic                                            aon_rst_ni,
     // Read request from the execute stage
     input  logic                                            rd_i,
-    input  logic [          4:0]                            word_i,      // byte address [6:2]
+    input  logic [          4:0]                            word_i,       // byte address [6:2]
+    input  logic [          2:0]                            sub_sel_i,    // unit range addressed
     input  logic                                            glb_sel_i,
     input  logic [   NUM_PD-1:0]                            pd_sel_i,
     input  logic [  NUM_CLK-1:0]                            clk_sel_i,
@@ -33,6 +36,8 @@ module arp_reg_rdmux
     input  logic [   NUM_PD-1:0][ PD_WORDS-1:0][DATA_W-1:0] pd_word_i,
     input  logic [  NUM_CLK-1:0][CLK_WORDS-1:0][DATA_W-1:0] clk_word_i,
     input  logic [  NUM_RST-1:0][   DATA_W-1:0]             rst_word_i,
+    // Read data of the unit register files, registered by them, valid in the cycle after rd_i
+    input  logic [          2:0][   DATA_W-1:0]             sub_rdata_i,
     // Result
     output logic                                            rd_valid_o,
     output logic [   DATA_W-1:0]                            rd_data_o
@@ -61,6 +66,9 @@ module arp_reg_rdmux
   logic                    clk_word_idx;
 
   logic                    rd1_valid_q;
+  logic [             2:0] sub_q;  // unit range read in the previous cycle
+  logic [             2:0] sub_d;
+  logic [      DATA_W-1:0] sub_data;
   logic [      DATA_W-1:0] glb_q;
   logic [      DATA_W-1:0] glb_d;
   logic [      DATA_W-1:0] pd_q;
@@ -103,11 +111,15 @@ module arp_reg_rdmux
     end
   end
 
+  assign sub_d = rd_i ? sub_sel_i : 3'b000;
+
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       rd1_valid_q <= 1'b0;
+      sub_q       <= '0;
     end else begin
       rd1_valid_q <= rd_i;
+      sub_q       <= sub_d;
     end
   end
 
@@ -127,16 +139,25 @@ module arp_reg_rdmux
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Stage 2: the blocks not addressed hold zero, so the result is their OR
+  // Stage 2: the blocks not addressed hold zero, so the result is their OR. A unit holds its read
+  // data until its next read, so it is masked by the flag of this read.
   // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_sub_data
+    sub_data = '0;
+    for (int unsigned u = 0; u < 3; u++) begin
+      sub_data = sub_data | (sub_rdata_i[u] & {DATA_W{sub_q[u]}});
+    end
+  end
+
   assign rd_valid_o = rd1_valid_q;
-  assign rd_data_o  = glb_q | pd_q | clk_q | rst_q;
+  assign rd_data_o  = glb_q | pd_q | clk_q | rst_q | sub_data;
 
   // ----------------------------------------------------------------------------------------------
   // Assertions
   // ----------------------------------------------------------------------------------------------
-  `ARP_ASSERT_EXPR(a_rd_one_block, !rd_i || $onehot0({glb_sel_i, |pd_sel_i, |clk_sel_i, |rst_sel_i}
-                                                        ), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_rd_one_block, !rd_i || $onehot0
+                   ({glb_sel_i, |pd_sel_i, |clk_sel_i, |rst_sel_i, sub_sel_i}), aon_clk_i,
+                   aon_rst_ni)
   `ARP_ASSERT_EXPR(a_rd_sel_onehot0, !rd_i || ($onehot0(pd_sel_i) && $onehot0(clk_sel_i)
                    && $onehot0(rst_sel_i)), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_rd_valid_known, rd_valid_o, aon_clk_i, aon_rst_ni)

@@ -238,90 +238,98 @@ module arp_pmu_top
   // Internal nets
   // ----------------------------------------------------------------------------------------------
   // Register port crossing
-  logic                                                   cmd_valid;
-  logic                                                   cmd_ready;
-  arp_reg_cmd_t                                           cmd;
-  logic                                                   rsp_valid;
-  logic                                                   rsp_ready;
-  arp_reg_rsp_t                                           rsp;
+  logic                                                            cmd_valid;
+  logic                                                            cmd_ready;
+  arp_reg_cmd_t                                                    cmd;
+  logic                                                            rsp_valid;
+  logic                                                            rsp_ready;
+  arp_reg_rsp_t                                                    rsp;
 
   // Register block outputs
-  arp_pol_push_t    [    NUM_PD-1:0]                      pol_push;
-  logic             [    NUM_PD-1:0]                      pol_push_ready;
-  arp_pd_cfg_t      [    NUM_PD-1:0]                      pd_cfg;
-  logic             [    NUM_PD-1:0][  NUM_SLOT-1:0][1:0] slot_type;
-  logic             [    NUM_PD-1:0]                      pd_wake;
-  logic             [    NUM_PD-1:0]                      fault_clr;
-  arp_pd_sts_t      [    NUM_PD-1:0]                      pd_sts;
-  arp_pd_evt_t      [    NUM_PD-1:0]                      pd_evt;
-  logic             [  BUDGET_W-1:0]                      inrush_budget;
-  logic             [     AGE_W-1:0]                      inrush_age;
-  logic             [  BUDGET_W-1:0]                      inrush_in_use;
-  logic                                                   inrush_cfg_err;
-  logic             [ TIMEOUT_W-1:0]                      ack_timeout;
-  logic                                                   dly_tick;
-  arp_clk_cfg_t     [   NUM_CLK-1:0]                      clk_cfg;
-  arp_clk_sts_t     [   NUM_CLK-1:0]                      clk_sts;
-  arp_rst_cfg_t     [   NUM_RST-1:0]                      rst_cfg;
-  logic             [   NUM_RST-1:0]                      rst_released;
-  arp_rst_cause_t                                         rst_reason;
-  logic                                                   sys_rst_req;
+  arp_pol_push_t    [    NUM_PD-1:0]                               pol_push;
+  logic             [    NUM_PD-1:0]                               pol_push_ready;
+  arp_pd_cfg_t      [    NUM_PD-1:0]                               pd_cfg;
+  logic             [    NUM_PD-1:0][           NUM_SLOT-1:0][1:0] slot_type;
+  logic             [    NUM_PD-1:0]                               pd_wake;
+  logic             [    NUM_PD-1:0]                               fault_clr;
+  arp_pd_sts_t      [    NUM_PD-1:0]                               pd_sts;
+  arp_pd_evt_t      [    NUM_PD-1:0]                               pd_evt;
+  logic             [  BUDGET_W-1:0]                               inrush_budget;
+  logic             [     AGE_W-1:0]                               inrush_age;
+  logic             [  BUDGET_W-1:0]                               inrush_in_use;
+  logic                                                            inrush_cfg_err;
+  logic             [ TIMEOUT_W-1:0]                               ack_timeout;
+  logic                                                            dly_tick;
+  arp_clk_cfg_t     [   NUM_CLK-1:0]                               clk_cfg;
+  arp_clk_sts_t     [   NUM_CLK-1:0]                               clk_sts;
+  arp_rst_cfg_t     [   NUM_RST-1:0]                               rst_cfg;
+  logic             [   NUM_RST-1:0]                               rst_released;
+  arp_rst_cause_t                                                  rst_reason;
+  logic                                                            sys_rst_req;
+  logic             [ TIMEOUT_W-1:0]                               devch_timeout;
+  logic             [    NUM_PD-1:0][NUM_SLOT+NUM_BRIDGE-1:0]      devch_to_evt;
+  arp_sub_req_t                                                    pll_sub_req;
+  arp_sub_rsp_t                                                    pll_sub_rsp;
+  arp_sub_req_t                                                    dvfs_sub_req;
+  arp_sub_rsp_t                                                    dvfs_sub_rsp;
+  arp_sub_req_t                                                    therm_sub_req;
+  arp_sub_rsp_t                                                    therm_sub_rsp;
 
   // Dependency matrix
-  arp_dep_wr_t                                            dep_wr;
-  logic                                                   dep_wr_ready;
-  arp_dep_rsp_t                                           dep_rsp;
-  logic             [    NUM_PD-1:0][    NUM_PD-1:0]      dep_row;
-  logic                                                   dep_busy;
-  logic             [    NUM_PD-1:0]                      need_on;
-  logic             [    NUM_PD-1:0]                      is_on;
-  logic             [    NUM_PD-1:0]                      raise;
-  logic             [    NUM_PD-1:0]                      parents_ready;
-  logic             [    NUM_PD-1:0]                      children_clear;
+  arp_dep_wr_t                                                     dep_wr;
+  logic                                                            dep_wr_ready;
+  arp_dep_rsp_t                                                    dep_rsp;
+  logic             [    NUM_PD-1:0][             NUM_PD-1:0]      dep_row;
+  logic                                                            dep_busy;
+  logic             [    NUM_PD-1:0]                               need_on;
+  logic             [    NUM_PD-1:0]                               is_on;
+  logic             [    NUM_PD-1:0]                               raise;
+  logic             [    NUM_PD-1:0]                               parents_ready;
+  logic             [    NUM_PD-1:0]                               children_clear;
 
   // Policy <-> device channels, sequencers
-  arp_devch_req_t   [    NUM_PD-1:0]                      devch_req;
-  arp_devch_rsp_t   [    NUM_PD-1:0]                      devch_rsp;
-  arp_mode_e        [    NUM_PD-1:0]                      dev_act;
-  arp_seq_req_t     [    NUM_PD-1:0]                      seq_req;
-  arp_seq_rsp_t     [    NUM_PD-1:0]                      seq_rsp;
+  arp_devch_req_t   [    NUM_PD-1:0]                               devch_req;
+  arp_devch_rsp_t   [    NUM_PD-1:0]                               devch_rsp;
+  arp_mode_e        [    NUM_PD-1:0]                               dev_act;
+  arp_seq_req_t     [    NUM_PD-1:0]                               seq_req;
+  arp_seq_rsp_t     [    NUM_PD-1:0]                               seq_rsp;
 
   // Bridge slots: [domain][bridge] on the device channel side, [bridge][domain] on the
   // combiner side
-  logic             [    NUM_PD-1:0][NUM_BRIDGE-1:0]      dch_brg_qreqn;
-  logic             [    NUM_PD-1:0][NUM_BRIDGE-1:0]      dch_brg_qacceptn;
-  logic             [    NUM_PD-1:0][NUM_BRIDGE-1:0]      dch_brg_qdeny;
-  logic             [    NUM_PD-1:0][NUM_BRIDGE-1:0]      dch_brg_qactive;
-  logic             [NUM_BRIDGE-1:0][    NUM_PD-1:0]      cmb_qreqn;
-  logic             [NUM_BRIDGE-1:0][    NUM_PD-1:0]      cmb_qacceptn;
-  logic             [NUM_BRIDGE-1:0][    NUM_PD-1:0]      cmb_qdeny;
-  logic             [NUM_BRIDGE-1:0][    NUM_PD-1:0]      cmb_qactive;
+  logic             [    NUM_PD-1:0][         NUM_BRIDGE-1:0]      dch_brg_qreqn;
+  logic             [    NUM_PD-1:0][         NUM_BRIDGE-1:0]      dch_brg_qacceptn;
+  logic             [    NUM_PD-1:0][         NUM_BRIDGE-1:0]      dch_brg_qdeny;
+  logic             [    NUM_PD-1:0][         NUM_BRIDGE-1:0]      dch_brg_qactive;
+  logic             [NUM_BRIDGE-1:0][             NUM_PD-1:0]      cmb_qreqn;
+  logic             [NUM_BRIDGE-1:0][             NUM_PD-1:0]      cmb_qacceptn;
+  logic             [NUM_BRIDGE-1:0][             NUM_PD-1:0]      cmb_qdeny;
+  logic             [NUM_BRIDGE-1:0][             NUM_PD-1:0]      cmb_qactive;
 
   // Sequencers <-> arbiter, clock and reset control
-  arp_arb_req_t     [    NUM_PD-1:0]                      arb_req;
-  logic             [    NUM_PD-1:0]                      arb_gnt;
-  logic             [    NUM_PD-1:0][  WEIGHT_W-1:0]      lgc_weight;
-  logic             [    NUM_PD-1:0][  WEIGHT_W-1:0]      ram_weight;
-  logic             [    NUM_PD-1:0]                      lat_crit;
-  arp_clk_dom_req_t [    NUM_PD-1:0]                      clk_dom_req;
-  arp_clk_dom_rsp_t [    NUM_PD-1:0]                      clk_dom_rsp;
-  logic             [    NUM_PD-1:0]                      pd_rst_req;
-  logic             [    NUM_PD-1:0]                      pd_rst_ack;
+  arp_arb_req_t     [    NUM_PD-1:0]                               arb_req;
+  logic             [    NUM_PD-1:0]                               arb_gnt;
+  logic             [    NUM_PD-1:0][           WEIGHT_W-1:0]      lgc_weight;
+  logic             [    NUM_PD-1:0][           WEIGHT_W-1:0]      ram_weight;
+  logic             [    NUM_PD-1:0]                               lat_crit;
+  arp_clk_dom_req_t [    NUM_PD-1:0]                               clk_dom_req;
+  arp_clk_dom_rsp_t [    NUM_PD-1:0]                               clk_dom_rsp;
+  logic             [    NUM_PD-1:0]                               pd_rst_req;
+  logic             [    NUM_PD-1:0]                               pd_rst_ack;
 
   // Clock controller <-> generators
-  arp_clkgen_ctl_t  [   NUM_CLK-1:0]                      gen_ctl;
-  arp_clkgen_sts_t  [   NUM_CLK-1:0]                      gen_sts;
-  logic             [   NUM_CLK-1:0]                      clk_free;
-  logic             [   NUM_SRC-1:0]                      src_clk;
-  logic             [   NUM_RST-1:0]                      rst_tgt_clk;
+  arp_clkgen_ctl_t  [   NUM_CLK-1:0]                               gen_ctl;
+  arp_clkgen_sts_t  [   NUM_CLK-1:0]                               gen_sts;
+  logic             [   NUM_CLK-1:0]                               clk_free;
+  logic             [   NUM_SRC-1:0]                               src_clk;
+  logic             [   NUM_RST-1:0]                               rst_tgt_clk;
 
   // Hooks of the PLL manager and DVFS controller into the clock controller
-  logic             [  NUM_DVFS-1:0]                      dvfs_div_req;
-  logic             [  NUM_DVFS-1:0][     DIV_W-1:0]      dvfs_div_m1;
-  logic             [  NUM_DVFS-1:0]                      dvfs_div_ack;
-  logic             [   NUM_PLL-1:0]                      pll_fallback_req;
-  logic             [   NUM_PLL-1:0]                      pll_fallback_ack;
-  logic                                                   thermal_trip;
+  logic             [  NUM_DVFS-1:0]                               dvfs_div_req;
+  logic             [  NUM_DVFS-1:0][              DIV_W-1:0]      dvfs_div_m1;
+  logic             [  NUM_DVFS-1:0]                               dvfs_div_ack;
+  logic             [   NUM_PLL-1:0]                               pll_fallback_req;
+  logic             [   NUM_PLL-1:0]                               pll_fallback_ack;
+  logic                                                            thermal_trip;
 
   assign src_clk = {pll_clk_i, ref_clk_i};
 
@@ -329,9 +337,13 @@ module arp_pmu_top
   // Register port and register/interrupt block
   // ----------------------------------------------------------------------------------------------
   arp_apb_if #(
-      .NUM_PD (NUM_PD),
-      .NUM_CLK(NUM_CLK),
-      .NUM_RST(NUM_RST)
+      .NUM_PD    (NUM_PD),
+      .NUM_CLK   (NUM_CLK),
+      .NUM_RST   (NUM_RST),
+      .NUM_PLL   (NUM_PLL),
+      .NUM_DVFS  (NUM_DVFS),
+      .NUM_OPP   (NUM_OPP),
+      .NUM_SENSOR(NUM_SENSOR)
   ) u_apb_if (
       .apb_clk_i  (apb_clk_i),
       .apb_rst_ni (apb_rst_n),
@@ -384,6 +396,8 @@ module arp_pmu_top
       .fault_clr_o     (fault_clr),
       .pd_sts_i        (pd_sts),
       .pd_evt_i        (pd_evt),
+      .devch_timeout_o (devch_timeout),
+      .devch_to_evt_i  (devch_to_evt),
       .wake_i          (wake_i),
       .pd_wake_o       (pd_wake),
       .dep_wr_o        (dep_wr),
@@ -403,6 +417,12 @@ module arp_pmu_top
       .rst_released_i  (rst_released),
       .rst_reason_i    (rst_reason),
       .sys_rst_req_o   (sys_rst_req),
+      .pll_req_o       (pll_sub_req),
+      .pll_rsp_i       (pll_sub_rsp),
+      .dvfs_req_o      (dvfs_sub_req),
+      .dvfs_rsp_i      (dvfs_sub_rsp),
+      .therm_req_o     (therm_sub_req),
+      .therm_rsp_i     (therm_sub_rsp),
       .irq_o           (irq_o)
   );
 
@@ -658,6 +678,10 @@ module arp_pmu_top
   // outputs are held at their reset values from flops and the clock controller hooks are idle,
   // so the registers drive every clock. The README's known issues list this.
   // ----------------------------------------------------------------------------------------------
+  assign devch_to_evt     = '0;
+  assign pll_sub_rsp      = '0;
+  assign dvfs_sub_rsp     = '0;
+  assign therm_sub_rsp    = '0;
   assign dvfs_div_req     = '0;
   assign dvfs_div_m1      = '0;
   assign pll_fallback_req = '0;
@@ -699,6 +723,7 @@ module arp_pmu_top
   // Inputs of the units not yet built
   logic unused_pins;
   assign unused_pins = ^{pll_lock_i, vreg_ack_i, ts_ack_i, ts_data_i, dvfs_div_ack,
-                         pll_fallback_ack, aon_rst_rel, apb_rst_rel};
+                         pll_fallback_ack, aon_rst_rel, apb_rst_rel,
+                         devch_timeout, pll_sub_req, dvfs_sub_req, therm_sub_req};
 
 endmodule

@@ -1,0 +1,394 @@
+// Global register file of the register block (aon_clk).
+// Function : the global registers of the register map (identification, configuration, interrupt
+//            raw/enable/status through arp_irq, per-domain event bits, inrush, timeouts, delay
+//            prescaler, dependency and reset status, system reset, device channel timeout),
+//            the wake input synchronizers, the delay tick and the system-reset pulse.
+// Latency  : aon_clk cycles. A write (wr_i with word_i) loads its register at the end of the
+//            cycle; an event pulse sets its bit at the end of its cycle. word_o is combinational
+//            from the registers and status inputs (the read mux registers it).
+// Handshake: wr_i, pd_evt_i, dep_rsp_i.done, inrush_cfg_err_i, devch_to_i and sub_evt_i are
+//            one-cycle strobes; dly_tick_o and sys_rst_req_o are one-cycle pulses from flops.
+//            Event bits are set by hardware with priority over a same-cycle clear.
+module arp_regs_glb
+  import arp_pkg::*;
+  import arp_reg_pkg::*;
+#(
+    parameter int unsigned NUM_PD     = 3,
+    parameter int unsigned NUM_SLOT   = 2,
+    parameter int unsigned NUM_CLK    = 8,
+    parameter int unsigned NUM_PLL    = 2,
+    parameter int unsigned NUM_DVFS   = 1,
+    parameter int unsigned NUM_SENSOR = 2,
+    parameter int unsigned NUM_RST    = 4,
+    parameter int unsigned NUM_BRIDGE = 2,
+    parameter int unsigned NUM_WAKE   = 4,
+    parameter int unsigned QDEPTH     = 2,
+    parameter int unsigned GLB_WORDS  = 32
+) (
+    // Always-on clock and reset
+    input  logic                                       aon_clk_i,
+    input  logic                                       aon_rst_ni,
+    // Write from the execute stage (global block addressed)
+    input  logic                                       wr_i,
+    input  logic           [          4:0]             word_i,
+    input  logic           [   DATA_W-1:0]             wdata_i,
+    input  logic           [          3:0]             strb_i,
+    // Events
+    input  arp_pd_evt_t    [   NUM_PD-1:0]             pd_evt_i,
+    input  arp_dep_rsp_t                               dep_rsp_i,
+    input  logic                                       inrush_cfg_err_i,
+    input  logic           [   NUM_PD-1:0]             devch_to_i,        // any slot of domain d
+    input  logic           [SUB_EVT_W-1:0]             pll_evt_i,
+    input  logic           [SUB_EVT_W-1:0]             dvfs_evt_i,
+    input  logic           [SUB_EVT_W-1:0]             therm_evt_i,
+    // Status inputs
+    input  logic                                       dep_busy_i,
+    input  logic           [ BUDGET_W-1:0]             inrush_in_use_i,
+    input  logic           [  NUM_RST-1:0]             rst_released_i,
+    input  arp_rst_cause_t                             rst_reason_i,
+    // Wake inputs (asynchronous) and their synchronized levels
+    input  logic           [ NUM_WAKE-1:0]             wake_i,
+    output logic           [ NUM_WAKE-1:0]             wake_sync_o,
+    // Configuration and pulses
+    output logic           [ BUDGET_W-1:0]             inrush_budget_o,
+    output logic           [    AGE_W-1:0]             inrush_age_o,
+    output logic           [TIMEOUT_W-1:0]             ack_timeout_o,
+    output logic           [TIMEOUT_W-1:0]             devch_timeout_o,
+    output logic                                       dly_tick_o,
+    output logic                                       sys_rst_req_o,
+    // Read words (zero where no register is mapped) and the interrupt line
+    output logic           [GLB_WORDS-1:0][DATA_W-1:0] word_o,
+    output logic                                       irq_o
+);
+
+  `include "arp_assert.svh"
+
+  if (NUM_PD < 1 || NUM_PD > MAX_PD) begin : g_chk_num_pd
+    $error("arp_regs_glb: NUM_PD out of range");
+  end
+  if (NUM_RST < 1 || NUM_RST > MAX_RST) begin : g_chk_num_rst
+    $error("arp_regs_glb: NUM_RST out of range");
+  end
+  if (NUM_WAKE < 1 || NUM_WAKE > MAX_WAKE) begin : g_chk_num_wake
+    $error("arp_regs_glb: NUM_WAKE out of range");
+  end
+  if (GLB_WORDS != 32) begin : g_chk_glb_words
+    $error("arp_regs_glb: GLB_WORDS must match the register map's address decode");
+  end
+
+  // Word indices (byte offset / 4)
+  localparam logic [4:0] GW_ID = REG_ID[6:2];
+  localparam logic [4:0] GW_CONFIG0 = REG_CONFIG0[6:2];
+  localparam logic [4:0] GW_CONFIG1 = REG_CONFIG1[6:2];
+  localparam logic [4:0] GW_IRQ_RAW = REG_IRQ_RAW[6:2];
+  localparam logic [4:0] GW_IRQ_EN = REG_IRQ_EN[6:2];
+  localparam logic [4:0] GW_IRQ_STATUS = REG_IRQ_STATUS[6:2];
+  localparam logic [4:0] GW_PD_DONE = REG_PD_DONE[6:2];
+  localparam logic [4:0] GW_PD_DENY = REG_PD_DENY[6:2];
+  localparam logic [4:0] GW_PD_FAULT = REG_PD_FAULT[6:2];
+  localparam logic [4:0] GW_PD_WAKE = REG_PD_WAKE[6:2];
+  localparam logic [4:0] GW_WAKE_IN = REG_WAKE_IN[6:2];
+  localparam logic [4:0] GW_INRUSH_BUDGET = REG_INRUSH_BUDGET[6:2];
+  localparam logic [4:0] GW_INRUSH_AGE = REG_INRUSH_AGE[6:2];
+  localparam logic [4:0] GW_INRUSH_STATUS = REG_INRUSH_STATUS[6:2];
+  localparam logic [4:0] GW_ACK_TIMEOUT = REG_ACK_TIMEOUT[6:2];
+  localparam logic [4:0] GW_DLY_PRESCALE = REG_DLY_PRESCALE[6:2];
+  localparam logic [4:0] GW_DEP_STATUS = REG_DEP_STATUS[6:2];
+  localparam logic [4:0] GW_RST_REASON = REG_RST_REASON[6:2];
+  localparam logic [4:0] GW_SYS_RST = REG_SYS_RST[6:2];
+  localparam logic [4:0] GW_RST_STATUS = REG_RST_STATUS[6:2];
+  localparam logic [4:0] GW_DEVCH_TIMEOUT = REG_DEVCH_TIMEOUT[6:2];
+  localparam logic [4:0] GW_PD_DEVCH_TO = REG_PD_DEVCH_TO[6:2];
+
+  // INRUSH_STATUS and DEP_STATUS field positions
+  localparam int unsigned INRUSH_ST_CFG_ERR = 16;
+  localparam int unsigned DEP_ST_BUSY = 0;
+  localparam int unsigned DEP_ST_REFUSED = 1;
+
+  // Reset values
+  localparam logic [BUDGET_W-1:0] INRUSH_BUDGET_RST = 10'h3FF;
+  localparam logic [AGE_W-1:0] INRUSH_AGE_RST = 8'h40;
+  localparam logic [TIMEOUT_W-1:0] ACK_TIMEOUT_RST = 16'h1000;
+
+  logic [DATA_W-1:0] w1c_mask;  // bits a W1C write clears (low bits used)
+
+  always_comb begin : p_w1c_mask
+    w1c_mask = wdata_i & {{8{strb_i[3]}}, {8{strb_i[2]}}, {8{strb_i[1]}}, {8{strb_i[0]}}};
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Interrupts
+  // ----------------------------------------------------------------------------------------------
+  logic [NUM_IRQ-1:0] irq_evt;
+  logic [NUM_IRQ-1:0] irq_raw_clr;
+  logic               irq_en_we;
+  logic [NUM_IRQ-1:0] irq_en_new;
+  logic [NUM_IRQ-1:0] irq_raw;
+  logic [NUM_IRQ-1:0] irq_en;
+  logic [NUM_IRQ-1:0] irq_status;
+  logic [ NUM_PD-1:0] evt_done;
+  logic [ NUM_PD-1:0] evt_denied;
+  logic [ NUM_PD-1:0] evt_fault;
+  logic [ NUM_PD-1:0] evt_wake;
+
+  always_comb begin : p_evt_split
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      evt_done[d]   = pd_evt_i[d].done;
+      evt_denied[d] = pd_evt_i[d].denied;
+      evt_fault[d]  = pd_evt_i[d].fault;
+      evt_wake[d]   = pd_evt_i[d].wake;
+    end
+  end
+
+  // Unit range events: PLL evt[0], DVFS evt[0], thermal evt[3:0] (warm, hot, critical, sensor
+  // failure); the other event bits of a range are not defined and have no interrupt
+  always_comb begin : p_irq_sources
+    irq_evt                  = '0;
+    irq_evt[IRQ_DONE]        = |evt_done;
+    irq_evt[IRQ_DENIED]      = |evt_denied;
+    irq_evt[IRQ_FAULT]       = |evt_fault;
+    irq_evt[IRQ_DEP_ERR]     = dep_rsp_i.done && dep_rsp_i.error;
+    irq_evt[IRQ_INRUSH_CFG]  = inrush_cfg_err_i;
+    irq_evt[IRQ_WAKE]        = |evt_wake;
+    irq_evt[IRQ_PLL]         = pll_evt_i[0];
+    irq_evt[IRQ_DVFS]        = dvfs_evt_i[0];
+    irq_evt[IRQ_THERM_WARN]  = therm_evt_i[0];
+    irq_evt[IRQ_THERM_HOT]   = therm_evt_i[1];
+    irq_evt[IRQ_THERM_CRIT]  = therm_evt_i[2];
+    irq_evt[IRQ_SENSOR_FAIL] = therm_evt_i[3];
+    irq_evt[IRQ_DEVCH_TO]    = |devch_to_i;
+  end
+
+  always_comb begin : p_irq_writes
+    irq_raw_clr = (wr_i && (word_i == GW_IRQ_RAW)) ? w1c_mask[NUM_IRQ-1:0] : '0;
+    irq_en_we   = wr_i && (word_i == GW_IRQ_EN);
+    irq_en_new  = NUM_IRQ'(arp_wmerge(word_o[GW_IRQ_EN], wdata_i, strb_i));
+  end
+
+  arp_irq #(
+      .NUM_SRC(NUM_IRQ)
+  ) u_irq (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .evt_i     (irq_evt),
+      .raw_clr_i (irq_raw_clr),
+      .en_we_i   (irq_en_we),
+      .en_i      (irq_en_new),
+      .raw_o     (irq_raw),
+      .en_o      (irq_en),
+      .status_o  (irq_status),
+      .irq_o     (irq_o)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Per-domain event registers: W1C, a hardware set wins over a same-cycle clear
+  // ----------------------------------------------------------------------------------------------
+  logic [NUM_PD-1:0] pd_done_q;
+  logic [NUM_PD-1:0] pd_done_d;
+  logic [NUM_PD-1:0] pd_deny_q;
+  logic [NUM_PD-1:0] pd_deny_d;
+  logic [NUM_PD-1:0] pd_fault_q;
+  logic [NUM_PD-1:0] pd_fault_d;
+  logic [NUM_PD-1:0] pd_wake_evt_q;
+  logic [NUM_PD-1:0] pd_wake_evt_d;
+  logic [NUM_PD-1:0] pd_devch_to_q;
+  logic [NUM_PD-1:0] pd_devch_to_d;
+
+  always_comb begin : p_pd_evt_next
+    logic [NUM_PD-1:0] clr_done;
+    logic [NUM_PD-1:0] clr_deny;
+    logic [NUM_PD-1:0] clr_fault;
+    logic [NUM_PD-1:0] clr_wake;
+    logic [NUM_PD-1:0] clr_to;
+    clr_done      = (wr_i && (word_i == GW_PD_DONE)) ? w1c_mask[NUM_PD-1:0] : '0;
+    clr_deny      = (wr_i && (word_i == GW_PD_DENY)) ? w1c_mask[NUM_PD-1:0] : '0;
+    clr_fault     = (wr_i && (word_i == GW_PD_FAULT)) ? w1c_mask[NUM_PD-1:0] : '0;
+    clr_wake      = (wr_i && (word_i == GW_PD_WAKE)) ? w1c_mask[NUM_PD-1:0] : '0;
+    clr_to        = (wr_i && (word_i == GW_PD_DEVCH_TO)) ? w1c_mask[NUM_PD-1:0] : '0;
+    pd_done_d     = (pd_done_q & ~clr_done) | evt_done;
+    pd_deny_d     = (pd_deny_q & ~clr_deny) | evt_denied;
+    pd_fault_d    = (pd_fault_q & ~clr_fault) | evt_fault;
+    pd_wake_evt_d = (pd_wake_evt_q & ~clr_wake) | evt_wake;
+    pd_devch_to_d = (pd_devch_to_q & ~clr_to) | devch_to_i;
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Configuration registers: each loaded by its own write
+  // ----------------------------------------------------------------------------------------------
+  logic [  BUDGET_W-1:0] inrush_budget_q;
+  logic [     AGE_W-1:0] inrush_age_q;
+  logic [ TIMEOUT_W-1:0] ack_timeout_q;
+  logic [ TIMEOUT_W-1:0] devch_timeout_q;
+  logic [PRESCALE_W-1:0] dly_prescale_q;
+  logic                  budget_we;
+  logic                  age_we;
+  logic                  timeout_we;
+  logic                  devch_to_we;
+  logic                  prescale_we;
+  logic [  BUDGET_W-1:0] budget_m;
+  logic [     AGE_W-1:0] age_m;
+  logic [ TIMEOUT_W-1:0] timeout_m;
+  logic [ TIMEOUT_W-1:0] devch_to_m;
+  logic [PRESCALE_W-1:0] prescale_m;
+  logic                  dep_refused_q;
+  logic                  dep_refused_d;
+  logic                  sys_rst_q;
+  logic                  sys_rst_d;
+
+  always_comb begin : p_glb_cfg_next
+    budget_we   = wr_i && (word_i == GW_INRUSH_BUDGET);
+    age_we      = wr_i && (word_i == GW_INRUSH_AGE);
+    timeout_we  = wr_i && (word_i == GW_ACK_TIMEOUT);
+    devch_to_we = wr_i && (word_i == GW_DEVCH_TIMEOUT);
+    prescale_we = wr_i && (word_i == GW_DLY_PRESCALE);
+    budget_m    = BUDGET_W'(arp_wmerge(word_o[GW_INRUSH_BUDGET], wdata_i, strb_i));
+    age_m       = AGE_W'(arp_wmerge(word_o[GW_INRUSH_AGE], wdata_i, strb_i));
+    timeout_m   = TIMEOUT_W'(arp_wmerge(word_o[GW_ACK_TIMEOUT], wdata_i, strb_i));
+    devch_to_m  = TIMEOUT_W'(arp_wmerge(word_o[GW_DEVCH_TIMEOUT], wdata_i, strb_i));
+    prescale_m  = PRESCALE_W'(arp_wmerge(word_o[GW_DLY_PRESCALE], wdata_i, strb_i));
+  end
+
+  // Last dependency write refused: updated by every answer of the matrix
+  always_comb begin : p_dep_status_next
+    dep_refused_d = dep_rsp_i.done ? dep_rsp_i.error : dep_refused_q;
+  end
+
+  // Software system reset: the APB slave accepts only the key; checked again here
+  always_comb begin : p_sys_rst_next
+    sys_rst_d = wr_i && (word_i == GW_SYS_RST) && (wdata_i == SYS_RST_KEY);
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      pd_done_q     <= '0;
+      pd_deny_q     <= '0;
+      pd_fault_q    <= '0;
+      pd_wake_evt_q <= '0;
+      pd_devch_to_q <= '0;
+      dep_refused_q <= 1'b0;
+      sys_rst_q     <= 1'b0;
+    end else begin
+      pd_done_q     <= pd_done_d;
+      pd_deny_q     <= pd_deny_d;
+      pd_fault_q    <= pd_fault_d;
+      pd_wake_evt_q <= pd_wake_evt_d;
+      pd_devch_to_q <= pd_devch_to_d;
+      dep_refused_q <= dep_refused_d;
+      sys_rst_q     <= sys_rst_d;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      inrush_budget_q <= INRUSH_BUDGET_RST;
+      inrush_age_q    <= INRUSH_AGE_RST;
+      ack_timeout_q   <= ACK_TIMEOUT_RST;
+      devch_timeout_q <= '0;
+      dly_prescale_q  <= '0;
+    end else begin
+      if (budget_we) inrush_budget_q <= budget_m;
+      if (age_we) inrush_age_q <= age_m;
+      if (timeout_we) ack_timeout_q <= timeout_m;
+      if (devch_to_we) devch_timeout_q <= devch_to_m;
+      if (prescale_we) dly_prescale_q <= prescale_m;
+    end
+  end
+
+  assign inrush_budget_o = inrush_budget_q;
+  assign inrush_age_o    = inrush_age_q;
+  assign ack_timeout_o   = ack_timeout_q;
+  assign devch_timeout_o = devch_timeout_q;
+  assign sys_rst_req_o   = sys_rst_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Delay tick: one pulse every (DLY_PRESCALE + 1) cycles. The compare is ">=" so that lowering
+  // the prescaler below the running count restarts the count at once.
+  // ----------------------------------------------------------------------------------------------
+  logic [PRESCALE_W-1:0] dly_cnt_q;
+  logic [PRESCALE_W-1:0] dly_cnt_d;
+  logic                  dly_tick_q;
+  logic                  dly_tick_d;
+
+  always_comb begin : p_dly_tick_next
+    dly_tick_d = (dly_cnt_q >= dly_prescale_q);
+    dly_cnt_d  = dly_tick_d ? '0 : dly_cnt_q + PRESCALE_W'(1);
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      dly_cnt_q  <= '0;
+      dly_tick_q <= 1'b0;
+    end else begin
+      dly_cnt_q  <= dly_cnt_d;
+      dly_tick_q <= dly_tick_d;
+    end
+  end
+
+  assign dly_tick_o = dly_tick_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Wake inputs: one two-flop synchronizer per pin (each bit is an independent level)
+  // ----------------------------------------------------------------------------------------------
+  for (genvar w = 0; w < NUM_WAKE; w++) begin : g_wake
+    arp_sync2 #(
+        .WIDTH    (1),
+        .RESET_VAL(1'b0)
+    ) u_wake_sync (
+        .clk_i (aon_clk_i),
+        .rst_ni(aon_rst_ni),
+        .d_i   (wake_i[w]),
+        .q_o   (wake_sync_o[w])
+    );
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Read words
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_glb_words
+    word_o = '0;
+    word_o[GW_ID] = ARP_ID_VALUE;
+    word_o[GW_CONFIG0] = {8'(NUM_RST), 8'(NUM_CLK), 8'(NUM_SLOT), 8'(NUM_PD)};
+    word_o[GW_CONFIG1] = {
+      4'h0, 4'(QDEPTH), 8'(NUM_WAKE), 4'(NUM_BRIDGE), 4'(NUM_SENSOR), 4'(NUM_DVFS), 4'(NUM_PLL)
+    };
+    word_o[GW_IRQ_RAW] = DATA_W'(irq_raw);
+    word_o[GW_IRQ_EN] = DATA_W'(irq_en);
+    word_o[GW_IRQ_STATUS] = DATA_W'(irq_status);
+    word_o[GW_PD_DONE] = DATA_W'(pd_done_q);
+    word_o[GW_PD_DENY] = DATA_W'(pd_deny_q);
+    word_o[GW_PD_FAULT] = DATA_W'(pd_fault_q);
+    word_o[GW_PD_WAKE] = DATA_W'(pd_wake_evt_q);
+    word_o[GW_WAKE_IN] = DATA_W'(wake_sync_o);
+    word_o[GW_INRUSH_BUDGET] = DATA_W'(inrush_budget_q);
+    word_o[GW_INRUSH_AGE] = DATA_W'(inrush_age_q);
+    // The sticky configuration-error flag is IRQ_RAW's INRUSH_CFG bit: set by the same pulse and
+    // cleared by the same IRQ_RAW write
+    word_o[GW_INRUSH_STATUS][BUDGET_W-1:0] = inrush_in_use_i;
+    word_o[GW_INRUSH_STATUS][INRUSH_ST_CFG_ERR] = irq_raw[IRQ_INRUSH_CFG];
+    word_o[GW_ACK_TIMEOUT] = DATA_W'(ack_timeout_q);
+    word_o[GW_DLY_PRESCALE] = DATA_W'(dly_prescale_q);
+    word_o[GW_DEP_STATUS][DEP_ST_BUSY] = dep_busy_i;
+    word_o[GW_DEP_STATUS][DEP_ST_REFUSED] = dep_refused_q;
+    word_o[GW_RST_REASON] = DATA_W'(rst_reason_i);
+    word_o[GW_SYS_RST] = '0;  // command register: reads zero
+    word_o[GW_RST_STATUS] = DATA_W'(rst_released_i);
+    word_o[GW_DEVCH_TIMEOUT] = DATA_W'(devch_timeout_q);
+    word_o[GW_PD_DEVCH_TO] = DATA_W'(pd_devch_to_q);
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------------------------
+  `ARP_ASSERT_KNOWN(a_irq_known, irq_o, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_dly_tick_known, dly_tick_o, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_sys_rst_known, sys_rst_req_o, aon_clk_i, aon_rst_ni)
+  // A device channel timeout pulse of a domain sets its PD_DEVCH_TO bit and IRQ_DEVCH_TO
+  `ARP_ASSERT(a_devch_to_sets, |devch_to_i |=> ((pd_devch_to_q & $past(devch_to_i)) == $past
+                               (devch_to_i)) && irq_raw[IRQ_DEVCH_TO], aon_clk_i, aon_rst_ni)
+
+  // W1C registers are at most 32 bits wide, so the upper mask bits are unused in the smaller
+  // configurations; the range event bits past those named have no interrupt
+  logic unused_bits;
+  assign unused_bits = ^{w1c_mask, pll_evt_i[SUB_EVT_W-1:1], dvfs_evt_i[SUB_EVT_W-1:1]};
+
+endmodule
