@@ -304,11 +304,15 @@ module arp_reg_dispatch
   `ARP_ASSERT_EXPR(a_cmd_need_rsp, !cmd_valid_i || (cmd_i.need_rsp == head_needs_rsp), aon_clk_i,
                    aon_rst_ni)
   // Valid/ready stability of the dispatcher's outputs
+  // The antecedent is written inline: a net declared inside the generate block was seen by the
+  // simulator with another instance's value
   for (genvar d = 0; d < NUM_PD; d++) begin : g_push_chk
-    logic push_wait;
-    assign push_wait = pol_push_o[d].valid && !pol_push_ready_i[d];
-    `ARP_ASSERT(a_pol_push_held, push_wait |=> pol_push_o[d].valid, aon_clk_i, aon_rst_ni)
-    `ARP_ASSERT(a_pol_mode_stable, push_wait |=> $stable(pol_push_o[d].mode), aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT(a_pol_push_held,
+                (pol_push_o[d].valid && !pol_push_ready_i[d]) |=> pol_push_o[d].valid, aon_clk_i,
+                aon_rst_ni)
+    `ARP_ASSERT(a_pol_mode_stable,
+                (pol_push_o[d].valid && !pol_push_ready_i[d]) |=> $stable(pol_push_o[d].mode),
+                aon_clk_i, aon_rst_ni)
   end
   `ARP_ASSERT_EXPR(a_pol_push_onehot0, $onehot0(pd_sel_o & {NUM_PD{ex_kind == K_PD_REQ}}),
                    aon_clk_i, aon_rst_ni)
