@@ -103,11 +103,13 @@ Going up to ON (from OFF, MEM_RET or FULL_RET):
    wait for ``rst_ack`` low.
 5. The ``STEP_ISO`` delay, counted from the cycle the reset acknowledge is seen low, then
    isolation off; ``CLKD_RUN`` is requested in the cycle the reset acknowledge is seen low.
-6. In the cycle isolation goes off the sequencer acknowledges the policy unit (DONE, mode ON), and
-   the policy unit exits the devices (QREQn high, P-Channel PSTATE ON) while the clock
-   Q-Channels exit (QREQn high, wait for QACCEPTn high). The sequencer takes no further request
-   until every clock of the domain reports RUN; a timeout of that wait puts the domain in FAULT
-   after the request has completed.
+6. In the cycle isolation goes off the sequencer acknowledges the policy unit (an internal
+   hand-off, result DONE), and the policy unit exits the devices (QREQn high, P-Channel PSTATE
+   ON) while the clock Q-Channels exit (QREQn high, wait for QACCEPTn high). The sequencer's
+   hardware mode reads ON once every clock of the domain reports RUN, and it takes no further
+   request before that. The request completes to software (DONE status and event, busy low) only
+   when both the device exit is answered and the hardware mode reads ON; a timeout of the clocks'
+   RUN completes it as FAULT (never DONE followed by FAULT).
 
 For a pair through ON the up leg ends only when the clocks report RUN and isolation is off; then
 the down leg starts (its devices are not exited in between).

@@ -101,7 +101,8 @@ IDLE        settled in mode A; no request outstanding
 ENTRY       device channel entry into B (``devch_req`` high, mode B)
 SEQ         sequencer request to B (``seq_req`` high, mode B)
 EXIT        device channel exit (``devch_req`` high, mode ON): after DONE to ON, or after the
-            sequencer's DENIED (then the result is DENIED)
+            sequencer's DENIED (then the result is DENIED); completes when the exit is
+            answered and the sequencer's hardware mode reads ON
 FAULT       waiting for ``seq_rsp_i.fault`` and ``seq_rsp_i.ack`` low
 ==========  ===============================================================================
 
@@ -118,8 +119,11 @@ SEQ        ack, result DONE, B != ON                              IDLE      A <=
 SEQ        ack, result DENIED                                     EXIT      devch_req (ON)
 SEQ        ack, result FAULT                                      FAULT     result FAULT,
                                                                             ``evt.fault``
-EXIT       ack, after DONE                                        IDLE      A <= ON; result DONE
-EXIT       ack, after DENIED                                      IDLE      A <= ON; result DENIED
+EXIT       exit answered (now or before) and ``seq_rsp_i.mode``   IDLE      A <= ON; result DONE
+           ON, after DONE
+EXIT       the same, after DENIED                                 IDLE      A <= ON; result DENIED
+EXIT       exit answered and ``seq_rsp_i.fault``                  FAULT     result FAULT,
+                                                                            ``evt.fault``
 FAULT      fault low and ack low                                  IDLE      A <= OFF
 =========  =====================================================  ========  ======================
 

@@ -73,20 +73,21 @@ State              Action (at entry, visible in its first cycle)        Leaves w
                                                                         ``clk_req_o`` = CLKD_RUN;
                                                                         STEP_ISO delay zero:
                                                                         ``iso_en_o`` low, ack
-                                                                        DONE, mode ON ->
+                                                                        DONE ->
                                                                         ``PH_RUN_WAIT`` (pair
                                                                         through ON:
                                                                         ``PH_EXIT``); else delay
                                                                         loaded -> ``PH_EXIT``
-``PH_EXIT``        STEP_ISO delay, then ``iso_en_o`` low                delay done: ack DONE,
-                                                                        mode ON ->
-                                                                        ``PH_RUN_WAIT`` (or
-                                                                        ``PH_IDLE`` if RUN); pair
+``PH_EXIT``        STEP_ISO delay, then ``iso_en_o`` low                delay done: ack DONE ->
+                                                                        ``PH_RUN_WAIT`` (or mode
+                                                                        ON, ``PH_IDLE`` if RUN);
+                                                                        pair
                                                                         through ON: state RUN and
                                                                         isolation off: mode ON,
                                                                         second leg ->
                                                                         ``PH_CLK_STOP``
-``PH_RUN_WAIT``    request answered; no new request taken               state RUN -> ``PH_IDLE``
+``PH_RUN_WAIT``    request answered; no new request taken               state RUN: mode ON ->
+                                                                        ``PH_IDLE``
 ``PH_FAULT``       outputs held, isolation on                           ``fault_clr_i`` ->
                                                                         ``PH_CLR``
 ``PH_CLR``         isolation on, reset requested, CLKD_STOP requested   both chains idle (every
@@ -101,7 +102,9 @@ in practice the acknowledge has long been high. Any state with an acknowledge wa
 
 The request to ON is answered once reset is released and isolation is off, while the clocks
 are still on their way from OPEN to RUN: the policy unit then exits the devices in parallel with
-the clock Q-Channels. ``PH_RUN_WAIT`` keeps the next request out until every clock of the domain
+the clock Q-Channels. ``rsp_o.mode`` becomes ON only when the clocks report RUN (the end of
+``PH_RUN_WAIT``, or at the answer if they already run); the policy unit completes the request
+when it sees that. ``PH_RUN_WAIT`` keeps the next request out until every clock of the domain
 runs, so a down leg never finds its clocks between OPEN and RUN.
 
 The clock requests are state matches. A stale response cannot complete a wait: each new request

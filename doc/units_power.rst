@@ -96,8 +96,11 @@ Domain policy unit (arp_pd_policy)
      the own target becomes ON.
      Result FAULT: the request completes FAULT, ``evt.fault`` pulses, the domain waits in FAULT
      until the sequencer reports the fault cleared, then reads OFF.
-  3. If B is ON: device channel exit (``devch_req`` with mode ON). Then the request completes DONE
-     (``evt.done``).
+  3. If B is ON: device channel exit (``devch_req`` with mode ON), started when the sequencer
+     answers (reset released, isolation off, clocks possibly still exiting). The request completes
+     DONE (``evt.done``) once the exit is answered and the sequencer's ``rsp.mode`` reads ON
+     (every clock of the domain in RUN); if the sequencer enters FAULT first (a timeout of the
+     clocks' RUN), it completes FAULT once the exit is answered.
 
   A request whose mode equals the settled mode completes DONE at once, without any handshake.
 - Status: the fields of ``arp_pd_sts_t``; ``last_result`` holds the result of the last completed
@@ -200,7 +203,8 @@ Switch sequencer (arp_pd_seq)
   synchronizer flops less the request cycle shared with the previous step's end).
 - The acknowledge to the policy unit of a transition to ON is given in the cycle isolation goes
   off, after reset release, while the clock Q-Channels may still be exiting (:doc:`sequences`);
-  the sequencer takes its next request once the clocks report RUN.
+  ``rsp.mode`` reads ON once the clocks report RUN, and the sequencer takes its next request only
+  then.
 
 Inrush arbiter (arp_inrush_arb)
 -------------------------------
