@@ -1,30 +1,88 @@
-// PLL model behind the PLL interface: lock rises a lock time after the enable rises (with the
-// setting held) and falls when the enable falls. The output clock itself is a free-running
-// test-bench clock. Until the PLL manager is built the enable stays low, so lock stays low.
+// PLL model behind the PLL pin interface (specification: integration, PLL). The lock rises a lock
+// time after the enable rises (fixed, or drawn per attempt between lock_min and lock_max) and falls
+// when the enable falls. A lock that never comes: never_lock, or the next fail_attempts attempts.
+// Lock loss on command: lose_lock(n) drops the lock for n cycles (then it returns by itself), or
+// until the next enable (n = 0). While stop_unlocked is set, the output clock stops (stop) while
+// the lock is low, and runs again two cycles before the lock rises. The setting is not modelled:
+// the test-bench PLL clock keeps its period (the pin rules are checked by the SVA bind).
 class arp_pll_model;
   string       name;
-  int unsigned lock_time;  // aon_clk cycles
+  int unsigned lock_min;  // aon_clk cycles from enable high to lock high
+  int unsigned lock_max;
+  bit          never_lock;  // no attempt locks
+  int unsigned fail_attempts;  // the next attempts that never lock
+  bit          stop_unlocked;  // the PLL clock stops while lock is low
   logic        lock;
-  int unsigned cnt;
+  logic        stop;  // the output clock should be held (drive pll_stop)
+  int unsigned cnt;  // cycles since the enable rose
+  int unsigned lock_time;  // lock time of this attempt (0: this attempt never locks)
+  int unsigned drop_left;  // cycles left of a commanded lock-low pulse
+  bit          lost;  // lock lost until the next enable
+  logic        en_q;
+  int unsigned n_enable;  // enable rising edges since reset
+  int unsigned n_lock;  // lock rising edges since reset
 
   function new(string name);
-    this.name = name;
-    lock_time = 20;
+    this.name     = name;
+    lock_min      = 20;
+    lock_max      = 20;
+    never_lock    = 1'b0;
+    fail_attempts = 0;
+    stop_unlocked = 1'b0;
     reset();
   endfunction
 
   function void reset();
-    lock = 1'b0;
-    cnt  = 0;
+    lock      = 1'b0;
+    stop      = 1'b0;
+    cnt       = 0;
+    lock_time = 0;
+    drop_left = 0;
+    lost      = 1'b0;
+    en_q      = 1'b0;
+    n_enable  = 0;
+    n_lock    = 0;
+  endfunction
+
+  // Lock low for n cycles while enabled (it then returns without a new enable); n = 0: until
+  // the enable falls and rises again.
+  function void lose_lock(int unsigned n);
+    if (n == 0) lost = 1'b1;
+    else drop_left = n;
   endfunction
 
   function void tick(logic en);
-    if (en !== 1'b1) begin
-      lock = 1'b0;
+    logic nlock;
+    if (en === 1'b1 && en_q !== 1'b1) begin
+      // A new attempt
+      n_enable++;
       cnt  = 0;
-    end else if (!lock) begin
-      if (cnt >= lock_time) lock = 1'b1;
-      else cnt++;
+      lost = 1'b0;
+      if (never_lock) lock_time = 0;
+      else if (fail_attempts > 0) begin
+        fail_attempts--;
+        lock_time = 0;
+      end else begin
+        lock_time = $urandom_range(lock_max, lock_min);
+        if (lock_time == 0) lock_time = 1;
+      end
     end
+    en_q = en;
+    if (en !== 1'b1) begin
+      nlock     = 1'b0;
+      drop_left = 0;
+    end else begin
+      if (cnt < 32'hFFFF_FFFF) cnt++;
+      nlock = (lock_time != 0 && cnt >= lock_time) && !lost;
+      if (drop_left > 0) begin
+        nlock = 1'b0;
+        drop_left--;
+      end
+    end
+    if (nlock && !lock) n_lock++;
+    lock = nlock;
+    // The clock runs again shortly before the lock rises (a PLL's output is valid at lock)
+    stop = stop_unlocked && !lock &&
+        !(en === 1'b1 && lock_time != 0 && !lost && drop_left == 0 && cnt + 2 >= lock_time);
   endfunction
 endclass

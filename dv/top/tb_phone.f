@@ -5,6 +5,7 @@ rtl/top/arp_pmu_phone.sv
 +incdir+dv/top
 +incdir+dv/tests/clkrst
 dv/env/arp_tb_cfg_pkg.sv
+dv/env/arp_pdt_probe_pkg.sv
 dv/env/arp_apb_intf.sv
 dv/env/arp_pmu_intf.sv
 dv/env/arp_env_pkg.sv
@@ -12,4 +13,7 @@ dv/top/arp_test_pkg.sv
 dv/env/arp_apb_sva.sv
 dv/env/arp_pmu_sva.sv
 dv/env/arp_gclk_mon.sv
+dv/env/arp_pdt_sva.sv
+dv/env/arp_pdt_hook_probe.sv
+dv/env/arp_pdt_dvfs_probe.sv
 dv/top/tb_arp_pmu.sv
