@@ -155,8 +155,10 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
   closed; ``gate_open`` falls after the close.
 - Gate open: ``gate_arm`` falls with ``qacceptn_i`` still low: ``clk_o`` resumes within 6 output
   periods plus 6 aon_clk cycles (the bench's bound) and ``gate_open`` rises; ``qacceptn_i`` rises
-  later (exit). With the open condition held that long, every ``clk_free_o`` pulse must appear on
-  ``clk_o``.
+  later (exit). With the open condition held that long, and for at least 6 ``clk_free_o`` rising
+  edges (the gate enable, its synchronizers and their reset release run on ``clk_free_o``, so
+  after reset with a source that has not run the gate opens only once ``clk_free_o`` runs), every
+  ``clk_free_o`` pulse must appear on ``clk_o``.
 - Gate enable rule, negative cases: ``gate_arm`` high with ``qacceptn_i`` held high (a deny), and
   ``qacceptn_i`` low with ``gate_arm`` low: the clock never stops ("enable = NOT (synchronized
   gate_arm AND synchronized QACCEPTn low)").

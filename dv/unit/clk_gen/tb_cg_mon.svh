@@ -13,7 +13,8 @@
 // clk_o: every high phase of clk_o is a whole high phase of clk_free_o (the gate cuts no pulse).
 // Gate: with the close condition (gate_arm high and QACCEPTn low, both driven by the test) held,
 // no rising edge of clk_o later than close_bound after the condition began; with the open
-// condition held for open_bound, every clk_free_o pulse appears on clk_o.
+// condition held for open_bound and for 6 clk_free_o rising edges, every clk_free_o pulse appears
+// on clk_o.
 class tb_cg_mon;
   typedef enum int {
     UNKNOWN,
@@ -41,10 +42,17 @@ class tb_cg_mon;
   // gate model
   bit              close_cond;
   longint          t_cond;  // time the close or open condition began
-  longint          close_bound;
-  longint          open_bound;
-  longint          last_o_rise_after_close;
-  bit              trace;  // +trace: print every phase
+  // The gate's enable, its synchronizers and their reset release all run on clk_free_o (the
+  // clock generator microarchitecture, "Clock of every flop"): the open condition counts as
+  // settled only after OpenEdges clk_free_o rising edges as well as open_bound, which matters
+  // after reset when clk_free_o has not run (a source stopped since power-on reset)
+  localparam int OpenEdges = 6;
+  longint t_cond_seen;
+  int     n_rise_the_cond;  // clk_free_o rising edges after t_cond
+  longint close_bound;
+  longint open_bound;
+  longint last_o_rise_after_close;
+  bit     trace;  // +trace: print every phase
 
   function new(string name, virtual tb_cg_if vif, tb_cg_div_model model);
     this.name               = name;
@@ -66,6 +74,8 @@ class tb_cg_mon;
     n_phase                 = 0;
     close_cond              = 1'b0;
     t_cond                  = 0;
+    t_cond_seen             = 0;
+    n_rise_the_cond         = 0;
     close_bound             = 0;
     open_bound              = 0;
     last_o_rise_after_close = -1;
@@ -223,11 +233,16 @@ class tb_cg_mon;
         end
         t_free_rise = t;
         n_free_rise++;
+        if (t_cond != t_cond_seen) begin
+          t_cond_seen     = t_cond;
+          n_rise_the_cond = 0;
+        end
+        if (t > t_cond) n_rise_the_cond++;
       end else begin
         if (t_free_rise >= 0) check_free_phase(1'b1, t - t_free_rise);
         // with the gate settled open, this clk_free_o pulse must have passed to clk_o
         if (t_free_rise >= 0 && !close_cond && t_free_rise > t_cond + open_bound &&
-            t_o_rise != t_free_rise)
+            n_rise_the_cond > OpenEdges && t_cond == t_cond_seen && t_o_rise != t_free_rise)
           check_fail($sformatf(
                      "%s: clk_free_o pulse at %0d ps missing on clk_o with the gate open",
                      name,
