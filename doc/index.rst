@@ -22,6 +22,7 @@ port.
    registers
    integration
    testplan
+   testplan_power
    testplan_units_cdc
    testplan_units_power
    testplan_clkrst

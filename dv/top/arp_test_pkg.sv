@@ -17,6 +17,7 @@ package arp_test_pkg;
   `include "arp_test_corner.svh"
   `include "arp_test_wake.svh"
   `include "arp_clkrst_tests.svh"
+  `include "arp_power_tests.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
   function automatic arp_test_base create_test(string name, arp_env env);
@@ -81,7 +82,12 @@ package arp_test_pkg;
         t_wake = new(env);
         return t_wake;
       end
-      default: return create_clkrst_test(name, env);
+      default: begin
+        arp_test_base t;
+        t = create_power_test(name, env);
+        if (t != null) return t;
+        return create_clkrst_test(name, env);
+      end
     endcase
   endfunction
 endpackage

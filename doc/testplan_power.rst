@@ -1,0 +1,158 @@
+Test plan: power path at the top level
+======================================
+
+Top-level tests of the power path that the main test plan (:doc:`testplan`) leaves open: dynamic
+mode, the wake latency target, and two corner cases of the requirements (a wake in the same cycle
+that QACCEPTn falls; dependency reprogramming while transitions are in flight). They run on the
+top-level environment of the main test plan (pin monitor, reference model, scoreboard, protocol
+assertions, clock monitors, cycle watchdog) in both configurations, with assertions on, and are
+listed in ``dv/tests/power/tests.txt`` (``top_<test>_phone`` and ``top_<test>_bringup``). Expected
+values come from the specification: the policy unit's behaviour in :doc:`units_power` and
+:doc:`uarch_policy`, the ordering rules and the wake latency budget in :doc:`sequences`, and the
+register map in :doc:`registers`.
+
+Dynamic mode in the reference model
+-----------------------------------
+
+The reference model has no dynamic mode. The tests in dynamic mode therefore carry a predictor
+(``arp_test_dyn_base``): every cycle it computes each dynamic domain's own target by the
+specification's rule without the hysteresis (the highest of the software floor, the activity of
+the domain's present slots and bridges as the device models drive it, and ON while a wake input of
+the domain's mask is high) and hands it to the model as the domain's own target; it also empties
+the model's queue of a dynamic domain (pushes in dynamic mode are discarded). The model then
+checks every closed transition against that target and gives the settled state the tests wait
+for. The hysteresis itself is checked by the tests at the pins (below), not by the model. Where the
+specification makes a started transition run to its end before a new target applies (a mode
+switch or a wake inside a transition), the test holds the predicted target at the started
+transition's target until its record closes.
+
+Tests
+-----
+
+===================  ==========================================================================
+Test                 What it checks
+===================  ==========================================================================
+wakelat              The wake latency target (below).
+dyn_act              QACTIVE of a Q-Channel slot takes an OFF domain ON and its fall takes it
+                     OFF. Hysteresis: the cycles from QACTIVE falling at the pin to the first
+                     entry request (a QREQn falling) grow by exactly the change of the
+                     programmed hysteresis (20 to 45: 25 cycles), are equal for 0 and 1 (0 acts
+                     as 1) and exceed the hysteresis; activity returning within the hysteresis
+                     (four times, 30 cycles low with a hysteresis of 40) keeps the domain ON.
+                     PACTIVE picks the mode: ON, then MEM_RET only (down to MEM_RET), FULL_RET
+                     (up through ON to FULL_RET), none (OFF). A bridge's QACTIVE takes every
+                     dynamic domain the bridge joins ON and its fall OFF. The software floor:
+                     MEM_RET with no activity, ON with activity, back to MEM_RET and not below;
+                     floor ON and OFF.
+dyn_wake             Every domain in dynamic mode with its own hysteresis; four wake inputs, each
+                     in the masks of a chosen set of domains: exactly that set goes ON while the
+                     input is high, the others stay OFF, and all return OFF once it falls; two
+                     inputs at once wake the union.
+dyn_dep              A dynamic child's activity raises its software-mode parent ON (the
+                     scoreboard's dependency check: parent ON before the child powers up); the
+                     parent returns OFF once the child is OFF. A dynamic parent with no activity
+                     is raised by a software child's ON request, stays ON 200 cycles while the
+                     child is ON, goes OFF with it. A chain of three dynamic domains woken at the
+                     bottom raises both ancestors and goes OFF together.
+dyn_deny             A domain ON by activity goes idle while its last Q-Channel slot denies every
+                     entry: three denied attempts, each rolled back (the model checks DENIED and
+                     the mode kept); the next attempt comes more than the hysteresis (30) and
+                     less than the hysteresis plus 80 cycles after each deny (a bounded retry, no
+                     livelock); the fourth attempt is accepted and the domain goes OFF. Both
+                     distributor modes.
+dyn_switch           Software to dynamic mode during a requested OFF -> ON: the transition
+                     completes ON, then OFF after the hysteresis with no activity. Software to
+                     dynamic during ON -> OFF with activity present: completes OFF, back ON.
+                     Dynamic to software during a wake's OFF -> ON: completes ON, then goes back
+                     OFF (the software target register held the settled mode OFF when dynamic
+                     mode went off); the same followed by a request for ON: stays ON. A request
+                     written in dynamic mode is discarded (no transition, queue level 0).
+wakeacc              The corner case "a wake in the same cycle that QACCEPTn falls" (below).
+deprepro             The corner case "dependency reprogramming while transitions are in flight"
+                     (below).
+===================  ==========================================================================
+
+Wake latency
+------------
+
+Definition (the architecture's targets section): from the wake pin's edge to QREQn high on every
+Q-Channel device of an OFF domain in dynamic mode, parents ON, no inrush contention, every model
+answering with no added delay (synchronizers count), minus the sum of the programmed step delays;
+at most 40 aon_clk cycles at Phone. Test ``wakelat``: the last domain, with the one before it as
+its parent (ON in software mode); device, bridge and clock Q-Channel models answer in the cycle
+they see a request, switch segments acknowledge in the cycle they see the enable; nothing else
+moves. The wake input rises 1 ps after a rising edge of aon_clk (the worst phase for its
+synchronizer); the latency is the number of aon_clk rising edges up to and including the one at
+which the last Q-Channel QREQn of the domain rises. Every clock of the domain runs on the
+reference clock (250 MHz), which lines up with aon_clk every 20 ns; each run starts at a chosen
+aon_clk edge of that period, so two runs at one phase cross into the output clock domains in the
+same way and can be compared cycle for cycle.
+
+- (a) all step delays zero, at each of the four phases;
+- (b) an LGC_ON delay of 12 ticks (prescale 0: a delay of N ticks is N cycles), at each phase:
+  every later stage waits for the logic steps with their delays (power sequences section, going
+  up: the clocks open once every logic step has completed with its delay), so the latency must be
+  exactly (a) + 12 at the same phase; this shows that the figure subtracts exactly the programmed
+  delay;
+- (c) as (b) plus delays on steps that OFF to ON does not run (LGC_OFF, RAM_OFF, SAVE, RESTORE
+  and two others): must equal (b);
+- (d) as (b) plus a RAM_ON delay of 8, and (e) as (b) plus an isolation delay of 20: the clocks
+  may open while the RAM steps run and the isolation delay may run beside other stages, so each
+  may grow the latency by less than its value, never by more and never shrink it; the figure
+  subtracts the delay whole (the requirements' "plus the programmed step delays").
+
+Every figure (latency minus the delays) must be at most 40; the test prints each and the largest.
+Results (``make test``): see the README's measured results.
+
+Corner case: a wake in the same cycle that QACCEPTn falls
+---------------------------------------------------------
+
+Test ``wakeacc``: a domain in dynamic mode, ON by QACTIVE, goes idle; after its hysteresis the
+device channel asks the devices to quiesce, and the wake input of its mask is driven high in the
+same time step (a falling edge of aon_clk) as a device model drives its QACCEPTn low, so both
+reach their synchronizers at the same rising edge: the first Q-Channel slot of the chain, and in a
+second run the last one (whose accept completes the entry in expander mode). Both distributor
+modes. The specification's outcome (policy unit: a started transition runs to its end; the
+effective target is ON while the wake level is high and rises at once): the ON -> OFF transition
+completes, then OFF -> ON follows; the domain ends ON with its devices exited and stays ON while
+the wake is high. The test checks the two records (ON -> OFF without a deny, then OFF -> ON), the
+final state through the model, and in every cycle that every device of the domain has accepted
+quiescence whenever the domain's power or any of its clocks is not fully on (no device loses its
+clock or power while it has work); the scoreboard's ordering checks apply as everywhere.
+
+Corner case: dependency reprogramming while transitions are in flight
+---------------------------------------------------------------------
+
+Test ``deprepro``, domains a = 0, b = 1, c = 2, switch segments slowed to 20 to 30 cycles so that
+each row write lands after the first switch step of a transition in flight:
+
+1. c going up with no parents, row c = {a}: c ends ON after one transition (not forced down), a
+   is raised ON; row c = {} returns a to OFF.
+2. c going up under a, with a's request for OFF waiting for its child: row c = {} lets a go OFF
+   while c completes ON.
+3. Refused rows while c and its parent move (a = {c}: cycle; c = {c}, b = {b}: self): PSLVERR,
+   rows and DEP_STATUS read back unchanged (refused flag), transitions complete.
+4. a going down, row c = {a} and c's request for ON: a completes OFF, is raised back ON, c
+   follows.
+5. a being raised by c, row c = {a, b}: b is raised too and c reaches ON under both.
+
+Checks: PSLVERR of every row write against the model; the dependency rule at the pins every cycle
+(the scoreboard: a child in a transition through ON or ON has every parent ON, a newly added
+parent of a child that is ON exempt until it is ON); every transition against the model; settled
+states, status and event registers after each case; a settle timeout or a transition record open
+past the scoreboard's bound fails the test (no hang).
+
+Not covered
+-----------
+
+- The hysteresis is checked at the pins as an exact difference between two settings and as a
+  lower bound, not against an absolute cycle count (the policy section's latency table gives the
+  stage counts; the test does not add them up).
+- The dependency rule is checked by the scoreboard's per-cycle check at the pins, not yet by a
+  concurrent assertion.
+- The predictor gives the model the dynamic own target without the hysteresis; a domain that
+  goes down too early against the hysteresis is caught by ``dyn_act`` only (the model would
+  accept it).
+- Dynamic mode with a deny of a P-Channel device, with bridge denies and with clock-device denies;
+  dynamic mode under random traffic (the random test runs software mode only).
+- Wake latency from MEM_RET or FULL_RET, in sequencer distributor mode, and with clocks on PLLs.
