@@ -70,6 +70,21 @@ dyn_switch           Software to dynamic mode during a requested OFF -> ON: the 
 wakeacc              The corner case "a wake in the same cycle that QACCEPTn falls" (below).
 deprepro             The corner case "dependency reprogramming while transitions are in flight"
                      (below).
+slot3                PD_SLOT: every value 0 to 3 in each slot field reads back as written, 3 as 0
+                     (the register section: "3 is written as absent"); with the slots after the
+                     first written 3, OFF -> ON -> OFF in both distributor modes moves none of
+                     their QREQn, PREQ or PSTATE pins while slot 0 runs its handshakes.
+devto                Device channel handshake timeout (DEVCH_TIMEOUT 60): a Q-Channel and a
+                     P-Channel device that do not answer their entry for four timeouts: the
+                     domain stays in its transition, PD_DEVCH_TO has the domain's bit,
+                     PD_TO_SLOT the slot's bit, IRQ_RAW bit 12 and irq_o (source enabled) are
+                     set; when the device answers, the transition completes. Devices answering
+                     40 cycles after the timeout: the same records and a normal completion.
+                     Within the timeout, and with the timeout off (0): nothing recorded. The
+                     records clear by write-one-to-clear. These registers are accessed with
+                     the specification's expected responses directly, not through the
+                     environment's register model.
+rststage_pd          Staged reset release across two power domains powered up together (below).
 ===================  ==========================================================================
 
 Wake latency
@@ -142,14 +157,30 @@ parent of a child that is ON exempt until it is ON); every transition against th
 states, status and event registers after each case; a settle timeout or a transition record open
 past the scoreboard's bound fails the test (no hang).
 
+Staged reset release across power domains
+------------------------------------------
+
+Test ``rststage_pd`` (the reset controller section: a reset domain may release when it is not held
+and every reset domain of a lower stage that is not held is released and acknowledged). Power
+domains A = 1 and B = 2 are requested ON in consecutive writes; every reset domain of B has stage
+1 and releases in clock 2 at ratio 16 of the reference clock (64 ns), every reset domain of A
+stage 4 in a 4 ns clock; the other reset domains stage 0 (their domains stay OFF, so they are
+held). A's power-up is delayed by an LGC_ON delay swept from 0 to 120 cycles in steps of 3.
+For every run and every pair, on the exact rst_no edge times, A's release must not fall in
+(t_B - 52 ns, t_B + 5 ns]: B's release needs two 64 ns edges after B's decision and A's at most
+12 ns after A's, so an A release in that window means A was released after B had been let go but
+before B was released and acknowledged. The sweep must show at least one run with A released
+first (more than 52 ns before B: B still held) and one with A released within 40 ns after B (A
+waited for B's acknowledge), so both sides of the rule are reached.
+
 Not covered
 -----------
 
 - The hysteresis is checked at the pins as an exact difference between two settings and as a
   lower bound, not against an absolute cycle count (the policy section's latency table gives the
   stage counts; the test does not add them up).
-- The dependency rule is checked by the scoreboard's per-cycle check at the pins, not yet by a
-  concurrent assertion.
+- The dependency rule is checked by the scoreboard's per-cycle check at the pins; the concurrent
+  assertion of the same rule at the pins (``arp_dep_sva``) is not yet bound in the test bench.
 - The predictor gives the model the dynamic own target without the hysteresis; a domain that
   goes down too early against the hysteresis is caught by ``dyn_act`` only (the model would
   accept it).

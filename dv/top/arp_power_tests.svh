@@ -1,5 +1,6 @@
 // Top-level power-path tests (dynamic mode, wake latency, the requirements' power corner cases,
-// device channel timeout, slot types), one class per included file, and their selection by name.
+// device channel timeout, slot types, staged reset release across power domains), one class per
+// included file, and their selection by name.
 `include "arp_test_dyn_base.svh"
 `include "arp_test_wakelat.svh"
 `include "arp_test_dyn_act.svh"
@@ -11,19 +12,21 @@
 `include "arp_test_deprepro.svh"
 `include "arp_test_slot3.svh"
 `include "arp_test_devto.svh"
+`include "arp_test_rststage_pd.svh"
 
 // The power-path test named name; null for any other name.
 function automatic arp_test_base create_power_test(string name, arp_env env);
-  arp_test_wakelat    t_wakelat;
-  arp_test_dyn_act    t_dyn_act;
-  arp_test_dyn_wake   t_dyn_wake;
-  arp_test_dyn_dep    t_dyn_dep;
-  arp_test_dyn_deny   t_dyn_deny;
-  arp_test_dyn_switch t_dyn_switch;
-  arp_test_wakeacc    t_wakeacc;
-  arp_test_deprepro   t_deprepro;
-  arp_test_slot3      t_slot3;
-  arp_test_devto      t_devto;
+  arp_test_wakelat     t_wakelat;
+  arp_test_dyn_act     t_dyn_act;
+  arp_test_dyn_wake    t_dyn_wake;
+  arp_test_dyn_dep     t_dyn_dep;
+  arp_test_dyn_deny    t_dyn_deny;
+  arp_test_dyn_switch  t_dyn_switch;
+  arp_test_wakeacc     t_wakeacc;
+  arp_test_deprepro    t_deprepro;
+  arp_test_slot3       t_slot3;
+  arp_test_devto       t_devto;
+  arp_test_rststage_pd t_rststage_pd;
   case (name)
     "wakelat": begin
       t_wakelat = new(env);
@@ -64,6 +67,10 @@ function automatic arp_test_base create_power_test(string name, arp_env env);
     "devto": begin
       t_devto = new(env);
       return t_devto;
+    end
+    "rststage_pd": begin
+      t_rststage_pd = new(env);
+      return t_rststage_pd;
     end
     default: return null;
   endcase
