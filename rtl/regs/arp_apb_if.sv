@@ -3,11 +3,11 @@
 //            setup phase; decode errors complete with PSLVERR; posted writes (RW, W1C, CMD) are
 //            pushed into the command FIFO and complete at once; reads and checked writes push a
 //            command with need_rsp and complete when their response returns. PPROT is ignored.
-// Latency  : apb_clk cycles, from the setup cycle. Decode error and posted write with FIFO room:
-//            PREADY high in the first access cycle (no wait state); the posted command enters
-//            the FIFO at the end of that cycle. Read and checked write: the command enters the
-//            FIFO at the end of the first access cycle; PREADY rises in the cycle after the
-//            response is seen at the FIFO head.
+// Latency  : apb_clk cycles from the setup cycle (from the access cycle, one more wait state, if
+//            the setup fell in an APB reset flush). Decode error, or posted write with FIFO room:
+//            PREADY in the first access cycle, command pushed at its end. Read or checked write:
+//            pushed at the end of the first access cycle; PREADY in the cycle after the response
+//            is seen at the FIFO head.
 // Handshake: APB4 (one transfer at a time). Command FIFO read side (aon): cmd_valid_o /
 //            cmd_ready_i / cmd_o, first-word fall-through. Response FIFO write side (aon):
 //            rsp_valid_i / rsp_ready_o / rsp_i.
@@ -149,7 +149,12 @@ module arp_apb_if
   logic dec_posted;
   logic dec_need_rsp;
 
-  assign setup = (state_q == ST_IDLE) && psel_i && !penable_i;
+  // A transfer starts in its setup phase; or in its access phase when its setup phase fell in the
+  // last cycles of an APB reset flush (the requester may start right after presetn_i rises, while
+  // the synchronized flush still lasts 2 to 3 edges): it then completes with one more wait state.
+  // In IDLE, PSEL with PENABLE and PREADY low is such an access phase: the access phase of a
+  // transfer this slave completed has PREADY high.
+  assign setup = (state_q == ST_IDLE) && psel_i && !pready_q && !flush;
 
   always_comb begin : p_decode
     acc_class =
@@ -188,7 +193,7 @@ module arp_apb_if
     cmd_d.addr     = {paddr_i[APB_ADDR_W-1:2], 2'b00};
     cmd_d.strb     = pwrite_i ? pstrb_i : 4'h0;
     cmd_d.wdata    = pwrite_i ? pwdata_i : '0;
-    cmd_en         = setup && !dec_err && !flush;
+    cmd_en         = setup && !dec_err;
   end
 
   // ----------------------------------------------------------------------------------------------
