@@ -54,10 +54,11 @@ dyn_dep              A dynamic child's activity raises its software-mode parent 
                      is raised by a software child's ON request, stays ON 200 cycles while the
                      child is ON, goes OFF with it. A chain of three dynamic domains woken at the
                      bottom raises both ancestors and goes OFF together.
-dyn_deny             A domain ON by activity goes idle while its last Q-Channel slot denies every
-                     entry: three denied attempts, each rolled back (the model checks DENIED and
-                     the mode kept); the next attempt comes more than the hysteresis (30) and
-                     less than the hysteresis plus 80 cycles after each deny (a bounded retry, no
+dyn_deny             A domain ON by activity goes idle while its last Q-Channel slot (then, in a
+                     second pair of runs, its last P-Channel slot) denies every entry: three
+                     denied attempts, each rolled back (the model checks DENIED and the mode
+                     kept); the next attempt comes more than the hysteresis (30) and less than
+                     the hysteresis plus 80 cycles after each deny (a bounded retry, no
                      livelock); the fourth attempt is accepted and the domain goes OFF. Both
                      distributor modes.
 dyn_switch           Software to dynamic mode during a requested OFF -> ON: the transition
@@ -184,6 +185,8 @@ Not covered
 - The predictor gives the model the dynamic own target without the hysteresis; a domain that
   goes down too early against the hysteresis is caught by ``dyn_act`` only (the model would
   accept it).
-- Dynamic mode with a deny of a P-Channel device, with bridge denies and with clock-device denies;
-  dynamic mode under random traffic (the random test runs software mode only).
+- Dynamic mode with bridge denies and with clock-device denies; dynamic mode under random
+  traffic (the random test runs software mode only; the predictor has no hysteresis, so it
+  cannot judge a transition that starts while activity changes within a few cycles of the
+  decision).
 - Wake latency from MEM_RET or FULL_RET, in sequencer distributor mode, and with clocks on PLLs.
