@@ -10,6 +10,7 @@ package arp_tb_cfg_pkg;
   localparam int unsigned NUM_CLK = 64;
   localparam int unsigned NUM_PLL = 8;
   localparam int unsigned NUM_DVFS = 4;
+  localparam int unsigned NUM_OPP = 16;
   localparam int unsigned NUM_SENSOR = 8;
   localparam int unsigned NUM_RST = 32;
   localparam int unsigned NUM_LGC_SEG = 4;
@@ -24,6 +25,7 @@ package arp_tb_cfg_pkg;
   localparam int unsigned NUM_CLK = 8;
   localparam int unsigned NUM_PLL = 2;
   localparam int unsigned NUM_DVFS = 1;
+  localparam int unsigned NUM_OPP = 4;
   localparam int unsigned NUM_SENSOR = 2;
   localparam int unsigned NUM_RST = 4;
   localparam int unsigned NUM_LGC_SEG = 2;
@@ -59,6 +61,20 @@ package arp_tb_cfg_pkg;
   // Static topology, as the specification's architecture section states it.
   function automatic int unsigned clk_pd(int unsigned c);
     return c % NUM_PD;
+  endfunction
+
+  // DVFS domain of clock c, or -1: Phone, clocks of domains 2k and 2k+1 (k < 4) form DVFS domain k;
+  // Bring-up, clocks of domains 0 and 1 form DVFS domain 0.
+  function automatic int clk_dvfs(int unsigned c);
+    int unsigned d;
+    d = clk_pd(c);
+    if (d / 2 < NUM_DVFS) return int'(d / 2);
+    return -1;
+  endfunction
+
+  // PLL of DVFS domain k: PLL k in both configurations.
+  function automatic int unsigned dvfs_pll(int unsigned k);
+    return k;
   endfunction
 
   function automatic int unsigned rst_pd(int unsigned r);
