@@ -18,6 +18,7 @@ package arp_test_pkg;
   `include "arp_test_wake.svh"
   `include "arp_clkrst_tests.svh"
   `include "arp_power_tests.svh"
+  `include "arp_pdt_tests.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
   function automatic arp_test_base create_test(string name, arp_env env);
@@ -85,6 +86,8 @@ package arp_test_pkg;
       default: begin
         arp_test_base t;
         t = create_power_test(name, env);
+        if (t != null) return t;
+        t = create_pdt_test(name, env);
         if (t != null) return t;
         return create_clkrst_test(name, env);
       end

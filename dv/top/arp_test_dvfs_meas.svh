@@ -1,0 +1,131 @@
+// DVFS frequency-change measurement (specification: PLL manager, DVFS controller and thermal
+// manager, DVFS frequency-change measurement; requirements target: 16 aon_clk cycles): a table of
+// NUM_OPP points with one voltage code and one PLL setting and ratios 1 to NUM_OPP, the domain's
+// clocks running on its PLL (625 MHz on Phone domain 0), the regulator answering with no added
+// delay and no settle time. For every ordered pair of points (a, b): from the aon_clk edge at
+// which the DVFS controller raises its divider command to the later of the first edge at which
+// its status shows the target point with busy low and, for every clock of the domain, the end of
+// its first full period at the new ratio. Fails on any pair above 16 cycles and prints the worst.
+class arp_test_dvfs_meas extends arp_pdt_base;
+  localparam real LIMIT_CYCLES = 16.0;
+
+  realtime rises  [NUM_CLK][$];
+  bit      rec_on;
+
+  function new(arp_env env, string name);
+    super.new(env, name);
+    rec_on = 1'b0;
+  endfunction
+
+  task watch(int unsigned c);
+    forever begin
+      @(posedge env.pmu_vif.gclk[c]);
+      if (rec_on) rises[c].push_back($realtime);
+    end
+  endtask
+
+  // DVFS controller probe id of domain k: the one whose divider command rose at the edge the
+  // clock controller saw it
+  function int probe_id(int unsigned k);
+    for (int i = 0; i < arp_pdt_probe_pkg::n_dvfs_probe && i < arp_pdt_probe_pkg::MAXK; i++) begin
+      realtime d;
+      d = arp_pdt_probe_pkg::dv_div_rise_t[i] - arp_pdt_probe_pkg::div_req_rise_t[k];
+      if (arp_pdt_probe_pkg::dv_div_rise_t[i] >= 0.0 && d > -1.0 && d < 1.0) return i;
+    end
+    return -1;
+  endfunction
+
+  task pdt_body();
+    int unsigned k;
+    int unsigned cs      [$];
+    int          id;
+    real         worst;
+    int          worst_a;
+    int          worst_b;
+    int unsigned n_pairs;
+    int unsigned n_miss;
+    k                   = 0;
+    worst               = 0.0;
+    worst_a             = -1;
+    worst_b             = -1;
+    n_pairs             = 0;
+    n_miss              = 0;
+    env.watchdog_cycles = 2000000;
+    dvfs_setup(k, 8'h10, 0, 400, 0, 0);
+    for (int i = 0; i < NUM_OPP; i++) opp(k, i, 8'h60, 8'h10, NUM_OPP - 1 - i);
+    for (int unsigned c = 0; c < NUM_CLK; c++) begin
+      if (clk_dvfs(c) == k) begin
+        automatic int unsigned cc = c;
+        cs.push_back(c);
+        fork
+          watch(cc);
+        join_none
+      end
+    end
+    // A first step takes the ratio of the domain's clocks from CLK_CFG
+    dvfs_go(k, 1, "first point");
+    id = probe_id(k);
+    check(id >= 0, "no DVFS controller probe matches the divider command of domain 0");
+    if (id < 0) return;
+    for (int a = 0; a < NUM_OPP; a++) begin
+      for (int b = 0; b < NUM_OPP; b++) begin
+        realtime t_req;
+        realtime t0;
+        realtime t_end;
+        real     cyc;
+        realtime per_b;
+        if (a == b) continue;
+        dvfs_req(k, a);
+        wait_dvfs(k, 4000, $sformatf("to point %0d", a));
+        env.wait_cycles(20);
+        foreach (cs[i]) rises[cs[i]].delete();
+        rec_on = 1'b1;
+        t_req  = $realtime;
+        dvfs_req(k, b);
+        wait_dvfs(k, 4000, $sformatf("pair %0d -> %0d", a, b));
+        env.wait_cycles(40);
+        rec_on = 1'b0;
+        t0     = arp_pdt_probe_pkg::dv_div_rise_t[id];
+        t_end  = arp_pdt_probe_pkg::dv_at_tgt_t[id];
+        if (t0 < t_req || t_end < t0) begin
+          check(1'b0, $sformatf("pair %0d -> %0d: no divider command or end event seen", a, b));
+          continue;
+        end
+        per_b = src_period_ps(1 + dvfs_pll(k)) * (NUM_OPP - b) / 1000.0;
+        foreach (cs[i]) begin
+          bit found;
+          found = 1'b0;
+          for (int j = 0; j + 1 < rises[cs[i]].size(); j++) begin
+            realtime d;
+            if (rises[cs[i]][j] < t0) continue;
+            d = rises[cs[i]][j+1] - rises[cs[i]][j];
+            if (d > per_b - TOL_NS && d < per_b + TOL_NS) begin
+              found = 1'b1;
+              if (rises[cs[i]][j+1] > t_end) t_end = rises[cs[i]][j+1];
+              break;
+            end
+          end
+          check(found, $sformatf(
+                "pair %0d -> %0d: clock %0d never ran a full period at %.3f ns", a, b, cs[i], per_b
+                ));
+        end
+        cyc = (t_end - t0) / (AON_PERIOD_PS / 1000.0);
+        n_pairs++;
+        if (cyc > LIMIT_CYCLES) n_miss++;
+        if (cyc > worst) begin
+          worst   = cyc;
+          worst_a = a;
+          worst_b = b;
+        end
+      end
+    end
+    $display("DVFS FREQUENCY CHANGE %s: worst %.2f aon_clk cycles (ratio %0d -> %0d), %s",
+             CFG_NAME, worst, NUM_OPP - worst_a, NUM_OPP - worst_b,
+             $sformatf("limit %.0f, %0d ordered pairs, %0d above the limit", LIMIT_CYCLES, n_pairs,
+                       n_miss));
+    check(n_pairs == NUM_OPP * (NUM_OPP - 1), $sformatf(
+          "%0d pairs measured, expected %0d", n_pairs, NUM_OPP * (NUM_OPP - 1)));
+    check(n_miss == 0, $sformatf(
+          "%0d pairs above %.0f cycles, worst %.2f", n_miss, LIMIT_CYCLES, worst));
+  endtask
+endclass
