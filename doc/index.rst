@@ -26,3 +26,4 @@ port.
    testplan_units_cdc
    testplan_units_power
    testplan_clkrst
+   testplan_pll_dvfs_thermal

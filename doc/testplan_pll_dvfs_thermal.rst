@@ -1,0 +1,146 @@
+Test plan: PLL manager, DVFS controller and thermal manager at the top level
+===========================================================================
+
+Top-level tests of the PLL manager, the DVFS controllers and the thermal manager, seen at the pins
+of ``arp_pmu_phone`` and ``arp_pmu_bringup``. They are written from the specification
+(:doc:`units_pll_dvfs_thermal`, :doc:`integration`, :doc:`registers`, :doc:`architecture`) and
+the encodings of the project package; expected values come from reference models written from
+the specification, never from the design. Each test runs in the top-level environment (APB4
+agent, device, switch, clock-device, PLL, regulator and sensor models, the power reference model
+and scoreboard, protocol assertions, a clock monitor on every ``gclk_o``), with assertions on and
+the environment's aon_clk cycle watchdog, and ends with ``TEST PASSED`` or ``$fatal``. Tests are
+listed in ``dv/tests/pdt/tests.txt`` as ``pdt_<test>_phone`` and ``pdt_<test>_bringup`` with fixed
+seeds; ``+TEST=<name>`` selects the test.
+
+Environment
+-----------
+
+Models behind the pin interfaces (``dv/env``):
+
+- PLL model: the lock rises a lock time after the enable (fixed, or drawn per attempt from a
+  range), falls with the enable; a lock that never comes (always, or for the next N attempts);
+  lock loss on command, for N cycles (the lock then returns by itself) or until the next enable;
+  optionally the PLL clock stops while the lock is low and runs again two cycles before it rises
+  (the test bench's ``pll_stop``).
+- Regulator model: the acknowledge rises a random delay after the request (the rail is then at
+  the code) and falls a random delay after the request falls; an acknowledge that never comes
+  (always or for the next N requests), or that never falls.
+- Sensor model: the sample appears on the data pins with the acknowledge after a random delay and
+  stays stable while it is high; temperature constant, a ramp towards a target by a step per
+  sample, or a list of values, with uniform noise; a sensor that never answers, and a late answer.
+
+Reference models (``dv/env``), each advanced once per aon_clk cycle from the pins, 1 ns after the
+rising edge, and from the register writes the test makes:
+
+- ``arp_pll_ref``: the state of each PLL (OFF, OFF_WAIT, LOCKWAIT, LOCKED, ERROR and the fallback
+  states) from software requests, DVFS relock requests, PLL_TIMING and the pins. Checks that the
+  enable rises only after the minimum off time with the expected setting; that it falls in the
+  lock wait only at the lock timeout (within the synchronizer's latency), after which the PLL is
+  restarted as often as the retries allow and then stays in ERROR; that it falls from LOCKED only
+  for a lock loss (lock low for the filter length), a relock or a disable; predicts PLL_STATUS in
+  settled states, PLL_EVT and the saturating loss count.
+- ``arp_dvfs_ref``: requested index, cap and emergency, effective target, voltage point and
+  frequency point of each domain, and the step rule of the specification. Each step seen at the
+  pins or hooks (regulator handshake, divider command, PLL relock) must be the step the rule
+  chooses for an effective target of the last 16 cycles (a request reaches the controller a few
+  cycles after its APB write completes), with the table entry of that moment: voltage up, then
+  frequency (divider first with a relock only when the ratio grows), then voltage down; a voltage
+  step to the code last acknowledged is taken with no handshake; the settle time before the next
+  step; FAULT on a regulator timeout, nothing started in FAULT, and after the fault clear the
+  release and the re-apply of the frequency point, voltage first. Predicts DVFS_STATUS in settled
+  states and DVFS_EVT.
+- ``arp_therm_ref``: per sensor the request period, the timeout and the failed flag, the average
+  of 2^k samples taken from the data pins at each acknowledge, the warm, hot and critical flags
+  with their bands and the events; per DVFS domain the cap over the mapped enabled sensors (failed
+  counts as hot), given to the DVFS model; the emergency steps with the trip timeout. Predicts
+  TS_STATUS, TH_STATUS, TH_EVT0 and TH_EVT1.
+- ``arp_pdt_checker`` owns the three and checks what none sees alone: no clock of a DVFS domain
+  (its first clock, edge-timed) runs with a period shorter than the fastest table point whose
+  voltage code is at or below the rail (the last acknowledged code, or the lower of it and the
+  code of a handshake in flight); the PLL enable never falls from LOCKED before the clock
+  controller's fallback acknowledge (every clock on the reference clock); in an emergency no
+  masked domain starts a transition before every DVFS domain is at point 0 (or FAULT), and
+  thermtrip_o rises only once every masked domain is OFF or the trip timeout expired, and within
+  12 cycles of that. ``check_regs`` compares every status and event register and IRQ_RAW bits 6 to
+  11 with the models.
+
+Assertions (``arp_pdt_sva``, bound into the test bench): the PLL setting is stable while the
+enable is high; the regulator code is stable during a handshake and set before the request; a
+new regulator or sensor request only after the previous acknowledge fell; a sensor request is
+never withdrawn; model side: lock low while the enable was low, acknowledges follow requests,
+sensor data stable while the acknowledge is high; thermtrip_o, once high, stays high until
+power-on reset; every output known.
+
+Probes (``arp_pdt_hook_probe`` on the clock controller's DVFS divider and PLL fallback hooks,
+``arp_pdt_dvfs_probe`` on each DVFS controller's status and divider command) record edge times
+only: the DVFS measurement is defined on the divider command and the status, which are not pins.
+
+Tests
+-----
+
+========================  ===================================================================
+Test                      What is checked
+========================  ===================================================================
+pll_lock                  every PLL OFF after reset with its clock on the reference clock;
+                          software enable, random lock time, the clock moves to the PLL (period
+                          at the PLL's frequency); a write of the setting in use does not
+                          restart; disable: clock back on the reference clock, state OFF
+pll_timeout               a lock that never comes: 1 + retries attempts, each ended by the lock
+                          timeout, then ERROR (event, status, clock on the reference clock); a
+                          new software enable counts retries afresh and locks on a retry; lock
+                          timeout 0 waits for ever; disable in the lock wait goes to OFF
+pll_loss                  a lock-low pulse one cycle shorter than the filter is no loss; pulses of
+                          the filter length: fallback, restart with the same setting, relock,
+                          switch back, for two clocks at ratios 1 and 3 (source and frequency of
+                          each); loss count and its clear; a loss with the PLL clock stopped
+                          (forced release)
+pll_mux                   lock loss (clock stopped) 0 to 21 cycles after a CLK_CFG source switch
+                          onto and away from the PLL (requirements corner case): every switch
+                          completes, no runt, CLK_STATUS source and ratio
+dvfs_updown               walks over the table on every domain: steps at the pins in the order
+                          of the specification (up: V then F; down: F then V), done events,
+                          status, frequency allowed by the rail at every clock edge
+dvfs_coalesce             requests during a slow raise: the raise completes, the next step goes
+                          to the latest target, superseded targets leave no step (step lists by
+                          the specification's rule, written in the test)
+dvfs_fault                regulator timeout on a raise and on a lowering: FAULT, request and
+                          code held, no step on a new request, clear: release and re-apply, then
+                          normal operation
+dvfs_pll                  points with two PLL settings: relock with the clocks on the reference
+                          clock, divider before or after the relock by the ratio, divider only
+                          for the same setting
+dvfs_meas                 the DVFS frequency-change measurement of the specification on every
+                          ordered pair of the table (Phone: 240 pairs of ratios 1 to 16 on a
+                          625 MHz PLL); fails above 16 cycles and prints the worst figure
+therm_avg                 averages for k = 0, 1, 3, 5, 7 with noise on every sensor against the
+                          model; a change of k restarts the accumulation; period 0; disable
+therm_levels              a trace through warm and hot with values on and next to each band
+                          edge; after each sample the status and events, cleared each time, so
+                          chatter shows as an event; a band at or above its threshold
+therm_caps                caps of mapped domains only: warm cap, hot cap, requests below and
+                          above the cap, two sensors on one domain, release on disable
+therm_timeout             a sensor that stops answering: failed, request held, counts as hot for
+                          the caps; a late sample is used, the flag stays; disable clears
+emerg                     full sequence started by a critical average: DVFS to point 0 first,
+                          masked domains OFF (child before parent, first attempt denied and
+                          retried, the deny reported), unmasked domain stays ON, thermtrip_o,
+                          every reset domain in reset, reset reason thermal
+emerg_timeout             TH_TRIG key (a wrong key: PSLVERR), a masked domain that always denies:
+                          trip at 16 x timeout, TH_STATUS by timeout and by TH_TRIG
+emerg_vraise              critical trip during a voltage raise (requirements corner case): the
+                          handshake completes, then F to 0 and V to 0, masked domains OFF after
+                          that, rail never below the frequency
+random                    random DVFS requests, lock losses on the PLLs no DVFS domain uses,
+                          temperature ramps with noise through warm and hot, power requests on
+                          the other domains, two seeds per configuration
+========================  ===================================================================
+
+Not covered
+-----------
+
+- Lock loss of a DVFS domain's PLL during a DVFS relock (the random test keeps lock losses to the
+  PLLs that no DVFS domain uses).
+- DVFS requests while the domain's PLL is OFF or in ERROR (stored setting).
+- The trip timeout expiring during emergency step 1.
+- Metastability of the synchronizers (simulation does not model it); timing checks allow for the
+  two-flop synchronizer's latency.
