@@ -144,3 +144,13 @@ Not covered
 - The trip timeout expiring during emergency step 1.
 - Metastability of the synchronizers (simulation does not model it); timing checks allow for the
   two-flop synchronizer's latency.
+
+Status
+------
+
+Until the PLL manager, DVFS controllers and thermal manager are wired into ``arp_pmu_top``, their
+register ranges answer PSLVERR and every test here fails at its first check ("unit not
+integrated"); each is listed in ``dv/known_failures.txt`` with that reason. ``pdt_dvfs_meas_*``
+prints ``DVFS FREQUENCY CHANGE <configuration>: worst <n> aon_clk cycles (ratio a -> b)`` and fails
+when any ordered pair takes more than 16 cycles. The emergency tests also need the power reference
+model to expect the emergency OFF requests of step 2 (not yet in the model).
