@@ -34,18 +34,20 @@ Flops                                       Clock
 everything in ``arp_clk_ctrl`` and          aon_clk (reset ``aon_rst_ni``)
 ``arp_clk_chan``; the generator's
 configuration sequencer, mux select,
-ratio in use, hold flag, completion-toggle
-and enable synchronizers, ``gate_open``
+ratio in use, hold flag, registered
+forced release ``frc_q``, power-on
+marker ``pre_q``, completion-toggle and
+enable synchronizers, ``gate_open``
 synchronizer; source side of the ratio
 crossing
 mux enable chains (inside ``arp_clk_mux``)  each source's own clock (reset ``aon_rst_ni``, plus
-                                            ``force_rel``)
+                                            ``frc_q``)
 divider power-on group (``arp_clk_div``:    mux output, rising edge (reset ``aon_rst_ni``
-bypass flag, run-since-reset marker,        released by an ``arp_rst_sync`` on the mux output)
-completion toggle); destination side of
-the ratio crossing
+bypass flag, settling shift, marker         released by an ``arp_rst_sync`` on the mux output)
+synchronizer, completion toggle);
+destination side of the ratio crossing
 divider phase state (``arp_clk_div``:       mux output, rising edge (reset ``aon_rst_ni`` or
-phase counter, registered compares,         ``force_rel``, the divider hold, released by a
+phase counter, registered compares,         ``frc_q``, the divider hold, released by a
 divided level, phase lengths, run marker)   second ``arp_rst_sync`` on the mux output)
 gate-arm and QACCEPTn synchronizers, the    divider output ``clk_free_o``, rising edge (reset
 registered gate enable                      ``aon_rst_ni`` released by an ``arp_rst_sync`` on
@@ -151,14 +153,31 @@ Configuration sequencer (aon_clk), ``cfg_ready`` = state IDLE (a flop):
   of the divider equals the expected value (the ratio has been applied) -> SW_START if the
   source still differs, else DIV_REQ if the divider was held since the transfer (hold flag),
   else IDLE. With a switch still to do and ``force_rel`` high (the old source has stopped, so
-  the ratio cannot be applied on it) -> SW_START; the transfer stays in the crossing.
-- SW_START: waits for ``force_rel`` low, then drives the new mux select -> SW_WAIT.
+  the ratio cannot be applied on it) the transfer stays in the crossing and the switch starts
+  at once, in one of two orders chosen by the old source's synchronized enable:
+
+  - enable seen on (a source that ran and stopped): the new select is driven at that edge ->
+    SW_WAIT, ``sw_busy`` stays high, so ``force_rel`` stays high and ``frc_q`` rises one edge
+    after the select; it clears the old enable, which was keeping the new source off. One
+    timeout in all.
+  - enable seen off (the old source never ran since power-on reset, so nothing keeps the new
+    source off): ``frc_q`` rises first, with the mux output stopped (hold and power-on marker)
+    -> SW_START. Had the select gone first, the new source could start within two of its edges,
+    before ``frc_q`` and the hold arrive.
+- SW_START: waits for ``force_rel`` and ``frc_q`` low, then drives the new mux select ->
+  SW_WAIT.
 - SW_WAIT (``sw_busy``): the select is held until the synchronized mux enables are one-hot at the
   selected source -> DIV_WAIT if a transfer is still in flight, else DIV_REQ if the ratio still
   differs or the hold flag is set, else IDLE.
 - DONE: one cycle, then IDLE.
 
-Forced switch and the divider hold. ``force_rel`` also holds the divider: it drives, together
+Registered forced release. The generator registers ``force_rel`` into ``frc_q``, which is what
+clears the mux chains and holds the divider. ``frc_q`` follows ``force_rel`` one edge later,
+except at an edge that drives a new select, where it stays low: the select never changes while
+``frc_q`` is high or at the edge where it changes (the chains' resets combine ``frc_q`` with the
+select's decode, which must not move under an applied release).
+
+Forced switch and the divider hold. ``frc_q`` also holds the divider: it drives, together
 with ``aon_rst_ni``, the asynchronous reset of a second ``arp_rst_sync`` on the mux output, whose
 output resets the divider's phase state to ratio 16 at the start of a low phase. Without it a
 ratio increase left in the crossing by a forced switch would be applied only on the new source,
@@ -166,24 +185,26 @@ after some periods at the old ratio on the new source, which may be shorter than
 both settings (a ratio 1 setting on a slow source followed by a ratio 11 setting on a faster one,
 for example). A ratio-16 phase on the new source is at least as long as every phase of the new
 setting, so the phases on the new source before the ratio applies are not runts. The hold acts
-at the aon edge where ``force_rel`` rises, the edge that also clears the old source's enable
-chain: the mux output is stopped then (the old source has stopped; the new source's enable
-rises only after two to three of its own edges), so the asynchronous reset changes nothing at
-a clock edge. The hold ends two mux output edges after ``force_rel`` falls, the cycle after the
-switch is done. The completion toggle is outside the hold, so ``tgl_exp_q`` stays in step.
+at the aon edge where ``frc_q`` rises, the edge that also clears the old source's enable
+chain: the mux output is stopped then (the old source has stopped, and the new source's enable
+rises only after the old one is off and two to three of its own edges), so the asynchronous
+reset changes nothing at a clock edge. The hold ends two mux output edges after ``frc_q``
+falls, two cycles after the switch is done. The completion toggle is outside the hold, so
+``tgl_exp_q`` stays in step.
 
-Bookkeeping: while ``force_rel`` is high the ratio in use (``div_cur_q``) becomes 16 and the hold
-flag is set; a transfer taken by the crossing clears the flag (a held divider takes no ratio,
-so a transfer taken in the last cycle of a hold is applied after it). A completion seen with the
+Bookkeeping: while ``frc_q`` is high the ratio in use (``div_cur_q``) becomes 16. The hold flag
+is set at the edge where ``frc_q`` rises and cleared by a transfer taken by the crossing after
+that edge (a held divider takes no ratio, so such a transfer is applied after the hold; a
+transfer taken before the hold may have been applied before it). A completion seen with the
 flag set is not taken as the ratio in use, as that ratio may have been applied before the hold:
 the target is sent again, and ``cfg_ready`` returns only after a transfer sent after the hold
 has been applied. The ratio is re-applied after every forced switch, also when the target ratio
 is unchanged; this costs one ratio transfer plus up to 16 new-source cycles in a path that has
 already waited for the timeout, and keeps one rule for every forced switch.
 
-The hold is driven by ``force_rel`` itself, not by an AND with a sequencer state flop that would
-limit it to a pending ratio increase: such an AND into an asynchronous reset is glitch-free only
-if its inputs never change in opposite directions at one edge, which a write of
+The hold is driven by the one flop ``frc_q``, not by an AND with a sequencer state flop that
+would limit it to a pending ratio increase: such an AND into an asynchronous reset is glitch-free
+only if its inputs never change in opposite directions at one edge, which a write of
 ``ack_timeout_i`` to 0 during a forced switch (``force_rel`` falls) could break.
 
 The order (increase before a switch, decrease after) keeps the intermediate frequency below both
@@ -206,25 +227,39 @@ Ratio N = ``div_m1`` + 1. N > 1: high phase H = floor(N/2), low phase L = ceil(N
 cycles (even N: 50 %; odd N: (N-1)/2 high, (N+1)/2 low). Registers: divided level ``div_q``,
 3-bit phase counter (cycles left minus one), registered compares ``cnt == 0`` and ``cnt == 1``,
 H-1 and L-1 of the ratio in use (and ``L-1 == 0``), bypass flag ``byp_q``, completion toggle,
-and two markers, ``run_q`` (an edge since the phase state's reset) and ``ran_q`` (the phase
-state has run since power-on reset). N = 1: ``div_q`` stays low and the mux output passes
+``run_q`` (an edge since the phase state's reset), a 3-bit settling shift ``set_q`` (edges since
+the power-on group's reset) and an ``arp_sync2`` of the generator's power-on marker. N = 1:
+``div_q`` stays low and the mux output passes
 through an integrated clock gate enabled by the bypass in force. Output = bypass gate output OR
 ``div_q``; at any time one of the two is low.
 
 Two reset groups. The phase state (``div_q``, counter, compares, phase lengths, ``run_q``) is
 reset by ``hold_ni``, power-on reset or the divider hold, to ratio 16 at the start of a low
 phase (8 cycles left, none of the change points reached, so no ratio is taken while held). The
-bypass flag, ``ran_q`` and the toggle are reset by power-on reset only: after power-on the
-divider is in bypass (ratio 1, the ratio the aon side and the controller assume), as before the
-hold existed; the phase state values are not used in bypass. The bypass in force is
-``byp_q AND (run_q OR NOT ran_q)``: a hold clears ``run_q`` while ``ran_q`` is set, so the
-bypass ends at once (with the mux output stopped), and ``byp_q`` clears at the next edge. After
-power-on reset ``ran_q`` is low, so ``byp_q`` is in force even if the phase state leaves reset
-one edge after the power-on group (the two synchronizers may resolve on different edges);
-``ran_q`` sets one edge after ``run_q``. The gate's enable is this AND of flops of the mux
-output: it settles within the high half after a rising edge, while the gate's latch is closed,
-and its one asynchronous change (``run_q`` cleared by a hold) happens with the mux output
-stopped.
+bypass flag, the settling shift, the marker synchronizer and the toggle are reset by power-on
+reset only: after power-on the divider is in bypass (ratio 1, the ratio the aon side and the
+controller assume); the phase state values are not used in bypass. The bypass in force is
+``byp_q AND set_q[2] AND run_q``: a hold clears ``run_q``, so the bypass ends at once (with the
+mux output stopped), and ``byp_q`` clears at the next edge. The gate's enable is this AND of
+flops of the mux output: it settles within the high half after a rising edge, while the gate's
+latch is closed, and its one asynchronous change (``run_q`` cleared by a hold) happens with the
+mux output stopped.
+
+Power-on settling. After the power-on group leaves reset the bypass waits three edges E1 to E3
+(``set_q`` fills with ones), with the output low: the phase state, released at the same time or
+one edge later by its own synchronizer, runs its ratio-16 low phase meanwhile and reaches no
+change point, and ``byp_q`` keeps its power-on value. At E3 the bypass is kept, or dropped if the
+synchronized marker is set. The marker (``pre_q``, aon, reset by power-on only) is set one aon
+edge after ``frc_q`` first rises, that is after a forced release. It matters only for a forced
+switch away from a source that has not run since power-on reset: the divider's power-on group
+is still in reset when the new source brings the first edges (its synchronizer on the mux output
+never saw an edge), the marker was set before the new select was driven, the synchronizer
+samples it at E1 and shows it at E2, and at E3 ``byp_q`` clears. The divider then starts on the
+new source from the hold state, exactly as after any forced switch, instead of at ratio 1. In
+every other case the power-on group has settled long before any forced release, and a later
+release acts through the hold only. The three edges cost nothing visible: after power-on reset
+the output gate is closed, and the gate enable logic on the divider output itself needs a few
+divider edges to open it.
 
 Ratio-change rule: a pending ratio is taken only at an output period boundary.
 
@@ -260,12 +295,10 @@ until the re-sent ratio is applied at a boundary; ratio-16 phases on the new sou
 every phase of the new setting. The hold's assertion ends a divided high phase (or the bypass
 gate output) that has lasted at least the stopped time, longer than any phase.
 
-Limit (power-on corner, not covered by the hold): a forced switch away from a source that has
-not run since power-on reset (the divider has not left its power-on state, ``ran_q`` low) leaves
-the divider in bypass on the new source until the re-sent ratio is applied, so a few phases at
-ratio 1 on the new source may be shorter than the new setting's. Telling this case from the
-power-on reset itself would need a flop with both an asynchronous set and reset. It needs a
-reference clock that has not run since power-on reset.
+Power-on corner (a forced switch away from a source that has not run since power-on reset):
+the divider's first edges come from the new source and it starts from the hold state (settling
+above), so the phases before the re-sent ratio applies are the held low phase and ratio-16
+periods on the new source, at least every phase of the new setting, as after any forced switch.
 
 Crossings
 ---------
@@ -281,9 +314,10 @@ ratio                           aon -> mux output         ``arp_hs_cdc``
 ratio applied (toggle)          mux output -> aon         ``arp_sync2``
 mux source enables              each source -> aon        ``arp_sync2`` (switch done)
 gate enable (``gate_open``)     divider output -> aon     ``arp_sync2``
-``force_rel``                   aon -> source chains      ``arp_clk_mux`` asynchronous clear
-``force_rel`` (divider hold)    aon -> mux output         ``arp_rst_sync`` (asynchronous reset
-                                                          ``aon_rst_ni`` AND NOT ``force_rel``)
+``frc_q``                       aon -> source chains      ``arp_clk_mux`` asynchronous clear
+``frc_q`` (divider hold)        aon -> mux output         ``arp_rst_sync`` (asynchronous reset
+                                                          ``aon_rst_ni`` AND NOT ``frc_q``)
+``pre_q`` (power-on marker)     aon -> mux output         ``arp_sync2`` (in ``arp_clk_div``)
 ``aon_rst_ni``                  aon -> mux output,        ``arp_rst_sync`` (three: power-on and
                                 divider output            hold on the mux output, one on the
                                                           divider output)
@@ -298,26 +332,34 @@ Forced release: the mux hazards applied here
   the source that is on is seen on by every other chain when the select changes; a decode
   glitch of the select cannot turn a third source on.
 - Old source stopped low: its enable cannot fall, ``sw_busy`` stays high, after ``ACK_TIMEOUT``
-  cycles ``force_rel`` clears every chain but the selected one. The mux output was low, no pulse
+  cycles ``frc_q`` clears every chain but the selected one. The mux output was low, no pulse
   is cut.
 - Old source stopped high: the mux output has been high since the source stopped, at least the
   timeout; clearing the enable ends that phase, longer than any normal phase. The divider counts
   that stretched cycle as one source cycle.
+- Forced release during a ratio increase (DIV_WAIT, old source still selected), old enable on:
+  the new select is driven first and ``frc_q`` follows one edge later, so the same release
+  clears the old enable. Between the two edges the new source is kept off by the old enable
+  (its chain requests only with every other enable off), so the mux output is stopped when
+  ``frc_q`` rises. The select changes with ``frc_q`` low (assertion), so no chain reset sees
+  the decode move.
+- Same, old enable off (a source that never ran since power-on reset): nothing would keep the
+  new source off, so ``frc_q`` rises first, with the old source still selected and the mux
+  output stopped, and the select follows in SW_START once ``force_rel`` and ``frc_q`` are low.
+  The hold's synchronizer sees no mux edge in between and keeps the divider held until the new
+  source runs; the new source's chain turns on with nothing else on, as in a normal switch.
 - Divider hold: asserted at the same edge as the forced clear, with the mux output stopped, and
-  released synchronously in the mux output clock once ``force_rel`` falls. A forced release in
-  DIV_WAIT (the old source is still selected) holds the divider as well; the sequencer then goes
-  to SW_START, where ``force_rel`` falls but the hold's synchronizer, seeing no edge of the
-  stopped mux output, keeps the divider held, and the forced release of SW_WAIT asserts it
-  again. An old source that
-  restarts in between releases the hold on its own edges; the divider then runs at ratio 16 on
-  it, whose phases are at least those of the old setting, and the ratio is sent again after the
-  switch.
+  released synchronously in the mux output clock once ``frc_q`` falls. An old source that
+  restarts between the forced release and the switch releases the hold on its own edges; the
+  divider then runs at ratio 16 on it, whose phases are at least those of the old setting, and
+  the ratio is sent again after the switch.
 - The hold, like the forced clear, relies on ``force_rel`` rising only while the mux output is
   stopped. ``ack_timeout_i`` must exceed the longest switch and ratio change with both sources
   running; a ``force_rel`` that rose after a switch had completed would reset a running divider
   (the assertion that ``cfg_ready`` is never high with the hold flag set reports it).
-- Old source restarting while ``force_rel`` is high stays cleared; ``force_rel`` falls the cycle
-  after the switch completes, and the sequencer does not start another switch until it is low.
+- Old source restarting while ``frc_q`` is high stays cleared; ``force_rel`` falls the cycle
+  after the switch completes, ``frc_q`` one cycle later, and the sequencer does not start another
+  switch until both are low.
 - ``ack_timeout_i`` = 0: no forced release; a switch away from a stopped source then waits until
   that source runs again.
 
@@ -326,7 +368,7 @@ Latency
 
 Figures from the smoke bench named below (device models answering at once), counted in aon_clk
 cycles from the request change to the response seen, with the output clock at 625 MHz unless
-stated.
+stated; the forced-switch row is from the top-level test named in it.
 
 ============================================  ============================================
 Path                                          Cycles
@@ -354,6 +396,16 @@ PLL fallback with the PLL stopped             82 (``ACK_TIMEOUT`` 64 plus the sw
                                               adds a ratio change (row above; its first
                                               boundary comes 8 new-source cycles after the
                                               hold ends), not measured
+switch from a stopped PLL to the reference    one ``ACK_TIMEOUT`` plus the switch and the
+clock, register write to the change complete  re-sent ratio: with ``ACK_TIMEOUT`` 200, 232
+(top-level test ``clkrst_stop_phone``)        to 234 at ratio 1 and 240 to 243 with a ratio
+                                              increase to 3 (PLL stopped high or low, before
+                                              or just after the write); the ratio increase
+                                              took 441 (two timeouts) before the forced
+                                              release selected the new source at once
+power-on: first divider output edge           3 mux output edges later than the mux output's
+                                              own reset release (power-on settling); the
+                                              output gate is closed then
 ============================================  ============================================
 
 Errors
@@ -374,10 +426,12 @@ together on a stop; no QDENY with QACCEPTn low while stopping; the configuration
 until taken; the source sent is in range. Controller: request and response encodings valid; DVFS
 and PLL requests held until acknowledged, acknowledges rise only with the request. Generator: the
 configuration offer holds, ready drops after a transfer, the select changes only at the start of
-a switch, ``force_rel`` only during a switch, ``cfg_ready`` never high with the hold flag set,
-source in range. Divider: ready only with valid; ``div_q`` low in bypass; bypass entered and
-left with ``div_q`` low; the registered compares match the counter; the counter within its
-phase; no ratio taken in the hold state. Known-value checks on the outputs.
+a switch and never with ``frc_q`` high now or at the previous edge, ``force_rel`` only during a
+switch, ``cfg_ready`` never high with the hold flag set, source in range. Divider: ready only
+with valid; ``div_q`` low in bypass; bypass entered and left with ``div_q`` low; the registered
+compares match the counter; the counter within its phase; no ratio taken in the hold state; no
+ratio taken, no bypass and ``div_q`` low while the power-on group settles. Known-value checks on
+the outputs.
 
 What was run
 ------------
@@ -393,4 +447,10 @@ specification; the unit testbench with its pulse-width monitor and the top-level
 measurements are separate. With the divider hold: every clock generator and common-cell unit
 test and the top-level bring-up tests of the clock gate and on/off sequences pass; the
 generator unit bench also passes on seeds 6 to 45 of each instance and mix, run as a probe
-outside the test list.
+outside the test list. With the registered forced release, the switch-first order and the
+power-on settling: every clock generator and common-cell unit test passes except the four
+power-on-corner tests (``clk_gen_*_porstop_*``), which pass their phase checks but fail the
+bench's gate check (it expects the gate open at the first divider pulse, although no divider
+edge came since reset and the gate enable logic runs on the divider output); with that check
+skipped for the first 8 pulses, as a probe outside the repository, the four pass. The top-level
+clock and reset tests (``clkrst_*``) pass.

@@ -6,7 +6,9 @@
 //            A new ratio is taken only at an output period boundary (the rising edge that ends a
 //            low phase), so every output phase is a whole phase of the old or the new setting.
 //            hold_ni (asserted only while clk_i is stopped) resets the phase state to ratio 16 at
-//            the start of a low phase; power-on reset (rst_ni) starts in bypass (ratio 1).
+//            the start of a low phase; power-on reset (rst_ni) starts in bypass (ratio 1) three
+//            edges after its release, unless forced_i (a forced release happened before clk_i
+//            ever ran) says the divider must start from the hold state instead.
 // Latency  : a pending ratio applies at the next period boundary: at most N old source cycles
 //            after cfg_valid_i (N + 1 when going to ratio 1, decided one cycle early); after a
 //            hold, 8 source cycles after its release at the earliest.
@@ -21,6 +23,9 @@ module arp_clk_div
     input  logic             clk_i,
     input  logic             rst_ni,         // also sampled by assertions (disable)
     input  logic             hold_ni,        // also sampled by assertions (disable)
+    // A forced source release has happened since power-on reset (aon_clk level, synchronized
+    // here; read only at the end of the power-on settling, see below)
+    input  logic             forced_i,
     // New ratio minus one (valid/ready, from the configuration crossing)
     input  logic             cfg_valid_i,
     output logic             cfg_ready_o,
@@ -44,32 +49,58 @@ module arp_clk_div
   // - phase state (hold_ni: power-on reset or a forced source release): ratio 16 at the start
   //   of a low phase. A ratio-16 phase on any source is at least as long as every phase of any
   //   setting on that source, so the first phases after a forced switch cannot be runts.
-  // - bypass flag, run-since-reset marker and completion toggle (rst_ni: power-on reset only):
-  //   after power-on the divider is in bypass (ratio 1, the ratio the aon side assumes), and
-  //   the toggle keeps the aon side's count of applied ratios through a hold.
+  // - bypass flag, settling shift and completion toggle (rst_ni: power-on reset only): after
+  //   power-on the divider is in bypass (ratio 1, the ratio the aon side assumes), and the
+  //   toggle keeps the aon side's count of applied ratios through a hold.
   // ----------------------------------------------------------------------------------------------
-  logic            byp_q;  // ratio 1 flag (power-on group); the bypass in force is byp
-  logic            byp_d;
-  logic            byp;  // bypass in force: byp_q, except after a hold until the flag clears
-  logic            ran_q;  // power-on group: the phase state has run since power-on reset
-  logic            run_q;  // phase state group: at least one edge since its reset
-  logic            div_q;  // divided clock level in divided mode, low in bypass
-  logic            div_d;
-  logic [PH_W-1:0] cnt_q;  // source cycles left in the current phase, minus one
-  logic [PH_W-1:0] cnt_d;
-  logic            tc_q;  // registered compare: cnt_q == 0 (phase ends at the next edge)
-  logic            one_q;  // registered compare: cnt_q == 1
-  logic [PH_W-1:0] hm1_q;  // high phase length minus one of the ratio in use
-  logic [PH_W-1:0] lm1_q;  // low phase length minus one of the ratio in use
-  logic            lm1_zero_q;  // registered compare: lm1_q == 0
-  logic            tgl_q;  // completion toggle
-  logic            load_ratio;  // take the new phase lengths
+  localparam int unsigned SETTLE = 3;  // power-on edges before the bypass may be in force
 
-  // A hold clears run_q at once while ran_q stays set, so the bypass ends asynchronously, with
-  // clk_i stopped; byp_q itself clears at the next edge. After power-on reset ran_q is low and
-  // byp_q (set) is in force from the first edge, as the phase state may leave reset an edge
-  // later than the power-on group (two synchronizers).
-  assign byp = byp_q && (run_q || !ran_q);
+  logic              byp_q;  // ratio 1 flag (power-on group); the bypass in force is byp
+  logic              byp_d;
+  logic              byp;  // bypass in force
+  logic [SETTLE-1:0] set_q;  // power-on group: shift of ones, edges since its release
+  logic              settled;  // power-on settling over: the bypass may be in force
+  logic              decide;  // last settling edge: the power-on bypass is kept or dropped
+  logic              forced_sync;  // forced_i synchronized (valid from the second edge)
+  logic              run_q;  // phase state group: at least one edge since its reset
+  logic              div_q;  // divided clock level in divided mode, low in bypass
+  logic              div_d;
+  logic [  PH_W-1:0] cnt_q;  // source cycles left in the current phase, minus one
+  logic [  PH_W-1:0] cnt_d;
+  logic              tc_q;  // registered compare: cnt_q == 0 (phase ends at the next edge)
+  logic              one_q;  // registered compare: cnt_q == 1
+  logic [  PH_W-1:0] hm1_q;  // high phase length minus one of the ratio in use
+  logic [  PH_W-1:0] lm1_q;  // low phase length minus one of the ratio in use
+  logic              lm1_zero_q;  // registered compare: lm1_q == 0
+  logic              tgl_q;  // completion toggle
+  logic              load_ratio;  // take the new phase lengths
+
+  // Power-on settling. The phase state may leave reset one edge after the power-on group (two
+  // synchronizers on the same release), so the bypass waits SETTLE edges, with the output low
+  // (div_q is low in the phase state's reset state and no change point is reached in that
+  // time). At the last settling edge the power-on bypass is dropped if a forced release
+  // happened before clk_i ever ran (the old source never ran since power-on reset, and the
+  // forced switch brought the first edges): the divider then starts from the hold state, as
+  // after any forced switch, instead of at ratio 1 on the new source. forced_sync holds the
+  // value of forced_i at the first edge, which the aon side set before the new source was
+  // selected. Later forced releases leave the power-on group alone: only its reset (power-on)
+  // starts a settling.
+  arp_sync2 #(
+      .WIDTH    (1),
+      .RESET_VAL(1'b0)
+  ) u_forced_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (forced_i),
+      .q_o   (forced_sync)
+  );
+
+  assign settled = set_q[SETTLE-1];
+  assign decide  = set_q[SETTLE-2] && !settled;
+
+  // A hold clears run_q at once, so the bypass ends asynchronously, with clk_i stopped; byp_q
+  // itself clears at the next edge.
+  assign byp     = byp_q && settled && run_q;
 
   // ----------------------------------------------------------------------------------------------
   // New ratio decode (cfg_div_m1_i is a register held stable while cfg_valid_i is high)
@@ -107,7 +138,9 @@ module arp_clk_div
   // Phase counter and divided level
   // ----------------------------------------------------------------------------------------------
   always_comb begin
-    byp_d = byp;
+    // Settling: byp_q keeps its power-on value, dropped at the last edge after a forced release.
+    // Once settled the bypass flag follows the bypass in force (a hold clears it).
+    byp_d = settled ? byp : (byp_q && !(decide && forced_sync));
     div_d = div_q;
     cnt_d = cnt_q;
     if (byp) begin
@@ -136,11 +169,11 @@ module arp_clk_div
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       byp_q <= 1'b1;
-      ran_q <= 1'b0;
+      set_q <= '0;
       tgl_q <= 1'b0;
     end else begin
       byp_q <= byp_d;
-      ran_q <= ran_q || run_q;
+      set_q <= {set_q[SETTLE-2:0], 1'b1};
       tgl_q <= tgl_q ^ cfg_ready_o;
     end
   end
@@ -211,6 +244,8 @@ module arp_clk_div
   `ARP_ASSERT(a_cnt_range, byp || (cnt_q <= (div_q ? hm1_q : lm1_q)), clk_i, hold_ni)
   // No ratio is taken in the hold state.
   `ARP_ASSERT(a_no_apply_held, !run_q |-> !cfg_ready_o || byp, clk_i, rst_ni)
+  // No ratio is taken and no bypass pulse passes while the power-on group settles.
+  `ARP_ASSERT(a_settle_quiet, !settled |-> !cfg_ready_o && !byp && !div_q, clk_i, rst_ni)
   `ARP_ASSERT_KNOWN(a_div_known, {byp, div_q, cnt_q}, clk_i, rst_ni)
 
 endmodule

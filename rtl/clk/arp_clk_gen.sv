@@ -12,10 +12,11 @@
 //            Configuration: see the microarchitecture section.
 // Handshake: ctl_i.cfg_valid / sts_o.cfg_ready valid/ready; cfg_ready is low from the transfer
 //            until the change is complete (mux switched, ratio applied). A ratio increase is
-//            applied before a source switch, a decrease after it. ctl_i.force_rel clears the
-//            old source's enable when the old source has stopped (sts_o.sw_busy for too long)
-//            and holds the divider at ratio 16 until the switch is done; the ratio is then
-//            applied again on the new source.
+//            applied before a source switch, a decrease after it. ctl_i.force_rel (the old
+//            source has stopped: sts_o.sw_busy for too long) is registered here; the register
+//            clears the old source's enable and holds the divider at ratio 16 until the switch
+//            is done; the ratio is then applied again on the new source. A forced release that
+//            interrupts a ratio increase selects the new source first, so one timeout suffices.
 module arp_clk_gen
   import arp_pkg::*;
 #(
@@ -67,6 +68,7 @@ module arp_clk_gen
   logic div_clk;  // divider output: gate enable logic, reset release synchronizers of the targets
   logic mux_rst_n;
   logic div_rst_n;
+  logic frc_q;  // forced release applied to the mux chains and the divider hold (aon)
   logic hold_req_n;  // divider hold request: power-on reset or a forced release (aon)
   logic hold_n;  // divider hold, released in the mux output clock
   logic unused_rel_ack_mux;
@@ -83,12 +85,12 @@ module arp_clk_gen
       .rel_ack_o (unused_rel_ack_mux)
   );
 
-  // Divider hold: asserted with force_rel, at the same aon edge that clears the old source's
-  // enable chain, so the mux output is stopped when it acts (the old source has stopped, and the
-  // new one turns on only after its own synchronizer); released two mux output edges after
-  // force_rel falls, that is once the switch is done. force_rel is a flop output reset by
+  // Divider hold: asserted with frc_q, at the same aon edge that clears the old source's enable
+  // chain, so the mux output is stopped when it acts (the old source has stopped, and the new one
+  // turns on only after the old enable is off and its own synchronizer); released two mux output
+  // edges after frc_q falls, that is once the switch is done. frc_q is a flop output reset by
   // aon_rst_ni (it falls only after aon_rst_ni has fallen), so this AND does not glitch.
-  assign hold_req_n = aon_rst_ni & ~ctl_i.force_rel;
+  assign hold_req_n = aon_rst_ni & ~frc_q;
 
   arp_rst_sync u_hold_sync (
       .clk_i     (mux_clk),
@@ -138,18 +140,30 @@ module arp_clk_gen
   logic                     sw_pend;  // the accepted configuration still has a switch to do
   logic                     forced_q;  // the divider was held since the last ratio transfer
   logic                     forced_d;
+  logic                     frc_d;
+  logic                     frc_sw;  // forced release during a ratio increase, old enable on
+  logic                     old_on;  // the selected source's enable is seen on
+  logic                     pre_q;  // a forced release has happened since power-on reset
 
-  assign accept    = ctl_i.cfg_valid && ready_q;
-  assign src_new   = (32'(ctl_i.src) < NUM_SRC) ? SEL_W'(ctl_i.src) : '0;
-  assign need_sw   = (src_new != sel_q);
-  assign need_div  = (ctl_i.div_m1 != div_cur_q) || forced_q;
+  assign accept = ctl_i.cfg_valid && ready_q;
+  assign src_new = (32'(ctl_i.src) < NUM_SRC) ? SEL_W'(ctl_i.src) : '0;
+  assign need_sw = (src_new != sel_q);
+  assign need_div = (ctl_i.div_m1 != div_cur_q) || forced_q;
   assign div_first = need_div && (ctl_i.div_m1 > div_cur_q);
-  assign sw_done   = (en_sync == (NUM_SRC'(1) << sel_q));
-  assign div_done  = (tgl_sync == tgl_exp_q);
-  assign hs_valid  = (st_q == GS_DIV_REQ);
-  assign div_acc   = hs_valid && hs_ready;
-  assign start_sw  = (st_q == GS_SW_START) && !ctl_i.force_rel;
-  assign sw_pend   = (src_tgt_q != sel_q);
+  assign sw_done = (en_sync == (NUM_SRC'(1) << sel_q));
+  assign div_done = (tgl_sync == tgl_exp_q);
+  assign hs_valid = (st_q == GS_DIV_REQ);
+  assign div_acc = hs_valid && hs_ready;
+  assign sw_pend = (src_tgt_q != sel_q);
+  assign old_on = en_sync[sel_q];
+  // A forced release that arrives while a ratio increase waits on a stopped old source whose
+  // enable is still on: the new select is driven at once, and the registered release follows one
+  // edge later and clears the old enable, which was blocking the new source. If the old enable
+  // is off (a source that never ran since power-on reset) nothing blocks the new source, so the
+  // release is applied first, with the mux output stopped, and the select follows in SW_START.
+  assign frc_sw    = (st_q == GS_DIV_WAIT) && !div_done && sw_pend && ctl_i.force_rel &&
+      !frc_q && old_on;
+  assign start_sw = ((st_q == GS_SW_START) && !ctl_i.force_rel && !frc_q) || frc_sw;
 
   // Ordering: a ratio increase goes before the switch and a decrease after it, so the frequency
   // in between is below both the old and the new one.
@@ -173,6 +187,8 @@ module arp_clk_gen
           if (sw_pend) st_d = GS_SW_START;
           else if (forced_q) st_d = GS_DIV_REQ;
           else st_d = GS_IDLE;
+        end else if (frc_sw) begin
+          st_d = GS_SW_WAIT;
         end else if (sw_pend && ctl_i.force_rel) begin
           st_d = GS_SW_START;
         end
@@ -226,12 +242,18 @@ module arp_clk_gen
     end
   end
 
-  // Divider held since the last ratio transfer: set while force_rel is high, cleared when a
-  // transfer is taken (a transfer taken in the last cycle of a hold is applied after it, as the
-  // held divider takes no ratio).
+  // Registered forced release: follows force_rel, except at the edge that drives a new select,
+  // so the select never changes while the release is applied (the mux chains' resets would see
+  // the select's decode change).
+  assign frc_d = ctl_i.force_rel && !start_sw;
+
+  // Divider held since the last ratio transfer: set when a hold starts, cleared when a transfer
+  // is taken during or after it (the held divider takes no ratio, so such a transfer is applied
+  // after the hold). A transfer taken before the hold may have been applied before it.
   always_comb begin
-    forced_d = forced_q || ctl_i.force_rel;
+    forced_d = forced_q;
     if (div_acc) forced_d = 1'b0;
+    if (frc_d && !frc_q) forced_d = 1'b1;
   end
 
   // Ratio in use and the completion toggle expected from the divider. A hold puts the divider at
@@ -245,8 +267,21 @@ module arp_clk_gen
     end else begin
       forced_q <= forced_d;
       if (div_acc) tgl_exp_q <= !tgl_exp_q;
-      if (ctl_i.force_rel) div_cur_q <= '1;
+      if (frc_q) div_cur_q <= '1;
       else if ((st_q == GS_DIV_WAIT) && div_done && !forced_q) div_cur_q <= div_tgt_q;
+    end
+  end
+
+  // Forced release register and the power-on marker (reset by power-on only). The marker tells
+  // the divider, at the end of its power-on settling, that its first edges come from a forced
+  // switch (the old source never ran), so it starts from the hold state and not in bypass.
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      frc_q <= 1'b0;
+      pre_q <= 1'b0;
+    end else begin
+      frc_q <= frc_d;
+      pre_q <= pre_q || frc_q;
     end
   end
 
@@ -261,7 +296,7 @@ module arp_clk_gen
       .clk_i  (src_clk_i),
       .rst_ni (aon_rst_ni),
       .sel_i  (sel_q),
-      .force_i(ctl_i.force_rel),
+      .force_i(frc_q),
       .clk_o  (mux_clk),
       .en_o   (mux_en)
   );
@@ -304,6 +339,7 @@ module arp_clk_gen
       .clk_i        (mux_clk),
       .rst_ni       (mux_rst_n),
       .hold_ni      (hold_n),
+      .forced_i     (pre_q),
       .cfg_valid_i  (dcfg_valid),
       .cfg_ready_o  (dcfg_ready),
       .cfg_div_m1_i (dcfg_div_m1),
@@ -391,8 +427,9 @@ module arp_clk_gen
                           ({ctl_i.src, ctl_i.div_m1}), aon_clk_i, aon_rst_ni)
   // Ready drops in the cycle after a configuration is taken (the controller relies on it).
   `ARP_ASSERT(a_ready_drops, accept |=> !ready_q, aon_clk_i, aon_rst_ni)
-  // The select changes only at the start of a switch, with force_rel low.
+  // The select changes only at the start of a switch, never while the release is applied.
   `ARP_ASSERT(a_sel_stable, !$stable(sel_q) |-> $past(start_sw), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_sel_no_force, !$stable(sel_q) |-> !frc_q && !$past(frc_q), aon_clk_i, aon_rst_ni)
   // force_rel only while a switch is in flight.
   `ARP_ASSERT(a_force_in_switch,
               ctl_i.force_rel |-> (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}) || $past
