@@ -6,7 +6,7 @@ BUILD     := build
 SV_FILES   = $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh' 'dv/*.sv' 'dv/*.svh' 2>/dev/null)
 ASAP7_SEQ_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
 
-.PHONY: all lint test elab tools lint-verilator lint-slang lint-format lint-sw clean
+.PHONY: all lint test elab synth tools lint-verilator lint-slang lint-format lint-sw clean
 
 all: lint test elab
 
@@ -70,6 +70,34 @@ elab: tools
 	    check -assert" || { echo "elab failed: see $(BUILD)/elab/elab_$$c.log"; exit 1; }; \
 	done
 	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
+
+# ---------------------------------------------------------------------------------------------
+# synth (outside the per-landing checks): the OpenROAD flow synthesizes one configuration for
+# ASAP7 (CONFIG=phone, the default, or CONFIG=bringup) into build/synth_<config>/, times the
+# netlist at the slow corner before placement (syn/sta_synth.tcl) and checks the reports
+# (syn/synth_report.py: fails on negative slack, an unconstrained endpoint the constraints do
+# not name, a missing report or an unparsed line)
+# ---------------------------------------------------------------------------------------------
+CONFIG  ?= phone
+SYN_DIR := $(BUILD)/synth_$(CONFIG)
+SYN_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u MAKEOVERRIDES $(MAKE) --no-print-directory \
+	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_$(CONFIG).mk \
+	  PROJECT_ROOT=$(CURDIR) NUM_CORES=$(SYN_CORES)
+SYN_CORES ?= 2
+
+synth:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
+	  { echo "missing OpenROAD flow: FLOW_HOME"; exit 1; }
+	@[ -f syn/config_$(CONFIG).mk ] || { echo "unknown CONFIG=$(CONFIG)"; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	@echo "flow synthesis: arp_pmu_$(CONFIG) (log $(SYN_DIR)/synth.log)"
+	@cd $(SYN_DIR) && $(SYN_FLOW) synth > synth.log 2>&1 || \
+	  { tail -20 synth.log; echo "synthesis failed"; exit 1; }
+	@echo "timing before placement, slow corner (log $(SYN_DIR)/sta.log)"
+	@cd $(SYN_DIR) && $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl \
+	  RUN_LOG_NAME_STEM=sta_synth > sta.log 2>&1 || \
+	  { tail -20 sta.log; echo "timing failed"; exit 1; }
+	python3 syn/synth_report.py $(SYN_DIR) arp_pmu_$(CONFIG)
 
 clean:
 	rm -rf $(BUILD)

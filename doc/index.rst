@@ -21,6 +21,7 @@ port.
    common
    registers
    integration
+   synthesis
    testplan
    testplan_power
    testplan_units_cdc

@@ -1,4 +1,5 @@
-# OpenROAD flow settings: Bring-up configuration, whole block, synthesis to routing (make pnr).
+# OpenROAD flow settings: Bring-up configuration, whole block: synthesis and timing
+# (make synth CONFIG=bringup), and the layout of the whole block.
 export DESIGN_NAME     = arp_pmu_bringup
 export DESIGN_NICKNAME = arp_pmu_bringup
 export PLATFORM        = asap7
