@@ -168,7 +168,16 @@ Configuration sequencer (aon_clk), ``cfg_ready`` = state IDLE (a flop):
   SW_WAIT.
 - SW_WAIT (``sw_busy``): the select is held until the synchronized mux enables are one-hot at the
   selected source -> DIV_WAIT if a transfer is still in flight, else DIV_REQ if the ratio still
-  differs or the hold flag is set, else IDLE.
+  differs or the hold flag is set, else IDLE. If ``force_rel`` arrives while no enable is seen
+  on (the old one fell normally, the new source stopped before its enable rose: a PLL that lost
+  lock during the switch) -> SW_PARK.
+- SW_PARK (``cfg_ready`` high, ``sw_busy`` low): the switch is given up with the select kept on the
+  stopped source. A configuration offered now is taken as in IDLE, with the hold flag set (the
+  divider was held), so the ratio is always sent again and, the ratio in use being taken as 16, a
+  source change goes first (the PLL manager's fallback to the reference clock completes this
+  way). If the stopped source runs again with no new configuration, its chain turns on (it is
+  selected and nothing else is on) and the switch completes as from SW_WAIT. An offer has
+  priority over that resume, so an offer made while ``cfg_ready`` is high is always taken.
 - DONE: one cycle, then IDLE.
 
 Registered forced release. The generator registers ``force_rel`` into ``frc_q``, which is what
@@ -360,8 +369,19 @@ Forced release: the mux hazards applied here
 - Old source restarting while ``frc_q`` is high stays cleared; ``force_rel`` falls the cycle
   after the switch completes, ``frc_q`` one cycle later, and the sequencer does not start another
   switch until both are low.
-- ``ack_timeout_i`` = 0: no forced release; a switch away from a stopped source then waits until
-  that source runs again.
+- New source stopping during a switch (SW_PARK): the forced release finds every enable off, so the
+  mux output has been stopped since the old enable fell in its own low phase; the new source's
+  chain has not turned on (its enable would have shown within a few aon cycles had it run). Giving
+  the switch up changes no clock: the select stays, the registered release clears the other
+  chains (already off) and holds the divider, with the mux output stopped. The next select change
+  comes from a configuration taken in SW_PARK, through SW_START with ``force_rel`` and ``frc_q``
+  low, while the select's source is still stopped or has just turned on its enable: in both cases
+  the new source's chain waits for every other enable to be off, as in a switch with both
+  running. A source that restarts while parked turns on through its own chain, with nothing else
+  on, and the held divider starts from the hold state. The status reports the parked
+  configuration as in use until the next one completes.
+- ``ack_timeout_i`` = 0: no forced release; a switch away from a stopped source, or onto a source
+  that stops during the switch, then waits until that source runs again.
 
 Latency
 -------
@@ -447,10 +467,12 @@ specification; the unit testbench with its pulse-width monitor and the top-level
 measurements are separate. With the divider hold: every clock generator and common-cell unit
 test and the top-level bring-up tests of the clock gate and on/off sequences pass; the
 generator unit bench also passes on seeds 6 to 45 of each instance and mix, run as a probe
-outside the test list. With the registered forced release, the switch-first order and the
-power-on settling: every clock generator and common-cell unit test passes except the four
+outside the test list. With the registered forced release, the switch-first order, the
+power-on settling and the parked switch: every clock generator and common-cell unit test passes except the four
 power-on-corner tests (``clk_gen_*_porstop_*``), which pass their phase checks but fail the
 bench's gate check (it expects the gate open at the first divider pulse, although no divider
 edge came since reset and the gate enable logic runs on the divider output); with that check
-skipped for the first 8 pulses, as a probe outside the repository, the four pass. The top-level
-clock and reset tests (``clkrst_*``) pass.
+skipped for the first 8 pulses, as a probe outside the repository, the four pass. A probe outside
+the repository added to the unit bench a switch whose new source stops right after the change is
+taken, followed by a change back to the old source (four seeds, three and nine sources): it hangs
+without SW_PARK (the watchdog after 4000 aon_clk cycles) and passes with it, every phase checked.

@@ -45,8 +45,12 @@ through ``arp_sync2``) and the aon side of its clock generator (``gen_ctl_o[c]``
   value above NUM_PLL is sent as the reference clock (0).
 - Forced release: if a source switch is in flight (``sw_busy``) for ``ack_timeout_i`` aon_clk
   cycles (0: never), ``force_rel`` rises until the switch completes. A change that also raises the
-  ratio waits first for the ratio on the old source and then for the mux switch, and each wait
-  is forced after its own timeout: with a stopped old source such a change takes two timeouts.
+  ratio waits first for the ratio on the old source; if that wait is forced after the timeout,
+  the new source is selected at once and the same forced release clears the old source's
+  enable, so with a stopped old source such a change takes one timeout. A switch whose new
+  source stops before it has taken over is given up at the forced release (the generator is
+  ready again with the select kept), so the next configuration, such as the PLL manager's
+  fallback to the reference clock, is taken.
 - DVFS hooks: ``dvfs_div_req_i[k]``/``dvfs_div_ack_o[k]`` (four-phase): apply ``dvfs_div_m1_i[k]`` to
   every clock of DVFS domain k, acknowledge when all are done. PLL hooks:
   ``pll_fallback_req_i[p]``/``pll_fallback_ack_o[p]`` (four-phase): move every clock whose source is

@@ -1,22 +1,21 @@
 // Clock generator of one gated output clock.
 // Function : glitch-free source mux over the reference clock and the PLLs, integer divider
-//            (ratio 1 to 16) and the output clock gate. Clocks: an aon_clk sequencer applies a
-//            configuration (the mux select is an aon register held stable until the mux
-//            reports the switch done; the ratio crosses to the mux output through arp_hs_cdc
-//            and the divider applies it at an output period boundary); the divider runs on the
-//            mux output; the gate enable logic runs on the divider output (clk_free_o).
-//            Gate enable = NOT (gate_arm AND QACCEPTn low), both synchronized in the divider
-//            output clock, registered there; its state returns to aon through arp_sync2.
+//            (ratio 1 to 16) and the output clock gate. An aon_clk sequencer applies a
+//            configuration (mux select: an aon register held until the mux reports the switch
+//            done; ratio: through arp_hs_cdc to the mux output, applied by the divider at an
+//            output period boundary). Divider on the mux output; gate enable logic on the
+//            divider output (clk_free_o): enable = NOT (gate_arm AND QACCEPTn low), both
+//            synchronized there, registered; its state returns to aon through arp_sync2.
 // Latency  : gate enable low 2 to 3 divider-output edges after QACCEPTn falls at the pin, plus
-//            the enable register: at most 4 edges (3 when the synchronizer resolves at once).
-//            Configuration: see the microarchitecture section.
+//            the register: at most 4 edges. Configuration: see the microarchitecture section.
 // Handshake: ctl_i.cfg_valid / sts_o.cfg_ready valid/ready; cfg_ready is low from the transfer
 //            until the change is complete (mux switched, ratio applied). A ratio increase is
-//            applied before a source switch, a decrease after it. ctl_i.force_rel (the old
-//            source has stopped: sts_o.sw_busy for too long) is registered here; the register
-//            clears the old source's enable and holds the divider at ratio 16 until the switch
-//            is done; the ratio is then applied again on the new source. A forced release that
-//            interrupts a ratio increase selects the new source first, so one timeout suffices.
+//            applied before a source switch, a decrease after it. ctl_i.force_rel (sw_busy for
+//            too long: a source stopped) is registered; the register clears the old source's
+//            enable and holds the divider at ratio 16 until the switch is done, then the ratio
+//            is sent again. Forced during a ratio increase: the new source is selected first
+//            (one timeout). Forced with no enable on (the new source stopped): the switch is
+//            given up, cfg_ready returns with the select kept, the next configuration is taken.
 module arp_clk_gen
   import arp_pkg::*;
 #(
@@ -57,7 +56,8 @@ module arp_clk_gen
     GS_DIV_WAIT = 3'd2,  // waiting for the divider's completion toggle
     GS_SW_START = 3'd3,  // waiting for force_rel low, then the new select is driven
     GS_SW_WAIT  = 3'd4,  // select held, waiting for the mux enables to show the switch done
-    GS_DONE     = 3'd5   // nothing (left) to change: ready next cycle
+    GS_DONE     = 3'd5,  // nothing (left) to change: ready next cycle
+    GS_SW_PARK  = 3'd6   // switch onto a source that stopped: select kept, ready for a new one
   } gen_state_e;
 
   // ----------------------------------------------------------------------------------------------
@@ -144,6 +144,8 @@ module arp_clk_gen
   logic                     frc_sw;  // forced release during a ratio increase, old enable on
   logic                     old_on;  // the selected source's enable is seen on
   logic                     pre_q;  // a forced release has happened since power-on reset
+  logic                     park;  // forced release with no source enabled: the new one stopped
+  gen_state_e               st_after;  // the state after a completed switch
 
   assign accept = ctl_i.cfg_valid && ready_q;
   assign src_new = (32'(ctl_i.src) < NUM_SRC) ? SEL_W'(ctl_i.src) : '0;
@@ -164,17 +166,35 @@ module arp_clk_gen
   assign frc_sw    = (st_q == GS_DIV_WAIT) && !div_done && sw_pend && ctl_i.force_rel &&
       !frc_q && old_on;
   assign start_sw = ((st_q == GS_SW_START) && !ctl_i.force_rel && !frc_q) || frc_sw;
+  // A forced release that finds no source enabled in a switch: the old enable fell normally but
+  // the new source stopped before its enable rose (lock lost during the switch). The mux output is
+  // stopped and stays so until that source runs again, so the switch is given up and the sequencer
+  // parks, ready: a new configuration (the controller's fallback to the reference clock) is taken
+  // from there, with the divider's ratio unknown (held), as after any forced release.
+  assign park = (st_q == GS_SW_WAIT) && ctl_i.force_rel && !frc_q && (en_sync == '0);
+
+  // After a completed switch: a ratio transfer left in flight by a forced switch completes first;
+  // a held divider runs at ratio 16 and gets the ratio again.
+  always_comb begin
+    if (!div_done) st_after = GS_DIV_WAIT;
+    else if (forced_q || (div_tgt_q != div_cur_q)) st_after = GS_DIV_REQ;
+    else st_after = GS_IDLE;
+  end
 
   // Ordering: a ratio increase goes before the switch and a decrease after it, so the frequency
   // in between is below both the old and the new one.
   always_comb begin
     st_d = st_q;
     unique case (st_q)
-      GS_IDLE: begin
+      GS_IDLE, GS_SW_PARK: begin
+        // Parked, the selected source may run again with no new configuration: the switch then
+        // completes as usual (the ratio is sent again, the divider having been held).
         if (accept) begin
           if (need_div && (div_first || !need_sw)) st_d = GS_DIV_REQ;
           else if (need_sw) st_d = GS_SW_START;
           else st_d = GS_DONE;
+        end else if ((st_q == GS_SW_PARK) && sw_done) begin
+          st_d = st_after;
         end
       end
       GS_DIV_REQ:  if (div_acc) st_d = GS_DIV_WAIT;
@@ -195,13 +215,8 @@ module arp_clk_gen
       end
       GS_SW_START: if (start_sw) st_d = GS_SW_WAIT;
       GS_SW_WAIT: begin
-        // A ratio transfer left in flight by a forced switch completes first; a held divider
-        // runs at ratio 16 and gets the ratio again.
-        if (sw_done) begin
-          if (!div_done) st_d = GS_DIV_WAIT;
-          else if (forced_q || (div_tgt_q != div_cur_q)) st_d = GS_DIV_REQ;
-          else st_d = GS_IDLE;
-        end
+        if (sw_done) st_d = st_after;
+        else if (park) st_d = GS_SW_PARK;
       end
       GS_DONE:     st_d = GS_IDLE;
       default:     st_d = GS_IDLE;
@@ -215,7 +230,7 @@ module arp_clk_gen
       sw_busy_q <= 1'b0;
     end else begin
       st_q      <= st_d;
-      ready_q   <= (st_d == GS_IDLE);
+      ready_q   <= (st_d == GS_IDLE) || (st_d == GS_SW_PARK);
       // Busy on the switch, and on a ratio change ahead of a switch (the old source may have
       // stopped, so that change can only finish once the release is forced).
       sw_busy_q <= (st_d == GS_SW_WAIT) || ((st_d == GS_DIV_WAIT) && sw_pend);
@@ -434,9 +449,13 @@ module arp_clk_gen
   `ARP_ASSERT(a_force_in_switch,
               ctl_i.force_rel |-> (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}) || $past
               (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}), aon_clk_i, aon_rst_ni)
-  // Ready only with the divider's ratio known: no hold since the last transfer (a hold after the
-  // switch is done would mean force_rel rose with both sources running).
-  `ARP_ASSERT(a_ready_not_forced, ready_q |-> !forced_q, aon_clk_i, aon_rst_ni)
+  // Ready in IDLE only with the divider's ratio known: no hold since the last transfer (a hold
+  // after the switch is done would mean force_rel rose with both sources running). Parked, the
+  // ratio is unknown and the next configuration sends it again.
+  `ARP_ASSERT(a_ready_not_forced, ready_q && (st_q == GS_IDLE) |-> !forced_q, aon_clk_i, aon_rst_ni)
+  // Parked only with no source enabled at entry (the mux output stopped).
+  `ARP_ASSERT(a_park_stopped, (st_q == GS_SW_PARK) && $past(st_q == GS_SW_WAIT) |-> $past
+                              (en_sync == '0), aon_clk_i, aon_rst_ni)
   // The controller's source field is in range.
   `ARP_ASSERT(a_src_range, ctl_i.cfg_valid |-> 32'(ctl_i.src) < NUM_SRC, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_ctl_known, {ctl_i.gate_arm, ctl_i.cfg_valid, ctl_i.force_rel}, aon_clk_i,
