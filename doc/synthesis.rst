@@ -93,6 +93,16 @@ endpoints              named)          named)
 
 The Bring-up cell count decides how the layout is run (whole block below 40,000 cells).
 
+Early check of the PLL manager, DVFS controller and thermal manager before they were wired into
+the top level: each unit alone, with the Phone parameters, through the same flow and timing at the
+slow corner, ``aon_clk`` only and 20 % delays on every port, in a scratch setup outside the
+repository (not a make target). Cells and worst setup slack (ps): ``arp_dvfs`` (16 operating
+points) 2,419, +2458.8; ``arp_pll_mgr`` (8 PLLs) 4,691, +2854.4; ``arp_thermal`` (8 sensors, 4
+DVFS domains, 24 power domains, 16 operating points) 9,429, +2895.9; their register blocks
+``arp_dvfs_regs`` 9,384, +3506.4; ``arp_therm_regs`` 4,303, +3602.8; ``arp_pll_regs`` 1,332,
++3679.1. No path of these units fails on its own; paths between them and the rest are timed only
+in the second run.
+
 Second run (with the PLL manager, DVFS controller and thermal manager): not run yet.
 
 What was not run: hold timing, the fast corner, placement and routing (``make pnr``), timing
