@@ -1,5 +1,7 @@
-// Register-map model, typed in from the specification's register section: the access class of
-// every address, reset values, read-back masks of the read/write fields and their stored values.
+// Register-map model, typed in from the specification's register section (names in
+// arp_tb_reg_pkg): the access class of every address, including the PLL, DVFS and thermal ranges
+// and the device channel timeout registers, reset values, read-back masks of the read/write
+// fields and their stored values.
 // Dynamic read-only fields (status, events) are predicted by the reference model, not here.
 class arp_reg_model;
   typedef enum {
@@ -34,6 +36,8 @@ class arp_reg_model;
     K_RST_REASON,
     K_SYS_RST,
     K_RST_STATUS,
+    K_DEVCH_TIMEOUT,
+    K_PD_DEVCH_TO,
     K_PD_REQ,
     K_PD_CTRL,
     K_PD_STATUS,
@@ -43,81 +47,186 @@ class arp_reg_model;
     K_PD_WEIGHT,
     K_PD_DEP,
     K_PD_DLY,
+    K_PD_TO_SLOT,
     K_CLK_CFG,
     K_CLK_STATUS,
-    K_RST_CFG
+    K_RST_CFG,
+    K_PLL_TIMING,
+    K_PLL_EVT,
+    K_PLL_CTRL,
+    K_PLL_STATUS,
+    K_PLL_CMD,
+    K_DVFS_REQ,
+    K_DVFS_TIMING,
+    K_DVFS_STATUS,
+    K_DVFS_EVT,
+    K_DVFS_CMD,
+    K_DVFS_OPP,
+    K_TH_CTRL,
+    K_TH_PERIOD,
+    K_TH_EMG_MASK,
+    K_TH_EMG_TIMING,
+    K_TH_TRIG,
+    K_TH_STATUS,
+    K_TH_EVT0,
+    K_TH_EVT1,
+    K_TH_MAP,
+    K_TH_CAP,
+    K_TS_THR,
+    K_TS_CRIT,
+    K_TS_HYST,
+    K_TS_STATUS
   } kind_e;
 
   // Stored read/write values, by word address
   logic [31:0] rw_val[int unsigned];
   int unsigned version;  // counts every change of a stored value (for users that cache values)
+  // Register groups that the specification reserves until their unit is built: while a flag is
+  // clear its addresses decode as unmapped (PSLVERR), as the register section states.
+  bit has_devch_to;  // DEVCH_TIMEOUT, PD_DEVCH_TO, PD_TO_SLOT
+  bit has_pll;  // PLL range
+  bit has_dvfs;  // DVFS range
+  bit has_thermal;  // thermal range
+  bit slot3_as_absent;  // a PD_SLOT field written 3 stores 0 (absent)
 
   function new();
+    slot3_as_absent = 1'b0;
+    has_devch_to    = 1'b0;
+    has_pll         = 1'b0;
+    has_dvfs        = 1'b0;
+    has_thermal     = 1'b0;
     reset();
   endfunction
 
-  // Decodes an address: class, kind and the index of the domain, clock or reset domain.
+  // Decodes an address: class, kind and the index of the domain, clock, reset domain, PLL, DVFS
+  // domain or sensor (for an operating point: index k * 16 + i).
   function void decode(logic [15:0] addr, output cls_e cls, output kind_e kind,
                        output int unsigned idx);
     logic [15:0] a;
+    logic [ 9:0] u;
     a    = {addr[15:2], 2'b00};
+    u    = a[9:0];
     idx  = 0;
     kind = K_NONE;
     cls  = C_UNMAPPED;
     if (a < 16'h0100) begin
       case (a)
-        16'h000: kind = K_ID;
-        16'h004: kind = K_CONFIG0;
-        16'h008: kind = K_CONFIG1;
-        16'h010: kind = K_IRQ_RAW;
-        16'h014: kind = K_IRQ_EN;
-        16'h018: kind = K_IRQ_STATUS;
-        16'h020: kind = K_PD_DONE;
-        16'h024: kind = K_PD_DENY;
-        16'h028: kind = K_PD_FAULT;
-        16'h02C: kind = K_PD_WAKE;
-        16'h030: kind = K_WAKE_IN;
-        16'h040: kind = K_INRUSH_BUDGET;
-        16'h044: kind = K_INRUSH_AGE;
-        16'h048: kind = K_INRUSH_STATUS;
-        16'h04C: kind = K_ACK_TIMEOUT;
-        16'h050: kind = K_DLY_PRESCALE;
-        16'h054: kind = K_DEP_STATUS;
-        16'h058: kind = K_RST_REASON;
-        16'h05C: kind = K_SYS_RST;
-        16'h060: kind = K_RST_STATUS;
-        default: kind = K_NONE;
+        REG_ID:            kind = K_ID;
+        REG_CONFIG0:       kind = K_CONFIG0;
+        REG_CONFIG1:       kind = K_CONFIG1;
+        REG_IRQ_RAW:       kind = K_IRQ_RAW;
+        REG_IRQ_EN:        kind = K_IRQ_EN;
+        REG_IRQ_STATUS:    kind = K_IRQ_STATUS;
+        REG_PD_DONE:       kind = K_PD_DONE;
+        REG_PD_DENY:       kind = K_PD_DENY;
+        REG_PD_FAULT:      kind = K_PD_FAULT;
+        REG_PD_WAKE:       kind = K_PD_WAKE;
+        REG_WAKE_IN:       kind = K_WAKE_IN;
+        REG_INRUSH_BUDGET: kind = K_INRUSH_BUDGET;
+        REG_INRUSH_AGE:    kind = K_INRUSH_AGE;
+        REG_INRUSH_STATUS: kind = K_INRUSH_STATUS;
+        REG_ACK_TIMEOUT:   kind = K_ACK_TIMEOUT;
+        REG_DLY_PRESCALE:  kind = K_DLY_PRESCALE;
+        REG_DEP_STATUS:    kind = K_DEP_STATUS;
+        REG_RST_REASON:    kind = K_RST_REASON;
+        REG_SYS_RST:       kind = K_SYS_RST;
+        REG_RST_STATUS:    kind = K_RST_STATUS;
+        REG_DEVCH_TIMEOUT: if (has_devch_to) kind = K_DEVCH_TIMEOUT;
+        REG_PD_DEVCH_TO:   if (has_devch_to) kind = K_PD_DEVCH_TO;
+        default:           kind = K_NONE;
       endcase
-    end else if (a >= 16'h0800 && a < 16'h1000) begin
-      idx = (a - 16'h0800) / 16'h40;
+    end else if (a >= PD_BASE && a < PD_BASE + 32 * PD_STRIDE) begin
+      idx = (a - PD_BASE) / PD_STRIDE;
       if (idx < arp_tb_cfg_pkg::NUM_PD) begin
-        case ((a - 16'h0800) % 16'h40)
-          16'h00:                         kind = K_PD_REQ;
-          16'h04:                         kind = K_PD_CTRL;
-          16'h08:                         kind = K_PD_STATUS;
-          16'h0C:                         kind = K_PD_FAULT_CLR;
-          16'h10:                         kind = K_PD_SLOT;
-          16'h14:                         kind = K_PD_WAKE_MASK;
-          16'h18:                         kind = K_PD_WEIGHT;
-          16'h1C:                         kind = K_PD_DEP;
-          16'h20, 16'h24, 16'h28, 16'h2C: kind = K_PD_DLY;
-          default:                        kind = K_NONE;
+        case (6'((a - PD_BASE) % PD_STRIDE))
+          PD_REQ:                             kind = K_PD_REQ;
+          PD_CTRL:                            kind = K_PD_CTRL;
+          PD_STATUS:                          kind = K_PD_STATUS;
+          PD_FAULT_CLR:                       kind = K_PD_FAULT_CLR;
+          PD_SLOT:                            kind = K_PD_SLOT;
+          PD_WAKE_MASK:                       kind = K_PD_WAKE_MASK;
+          PD_WEIGHT:                          kind = K_PD_WEIGHT;
+          PD_DEP:                             kind = K_PD_DEP;
+          PD_DLY0, PD_DLY1, PD_DLY2, PD_DLY3: kind = K_PD_DLY;
+          PD_TO_SLOT:                         if (has_devch_to) kind = K_PD_TO_SLOT;
+          default:                            kind = K_NONE;
         endcase
       end
-    end else if (a >= 16'h1000 && a < 16'h1200) begin
-      idx = (a - 16'h1000) / 8;
+    end else if (a >= CLK_BASE && a < CLK_BASE + 64 * CLK_STRIDE) begin
+      idx = (a - CLK_BASE) / CLK_STRIDE;
       if (idx < arp_tb_cfg_pkg::NUM_CLK) kind = (a[2] == 1'b0) ? K_CLK_CFG : K_CLK_STATUS;
-    end else if (a >= 16'h1400 && a < 16'h1480) begin
-      idx = (a - 16'h1400) / 4;
+    end else if (a >= RST_BASE && a < RST_BASE + 32 * RST_STRIDE) begin
+      idx = (a - RST_BASE) / RST_STRIDE;
       if (idx < arp_tb_cfg_pkg::NUM_RST) kind = K_RST_CFG;
+    end else if (a >= PLL_BASE && a < PLL_BASE + UNIT_RANGE && has_pll) begin
+      if (u == PLL_TIMING) kind = K_PLL_TIMING;
+      else if (u == PLL_EVT) kind = K_PLL_EVT;
+      else if (u[9:7] == PLL_P_BASE[9:7] && u[6:4] < arp_tb_cfg_pkg::NUM_PLL) begin
+        idx = u[6:4];
+        case (u[3:0])
+          PLL_CTRL:   kind = K_PLL_CTRL;
+          PLL_STATUS: kind = K_PLL_STATUS;
+          PLL_CMD:    kind = K_PLL_CMD;
+          default:    kind = K_NONE;
+        endcase
+      end
+    end else if (a >= DVFS_BASE && a < DVFS_BASE + UNIT_RANGE && has_dvfs) begin
+      idx = u[9:8];
+      if (idx < arp_tb_cfg_pkg::NUM_DVFS) begin
+        if (u[7:6] == DVFS_OPP0[7:6]) begin
+          if (u[5:2] < arp_tb_cfg_pkg::NUM_OPP) begin
+            kind = K_DVFS_OPP;
+            idx  = idx * 16 + u[5:2];
+          end
+        end else begin
+          case (u[7:0])
+            DVFS_REQ:    kind = K_DVFS_REQ;
+            DVFS_TIMING: kind = K_DVFS_TIMING;
+            DVFS_STATUS: kind = K_DVFS_STATUS;
+            DVFS_EVT:    kind = K_DVFS_EVT;
+            DVFS_CMD:    kind = K_DVFS_CMD;
+            default:     kind = K_NONE;
+          endcase
+        end
+      end
+    end else if (a >= THERMAL_BASE && a < THERMAL_BASE + UNIT_RANGE && has_thermal) begin
+      if (u[9:7] == TS_S_BASE[9:7]) begin
+        idx = u[6:4];
+        if (idx < arp_tb_cfg_pkg::NUM_SENSOR) begin
+          case (u[3:0])
+            TS_THR:  kind = K_TS_THR;
+            TS_CRIT: kind = K_TS_CRIT;
+            TS_HYST: kind = K_TS_HYST;
+            default: kind = K_TS_STATUS;
+          endcase
+        end
+      end else begin
+        case (u)
+          TH_CTRL:       kind = K_TH_CTRL;
+          TH_PERIOD:     kind = K_TH_PERIOD;
+          TH_EMG_MASK:   kind = K_TH_EMG_MASK;
+          TH_EMG_TIMING: kind = K_TH_EMG_TIMING;
+          TH_TRIG:       kind = K_TH_TRIG;
+          TH_STATUS:     kind = K_TH_STATUS;
+          TH_EVT0:       kind = K_TH_EVT0;
+          TH_EVT1:       kind = K_TH_EVT1;
+          TH_MAP:        kind = K_TH_MAP;
+          TH_CAP:        kind = K_TH_CAP;
+          default:       kind = K_NONE;
+        endcase
+      end
     end
     case (kind)
       K_NONE: cls = C_UNMAPPED;
       K_ID, K_CONFIG0, K_CONFIG1, K_IRQ_STATUS, K_WAKE_IN, K_INRUSH_STATUS, K_DEP_STATUS,
-      K_RST_REASON, K_RST_STATUS, K_PD_STATUS, K_CLK_STATUS:
+      K_RST_REASON, K_RST_STATUS, K_PD_STATUS, K_CLK_STATUS, K_PLL_STATUS, K_DVFS_STATUS,
+      K_TH_STATUS, K_TS_STATUS:
       cls = C_RO;
-      K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE: cls = C_W1C;
-      K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR: cls = C_CMD;
+      K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_TO_SLOT,
+      K_PLL_EVT, K_DVFS_EVT, K_TH_EVT0, K_TH_EVT1:
+      cls = C_W1C;
+      K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR, K_PLL_CMD, K_DVFS_REQ, K_DVFS_CMD, K_TH_TRIG:
+      cls = C_CMD;
       K_PD_DEP: cls = C_CHECKED;
       default: cls = C_RW;
     endcase
@@ -125,12 +234,14 @@ class arp_reg_model;
 
   // Read-back mask of a read/write register.
   function logic [31:0] rw_mask(kind_e kind);
+    logic [31:0] m;
     case (kind)
-      K_IRQ_EN:        return 32'h0000_07FF;
+      K_IRQ_EN:        return IRQ_ALL;
       K_INRUSH_BUDGET: return 32'h0000_03FF;
       K_INRUSH_AGE:    return 32'h0000_00FF;
       K_ACK_TIMEOUT:   return 32'h0000_FFFF;
       K_DLY_PRESCALE:  return 32'h0000_00FF;
+      K_DEVCH_TIMEOUT: return 32'h0000_FFFF;
       K_PD_CTRL:       return 32'hFFFF_0037;
       K_PD_SLOT:       return 32'((64'd1 << (2 * arp_tb_cfg_pkg::NUM_SLOT)) - 1);
       K_PD_WAKE_MASK:  return 32'((64'd1 << arp_tb_cfg_pkg::NUM_WAKE) - 1);
@@ -138,11 +249,31 @@ class arp_reg_model;
       K_PD_DLY:        return 32'hFFFF_FFFF;
       K_CLK_CFG:       return 32'h00FF_01FF;
       K_RST_CFG:       return 32'h0000_0107;
+      K_PLL_TIMING:    return 32'hFFFF_FFFF;
+      K_PLL_CTRL:      return 32'h0000_FF01;
+      K_DVFS_TIMING:   return 32'hFFFF_FFFF;
+      K_DVFS_OPP:      return 32'h000F_FFFF;
+      K_TH_CTRL:       return 32'h0000_0700 | 32'((64'd1 << arp_tb_cfg_pkg::NUM_SENSOR) - 1);
+      K_TH_PERIOD:     return 32'hFFFF_FFFF;
+      K_TH_EMG_MASK:   return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
+      K_TH_EMG_TIMING: return 32'hFFFF_FFFF;
+      K_TH_MAP: begin
+        m = '0;
+        for (int s = 0; s < arp_tb_cfg_pkg::NUM_SENSOR; s++) begin
+          for (int k = 0; k < arp_tb_cfg_pkg::NUM_DVFS; k++) m[4*s+k] = 1'b1;
+        end
+        return m;
+      end
+      K_TH_CAP:        return 32'((64'd1 << (8 * arp_tb_cfg_pkg::NUM_DVFS)) - 1);
+      K_TS_THR:        return 32'h03FF_03FF;
+      K_TS_CRIT:       return 32'h0000_03FF;
+      K_TS_HYST:       return 32'h00FF_FFFF;
       default:         return 32'h0;
     endcase
   endfunction
 
-  function logic [31:0] rw_reset(kind_e kind);
+  // Reset value of a read/write register; idx as decode() returns it.
+  function logic [31:0] rw_reset(kind_e kind, int unsigned idx = 0);
     logic [31:0] v;
     case (kind)
       K_INRUSH_BUDGET: return 32'h3FF;
@@ -157,6 +288,31 @@ class arp_reg_model;
         end
         return v;
       end
+      K_PLL_TIMING:    return PLL_TIMING_RST;
+      K_DVFS_TIMING:   return DVFS_TIMING_RST;
+      K_DVFS_OPP: begin
+        // Voltage code 0x40 + 8 i, PLL setting 0, ratio minus one NUM_OPP - 1 - i
+        v        = '0;
+        v[7:0]   = 8'(8'h40 + 8 * (idx % 16));
+        v[19:16] = 4'(arp_tb_cfg_pkg::NUM_OPP - 1 - (idx % 16));
+        return v;
+      end
+      K_TH_CTRL:       return 32'h200;
+      K_TH_PERIOD:     return TH_PERIOD_RST;
+      K_TH_EMG_MASK:   return rw_mask(K_TH_EMG_MASK);
+      K_TH_EMG_TIMING: return TH_EMG_TIMING_RST;
+      K_TH_MAP:        return rw_mask(K_TH_MAP);
+      K_TH_CAP: begin
+        v = '0;
+        for (int k = 0; k < arp_tb_cfg_pkg::NUM_DVFS; k++) begin
+          v[8*k+:4]   = 4'(arp_tb_cfg_pkg::NUM_OPP / 2);
+          v[8*k+4+:4] = 4'(arp_tb_cfg_pkg::NUM_OPP / 4);
+        end
+        return v;
+      end
+      K_TS_THR:        return TS_THR_RST;
+      K_TS_CRIT:       return TS_CRIT_RST;
+      K_TS_HYST:       return TS_HYST_RST;
       default:         return 32'h0;
     endcase
   endfunction
@@ -174,7 +330,7 @@ class arp_reg_model;
     a = {addr[15:2], 2'b00};
     decode(a, c, k, i);
     if (rw_val.exists(a)) return rw_val[a];
-    return rw_reset(k);
+    return rw_reset(k, i);
   endfunction
 
   function void put_rw(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
@@ -189,18 +345,46 @@ class arp_reg_model;
     old       = get_rw(a);
     bm        = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     rw_val[a] = ((old & ~bm) | (data & bm)) & rw_mask(k);
+    if (k == K_PD_SLOT && slot3_as_absent) begin
+      for (int f = 0; f < 16; f++) if (rw_val[a][2*f+:2] == 2'd3) rw_val[a][2*f+:2] = 2'd0;
+    end
     version++;
   endfunction
 
-  function logic [15:0] pd_addr(int unsigned d, int unsigned off);
-    return 16'(16'h0800 + d * 16'h40 + off);
+  // Addresses (arp_tb_reg_pkg names the offsets)
+  function logic [15:0] pd_addr(int unsigned d, logic [5:0] off);
+    return pd_reg(d, off);
   endfunction
 
-  function logic [15:0] clk_addr(int unsigned c, int unsigned off);
-    return 16'(16'h1000 + c * 8 + off);
+  function logic [15:0] clk_addr(int unsigned c, logic [2:0] off);
+    return clk_reg(c, off);
   endfunction
 
   function logic [15:0] rst_addr(int unsigned r);
-    return 16'(16'h1400 + r * 4);
+    return rst_reg(r);
+  endfunction
+
+  function logic [15:0] pll_addr(int unsigned p, logic [3:0] off);
+    return pll_reg(p, off);
+  endfunction
+
+  function logic [15:0] pll_glb_addr(logic [9:0] off);
+    return 16'(PLL_BASE + off);
+  endfunction
+
+  function logic [15:0] dvfs_addr(int unsigned k, logic [7:0] off);
+    return dvfs_reg(k, off);
+  endfunction
+
+  function logic [15:0] opp_addr(int unsigned k, int unsigned i);
+    return dvfs_opp_reg(k, i);
+  endfunction
+
+  function logic [15:0] th_addr(logic [9:0] off);
+    return 16'(THERMAL_BASE + off);
+  endfunction
+
+  function logic [15:0] ts_addr(int unsigned s, logic [3:0] off);
+    return ts_reg(s, off);
   endfunction
 endclass

@@ -56,9 +56,9 @@ class arp_test_apb extends arp_test_base;
     setup_default();
     // Posted configuration writes, back to back
     for (int d = 0; d < NUM_PD; d++) begin
-      a.push_back(env.regs.pd_addr(d, 16'h18));
+      a.push_back(env.regs.pd_addr(d, PD_WEIGHT));
       v.push_back(32'h0000_0202);
-      a.push_back(env.regs.pd_addr(d, 16'h20));
+      a.push_back(env.regs.pd_addr(d, PD_DLY0));
       v.push_back(32'h0000_0000);
     end
     burst(a, v, "configuration");
@@ -68,58 +68,66 @@ class arp_test_apb extends arp_test_base;
     v.delete();
     for (int r = 0; r < rounds; r++) begin
       for (int d = 0; d < NUM_PD; d++) begin
-        a.push_back(env.regs.pd_addr(d, 16'h00));
+        a.push_back(env.regs.pd_addr(d, PD_REQ));
         v.push_back(((rounds - 1 - r) % 2 == 0) ? 32'd3 : 32'd0);
       end
     end
     burst(a, v, "PD_REQ");
     settle("after the PD_REQ burst");
     env.check_status();
-    // Decode errors: unmapped addresses
+    // Decode errors: unmapped addresses (holes of the map, indices past the configured counts,
+    // and the register groups the specification reserves until their unit is built)
     a.delete();
-    a = {
-      16'h000C,
-      16'h0034,
-      16'h0064,
-      16'h00FC,
-      16'h0100,
-      16'h0700,
-      16'h2000,
-      16'h2400,
-      16'h2800,
-      16'h3000,
-      16'hFFFC
-    };
-    a.push_back(env.regs.pd_addr(0, 16'h30));
-    a.push_back(env.regs.pd_addr(NUM_PD - 1, 16'h3C));
-    if (NUM_PD < 32) a.push_back(env.regs.pd_addr(NUM_PD, 16'h00));
-    if (NUM_CLK < 64) a.push_back(env.regs.clk_addr(NUM_CLK, 0));
+    a = {16'h000C, 16'h0034, 16'h006C, 16'h00FC, 16'h0100, 16'h0700, 16'h2C00, 16'h3000, 16'hFFFC};
+    if (!env.regs.has_devch_to) begin
+      a.push_back(REG_DEVCH_TIMEOUT);
+      a.push_back(REG_PD_DEVCH_TO);
+      a.push_back(env.regs.pd_addr(0, PD_TO_SLOT));
+    end
+    if (!env.regs.has_pll) a.push_back(PLL_BASE);
+    if (!env.regs.has_dvfs) a.push_back(DVFS_BASE);
+    if (!env.regs.has_thermal) a.push_back(THERMAL_BASE);
+    a.push_back(env.regs.pd_addr(0, 6'h34));
+    a.push_back(env.regs.pd_addr(NUM_PD - 1, 6'h3C));
+    if (NUM_PD < 32) a.push_back(env.regs.pd_addr(NUM_PD, PD_REQ));
+    if (NUM_CLK < 64) a.push_back(env.regs.clk_addr(NUM_CLK, CLK_CFG));
     if (NUM_RST < 32) a.push_back(env.regs.rst_addr(NUM_RST));
     foreach (a[i]) begin
       expect_err(1'b1, a[i], 32'hFFFF_FFFF, 4'hF, $sformatf("unmapped write 0x%04h", a[i]));
       expect_err(1'b0, a[i], 0, 4'hF, $sformatf("unmapped read 0x%04h", a[i]));
     end
     // Writes to read-only registers
-    a = {16'h0000, 16'h0004, 16'h0008, 16'h0018, 16'h0030, 16'h0048, 16'h0054, 16'h0058, 16'h0060};
-    a.push_back(env.regs.pd_addr(0, 16'h08));
-    a.push_back(env.regs.pd_addr(NUM_PD - 1, 16'h08));
-    a.push_back(env.regs.clk_addr(0, 4));
-    a.push_back(env.regs.clk_addr(NUM_CLK - 1, 4));
+    a = {
+      REG_ID,
+      REG_CONFIG0,
+      REG_CONFIG1,
+      REG_IRQ_STATUS,
+      REG_WAKE_IN,
+      REG_INRUSH_STATUS,
+      REG_DEP_STATUS,
+      REG_RST_REASON,
+      REG_RST_STATUS
+    };
+    a.push_back(env.regs.pd_addr(0, PD_STATUS));
+    a.push_back(env.regs.pd_addr(NUM_PD - 1, PD_STATUS));
+    a.push_back(env.regs.clk_addr(0, CLK_STATUS));
+    a.push_back(env.regs.clk_addr(NUM_CLK - 1, CLK_STATUS));
     foreach (a[i]) expect_err(1'b1, a[i], 32'h5A5A_A5A5, 4'hF, $sformatf("RO write 0x%04h", a[i]));
     // Partial PSTRB on command and checked registers; PD_REQ modes 4 to 7; wrong key
     for (int d = 0; d < NUM_PD; d += (NUM_PD > 4 ? 5 : 1)) begin
-      expect_err(1'b1, env.regs.pd_addr(d, 16'h00), 32'd0, 4'b0111, "PD_REQ PSTRB 0111");
-      expect_err(1'b1, env.regs.pd_addr(d, 16'h00), 32'd0, 4'b0001, "PD_REQ PSTRB 0001");
-      expect_err(1'b1, env.regs.pd_addr(d, 16'h00), 32'd0, 4'b1000, "PD_REQ PSTRB 1000");
+      expect_err(1'b1, env.regs.pd_addr(d, PD_REQ), 32'd0, 4'b0111, "PD_REQ PSTRB 0111");
+      expect_err(1'b1, env.regs.pd_addr(d, PD_REQ), 32'd0, 4'b0001, "PD_REQ PSTRB 0001");
+      expect_err(1'b1, env.regs.pd_addr(d, PD_REQ), 32'd0, 4'b1000, "PD_REQ PSTRB 1000");
       for (int m = 4; m < 8; m++) begin
-        expect_err(1'b1, env.regs.pd_addr(d, 16'h00), 32'(m), 4'hF, $sformatf("PD_REQ mode %0d", m
+        expect_err(1'b1, env.regs.pd_addr(d, PD_REQ), 32'(m), 4'hF, $sformatf("PD_REQ mode %0d", m
                    ));
       end
-      expect_err(1'b1, env.regs.pd_addr(d, 16'h0C), 32'd1, 4'b0001, "PD_FAULT_CLR PSTRB 0001");
-      expect_err(1'b1, env.regs.pd_addr(d, 16'h1C), 32'd0, 4'b0011, "PD_DEP PSTRB 0011");
+      expect_err(1'b1, env.regs.pd_addr(d, PD_FAULT_CLR), 32'd1, 4'b0001,
+                 "PD_FAULT_CLR PSTRB 0001");
+      expect_err(1'b1, env.regs.pd_addr(d, PD_DEP), 32'd0, 4'b0011, "PD_DEP PSTRB 0011");
     end
-    expect_err(1'b1, 16'h005C, 32'h5AFE_0002, 4'hF, "SYS_RST wrong key");
-    expect_err(1'b1, 16'h005C, 32'h5AFE_0001, 4'b0111, "SYS_RST PSTRB 0111");
+    expect_err(1'b1, REG_SYS_RST, 32'h5AFE_0002, 4'hF, "SYS_RST wrong key");
+    expect_err(1'b1, REG_SYS_RST, SYS_RST_KEY, 4'b0111, "SYS_RST PSTRB 0111");
     // No effect: nothing moves, every register still reads as the model holds it
     env.wait_cycles(200);
     for (int d = 0; d < NUM_PD; d++) begin
@@ -128,13 +136,13 @@ class arp_test_apb extends arp_test_base;
     end
     env.check_status();
     for (int d = 0; d < NUM_PD; d++) begin
-      env.rd(env.regs.pd_addr(d, 16'h1C));
-      env.rd(env.regs.pd_addr(d, 16'h04));
+      env.rd(env.regs.pd_addr(d, PD_DEP));
+      env.rd(env.regs.pd_addr(d, PD_CTRL));
     end
-    env.rd(16'h0000);
-    env.rd(16'h0004);
-    env.rd(16'h0008);
-    env.rd(16'h0058);
+    env.rd(REG_ID);
+    env.rd(REG_CONFIG0);
+    env.rd(REG_CONFIG1);
+    env.rd(REG_RST_REASON);
     // Everything still works
     for (int d = 0; d < NUM_PD; d++) req(d, 0);
     settle("all OFF after the refused writes");

@@ -19,10 +19,10 @@ class arp_test_clkgate extends arp_test_base;
   task set_src(int unsigned c, int unsigned src, bit autogate);
     logic        [31:0] v;
     int unsigned        n;
-    env.wr(env.regs.clk_addr(c, 0), 32'(src | (autogate << 8) | (2 << 16)));
+    env.wr(env.regs.clk_addr(c, CLK_CFG), 32'(src | (autogate << 8) | (2 << 16)));
     n = 0;
     do begin
-      env.read(env.regs.clk_addr(c, 4), v, 1'b0);
+      env.read(env.regs.clk_addr(c, CLK_STATUS), v, 1'b0);
       n++;
     end while (v[7:4] != src[3:0] && n < 200);
     check(v[7:4] == src[3:0], $sformatf(

@@ -44,7 +44,7 @@ class arp_test_corner extends arp_test_base;
     for (int dm = 0; dm < 2; dm++) begin
       int unsigned d;
       d = NUM_PD - 1;
-      env.wr(env.regs.pd_addr(d, 16'h04), 32'(dm << 1));
+      env.wr(env.regs.pd_addr(d, PD_CTRL), 32'(dm << 1));
       req(d, 3);
       settle("ON before the deny");
       for (int s = 0; s < NUM_SLOT; s++) begin

@@ -21,9 +21,9 @@ class arp_test_deny extends arp_test_base;
   endtask
 
   task clear_events();
-    env.wr(16'h0024, 32'hFFFF_FFFF);
-    env.wr(16'h0020, 32'hFFFF_FFFF);
-    env.wr(16'h0010, 32'h0000_07FF);
+    env.wr(REG_PD_DENY, 32'hFFFF_FFFF);
+    env.wr(REG_PD_DONE, 32'hFFFF_FFFF);
+    env.wr(REG_IRQ_RAW, IRQ_ALL);
   endtask
 
   task one_deny(int unsigned d, int pos, bit bridge);
@@ -58,11 +58,11 @@ class arp_test_deny extends arp_test_base;
   task body();
     int doms[$];
     setup_default();
-    env.wr(16'h0014, 32'h0000_0002);  // DENIED interrupt enabled
+    env.wr(REG_IRQ_EN, 32'h0000_0002);  // DENIED interrupt enabled
     if (NUM_PD > 4) doms = {0, 9, 17, 23};
     else for (int d = 0; d < NUM_PD; d++) doms.push_back(d);
     for (int dm = 0; dm < 2; dm++) begin
-      for (int d = 0; d < NUM_PD; d++) env.wr(env.regs.pd_addr(d, 16'h04), 32'(dm << 1));
+      for (int d = 0; d < NUM_PD; d++) env.wr(env.regs.pd_addr(d, PD_CTRL), 32'(dm << 1));
       for (int d = 0; d < NUM_PD; d++) req(d, 3);
       settle("all ON");
       foreach (doms[i]) begin

@@ -16,9 +16,9 @@ class arp_test_dep extends arp_test_base;
   endtask
 
   task read_rows();
-    for (int d = 0; d < NUM_PD; d++) env.rd(env.regs.pd_addr(d, 16'h1C));
-    env.rd(16'h0054);
-    env.rd(16'h0010);
+    for (int d = 0; d < NUM_PD; d++) env.rd(env.regs.pd_addr(d, PD_DEP));
+    env.rd(REG_DEP_STATUS);
+    env.rd(REG_IRQ_RAW);
   endtask
 
   // Records of domain d closed since index from
@@ -51,7 +51,7 @@ class arp_test_dep extends arp_test_base;
     req(0, 0);
     env.wait_cycles(600);
     check(env.mon.pin_on(0), "parent 0 left ON while its child needs it");
-    env.read(env.regs.pd_addr(0, 16'h08), v, 1'b0);
+    env.read(env.regs.pd_addr(0, PD_STATUS), v, 1'b0);
     check(v[1:0] == 2'd3 && v[11:8] == 4'd1 && v[13] == 1'b1, $sformatf(
           "parent 0 waiting for OFF: PD_STATUS 0x%08h (expected ON, one request queued, raised)", v
           ));

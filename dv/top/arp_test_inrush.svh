@@ -41,13 +41,13 @@ class arp_test_inrush extends arp_test_base;
       env.drv.rseg[d][k].chg_max = CHG_RAM;
     end
     for (int d = 0; d < NUM_PD; d++) begin
-      env.wr(env.regs.pd_addr(d, 16'h18), 32'((WEIGHT << 8) | WEIGHT));
+      env.wr(env.regs.pd_addr(d, PD_WEIGHT), 32'((WEIGHT << 8) | WEIGHT));
     end
-    env.wr(16'h0040, BUDGET);
+    env.wr(REG_INRUSH_BUDGET, BUDGET);
     // Each domain alone
     alone_max = 0;
     for (int d = 0; d < NUM_PD; d++) begin
-      env.write(env.regs.pd_addr(d, 16'h00), 32'd3, 4'hF, 0, t);
+      env.write(env.regs.pd_addr(d, PD_REQ), 32'd3, 4'hF, 0, t);
       t0 = env.cycle();
       settle($sformatf("PD%0d ON alone", d));
       r     = last_record_of(d);
@@ -58,7 +58,7 @@ class arp_test_inrush extends arp_test_base;
     end
     // All at once
     for (int d = 0; d < NUM_PD; d++) begin
-      env.write(env.regs.pd_addr(d, 16'h00), 32'd3, 4'hF, 0, t);
+      env.write(env.regs.pd_addr(d, PD_REQ), 32'd3, 4'hF, 0, t);
       if (d == 0) t0 = env.cycle();
     end
     settle("all ON together", 50000);

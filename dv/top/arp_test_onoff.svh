@@ -10,15 +10,15 @@ class arp_test_onoff extends arp_test_base;
   task body();
     setup_default();
     for (int dm = 0; dm < 2; dm++) begin
-      for (int d = 0; d < NUM_PD; d++) env.wr(env.regs.pd_addr(d, 16'h04), 32'(dm << 1));
+      for (int d = 0; d < NUM_PD; d++) env.wr(env.regs.pd_addr(d, PD_CTRL), 32'(dm << 1));
       for (int d = 0; d < NUM_PD; d++) begin
         req(d, 3);
         settle($sformatf("PD%0d ON", d));
-        env.rd(env.regs.pd_addr(d, 16'h08));
+        env.rd(env.regs.pd_addr(d, PD_STATUS));
         check(env.mon.settled[d] == 3, $sformatf("PD%0d did not reach ON", d));
         req(d, 0);
         settle($sformatf("PD%0d OFF", d));
-        env.rd(env.regs.pd_addr(d, 16'h08));
+        env.rd(env.regs.pd_addr(d, PD_STATUS));
         check(env.mon.settled[d] == 0, $sformatf("PD%0d did not reach OFF", d));
       end
       for (int d = 0; d < NUM_PD; d++) req(d, 3);

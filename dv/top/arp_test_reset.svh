@@ -42,31 +42,31 @@ class arp_test_reset extends arp_test_base;
   endtask
 
   task check_regs();
-    env.rd(16'h0000);
-    env.rd(16'h0004);
-    env.rd(16'h0008);
-    env.rd(16'h0010);
-    env.rd(16'h0014);
-    env.rd(16'h0018);
-    env.rd(16'h0020);
-    env.rd(16'h0024);
-    env.rd(16'h0028);
-    env.rd(16'h002C);
-    env.rd(16'h0040);
-    env.rd(16'h0044);
-    env.rd(16'h0048);
-    env.rd(16'h004C);
-    env.rd(16'h0050);
-    env.rd(16'h0054);
-    env.rd(16'h0058);
-    env.rd(16'h005C);
-    env.rd(16'h0060);
+    env.rd(REG_ID);
+    env.rd(REG_CONFIG0);
+    env.rd(REG_CONFIG1);
+    env.rd(REG_IRQ_RAW);
+    env.rd(REG_IRQ_EN);
+    env.rd(REG_IRQ_STATUS);
+    env.rd(REG_PD_DONE);
+    env.rd(REG_PD_DENY);
+    env.rd(REG_PD_FAULT);
+    env.rd(REG_PD_WAKE);
+    env.rd(REG_INRUSH_BUDGET);
+    env.rd(REG_INRUSH_AGE);
+    env.rd(REG_INRUSH_STATUS);
+    env.rd(REG_ACK_TIMEOUT);
+    env.rd(REG_DLY_PRESCALE);
+    env.rd(REG_DEP_STATUS);
+    env.rd(REG_RST_REASON);
+    env.rd(REG_SYS_RST);
+    env.rd(REG_RST_STATUS);
     for (int d = 0; d < NUM_PD; d++) begin
-      for (int off = 0; off < 16'h30; off += 4) env.rd(env.regs.pd_addr(d, off));
+      for (int off = PD_REQ; off <= PD_DLY3; off += 4) env.rd(env.regs.pd_addr(d, off));
     end
     for (int c = 0; c < NUM_CLK; c++) begin
-      env.rd(env.regs.clk_addr(c, 0));
-      env.rd(env.regs.clk_addr(c, 4));
+      env.rd(env.regs.clk_addr(c, CLK_CFG));
+      env.rd(env.regs.clk_addr(c, CLK_STATUS));
     end
     for (int r = 0; r < NUM_RST; r++) env.rd(env.regs.rst_addr(r));
   endtask
@@ -76,14 +76,16 @@ class arp_test_reset extends arp_test_base;
   task first_writes();
     arp_apb_txn        t;
     logic       [15:0] a [$];
-    a = {16'h0014, 16'h0044, env.regs.pd_addr(0, 16'h14), env.regs.pd_addr(0, 16'h20)};
+    a = {
+      REG_IRQ_EN, REG_INRUSH_AGE, env.regs.pd_addr(0, PD_WAKE_MASK), env.regs.pd_addr(0, PD_DLY0)
+    };
     foreach (a[i]) begin
       env.write(a[i], 32'h0000_0011 + i, 4'hF, 0, t);
       check(t.waits == 0, $sformatf(
             "posted write to 0x%04h right after reset: %0d wait states", a[i], t.waits));
     end
-    for (int c = 0; c < NUM_CLK; c++) env.wr(env.regs.clk_addr(c, 0), 32'h0000_0000);
-    env.write(env.regs.pd_addr(0, 16'h00), 32'd3, 4'hF, 0, t);
+    for (int c = 0; c < NUM_CLK; c++) env.wr(env.regs.clk_addr(c, CLK_CFG), 32'h0000_0000);
+    env.write(env.regs.pd_addr(0, PD_REQ), 32'd3, 4'hF, 0, t);
     check(t.waits == 0, $sformatf("PD_REQ right after reset: %0d wait states", t.waits));
     settle("PD0 ON requested by the first accesses after reset");
     check(env.mon.settled[0] == 3, "PD_REQ written right after reset did not run");
@@ -92,10 +94,10 @@ class arp_test_reset extends arp_test_base;
     settle("PD0 OFF");
     // Back to the reset values for the register checks
     foreach (a[i]) env.wr(a[i], env.regs.rw_reset(arp_reg_model::K_NONE));
-    env.wr(16'h0044, 32'h40);
-    for (int c = 0; c < NUM_CLK; c++) env.wr(env.regs.clk_addr(c, 0), 32'h0000_0100);
-    env.wr(16'h0020, 32'hFFFF_FFFF);
-    env.wr(16'h0010, 32'h0000_07FF);
+    env.wr(REG_INRUSH_AGE, 32'h40);
+    for (int c = 0; c < NUM_CLK; c++) env.wr(env.regs.clk_addr(c, CLK_CFG), 32'h0000_0100);
+    env.wr(REG_PD_DONE, 32'hFFFF_FFFF);
+    env.wr(REG_IRQ_RAW, IRQ_ALL);
   endtask
 
   task body();

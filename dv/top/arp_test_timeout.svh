@@ -22,7 +22,7 @@ class arp_test_timeout extends arp_test_base;
     n = 0;
     do begin
       env.wait_cycles(20);
-      env.read(env.regs.pd_addr(d, 16'h08), v, 1'b0);
+      env.read(env.regs.pd_addr(d, PD_STATUS), v, 1'b0);
       n += 20;
     end while (!v[5] && n < 20 * TIMEOUT);
     check(
@@ -43,16 +43,16 @@ class arp_test_timeout extends arp_test_base;
         env.pmu_vif.lgc_seg_en[d] === held_lgc && env.pmu_vif.ram_seg_en[d] === held_ram &&
           env.pmu_vif.iso_en[d] === 1'b1 && env.pmu_vif.rst_n === held_rst,
         $sformatf("PD%0d: outputs changed in FAULT", d));
-    env.read(env.regs.pd_addr(d, 16'h08), v, 1'b0);
+    env.read(env.regs.pd_addr(d, PD_STATUS), v, 1'b0);
     check(v[5], $sformatf("PD%0d: FAULT cleared without software", d));
     // Software clear: the domain goes OFF
     env.sb.fault_clr_pend[d] = 1'b1;
-    env.wr(env.regs.pd_addr(d, 16'h0C), 32'h1);
+    env.wr(env.regs.pd_addr(d, PD_FAULT_CLR), 32'h1);
     settle($sformatf("PD%0d OFF after the fault clear", d));
     env.check_status();
-    env.wr(16'h0028, 32'hFFFF_FFFF);
-    env.wr(16'h0020, 32'hFFFF_FFFF);
-    env.wr(16'h0010, 32'h0000_07FF);
+    env.wr(REG_PD_FAULT, 32'hFFFF_FFFF);
+    env.wr(REG_PD_DONE, 32'hFFFF_FFFF);
+    env.wr(REG_IRQ_RAW, IRQ_ALL);
     // The switch answers again: ON works, then OFF
     if (ram) env.drv.rseg[d][seg].withhold_on = 1'b0;
     else env.drv.lseg[d][seg].withhold_on = 1'b0;
@@ -65,11 +65,11 @@ class arp_test_timeout extends arp_test_base;
 
   task body();
     setup_default();
-    env.wr(16'h004C, 32'(TIMEOUT));
-    env.wr(16'h0014, 32'h0000_0004);  // FAULT interrupt enabled
+    env.wr(REG_ACK_TIMEOUT, 32'(TIMEOUT));
+    env.wr(REG_IRQ_EN, 32'h0000_0004);  // FAULT interrupt enabled
     one_fault(0, 1'b0, 0);
     one_fault(NUM_PD - 1, 1'b0, NUM_LGC_SEG - 1);
     one_fault(1, 1'b1, NUM_RAM_SEG - 1);
-    env.rd(16'h004C);
+    env.rd(REG_ACK_TIMEOUT);
   endtask
 endclass

@@ -4,6 +4,7 @@ rtl/top/arp_pmu_bringup.sv
 +incdir+dv/top
 +incdir+dv/tests/clkrst
 dv/env/arp_tb_cfg_pkg.sv
+dv/env/arp_tb_reg_pkg.sv
 dv/env/arp_pdt_probe_pkg.sv
 dv/env/arp_apb_intf.sv
 dv/env/arp_pmu_intf.sv

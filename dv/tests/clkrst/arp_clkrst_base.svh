@@ -80,7 +80,7 @@ class arp_clkrst_base extends arp_test_base;
 
   task set_clk(int unsigned c, int unsigned src, int unsigned div_m1, bit autogate,
                int unsigned hyst);
-    env.wr(env.regs.clk_addr(c, 0), clk_word(src, div_m1, autogate, hyst));
+    env.wr(env.regs.clk_addr(c, CLK_CFG), clk_word(src, div_m1, autogate, hyst));
   endtask
 
   // Polls CLK_STATUS until the change is complete: change in flight low, source and ratio in
@@ -92,7 +92,7 @@ class arp_clkrst_base extends arp_test_base;
     ok = 1'b0;
     n  = 0;
     do begin
-      env.read(env.regs.clk_addr(c, 4), v, 1'b0);
+      env.read(env.regs.clk_addr(c, CLK_STATUS), v, 1'b0);
       ok = !v[2] && v[7:4] == 4'(src_eff(src)) && v[11:8] == 4'(div_m1);
       n++;
     end while (!ok && n < max_reads);

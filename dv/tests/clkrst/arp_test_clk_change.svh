@@ -43,7 +43,7 @@ class arp_test_clk_change extends arp_clkrst_base;
     logic        [31:0] v;
     int unsigned        src;
     int unsigned        dm;
-    v   = env.regs.get_rw(env.regs.clk_addr(c, 0));
+    v   = env.regs.get_rw(env.regs.clk_addr(c, CLK_CFG));
     src = v[3:0];
     dm  = v[7:4];
     for (int unsigned i = 0; i < n; i++) begin
@@ -109,7 +109,7 @@ class arp_test_clk_change extends arp_clkrst_base;
       if (gap_max[c] > gap_worst) gap_worst = gap_max[c];
       if (trace) $display("%t CLKRST %s: longest edge gap %.3f ns", $realtime, what, gap_max[c]);
       if (ok) begin
-        env.rd(env.regs.clk_addr(c, 4));
+        env.rd(env.regs.clk_addr(c, CLK_STATUS));
         check_clk_shape(c, ns, nd, 3, what);
         env.pmu_vif.gclk_min_phase[c] = min_phase_ns(ns, nd);
       end

@@ -123,7 +123,7 @@ class arp_test_clk_gate extends arp_clkrst_base;
                          lat_ns / AON_NS));
     if (lat_ns > max_lat_ns) max_lat_ns = lat_ns;
     n_meas++;
-    env.read(env.regs.clk_addr(c, 4), v, 1'b0);
+    env.read(env.regs.clk_addr(c, CLK_STATUS), v, 1'b0);
     check(!v[0] && !v[1], $sformatf(
           "%s: clock %0d CLK_STATUS 0x%08h, expected gate closed, QREQn low", what, c, v));
   endtask
@@ -271,13 +271,13 @@ class arp_test_clk_gate extends arp_clkrst_base;
     end
     foreach (cl[i]) wait_q(1, cl[i], 1'b0, HYST + 60, t, ok, "QACCEPTn fall (domain idle)");
     ticks(20);
-    env.read(env.regs.pd_addr(d, 16'h08), v, 1'b0);
+    env.read(env.regs.pd_addr(d, PD_STATUS), v, 1'b0);
     check(v[12], $sformatf(
           "PD%0d: every clock idle-gated, PD_STATUS 0x%08h without clock-gated idle", d, v));
     check(v[1:0] == 2'd3, $sformatf("PD%0d: idle-gated domain reads mode %0d, not ON", d, v[1:0]));
     foreach (cl[i]) wake(cl[i], "domain idle");
     ticks(10);
-    env.read(env.regs.pd_addr(d, 16'h08), v, 1'b0);
+    env.read(env.regs.pd_addr(d, PD_STATUS), v, 1'b0);
     check(!v[12], $sformatf("PD%0d: clocks awake, PD_STATUS 0x%08h still clock-gated idle", d, v));
   endtask
 

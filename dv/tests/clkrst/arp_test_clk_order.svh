@@ -93,7 +93,7 @@ class arp_test_clk_order extends arp_clkrst_base;
     dom_resets(d, rl);
     foreach (cl[i]) begin
       logic [31:0] v;
-      v                = env.regs.get_rw(env.regs.clk_addr(cl[i], 0));
+      v                = env.regs.get_rw(env.regs.clk_addr(cl[i], CLK_CFG));
       per[cl[i]]       = period_ps(v[3:0], v[7:4]) / 1000.0;
       t_cq_rise[cl[i]] = -1.0;
       t_ca_rise[cl[i]] = -1.0;
@@ -248,7 +248,7 @@ class arp_test_clk_order extends arp_clkrst_base;
     dom_resets(d, rl);
     foreach (cl[i]) begin
       logic [31:0] v;
-      v                = env.regs.get_rw(env.regs.clk_addr(cl[i], 0));
+      v                = env.regs.get_rw(env.regs.clk_addr(cl[i], CLK_CFG));
       per[cl[i]]       = period_ps(v[3:0], v[7:4]) / 1000.0;
       t_cq_fall[cl[i]] = -1.0;
       t_ca_fall[cl[i]] = -1.0;
@@ -391,10 +391,10 @@ class arp_test_clk_order extends arp_clkrst_base;
       int unsigned cl[$];
       d = doms[i];
       // Every step delay STEP_DLY ticks, STEP_ISO ISO_DLY
-      env.wr(env.regs.pd_addr(d, 16'h20), {4{8'(STEP_DLY)}});
-      env.wr(env.regs.pd_addr(d, 16'h24), {4{8'(STEP_DLY)}});
-      env.wr(env.regs.pd_addr(d, 16'h28), {4{8'(STEP_DLY)}});
-      env.wr(env.regs.pd_addr(d, 16'h2C), {8'(ISO_DLY), {3{8'(STEP_DLY)}}});
+      env.wr(env.regs.pd_addr(d, PD_DLY0), {4{8'(STEP_DLY)}});
+      env.wr(env.regs.pd_addr(d, PD_DLY1), {4{8'(STEP_DLY)}});
+      env.wr(env.regs.pd_addr(d, PD_DLY2), {4{8'(STEP_DLY)}});
+      env.wr(env.regs.pd_addr(d, PD_DLY3), {8'(ISO_DLY), {3{8'(STEP_DLY)}}});
       dom_clocks(d, cl);
       foreach (cl[k]) begin
         int unsigned s;

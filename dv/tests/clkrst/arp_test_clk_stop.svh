@@ -84,7 +84,7 @@ class arp_test_clk_stop extends arp_clkrst_base;
                  realtime limit_ns, output bit ok, output realtime t_done, output logic [31:0] v);
     ok = 1'b0;
     do begin
-      env.read(env.regs.clk_addr(c, 4), v, 1'b0);
+      env.read(env.regs.clk_addr(c, CLK_STATUS), v, 1'b0);
       ok = !v[2] && v[7:4] == 4'(src_eff(src)) && v[11:8] == 4'(div_m1);
     end while (!ok && $realtime - t0 <= limit_ns);
     t_done = $realtime;
@@ -142,7 +142,7 @@ class arp_test_clk_stop extends arp_clkrst_base;
     // Other clocks that run now: their edge gaps are watched for the whole case
     for (int c2 = 0; c2 < NUM_CLK; c2++) begin
       logic [31:0] w;
-      w           = env.regs.get_rw(env.regs.clk_addr(c2, 0));
+      w           = env.regs.get_rw(env.regs.clk_addr(c2, CLK_CFG));
       others[c2]  = (c2 != c) && running(c2, period_ps(w[3:0], w[7:4]) / 1000.0);
       gap_max[c2] = 0.0;
       gap_on[c2]  = others[c2];
@@ -208,7 +208,7 @@ class arp_test_clk_stop extends arp_clkrst_base;
       logic [31:0] w;
       if (!others[c2]) continue;
       gap_on[c2] = 1'b0;
-      w          = env.regs.get_rw(env.regs.clk_addr(c2, 0));
+      w          = env.regs.get_rw(env.regs.clk_addr(c2, CLK_CFG));
       check(gap_max[c2] <= period_ps(w[3:0], w[7:4]) / 1000.0 + TOL_NS, $sformatf(
             "%s: clock %0d gap of %.3f ns between rising edges, its period is %.3f ns",
             what,
@@ -254,8 +254,8 @@ class arp_test_clk_stop extends arp_clkrst_base;
     k = 0;
     // First move onto a PLL, with the default (very long) acknowledge timeout
     to_pll(c, 0, 0, 0, ok);
-    env.wr(16'h004C, 32'(ACK_T));
-    env.rd(16'h004C);
+    env.wr(REG_ACK_TIMEOUT, 32'(ACK_T));
+    env.rd(REG_ACK_TIMEOUT);
     for (int before_wr = 1; before_wr >= 0 && ok; before_wr--) begin
       for (int lvl = 1; lvl >= 0 && ok; lvl--) begin
         for (int inc = 0; inc <= 1 && ok; inc++) begin

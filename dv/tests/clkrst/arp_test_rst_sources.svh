@@ -18,7 +18,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
 
   task read_reason(logic [4:0] exp, string what);
     logic [31:0] v;
-    env.read(16'h0058, v, 1'b0);
+    env.read(REG_RST_REASON, v, 1'b0);
     check(v == 32'(exp), $sformatf("%s: RST_REASON 0x%02h, expected 0x%02h", what, v, exp));
   endtask
 
@@ -38,7 +38,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
     tick();
     if (kind == "sw") begin
       t_src = $realtime;
-      env.wr(16'h005C, SYS_RST_KEY);
+      env.wr(REG_SYS_RST, SYS_RST_KEY);
       // The write is posted: wait for every released reset domain to assert
       for (int n = 0; n < 100; n++) begin
         bit all;
@@ -57,7 +57,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
           env.pmu_vif.rst_n === '0, $sformatf(
           "%s reset: rst_no 0x%08h with the pin held low %0d cycles", kind, env.pmu_vif.rst_n, HOLD
           ));
-      env.read(16'h0060, v, 1'b0);
+      env.read(REG_RST_STATUS, v, 1'b0);
       check(v == 0, $sformatf("%s reset: RST_STATUS 0x%08h while the pin is held", kind, v));
       env.pmu_vif.warm_rst_n = 1'b1;
       env.pmu_vif.wdog_rst_n = 1'b1;
@@ -79,7 +79,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
             "%s reset: PD%0d changed power state", kind, d));
     end
     env.sb.sys_rst_active = 1'b0;
-    env.rd(16'h0060);
+    env.rd(REG_RST_STATUS);
     $display("%s", $sformatf({"RESET %s: every released reset domain asserted within ",
                               "%.1f ns of the source, reason 0x%02h"}, kind, worst, exp_reason));
   endtask
@@ -92,7 +92,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
     strb = '{4'hF, 4'hF, 4'b0111};
     clear_rst_rec();
     foreach (keys[i]) begin
-      env.write(16'h005C, keys[i], strb[i], 0, t);
+      env.write(REG_SYS_RST, keys[i], strb[i], 0, t);
       check(t.err === 1'b1, $sformatf("SYS_RST 0x%08h strobe %b: no PSLVERR", keys[i], strb[i]));
     end
     ticks(60);
@@ -115,7 +115,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
       check(rst_n_rise[q] == 0 && (q == r || rst_n_fall[q] == 0), $sformatf(
             "software reset of reset domain %0d: reset domain %0d changed", r, q));
     end
-    env.rd(16'h0060);
+    env.rd(REG_RST_STATUS);
     env.rd(env.regs.rst_addr(r));
     read_reason(reason, $sformatf("software reset of reset domain %0d", r));
     // Release (the scoreboard's order checks apply to sequencer resets, not to this one)
@@ -135,7 +135,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
             "software reset of reset domain %0d: reset domain %0d changed", r, q));
     end
     env.sb.sys_rst_active = 1'b0;
-    env.rd(16'h0060);
+    env.rd(REG_RST_STATUS);
     env.rd(env.regs.rst_addr(r));
   endtask
 
@@ -146,7 +146,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
     env.watchdog_cycles = 80000;
     setup_default();
     start_rst_recorder();
-    env.rd(16'h0058);
+    env.rd(REG_RST_REASON);
     read_reason(5'b00001, "after power-on reset");
     if (NUM_PD > 8) begin
       on_doms = '{0, 1, 9, 16, 23};
@@ -158,7 +158,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
     foreach (on_doms[i]) req(on_doms[i], 3);
     settle("domains ON");
     foreach (on_doms[i]) check(env.mon.settled[on_doms[i]] == 3, "a domain did not reach ON");
-    env.rd(16'h0060);
+    env.rd(REG_RST_STATUS);
     // A few release stages, so that the release order is not trivial
     for (int r = 0; r < NUM_RST; r++) set_stage(r, (r * 3) % 4);
     sys_reset("warm", 5'b00010);
@@ -177,7 +177,7 @@ class arp_test_rst_sources extends arp_clkrst_base;
     foreach (rl[i])
       check(env.pmu_vif.rst_n[rl[i]] === 1'b1 && rst_n_rise[rl[i]] == 1, $sformatf(
             "PD%0d ON: reset domain %0d not released", off_dom, rl[i]));
-    env.rd(16'h0060);
+    env.rd(REG_RST_STATUS);
     power(off_dom, 0);
   endtask
 endclass

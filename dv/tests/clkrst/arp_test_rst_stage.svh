@@ -59,7 +59,7 @@ class arp_test_rst_stage extends arp_clkrst_base;
       ticks(8);
       env.pmu_vif.warm_rst_n = 1'b1;
     end else begin
-      env.wr(16'h005C, SYS_RST_KEY);
+      env.wr(REG_SYS_RST, SYS_RST_KEY);
     end
     for (int n = 0; n < 100; n++) begin
       bit all;
@@ -76,7 +76,7 @@ class arp_test_rst_stage extends arp_clkrst_base;
     ticks(30);
     check_stage_order(may, what);
     env.sb.sys_rst_active = 1'b0;
-    env.rd(16'h0060);
+    env.rd(REG_RST_STATUS);
   endtask
 
   // OFF -> ON of power domain d: its reset domains release in stage order; nothing else moves.
@@ -134,7 +134,7 @@ class arp_test_rst_stage extends arp_clkrst_base;
     foreach (on_doms[i]) req(on_doms[i], 3);
     settle("domains ON");
     check_within(on_doms, "power-up of many domains");
-    env.rd(16'h0060);
+    env.rd(REG_RST_STATUS);
     sys_reset(1'b0, "software system reset");
     sys_reset(1'b1, "warm reset");
     // The reset domain of the lowest stage held by its software reset blocks nobody

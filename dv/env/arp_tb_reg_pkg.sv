@@ -1,0 +1,215 @@
+// Register names of the test bench, typed in from the specification's register section: byte
+// addresses of the global registers, offsets of the per-domain, per-clock, per-reset-domain and
+// unit-range registers, field positions and keys. The register model and every top-level test use
+// these names; nothing here is taken from the design's packages.
+package arp_tb_reg_pkg;
+
+  // ---- Global registers (byte addresses) ------------------------------------------------------
+  localparam logic [15:0] REG_ID = 16'h0000;  // RO identification and version
+  localparam logic [15:0] REG_CONFIG0 = 16'h0004;  // RO NUM_PD, NUM_SLOT, NUM_CLK, NUM_RST
+  localparam logic [15:0] REG_CONFIG1 = 16'h0008;  // RO NUM_PLL ... QDEPTH
+  localparam logic [15:0] REG_IRQ_RAW = 16'h0010;  // W1C bit per interrupt source
+  localparam logic [15:0] REG_IRQ_EN = 16'h0014;  // RW
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0018;  // RO IRQ_RAW & IRQ_EN
+  localparam logic [15:0] REG_PD_DONE = 16'h0020;  // W1C bit per domain
+  localparam logic [15:0] REG_PD_DENY = 16'h0024;  // W1C bit per domain
+  localparam logic [15:0] REG_PD_FAULT = 16'h0028;  // W1C bit per domain
+  localparam logic [15:0] REG_PD_WAKE = 16'h002C;  // W1C bit per domain
+  localparam logic [15:0] REG_WAKE_IN = 16'h0030;  // RO synchronized wake inputs
+  localparam logic [15:0] REG_INRUSH_BUDGET = 16'h0040;  // RW [9:0]
+  localparam logic [15:0] REG_INRUSH_AGE = 16'h0044;  // RW [7:0]
+  localparam logic [15:0] REG_INRUSH_STATUS = 16'h0048;  // RO [9:0] in use, [16] above budget
+  localparam logic [15:0] REG_ACK_TIMEOUT = 16'h004C;  // RW [15:0], 0 off
+  localparam logic [15:0] REG_DLY_PRESCALE = 16'h0050;  // RW [7:0]
+  localparam logic [15:0] REG_DEP_STATUS = 16'h0054;  // RO [0] busy, [1] last write refused
+  localparam logic [15:0] REG_RST_REASON = 16'h0058;  // RO causes of the last reset
+  localparam logic [15:0] REG_SYS_RST = 16'h005C;  // CMD, key SYS_RST_KEY
+  localparam logic [15:0] REG_RST_STATUS = 16'h0060;  // RO bit per reset domain
+  localparam logic [15:0] REG_DEVCH_TIMEOUT = 16'h0064;  // RW [15:0] device channel timeout
+  localparam logic [15:0] REG_PD_DEVCH_TO = 16'h0068;  // W1C bit per domain
+
+  localparam logic [31:0] ID_VALUE = 32'h4152_0100;
+  localparam logic [31:0] SYS_RST_KEY = 32'h5AFE_0001;
+  localparam logic [31:0] TH_TRIG_KEY = 32'h5AFE_0002;
+
+  // Interrupt sources (bit of IRQ_RAW, IRQ_EN, IRQ_STATUS)
+  localparam int unsigned IRQ_DONE = 0;
+  localparam int unsigned IRQ_DENIED = 1;
+  localparam int unsigned IRQ_FAULT = 2;
+  localparam int unsigned IRQ_DEP_ERR = 3;
+  localparam int unsigned IRQ_INRUSH_CFG = 4;
+  localparam int unsigned IRQ_WAKE = 5;
+  localparam int unsigned IRQ_PLL = 6;
+  localparam int unsigned IRQ_DVFS = 7;
+  localparam int unsigned IRQ_THERM_WARN = 8;
+  localparam int unsigned IRQ_THERM_HOT = 9;
+  localparam int unsigned IRQ_THERM_CRIT = 10;
+  localparam int unsigned IRQ_SENSOR_FAIL = 11;
+  localparam int unsigned IRQ_DEVCH_TO = 12;
+  localparam int unsigned NUM_IRQ = 13;
+  localparam logic [31:0] IRQ_ALL = 32'((64'd1 << NUM_IRQ) - 1);
+
+  // ---- Per-domain registers: PD_BASE + PD_STRIDE * d + offset -------------------------------
+  localparam logic [15:0] PD_BASE = 16'h0800;
+  localparam logic [15:0] PD_STRIDE = 16'h0040;
+  localparam logic [5:0] PD_REQ = 6'h00;  // CMD [2:0] mode
+  localparam logic [5:0] PD_CTRL = 6'h04;  // RW
+  localparam logic [5:0] PD_STATUS = 6'h08;  // RO
+  localparam logic [5:0] PD_FAULT_CLR = 6'h0C;  // CMD [0] clear FAULT
+  localparam logic [5:0] PD_SLOT = 6'h10;  // RW [2s+1:2s] slot type
+  localparam logic [5:0] PD_WAKE_MASK = 6'h14;  // RW bit per wake input
+  localparam logic [5:0] PD_WEIGHT = 6'h18;  // RW [7:0] logic, [15:8] RAM segment weight
+  localparam logic [5:0] PD_DEP = 6'h1C;  // CHECKED bit per parent
+  localparam logic [5:0] PD_DLY0 = 6'h20;  // RW delays of steps 0 to 3, a byte each
+  localparam logic [5:0] PD_DLY1 = 6'h24;  // steps 4 to 7
+  localparam logic [5:0] PD_DLY2 = 6'h28;  // steps 8 to 11
+  localparam logic [5:0] PD_DLY3 = 6'h2C;  // steps 12 to 15
+  localparam logic [5:0] PD_TO_SLOT = 6'h30;  // W1C [3:0] slot, [15:8] bridge slot timed out
+
+  // Modes (arp_mode_e values) and results
+  localparam int MODE_OFF = 0;
+  localparam int MODE_MEM_RET = 1;
+  localparam int MODE_FULL_RET = 2;
+  localparam int MODE_ON = 3;
+  localparam int RESULT_NONE = 0;
+  localparam int RESULT_DONE = 1;
+  localparam int RESULT_DENIED = 2;
+  localparam int RESULT_FAULT = 3;
+
+  // PD_CTRL fields
+  localparam int unsigned PD_CTRL_DYN_EN = 0;
+  localparam int unsigned PD_CTRL_DIST_MODE = 1;  // 0 expander, 1 sequencer
+  localparam int unsigned PD_CTRL_LAT_CRIT = 2;
+  localparam int unsigned PD_CTRL_FLOOR_LSB = 4;  // [5:4]
+  localparam int unsigned PD_CTRL_HYST_LSB = 16;  // [31:16]
+
+  // PD_STATUS fields
+  localparam int unsigned PD_ST_CUR_LSB = 0;  // [1:0]
+  localparam int unsigned PD_ST_TGT_LSB = 2;  // [3:2]
+  localparam int unsigned PD_ST_BUSY = 4;
+  localparam int unsigned PD_ST_FAULT = 5;
+  localparam int unsigned PD_ST_RESULT_LSB = 6;  // [7:6]
+  localparam int unsigned PD_ST_QLEVEL_LSB = 8;  // [11:8]
+  localparam int unsigned PD_ST_CLK_IDLE = 12;
+  localparam int unsigned PD_ST_RAISE = 13;
+  localparam int unsigned PD_ST_PARENTS_RDY = 14;
+  localparam int unsigned PD_ST_FSTEP_LSB = 16;  // [19:16]
+  localparam int unsigned PD_ST_FCODE_LSB = 20;  // [22:20]
+
+  // PD_WEIGHT fields
+  localparam int unsigned PD_WEIGHT_LGC_LSB = 0;  // [7:0]
+  localparam int unsigned PD_WEIGHT_RAM_LSB = 8;  // [15:8]
+
+  // Slot types (PD_SLOT field values)
+  localparam logic [1:0] SLOT_ABSENT = 2'd0;
+  localparam logic [1:0] SLOT_PCH = 2'd1;
+  localparam logic [1:0] SLOT_QCH = 2'd2;
+
+  // Step names (index of a PD_DLYn byte)
+  localparam int unsigned STEP_SAVE = 13;
+  localparam int unsigned STEP_RESTORE = 14;
+  localparam int unsigned STEP_ISO = 15;
+
+  // ---- Per-clock registers: CLK_BASE + CLK_STRIDE * c + offset ------------------------------
+  localparam logic [15:0] CLK_BASE = 16'h1000;
+  localparam logic [15:0] CLK_STRIDE = 16'h0008;
+  localparam logic [2:0] CLK_CFG = 3'h0;  // RW
+  localparam logic [2:0] CLK_STATUS = 3'h4;  // RO
+  localparam int unsigned CLK_CFG_SRC_LSB = 0;  // [3:0] 0 reference clock, 1 + p PLL p
+  localparam int unsigned CLK_CFG_DIV_LSB = 4;  // [7:4] ratio minus one
+  localparam int unsigned CLK_CFG_AUTOGATE = 8;
+  localparam int unsigned CLK_CFG_HYST_LSB = 16;  // [23:16]
+  localparam int unsigned CLK_ST_GATE_OPEN = 0;
+  localparam int unsigned CLK_ST_QREQN = 1;
+  localparam int unsigned CLK_ST_BUSY = 2;
+  localparam int unsigned CLK_ST_SRC_LSB = 4;  // [7:4]
+  localparam int unsigned CLK_ST_DIV_LSB = 8;  // [11:8]
+
+  // ---- Per reset domain registers: RST_BASE + RST_STRIDE * r --------------------------------
+  localparam logic [15:0] RST_BASE = 16'h1400;
+  localparam logic [15:0] RST_STRIDE = 16'h0004;
+  localparam int unsigned RST_CFG_STAGE_LSB = 0;  // [2:0]
+  localparam int unsigned RST_CFG_SW_ASSERT = 8;
+  localparam int unsigned RST_CFG_RELEASED = 16;  // RO
+
+  // ---- Unit ranges (1 KiB each) ---------------------------------------------------------------
+  localparam logic [15:0] PLL_BASE = 16'h2000;
+  localparam logic [15:0] DVFS_BASE = 16'h2400;
+  localparam logic [15:0] THERMAL_BASE = 16'h2800;
+  localparam logic [15:0] UNIT_RANGE = 16'h0400;
+
+  // PLL range: globals, then PLL p at PLL_P_BASE + PLL_P_STRIDE * p
+  localparam logic [9:0] PLL_TIMING = 10'h000;  // RW
+  localparam logic [9:0] PLL_EVT = 10'h004;  // W1C [7:0] locked, [15:8] loss, [23:16] error
+  localparam logic [9:0] PLL_P_BASE = 10'h080;
+  localparam logic [9:0] PLL_P_STRIDE = 10'h010;
+  localparam logic [3:0] PLL_CTRL = 4'h0;  // RW [0] enable, [15:8] setting code
+  localparam logic [3:0] PLL_STATUS = 4'h4;  // RO
+  localparam logic [3:0] PLL_CMD = 4'h8;  // CMD [0] clear the lock-loss count
+  localparam logic [31:0] PLL_TIMING_RST = 32'h4210_0400;
+  localparam int unsigned PLL_CTRL_EN = 0;
+  localparam int unsigned PLL_CTRL_CFG_LSB = 8;  // [15:8]
+
+  // DVFS range: DVFS domain k at DVFS_K_STRIDE * k
+  localparam logic [9:0] DVFS_K_STRIDE = 10'h100;
+  localparam logic [7:0] DVFS_REQ = 8'h00;  // CMD [3:0] requested operating point
+  localparam logic [7:0] DVFS_TIMING = 8'h04;  // RW [15:0] settle, [31:16] timeout
+  localparam logic [7:0] DVFS_STATUS = 8'h08;  // RO
+  localparam logic [7:0] DVFS_EVT = 8'h0C;  // W1C [0] done, [1] fault
+  localparam logic [7:0] DVFS_CMD = 8'h10;  // CMD [0] clear FAULT
+  localparam logic [7:0] DVFS_OPP0 = 8'h40;  // RW operating point i at DVFS_OPP0 + 4 i
+  localparam logic [31:0] DVFS_TIMING_RST = 32'h0100_0010;
+
+  // Thermal range: globals, then sensor s at TS_S_BASE + TS_S_STRIDE * s
+  localparam logic [9:0] TH_CTRL = 10'h000;  // RW [7:0] sensor enable, [10:8] average k
+  localparam logic [9:0] TH_PERIOD = 10'h004;  // RW [15:0] period, [31:16] timeout
+  localparam logic [9:0] TH_EMG_MASK = 10'h008;  // RW bit per power domain
+  localparam logic [9:0] TH_EMG_TIMING = 10'h00C;  // RW [15:0] trip timeout, [31:16] retry
+  localparam logic [9:0] TH_TRIG = 10'h010;  // CMD key TH_TRIG_KEY
+  localparam logic [9:0] TH_STATUS = 10'h014;  // RO
+  localparam logic [9:0] TH_EVT0 = 10'h018;  // W1C
+  localparam logic [9:0] TH_EVT1 = 10'h01C;  // W1C
+  localparam logic [9:0] TH_MAP = 10'h020;  // RW [4s+k] sensor s caps DVFS domain k
+  localparam logic [9:0] TH_CAP = 10'h024;  // RW [8k+3:8k] warm cap, [8k+7:8k+4] hot cap
+  localparam logic [9:0] TS_S_BASE = 10'h080;
+  localparam logic [9:0] TS_S_STRIDE = 10'h010;
+  localparam logic [3:0] TS_THR = 4'h0;  // RW [9:0] warm, [25:16] hot
+  localparam logic [3:0] TS_CRIT = 4'h4;  // RW [9:0] critical
+  localparam logic [3:0] TS_HYST = 4'h8;  // RW [7:0] warm, [15:8] hot, [23:16] critical band
+  localparam logic [3:0] TS_STATUS = 4'hC;  // RO
+  localparam logic [31:0] TH_PERIOD_RST = 32'h0100_0040;
+  localparam logic [31:0] TH_EMG_TIMING_RST = 32'h0040_0400;
+  localparam logic [31:0] TS_THR_RST = 32'h0320_02BC;
+  localparam logic [31:0] TS_CRIT_RST = 32'h0000_0384;
+  localparam logic [31:0] TS_HYST_RST = 32'h0010_1010;
+
+  // ---- Addresses ------------------------------------------------------------------------------
+  function automatic logic [15:0] pd_reg(int unsigned d, logic [5:0] off);
+    return 16'(PD_BASE + d * PD_STRIDE + off);
+  endfunction
+
+  function automatic logic [15:0] clk_reg(int unsigned c, logic [2:0] off);
+    return 16'(CLK_BASE + c * CLK_STRIDE + off);
+  endfunction
+
+  function automatic logic [15:0] rst_reg(int unsigned r);
+    return 16'(RST_BASE + r * RST_STRIDE);
+  endfunction
+
+  function automatic logic [15:0] pll_reg(int unsigned p, logic [3:0] off);
+    return 16'(PLL_BASE + PLL_P_BASE + p * PLL_P_STRIDE + off);
+  endfunction
+
+  function automatic logic [15:0] dvfs_reg(int unsigned k, logic [7:0] off);
+    return 16'(DVFS_BASE + k * DVFS_K_STRIDE + off);
+  endfunction
+
+  function automatic logic [15:0] dvfs_opp_reg(int unsigned k, int unsigned i);
+    return 16'(DVFS_BASE + k * DVFS_K_STRIDE + DVFS_OPP0 + 4 * i);
+  endfunction
+
+  function automatic logic [15:0] ts_reg(int unsigned s, logic [3:0] off);
+    return 16'(THERMAL_BASE + TS_S_BASE + s * TS_S_STRIDE + off);
+  endfunction
+
+endpackage
