@@ -30,6 +30,7 @@ class arp_env;
     drv             = new(pmu_vif);
     mon             = new(pmu_vif, regs);
     mon.sb          = sb;
+    model.mon       = mon;
     watchdog_cycles = 200000;
     n_read_mismatch = 0;
     post_por_cycles = 64;
@@ -130,11 +131,14 @@ class arp_env;
       sb.dep_inflight[i] = 1'b1;
       t.exp_err          = model.write(addr, data, strb);
       apb.xfer(t, 1'b0);
+      model.cmd_completed(t.waits, 1'b0, 1'b1);
+      model.dep_write_done(i);
       dep_written(i, t.exp_err);
       sb.dep_inflight[i] = 1'b0;
     end else begin
       t.exp_err = model.write(addr, data, strb);
       apb.xfer(t, is_posted(addr) && !t.exp_err);
+      model.cmd_completed(t.waits, is_posted(addr) && !t.exp_err, !is_posted(addr));
       if (k == arp_reg_model::K_CLK_CFG && !t.exp_err) clk_cfg_written(i);
     end
   endtask
@@ -183,7 +187,7 @@ class arp_env;
     int unsigned        per;
     int unsigned        n;
     real                ph;
-    v   = regs.get_rw(regs.clk_addr(c, 0));
+    v   = regs.get_rw(regs.clk_addr(c, CLK_CFG));
     src = v[3:0];
     n   = v[7:4] + 1;
     per = src_period_ps(src) * n;
@@ -206,11 +210,16 @@ class arp_env;
     t         = new(1'b0, addr);
     eerr      = model.read(addr, ev, em);
     t.exp_err = eerr;
+    if (!eerr) void'(model.new_cmd(-1));
     apb.xfer(t, 1'b0);
+    model.cmd_completed(t.waits, 1'b0, 1'b1);
     data = t.rdata;
     if (check && !eerr && ((t.rdata ^ ev) & em) != 0) begin
       n_read_mismatch++;
       $error("READ 0x%04h: 0x%08h, expected 0x%08h (compared bits 0x%08h)", addr, t.rdata, ev, em);
+    end else if (check && !eerr && !model.read_done(addr, t.rdata)) begin
+      n_read_mismatch++;
+      $error("READ 0x%04h: 0x%08h matches none of the states the model allows", addr, t.rdata);
     end
   endtask
 
@@ -229,23 +238,22 @@ class arp_env;
     n = 0;
     do begin
       wait_cycles(1);
-      model.final_modes(fm);
       ok = model.queues_empty();
-      for (int d = 0; d < NUM_PD; d++) begin
-        if (fm[d] >= 0 && (mon.rec[d] != null || mon.settled[d] != fm[d])) ok = 1'b0;
-      end
       n++;
     end while (!ok && n < timeout);
     if (!ok) begin
+      model.final_modes(fm);
       for (int d = 0; d < NUM_PD; d++) begin
-        if (fm[d] >= 0 && (mon.rec[d] != null || mon.settled[d] != fm[d])) begin
-          $error("SETTLE %s: PD%0d is %s%s, the model expects %s (%0d requests queued)", what, d,
+        bit dok;
+        dok = 1'b0;
+        foreach (model.hyp[d][j]) if (model.hyp_settled(d, model.hyp[d][j])) dok = 1'b1;
+        if (!dok) begin
+          $error("SETTLE %s: PD%0d is %s%s, the model expects %s; model states: %s", what, d,
                  arp_dom_record::mode_name(mon.settled[d]),
                  mon.rec[d] != null ? " (in a transition)" : "", arp_dom_record::mode_name(fm[d]),
-                 model.queue[d].size());
+                 model.hyp_text(d));
         end
       end
-      if (!model.queues_empty()) $error("SETTLE %s: the model still holds queued requests", what);
       sb.n_errors++;
     end
     wait_cycles(40);
@@ -253,12 +261,12 @@ class arp_env;
 
   // Reads PD_STATUS of every domain and the event registers, compares them with the model.
   task check_status();
-    for (int d = 0; d < NUM_PD; d++) rd(regs.pd_addr(d, 16'h08));
-    rd(16'h0020);
-    rd(16'h0024);
-    rd(16'h0028);
-    rd(16'h0010);
-    rd(16'h0060);
+    for (int d = 0; d < NUM_PD; d++) rd(regs.pd_addr(d, PD_STATUS));
+    rd(REG_PD_DONE);
+    rd(REG_PD_DENY);
+    rd(REG_PD_FAULT);
+    rd(REG_IRQ_RAW);
+    rd(REG_RST_STATUS);
   endtask
 
   function int unsigned total_errors();

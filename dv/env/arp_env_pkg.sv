@@ -2,9 +2,11 @@
 // reference model, scoreboard, coverage and the environment, one class per included file.
 package arp_env_pkg;
   import arp_tb_cfg_pkg::*;
+  import arp_tb_reg_pkg::*;
 
   typedef class arp_scoreboard;
   typedef class arp_coverage;
+  typedef class arp_pin_monitor;
 
   `include "arp_apb_txn.svh"
   `include "arp_apb_master.svh"
@@ -18,6 +20,7 @@ package arp_env_pkg;
   `include "arp_reg_model.svh"
   `include "arp_dom_record.svh"
   `include "arp_coverage.svh"
+  `include "arp_dom_hyp.svh"
   `include "arp_ref_model.svh"
   `include "arp_pin_monitor.svh"
   `include "arp_scoreboard.svh"

@@ -46,7 +46,7 @@ class arp_pin_monitor;
   arp_dom_record rec[NUM_PD];
   int settled[NUM_PD];  // settled mode, -1 inside a transition
   arp_dom_record closed_q[$];  // every closed record, in order
-  bit down_phase[NUM_PD];  // isolation rose on the way down from ON
+  bit down_phase[NUM_PD];  // isolation rose on the way down from ON, until the record closes
 
   function new(virtual arp_pmu_intf vif, arp_reg_model regs);
     this.vif  = vif;
@@ -97,25 +97,25 @@ class arp_pin_monitor;
     if (regs_version == regs.version && regs_version != 0) return;
     regs_version = regs.version;
     for (int d = 0; d < NUM_PD; d++) begin
-      v = regs.get_rw(regs.pd_addr(d, 16'h10));
+      v = regs.get_rw(regs.pd_addr(d, PD_SLOT));
       for (int s = 0; s < NUM_SLOT; s++) slot_t[d][s] = v[2*s+:2];
     end
     for (int c = 0; c < NUM_CLK; c++) begin
-      v     = regs.get_rw(regs.clk_addr(c, 0));
+      v     = regs.get_rw(regs.clk_addr(c, CLK_CFG));
       ag[c] = v[8];
     end
     for (int d = 0; d < NUM_PD; d++) begin
-      v           = regs.get_rw(regs.pd_addr(d, 16'h18));
+      v           = regs.get_rw(regs.pd_addr(d, PD_WEIGHT));
       w_lgc[d]    = v[7:0];
       w_ram[d]    = v[15:8];
-      v           = regs.get_rw(regs.pd_addr(d, 16'h04));
+      v           = regs.get_rw(regs.pd_addr(d, PD_CTRL));
       seq_mode[d] = v[1];
     end
     for (int r = 0; r < NUM_RST; r++) begin
       v         = regs.get_rw(regs.rst_addr(r));
       rst_sw[r] = v[8];
     end
-    v      = regs.get_rw(16'h0040);
+    v      = regs.get_rw(REG_INRUSH_BUDGET);
     budget = v[9:0];
   endfunction
 
@@ -199,6 +199,11 @@ class arp_pin_monitor;
   // ---- Derived per-domain state -------------------------------------------------------------
   function bit segs_on(int unsigned d);
     return (&c_lgc_en[d]) && (&c_lgc_ack[d]) && (&c_ram_en[d]) && (&c_ram_ack[d]);
+  endfunction
+
+  // The logic is powered: lgcpwrn 0, lgcretn 1 and every logic segment enabled and acknowledged
+  function bit lgc_on(int unsigned d);
+    return c_tup[d][3:2] == TUP_ON[3:2] && (&c_lgc_en[d]) && (&c_lgc_ack[d]);
   endfunction
 
   function bit segs_settled(int unsigned d);
@@ -326,6 +331,12 @@ class arp_pin_monitor;
         };
     end
     return x;
+  endfunction
+
+  // Every clock of the domain without idle auto-gating toggles (its gate is open)
+  function bit clk_running_ng(int unsigned d);
+    foreach (dom_clks[d][i]) if (!autogate(dom_clks[d][i]) && !c_run[dom_clks[d][i]]) return 1'b0;
+    return 1'b1;
   endfunction
 
   function bit clk_all_running(int unsigned d);
@@ -475,7 +486,6 @@ class arp_pin_monitor;
       r.tuples.push_back(c_tup[d]);
       if (r.t_first_step < 0) r.t_first_step = t;
       r.t_last_step = t;
-      down_phase[d] = 1'b0;
       if (c_tup[d] == TUP_ON && r.from_mode != 3) r.passed_on = 1'b1;
     end
     if (r.t_clk_open < 0 && r.tuples.size() > 0 && c_tup[d] == TUP_ON && clk_all_running(d)) begin

@@ -68,6 +68,10 @@ interface arp_pmu_intf (
   // Checks of the clock monitors are enabled (off while por_n is low)
   bit clk_mon_en;
   int n_runt_total;  // runt pulses seen by the monitors
+  // Dependency rule in force, written by the scoreboard every aon_clk cycle: [c][p] set when
+  // domain p must be ON while domain c is ON or in a transition that uses ON (the table, except a
+  // parent newly added to an ON child and a child whose row write is in flight)
+  logic [NUM_PD-1:0][NUM_PD-1:0] dep_rule;
 
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_rise
     always @(posedge gclk[c]) gclk_rise_t[c] = $realtime;

@@ -28,15 +28,19 @@ class arp_scoreboard;
   int unsigned n_deny_records;
   int unsigned max_charging;
   bit trace;  // +SB_TRACE: print every closed record
+  // The PLL, regulator, sensor and thermal-trip outputs stay at their reset values (while the
+  // PLL manager, DVFS controller and thermal manager are not wired in)
+  bit chk_unbuilt_outputs;
 
   function new(arp_ref_model model, arp_coverage cov);
-    this.model       = model;
-    this.cov         = cov;
-    n_errors         = 0;
-    n_records        = 0;
-    max_errors_print = 200;
-    rec_timeout      = 20000;
-    trace            = $test$plusargs("SB_TRACE");
+    this.model          = model;
+    this.cov            = cov;
+    n_errors            = 0;
+    n_records           = 0;
+    max_errors_print    = 200;
+    rec_timeout         = 20000;
+    trace               = $test$plusargs("SB_TRACE");
+    chk_unbuilt_outputs = 1'b1;
     reset();
   endfunction
 
@@ -150,14 +154,14 @@ class arp_scoreboard;
     int unsigned              budget;
     bit                       fits;
     bit          [NUM_PD-1:0] open_on;
-    if (m.vif.pll_en !== '0 || m.vif.pll_cfg !== '0 || m.vif.vreg_req !== '0 ||
-        m.vif.vreg_code !== '0 || m.vif.ts_req !== '0 || m.vif.thermtrip !== 1'b0) begin
+    if (chk_unbuilt_outputs && (m.vif.pll_en !== '0 || m.vif.pll_cfg !== '0 ||
+                                m.vif.vreg_req !== '0 || m.vif.vreg_code !== '0 ||
+                                m.vif.ts_req !== '0 || m.vif.thermtrip !== 1'b0)) begin
       fail("PLL, regulator, sensor or thermal-trip output left its reset value");
     end
-    // A request for the settled mode of a domain idle at the pins has completed once it had time
-    // to reach the design and nothing moved
+    // The model completes requests for the settled mode of idle domains
     model.now = m.t;
-    for (int d = 0; d < NUM_PD; d++) if (m.rec[d] == null) model.drain_same(d, 30);
+    model.tick();
     charging = 0;
     budget   = m.budget;
     fits     = 1'b1;
@@ -190,6 +194,11 @@ class arp_scoreboard;
       end
     end
     // Dependency rule at the pins
+    for (int c = 0; c < NUM_PD; c++) begin
+      for (int p = 0; p < NUM_PD; p++) begin
+        m.vif.dep_rule[c][p] = model.parents[c][p] && !dep_hold[c][p] && !dep_inflight[c];
+      end
+    end
     for (int c = 0; c < NUM_PD; c++) begin
       if (dep_inflight[c] || !m.pin_needs_on(c)) continue;
       for (int p = 0; p < NUM_PD; p++) begin
@@ -362,23 +371,19 @@ class arp_scoreboard;
     if (m.c_iso[d] && !m.p_iso[d] && !(m.clk_stopped(d) && m.dev_quiesced(d))) begin
       fail($sformatf("PD%0d: isolation on before its clocks stopped and devices quiesced", d));
     end
+    // Device exit: gates open, reset released, isolation off (in parallel with the clock
+    // Q-Channel exit, which need not have finished)
     for (int s = 0; s < NUM_SLOT; s++) begin
-      if (m.slot_exit_ev(
-              d, s
-          ) && !(!m.c_iso[d] && m.clk_run_state_ng(
-              d
-          ) && m.rst_all_high(
-              d
-          ))) begin
+      if (m.slot_exit_ev(d, s) && !(!m.c_iso[d] && m.clk_running_ng(d) && m.rst_all_high(d))) begin
         fail($sformatf(
              {
-               "PD%0d: device slot %0d exit before isolation off, clocks running and reset ",
-               "released (iso %0b clocks in RUN %0b resets released %0b)"
+               "PD%0d: device slot %0d exit before isolation off, gates open and reset ",
+               "released (iso %0b clocks toggling %0b resets released %0b)"
              },
              d,
              s,
              m.c_iso[d],
-             m.clk_run_state_ng(
+             m.clk_running_ng(
                  d
              ),
              m.rst_all_high(
@@ -416,7 +421,9 @@ class arp_scoreboard;
         fail($sformatf("PD%0d: clock %0d toggled while the domain's clocks must be stopped", d, c));
       end
     end
-    must_stop         = (m.c_tup[d] != TUP_ON) || !m.segs_on(d) || m.c_save[d] || m.down_phase[d];
+    // Clocks may run once the logic is powered (the up path opens them while the RAM steps run);
+    // going down they stay stopped from isolation on until the record closes
+    must_stop         = !m.lgc_on(d) || m.c_save[d] || m.down_phase[d];
     must_stop_prev[d] = must_stop;
   endfunction
 
@@ -484,13 +491,13 @@ class arp_scoreboard;
     end
     for (int d = 0; d < NUM_PD; d++) open_on[d] = m.pin_needs_on(d);
     fclr = fault_clr_pend[r.d];
-    seqm = model.regs.get_rw(model.regs.pd_addr(r.d, 16'h04)) [1];
+    seqm = model.regs.get_rw(model.regs.pd_addr(r.d, PD_CTRL)) [1];
     for (int s = 0; s < NUM_SLOT; s++)
     if (m.slot_type(r.d, s) inside {2'd1, 2'd2}) pres.push_back(s);
     if (fclr) begin
       fault_clr_pend[r.d] = 1'b0;
       fault_expect[r.d]   = 1'b0;
-      model.observe(r, open_on, 1'b1);
+      model.observe(r, 1'b1);
       return;
     end
     // Back at ON with nothing switched: only a deny explains it. A clock with idle auto-gating
@@ -530,7 +537,7 @@ class arp_scoreboard;
       if (r.to_mode == 3 && r.from_mode != 3 && pres.size() > 0) check_exit_order(r, pres, seqm);
       cov.sample_pair(r.d, r.from_mode, r.to_mode);
     end
-    model.observe(r, open_on, 1'b0);
+    model.observe(r, 1'b0);
   endfunction
 
   function void check_entry_order(arp_dom_record r, int pres[$], bit seqm);

@@ -34,16 +34,16 @@ class arp_test_base;
   // answering within a few cycles, switches acknowledging after a few cycles.
   task setup_default();
     // Software's first access after reset: the identification register
-    env.rd(16'h0000);
+    env.rd(REG_ID);
     env.drv.set_dev_behaviour(0, 0, 3);
     env.drv.set_brg_behaviour(0, 0, 2);
     env.drv.set_clk_behaviour(0, 0, 2, 1'b0);
     env.drv.set_seg_behaviour(2, 6, 1, 4);
-    for (int c = 0; c < NUM_CLK; c++) env.wr(env.regs.clk_addr(c, 0), 32'h0000_0000);
+    for (int c = 0; c < NUM_CLK; c++) env.wr(env.regs.clk_addr(c, CLK_CFG), 32'h0000_0000);
   endtask
 
   task req(int unsigned d, int m);
-    env.wr(env.regs.pd_addr(d, 16'h00), 32'(m));
+    env.wr(env.regs.pd_addr(d, PD_REQ), 32'(m));
   endtask
 
   task settle(string what, int unsigned timeout = 20000);
@@ -53,7 +53,7 @@ class arp_test_base;
   // Writes a dependency row: expected PSLVERR comes from the model.
   task dep(int unsigned child, logic [31:0] parents, output bit err);
     arp_apb_txn t;
-    env.write(env.regs.pd_addr(child, 16'h1C), parents, 4'hF, 0, t);
+    env.write(env.regs.pd_addr(child, PD_DEP), parents, 4'hF, 0, t);
     err = t.err;
   endtask
 
@@ -73,9 +73,13 @@ class arp_test_base;
     msg = {
       msg,
       $sformatf(
-          " (max wait states: posted %0d, other %0d), %0d errors",
+          {
+            " (max wait states: posted %0d, other %0d), model states per domain up to %0d,",
+            " %0d errors"
+          },
           env.apb.max_wait_posted,
           env.apb.max_wait_other,
+          env.model.max_hyp,
           e
       )
     };

@@ -4,15 +4,20 @@
 // bridge and clock behaviour (accept, deny, latency, activity), random switch latencies, and a
 // power-on reset under traffic. The scoreboard and assertions check every cycle; after each
 // round the state settles and every status register is compared with the model. Every domain
-// must run OFF and ON at least once. +ROUNDS=<n> sets the number of rounds.
+// must run OFF and ON at least once. +ROUNDS=<n> sets the number of rounds. +FULL_QUEUES=1 fills
+// queues past their depth and checks the register port's wait states (see random_requests).
 class arp_test_random extends arp_test_base;
   int unsigned rounds;
   int unsigned modes;
+  int unsigned n_bp_waits;  // posted writes that met a full command FIFO
+  bit          full_queues;  // +FULL_QUEUES=1: fill queues past their depth (backpressure)
 
   function new(arp_env env);
     super.new(env, "random");
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = (NUM_PD > 4) ? 6 : 10;
     if (!$value$plusargs("MODES=%d", modes)) modes = 4;
+    n_bp_waits = 0;
+    if (!$value$plusargs("FULL_QUEUES=%d", full_queues)) full_queues = 1'b0;
   endfunction
 
   function int pick_mode();
@@ -31,21 +36,21 @@ class arp_test_random extends arp_test_base;
       wr_ = $urandom_range(8, 1);
       if (wl > wmax) wmax = wl;
       if (wr_ > wmax) wmax = wr_;
-      env.wr(env.regs.pd_addr(d, 16'h04), {
+      env.wr(env.regs.pd_addr(d, PD_CTRL), {
              16'd0, 10'd0, 2'd0, 1'b0, 1'($urandom_range(1, 0)), 1'($urandom_range(1, 0)), 1'b0});
-      env.wr(env.regs.pd_addr(d, 16'h18), 32'((wr_ << 8) | wl));
+      env.wr(env.regs.pd_addr(d, PD_WEIGHT), 32'((wr_ << 8) | wl));
       for (int k = 0; k < 4; k++) begin
         dly = {4{8'h0}};
         for (int b = 0; b < 4; b++)
         if ($urandom_range(3, 0) == 0) dly[8*b+:8] = 8'($urandom_range(3, 1));
-        env.wr(env.regs.pd_addr(d, 16'h20 + 4 * k), dly);
+        env.wr(env.regs.pd_addr(d, PD_DLY0 + 4 * k), dly);
       end
     end
-    env.wr(16'h0040, 32'($urandom_range(40, wmax)));
-    env.wr(16'h0044, 32'($urandom_range(64, 4)));
-    env.wr(16'h0050, 32'($urandom_range(1, 0)));
+    env.wr(REG_INRUSH_BUDGET, 32'($urandom_range(40, wmax)));
+    env.wr(REG_INRUSH_AGE, 32'($urandom_range(64, 4)));
+    env.wr(REG_DLY_PRESCALE, 32'($urandom_range(1, 0)));
     for (int c = 0; c < NUM_CLK; c++) begin
-      env.wr(env.regs.clk_addr(c, 0), ($urandom_range(3, 0) == 0) ? 32'h0003_0100 : 32'h0);
+      env.wr(env.regs.clk_addr(c, CLK_CFG), ($urandom_range(3, 0) == 0) ? 32'h0003_0100 : 32'h0);
     end
   endtask
 
@@ -67,26 +72,61 @@ class arp_test_random extends arp_test_base;
     end
   endtask
 
+  // Random requests. With +FULL_QUEUES=1 up to one more per domain than its queue holds, so that
+  // full queues stall the register port (APB wait states); a request to a full queue is written
+  // only when the model shows that queue draining without further writes (a queue whose domain
+  // may stay held ON by a child never drains, and the register port would then stall for good,
+  // as specified). Otherwise one entry of every queue stays free. Most requests differ from the
+  // domain's last target, so that a lost write shows as a missing transition.
   task random_requests();
     for (int d = 0; d < NUM_PD; d++) begin
       int k;
-      k = $urandom_range(3, 1);
+      k = $urandom_range(full_queues ? QDEPTH + 1 : 3, 1);
       repeat (k) begin
-        // A domain may wait indefinitely for a child (a lower mode while a child needs ON); more
-        // requests than its queue holds would then stall the register port for good, which is
-        // the specified behaviour of a full queue. Keep one entry free.
-        if (env.model.queue[d].size() + 1 >= QDEPTH) break;
-        req(d, pick_mode());
+        int m;
+        if (!full_queues && env.model.queued(d) + 1 >= QDEPTH) break;
+        if (env.model.queued(d) >= QDEPTH && env.model.may_be_held_on(d)) break;
+        m = pick_mode();
+        if (m == env.model.last_target(d) && $urandom_range(4, 0) != 0) m = pick_mode();
+        req(d, m);
         if ($urandom_range(3, 0) == 0) env.wait_cycles($urandom_range(40, 1));
       end
     end
   endtask
 
+  // Queue backpressure: one domain's queue filled past its depth with back-to-back requests,
+  // then back-to-back posted writes (the inrush age register, rewritten with its value) until the
+  // command FIFO behind the stalled request is full and the register port inserts wait states.
+  // The model fails any posted write that waits while every queue has room.
+  task backpressure();
+    int unsigned        d;
+    int                 n;
+    logic        [31:0] age;
+    arp_apb_txn         t;
+    d = $urandom_range(NUM_PD - 1, 0);
+    if (env.model.may_be_held_on(d)) return;
+    n = 0;
+    while (env.model.queued(
+        d
+    ) <= QDEPTH && n < QDEPTH + 2) begin
+      int m;
+      m = pick_mode();
+      if (m == env.model.last_target(d)) m = (m == 3) ? 0 : 3;
+      req(d, m);
+      n++;
+    end
+    age = env.regs.get_rw(REG_INRUSH_AGE);
+    repeat (24) begin
+      env.write(REG_INRUSH_AGE, age, 4'hF, 0, t);
+      if (t.waits > 0) n_bp_waits++;
+    end
+  endtask
+
   task clear_events();
-    env.wr(16'h0020, 32'hFFFF_FFFF);
-    env.wr(16'h0024, 32'hFFFF_FFFF);
-    env.wr(16'h0028, 32'hFFFF_FFFF);
-    env.wr(16'h0010, 32'h0000_07FF);
+    env.wr(REG_PD_DONE, 32'hFFFF_FFFF);
+    env.wr(REG_PD_DENY, 32'hFFFF_FFFF);
+    env.wr(REG_PD_FAULT, 32'hFFFF_FFFF);
+    env.wr(REG_IRQ_RAW, IRQ_ALL);
   endtask
 
   task body();
@@ -102,6 +142,7 @@ class arp_test_random extends arp_test_base;
     for (int r = 0; r < rounds; r++) begin
       random_deps();
       random_requests();
+      if (full_queues && r % 2 == 1) backpressure();
       if (r == rst_round) begin
         // Power-on reset under traffic, then the same set-up again
         env.wait_cycles($urandom_range(300, 20));
@@ -146,6 +187,10 @@ class arp_test_random extends arp_test_base;
         off += env.cov.pair_hits[d][f][0];
       end
       check(on > 0 && off > 0, $sformatf("PD%0d did not run both ON and OFF", d));
+    end
+    $display("RANDOM: %0d posted writes waited behind a full queue", n_bp_waits);
+    if (full_queues) begin
+      check(n_bp_waits > 0, "no posted write met a full queue: backpressure not exercised");
     end
   endtask
 endclass

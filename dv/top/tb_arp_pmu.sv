@@ -70,6 +70,7 @@ module tb_arp_pmu;
     pmu_if.wake       = '0;
     pmu_if.clk_mon_en = 1'b0;
     pmu_if.pll_stop   = '0;
+    pmu_if.dep_rule   = '0;
     apb_if.psel       = 1'b0;
     apb_if.penable    = 1'b0;
     apb_if.pwrite     = 1'b0;
