@@ -48,10 +48,13 @@ lint-sw:
 	gcc -std=c99 -Wall -Wextra -Werror -pedantic -Isw -c sw/arp_pmu_drv.c -o $(BUILD)/lint/drv.o
 
 # ---------------------------------------------------------------------------------------------
-# test: every self-checking test in dv/**/tests.txt, fixed seeds
+# test: every self-checking test in dv/**/tests.txt, fixed seeds; then the merged functional
+# coverage of the top-level tests (every mode pair on every domain, a deny at every chain
+# position in both distributor modes), which fails naming every hole
 # ---------------------------------------------------------------------------------------------
 test: tools
-	python3 dv/run_tests.py
+	@command -v verilator_coverage >/dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
+	@python3 dv/run_tests.py; rc=$$?; python3 dv/cov_check.py || exit 1; exit $$rc
 
 # ---------------------------------------------------------------------------------------------
 # elab: Yosys reads each configuration through slang; fails on any latch, combinational loop,

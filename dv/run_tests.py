@@ -5,6 +5,9 @@ Each line of a tests.txt: <test-name> <tb-top-module> <filelist.f> [plusargs...]
 A test passes when the simulation exits 0, prints "TEST PASSED" and prints no "%Error".
 Tests named in dv/known_failures.txt are run and reported; their failure does not fail the run.
 Closing line: "<N> passed, <M> failed (<K> of the failures are listed known issues)".
+Each test writes its functional coverage (covergroups, --coverage-user) to
+build/test/cov/<build>/<test-name>.dat; the file of a failed test is removed, so only passing
+tests count. dv/cov_check.py merges and checks them.
 """
 import concurrent.futures as cf
 import os
@@ -17,9 +20,10 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
+COV = BUILD / "cov"
 TEST_TIMEOUT_S = 900
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+    "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "--coverage-user",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge",
     "-j", "4", "-CFLAGS", "-O1",
@@ -64,11 +68,17 @@ def build(key, top, flist):
 
 def run(test, exe):
     log = BUILD / "logs" / f"{test['name']}.log"
+    cov_dir = COV / build_key(test)
+    cov_dir.mkdir(parents=True, exist_ok=True)
+    cov = cov_dir / f"{test['name']}.dat"
+    if cov.exists():
+        cov.unlink()
     seed = "1"
     for arg in test["args"]:
         if arg.startswith("+seed="):
             seed = arg.split("=", 1)[1]
-    cmd = [str(exe), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *test["args"]]
+    cmd = [str(exe), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+           f"+verilator+coverage+file+{cov}", *test["args"]]
     t0 = time.time()
     try:
         res = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -81,6 +91,8 @@ def run(test, exe):
         rc = -1
     log.write_text(" ".join(cmd) + "\n" + out)
     passed = rc == 0 and "TEST PASSED" in out and "%Error" not in out
+    if not passed and cov.exists():
+        cov.unlink()
     return test["name"], passed, time.time() - t0
 
 
@@ -99,6 +111,9 @@ def main():
             if line:
                 known.add(line.split()[0])
     (BUILD / "logs").mkdir(parents=True, exist_ok=True)
+    if not only and COV.exists():
+        # A full run rewrites the coverage of every test; nothing of an earlier run may count
+        shutil.rmtree(COV)
     jobs = max(1, (os.cpu_count() or 2) // 2)
 
     builds = {}

@@ -31,14 +31,20 @@ class arp_coverage;
 
   covergroup cg_pair;
     cp_dom: coverpoint cg_dom {bins d[] = {[0 : NUM_PD - 1]};}
-    cp_from: coverpoint cg_from {bins m[] = {[0 : 3]};}
-    cp_to: coverpoint cg_to {bins m[] = {[0 : 3]};}
+    // Bin names carry the mode: f<from>, t<to> (0 OFF, 1 MEM_RET, 2 FULL_RET, 3 ON)
+    cp_from: coverpoint cg_from {
+      bins f[] = {[0 : 3]};
+    }
+    cp_to: coverpoint cg_to {bins t[] = {[0 : 3]};}
     x_pair: cross cp_dom, cp_from, cp_to;
   endgroup
 
   covergroup cg_deny;
-    cp_seqm: coverpoint cg_seqm {bins m[] = {0, 1};}
-    cp_pos: coverpoint cg_pos {bins p[] = {[0 : NUM_POS - 1]};}
+    cp_seqm: coverpoint cg_seqm {bins expander = {0}; bins sequencer = {1};}
+    // Chain position: device slots 0 to NUM_SLOT - 1, then NUM_SLOT for a bridge slot
+    cp_pos: coverpoint cg_pos {
+      bins p[] = {[0 : NUM_POS - 1]};
+    }
     x_deny: cross cp_seqm, cp_pos;
   endgroup
 
