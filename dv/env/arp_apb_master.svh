@@ -1,7 +1,9 @@
 // APB4 requester agent: driver and monitor in one. Runs transfers through the driver clocking
 // block, back to back (the next setup phase in the cycle the previous access completes) unless
 // the transaction asks for idle cycles first. Measures access-phase wait states, checks PSLVERR
-// against the caller's expectation and keeps wait-state statistics per access kind.
+// against the caller's expectation and keeps wait-state statistics per access kind. An APB reset
+// (presetn low) during a transfer abandons it: the bus goes idle and the transaction is marked
+// aborted.
 class arp_apb_master;
   virtual arp_apb_intf vif;
   semaphore lock;
@@ -11,6 +13,7 @@ class arp_apb_master;
   bit trace;  // +APB_TRACE: print every transfer
   // Statistics
   int unsigned n_xfer;
+  int unsigned n_abort;  // transfers abandoned by an APB reset
   int unsigned n_err_mismatch;
   int unsigned max_wait_posted;  // over posted writes
   int unsigned max_wait_other;
@@ -28,6 +31,7 @@ class arp_apb_master;
 
   function void clear_stats();
     n_xfer          = 0;
+    n_abort         = 0;
     n_err_mismatch  = 0;
     max_wait_posted = 0;
     max_wait_other  = 0;
@@ -84,7 +88,19 @@ class arp_apb_master;
     vif.penable <= 1'b1;
     next_edge();
     w = 0;
-    while (vif.drv_cb.pready !== 1'b1) begin
+    while (vif.drv_cb.pready !== 1'b1 || vif.presetn !== 1'b1) begin
+      if (vif.presetn !== 1'b1) begin
+        t.aborted   = 1'b1;
+        t.waits     = w;
+        t.t_done    = cycle;
+        t.t_done_rt = $realtime;
+        vif.psel    <= 1'b0;
+        vif.penable <= 1'b0;
+        n_abort++;
+        if (trace) $display("%t APB aborted by presetn: %s", $realtime, t.sprint());
+        lock.put();
+        return;
+      end
       w++;
       if (w > timeout_cycles) begin
         $error("APB: no PREADY within %0d cycles: %s", timeout_cycles, t.sprint());

@@ -11,6 +11,7 @@ class arp_apb_txn;
   bit                 chk_err;  // compare PSLVERR with exp_err
   logic        [31:0] rdata;
   bit                 err;
+  bit                 aborted;  // abandoned by an APB reset before PREADY
   int unsigned        waits;  // access-phase cycles with PREADY low
   longint             t_done;  // apb_clk cycle of completion
   realtime            t_done_rt;
@@ -26,6 +27,7 @@ class arp_apb_txn;
     chk_err     = 1'b1;
     rdata       = '0;
     err         = 1'b0;
+    aborted     = 1'b0;
     waits       = 0;
     t_done      = 0;
     t_done_rt   = 0;

@@ -1,6 +1,7 @@
 // Top-level tests, one class per included file, and the selection of a test by name.
 package arp_test_pkg;
   import arp_tb_cfg_pkg::*;
+  import arp_tb_reg_pkg::*;
   import arp_env_pkg::*;
 
   `include "arp_test_base.svh"
@@ -16,6 +17,8 @@ package arp_test_pkg;
   `include "arp_test_random.svh"
   `include "arp_test_corner.svh"
   `include "arp_test_wake.svh"
+  `include "arp_test_pairs.svh"
+  `include "arp_test_presetn.svh"
   `include "arp_clkrst_tests.svh"
   `include "arp_power_tests.svh"
   `include "arp_pdt_tests.svh"
@@ -77,6 +80,16 @@ package arp_test_pkg;
         arp_test_corner t;
         t = new(env);
         return t;
+      end
+      "pairs": begin
+        arp_test_pairs t_pairs;
+        t_pairs = new(env);
+        return t_pairs;
+      end
+      "presetn": begin
+        arp_test_presetn t_presetn;
+        t_presetn = new(env);
+        return t_presetn;
       end
       "wake": begin
         arp_test_wake t_wake;
