@@ -34,10 +34,16 @@ Pin monitor                   Samples every always-on pin once per aon_clk cycle
                               builds one transition record per domain transition: modes left and
                               reached, control tuples of every step, cycle of each ordering event,
                               device entry, deny and back-out order.
-Reference model               Register map (classes, reset values, read-back masks), request
-                              queues, own and effective targets, dependency table with its cycle
-                              check, results, event registers, expected settled state and status
-                              registers. Written from the specification; it never reads the design.
+Register model                Every register of the register section and of the PLL, DVFS and
+                              thermal ranges, with the device channel timeout registers: names
+                              (``arp_tb_reg_pkg``), access classes, reset values, read-back masks.
+                              A range the specification reserves until its unit is built decodes
+                              as unmapped until its flag is set.
+Reference model               Request queues, own and effective targets, dependency table with its
+                              cycle check, results, event registers, expected settled state and
+                              status registers, command arrival bounds. Written from the
+                              specification; it never reads the design. It predicts from its own
+                              state: see "Reference model" below.
 Scoreboard                    Ordering invariants every cycle, record checks at every transition,
                               model consistency, register reads against the model.
 Assertions                    APB4 (requester and completer), LPI P-Channel and Q-Channel on every
@@ -47,8 +53,10 @@ Clock monitors                One per gated clock: no high or low phase shorter 
                               phase of the clock's old and new configuration.
 Coverage                      Covergroups (mode pairs per domain, deny position per distributor
                               mode, dependency row shapes, inrush contention level, corner cases)
-                              for the simulator's coverage data file, and the same points counted
-                              and printed (``COVERAGE`` lines; ``+COV_FILE=<path>`` writes them).
+                              written by every test to its own coverage data file, and the same
+                              points counted and printed (``COVERAGE`` lines). ``make test`` merges
+                              the files of the passing tests per configuration and checks them
+                              (below).
 Watchdog                      Every test fails after a fixed number of aon_clk cycles; every
                               transition record fails after 20,000 cycles open; every APB access
                               fails after 20,000 apb_clk cycles without PREADY.
@@ -68,11 +76,14 @@ Every aon_clk cycle, for every domain (the order of the specification's Power se
   device quiescence; released only when powered, with isolation on, clocks open and restore over.
 - Isolation rises only after the clocks stopped and the devices are quiescent; falls only when
   powered, with every reset released and the clocks running.
-- A device exit (QREQn rising, or PREQ rising with PSTATE ON) only with isolation off, every clock
-  of the domain in RUN (QREQn and QACCEPTn high; idle-gated clocks excepted) and resets released.
+- A device exit (QREQn rising, or PREQ rising with PSTATE ON) only with isolation off, the gates
+  open (every clock of the domain without idle auto-gating toggling) and resets released; the
+  clock Q-Channels may still be exiting (they exit in parallel).
 - A clock stop request (a clock without idle auto-gating) only when every device slot and every
   bridge of the domain is quiescent. No edge on ``gclk_o`` of a domain's clock while the domain
-  must have its clocks stopped (from isolation on going down until the steps to ON are done).
+  must have its clocks stopped: going down from isolation on until the transition ends, and
+  whenever the logic is not powered (lgcpwrn 0, lgcretn 1, every logic segment on); going up the
+  clocks may open while the RAM steps run.
   QREQn of a clock rises only while the clock toggles; a clock in RUN toggles.
 - Segments turn on in index order, one per cycle at most, each after the previous one's
   acknowledge; ``pwrn`` follows the first enable; a chain turns off in one cycle.
@@ -97,36 +108,60 @@ Settled state: each test waits until every domain reaches the model's expected m
 PD_STATUS of every domain, PD_DONE, PD_DENY, PD_FAULT, IRQ_RAW and RST_STATUS and compares them
 with the model.
 
-Interpretations of the specification used by the model
--------------------------------------------------------
+Reference model
+---------------
 
-- A request equal to the settled mode of an idle domain completes at once with DONE and sets
-  PD_DONE. The model takes it as completed once it has had 30 aon_clk cycles to reach the design
-  with the domain idle at the pins; a request written after a transition started at the pins waits
-  behind that transition.
+The model keeps, per domain, the set of states (settled mode, queued requests, software target,
+last result, event bits) that the specification allows after what has been observed. It uses
+only the specification's timing bounds:
+
+- a posted command reaches the aon_clk side between 2 and 8 aon_clk cycles after its APB
+  completion (the register block's 4, at most 5, aon_clk edges, with the monitor's sampling
+  offset), after every earlier command, one per cycle; a PD_REQ to a queue that holds
+  QDEPTH requests waits until that queue pops, and every command written before a read or checked
+  write has arrived when that read completes;
+- a domain's transition starts in the design after its previous transition completed, which is
+  not before the previous record closed at the pins, and before its first activity at the pins;
+  the design completes a transition within a bounded number of cycles after its record closes
+  (synchronizers plus the largest programmed step delay);
+- a dependency raise is certain while a child has been ON since before the window, possible
+  while a child may have needed ON (ON, in a transition, recently out of one that used ON, or with
+  a request or software target that uses ON, or itself possibly raised); a row write changes the
+  table between its issue and its APB completion.
+
+When a record closes, every way the design could have started that transition (how many of the
+queued requests had arrived, a raise or none) is applied to every state: the policy rules of the
+specification (requests for the settled mode at the head complete at once, effective target =
+raise ? ON : head or software target, a transition serves the head if it equals its target,
+results and software target after DONE, DENIED and FAULT, a denied pair through ON ends at ON)
+give the next states; those that match the record are kept, equal ones merged. A record no state
+explains is an error. A register read compares the bits on which every state agrees and then
+drops the states it contradicts; a read that matches no state is an error. A request for the
+settled mode completes at once when it has certainly arrived; if a transition could have started
+unseen before it arrived, both outcomes are kept. A settled check waits until some state of every
+domain has every request arrived and served (or, held ON by a child that is ON at the pins,
+waiting for a lower mode) and the pins at the mode it expects. More than 64 states in one domain
+fail the test (the model could no longer follow every allowed state).
+
+Interpretations of the specification used by the model:
+
 - Every completed transition reports its result (PD_DONE, PD_DENY, last result), also one that
   comes from a dependency raise or from following the own target after a raise.
-- The own target follows the policy section of the specification: with the queue empty it is
-  the mode of the last request served, the mode the domain stayed in after a DENIED result, and
-  OFF after FAULT; this holds also for a transition with no request of its own.
+- The own target follows the policy section: with the queue empty it is the mode of the last
+  request served, the mode the domain stayed in after a DENIED result, and OFF after FAULT; a
+  transition with no request of its own leaves it unchanged.
 - A pair through ON whose down half is denied by a clock device ends at ON with the request
-  DENIED and the own target ON (policy orchestration, step 2).
-- A clock deny counts as the domain's deny while a clock without idle auto-gating has QREQn low
-  (the domain's stop request). In a domain whose clocks all have idle auto-gating the pins cannot
-  tell a stop from idle gating: there a record that goes from below ON to ON is taken as a denied
-  pair through ON when its target runs through ON and no dependency raise is possible.
-- A request for the old mode at the queue head, followed by a request written before the
-  transition started that explains it, is completed DONE before the transition is assigned, when
-  the own target is the old mode and no raise can explain the transition ("a request whose mode
-  equals the settled mode completes DONE at once", commands reaching the queue in order).
-- In a settled state a parent held ON by a child keeps its request for a lower mode queued
-  (PD_STATUS queue level counts it).
+  DENIED and the own target ON. A clock deny counts as the domain's deny while a clock without
+  idle auto-gating has QREQn low (the domain's stop request). In a domain whose clocks all have
+  idle auto-gating the pins cannot tell a stop from idle gating: there a record from below ON to
+  ON may be either outcome, and both states are kept until a later record or read decides.
 - In FAULT the settled mode, target and busy fields of PD_STATUS are not compared.
-- The queue level of a domain held ON by a child is not compared (a request for its settled mode
-  that arrives as the raise starts may complete at once or wait behind the raise).
-- After a dependency row write, every old and new ancestor of the child may still make one
-  transition to ON that the new table alone would not explain (transitions already started
-  complete).
+- PD_WAKE, IRQ_RAW bit 5 and bits 6 to 12 are not predicted (the wake test checks the wake bits;
+  the PLL, DVFS and thermal bits belong to those units' own models).
+
+Register port checks (every test): a posted write that meets APB wait states while no PD_REQ
+could have found its queue full (within the command FIFO's drain time, 24 aon_clk cycles after
+the latest possible arrival of such a request, extended while writes keep coming) fails.
 
 Performance targets (Phone, aon_clk cycles)
 -------------------------------------------
@@ -159,7 +194,11 @@ APB zero wait     top_apb_phone            72 PD_REQ writes back to back (three 
                                            has room) and 48 posted configuration writes: each must
                                            complete with PREADY high in its first access cycle (wait
                                            states counted by the agent); consecutive completions
-                                           exactly two apb_clk cycles apart (no idle cycle).
+                                           exactly two apb_clk cycles apart (no idle cycle). In
+                                           every test the model fails a posted write that waits
+                                           while every queue has room (above); top_random_* fill
+                                           queues past their depth so that the wait states of a
+                                           full queue occur and are checked.
 DVFS 16 cycles    none yet                 Not measured: the DVFS controller is not built. The clock
                                            monitors check every gated clock for runt pulses in every
                                            test.
@@ -201,11 +240,26 @@ clkgate              The clock-gate target (above), auto-gating on and off.
 corner               A parent OFF and a child ON request in consecutive aon_clk cycles, both orders;
                      a deny after the other devices accepted, both distributor modes.
 random               Fixed seeds 1 to 3 (all four modes) and 4 (OFF and ON only): random requests,
-                     dependency rows (refused ones included), distributor modes, weights, budget,
-                     delays, latency classes; random device, bridge and clock accept, deny,
-                     latency and activity (idle auto-gating on a quarter of the clocks); random
-                     switch latencies; a power-on reset under traffic; every domain runs OFF and
-                     ON at least once; status after every round.
+                     up to one more per domain than its queue holds (a request to a full queue is
+                     written only when the model shows that queue draining without further
+                     writes), most of them differing from the domain's last target so that a
+                     lost write shows; every other round one queue filled past its depth followed
+                     by back-to-back posted writes until the register port inserts wait states
+                     (the test fails if none occur); dependency rows (refused ones included),
+                     distributor modes, weights, budget, delays, latency classes; random device,
+                     bridge and clock accept, deny, latency and activity (idle auto-gating on a
+                     quarter of the clocks); random switch latencies; a power-on reset under
+                     traffic; every domain runs OFF and ON at least once; status after every
+                     round.
+pairs                Every domain makes each of the twelve mode pairs once, all domains at
+                     once, expander mode then sequencer mode; status after every group.
+presetn              APB-only reset (presetn_i, held 3 to 6 apb_clk cycles) at a random point:
+                     40 rounds of random register traffic, each ending in a read or a burst of
+                     posted writes cut by the reset. Reads issued 0 to 3 apb_clk cycles after the
+                     release must return their own register's value (not a cut read's late
+                     response); writes completed on APB take effect; a cut write leaves its old
+                     or new value; every register as the model holds it; no domain moves; a
+                     domain then goes ON and OFF.
 ===================  ==========================================================================
 
 Corner cases of the requirements
@@ -225,14 +279,31 @@ dependency reprogramming while transitions are in      dep
 flight
 =====================================================  ==========================================
 
+Coverage check
+--------------
+
+Every test writes its covergroups (Verilator ``--coverage-user``) to
+``build/test/cov/<build>/<test>.dat``; a failed test's file is removed, and a full run starts from
+an empty folder. After the tests ``make test`` runs ``dv/cov_check.py``: it merges each
+configuration's files with ``verilator_coverage --write`` and reads the merged cross bins. It
+fails, naming every hole, unless on Phone and on Bring-up every domain has completed each of the
+twelve mode pairs and a deny has been seen at every chain position (each device slot, and a bridge
+slot) in both distributor modes; missing data fails too. ``top_pairs_*`` walks every pair on every
+domain; ``top_deny_*`` denies at every position in both modes. The corner-case, dependency-shape
+and inrush-level covergroups are printed but not checked.
+
 Not covered yet
 ---------------
 
-- The model follows requests and transitions at the pins; around a request written in the same
-  few cycles as a transition starts, its reading of which request a transition belongs to can be
-  wrong (a window of about ten aon_clk cycles). The random test therefore keeps one queue entry
-  free in every domain, so a domain waiting for its children never fills its queue and stalls the
-  register port (which is the specified behaviour of a full queue).
+- The model does not know dynamic mode (activity, wake, hysteresis, floor): a test of dynamic
+  mode gives it the own target it predicts (``set_own_target``). It does not know the emergency
+  OFF of the thermal manager.
+- Where the pins cannot tell two allowed outcomes apart and no later record or read decides, the
+  model accepts either; the status reads after every settled phase decide most of them.
+- The check of wait states while every queue has room allows wait states for 24 aon_clk cycles
+  after the latest possible arrival of a request that may have found its queue full (the
+  command FIFO's depth plus its pointer synchronizer), extended while writes keep coming: a wait
+  state inside that window is not failed.
 - Failures of the design's own assertions end a test through the simulator's error output, not
   through the test's error count: a test can print TEST PASSED and still fail on those lines.
 
@@ -249,6 +320,7 @@ Not covered yet
 - PLL manager, DVFS controller and thermal manager: not built; only their outputs staying at reset
   are checked.
 - The mode-pair cross (domain x from x to) includes the twelve-per-domain reachable pairs and the
-  four unreachable same-mode bins per domain; the printed count excludes the same-mode bins.
-- Mode-pair coverage in the directed tests is limited to OFF and ON; the retention pairs come from
-  the random test only, so their coverage depends on its seeds.
+  four unreachable same-mode bins per domain; the printed count and the coverage check exclude
+  the same-mode bins.
+- A denied pair through ON in a domain whose clocks all have idle auto-gating is sampled as the
+  pair from its old mode to ON (the pins cannot tell it from a raise).
