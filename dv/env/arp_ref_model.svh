@@ -501,18 +501,19 @@ class arp_ref_model;
     head = (j < k && s.q.size() > 0) ? s.q[0] : -1;
     eff  = raise ? 3 : ((head >= 0) ? head : s.sw_tgt);
     if (emg[r.d]) begin
-      // Emergency OFF, above the queue and any raise: a denied attempt is retried and never
-      // completed to software; whether the completion sets PD_DONE is not stated (both kept)
-      if (raise || a == 0) return;
+      // Emergency OFF, above the queue and any raise; the software target follows the settled
+      // mode; a denied attempt completes as usual (DENIED) and is retried
+      if (a == 0) return;
       if (r.to_mode == a) begin
         if (!r.denied) return;
+        s.result_event(R_DENIED);
+        s.sw_tgt = a;
         add_state(out, s);
         return;
       end
-      if (r.to_mode != 0) return;
+      if (r.to_mode != 0 || r.denied) return;
       s.mode   = 0;
       s.sw_tgt = 0;
-      add_state(out, s.copy());
       s.result_event(R_DONE);
       add_state(out, s);
       return;
@@ -802,8 +803,9 @@ class arp_ref_model;
 
   // The thermal manager's emergency sequence reached its OFF step with this mask (TH_EMG_MASK
   // sampled at the step's start): each masked domain's queue is emptied and later requests are
-  // dropped; it goes OFF above its queue, dynamic mode and any raise. Called by the test that
-  // models the thermal manager.
+  // dropped; it goes OFF above its queue, dynamic mode and any raise, a denied attempt completing
+  // DENIED and being retried (policy unit, emergency OFF). Called by the test that models the
+  // thermal manager.
   function void emergency_off(logic [31:0] mask);
     for (int d = 0; d < NUM_PD; d++) begin
       if (!mask[d]) continue;
