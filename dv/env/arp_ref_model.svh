@@ -511,7 +511,7 @@ class arp_ref_model;
         add_state(out, s);
         return;
       end
-      if (r.to_mode != 0 || r.denied) return;
+      if (r.to_mode != 0) return;
       s.mode   = 0;
       s.sw_tgt = 0;
       s.result_event(R_DONE);
@@ -528,14 +528,15 @@ class arp_ref_model;
         else s.result_event(R_DENIED);
         s.sw_tgt = 3;
       end else begin
-        if (r.to_mode != eff || r.denied) return;
+        // A deny flag on a completed transition comes from another domain's use of a shared
+        // bridge or from idle gating: not this transition's result
+        if (r.to_mode != eff) return;
         if (served) begin
           s.sw_tgt = head;
           s.complete(R_DONE);
         end else s.result_event(R_DONE);
       end
     end else if (r.to_mode == eff) begin
-      if (r.denied) return;
       if (served) begin
         s.sw_tgt = head;
         s.complete(R_DONE);
