@@ -5,8 +5,8 @@ Each line of a tests.txt: <test-name> <tb-top-module> <filelist.f> [plusargs...]
 A test passes when the simulation exits 0, prints "TEST PASSED" and prints no "%Error".
 Tests named in dv/known_failures.txt are run and reported; their failure does not fail the run.
 Closing line: "<N> passed, <M> failed (<K> of the failures are listed known issues)".
-Each test writes its functional coverage (covergroups, --coverage-user) to
-build/test/cov/<build>/<test-name>.dat; the file of a failed test is removed, so only passing
+Each top-level test (dv/top/*.f) writes its functional coverage (covergroups, --coverage-user)
+to build/test/cov/<build>/<test-name>.dat; the file of a failed test is removed, so only passing
 tests count. dv/cov_check.py merges and checks them.
 """
 import concurrent.futures as cf
@@ -23,7 +23,7 @@ BUILD = ROOT / "build" / "test"
 COV = BUILD / "cov"
 TEST_TIMEOUT_S = 900
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "--coverage-user",
+    "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge",
     "-j", "4", "-CFLAGS", "-O1",
@@ -54,10 +54,17 @@ def build_key(test):
     return f"{test['top']}__{flist}"
 
 
+def covered(flist):
+    """Top-level builds carry the functional coverage that dv/cov_check.py checks."""
+    return flist.startswith("dv/top/")
+
+
 def build(key, top, flist):
     mdir = BUILD / key
     log = BUILD / "logs" / f"build_{key}.log"
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-f", flist, "-Mdir", str(mdir)]
+    cov = ["--coverage-user"] if covered(flist) else []
+    cmd = ["verilator", *VERILATOR_FLAGS, *cov, "--top-module", top, "-f", flist,
+           "-Mdir", str(mdir)]
     t0 = time.time()
     res = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                          text=True, check=False)
@@ -77,8 +84,9 @@ def run(test, exe):
     for arg in test["args"]:
         if arg.startswith("+seed="):
             seed = arg.split("=", 1)[1]
-    cmd = [str(exe), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-           f"+verilator+coverage+file+{cov}", *test["args"]]
+    cov_arg = [f"+verilator+coverage+file+{cov}"] if covered(test["flist"]) else []
+    cmd = [str(exe), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *cov_arg,
+           *test["args"]]
     t0 = time.time()
     try:
         res = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
