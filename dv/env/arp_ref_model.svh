@@ -170,7 +170,8 @@ class arp_ref_model;
     cmd_dom.push_back(dom);
     cmd_dep.push_back(-1);
     cmd_stall.push_back(1'b0);
-    cur_cmd = n;
+    cur_cmd   = n;
+    arr_dirty = 1'b1;
     return n;
   endfunction
 
@@ -185,6 +186,7 @@ class arp_ref_model;
   function longint lag(int unsigned d);
     if (lag_version != regs.version) begin
       lag_version = regs.version;
+      arr_dirty   = 1'b1;
       for (int x = 0; x < NUM_PD; x++) lag_c[x] = lag_calc(x);
     end
     return lag_c[d];
@@ -209,6 +211,7 @@ class arp_ref_model;
     if (n < 0) return;
     cur_cmd     = -1;
     cmd_done[n] = now;
+    arr_dirty   = 1'b1;
     update_arrivals();
     if (!is_read) begin
       if (posted && waits > 0 && cmd_issue[n] > busy_until) begin
@@ -222,6 +225,7 @@ class arp_ref_model;
     end else begin
       // A read or checked write executes after every earlier command left the FIFO
       for (int m = first_open_cmd; m < n; m++) if (cmd_cap[m] > now) cmd_cap[m] = now;
+      arr_dirty = 1'b1;
     end
     if (cmd_issue[n] <= busy_until && busy_until < INF && now + FIFO_DRAIN > busy_until) begin
       busy_until = now + FIFO_DRAIN;
@@ -234,11 +238,25 @@ class arp_ref_model;
     if (cur_cmd < 0) return;
     cmd_done[cur_cmd] = now;
     cur_cmd           = -1;
+    arr_dirty         = 1'b1;
     update_arrivals();
   endfunction
 
-  // Latest arrival of every open command, in APB order.
+  // Latest arrival of every open command, in APB order, recomputed when an input changed.
+  bit arr_dirty;
+
   function void update_arrivals();
+    if (arr_dirty) begin
+      arr_dirty = 1'b0;
+      recompute_arrivals();
+    end
+    while (first_open_cmd < cmd_issue.size() && cmd_hi[first_open_cmd] != INF &&
+           cmd_hi[first_open_cmd] < now) begin
+      first_open_cmd++;
+    end
+  endfunction
+
+  function void recompute_arrivals();
     longint prev;
     prev = (first_open_cmd > 0) ? cmd_hi[first_open_cmd-1] : -1;
     for (int n = first_open_cmd; n < cmd_issue.size(); n++) begin
@@ -280,10 +298,6 @@ class arp_ref_model;
           end
         end
       end
-    end
-    while (first_open_cmd < cmd_issue.size() && cmd_hi[first_open_cmd] != INF &&
-           cmd_hi[first_open_cmd] < now) begin
-      first_open_cmd++;
     end
   endfunction
 
@@ -405,7 +419,12 @@ class arp_ref_model;
         if (r >= 0 && r < oldest) oldest = r;
       end
     end
-    for (int r = 0; r < oldest; r++) if (req_done_t[d][r] == INF) req_done_t[d][r] = now;
+    for (int r = 0; r < oldest; r++) begin
+      if (req_done_t[d][r] == INF) begin
+        req_done_t[d][r] = now;
+        arr_dirty        = 1'b1;
+      end
+    end
   endfunction
 
   // Number of leading requests of h that have certainly (hi <= t) or possibly (lo <= t) arrived.
@@ -654,7 +673,20 @@ class arp_ref_model;
   // before it arrived (a raise, or an own target away from the settled mode), the request may
   // instead wait behind that transition: both states are kept.
   function void tick();
-    bit need[NUM_PD];
+    bit need     [NUM_PD];
+    bit any_head;
+    // Only a domain idle at the pins with a request for its settled mode at the head has work
+    any_head = 1'b0;
+    for (int d = 0; d < NUM_PD; d++) begin
+      if (mon.rec[d] != null) continue;
+      foreach (hyp[d][j]) begin
+        if (hyp[d][j].q.size() > 0 && hyp[d][j].q[0] == hyp[d][j].mode) any_head = 1'b1;
+      end
+    end
+    if (!any_head) begin
+      update_arrivals();
+      return;
+    end
     need_on_maybe(now, need);
     for (int d = 0; d < NUM_PD; d++) begin
       arp_dom_hyp o       [$];
