@@ -58,7 +58,8 @@ def check(cfg, key):
             continue
         m = DENY_RE.search(name)
         if m:
-            denies[(m.group(1), int(m.group(2)))] = denies.get((m.group(1), int(m.group(2)), 0) + count
+            key = (m.group(1), int(m.group(2)))
+            denies[key] = denies.get(key, 0) + count
     holes = []
     if not pairs:
         holes.append(f"{cfg}: no mode-pair bins in the coverage data")
