@@ -90,7 +90,7 @@ class arp_reg_model;
   bit slot3_as_absent;  // a PD_SLOT field written 3 stores 0 (absent)
 
   function new();
-    slot3_as_absent = 1'b0;
+    slot3_as_absent = 1'b1;
     has_devch_to    = 1'b0;
     has_pll         = 1'b0;
     has_dvfs        = 1'b0;

@@ -4,20 +4,21 @@
 // bridge and clock behaviour (accept, deny, latency, activity), random switch latencies, and a
 // power-on reset under traffic. The scoreboard and assertions check every cycle; after each
 // round the state settles and every status register is compared with the model. Every domain
-// must run OFF and ON at least once. +ROUNDS=<n> sets the number of rounds. +FULL_QUEUES=1 fills
-// queues past their depth and checks the register port's wait states (see random_requests).
+// must run OFF and ON at least once. +ROUNDS=<n> sets the number of rounds. Queues are filled past
+// their depth and the register port's wait states checked (see random_requests); +FULL_QUEUES=0
+// keeps one entry of every queue free instead.
 class arp_test_random extends arp_test_base;
   int unsigned rounds;
   int unsigned modes;
   int unsigned n_bp_waits;  // posted writes that met a full command FIFO
-  bit          full_queues;  // +FULL_QUEUES=1: fill queues past their depth (backpressure)
+  bit          full_queues;  // fill queues past their depth (backpressure); +FULL_QUEUES=0: not
 
   function new(arp_env env);
     super.new(env, "random");
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = (NUM_PD > 4) ? 6 : 10;
     if (!$value$plusargs("MODES=%d", modes)) modes = 4;
     n_bp_waits = 0;
-    if (!$value$plusargs("FULL_QUEUES=%d", full_queues)) full_queues = 1'b0;
+    if (!$value$plusargs("FULL_QUEUES=%d", full_queues)) full_queues = 1'b1;
   endfunction
 
   function int pick_mode();
@@ -72,7 +73,7 @@ class arp_test_random extends arp_test_base;
     end
   endtask
 
-  // Random requests. With +FULL_QUEUES=1 up to one more per domain than its queue holds, so that
+  // Random requests. Unless +FULL_QUEUES=0, up to one more per domain than its queue holds, so that
   // full queues stall the register port (APB wait states); a request to a full queue is written
   // only when the model shows that queue draining without further writes (a queue whose domain
   // may stay held ON by a child never drains, and the register port would then stall for good,
