@@ -127,7 +127,8 @@ only the specification's timing bounds:
 - a dependency raise is certain while a child has been ON since before the window, possible
   while a child may have needed ON (ON, in a transition, recently out of one that used ON, or with
   a request or software target that uses ON, or itself possibly raised); a row write changes the
-  table between its issue and its APB completion.
+  table between its issue and its APB completion, and every earlier row of the child counts
+  until the write that replaced it completed.
 
 When a record closes, every way the design could have started that transition (how many of the
 queued requests had arrived, a raise or none) is applied to every state: the policy rules of the
@@ -152,9 +153,10 @@ Interpretations of the specification used by the model:
   transition with no request of its own leaves it unchanged.
 - A pair through ON whose down half is denied by a clock device ends at ON with the request
   DENIED and the own target ON. A clock deny counts as the domain's deny while a clock without
-  idle auto-gating has QREQn low (the domain's stop request). In a domain whose clocks all have
-  idle auto-gating the pins cannot tell a stop from idle gating: there a record from below ON to
-  ON may be either outcome, and both states are kept until a later record or read decides.
+  idle auto-gating has QREQn low (the domain's stop request). In a domain with a clock that has
+  idle auto-gating the pins cannot always tell the stop's deny from an idle-gating one (it can
+  come a cycle before the other clocks' QREQn falls): there a record from below ON to ON may be
+  either outcome, and both states are kept until a later record or read decides.
 - In FAULT the settled mode, target and busy fields of PD_STATUS are not compared.
 - PD_WAKE, IRQ_RAW bit 5 and bits 6 to 12 are not predicted (the wake test checks the wake bits;
   the PLL, DVFS and thermal bits belong to those units' own models).
@@ -256,10 +258,12 @@ pairs                Every domain makes each of the twelve mode pairs once, all 
 presetn              APB-only reset (presetn_i, held 3 to 6 apb_clk cycles) at a random point:
                      40 rounds of random register traffic, each ending in a read or a burst of
                      posted writes cut by the reset. Reads issued 0 to 3 apb_clk cycles after the
-                     release must return their own register's value (not a cut read's late
-                     response); writes completed on APB take effect; a cut write leaves its old
-                     or new value; every register as the model holds it; no domain moves; a
-                     domain then goes ON and OFF.
+                     release (``top_presetn_gap4_*``: 4 to 7) must return their own register's
+                     value (not a cut read's late response); writes completed on APB take effect;
+                     a cut write leaves its old or new value; every register as the model holds
+                     it; no domain moves; a domain then goes ON and OFF. ``top_presetn_phone`` and
+                     ``top_presetn_bringup`` are known failures: a transfer started within 3
+                     apb_clk cycles of the release is never answered.
 ===================  ==========================================================================
 
 Corner cases of the requirements
@@ -322,5 +326,5 @@ Not covered yet
 - The mode-pair cross (domain x from x to) includes the twelve-per-domain reachable pairs and the
   four unreachable same-mode bins per domain; the printed count and the coverage check exclude
   the same-mode bins.
-- A denied pair through ON in a domain whose clocks all have idle auto-gating is sampled as the
-  pair from its old mode to ON (the pins cannot tell it from a raise).
+- A denied pair through ON whose deny the pins do not show (a domain with idle auto-gated clocks)
+  is sampled as the pair from its old mode to ON.

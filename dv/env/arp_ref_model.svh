@@ -64,8 +64,10 @@ class arp_ref_model;
   // Dependency table: parents[c] bit p: p is a parent of c; the row before the last write and
   // the cycle the last write completed (INF while in flight)
   logic [31:0] parents[NUM_PD];
-  logic [31:0] prev_parents[NUM_PD];
-  longint row_t[NUM_PD];
+  // Earlier rows of each child and the cycle each stopped governing (INF while its replacing
+  // write is in flight)
+  logic [31:0] old_rows[NUM_PD][$];
+  longint old_row_end[NUM_PD][$];
   bit dep_refused;
   // Emergency OFF of the thermal manager (step 2 of its emergency sequence), per domain
   bit emg[NUM_PD];
@@ -91,10 +93,10 @@ class arp_ref_model;
       n_req[d]        = 0;
       req_cmd[d].delete();
       req_done_t[d].delete();
-      parents[d]      = '0;
-      prev_parents[d] = '0;
-      row_t[d]        = -1;
-      emg[d]          = 1'b0;
+      parents[d] = '0;
+      old_rows[d].delete();
+      old_row_end[d].delete();
+      emg[d] = 1'b0;
     end
     cmd_issue.delete();
     cmd_done.delete();
@@ -150,13 +152,17 @@ class arp_ref_model;
     return 1'b0;
   endfunction
 
-  // Edge child c -> parent p: present at some time in [t0, t1] (maybe) or during all of it.
+  // Edge child c -> parent p: in force at some time since cycle t0 (maybe), or all the time since.
   function bit edge_maybe(int unsigned c, int unsigned p, longint t0);
-    return parents[c][p] || (prev_parents[c][p] && row_t[c] >= t0);
+    if (parents[c][p]) return 1'b1;
+    foreach (old_rows[c][i]) if (old_rows[c][i][p] && old_row_end[c][i] >= t0) return 1'b1;
+    return 1'b0;
   endfunction
 
   function bit edge_sure(int unsigned c, int unsigned p, longint t0);
-    return parents[c][p] && (prev_parents[c][p] || row_t[c] < t0);
+    if (!parents[c][p]) return 1'b0;
+    foreach (old_rows[c][i]) if (!old_rows[c][i][p] && old_row_end[c][i] >= t0) return 1'b0;
+    return 1'b1;
   endfunction
 
   // ---- Commands and their arrival -----------------------------------------------------------
@@ -373,10 +379,10 @@ class arp_ref_model;
           irq_other[3] = 1'b1;
           return 1'b1;
         end
-        prev_parents[i] = parents[i];
-        parents[i]      = data & 32'((64'd1 << NUM_PD) - 1);
-        row_t[i]        = INF;
-        dep_refused     = 1'b0;
+        old_rows[i].push_back(parents[i]);
+        old_row_end[i].push_back(INF);
+        parents[i]  = data & 32'((64'd1 << NUM_PD) - 1);
+        dep_refused = 1'b0;
         return 1'b0;
       end
       default:                                        return 1'b1;
@@ -385,7 +391,7 @@ class arp_ref_model;
 
   // A dependency row write of child c completed on APB: the new row governs from then on.
   function void dep_write_done(int unsigned c);
-    if (row_t[c] == INF) row_t[c] = now;
+    foreach (old_row_end[c][i]) if (old_row_end[c][i] == INF) old_row_end[c][i] = now;
   endfunction
 
   // ---- Requests -----------------------------------------------------------------------------
@@ -489,11 +495,12 @@ class arp_ref_model;
     return 1'b0;
   endfunction
 
-  // Every clock of the domain has idle auto-gating: a denied stop in the down half of a pair
-  // through ON cannot be told at the pins from idle gating.
+  // A clock of the domain has idle auto-gating: a deny of the domain's stop in the down half of a
+  // pair through ON cannot always be told at the pins from an idle-gating deny (it may come
+  // before the other clocks' QREQn falls), so a pair ending at ON may have been denied unseen.
   function bit deny_hidden(int unsigned d);
-    foreach (mon.dom_clks[d][i]) if (!mon.autogate(mon.dom_clks[d][i])) return 1'b0;
-    return mon.dom_clks[d].size() > 0;
+    foreach (mon.dom_clks[d][i]) if (mon.autogate(mon.dom_clks[d][i])) return 1'b1;
+    return 1'b0;
   endfunction
 
   // ---- Observed transitions -----------------------------------------------------------------
@@ -808,29 +815,15 @@ class arp_ref_model;
     return 1'b1;
   endfunction
 
-  // Domain d may end up held ON by a child that ends ON: a request below ON in its queue may
-  // then wait for good, and a further request to its full queue would stall the register port
-  // until a later write (which can never come) lets it through.
+  // Domain d may end up held ON by a child: a request below ON in its queue may then wait for
+  // good, and a further request to its full queue would stall the register port until a later
+  // write (which can never come) lets it through.
   function bit may_be_held_on(int unsigned d);
-    bit f       [NUM_PD];
-    bit changed;
-    for (int c = 0; c < NUM_PD; c++) begin
-      f[c] = 1'b0;
-      foreach (hyp[c][j]) if (final_own(hyp[c][j]) == 3 || hyp[c][j].fault) f[c] = 1'b1;
-    end
-    do begin
-      changed = 1'b0;
-      for (int c = 0; c < NUM_PD; c++) begin
-        if (!f[c]) continue;
-        for (int p = 0; p < NUM_PD; p++) begin
-          if (parents[c][p] && !f[p]) begin
-            f[p]    = 1'b1;
-            changed = 1'b1;
-          end
-        end
-      end
-    end while (changed);
-    for (int c = 0; c < NUM_PD; c++) if (parents[c][d] && f[c]) return 1'b1;
+    bit need[NUM_PD];
+    // A child may end ON even with a lower request queued: a deny keeps it ON (or brings a pair
+    // through ON back to ON), so every child that may need ON now or later counts
+    need_on_maybe(now, need);
+    for (int c = 0; c < NUM_PD; c++) if (parents[c][d] && need[c]) return 1'b1;
     return 1'b0;
   endfunction
 

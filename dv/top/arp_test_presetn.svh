@@ -3,8 +3,9 @@
 // microarchitecture, resets): an APB reset flushes the APB slave only; every command already
 // pushed into the command FIFO still executes in aon_clk, a transfer cut by the reset is not
 // completed on APB, and a cut read's late response is dropped. Checked against the model:
-// - a read cut by the reset: the next reads (issued 0 to 3 apb_clk cycles after the release)
-//   return their own register's value, never the cut read's late response;
+// - a read cut by the reset: the next reads (issued 0 to 3 apb_clk cycles after the release, or
+//   +RELEASE_GAP=<n> to n + 3) return their own register's value, never the cut read's late
+//   response;
 // - posted writes that completed on APB before the reset take effect; a write cut by the reset
 //   leaves its register at its old or its new value (the model then follows what the read showed);
 // - every register reads back as the model holds it; no domain moves; the port works normally
@@ -18,12 +19,14 @@ class arp_test_presetn extends arp_test_base;
   int unsigned n_cut_reads;
   int unsigned n_cut_writes;
   longint t_rst;  // aon_clk cycle of the last APB reset assertion; -1 before it
+  int unsigned gap_min;  // +RELEASE_GAP=<n>: apb_clk cycles from the release to the next transfer
 
   function new(arp_env env);
     super.new(env, "presetn");
     n_cut_reads  = 0;
     n_cut_writes = 0;
     t_rst        = -1;
+    if (!$value$plusargs("RELEASE_GAP=%d", gap_min)) gap_min = 0;
   endfunction
 
   // A new value for a scratch register, different from the one the model holds.
@@ -80,7 +83,7 @@ class arp_test_presetn extends arp_test_base;
             ));
     end
     // The next reads: other registers, whose values differ from the cut read's
-    repeat ($urandom_range(3, 0)) @(posedge env.apb_vif.clk);
+    repeat ($urandom_range(gap_min + 3, gap_min)) @(posedge env.apb_vif.clk);
     for (int k = 0; k < 3; k++) begin
       do
       next = scratch[$urandom_range(scratch.size()-1, 0)];
@@ -127,7 +130,7 @@ class arp_test_presetn extends arp_test_base;
       end
       apb_reset($urandom_range(4 * n, 1));
     join
-    env.wait_cycles(4);
+    repeat (gap_min) @(posedge env.apb_vif.clk);
     // Each write: completed on APB (taken), cut by the reset (either value), or never issued
     foreach (a[i]) begin
       logic [31:0] v;

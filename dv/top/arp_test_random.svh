@@ -104,8 +104,13 @@ class arp_test_random extends arp_test_base;
     int                 n;
     logic        [31:0] age;
     arp_apb_txn         t;
-    d = $urandom_range(NUM_PD - 1, 0);
-    if (env.model.may_be_held_on(d)) return;
+    int unsigned        order[$];
+    // The first domain, in random order, whose queue is sure to drain
+    for (int x = 0; x < NUM_PD; x++) order.push_back(x);
+    order.shuffle();
+    while (order.size() > 0 && env.model.may_be_held_on(order[0])) void'(order.pop_front());
+    if (order.size() == 0) return;
+    d = order[0];
     n = 0;
     while (env.model.queued(
         d
