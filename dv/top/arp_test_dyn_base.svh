@@ -156,13 +156,12 @@ class arp_test_dyn_base extends arp_test_base;
   // ---- The reference model's view of a domain --------------------------------------------------
   // The own target the test predicts for d (the model takes it as the software target).
   function void expect_own(int unsigned d, int m);
-    env.model.sw_tgt[d] = m;
+    env.model.set_own_target(d, m);
   endfunction
 
   // The design discards the queue of a domain in dynamic mode.
   function void flush_model_queue(int unsigned d);
-    env.model.queue[d].delete();
-    env.model.queue_t[d].delete();
+    env.model.flush_queue(d);
   endfunction
 
   task predictor();
