@@ -232,9 +232,13 @@ class arp_env;
   // Waits until every domain is settled at the model's expected mode and no request is pending;
   // fails with the domains that did not get there.
   task wait_settled(int unsigned timeout = 20000, string what = "");
-    int          fm [NUM_PD];
-    bit          ok;
-    int unsigned n;
+    int                 fm [NUM_PD];
+    bit                 ok;
+    int unsigned        n;
+    logic        [31:0] id;
+    // A read completes only after every earlier command has reached the aon_clk side: the model's
+    // arrival bounds of the requests written so far become exact
+    read(REG_ID, id);
     n = 0;
     do begin
       wait_cycles(1);

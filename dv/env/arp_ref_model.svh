@@ -777,6 +777,9 @@ class arp_ref_model;
     bit rz;
     if (h.fault) return 1'b1;
     foreach (h.qn[i]) if (cmd_hi[h.qn[i]] > now) return 1'b0;
+    // The design completes a transition after its last step's delay, which follows the close of
+    // its record at the pins
+    if (now < last_close_t[d] + lag(d)) return 1'b0;
     rz = raised_at_pins(d);
     f  = final_own(h);
     if (emg[d]) f = 0;
