@@ -261,9 +261,7 @@ presetn              APB-only reset (presetn_i, held 3 to 6 apb_clk cycles) at a
                      release (``top_presetn_gap4_*``: 4 to 7) must return their own register's
                      value (not a cut read's late response); writes completed on APB take effect;
                      a cut write leaves its old or new value; every register as the model holds
-                     it; no domain moves; a domain then goes ON and OFF. ``top_presetn_phone`` and
-                     ``top_presetn_bringup`` are known failures: a transfer started within 3
-                     apb_clk cycles of the release is never answered.
+                     it; no domain moves; a domain then goes ON and OFF.
 ===================  ==========================================================================
 
 Corner cases of the requirements
