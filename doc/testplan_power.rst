@@ -154,7 +154,10 @@ each row write lands after the first switch step of a transition in flight:
 
 Checks: PSLVERR of every row write against the model; the dependency rule at the pins every cycle
 (the scoreboard: a child in a transition through ON or ON has every parent ON, a newly added
-parent of a child that is ON exempt until it is ON); every transition against the model; settled
+parent of a child that is ON exempt until it is ON; and the concurrent assertion ``arp_dep_sva``
+on the scoreboard's rule matrix: while a child's logic or RAM switch is on, each parent shows the
+ON controls with isolation off; a planted fault on a copy of the RTL, the dependency matrix's
+parents-ready forced high, made it fire in this test and in the dependency test); every transition against the model; settled
 states, status and event registers after each case; a settle timeout or a transition record open
 past the scoreboard's bound fails the test (no hang).
 
@@ -180,8 +183,10 @@ Not covered
 - The hysteresis is checked at the pins as an exact difference between two settings and as a
   lower bound, not against an absolute cycle count (the policy section's latency table gives the
   stage counts; the test does not add them up).
-- The dependency rule is checked by the scoreboard's per-cycle check at the pins; the concurrent
-  assertion of the same rule at the pins (``arp_dep_sva``) is not yet bound in the test bench.
+- The concurrent assertion of the dependency rule at the pins (``arp_dep_sva``) runs only in the
+  tests that pass ``+DEP_SVA`` (``deprepro`` and ``dyn_dep``); the other tests rely on the
+  scoreboard's per-cycle check of the same rule. The assertion is weaker than the rule: it checks
+  a child whose logic or RAM switch is on, not a child in a transition that has not switched yet.
 - The predictor gives the model the dynamic own target without the hysteresis; a domain that
   goes down too early against the hysteresis is caught by ``dyn_act`` only (the model would
   accept it).

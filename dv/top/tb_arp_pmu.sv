@@ -156,6 +156,15 @@ module tb_arp_pmu;
       .chk_en(pmu_if.clk_mon_en)
   );
 
+  // Dependency rule at the pins on the scoreboard's rule matrix, in the tests that ask for it
+  // (+DEP_SVA)
+  logic dep_sva_en;
+  initial dep_sva_en = $test$plusargs("DEP_SVA");
+  arp_dep_sva u_dep_sva (
+      .pins  (pmu_if),
+      .chk_en(pmu_if.clk_mon_en && dep_sva_en)
+  );
+
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_mon
     arp_gclk_mon u_mon (
         .gclk        (pmu_if.gclk[c]),

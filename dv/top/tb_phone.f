@@ -13,6 +13,7 @@ dv/env/arp_env_pkg.sv
 dv/top/arp_test_pkg.sv
 dv/env/arp_apb_sva.sv
 dv/env/arp_pmu_sva.sv
+dv/env/arp_dep_sva.sv
 dv/env/arp_gclk_mon.sv
 dv/env/arp_pdt_sva.sv
 dv/env/arp_pdt_hook_probe.sv
