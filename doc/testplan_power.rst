@@ -133,8 +133,9 @@ effective target is ON while the wake level is high and rises at once): the ON -
 completes, then OFF -> ON follows; the domain ends ON with its devices exited and stays ON while
 the wake is high. The test checks the two records (ON -> OFF without a deny, then OFF -> ON), the
 final state through the model, and in every cycle that every device of the domain has accepted
-quiescence whenever the domain's power or any of its clocks is not fully on (no device loses its
-clock or power while it has work); the scoreboard's ordering checks apply as everywhere.
+quiescence whenever the domain's power is not fully on or any of its clocks is not toggling (no
+device loses its clock or power while it has work; the devices may exit while the clock
+Q-Channels are still exiting); the scoreboard's ordering checks apply as everywhere.
 
 Corner case: dependency reprogramming while transitions are in flight
 ---------------------------------------------------------------------

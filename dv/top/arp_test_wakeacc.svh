@@ -9,8 +9,8 @@
 // domain ends ON with its devices exited. The test predicts that outcome (own target OFF until
 // the started transition closes, then ON) and the reference model checks both records. Every
 // cycle the test checks that each device of the domain has accepted quiescence whenever the
-// domain's power or any of its clocks is not fully on (no device loses its clock or power while
-// it has work); the scoreboard checks the ordering invariants as in every test.
+// domain's power is not fully on or any of its clocks is not toggling (no device loses its clock
+// or power while it has work); the scoreboard checks the ordering invariants as in every test.
 class arp_test_wakeacc extends arp_test_dyn_base;
   localparam int unsigned Hyst = 12;
 
@@ -23,14 +23,15 @@ class arp_test_wakeacc extends arp_test_dyn_base;
     super.new(env, "wakeacc");
   endfunction
 
-  // Devices of d quiesced whenever its power or a clock is not fully on (monitor state of this
-  // cycle: sampled after the monitor's falling-edge update).
+  // Devices of d quiesced whenever its power is not fully on or a clock of the domain is not
+  // toggling (the devices may exit while the clock Q-Channels are still exiting, with the gates
+  // open); monitor state of this cycle, sampled after the monitor's falling-edge update.
   task dev_watch();
     forever begin
       @(negedge env.pmu_vif.aon_clk);
       #1ps;
       if (!watch) continue;
-      if (env.mon.c_tup[d] != 4'b0101 || !env.mon.clk_run_state(d)) begin
+      if (env.mon.c_tup[d] != 4'b0101 || !env.mon.clk_all_running(d)) begin
         n_checked++;
         check(env.mon.dev_quiesced(d), $sformatf(
               "PD%0d: a device not quiesced while the power or a clock of the domain is off", d));
