@@ -1,15 +1,17 @@
 // Inrush arbiter, shared by every switch sequencer.
 // Function : grants one switch segment's weight at a time against a programmable budget. A request
 //            is granted when the weights held, less those released in the same cycle, plus its own
-//            weight fit the budget. Latency-critical requests first, round robin within a class.
-//            Ageing: once a request has waited age_i cycles, only the oldest aged request may be
-//            granted, when its weight fits. A weight above the budget is granted alone, when
-//            nothing is held, with a cfg_err_o pulse. The held weight is sampled at the grant.
+//            weight fit the budget. A domain holds up to two grants; its request while it holds
+//            one (a second request) is a candidate only when no first request waits. Latency-
+//            critical requests first, round robin within a class. Ageing: once a first request
+//            has waited age_i cycles, only the oldest aged request may be granted, when its
+//            weight fits. A weight above the budget is granted alone, when nothing is held, with
+//            a cfg_err_o pulse. Held weights are sampled at the grant.
 // Latency  : request to grant pulse one aon_clk cycle (decision in the request cycle, grant flop);
 //            a grant can be given in every cycle, including the cycle of a release.
 // Handshake: per domain (arp_arb_req_t): req level until the grant pulse, low in the cycle after
-//            it; the weight is held from the grant until the rel pulse; rel and the next req may
-//            share a cycle. One grant held per domain.
+//            it; each weight is held from its grant until a rel pulse releases it, oldest first;
+//            rel and req may share a cycle. At most two grants held per domain.
 // Timing   : the decision path is rel -> sum of the weights kept (balanced adder tree) -> budget
 //            slack -> one compare per domain -> class and round-robin pick (log-depth prefix OR)
 //            -> grant flop and granted-weight mux. The in-use sum is not stored: it is the tree
@@ -47,7 +49,8 @@ module arp_inrush_arb
 
   localparam int unsigned LVL = (NUM_PD > 1) ? $clog2(NUM_PD) : 1;  // adder tree levels
   localparam int unsigned NP2 = 1 << LVL;  // tree leaves
-  localparam int unsigned SUM_W = WEIGHT_W + LVL;  // exact sum of NUM_PD weights
+  localparam int unsigned DOM_W = WEIGHT_W + 1;  // sum of the two weights one domain may hold
+  localparam int unsigned SUM_W = DOM_W + LVL;  // exact sum over NUM_PD domains
   localparam int unsigned CMP_W = ((SUM_W > BUDGET_W) ? SUM_W : BUDGET_W) + 1;  // signed slack
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
@@ -58,13 +61,30 @@ module arp_inrush_arb
   logic [NUM_PD-1:0]               rel_v;  // release pulse
   logic [NUM_PD-1:0][WEIGHT_W-1:0] weight;  // weight of the request, by kind
 
-  logic [NUM_PD-1:0]               held_q;  // domain holds a grant
-  logic [NUM_PD-1:0][WEIGHT_W-1:0] held_w_q;  // weight sampled at the grant
-  logic [NUM_PD-1:0]               gnt_q;  // grant pulse
-  logic [NUM_PD-1:0]               gnt_d;
+  // Grants held per domain: none, one, or two (the older one's segment charging, the newer one
+  // given early for the next segment).
+  typedef enum logic [1:0] {
+    H_NONE = 2'd0,
+    H_ONE  = 2'd1,
+    H_TWO  = 2'd2
+  } held_e;
 
-  logic [NUM_PD-1:0]               waiting;  // requesting and not holding (after this release)
-  logic [NUM_PD-1:0]               kept;  // grants still held after this cycle's releases
+  held_e [NUM_PD-1:0]               held_q;  // grants held
+  held_e [NUM_PD-1:0]               held_d;
+  logic  [NUM_PD-1:0][   DOM_W-1:0] sum_w_q;  // sum of the weights held
+  logic  [NUM_PD-1:0][   DOM_W-1:0] sum_w_d;
+  logic  [NUM_PD-1:0][WEIGHT_W-1:0] rem_w_q;  // weight still held once the older grant is released
+  logic  [NUM_PD-1:0][WEIGHT_W-1:0] rem_w_d;
+  logic  [NUM_PD-1:0]               gnt_q;  // grant pulse
+  logic  [NUM_PD-1:0]               gnt_d;
+
+  held_e [NUM_PD-1:0]               held_after;  // grants held after this cycle's release
+  logic  [NUM_PD-1:0][   DOM_W-1:0] kept_w;  // weight held after this cycle's release
+  logic  [NUM_PD-1:0]               holding;  // holds a grant (before this cycle's release)
+  logic  [NUM_PD-1:0]               waiting;  // requesting, not in its grant pulse, room for one
+  logic  [NUM_PD-1:0]               first;  // holds nothing after this cycle's release
+  logic  [NUM_PD-1:0]               wait_first;  // waiting first requests
+  logic  [NUM_PD-1:0]               wait_second;  // waiting second requests
 
   always_comb begin
     for (int unsigned d = 0; d < NUM_PD; d++) begin
@@ -74,11 +94,25 @@ module arp_inrush_arb
     end
   end
 
-  // A request of a domain that still holds a grant is the next segment's request; it may be
-  // granted only in the cycle its previous grant is released. In the cycle of the grant pulse
-  // the request is still high but the domain already holds: it is not waiting.
-  assign waiting = req_v & (~held_q | rel_v);
-  assign kept    = held_q & ~rel_v;
+  // A release frees the older grant. In the cycle of its grant pulse a domain still requests,
+  // but that request is the one just granted: it is not waiting. A domain holding two waits
+  // only in a cycle that releases one.
+  always_comb begin
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      holding[d] = (held_q[d] != H_NONE);
+      unique case (held_q[d])
+        H_TWO:   held_after[d] = rel_v[d] ? H_ONE : H_TWO;
+        H_ONE:   held_after[d] = rel_v[d] ? H_NONE : H_ONE;
+        default: held_after[d] = H_NONE;
+      endcase
+      kept_w[d]  = rel_v[d] ? DOM_W'(rem_w_q[d]) : sum_w_q[d];
+      first[d]   = (held_after[d] == H_NONE);
+      waiting[d] = req_v[d] && !gnt_q[d] && (held_after[d] != H_TWO);
+    end
+  end
+
+  assign wait_first  = waiting & first;
+  assign wait_second = waiting & ~first;
 
   // ----------------------------------------------------------------------------------------------
   // Weight kept in use and budget fit
@@ -94,7 +128,7 @@ module arp_inrush_arb
   always_comb begin
     tree = '0;
     for (int unsigned d = 0; d < NUM_PD; d++) begin
-      tree[0][d] = kept[d] ? SUM_W'(held_w_q[d]) : '0;
+      tree[0][d] = SUM_W'(kept_w[d]);
     end
     for (int unsigned l = 0; l < LVL; l++) begin
       for (int unsigned i = 0; i < (NP2 >> (l + 1)); i++) begin
@@ -142,7 +176,7 @@ module arp_inrush_arb
       end else begin
         age_cnt_d[d] = age_cnt_q[d];
       end
-      aged[d] = waiting[d] && (age_cnt_q[d] >= age_i);
+      aged[d] = wait_first[d] && (age_cnt_q[d] >= age_i);
     end
   end
 
@@ -211,12 +245,17 @@ module arp_inrush_arb
 
   // While a request is aged, the oldest aged request (ties by class, then round robin) is the
   // only candidate, whether or not it fits: it blocks every other grant until it fits. Otherwise
-  // the candidates are the waiting requests whose weight fits.
-  assign cand     = any_aged ? oldest_aged : (waiting & fit);
-  assign cand_lc  = cand & lat_crit_i;
-  assign use_lc   = (cand_lc != '0);
-  assign pick     = use_lc ? rr_pick(cand_lc, last_lc_q) : rr_pick(cand, last_nc_q);
-  assign gnt_d    = pick & fit;
+  // the candidates are the waiting first requests whose weight fits, or, when no first request
+  // waits at all, the second requests that fit: an early grant never takes budget or a grant
+  // cycle that another domain's segment asks for.
+  logic any_first;
+
+  assign any_first = (wait_first != '0);
+  assign cand = any_aged ? oldest_aged : (any_first ? (wait_first & fit) : (wait_second & fit));
+  assign cand_lc = cand & lat_crit_i;
+  assign use_lc = (cand_lc != '0);
+  assign pick = use_lc ? rr_pick(cand_lc, last_lc_q) : rr_pick(cand, last_nc_q);
+  assign gnt_d = pick & fit;
 
   assign over_gnt = gnt_d & over;
 
@@ -240,7 +279,7 @@ module arp_inrush_arb
   // Control state
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      held_q    <= '0;
+      held_q    <= {NUM_PD{H_NONE}};
       gnt_q     <= '0;
       waiting_q <= '0;
       age_cnt_q <= '0;
@@ -249,7 +288,7 @@ module arp_inrush_arb
       last_nc_q <= '0;
       cfg_err_q <= 1'b0;
     end else begin
-      held_q    <= kept | gnt_d;
+      held_q    <= held_d;
       gnt_q     <= gnt_d;
       waiting_q <= waiting;
       age_cnt_q <= age_cnt_d;
@@ -264,13 +303,35 @@ module arp_inrush_arb
     end
   end
 
-  // Datapath: the held weight of each domain, loaded at its grant
+  // Held grants and weights: a grant adds its weight, a release removes the older one's.
+  always_comb begin
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      held_d[d]  = held_after[d];
+      sum_w_d[d] = kept_w[d];
+      rem_w_d[d] = rel_v[d] ? '0 : rem_w_q[d];
+      if (gnt_d[d]) begin
+        if (held_after[d] == H_NONE) begin
+          held_d[d]  = H_ONE;
+          sum_w_d[d] = DOM_W'(weight[d]);
+          rem_w_d[d] = '0;
+        end else begin
+          held_d[d]  = H_TWO;
+          sum_w_d[d] = kept_w[d] + DOM_W'(weight[d]);
+          rem_w_d[d] = weight[d];
+        end
+      end
+    end
+  end
+
+  // Datapath: the held weights of each domain, loaded at a grant or a release
   for (genvar d = 0; d < NUM_PD; d++) begin : g_held_w
     always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
       if (!aon_rst_ni) begin
-        held_w_q[d] <= '0;
-      end else if (gnt_d[d]) begin
-        held_w_q[d] <= weight[d];
+        sum_w_q[d] <= '0;
+        rem_w_q[d] <= '0;
+      end else if (gnt_d[d] || rel_v[d]) begin
+        sum_w_q[d] <= sum_w_d[d];
+        rem_w_q[d] <= rem_w_d[d];
       end
     end
   end
@@ -328,19 +389,26 @@ module arp_inrush_arb
   `ARP_ASSERT_EXPR(a_gnt_onehot0, $onehot0(gnt_q), aon_clk_i, aon_rst_ni)
   // A grant goes only to a domain that requests (the request is still high in the pulse cycle)
   `ARP_ASSERT_EXPR(a_gnt_to_req, (gnt_q & ~req_v) == '0, aon_clk_i, aon_rst_ni)
-  // No grant to a domain that holds one, unless it releases it in the same cycle
-  `ARP_ASSERT_EXPR(a_gnt_not_held, (gnt_d & held_q & ~rel_v) == '0, aon_clk_i, aon_rst_ni)
+  // No grant to a domain that would then hold more than two
+  `ARP_ASSERT_EXPR(a_gnt_not_two, (gnt_d & ~waiting) == '0, aon_clk_i, aon_rst_ni)
+  // A second request is granted only when no first request waits
+  `ARP_ASSERT_EXPR(a_second_last, ((gnt_d & wait_second) == '0) || !any_first, aon_clk_i,
+                   aon_rst_ni)
   // The in-use sum fits its status field
   if (SUM_W + 1 > BUDGET_W) begin : g_width_assert
     `ARP_ASSERT_EXPR(a_in_use_width, (in_use_now >> BUDGET_W) == '0, aon_clk_i, aon_rst_ni)
   end
   // Requester protocol: release only a held weight
-  `ARP_ASSERT_EXPR(a_rel_held, (rel_v & ~held_q) == '0, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_rel_held, (rel_v & ~holding) == '0, aon_clk_i, aon_rst_ni)
 
   for (genvar d = 0; d < NUM_PD; d++) begin : g_req_asserts
     // Requester protocol: the request stays until the grant and falls in the cycle after it
     `ARP_ASSERT(a_req_until_gnt, waiting[d] |=> req_v[d], aon_clk_i, aon_rst_ni)
     `ARP_ASSERT(a_req_drops, gnt_q[d] |=> !req_v[d], aon_clk_i, aon_rst_ni)
+    // Requester protocol: a domain holding two requests only in a cycle that releases one
+    `ARP_ASSERT_EXPR(a_req_two, !(req_v[d] && !gnt_q[d] && held_q[d] == H_TWO) || rel_v[d],
+                     aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT_EXPR(a_held_enc, held_q[d] != 2'd3, aon_clk_i, aon_rst_ni)
     // Kind of a waiting request stable until the grant
     `ARP_ASSERT(a_kind_stable, waiting[d] && !gnt_d[d] |=> $stable(req_i[d].ram), aon_clk_i,
                 aon_rst_ni)
