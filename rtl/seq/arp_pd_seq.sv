@@ -81,7 +81,8 @@ module arp_pd_seq
     PH_CLK_OPEN,  // up: clocks to CLKD_OPEN
     PH_RESTORE,   // up from FULL_RET: retention restore strobe
     PH_RST_OFF,   // up: reset released, waiting for the acknowledge
-    PH_EXIT,      // up: clocks to CLKD_RUN, in parallel STEP_ISO delay and isolation off
+    PH_EXIT,      // up: clocks to CLKD_RUN; STEP_ISO delay, then isolation off (and the answer)
+    PH_RUN_WAIT,  // up, answered: waiting for the clocks to reach CLKD_RUN
     PH_FAULT,     // acknowledge timeout: outputs held until fault clear
     PH_CLR        // fault clear: driving to OFF, waiting for every segment acknowledge low
   } phase_e;
@@ -122,8 +123,6 @@ module arp_pd_seq
   logic                 go_d;
   logic                 ret_done_q;  // the retention-only step started last cycle is done
   logic                 ret_done_d;
-  logic                 exit_dly_q;  // PH_EXIT: the isolation delay is counting
-  logic                 exit_dly_d;
 
   // Controls (every output is a flop)
   logic                 lgcretn_q;
@@ -270,8 +269,22 @@ module arp_pd_seq
   assign dly_restore = (dly_i[STEP_RESTORE] == '0) ? DLY_W'(1) : dly_i[STEP_RESTORE];
 
   // ----------------------------------------------------------------------------------------------
+  // Leg taken by a request seen in PH_IDLE: the first leg of the pair, from the hardware mode.
+  // An up or lower leg starts its first step in the cycle the request is seen (idle_go).
+  // ----------------------------------------------------------------------------------------------
+  arp_mode_e      req_leg_to;
+  arp_step_list_t req_steps;
+  logic           idle_go;
+
+  assign req_leg_to = arp_pair_via_on(mode_q, req_i.mode) ? MODE_ON : req_i.mode;
+  assign req_steps = arp_step_list(mode_q, req_leg_to);
+  assign idle_go    = (ph_q == PH_IDLE) && new_req && (req_i.mode != mode_q) &&
+      !(mode_q == MODE_ON && req_leg_to != MODE_ON);
+
+  // ----------------------------------------------------------------------------------------------
   // Step engine. A step starts (go) in the cycle the previous one completes when its delay is
-  // zero, in the last cycle of its delay otherwise, or in the first cycle of PH_STEP (go_q).
+  // zero, in the last cycle of its delay otherwise, in the cycle an up or lower leg's request is
+  // seen (idle_go), or in the first cycle of PH_STEP after the reset of a down leg (go_q).
   // ----------------------------------------------------------------------------------------------
   arp_step_e      go_step;
   arp_step_ctrl_t go_ctrl;
@@ -283,7 +296,7 @@ module arp_pd_seq
   logic           go;
   logic           steps_end;  // the last step and its delay complete in this cycle
 
-  assign go_step     = steps_q.step[nxt_q[1:0]];
+  assign go_step     = idle_go ? req_steps.step[0] : steps_q.step[nxt_q[1:0]];
   assign go_ctrl     = arp_step_ctrl(go_step);
   assign go_cur_pwrn = go_ctrl.ram ? ram_pwrn : lgc_pwrn;
 
@@ -309,7 +322,7 @@ module arp_pd_seq
 
   assign run_dly_zero = (dly_i[run_step_q] == '0);
   assign more_steps = (nxt_q < steps_q.count);
-  assign go           = (ph_q == PH_STEP && go_q) ||
+  assign go           = idle_go || (ph_q == PH_STEP && go_q) ||
                         (step_done && run_dly_zero && more_steps) ||
                         (ph_q == PH_STEP_DLY && dly_done && more_steps);
   assign steps_end    = (step_done && run_dly_zero && !more_steps) ||
@@ -349,14 +362,14 @@ module arp_pd_seq
     to_step = STEP_ISO;
     to_code = FLT_CLK;
     unique case (ph_q)
-      PH_CLK_STOP: to_wait = !clk_stopped && !clk_denied;
-      PH_CLK_BACK: to_wait = !(clk_run && !clk_denied);
+      PH_CLK_STOP:          to_wait = !clk_stopped && !clk_denied;
+      PH_CLK_BACK:          to_wait = !(clk_run && !clk_denied);
       PH_CLK_OPEN: begin
         // Reset release waits for the reset acknowledge high first (four-phase)
         to_wait = !(clk_open && rst_ack_i);
         to_code = clk_open ? FLT_RST : FLT_CLK;
       end
-      PH_EXIT:     to_wait = !clk_run;
+      PH_EXIT, PH_RUN_WAIT: to_wait = !clk_run;
       PH_RST_ON: begin
         to_wait = !rst_ack_i;
         to_code = FLT_RST;
@@ -375,7 +388,7 @@ module arp_pd_seq
         to_step = lgc_idle ? STEP_RAM_OFF : STEP_LGC_OFF;
         to_code = lgc_idle ? FLT_SW_RAM : FLT_SW_LGC;
       end
-      default:     ;
+      default:              ;
     endcase
   end
 
@@ -405,7 +418,6 @@ module arp_pd_seq
     via_d      = via_q;
     steps_d    = steps_q;
     go_d       = 1'b0;
-    exit_dly_d = 1'b0;
     dly_load   = 1'b0;
     dly_val    = dly_iso;
     ack_d      = ack_q && req_i.req;  // the acknowledge falls after the request
@@ -422,9 +434,8 @@ module arp_pd_seq
             via_d      = arp_pair_via_on(mode_q, req_i.mode);
             leg_from_d = mode_q;
             leg_to_d   = arp_pair_via_on(mode_q, req_i.mode) ? MODE_ON : req_i.mode;
-            steps_d    = arp_step_list(leg_from_d, leg_to_d);
+            steps_d    = req_steps;
             ph_d       = leg_first_phase(leg_from_d, leg_to_d);
-            go_d       = (ph_d == PH_STEP);
           end
         end
       end
@@ -486,7 +497,18 @@ module arp_pd_seq
           ph_d = PH_STEP;
         end else if (steps_end) begin
           if (leg_up) begin
+            // The clocks were asked to open at the first RAM step; if they already are, the
+            // restore or the reset release starts now.
             ph_d = PH_CLK_OPEN;
+            if (clk_open && rst_ack_i) begin
+              if (from_full_ret) begin
+                ph_d     = PH_RESTORE;
+                dly_load = 1'b1;
+                dly_val  = dly_restore;
+              end else begin
+                ph_d = PH_RST_OFF;
+              end
+            end
           end else begin
             // Down or between lower modes: the leg (and the request) is complete
             ph_d     = PH_IDLE;
@@ -513,19 +535,32 @@ module arp_pd_seq
         end
       end
       PH_RST_OFF: begin
+        // Reset released: CLKD_RUN now; the isolation delay starts now, and with a zero delay
+        // isolation goes off and the request is answered in this cycle, so the policy unit exits
+        // the devices while the clock Q-Channels exit.
         if (!rst_ack_i) begin
-          ph_d = PH_EXIT;
+          if (dly_iso != '0) begin
+            ph_d     = PH_EXIT;
+            dly_load = 1'b1;
+          end else if (via_q) begin
+            ph_d = PH_EXIT;
+          end else begin
+            ph_d     = PH_RUN_WAIT;
+            mode_d   = MODE_ON;
+            ack_d    = 1'b1;
+            result_d = RES_DONE;
+          end
         end
       end
       PH_EXIT: begin
-        // First cycle: start the isolation delay; later cycles: count it
-        if (iso_q && !exit_dly_q && dly_iso != '0) begin
-          exit_dly_d = 1'b1;
-          dly_load   = 1'b1;
-        end else if (iso_q && exit_dly_q && !dly_done) begin
-          exit_dly_d = 1'b1;
-        end
-        if (clk_run && !iso_q) begin
+        if (iso_q && dly_done && !via_q) begin
+          // End of the isolation delay: isolation off and the answer
+          ph_d     = clk_run ? PH_IDLE : PH_RUN_WAIT;
+          mode_d   = MODE_ON;
+          ack_d    = 1'b1;
+          result_d = RES_DONE;
+        end else if (clk_run && !iso_q) begin
+          // Pair through ON: the up leg ends with the clocks running and isolation off
           mode_d = MODE_ON;
           if (via_q) begin
             // Second leg of a pair through ON: ON -> target, down
@@ -539,6 +574,11 @@ module arp_pd_seq
             ack_d    = 1'b1;
             result_d = RES_DONE;
           end
+        end
+      end
+      PH_RUN_WAIT: begin
+        if (clk_run) begin
+          ph_d = PH_IDLE;
         end
       end
       PH_FAULT: begin
@@ -563,14 +603,17 @@ module arp_pd_seq
       end
       default: ph_d = PH_IDLE;
     endcase
-    // Acknowledge timeout: the request in progress completes with FAULT
+    // Acknowledge timeout: the request in progress completes with FAULT. In PH_RUN_WAIT the
+    // request has been answered already; its acknowledge and result are left as they are.
     if (flt_now) begin
-      ph_d     = PH_FAULT;
-      fault_d  = 1'b1;
-      via_d    = 1'b0;
-      ack_d    = req_i.req;  // answers the pending request, if any
-      result_d = RES_FAULT;
-      go_d     = 1'b0;
+      ph_d    = PH_FAULT;
+      fault_d = 1'b1;
+      via_d   = 1'b0;
+      go_d    = 1'b0;
+      if (!ack_q) begin
+        ack_d    = req_i.req;  // answers the pending request, if any
+        result_d = RES_FAULT;
+      end
     end
   end
 
@@ -604,20 +647,25 @@ module arp_pd_seq
     if (ph_d == PH_CLK_BACK) begin
       clk_req_d = CLKD_RUN;
     end
-    if (ph_q != PH_CLK_OPEN && ph_d == PH_CLK_OPEN) begin
+    // Up leg: the clocks open once the logic is powered, at the start of the first RAM step
+    // (reset held, isolation on), or at the end of the steps at the latest
+    if (leg_up && ph_q != PH_IDLE && clk_req_q == CLKD_STOP &&
+        ((go && go_ctrl.ram) || (ph_q != PH_CLK_OPEN && ph_d == PH_CLK_OPEN))) begin
       clk_req_d = CLKD_OPEN;
     end
-    if (ph_d == PH_EXIT) begin
+    if (ph_q == PH_RST_OFF && ph_d != PH_RST_OFF) begin
       clk_req_d = CLKD_RUN;
     end
-    // Isolation: on entering PH_ISO; off at the end of the exit delay
+    // Isolation: on entering PH_ISO; off when the reset release is seen (zero STEP_ISO delay) or
+    // at the end of the STEP_ISO delay that starts then
     if (ph_d == PH_ISO) begin
       iso_d = 1'b1;
     end
-    if (ph_q == PH_EXIT && iso_q) begin
-      if ((!exit_dly_q && dly_iso == '0) || (exit_dly_q && dly_done)) begin
-        iso_d = 1'b0;
-      end
+    if (ph_q == PH_RST_OFF && !rst_ack_i && dly_iso == '0) begin
+      iso_d = 1'b0;
+    end
+    if (ph_q == PH_EXIT && iso_q && dly_done) begin
+      iso_d = 1'b0;
     end
     // Retention strobes: high for the whole stage
     save_d    = (ph_d == PH_SAVE);
@@ -684,7 +732,6 @@ module arp_pd_seq
       run_ram_q    <= 1'b0;
       go_q         <= 1'b0;
       ret_done_q   <= 1'b0;
-      exit_dly_q   <= 1'b0;
       lgcretn_q    <= 1'b1;
       ramretn_q    <= 1'b1;
       iso_q        <= 1'b1;
@@ -711,7 +758,6 @@ module arp_pd_seq
       run_ram_q    <= run_ram_d;
       go_q         <= go_d;
       ret_done_q   <= ret_done_d;
-      exit_dly_q   <= exit_dly_d;
       lgcretn_q    <= lgcretn_d;
       ramretn_q    <= ramretn_d;
       iso_q        <= iso_d;
@@ -797,7 +843,17 @@ module arp_pd_seq
   // Reset is released only after it was acknowledged asserted (four-phase)
   `ARP_ASSERT(a_rst_four_phase, $fell(rst_req_q) |-> $past(rst_ack_i), aon_clk_i, aon_rst_ni)
   // A step starts only with a step to run
-  `ARP_ASSERT_EXPR(a_go_step, !go || (more_steps && go_step != STEP_NONE), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_go_step, !go || idle_go || (more_steps && go_step != STEP_NONE), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_idle_go_step, !idle_go || (req_steps.count != '0 && go_step != STEP_NONE),
+                   aon_clk_i, aon_rst_ni)
+  // Clocks leave STOP only with the logic powered (power before clocks open)
+  `ARP_ASSERT_EXPR(a_clk_after_lgc, (clk_req_q == CLKD_STOP) || (!lgc_pwrn && lgcretn_q),
+                   aon_clk_i, aon_rst_ni)
+  // Reset is released only with every control at ON and the clocks open (reset held until the
+  // clocks run)
+  `ARP_ASSERT(a_rst_rel_open, $fell(rst_req_q) |-> $past(clk_open) && ctrl_on, aon_clk_i,
+              aon_rst_ni)
 
   `ARP_ASSERT_KNOWN(a_rsp_known, rsp_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_arb_known, arb_req_o, aon_clk_i, aon_rst_ni)
