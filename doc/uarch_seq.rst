@@ -12,7 +12,10 @@ Structure
 =====================  ===========================================================================
 Module                 Function
 =====================  ===========================================================================
-``arp_pd_seq``         ordering-stage state machine, step engine, controls, response, FAULT
+``arp_pd_seq``         ordering-stage state machine, clock, reset, isolation and retention strobe
+                       controls, response, FAULT, the shared timers
+``arp_seq_steps``      step engine: the leg's step list, step start and kind, step delays (through
+                       the shared delay counter), retention controls, the two chain walkers
 ``arp_seq_chain``      one per switch chain (logic: ``NUM_LGC_SEG``, RAM: ``NUM_RAM_SEG``): segment
                        walk under inrush grants, switch-off, acknowledge synchronizers
                        (``arp_sync2``), enables and ``pwrn``
@@ -20,7 +23,15 @@ Module                 Function
 =====================  ===========================================================================
 
 File list order: ``rtl/seq/arp_seq_timer.sv``, ``rtl/seq/arp_seq_chain.sv``,
-``rtl/seq/arp_pd_seq.sv`` (after ``rtl/common/arp_sync2.sv``).
+``rtl/seq/arp_seq_steps.sv``, ``rtl/seq/arp_pd_seq.sv`` (after ``rtl/common/arp_sync2.sv``).
+
+The boundary between ``arp_pd_seq`` and ``arp_seq_steps``: the ordering stages load a leg's step
+list (``load_i``) and start it (``start_i``); the engine reports ``busy_o`` while a step or its
+delay runs, ``end_o`` in the cycle the last step and its delay complete, ``ram_go_o`` when a RAM
+step starts (the clocks-open point of an up leg), and its acknowledge wait (``wait_o``,
+``restart_o``, step and fault code) for the shared timeout counter. Fault hold and fault clear
+reach the engine and its chains as ``flt_i`` and ``clr_i``. ``PH_STEP`` of the ordering-stage
+machine covers both a running step and a step's delay.
 
 Every pin output (controls, segment enables, isolation, strobes, ``rst_req_o``, ``clk_req_o``,
 ``rsp_o``) is a flop. The arbiter request ``arb_req_o`` is the exception by design: its ``req`` and
@@ -63,8 +74,6 @@ State              Action (at entry, visible in its first cycle)        Leaves w
                                                                         it when the clocks are
                                                                         already OPEN; else ack
                                                                         DONE, mode = leg end
-``PH_STEP_DLY``    the running step's delay                             delay done -> next step
-                                                                        or as above
 ``PH_CLK_OPEN``    ``clk_req_o`` = CLKD_OPEN (already requested by the  state OPEN and
                    first RAM step)                                      ``rst_ack_i`` high
 ``PH_RESTORE``     ``ret_restore_o`` high (leg from FULL_RET only)      max(1, RESTORE delay)
@@ -112,15 +121,16 @@ differs from the state the previous wait ended in (RUN -> STOP, STOP -> OPEN, OP
 reset acknowledge is a flop of the reset controller that follows the request a cycle later at the
 earliest.
 
-Step engine
------------
+Step engine (arp_seq_steps)
+---------------------------
 
-Registers: the leg's step list ``steps_q`` (``arp_step_list_t``), the index of the next step
-``nxt_q``, the running step ``run_step_q`` with its kind and switch, and ``go_q`` (first step of a
-down leg). A step starts (``go``) in the cycle ``PH_IDLE`` takes the request of an up or lower leg
-(the step list then comes from the request and the hardware mode, ``idle_go``), in the first cycle
-of ``PH_STEP`` after a down leg's reset (``go_q``), in the cycle the previous step completes when
-that step's delay is zero, or in the last cycle of the previous step's delay.
+Registers (in ``arp_seq_steps``): the leg's step list ``steps_q`` (``arp_step_list_t``), the index
+of the next step ``nxt_q``, the running step ``run_step_q`` with its kind and switch, ``run_q`` (a
+step runs) and ``in_dly_q`` (its delay counts); ``go_q`` (first step of a down leg) is in
+``arp_pd_seq``. A step starts (``go``) in the cycle ``PH_IDLE`` takes the request of an up or lower
+leg (the step list then comes from the request and the hardware mode, ``idle_go``), in the first
+cycle of ``PH_STEP`` after a down leg's reset (``go_q``), in the cycle the previous step completes
+when that step's delay is zero, or in the last cycle of the previous step's delay.
 At ``go`` the step's controls come from ``arp_step_ctrl``; its kind from the chain's current
 ``pwrn``:
 
@@ -135,8 +145,8 @@ power off      every enable of the chain low and ``pwrn`` high at the end of   e
 retention      retention control set at the end of the ``go`` cycle            the next cycle
 =============  ==============================================================  =================
 
-A step with delay n > 0 then spends n ticks in ``PH_STEP_DLY``; the next step's ``go`` is in the
-last of them.
+A step with delay n > 0 then spends n ticks counting its delay (engine flag ``in_dly_q``, still
+``PH_STEP``); the next step's ``go`` is in the last of them.
 
 Chain walker (arp_seq_chain)
 ----------------------------
@@ -171,10 +181,10 @@ Timers (arp_seq_timer)
 ----------------------
 
 - Delay: loaded at a stage entry with n, decremented on each ``dly_tick_i``; done in the cycle the
-  count is zero, or one with a tick. Loaded with n at ``PH_ISO_DLY``, ``PH_STEP_DLY`` and
-  ``PH_EXIT`` (in the cycle the reset acknowledge is seen low); with max(1, n) at ``PH_SAVE`` and
-  ``PH_RESTORE``. With
-  ``DLY_PRESCALE`` = 0 a delay of n adds exactly n cycles and a strobe of n lasts n cycles.
+  count is zero, or one with a tick. Loaded with n at ``PH_ISO_DLY``, by the engine at the end of
+  a step with a delay, and for ``PH_EXIT`` (in the cycle the reset acknowledge is seen low); with
+  max(1, n) at ``PH_SAVE`` and ``PH_RESTORE``. With ``DLY_PRESCALE`` = 0 a delay of n adds
+  exactly n cycles and a strobe of n lasts n cycles.
 - Timeout: counts the cycles of the current wait; cleared when the stage changes, when a segment
   grant starts a segment wait, at a switch-off, and whenever nothing is awaited. The wait that
   began in cycle w and is still unanswered in cycle w + ``ACK_TIMEOUT`` - 1 enters FAULT at the end

@@ -3,9 +3,9 @@
 //            going down, clocks stopped, isolation, retention save, reset, then the switch steps;
 //            going up, the switch steps, clocks opened, retention restore, reset release, then
 //            clock exit in parallel with isolation off; between lower modes the steps only; the
-//            pairs that need ON run up to ON and then down. Steps come from arp_step_list, each
-//            followed by its programmable delay. Acknowledge timeout -> FAULT (outputs held,
-//            isolation on, weight released); fault clear drives the domain to OFF.
+//            pairs that need ON run up to ON and then down. The step engine (arp_seq_steps) runs
+//            each leg's steps from arp_step_list. Acknowledge timeout -> FAULT (outputs held,
+//            isolation on, weights released); fault clear drives the domain to OFF.
 // Latency  : request seen in cycle 0: first step in cycle 1; one cycle per ordering-stage
 //            hand-off; a power-on segment 4 cycles with an immediate switch (the next step's first
 //            request in the cycle the last acknowledge is seen); a delay of n ticks adds n ticks.
@@ -76,8 +76,7 @@ module arp_pd_seq
     PH_ISO_DLY,   // down: STEP_ISO delay
     PH_SAVE,      // down to FULL_RET: retention save strobe
     PH_RST_ON,    // down: reset asserted, waiting for the acknowledge
-    PH_STEP,      // a switch step runs
-    PH_STEP_DLY,  // the step's delay
+    PH_STEP,      // the step engine runs the leg's steps and their delays
     PH_CLK_OPEN,  // up: clocks to CLKD_OPEN
     PH_RESTORE,   // up from FULL_RET: retention restore strobe
     PH_RST_OFF,   // up: reset released, waiting for the acknowledge
@@ -87,143 +86,59 @@ module arp_pd_seq
     PH_CLR        // fault clear: driving to OFF, waiting for every segment acknowledge low
   } phase_e;
 
-  // Kind of a switch step, from the step's controls and the chain's current pwrn
-  typedef enum logic [1:0] {
-    K_RET = 2'd0,  // retention control only
-    K_ON  = 2'd1,  // power switch on: segments walked under grants
-    K_OFF = 2'd2   // power switch off: every enable at once
-  } step_kind_e;
-
   // ----------------------------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------------------------
-  phase_e               ph_q;
-  phase_e               ph_d;
-  arp_mode_e            mode_q;  // hardware mode: changes when a leg of a transition completes
-  arp_mode_e            mode_d;
-  arp_mode_e            tgt_q;  // target of the request
-  arp_mode_e            tgt_d;
-  arp_mode_e            leg_from_q;  // current leg: from -> to (a direct pair of the step table)
-  arp_mode_e            leg_from_d;
-  arp_mode_e            leg_to_q;
-  arp_mode_e            leg_to_d;
-  logic                 via_q;  // a second leg ON -> tgt follows the current one
-  logic                 via_d;
-  arp_step_list_t       steps_q;  // step list of the current leg
-  arp_step_list_t       steps_d;
-  logic           [2:0] nxt_q;  // index of the next step to start
-  logic           [2:0] nxt_d;
-  arp_step_e            run_step_q;  // step running
-  arp_step_e            run_step_d;
-  step_kind_e           run_kind_q;
-  step_kind_e           run_kind_d;
-  logic                 run_ram_q;  // the running step drives the RAM switch
-  logic                 run_ram_d;
-  logic                 go_q;  // start the first step of the leg in this cycle
-  logic                 go_d;
-  logic                 ret_done_q;  // the retention-only step started last cycle is done
-  logic                 ret_done_d;
+  phase_e ph_q;
+  phase_e ph_d;
+  arp_mode_e mode_q;  // hardware mode: changes when a leg of a transition completes
+  arp_mode_e mode_d;
+  arp_mode_e tgt_q;  // target of the request
+  arp_mode_e tgt_d;
+  arp_mode_e leg_from_q;  // current leg: from -> to (a direct pair of the step table)
+  arp_mode_e leg_from_d;
+  arp_mode_e leg_to_q;
+  arp_mode_e leg_to_d;
+  logic via_q;  // a second leg ON -> tgt follows the current one
+  logic via_d;
+  logic go_q;  // start the first step of a down leg in this cycle
+  logic go_d;
 
   // Controls (every output is a flop)
-  logic                 lgcretn_q;
-  logic                 lgcretn_d;
-  logic                 ramretn_q;
-  logic                 ramretn_d;
-  logic                 iso_q;
-  logic                 iso_d;
-  logic                 save_q;
-  logic                 save_d;
-  logic                 restore_q;
-  logic                 restore_d;
-  logic                 rst_req_q;
-  logic                 rst_req_d;
-  arp_clk_dom_e         clk_req_q;
-  arp_clk_dom_e         clk_req_d;
+  logic iso_q;
+  logic iso_d;
+  logic save_q;
+  logic save_d;
+  logic restore_q;
+  logic restore_d;
+  logic rst_req_q;
+  logic rst_req_d;
+  arp_clk_dom_e clk_req_q;
+  arp_clk_dom_e clk_req_d;
 
   // Response
-  logic                 ack_q;
-  logic                 ack_d;
-  arp_result_e          result_q;
-  arp_result_e          result_d;
-  logic                 fault_q;
-  logic                 fault_d;
-  arp_step_e            fault_step_q;
-  arp_step_e            fault_step_d;
-  arp_fault_e           fault_code_q;
-  arp_fault_e           fault_code_d;
+  logic ack_q;
+  logic ack_d;
+  arp_result_e result_q;
+  arp_result_e result_d;
+  logic fault_q;
+  logic fault_d;
+  arp_step_e fault_step_q;
+  arp_step_e fault_step_d;
+  arp_fault_e fault_code_q;
+  arp_fault_e fault_code_d;
 
   // ----------------------------------------------------------------------------------------------
-  // Switch chains and timers
+  // Timers (the delay counter is shared by the ordering stages and the step engine)
   // ----------------------------------------------------------------------------------------------
-  logic                 lgc_on;
-  logic                 lgc_off;
-  logic                 lgc_req;
-  logic                 lgc_rel;
-  logic                 lgc_done;
-  logic                 lgc_wait;
-  logic                 lgc_restart;
-  logic                 lgc_idle;
-  logic                 lgc_pwrn;
-  logic                 ram_on;
-  logic                 ram_off;
-  logic                 ram_req;
-  logic                 ram_rel;
-  logic                 ram_done;
-  logic                 ram_wait;
-  logic                 ram_restart;
-  logic                 ram_idle;
-  logic                 ram_pwrn;
-  logic                 chain_flt;  // enter FAULT: both chains hold
-  logic                 chain_clr;  // fault clear: both chains drop
-
-  arp_seq_chain #(
-      .NUM_SEG(NUM_LGC_SEG)
-  ) u_lgc_chain (
-      .aon_clk_i (aon_clk_i),
-      .aon_rst_ni(aon_rst_ni),
-      .on_i      (lgc_on),
-      .off_i     (lgc_off),
-      .flt_i     (chain_flt),
-      .clr_i     (chain_clr),
-      .req_o     (lgc_req),
-      .rel_o     (lgc_rel),
-      .gnt_i     (arb_gnt_i),
-      .done_o    (lgc_done),
-      .wait_o    (lgc_wait),
-      .restart_o (lgc_restart),
-      .idle_o    (lgc_idle),
-      .pwrn_o    (lgc_pwrn),
-      .seg_en_o  (lgc_seg_en_o),
-      .seg_ack_i (lgc_seg_ack_i)
-  );
-
-  arp_seq_chain #(
-      .NUM_SEG(NUM_RAM_SEG)
-  ) u_ram_chain (
-      .aon_clk_i (aon_clk_i),
-      .aon_rst_ni(aon_rst_ni),
-      .on_i      (ram_on),
-      .off_i     (ram_off),
-      .flt_i     (chain_flt),
-      .clr_i     (chain_clr),
-      .req_o     (ram_req),
-      .rel_o     (ram_rel),
-      .gnt_i     (arb_gnt_i),
-      .done_o    (ram_done),
-      .wait_o    (ram_wait),
-      .restart_o (ram_restart),
-      .idle_o    (ram_idle),
-      .pwrn_o    (ram_pwrn),
-      .seg_en_o  (ram_seg_en_o),
-      .seg_ack_i (ram_seg_ack_i)
-  );
-
-  logic             dly_load;
+  logic dly_load;
   logic [DLY_W-1:0] dly_val;
-  logic             dly_done;
-  logic             to_wait;  // waiting for an acknowledge that is not there
-  logic             to_restart;
-  logic             to_expired;
+  logic ph_dly_load;  // an ordering stage loads its delay
+  logic [DLY_W-1:0] ph_dly_val;
+  logic dly_done;
+  logic to_wait;  // waiting for an acknowledge that is not there
+  logic to_restart;
+  logic to_expired;
 
   arp_seq_timer u_timer (
       .aon_clk_i   (aon_clk_i),
@@ -282,74 +197,75 @@ module arp_pd_seq
       !(mode_q == MODE_ON && req_leg_to != MODE_ON);
 
   // ----------------------------------------------------------------------------------------------
-  // Step engine. A step starts (go) in the cycle the previous one completes when its delay is
-  // zero, in the last cycle of its delay otherwise, in the cycle an up or lower leg's request is
-  // seen (idle_go), or in the first cycle of PH_STEP after the reset of a down leg (go_q).
+  // Step engine: the leg's steps. A down leg's list is loaded when the request is taken and its
+  // first step starts in the first cycle of PH_STEP (go_q); an up or lower leg's list is loaded
+  // and started in the request's cycle; the second leg of a pair through ON is loaded when the
+  // up leg ends.
   // ----------------------------------------------------------------------------------------------
-  arp_step_e      go_step;
-  arp_step_ctrl_t go_ctrl;
-  logic           go_cur_pwrn;
-  step_kind_e     go_kind;
-  logic           step_done;  // the running step completes in this cycle
-  logic           run_dly_zero;
-  logic           more_steps;
-  logic           go;
-  logic           steps_end;  // the last step and its delay complete in this cycle
+  logic                       steps_load;
+  arp_step_list_t             steps_list;
+  logic                       steps_start;
+  logic                       steps_busy;
+  logic                       steps_end;
+  logic                       steps_ram_go;
+  logic                       steps_dly_load;
+  logic           [DLY_W-1:0] steps_dly_val;
+  logic                       steps_wait;
+  logic                       steps_restart;
+  arp_step_e                  steps_wait_step;
+  arp_fault_e                 steps_wait_code;
+  logic                       lgc_idle;
+  logic                       ram_idle;
+  logic                       lgc_pwrn;
+  logic                       lgcretn;
+  logic                       ram_pwrn;
+  logic                       ramretn;
+  logic                       chain_flt;  // enter FAULT: both chains hold
+  logic                       chain_clr;  // fault clear: both chains drop
+  logic                       via_next;  // the up leg of a pair through ON ends: load the down leg
 
-  assign go_step     = idle_go ? req_steps.step[0] : steps_q.step[nxt_q[1:0]];
-  assign go_ctrl     = arp_step_ctrl(go_step);
-  assign go_cur_pwrn = go_ctrl.ram ? ram_pwrn : lgc_pwrn;
+  assign steps_load  = (ph_q == PH_IDLE && new_req && req_i.mode != mode_q) || via_next;
+  assign steps_list  = (ph_q == PH_IDLE) ? req_steps : arp_step_list(MODE_ON, tgt_q);
+  assign steps_start = idle_go || (ph_q == PH_STEP && go_q);
 
-  always_comb begin
-    if (go_cur_pwrn && !go_ctrl.pwrn) begin
-      go_kind = K_ON;
-    end else if (!go_cur_pwrn && go_ctrl.pwrn) begin
-      go_kind = K_OFF;
-    end else begin
-      go_kind = K_RET;
-    end
-  end
+  arp_seq_steps #(
+      .NUM_LGC_SEG(NUM_LGC_SEG),
+      .NUM_RAM_SEG(NUM_RAM_SEG)
+  ) u_steps (
+      .aon_clk_i    (aon_clk_i),
+      .aon_rst_ni   (aon_rst_ni),
+      .load_i       (steps_load),
+      .list_i       (steps_list),
+      .start_i      (steps_start),
+      .busy_o       (steps_busy),
+      .end_o        (steps_end),
+      .ram_go_o     (steps_ram_go),
+      .flt_i        (chain_flt),
+      .clr_i        (chain_clr),
+      .dly_i        (dly_i),
+      .dly_load_o   (steps_dly_load),
+      .dly_val_o    (steps_dly_val),
+      .dly_done_i   (dly_done),
+      .wait_o       (steps_wait),
+      .restart_o    (steps_restart),
+      .wait_step_o  (steps_wait_step),
+      .wait_code_o  (steps_wait_code),
+      .lgc_idle_o   (lgc_idle),
+      .ram_idle_o   (ram_idle),
+      .arb_req_o    (arb_req_o),
+      .arb_gnt_i    (arb_gnt_i),
+      .lgcpwrn_o    (lgc_pwrn),
+      .lgcretn_o    (lgcretn),
+      .rampwrn_o    (ram_pwrn),
+      .ramretn_o    (ramretn),
+      .lgc_seg_en_o (lgc_seg_en_o),
+      .lgc_seg_ack_i(lgc_seg_ack_i),
+      .ram_seg_en_o (ram_seg_en_o),
+      .ram_seg_ack_i(ram_seg_ack_i)
+  );
 
-  always_comb begin
-    step_done = 1'b0;
-    if (ph_q == PH_STEP && !go_q) begin
-      unique case (run_kind_q)
-        K_ON, K_OFF: step_done = run_ram_q ? ram_done : lgc_done;
-        default:     step_done = ret_done_q;
-      endcase
-    end
-  end
-
-  assign run_dly_zero = (dly_i[run_step_q] == '0);
-  assign more_steps = (nxt_q < steps_q.count);
-  assign go           = idle_go || (ph_q == PH_STEP && go_q) ||
-                        (step_done && run_dly_zero && more_steps) ||
-                        (ph_q == PH_STEP_DLY && dly_done && more_steps);
-  assign steps_end    = (step_done && run_dly_zero && !more_steps) ||
-                        (ph_q == PH_STEP_DLY && dly_done && !more_steps);
-
-  assign lgc_on = go && !go_ctrl.ram && go_kind == K_ON;
-  assign lgc_off = go && !go_ctrl.ram && go_kind == K_OFF;
-  assign ram_on = go && go_ctrl.ram && go_kind == K_ON;
-  assign ram_off = go && go_ctrl.ram && go_kind == K_OFF;
-
-  always_comb begin
-    nxt_d      = nxt_q;
-    run_step_d = run_step_q;
-    run_kind_d = run_kind_q;
-    run_ram_d  = run_ram_q;
-    ret_done_d = 1'b0;
-    if (go) begin
-      nxt_d      = nxt_q + 1'b1;
-      run_step_d = go_step;
-      run_kind_d = go_kind;
-      run_ram_d  = go_ctrl.ram;
-      ret_done_d = (go_kind == K_RET);
-    end
-    if (ph_d != PH_STEP && ph_d != PH_STEP_DLY) begin
-      nxt_d = '0;  // the next leg starts from its first step
-    end
-  end
+  assign dly_load = ph_dly_load || steps_dly_load;
+  assign dly_val  = steps_dly_load ? steps_dly_val : ph_dly_val;
 
   // ----------------------------------------------------------------------------------------------
   // Acknowledge waits: what each stage waits for, and the fault it reports on a timeout
@@ -379,9 +295,9 @@ module arp_pd_seq
         to_code = FLT_RST;
       end
       PH_STEP: begin
-        to_wait = run_ram_q ? ram_wait : lgc_wait;
-        to_step = run_step_q;
-        to_code = run_ram_q ? FLT_SW_RAM : FLT_SW_LGC;
+        to_wait = steps_wait;
+        to_step = steps_wait_step;
+        to_code = steps_wait_code;
       end
       PH_CLR: begin
         to_wait = !(lgc_idle && ram_idle);
@@ -393,7 +309,7 @@ module arp_pd_seq
   end
 
   // Each wait counts from its own start: a stage change, a segment grant or a switch-off
-  assign to_restart = (ph_d != ph_q) || lgc_restart || ram_restart;
+  assign to_restart = (ph_d != ph_q) || steps_restart;
 
   // ----------------------------------------------------------------------------------------------
   // Ordering stages
@@ -401,6 +317,7 @@ module arp_pd_seq
   logic flt_now;  // enter FAULT at the end of this cycle
 
   assign flt_now   = to_expired;
+  assign via_next  = (ph_q == PH_EXIT) && via_q && clk_run && !iso_q && !flt_now;
   assign chain_flt = flt_now;
   assign chain_clr = (ph_q == PH_FAULT) && fault_clr_i;
 
@@ -410,19 +327,18 @@ module arp_pd_seq
   endfunction
 
   always_comb begin
-    ph_d       = ph_q;
-    mode_d     = mode_q;
-    tgt_d      = tgt_q;
-    leg_from_d = leg_from_q;
-    leg_to_d   = leg_to_q;
-    via_d      = via_q;
-    steps_d    = steps_q;
-    go_d       = 1'b0;
-    dly_load   = 1'b0;
-    dly_val    = dly_iso;
-    ack_d      = ack_q && req_i.req;  // the acknowledge falls after the request
-    result_d   = result_q;
-    fault_d    = fault_q;
+    ph_d        = ph_q;
+    mode_d      = mode_q;
+    tgt_d       = tgt_q;
+    leg_from_d  = leg_from_q;
+    leg_to_d    = leg_to_q;
+    via_d       = via_q;
+    go_d        = 1'b0;
+    ph_dly_load = 1'b0;
+    ph_dly_val  = dly_iso;
+    ack_d       = ack_q && req_i.req;  // the acknowledge falls after the request
+    result_d    = result_q;
+    fault_d     = fault_q;
     unique case (ph_q)
       PH_IDLE: begin
         if (new_req) begin
@@ -434,7 +350,6 @@ module arp_pd_seq
             via_d      = arp_pair_via_on(mode_q, req_i.mode);
             leg_from_d = mode_q;
             leg_to_d   = arp_pair_via_on(mode_q, req_i.mode) ? MODE_ON : req_i.mode;
-            steps_d    = req_steps;
             ph_d       = leg_first_phase(leg_from_d, leg_to_d);
           end
         end
@@ -456,12 +371,12 @@ module arp_pd_seq
       end
       PH_ISO: begin
         if (dly_iso != '0) begin
-          ph_d     = PH_ISO_DLY;
-          dly_load = 1'b1;
+          ph_d        = PH_ISO_DLY;
+          ph_dly_load = 1'b1;
         end else if (to_full_ret) begin
-          ph_d     = PH_SAVE;
-          dly_load = 1'b1;
-          dly_val  = dly_save;
+          ph_d        = PH_SAVE;
+          ph_dly_load = 1'b1;
+          ph_dly_val  = dly_save;
         end else begin
           ph_d = PH_RST_ON;
         end
@@ -469,9 +384,9 @@ module arp_pd_seq
       PH_ISO_DLY: begin
         if (dly_done) begin
           if (to_full_ret) begin
-            ph_d     = PH_SAVE;
-            dly_load = 1'b1;
-            dly_val  = dly_save;
+            ph_d        = PH_SAVE;
+            ph_dly_load = 1'b1;
+            ph_dly_val  = dly_save;
           end else begin
             ph_d = PH_RST_ON;
           end
@@ -488,23 +403,17 @@ module arp_pd_seq
           go_d = 1'b1;
         end
       end
-      PH_STEP, PH_STEP_DLY: begin
-        if (step_done && !run_dly_zero) begin
-          ph_d     = PH_STEP_DLY;
-          dly_load = 1'b1;
-          dly_val  = dly_i[run_step_q];
-        end else if (go) begin
-          ph_d = PH_STEP;
-        end else if (steps_end) begin
+      PH_STEP: begin
+        if (steps_end) begin
           if (leg_up) begin
             // The clocks were asked to open at the first RAM step; if they already are, the
             // restore or the reset release starts now.
             ph_d = PH_CLK_OPEN;
             if (clk_open && rst_ack_i) begin
               if (from_full_ret) begin
-                ph_d     = PH_RESTORE;
-                dly_load = 1'b1;
-                dly_val  = dly_restore;
+                ph_d        = PH_RESTORE;
+                ph_dly_load = 1'b1;
+                ph_dly_val  = dly_restore;
               end else begin
                 ph_d = PH_RST_OFF;
               end
@@ -521,9 +430,9 @@ module arp_pd_seq
       PH_CLK_OPEN: begin
         if (clk_open && rst_ack_i) begin
           if (from_full_ret) begin
-            ph_d     = PH_RESTORE;
-            dly_load = 1'b1;
-            dly_val  = dly_restore;
+            ph_d        = PH_RESTORE;
+            ph_dly_load = 1'b1;
+            ph_dly_val  = dly_restore;
           end else begin
             ph_d = PH_RST_OFF;
           end
@@ -540,8 +449,8 @@ module arp_pd_seq
         // the devices while the clock Q-Channels exit.
         if (!rst_ack_i) begin
           if (dly_iso != '0) begin
-            ph_d     = PH_EXIT;
-            dly_load = 1'b1;
+            ph_d        = PH_EXIT;
+            ph_dly_load = 1'b1;
           end else if (via_q) begin
             ph_d = PH_EXIT;
           end else begin
@@ -567,7 +476,6 @@ module arp_pd_seq
             via_d      = 1'b0;
             leg_from_d = MODE_ON;
             leg_to_d   = tgt_q;
-            steps_d    = arp_step_list(MODE_ON, tgt_q);
             ph_d       = PH_CLK_STOP;
           end else begin
             ph_d     = PH_IDLE;
@@ -650,7 +558,7 @@ module arp_pd_seq
     // Up leg: the clocks open once the logic is powered, at the start of the first RAM step
     // (reset held, isolation on), or at the end of the steps at the latest
     if (leg_up && ph_q != PH_IDLE && clk_req_q == CLKD_STOP &&
-        ((go && go_ctrl.ram) || (ph_q != PH_CLK_OPEN && ph_d == PH_CLK_OPEN))) begin
+        (steps_ram_go || (ph_q != PH_CLK_OPEN && ph_d == PH_CLK_OPEN))) begin
       clk_req_d = CLKD_OPEN;
     end
     if (ph_q == PH_RST_OFF && ph_d != PH_RST_OFF) begin
@@ -698,22 +606,6 @@ module arp_pd_seq
     end
   end
 
-  // Retention controls: set at the start of each step; all high on a fault clear
-  always_comb begin
-    lgcretn_d = lgcretn_q;
-    ramretn_d = ramretn_q;
-    if (go && !go_ctrl.ram) begin
-      lgcretn_d = go_ctrl.retn;
-    end
-    if (go && go_ctrl.ram) begin
-      ramretn_d = go_ctrl.retn;
-    end
-    if (chain_clr) begin
-      lgcretn_d = 1'b1;
-      ramretn_d = 1'b1;
-    end
-  end
-
   // ----------------------------------------------------------------------------------------------
   // Registers
   // ----------------------------------------------------------------------------------------------
@@ -725,15 +617,7 @@ module arp_pd_seq
       leg_from_q   <= MODE_OFF;
       leg_to_q     <= MODE_OFF;
       via_q        <= 1'b0;
-      steps_q      <= '0;
-      nxt_q        <= '0;
-      run_step_q   <= STEP_NONE;
-      run_kind_q   <= K_RET;
-      run_ram_q    <= 1'b0;
       go_q         <= 1'b0;
-      ret_done_q   <= 1'b0;
-      lgcretn_q    <= 1'b1;
-      ramretn_q    <= 1'b1;
       iso_q        <= 1'b1;
       save_q       <= 1'b0;
       restore_q    <= 1'b0;
@@ -751,15 +635,7 @@ module arp_pd_seq
       leg_from_q   <= leg_from_d;
       leg_to_q     <= leg_to_d;
       via_q        <= via_d;
-      steps_q      <= steps_d;
-      nxt_q        <= nxt_d;
-      run_step_q   <= run_step_d;
-      run_kind_q   <= run_kind_d;
-      run_ram_q    <= run_ram_d;
       go_q         <= go_d;
-      ret_done_q   <= ret_done_d;
-      lgcretn_q    <= lgcretn_d;
-      ramretn_q    <= ramretn_d;
       iso_q        <= iso_d;
       save_q       <= save_d;
       restore_q    <= restore_d;
@@ -786,13 +662,6 @@ module arp_pd_seq
     rsp_o.fault_code = fault_code_q;
   end
 
-  always_comb begin
-    arb_req_o     = '0;
-    arb_req_o.req = lgc_req || ram_req;
-    arb_req_o.ram = ram_req;
-    arb_req_o.rel = lgc_rel || ram_rel;
-  end
-
   // The clock-idle report goes to the policy unit directly; the sequencer does not use it.
   logic unused_clk_idle;
 
@@ -801,9 +670,9 @@ module arp_pd_seq
   assign clk_req_o.state = clk_req_q;
   assign rst_req_o       = rst_req_q;
   assign lgcpwrn_o       = lgc_pwrn;
-  assign lgcretn_o       = lgcretn_q;
+  assign lgcretn_o       = lgcretn;
   assign rampwrn_o       = ram_pwrn;
-  assign ramretn_o       = ramretn_q;
+  assign ramretn_o       = ramretn;
   assign iso_en_o        = iso_q;
   assign ret_save_o      = save_q;
   assign ret_restore_o   = restore_q;
@@ -814,7 +683,7 @@ module arp_pd_seq
 `ifndef SYNTHESIS
   logic ctrl_on;  // the four controls at their ON values
 
-  assign ctrl_on = !lgc_pwrn && lgcretn_q && !ram_pwrn && ramretn_q;
+  assign ctrl_on = !lgc_pwrn && lgcretn && !ram_pwrn && ramretn;
 `endif
 
   // Policy protocol: a request is held, with its mode, until acknowledged
@@ -834,29 +703,23 @@ module arp_pd_seq
                    aon_rst_ni)
   `ARP_ASSERT_EXPR(a_restore_open, !restore_q || (clk_req_q == CLKD_OPEN && rst_req_q && iso_q),
                    aon_clk_i, aon_rst_ni)
-  // A grant answers a request of the previous cycle
-  `ARP_ASSERT(a_gnt_after_req, arb_gnt_i |-> $past(arb_req_o.req), aon_clk_i, aon_rst_ni)
-  // Only one chain requests the arbiter at a time
-  `ARP_ASSERT_EXPR(a_one_chain_req, !(lgc_req && ram_req), aon_clk_i, aon_rst_ni)
   // Isolation is on in FAULT
   `ARP_ASSERT_EXPR(a_fault_iso, !fault_q || iso_q, aon_clk_i, aon_rst_ni)
   // Reset is released only after it was acknowledged asserted (four-phase)
   `ARP_ASSERT(a_rst_four_phase, $fell(rst_req_q) |-> $past(rst_ack_i), aon_clk_i, aon_rst_ni)
-  // A step starts only with a step to run
-  `ARP_ASSERT_EXPR(a_go_step, !go || idle_go || (more_steps && go_step != STEP_NONE), aon_clk_i,
+  // The step engine runs only in PH_STEP, and an idle-cycle start finds a step to run
+  `ARP_ASSERT_EXPR(a_steps_in_step, !steps_busy || ph_q == PH_STEP || ph_q == PH_FAULT, aon_clk_i,
                    aon_rst_ni)
-  `ARP_ASSERT_EXPR(a_idle_go_step, !idle_go || (req_steps.count != '0 && go_step != STEP_NONE),
-                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_idle_go_step, !idle_go || (req_steps.count != '0), aon_clk_i, aon_rst_ni)
   // Clocks leave STOP only with the logic powered (power before clocks open)
-  `ARP_ASSERT_EXPR(a_clk_after_lgc, (clk_req_q == CLKD_STOP) || (!lgc_pwrn && lgcretn_q),
-                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_clk_after_lgc, (clk_req_q == CLKD_STOP) || (!lgc_pwrn && lgcretn), aon_clk_i,
+                   aon_rst_ni)
   // Reset is released only with every control at ON and the clocks open (reset held until the
   // clocks run)
   `ARP_ASSERT(a_rst_rel_open, $fell(rst_req_q) |-> $past(clk_open) && ctrl_on, aon_clk_i,
               aon_rst_ni)
 
   `ARP_ASSERT_KNOWN(a_rsp_known, rsp_o, aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_KNOWN(a_arb_known, arb_req_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_ctrl_known, {lgcpwrn_o, lgcretn_o, rampwrn_o, ramretn_o, iso_en_o,
                                    ret_save_o, ret_restore_o, rst_req_o, clk_req_o}, aon_clk_i,
                     aon_rst_ni)
