@@ -81,6 +81,8 @@ module arp_pd_policy
   logic                       for_head_d;
   logic                       deny_exit_q;  // device exit after a clock deny
   logic                       deny_exit_d;
+  logic                       exit_ack_q;  // the device exit of ST_EXIT has been answered
+  logic                       exit_ack_d;
   logic                       devch_req_q;
   logic                       devch_req_d;
   arp_mode_e                  devch_mode_q;
@@ -135,11 +137,12 @@ module arp_pd_policy
 
   assign fault_lvl = seq_rsp_i.fault;
 
-  // Fields used by other units of the domain (device channel, sequencer, arbiter); the settled
-  // mode is kept here, so the sequencer's copy of the hardware mode is not needed.
+  // Fields used by other units of the domain (device channel, sequencer, arbiter). The settled
+  // mode is kept here; the sequencer's hardware mode is used only to see a transition to ON
+  // reach it (clocks running) before that transition completes.
   logic unused_in;
   assign unused_in = ^{cfg_i.dist_mode, cfg_i.lat_crit, cfg_i.lgc_weight, cfg_i.ram_weight,
-                       cfg_i.dly, seq_rsp_i.mode};
+                       cfg_i.dly};
 
   // ----------------------------------------------------------------------------------------------
   // Request queue: QDEPTH modes, in order; flushed while dynamic mode is on
@@ -265,6 +268,7 @@ module arp_pd_policy
     tgt_d       = tgt_q;
     for_head_d  = for_head_q && !cfg_i.dyn_en;
     deny_exit_d = deny_exit_q;
+    exit_ack_d  = exit_ack_q;
     cmpl        = 1'b0;
     cmpl_res    = RES_NONE;
     fault_enter = 1'b0;
@@ -318,11 +322,29 @@ module arp_pd_policy
         end
       end
       ST_EXIT: begin
+        // The sequencer answers a transition to ON once reset is released and isolation is off,
+        // while the clocks still go from OPEN to RUN, so the device exit runs in parallel with
+        // the clock exit. The request completes when the device exit is answered and the
+        // hardware mode reads ON (clocks running); a timeout of the clocks' RUN (sequencer
+        // FAULT) completes it as FAULT, once the device exit, which cannot be abandoned, is
+        // answered.
         if (devch_req_q && devch_rsp_i.ack) begin
-          cur_mode_d = MODE_ON;
-          cmpl       = 1'b1;
-          cmpl_res   = deny_exit_q ? RES_DENIED : RES_DONE;
-          state_d    = ST_IDLE;
+          exit_ack_d = 1'b1;
+        end
+        if (exit_ack_d) begin
+          if (fault_lvl) begin
+            cmpl        = 1'b1;
+            cmpl_res    = RES_FAULT;
+            fault_enter = 1'b1;
+            exit_ack_d  = 1'b0;
+            state_d     = ST_FAULT;
+          end else if (seq_rsp_i.mode == MODE_ON) begin
+            cur_mode_d = MODE_ON;
+            cmpl       = 1'b1;
+            cmpl_res   = deny_exit_q ? RES_DENIED : RES_DONE;
+            exit_ack_d = 1'b0;
+            state_d    = ST_IDLE;
+          end
         end
       end
       ST_FAULT: begin
@@ -387,6 +409,7 @@ module arp_pd_policy
       tgt_q         <= MODE_OFF;
       for_head_q    <= 1'b0;
       deny_exit_q   <= 1'b0;
+      exit_ack_q    <= 1'b0;
       devch_req_q   <= 1'b0;
       devch_mode_q  <= MODE_OFF;
       seq_req_q     <= 1'b0;
@@ -406,6 +429,7 @@ module arp_pd_policy
       tgt_q         <= tgt_d;
       for_head_q    <= for_head_d;
       deny_exit_q   <= deny_exit_d;
+      exit_ack_q    <= exit_ack_d;
       devch_req_q   <= devch_req_d;
       devch_mode_q  <= devch_mode_d;
       seq_req_q     <= seq_req_d;

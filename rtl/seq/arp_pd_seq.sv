@@ -81,7 +81,7 @@ module arp_pd_seq
     PH_RESTORE,   // up from FULL_RET: retention restore strobe
     PH_RST_OFF,   // up: reset released, waiting for the acknowledge
     PH_EXIT,      // up: clocks to CLKD_RUN; STEP_ISO delay, then isolation off (and the answer)
-    PH_RUN_WAIT,  // up, answered: waiting for the clocks to reach CLKD_RUN
+    PH_RUN_WAIT,  // up, answered: waiting for the clocks to reach CLKD_RUN (then mode ON)
     PH_FAULT,     // acknowledge timeout: outputs held until fault clear
     PH_CLR        // fault clear: driving to OFF, waiting for every segment acknowledge low
   } phase_e;
@@ -455,7 +455,6 @@ module arp_pd_seq
             ph_d = PH_EXIT;
           end else begin
             ph_d     = PH_RUN_WAIT;
-            mode_d   = MODE_ON;
             ack_d    = 1'b1;
             result_d = RES_DONE;
           end
@@ -463,9 +462,10 @@ module arp_pd_seq
       end
       PH_EXIT: begin
         if (iso_q && dly_done && !via_q) begin
-          // End of the isolation delay: isolation off and the answer
+          // End of the isolation delay: isolation off and the answer; the hardware mode becomes
+          // ON once the clocks run
           ph_d     = clk_run ? PH_IDLE : PH_RUN_WAIT;
-          mode_d   = MODE_ON;
+          mode_d   = clk_run ? MODE_ON : mode_q;
           ack_d    = 1'b1;
           result_d = RES_DONE;
         end else if (clk_run && !iso_q) begin
@@ -485,8 +485,11 @@ module arp_pd_seq
         end
       end
       PH_RUN_WAIT: begin
+        // The request was answered; the hardware mode reads ON from the cycle after the clocks
+        // report RUN, which is what the policy unit waits for before it completes the request
         if (clk_run) begin
-          ph_d = PH_IDLE;
+          ph_d   = PH_IDLE;
+          mode_d = MODE_ON;
         end
       end
       PH_FAULT: begin
