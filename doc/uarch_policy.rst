@@ -211,6 +211,10 @@ Errors
 - Clock device deny (sequencer DENIED): devices exited to ON, then DENIED.
 - Sequencer FAULT: FAULT result and event; no transition until the sequencer's fault level falls
   (software clears it through PD_FAULT_CLR); then OFF. Pushes are still queued meanwhile.
+- Known limitation: a timeout of the clocks' RUN in a transition to ON comes after the devices
+  were exited (the device exit runs in parallel with the clock exit); the FAULT clear then drives
+  the domain to OFF without a device entry, so those devices see their power removed without
+  being quiesced. Every other FAULT happens with the devices quiesced.
 
 Assertions
 ----------
