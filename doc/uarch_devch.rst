@@ -184,3 +184,8 @@ Verilator lint (-Wall) and slang with Phone (4 slots, 8 bridges) and Bring-up (2
 empty bridge mask; Yosys elaboration check at both sizes; a smoke simulation (not part of the test
 suite) (two domains sharing a bridge: Q, P and bridge slots, both distributor modes, deny at each
 chain position, chain and back-out order, through-ON pairs leaving the devices quiesced).
+
+Handshake timeout: lint at both sizes; a designer's scratch simulation (outside the repository):
+expander and sequencer exits with one late Q-Channel device (one pulse, for that slot only, in
+cycle s + ``timeout_i``, and the handshake completing when the device answers), a device
+answering in time (no pulse), ``timeout_i`` = 0 (no pulse) and 1 (one pulse per handshake).

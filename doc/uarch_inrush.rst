@@ -126,3 +126,7 @@ with ``check -assert``; the Verible format check; a designer's smoke simulation 
 the arbiter (in-use sum checked every cycle against an outside sum of the grants, budget never
 exceeded, a weight above the budget granted alone with the error pulse). The formal proof and the
 unit tests are not written yet.
+
+With two grants per domain: lint at NUM_PD 24; the ``dv/unit/inrush`` tests of main (one grant
+per domain) pass unchanged; ``top_inrush_phone`` measured 3995 cycles against a bound of 3804
+(1.050, limit 1.10; 1.048 with one grant per domain). The formal proof is not run.

@@ -237,3 +237,9 @@ loop, undriven or multiply driven net) with 2 and 4; a smoke simulation (not par
 with behavioural sequencer, devices and dependency model (software requests of every kind, deny at
 each chain position in both distributor modes, clock deny, fault and clear, parent and child
 requests at several relative offsets, dynamic wake, activity and hysteresis).
+
+Emergency OFF and the completion of a transition to ON at the clocks' RUN: lint at ``QDEPTH`` 4;
+a designer's scratch simulation (outside the repository) with behavioural responders: target OFF
+and queue flushed during an emergency, pushes accepted, raise and dynamic wake ignored, a domain
+left OFF when the emergency falls, denied attempts retried exactly ``emerg_retry_i`` cycles after
+the completion cycle, a parent waiting for ``children_clear_i``.

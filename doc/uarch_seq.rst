@@ -289,3 +289,12 @@ Verilator ``--lint-only -Wall`` at (4, 2), (2, 1) and (1, 1) segments; slang; Yo
 simulation (not a unit test: the unit tests are written from the specification by someone else)
 ran every mode pair, a clock deny, a switch timeout and its clear, six domains competing for the
 budget and a weight above the budget. Timing was not run through synthesis.
+
+For the overlapped up path and the split into ``arp_pd_seq`` and ``arp_seq_steps``: the same lint
+and elaboration checks; a designer's scratch simulation (outside the repository) of one sequencer
+on the arbiter with immediate switches and clock and reset models of six and five cycles (every
+mode pair used by the up and down paths, step and isolation delays, a withheld logic acknowledge
+with two grants held, its FAULT and clear: the weights return to zero), with identical cycle
+traces before and after the split; and the top-level benches of main with the new RTL, whose
+failures were the ordering checks that the previous specification stated. The unit benches of
+``dv/unit/seq`` follow the new contract once their models are updated.
