@@ -1,15 +1,17 @@
 // Switch sequencer of one power domain (power control state machine).
 // Function : keeps the domain's hardware mode (OFF at reset) and runs a request's transition:
 //            going down, clocks stopped, isolation, retention save, reset, then the switch steps;
-//            going up, the switch steps, clocks opened, retention restore, reset release, then
-//            clock exit in parallel with isolation off; between lower modes the steps only; the
-//            pairs that need ON run up to ON and then down. The step engine (arp_seq_steps) runs
-//            each leg's steps from arp_step_list. Acknowledge timeout -> FAULT (outputs held,
-//            isolation on, weights released); fault clear drives the domain to OFF.
-// Latency  : request seen in cycle 0: first step in cycle 1; one cycle per ordering-stage
-//            hand-off; a power-on segment 4 cycles with an immediate switch (the next step's first
-//            request in the cycle the last acknowledge is seen); a delay of n ticks adds n ticks.
-//            The microarchitecture section of the specification gives every count.
+//            going up, the switch steps with the clocks opened from the first RAM step, then
+//            retention restore, reset release, isolation off and the answer, the clock exit
+//            running on until RUN (hardware mode ON then); between lower modes the steps only;
+//            the pairs that need ON run up to ON and then down. The step engine (arp_seq_steps)
+//            runs each leg's steps. Acknowledge timeout -> FAULT (outputs held, isolation on,
+//            weights released); fault clear drives the domain to OFF.
+// Latency  : request seen in cycle 0: an up or lower leg's first step (and inrush request) in
+//            cycle 0, a down leg's clock stop in cycle 1; power-on segments 4 cycles for the
+//            first of a step, 3 for each further one, with an immediate switch; one cycle per
+//            other ordering-stage hand-off; a delay of n ticks adds n ticks. The specification's
+//            microarchitecture section gives every count.
 // Handshake: req_i / rsp_o four-phase (result valid with ack); clock controller state match;
 //            reset controller rst_req / rst_ack four-phase; arbiter per arp_arb_req_t; segment
 //            en / ack four-phase (acknowledges synchronized in arp_seq_chain).
