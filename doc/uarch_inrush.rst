@@ -129,4 +129,8 @@ unit tests are not written yet.
 
 With two grants per domain: lint at NUM_PD 24; the ``dv/unit/inrush`` tests of main (one grant
 per domain) pass unchanged; ``top_inrush_phone`` measured 3995 cycles against a bound of 3804
-(1.050, limit 1.10; 1.048 with one grant per domain). The formal proof is not run.
+(1.050, limit 1.10; 1.048 with one grant per domain). The formal proof is not run. A designer's
+standalone synthesis of the arbiter alone at NUM_PD 24 (Yosys with ABC on the ASAP7 slow-corner
+Liberty, no wire load, OpenSTA with a 5 ns clock and 0.5 ns input delay on the requests): worst
+path from a request input to a grant flop 3.7 ns, slack 1.25 ns. This is not the project's
+synthesis flow (``make synth``), which gives the project's figures.
