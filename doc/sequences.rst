@@ -164,6 +164,10 @@ reach the requested state, or for the reset controller's acknowledge puts the do
   (not waited for), every segment enable low, all four controls high, save and restore low; the
   fault clears and the mode reads OFF once every segment acknowledge is low (a further timeout
   re-enters FAULT).
+- Known limitation: a fault after the clocks were asked to open (from the first RAM step of an up
+  leg on) leaves them open; the clear turns the switches off without waiting for the clocks to
+  stop, so they may toggle for a few cycles after the power is removed (until the clock
+  controller closes the gates).
 
 The acknowledge timeout is ``ACK_TIMEOUT`` aon_clk cycles, counted from the start of each wait;
 zero disables it.
