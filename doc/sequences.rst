@@ -160,14 +160,14 @@ reach the requested state, or for the reset controller's acknowledge puts the do
   ``STEP_ISO`` for clock and reset waits) and the code (``arp_fault_e``); the policy request
   completes with result FAULT and a fault interrupt;
 - the domain takes no request until software writes ``PD_FAULT_CLR``; the sequencer then drives
-  the domain to OFF without grants: isolation on, reset asserted, clocks ``CLKD_STOP`` requested
-  (not waited for), every segment enable low, all four controls high, save and restore low; the
-  fault clears and the mode reads OFF once every segment acknowledge is low (a further timeout
-  re-enters FAULT).
-- Known limitation: a fault after the clocks were asked to open (from the first RAM step of an up
-  leg on) leaves them open; the clear turns the switches off without waiting for the clocks to
-  stop, so they may toggle for a few cycles after the power is removed (until the clock
-  controller closes the gates).
+  the domain to OFF without grants: isolation on, reset asserted, save and restore low, clocks
+  ``CLKD_STOP`` requested; if the clocks were not requested and reported stopped at the clear (a
+  fault after the clocks were asked to open, from the first RAM step of an up leg on, or during a
+  clock wait), the switches stay as they are until the clock controller reports STOP, a wait
+  bounded by the acknowledge timeout (if it expires the clear goes on, with no new FAULT and the
+  fault report kept); then every segment enable low and all four controls high; the fault clears
+  and the mode reads OFF once every segment acknowledge is low (a timeout of that wait re-enters
+  FAULT). So the power is never removed under running clocks unless the clocks fail to stop.
 
 The acknowledge timeout is ``ACK_TIMEOUT`` aon_clk cycles, counted from the start of each wait;
 zero disables it.

@@ -97,11 +97,15 @@ State              Action (at entry, visible in its first cycle)        Leaves w
                                                                         ``PH_CLK_STOP``
 ``PH_RUN_WAIT``    request answered; no new request taken               state RUN: mode ON ->
                                                                         ``PH_IDLE``
-``PH_FAULT``       outputs held, isolation on                           ``fault_clr_i`` ->
-                                                                        ``PH_CLR``
-``PH_CLR``         isolation on, reset requested, CLKD_STOP requested   both chains idle (every
-                   (not waited for), every enable low, controls high,   acknowledge low): fault
-                   strobes low                                          low, mode OFF, ``PH_IDLE``
+``PH_FAULT``       outputs held, isolation on                           ``fault_clr_i``: clocks
+                                                                        requested and reported
+                                                                        STOP -> ``PH_CLR``; else
+                                                                        ``PH_CLR_CLK``
+``PH_CLR_CLK``     isolation on, reset requested, CLKD_STOP requested,  state STOP, or the
+                   strobes low; enables and controls held               timeout -> ``PH_CLR``
+``PH_CLR``         isolation on, reset requested, CLKD_STOP requested,  both chains idle (every
+                   every enable low, controls high, strobes low         acknowledge low): fault
+                                                                        low, mode OFF, ``PH_IDLE``
 =================  ===================================================  =========================
 
 "next" after the isolation stage is ``PH_SAVE`` for a leg to FULL_RET, ``PH_RST_ON`` otherwise.
@@ -209,15 +213,17 @@ FAULT
 -----
 
 At the end of the timeout cycle: ``ph_q`` = ``PH_FAULT``, ``rsp_o.fault`` high with step and code,
-the pending request acknowledged with result FAULT (in ``PH_RUN_WAIT`` the request has been
-answered DONE already: the fault level alone reports it), ``iso_en_o`` high, every other output
-held; the
-chains hold their enables and release a held weight (one ``rel`` pulse); the arbiter request is
-low from the next cycle. A request arriving in ``PH_FAULT`` or ``PH_CLR`` is answered at once with
-FAULT. ``fault_clr_i`` in ``PH_FAULT`` drives the OFF controls at the end of that cycle (no grant
-is requested); ``rsp_o.fault`` falls and ``rsp_o.mode`` reads OFF once both chains have seen every
-acknowledge low (four cycles after the clear pulse with switches that answer at once). A timeout
-there re-enters FAULT.
+the pending request acknowledged with result FAULT (in ``PH_RUN_WAIT`` the request has been answered
+DONE already: the fault level alone reports it), ``iso_en_o`` high, every other output held; the
+chains hold their enables and release a held weight (one ``rel`` pulse); the arbiter request is low
+from the next cycle. A request arriving in ``PH_FAULT``, ``PH_CLR_CLK`` or ``PH_CLR`` is answered at
+once with FAULT. ``fault_clr_i`` in ``PH_FAULT`` requests isolation on, reset and CLKD_STOP at the
+end of that cycle. If the clocks were requested and reported STOP, the switches and controls go to
+OFF in that same cycle (no grant is requested) and ``PH_CLR`` follows; otherwise ``PH_CLR_CLK``
+holds the enables and controls until the clock controller reports STOP (or, after ``ACK_TIMEOUT``
+cycles, goes on without a new FAULT), and the drop happens at the end of the cycle STOP is seen.
+``rsp_o.fault`` falls and ``rsp_o.mode`` reads OFF once both chains have seen every acknowledge low
+(four cycles after the drop with switches that answer at once). A timeout there re-enters FAULT.
 
 Cycle counts
 ------------
