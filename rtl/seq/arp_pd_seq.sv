@@ -85,6 +85,7 @@ module arp_pd_seq
     PH_EXIT,      // up: clocks to CLKD_RUN; STEP_ISO delay, then isolation off (and the answer)
     PH_RUN_WAIT,  // up, answered: waiting for the clocks to reach CLKD_RUN (then mode ON)
     PH_FAULT,     // acknowledge timeout: outputs held until fault clear
+    PH_CLR_CLK,   // fault clear with the clocks not stopped: CLKD_STOP first, switches held
     PH_CLR        // fault clear: driving to OFF, waiting for every segment acknowledge low
   } phase_e;
 
@@ -301,6 +302,7 @@ module arp_pd_seq
         to_step = steps_wait_step;
         to_code = steps_wait_code;
       end
+      PH_CLR_CLK:           to_wait = !clk_stopped;
       PH_CLR: begin
         to_wait = !(lgc_idle && ram_idle);
         to_step = lgc_idle ? STEP_RAM_OFF : STEP_LGC_OFF;
@@ -317,11 +319,20 @@ module arp_pd_seq
   // Ordering stages
   // ----------------------------------------------------------------------------------------------
   logic flt_now;  // enter FAULT at the end of this cycle
+  logic clr_start;  // software clears the fault in this cycle
+  logic clk_safe;  // the domain's clocks are requested and reported stopped
 
-  assign flt_now   = to_expired;
-  assign via_next  = (ph_q == PH_EXIT) && via_q && clk_run && !iso_q && !flt_now;
+  // A fault clear drops the switches only with the clocks stopped: a fault after the clocks were
+  // asked to open (up leg from its first RAM step on, or a clock wait) first requests CLKD_STOP
+  // and waits for it; if that wait times out too, the clear goes on (no new FAULT, the fault
+  // report kept), as the domain must reach OFF.
+  assign clr_start = (ph_q == PH_FAULT) && fault_clr_i;
+  assign clk_safe = (clk_req_q == CLKD_STOP) && clk_stopped;
+  assign flt_now = to_expired && (ph_q != PH_CLR_CLK);
+  assign via_next = (ph_q == PH_EXIT) && via_q && clk_run && !iso_q && !flt_now;
   assign chain_flt = flt_now;
-  assign chain_clr = (ph_q == PH_FAULT) && fault_clr_i;
+  assign chain_clr = (clr_start && clk_safe) ||
+      ((ph_q == PH_CLR_CLK) && (clk_stopped || to_expired));
 
   // Leg start: from the settled hardware mode (or ON after the first leg of a pair through ON)
   function automatic phase_e leg_first_phase(arp_mode_e from_mode, arp_mode_e to_mode);
@@ -500,6 +511,15 @@ module arp_pd_seq
           result_d = RES_FAULT;
         end
         if (fault_clr_i) begin
+          ph_d = clk_safe ? PH_CLR : PH_CLR_CLK;
+        end
+      end
+      PH_CLR_CLK: begin
+        if (new_req) begin
+          ack_d    = 1'b1;
+          result_d = RES_FAULT;
+        end
+        if (clk_stopped || to_expired) begin
           ph_d = PH_CLR;
         end
       end
@@ -601,8 +621,9 @@ module arp_pd_seq
       save_d    = save_q;
       restore_d = restore_q;
     end
-    // Fault clear: drive to the OFF state of the controls
-    if (chain_clr) begin
+    // Fault clear: drive to the OFF state of the controls (the switches follow once the clocks
+    // are stopped)
+    if (clr_start) begin
       iso_d     = 1'b1;
       save_d    = 1'b0;
       restore_d = 1'b0;
