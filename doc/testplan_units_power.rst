@@ -65,9 +65,9 @@ Environment:
   request, can withhold a state); a reset controller responder (four-phase, random latency, can
   withhold a level); the delay tick (a pulse every prescale + 1 cycles). Each responder checks the
   sequencer's side of its protocol: enables change only when the acknowledge equals them; the
-  arbiter request is a level until the grant, falls in the cycle after it, is not withdrawn, and
-  at most one grant is held, released by exactly one rel pulse; the RAM bit is stable while
-  requesting; clock states are requested only after the previous one was reached (or denied) and
+  arbiter request is a level until the grant, falls in the cycle after it, is not withdrawn, at
+  most two grants are held (a request while two are held only in a cycle that releases one), each
+  released by one rel pulse, oldest first; the RAM bit is stable while requesting; clock states are requested only after the previous one was reached (or denied) and
   only along STOP, OPEN, RUN, STOP; rst_req changes only after its acknowledge.
 - Driver: four-phase requests (the acknowledge must stay high until the request falls, then
   fall) and fault-clear pulses.
@@ -79,14 +79,27 @@ Checks common to every sequencer test (specification statements covered):
 - Ordering going down: clocks STOP, wait for the state, isolation on, STEP_ISO delay, FULL_RET
   only the save strobe for the STEP_SAVE delay, reset request and its acknowledge, then the steps
   ("Ordering around the steps", going down).
-- Ordering going up: steps with their delays, clocks OPEN and wait, FULL_RET only the restore
-  strobe for the STEP_RESTORE delay, reset release and its acknowledge, then clock RUN in
-  parallel with the STEP_ISO delay and isolation off, acknowledge when both are done (going up).
+- Ordering going up (the overlapped up path of the power sequences section): steps with their
+  delays; CLKD_OPEN requested once every logic step has completed with its delay, not before the
+  first RAM step starts and within the latency bound after it (the design requests it one cycle
+  after that step's arbiter request), while the RAM steps run; FULL_RET only the restore strobe
+  for the STEP_RESTORE delay; reset release once every step with its delay is done and the clocks
+  report OPEN; CLKD_RUN in the cycle the reset acknowledge is seen low, the STEP_ISO delay from
+  that cycle, then isolation off with the acknowledge DONE in the same cycle (the clocks may still
+  be on their way to RUN); ``rsp.mode`` reads the old mode until the clocks report RUN and ON
+  from then (the mode in the answer is not compared); the next request is made, as the policy
+  unit makes it, only once ``rsp.mode`` reads ON, and within 200 cycles of the answer; it is taken
+  only once the clocks report RUN (a down
+  sequence's clock stop, and a same-mode answer in ON, wait for RUN); for a pair through ON the
+  down half starts once the clocks report RUN and isolation is off.
 - Lower pairs run only their switch steps (isolation, reset and clocks unchanged).
-- Power switch on: the retention control unchanged, arbiter request, segment enable in the cycle
-  after the grant pulse together with the first segment's pwrn fall, release in the cycle the
-  synchronized acknowledge is seen together with the next segment's request, segments in index
-  order one at a time ("Kinds of step"; sequencer port behaviour in :doc:`units_power`).
+- Power switch on: the retention control unchanged, arbiter request, the first segment's enable
+  in the cycle after the grant pulse together with pwrn falling; while a segment's acknowledge is
+  awaited the next segment's arbiter request (from the cycle of the current enable on), the
+  release in the cycle the synchronized acknowledge is seen, and the next enable only after both
+  its grant and that acknowledge; segments in index order ("Kinds of step"; sequencer port
+  behaviour in :doc:`units_power`). Every test but ``seq_grantwait_*`` (grants slower than the
+  acknowledges) fails unless some grant was given while another was held.
 - Power switch off: every enable of the chain falls in one cycle with pwrn, no grant, then the
   wait for every acknowledge low.
 - Each step's delay of ``dly_i[step]`` ticks at the test's prescale; a delay of zero adds no
@@ -110,9 +123,14 @@ Tests:
 - ``seq_timeout_*``: half of 60 requests have one wait withheld, chosen at random among segment
   acknowledge high, chain acknowledges low, clock state and reset acknowledge, at a timeout of 40
   to 120 cycles: FAULT with the fault code and step (the step, or STEP_ISO for clock and reset
-  waits), raised between timeout - 1 and timeout + 6 cycles after the wait started; the
+  waits), raised between timeout - 1 and timeout + 6 cycles after the wait started (for the
+  clock OPEN wait, requested during the RAM steps: at least timeout - 1 after the request and at
+  most timeout + 6 plus the last RAM step's delay after the last RAM segment's release); the
   acknowledge with result FAULT; isolation turned on if it was off; a held weight released; no
-  output change while in FAULT; after the fault-clear pulse: OFF values within 6 cycles, no grant
+  output change while in FAULT; after the fault-clear pulse: OFF values within 6 cycles of the
+  first cycle from which the clock state STOP is both requested and reported (the clear stops the
+  clocks before it drops the switches), or at the latest 6 cycles after the acknowledge timeout
+  counted from the clear; no grant
   request, and the fault falls only after every segment acknowledge is low, with mode OFF. Fails
   unless every kind of wait was timed out at least once.
 - ``seq_grantwait_*``: grant latency of 20 to 100 cycles with a 30-cycle acknowledge timeout: a
@@ -125,15 +143,8 @@ Tests:
   400 to 600 cycles: no FAULT, result DONE once released (the acknowledge timeout is off at
   zero). Fails unless at least 4 requests were held up by the withheld wait.
 
-Known issue (from the runs): ``seq_pairs_4x2_p3_s2``, ``seq_pairs_2x1_p2_s2``,
-``seq_rand_2x1_p2_s2``, ``seq_deny_4x2_p3_s2``, ``seq_grantwait_4x2_p3_s2`` and
-``seq_reset_4x2_p2_s2`` fail: with a
-prescale above zero, the delay of a power-switch-on step that is followed by another power-switch
-on step (LGC_ON before RAM_ON or RAM_RET_ONRET) counts delay ticks that arrive while the last
-logic segment's acknowledge is still awaited, so the next step's arbiter request comes up to one
-tick early (a one-tick delay can end with no tick after the acknowledge). The specification
-runs the step's delay after the last segment. The same tests at prescale 0 pass, because a tick
-comes every cycle.
+Not covered: a timeout of the wait for RUN after the acknowledge of an up sequence (the FAULT
+after the request completed); the RUN wait is never withheld.
 
 Inrush arbiter (dv/unit/inrush)
 -------------------------------
@@ -141,11 +152,13 @@ Inrush arbiter (dv/unit/inrush)
 Configurations: 24 requesters (``tb_inr_pd24``) and 3 (``tb_inr_pd3``).
 
 Environment: requesters (``inr_driver``) following the requester rules (req until the grant
-pulse, low in the cycle after it, weight held for a random time, one rel pulse, optionally with
-the next request in the same cycle); weight register changes only while the domain's req is
-low; budget and class changes where the test asks for them. Model (``inr_model``): weights held
-(taken at the grant decision), in-use sum, each request's waiting time, round-robin state, and
-the set of grants the specification allows in each cycle.
+pulse, low in the cycle after it, each weight held for a random time and released by one rel
+pulse, oldest first, optionally with the next request in the same cycle; while one grant is held,
+a second request at random, so that a domain holds up to two; no request while two are held
+except with a release); weight register changes only while the domain's req is low; budget and
+class changes where the test asks for them. Model (``inr_model``): the weights held per domain
+(up to two, taken at the grant decision), in-use sum, each request's waiting time, round-robin
+state, and the set of grants the specification allows in each cycle.
 
 Checks every cycle (specification statements of the arbiter in :doc:`units_power`):
 
@@ -154,12 +167,15 @@ Checks every cycle (specification statements of the arbiter in :doc:`units_power
 - ``in_use_o`` <= budget, except while a lone over-budget grant is held or after the budget was
   lowered below the weights held.
 - At most one grant per cycle; a grant only to a requester whose req was high in the previous
-  cycle and that held no weight (or released it in that cycle).
+  cycle, not in the cycle of its own grant pulse, and that held at most one weight after that
+  cycle's release. A request is a first request when nothing is held after the release, a second
+  one otherwise.
 - The grant (or its absence) is one the model allows: requests that fit (in-use, after the
   releases of the same cycle, plus weight within the budget); latency-critical class first;
-  round robin within a class; an aged request (waited at least ``age_i`` cycles) blocks every
-  other grant and the oldest aged one is granted when it fits; no bubble (a due grant that does
-  not come fails). The specification leaves two points open, and the model accepts either
+  round robin within a class; an aged first request (waited at least ``age_i`` cycles; second
+  requests are never aged) blocks every other grant and the oldest aged one is granted when it
+  fits; second requests are candidates only when no first request waits at all; no bubble (a due
+  grant that does not come fails). The specification leaves two points open, and the model accepts either
   reading: whether the first waiting cycle counts towards the age (aged at a wait of ``age_i`` or
   of ``age_i`` + 1), and whether round robin keeps one last-winner pointer or one per class.
 - A weight above the budget is granted only when nothing is in use (after same-cycle releases),
@@ -177,12 +193,10 @@ budget), ``inr_wchange_*`` (weight register changes while weights are held: the 
 the weight taken at the grant), ``inr_budget_*`` (budget changes under traffic, including below the
 weights held), ``inr_age_*`` (thresholds 1, 255 and 2 at run time, and a reset under traffic),
 ``inr_age0_*`` (threshold 0: every waiting request is aged at once, so the oldest waiting request
-must win).
-
-Known issue (from the runs): ``inr_age0_pd24_s1`` and ``inr_age0_pd3_s1`` fail: with ``age_i`` =
-0, the arbiter grants a newer request (by class and round robin) while an older waiting request
-fits, as if ageing were off. The specification makes a request aged after waiting ``age_i``
-cycles or more, with no exception for 0.
+must win), ``inr_second_*`` (light first-request load from at most four domains, frequent second
+requests: fails unless at least 50 second requests are granted). The other tests make second
+requests too (10 % per held cycle) and report how many were granted; with 24 busy requesters a
+first request nearly always waits, so few or none are.
 
 Dependency matrix (dv/unit/dep)
 -------------------------------

@@ -4,7 +4,8 @@
 // cycle n; the weight counts in in_use_o from the grant cycle up to and including the cycle of
 // its rel pulse; the decision in cycle n already excludes the weights released in cycle n.
 // Checks every cycle: at most one grant; the grant (or its absence) is one the model allows
-// (fit, latency-critical class first, round robin, ageing, no bubble); in_use_o equals the
+// (fit, latency-critical class first, round robin, ageing of first requests, second requests
+// only when no first request waits, no bubble); in_use_o equals the
 // model; in_use <= budget except for a lone over-budget grant or after the budget was lowered;
 // cfg_err_o pulses exactly with an over-budget grant; every request is granted within the
 // starvation bound.
@@ -21,6 +22,7 @@ class inr_checker;
   // statistics
   int unsigned n_grants = 0;
   int unsigned n_aged_grants = 0;
+  int unsigned n_second_grants = 0;  // grants to a domain already holding one
   int unsigned n_crit_over_normal = 0;  // grants to a critical request while a normal one fit
   int unsigned n_ob_grants = 0;
   int unsigned n_held_wchg = 0;  // weight register changes while the weight was held
@@ -31,6 +33,7 @@ class inr_checker;
   bit exp_valid = 0;
   int allowed[$];
   bit [31:0] dec_elig;
+  bit [31:0] dec_second;
   int unsigned dec_w[32];
   bit [31:0] dec_crit;
   int unsigned dec_budget;
@@ -69,7 +72,7 @@ class inr_checker;
   endfunction
 
   function void step();
-    bit [31:0] gnt, rel, elig, fits, crit, reqv;
+    bit [31:0] gnt, rel, elig, second, fits, crit, reqv;
     int g;
     int unsigned relw, avail, budget, age;
     int unsigned w                               [32];
@@ -124,6 +127,7 @@ class inr_checker;
       end else begin
         n_grants++;
         if (dec_aged_all[g]) n_aged_grants++;
+        if (dec_second[g]) n_second_grants++;
         if (dec_used_rel) n_rel_same++;
         if (last_gnt_cycle == cyc - 1) n_b2b++;
         last_gnt_cycle = cyc;
@@ -164,10 +168,8 @@ class inr_checker;
       int unsigned nh = 0;
       bit          lone_ob = 0;
       for (int unsigned d = 0; d < num_pd; d++) begin
-        if (m.held[d]) begin
-          nh++;
-          if (m.hw[d] > budget) lone_ob = 1;
-        end
+        nh += m.held[d];
+        foreach (m.hw[d][k]) if (m.hw[d][k] > budget) lone_ob = 1;
       end
       if (!(lone_ob && nh == 1))
         inr_util::fail($sformatf("in_use_o %0d above budget %0d", vif.cb.in_use, budget));
@@ -184,23 +186,30 @@ class inr_checker;
       crit[d] = vif.cb.lat_crit[d];
       w[d]    = vif.cb.req[d].ram ? vif.cb.ram_weight[d] : vif.cb.lgc_weight[d];
       if (rel[d]) begin
-        if (!m.held[d])
+        if (m.held[d] == 0)
           inr_util::fail($sformatf("bench error: rel of domain %0d without grant", d));
-        relw += m.hw[d];
+        relw += m.oldest_w(d);
       end
-      if (m.held[d] && ({vif.cb.lgc_weight[d], vif.cb.ram_weight[d]} != prev_w[d])) n_held_wchg++;
+      if (m.held[d] != 0 && ({vif.cb.lgc_weight[d], vif.cb.ram_weight[d]} != prev_w[d]))
+        n_held_wchg++;
       prev_w[d] = {vif.cb.lgc_weight[d], vif.cb.ram_weight[d]};
       if (reqv[d] && (!prev_req[d] || rel[d])) req_start[d] = cyc;
     end
     avail        = m.in_use - relw;
     elig         = '0;
+    second       = '0;
     fits         = '0;
     dec_aged_all = '0;
     for (int unsigned d = 0; d < num_pd; d++) begin
-      elig[d]  = reqv[d] && !gnt[d] && (!m.held[d] || rel[d]);
+      int unsigned ha;
+      ha        = m.held[d] - (rel[d] ? 1 : 0);  // held after this cycle's release
+      elig[d]   = reqv[d] && !gnt[d] && (ha < 2);
+      second[d] = elig[d] && (ha == 1);
+      if (reqv[d] && !gnt[d] && ha >= 2)
+        inr_util::fail($sformatf("bench error: domain %0d asks for a third grant", d));
       fits[d]  = (w[d] <= budget) ? (avail + w[d] <= budget) : (avail == 0);
       dec_w[d] = w[d];
-      if (elig[d] && m.waitc[d] >= age + 1) dec_aged_all[d] = 1;
+      if (elig[d] && !second[d] && m.waitc[d] >= age + 1) dec_aged_all[d] = 1;
     end
     if (trace) begin
       string t = "";
@@ -212,7 +221,7 @@ class inr_checker;
             d,
             reqv[d] ? "R" : "-",
             rel[d] ? "L" : "-",
-            m.held[d] ? "H" : "-",
+            (m.held[d] == 2) ? "2" : ((m.held[d] == 1) ? "H" : "-"),
             fits[d] ? "F" : "-",
             w[d],
             m.waitc[d]
@@ -224,7 +233,7 @@ class inr_checker;
     allowed.delete();
     for (int unsigned ia = 0; ia < 2; ia++) begin
       for (int pc = 0; pc < 2; pc++) begin
-        int x = m.winner(elig, fits, crit, age, ia, pc[0]);
+        int x = m.winner(elig, second, fits, crit, age, ia, pc[0]);
         bit dup = 0;
         foreach (allowed[i]) if (allowed[i] == x) dup = 1;
         if (!dup) allowed.push_back(x);
@@ -233,6 +242,7 @@ class inr_checker;
     if ((elig & fits & crit) != '0 && (elig & fits & ~crit) != '0) n_crit_over_normal++;
     dec_used_rel = (relw != 0) && ((elig & fits) != '0);
     dec_elig     = elig;
+    dec_second   = second;
     dec_crit     = crit;
     dec_budget   = budget;
     exp_valid    = 1;

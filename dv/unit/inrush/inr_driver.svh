@@ -1,40 +1,44 @@
 // Requesters of the inrush arbiter, one protocol machine per domain, following the
 // requester's rules: req level until the grant pulse, req low in the cycle after the pulse,
-// the weight held for a random time, then a one-cycle rel pulse, optionally with the next
-// segment's req in the same cycle. Also changes weight registers (only while the domain's req
-// is low, so the weight of a waiting request is stable), the budget and the class bits.
+// each weight held for a random time, then a one-cycle rel pulse (oldest first), optionally with
+// the next segment's req in the same cycle; while one grant is held, a second request (the next
+// segment's grant asked for while the current one charges), so a domain may hold two; never a
+// request while two are held, except in a cycle that releases one. Also changes weight registers
+// (only while the domain's req is low, so the weight of a waiting request is stable), the budget
+// and the class bits.
 class inr_driver;
-  typedef enum {
-    S_IDLE,
-    S_REQ,
-    S_HOLD
-  } st_e;
 
   virtual inr_if vif;
-  int unsigned   num_pd;
+  int unsigned num_pd;
   // knobs
-  int unsigned   req_pct        = 20;  // chance per idle cycle of a new request
-  int unsigned   chain_pct      = 50;  // chance that rel comes with the next request
-  int unsigned   ram_pct        = 40;
-  int unsigned   hold_min       = 1;
-  int unsigned   hold_max       = 12;
-  int unsigned   wchg_pct       = 5;  // chance per cycle of a weight register change
-  int unsigned   bchg_pct       = 0;  // chance per cycle of a budget change
-  int unsigned   cchg_pct       = 0;  // chance per cycle of a class bit change
-  int unsigned   w_min          = 1;
-  int unsigned   w_max          = 16;
-  int unsigned   ob_pct         = 0;  // chance that a weight change writes a weight above budget
-  int unsigned   b_min          = 16;
-  int unsigned   b_max          = 64;
-  bit            run_en         = 1;
+  int unsigned req_pct = 20;  // chance per idle cycle of a new request
+  int unsigned chain_pct = 50;  // chance that rel comes with the next request
+  int unsigned second_pct = 10;  // chance per cycle of a second request while holding one
+  int unsigned n_active = 32;  // only domains below this one make requests
+  int unsigned ram_pct = 40;
+  int unsigned hold_min = 1;
+  int unsigned hold_max = 12;
+  int unsigned wchg_pct = 5;  // chance per cycle of a weight register change
+  int unsigned bchg_pct = 0;  // chance per cycle of a budget change
+  int unsigned cchg_pct = 0;  // chance per cycle of a class bit change
+  int unsigned w_min = 1;
+  int unsigned w_max = 16;
+  int unsigned ob_pct = 0;  // chance that a weight change writes a weight above budget
+  int unsigned b_min = 16;
+  int unsigned b_max = 64;
+  bit run_en = 1;
 
-  st_e           st       [32];
-  int unsigned   hold     [32];
+  bit reqp[32];  // request pending (req high)
+  int unsigned nh[32];  // grants held
+  int unsigned hold[32];  // cycles left before the oldest grant is released
 
   function new(virtual inr_if vif, int unsigned num_pd);
     this.vif    = vif;
     this.num_pd = num_pd;
-    foreach (st[i]) st[i] = S_IDLE;
+    foreach (reqp[i]) begin
+      reqp[i] = 0;
+      nh[i]   = 0;
+    end
   endfunction
 
   function int unsigned rand_w(int unsigned budget);
@@ -58,11 +62,14 @@ class inr_driver;
   task quiesce();
     arp_pkg::arp_arb_req_t [31:0] r = '0;
     vif.cb.req <= r;
-    foreach (st[i]) st[i] = S_IDLE;
+    foreach (reqp[i]) begin
+      reqp[i] = 0;
+      nh[i]   = 0;
+    end
   endtask
 
   function bit all_idle();
-    foreach (st[i]) if (st[i] != S_IDLE) return 0;
+    foreach (reqp[i]) if (reqp[i] || nh[i] != 0) return 0;
     return 1;
   endfunction
 
@@ -80,38 +87,42 @@ class inr_driver;
         continue;
       end
       for (int unsigned d = 0; d < num_pd; d++) begin
+        bit relnow;
+        bit granted;
         r[d].rel = 1'b0;
-        unique case (st[d])
-          S_IDLE: begin
-            if (run_en && inr_util::urange(0, 99) < req_pct) begin
-              r[d].req = 1'b1;
-              r[d].ram = (inr_util::urange(0, 99) < ram_pct);
-              st[d]    = S_REQ;
-            end
+        relnow   = 1'b0;
+        granted  = 1'b0;
+        // the grant of the pending request (req low in the next cycle)
+        if (reqp[d] && gnt[d]) begin
+          reqp[d]  = 0;
+          r[d].req = 1'b0;
+          granted  = 1'b1;
+          nh[d]++;
+          if (nh[d] == 1) hold[d] = inr_util::urange(hold_min, hold_max);
+        end else if (nh[d] != 0) begin
+          // release of the oldest grant
+          if (hold[d] > 1) begin
+            hold[d]--;
+          end else begin
+            r[d].rel = 1'b1;
+            relnow   = 1'b1;
+            nh[d]--;
+            if (nh[d] != 0) hold[d] = inr_util::urange(hold_min, hold_max);
           end
-          S_REQ: begin
-            if (gnt[d]) begin
-              r[d].req = 1'b0;
-              hold[d]  = inr_util::urange(hold_min, hold_max);
-              st[d]    = S_HOLD;
-            end
+        end
+        // a new request: first (nothing held), second (one held), or with a release
+        if (!reqp[d] && run_en && !granted && d < n_active) begin
+          int unsigned pct;
+          if (relnow) pct = chain_pct;
+          else if (nh[d] == 0) pct = req_pct;
+          else if (nh[d] == 1) pct = second_pct;
+          else pct = 0;
+          if (nh[d] < 2 && inr_util::urange(0, 99) < pct) begin
+            r[d].req = 1'b1;
+            r[d].ram = (inr_util::urange(0, 99) < ram_pct);
+            reqp[d]  = 1;
           end
-          S_HOLD: begin
-            if (hold[d] > 1) begin
-              hold[d]--;
-            end else begin
-              r[d].rel = 1'b1;
-              if (run_en && inr_util::urange(0, 99) < chain_pct) begin
-                r[d].req = 1'b1;
-                r[d].ram = (inr_util::urange(0, 99) < ram_pct);
-                st[d]    = S_REQ;
-              end else begin
-                st[d] = S_IDLE;
-              end
-            end
-          end
-          default: ;
-        endcase
+        end
       end
       vif.cb.req <= r;
       // register changes: weights only while the domain's req is low in the next cycle

@@ -12,4 +12,5 @@ package inr_tb_pkg;
   `include "inr_test_budget.svh"
   `include "inr_test_age.svh"
   `include "inr_test_age0.svh"
+  `include "inr_test_second.svh"
 endpackage

@@ -12,6 +12,7 @@ virtual class inr_test_base;
   int unsigned     age;
   int unsigned     crit_pct        = 30;
   int unsigned     min_grants      = 500;
+  int unsigned     min_second      = 0;  // grants to a domain already holding one, at least
 
   function new(virtual inr_if vif, int unsigned num_pd);
     this.vif    = vif;
@@ -82,7 +83,7 @@ virtual class inr_test_base;
     drv.run_en = 0;
     begin
       int unsigned n = 0;
-      int unsigned bound = chk.starve_bound + drv.hold_max + 10;
+      int unsigned bound = chk.starve_bound + 2 * drv.hold_max + 10;
       while (n < bound && !(drv.all_idle() && m.in_use == 0)) begin
         @(vif.cb);
         n++;
@@ -92,6 +93,14 @@ virtual class inr_test_base;
                        "not drained %0d cycles after the last request (in use %0d)", n, m.in_use));
     end
     if (chk.n_grants < min_grants) inr_util::fail($sformatf("only %0d grants", chk.n_grants));
+    // second requests: a test meant to exercise them fails if none was granted
+    if (min_second > 0 && chk.n_second_grants < min_second)
+      inr_util::fail($sformatf(
+                     "%0d grants to a domain already holding one, expected at least %0d",
+                     chk.n_second_grants,
+                     min_second
+                     ));
+    $display("%s: %0d grants to a domain already holding one", name(), chk.n_second_grants);
     end_checks();
     $display("%s: %0d grants (%0d aged, %0d back-to-back, %0d on a same-cycle release)", name(),
              chk.n_grants, chk.n_aged_grants, chk.n_b2b, chk.n_rel_same);

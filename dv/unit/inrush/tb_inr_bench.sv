@@ -74,6 +74,11 @@ module tb_inr_bench #(
         x = new(vif, NUM_PD);
         t = x;
       end
+      "second": begin
+        inr_test_second x;
+        x = new(vif, NUM_PD);
+        t = x;
+      end
       default: $fatal(1, "unknown +test=%s", tname);
     endcase
     $display("tb_inr_bench NUM_PD=%0d test %s seed %0d", NUM_PD, t.name(), seed);

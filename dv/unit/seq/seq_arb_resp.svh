@@ -1,17 +1,19 @@
 // Inrush arbiter responder for one requester, honouring and checking the requester's side of
-// the protocol: req is a level until the grant pulse and falls in the cycle after it; the weight
-// is held until one rel pulse; at most one grant held; ram stable while req is high; rel only
-// while holding. The grant comes after a random latency (at least the arbiter's one cycle).
+// the protocol: req is a level until the grant pulse and falls in the cycle after it; each weight
+// is held until a rel pulse releases it (oldest first); at most two grants held, a request while
+// two are held only in a cycle that releases one; ram stable while req is high; rel only while
+// holding. The grant comes after a random latency (at least the arbiter's one cycle).
 class seq_arb_resp;
   virtual seq_if vif;
   seq_ctx        ctx;
-  bit            holding      = 0;
+  int unsigned   held         = 0;  // grants held
   int            lat          = -1;
   bit            gnt_q        = 0;  // grant driven for the current cycle
   bit            p_req        = 0;
   bit            p_ram        = 0;
   int unsigned   n_gnt        = 0;
   int unsigned   n_rel        = 0;
+  int unsigned   n_second     = 0;  // grants given while another was held
   int unsigned   n_reset_held = 0;
   bit            gnt_prev     = 0;  // grant driven in the previous cycle
 
@@ -26,11 +28,11 @@ class seq_arb_resp;
       @(vif.cb);
       if (!vif.cb.rst_n) begin
         // a weight held across a reset is dropped by the reset, not released
-        if (holding) n_reset_held++;
-        holding = 0;
-        lat     = -1;
-        gnt_q   = 0;
-        p_req   = 0;
+        n_reset_held += held;
+        held  = 0;
+        lat   = -1;
+        gnt_q = 0;
+        p_req = 0;
         vif.cb.arb_gnt <= 0;
         continue;
       end
@@ -39,7 +41,8 @@ class seq_arb_resp;
       rel = vif.cb.arb_req.rel;
       g   = vif.cb.arb_gnt;
       if (g) begin
-        holding = 1;
+        if (held != 0) n_second++;
+        held++;
         n_gnt++;
       end else if (p_req && !req && !gnt_prev && !ctx.relaxed) begin
         seq_util::fail("arbiter request withdrawn before its grant");
@@ -48,14 +51,14 @@ class seq_arb_resp;
         seq_util::fail("arbiter req still high in the cycle after the grant");
       if (req && p_req && ram != p_ram && !gnt_prev) seq_util::fail("ram changed while req high");
       if (rel) begin
-        if (!holding) seq_util::fail("rel without a grant held");
-        holding = 0;
+        if (held == 0) seq_util::fail("rel without a grant held");
+        else held--;
         n_rel++;
       end
-      if (req && holding && !g) seq_util::fail("second request while a grant is held");
+      if (req && held >= 2 && !g) seq_util::fail("third request while two grants are held");
       // grant
       gnt_prev = g;
-      if (req && !g && !(holding && !rel)) begin
+      if (req && !g && held < 2) begin
         if (lat < 0) lat = seq_util::urange(ctx.gnt_min, ctx.gnt_max);
         if (lat == 0) begin
           vif.cb.arb_gnt <= 1;

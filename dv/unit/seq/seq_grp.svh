@@ -16,13 +16,21 @@ class seq_grp;
   function void add(seq_ev_e kind, int unsigned val, int dly = -1, seq_wait_e wkind = W_NONE,
                     int unsigned warg = 0, int unsigned mask = 32'hFFFF_FFFF);
     seq_exp_t e;
-    e.kind  = kind;
-    e.val   = val;
-    e.mask  = mask;
-    e.dly   = dly;
-    e.wkind = wkind;
-    e.warg  = warg;
+    e.kind   = kind;
+    e.val    = val;
+    e.mask   = mask;
+    e.dly    = dly;
+    e.wkind  = wkind;
+    e.warg   = warg;
+    e.w2kind = W_NONE;
+    e.w2arg  = 0;
     evs.push_back(e);
+  endfunction
+
+  // A second wait of the last event added.
+  function void add_wait2(seq_wait_e wkind, int unsigned warg);
+    evs[$].w2kind = wkind;
+    evs[$].w2arg  = warg;
   endfunction
 
   function bit has_wait(seq_wait_e wkind, int unsigned warg);

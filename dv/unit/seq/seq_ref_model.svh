@@ -4,7 +4,10 @@
 // specification's direct lists for the downward pairs Table 3 omits. It does not use the
 // design's package tables. For one request it builds the ordered list of expected event groups:
 // clock requests, isolation, save and restore, reset, each step's controls, segment enables in
-// index order under arbiter grants, releases, and the delays and waits between them.
+// index order under arbiter grants, releases, and the delays and waits between them. The up path
+// overlaps stages as the sequence section states: the next segment's grant is requested while the
+// current acknowledge is in flight, the clocks open with the first RAM step, and the acknowledge
+// comes with isolation off, before the clocks report RUN.
 class seq_ref_model;
   // mode encodings and step indices (the delay table index) are the package's enumerations
   localparam int M_OFF = 0;
@@ -147,8 +150,11 @@ class seq_ref_model;
     na = 0;
   endfunction
 
-  function void steps(ref seq_grp l[$], input int from, input int to);
-    string names[$];
+  // The switch steps of a pair. open_at_ram: going up, CLKD_OPEN is requested in the cycle the
+  // first RAM step starts (every logic step has completed with its delay).
+  function void steps(ref seq_grp l[$], input int from, input int to, input bit open_at_ram = 0);
+    string names      [$];
+    bit    opened = 0;
     steps_of(from, to, names);
     foreach (names[k]) begin
       step_t        s = step_of(names[k]);
@@ -156,29 +162,47 @@ class seq_ref_model;
       seq_grp       g;
       bit     [3:0] nc;
       bit           was_pwrn = pwrn[c];
+      bit           open_now = open_at_ram && !opened && c == 1;
       cur_step = s.idx;
       pwrn[c]  = s.pwrn;
       retn[c]  = s.retn;
       nc       = ctrl();
+      if (open_now) opened = 1;
       if (was_pwrn && !s.pwrn) begin
-        // power switch on: one segment at a time under a grant
+        // power switch on: one segment at a time under a grant; while a segment's acknowledge
+        // is awaited the next segment's grant is requested (from the second cycle after the
+        // enabling grant), and the next enable rises once both that grant and the current
+        // acknowledge have been seen
         g = grp(l, {s.name, " request segment 0"});
         ev1(g, EV_AREQ, c);
         clear_pending();
+        if (open_now) begin
+          // requested when the first RAM step starts (its request flop and the clock request
+          // flop may be a cycle apart): not before it, within the latency bound after it
+          g           = grp(l, "clocks open");
+          g.may_share = 1;
+          g.add(EV_CLK, arp_pkg::CLKD_OPEN);
+        end
         for (int unsigned i = 0; i < n_seg[c]; i++) begin
           g            = grp(l, $sformatf("%s enable segment %0d", s.name, i));
           g.same_cycle = 1;
-          g.add(EV_SEG_ON, c * 8 + i, -1, W_GNT, 0);
-          if (i == 0) g.add(EV_CTRL, nc, -1, W_GNT, 0);
-          if (i + 1 < n_seg[c]) begin
-            g = grp(l, $sformatf("%s release segment %0d, request segment %0d", s.name, i, i + 1));
-            g.same_cycle = 1;
-            g.add(EV_REL, 0, -1, W_ACK_HI, c * 8 + i);
-            g.add(EV_AREQ, c, -1, W_ACK_HI, c * 8 + i);
+          if (i == 0) begin
+            g.add(EV_SEG_ON, c * 8 + i, -1, W_GNT, 0);
+            g.add(EV_CTRL, nc, -1, W_GNT, 0);
           end else begin
-            g = grp(l, $sformatf("%s release segment %0d", s.name, i));
-            g.add(EV_REL, 0, -1, W_ACK_HI, c * 8 + i);
+            g.may_share = 1;
+            g.add(EV_SEG_ON, c * 8 + i, -1, W_ACK_HI, c * 8 + i - 1);
+            g.add_wait2(W_GNT_HELD, c);
           end
+          if (i + 1 < n_seg[c]) begin
+            // requested once segment i is enabled, two cycles after its grant at the earliest:
+            // it may share the cycle of the enable
+            g           = grp(l, $sformatf("%s request segment %0d", s.name, i + 1));
+            g.may_share = 1;
+            g.add(EV_AREQ, c);
+          end
+          g = grp(l, $sformatf("%s release segment %0d", s.name, i));
+          g.add(EV_REL, 0, -1, W_ACK_HI, c * 8 + i);
         end
         nd = dly[s.idx];
       end else if (!was_pwrn && s.pwrn) begin
@@ -197,17 +221,24 @@ class seq_ref_model;
         g = grp(l, {s.name, " retention"});
         ev1(g, EV_CTRL, nc);
         clear_pending();
+        if (open_now) begin
+          g           = grp(l, "clocks open");
+          g.may_share = 1;
+          g.add(EV_CLK, arp_pkg::CLKD_OPEN);
+        end
         nd = dly[s.idx];
       end
     end
+    if (open_at_ram && !opened) $fatal(1, "reference model: no RAM step going up");
     cur_step = -1;
   endfunction
 
-  // Going down from ON to a lower mode (one half).
+  // Going down from ON to a lower mode (one half). The clocks must report RUN first (after an
+  // up sequence the sequencer takes no request until they do).
   function void down(ref seq_grp l[$], input int to);
     seq_grp g;
     g = grp(l, "clocks stop");
-    ev1(g, EV_CLK, arp_pkg::CLKD_STOP);
+    g.add(EV_CLK, arp_pkg::CLKD_STOP, nd, W_CLK_RUN, 0);
     clear_pending();
     g = grp(l, "isolation on");
     g.add(EV_ISO, 1, -1, W_CLK, arp_pkg::CLKD_STOP);
@@ -233,13 +264,14 @@ class seq_ref_model;
     steps(l, M_ON, to);
   endfunction
 
-  // Going up from a lower mode to ON (one half).
-  function void up(ref seq_grp l[$], input int from);
+  // Going up from a lower mode to ON (one half): the switch steps, with the clocks opening at the
+  // first RAM step; restore (FULL_RET) and reset release once every step with its delay is done
+  // and the clocks report OPEN; CLKD_RUN in the cycle the reset acknowledge is seen low, and the
+  // isolation delay from that cycle, then isolation off; with ack, the acknowledge DONE in the
+  // cycle isolation goes off (the clock Q-Channels may still be exiting).
+  function void up(ref seq_grp l[$], input int from, input bit ack);
     seq_grp g;
-    steps(l, from, M_ON);
-    g = grp(l, "clocks open");
-    ev1(g, EV_CLK, arp_pkg::CLKD_OPEN);
-    clear_pending();
+    steps(l, from, M_ON, 1);
     nw = W_CLK;
     na = arp_pkg::CLKD_OPEN;
     if (from == M_FULL) begin
@@ -257,13 +289,18 @@ class seq_ref_model;
     g.may_share = (from == M_FULL);
     ev1(g, EV_RST, 0);
     clear_pending();
-    // clock Q-Channel exit in parallel with the isolation delay and isolation off
-    g = grp(l, "clocks run, isolation off");
+    g = grp(l, "clocks run");
     g.add(EV_CLK, arp_pkg::CLKD_RUN, -1, W_RST, 0);
+    g           = grp(l, "isolation off");
+    g.may_share = 1;
     g.add(EV_ISO, 0, dly[arp_pkg::STEP_ISO], W_RST, 0);
+    if (ack) begin
+      g.same_cycle = 1;
+      // the mode in the answer reads ON only once the clocks run: the result is compared, the
+      // mode is checked by the scoreboard until it reads ON
+      g.add(EV_ACK, arp_pkg::RES_DONE * 4 + M_ON, dly[arp_pkg::STEP_ISO], W_RST, 0, 32'hFFFF_FFFC);
+    end
     iso = 0;
-    nw  = W_CLK;
-    na  = arp_pkg::CLKD_RUN;
   endfunction
 
   // Expected groups of one request from `from` to `to`; deny: the clock controller denies the
@@ -275,12 +312,14 @@ class seq_ref_model;
     clear_pending();
     if (from == to) begin
       g = grp(l, "acknowledge (same mode)");
-      g.add(EV_ACK, arp_pkg::RES_DONE * 4 + to);
+      // in ON, no request is taken before the clocks report RUN
+      if (from == M_ON) g.add(EV_ACK, arp_pkg::RES_DONE * 4 + to, -1, W_CLK_RUN, 0);
+      else g.add(EV_ACK, arp_pkg::RES_DONE * 4 + to);
       return;
     end
     if (deny) begin
       g = grp(l, "clocks stop");
-      g.add(EV_CLK, arp_pkg::CLKD_STOP);
+      g.add(EV_CLK, arp_pkg::CLKD_STOP, -1, W_CLK_RUN, 0);
       g = grp(l, "clocks run after the deny");
       g.add(EV_CLK, arp_pkg::CLKD_RUN, -1, W_DENIED, 0);
       g           = grp(l, "acknowledge DENIED");
@@ -291,9 +330,13 @@ class seq_ref_model;
     if (from == M_ON) begin
       down(l, to);
     end else if (to == M_ON) begin
-      up(l, from);
+      // the acknowledge is part of the up half
+      up(l, from, 1);
+      if (ctrl() != mode_ctrl(to))
+        $fatal(1, "reference model: controls %b after the up half", ctrl());
+      return;
     end else if (via_on(from, to)) begin
-      up(l, from);
+      up(l, from, 0);
       down(l, to);
     end else begin
       steps(l, from, to);

@@ -8,6 +8,7 @@ class seq_scoreboard;
   typedef enum {
     S_IDLE,
     S_SEQ,
+    S_RUNW,   // acknowledged to ON; rsp.mode reads ON once every clock reports RUN
     S_FAULT,
     S_CLEAR
   } st_e;
@@ -32,12 +33,16 @@ class seq_scoreboard;
   longint grp_last;
   longint prev_last;
   longint last_ev[int];  // cycle of the last event per kind * 256 + value
+  longint areq_c[2][2] = '{'{-1, -1}, '{-1, -1}};  // per chain: cycles of the last two requests
   // fault plan of the current request
   bit f_on;
   seq_wait_e f_wkind;
   int unsigned f_warg;
   int f_key;
+  int f_dly;  // delay ticks before the withheld wait starts
   longint clr_cycle;
+  longint clr_stop;  // first cycle of the clear from which STOP is requested and reported
+  bit clr_checked;
   // statistics
   int unsigned n_req = 0;
   int unsigned n_events = 0;
@@ -132,6 +137,10 @@ class seq_scoreboard;
         f_key = EV_RST * 256 + wa;
       end
     endcase
+    // a wait whose request came earlier (CLKD_OPEN at the first RAM step) starts only once the
+    // sequencer waits for it, after the delay of the group it cut
+    f_dly = 0;
+    foreach (exp[cut].evs[j]) if (exp[cut].evs[j].dly > f_dly) f_dly = exp[cut].evs[j].dly;
     while (exp.size() > cut) void'(exp.pop_back());
     g          = new($sformatf("FAULT (withheld %s %0d)", wk.name(), wa));
     g.no_bound = 1;
@@ -149,6 +158,18 @@ class seq_scoreboard;
     return (e.kind == a.kind) && ((e.val & e.mask) == (a.val & e.mask));
   endfunction
 
+  // First cycle after the last arbiter request of chain a rose, up to cycle k, with a grant
+  // pulse; -1 if none.
+  function longint gnt_since_areq(int unsigned a, longint k);
+    longint t;
+    t = (areq_c[a][1] <= k) ? areq_c[a][1] : areq_c[a][0];
+    if (t < 0) return -1;
+    for (longint j = t + 1; j <= k && j > k - longint'(seq_monitor::HLEN); j++) begin
+      if (mon.h_gnt[j%seq_monitor::HLEN]) return j;
+    end
+    return -1;
+  endfunction
+
   function bit wait_true(seq_wait_e w, int unsigned a, longint k);
     int unsigned i = k % seq_monitor::HLEN;
     int unsigned j = (k - 1) % seq_monitor::HLEN;
@@ -159,6 +180,8 @@ class seq_scoreboard;
       W_CLK:      return mon.h_clk[i] == a && !mon.h_den[i];
       W_DENIED:   return mon.h_den[i];
       W_RST:      return mon.h_rst[i] == a[0];
+      W_CLK_RUN:  return mon.h_clk[i] == arp_pkg::CLKD_RUN && !mon.h_den[i];
+      W_GNT_HELD: return gnt_since_areq(a, k) >= 0;
       default:    return 1;
     endcase
   endfunction
@@ -187,6 +210,12 @@ class seq_scoreboard;
         if (e.wkind == W_RST && ct - 1 > ws) ws = ct - 1;
       end
     end
+    // a second wait: the grant of a segment requested while the previous one charged
+    if (e.w2kind == W_GNT_HELD) begin
+      longint tg = gnt_since_areq(e.w2arg, c - 1);
+      if (tg < 0) seq_util::fail($sformatf("%s: came before its grant", what));
+      else if (tg > ref_c) ref_c = tg;
+    end
     // minimum delay in ticks: the delay ends with its last tick and the next event may be in
     // that tick's cycle (the specification's sequences section), so the window ends at the event
     // cycle; it starts one cycle after ws, which keeps the one cycle of tolerance at the start
@@ -208,9 +237,21 @@ class seq_scoreboard;
     end
     if (a.kind == EV_FAULT) begin
       longint st_c = last_ev.exists(f_key) ? last_ev[f_key] : -1;
-      if (timeout != 0 && (c - st_c < timeout - 1 || c - st_c > timeout + 6))
+      longint st_hi = st_c;
+      longint late = 6;
+      // the wait for a clock state requested ahead (CLKD_OPEN) starts at the latest after the
+      // previous group and its delay
+      if (f_wkind == W_CLK && prev_last > st_hi) begin
+        st_hi = prev_last;
+        late  = 6 + longint'(f_dly + 1) * (prescale + 1);
+      end
+      if (timeout != 0 && (c - st_c < timeout - 1 || c - st_hi > timeout + late))
         seq_util::fail($sformatf(
-                       "FAULT %0d cycles after the wait started (timeout %0d)", c - st_c, timeout));
+                       "FAULT %0d cycles after its request, %0d after its wait began (timeout %0d)",
+                       c - st_c,
+                       c - st_hi,
+                       timeout
+                       ));
     end
   endfunction
 
@@ -228,8 +269,13 @@ class seq_scoreboard;
         n_faults++;
       end else begin
         st = S_IDLE;
-        if (exp[gi].evs[0].val / 4 == arp_pkg::RES_DENIED) n_denied++;
-        else cur_mode = to_mode;
+        if (exp[gi].evs[0].val / 4 == arp_pkg::RES_DENIED) begin
+          n_denied++;
+        end else begin
+          cur_mode = to_mode;
+          // a transition to ON is answered before the clocks run; the hardware mode follows
+          if (to_mode == 3 && from_mode != 3) st = S_RUNW;
+        end
       end
     end
   endfunction
@@ -244,11 +290,24 @@ class seq_scoreboard;
         ) && vif.cb.rsp.mode == 3))
       seq_util::fail($sformatf(
                      "rsp.mode %0d during the sequence from %0d", vif.cb.rsp.mode, from_mode));
+    if (st == S_RUNW) begin
+      if (vif.cb.rsp.mode == 3) st = S_IDLE;
+      else if (vif.cb.rsp.mode != from_mode)
+        seq_util::fail($sformatf(
+                       "rsp.mode %0d after the answer to ON from %0d", vif.cb.rsp.mode, from_mode));
+      else if (vif.cb.rsp.fault) seq_util::fail("FAULT while the clocks go to RUN");
+    end
     if (st == S_IDLE && vif.cb.rsp.mode != cur_mode)
       seq_util::fail($sformatf("rsp.mode %0d while settled in %0d", vif.cb.rsp.mode, cur_mode));
     foreach (b[i]) last_ev[b[i].kind*256+b[i].val] = c;
+    foreach (b[i]) begin
+      if (b[i].kind == EV_AREQ && b[i].val < 2) begin
+        areq_c[b[i].val][0] = areq_c[b[i].val][1];
+        areq_c[b[i].val][1] = c;
+      end
+    end
     case (st)
-      S_IDLE, S_FAULT: begin
+      S_IDLE, S_FAULT, S_RUNW: begin
         foreach (b[i])
         seq_util::fail($sformatf(
                        "%s with no sequence running%s",
@@ -264,7 +323,19 @@ class seq_scoreboard;
             seq_util::fail("segment or grant request while clearing a FAULT");
           if (b[i].kind == EV_FAULT_CLR) check_clear(c);
         end
-        if (st == S_CLEAR && c == clr_cycle + 6) check_off_outputs("6 cycles after fault_clr");
+        // the enables and controls drop once the clock state reads STOP (at the latest after
+        // the acknowledge timeout), then within 6 cycles the outputs are at their OFF values
+        if (vif.cb.clk_req.state == arp_pkg::CLKD_STOP &&
+            mon.h_clk[c%seq_monitor::HLEN] == arp_pkg::CLKD_STOP) begin
+          if (clr_stop < 0) clr_stop = c;
+        end else begin
+          clr_stop = -1;
+        end
+        if (st == S_CLEAR && !clr_checked && ((clr_stop >= 0 && c == clr_stop + 6) ||
+                                              (c == clr_cycle + timeout + 6))) begin
+          check_off_outputs("6 cycles after fault_clr with the clocks stopped");
+          clr_checked = 1;
+        end
       end
       default: begin
         seq_ev_t pend         [$] = b;
@@ -310,8 +381,10 @@ class seq_scoreboard;
 
   function void fault_cleared_start(longint c);
     if (st != S_FAULT) seq_util::fail("bench: fault clear outside FAULT");
-    st        = S_CLEAR;
-    clr_cycle = c;
+    st          = S_CLEAR;
+    clr_cycle   = c;
+    clr_stop    = -1;
+    clr_checked = 0;
   endfunction
 
   // The OFF values of the specification's reset state and FAULT clear.

@@ -24,6 +24,7 @@ virtual class seq_test_base;
   int unsigned n_reset_in_seq = 0;  // resets with a sequence running
   int unsigned n_blocked = 0;  // requests held up by a withheld wait
   int unsigned n_fault_kind[seq_wait_e];  // withheld waits per kind
+  bit expect_second = 1;  // grants must overlap (not with grants slower than the acknowledges)
 
   bit trace;
 
@@ -115,10 +116,24 @@ virtual class seq_test_base;
 
   // One request to mode `to`. deny: the clock controller denies the stop (from ON to a lower
   // mode only). fault: one wait of the sequence, chosen at random, is withheld.
+  // After an answer to ON, the hardware mode reads ON once the clocks run; like the policy unit,
+  // the next request waits for it.
+  task wait_mode_on();
+    int unsigned n = 0;
+    while (sb.st == seq_scoreboard::S_RUNW && n < 200) begin
+      @(vif.cb);
+      n++;
+    end
+    if (sb.st == seq_scoreboard::S_RUNW)
+      seq_util::fail("rsp.mode not ON 200 cycles after the answer to ON");
+  endtask
+
   task do_req(int to, bit deny = 0, bit fault = 0);
     int res, mode;
-    int          from = sb.cur_mode;
+    int          from;
     int unsigned n;
+    wait_mode_on();
+    from = sb.cur_mode;
     if (deny && !(from == 3 && to != 3)) deny = 0;
     sb.start(from, to, deny, longint'(seq_util::cycle) + 1);
     if (trace)
@@ -188,7 +203,9 @@ virtual class seq_test_base;
   // sequencer must come out of reset in the reset state whatever it was doing.
   task do_req_reset(int to, int unsigned max_wait);
     int res, mode;
-    int from = sb.cur_mode;
+    int from;
+    wait_mode_on();
+    from = sb.cur_mode;
     sb.start(from, to, 0, longint'(seq_util::cycle) + 1);
     if (trace)
       $display(
@@ -221,11 +238,13 @@ virtual class seq_test_base;
   // (off): no FAULT may come, and the sequence completes once the wait is released.
   task do_req_no_timeout(int to, int unsigned hold);
     int res, mode;
-    int              from = sb.cur_mode;
-    seq_wait_e       k                  [$];
-    int unsigned     a                  [$];
+    int              from;
+    seq_wait_e       k    [$];
+    int unsigned     a    [$];
     int              p;
     longint unsigned t0;
+    wait_mode_on();
+    from = sb.cur_mode;
     sb.start(from, to, 0, longint'(seq_util::cycle) + 1);
     sb.waits(k, a);
     if (k.size() != 0) begin
@@ -298,6 +317,10 @@ virtual class seq_test_base;
           $sformatf(
           "%0d grants, %0d releases, %0d dropped by reset", arb.n_gnt, arb.n_rel, arb.n_reset_held
           ));
+    // the early request of the next segment's grant: two grants held at once
+    $display("%s: %0d grants given while another was held", name(), arb.n_second);
+    if (expect_second && arb.n_gnt > 20 && arb.n_second == 0)
+      seq_util::fail("no grant was ever held together with the next segment's grant");
     if (sb.n_faults != n_fault_req)
       seq_util::fail($sformatf("%0d faults for %0d withheld acknowledges", sb.n_faults, n_fault_req
                      ));

@@ -8,10 +8,11 @@ class seq_test_grantwait extends seq_test_base;
     return "seq_grantwait";
   endfunction
   virtual function void knobs();
-    timeout     = 30;
-    dly_max     = 2;
-    ctx.gnt_min = 20;
-    ctx.gnt_max = 100;
+    timeout       = 30;
+    dly_max       = 2;
+    ctx.gnt_min   = 20;
+    expect_second = 0;
+    ctx.gnt_max   = 100;
   endfunction
   virtual task body();
     repeat (30) do_req((sb.cur_mode == 3) ? seq_util::urange(0, 2) : 3);

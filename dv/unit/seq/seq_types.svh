@@ -23,16 +23,21 @@ typedef enum int {
   W_CHAIN_LO,  // every acknowledge of a chain low (synchronized); arg: chain
   W_CLK,       // clk_rsp.state equal to arg, denied low
   W_DENIED,    // clk_rsp.denied high
-  W_RST        // rst_ack equal to arg
+  W_RST,       // rst_ack equal to arg
+  W_GNT_HELD,  // a grant pulse since the chain's last arbiter request rose (second wait only)
+  W_CLK_RUN    // clk_rsp.state RUN, denied low (a wait that cannot be withheld: RUN was asked
+               // for by the previous request)
 } seq_wait_e;
 
 typedef struct {
   seq_ev_e     kind;
   int unsigned val;
-  int unsigned mask;   // bits of val compared
-  int          dly;    // minimum delay ticks since the previous group (-1 none)
+  int unsigned mask;    // bits of val compared
+  int          dly;     // minimum delay ticks since the previous group (-1 none)
   seq_wait_e   wkind;
   int unsigned warg;
+  seq_wait_e   w2kind;  // a second wait, W_NONE or W_GNT_HELD
+  int unsigned w2arg;
 } seq_exp_t;
 
 typedef struct {
