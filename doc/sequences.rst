@@ -224,5 +224,6 @@ About 33 cycles against 40. The clock controller's OPEN answer and the reset con
 are theirs (:doc:`uarch_clk`, :doc:`uarch_rst`). A designer's scratch simulation of the Phone top
 level (not a test of the suite; wake pin raised half a cycle before an aon_clk edge, every model
 answering at once, delays zero) saw QREQn high on all four Q-Channel devices after the 34th edge,
-against 51 to 52 before the overlaps; the figure the README gives is the wake latency test's. Each
-unit's section gives its own cycle count.
+against 51 to 52 before the overlaps. The wake latency test (``top_wakelat_phone``, ``make test``)
+measures 34 cycles, the worst of its runs (every phase of the wake edge against the reference
+clock, with and without step delays). Each unit's section gives its own cycle count.
