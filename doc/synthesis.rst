@@ -76,7 +76,10 @@ clocks generated from the sources (again the same for every source).
 First run: Phone netlist of the design as it was before the PLL manager, DVFS controller and
 thermal manager existed and before the clock generator's forced-release and power-on changes
 (the flow's synthesis run from that version, timed with these constraints); Bring-up netlist of
-the design with those clock generator changes, still without the three units.
+the design with those clock generator changes, still without the three units. The Phone netlist
+of the first run was also timed with these constraints after the flow's synthesis of that
+version; a full ``make synth`` of Phone on the main line between the two runs was stopped to
+leave the machine to the second run.
 
 =====================  ==============  =============
 Figure                 Phone           Bring-up
@@ -103,7 +106,25 @@ DVFS domains, 24 power domains, 16 operating points) 9,429, +2895.9; their regis
 +3679.1. No path of these units fails on its own; paths between them and the rest are timed only
 in the second run.
 
-Second run (with the PLL manager, DVFS controller and thermal manager): not run yet.
+Second run: the design with the PLL manager, DVFS controllers and thermal manager wired into the
+top level, from a version of that top-level wiring before it was on the main line (the clock
+generator as above plus the parked switch), run through the same flow, constraints, timing script
+and summary. No path fails in either configuration.
+
+=====================  ==============  =============
+Figure                 Phone           Bring-up
+=====================  ==============  =============
+cells                  204,393         32,632
+area (um^2)            29,362.4        4,599.2
+aon_clk WNS / TNS      2723.2 / 0      3709.0 / 0
+apb_clk WNS / TNS      1133.7 / 0      1214.3 / 0
+source clock WNS/TNS   670.8 / 0       670.8 / 0
+output clocks WNS/TNS  991.7 / 0       1049.2 / 0
+unconstrained          64 (``gclk_o``  8 (``gclk_o``
+endpoints              named)          named)
+=====================  ==============  =============
+
+Bring-up stays below 40,000 cells with the three units: its layout runs on the whole block.
 
 What was not run: hold timing, the fast corner, placement and routing (``make pnr``), timing
 with propagated clocks.
