@@ -2,11 +2,12 @@
 // around the steps). Three domains with several clocks each on different sources and ratios,
 // nonzero step and isolation delays, go OFF -> ON -> OFF twice. Every edge is timed: aon_clk
 // outputs at the rising edge of aon_clk, gclk_o and rst_no exactly.
-// Going ON: clocks toggle only after the last segment enable rose; each clock toggles before its
-// QREQn rises; every reset domain of the domain releases after every clock of the domain
-// toggles; clock QREQn rises after the reset release; isolation falls at least the STEP_ISO delay
-// after the last reset release; the devices exit (QREQn / PREQ to ON) after isolation off and
-// after every clock QACCEPTn is high, with every clock toggling.
+// Going ON: clocks toggle only after the last logic segment enable rose (they may open while the
+// RAM steps run); each clock toggles before its QREQn rises; every reset domain of the domain
+// releases after every clock of the domain toggles and after the last segment enable; clock
+// QREQn rises after the reset release; isolation falls at least the STEP_ISO delay after the
+// last reset release; the devices exit (QREQn / PREQ to ON) after isolation off with every clock
+// toggling, in parallel with the clock Q-Channel exit.
 // Going OFF: clock QREQn falls only with every device quiesced; every clock QACCEPTn falls and
 // every gclk_o stops (its next edge was due and did not come) before isolation rises, and for a
 // clock at or above aon_clk no rising edge comes later than four aon_clk cycles after its
@@ -74,6 +75,7 @@ class arp_test_clk_order extends arp_clkrst_base;
     realtime     t_cq_rise   [NUM_CLK];
     realtime     t_ca_rise   [NUM_CLK];
     realtime     t_seg_last;
+    realtime     t_lgc_last;
     realtime     t_iso_fall;
     realtime     t_dev_exit;
     realtime     max_first;
@@ -101,6 +103,7 @@ class arp_test_clk_order extends arp_clkrst_base;
       armed[cl[i]]     = 1'b1;
     end
     t_seg_last  = -1.0;
+    t_lgc_last  = -1.0;
     t_iso_fall  = -1.0;
     t_dev_exit  = -1.0;
     run_at_exit = 1'b0;
@@ -123,6 +126,7 @@ class arp_test_clk_order extends arp_clkrst_base;
       n++;
       if ((env.pmu_vif.lgc_seg_en[d] & ~le_p) != '0 || (env.pmu_vif.ram_seg_en[d] & ~re_p) != '0)
         t_seg_last = edge_t();
+      if ((env.pmu_vif.lgc_seg_en[d] & ~le_p) != '0) t_lgc_last = edge_t();
       if (!env.pmu_vif.iso_en[d] && iso_p && t_iso_fall < 0.0) t_iso_fall = edge_t();
       foreach (cl[i]) begin
         int unsigned c;
@@ -160,12 +164,12 @@ class arp_test_clk_order extends arp_clkrst_base;
       int unsigned c;
       c = cl[i];
       check(t_first[c] >= 0.0, $sformatf("%s: clock %0d never toggled", what, c));
-      check(t_first[c] > t_seg_last, $sformatf(
-            "%s: clock %0d toggled at %.3f ns before the last segment enable (%.3f ns)",
+      check(t_first[c] > t_lgc_last, $sformatf(
+            "%s: clock %0d toggled at %.3f ns before the last logic segment enable (%.3f ns)",
             what,
             c,
             t_first[c],
-            t_seg_last
+            t_lgc_last
             ));
       check(t_cq_rise[c] > t_first[c], $sformatf(
             "%s: clock %0d QREQn rose at %.3f ns, the clock first toggled at %.3f ns",
@@ -194,6 +198,13 @@ class arp_test_clk_order extends arp_clkrst_base;
             rst_rise_t[r],
             max_first
             ));
+      check(rst_rise_t[r] > t_seg_last, $sformatf(
+            "%s: reset domain %0d released at %.3f ns, before the last segment enable (%.3f ns)",
+            what,
+            r,
+            rst_rise_t[r],
+            t_seg_last
+            ));
       if (rst_rise_t[r] > max_rst) max_rst = rst_rise_t[r];
     end
     foreach (cl[i]) begin
@@ -212,13 +223,8 @@ class arp_test_clk_order extends arp_clkrst_base;
           max_rst,
           ISO_DLY
           ));
-    check(t_dev_exit > t_iso_fall && t_dev_exit > max_ca, $sformatf(
-          "%s: device exit at %.3f ns, isolation off at %.3f ns, clocks in RUN at %.3f ns",
-          what,
-          t_dev_exit,
-          t_iso_fall,
-          max_ca
-          ));
+    check(t_dev_exit > t_iso_fall, $sformatf(
+          "%s: device exit at %.3f ns, isolation off at %.3f ns", what, t_dev_exit, t_iso_fall));
     check(run_at_exit, $sformatf("%s: a clock of the domain not toggling at the device exit", what
           ));
     $display("%s", $sformatf(
