@@ -59,12 +59,12 @@ arp_clk_gen            each output clock   per clock: glitch-free source mux, in
                                            clock gate; crossings from and to aon_clk
 arp_rst_ctrl           aon_clk / targets   reset sources, staged release, release synchronizers
                                            in each target clock, reset reason
-arp_pll_mgr            aon_clk             per PLL: enable, lock wait, lock-loss fallback
-                                           (ports final; unit not yet built)
-arp_dvfs               aon_clk             per DVFS domain: operating points, voltage/frequency
-                                           ordering (ports final; unit not yet built)
-arp_thermal            aon_clk             sensors, averaging, thresholds, caps, emergency
-                                           sequence (ports final; unit not yet built)
+arp_pll_mgr,           aon_clk             per PLL: enable, lock wait with retries, lock-loss
+arp_pll_regs                               fallback and relock; PLL register range
+arp_dvfs,              aon_clk             per DVFS domain: operating points, voltage/frequency
+arp_dvfs_regs                              ordering, regulator handshake; DVFS register range
+arp_thermal,           aon_clk             sensors, averaging, thresholds, caps, emergency
+arp_therm_regs                             sequence; thermal register range
 =====================  ==================  =======================================================
 
 Configurations
@@ -159,7 +159,8 @@ mux source enables                     source i -> j       arp_clk_mux internal 
 reset domain release                   aon -> target clk   arp_rst_sync (in arp_rst_ctrl)
 reset release acknowledge              target clk -> aon   arp_rst_sync acknowledge output
 warm_rst_ni, wdog_rst_ni               pin -> aon          arp_sync2 (in arp_rst_ctrl)
-PLL lock, regulator and sensor ack     pin -> aon          arp_sync2 (units not yet built)
+PLL lock, regulator and sensor ack     pin -> aon          arp_sync2 (in arp_pll_mgr, arp_dvfs,
+                                                           arp_thermal's sampler)
 =====================================  ==================  ==================================
 
 Multi-bit values cross only under a handshake that holds them stable (``arp_hs_cdc`` and the
@@ -195,6 +196,11 @@ seq <-> clock controller             ``arp_clk_dom_req_t`` {state} / ``arp_clk_d
 seq <-> reset controller             rst_req / rst_ack per power domain, four-phase
 clk_ctrl <-> clk_gen                 ``arp_clkgen_ctl_t`` / ``arp_clkgen_sts_t`` (aon side)
 regs -> dep                          ``arp_dep_wr_t`` (valid/ready) / ``arp_dep_rsp_t`` (pulse)
+regs <-> unit register files         ``arp_sub_req_t`` (wr, rd strobes) / ``arp_sub_rsp_t``
+                                     (registered rdata, event pulses), one per unit range
+regs -> devch, devch -> regs         DEVCH_TIMEOUT (level) / ``to_evt_o`` timeout pulses per slot
+thermal -> policy                    ``arp_emg_pd_t`` {off per domain, retry interval}, level
+PLL mgr, DVFS, thermal               the interface table of :doc:`units_pll_dvfs_thermal`
 ===================================  ==============================================================
 
 The port list of every unit is the one connected in ``arp_pmu_top``; each unit's section gives the

@@ -96,8 +96,8 @@ strobes, high for the programmed SAVE / RESTORE delay (at least one aon_clk cycl
 domain's clocks stopped and its reset as :doc:`sequences` orders. ``rst_no[r]`` falls
 asynchronously and rises synchronously to the clock ``RST_CLK[r]`` (its ungated divider output).
 
-PLL (ports final; unit not yet built)
--------------------------------------
+PLL
+---
 
 ::
 
@@ -108,10 +108,13 @@ PLL (ports final; unit not yet built)
 
 ``pll_cfg_o`` changes only while ``pll_en_o`` is low. ``pll_lock_i`` rises after the lock time and
 falls on lock loss or after ``pll_en_o`` falls. The PLL's clock may stop or be unstable while
-``pll_lock_i`` is low.
+``pll_lock_i`` is low. After power-on reset every PLL is off (``pll_en_o`` low) and every clock
+whose CLK_CFG source selects a PLL runs on the reference clock until software enables that PLL
+(PLL_CTRL) and it locks; the PLL manager's fallback hook holds it there (see
+:doc:`units_pll_dvfs_thermal`).
 
-Voltage regulator (ports final; unit not yet built)
----------------------------------------------------
+Voltage regulator
+-----------------
 
 ::
 
@@ -123,8 +126,8 @@ Voltage regulator (ports final; unit not yet built)
 ``vreg_code_o`` is stable while ``vreg_req_o`` or ``vreg_ack_i`` is high; ``vreg_ack_i`` rises when
 the rail has settled at the code.
 
-Thermal sensor (ports final; unit not yet built)
-------------------------------------------------
+Thermal sensor
+--------------
 
 ::
 
@@ -150,4 +153,33 @@ Static topology
 ---------------
 
 The wrappers set the tables of :doc:`architecture`; an integrator changes them there. Each entry is
-checked at elaboration.
+checked at elaboration, and so is the rule that no two DVFS domains share a PLL (the PLL manager
+takes one relock request per PLL: PLL ``DVFS_PLL[k]`` takes DVFS domain k's, and a PLL that no
+DVFS domain uses has its request low).
+
+Units of the always-on domain
+-----------------------------
+
+``arp_pmu_top`` connects the units as the specification's interface tables give them
+(:doc:`units_power`, :doc:`units_clock_reset`, :doc:`units_pll_dvfs_thermal`). Beyond the
+power path, clock and reset units:
+
+- PLL manager (``arp_pll_mgr``) and its register file (``arp_pll_regs``, range 0x2000): fallback
+  hook to the clock controller (``pll_fallback_req``/``ack``), relock request and response and
+  the setting in use per PLL to the DVFS domain that owns it, and the PLL pins.
+- DVFS controllers (``arp_dvfs``, one per DVFS domain) and their register file
+  (``arp_dvfs_regs``, range 0x2400): divider hook of domain k to the clock controller
+  (``dvfs_div_req[k]``, ``dvfs_div_m1[k]``, ``dvfs_div_ack[k]``), relock request to PLL
+  ``DVFS_PLL[k]``, cap k and the emergency level from the thermal manager, ``emg_done[k]`` back,
+  and the regulator pins of domain k.
+- Thermal manager (``arp_thermal``) and its register file (``arp_therm_regs``, range 0x2800):
+  caps and the emergency level to the DVFS controllers, ``pd_off[d]`` (domain d's status shows
+  OFF and not busy) back, the trip to the reset controller's ``thermal_trip_i`` (the same flop as
+  ``thermtrip_o``), and the sensor pins. The emergency OFF request (``arp_emg_pd_t``) goes to no
+  policy unit yet: in the sequence's OFF step a masked domain that is not already OFF stays as it
+  is, and the trip comes by the trip timeout (TH_EMG_TIMING; with a timeout of 0 the sequence
+  waits there for good). This is a known gap of this release.
+- Register block: the device channel timeout registers are built but decoded UNMAPPED, and
+  IRQ_DEVCH_TO stays zero, until the device channels take ``timeout_i`` and give ``to_evt_o``.
+
+Every control output pin is driven from a flop of the unit that owns it.

@@ -75,9 +75,9 @@ Interrupt sources (bit of IRQ_RAW, IRQ_EN, IRQ_STATUS): 0 DONE (any PD_DONE bit 
 FAULT, 3 DEP_ERR (a dependency write was refused), 4 INRUSH_CFG (a weight above the budget was
 granted alone), 5 WAKE, 6 PLL (event bit 0 of the PLL range: a PLL_EVT bit set), 7 DVFS (event
 bit 0 of the DVFS range: a DVFS_EVT bit set), 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT, 11
-SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (reserved: stays zero until the device channel timeout
-registers are mapped). A bit whose unit range is not served stays zero. IRQ_RAW bits 0, 1, 2 and 5 are set
-by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
+SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (reserved for the device
+channel timeout; stays zero until the timeout registers DEVCH_TIMEOUT, PD_DEVCH_TO and PD_TO_SLOT
+are mapped). IRQ_RAW bits 0, 1, 2 and 5 are set by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
 does not clear the IRQ_RAW bit. An event in the
 same aon_clk cycle as a write-one-to-clear of its bit (IRQ_RAW or per-domain) leaves the bit set.
 ``irq_o`` is a level, registered, high while ``IRQ_RAW & IRQ_EN`` is non-zero.
@@ -137,7 +137,10 @@ Offset   Name             Class     Reset        Fields
 =======  ===============  ========  ===========  ======================================================
 
 Source and ratio changes of a clock in a DVFS domain are ignored while the DVFS controller owns the
-clock; until that unit is built the register drives every clock.
+clock (from its first frequency step, see :doc:`units_pll_dvfs_thermal`); before that, and for a
+clock outside every DVFS domain, the register drives the clock. A source that selects a PLL runs
+on the reference clock while the PLL manager holds that PLL's fallback (after reset until the PLL
+is enabled and locked, and during a relock).
 
 Per reset domain registers
 --------------------------
@@ -156,5 +159,5 @@ Three 1 KiB ranges belong to the units' register files: PLL manager at 0x2000, D
 unit's register file sees only writes of class RW, W1C or CMD and reads of mapped addresses. A
 write drives the range's write strobe for one aon_clk cycle in the register block's execute stage;
 a read drives its read strobe and takes the unit's registered read data in the next cycle. The
-package constant ``REG_RANGES_MAPPED`` names the ranges served by this release; a range not served
-decodes UNMAPPED as a whole (PSLVERR on any access).
+package constant ``REG_RANGES_MAPPED`` names the ranges served by this release (all three); a range
+not served would decode UNMAPPED as a whole (PSLVERR on any access).

@@ -229,6 +229,11 @@ Other functions
 - Slot types: the undefined value 3 is written as absent: a field written with 3 (or reset to 3
   by ``SLOT_TYPE_RST``) stores 0, reads back 0, and the device channel controller sees absent
   (an assertion checks that no field holds 3).
+- Device channel timeout (registers built, decoded UNMAPPED until the device channels take the
+  timeout): DEVCH_TIMEOUT drives every device channel's ``timeout_i`` from its flops; each
+  channel's ``to_evt_o`` pulses (bit s slot s, bit NUM_SLOT + b bridge slot b) set PD_TO_SLOT of
+  its domain ([3:0] slots, [15:8] bridges), the domain's PD_DEVCH_TO bit and IRQ_DEVCH_TO, one
+  cycle after the pulse.
 - Reset values: CLK_CFG 0x100, PD_WEIGHT 0x0101, INRUSH_BUDGET 0x3FF, ACK_TIMEOUT 0x1000,
   INRUSH_AGE 0x40, PD_SLOT from ``SLOT_TYPE_RST``, everything else zero.
 
@@ -315,7 +320,11 @@ apb_clk (2.5 ns) carries the class decode (comparators on constants), the value 
 compare with the key), the transfer state and the FIFO write and read ends. aon_clk (5 ns): the
 longest paths are the FIFO head mux into the execute register, the one-hot decode into the write
 enables of every register, and the stage-1 AND-OR of the domain block (16:1 per domain, then 24
-domains, 32 bits). No synthesis or timing run has been made of these modules yet.
+domains, 32 bits). The first synthesis run of the specification's synthesis section (Phone, slow
+corner, before placement, the register block as it was before its split into register files, with
+the same read mux) found no failing path: worst setup slack +2796 ps in aon_clk and +1409 ps in
+apb_clk. So no register stage was added and the latency figures above stand. The run with the
+unit ranges' register files wired in has not been made.
 
 What was run
 ------------

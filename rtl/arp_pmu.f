@@ -9,6 +9,16 @@ rtl/common/arp_hs_cdc.sv
 rtl/common/arp_async_fifo.sv
 rtl/common/arp_clk_gate.sv
 rtl/common/arp_clk_mux.sv
+rtl/pll/arp_pll_fsm.sv
+rtl/pll/arp_pll_mgr.sv
+rtl/pll/arp_pll_regs.sv
+rtl/dvfs/arp_dvfs.sv
+rtl/dvfs/arp_dvfs_regs.sv
+rtl/thermal/arp_ts_sampler.sv
+rtl/thermal/arp_ts_filter.sv
+rtl/thermal/arp_emg_seq.sv
+rtl/thermal/arp_thermal.sv
+rtl/thermal/arp_therm_regs.sv
 rtl/regs/arp_apb_if.sv
 rtl/regs/arp_reg_dispatch.sv
 rtl/regs/arp_reg_rdmux.sv

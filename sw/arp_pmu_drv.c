@@ -49,6 +49,15 @@ int arp_pmu_init(arp_pmu_t *pmu) {
     pmu->num_pd = 0u;
     return ARP_PMU_ERR_ID;
   }
+  rc = rd(pmu, ARP_REG_CONFIG1, &v);
+  if (rc != ARP_PMU_OK) {
+    pmu->num_pd = 0u;
+    return rc;
+  }
+  pmu->num_pll    = (unsigned)((v & ARP_CONFIG1_NUM_PLL_MASK) >> ARP_CONFIG1_NUM_PLL_SHIFT);
+  pmu->num_dvfs   = (unsigned)((v & ARP_CONFIG1_NUM_DVFS_MASK) >> ARP_CONFIG1_NUM_DVFS_SHIFT);
+  pmu->num_sensor = (unsigned)((v & ARP_CONFIG1_NUM_SENSOR_MASK) >> ARP_CONFIG1_NUM_SENSOR_SHIFT);
+  pmu->num_bridge = (unsigned)((v & ARP_CONFIG1_NUM_BRIDGE_MASK) >> ARP_CONFIG1_NUM_BRIDGE_SHIFT);
   return ARP_PMU_OK;
 }
 
@@ -193,4 +202,171 @@ int arp_pmu_clear_fault(arp_pmu_t *pmu, unsigned pd, uint32_t max_polls) {
     }
   }
   return ARP_PMU_ERR_TIMEOUT;
+}
+
+static int pmu_ok(const arp_pmu_t *pmu) {
+  return (pmu != NULL) && (pmu->read32 != NULL) && (pmu->write32 != NULL) && (pmu->num_pd != 0u);
+}
+
+int arp_pmu_irq_enable(arp_pmu_t *pmu, uint32_t mask) {
+  if (!pmu_ok(pmu) || ((mask & ~ARP_IRQ_ALL) != 0u)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return wr(pmu, ARP_REG_IRQ_EN, mask);
+}
+
+int arp_pmu_irq_pending(arp_pmu_t *pmu, uint32_t *mask) {
+  if (!pmu_ok(pmu) || (mask == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return rd(pmu, ARP_REG_IRQ_STATUS, mask);
+}
+
+int arp_pmu_irq_clear(arp_pmu_t *pmu, uint32_t mask) {
+  if (!pmu_ok(pmu) || ((mask & ~ARP_IRQ_ALL) != 0u)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return wr(pmu, ARP_REG_IRQ_RAW, mask);
+}
+
+int arp_pmu_set_devch_timeout(arp_pmu_t *pmu, uint32_t cycles) {
+  if (!pmu_ok(pmu) || ((cycles & ~ARP_DEVCH_TIMEOUT_MASK) != 0u)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return wr(pmu, ARP_REG_DEVCH_TIMEOUT, cycles);
+}
+
+int arp_pmu_devch_timeouts(arp_pmu_t *pmu, unsigned pd, uint32_t *slots) {
+  int rc;
+
+  if (!pd_ok(pmu, pd) || (slots == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  /* Clear the domain's summary bit first: a timeout after the read below sets it again. */
+  rc = wr(pmu, ARP_REG_PD_DEVCH_TO, 1u << pd);
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_PD_ADDR(pd, ARP_PD_TO_SLOT), slots);
+  }
+  if ((rc == ARP_PMU_OK) && (*slots != 0u)) {
+    rc = wr(pmu, ARP_PD_ADDR(pd, ARP_PD_TO_SLOT), *slots);
+  }
+  return rc;
+}
+
+int arp_pmu_pll_enable(arp_pmu_t *pmu, unsigned p, unsigned setting, uint32_t max_polls) {
+  uint32_t n;
+  uint32_t v;
+  int rc;
+
+  if (!pmu_ok(pmu) || (p >= pmu->num_pll) || (setting > 0xFFu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  rc = wr(pmu, ARP_PLL_ADDR(p, ARP_PLL_CTRL),
+          ARP_PLL_CTRL_EN | ((uint32_t)setting << ARP_PLL_CTRL_CFG_SHIFT));
+  if (rc != ARP_PMU_OK) {
+    return rc;
+  }
+  for (n = 0u; n < max_polls; n++) {
+    rc = rd(pmu, ARP_PLL_ADDR(p, ARP_PLL_STATUS), &v);
+    if (rc != ARP_PMU_OK) {
+      return rc;
+    }
+    if ((v & ARP_PLL_ST_ERROR) != 0u) {
+      return ARP_PMU_ERR_PLL;
+    }
+    if ((((v & ARP_PLL_ST_STATE_MASK) >> ARP_PLL_ST_STATE_SHIFT) == ARP_PLL_ST_LOCKED_S) &&
+        ((v & ARP_PLL_ST_PENDING) == 0u) &&
+        (((v & ARP_PLL_ST_CFG_MASK) >> ARP_PLL_ST_CFG_SHIFT) == setting)) {
+      return ARP_PMU_OK;
+    }
+  }
+  return ARP_PMU_ERR_TIMEOUT;
+}
+
+int arp_pmu_pll_disable(arp_pmu_t *pmu, unsigned p) {
+  if (!pmu_ok(pmu) || (p >= pmu->num_pll)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return wr(pmu, ARP_PLL_ADDR(p, ARP_PLL_CTRL), 0u);
+}
+
+int arp_pmu_dvfs_set_point(arp_pmu_t *pmu, unsigned k, unsigned i, unsigned vcode,
+                           unsigned pll_setting, unsigned div_m1) {
+  uint32_t v;
+
+  if (!pmu_ok(pmu) || (k >= pmu->num_dvfs) || (i >= ARP_MAX_OPP) || (vcode > 0xFFu) ||
+      (pll_setting > 0xFFu) || (div_m1 > 0xFu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  v = ((uint32_t)vcode << ARP_OPP_VCODE_SHIFT) | ((uint32_t)pll_setting << ARP_OPP_PLL_SHIFT) |
+      ((uint32_t)div_m1 << ARP_OPP_DIV_SHIFT);
+  return wr(pmu, ARP_DVFS_OPP_ADDR(k, i), v);
+}
+
+int arp_pmu_dvfs_request(arp_pmu_t *pmu, unsigned k, unsigned opp, uint32_t max_polls) {
+  const uint32_t evt = ARP_DVFS_EVT_DONE | ARP_DVFS_EVT_FAULT;
+  uint32_t n;
+  uint32_t v;
+  int rc;
+
+  if (!pmu_ok(pmu) || (k >= pmu->num_dvfs) || (opp >= ARP_MAX_OPP)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  /* Clear the domain's events; the request below is applied after the clear. */
+  rc = wr(pmu, ARP_DVFS_ADDR(k, ARP_DVFS_EVT), evt);
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_DVFS_ADDR(k, ARP_DVFS_REQ), (uint32_t)opp);
+  }
+  if (rc != ARP_PMU_OK) {
+    return rc;
+  }
+  for (n = 0u; n < max_polls; n++) {
+    rc = rd(pmu, ARP_DVFS_ADDR(k, ARP_DVFS_EVT), &v);
+    if (rc != ARP_PMU_OK) {
+      return rc;
+    }
+    if ((v & ARP_DVFS_EVT_FAULT) != 0u) {
+      (void)wr(pmu, ARP_DVFS_ADDR(k, ARP_DVFS_EVT), ARP_DVFS_EVT_FAULT);
+      return ARP_PMU_ERR_FAULT;
+    }
+    if ((v & ARP_DVFS_EVT_DONE) != 0u) {
+      (void)wr(pmu, ARP_DVFS_ADDR(k, ARP_DVFS_EVT), ARP_DVFS_EVT_DONE);
+      return ARP_PMU_OK;
+    }
+  }
+  return ARP_PMU_ERR_TIMEOUT;
+}
+
+int arp_pmu_dvfs_clear_fault(arp_pmu_t *pmu, unsigned k) {
+  if (!pmu_ok(pmu) || (k >= pmu->num_dvfs)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return wr(pmu, ARP_DVFS_ADDR(k, ARP_DVFS_CMD), 1u);
+}
+
+int arp_pmu_thermal_enable(arp_pmu_t *pmu, uint32_t sensor_mask, unsigned k) {
+  uint32_t valid_mask;
+
+  if (!pmu_ok(pmu) || (k > 7u)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  valid_mask = (1u << pmu->num_sensor) - 1u;
+  if ((sensor_mask & ~valid_mask) != 0u) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return wr(pmu, ARP_TH_ADDR(ARP_TH_CTRL), sensor_mask | ((uint32_t)k << ARP_TH_CTRL_K_SHIFT));
+}
+
+int arp_pmu_sensor_status(arp_pmu_t *pmu, unsigned s, uint32_t *status) {
+  if (!pmu_ok(pmu) || (s >= pmu->num_sensor) || (status == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return rd(pmu, ARP_TS_ADDR(s, ARP_TS_STATUS), status);
+}
+
+int arp_pmu_thermal_trip(arp_pmu_t *pmu) {
+  if (!pmu_ok(pmu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return wr(pmu, ARP_TH_ADDR(ARP_TH_TRIG), ARP_TH_TRIG_KEY);
 }

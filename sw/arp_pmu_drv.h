@@ -29,6 +29,7 @@
 #define ARP_PMU_ERR_FAULT   (-5) /* the request completed in FAULT */
 #define ARP_PMU_ERR_CYCLE   (-6) /* dependency write refused: it would create a cycle */
 #define ARP_PMU_ERR_ID      (-7) /* identification register does not match */
+#define ARP_PMU_ERR_PLL     (-8) /* the PLL ended in its lock-error state */
 
 typedef int (*arp_pmu_read32_fn)(void *ctx, uint32_t offset, uint32_t *value);
 typedef int (*arp_pmu_write32_fn)(void *ctx, uint32_t offset, uint32_t value);
@@ -38,11 +39,15 @@ typedef struct {
   arp_pmu_read32_fn  read32;
   arp_pmu_write32_fn write32;
   void              *ctx;     /* passed to the accessors unchanged */
-  /* Filled by arp_pmu_init() from CONFIG0 */
+  /* Filled by arp_pmu_init() from CONFIG0 and CONFIG1 */
   unsigned num_pd;
   unsigned num_slot;
   unsigned num_clk;
   unsigned num_rst;
+  unsigned num_pll;
+  unsigned num_dvfs;
+  unsigned num_sensor;
+  unsigned num_bridge;
 } arp_pmu_t;
 
 /* Decoded PD_STATUS */
@@ -85,5 +90,45 @@ int arp_pmu_set_parents(arp_pmu_t *pmu, unsigned pd, uint32_t parents);
 /* Clears the FAULT of domain pd (the block then drives the domain to OFF) and polls at most
  * max_polls times until PD_STATUS no longer reports the fault. */
 int arp_pmu_clear_fault(arp_pmu_t *pmu, unsigned pd, uint32_t max_polls);
+
+/* Interrupts: sets IRQ_EN to mask (ARP_IRQ_* bits); reads IRQ_STATUS; clears IRQ_RAW bits. */
+int arp_pmu_irq_enable(arp_pmu_t *pmu, uint32_t mask);
+int arp_pmu_irq_pending(arp_pmu_t *pmu, uint32_t *mask);
+int arp_pmu_irq_clear(arp_pmu_t *pmu, uint32_t mask);
+
+/* Device channel handshake timeout, aon_clk cycles (0 off), for every domain. */
+int arp_pmu_set_devch_timeout(arp_pmu_t *pmu, uint32_t cycles);
+
+/* Reads domain pd's timed-out slots (PD_TO_SLOT: ARP_PD_TO_SLOT_BIT / ARP_PD_TO_BRG_BIT) and
+ * clears them and the domain's PD_DEVCH_TO bit. The handshakes themselves go on. */
+int arp_pmu_devch_timeouts(arp_pmu_t *pmu, unsigned pd, uint32_t *slots);
+
+/* Enables PLL p at a setting code and polls PLL_STATUS at most max_polls times until the PLL is
+ * locked with its clocks back on it. ARP_PMU_ERR_PLL if it ends in its lock-error state. */
+int arp_pmu_pll_enable(arp_pmu_t *pmu, unsigned p, unsigned setting, uint32_t max_polls);
+
+/* Disables PLL p (its clocks move to the reference clock first). */
+int arp_pmu_pll_disable(arp_pmu_t *pmu, unsigned p);
+
+/* Writes operating point i of DVFS domain k. */
+int arp_pmu_dvfs_set_point(arp_pmu_t *pmu, unsigned k, unsigned i, unsigned vcode,
+                           unsigned pll_setting, unsigned div_m1);
+
+/* Requests operating point opp of DVFS domain k and polls DVFS_EVT at most max_polls times for
+ * done (ARP_PMU_OK) or fault (ARP_PMU_ERR_FAULT). An index the configuration lacks is refused
+ * by the block with a bus error. */
+int arp_pmu_dvfs_request(arp_pmu_t *pmu, unsigned k, unsigned opp, uint32_t max_polls);
+
+/* Clears the FAULT of DVFS domain k. */
+int arp_pmu_dvfs_clear_fault(arp_pmu_t *pmu, unsigned k);
+
+/* Enables the sensors of mask with 2^k-sample averaging (k 0 to 7). */
+int arp_pmu_thermal_enable(arp_pmu_t *pmu, uint32_t sensor_mask, unsigned k);
+
+/* Reads TS_STATUS of sensor s. */
+int arp_pmu_sensor_status(arp_pmu_t *pmu, unsigned s, uint32_t *status);
+
+/* Starts the thermal emergency sequence (cannot be cancelled: ends in the thermal trip). */
+int arp_pmu_thermal_trip(arp_pmu_t *pmu);
 
 #endif /* ARP_PMU_DRV_H */

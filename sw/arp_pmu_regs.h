@@ -41,6 +41,8 @@
 #define ARP_REG_RST_REASON    0x0058u /* RO, reset by power-on only */
 #define ARP_REG_SYS_RST       0x005Cu /* CMD, write ARP_SYS_RST_KEY */
 #define ARP_REG_RST_STATUS    0x0060u /* RO, bit per reset domain */
+#define ARP_REG_DEVCH_TIMEOUT 0x0064u /* RW [15:0] device channel handshake timeout, 0 off */
+#define ARP_REG_PD_DEVCH_TO   0x0068u /* W1C, bit per domain: a slot timed out (PD_TO_SLOT) */
 
 #define ARP_SYS_RST_KEY 0x5AFE0001u
 
@@ -49,6 +51,8 @@
 #define ARP_INRUSH_AGE_RESET    0x40u
 #define ARP_ACK_TIMEOUT_RESET   0x1000u
 #define ARP_DLY_PRESCALE_RESET  0x0u
+#define ARP_DEVCH_TIMEOUT_RESET 0x0u
+#define ARP_DEVCH_TIMEOUT_MASK  0x0000FFFFu
 
 /* CONFIG0 fields */
 #define ARP_CONFIG0_NUM_PD_SHIFT   0u
@@ -81,12 +85,14 @@
 #define ARP_IRQ_DEP_ERR_BIT    3u  /* a dependency write was refused */
 #define ARP_IRQ_INRUSH_CFG_BIT 4u  /* a weight above the budget was granted alone */
 #define ARP_IRQ_WAKE_BIT       5u  /* any PD_WAKE bit set */
-#define ARP_IRQ_PLL_BIT        6u  /* reserved for the PLL manager */
-#define ARP_IRQ_DVFS_BIT       7u  /* reserved for the DVFS controller */
-#define ARP_IRQ_THERM_WARN_BIT 8u  /* reserved for the thermal manager */
-#define ARP_IRQ_THERM_HOT_BIT  9u  /* reserved for the thermal manager */
-#define ARP_IRQ_THERM_CRIT_BIT 10u /* reserved for the thermal manager */
-#define ARP_NUM_IRQ            11u
+#define ARP_IRQ_PLL_BIT         6u  /* a PLL_EVT bit set */
+#define ARP_IRQ_DVFS_BIT        7u  /* a DVFS_EVT bit set */
+#define ARP_IRQ_THERM_WARN_BIT  8u  /* a sensor entered or left warm */
+#define ARP_IRQ_THERM_HOT_BIT   9u  /* a sensor entered or left hot */
+#define ARP_IRQ_THERM_CRIT_BIT  10u /* critical level, or an emergency step event */
+#define ARP_IRQ_SENSOR_FAIL_BIT 11u /* a sensor sample timed out */
+#define ARP_IRQ_DEVCH_TO_BIT    12u /* a device channel handshake passed DEVCH_TIMEOUT */
+#define ARP_NUM_IRQ             13u
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
 #define ARP_IRQ_DENIED     (1u << ARP_IRQ_DENIED_BIT)
@@ -99,6 +105,8 @@
 #define ARP_IRQ_THERM_WARN (1u << ARP_IRQ_THERM_WARN_BIT)
 #define ARP_IRQ_THERM_HOT  (1u << ARP_IRQ_THERM_HOT_BIT)
 #define ARP_IRQ_THERM_CRIT (1u << ARP_IRQ_THERM_CRIT_BIT)
+#define ARP_IRQ_SENSOR_FAIL (1u << ARP_IRQ_SENSOR_FAIL_BIT)
+#define ARP_IRQ_DEVCH_TO   (1u << ARP_IRQ_DEVCH_TO_BIT)
 #define ARP_IRQ_ALL        ((1u << ARP_NUM_IRQ) - 1u)
 
 /* INRUSH_STATUS fields */
@@ -134,6 +142,7 @@
 #define ARP_PD_DLY1      0x24u /* RW: steps 4 to 7 */
 #define ARP_PD_DLY2      0x28u /* RW: steps 8 to 11 */
 #define ARP_PD_DLY3      0x2Cu /* RW: steps 12 to 15 */
+#define ARP_PD_TO_SLOT   0x30u /* W1C: [3:0] device slot, [15:8] bridge slot timed out */
 
 #define ARP_PD_ADDR(d, off) (ARP_PD_BASE + (unsigned)(d) * ARP_PD_STRIDE + (unsigned)(off))
 
@@ -176,6 +185,10 @@
 #define ARP_PD_WEIGHT_LGC_MASK  0x000000FFu
 #define ARP_PD_WEIGHT_RAM_SHIFT 8u
 #define ARP_PD_WEIGHT_RAM_MASK  0x0000FF00u
+
+/* PD_TO_SLOT fields */
+#define ARP_PD_TO_SLOT_BIT(s) (1u << (unsigned)(s))         /* device slot s */
+#define ARP_PD_TO_BRG_BIT(b)  (1u << (8u + (unsigned)(b))) /* bridge slot of bridge b */
 
 /* Delay registers: the delay of step n is byte (n % 4) of PD_DLY0 + 4 * (n / 4) */
 #define ARP_PD_DLY_ADDR(d, n)  ARP_PD_ADDR((d), ARP_PD_DLY0 + 4u * ((unsigned)(n) / 4u))
@@ -225,11 +238,179 @@
 #define ARP_RST_CFG_SW_ASSERT   (1u << 8)  /* software reset of this reset domain */
 #define ARP_RST_CFG_RELEASED    (1u << 16) /* read-only: released and acknowledged */
 
-/* Ranges reserved for the PLL manager, DVFS controller and thermal manager: refused with a bus
- * error until those units are built. */
+/* ---------------------------------------------------------------------------------------------
+ * Unit ranges: PLL manager, DVFS controller, thermal manager (1 KiB each). A range that the
+ * block's release does not serve refuses every access with a bus error.
+ * ------------------------------------------------------------------------------------------- */
 #define ARP_PLL_BASE     0x2000u
 #define ARP_DVFS_BASE    0x2400u
 #define ARP_THERMAL_BASE 0x2800u
+
+/* PLL range: globals, then PLL p at ARP_PLL_P_BASE + p * ARP_PLL_P_STRIDE */
+#define ARP_PLL_TIMING   0x000u /* RW */
+#define ARP_PLL_EVT      0x004u /* W1C: [p] locked, [8+p] lock loss, [16+p] lock error */
+#define ARP_PLL_P_BASE   0x080u
+#define ARP_PLL_P_STRIDE 0x010u
+#define ARP_PLL_CTRL     0x0u   /* RW: [0] enable, [15:8] setting; each write is a request */
+#define ARP_PLL_STATUS   0x4u   /* RO */
+#define ARP_PLL_CMD      0x8u   /* CMD: [0] 1 clears the lock-loss count */
+
+#define ARP_PLL_GLB_ADDR(off) (ARP_PLL_BASE + (unsigned)(off))
+#define ARP_PLL_ADDR(p, off) \
+  (ARP_PLL_BASE + ARP_PLL_P_BASE + (unsigned)(p) * ARP_PLL_P_STRIDE + (unsigned)(off))
+
+#define ARP_PLL_TIMING_RESET 0x42100400u
+#define ARP_PLL_TIMING_LOCK_TO_SHIFT  0u  /* [15:0] lock timeout per attempt, 0 none */
+#define ARP_PLL_TIMING_LOCK_TO_MASK   0x0000FFFFu
+#define ARP_PLL_TIMING_MIN_OFF_SHIFT  16u /* [23:16] minimum off time */
+#define ARP_PLL_TIMING_MIN_OFF_MASK   0x00FF0000u
+#define ARP_PLL_TIMING_RETRIES_SHIFT  24u /* [27:24] retries */
+#define ARP_PLL_TIMING_RETRIES_MASK   0x0F000000u
+#define ARP_PLL_TIMING_FILTER_SHIFT   28u /* [31:28] lock-loss filter, 0 as 1 */
+#define ARP_PLL_TIMING_FILTER_MASK    0xF0000000u
+
+#define ARP_PLL_EVT_LOCKED(p) (1u << (unsigned)(p))
+#define ARP_PLL_EVT_LOSS(p)   (1u << (8u + (unsigned)(p)))
+#define ARP_PLL_EVT_ERR(p)    (1u << (16u + (unsigned)(p)))
+
+#define ARP_PLL_CTRL_EN        (1u << 0)
+#define ARP_PLL_CTRL_CFG_SHIFT 8u /* [15:8] setting code */
+#define ARP_PLL_CTRL_CFG_MASK  0x0000FF00u
+
+#define ARP_PLL_ST_STATE_SHIFT    0u /* [2:0] ARP_PLL_ST_* */
+#define ARP_PLL_ST_STATE_MASK     0x00000007u
+#define ARP_PLL_ST_LOCKED         (1u << 3)
+#define ARP_PLL_ST_FALLBACK       (1u << 4) /* the PLL's clocks are on the reference clock */
+#define ARP_PLL_ST_ERROR          (1u << 5)
+#define ARP_PLL_ST_PENDING        (1u << 6)
+#define ARP_PLL_ST_CFG_SHIFT      7u /* [14:7] setting in use */
+#define ARP_PLL_ST_CFG_MASK       0x00007F80u
+#define ARP_PLL_ST_LOSS_CNT_SHIFT 15u /* [22:15] lock-loss count */
+#define ARP_PLL_ST_LOSS_CNT_MASK  0x007F8000u
+
+#define ARP_PLL_ST_OFF      0u
+#define ARP_PLL_ST_FB_ENTER 1u
+#define ARP_PLL_ST_OFF_WAIT 2u
+#define ARP_PLL_ST_LOCKWAIT 3u
+#define ARP_PLL_ST_FB_EXIT  4u
+#define ARP_PLL_ST_LOCKED_S 5u
+#define ARP_PLL_ST_ERROR_S  6u
+
+/* DVFS range: DVFS domain k at ARP_DVFS_BASE + k * ARP_DVFS_K_STRIDE + offset */
+#define ARP_DVFS_K_STRIDE 0x100u
+#define ARP_DVFS_REQ      0x00u /* CMD: [3:0] requested point; NUM_OPP or above refused */
+#define ARP_DVFS_TIMING   0x04u /* RW */
+#define ARP_DVFS_STATUS   0x08u /* RO */
+#define ARP_DVFS_EVT      0x0Cu /* W1C: [0] done, [1] fault */
+#define ARP_DVFS_CMD      0x10u /* CMD: [0] 1 clears FAULT */
+#define ARP_DVFS_OPP0     0x40u /* RW: point i at 0x40 + 4 i */
+
+#define ARP_DVFS_ADDR(k, off) \
+  (ARP_DVFS_BASE + (unsigned)(k) * ARP_DVFS_K_STRIDE + (unsigned)(off))
+#define ARP_DVFS_OPP_ADDR(k, i) ARP_DVFS_ADDR((k), ARP_DVFS_OPP0 + 4u * (unsigned)(i))
+
+#define ARP_DVFS_TIMING_RESET        0x01000010u
+#define ARP_DVFS_TIMING_SETTLE_SHIFT 0u  /* [15:0] settle cycles */
+#define ARP_DVFS_TIMING_SETTLE_MASK  0x0000FFFFu
+#define ARP_DVFS_TIMING_TO_SHIFT     16u /* [31:16] regulator timeout, 0 none */
+#define ARP_DVFS_TIMING_TO_MASK      0xFFFF0000u
+
+#define ARP_DVFS_ST_FREQ_SHIFT 0u /* [3:0] point of the frequency in use */
+#define ARP_DVFS_ST_FREQ_MASK  0x0000000Fu
+#define ARP_DVFS_ST_VOLT_SHIFT 4u /* [7:4] point of the voltage in use */
+#define ARP_DVFS_ST_VOLT_MASK  0x000000F0u
+#define ARP_DVFS_ST_TGT_SHIFT  8u /* [11:8] effective target */
+#define ARP_DVFS_ST_TGT_MASK   0x00000F00u
+#define ARP_DVFS_ST_REQ_SHIFT  12u /* [15:12] requested point */
+#define ARP_DVFS_ST_REQ_MASK   0x0000F000u
+#define ARP_DVFS_ST_BUSY       (1u << 16)
+#define ARP_DVFS_ST_FAULT      (1u << 17)
+#define ARP_DVFS_ST_CAPPED     (1u << 18)
+#define ARP_DVFS_ST_EMERGENCY  (1u << 19)
+#define ARP_DVFS_ST_STEP_SHIFT 20u /* [22:20] step in progress */
+#define ARP_DVFS_ST_STEP_MASK  0x00700000u
+
+#define ARP_DVFS_EVT_DONE  (1u << 0)
+#define ARP_DVFS_EVT_FAULT (1u << 1)
+
+#define ARP_OPP_VCODE_SHIFT 0u  /* [7:0] voltage code */
+#define ARP_OPP_VCODE_MASK  0x000000FFu
+#define ARP_OPP_PLL_SHIFT   8u  /* [15:8] PLL setting */
+#define ARP_OPP_PLL_MASK    0x0000FF00u
+#define ARP_OPP_DIV_SHIFT   16u /* [19:16] ratio minus one */
+#define ARP_OPP_DIV_MASK    0x000F0000u
+
+/* Thermal range: globals, then sensor s at ARP_TS_S_BASE + s * ARP_TS_S_STRIDE */
+#define ARP_TH_CTRL       0x000u /* RW: [7:0] sensor enable, [10:8] averaging k */
+#define ARP_TH_PERIOD     0x004u /* RW: [15:0] period, [31:16] sample timeout */
+#define ARP_TH_EMG_MASK   0x008u /* RW: bit per power domain */
+#define ARP_TH_EMG_TIMING 0x00Cu /* RW: [15:0] trip timeout x16, [31:16] deny retry interval */
+#define ARP_TH_TRIG       0x010u /* CMD: ARP_TH_TRIG_KEY starts the emergency */
+#define ARP_TH_STATUS     0x014u /* RO */
+#define ARP_TH_EVT0       0x018u /* W1C: warm and hot enter / leave per sensor */
+#define ARP_TH_EVT1       0x01Cu /* W1C: critical, failed, emergency steps */
+#define ARP_TH_MAP        0x020u /* RW: [4s+k] sensor s caps DVFS domain k */
+#define ARP_TH_CAP        0x024u /* RW: [8k+3:8k] warm cap, [8k+7:8k+4] hot cap */
+#define ARP_TS_S_BASE     0x080u
+#define ARP_TS_S_STRIDE   0x010u
+#define ARP_TS_THR        0x0u   /* RW: [9:0] warm, [25:16] hot threshold */
+#define ARP_TS_CRIT       0x4u   /* RW: [9:0] critical threshold */
+#define ARP_TS_HYST       0x8u   /* RW: [7:0] warm, [15:8] hot, [23:16] critical band */
+#define ARP_TS_STATUS     0xCu   /* RO */
+
+#define ARP_TH_ADDR(off) (ARP_THERMAL_BASE + (unsigned)(off))
+#define ARP_TS_ADDR(s, off) \
+  (ARP_THERMAL_BASE + ARP_TS_S_BASE + (unsigned)(s) * ARP_TS_S_STRIDE + (unsigned)(off))
+
+#define ARP_TH_TRIG_KEY          0x5AFE0002u
+#define ARP_TH_CTRL_RESET        0x200u
+#define ARP_TH_PERIOD_RESET      0x01000040u
+#define ARP_TH_EMG_TIMING_RESET  0x00400400u
+#define ARP_TS_THR_RESET         0x032002BCu
+#define ARP_TS_CRIT_RESET        0x384u
+#define ARP_TS_HYST_RESET        0x101010u
+
+#define ARP_TH_CTRL_EN(s)      (1u << (unsigned)(s))
+#define ARP_TH_CTRL_K_SHIFT    8u
+#define ARP_TH_CTRL_K_MASK     0x00000700u
+#define ARP_TH_MAP_BIT(s, k)   (1u << (4u * (unsigned)(s) + (unsigned)(k)))
+#define ARP_TH_CAP_WARM_SHIFT(k) (8u * (unsigned)(k))
+#define ARP_TH_CAP_HOT_SHIFT(k)  (8u * (unsigned)(k) + 4u)
+
+#define ARP_TH_ST_FAILED_MASK   0x000000FFu /* [7:0] failed sensors */
+#define ARP_TH_ST_STEP_SHIFT    8u          /* [9:8] emergency step, ARP_EMG_* */
+#define ARP_TH_ST_STEP_MASK     0x00000300u
+#define ARP_TH_ST_BY_TIMEOUT    (1u << 10)
+#define ARP_TH_ST_BY_TRIG       (1u << 11)
+#define ARP_TH_ST_CRIT_SHIFT    16u         /* [23:16] sensors that reached critical */
+#define ARP_TH_ST_CRIT_MASK     0x00FF0000u
+
+#define ARP_TH_EVT0_WARM_ENTER(s) (1u << (unsigned)(s))
+#define ARP_TH_EVT0_WARM_LEAVE(s) (1u << (8u + (unsigned)(s)))
+#define ARP_TH_EVT0_HOT_ENTER(s)  (1u << (16u + (unsigned)(s)))
+#define ARP_TH_EVT0_HOT_LEAVE(s)  (1u << (24u + (unsigned)(s)))
+#define ARP_TH_EVT1_CRIT(s)       (1u << (unsigned)(s))
+#define ARP_TH_EVT1_FAILED(s)     (1u << (8u + (unsigned)(s)))
+#define ARP_TH_EVT1_EMG_STARTED   (1u << 16)
+#define ARP_TH_EVT1_EMG_DVFS_LOW  (1u << 17)
+#define ARP_TH_EVT1_EMG_PD_OFF    (1u << 18)
+#define ARP_TH_EVT1_EMG_TRIP      (1u << 19)
+
+#define ARP_TS_ST_AVG_MASK    0x000003FFu /* [9:0] last average */
+#define ARP_TS_ST_LEVEL_SHIFT 10u         /* [11:10] level, ARP_TLVL_* */
+#define ARP_TS_ST_LEVEL_MASK  0x00000C00u
+#define ARP_TS_ST_FAILED      (1u << 12)
+#define ARP_TS_ST_VALID       (1u << 13)
+
+#define ARP_TLVL_NORMAL 0u
+#define ARP_TLVL_WARM   1u
+#define ARP_TLVL_HOT    2u
+#define ARP_TLVL_CRIT   3u
+
+#define ARP_EMG_IDLE    0u
+#define ARP_EMG_DVFS    1u
+#define ARP_EMG_PD_OFF  2u
+#define ARP_EMG_TRIPPED 3u
 
 /* ---------------------------------------------------------------------------------------------
  * Encodings
@@ -253,7 +434,7 @@
 #define ARP_FLT_CLK    3u /* clock controller acknowledge timeout */
 #define ARP_FLT_RST    4u /* reset controller acknowledge timeout */
 
-/* Device slot type (PD_SLOT); 3 reads back as written and acts as absent */
+/* Device slot type (PD_SLOT); 3 is written as absent (stored and read back as 0) */
 #define ARP_SLOT_ABSENT 0u
 #define ARP_SLOT_PCH    1u
 #define ARP_SLOT_QCH    2u
@@ -287,5 +468,10 @@
 #define ARP_MAX_CLK  64u
 #define ARP_MAX_RST  32u
 #define ARP_MAX_WAKE 32u
+#define ARP_MAX_PLL    8u
+#define ARP_MAX_DVFS   4u
+#define ARP_MAX_OPP    16u
+#define ARP_MAX_SENSOR 8u
+#define ARP_MAX_BRIDGE 8u
 
 #endif /* ARP_PMU_REGS_H */

@@ -40,7 +40,7 @@ class arp_scoreboard;
     max_errors_print    = 200;
     rec_timeout         = 20000;
     trace               = $test$plusargs("SB_TRACE");
-    chk_unbuilt_outputs = 1'b1;
+    chk_unbuilt_outputs = 1'b0;
     reset();
   endfunction
 

@@ -5,11 +5,13 @@ class arp_test_base;
   arp_env env;
   string  name;
   int     n_local_errors;
+  bit     skip_pll_bringup;  // set by tests that start the PLLs themselves
 
   function new(arp_env env, string name);
-    this.env       = env;
-    this.name      = name;
-    n_local_errors = 0;
+    this.env         = env;
+    this.name        = name;
+    n_local_errors   = 0;
+    skip_pll_bringup = 1'b0;
   endfunction
 
   virtual task body();
@@ -40,6 +42,28 @@ class arp_test_base;
     env.drv.set_clk_behaviour(0, 0, 2, 1'b0);
     env.drv.set_seg_behaviour(2, 6, 1, 4);
     for (int c = 0; c < NUM_CLK; c++) env.wr(env.regs.clk_addr(c, CLK_CFG), 32'h0000_0000);
+    if (!skip_pll_bringup) pll_bringup();
+  endtask
+
+  // PLL bring-up: after power-on reset every PLL is off and a clock whose source is a PLL runs on
+  // the reference clock until that PLL locks. Enables every PLL (setting 0) and waits until each
+  // reports LOCKED with its clocks back on it.
+  task pll_bringup(int unsigned max_polls = 200);
+    logic                  [31:0] v;
+    arp_pkg::arp_pll_sts_t        st;
+    bit                           up;
+    for (int p = 0; p < NUM_PLL; p++) begin
+      env.wr(env.regs.pll_addr(p, arp_tb_reg_pkg::PLL_CTRL), 32'(1) << arp_tb_reg_pkg::PLL_CTRL_EN);
+    end
+    for (int p = 0; p < NUM_PLL; p++) begin
+      up = 1'b0;
+      for (int n = 0; n < max_polls && !up; n++) begin
+        env.read(env.regs.pll_addr(p, arp_tb_reg_pkg::PLL_STATUS), v, 1'b0);
+        st = arp_pkg::arp_pll_sts_t'(v[$bits(arp_pkg::arp_pll_sts_t)-1:0]);
+        up = (st.state == arp_pkg::PLL_ST_LOCKED) && !st.fallback;
+      end
+      check(up, $sformatf("PLL %0d not locked after %0d status reads", p, max_polls));
+    end
   endtask
 
   task req(int unsigned d, int m);

@@ -274,7 +274,7 @@ package arp_reg_pkg;
   localparam int unsigned RANGE_PLL = 0;
   localparam int unsigned RANGE_DVFS = 1;
   localparam int unsigned RANGE_THERM = 2;
-  localparam logic [2:0] REG_RANGES_MAPPED = 3'b000;
+  localparam logic [2:0] REG_RANGES_MAPPED = 3'b111;
 
   // Merge of a write into a register's current read word under its byte enables (RW registers).
   function automatic logic [DATA_W-1:0] arp_wmerge(logic [DATA_W-1:0] cur, logic [DATA_W-1:0] wdata,

@@ -1,7 +1,8 @@
 // Arroyo-PMU top level: power, clock and reset management subsystem.
 // Function : connects the APB4 slave, register and interrupt block, per-domain policy units,
 //            device channel controllers, Q-Channel combiners, dependency matrix, switch
-//            sequencers, inrush arbiter, clock controller and generators and reset controller.
+//            sequencers, inrush arbiter, clock controller and generators, reset controller,
+//            PLL manager, DVFS controllers, thermal manager and the three units' register files.
 //            Sizes and static topology come from parameters; arp_pmu_phone and arp_pmu_bringup
 //            set them. Every control output is driven from a flop.
 // Clocks   : apb_clk_i (APB side), aon_clk_i (everything else), and one output clock domain per
@@ -181,6 +182,12 @@ module arp_pmu_top
     if (32'(DVFS_PLL[k]) >= NUM_PLL) begin : g_err_16
       $error("DVFS_PLL entry out of range");
     end
+    // The PLL manager takes one relock request per PLL: each DVFS domain owns its PLL
+    for (genvar j = 0; j < k; j++) begin : g_chk_share
+      if (DVFS_PLL[j] == DVFS_PLL[k]) begin : g_err_22
+        $error("two DVFS domains share a PLL");
+      end
+    end
   end
   for (genvar r = 0; r < NUM_RST; r++) begin : g_chk_rst
     if (32'(RST_PD[r]) >= NUM_PD) begin : g_err_17
@@ -330,6 +337,47 @@ module arp_pmu_top
   logic             [   NUM_PLL-1:0]                               pll_fallback_req;
   logic             [   NUM_PLL-1:0]                               pll_fallback_ack;
   logic                                                            thermal_trip;
+
+  // PLL manager
+  arp_pll_timing_t                                                 pll_timing;
+  arp_pll_sw_req_t  [   NUM_PLL-1:0]                               pll_sw_req;
+  logic             [   NUM_PLL-1:0]                               pll_loss_clr;
+  arp_pll_sts_t     [   NUM_PLL-1:0]                               pll_sts;
+  arp_pll_evt_t     [   NUM_PLL-1:0]                               pll_evt;
+  arp_pll_cfg_req_t [   NUM_PLL-1:0]                               pll_cfg_req;
+  arp_pll_cfg_rsp_t [   NUM_PLL-1:0]                               pll_cfg_rsp;
+  logic             [   NUM_PLL-1:0][          PLL_CFG_W-1:0]      pll_cfg_cur;
+
+  // DVFS controllers
+  arp_opp_t         [  NUM_DVFS-1:0][            NUM_OPP-1:0]      dvfs_opp;
+  arp_dvfs_timing_t [  NUM_DVFS-1:0]                               dvfs_timing;
+  logic             [  NUM_DVFS-1:0]                               dvfs_req_valid;
+  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_req_opp;
+  logic             [  NUM_DVFS-1:0]                               dvfs_fault_clr;
+  arp_dvfs_sts_t    [  NUM_DVFS-1:0]                               dvfs_sts;
+  arp_dvfs_evt_t    [  NUM_DVFS-1:0]                               dvfs_evt;
+  arp_pll_cfg_req_t [  NUM_DVFS-1:0]                               dvfs_pll_req;
+  logic             [  NUM_DVFS-1:0]                               dvfs_emg_done;
+
+  // Thermal manager
+  logic             [NUM_SENSOR-1:0]                               ts_en;
+  logic             [   AVG_K_W-1:0]                               ts_avg_k;
+  arp_ts_timing_t                                                  ts_timing;
+  arp_ts_thr_t      [NUM_SENSOR-1:0]                               ts_thr;
+  logic             [NUM_SENSOR-1:0][           NUM_DVFS-1:0]      th_cap_map;
+  arp_th_cap_t      [  NUM_DVFS-1:0]                               th_cap_cfg;
+  logic             [    NUM_PD-1:0]                               emg_mask;
+  arp_emg_timing_t                                                 emg_timing;
+  logic                                                            emg_trig;
+  arp_ts_sts_t      [NUM_SENSOR-1:0]                               ts_sts;
+  arp_ts_evt_t      [NUM_SENSOR-1:0]                               ts_evt;
+  logic             [NUM_SENSOR-1:0]                               ts_crit_seen;
+  arp_emg_sts_t                                                    emg_sts;
+  arp_emg_evt_t                                                    emg_evt;
+  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      th_cap;
+  logic                                                            emerg;
+  arp_emg_pd_t                                                     emg_pd;
+  logic             [    NUM_PD-1:0]                               pd_off;
 
   assign src_clk = {pll_clk_i, ref_clk_i};
 
@@ -674,56 +722,178 @@ module arp_pmu_top
   );
 
   // ----------------------------------------------------------------------------------------------
-  // PLL manager, DVFS controller and thermal manager: not yet built. Their pins are final; the
-  // outputs are held at their reset values from flops and the clock controller hooks are idle,
-  // so the registers drive every clock. The README's known issues list this.
+  // PLL manager and its register file
   // ----------------------------------------------------------------------------------------------
-  assign devch_to_evt     = '0;
-  assign pll_sub_rsp      = '0;
-  assign dvfs_sub_rsp     = '0;
-  assign therm_sub_rsp    = '0;
-  assign dvfs_div_req     = '0;
-  assign dvfs_div_m1      = '0;
-  assign pll_fallback_req = '0;
-  assign thermal_trip     = 1'b0;
+  arp_pll_regs #(
+      .NUM_PLL(NUM_PLL)
+  ) u_pll_regs (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_n),
+      .sub_req_i (pll_sub_req),
+      .sub_rsp_o (pll_sub_rsp),
+      .timing_o  (pll_timing),
+      .sw_req_o  (pll_sw_req),
+      .loss_clr_o(pll_loss_clr),
+      .sts_i     (pll_sts),
+      .evt_i     (pll_evt)
+  );
 
-  logic [   NUM_PLL-1:0]                pll_en_q;
-  logic [   NUM_PLL-1:0][PLL_CFG_W-1:0] pll_cfg_q;
-  logic [  NUM_DVFS-1:0]                vreg_req_q;
-  logic [  NUM_DVFS-1:0][  VCODE_W-1:0] vreg_code_q;
-  logic [NUM_SENSOR-1:0]                ts_req_q;
-  logic                                 thermtrip_q;
-
-  // Held at their reset values: each flop loads its reset value every cycle.
-  always_ff @(posedge aon_clk_i or negedge aon_rst_n) begin
-    if (!aon_rst_n) begin
-      pll_en_q    <= '0;
-      pll_cfg_q   <= '0;
-      vreg_req_q  <= '0;
-      vreg_code_q <= '0;
-      ts_req_q    <= '0;
-      thermtrip_q <= 1'b0;
-    end else begin
-      pll_en_q    <= '0;
-      pll_cfg_q   <= '0;
-      vreg_req_q  <= '0;
-      vreg_code_q <= '0;
-      ts_req_q    <= '0;
-      thermtrip_q <= 1'b0;
+  // Relock requests: PLL p takes the request of the DVFS domain that uses it (at most one, by
+  // the elaboration check); a PLL that no DVFS domain uses has its request low.
+  always_comb begin : p_pll_cfg_req
+    pll_cfg_req = '0;
+    for (int unsigned k = 0; k < NUM_DVFS; k++) begin
+      pll_cfg_req[DVFS_PLL[k]] = dvfs_pll_req[k];
     end
   end
 
-  assign pll_en_o    = pll_en_q;
-  assign pll_cfg_o   = pll_cfg_q;
-  assign vreg_req_o  = vreg_req_q;
-  assign vreg_code_o = vreg_code_q;
-  assign ts_req_o    = ts_req_q;
-  assign thermtrip_o = thermtrip_q;
+  arp_pll_mgr #(
+      .NUM_PLL(NUM_PLL)
+  ) u_pll_mgr (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_n),
+      .timing_i  (pll_timing),
+      .sw_req_i  (pll_sw_req),
+      .loss_clr_i(pll_loss_clr),
+      .sts_o     (pll_sts),
+      .evt_o     (pll_evt),
+      .cfg_req_i (pll_cfg_req),
+      .cfg_rsp_o (pll_cfg_rsp),
+      .cfg_cur_o (pll_cfg_cur),
+      .fb_req_o  (pll_fallback_req),
+      .fb_ack_i  (pll_fallback_ack),
+      .pll_en_o  (pll_en_o),
+      .pll_cfg_o (pll_cfg_o),
+      .pll_lock_i(pll_lock_i)
+  );
 
-  // Inputs of the units not yet built
-  logic unused_pins;
-  assign unused_pins = ^{pll_lock_i, vreg_ack_i, ts_ack_i, ts_data_i, dvfs_div_ack,
-                         pll_fallback_ack, aon_rst_rel, apb_rst_rel,
-                         devch_timeout, pll_sub_req, dvfs_sub_req, therm_sub_req};
+  // ----------------------------------------------------------------------------------------------
+  // DVFS controllers, one per DVFS domain, and their register file
+  // ----------------------------------------------------------------------------------------------
+  arp_dvfs_regs #(
+      .NUM_DVFS(NUM_DVFS),
+      .NUM_OPP (NUM_OPP)
+  ) u_dvfs_regs (
+      .aon_clk_i  (aon_clk_i),
+      .aon_rst_ni (aon_rst_n),
+      .sub_req_i  (dvfs_sub_req),
+      .sub_rsp_o  (dvfs_sub_rsp),
+      .opp_o      (dvfs_opp),
+      .timing_o   (dvfs_timing),
+      .req_valid_o(dvfs_req_valid),
+      .req_opp_o  (dvfs_req_opp),
+      .fault_clr_o(dvfs_fault_clr),
+      .sts_i      (dvfs_sts),
+      .evt_i      (dvfs_evt)
+  );
+
+  for (genvar k = 0; k < NUM_DVFS; k++) begin : g_dvfs
+    localparam int unsigned PLL_OF_K = 32'(DVFS_PLL[k]);
+
+    arp_dvfs #(
+        .NUM_OPP(NUM_OPP)
+    ) u_dvfs (
+        .aon_clk_i    (aon_clk_i),
+        .aon_rst_ni   (aon_rst_n),
+        .opp_i        (dvfs_opp[k]),
+        .timing_i     (dvfs_timing[k]),
+        .req_valid_i  (dvfs_req_valid[k]),
+        .req_opp_i    (dvfs_req_opp[k]),
+        .fault_clr_i  (dvfs_fault_clr[k]),
+        .sts_o        (dvfs_sts[k]),
+        .evt_o        (dvfs_evt[k]),
+        .cap_i        (th_cap[k]),
+        .emerg_i      (emerg),
+        .emg_done_o   (dvfs_emg_done[k]),
+        .pll_req_o    (dvfs_pll_req[k]),
+        .pll_rsp_i    (pll_cfg_rsp[PLL_OF_K]),
+        .pll_cfg_cur_i(pll_cfg_cur[PLL_OF_K]),
+        .div_req_o    (dvfs_div_req[k]),
+        .div_m1_o     (dvfs_div_m1[k]),
+        .div_ack_i    (dvfs_div_ack[k]),
+        .vreg_req_o   (vreg_req_o[k]),
+        .vreg_code_o  (vreg_code_o[k]),
+        .vreg_ack_i   (vreg_ack_i[k])
+    );
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Thermal manager and its register file
+  // ----------------------------------------------------------------------------------------------
+  arp_therm_regs #(
+      .NUM_SENSOR(NUM_SENSOR),
+      .NUM_DVFS  (NUM_DVFS),
+      .NUM_PD    (NUM_PD),
+      .NUM_OPP   (NUM_OPP)
+  ) u_therm_regs (
+      .aon_clk_i   (aon_clk_i),
+      .aon_rst_ni  (aon_rst_n),
+      .sub_req_i   (therm_sub_req),
+      .sub_rsp_o   (therm_sub_rsp),
+      .ts_en_o     (ts_en),
+      .avg_k_o     (ts_avg_k),
+      .ts_timing_o (ts_timing),
+      .ts_thr_o    (ts_thr),
+      .cap_map_o   (th_cap_map),
+      .cap_cfg_o   (th_cap_cfg),
+      .emg_mask_o  (emg_mask),
+      .emg_timing_o(emg_timing),
+      .emg_trig_o  (emg_trig),
+      .ts_sts_i    (ts_sts),
+      .ts_evt_i    (ts_evt),
+      .crit_seen_i (ts_crit_seen),
+      .emg_sts_i   (emg_sts),
+      .emg_evt_i   (emg_evt)
+  );
+
+  // A domain is settled OFF when its status shows OFF and no transition in progress
+  always_comb begin : p_pd_off
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      pd_off[d] = (pd_sts[d].cur_mode == MODE_OFF) && !pd_sts[d].busy;
+    end
+  end
+
+  arp_thermal #(
+      .NUM_SENSOR(NUM_SENSOR),
+      .NUM_DVFS  (NUM_DVFS),
+      .NUM_PD    (NUM_PD),
+      .NUM_OPP   (NUM_OPP)
+  ) u_thermal (
+      .aon_clk_i   (aon_clk_i),
+      .aon_rst_ni  (aon_rst_n),
+      .ts_en_i     (ts_en),
+      .avg_k_i     (ts_avg_k),
+      .ts_timing_i (ts_timing),
+      .ts_thr_i    (ts_thr),
+      .cap_map_i   (th_cap_map),
+      .cap_cfg_i   (th_cap_cfg),
+      .emg_mask_i  (emg_mask),
+      .emg_timing_i(emg_timing),
+      .emg_trig_i  (emg_trig),
+      .ts_sts_o    (ts_sts),
+      .ts_evt_o    (ts_evt),
+      .crit_seen_o (ts_crit_seen),
+      .emg_sts_o   (emg_sts),
+      .emg_evt_o   (emg_evt),
+      .cap_o       (th_cap),
+      .emerg_o     (emerg),
+      .emg_done_i  (dvfs_emg_done),
+      .emg_pd_o    (emg_pd),
+      .pd_off_i    (pd_off),
+      .trip_o      (thermal_trip),
+      .ts_req_o    (ts_req_o),
+      .ts_ack_i    (ts_ack_i),
+      .ts_data_i   (ts_data_i),
+      .thermtrip_o (thermtrip_o)
+  );
+
+  // The device channels do not yet take the handshake timeout, and the policy units not yet the
+  // emergency OFF request: no timeout pulse comes, and in the emergency sequence's OFF step a
+  // masked domain that is not already OFF stays as it is, so the trip comes by the trip timeout.
+  assign devch_to_evt = '0;
+
+  // Release acknowledges of the block's own reset synchronizers: nothing waits for them
+  logic unused_sigs;
+  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, devch_timeout, emg_pd};
 
 endmodule
