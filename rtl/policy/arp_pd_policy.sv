@@ -1,9 +1,10 @@
 // Domain policy unit: request queue, software and dynamic target, transition orchestration.
 // Function : keeps the domain's settled mode and runs one transition at a time towards the
-//            effective target (ON while raise_i, else the queue head in software mode or the
-//            activity-driven target in dynamic mode): device channel entry when leaving ON,
-//            switch sequencer, device channel exit when reaching ON; rolls back on a deny and
-//            holds the domain in FAULT until the sequencer reports the fault cleared.
+//            effective target (OFF while emerg_off_i, else ON while raise_i, else the queue head
+//            in software mode or the activity-driven target in dynamic mode): device channel
+//            entry when leaving ON, switch sequencer, device channel exit when reaching ON; rolls
+//            back on a deny (in an emergency, retried emerg_retry_i cycles later) and holds the
+//            domain in FAULT until the sequencer reports the fault cleared.
 // Latency  : a change of the effective target raises seq_req_o (or devch_req_o) one cycle
 //            later; each acknowledge hands off to the next request in one cycle; a transition
 //            leaving ON starts no earlier than the cycle after is_on_o fell. Events and status
@@ -17,33 +18,36 @@ module arp_pd_policy
     parameter int unsigned QDEPTH = 2
 ) (
     // Always-on clock and reset
-    input  logic           aon_clk_i,
-    input  logic           aon_rst_ni,
+    input  logic                           aon_clk_i,
+    input  logic                           aon_rst_ni,
     // Request queue push from the register block (valid/ready)
-    input  arp_pol_push_t  push_i,
-    output logic           push_ready_o,
+    input  arp_pol_push_t                  push_i,
+    output logic                           push_ready_o,
     // Domain configuration and masked wake level
-    input  arp_pd_cfg_t    cfg_i,
-    input  logic           wake_i,
+    input  arp_pd_cfg_t                    cfg_i,
+    input  logic                           wake_i,
     // Device activity from the device channel controller
-    input  arp_mode_e      dev_act_i,
+    input  arp_mode_e                      dev_act_i,
     // Dependency matrix
-    input  logic           raise_i,
-    input  logic           parents_ready_i,
-    input  logic           children_clear_i,
-    output logic           need_on_o,
-    output logic           is_on_o,
+    input  logic                           raise_i,
+    input  logic                           parents_ready_i,
+    input  logic                           children_clear_i,
+    output logic                           need_on_o,
+    output logic                           is_on_o,
+    // Thermal manager: emergency OFF (level) and the retry interval after a deny (cycles)
+    input  logic                           emerg_off_i,
+    input  logic           [TIMEOUT_W-1:0] emerg_retry_i,
     // Device channel controller (four-phase)
-    output arp_devch_req_t devch_req_o,
-    input  arp_devch_rsp_t devch_rsp_i,
+    output arp_devch_req_t                 devch_req_o,
+    input  arp_devch_rsp_t                 devch_rsp_i,
     // Switch sequencer (four-phase)
-    output arp_seq_req_t   seq_req_o,
-    input  arp_seq_rsp_t   seq_rsp_i,
+    output arp_seq_req_t                   seq_req_o,
+    input  arp_seq_rsp_t                   seq_rsp_i,
     // Clock controller: every clock of the domain idle-gated
-    input  logic           clk_idle_i,
+    input  logic                           clk_idle_i,
     // Status and event pulses to the register block
-    output arp_pd_sts_t    sts_o,
-    output arp_pd_evt_t    evt_o
+    output arp_pd_sts_t                    sts_o,
+    output arp_pd_evt_t                    evt_o
 );
 
   `include "arp_assert.svh"
@@ -71,69 +75,73 @@ module arp_pd_policy
   // ----------------------------------------------------------------------------------------------
   // Registers
   // ----------------------------------------------------------------------------------------------
-  st_e                        state_q;
-  st_e                        state_d;
-  arp_mode_e                  cur_mode_q;  // settled mode
-  arp_mode_e                  cur_mode_d;
-  arp_mode_e                  tgt_q;  // target of the transition in progress
-  arp_mode_e                  tgt_d;
-  logic                       for_head_q;  // the transition serves the queue head
-  logic                       for_head_d;
-  logic                       deny_exit_q;  // device exit after a clock deny
-  logic                       deny_exit_d;
-  logic                       exit_ack_q;  // the device exit of ST_EXIT has been answered
-  logic                       exit_ack_d;
-  logic                       devch_req_q;
-  logic                       devch_req_d;
-  arp_mode_e                  devch_mode_q;
-  arp_mode_e                  devch_mode_d;
-  logic                       seq_req_q;
-  logic                       seq_req_d;
-  arp_result_e                last_result_q;
-  arp_result_e                last_result_d;
-  arp_pd_evt_t                evt_q;
-  arp_pd_evt_t                evt_d;
-  logic                       wake_q;  // wake level of the previous cycle
-  logic                       is_on_q;  // is_on_o of the previous cycle
-  arp_mode_e                  sw_tgt_q;  // software target once the queue is empty
-  arp_mode_e                  sw_tgt_d;
-  arp_mode_e                  dyn_hold_q;  // dynamic target held through the hysteresis
-  arp_mode_e                  dyn_hold_d;
-  logic        [  HYST_W-1:0] hyst_cnt_q;  // consecutive cycles of lower activity
-  logic        [  HYST_W-1:0] hyst_cnt_d;
+  st_e                         state_q;
+  st_e                         state_d;
+  arp_mode_e                   cur_mode_q;  // settled mode
+  arp_mode_e                   cur_mode_d;
+  arp_mode_e                   tgt_q;  // target of the transition in progress
+  arp_mode_e                   tgt_d;
+  logic                        for_head_q;  // the transition serves the queue head
+  logic                        for_head_d;
+  logic                        deny_exit_q;  // device exit after a clock deny
+  logic                        exit_ack_q;  // the device exit of ST_EXIT has been answered
+  logic                        exit_ack_d;
+  logic                        deny_exit_d;
+  logic                        devch_req_q;
+  logic                        devch_req_d;
+  arp_mode_e                   devch_mode_q;
+  arp_mode_e                   devch_mode_d;
+  logic                        seq_req_q;
+  logic                        seq_req_d;
+  arp_result_e                 last_result_q;
+  arp_result_e                 last_result_d;
+  arp_pd_evt_t                 evt_q;
+  arp_pd_evt_t                 evt_d;
+  logic                        wake_q;  // wake level of the previous cycle
+  logic                        is_on_q;  // is_on_o of the previous cycle
+  arp_mode_e                   sw_tgt_q;  // software target once the queue is empty
+  arp_mode_e                   sw_tgt_d;
+  arp_mode_e                   dyn_hold_q;  // dynamic target held through the hysteresis
+  arp_mode_e                   dyn_hold_d;
+  logic        [   HYST_W-1:0] hyst_cnt_q;  // consecutive cycles of lower activity
+  logic        [   HYST_W-1:0] hyst_cnt_d;
+  logic        [TIMEOUT_W-1:0] retry_cnt_q;  // emergency: cycles left before a denied retry
+  logic        [TIMEOUT_W-1:0] retry_cnt_d;
 
   // Request queue
-  arp_mode_e   [  QDEPTH-1:0] q_mem_q;
-  logic        [   PTR_W-1:0] q_wr_ptr_q;
-  logic        [   PTR_W-1:0] q_wr_ptr_d;
-  logic        [   PTR_W-1:0] q_rd_ptr_q;
-  logic        [   PTR_W-1:0] q_rd_ptr_d;
-  logic        [QLEVEL_W-1:0] q_cnt_q;
-  logic        [QLEVEL_W-1:0] q_cnt_d;
+  arp_mode_e   [   QDEPTH-1:0] q_mem_q;
+  logic        [    PTR_W-1:0] q_wr_ptr_q;
+  logic        [    PTR_W-1:0] q_wr_ptr_d;
+  logic        [    PTR_W-1:0] q_rd_ptr_q;
+  logic        [    PTR_W-1:0] q_rd_ptr_d;
+  logic        [ QLEVEL_W-1:0] q_cnt_q;
+  logic        [ QLEVEL_W-1:0] q_cnt_d;
 
   // ----------------------------------------------------------------------------------------------
   // Combinational signals
   // ----------------------------------------------------------------------------------------------
-  logic                       q_full;
-  logic                       q_nonempty;
-  logic                       q_push;  // store the pushed mode (software mode only)
-  logic                       q_pop;  // drop the head
-  arp_mode_e                  q_head;
-  arp_mode_e                  act_lvl;  // highest mode asked by floor, devices and wake
-  arp_mode_e                  own_dyn;
-  arp_mode_e                  own_sw;
-  arp_mode_e                  own_tgt;
-  arp_mode_e                  eff_tgt;
-  logic                       hyst_expired;
-  logic                       fault_lvl;  // sequencer reports the domain in FAULT
-  logic                       pair_up;  // pending pair needs ON first (parents_ready)
-  logic                       pair_down;  // pending pair leaves ON (children_clear)
-  logic                       start;  // a transition starts this cycle
-  logic                       pop_now;  // head equals the settled mode: DONE at once
-  logic                       cmpl;  // a transition completes this cycle
-  arp_result_e                cmpl_res;
-  logic                       fault_enter;  // entering FAULT this cycle
-  logic                       deny_cmpl;  // a deny: cancels the own target
+  logic                        q_full;
+  logic                        q_nonempty;
+  logic                        q_push;  // store the pushed mode (software mode only)
+  logic                        q_pop;  // drop the head
+  arp_mode_e                   q_head;
+  arp_mode_e                   act_lvl;  // highest mode asked by floor, devices and wake
+  arp_mode_e                   own_dyn;
+  arp_mode_e                   own_sw;
+  arp_mode_e                   own_tgt;
+  arp_mode_e                   eff_tgt;
+  logic                        hyst_expired;
+  logic                        fault_lvl;  // sequencer reports the domain in FAULT
+  logic                        pair_up;  // pending pair needs ON first (parents_ready)
+  logic                        pair_down;  // pending pair leaves ON (children_clear)
+  logic                        start;  // a transition starts this cycle
+  logic                        pop_now;  // head equals the settled mode: DONE at once
+  logic                        cmpl;  // a transition completes this cycle
+  arp_result_e                 cmpl_res;
+  logic                        fault_enter;  // entering FAULT this cycle
+  logic                        deny_cmpl;  // a deny: cancels the own target
+  logic                        q_flush;  // queue held empty, pushes accepted and dropped
+  logic                        retry_wait;  // emergency: a denied attempt waits for its retry
 
   assign fault_lvl = seq_rsp_i.fault;
 
@@ -154,16 +162,18 @@ module arp_pd_policy
   assign q_full       = (q_cnt_q == Q_FULL);
   assign q_nonempty   = (q_cnt_q != '0);
   assign q_head       = q_mem_q[q_rd_ptr_q];
-  // Pushes in dynamic mode are accepted and discarded, so the register block never stalls there.
-  assign push_ready_o = !q_full || cfg_i.dyn_en;
-  assign q_push       = push_i.valid && push_ready_o && !cfg_i.dyn_en;
+  // Pushes in dynamic mode and during an emergency are accepted and discarded, so the register
+  // block never stalls there.
+  assign q_flush      = cfg_i.dyn_en || emerg_off_i;
+  assign push_ready_o = !q_full || q_flush;
+  assign q_push       = push_i.valid && push_ready_o && !q_flush;
   assign q_pop        = q_nonempty && (pop_now || (cmpl && for_head_q));
 
   always_comb begin : p_queue_ptr
     q_wr_ptr_d = q_wr_ptr_q;
     q_rd_ptr_d = q_rd_ptr_q;
     q_cnt_d    = q_cnt_q;
-    if (cfg_i.dyn_en) begin
+    if (q_flush) begin
       q_wr_ptr_d = '0;
       q_rd_ptr_d = '0;
       q_cnt_d    = '0;
@@ -198,15 +208,17 @@ module arp_pd_policy
   assign own_dyn = arp_mode_max(act_lvl, dyn_hold_q);
   assign own_sw = q_nonempty ? q_head : sw_tgt_q;
   assign own_tgt = cfg_i.dyn_en ? own_dyn : own_sw;
-  assign eff_tgt = raise_i ? MODE_ON : own_tgt;
+  // The emergency OFF is above everything: queue, dynamic target, wake and raise.
+  assign eff_tgt = emerg_off_i ? MODE_OFF : (raise_i ? MODE_ON : own_tgt);
   assign hyst_expired = ({1'b0, hyst_cnt_q} + (HYST_W + 1)'(1)) >= {1'b0, cfg_i.idle_hyst};
 
   // A deny leaves the domain where it is and a fault ends at OFF: either cancels the software
-  // target, so a denied transition is not retried by itself. In dynamic mode the software target
-  // follows the settled mode, so leaving dynamic mode keeps the domain where it is.
+  // target, so a denied transition is not retried by itself. In dynamic mode and during an
+  // emergency the software target follows the settled mode, so leaving either keeps the domain
+  // where it is.
   always_comb begin : p_sw_target
     sw_tgt_d = sw_tgt_q;
-    if (cfg_i.dyn_en) sw_tgt_d = cur_mode_d;
+    if (q_flush) sw_tgt_d = cur_mode_d;
     else if (fault_enter) sw_tgt_d = MODE_OFF;
     else if (deny_cmpl) sw_tgt_d = cur_mode_d;
     else if (q_pop) sw_tgt_d = q_head;
@@ -215,7 +227,7 @@ module arp_pd_policy
   always_comb begin : p_dyn_target
     dyn_hold_d = dyn_hold_q;
     hyst_cnt_d = hyst_cnt_q;
-    if (!cfg_i.dyn_en || deny_cmpl) begin
+    if (!cfg_i.dyn_en || deny_cmpl || emerg_off_i) begin
       dyn_hold_d = cur_mode_d;
       hyst_cnt_d = '0;
     end else if (act_lvl >= dyn_hold_q) begin
@@ -241,10 +253,27 @@ module arp_pd_policy
 
   assign start = (state_q == ST_IDLE) && !fault_lvl && (eff_tgt != cur_mode_q) &&
       !devch_rsp_i.ack && !seq_rsp_i.ack && (!pair_up || parents_ready_i) &&
-      (!pair_down || (children_clear_i && !is_on_q));
+      (!pair_down || (children_clear_i && !is_on_q)) && !retry_wait;
 
-  assign pop_now = (state_q == ST_IDLE) && !fault_lvl && !cfg_i.dyn_en && q_nonempty &&
+  assign pop_now = (state_q == ST_IDLE) && !fault_lvl && !q_flush && q_nonempty &&
       (q_head == cur_mode_q);
+
+  // Emergency retry: a deny while emerg_off_i is high blocks the next start until emerg_retry_i
+  // cycles after the completion cycle (the count is loaded with the interval less one, so an
+  // interval R lets the retry start in the R-th cycle after the completion; the handshakes'
+  // return to zero makes that at least the third).
+  assign retry_wait = emerg_off_i && (retry_cnt_q != '0);
+
+  always_comb begin : p_retry
+    retry_cnt_d = '0;
+    if (emerg_off_i) begin
+      if (deny_cmpl) begin
+        retry_cnt_d = (emerg_retry_i == '0) ? '0 : emerg_retry_i - TIMEOUT_W'(1);
+      end else if (retry_cnt_q != '0) begin
+        retry_cnt_d = retry_cnt_q - TIMEOUT_W'(1);
+      end
+    end
+  end
 
   always_comb begin : p_need_on
     need_on_o = (cur_mode_q == MODE_ON) || (eff_tgt == MODE_ON);
@@ -266,7 +295,7 @@ module arp_pd_policy
     state_d     = state_q;
     cur_mode_d  = cur_mode_q;
     tgt_d       = tgt_q;
-    for_head_d  = for_head_q && !cfg_i.dyn_en;
+    for_head_d  = for_head_q && !q_flush;
     deny_exit_d = deny_exit_q;
     exit_ack_d  = exit_ack_q;
     cmpl        = 1'b0;
@@ -279,7 +308,7 @@ module arp_pd_policy
           fault_enter = 1'b1;
         end else if (start) begin
           tgt_d       = eff_tgt;
-          for_head_d  = !cfg_i.dyn_en && q_nonempty && (q_head == eff_tgt);
+          for_head_d  = !q_flush && q_nonempty && (q_head == eff_tgt);
           deny_exit_d = 1'b0;
           state_d     = (cur_mode_q == MODE_ON) ? ST_ENTRY : ST_SEQ;
         end
@@ -420,6 +449,7 @@ module arp_pd_policy
       sw_tgt_q      <= MODE_OFF;
       dyn_hold_q    <= MODE_OFF;
       hyst_cnt_q    <= '0;
+      retry_cnt_q   <= '0;
       q_wr_ptr_q    <= '0;
       q_rd_ptr_q    <= '0;
       q_cnt_q       <= '0;
@@ -440,6 +470,7 @@ module arp_pd_policy
       sw_tgt_q      <= sw_tgt_d;
       dyn_hold_q    <= dyn_hold_d;
       hyst_cnt_q    <= hyst_cnt_d;
+      retry_cnt_q   <= retry_cnt_d;
       q_wr_ptr_q    <= q_wr_ptr_d;
       q_rd_ptr_q    <= q_rd_ptr_d;
       q_cnt_q       <= q_cnt_d;
@@ -502,10 +533,18 @@ module arp_pd_policy
   `ARP_ASSERT_EXPR(a_busy_need_on, (state_q == ST_IDLE) || !arp_pair_uses_on(cur_mode_q, tgt_q
                    ) || need_on_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_is_on_idle, !is_on_o || (state_q == ST_IDLE), aon_clk_i, aon_rst_ni)
+  // Emergency: no transition starts towards ON, the queue stays empty, and a denied attempt
+  // waits for its retry interval
+  `ARP_ASSERT_EXPR(a_emerg_no_up, !(emerg_off_i && start) || (eff_tgt == MODE_OFF), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_emerg_flush, !emerg_off_i || (q_cnt_d == '0), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_emerg_retry, !(emerg_off_i && start) || (retry_cnt_q == '0), aon_clk_i,
+                   aon_rst_ni)
   // Events
   `ARP_ASSERT_EXPR(a_evt_excl, !(evt_q.done && evt_q.denied), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_req, {devch_req_o, seq_req_o}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_dep, {need_on_o, is_on_o, push_ready_o}, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_emerg, emerg_off_i, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
 
 endmodule
