@@ -5,11 +5,14 @@
 //            starts every present slot together; sequencer mode walks the chain one slot at a
 //            time, exit in reverse. A deny on entry waits for every outstanding slot, then backs
 //            out exactly the slots that accepted (sequencer mode: one at a time, in reverse).
+//            Handshake timeout: a slot whose handshake is still incomplete timeout_i cycles after
+//            its start gets one to_evt_o pulse; the handshake goes on and completes normally.
 // Latency  : slots start in the cycle req rises (pins change one cycle later); in sequencer mode
 //            the next slot starts in the cycle the previous one's response is seen; ack rises
 //            one cycle after the last slot completes (after req with no slot present) and falls
 //            one cycle after req falls. Device inputs pass arp_sync2 (two to three cycles);
-//            bridge slot inputs come from the combiners in aon_clk and are used directly.
+//            bridge slot inputs come from the combiners in aon_clk and are used directly. A slot
+//            started in cycle s and not complete by s+T-1 (T = timeout_i) pulses to_evt_o in s+T.
 // Handshake: req_i/rsp_o four-phase level request/acknowledge; denied valid with ack.
 module arp_devch
   import arp_pkg::*;
@@ -19,32 +22,35 @@ module arp_devch
     parameter logic        [NUM_BRIDGE-1:0] BRG_MASK   = '0
 ) (
     // Always-on clock and reset
-    input  logic                                           aon_clk_i,
-    input  logic                                           aon_rst_ni,
+    input  logic                                                    aon_clk_i,
+    input  logic                                                    aon_rst_ni,
     // Policy unit (four-phase)
-    input  arp_devch_req_t                                 req_i,
-    output arp_devch_rsp_t                                 rsp_o,
+    input  arp_devch_req_t                                          req_i,
+    output arp_devch_rsp_t                                          rsp_o,
     // Configuration: slot types (arp_slot_e; 3 acts absent) and distributor mode
-    input  logic           [  NUM_SLOT-1:0][          1:0] slot_type_i,
-    input  arp_dist_e                                      dist_mode_i,
+    input  logic           [           NUM_SLOT-1:0][          1:0] slot_type_i,
+    input  arp_dist_e                                               dist_mode_i,
     // Highest mode asked by the activity of any present slot
-    output arp_mode_e                                      act_o,
+    output arp_mode_e                                               act_o,
+    // Handshake timeout (aon_clk cycles, 0 off) and its pulse per slot (external, then bridge)
+    input  logic           [          TIMEOUT_W-1:0]                timeout_i,
+    output logic           [NUM_SLOT+NUM_BRIDGE-1:0]                to_evt_o,
     // External slots: P-Channel (inputs asynchronous)
-    output logic           [  NUM_SLOT-1:0]                preq_o,
-    output logic           [  NUM_SLOT-1:0][ PSTATE_W-1:0] pstate_o,
-    input  logic           [  NUM_SLOT-1:0]                paccept_i,
-    input  logic           [  NUM_SLOT-1:0]                pdeny_i,
-    input  logic           [  NUM_SLOT-1:0][PACTIVE_W-1:0] pactive_i,
+    output logic           [           NUM_SLOT-1:0]                preq_o,
+    output logic           [           NUM_SLOT-1:0][ PSTATE_W-1:0] pstate_o,
+    input  logic           [           NUM_SLOT-1:0]                paccept_i,
+    input  logic           [           NUM_SLOT-1:0]                pdeny_i,
+    input  logic           [           NUM_SLOT-1:0][PACTIVE_W-1:0] pactive_i,
     // External slots: Q-Channel (inputs asynchronous)
-    output logic           [  NUM_SLOT-1:0]                qreqn_o,
-    input  logic           [  NUM_SLOT-1:0]                qacceptn_i,
-    input  logic           [  NUM_SLOT-1:0]                qdeny_i,
-    input  logic           [  NUM_SLOT-1:0]                qactive_i,
+    output logic           [           NUM_SLOT-1:0]                qreqn_o,
+    input  logic           [           NUM_SLOT-1:0]                qacceptn_i,
+    input  logic           [           NUM_SLOT-1:0]                qdeny_i,
+    input  logic           [           NUM_SLOT-1:0]                qactive_i,
     // Bridge slots: controller side of the Q-Channel combiners (aon_clk)
-    output logic           [NUM_BRIDGE-1:0]                brg_qreqn_o,
-    input  logic           [NUM_BRIDGE-1:0]                brg_qacceptn_i,
-    input  logic           [NUM_BRIDGE-1:0]                brg_qdeny_i,
-    input  logic           [NUM_BRIDGE-1:0]                brg_qactive_i
+    output logic           [         NUM_BRIDGE-1:0]                brg_qreqn_o,
+    input  logic           [         NUM_BRIDGE-1:0]                brg_qacceptn_i,
+    input  logic           [         NUM_BRIDGE-1:0]                brg_qdeny_i,
+    input  logic           [         NUM_BRIDGE-1:0]                brg_qactive_i
 );
 
   `include "arp_assert.svh"
@@ -374,6 +380,51 @@ module arp_devch
   assign rsp_o.denied = denied_q;
 
   // ----------------------------------------------------------------------------------------------
+  // Handshake timeout. A slot starts only when no other slot stays busy past that cycle (in
+  // expander mode every slot of a phase starts in one cycle), so every handshake still in
+  // progress began at the last start: one counter per domain, restarted at each start, times
+  // them all. Each start arms one pulse; a handshake that is late keeps running (the LPI rules
+  // do not allow a request to be withdrawn before its response).
+  // ----------------------------------------------------------------------------------------------
+  localparam logic [TIMEOUT_W-1:0] TO_MAX = '1;
+
+  logic [TIMEOUT_W-1:0] to_cnt_q;  // cycles since the last start (saturating)
+  logic [TIMEOUT_W-1:0] to_cnt_d;
+  logic                 to_fired_q;  // the pulse of the last start has been given
+  logic                 to_fired_d;
+  logic [       NS-1:0] to_evt_q;
+  logic [       NS-1:0] to_evt_d;
+  logic [TIMEOUT_W-1:0] to_waited;  // cycles the handshakes in progress have waited before this
+  logic                 to_armed;
+  logic [       NS-1:0] to_pend;  // handshakes still incomplete at the end of this cycle
+  logic                 to_fire;
+
+  assign to_waited = (eng_start != '0) ? '0 : to_cnt_q;
+  assign to_armed  = (eng_start != '0) || !to_fired_q;
+  assign to_pend   = (eng_busy & ~eng_done) | eng_start;
+  assign to_fire   = to_armed && (timeout_i != '0) && (to_waited == timeout_i - TIMEOUT_W'(1));
+
+  always_comb begin : p_timeout
+    to_cnt_d   = (to_waited == TO_MAX) ? TO_MAX : to_waited + TIMEOUT_W'(1);
+    to_fired_d = !to_armed || to_fire;
+    to_evt_d   = to_fire ? to_pend : '0;
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      to_cnt_q   <= '0;
+      to_fired_q <= 1'b1;
+      to_evt_q   <= '0;
+    end else begin
+      to_cnt_q   <= to_cnt_d;
+      to_fired_q <= to_fired_d;
+      to_evt_q   <= to_evt_d;
+    end
+  end
+
+  assign to_evt_o = to_evt_q;
+
+  // ----------------------------------------------------------------------------------------------
   // Activity: a P-Channel slot asks every mode whose PACTIVE bit is set, a Q-Channel or bridge
   // slot asks ON while QACTIVE is high; act_o is the highest mode asked (registered).
   // ----------------------------------------------------------------------------------------------
@@ -426,7 +477,10 @@ module arp_devch
   // Back-out touches only slots that accepted; nothing is busy while acknowledging.
   `ARP_ASSERT_EXPR(a_back_acc, !back || ((todo_q & ~acc_q) == '0), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_ack_quiet, !ack_q || (eng_busy == '0), aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_KNOWN(a_known_rsp, {rsp_o, act_o}, aon_clk_i, aon_rst_ni)
+  // Timeout pulses only for slots that are present and busy, at most one per handshake
+  `ARP_ASSERT_EXPR(a_to_busy, (to_evt_q & ~eng_busy) == '0, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_to_once, to_fire |=> !to_armed || (eng_start != '0), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_rsp, {rsp_o, act_o, to_evt_o}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_pins, {preq_o, pstate_o, qreqn_o, brg_qreqn_o}, aon_clk_i, aon_rst_ni)
 
 endmodule
