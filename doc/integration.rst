@@ -173,13 +173,11 @@ power path, clock and reset units:
   ``DVFS_PLL[k]``, cap k and the emergency level from the thermal manager, ``emg_done[k]`` back,
   and the regulator pins of domain k.
 - Thermal manager (``arp_thermal``) and its register file (``arp_therm_regs``, range 0x2800):
-  caps and the emergency level to the DVFS controllers, ``pd_off[d]`` (domain d's status shows
-  OFF and not busy) back, the trip to the reset controller's ``thermal_trip_i`` (the same flop as
-  ``thermtrip_o``), and the sensor pins. The emergency OFF request (``arp_emg_pd_t``) goes to no
-  policy unit yet: in the sequence's OFF step a masked domain that is not already OFF stays as it
-  is, and the trip comes by the trip timeout (TH_EMG_TIMING; with a timeout of 0 the sequence
-  waits there for good). This is a known gap of this release.
-- Register block: the device channel timeout registers are built but decoded UNMAPPED, and
-  IRQ_DEVCH_TO stays zero, until the device channels take ``timeout_i`` and give ``to_evt_o``.
+  caps and the emergency level to the DVFS controllers, the emergency OFF request
+  (``arp_emg_pd_t``) to every policy unit, ``pd_off[d]`` (domain d's status shows OFF and not
+  busy) back, the trip to the reset controller's ``thermal_trip_i`` (the same flop as
+  ``thermtrip_o``), and the sensor pins.
+- Register block: DEVCH_TIMEOUT to every device channel's ``timeout_i``; each device channel's
+  ``to_evt_o`` to the register block (PD_TO_SLOT, PD_DEVCH_TO, IRQ_DEVCH_TO).
 
 Every control output pin is driven from a flop of the unit that owns it.

@@ -69,15 +69,20 @@ Offset   Name             Class   Reset        Fields
                                                [3] sw_sys, [4] thermal: causes of the last reset
 0x05C    SYS_RST          CMD     -            write 0x5AFE0001: software system reset
 0x060    RST_STATUS       RO      0            bit r: reset domain r released and acknowledged
+0x064    DEVCH_TIMEOUT    RW      0            [15:0] device channel handshake timeout, aon_clk
+                                               cycles, to every domain's device channel; 0 off
+0x068    PD_DEVCH_TO      W1C     0            bit d: a device or bridge slot of domain d waited
+                                               for its response for DEVCH_TIMEOUT cycles (which
+                                               slot: PD_TO_SLOT of d)
 =======  ===============  ======  ===========  =========================================================
 
 Interrupt sources (bit of IRQ_RAW, IRQ_EN, IRQ_STATUS): 0 DONE (any PD_DONE bit set), 1 DENIED, 2
 FAULT, 3 DEP_ERR (a dependency write was refused), 4 INRUSH_CFG (a weight above the budget was
 granted alone), 5 WAKE, 6 PLL (event bit 0 of the PLL range: a PLL_EVT bit set), 7 DVFS (event
 bit 0 of the DVFS range: a DVFS_EVT bit set), 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT, 11
-SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (reserved for the device
-channel timeout; stays zero until the timeout registers DEVCH_TIMEOUT, PD_DEVCH_TO and PD_TO_SLOT
-are mapped). IRQ_RAW bits 0, 1, 2 and 5 are set by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
+SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (any device channel timeout
+pulse). A bit whose unit range is not served stays zero. IRQ_RAW bits 0, 1, 2, 5 and 12 are set
+by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
 does not clear the IRQ_RAW bit. An event in the
 same aon_clk cycle as a write-one-to-clear of its bit (IRQ_RAW or per-domain) leaves the bit set.
 ``irq_o`` is a level, registered, high while ``IRQ_RAW & IRQ_EN`` is non-zero.
@@ -114,6 +119,10 @@ Offset   Name             Class     Reset        Fields
 0x24     PD_DLY1          RW        0            steps 4 to 7
 0x28     PD_DLY2          RW        0            steps 8 to 11
 0x2C     PD_DLY3          RW        0            steps 12 to 15 (13 SAVE, 14 RESTORE, 15 ISO)
+0x30     PD_TO_SLOT       W1C       0            [3:0] bit s: device slot s, [15:8] bit b: bridge
+                                                 slot of bridge b, waited DEVCH_TIMEOUT cycles for
+                                                 its response (the handshake goes on and
+                                                 completes if the device answers later)
 =======  ===============  ========  ===========  ======================================================
 
 Configuration writes (PD_CTRL, PD_SLOT, PD_WEIGHT, delays) take effect at the next decision point

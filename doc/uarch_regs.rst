@@ -229,11 +229,10 @@ Other functions
 - Slot types: the undefined value 3 is written as absent: a field written with 3 (or reset to 3
   by ``SLOT_TYPE_RST``) stores 0, reads back 0, and the device channel controller sees absent
   (an assertion checks that no field holds 3).
-- Device channel timeout (registers built, decoded UNMAPPED until the device channels take the
-  timeout): DEVCH_TIMEOUT drives every device channel's ``timeout_i`` from its flops; each
-  channel's ``to_evt_o`` pulses (bit s slot s, bit NUM_SLOT + b bridge slot b) set PD_TO_SLOT of
-  its domain ([3:0] slots, [15:8] bridges), the domain's PD_DEVCH_TO bit and IRQ_DEVCH_TO, one
-  cycle after the pulse.
+- Device channel timeout: DEVCH_TIMEOUT drives every device channel's ``timeout_i`` from its
+  flops; each channel's ``to_evt_o`` pulses (bit s slot s, bit NUM_SLOT + b bridge slot b) set
+  PD_TO_SLOT of its domain ([3:0] slots, [15:8] bridges), the domain's PD_DEVCH_TO bit and
+  IRQ_DEVCH_TO, one cycle after the pulse.
 - Reset values: CLK_CFG 0x100, PD_WEIGHT 0x0101, INRUSH_BUDGET 0x3FF, ACK_TIMEOUT 0x1000,
   INRUSH_AGE 0x40, PD_SLOT from ``SLOT_TYPE_RST``, everything else zero.
 

@@ -306,10 +306,11 @@ package arp_reg_pkg;
         REG_WAKE_IN[7:0], REG_INRUSH_STATUS[7:0], REG_DEP_STATUS[7:0], REG_RST_REASON[7:0],
         REG_RST_STATUS[7:0]:
         return RC_RO;
-        REG_IRQ_RAW[7:0], REG_PD_DONE[7:0], REG_PD_DENY[7:0], REG_PD_FAULT[7:0], REG_PD_WAKE[7:0]:
+        REG_IRQ_RAW[7:0], REG_PD_DONE[7:0], REG_PD_DENY[7:0], REG_PD_FAULT[7:0], REG_PD_WAKE[7:0],
+        REG_PD_DEVCH_TO[7:0]:
         return RC_W1C;
         REG_IRQ_EN[7:0], REG_INRUSH_BUDGET[7:0], REG_INRUSH_AGE[7:0], REG_ACK_TIMEOUT[7:0],
-        REG_DLY_PRESCALE[7:0]:
+        REG_DLY_PRESCALE[7:0], REG_DEVCH_TIMEOUT[7:0]:
         return RC_RW;
         REG_SYS_RST[7:0]: return RC_CMD;
         default: return RC_UNMAPPED;
@@ -321,6 +322,7 @@ package arp_reg_pkg;
         PD_REQ, PD_FAULT_CLR: return RC_CMD;
         PD_CTRL, PD_SLOT, PD_WAKE_MASK, PD_WEIGHT, PD_DLY0, PD_DLY1, PD_DLY2, PD_DLY3: return RC_RW;
         PD_STATUS: return RC_RO;
+        PD_TO_SLOT: return RC_W1C;
         PD_DEP: return RC_CHECKED;
         default: return RC_UNMAPPED;
       endcase

@@ -518,6 +518,8 @@ module arp_pmu_top
         .raise_i         (raise[d]),
         .parents_ready_i (parents_ready[d]),
         .children_clear_i(children_clear[d]),
+        .emerg_off_i     (emg_pd.off[d]),
+        .emerg_retry_i   (emg_pd.retry_ival),
         .need_on_o       (need_on[d]),
         .is_on_o         (is_on[d]),
         .devch_req_o     (devch_req[d]),
@@ -541,6 +543,8 @@ module arp_pmu_top
         .slot_type_i   (slot_type[d]),
         .dist_mode_i   (pd_cfg[d].dist_mode),
         .act_o         (dev_act[d]),
+        .timeout_i     (devch_timeout),
+        .to_evt_o      (devch_to_evt[d]),
         .preq_o        (dev_preq_o[d]),
         .pstate_o      (dev_pstate_o[d]),
         .paccept_i     (dev_paccept_i[d]),
@@ -887,13 +891,9 @@ module arp_pmu_top
       .thermtrip_o (thermtrip_o)
   );
 
-  // The device channels do not yet take the handshake timeout, and the policy units not yet the
-  // emergency OFF request: no timeout pulse comes, and in the emergency sequence's OFF step a
-  // masked domain that is not already OFF stays as it is, so the trip comes by the trip timeout.
-  assign devch_to_evt = '0;
-
-  // Release acknowledges of the block's own reset synchronizers: nothing waits for them
+  // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
+  // emergency request's bits past NUM_PD belong to no domain.
   logic unused_sigs;
-  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, devch_timeout, emg_pd};
+  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off};
 
 endmodule
