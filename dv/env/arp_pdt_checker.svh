@@ -230,6 +230,9 @@ class arp_pdt_checker;
     dvfs.tick(t, v.vreg_req, v.vreg_ack, v.vreg_code);
     pll.tick(t, v.pll_en, v.pll_cfg, v.pll_lock);
     therm.tick(t, v.ts_req, v.ts_ack, v.ts_data);
+    // The power model learns the emergency OFF requests when the thermal model enters step 2
+    if (therm.step == 2 && emg_step_q != 2 && therm.emg_mask != '0)
+      env.model.emergency_off(therm.emg_mask);
     emg_step_q = therm.step;
     // PLL enable falling from LOCKED: every clock on the PLL must be on the reference clock,
     // which the clock controller's fallback acknowledge states (sampled before the models

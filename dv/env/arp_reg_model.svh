@@ -91,7 +91,7 @@ class arp_reg_model;
 
   function new();
     slot3_as_absent = 1'b1;
-    has_devch_to    = 1'b0;
+    has_devch_to    = 1'b1;
     has_pll         = 1'b1;
     has_dvfs        = 1'b1;
     has_thermal     = 1'b1;
