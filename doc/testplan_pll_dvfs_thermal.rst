@@ -148,9 +148,12 @@ Not covered
 Status
 ------
 
-Until the PLL manager, DVFS controllers and thermal manager are wired into ``arp_pmu_top``, their
-register ranges answer PSLVERR and every test here fails at its first check ("unit not
-integrated"); each is listed in ``dv/known_failures.txt`` with that reason. ``pdt_dvfs_meas_*``
-prints ``DVFS FREQUENCY CHANGE <configuration>: worst <n> aon_clk cycles (ratio a -> b)`` and fails
-when any ordered pair takes more than 16 cycles. The emergency tests also need the power reference
-model to expect the emergency OFF requests of step 2 (not yet in the model).
+``pdt_dvfs_meas_*`` prints ``DVFS FREQUENCY CHANGE <configuration>: worst <n> aon_clk cycles
+(ratio a -> b)`` and fails when any ordered pair takes more than 16 cycles. The unit checker tells
+the power reference model the emergency OFF requests when the thermal model enters step 2. In the
+last full run (``make test``) every test here passed except four listed in ``dv/known_failures.txt``
+with their reasons: ``pdt_emerg_timeout_*`` (after a trip by the timeout a masked domain that keeps
+denying is still retried under the thermal reset, and its devices are exited with their reset
+asserted; the specification does not yet say what a domain does after the trip),
+``pdt_random_phone_s2`` (a PLL that does not return to LOCKED after a short lock drop, not
+analysed) and ``pdt_therm_avg_phone`` (one average off the model's, not analysed).

@@ -39,8 +39,9 @@ through ``arp_sync2``) and the aon side of its clock generator (``gen_ctl_o[c]``
   once the request is back at CLKD_RUN and every clock of the domain has returned to RUN (the
   clocks that had accepted the stop exit again first). ``dom_rsp_o[d].idle``: the domain requests RUN and every
   clock of d is gated by auto-gating. A domain with no clock answers at once.
-- Source and divider: for a clock outside every DVFS domain (and until the DVFS controller and PLL
-  manager are built, for every clock) ``cfg_i[c].src`` and ``div_m1`` are sent to the generator
+- Source and divider: for a clock outside every DVFS domain (and for a clock of DVFS domain k until
+  that domain's controller sends its first ratio) ``cfg_i[c].src`` and ``div_m1`` are sent to the
+  generator
   whenever they differ from what it uses and it is ready (``cfg_valid``/``cfg_ready``). A source
   value above NUM_PLL is sent as the reference clock (0).
 - Forced release: if a source switch is in flight (``sw_busy``) for ``ack_timeout_i`` aon_clk
@@ -54,8 +55,8 @@ through ``arp_sync2``) and the aon side of its clock generator (``gen_ctl_o[c]``
 - DVFS hooks: ``dvfs_div_req_i[k]``/``dvfs_div_ack_o[k]`` (four-phase): apply ``dvfs_div_m1_i[k]`` to
   every clock of DVFS domain k, acknowledge when all are done. PLL hooks:
   ``pll_fallback_req_i[p]``/``pll_fallback_ack_o[p]`` (four-phase): move every clock whose source is
-  PLL p to the reference clock, acknowledge when done; on release move them back. Tied idle at the
-  top level until those units are built.
+  PLL p to the reference clock, acknowledge when done; on release move them back. The DVFS
+  controllers and the PLL manager drive them.
 - Status per clock: ``arp_clk_sts_t``.
 
 Clock generator (arp_clk_gen, one per gated clock)
@@ -106,33 +107,10 @@ Reset controller (arp_rst_ctrl)
 - Reset reason (``reason_o``, ``arp_rst_cause_t``): reset only by power-on (POR value: ``por``
   bit set).
 
-PLL manager (arp_pll_mgr) -- ports final, unit not yet built
-------------------------------------------------------------
+PLL manager, DVFS controller and thermal manager
+------------------------------------------------
 
-One machine per PLL: OFF; power-up (``pll_en_o`` high with ``pll_cfg_o`` stable); lock wait with
-timeout (``pll_lock_i`` synchronized); LOCKED; monitoring. Lock loss or lock timeout: every clock
-on the PLL moves to the reference clock (``pll_fallback_req``), interrupt, relock (``pll_en_o`` low,
-then high), wait for lock, move the clocks back, report. A DVFS change of PLL setting uses the same
-fallback path. ``pll_cfg_o`` changes only while ``pll_en_o`` is low.
-
-DVFS controller (arp_dvfs) -- ports final, unit not yet built
--------------------------------------------------------------
-
-Per DVFS domain: a table of ``NUM_OPP`` operating points (voltage code, PLL setting, divider
-ratio) in registers. Software requests an index; a request during a transition replaces the
-pending target. The thermal cap limits the index. Voltage rises before frequency; frequency falls
-before voltage. Same PLL setting: divider change only, through ``dvfs_div_req``; it completes
-within 16 aon_clk cycles after the divider switch. New PLL setting: clocks to the reference clock,
-relock, switch back. Regulator handshake (``vreg_req_o``/``vreg_ack_i`` with ``vreg_code_o``) with
-timeout; a regulator timeout puts the DVFS domain in FAULT at its current point, with an interrupt.
-
-Thermal manager (arp_thermal) -- ports final, unit not yet built
-----------------------------------------------------------------
-
-Samples each sensor at a programmable period through its handshake (``ts_req_o``/``ts_ack_i``,
-``ts_data_i`` stable while the acknowledge is high), averages 2^k samples by accumulate and shift,
-compares against warm, hot and critical thresholds with hysteresis, and drives a cap per DVFS
-domain. A critical trip forces the emergency sequence: every DVFS domain to its lowest point (a
-voltage raise in flight completes its handshake first), every domain in the emergency mask
-requested OFF at top priority in dependency order (a deny is retried), then ``thermtrip_o`` to the
-board once they are OFF or a programmable timeout expires; the reset reason records it.
+Their behaviour, the interfaces between them and the clock and reset units, their registers and
+the DVFS measurement are specified in :doc:`units_pll_dvfs_thermal`; each has its own
+microarchitecture section. The clock controller's side of their hooks (the PLL fallback and the
+DVFS divider) is specified above.
