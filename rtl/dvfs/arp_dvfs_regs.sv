@@ -77,9 +77,7 @@ module arp_dvfs_regs
   assign sel_opp = sel_dom && (off[7:6] == DVFS_OPP0[7:6]) && (32'(oidx) < NUM_OPP);
 
   logic [DATA_W-1:0] wmask;  // byte-lane write mask
-  always_comb begin
-    for (int unsigned b = 0; b < 4; b++) wmask[8*b+:8] = {8{sub_req_i.strb[b]}};
-  end
+  assign wmask = arp_strb_mask(sub_req_i.strb);
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers
@@ -102,7 +100,7 @@ module arp_dvfs_regs
       if (!aon_rst_ni) begin
         timing_q[k] <= DVFS_TIMING_RST;
       end else if (wr_dom && (off == DVFS_TIMING)) begin
-        timing_q[k] <= (timing_q[k] & ~wmask) | (sub_req_i.wdata & wmask);
+        timing_q[k] <= arp_wmerge(timing_q[k], sub_req_i.wdata, sub_req_i.strb);
       end
     end
 

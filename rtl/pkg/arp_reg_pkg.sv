@@ -276,11 +276,16 @@ package arp_reg_pkg;
   localparam int unsigned RANGE_THERM = 2;
   localparam logic [2:0] REG_RANGES_MAPPED = 3'b111;
 
+  // Bit mask of the byte lanes a write enables.
+  function automatic logic [DATA_W-1:0] arp_strb_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
   // Merge of a write into a register's current read word under its byte enables (RW registers).
   function automatic logic [DATA_W-1:0] arp_wmerge(logic [DATA_W-1:0] cur, logic [DATA_W-1:0] wdata,
                                                    logic [3:0] strb);
     logic [DATA_W-1:0] bmask;
-    bmask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    bmask = arp_strb_mask(strb);
     return (cur & ~bmask) | (wdata & bmask);
   endfunction
 

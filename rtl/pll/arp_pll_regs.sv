@@ -58,9 +58,7 @@ module arp_pll_regs
 
   // Byte-lane write mask of the write data
   logic [DATA_W-1:0] wmask;
-  always_comb begin
-    for (int unsigned b = 0; b < 4; b++) wmask[8*b+:8] = {8{sub_req_i.strb[b]}};
-  end
+  assign wmask = arp_strb_mask(sub_req_i.strb);
 
   // ----------------------------------------------------------------------------------------------
   // PLL_TIMING
@@ -71,7 +69,7 @@ module arp_pll_regs
     if (!aon_rst_ni) begin
       timing_q <= PLL_TIMING_RST;
     end else if (sub_req_i.wr && sel_timing) begin
-      timing_q <= (timing_q & ~wmask) | (sub_req_i.wdata & wmask);
+      timing_q <= arp_wmerge(timing_q, sub_req_i.wdata, sub_req_i.strb);
     end
   end
 

@@ -87,18 +87,12 @@ module arp_therm_regs
   logic [           3:0] ts_reg;
   logic [    DATA_W-1:0] bmask;  // byte-enable mask of the write
 
-  assign addr = sub_req_i.addr;
+  assign addr   = sub_req_i.addr;
   assign ts_sel = (addr[SUB_ADDR_W-1:7] == TS_S_BASE[SUB_ADDR_W-1:7]);
   assign ts_idx = addr[6:4];
   assign ts_reg = addr[3:0];
-  assign bmask = {
-    {8{sub_req_i.strb[3]}}, {8{sub_req_i.strb[2]}}, {8{sub_req_i.strb[1]}}, {8{sub_req_i.strb[0]}}
-  };
+  assign bmask  = arp_strb_mask(sub_req_i.strb);
 
-  function automatic logic [DATA_W-1:0] f_merge(logic [DATA_W-1:0] cur, logic [DATA_W-1:0] wdata,
-                                                logic [DATA_W-1:0] mask);
-    return (cur & ~mask) | (wdata & mask);
-  endfunction
 
   logic wr_glb;  // write to a global offset
   assign wr_glb = sub_req_i.wr && !ts_sel;
@@ -136,12 +130,12 @@ module arp_therm_regs
     for (int unsigned k = 0; k < NUM_DVFS; k++) cap_img[8*k+:8] = cap_cfg_q[k];
   end
 
-  assign ctrl_new   = f_merge(ctrl_img, sub_req_i.wdata, bmask);
-  assign period_new = f_merge(ts_timing_q, sub_req_i.wdata, bmask);
-  assign mask_new   = f_merge(DATA_W'(emg_mask_q), sub_req_i.wdata, bmask);
-  assign timing_new = f_merge(emg_timing_q, sub_req_i.wdata, bmask);
-  assign map_new    = f_merge(map_img, sub_req_i.wdata, bmask);
-  assign cap_new    = f_merge(cap_img, sub_req_i.wdata, bmask);
+  assign ctrl_new   = arp_wmerge(ctrl_img, sub_req_i.wdata, sub_req_i.strb);
+  assign period_new = arp_wmerge(ts_timing_q, sub_req_i.wdata, sub_req_i.strb);
+  assign mask_new   = arp_wmerge(DATA_W'(emg_mask_q), sub_req_i.wdata, sub_req_i.strb);
+  assign timing_new = arp_wmerge(emg_timing_q, sub_req_i.wdata, sub_req_i.strb);
+  assign map_new    = arp_wmerge(map_img, sub_req_i.wdata, sub_req_i.strb);
+  assign cap_new    = arp_wmerge(cap_img, sub_req_i.wdata, sub_req_i.strb);
 
   // Merged images are 32 bits wide; only the implemented field bits are stored
   logic unused_merge;
@@ -231,9 +225,9 @@ module arp_therm_regs
     assign thr_img  = {6'b0, thr_q[s].hot, 6'b0, thr_q[s].warm};
     assign crit_img = {22'b0, thr_q[s].crit};
     assign hyst_img = {8'b0, thr_q[s].crit_band, thr_q[s].hot_band, thr_q[s].warm_band};
-    assign thr_new  = f_merge(thr_img, sub_req_i.wdata, bmask);
-    assign crit_new = f_merge(crit_img, sub_req_i.wdata, bmask);
-    assign hyst_new = f_merge(hyst_img, sub_req_i.wdata, bmask);
+    assign thr_new  = arp_wmerge(thr_img, sub_req_i.wdata, sub_req_i.strb);
+    assign crit_new = arp_wmerge(crit_img, sub_req_i.wdata, sub_req_i.strb);
+    assign hyst_new = arp_wmerge(hyst_img, sub_req_i.wdata, sub_req_i.strb);
 
     // Merged images are 32 bits wide; only the implemented field bits are stored
     logic unused_ts_merge;
