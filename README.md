@@ -124,8 +124,8 @@ in, see `doc/synthesis.rst`): Phone 204,393 cells, 29,362 um^2, worst setup slac
 +2723 ps, apb_clk +1134 ps, clock sources +671 ps, output clocks +992 ps, no negative slack;
 Bring-up 32,632 cells, 4,599 um^2, no negative slack. That run was made from the top-level wiring
 just before it reached the main line (the emergency OFF and device channel timeout wiring came
-later and were not synthesized; a `make synth` of the final Phone design was started and had not
-finished); hold timing, the fast corner and layout were not run.
+later and were not synthesized; a `make synth` of the final Phone design was started and stopped
+unfinished); hold timing, the fast corner and layout were not run.
 
 `make lint test elab` from a fresh clone with an empty HOME (`.ci/run`) took 14 minutes on an
 8-core machine: 214 tests, 210 passed and the 4 listed known failures failed; the coverage check
