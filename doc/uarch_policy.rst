@@ -169,8 +169,13 @@ Q-Channel device sees QREQn high in S+2 (see :doc:`uarch_devch`).
 Emergency OFF
 -------------
 
-Inputs ``emerg_off_i`` (level) and ``emerg_retry_i`` (cycles), from the thermal manager's
-emergency sequence (``arp_emg_pd_t``: the domain's bit of ``off`` and ``retry_ival``).
+Inputs ``emerg_off_i`` (level), ``emerg_retry_i`` (cycles) and ``frozen_i`` (level), from the
+thermal manager's emergency sequence (``arp_emg_pd_t``: the domain's bit of ``off``,
+``retry_ival`` and ``frozen``, the trip flop).
+
+- ``frozen_i`` high: no start, for any target, until power-on reset (``frozen_i`` never falls
+  before it); a transition in progress completes, its rollback included; the queue is flushed
+  (pushes accepted and dropped) as in an emergency.
 
 - ``eff_tgt`` = OFF while ``emerg_off_i`` is high, ahead of ``raise_i`` and the own target; so
   ``is_on_o`` is low and no transition starts towards ON.

@@ -30,7 +30,8 @@ thermal -> DVFS[k]     cap[k] (OPP_W)       highest OPP index allowed (level)
 thermal -> DVFS[k]     emerg (1 bit)        emergency: effective target is point 0 (level)
 DVFS[k] -> thermal     emg_done[k]          high while emerg is high and the domain is idle at
                                             point 0 (voltage and frequency), or in FAULT
-thermal -> policy[d]   arp_emg_pd_t         off[d]: emergency OFF request; retry_ival (level)
+thermal -> policy[d]   arp_emg_pd_t         off[d]: emergency OFF request; retry_ival; frozen:
+                                            the trip, no transition starts (level)
 top -> thermal         pd_off[d]            domain d settled OFF: status mode OFF and not busy
 thermal -> rst ctrl    thermal_trip         level, equal to ``thermtrip_o``
 =====================  ===================  ======================================================
@@ -182,6 +183,18 @@ of the key; it cannot be cancelled and runs once until power-on reset:
 3. ``thermtrip_o`` high (event); it stays high until power-on reset. The reset controller takes it as
    the thermal cause: a system reset of every reset domain while it is high, and the reset reason
    records thermal (reset only by power-on).
+
+After the trip the block waits for the board to remove power: ``frozen`` of ``arp_emg_pd_t`` (the
+trip flop) goes to every policy unit, and from the cycle it is high no policy unit starts a
+transition, for any target (software, dynamic mode, raise or the emergency OFF, so no denied
+domain is retried) until power-on reset. A transition in progress at the trip runs to its end,
+its rollback included, with its own timeouts; its device handshakes then take place while every
+reset domain is held by the thermal cause, the one case in which a device exit may come with its
+domain's reset asserted. Queue writes while frozen are accepted and dropped; status and events
+report as usual; a software fault clear still takes its domain to OFF. A masked domain
+that was still ON at a trip by timeout stays ON. At the pins: no
+switch, isolation, retention, clock channel or device channel request of a new transition begins
+later than the cycle after ``thermtrip_o`` rises.
 
 Timeout: if TH_EMG_TIMING's trip timeout is non-zero and ``16 x timeout`` cycles pass from the
 sequence's start before step 3, step 3 is entered at once and TH_STATUS records that the trip came by

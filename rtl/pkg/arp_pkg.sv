@@ -294,6 +294,7 @@ package arp_pkg;
   typedef struct packed {
     logic [MAX_PD-1:0]    off;         // domain d: emergency OFF request
     logic [TIMEOUT_W-1:0] retry_ival;  // cycles between a deny and the next attempt
+    logic                 frozen;      // tripped: no policy unit starts a transition
   } arp_emg_pd_t;
 
   // Device channel handshake timeout: one-cycle pulse per slot (external slots, then bridge

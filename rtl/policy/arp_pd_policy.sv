@@ -4,7 +4,8 @@
 //            in software mode or the activity-driven target in dynamic mode): device channel
 //            entry when leaving ON, switch sequencer, device channel exit when reaching ON; rolls
 //            back on a deny (in an emergency, retried emerg_retry_i cycles later) and holds the
-//            domain in FAULT until the sequencer reports the fault cleared.
+//            domain in FAULT until the sequencer reports the fault cleared. Once frozen_i (the
+//            thermal trip) is high nothing new starts; a transition in progress completes.
 // Latency  : a change of the effective target raises seq_req_o (or devch_req_o) one cycle
 //            later; each acknowledge hands off to the next request in one cycle; a transition
 //            leaving ON starts no earlier than the cycle after is_on_o fell. Events and status
@@ -34,9 +35,11 @@ module arp_pd_policy
     input  logic                           children_clear_i,
     output logic                           need_on_o,
     output logic                           is_on_o,
-    // Thermal manager: emergency OFF (level) and the retry interval after a deny (cycles)
+    // Thermal manager: emergency OFF (level), the retry interval after a deny (cycles) and the
+    // trip (level, high until power-on reset: no transition starts)
     input  logic                           emerg_off_i,
     input  logic           [TIMEOUT_W-1:0] emerg_retry_i,
+    input  logic                           frozen_i,
     // Device channel controller (four-phase)
     output arp_devch_req_t                 devch_req_o,
     input  arp_devch_rsp_t                 devch_rsp_i,
@@ -164,7 +167,7 @@ module arp_pd_policy
   assign q_head       = q_mem_q[q_rd_ptr_q];
   // Pushes in dynamic mode and during an emergency are accepted and discarded, so the register
   // block never stalls there.
-  assign q_flush      = cfg_i.dyn_en || emerg_off_i;
+  assign q_flush      = cfg_i.dyn_en || emerg_off_i || frozen_i;
   assign push_ready_o = !q_full || q_flush;
   assign q_push       = push_i.valid && push_ready_o && !q_flush;
   assign q_pop        = q_nonempty && (pop_now || (cmpl && for_head_q));
@@ -253,7 +256,7 @@ module arp_pd_policy
 
   assign start = (state_q == ST_IDLE) && !fault_lvl && (eff_tgt != cur_mode_q) &&
       !devch_rsp_i.ack && !seq_rsp_i.ack && (!pair_up || parents_ready_i) &&
-      (!pair_down || (children_clear_i && !is_on_q)) && !retry_wait;
+      (!pair_down || (children_clear_i && !is_on_q)) && !retry_wait && !frozen_i;
 
   assign pop_now = (state_q == ST_IDLE) && !fault_lvl && !q_flush && q_nonempty &&
       (q_head == cur_mode_q);
@@ -540,11 +543,13 @@ module arp_pd_policy
   `ARP_ASSERT_EXPR(a_emerg_flush, !emerg_off_i || (q_cnt_d == '0), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_emerg_retry, !(emerg_off_i && start) || (retry_cnt_q == '0), aon_clk_i,
                    aon_rst_ni)
+  // Trip: nothing starts once frozen (the thermal sequencer holds frozen until power-on reset)
+  `ARP_ASSERT_EXPR(a_frozen_no_start, !(frozen_i && start), aon_clk_i, aon_rst_ni)
   // Events
   `ARP_ASSERT_EXPR(a_evt_excl, !(evt_q.done && evt_q.denied), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_req, {devch_req_o, seq_req_o}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_dep, {need_on_o, is_on_o, push_ready_o}, aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_KNOWN(a_known_emerg, emerg_off_i, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_emerg, {emerg_off_i, frozen_i}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
 
 endmodule

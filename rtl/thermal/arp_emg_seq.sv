@@ -184,6 +184,7 @@ module arp_emg_seq
   assign emerg_o             = emerg_q;
   assign emg_pd_o.off        = MAX_PD'(off_q);
   assign emg_pd_o.retry_ival = timing_i.retry_ival;
+  assign emg_pd_o.frozen     = trip_q;
   assign trip_o              = trip_q;
   assign thermtrip_o         = trip_q;
   assign sts_o.step          = step_q;

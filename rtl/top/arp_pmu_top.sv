@@ -520,6 +520,7 @@ module arp_pmu_top
         .children_clear_i(children_clear[d]),
         .emerg_off_i     (emg_pd.off[d]),
         .emerg_retry_i   (emg_pd.retry_ival),
+        .frozen_i        (emg_pd.frozen),
         .need_on_o       (need_on[d]),
         .is_on_o         (is_on[d]),
         .devch_req_o     (devch_req[d]),
