@@ -9,13 +9,20 @@
 //                                            formal (the form the formal flow reads)
 //   ARP_ASSUME_EXPR(name, expr, clk, rst_n)  clocked assumption of one expression; formal only
 //   ARP_ASSERT_KNOWN(name, sig, clk, rst_n)  no X or Z on sig out of reset; simulation
+//   ARP_CHECKERS                             defined in simulation and formal: guards the
+//                                            registers that only assertions read
+//   ARP_ONEHOT0(x)                           at most one bit of x set ($onehot0, which the
+//                                            formal front end lacks)
 `ifndef ARP_ASSERT_SVH
 `define ARP_ASSERT_SVH
 
 // FORMAL is tested first: the formal flow's reader also defines SYNTHESIS. In simulation no
 // assertion is evaluated in the initialization time step, where flops still hold their random
 // initial values and reset has not yet reached them.
+`define ARP_ONEHOT0(x) (((x) & ((x) - 1'b1)) == '0)
+
 `ifdef FORMAL
+`define ARP_CHECKERS
 `define ARP_ASSERT(name, prop, clk, rst_n)
 `define ARP_ASSERT_EXPR(name, expr, clk, rst_n) \
     name: assert property (@(posedge clk) (!(rst_n) || (expr)));
@@ -28,6 +35,7 @@
 `define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
 `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
 `else
+`define ARP_CHECKERS
 `define ARP_ASSERT(name, prop, clk, rst_n) \
     name: assert property (@(posedge clk) disable iff (!(rst_n) || $time == 0) prop) \
       else $error("assertion %s failed in %m", `"name`");

@@ -215,7 +215,7 @@ module arp_dep_matrix
   // ----------------------------------------------------------------------------------------------
   // Assertions
   // ----------------------------------------------------------------------------------------------
-`ifndef SYNTHESIS
+`ifdef ARP_CHECKERS
   logic [NUM_PD-1:0] t_diag;  // T[i][i]: i is its own ancestor
   logic              a_in_t;  // every edge of A is in T
 

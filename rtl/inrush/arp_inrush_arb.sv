@@ -357,7 +357,7 @@ module arp_inrush_arb
   // ----------------------------------------------------------------------------------------------
   // Assertions
   // ----------------------------------------------------------------------------------------------
-`ifndef SYNTHESIS
+`ifdef ARP_CHECKERS
   // Exceptions to the budget invariant: a lone grant above the budget is held, or software has
   // lowered the budget below the weights already held (no grant is given until they fit).
   logic [  NUM_PD-1:0] over_held_q;
@@ -386,7 +386,7 @@ module arp_inrush_arb
       (in_use_now <= (SUM_W + 1)'(budget_i)) || (over_held_q != '0) || budget_fell || budget_drop_q,
       aon_clk_i, aon_rst_ni)
   // At most one grant per cycle
-  `ARP_ASSERT_EXPR(a_gnt_onehot0, $onehot0(gnt_q), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_gnt_onehot0, `ARP_ONEHOT0(gnt_q), aon_clk_i, aon_rst_ni)
   // A grant goes only to a domain that requests (the request is still high in the pulse cycle)
   `ARP_ASSERT_EXPR(a_gnt_to_req, (gnt_q & ~req_v) == '0, aon_clk_i, aon_rst_ni)
   // No grant to a domain that would then hold more than two
