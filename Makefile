@@ -102,5 +102,73 @@ synth:
 	  { tail -20 sta.log; echo "timing failed"; exit 1; }
 	python3 syn/synth_report.py $(SYN_DIR) arp_pmu_$(CONFIG)
 
+# ---------------------------------------------------------------------------------------------
+# pnr (outside the per-landing checks): the stock OpenROAD flow lays out the smallest shipped
+# configuration (Bring-up, whole block) into build/pnr_bringup/, from the settings of
+# syn/config_bringup.mk and the constraints of syn/constraints.sdc, to the routed design; then
+# syn/sta_final.tcl times it per corner (WC slow, BC fast; setup and hold, propagated clocks,
+# extracted parasitics) and counts unrouted nets, syn/pnr_report.py checks the reports (fails on
+# an unrouted net, a router DRC violation, negative slack, an unconstrained endpoint the
+# constraints do not name, a missing report or an unparsed line), and make gate runs.
+# gate: the Bring-up netlist of the flow's synthesis (build/pnr_bringup/, synthesized first if
+# missing or out of date) in Icarus with the platform's standard-cell models: dv/gate/ bench,
+# start from X, reset values, every output known after reset, one top-level directed test.
+# ---------------------------------------------------------------------------------------------
+PNR_CONFIG  := bringup
+PNR_DESIGN  := arp_pmu_$(PNR_CONFIG)
+PNR_DIR     := $(BUILD)/pnr_$(PNR_CONFIG)
+PNR_CORES   ?= 4
+PNR_FLOW     = env -u MAKEFLAGS -u MAKELEVEL -u MAKEOVERRIDES $(MAKE) --no-print-directory \
+	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_$(PNR_CONFIG).mk \
+	  PROJECT_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
+GATE_DIR    := $(PNR_DIR)/gate
+GATE_TIMEOUT ?= 3600
+GATE_NETLIST ?= $(PNR_DIR)/results/asap7/$(PNR_DESIGN)/base/1_2_yosys.v
+ASAP7_CELLS  = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
+	  asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	  asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+	  asap7sc7p5t_SEQ_RVT_TT_220101.v)
+
+.PHONY: pnr gate pnr-flow
+
+pnr-flow:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
+	  { echo "missing OpenROAD flow: FLOW_HOME"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@echo "flow layout: $(PNR_DESIGN) (log $(PNR_DIR)/flow.log)"
+	@cd $(PNR_DIR) && $(PNR_FLOW) >> flow.log 2>&1 || \
+	  { tail -30 flow.log; echo "layout failed"; exit 1; }
+	@echo "timing and routing check of the routed design (log $(PNR_DIR)/sta.log)"
+	@cd $(PNR_DIR) && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_final.tcl \
+	  RUN_LOG_NAME_STEM=sta_final > sta.log 2>&1 || \
+	  { tail -20 sta.log; echo "timing failed"; exit 1; }
+	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_DESIGN)
+
+pnr:
+	@rc=0; $(MAKE) --no-print-directory pnr-flow || rc=1; \
+	  $(MAKE) --no-print-directory gate || rc=1; \
+	  [ $$rc -eq 0 ] || { echo "pnr: FAILED"; exit 1; }; echo "pnr: passed"
+
+gate:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
+	  { echo "missing OpenROAD flow: FLOW_HOME"; exit 1; }
+	@for t in iverilog vvp; do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; \
+	  done
+	@for f in $(ASAP7_CELLS); do [ -f $$f ] || { echo "missing cell models: $$f"; exit 1; }; done
+	@mkdir -p $(GATE_DIR)
+	@echo "flow synthesis for the gate-level check (log $(PNR_DIR)/synth.log)"
+	@cd $(PNR_DIR) && $(PNR_FLOW) synth >> synth.log 2>&1 || \
+	  { tail -20 synth.log; echo "synthesis failed"; exit 1; }
+	@[ -f $(GATE_NETLIST) ] || { echo "missing netlist $(GATE_NETLIST)"; exit 1; }
+	@echo "gate-level simulation: $(GATE_NETLIST) (log $(GATE_DIR)/sim.log)"
+	@iverilog -g2012 -o $(GATE_DIR)/arp_gate_tb.vvp -s arp_gate_tb dv/gate/arp_gate_tb.sv \
+	  $(GATE_NETLIST) $(ASAP7_CELLS) > $(GATE_DIR)/compile.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/compile.log; echo "gate: compile failed"; exit 1; }
+	@timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/arp_gate_tb.vvp > $(GATE_DIR)/sim.log 2>&1; \
+	  grep "^arp_gate_tb:" $(GATE_DIR)/sim.log; \
+	  grep -q "^arp_gate_tb: PASS" $(GATE_DIR)/sim.log && \
+	  ! grep -q "^arp_gate_tb: \(FAIL\|ERROR\)" $(GATE_DIR)/sim.log || \
+	  { echo "gate: FAILED (see $(GATE_DIR)/sim.log)"; exit 1; }
+
 clean:
 	rm -rf $(BUILD)
