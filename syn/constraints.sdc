@@ -30,8 +30,11 @@ foreach p [get_ports pll_clk_i*] {
 # source: mux output divide_by 1 of the source; divider output divide_by 1 of that mux clock, its
 # fastest ratio (ratio 1, the bypass), so every flop of the domain (divider, ratio crossing
 # destination, gate enable logic, reset release synchronizers of the reset domains on the clock)
-# is timed at the source's 625 MHz. The per-source clocks of one generator are physically
-# exclusive (the mux passes one source at a time).
+# is timed at the source's 625 MHz. The gated clock leaves the block at gclk_o[c], driven by the
+# generator's output gate: a forwarded clock, so the port carries one generated clock per source,
+# divide_by 1 of that source's divider output clock, and is a clock source for the receiver, not a
+# data endpoint. The per-source clocks of one generator are physically exclusive (the mux passes
+# one source at a time).
 # ------------------------------------------------------------------------------------------------
 proc arp_driver {pin} {
   # The output pin that drives the net of an input pin.
@@ -39,7 +42,17 @@ proc arp_driver {pin} {
 }
 proc arp_root {pin} {
   # The first cell output behind an input pin that is not a buffer or an inverter.
-  set drv [arp_driver $pin]
+  return [arp_trace [arp_driver $pin]]
+}
+proc arp_port_root {port} {
+  # The first cell output behind an output port that is not a buffer or an inverter (the port's
+  # net has the port's name in the flattened netlist).
+  set net [get_nets -quiet [get_full_name $port]]
+  if {[llength $net] != 1} { return {} }
+  return [arp_trace [get_pins -of_objects $net -filter "direction == output"]]
+}
+proc arp_trace {drv} {
+  # Back from an output pin through buffers and inverters (cells with one input).
   for {set i 0} {$i < 16 && [llength $drv] == 1} {incr i} {
     set ins [get_pins -of_objects [get_cells -of_objects $drv] -filter "direction == input"]
     if {[llength $ins] != 1} { break }
@@ -61,7 +74,17 @@ foreach icg [get_cells *u_clk_gen.u_div.u_byp_gate.u_icg] {
   if {[llength $mux_root] != 1 || [llength $div_root] != 1} {
     error "constraints: clock roots of generator $c not found"
   }
-  set gen_roots($c) [list $mux_root $div_root]
+  # The output port of generator c: gclk_o[c], driven by its output gate
+  set port {}
+  foreach p [get_ports gclk_o*] {
+    if {[get_full_name $p] eq "gclk_o\[$c\]"} { set port $p }
+  }
+  set port_root [expr {[llength $port] == 1 ? [arp_port_root $port] : {}}]
+  if {[llength $port] != 1 || [llength $port_root] != 1 ||
+      [get_full_name $port_root] ne "$gen.u_gate.u_icg/GCLK"} {
+    error "constraints: gclk_o\[$c\] is not driven by the output gate of generator $c"
+  }
+  set gen_roots($c) [list $mux_root $div_root $port]
 }
 if {[array size gen_roots] == 0} { error "constraints: no clock generator found" }
 
@@ -71,17 +94,19 @@ foreach s $src_clocks { set src_gen($s) {} }
 set src_port(ref_clk) [get_ports ref_clk_i]
 foreach p [get_ports pll_clk_i*] { set src_port([arp_pll_clock $p]) $p }
 foreach c [lsort -integer [array names gen_roots]] {
-  lassign $gen_roots($c) mux_root div_root
+  lassign $gen_roots($c) mux_root div_root port
   set excl {}
   foreach s $src_clocks {
     set m gclk${c}_mux_$s
     set d gclk${c}_div_$s
+    set o gclk${c}_out_$s
     create_generated_clock -name $m -source $src_port($s) -master_clock $s -divide_by 1 -add \
       $mux_root
     create_generated_clock -name $d -source $mux_root -master_clock $m -divide_by 1 -add \
       $div_root
-    lappend src_gen($s) $m $d
-    lappend excl -group [list $m $d]
+    create_generated_clock -name $o -source $div_root -master_clock $d -divide_by 1 -add $port
+    lappend src_gen($s) $m $d $o
+    lappend excl -group [list $m $d $o]
   }
   # One source at a time on a generator's mux output: the per-source clocks never coexist.
   set_clock_groups -physically_exclusive {*}$excl
@@ -138,9 +163,9 @@ foreach ff [get_cells *u_rst_ctrl.g_rst*.u_rst_sync.stage_q*] {
 foreach p [all_outputs] {
   set base [arp_base [get_full_name $p]]
   if {$base eq "gclk_o"} {
-    # gclk_o carries the gated output clocks themselves (the generated clocks above reach it
-    # through the output gate); the receiving logic is timed in those clocks, so the port has no
-    # data delay.
+    # gclk_o carries the gated output clocks themselves (a generated clock per source on the
+    # port, above): a clock source for the receiving logic, which is timed in those clocks, so
+    # the port has no data delay.
     continue
   }
   if {$base eq "rst_no"} {
@@ -163,8 +188,9 @@ foreach p [all_outputs] {
   }
 }
 
-# Endpoints left unconstrained on purpose, each with its reason (read by the synthesis report:
-# an unconstrained endpoint not matched here fails make synth). Patterns match full names.
+# Endpoints left unconstrained on purpose, each with its reason (read by the synthesis and layout
+# reports: an unconstrained endpoint not matched here fails make synth and make pnr). Patterns
+# match full names.
 set arp_unconstrained {
-  {gclk_o*} {gated output clocks: the clock itself leaves here, timed by the receiver's clock tree}
+  {gclk_o*} {forwarded gated clocks: a generated clock per source on the port, no data delay}
 }

@@ -13,8 +13,8 @@ the constraints names, on any other constraint-check finding, on a missing repor
 it cannot parse.
 
 Clock groups: aon_clk, apb_clk, and per clock source (ref_clk, pll_clk_<p>) the source itself
-(its mux enable chains) and the output clocks generated from it (mux and divider outputs of
-every generator).
+(its mux enable chains) and the output clocks generated from it (mux outputs, divider outputs
+and output ports of every generator).
 """
 import fnmatch
 import json
@@ -60,7 +60,7 @@ def parse_stat(path):
 def group_of(clock):
     if clock in ("aon_clk", "apb_clk"):
         return clock
-    m = re.fullmatch(r"gclk\d+_(mux|div)_(ref_clk|pll_clk_\d+)", clock)
+    m = re.fullmatch(r"gclk\d+_(mux|div|out)_(ref_clk|pll_clk_\d+)", clock)
     if m:
         return f"{m.group(2)} output clocks"
     if re.fullmatch(r"ref_clk|pll_clk_\d+", clock):
