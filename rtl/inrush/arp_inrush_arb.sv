@@ -359,21 +359,44 @@ module arp_inrush_arb
   // ----------------------------------------------------------------------------------------------
 `ifdef ARP_CHECKERS
   // Exceptions to the budget invariant: a lone grant above the budget is held, or software has
-  // lowered the budget below the weights already held (no grant is given until they fit).
+  // lowered the budget below the weights already held (no grant is given until they fit). The
+  // flag of a grant above the budget follows that grant (older or newer of the domain's two), so
+  // a release of the other grant does not clear it.
+  logic [  NUM_PD-1:0] over_old_q;  // the domain's older (or only) grant was above the budget
+  logic [  NUM_PD-1:0] over_new_q;  // the domain's newer grant was above the budget
+  logic [  NUM_PD-1:0] over_old_d;
+  logic [  NUM_PD-1:0] over_new_d;
   logic [  NUM_PD-1:0] over_held_q;
   logic [BUDGET_W-1:0] budget_prev_q;
   logic                budget_drop_q;
   logic                budget_fell;
 
   assign budget_fell = (budget_i < budget_prev_q);
+  assign over_held_q = over_old_q | over_new_q;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      over_old_d[d] = rel_v[d] ? over_new_q[d] : over_old_q[d];
+      over_new_d[d] = rel_v[d] ? 1'b0 : over_new_q[d];
+      if (gnt_d[d]) begin
+        if (held_after[d] == H_NONE) begin
+          over_old_d[d] = over_gnt[d];
+        end else begin
+          over_new_d[d] = over_gnt[d];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      over_held_q   <= '0;
+      over_old_q    <= '0;
+      over_new_q    <= '0;
       budget_prev_q <= '0;
       budget_drop_q <= 1'b0;
     end else begin
-      over_held_q   <= (over_held_q & ~rel_v) | over_gnt;
+      over_old_q    <= over_old_d;
+      over_new_q    <= over_new_d;
       budget_prev_q <= budget_i;
       budget_drop_q <= budget_fell || (budget_drop_q && (in_use_now > (SUM_W + 1)'(budget_i)));
     end
