@@ -172,3 +172,15 @@ gate:
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------------------------------------
+# formal: every SymbiYosys proof in dv/formal (a .sby per proof: a prove task, unbounded, and a
+# cover task), run in parallel into build/formal/; one line per proof; fails on any proof that
+# is not PASS (a failed assertion, an unreached cover, an undecided proof, an error, a time-out)
+# ---------------------------------------------------------------------------------------------
+.PHONY: formal
+
+formal:
+	@for t in sby yosys yosys-abc yices-smt2 python3; do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+	@python3 dv/formal/run_formal.py

@@ -28,3 +28,4 @@ port.
    testplan_units_power
    testplan_clkrst
    testplan_pll_dvfs_thermal
+   testplan_formal
