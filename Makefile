@@ -184,3 +184,14 @@ formal:
 	@for t in sby yosys yosys-abc yices-smt2 python3; do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 	@python3 dv/formal/run_formal.py
+
+# ---------------------------------------------------------------------------------------------
+# coverage: runs test once (every build carries Verilator's line and branch coverage, and test
+# checks the cover points of the test plans), then dv/coverage/cov_report.py: line and branch
+# coverage of rtl/ over the passing tests, per unit and in total, with the exclusions of
+# dv/coverage/exclusions.txt (each with its reason); fails below 90 % of lines or of branches,
+# on missing data, on a stale exclusion and on an excluded point that was hit
+# ---------------------------------------------------------------------------------------------
+.PHONY: coverage
+coverage: test
+	@python3 dv/coverage/cov_report.py
