@@ -18,3 +18,9 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY   = 0.55
+# Layout (make pnr). Hold repair (clock tree and global routing stages) aims 20 ps above zero,
+# a margin for the parasitics of detailed routing, which no later stage repairs; the final
+# timing of every corner is syn/sta_final.tcl's, so the flow's per-stage metric reports are
+# skipped (each took minutes on this design).
+export HOLD_SLACK_MARGIN   = 20
+export SKIP_REPORT_METRICS = 1

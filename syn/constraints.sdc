@@ -26,15 +26,16 @@ foreach p [get_ports pll_clk_i*] {
 # the mux output, and the output gate on the divider output. The two clock roots are found from
 # the generator's two integrated clock gates: the net into the divider's bypass gate is the mux
 # output, the net into the output gate is the divider output (traced back through any buffer or
-# inverter to the cell that combines the clocks). On each root one generated clock per
-# source: mux output divide_by 1 of the source; divider output divide_by 1 of that mux clock, its
-# fastest ratio (ratio 1, the bypass), so every flop of the domain (divider, ratio crossing
-# destination, gate enable logic, reset release synchronizers of the reset domains on the clock)
-# is timed at the source's 625 MHz. The gated clock leaves the block at gclk_o[c], driven by the
-# generator's output gate: a forwarded clock, so the port carries one generated clock per source,
-# divide_by 1 of that source's divider output clock, and is a clock source for the receiver, not a
-# data endpoint. The per-source clocks of one generator are physically exclusive (the mux passes
-# one source at a time).
+# inverter to the cell that combines the clocks). No clock is defined on these roots: each source
+# clock reaches them by propagation through the mux and, on the divider root, through the
+# divider's bypass gate, that is at the divider's fastest ratio (ratio 1), so every flop of the
+# domain (divider, ratio crossing destination, gate enable logic, reset release synchronizers of
+# the reset domains on the clock) is timed in every source clock at the source's 625 MHz, and the
+# gated clock leaves the block at gclk_o[c] the same way. A clock of its own per source on one
+# root (divide_by 1 generated clocks) would express the same timing, but the layout flow's clock
+# tree synthesis takes the root net of every clock and refuses two clocks on one net; so the
+# roots are only found and checked here. Paths between two sources through one generator are not
+# timed: the source families are asynchronous (below), and the mux passes one source at a time.
 # ------------------------------------------------------------------------------------------------
 proc arp_driver {pin} {
   # The output pin that drives the net of an input pin.
@@ -61,7 +62,8 @@ proc arp_trace {drv} {
   return $drv
 }
 
-# gen_roots: generator index -> {mux root pin, divider root pin}
+# gen_roots: generator index -> {mux root pin, divider root pin, output port} (checked, no clock
+# defined on them)
 array unset gen_roots
 foreach icg [get_cells *u_clk_gen.u_div.u_byp_gate.u_icg] {
   set name [get_full_name $icg]
@@ -88,36 +90,12 @@ foreach icg [get_cells *u_clk_gen.u_div.u_byp_gate.u_icg] {
 }
 if {[array size gen_roots] == 0} { error "constraints: no clock generator found" }
 
-# src_gen($s): every generated clock derived from source clock s
-array unset src_gen
-foreach s $src_clocks { set src_gen($s) {} }
-set src_port(ref_clk) [get_ports ref_clk_i]
-foreach p [get_ports pll_clk_i*] { set src_port([arp_pll_clock $p]) $p }
-foreach c [lsort -integer [array names gen_roots]] {
-  lassign $gen_roots($c) mux_root div_root port
-  set excl {}
-  foreach s $src_clocks {
-    set m gclk${c}_mux_$s
-    set d gclk${c}_div_$s
-    set o gclk${c}_out_$s
-    create_generated_clock -name $m -source $src_port($s) -master_clock $s -divide_by 1 -add \
-      $mux_root
-    create_generated_clock -name $d -source $mux_root -master_clock $m -divide_by 1 -add \
-      $div_root
-    create_generated_clock -name $o -source $div_root -master_clock $d -divide_by 1 -add $port
-    lappend src_gen($s) $m $d $o
-    lappend excl -group [list $m $d $o]
-  }
-  # One source at a time on a generator's mux output: the per-source clocks never coexist.
-  set_clock_groups -physically_exclusive {*}$excl
-}
-
 # The clock families are asynchronous to each other: aon_clk, apb_clk, and each source with the
-# output clocks generated from it. Every crossing between them goes through the common
-# synchronizer cells (two-flop synchronizer, reset synchronizer, handshake crossing, asynchronous
-# FIFO, the mux enable chains).
+# output clock domains it reaches through the generators. Every crossing between them goes through
+# the common synchronizer cells (two-flop synchronizer, reset synchronizer, handshake crossing,
+# asynchronous FIFO, the mux enable chains).
 set groups [list -group [get_clocks aon_clk] -group [get_clocks apb_clk]]
-foreach s $src_clocks { lappend groups -group [get_clocks [concat $s $src_gen($s)]] }
+foreach s $src_clocks { lappend groups -group [get_clocks $s] }
 set_clock_groups -asynchronous {*}$groups
 
 # ------------------------------------------------------------------------------------------------
@@ -163,21 +141,20 @@ foreach ff [get_cells *u_rst_ctrl.g_rst*.u_rst_sync.stage_q*] {
 foreach p [all_outputs] {
   set base [arp_base [get_full_name $p]]
   if {$base eq "gclk_o"} {
-    # gclk_o carries the gated output clocks themselves (a generated clock per source on the
-    # port, above): a clock source for the receiving logic, which is timed in those clocks, so
-    # the port has no data delay.
+    # gclk_o carries the gated output clocks themselves (the source clocks reach it through the
+    # generator, above): the receiving logic is timed in those clocks, so the port has no data
+    # delay.
     continue
   }
   if {$base eq "rst_no"} {
     # Released by the reset synchronizer of the reset domain in its target clock (a divider
-    # output); the receiver's flops are on that clock's gated output: timed against the divider
-    # output clocks of that generator, one per source (physically exclusive).
+    # output); the receiver's flops are on that clock's gated output: timed against every source
+    # clock, each of which reaches that generator's divider output (one source at a time).
     if {![regexp {\[([0-9]+)\]$} [get_full_name $p] all r] || ![info exists rst_clk($r)]} {
       error "constraints: no target clock found for [get_full_name $p]"
     }
-    set c $rst_clk($r)
     foreach s $src_clocks {
-      set_output_delay [expr 0.2 * $out_period] -clock gclk${c}_div_$s -add_delay $p
+      set_output_delay [expr 0.2 * $out_period] -clock $s -add_delay $p
     }
     continue
   }
@@ -192,5 +169,5 @@ foreach p [all_outputs] {
 # reports: an unconstrained endpoint not matched here fails make synth and make pnr). Patterns
 # match full names.
 set arp_unconstrained {
-  {gclk_o*} {forwarded gated clocks: a generated clock per source on the port, no data delay}
+  {gclk_o*} {gated output clocks: the clock itself leaves here, timed by the receiver's clock tree}
 }

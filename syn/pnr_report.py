@@ -252,7 +252,7 @@ def main():
     if unnamed:
         bad.append("unnamed unconstrained endpoints")
     print(f"register clock pins with several clocks: {multi_clock} (the per-source clocks of "
-          "the output clock domains, physically exclusive)")
+          "the output clock domains, one source at a time)")
     for ln in other:
         print(f"  constraint check: {ln}")
     if other:
