@@ -36,29 +36,33 @@ Clocks (periods in ps): ``aon_clk`` 5000, ``apb_clk`` 2500, ``ref_clk`` and ``pl
 Output clock domains. For each clock generator ``g_clk[c]`` the constraints find two clock roots
 in the flattened netlist: the cell driving the clock input of the divider's bypass gate (the source
 mux output) and the cell driving the clock input of the output gate (the divider output), each
-traced back through buffers and inverters. On the mux root one generated clock per source,
-``gclk<c>_mux_<source>``, divide-by-1 of that source; on the divider root one per source,
-``gclk<c>_div_<source>``, divide-by-1 of the mux clock, that is the divider at its fastest ratio
-(ratio 1, the bypass). So every flop of the domain (divider, ratio crossing destination, gate
-enable logic and its synchronizers, the reset release synchronizers of the reset domains on that
-clock) is timed at 625 MHz. The mux enable chains are on the sources themselves.
+traced back through buffers and inverters; and the output port ``gclk_o[c]``, checked to be
+driven by the generator's output gate. No clock is defined on them: every source clock
+(``ref_clk``, ``pll_clk_<p>``) reaches the mux root by propagation through the mux, and the
+divider root through the divider's bypass gate, that is at the divider's fastest ratio (ratio 1).
+So every flop of the domain (divider, ratio crossing destination, gate enable logic and its
+synchronizers, the reset release synchronizers of the reset domains on that clock) is timed in
+every source clock at 625 MHz, the same paths that one divide-by-1 generated clock per source on
+each root would time. Such generated clocks are not used because the layout flow's clock tree
+synthesis takes the root net of every clock and refuses two clocks on one net ("Clock ...
+overlaps a previous clock"); a layout run with them stopped there. The mux enable chains are on
+the sources themselves.
 
 Exceptions, each with its reason in the file:
 
-- per generator, ``set_clock_groups -physically_exclusive`` over its per-source clock pairs: the
-  mux passes one source at a time;
-- ``set_clock_groups -asynchronous`` between ``aon_clk``, ``apb_clk`` and each source with every
-  output clock generated from it: every crossing between them goes through a common
-  synchronizer cell.
+- ``set_clock_groups -asynchronous`` between ``aon_clk``, ``apb_clk`` and each source clock (with
+  the output clock domains it reaches): every crossing between them goes through a common
+  synchronizer cell, and a path between two sources through one generator does not exist in
+  operation (the mux passes one source at a time), so it is not timed.
 
 Ports: 20 % of the period against the clock that launches or captures them. APB inputs and
-outputs in ``apb_clk``; the reset domain outputs ``rst_no[r]`` in the divider output clocks of the
-generator whose divider output clocks the reset domain's release synchronizer (found from that
+outputs in ``apb_clk``; the reset domain outputs ``rst_no[r]`` in every source clock (each reaches
+the divider output that clocks the reset domain's release synchronizer, checked from that
 synchronizer's clock root); every other input and output in ``aon_clk`` (the asynchronous inputs
 have no clock of their own; ``aon_clk`` bounds their path to the first synchronizer flop); the
-clock inputs carry the clocks. ``gclk_o`` carries the gated output clocks themselves and has no
-data delay: it is the one endpoint pattern the constraints name as unconstrained, with that
-reason.
+clock inputs carry the clocks. ``gclk_o`` carries the gated output clocks themselves (the source
+clocks reach it through the generator) and has no data delay: it is the one endpoint pattern the
+constraints name as unconstrained, with that reason.
 
 The constraints use only commands and collections of the flow's timer; they depend on the
 instance names of the clock generator (``u_clk_gen``, ``u_div.u_byp_gate.u_icg``,
@@ -128,3 +132,80 @@ Bring-up stays below 40,000 cells with the three units: its layout runs on the w
 
 What was not run: hold timing, the fast corner, placement and routing (``make pnr``), timing
 with propagated clocks.
+
+Layout and gate-level check
+---------------------------
+
+``make pnr`` lays out the smallest shipped configuration, Bring-up (``arp_pmu_bringup``), as one
+block: it synthesizes to about 34,000 cells, below the 40,000 cells above which the layout would
+go unit by unit. It is not part of the per-change checks and needs the flow in ``$FLOW_HOME``.
+
+- Flow: the stock OpenROAD flow from ``syn/config_bringup.mk`` and ``syn/constraints.sdc`` (the
+  same settings and constraints as ``make synth CONFIG=bringup``) through floorplan (core
+  utilization 40 %), placement (target density 0.55), clock tree synthesis, global and detailed
+  routing and the final stage, into ``build/pnr_bringup/`` (log ``flow.log``); ``PNR_CORES``
+  (default 4) sets its thread count. Layout-only settings: hold repair (clock tree and global
+  routing stages) aims 20 ps above zero, a margin for the parasitics of detailed routing, after
+  which the flow repairs nothing; the flow's per-stage metric reports are skipped, as the final
+  timing comes from ``syn/sta_final.tcl``.
+- Timing and routing check: ``syn/sta_final.tcl`` runs in the flow's environment on the routed
+  design (``6_final.odb``, the flow's final constraints, parasitics extracted by the flow's
+  final stage, propagated clocks) at both corners of the flow, WC (slow) and BC (fast), setup
+  and hold, recovery and removal of the asynchronous resets included. It writes per corner,
+  check and capture clock the worst slack, the sum of negative slacks and the failing endpoint
+  count, the cell count and area, the signal nets without routing (with the flow's own
+  ``design_is_routed``) and the timer's constraint checks.
+- Summary: ``syn/pnr_report.py`` prints cells and area after synthesis and after layout, the
+  utilization, the routed nets, the detailed router's DRC violations (its last iteration in the
+  log and its report), and WNS and TNS per corner, check and clock group. It fails on an unrouted
+  net, on a DRC violation, on negative setup or hold slack at either corner, on an unconstrained
+  endpoint that the constraints do not name, on any other constraint-check finding, on a missing
+  report and on a line it cannot parse. ``make pnr`` then runs ``make gate``; it fails if either
+  fails.
+
+Clock definitions and the clock tree. The flow's clock tree synthesis takes the root net of every
+clock of the constraints and stops when two clocks share one ("Clock ... overlaps a previous
+clock"). A first layout run, with one generated clock per source on each generator's mux and
+divider roots, stopped there. The constraints therefore define no clock on those roots (nor on
+``gclk_o``): the source clocks reach every flop of an output clock domain by propagation through
+the mux and the divider's bypass gate, which is the timing the divide-by-1 clocks expressed
+(ratio 1, 625 MHz); the sources stay asynchronous to each other, so no path between two sources
+through one generator is timed.
+
+``make gate`` (also run by ``make pnr``) simulates the Bring-up netlist of the flow's synthesis
+(``build/pnr_bringup/results/.../1_2_yosys.v``; the flow's synthesis step runs first if the
+netlist is missing or out of date) in Icarus Verilog with the platform's standard-cell Verilog
+models (``asap7sc7p5t_*_RVT_TT`` AO, OA, SIMPLE, INVBUF and SEQ), bench ``dv/gate/arp_gate_tb.sv``,
+log ``build/pnr_bringup/gate/sim.log``. The cell models are functional: their timing checks and
+path delays are not enabled, so the run checks logic and reset behaviour, not timing. Every flop
+and latch starts unknown (no initial value anywhere); the pins are driven from time zero, the
+clocks at 200, 400 and 625 MHz with unrelated phases, and simple models answer every handshake
+after a few ns (switch segments, device Q-Channel and P-Channel slots, bridges, clock
+Q-Channels with QACTIVE high, PLL lock, regulator, sensors). Checks, each an error that fails
+the run:
+
+- with ``por_ni`` and ``presetn_i`` low, every output equals its reset value of the top-level
+  port table (:doc:`integration`), ``gclk_o`` low;
+- from two aon_clk cycles after the release of both resets to the end, no output bit is unknown
+  at any aon_clk edge, and 100 cycles after the release every output still holds its reset
+  value;
+- a directed top-level sequence with expected values from :doc:`registers`, :doc:`sequences` and
+  :doc:`architecture`: ID, CONFIG0 and CONFIG1 of the Bring-up configuration, the reset values of
+  INRUSH_BUDGET, ACK_TIMEOUT and RST_REASON (power-on), PSLVERR on an unmapped address, an IRQ_EN
+  write read back; then domain 0 to ON and back to OFF through PD_REQ, each request ending with
+  the DONE interrupt, PD_STATUS (settled mode, target, not busy, no fault, result DONE) and
+  PD_DONE read and cleared, and ``irq_o`` falling after the clear; after each request the pins of
+  domain 0 (switch and retention controls, segment enables, isolation, save and restore, device
+  QREQn, PSTATE and PREQ, the QREQn of its clocks 0, 3 and 6, its reset domains 0 and 3), those
+  of domains 1 and 2 (unchanged, OFF), RST_STATUS, CLK_STATUS of clock 0 and the edges of
+  ``gclk_o[0]`` (running at the reference clock in ON, none in OFF); on every aon_clk edge of the
+  sequence the step order at the pins (isolation off only with every segment on and both reset
+  domains released, device QREQn high only with isolation off, a segment off only with
+  isolation on and reset asserted, the clocks' QREQn high only with the logic segments on).
+
+The bench was checked to fail on a planted error in a copy (a wrong PSTATE value expected; an
+unknown ``dft_test_en_i``, which leaves the clock gates and outputs unknown).
+
+What was not run: a simulation of the routed netlist (clock tree and hold buffers) and any
+simulation with cell delays; the Phone layout (outside the requirement).
+
