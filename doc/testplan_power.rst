@@ -184,10 +184,15 @@ Not covered
 - The hysteresis is checked at the pins as an exact difference between two settings and as a
   lower bound, not against an absolute cycle count (the policy section's latency table gives the
   stage counts; the test does not add them up).
-- The concurrent assertion of the dependency rule at the pins (``arp_dep_sva``) runs only in the
-  tests that pass ``+DEP_SVA`` (``deprepro`` and ``dyn_dep``); the other tests rely on the
-  scoreboard's per-cycle check of the same rule. The assertion is weaker than the rule: it checks
-  a child whose logic or RAM switch is on, not a child in a transition that has not switched yet.
+- The concurrent assertion of the dependency rule at the pins (``arp_dep_sva``) runs in every
+  top-level test, next to the scoreboard's per-cycle check of the same rule. No test is exempt:
+  the tests that reprogram rows in flight (``dep``, ``deprepro``, ``dyn_dep``, the random tests)
+  do so as the dependency matrix section allows, and the scoreboard's rule matrix that drives the
+  assertion already leaves out what the specification exempts there (the child of a row write
+  still open, a newly added parent of a child that is ON until it is ON). In a test with no
+  dependency row the assertion has no pair to check. The assertion is weaker than the rule: it
+  checks a child whose logic or RAM switch is on, not a child in a transition that has not
+  switched yet.
 - The predictor gives the model the dynamic own target without the hysteresis; a domain that
   goes down too early against the hysteresis is caught by ``dyn_act`` only (the model would
   accept it).

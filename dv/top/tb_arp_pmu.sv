@@ -156,13 +156,12 @@ module tb_arp_pmu;
       .chk_en(pmu_if.clk_mon_en)
   );
 
-  // Dependency rule at the pins on the scoreboard's rule matrix, in the tests that ask for it
-  // (+DEP_SVA)
-  logic dep_sva_en;
-  initial dep_sva_en = $test$plusargs("DEP_SVA");
+  // Dependency rule at the pins on the scoreboard's rule matrix, in every test: the matrix
+  // carries the exemptions the specification allows while a row is reprogrammed in flight (a
+  // child whose row write is open, a newly added parent of a child that is ON)
   arp_dep_sva u_dep_sva (
       .pins  (pmu_if),
-      .chk_en(pmu_if.clk_mon_en && dep_sva_en)
+      .chk_en(pmu_if.clk_mon_en)
   );
 
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_mon
