@@ -158,8 +158,19 @@ Interpretations of the specification used by the model:
   come a cycle before the other clocks' QREQn falls): there a record from below ON to ON may be
   either outcome, and both states are kept until a later record or read decides.
 - In FAULT the settled mode, target and busy fields of PD_STATUS are not compared.
-- PD_WAKE, IRQ_RAW bit 5 and bits 6 to 12 are not predicted (the wake test checks the wake bits;
-  the PLL, DVFS and thermal bits belong to those units' own models).
+- PD_WAKE and IRQ_RAW bit 5 follow the register section: a rising edge of a domain's masked wake
+  level (wake inputs AND PD_WAKE_MASK) sets its PD_WAKE bit and IRQ_RAW bit 5, a write of one
+  clears, an event in the clear's cycle wins. From the register block's microarchitecture the
+  masked level is a flop 3 to 4 aon_clk edges after the pin, the wake pulse and the event bit one
+  edge each after it: a pin edge first seen by the monitor in cycle t sets the bit between t + 3
+  and t + 7. A mask write and a clear take effect in their command's arrival window, a read
+  samples in its own; a bit is compared only when every window gives the same value (checked
+  once the read has completed). Every status check (``check_status``) reads PD_WAKE.
+- IRQ_RAW bit 12 (device channel timeout), PD_DEVCH_TO and PD_TO_SLOT are predicted zero while
+  DEVCH_TIMEOUT has not been written non-zero since power-on reset, and not compared after that.
+- IRQ_RAW bits 6 to 11 (PLL, DVFS, thermal, sensor) are compared only for the bits a predictor of
+  those units' models marks (``arp_irq_src``, added to the model by a test); with none added they
+  are not predicted.
 
 Register port checks (every test): a posted write that meets APB wait states while no PD_REQ
 could have found its queue full (within the command FIFO's drain time, 24 aon_clk cycles after

@@ -206,17 +206,28 @@ class arp_env;
     arp_apb_txn        t;
     logic       [31:0] ev;
     logic       [31:0] em;
+    logic       [31:0] pv;
+    logic       [31:0] pm;
     bit                eerr;
+    int                n;
     t         = new(1'b0, addr);
     eerr      = model.read(addr, ev, em);
     t.exp_err = eerr;
-    if (!eerr) void'(model.new_cmd(-1));
+    n         = -1;
+    if (!eerr) n = model.new_cmd(-1);
     apb.xfer(t, 1'b0);
     model.cmd_completed(t.waits, 1'b0, 1'b1);
     data = t.rdata;
+    // Bits whose value depends on when the read sampled, predicted once it has completed
+    pm   = '0;
+    if (!eerr) model.read_post(addr, n, pv, pm);
     if (check && !eerr && ((t.rdata ^ ev) & em) != 0) begin
       n_read_mismatch++;
       $error("READ 0x%04h: 0x%08h, expected 0x%08h (compared bits 0x%08h)", addr, t.rdata, ev, em);
+    end else if (check && !eerr && ((t.rdata ^ pv) & pm) != 0) begin
+      n_read_mismatch++;
+      $error("READ 0x%04h: 0x%08h, expected 0x%08h in the wake event bits (compared bits 0x%08h)",
+             addr, t.rdata, pv, pm);
     end else if (check && !eerr && !model.read_done(addr, t.rdata)) begin
       n_read_mismatch++;
       $error("READ 0x%04h: 0x%08h matches none of the states the model allows", addr, t.rdata);
@@ -269,6 +280,7 @@ class arp_env;
     rd(REG_PD_DONE);
     rd(REG_PD_DENY);
     rd(REG_PD_FAULT);
+    rd(REG_PD_WAKE);
     rd(REG_IRQ_RAW);
     rd(REG_RST_STATUS);
   endtask

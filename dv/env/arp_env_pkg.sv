@@ -7,6 +7,7 @@ package arp_env_pkg;
   typedef class arp_scoreboard;
   typedef class arp_coverage;
   typedef class arp_pin_monitor;
+  typedef class arp_ref_model;
 
   `include "arp_apb_txn.svh"
   `include "arp_apb_master.svh"
@@ -21,6 +22,8 @@ package arp_env_pkg;
   `include "arp_dom_record.svh"
   `include "arp_coverage.svh"
   `include "arp_dom_hyp.svh"
+  `include "arp_irq_src.svh"
+  `include "arp_wake_model.svh"
   `include "arp_ref_model.svh"
   `include "arp_pin_monitor.svh"
   `include "arp_scoreboard.svh"

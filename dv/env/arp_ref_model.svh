@@ -74,10 +74,22 @@ class arp_ref_model;
   // Interrupt bits that do not come from domains
   logic [NUM_IRQ-1:0] irq_other;
   bit irq_clr_pend[3];  // a clear of IRQ_RAW bit 0, 1 or 2 is in flight
+  // Wake events (PD_WAKE, IRQ_RAW bit 5)
+  arp_wake_model wake;
+  // DEVCH_TIMEOUT was written non-zero since reset: device channel timeouts may have been
+  // reported (PD_DEVCH_TO, PD_TO_SLOT, IRQ_RAW bit 12 are then not predicted)
+  bit devto_armed;
+  // Predictors of IRQ_RAW bits 6 to 11 (the PLL, DVFS and thermal models)
+  arp_irq_src irq_srcs[$];
 
   function new(arp_reg_model regs);
     this.regs = regs;
+    wake      = new(this);
     reset();
+  endfunction
+
+  function void add_irq_src(arp_irq_src src);
+    irq_srcs.push_back(src);
   endfunction
 
   function void reset();
@@ -111,6 +123,8 @@ class arp_ref_model;
     dep_refused    = 1'b0;
     irq_other      = '0;
     n_errors       = 0;
+    devto_armed    = 1'b0;
+    wake.reset();
   endfunction
 
   function void err(string msg);
@@ -324,12 +338,27 @@ class arp_ref_model;
     case (c)
       arp_reg_model::C_UNMAPPED, arp_reg_model::C_RO: return 1'b1;
       arp_reg_model::C_RW: begin
-        void'(new_cmd(-1));
+        logic [31:0] old_v;
+        int          n;
+        old_v = regs.get_rw(addr);
+        n     = new_cmd(-1);
         regs.put_rw(addr, data, strb);
+        if (k == arp_reg_model::K_PD_WAKE_MASK) wake.mask_written(i, old_v, regs.get_rw(addr), n);
+        if (k == arp_reg_model::K_DEVCH_TIMEOUT && regs.get_rw(addr) [15:0] != 0) begin
+          devto_armed = 1'b1;
+        end
         return 1'b0;
       end
       arp_reg_model::C_W1C: begin
-        void'(new_cmd(-1));
+        int n;
+        n = new_cmd(-1);
+        if (k == arp_reg_model::K_PD_WAKE) begin
+          for (int d = 0; d < NUM_PD; d++) if ((data & bm) >> d & 1) wake.cleared(d, n);
+        end
+        if (k == arp_reg_model::K_IRQ_RAW) begin
+          if ((data & bm) >> IRQ_WAKE & 1) wake.cleared(NUM_PD, n);
+          foreach (irq_srcs[x]) irq_srcs[x].irq_clear(data & bm);
+        end
         for (int d = 0; d < NUM_PD; d++) begin
           foreach (hyp[d][j]) begin
             case (k)
@@ -682,6 +711,7 @@ class arp_ref_model;
   function void tick();
     bit need     [NUM_PD];
     bit any_head;
+    wake.tick(now, 32'(mon.vif.wake));
     // Only a domain idle at the pins with a request for its settled mode at the head has work
     any_head = 1'b0;
     for (int d = 0; d < NUM_PD; d++) begin
@@ -937,11 +967,25 @@ class arp_ref_model;
     endcase
   endfunction
 
-  // Expected IRQ_RAW and the bits the states agree on. Bits 5 (wake) and 6 to 12 (PLL, DVFS,
-  // thermal, sensor, device channel timeout) are not predicted here.
+  // Expected IRQ_RAW and the bits the states agree on. Bit 5 (wake) is predicted after the read
+  // completes (read_post); bits 6 to 11 (PLL, DVFS, thermal, sensor) come from the sources
+  // added with add_irq_src(); bit 12 (device channel timeout) is zero while no timeout was ever
+  // programmed.
   function void irq_raw_exp(output logic [31:0] v, output logic [31:0] mask);
     v    = 32'(irq_other);
     mask = 32'h0000_001F;
+    if (!devto_armed) begin
+      v[IRQ_DEVCH_TO]    = 1'b0;
+      mask[IRQ_DEVCH_TO] = 1'b1;
+    end
+    foreach (irq_srcs[x]) begin
+      logic [31:0] sv;
+      logic [31:0] sm;
+      irq_srcs[x].irq_exp(sv, sm);
+      sm   = sm & 32'h0000_0FC0;
+      v    = (v & ~sm) | (sv & sm);
+      mask = mask | sm;
+    end
     for (int b = 0; b < 3; b++) begin
       bit any1;
       bit all0;
@@ -993,7 +1037,7 @@ class arp_ref_model;
           else v[d] = x[0];
         end
       end
-      arp_reg_model::K_PD_WAKE: v = '0;
+      arp_reg_model::K_PD_WAKE: mask = '0;  // predicted after the read completes (read_post)
       arp_reg_model::K_WAKE_IN: mask = '0;
       arp_reg_model::K_INRUSH_STATUS: v = '0;
       arp_reg_model::K_DEP_STATUS: v = {30'd0, dep_refused, 1'b0};
@@ -1040,8 +1084,8 @@ class arp_ref_model;
         v[RST_CFG_RELEASED] = (hyp[rst_pd(i)][0].mode == 3) && !v[RST_CFG_SW_ASSERT];
       end
       arp_reg_model::K_PD_DEVCH_TO, arp_reg_model::K_PD_TO_SLOT: begin
-        // No device channel timeout is provoked while the timeout is off
-        if (regs.get_rw(REG_DEVCH_TIMEOUT) != 0) mask = '0;
+        // No device channel timeout is reported while no timeout was ever programmed
+        if (devto_armed) mask = '0;
       end
       arp_reg_model::K_PLL_EVT, arp_reg_model::K_PLL_STATUS, arp_reg_model::K_DVFS_STATUS,
       arp_reg_model::K_DVFS_EVT, arp_reg_model::K_TH_STATUS, arp_reg_model::K_TH_EVT0,
@@ -1084,10 +1128,46 @@ class arp_ref_model;
         for (int b = 0; b < 3; b++) begin
           if (!data[b]) for (int d = 0; d < NUM_PD; d++) keep_bit(d, 3 + b, 1'b0, ok);
         end
+        foreach (irq_srcs[x]) irq_srcs[x].irq_read(data);
       end
       default: ;
     endcase
     return ok;
+  endfunction
+
+  // Expected bits of a read (command n) that depend on when it sampled: the wake event bits of
+  // PD_WAKE and IRQ_RAW / IRQ_STATUS bit 5. Called once the read has completed on APB.
+  function void read_post(logic [15:0] addr, int n, output logic [31:0] v,
+                          output logic [31:0] mask);
+    arp_reg_model::cls_e  c;
+    arp_reg_model::kind_e k;
+    int unsigned          i;
+    longint               x_lo;
+    longint               x_hi;
+    bit                   b;
+    bit                   known;
+    regs.decode(addr, c, k, i);
+    v    = '0;
+    mask = '0;
+    x_lo = cmd_lo(n);
+    x_hi = cmd_done[n];
+    case (k)
+      arp_reg_model::K_PD_WAKE: begin
+        for (int d = 0; d < NUM_PD; d++) begin
+          wake.expect_bit(d, x_lo, x_hi, b, known);
+          v[d]    = b;
+          mask[d] = known;
+        end
+        for (int d = NUM_PD; d < 32; d++) mask[d] = 1'b1;
+      end
+      arp_reg_model::K_IRQ_RAW, arp_reg_model::K_IRQ_STATUS: begin
+        wake.expect_bit(NUM_PD, x_lo, x_hi, b, known);
+        if (k == arp_reg_model::K_IRQ_STATUS) b = b && regs.get_rw(REG_IRQ_EN) [IRQ_WAKE];
+        v[IRQ_WAKE]    = b;
+        mask[IRQ_WAKE] = known;
+      end
+      default: ;
+    endcase
   endfunction
 
   function void keep_bit(int unsigned d, int which, bit val, inout bit ok);

@@ -3,7 +3,8 @@
 // A rising wake input sets PD_WAKE of exactly the domains whose mask has it, sets the WAKE
 // interrupt source and, with the source enabled, raises irq_o; write-one-to-clear clears them
 // while the input stays high (the event is the rising edge); in software mode a wake changes no
-// domain's mode. Expected values follow the specification, not the design.
+// domain's mode. Expected values follow the specification, not the design: the test's own
+// expectations, and the reference model's wake prediction on the PD_WAKE and IRQ_RAW reads.
 class arp_test_wake extends arp_test_base;
   function new(arp_env env);
     super.new(env, "wake");
@@ -28,7 +29,7 @@ class arp_test_wake extends arp_test_base;
     env.wait_cycles(10);
     rd_nc(REG_WAKE_IN, v);
     check(v == 0, $sformatf("WAKE_IN 0x%08h with every wake input low", v));
-    rd_nc(REG_PD_WAKE, v);
+    env.read(REG_PD_WAKE, v);
     check(v == 0, $sformatf("PD_WAKE 0x%08h before any wake", v));
     check(env.pmu_vif.irq === 1'b0, "irq_o high before any wake");
     for (int unsigned k = 0; k < NUM_WAKE && k < 6; k++) begin
@@ -39,10 +40,10 @@ class arp_test_wake extends arp_test_base;
       env.wait_cycles(8);
       rd_nc(REG_WAKE_IN, v);
       check(v == (32'h1 << w), $sformatf("WAKE_IN 0x%08h with wake input %0d high", v, w));
-      rd_nc(REG_PD_WAKE, v);
+      env.read(REG_PD_WAKE, v);
       check(v[NUM_PD-1:0] == exp_pd, $sformatf(
             "wake %0d: PD_WAKE 0x%08h, expected 0x%08h", w, v, 32'(exp_pd)));
-      rd_nc(REG_IRQ_RAW, v);
+      env.read(REG_IRQ_RAW, v);
       check(v[IRQ_WAKE] == (exp_pd != '0), $sformatf("wake %0d: IRQ_RAW 0x%08h", w, v));
       env.wait_cycles(2);
       check(env.pmu_vif.irq === (exp_pd != '0), $sformatf("wake %0d: irq_o %b", w, env.pmu_vif.irq
@@ -51,7 +52,7 @@ class arp_test_wake extends arp_test_base;
       env.wr(REG_PD_WAKE, 32'hFFFF_FFFF);
       env.wr(REG_IRQ_RAW, 32'h1 << IRQ_WAKE);
       env.wait_cycles(8);
-      rd_nc(REG_PD_WAKE, v);
+      env.read(REG_PD_WAKE, v);
       check(v == 0, $sformatf("wake %0d held high: PD_WAKE 0x%08h after clear", w, v));
       check(env.pmu_vif.irq === 1'b0, $sformatf("wake %0d: irq_o high after clear", w));
       env.pmu_vif.wake[w] = 1'b0;
