@@ -8,9 +8,11 @@ failure. Exit status 1 when any proof does not pass.
 Usage: run_formal.py [proof names...]   (default: every .sby)
 """
 import concurrent.futures as cf
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -41,17 +43,23 @@ def run_task(proof, sby, task):
         shutil.rmtree(workdir)
     cmd = ["sby", "-f", "-d", str(workdir), sby.name] + ([task] if task else [])
     t0 = time.time()
+    # Each task runs in its own process group, so that a time-out also stops the solvers it
+    # started (sby's children), not only sby.
+    proc = subprocess.Popen(cmd, cwd=FV, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
     try:
-        res = subprocess.run(cmd, cwd=FV, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                             text=True, timeout=TASK_TIMEOUT_S, check=False)
-        out = res.stdout
+        out, _ = proc.communicate(timeout=TASK_TIMEOUT_S)
         status_file = workdir / "status"
         status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-        if res.returncode != 0 and status == "PASS":
+        if proc.returncode != 0 and status == "PASS":
             status = "ERROR"
-    except subprocess.TimeoutExpired as exc:
-        out = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) \
-            else (exc.stdout or "")
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGTERM)
+        try:
+            out, _ = proc.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            out, _ = proc.communicate()
         status = "TIMEOUT"
     BUILD.mkdir(parents=True, exist_ok=True)
     log = BUILD / (f"{proof}_{task}.log" if task else f"{proof}.log")
