@@ -494,11 +494,15 @@ class arp_pin_monitor;
     if (rst_all_high(d) && !(p_rst_all_high(d)) && r.tuples.size() > 0) r.t_rst_release = t;
     if (clk_run_state(d) && r.tuples.size() > 0 && r.t_clk_run < 0) r.t_clk_run = t;
     // Closure
+    // (The transition in progress at the thermal trip closes at ON with its resets held by the
+    // thermal cause: the scoreboard's trip_hold)
     if (c_tup[d] == TUP_ON && segs_on(
             d
-        ) && !c_iso[d] && rst_all_high(
+        ) && !c_iso[d] && (rst_all_high(
             d
-        ) && clk_run_state_ng(
+        ) || sb.trip_hold(
+            this, d
+        )) && clk_run_state_ng(
             d
         ) && dev_exited(
             d

@@ -71,6 +71,10 @@ class arp_ref_model;
   bit dep_refused;
   // Emergency OFF of the thermal manager (step 2 of its emergency sequence), per domain
   bit emg[NUM_PD];
+  // Thermal trip: from the trip no transition starts and queue writes are dropped (frozen), from
+  // monitor cycle trip_t on
+  bit frozen;
+  longint trip_t;
   // Interrupt bits that do not come from domains
   logic [NUM_IRQ-1:0] irq_other;
   bit irq_clr_pend[3];  // a clear of IRQ_RAW bit 0, 1 or 2 is in flight
@@ -110,6 +114,8 @@ class arp_ref_model;
       old_row_end[d].delete();
       emg[d] = 1'b0;
     end
+    frozen = 1'b0;
+    trip_t = -1;
     cmd_issue.delete();
     cmd_done.delete();
     cmd_hi.delete();
@@ -426,7 +432,9 @@ class arp_ref_model;
   // ---- Requests -----------------------------------------------------------------------------
   function void push(int unsigned d, int m);
     int n;
-    n          = new_cmd(d);
+    n = new_cmd(d);
+    // Frozen after the thermal trip: the push is accepted and dropped (the queue never fills)
+    if (frozen) return;
     cmd_dep[n] = (n_req[d] >= QDEPTH) ? n_req[d] - QDEPTH : -1;
     req_cmd[d].push_back(n);
     req_done_t[d].push_back(INF);
@@ -644,6 +652,22 @@ class arp_ref_model;
       closed(r);
       return;
     end
+    // After the thermal trip only the transition in progress at the trip may complete: its record
+    // opened no later than the cycle after the trip
+    if (frozen && r.t_open > trip_t + 1) begin
+      err($sformatf(
+          "PD%0d: transition %s->%s opened at cycle %0d, after the thermal trip (cycle %0d)",
+          d,
+          arp_dom_record::mode_name(
+              r.from_mode
+          ),
+          arp_dom_record::mode_name(
+              r.to_mode
+          ),
+          r.t_open,
+          trip_t
+          ));
+    end
     need_on_maybe(t_es, need);
     rs = raise_sure(d, t_es);
     rm = rs || raise_maybe(d, t_es, need);
@@ -685,6 +709,8 @@ class arp_ref_model;
     end
     hyp[d] = nxt;
     if (hyp[d].size() > max_hyp) max_hyp = hyp[d].size();
+    // Frozen: what was queued behind the transition in progress at the trip is dropped
+    if (frozen) freeze_domain(d);
     closed(r);
   endfunction
 
@@ -814,6 +840,8 @@ class arp_ref_model;
     f  = final_own(h);
     if (emg[d]) f = 0;
     if (mon.rec[d] != null) return 1'b0;
+    // Frozen after the thermal trip: the domain stays in the mode it is in
+    if (frozen) return h.q.size() == 0 && h.mode == mon.settled[d];
     if (h.q.size() == 0) return mon.settled[d] == (rz ? 3 : f) && h.mode == mon.settled[d];
     return rz && h.mode == 3 && mon.settled[d] == 3 && h.q[0] != 3;
   endfunction
@@ -878,6 +906,29 @@ class arp_ref_model;
     end
   endfunction
 
+  // The thermal trip froze the policy units (thermal manager, emergency sequence, after the trip;
+  // policy unit, emergency OFF): called by the scoreboard two cycles after it first sees
+  // thermtrip_o high, when no transition can begin any more. The queues of the domains idle at the
+  // pins are flushed; a domain with a transition in progress is flushed when its record closes.
+  // From now on pushes are dropped, a record opened after the cycle after the trip is an error and
+  // every domain is expected to stay in the mode it settles in.
+  function void freeze(longint t);
+    if (frozen) return;
+    frozen = 1'b1;
+    trip_t = t;
+    for (int d = 0; d < NUM_PD; d++) if (mon.rec[d] == null) freeze_domain(d);
+  endfunction
+
+  function void freeze_domain(int unsigned d);
+    foreach (hyp[d][j]) begin
+      hyp[d][j].q.delete();
+      hyp[d][j].qn.delete();
+      if (!hyp[d][j].fault && hyp[d][j].mode >= 0) hyp[d][j].sw_tgt = hyp[d][j].mode;
+    end
+    dedupe(d);
+    update_done(d);
+  endfunction
+
   // Drops every queued request of domain d (the design discards a dynamic-mode domain's pushes).
   function void flush_queue(int unsigned d);
     foreach (hyp[d][j]) begin
@@ -934,6 +985,9 @@ class arp_ref_model;
       v[PD_ST_FCODE_LSB+:3] = 3'(h.fault_code);
       mask                  = 32'h007F_0FE0;
     end
+    // Frozen after the thermal trip: the effective target of a domain is not specified (only the
+    // flushed queue is): not compared
+    if (frozen) mask[PD_ST_TGT_LSB+:2] = 2'b00;
   endfunction
 
   // Value of a per-domain event bit over the states: 0 or 1 when they agree, -1 when not.

@@ -31,6 +31,9 @@ class arp_scoreboard;
   // The PLL, regulator, sensor and thermal-trip outputs stay at their reset values (while the
   // PLL manager, DVFS controller and thermal manager are not wired in)
   bit chk_unbuilt_outputs;
+  // Thermal trip (specification: thermal manager, emergency sequence, after the trip): monitor
+  // cycle thermtrip_o was first seen high, -1 before
+  longint trip_t;
 
   function new(arp_ref_model model, arp_coverage cov);
     this.model          = model;
@@ -46,6 +49,7 @@ class arp_scoreboard;
 
   function void reset();
     sys_rst_active = 1'b0;
+    trip_t         = -1;
     for (int d = 0; d < NUM_PD; d++) begin
       fault_expect[d]   = 1'b0;
       fault_clr_pend[d] = 1'b0;
@@ -159,6 +163,10 @@ class arp_scoreboard;
                                 m.vif.ts_req !== '0 || m.vif.thermtrip !== 1'b0)) begin
       fail("PLL, regulator, sensor or thermal-trip output left its reset value");
     end
+    // The thermal trip: two cycles later (a transition may still begin in the cycle after the
+    // rise) the model freezes every domain
+    if (trip_t < 0 && m.vif.thermtrip === 1'b1) trip_t = m.t;
+    if (trip_t >= 0 && m.t == trip_t + 2) model.freeze(trip_t);
     // The model completes requests for the settled mode of idle domains
     model.now = m.t;
     model.tick();
@@ -372,9 +380,18 @@ class arp_scoreboard;
       fail($sformatf("PD%0d: isolation on before its clocks stopped and devices quiesced", d));
     end
     // Device exit: gates open, reset released, isolation off (in parallel with the clock
-    // Q-Channel exit, which need not have finished)
+    // Q-Channel exit, which need not have finished); in the transition in progress at the thermal
+    // trip, the reset may instead be held by the thermal cause (trip_hold)
     for (int s = 0; s < NUM_SLOT; s++) begin
-      if (m.slot_exit_ev(d, s) && !(!m.c_iso[d] && m.clk_running_ng(d) && m.rst_all_high(d))) begin
+      if (m.slot_exit_ev(
+              d, s
+          ) && !(!m.c_iso[d] && m.clk_running_ng(
+              d
+          ) && (m.rst_all_high(
+              d
+          ) || trip_hold(
+              m, d
+          )))) begin
         fail($sformatf(
              {
                "PD%0d: device slot %0d exit before isolation off, gates open and reset ",
@@ -425,6 +442,15 @@ class arp_scoreboard;
     // going down they stay stopped from isolation on until the record closes
     must_stop         = !m.lgc_on(d) || m.c_save[d] || m.down_phase[d];
     must_stop_prev[d] = must_stop;
+  endfunction
+
+  // The one case in which a device exit may come with the domain's reset asserted
+  // (specification: thermal manager, emergency sequence, after the trip): the transition in
+  // progress at the trip (its record open at the pins no later than the cycle after thermtrip_o
+  // rose) completes while thermtrip_o is high and every reset domain is held by the thermal cause
+  function bit trip_hold(arp_pin_monitor m, int unsigned d);
+    return trip_t >= 0 && m.vif.thermtrip === 1'b1 && m.c_rst === '0 && m.rec[d] != null &&
+        m.rec[d].t_open <= trip_t + 1;
   endfunction
 
   function void check_chain(int unsigned d, bit is_ram, logic [3:0] en, logic [3:0] pen,
