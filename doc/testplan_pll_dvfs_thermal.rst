@@ -63,6 +63,22 @@ rising edge, and from the register writes the test makes:
   thermtrip_o rises only once every masked domain is OFF or the trip timeout expired, and within
   12 cycles of that. ``check_regs`` compares every status and event register and IRQ_RAW bits 6 to
   11 with the models.
+- ``arp_pdt_freeze`` (owned by the checker, every test, active from the trip): no switch,
+  isolation, retention, clock channel or device channel request of a new transition begins later
+  than the cycle after thermtrip_o rises. A domain whose pins are not settled in the cycle of the
+  rise or the next one (or whose requests change in one of them) has the transition in progress:
+  its requests may change until its pins settle again (the transition and its rollback done:
+  switches, segments, isolation, clocks, every device slot and bridge with no handshake open, a
+  bridge between ON domains in RUN); any later change, and any change of a domain settled at the
+  trip, fails. Clocks with idle auto-gating are not watched (their Q-Channel follows idleness).
+
+Power environment at the trip (shared environment, for these tests): the scoreboard accepts a
+device exit with the domain's reset asserted only in the record open at the pins no later than the
+cycle after the trip, while thermtrip_o is high and every reset domain is held, and the pin
+monitor closes that record at ON with the resets held; the power reference model freezes two
+cycles after the trip: queue writes are dropped, queues are flushed, a record opened after the
+cycle after the trip is an error (a fault clear excepted), each domain is expected to stay in the
+mode it settles in, and the PD_STATUS target is not compared.
 
 Assertions (``arp_pdt_sva``, bound into the test bench): the PLL setting is stable while the
 enable is high; the regulator code is stable during a handshake and set before the request; a
@@ -124,12 +140,22 @@ therm_timeout             a sensor that stops answering: failed, request held, c
 emerg                     full sequence started by a critical average: DVFS to point 0 first,
                           masked domains OFF (child before parent, first attempt denied and
                           retried, the deny reported), unmasked domain stays ON, thermtrip_o,
-                          every reset domain in reset, reset reason thermal
-emerg_timeout             TH_TRIG key (a wrong key: PSLVERR), a masked domain that always denies:
-                          trip at 16 x timeout, TH_STATUS by timeout and by TH_TRIG
+                          every reset domain in reset, reset reason thermal; after the trip
+                          queue writes to an unmasked ON domain (OFF) and a masked OFF domain
+                          (ON) are dropped (PD_STATUS same mode, queue empty, not busy; the
+                          model settles), nothing starts at the pins
+emerg_timeout             TH_TRIG key (a wrong key: PSLVERR), a masked domain that always denies
+                          and is retried (interval 4); with slow devices, the trip timeout is
+                          written (live) at the start of an attempt so that the trip comes while
+                          it waits for its deny: trip at 16 x timeout from the start, TH_STATUS
+                          by timeout and by TH_TRIG; the attempt in progress completes (deny,
+                          device exit requests after the trip with every reset domain held, the
+                          scoreboard's one allowed case), then no retry in 800 cycles, the domain
+                          stays ON; queue writes after the trip dropped
 emerg_vraise              critical trip during a voltage raise (requirements corner case): the
                           handshake completes, then F to 0 and V to 0, masked domains OFF after
-                          that, rail never below the frequency
+                          that, rail never below the frequency; a queue write after the trip is
+                          dropped
 random                    random DVFS requests, lock losses on the PLLs no DVFS domain uses,
                           temperature ramps with noise through warm and hot, power requests on
                           the other domains, two seeds per configuration

@@ -8,6 +8,7 @@
 // - the emergency order: no masked domain leaves its mode before every DVFS domain is at point 0
 //   (or FAULT), thermtrip_o only once every masked domain is OFF or the trip timeout expired, and
 //   within a few cycles of that;
+// - the thermal trip freeze: no request of a new transition after the trip (arp_pdt_freeze);
 // Expected register values (status and event words, interrupt bits 6 to 11) come from the
 // reference models (check_regs).
 class arp_pdt_checker;
@@ -19,6 +20,7 @@ class arp_pdt_checker;
   arp_pll_ref pll;
   arp_dvfs_ref dvfs;
   arp_therm_ref therm;
+  arp_pdt_freeze frz;
   longint t;
   bit active;
   int unsigned n_errors;
@@ -49,6 +51,7 @@ class arp_pdt_checker;
     pll      = new(regs);
     dvfs     = new(regs, pll);
     therm    = new(regs, dvfs);
+    frz      = new(env.pmu_vif, env.mon);
     for (int k = 0; k < NUM_DVFS; k++) begin
       rep_clk[k] = -1;
       for (int c = NUM_CLK - 1; c >= 0; c--) if (clk_dvfs(c) == k) rep_clk[k] = c;
@@ -65,6 +68,7 @@ class arp_pdt_checker;
     pll.reset();
     dvfs.reset();
     therm.reset();
+    frz.reset();
     t          = 0;
     active     = 1'b0;
     n_errors   = 0;
@@ -90,7 +94,7 @@ class arp_pdt_checker;
   endfunction
 
   function int unsigned total_errors();
-    return n_errors + pll.n_errors + dvfs.n_errors + therm.n_errors;
+    return n_errors + pll.n_errors + dvfs.n_errors + therm.n_errors + frz.n_errors;
   endfunction
 
   task start();
@@ -279,6 +283,7 @@ class arp_pdt_checker;
       t_step3 = t;
     end
     trip_q = v.thermtrip;
+    frz.sample(t);
   endfunction
 
   // ---- Accessors of the unit ranges --------------------------------------------------------

@@ -429,6 +429,30 @@ class arp_pdt_base extends arp_test_base;
     th_ctrl(en, k);
   endtask
 
+  // ---- After the thermal trip -------------------------------------------------------------
+  // A queue write to domain d while frozen (specification: thermal manager, emergency sequence,
+  // after the trip) is accepted and dropped: 300 cycles later PD_STATUS shows the same mode, an
+  // empty queue and no transition (the checker fails on any request of one at the pins)
+  task trip_queue_write(int unsigned d, int m, string what);
+    logic [31:0] v0;
+    logic [31:0] v;
+    env.read(env.regs.pd_addr(d, PD_STATUS), v0, 1'b0);
+    req(d, m);
+    env.wait_cycles(300);
+    env.read(env.regs.pd_addr(d, PD_STATUS), v, 1'b0);
+    check(
+        v[PD_ST_CUR_LSB+:2] == v0[PD_ST_CUR_LSB+:2] && v[PD_ST_QLEVEL_LSB+:4] == 0 &&
+              !v[PD_ST_BUSY],
+        $sformatf(
+        "%s: PD_STATUS[%0d] 0x%08h (before the write 0x%08h): %s",
+        what,
+        d,
+        v,
+        v0,
+        "expected the same mode, an empty queue, not busy"
+        ));
+  endtask
+
   function logic [7:0] all_sensors();
     return 8'((1 << NUM_SENSOR) - 1);
   endfunction

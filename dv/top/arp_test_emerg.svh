@@ -5,6 +5,9 @@
 // masked domains requested OFF, the child before its parent, a denied attempt reported as usual
 // (PD_DENY) and retried after the retry interval; an unmasked domain stays ON; then thermtrip_o
 // rises, every reset domain is held in reset, and the reset reason records the thermal cause.
+// After the trip nothing starts: queue writes to an unmasked domain (ON, requested OFF) and to a
+// masked one (OFF, requested ON) are accepted and dropped; the checker fails on any request of a
+// new transition at the pins.
 class arp_test_emerg extends arp_pdt_base;
   function new(arp_env env, string name);
     super.new(env, name);
@@ -81,7 +84,12 @@ class arp_test_emerg extends arp_pdt_base;
     env.read(16'h0058, v, 1'b0);
     check(v[4] == 1'b1, $sformatf("RST_REASON 0x%08h: thermal cause not recorded", v));
     chk.check_regs("tripped", 1'b0);
+    trip_queue_write(unmasked, 0, "unmasked domain requested OFF after the trip");
+    trip_queue_write(0, 3, "masked domain requested ON after the trip");
+    settle("after the trip");
     env.wait_cycles(500);
     check(env.pmu_vif.thermtrip === 1'b1, "thermtrip_o fell before power-on reset");
+    $display("PDT FREEZE %s: %0d cycles checked after the trip, in progress at the trip:%s", name,
+             chk.frz.n_checked, chk.frz.at_trip_text());
   endtask
 endclass

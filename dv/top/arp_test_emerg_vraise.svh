@@ -43,5 +43,7 @@ class arp_test_emerg_vraise extends arp_pdt_base;
     check(got == $sformatf("V%0d F0 V0", hi), $sformatf(
           "DVFS 0 steps '%s' from the raise to the trip, expected 'V%0d F0 V0'", got, hi));
     chk.check_regs("tripped", 1'b0);
+    trip_queue_write(0, 3, "masked domain requested ON after the trip");
+    settle("after the trip");
   endtask
 endclass
