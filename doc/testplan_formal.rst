@@ -116,11 +116,12 @@ checked.
 ``fv_inrush``: inrush arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Configuration: ``NUM_PD`` 3 (the Bring-up size) and, as a second prove task, ``NUM_PD`` 1; full
-widths (8-bit weights, 10-bit budget, 8-bit age threshold). Prove: k-induction (``smtbmc yices``,
-depth 2) with lemmas that equate the model with the arbiter's registers (grants and weights held,
-wait counts, arrival order, last winners, the budget assertion's exception flags) and state the
-arrival order as a strict order consistent with the wait counts. Cover: depth 16, ``NUM_PD`` 3.
+Configuration: ``NUM_PD`` 3 (the Bring-up size), and as further prove tasks ``NUM_PD`` 2 and 1;
+full widths (8-bit weights, 10-bit budget, 8-bit age threshold). Prove: k-induction (``smtbmc
+bitwuzla``, depth 2, the design flattened and optimized first) with lemmas that equate the model
+with the arbiter's registers (grants and weights held, wait counts, arrival order, last winners,
+the budget assertion's exception flags) and state the arrival order as a strict order consistent
+with the wait counts. Cover: depth 16, ``NUM_PD`` 3.
 
 Environment (the requester rules): req stays high until the grant pulse and falls in the cycle
 after it; the kind of a waiting request does not change; a release only of a weight held; a
@@ -148,17 +149,16 @@ grant with a nonzero threshold; an aged request blocking a fitting one; a latenc
 over a waiting candidate of the other class; a grant with two candidates; the budget lowered
 below the weights held; a grant that fills the budget exactly.
 
-Status: the proof fails. At ``NUM_PD`` 1 the induction passes (the rules of one domain: budget,
-in-use sum, two grants, a weight above the budget, second requests, ageing); at ``NUM_PD`` 3 the
-induction step is not decided within the 300 s time-out (nor in 25 minutes with yices in a
-separate run; at ``NUM_PD`` 2 yices 11, boolector 8 and bitwuzla 4 minutes were undecided; ``abc
-pdr``, which takes the assertions one by one, proved 64 of the 83, lemmas included, in 20 minutes
-and left the weight sums, the budget and fit rules, the order lemmas and the selection rules
-open). The base case (no violation in the first two cycles) and every cover pass; the wrapper's
-bench runs every property in simulation. The bench also found a false alarm of the unit's own
-budget assertion (with a zero weight held, a weight above the budget granted as a second grant
-lost its exception flag on the release of the older grant); the unit now keeps one flag per grant
-held, which lemma ``l_over`` states.
+Status: the proof fails. At ``NUM_PD`` 2 and 1 the induction passes (two domains: every rule
+above, arbitration between them included); at ``NUM_PD`` 3 the induction step is not decided
+within the 300 s time-out (nor in 25 minutes with yices in a separate run before the design was
+optimized; ``abc pdr``, which takes the assertions one by one, proved 64 of the 83, lemmas
+included, in 20 minutes and left the weight sums, the budget and fit rules, the order lemmas and
+the selection rules open). The base case (no violation in the first two cycles) and every cover
+pass; the wrapper's bench runs every property in simulation. The bench also found a false alarm of
+the unit's own budget assertion (with a zero weight held, a weight above the budget granted as a
+second grant lost its exception flag on the release of the older grant); the unit now keeps one
+flag per grant held, which lemma ``l_over`` states.
 
 Not proved
 ----------
@@ -195,6 +195,6 @@ Run times
 
 Last run of ``make formal`` on the shared machine (load average about 70 on 8 cores), prove /
 cover, seconds: ``fv_qch`` 7 / 5 to 8, ``fv_async_fifo`` 9 to 12 / 6, ``fv_hs_cdc`` 7 / 10 to 14,
-``fv_inrush`` time-out at 300 (``NUM_PD`` 3) and 2 to 12 (``NUM_PD`` 1) / 5 to 13. The whole
-target takes about 5 minutes, nearly all of it the arbiter's time-out; a time-out stops the task's
-solvers as well.
+``fv_inrush`` time-out at 300 (``NUM_PD`` 3), 69 (``NUM_PD`` 2) and 6 (``NUM_PD`` 1) / 7. The
+whole target takes about 5 minutes, nearly all of it the arbiter's time-out; a time-out stops
+the task's solvers as well.
