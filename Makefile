@@ -181,7 +181,7 @@ clean:
 .PHONY: formal
 
 formal:
-	@for t in sby yosys yosys-abc yices-smt2 python3; do \
+	@for t in sby yosys yosys-abc yices-smt2 bitwuzla python3; do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 	@python3 dv/formal/run_formal.py
 
