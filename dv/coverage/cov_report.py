@@ -9,11 +9,12 @@ build/test/cov/<build>/<test>.dat. This script:
 1. fails unless every test of dv/**/tests.txt that is not a listed known failure left its file
    (missing data is a failure, never a smaller figure);
 2. merges every file with verilator_coverage --write;
-3. keeps the line and branch points of rtl/ files and drops their instance path, so that
-   verilator_coverage merges each source point over every instance of both configurations and
-   of the unit benches (a point counts as hit when any instance hit it);
-4. removes the points listed in dv/coverage/exclusions.txt, and fails on an entry that matches
-   no point or whose source text moved, and on an excluded point that was hit (reachable);
+3. keeps the line and branch points of rtl/ files and drops their instance path and parameter
+   set, so that verilator_coverage merges each source point over every instance of both
+   configurations and of the unit benches (a point counts as hit when any instance hit it);
+4. removes the points of the source regions listed in dv/coverage/exclusions.txt (found by
+   their text, not by line number), and fails on an entry whose text is not found once, on an
+   entry that covers no point, and on an excluded point that was hit (it is reachable);
 5. prints the figures of verilator_coverage --report summary per unit (rtl/<unit>/) and in
    total, writes the annotated sources (build/coverage/annotate, uncovered lines marked) and
    the list of uncovered points (build/coverage/holes.txt);
@@ -37,7 +38,6 @@ TARGET = 90.0
 KINDS = ("line", "branch")
 RECORD_RE = re.compile(r"C '(.*)' (\d+)$")
 SUMMARY_RE = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\d+)\)\s*$")
-EXCL_RE = re.compile(r"^(rtl/\S+):(\d+)\s*\|\s*(\S+)\s*\|\s*(.+?)\s*\|\s*(.+)$")
 
 
 def tool(*args):
@@ -67,7 +67,11 @@ def read_points(path):
         f = dict(kv.split("\x02", 1) for kv in kvs)
         if not f.get("f", "").startswith("rtl/") or f.get("t") not in KINDS:
             continue
-        points.append(([kv for kv in kvs if not kv.startswith("h\x02")], int(m.group(2))))
+        # The instance path goes, and so does the suffix Verilator gives each parameter set of a
+        # module in its page name (v_line/arp_devch__Bz7): one point per source position
+        kvs = [("page\x02" + kv[5:].split("__")[0]) if kv.startswith("page\x02") else kv
+               for kv in kvs if not kv.startswith("h\x02")]
+        points.append((kvs, int(m.group(2))))
     return points
 
 
@@ -110,40 +114,59 @@ def read_exclusions():
     for num, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
-        m = EXCL_RE.match(line.strip())
-        if not m:
+        fields = [f.strip() for f in line.split(" | ")]
+        if len(fields) != 5 or not fields[0].startswith("rtl/") or not all(fields):
             sys.exit(f"coverage: {EXCLUSIONS.relative_to(ROOT)}:{num}: unparsed line")
-        entries.append({"file": m.group(1), "line": m.group(2), "point": m.group(3),
-                        "text": m.group(4), "reason": m.group(5), "src": num, "n": 0})
+        entries.append({"file": fields[0], "start": fields[1], "end": fields[2],
+                        "kinds": None if fields[3] == "*" else set(fields[3].split(",")),
+                        "reason": fields[4], "src": num, "n": 0, "lines": None})
     return entries
+
+
+def locate(e):
+    """Source lines of an entry: the one line holding the start text, through the first line
+    from there holding the end text ("-": the start line only)."""
+    src = ROOT / e["file"]
+    lines = src.read_text().splitlines() if src.exists() else []
+    starts = [i for i, text in enumerate(lines, 1) if e["start"] in text]
+    if len(starts) != 1:
+        return f"start text found on {len(starts)} lines of {e['file']} (stale entry)"
+    first = starts[0]
+    if e["end"] == "-":
+        e["lines"] = (first, first)
+        return None
+    ends = [i for i in range(first, len(lines) + 1) if e["end"] in lines[i - 1]]
+    if not ends:
+        return f"end text not found after line {first} of {e['file']} (stale entry)"
+    e["lines"] = (first, ends[0])
+    return None
 
 
 def apply_exclusions(points, entries):
     errors = []
     for e in entries:
-        src = ROOT / e["file"]
-        lines = src.read_text().splitlines() if src.exists() else []
-        ln = int(e["line"])
-        if ln > len(lines) or e["text"] not in lines[ln - 1]:
-            errors.append(f"exclusion line {e['src']}: '{e['text']}' is not on "
-                          f"{e['file']}:{e['line']} (stale entry)")
+        err = locate(e)
+        if err:
+            errors.append(f"exclusion line {e['src']}: {err}")
     kept = []
     for kvs, count in points:
         f = dict(kv.split("\x02", 1) for kv in kvs)
         hit = [e for e in entries
-               if e["file"] == f["f"] and e["line"] == f["l"] and e["point"] == f["o"]]
+               if e["lines"] and e["file"] == f["f"]
+               and e["lines"][0] <= int(f["l"]) <= e["lines"][1]
+               and (e["kinds"] is None or f["o"] in e["kinds"])]
         if not hit:
             kept.append((kvs, count))
             continue
         for e in hit:
             e["n"] += 1
             if count:
-                errors.append(f"exclusion line {e['src']}: {e['file']}:{e['line']} "
-                              f"{e['point']} was hit {count} times: reachable, not excludable")
+                errors.append(f"exclusion line {e['src']}: {f['f']}:{f['l']} {f['o']} was hit "
+                              f"{count} times: reachable, not excludable")
     for e in entries:
-        if e["n"] == 0:
-            errors.append(f"exclusion line {e['src']}: no {e['point']} point on "
-                          f"{e['file']}:{e['line']}")
+        if e["lines"] and e["n"] == 0:
+            errors.append(f"exclusion line {e['src']}: no point on {e['file']} lines "
+                          f"{e['lines'][0]} to {e['lines'][1]} (stale entry)")
     return kept, errors
 
 
@@ -202,7 +225,8 @@ def main():
     holes = sorted((dict(kv.split("\x02", 1) for kv in kvs) for kvs, c in kept if c == 0),
                    key=lambda f: (f["f"], int(f["l"]), f["t"], f["o"]))
     (OUT / "holes.txt").write_text(
-        "".join(f"{f['f']}:{f['l']} {f['t']} {f['o']}\n" for f in holes))
+        "".join(f"{f['f']}:{f['l']} {f['t']} {f['o']} (point {f.get('n', '?')})\n"
+                for f in holes))
     tool("--annotate", OUT / "annotate", "--annotate-min", "1", final)
     text = "\n".join(lines)
     (OUT / "summary.txt").write_text(text + "\n")
