@@ -1,11 +1,18 @@
 #!/usr/bin/env python3
-"""Check the top-level functional coverage that the requirements name as the proof of the power
-modes: on each configuration, every domain makes each of the twelve mode pairs, and a deny is
-seen at every chain position (each device slot and a bridge slot) in both distributor modes.
+"""Check the top-level functional coverage: the requirements' proof of the power modes and the
+other cover points the test plans list as covered.
+
+Per configuration: every domain makes each of the twelve mode pairs, and a deny is seen at every
+chain position (each device slot and a bridge slot) in both distributor modes.
+Over the passing top-level tests of both configurations: each of the requirements' six corner
+cases, dependency rows with 0, 1, 2 and 3 or more parents, every inrush contention level
+(covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
+distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, and a refused dependency row.
 
 Merges the coverage data files of the passing tests of each configuration's top-level build
 (build/test/cov/<build>/*.dat, written by dv/run_tests.py) with verilator_coverage, reads the
-covergroup bins of the merged file and fails naming every hole. Missing data fails.
+covergroup bins of the merged file and the COVERAGE lines of the same tests' logs, and fails
+naming every hole. Missing data, a missing or unparsed COVERAGE line fails.
 """
 import pathlib
 import re
@@ -21,6 +28,26 @@ MODES = ["OFF", "MEM_RET", "FULL_RET", "ON"]
 # x_deny <expander|sequencer>_x_p[<position>]
 PAIR_RE = re.compile(r"\.x_pair\.d\[(\d+)\]_x_f\[(\d)\]_x_t\[(\d)\]$")
 DENY_RE = re.compile(r"\.x_deny\.(expander|sequencer)_x_p\[(\d+)\]$")
+# Coverpoint bins over both configurations: <coverpoint>.<bin>[<index>]
+GLOBAL_BINS = {
+    "corner case": (re.compile(r"\.cp_corner\.c\[(\d+)\]$"), [
+        "wake in the cycle QACCEPTn falls", "deny after other devices accepted",
+        "parent OFF and child ON requests in the same cycle",
+        "critical thermal trip during a voltage raise", "PLL lock loss during a clock mux switch",
+        "dependency reprogramming with transitions in flight"]),
+    "dependency rows with parents": (re.compile(r"\.cp_npar\.n\[(\d+)\]$"),
+                                     ["0", "1", "2", "3 or more"]),
+    "inrush level (charging weight of the budget)": (re.compile(r"\.cp_lvl\.l\[(\d+)\]$"),
+                                                     ["0", "up to 25 %", "up to 50 %",
+                                                      "up to 75 %", "up to 100 %"]),
+}
+# COVERAGE lines of arp_coverage::report (counters without a covergroup)
+LOG_DENY_RE = re.compile(r"^COVERAGE (\S+) deny +(expander|sequencer) positions:[ \d]* "
+                         r"\(after partial acceptance (\d+)\)$")
+LOG_DEP_RE = re.compile(r"^COVERAGE (\S+) dependency rows by parents 0/1/2/3\+: [\d ]+; "
+                        r"depth 1/2/3/4\+: (\d+) (\d+) (\d+) (\d+); "
+                        r"refused self (\d+) cycle (\d+)$")
+LOGS = ROOT / "build" / "test" / "logs"
 
 
 def read_bins(path):
@@ -36,10 +63,11 @@ def read_bins(path):
     return bins
 
 
-def check(cfg, key):
+def check(cfg, key, all_bins, tests):
     files = sorted((COV / key).glob("*.dat"))
     if not files:
         return [f"{cfg}: no coverage data (no passing top-level test wrote {COV / key}/*.dat)"]
+    tests += [f.stem for f in files]
     merged = COV / f"{key}.merged.dat"
     res = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)],
                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
@@ -47,6 +75,8 @@ def check(cfg, key):
     if res.returncode != 0 or not merged.exists():
         return [f"{cfg}: verilator_coverage merge failed: {res.stdout.strip()}"]
     bins = read_bins(merged)
+    for name, count in bins.items():
+        all_bins[name] = all_bins.get(name, 0) + count
     pairs = {}
     denies = {}
     for name, count in bins.items():
@@ -79,12 +109,73 @@ def check(cfg, key):
     return holes
 
 
+def check_global(bins):
+    holes = []
+    for what, (regex, names) in GLOBAL_BINS.items():
+        hits = [0] * len(names)
+        seen = set()
+        for name, count in bins.items():
+            m = regex.search(name)
+            if m and int(m.group(1)) < len(names):
+                seen.add(int(m.group(1)))
+                hits[int(m.group(1))] += count
+        for i, n in enumerate(names):
+            if i not in seen:
+                holes.append(f"{what} \"{n}\": no bin in the coverage data")
+            elif hits[i] == 0:
+                holes.append(f"{what} \"{n}\": never hit")
+        print(f"coverage {what}: " + ", ".join(f"{n} {h}" for n, h in zip(names, hits)))
+    return holes
+
+
+def check_logs(tests):
+    """The COVERAGE lines each passing top-level test printed (its log, build/test/logs)."""
+    holes = []
+    partial = {"expander": 0, "sequencer": 0}
+    depth = [0, 0, 0, 0]
+    refused = [0, 0]
+    for test in sorted(tests):
+        log = LOGS / f"{test}.log"
+        text = log.read_text(errors="replace").splitlines() if log.exists() else []
+        n_deny = n_dep = 0
+        for line in text:
+            m = LOG_DENY_RE.match(line)
+            if m:
+                partial[m.group(2)] += int(m.group(3))
+                n_deny += 1
+            m = LOG_DEP_RE.match(line)
+            if m:
+                depth = [a + int(b) for a, b in zip(depth, m.groups()[1:5])]
+                refused = [refused[0] + int(m.group(6)), refused[1] + int(m.group(7))]
+                n_dep += 1
+        if n_deny != 2 or n_dep != 1:
+            holes.append(f"{test}: COVERAGE lines missing or unparsed in {log}")
+    for mode, n in partial.items():
+        if n == 0:
+            holes.append(f"no deny after partial acceptance in {mode} mode")
+    for i, n in enumerate(depth):
+        if n == 0:
+            holes.append(f"no dependency chain of depth {['1', '2', '3', '4 or more'][i]}")
+    # The environment counts a refused self dependency as a cycle (it classifies the row after
+    # the refusal, when the table still holds the old row), so the two are checked together
+    if refused[0] + refused[1] == 0:
+        holes.append("no refused dependency row (cycle or self dependency)")
+    print(f"coverage over {len(tests)} tests: deny after partial acceptance expander "
+          f"{partial['expander']} sequencer {partial['sequencer']}; dependency depth 1/2/3/4+ "
+          f"{' '.join(map(str, depth))}; refused self {refused[0]} cycle {refused[1]}")
+    return holes
+
+
 def main():
     if shutil.which("verilator_coverage") is None:
         sys.exit("verilator_coverage not found")
     holes = []
+    all_bins = {}
+    tests = []
     for cfg, key in CONFIGS.items():
-        holes += check(cfg, key)
+        holes += check(cfg, key, all_bins, tests)
+    holes += check_global(all_bins)
+    holes += check_logs(tests)
     for h in holes:
         print(f"COVERAGE HOLE {h}")
     print("coverage check: " + ("FAILED" if holes else "passed"))
