@@ -113,6 +113,23 @@ here (the cell's unit bench measures it).
 Covers: two words in flight; a tracked word beyond the first wrap of the counters taken and
 checked.
 
+``fv_seq_timer``: switch sequencer timers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counter block of the design: the delay counter and the acknowledge-timeout counter of
+``arp_seq_timer`` (rules: :doc:`uarch_seq`, "Timers"). Full widths (8-bit delay, 16-bit limit);
+every input free. Prove: k-induction (``smtbmc yices``, depth 6) with lemmas equating the model's
+counts with the two counters. Cover: depth 12.
+
+Properties: the delay is done exactly in the cycles in which the ticks seen since the load, that
+cycle's included, reach the delay loaded (at once for a delay of zero, and after reset); the wait
+has expired exactly in the cycles in which it has lasted its limit or longer, counted from a
+restart or from the first cycle of waiting (a limit of zero: never; a limit lowered below the
+length so far: at once).
+
+Covers: a delay of three or more ticks done; a wait of three or more cycles expired; an expiry
+after the limit was lowered.
+
 ``fv_inrush``: inrush arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -152,13 +169,13 @@ below the weights held; a grant that fills the budget exactly.
 Status: the proof fails. At ``NUM_PD`` 2 and 1 the induction passes (two domains: every rule
 above, arbitration between them included); at ``NUM_PD`` 3 the induction step is not decided
 within the 300 s time-out (nor in 25 minutes with yices in a separate run before the design was
-optimized; ``abc pdr``, which takes the assertions one by one, proved 64 of the 83, lemmas
-included, in 20 minutes and left the weight sums, the budget and fit rules, the order lemmas and
-the selection rules open). The base case (no violation in the first two cycles) and every cover
-pass; the wrapper's bench runs every property in simulation. The bench also found a false alarm of
-the unit's own budget assertion (with a zero weight held, a weight above the budget granted as a
-second grant lost its exception flag on the release of the older grant); the unit now keeps one
-flag per grant held, which lemma ``l_over`` states.
+optimized, nor in 15 minutes with bitwuzla or 11 with boolector after; ``abc pdr``, which takes
+the assertions one by one, proved 64 of the 83, lemmas included, in 20 minutes and left the
+weight sums, the budget and fit rules, the order lemmas and the selection rules open). The base
+case and every cover pass; the wrapper's bench runs every property in simulation. The bench also
+found a false alarm of the unit's own budget assertion (with a zero weight held, a weight above
+the budget granted as a second grant lost its exception flag on the release of the older grant);
+the unit now keeps one flag per grant held, which lemma ``l_over`` states.
 
 Not proved
 ----------
@@ -166,7 +183,7 @@ Not proved
 - The policy unit's request queue: it is not a separate module (its pointers sit in
   ``arp_pd_policy``), so it has no proof of its own; its single-expression assertions run in
   simulation.
-- No credit counter exists in the design.
+- No credit counter exists in the design; the counter block proved is the sequencer's timers.
 - The FIFO and handshake CDC proofs do not model metastability or a reset of one end alone
   (outside the cells' contract); they take one configuration each.
 
@@ -188,6 +205,8 @@ Proof              Fault (one line)                                    Result
                    accepted                                            ``a_held_quiet`` (step 9)
 ``fv_qch``         an exit completed at once in QUIET without another  FAIL, ``p_last_exit``
                    holder                                              (step 3)
+``fv_seq_timer``   the timeout compared with the limit, not limit - 1  FAIL, ``p_to_expired``
+``fv_seq_timer``   the delay done only at a count of zero              FAIL, ``p_dly_done``
 =================  ==================================================  ===========================
 
 Run times
@@ -195,6 +214,6 @@ Run times
 
 Last run of ``make formal`` on the shared machine (load average about 70 on 8 cores), prove /
 cover, seconds: ``fv_qch`` 7 / 5 to 8, ``fv_async_fifo`` 9 to 12 / 6, ``fv_hs_cdc`` 7 / 10 to 14,
-``fv_inrush`` time-out at 300 (``NUM_PD`` 3), 69 (``NUM_PD`` 2) and 6 (``NUM_PD`` 1) / 7. The
-whole target takes about 5 minutes, nearly all of it the arbiter's time-out; a time-out stops
-the task's solvers as well.
+``fv_inrush`` time-out at 300 (``NUM_PD`` 3), 69 (``NUM_PD`` 2) and 6 (``NUM_PD`` 1) / 7,
+``fv_seq_timer`` 2 / 1 to 2. The whole target takes about 5 minutes, nearly all of it the
+arbiter's time-out; a time-out stops the task's solvers as well.
