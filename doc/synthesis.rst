@@ -206,6 +206,28 @@ the run:
 The bench was checked to fail on a planted error in a copy (a wrong PSTATE value expected; an
 unknown ``dft_test_en_i``, which leaves the clock gates and outputs unknown).
 
+Layout runs. The first, with one generated clock per source on each generator's roots,
+stopped at clock tree synthesis with "Clock gclk0_mux_pll_clk_1 overlaps a previous clock" (its
+floorplan-stage timing showed -9.1 ns at the asynchronous set pins on the then unbuffered reset
+nets; after global placement, with the reset nets buffered, the worst slack was +660.9 ps). The
+second, with the constraints above, from the design of the main line after the formal and
+coverage targets were added (no RTL change since): synthesis 33,967 cells, 4,790.9 um^2; core
+11,963.3 um^2 at 40.0 % utilization (5,086 um^2, 43 %, with the tap cells); placement and clock
+tree synthesis completed, one tree per clock source port, traced through the generators' muxes,
+dividers and gates; after clock tree synthesis 39,223 cells, no setup violation, two hold
+endpoints (worst +11.0 ps against the 20 ps margin) repaired with two buffers (worst +22.0 ps).
+Global and detailed routing of that run had not finished when these figures were taken (the
+machine ran at a load average of 60 to 95 on 8 cores): the routed-net count, the DRC count and
+the per-corner setup and hold timing of the routed design, which ``make pnr`` requires, are not
+shown here.
+
+Gate-level check: ``make gate`` passed on the netlist of the flow's synthesis of the main line
+before the constraints change, and the same compile and simulation commands passed on the
+synthesized netlist of the second layout run: every output at its reset value in reset, every
+output known and at its reset value 100 cycles after reset, and the directed sequence (the DONE
+interrupt 39 aon_clk cycles after the PD_REQ write to ON completed on APB, 40 for the write to
+OFF).
+
 What was not run: a simulation of the routed netlist (clock tree and hold buffers) and any
 simulation with cell delays; the Phone layout (outside the requirement).
 
