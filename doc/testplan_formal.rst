@@ -166,12 +166,12 @@ grant with a nonzero threshold; an aged request blocking a fitting one; a latenc
 over a waiting candidate of the other class; a grant with two candidates; the budget lowered
 below the weights held; a grant that fills the budget exactly.
 
-Status: the proof fails. At ``NUM_PD`` 2 and 1 the induction passes (two domains: every rule
-above, arbitration between them included); at ``NUM_PD`` 3 the induction step is not decided
-within the 300 s time-out (nor in 25 minutes with yices in a separate run before the design was
-optimized, nor in 15 minutes with bitwuzla or 11 with boolector after; ``abc pdr``, which takes
-the assertions one by one, proved 64 of the 83, lemmas included, in 20 minutes and left the
-weight sums, the budget and fit rules, the order lemmas and the selection rules open). The base
+Status: proved at ``NUM_PD`` 3, 2 and 1 in the last run of ``make formal``, ``NUM_PD`` 3 in
+198 s, close to the 300 s time-out: under a heavier load the same task has also timed out (at
+200 s, and a separate run with bitwuzla went 15 minutes undecided), and a time-out is a failure.
+Before the design was flattened and optimized for the solver, yices left the induction step at
+``NUM_PD`` 3 undecided for 25 minutes, and ``abc pdr``, which takes the assertions one by one,
+proved 64 of the 83 (lemmas included) in 20 minutes. The base
 case and every cover pass; the wrapper's bench runs every property in simulation. The bench also
 found a false alarm of the unit's own budget assertion (with a zero weight held, a weight above
 the budget granted as a second grant lost its exception flag on the release of the older grant);
@@ -214,6 +214,6 @@ Run times
 
 Last run of ``make formal`` on the shared machine (load average about 70 on 8 cores), prove /
 cover, seconds: ``fv_qch`` 7 / 5 to 8, ``fv_async_fifo`` 9 to 12 / 6, ``fv_hs_cdc`` 7 / 10 to 14,
-``fv_inrush`` time-out at 300 (``NUM_PD`` 3), 69 (``NUM_PD`` 2) and 6 (``NUM_PD`` 1) / 7,
-``fv_seq_timer`` 2 / 1 to 2. The whole target takes about 5 minutes, nearly all of it the
-arbiter's time-out; a time-out stops the task's solvers as well.
+``fv_inrush`` 198 (``NUM_PD`` 3; earlier runs timed out), 39 to 69 (``NUM_PD`` 2) and 5 to 6
+(``NUM_PD`` 1) / 6 to 7, ``fv_seq_timer`` 2 / 1 to 2. The whole target took about 3.5 minutes,
+nearly all of it the arbiter at three domains; a time-out stops the task's solvers as well.
