@@ -30,7 +30,9 @@ Flow
   (four at a time) into ``build/formal/<proof>_<task>/``, a time-out of 300 s per task, and prints
   one line per proof: PASS only when every task ends PASS. A failed assertion, an unreached cover,
   an undecided proof (UNKNOWN), an elaboration error, a time-out or a missing tool is a FAIL, and
-  ``make formal`` then fails.
+  ``make formal`` then fails. A task listed in ``dv/formal/known_failures.txt`` (name
+  ``<proof>_<task>`` and its reason; empty now) is reported KNOWN-FAIL when it fails and does not
+  fail the target; a listed task that passes is noted.
 - Unit benches: ``dv/formal/tb_fv_<block>.sv``, listed in ``dv/formal/tests.txt`` (tests
   ``fv_*``): random stimulus that keeps the environment rules, two seeds each.
 

@@ -4,7 +4,9 @@ build/formal/<proof>_<task>, in parallel, and print one line per proof.
 
 A proof passes only when every task of its .sby ends with status PASS: a failed assertion, an
 unreached cover, an undecided proof (UNKNOWN), an error, a time-out or a missing tool is a
-failure. Exit status 1 when any proof does not pass.
+failure. A task listed in dv/formal/known_failures.txt (<proof>_<task> and its reason) that does
+not pass is reported KNOWN-FAIL and does not fail the run; a listed task that passes is noted.
+Exit status 1 when any proof has a task that does not pass and is not listed.
 Usage: run_formal.py [proof names...]   (default: every .sby)
 """
 import concurrent.futures as cf
@@ -81,6 +83,13 @@ def main():
     if not proofs:
         print("no proofs found")
         return 1
+    known = set()
+    known_path = FV / "known_failures.txt"
+    if known_path.exists():
+        for line in known_path.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                known.add(line.split()[0])
     BUILD.mkdir(parents=True, exist_ok=True)
     results = {}
     with cf.ThreadPoolExecutor(max_workers=JOBS) as pool:
@@ -89,18 +98,25 @@ def main():
             proof, task, status, secs, detail = fut.result()
             results.setdefault(proof, []).append((task, status, secs, detail))
     failed = 0
+    notes = []
     for proof in sorted(results):
         runs = sorted(results[proof])
-        ok = all(status == "PASS" for _, status, _, _ in runs)
-        failed += 0 if ok else 1
+        bad = [task for task, status, _, _ in runs if status != "PASS"]
+        unlisted = [task for task in bad if f"{proof}_{task}" not in known]
+        notes += [f"note: {proof}_{task} is listed as a known failure but passed"
+                  for task, status, _, _ in runs
+                  if status == "PASS" and f"{proof}_{task}" in known]
+        tag = "PASS" if not bad else ("FAIL" if unlisted else "KNOWN-FAIL")
+        failed += 1 if unlisted else 0
         parts = []
         for task, status, secs, detail in runs:
             note = f": {detail}" if detail else ""
             parts.append(f"{task or 'run'} {status} {secs:.0f} s{note}")
-        print(f"{'PASS' if ok else 'FAIL'} {proof} ({'; '.join(parts)})", flush=True)
-    print(f"{len(results) - failed} proofs passed, {failed} failed")
+        print(f"{tag} {proof} ({'; '.join(parts)})", flush=True)
+    for note in notes:
+        print(note)
+    print(f"{len(results) - failed} proofs passed or known failures, {failed} failed")
     return 1 if failed else 0
-
 
 if __name__ == "__main__":
     sys.exit(main())
