@@ -147,9 +147,11 @@ Configuration sequencer (aon_clk), ``cfg_ready`` = state IDLE (a flop):
 - IDLE: on ``cfg_valid``: capture source (mapped into range) and ratio. A ratio increase with a
   source change goes DIV_REQ first; a source change goes SW_START (after the ratio for a
   decrease); a ratio change alone goes DIV_REQ; no change goes DONE.
-- DIV_REQ: the ratio is offered to ``arp_hs_cdc``; on its ready -> DIV_WAIT (expected completion
-  toggle inverted).
-- DIV_WAIT (``sw_busy`` while a switch is still to do): when the synchronized completion toggle
+- DIV_REQ (``sw_busy`` while the crossing is not ready): the ratio is offered to ``arp_hs_cdc``;
+  on its ready -> DIV_WAIT (expected completion toggle inverted). ``force_rel`` (the crossing has
+  not returned to ready for a timeout: a transfer before it is stuck on a stopped source) ->
+  SW_PARK.
+- DIV_WAIT (``sw_busy``): when the synchronized completion toggle
   of the divider equals the expected value (the ratio has been applied) -> SW_START if the
   source still differs, else DIV_REQ if the divider was held since the transfer (hold flag),
   else IDLE. With a switch still to do and ``force_rel`` high (the old source has stopped, so
@@ -164,21 +166,61 @@ Configuration sequencer (aon_clk), ``cfg_ready`` = state IDLE (a flop):
     source off): ``frc_q`` rises first, with the mux output stopped (hold and power-on marker)
     -> SW_START. Had the select gone first, the new source could start within two of its edges,
     before ``frc_q`` and the hold arrive.
+
+  With no switch to do (a ratio change alone, or a transfer left in flight by a completed
+  switch) and ``force_rel`` high with ``frc_q`` low, the ratio was not applied for a timeout: the
+  source in use has stopped -> SW_PARK (the registered release then holds the divider, with the
+  mux output stopped).
 - SW_START: waits for ``force_rel`` and ``frc_q`` low, then drives the new mux select ->
   SW_WAIT.
 - SW_WAIT (``sw_busy``): the select is held until the synchronized mux enables are one-hot at the
   selected source -> DIV_WAIT if a transfer is still in flight, else DIV_REQ if the ratio still
-  differs or the hold flag is set, else IDLE. If ``force_rel`` arrives while no enable is seen
-  on (the old one fell normally, the new source stopped before its enable rose: a PLL that lost
-  lock during the switch) -> SW_PARK.
-- SW_PARK (``cfg_ready`` high, ``sw_busy`` low): the switch is given up with the select kept on the
+  differs or the hold flag is set, else IDLE. If ``force_rel`` arrives with ``frc_q`` low while
+  no enable is seen on (the new source stopped before its enable rose: a PLL that lost lock during
+  the switch, after the old enable fell normally or after an old source that never ran) ->
+  SW_PARK. If ``force_rel`` finds the old enable still on (the old source stopped), ``frc_q``
+  clears it; once every enable has been seen off with ``frc_q`` high for 32 cycles (a running new
+  source turns its enable on well within that: three of its edges and the synchronizers, 16
+  cycles at 50 MHz, so a switch onto a running source keeps one timeout in all), ``sw_busy``
+  drops (restart, below), the release falls, and the new source has a whole timeout of its own: then it either turns on
+  (the switch completes) or the next ``force_rel`` finds every enable off and ``frc_q`` low ->
+  SW_PARK. So a switch from a stopped source onto a stopped source takes two timeouts.
+- SW_PARK (``cfg_ready`` high, ``sw_busy`` low): the change is given up with the select kept on the
   stopped source. A configuration offered now is taken as in IDLE, with the hold flag set (the
   divider was held), so the ratio is always sent again and, the ratio in use being taken as 16, a
   source change goes first (the PLL manager's fallback to the reference clock completes this
-  way). If the stopped source runs again with no new configuration, its chain turns on (it is
-  selected and nothing else is on) and the switch completes as from SW_WAIT. An offer has
-  priority over that resume, so an offer made while ``cfg_ready`` is high is always taken.
+  way); a configuration for the same source goes DIV_REQ, where a transfer still stuck in the
+  crossing is one more bounded wait. If the stopped source runs again with no new configuration,
+  the change resumes as from SW_WAIT once every event it waits for has come: the selected
+  enable on, the completion toggle at its expected value (a transfer in flight applied) and the
+  crossing ready. Each needs edges of the selected source, and SW_PARK is entered only with one
+  of them missing (assertion), so the resume never comes from a source that is still stopped.
+  An offer has priority over that resume, so an offer made while ``cfg_ready`` is high is always
+  taken.
 - DONE: one cycle, then IDLE.
+
+``sw_busy`` (a flop): high in SW_WAIT, DIV_WAIT and DIV_REQ with the crossing not ready, the
+states that only edges of a source can end, so the channel's forced release bounds each of them.
+Waits that follow one another with no forced release count as one (the channel's count runs on),
+so the timeout must exceed the longest change with its sources running, switch and ratio
+together. ``sw_busy`` is low for one cycle (a restart of the channel's count) when the state
+changes with ``force_rel`` high, except at the forced switch of a ratio increase (DIV_WAIT ->
+SW_WAIT, which needs the release kept applied), and in SW_WAIT once ``frc_q`` has been high with
+every enable seen off for 32 cycles, until ``frc_q`` falls. A restart lets a release left high by the previous wait fall, so its
+hold does not keep the divider from applying the ratio of the next wait.
+
+Bounded progress. With a non-zero ``ack_timeout_i`` T: SW_START ends once ``force_rel`` and
+``frc_q`` are low (at most three cycles, as ``sw_busy`` is low there); DONE takes one cycle; each
+run of wait states either ends by itself or, T cycles after its (re)start, sees ``force_rel``
+and leaves (DIV_REQ and DIV_WAIT: parked or the switch forced, checked by an assertion; SW_WAIT:
+switch forced and restarted once, then parked or done), so no run lasts more than about 2 T. A
+change passes at most seven waits (ratio offer and application before a switch, the switch, a
+transfer left in flight, the ratio sent again and applied) and no state is entered twice in one
+change except through SW_PARK, which is ready. So ``cfg_ready`` returns within 8 T + 64 aon_clk
+cycles of a change being taken (a loose bound: the forced cases above take one to three T); the
+channel checks it by an assertion. Every case of a stopped
+source (old, new, or the one in use; stopped before, during or after the switch; the old one
+never run since power-on reset) therefore completes or is given up.
 
 Registered forced release. The generator registers ``force_rel`` into ``frc_q``, which is what
 clears the mux chains and holds the divider. ``frc_q`` follows ``force_rel`` one edge later,
@@ -367,8 +409,17 @@ Forced release: the mux hazards applied here
   running; a ``force_rel`` that rose after a switch had completed would reset a running divider
   (the assertion that ``cfg_ready`` is never high with the hold flag set reports it).
 - Old source restarting while ``frc_q`` is high stays cleared; ``force_rel`` falls the cycle
-  after the switch completes, ``frc_q`` one cycle later, and the sequencer does not start another
-  switch until both are low.
+  after the switch completes (or after the restart once every enable is seen off), ``frc_q`` one
+  cycle later, and the sequencer does not start another switch until both are low. An old source
+  restarting after ``frc_q`` fell is not selected and another enable may be on or about to turn
+  on, so its chain stays off (it requests only when selected).
+- Ratio wait given up (SW_PARK from DIV_WAIT or DIV_REQ): the forced release comes only after a
+  timeout without the ratio applied or the crossing ready, which with a running source take far
+  less (the same rule as for a switch: ``ack_timeout_i`` above the longest ratio change), so the
+  source in use has stopped and the mux output with it. The registered release clears every other
+  chain (already off, the switch being complete) and holds the divider: its asynchronous reset
+  acts with the mux output stopped, ending a high phase that has lasted at least the timeout, as
+  after a forced switch. The select does not change.
 - New source stopping during a switch (SW_PARK): the forced release finds every enable off, so the
   mux output has been stopped since the old enable fell in its own low phase; the new source's
   chain has not turned on (its enable would have shown within a few aon cycles had it run). Giving
@@ -380,8 +431,9 @@ Forced release: the mux hazards applied here
   running. A source that restarts while parked turns on through its own chain, with nothing else
   on, and the held divider starts from the hold state. The status reports the parked
   configuration as in use until the next one completes.
-- ``ack_timeout_i`` = 0: no forced release; a switch away from a stopped source, or onto a source
-  that stops during the switch, then waits until that source runs again.
+- ``ack_timeout_i`` = 0: no forced release; a switch away from a stopped source, onto a source
+  that stops during the switch, or a ratio change on a stopped source, then waits until that
+  source runs again.
 
 Latency
 -------
@@ -443,11 +495,14 @@ Assertions
 Channel: QREQn falls only with QACCEPTn high and QDENY low, rises only with QACCEPTn low or
 QDENY high, rises only with the gate reported open (or on a deny); QREQn and gate_arm change
 together on a stop; no QDENY with QACCEPTn low while stopping; the configuration offer holds
-until taken; the source sent is in range. Controller: request and response encodings valid; DVFS
+until taken; the source sent is in range; a change is not ready for at most 8 ``ack_timeout_i``
++ 64 cycles (non-zero timeout). Controller: request and response encodings valid; DVFS
 and PLL requests held until acknowledged, acknowledges rise only with the request. Generator: the
 configuration offer holds, ready drops after a transfer, the select changes only at the start of
 a switch and never with ``frc_q`` high now or at the previous edge, ``force_rel`` only during a
-switch, ``cfg_ready`` never high with the hold flag set, source in range. Divider: ready only
+wait for source edges, ``sw_busy`` high in SW_WAIT and DIV_WAIT outside a restart, a forced
+release in DIV_REQ or DIV_WAIT leaves the state, SW_PARK entered only with an awaited event
+missing, ``cfg_ready`` never high with the hold flag set, source in range. Divider: ready only
 with valid; ``div_q`` low in bypass; bypass entered and left with ``div_q`` low; the registered
 compares match the counter; the counter within its phase; no ratio taken in the hold state; no
 ratio taken, no bypass and ``div_q`` low while the power-on group settles. Known-value checks on
@@ -476,3 +531,16 @@ skipped for the first 8 pulses, as a probe outside the repository, the four pass
 the repository added to the unit bench a switch whose new source stops right after the change is
 taken, followed by a change back to the old source (four seeds, three and nine sources): it hangs
 without SW_PARK (the watchdog after 4000 aon_clk cycles) and passes with it, every phase checked.
+
+With the bounded waits (``sw_busy`` in every wait, restarts, SW_PARK from the ratio waits, the
+resume condition): the same lint checks; every clock generator unit test passes (17 of 17). A
+designer's scratch bench outside the repository (one generator, three sources, the channel's
+forced-release counter, timeout 64) ran nine stopped-source cases: old never ran with a ratio
+increase and the new source stopping before its enable; old never ran, switch only, new stopping;
+old never ran, new source running a few cycles after its enable rose and then stopping; ratio
+change on a stopped source; switch from a stopped source onto a stopped one, with and without a
+ratio increase; switch done and the new source stopping before the ratio decrease applies; a
+parked ratio change and a parked switch whose source then restarts (both resume and apply the
+ratio). Before the change five of them left ``cfg_ready`` low for good (the third, fourth, fifth,
+sixth and seventh); with it every one completes or is given up (one to two timeouts each) and
+the next change is taken. That bench checks progress only, not phase widths.

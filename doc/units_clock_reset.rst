@@ -44,14 +44,23 @@ through ``arp_sync2``) and the aon side of its clock generator (``gen_ctl_o[c]``
   generator
   whenever they differ from what it uses and it is ready (``cfg_valid``/``cfg_ready``). A source
   value above NUM_PLL is sent as the reference clock (0).
-- Forced release: if a source switch is in flight (``sw_busy``) for ``ack_timeout_i`` aon_clk
-  cycles (0: never), ``force_rel`` rises until the switch completes. A change that also raises the
-  ratio waits first for the ratio on the old source; if that wait is forced after the timeout,
-  the new source is selected at once and the same forced release clears the old source's
-  enable, so with a stopped old source such a change takes one timeout. A switch whose new
-  source stops before it has taken over is given up at the forced release (the generator is
-  ready again with the select kept), so the next configuration, such as the PLL manager's
-  fallback to the reference clock, is taken.
+- Forced release: if the generator waits for source edges (``sw_busy``: a source switch, a ratio
+  change, the ratio crossing returning to ready) for ``ack_timeout_i`` consecutive aon_clk cycles
+  (0: never), ``force_rel`` rises until that wait ends. A change that also raises the ratio waits
+  first for the ratio on the old source; if that wait is forced after the timeout, the new source
+  is selected at once and the same forced release clears the old source's enable, so with a
+  stopped old source such a change takes one timeout. Every other change that a stopped source
+  keeps from completing is given up at the forced release: a switch whose new source stops before
+  it has taken over (after the old source's enable is off, whether the old source fell normally,
+  was cleared by the release, or never ran since power-on reset, the new source gets one timeout
+  of its own), a ratio change on a source that has stopped, a ratio still in flight when the new
+  source stops after taking over. The generator is then ready again with the select kept and its
+  divider held (the ratio is sent again with the next change); the change counts as in use, and
+  the next configuration, such as the PLL manager's fallback to the reference clock, is taken.
+  A change given up resumes by itself if its source runs again before a new one is offered.
+  Outcome, with a non-zero ``ack_timeout_i`` T: every change offered to a generator completes or
+  is given up, and the generator is ready again within 8 T + 64 aon_clk cycles of taking it
+  (checked by an assertion in the channel); with T = 0 a change waits until its source runs.
 - DVFS hooks: ``dvfs_div_req_i[k]``/``dvfs_div_ack_o[k]`` (four-phase): apply ``dvfs_div_m1_i[k]`` to
   every clock of DVFS domain k, acknowledge when all are done. PLL hooks:
   ``pll_fallback_req_i[p]``/``pll_fallback_ack_o[p]`` (four-phase): move every clock whose source is
@@ -83,7 +92,10 @@ Clock generator (arp_clk_gen, one per gated clock)
 - Source that stops mid-switch: the mux waits for the old source's enable to fall in the old source
   domain; if the old source has stopped, aon raises ``force_rel`` after the timeout, which clears
   the old source's enable asynchronously. A stopped clock cannot glitch, so the forced release is
-  safe; the microarchitecture section gives the hazard analysis.
+  safe; the microarchitecture section gives the hazard analysis. A source that stops while the
+  generator waits for it in any other way (new source of a switch, ratio change, ratio crossing)
+  makes the change be given up as stated under forced release above; no stopped source leaves the
+  generator, and with it the clock's channel, not ready for longer than that bound.
 
 Reset controller (arp_rst_ctrl)
 -------------------------------
