@@ -309,4 +309,29 @@ module arp_clk_chan
   `ARP_ASSERT(a_src_range, (cf_q == CF_OFFER) |-> 32'(snd_src_q) <= MAX_PLL, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_out_known, {qreqn_q, arm_q, cf_q, force_q}, aon_clk_i, aon_rst_ni)
 
+  // Bounded progress of a change: with a non-zero timeout every wait of the generator ends within
+  // about two timeouts (switch forced, or given up and parked), and a change has at most seven
+  // such waits in sequence (ratio request and wait, the switch, a transfer left in flight, the
+  // ratio sent again and applied), so the generator is ready again within 8 timeouts plus a
+  // margin of hand-off cycles. (A timeout reprogrammed during a change is not covered.)
+`ifdef ARP_CHECKERS
+  logic [TIMEOUT_W+4:0] busy_cyc_q;  // consecutive cycles of CF_BUSY (checking only)
+  logic [TIMEOUT_W+4:0] busy_max;  // 8 timeouts plus the hand-off margin
+
+  assign busy_max = {2'b00, ack_timeout_i, 3'b000} + (TIMEOUT_W + 5)'(64);
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      busy_cyc_q <= '0;
+    end else if ((cf_q == CF_BUSY) && !gen_sts_i.cfg_ready) begin
+      busy_cyc_q <= (busy_cyc_q == '1) ? busy_cyc_q : busy_cyc_q + 1'b1;
+    end else begin
+      busy_cyc_q <= '0;
+    end
+  end
+
+  `ARP_ASSERT_EXPR(a_change_bounded, (ack_timeout_i == '0) || (busy_cyc_q <= busy_max), aon_clk_i,
+                   aon_rst_ni)
+`endif
+
 endmodule

@@ -41,6 +41,12 @@ module arp_clk_gen
   `include "arp_assert.svh"
 
   localparam int unsigned SEL_W = $clog2(NUM_SRC);
+  // aon_clk cycles a forced switch waits, with every enable seen off, for the new source's enable
+  // before its own timeout restarts: a running source turns on within three of its edges plus the
+  // synchronizers (16 cycles for a source of 50 MHz), so a switch onto a running source is never
+  // restarted and keeps one timeout in all.
+  localparam int unsigned FRC_SETTLE = 32;
+  localparam int unsigned SETTLE_W = $clog2(FRC_SETTLE + 1);
 
   if (NUM_SRC < 2 || NUM_SRC > MAX_PLL + 1) begin : g_chk_1
     $error("arp_clk_gen: NUM_SRC out of range");
@@ -115,37 +121,43 @@ module arp_clk_gen
   // ----------------------------------------------------------------------------------------------
   // Configuration sequencer (aon_clk)
   // ----------------------------------------------------------------------------------------------
-  gen_state_e               st_q;
-  gen_state_e               st_d;
-  logic                     ready_q;  // sts_o.cfg_ready
-  logic                     sw_busy_q;  // sts_o.sw_busy
-  logic       [  SEL_W-1:0] sel_q;  // mux select, held stable during a switch
-  logic       [  SEL_W-1:0] src_tgt_q;  // requested source
-  logic       [  DIV_W-1:0] div_tgt_q;  // requested ratio minus one
-  logic       [  DIV_W-1:0] div_cur_q;  // ratio in use by the divider
-  logic                     tgl_exp_q;  // completion toggle value expected after the transfer
-  logic       [NUM_SRC-1:0] en_sync;  // mux source enables, synchronized to aon_clk
-  logic                     tgl_sync;  // divider completion toggle, synchronized to aon_clk
-  logic                     hs_valid;  // ratio offered to the crossing
-  logic                     hs_ready;
-  logic                     accept;  // a configuration is taken this cycle
-  logic       [  SEL_W-1:0] src_new;  // ctl_i.src mapped into range
-  logic                     need_sw;  // accepted configuration changes the source
-  logic                     need_div;  // accepted configuration changes the ratio
-  logic                     div_first;  // ratio increase: divide first, then switch
-  logic                     sw_done;  // mux enables one-hot at the select
-  logic                     div_done;  // divider has applied the transferred ratio
-  logic                     start_sw;  // drive the new select this cycle
-  logic                     div_acc;  // crossing takes the ratio this cycle
-  logic                     sw_pend;  // the accepted configuration still has a switch to do
-  logic                     forced_q;  // the divider was held since the last ratio transfer
-  logic                     forced_d;
-  logic                     frc_d;
-  logic                     frc_sw;  // forced release during a ratio increase, old enable on
-  logic                     old_on;  // the selected source's enable is seen on
-  logic                     pre_q;  // a forced release has happened since power-on reset
-  logic                     park;  // forced release with no source enabled: the new one stopped
-  gen_state_e               st_after;  // the state after a completed switch
+  gen_state_e                st_q;
+  gen_state_e                st_d;
+  logic                      ready_q;  // sts_o.cfg_ready
+  logic                      sw_busy_q;  // sts_o.sw_busy
+  logic       [   SEL_W-1:0] sel_q;  // mux select, held stable during a switch
+  logic       [   SEL_W-1:0] src_tgt_q;  // requested source
+  logic       [   DIV_W-1:0] div_tgt_q;  // requested ratio minus one
+  logic       [   DIV_W-1:0] div_cur_q;  // ratio in use by the divider
+  logic                      tgl_exp_q;  // completion toggle value expected after the transfer
+  logic       [ NUM_SRC-1:0] en_sync;  // mux source enables, synchronized to aon_clk
+  logic                      tgl_sync;  // divider completion toggle, synchronized to aon_clk
+  logic                      hs_valid;  // ratio offered to the crossing
+  logic                      hs_ready;
+  logic                      accept;  // a configuration is taken this cycle
+  logic       [   SEL_W-1:0] src_new;  // ctl_i.src mapped into range
+  logic                      need_sw;  // accepted configuration changes the source
+  logic                      need_div;  // accepted configuration changes the ratio
+  logic                      div_first;  // ratio increase: divide first, then switch
+  logic                      sw_done;  // mux enables one-hot at the select
+  logic                      div_done;  // divider has applied the transferred ratio
+  logic                      start_sw;  // drive the new select this cycle
+  logic                      div_acc;  // crossing takes the ratio this cycle
+  logic                      sw_pend;  // the accepted configuration still has a switch to do
+  logic                      forced_q;  // the divider was held since the last ratio transfer
+  logic                      forced_d;
+  logic                      frc_d;
+  logic                      frc_sw;  // forced release during a ratio increase, old enable on
+  logic                      old_on;  // the selected source's enable is seen on
+  logic                      pre_q;  // a forced release has happened since power-on reset
+  logic                      park;  // forced release with no source enabled: the new one stopped
+  logic                      park_div;  // forced release in a ratio wait: the source in use stopped
+  logic                      resume;  // parked: every awaited mux-output event has come
+  logic                      waiting_d;  // the next state waits for mux-output edges
+  logic                      restart;  // a wait starts again: sw_busy low for this cycle
+  logic       [SETTLE_W-1:0] settle_q;  // cycles of a forced switch with every enable seen off
+  logic                      settled_off;  // FRC_SETTLE such cycles: the new source has stopped
+  gen_state_e                st_after;  // the state after a completed switch
 
   assign accept = ctl_i.cfg_valid && ready_q;
   assign src_new = (32'(ctl_i.src) < NUM_SRC) ? SEL_W'(ctl_i.src) : '0;
@@ -172,6 +184,15 @@ module arp_clk_gen
   // parks, ready: a new configuration (the controller's fallback to the reference clock) is taken
   // from there, with the divider's ratio unknown (held), as after any forced release.
   assign park = (st_q == GS_SW_WAIT) && ctl_i.force_rel && !frc_q && (en_sync == '0);
+  // A forced release in a wait that only mux-output edges can end, with no switch left to force:
+  // a ratio change on the source in use (or one left in flight by a completed switch) that is
+  // not applied, or a crossing that does not return ready. The source in use has stopped, so the
+  // change is given up the same way (parked, ready, select kept, divider held).
+  assign park_div = ctl_i.force_rel && !frc_q &&
+      (((st_q == GS_DIV_WAIT) && !sw_pend && !div_done) || (st_q == GS_DIV_REQ));
+  // Parked, the change resumes only once every event it waits for has come, each of which needs
+  // edges of the selected source: its enable on, the ratio in flight applied, the crossing ready.
+  assign resume = (st_q == GS_SW_PARK) && sw_done && div_done && hs_ready;
 
   // After a completed switch: a ratio transfer left in flight by a forced switch completes first;
   // a held divider runs at ratio 16 and gets the ratio again.
@@ -193,11 +214,14 @@ module arp_clk_gen
           if (need_div && (div_first || !need_sw)) st_d = GS_DIV_REQ;
           else if (need_sw) st_d = GS_SW_START;
           else st_d = GS_DONE;
-        end else if ((st_q == GS_SW_PARK) && sw_done) begin
+        end else if (resume) begin
           st_d = st_after;
         end
       end
-      GS_DIV_REQ:  if (div_acc) st_d = GS_DIV_WAIT;
+      GS_DIV_REQ: begin
+        if (div_acc) st_d = GS_DIV_WAIT;
+        else if (park_div) st_d = GS_SW_PARK;
+      end
       GS_DIV_WAIT: begin
         // A ratio increase ahead of a switch cannot complete on a stopped old source: once the
         // controller forces the release, switch first; the ratio transfer still in the
@@ -211,6 +235,8 @@ module arp_clk_gen
           st_d = GS_SW_WAIT;
         end else if (sw_pend && ctl_i.force_rel) begin
           st_d = GS_SW_START;
+        end else if (park_div) begin
+          st_d = GS_SW_PARK;
         end
       end
       GS_SW_START: if (start_sw) st_d = GS_SW_WAIT;
@@ -223,6 +249,31 @@ module arp_clk_gen
     endcase
   end
 
+  // sw_busy: high in every wait that only edges of a source can end (the switch, a ratio
+  // change, the crossing's return to ready), so the controller's forced release bounds each of
+  // them; waits that follow one another with no forced release count as one. It is low for a
+  // cycle when the state changes with the release high, so a release left from the previous
+  // wait falls (its hold would otherwise keep the divider from applying the ratio), except at
+  // the forced switch of a ratio increase, which needs the release to stay applied. In a switch
+  // it is also low once the forced clear has taken every enable off: the release then falls and
+  // the new source gets a whole timeout of its own before the switch is given up.
+  assign waiting_d = (st_d == GS_SW_WAIT) || (st_d == GS_DIV_WAIT) ||
+      ((st_d == GS_DIV_REQ) && !hs_ready);
+  assign restart = ((st_d != st_q) && ctl_i.force_rel && !frc_sw) ||
+      ((st_q == GS_SW_WAIT) && frc_q && settled_off);
+  assign settled_off = (32'(settle_q) >= FRC_SETTLE);
+
+  // Forced switch settle count: runs while SW_WAIT has the release applied and every enable off
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      settle_q <= '0;
+    end else if ((st_q == GS_SW_WAIT) && frc_q && (en_sync == '0)) begin
+      if (!settled_off) settle_q <= settle_q + 1'b1;
+    end else begin
+      settle_q <= '0;
+    end
+  end
+
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       st_q      <= GS_IDLE;
@@ -231,9 +282,7 @@ module arp_clk_gen
     end else begin
       st_q      <= st_d;
       ready_q   <= (st_d == GS_IDLE) || (st_d == GS_SW_PARK);
-      // Busy on the switch, and on a ratio change ahead of a switch (the old source may have
-      // stopped, so that change can only finish once the release is forced).
-      sw_busy_q <= (st_d == GS_SW_WAIT) || ((st_d == GS_DIV_WAIT) && sw_pend);
+      sw_busy_q <= waiting_d && !restart;
     end
   end
 
@@ -445,10 +494,22 @@ module arp_clk_gen
   // The select changes only at the start of a switch, never while the release is applied.
   `ARP_ASSERT(a_sel_stable, !$stable(sel_q) |-> $past(start_sw), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_sel_no_force, !$stable(sel_q) |-> !frc_q && !$past(frc_q), aon_clk_i, aon_rst_ni)
-  // force_rel only while a switch is in flight.
+  // force_rel only while a change waits for source edges.
   `ARP_ASSERT(a_force_in_switch,
-              ctl_i.force_rel |-> (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}) || $past
-              (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}), aon_clk_i, aon_rst_ni)
+              ctl_i.force_rel |-> (st_q inside {GS_SW_WAIT, GS_DIV_WAIT, GS_DIV_REQ}) || $past
+              (st_q inside {GS_SW_WAIT, GS_DIV_WAIT, GS_DIV_REQ}), aon_clk_i, aon_rst_ni)
+  // Bounded progress: every state that is not ready and waits for source edges shows sw_busy
+  // (so the controller's timeout reaches it), except in a restart cycle; SW_START and DONE end
+  // on their own within three cycles. A forced release in a wait leaves it (switch forced,
+  // parked or restarted), so each wait lasts at most about two timeouts.
+  `ARP_ASSERT(a_wait_busy, (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}) && !$past(restart) |-> sw_busy_q,
+              aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_force_leaves,
+              ctl_i.force_rel && !frc_q && (st_q inside {GS_DIV_REQ, GS_DIV_WAIT}) |-> st_d != st_q,
+              aon_clk_i, aon_rst_ni)
+  // Parked only while something awaited has not come (the resume needs source edges).
+  `ARP_ASSERT(a_park_waits, (st_q == GS_SW_PARK) && $past(st_q != GS_SW_PARK) |-> $past
+                            (!(sw_done && div_done && hs_ready)), aon_clk_i, aon_rst_ni)
   // Ready in IDLE only with the divider's ratio known: no hold since the last transfer (a hold
   // after the switch is done would mean force_rel rose with both sources running). Parked, the
   // ratio is unknown and the next configuration sends it again.
