@@ -159,15 +159,43 @@ reach the requested state, or for the reset controller's acknowledge puts the do
 - ``rsp.fault`` goes high with the step (``fault_step``, or the step name of the ordering stage:
   ``STEP_ISO`` for clock and reset waits) and the code (``arp_fault_e``); the policy request
   completes with result FAULT and a fault interrupt;
-- the domain takes no request until software writes ``PD_FAULT_CLR``; the sequencer then drives
-  the domain to OFF without grants: isolation on, reset asserted, save and restore low, clocks
-  ``CLKD_STOP`` requested; if the clocks were not requested and reported stopped at the clear (a
-  fault after the clocks were asked to open, from the first RAM step of an up leg on, or during a
-  clock wait), the switches stay as they are until the clock controller reports STOP, a wait
-  bounded by the acknowledge timeout (if it expires the clear goes on, with no new FAULT and the
-  fault report kept); then every segment enable low and all four controls high; the fault clears
-  and the mode reads OFF once every segment acknowledge is low (a timeout of that wait re-enters
-  FAULT). So the power is never removed under running clocks unless the clocks fail to stop.
+- the domain takes no request until software writes ``PD_FAULT_CLR``. The clear never removes
+  power from a domain whose devices or clocks have not stopped:
+
+  1. Devices. If the FAULT came after the domain's device exit was answered (a timeout of the
+     clocks' RUN on the way up to ON, which the devices' exit runs beside), the clear first runs
+     the device entry to OFF through the device channel controller (Q-Channel QREQn low,
+     P-Channel PSTATE OFF, in the channel's distributor order), with the domain still in FAULT
+     (isolation on, reset as it was, switches as they were). If a device denies, the channel
+     backs out the slots that accepted, as for any denied entry, and the clear is refused: the
+     domain stays in FAULT with its devices running, the deny is reported (status last result
+     DENIED, the deny event and interrupt), the fault report is unchanged, and nothing else
+     happens; software may write ``PD_FAULT_CLR`` again. A fault at any other point leaves the
+     devices quiesced (entered, or never exited), so this step is skipped and the clear reaches
+     the sequencer in the cycle it is written, as before.
+  2. Clocks and switches. The sequencer drives the domain to OFF without grants: isolation on,
+     reset asserted, save and restore low, clocks ``CLKD_STOP`` requested. If the clocks were not
+     requested and reported stopped at the clear (a fault after the clocks were asked to open,
+     from the first RAM step of an up leg on, or during a clock wait), the switches stay as they
+     are until the clock controller reports STOP, a wait bounded by the acknowledge timeout. If
+     it expires the clear is abandoned: the domain stays in FAULT with the switches, isolation,
+     reset and the ``CLKD_STOP`` request as they are, and the fault report becomes step
+     ``STEP_LGC_OFF`` with code ``FLT_CLK`` (the clear's switch-off waiting for the clocks, a
+     pair no other wait reports); the fault level stays high (no new fault event); software may
+     write ``PD_FAULT_CLR`` again, which drops the switches at once if the clocks have reported
+     STOP by then, or waits again. Then every segment enable low and all four controls high; the
+     fault clears and the mode reads OFF once every segment acknowledge is low (a timeout of that
+     wait re-enters FAULT).
+
+  So power is removed only with the devices quiesced and the clocks requested and reported
+  stopped, in a fault clear as on every down path.
+
+Behaviour before this rule (for reference): a clock RUN timeout after the device exit was
+cleared to OFF with the devices left exited (QREQn high, PSTATE ON), and a clock stop that timed
+out during a clear let the clear go on with the clocks possibly running. The alternative of
+answering a transition to ON only after the clocks' RUN (device exit after the clock exit, so a
+RUN timeout comes before any device exits) was not taken: it puts the clock Q-Channel exit
+(about six cycles) back on the wake path, about 40 cycles against the limit of 40.
 
 The acknowledge timeout is ``ACK_TIMEOUT`` aon_clk cycles, counted from the start of each wait;
 zero disables it.

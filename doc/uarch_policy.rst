@@ -104,6 +104,8 @@ EXIT        device channel exit (``devch_req`` high, mode ON): after DONE to ON,
             sequencer's DENIED (then the result is DENIED); completes when the exit is
             answered and the sequencer's hardware mode reads ON
 FAULT       waiting for ``seq_rsp_i.fault`` and ``seq_rsp_i.ack`` low
+FCLR        fault clear of a domain whose devices were exited: device channel entry
+            (``devch_req`` high, mode OFF) before the clear reaches the sequencer
 ==========  ===============================================================================
 
 =========  =====================================================  ========  ======================
@@ -125,6 +127,12 @@ EXIT       the same, after DENIED                                 IDLE      A <=
 EXIT       exit answered and ``seq_rsp_i.fault``                  FAULT     result FAULT,
                                                                             ``evt.fault``
 FAULT      fault low and ack low                                  IDLE      A <= OFF
+FAULT      a clear (written now, or kept from EXIT), devices       FCLR      devch_req (OFF)
+           exited
+FCLR       ack, not denied                                        FAULT     clear to the
+                                                                            sequencer next cycle
+FCLR       ack, denied                                            FAULT     clear refused;
+                                                                            DENIED, ``evt.denied``
 =========  =====================================================  ========  ======================
 
 A result sets ``last_result``, pulses the matching event and pops the head if the transition
@@ -132,7 +140,24 @@ served it. Every transition reports its result, whatever started it (queue head,
 or ``raise_i``). After a sequencer DENIED the settled mode is ON: for a pair leaving ON it never
 changed; for a pair through ON the sequencer has brought the domain up to ON before the clock deny.
 During FAULT the settled mode reads the old mode; it becomes OFF when the fault clears. The
-devices keep what they accepted (a FAULT does not touch the device channel).
+devices keep what they accepted (a FAULT does not touch the device channel), and a fault clear
+touches it only when the FAULT came after the device exit.
+
+Fault clear (``fault_clr_i``, the PD_FAULT_CLR pulse; ``seq_clr_o``, the pulse to the
+sequencer's ``fault_clr_i``). A flag ``dev_out`` is set when EXIT goes to FAULT (the exit was
+answered, so the devices are out of their low-power state) and cleared when the clear's entry
+is accepted or the fault clears. With no entry owed (``dev_out`` low, and the state neither EXIT
+nor FCLR) ``seq_clr_o`` = ``fault_clr_i`` in the same cycle, as if the register block drove the
+sequencer (the sequencer ignores a clear outside its FAULT). A clear written in EXIT while the
+sequencer reports FAULT and the exit is still in flight is kept and served when EXIT goes to
+FAULT; a clear in EXIT without a fault, or in FCLR, is dropped. In FAULT with ``dev_out`` a clear
+starts FCLR: the device channel runs an entry to OFF (Q-Channel QREQn low, P-Channel PSTATE OFF,
+distributor order as for any entry). Accepted: ``seq_clr_o`` pulses in the next cycle and the
+sequencer's clear runs. Denied (the channel has backed out the slots that accepted, the devices
+are running again): back to FAULT with ``dev_out`` kept, ``last_result`` DENIED and
+``evt.denied`` (not a completed request: no queue pop, the software target stays OFF, no
+emergency retry count), nothing sent to the sequencer; a later clear tries the entry again.
+FCLR counts as busy in the status; ``fault`` stays high throughout.
 
 Request flops: a request rises in the cycle its state is entered if its acknowledge is low (else
 as soon as it is), stays high until its acknowledge is seen and falls in the next cycle; the state
@@ -216,10 +241,12 @@ Errors
 - Clock device deny (sequencer DENIED): devices exited to ON, then DENIED.
 - Sequencer FAULT: FAULT result and event; no transition until the sequencer's fault level falls
   (software clears it through PD_FAULT_CLR); then OFF. Pushes are still queued meanwhile.
-- Known limitation: a timeout of the clocks' RUN in a transition to ON comes after the devices
-  were exited (the device exit runs in parallel with the clock exit); the FAULT clear then drives
-  the domain to OFF without a device entry, so those devices see their power removed without
-  being quiesced. Every other FAULT happens with the devices quiesced.
+- A timeout of the clocks' RUN in a transition to ON comes after the devices were exited (the
+  device exit runs in parallel with the clock exit): the FAULT clear then runs the device entry
+  to OFF first (FCLR above), so no device sees its power removed without being quiesced; a deny
+  of that entry refuses the clear. Every other FAULT happens with the devices quiesced, and its
+  clear goes to the sequencer at once. (Before this rule the clear drove such a domain to OFF
+  with its devices exited.)
 
 Assertions
 ----------

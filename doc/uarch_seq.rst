@@ -101,8 +101,8 @@ State              Action (at entry, visible in its first cycle)        Leaves w
                                                                         requested and reported
                                                                         STOP -> ``PH_CLR``; else
                                                                         ``PH_CLR_CLK``
-``PH_CLR_CLK``     isolation on, reset requested, CLKD_STOP requested,  state STOP, or the
-                   strobes low; enables and controls held               timeout -> ``PH_CLR``
+``PH_CLR_CLK``     isolation on, reset requested, CLKD_STOP requested,  state STOP -> ``PH_CLR``;
+                   strobes low; enables and controls held               timeout -> ``PH_FAULT``
 ``PH_CLR``         isolation on, reset requested, CLKD_STOP requested,  both chains idle (every
                    every enable low, controls high, strobes low         acknowledge low): fault
                                                                         low, mode OFF, ``PH_IDLE``
@@ -205,6 +205,7 @@ reset acknowledge (assert, release;     ``STEP_ISO``                   ``FLT_RST
 and high before release)
 segment acknowledge high or all low     the running step               ``FLT_SW_LGC`` /
                                                                        ``FLT_SW_RAM``
+fault clear, clocks STOP                ``STEP_LGC_OFF``               ``FLT_CLK``
 fault clear, acknowledges low           ``STEP_LGC_OFF`` /             ``FLT_SW_LGC`` /
                                         ``STEP_RAM_OFF``               ``FLT_SW_RAM``
 ======================================  =============================  ===========================
@@ -220,8 +221,15 @@ from the next cycle. A request arriving in ``PH_FAULT``, ``PH_CLR_CLK`` or ``PH_
 once with FAULT. ``fault_clr_i`` in ``PH_FAULT`` requests isolation on, reset and CLKD_STOP at the
 end of that cycle. If the clocks were requested and reported STOP, the switches and controls go to
 OFF in that same cycle (no grant is requested) and ``PH_CLR`` follows; otherwise ``PH_CLR_CLK``
-holds the enables and controls until the clock controller reports STOP (or, after ``ACK_TIMEOUT``
-cycles, goes on without a new FAULT), and the drop happens at the end of the cycle STOP is seen.
+holds the enables and controls until the clock controller reports STOP, and the drop happens at
+the end of the cycle STOP is seen. If STOP is not seen within ``ACK_TIMEOUT`` cycles, the clear is
+abandoned at the end of the timeout cycle: ``PH_FAULT`` again, every output as it is (isolation on,
+reset requested, CLKD_STOP requested, enables and controls held), the report step
+``STEP_LGC_OFF`` and code ``FLT_CLK``, ``rsp_o.fault`` still high; the next ``fault_clr_i``
+starts the clear again (straight to ``PH_CLR`` if the clocks report STOP by then). No segment
+enable ever falls unless the clocks are requested and reported STOP in the cycle before
+(assertion). The device entry that a clear may need first (:doc:`sequences`) is the policy
+unit's: it passes the clear pulse on to ``fault_clr_i`` only once the devices are quiesced.
 ``rsp_o.fault`` falls and ``rsp_o.mode`` reads OFF once both chains have seen every acknowledge low
 (four cycles after the drop with switches that answer at once). A timeout there re-enters FAULT.
 
@@ -280,7 +288,8 @@ ON values; the clocks leave STOP only with the logic controls at ON; reset is re
 every control at ON and the clocks reported OPEN; save and restore never together, save only with
 clocks stopped and isolation on, restore only with clocks open, reset held and isolation on; only
 one chain requests at a time; a grant answers a request of the previous cycle; isolation on in
-FAULT; reset released only after it was acknowledged; a step starts only with a step to run; known
+FAULT; a segment enable falls only with the clocks requested and reported STOP in the previous
+cycle; ``PH_CLR_CLK`` is left only for ``PH_CLR`` with STOP seen or back to ``PH_FAULT``; reset released only after it was acknowledged; a step starts only with a step to run; known
 values on every output. In ``arp_seq_chain``: one command at a time, walk and drop only from idle,
 enables form a thermometer code, ``pwrn`` low exactly when an enable is high, a grant finds the
 chain requesting, the request falls in the cycle after the grant, an early grant is held only while
@@ -304,3 +313,16 @@ with two grants held, its FAULT and clear: the weights return to zero), with ide
 traces before and after the split; and the top-level benches of main with the new RTL, whose
 failures were the ordering checks that the previous specification stated. The unit benches of
 ``dv/unit/seq`` follow the new contract once their models are updated.
+
+For the abandoned clear (a clock STOP timeout during a fault clear returns to FAULT) and the
+policy unit's device entry before a clear: the same lint and elaboration checks; the sequencer's
+unit tests and the top-level tests of both configurations (the test plan's lists); and a
+designer's scratch probe at the top level of Bring-up (outside the repository, not a test of the
+suite): a clock device whose exit takes 3000 cycles makes the clocks' RUN wait time out after the
+devices exited; the clear then entered the devices to OFF (QREQn low, PSTATE OFF) with the
+switches on, its clock stop timed out and it returned to FAULT with step ``STEP_LGC_OFF`` and code
+``FLT_CLK``, the switches still on; once the clock exit had completed a second clear took the
+domain to OFF. With the devices denying, the clear was refused (last result DENIED, devices
+running, switches on), and a later clear with the devices accepting went to OFF. No design
+assertion fired; the reference model of the test bench does not yet know these sequences.
+

@@ -39,7 +39,8 @@ Register and interrupt block (arp_apb_if, arp_regs, arp_irq)
   is reported by the policy unit as a wake event.
 - The delay tick ``dly_tick_o`` is a pulse every (DLY_PRESCALE + 1) aon_clk cycles (every cycle at
   reset).
-- ``fault_clr_o[d]`` is a one-cycle pulse on a PD_FAULT_CLR write with bit 0 set.
+- ``fault_clr_o[d]`` is a one-cycle pulse on a PD_FAULT_CLR write with bit 0 set; it goes to the
+  domain's policy unit, which passes it on to the switch sequencer.
 - ``sys_rst_req_o`` is a one-cycle pulse on a SYS_RST write of the key.
 - ``arp_irq`` (inside arp_regs): raw status, enable, registered level ``irq_o``. Sources as the
   register section lists.
@@ -95,12 +96,17 @@ Domain policy unit (arp_pd_policy)
      the domain then stays ON (settled mode ON, devices exited), the request completes DENIED and
      the own target becomes ON.
      Result FAULT: the request completes FAULT, ``evt.fault`` pulses, the domain waits in FAULT
-     until the sequencer reports the fault cleared, then reads OFF.
+     until the sequencer reports the fault cleared, then reads OFF. The software fault clear
+     (``fault_clr_i``) reaches the sequencer through the policy unit (``seq_clr_o``), in the same
+     cycle when the devices are quiesced.
   3. If B is ON: device channel exit (``devch_req`` with mode ON), started when the sequencer
      answers (reset released, isolation off, clocks possibly still exiting). The request completes
      DONE (``evt.done``) once the exit is answered and the sequencer's ``rsp.mode`` reads ON
      (every clock of the domain in RUN); if the sequencer enters FAULT first (a timeout of the
-     clocks' RUN), it completes FAULT once the exit is answered.
+     clocks' RUN), it completes FAULT once the exit is answered. A fault clear of such a domain
+     first runs the device entry to OFF (``devch_req`` with mode OFF) and passes the clear to the
+     sequencer only once it is accepted; a deny refuses the clear (the domain stays in FAULT,
+     last result DENIED, ``evt.denied``; a later clear tries again).
 
   A request whose mode equals the settled mode completes DONE at once, without any handshake.
 - Status: the fields of ``arp_pd_sts_t``; ``last_result`` holds the result of the last completed
