@@ -85,7 +85,8 @@ module arp_pd_seq
     PH_EXIT,      // up: clocks to CLKD_RUN; STEP_ISO delay, then isolation off (and the answer)
     PH_RUN_WAIT,  // up, answered: waiting for the clocks to reach CLKD_RUN (then mode ON)
     PH_FAULT,     // acknowledge timeout: outputs held until fault clear
-    PH_CLR_CLK,   // fault clear with the clocks not stopped: CLKD_STOP first, switches held
+    PH_CLR_CLK,   // fault clear with the clocks not stopped: CLKD_STOP first, switches held;
+                  // a timeout returns to PH_FAULT (the switches are never dropped under clocks)
     PH_CLR        // fault clear: driving to OFF, waiting for every segment acknowledge low
   } phase_e;
 
@@ -302,7 +303,11 @@ module arp_pd_seq
         to_step = steps_wait_step;
         to_code = steps_wait_code;
       end
-      PH_CLR_CLK:           to_wait = !clk_stopped;
+      PH_CLR_CLK: begin
+        // The clear's switch-off waits for the clocks: reported as that step with a clock code
+        to_wait = !clk_stopped;
+        to_step = STEP_LGC_OFF;
+      end
       PH_CLR: begin
         to_wait = !(lgc_idle && ram_idle);
         to_step = lgc_idle ? STEP_RAM_OFF : STEP_LGC_OFF;
@@ -324,15 +329,16 @@ module arp_pd_seq
 
   // A fault clear drops the switches only with the clocks stopped: a fault after the clocks were
   // asked to open (up leg from its first RAM step on, or a clock wait) first requests CLKD_STOP
-  // and waits for it; if that wait times out too, the clear goes on (no new FAULT, the fault
-  // report kept), as the domain must reach OFF.
+  // and waits for it. If that wait times out the clear is abandoned: back to PH_FAULT with the
+  // switches, isolation, reset and the clock request as they are, the report naming the clear's
+  // switch-off (STEP_LGC_OFF) and the clocks (FLT_CLK); software may clear again. Power is never
+  // removed under clocks that have not reported stopped.
   assign clr_start = (ph_q == PH_FAULT) && fault_clr_i;
-  assign clk_safe = (clk_req_q == CLKD_STOP) && clk_stopped;
-  assign flt_now = to_expired && (ph_q != PH_CLR_CLK);
-  assign via_next = (ph_q == PH_EXIT) && via_q && clk_run && !iso_q && !flt_now;
+  assign clk_safe  = (clk_req_q == CLKD_STOP) && clk_stopped;
+  assign flt_now   = to_expired;
+  assign via_next  = (ph_q == PH_EXIT) && via_q && clk_run && !iso_q && !flt_now;
   assign chain_flt = flt_now;
-  assign chain_clr = (clr_start && clk_safe) ||
-      ((ph_q == PH_CLR_CLK) && (clk_stopped || to_expired));
+  assign chain_clr = (clr_start && clk_safe) || ((ph_q == PH_CLR_CLK) && clk_stopped);
 
   // Leg start: from the settled hardware mode (or ON after the first leg of a pair through ON)
   function automatic phase_e leg_first_phase(arp_mode_e from_mode, arp_mode_e to_mode);
@@ -519,7 +525,7 @@ module arp_pd_seq
           ack_d    = 1'b1;
           result_d = RES_FAULT;
         end
-        if (clk_stopped || to_expired) begin
+        if (clk_stopped) begin
           ph_d = PH_CLR;
         end
       end
@@ -740,6 +746,15 @@ module arp_pd_seq
   // Clocks leave STOP only with the logic powered (power before clocks open)
   `ARP_ASSERT_EXPR(a_clk_after_lgc, (clk_req_q == CLKD_STOP) || (!lgc_pwrn && lgcretn), aon_clk_i,
                    aon_rst_ni)
+  // Power is removed (a segment enable falls) only with the clocks requested and reported
+  // stopped, in a down leg and in a fault clear alike
+  `ARP_ASSERT(a_off_clk_stopped, (($past(lgc_seg_en_o) & ~lgc_seg_en_o) != '0) || (($past
+                                 (ram_seg_en_o) & ~ram_seg_en_o) != '0) |-> $past(clk_safe),
+              aon_clk_i, aon_rst_ni)
+  // A fault clear leaves PH_CLR_CLK only for the switch-off (clocks stopped) or back to FAULT
+  `ARP_ASSERT(a_clr_clk_exit, $past(ph_q == PH_CLR_CLK)
+                              && (ph_q != PH_CLR_CLK) |-> (ph_q == PH_CLR && $past(clk_stopped)
+                              ) || (ph_q == PH_FAULT), aon_clk_i, aon_rst_ni)
   // Reset is released only with every control at ON and the clocks open (reset held until the
   // clocks run)
   `ARP_ASSERT(a_rst_rel_open, $fell(rst_req_q) |-> $past(clk_open) && ctrl_on, aon_clk_i,
