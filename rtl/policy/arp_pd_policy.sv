@@ -4,15 +4,18 @@
 //            in software mode or the activity-driven target in dynamic mode): device channel
 //            entry when leaving ON, switch sequencer, device channel exit when reaching ON; rolls
 //            back on a deny (in an emergency, retried emerg_retry_i cycles later) and holds the
-//            domain in FAULT until the sequencer reports the fault cleared. Once frozen_i (the
-//            thermal trip) is high nothing new starts; a transition in progress completes.
+//            domain in FAULT until the sequencer reports the fault cleared. A software fault
+//            clear reaches the sequencer through here: at once, or, if the FAULT came after the
+//            device exit, after a device entry to OFF (a deny refuses the clear). Once frozen_i
+//            (the thermal trip) is high nothing new starts; a transition in progress completes.
 // Latency  : a change of the effective target raises seq_req_o (or devch_req_o) one cycle
 //            later; each acknowledge hands off to the next request in one cycle; a transition
 //            leaving ON starts no earlier than the cycle after is_on_o fell. Events and status
 //            follow a completion by one cycle.
 // Handshake: push_i/push_ready_o valid/ready. devch and seq are four-phase level
 //            request/acknowledge; a request rises only while its acknowledge is low and falls
-//            in the cycle after the acknowledge is seen. evt_o fields are one-cycle pulses.
+//            in the cycle after the acknowledge is seen. evt_o fields, fault_clr_i and seq_clr_o
+//            are one-cycle pulses (seq_clr_o in the fault_clr_i cycle when no entry is owed).
 module arp_pd_policy
   import arp_pkg::*;
 #(
@@ -43,9 +46,11 @@ module arp_pd_policy
     // Device channel controller (four-phase)
     output arp_devch_req_t                 devch_req_o,
     input  arp_devch_rsp_t                 devch_rsp_i,
-    // Switch sequencer (four-phase)
+    // Switch sequencer (four-phase), and the software fault clear passed on to it (pulses)
     output arp_seq_req_t                   seq_req_o,
     input  arp_seq_rsp_t                   seq_rsp_i,
+    input  logic                           fault_clr_i,
+    output logic                           seq_clr_o,
     // Clock controller: every clock of the domain idle-gated
     input  logic                           clk_idle_i,
     // Status and event pulses to the register block
@@ -72,7 +77,8 @@ module arp_pd_policy
     ST_ENTRY = 3'd1,  // device channel entry into the target mode
     ST_SEQ   = 3'd2,  // switch sequencer request
     ST_EXIT  = 3'd3,  // device channel exit to ON (after DONE to ON, or after a clock deny)
-    ST_FAULT = 3'd4   // waiting for the sequencer to report the fault cleared
+    ST_FAULT = 3'd4,  // waiting for the sequencer to report the fault cleared
+    ST_FCLR  = 3'd5   // fault clear: device entry to OFF before the sequencer's clear
   } st_e;
 
   // ----------------------------------------------------------------------------------------------
@@ -110,6 +116,12 @@ module arp_pd_policy
   logic        [   HYST_W-1:0] hyst_cnt_d;
   logic        [TIMEOUT_W-1:0] retry_cnt_q;  // emergency: cycles left before a denied retry
   logic        [TIMEOUT_W-1:0] retry_cnt_d;
+  logic                        dev_out_q;  // FAULT after the device exit: a clear owes an entry
+  logic                        dev_out_d;
+  logic                        clr_pend_q;  // clear written with the exit in flight
+  logic                        clr_pend_d;
+  logic                        clr_fwd_q;  // the clear's entry accepted: clear now
+  logic                        clr_fwd_d;
 
   // Request queue
   arp_mode_e   [   QDEPTH-1:0] q_mem_q;
@@ -145,6 +157,9 @@ module arp_pd_policy
   logic                        deny_cmpl;  // a deny: cancels the own target
   logic                        q_flush;  // queue held empty, pushes accepted and dropped
   logic                        retry_wait;  // emergency: a denied attempt waits for its retry
+  logic                        owe_entry;  // a clear needs the device entry first
+  logic                        clr_req;  // a clear to serve in FAULT (now or pending)
+  logic                        clr_denied;  // the clear's entry was denied
 
   assign fault_lvl = seq_rsp_i.fault;
 
@@ -301,6 +316,9 @@ module arp_pd_policy
     for_head_d  = for_head_q && !q_flush;
     deny_exit_d = deny_exit_q;
     exit_ack_d  = exit_ack_q;
+    dev_out_d   = dev_out_q;
+    clr_fwd_d   = 1'b0;
+    clr_denied  = 1'b0;
     cmpl        = 1'b0;
     cmpl_res    = RES_NONE;
     fault_enter = 1'b0;
@@ -365,10 +383,12 @@ module arp_pd_policy
         end
         if (exit_ack_d) begin
           if (fault_lvl) begin
+            // The devices are out of their low-power state: a clear owes them an entry first
             cmpl        = 1'b1;
             cmpl_res    = RES_FAULT;
             fault_enter = 1'b1;
             exit_ack_d  = 1'b0;
+            dev_out_d   = 1'b1;
             state_d     = ST_FAULT;
           end else if (seq_rsp_i.mode == MODE_ON) begin
             cur_mode_d = MODE_ON;
@@ -382,7 +402,24 @@ module arp_pd_policy
       ST_FAULT: begin
         if (!fault_lvl && !seq_rsp_i.ack) begin
           cur_mode_d = MODE_OFF;
+          dev_out_d  = 1'b0;
           state_d    = ST_IDLE;
+        end else if (clr_req && dev_out_q) begin
+          state_d = ST_FCLR;
+        end
+      end
+      ST_FCLR: begin
+        // Fault clear of a domain whose devices were exited: entry to OFF first. Accepted: the
+        // clear goes on to the sequencer; denied (the channel has backed out the accepted
+        // slots): the clear is refused, the domain stays in FAULT with its devices running.
+        if (devch_req_q && devch_rsp_i.ack) begin
+          state_d = ST_FAULT;
+          if (devch_rsp_i.denied) begin
+            clr_denied = 1'b1;
+          end else begin
+            dev_out_d = 1'b0;
+            clr_fwd_d = 1'b1;
+          end
         end
       end
       default: state_d = ST_IDLE;
@@ -390,6 +427,22 @@ module arp_pd_policy
   end
 
   assign deny_cmpl = cmpl && (cmpl_res == RES_DENIED);
+
+  // ----------------------------------------------------------------------------------------------
+  // Fault clear. Without an entry owed the pulse goes to the sequencer in its own cycle (the
+  // sequencer ignores it outside FAULT). A clear written while the device exit of a faulted
+  // transition is still in flight is kept and served once that exit is answered.
+  // ----------------------------------------------------------------------------------------------
+  assign owe_entry = dev_out_q || (state_q == ST_EXIT) || (state_q == ST_FCLR);
+  assign clr_req   = fault_clr_i || clr_pend_q;
+  assign seq_clr_o = (fault_clr_i && !owe_entry) || clr_fwd_q;
+
+  always_comb begin : p_clr_pend
+    clr_pend_d = 1'b0;
+    if (state_q == ST_EXIT && (state_d == ST_EXIT || state_d == ST_FAULT)) begin
+      clr_pend_d = clr_pend_q || (fault_clr_i && fault_lvl);
+    end
+  end
 
   // ----------------------------------------------------------------------------------------------
   // Request flops: a request rises when its state is entered and the previous acknowledge has
@@ -400,9 +453,14 @@ module arp_pd_policy
     devch_mode_d = devch_mode_q;
     if (devch_req_q) begin
       if (devch_rsp_i.ack) devch_req_d = 1'b0;
-    end else if ((state_d == ST_ENTRY || state_d == ST_EXIT) && !devch_rsp_i.ack) begin
-      devch_req_d  = 1'b1;
-      devch_mode_d = (state_d == ST_EXIT) ? MODE_ON : tgt_d;
+    end else if ((state_d == ST_ENTRY || state_d == ST_EXIT || state_d == ST_FCLR) &&
+                 !devch_rsp_i.ack) begin
+      devch_req_d = 1'b1;
+      unique case (state_d)
+        ST_EXIT: devch_mode_d = MODE_ON;
+        ST_FCLR: devch_mode_d = MODE_OFF;
+        default: devch_mode_d = tgt_d;
+      endcase
     end
   end
 
@@ -421,12 +479,13 @@ module arp_pd_policy
   always_comb begin : p_result
     last_result_d = last_result_q;
     if (cmpl) last_result_d = cmpl_res;
+    else if (clr_denied) last_result_d = RES_DENIED;
     else if (pop_now) last_result_d = RES_DONE;
   end
 
   always_comb begin : p_evt
     evt_d.done   = (cmpl && (cmpl_res == RES_DONE)) || pop_now;
-    evt_d.denied = cmpl && (cmpl_res == RES_DENIED);
+    evt_d.denied = (cmpl && (cmpl_res == RES_DENIED)) || clr_denied;
     evt_d.fault  = fault_enter;
     evt_d.wake   = wake_i && !wake_q;
   end
@@ -453,6 +512,9 @@ module arp_pd_policy
       dyn_hold_q    <= MODE_OFF;
       hyst_cnt_q    <= '0;
       retry_cnt_q   <= '0;
+      dev_out_q     <= 1'b0;
+      clr_pend_q    <= 1'b0;
+      clr_fwd_q     <= 1'b0;
       q_wr_ptr_q    <= '0;
       q_rd_ptr_q    <= '0;
       q_cnt_q       <= '0;
@@ -474,6 +536,9 @@ module arp_pd_policy
       dyn_hold_q    <= dyn_hold_d;
       hyst_cnt_q    <= hyst_cnt_d;
       retry_cnt_q   <= retry_cnt_d;
+      dev_out_q     <= dev_out_d;
+      clr_pend_q    <= clr_pend_d;
+      clr_fwd_q     <= clr_fwd_d;
       q_wr_ptr_q    <= q_wr_ptr_d;
       q_rd_ptr_q    <= q_rd_ptr_d;
       q_cnt_q       <= q_cnt_d;
@@ -492,7 +557,7 @@ module arp_pd_policy
   always_comb begin : p_sts
     sts_o.cur_mode      = cur_mode_q;
     sts_o.tgt_mode      = eff_tgt;
-    sts_o.busy          = (state_q != ST_IDLE) && (state_q != ST_FAULT);
+    sts_o.busy          = (state_q != ST_IDLE) && (state_q != ST_FAULT);  // ST_FCLR counts
     sts_o.fault         = (state_q == ST_FAULT) || fault_lvl;
     sts_o.last_result   = last_result_q;
     sts_o.q_level       = q_cnt_q;
@@ -545,6 +610,13 @@ module arp_pd_policy
                    aon_rst_ni)
   // Trip: nothing starts once frozen (the thermal sequencer holds frozen until power-on reset)
   `ARP_ASSERT_EXPR(a_frozen_no_start, !(frozen_i && start), aon_clk_i, aon_rst_ni)
+  // Fault clear: the sequencer gets a clear only with the devices quiesced (no entry owed)
+  `ARP_ASSERT_EXPR(a_clr_quiesced, !seq_clr_o || !dev_out_q, aon_clk_i, aon_rst_ni)
+  // The clear's device entry runs only in FAULT with the devices exited, towards OFF
+  `ARP_ASSERT_EXPR(a_fclr_entry, (state_q != ST_FCLR) || (dev_out_q && fault_lvl), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_fclr_mode, !(devch_req_q && state_q == ST_FCLR) || (devch_mode_q == MODE_OFF),
+                   aon_clk_i, aon_rst_ni)
   // Events
   `ARP_ASSERT_EXPR(a_evt_excl, !(evt_q.done && evt_q.denied), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_req, {devch_req_o, seq_req_o}, aon_clk_i, aon_rst_ni)

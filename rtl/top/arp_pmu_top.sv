@@ -259,6 +259,7 @@ module arp_pmu_top
   logic             [    NUM_PD-1:0][           NUM_SLOT-1:0][1:0] slot_type;
   logic             [    NUM_PD-1:0]                               pd_wake;
   logic             [    NUM_PD-1:0]                               fault_clr;
+  logic             [    NUM_PD-1:0]                               seq_clr;  // via the policy unit
   arp_pd_sts_t      [    NUM_PD-1:0]                               pd_sts;
   arp_pd_evt_t      [    NUM_PD-1:0]                               pd_evt;
   logic             [  BUDGET_W-1:0]                               inrush_budget;
@@ -527,6 +528,8 @@ module arp_pmu_top
         .devch_rsp_i     (devch_rsp[d]),
         .seq_req_o       (seq_req[d]),
         .seq_rsp_i       (seq_rsp[d]),
+        .fault_clr_i     (fault_clr[d]),
+        .seq_clr_o       (seq_clr[d]),
         .clk_idle_i      (clk_dom_rsp[d].idle),
         .sts_o           (pd_sts[d]),
         .evt_o           (pd_evt[d])
@@ -569,7 +572,7 @@ module arp_pmu_top
         .aon_rst_ni   (aon_rst_n),
         .req_i        (seq_req[d]),
         .rsp_o        (seq_rsp[d]),
-        .fault_clr_i  (fault_clr[d]),
+        .fault_clr_i  (seq_clr[d]),
         .dly_i        (pd_cfg[d].dly),
         .dly_tick_i   (dly_tick),
         .ack_timeout_i(ack_timeout),
