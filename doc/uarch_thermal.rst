@@ -110,8 +110,8 @@ IDLE         none                               start: DVFS, event ``started``
 DVFS         ``emerg_o`` high                   timeout: TRIPPED (by timeout); else every
                                                 ``emg_done_i`` high: PD_OFF, event ``dvfs_low``,
                                                 TH_EMG_MASK loaded into the OFF requests
-PD_OFF       ``emerg_o``, ``off`` = loaded      every masked domain's ``pd_off_i`` high, from the
-             mask                               step's 4th cycle: TRIPPED, events ``pd_off`` and
+PD_OFF       ``emerg_o``, ``off`` = loaded      every masked domain's ``pd_off_i`` high (from the
+             mask                               step's first cycle): TRIPPED, events ``pd_off`` and
                                                 ``trip``; else timeout: TRIPPED (by timeout)
 TRIPPED      ``emerg_o``, ``off`` (if PD_OFF    none until power-on reset
              was entered), ``trip_o`` and
@@ -121,10 +121,16 @@ TRIPPED      ``emerg_o``, ``off`` (if PD_OFF    none until power-on reset
 - Each output is a flop: ``emerg_o``, the OFF requests (loaded once, at PD_OFF's start) and the
   trip flop that drives both ``trip_o`` and ``thermtrip_o``. None falls before power-on reset.
 - ``retry_ival`` of ``arp_emg_pd_t`` is TH_EMG_TIMING's field, live.
-- Guard in PD_OFF: ``pd_off_i`` is trusted only from the step's 4th cycle, so that a masked domain
-  that was OFF and started a transition in the cycle the OFF request arrived (its status still
-  OFF and not busy for a cycle or two) is not taken as settled. A mask of zero ends PD_OFF in its
-  4th cycle.
+- No guard in PD_OFF: ``pd_off_i[d]`` (made in the top level from the policy unit's status) is
+  high only when the status shows mode OFF, not busy, not in FAULT and effective target OFF. The
+  effective target is combinational from the OFF request in the policy unit, so it shows OFF from
+  the first cycle the request is high, and from that cycle the unit starts no transition; a
+  transition it started in an earlier cycle shows busy from the cycle after its start, which is
+  at the latest that first cycle. So every ``pd_off_i`` seen in PD_OFF describes a domain that is
+  OFF and stays OFF, and PD_OFF ends in the first cycle in which all masked domains show it (its
+  first cycle for a mask of zero). An assertion checks that PD_OFF ends normally only with every
+  masked domain settled OFF. (It replaces a guard that trusted ``pd_off_i`` only from the step's
+  4th cycle, an assumption about how soon a policy unit shows busy.)
 - Trip timeout: a 20-bit saturating count of the cycles since the start (0 in the first cycle of
   DVFS), compared with ``16 x timeout - 1`` from TH_EMG_TIMING (read live, 0 none). With the
   sequence started in cycle s the trip by timeout is in cycle s + 16 x timeout. In DVFS the

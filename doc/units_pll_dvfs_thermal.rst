@@ -32,7 +32,8 @@ DVFS[k] -> thermal     emg_done[k]          high while emerg is high and the dom
                                             point 0 (voltage and frequency), or in FAULT
 thermal -> policy[d]   arp_emg_pd_t         off[d]: emergency OFF request; retry_ival; frozen:
                                             the trip, no transition starts (level)
-top -> thermal         pd_off[d]            domain d settled OFF: status mode OFF and not busy
+top -> thermal         pd_off[d]            domain d settled OFF: status mode OFF, not busy, not
+                                            in FAULT, and effective target (``tgt_mode``) OFF
 thermal -> rst ctrl    thermal_trip         level, equal to ``thermtrip_o``
 =====================  ===================  ======================================================
 
@@ -180,6 +181,16 @@ of the key; it cannot be cancelled and runs once until power-on reset:
    deny event) and retried ``retry_ival`` cycles later: the OFF target is never dropped. A parent leaves ON only after its children (the dependency rule
    holds), so the mask must contain every descendant of a masked domain; a masked domain whose child
    stays ON waits for the timeout. When every masked domain is settled OFF: step 3 (event).
+   Settled OFF is exact and needs no waiting time: the domain's status shows mode OFF, no
+   transition in progress, no FAULT, and the effective target OFF. The last term is the policy
+   unit's acknowledgement that it has the OFF request: from the cycle its target shows OFF it
+   starts no transition (the emergency OFF is above every other target), so a status taken then
+   cannot be one from before a start the request did not prevent. Step 2 may therefore end in its
+   first cycle (a mask of zero ends it there). A domain in FAULT is not settled OFF (its switches
+   may be on) until a software fault clear has taken it to OFF; until then step 2 waits, or the
+   trip timeout ends it. (Before this rule the status was trusted only from step 2's fourth cycle,
+   on the assumption that a policy unit shows busy within four cycles of the OFF request, and a
+   domain in FAULT whose status read OFF counted as settled.)
 3. ``thermtrip_o`` high (event); it stays high until power-on reset. The reset controller takes it as
    the thermal cause: a system reset of every reset domain while it is high, and the reset reason
    records thermal (reset only by power-on).
