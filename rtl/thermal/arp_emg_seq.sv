@@ -7,11 +7,12 @@
 //            non-zero trip timeout enters step 3 once 16 x timeout cycles have passed from the
 //            start. emerg_o and the OFF requests stay high once raised.
 // Latency  : start pulse in cycle c: step 1 and emerg_o from c+1. Step end condition in cycle c:
-//            next step (and its outputs, status and event) from c+1. Step 2 ends no earlier than its
-//            PD_GUARD-th cycle, so a domain that starts a transition as the OFF request arrives is
-//            not taken as settled. Sequence started in cycle s: step 3 by timeout T from s + 16 T.
+//            next step (and its outputs, status and event) from c+1; step 2 ends in its first
+//            cycle at the earliest. Sequence started in cycle s: step 3 by timeout T from s + 16 T.
 // Handshake: emerg_o / emg_done_i level (emg_done_i high only while emerg_o is high); off request
-//            / pd_off_i level.
+//            / pd_off_i level: pd_off_i[d] is high only once domain d's policy unit shows the OFF
+//            request as its effective target, settled OFF and not in FAULT (so it never predates
+//            the request it answers).
 module arp_emg_seq
   import arp_pkg::*;
 #(
@@ -46,8 +47,6 @@ module arp_emg_seq
   localparam int unsigned TICK_W = 4;  // trip timeout unit: 2^TICK_W cycles
   localparam int unsigned CNT_W = TRIP_TO_W + TICK_W;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
-  localparam int unsigned PD_GUARD = 4;  // cycles of step 2 before pd_off_i is trusted
-  localparam int unsigned GUARD_W = $clog2(PD_GUARD + 1);
 
   if (NUM_DVFS < 1 || NUM_DVFS > MAX_DVFS) begin : g_chk_dvfs
     $error("arp_emg_seq: NUM_DVFS out of range");
@@ -56,33 +55,33 @@ module arp_emg_seq
     $error("arp_emg_seq: NUM_PD out of range");
   end
 
-  arp_emg_step_e               step_q;
-  arp_emg_step_e               step_d;
-  logic          [  CNT_W-1:0] cnt_q;  // cycles since the start (saturating)
-  logic          [  CNT_W-1:0] cnt_d;
-  logic          [GUARD_W-1:0] guard_q;  // cycles of step 2 so far (saturating at PD_GUARD)
-  logic          [GUARD_W-1:0] guard_d;
-  logic          [ NUM_PD-1:0] off_q;  // OFF requests: the mask sampled at step 2's start
-  logic                        off_load;
-  logic                        emerg_q;
-  logic                        trip_q;
-  logic                        by_trig_q;
-  logic                        by_timeout_q;
-  logic                        by_timeout_d;
-  arp_emg_evt_t                evt_q;
-  arp_emg_evt_t                evt_d;
-  logic                        timeout;  // this cycle is the last before the trip timeout
-  logic                        dvfs_low;  // every DVFS domain done
-  logic                        pd_all_off;  // every masked domain settled OFF, guard passed
+  arp_emg_step_e              step_q;
+  arp_emg_step_e              step_d;
+  logic          [ CNT_W-1:0] cnt_q;  // cycles since the start (saturating)
+  logic          [ CNT_W-1:0] cnt_d;
+  logic          [NUM_PD-1:0] off_q;  // OFF requests: the mask sampled at step 2's start
+  logic                       off_load;
+  logic                       emerg_q;
+  logic                       trip_q;
+  logic                       by_trig_q;
+  logic                       by_timeout_q;
+  logic                       by_timeout_d;
+  arp_emg_evt_t               evt_q;
+  arp_emg_evt_t               evt_d;
+  logic                       timeout;  // this cycle is the last before the trip timeout
+  logic                       dvfs_low;  // every DVFS domain done
+  logic                       pd_all_off;  // every masked domain settled OFF
 
   // ----------------------------------------------------------------------------------------------
   // Step conditions
   // ----------------------------------------------------------------------------------------------
-  logic          [  CNT_W-1:0] limit;  // 16 x trip timeout
+  logic          [ CNT_W-1:0] limit;  // 16 x trip timeout
   assign limit      = {timing_i.trip_timeout, TICK_W'(0)};
   assign timeout    = (timing_i.trip_timeout != '0) && (cnt_q >= (limit - 1'b1));
   assign dvfs_low   = &emg_done_i;
-  assign pd_all_off = (&(pd_off_i | ~off_q)) && (32'(guard_q) >= PD_GUARD);
+  // pd_off_i carries its own acknowledgement of the OFF request (the domain's effective target
+  // is OFF in it), so it is trusted from the first cycle of step 2.
+  assign pd_all_off = &(pd_off_i | ~off_q);
 
   // ----------------------------------------------------------------------------------------------
   // Step order: IDLE -> DVFS -> PD_OFF -> TRIPPED, or straight to TRIPPED on the timeout. A
@@ -127,7 +126,7 @@ module arp_emg_seq
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Counters: cycles from the start (step 1's first cycle has count 0) and step 2's guard
+  // Counter: cycles from the start (step 1's first cycle has count 0)
   // ----------------------------------------------------------------------------------------------
   always_comb begin
     cnt_d = cnt_q;
@@ -138,15 +137,6 @@ module arp_emg_seq
     end
   end
 
-  always_comb begin
-    guard_d = guard_q;
-    if (step_q != EMG_PD_OFF) begin
-      guard_d = '0;
-    end else if (32'(guard_q) < PD_GUARD) begin
-      guard_d = guard_q + 1'b1;
-    end
-  end
-
   // ----------------------------------------------------------------------------------------------
   // Registers
   // ----------------------------------------------------------------------------------------------
@@ -154,7 +144,6 @@ module arp_emg_seq
     if (!aon_rst_ni) begin
       step_q       <= EMG_IDLE;
       cnt_q        <= '0;
-      guard_q      <= '0;
       emerg_q      <= 1'b0;
       trip_q       <= 1'b0;
       by_trig_q    <= 1'b0;
@@ -163,7 +152,6 @@ module arp_emg_seq
     end else begin
       step_q       <= step_d;
       cnt_q        <= cnt_d;
-      guard_q      <= guard_d;
       emerg_q      <= emerg_q || (step_d != EMG_IDLE);
       trip_q       <= trip_q || (step_d == EMG_TRIPPED);
       by_trig_q    <= by_trig_q || (step_q == EMG_IDLE && trig_i);
@@ -213,6 +201,9 @@ module arp_emg_seq
               aon_rst_ni)
   `ARP_ASSERT_EXPR(a_off_in_step, off_q == '0 || step_q inside {EMG_PD_OFF, EMG_TRIPPED},
                    aon_clk_i, aon_rst_ni)
+  // Step 2 ends normally only with every masked domain settled OFF (no fixed wait assumed).
+  `ARP_ASSERT(a_pd_off_end, (step_q == EMG_TRIPPED) && $past(step_q == EMG_PD_OFF)
+                            && !by_timeout_q |-> $past(&(pd_off_i | ~off_q)), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_trip_known, thermtrip_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_step_known, step_q, aon_clk_i, aon_rst_ni)
 

@@ -854,10 +854,14 @@ module arp_pmu_top
       .emg_evt_i   (emg_evt)
   );
 
-  // A domain is settled OFF when its status shows OFF and no transition in progress
+  // A domain is settled OFF when its status shows OFF, no transition in progress, no FAULT, and
+  // its effective target OFF: the policy unit shows that it has the OFF request, and from then
+  // on starts no transition (the emergency OFF is above every other target), so the status
+  // cannot be one taken before a start that the request did not prevent.
   always_comb begin : p_pd_off
     for (int unsigned d = 0; d < NUM_PD; d++) begin
-      pd_off[d] = (pd_sts[d].cur_mode == MODE_OFF) && !pd_sts[d].busy;
+      pd_off[d] = (pd_sts[d].cur_mode == MODE_OFF) && !pd_sts[d].busy && !pd_sts[d].fault &&
+          (pd_sts[d].tgt_mode == MODE_OFF);
     end
   end
 
