@@ -129,10 +129,19 @@ Tests:
   acknowledge with result FAULT; isolation turned on if it was off; a held weight released; no
   output change while in FAULT; after the fault-clear pulse: OFF values within 6 cycles of the
   first cycle from which the clock state STOP is both requested and reported (the clear stops the
-  clocks before it drops the switches), or at the latest 6 cycles after the acknowledge timeout
-  counted from the clear; no grant
-  request, and the fault falls only after every segment acknowledge is low, with mode OFF. Fails
-  unless every kind of wait was timed out at least once.
+  clocks before it drops the switches), and no switch or control change before it unless the
+  clocks were already requested and reported STOP at the clear; no grant request, and the fault
+  falls only after every segment acknowledge is low, with mode OFF. Fails unless every kind of
+  wait was timed out at least once.
+- ``seq_clrclk_*``: the requests of ``seq_timeout``, each with one wait withheld so that it ends
+  in FAULT, and a clock responder that never reports STOP during the clear. A clear with the
+  clocks already requested and reported STOP goes to OFF as above; any other keeps every enable
+  and control (a switch or control change before STOP fails), and the acknowledge timeout after
+  the clear (plus 4 cycles) it must still be in FAULT with step STEP_LGC_OFF and code FLT_CLK,
+  isolation on, reset requested and the clocks requested STOP; the outputs then hold (any output
+  event fails), also after the responder reports STOP, until a second clear, which must reach
+  OFF. Fails unless at least 5 clears were abandoned and 3 went through at once. On the
+  sequencer before this rule the abandoned clears dropped the switches after the timeout.
 - ``seq_grantwait_*``: grant latency of 20 to 100 cycles with a 30-cycle acknowledge timeout: a
   grant wait is not an acknowledge wait, so no FAULT may occur.
 - ``seq_reset_*``: 30 requests each cut by a reset at a random point (during waits, grants,

@@ -3,7 +3,10 @@
 // each event its minimum delay in ticks, the wait it depends on (seen in the responders'
 // history, with the synchronizer latency for segment acknowledges) and an upper bound on its
 // latency. Handles the FAULT path of a withheld acknowledge (code, step, timeout timing,
-// isolation, release of a held weight, outputs held) and the clear to OFF.
+// isolation, release of a held weight, outputs held) and the clear to OFF: the switches drop
+// only once the clocks are requested and reported STOP; a clear whose clocks do not report STOP
+// within the acknowledge timeout is abandoned (FAULT kept, nothing dropped, the report
+// STEP_LGC_OFF with FLT_CLK), and a later clear tries again.
 class seq_scoreboard;
   typedef enum {
     S_IDLE,
@@ -43,11 +46,14 @@ class seq_scoreboard;
   longint clr_cycle;
   longint clr_stop;  // first cycle of the clear from which STOP is requested and reported
   bit clr_checked;
+  bit clr_pre_stop;  // at the clear the clocks were already requested and reported STOP
+  bit clr_abandoned;  // the last clear was abandoned (clocks never reported STOP)
   // statistics
   int unsigned n_req = 0;
   int unsigned n_events = 0;
   int unsigned n_faults = 0;
   int unsigned n_denied = 0;
+  int unsigned n_clr_abandoned = 0;
   int unsigned n_pairs[4][4];
 
   function new(virtual seq_if vif, seq_monitor mon, seq_ctx ctx, seq_ref_model model);
@@ -318,24 +324,40 @@ class seq_scoreboard;
                        ));
       end
       S_CLEAR: begin
+        if (c == clr_cycle) begin
+          clr_pre_stop = vif.cb.clk_req.state == arp_pkg::CLKD_STOP &&
+              mon.h_clk[c%seq_monitor::HLEN] == arp_pkg::CLKD_STOP;
+        end
         foreach (b[i]) begin
           if (b[i].kind == EV_SEG_ON || b[i].kind == EV_AREQ)
             seq_util::fail("segment or grant request while clearing a FAULT");
+          // the switches and controls stay as they are until the clocks report STOP
+          if ((b[i].kind == EV_CHAIN_OFF || b[i].kind == EV_CTRL || b[i].kind == EV_SEG_BAD) &&
+              !clr_pre_stop && clr_stop < 0)
+            seq_util::fail($sformatf(
+                           "%s in a fault clear before the clocks reported STOP",
+                           seq_monitor::ev_str(
+                               b[i].kind, b[i].val
+                           )
+                           ));
           if (b[i].kind == EV_FAULT_CLR) check_clear(c);
         end
-        // the enables and controls drop once the clock state reads STOP (at the latest after
-        // the acknowledge timeout), then within 6 cycles the outputs are at their OFF values
+        // the enables and controls drop once the clock state reads STOP, then within 6 cycles
+        // the outputs are at their OFF values
         if (vif.cb.clk_req.state == arp_pkg::CLKD_STOP &&
             mon.h_clk[c%seq_monitor::HLEN] == arp_pkg::CLKD_STOP) begin
           if (clr_stop < 0) clr_stop = c;
         end else begin
           clr_stop = -1;
         end
-        if (st == S_CLEAR && !clr_checked && ((clr_stop >= 0 && c == clr_stop + 6) ||
-                                              (c == clr_cycle + timeout + 6))) begin
+        if (st == S_CLEAR && !clr_checked && clr_stop >= 0 && c == clr_stop + 6) begin
           check_off_outputs("6 cycles after fault_clr with the clocks stopped");
           clr_checked = 1;
         end
+        // clocks not reported STOP within the acknowledge timeout: the clear is abandoned
+        if (st == S_CLEAR && !clr_pre_stop && clr_stop < 0 && timeout != 0 &&
+            c == clr_cycle + timeout + SLACK)
+          check_abandoned(c);
       end
       default: begin
         seq_ev_t pend         [$] = b;
@@ -381,10 +403,32 @@ class seq_scoreboard;
 
   function void fault_cleared_start(longint c);
     if (st != S_FAULT) seq_util::fail("bench: fault clear outside FAULT");
-    st          = S_CLEAR;
-    clr_cycle   = c;
-    clr_stop    = -1;
-    clr_checked = 0;
+    st            = S_CLEAR;
+    clr_cycle     = c;
+    clr_stop      = -1;
+    clr_checked   = 0;
+    clr_pre_stop  = 0;
+    clr_abandoned = 0;
+  endfunction
+
+  // A clear whose clocks never reported STOP, the acknowledge timeout after it: still in FAULT,
+  // reported at STEP_LGC_OFF with FLT_CLK, isolation on, reset requested, clocks requested STOP;
+  // the outputs hold from now on (S_FAULT) until the next clear.
+  function void check_abandoned(longint c);
+    if (!vif.cb.rsp.fault) seq_util::fail("abandoned fault clear: rsp.fault low");
+    if (vif.cb.rsp.fault_step != arp_pkg::STEP_LGC_OFF || vif.cb.rsp.fault_code != arp_pkg::FLT_CLK)
+      seq_util::fail($sformatf(
+                     "abandoned fault clear: step %0d code %0d, expected STEP_LGC_OFF / FLT_CLK",
+                     vif.cb.rsp.fault_step,
+                     vif.cb.rsp.fault_code
+                     ));
+    if (!vif.cb.iso_en) seq_util::fail("abandoned fault clear: isolation off");
+    if (!vif.cb.rst_req) seq_util::fail("abandoned fault clear: reset not requested");
+    if (vif.cb.clk_req.state != arp_pkg::CLKD_STOP)
+      seq_util::fail("abandoned fault clear: clocks not requested STOP");
+    st            = S_FAULT;
+    clr_abandoned = 1;
+    n_clr_abandoned++;
   endfunction
 
   // The OFF values of the specification's reset state and FAULT clear.

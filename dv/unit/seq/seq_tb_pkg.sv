@@ -21,4 +21,5 @@ package seq_tb_pkg;
   `include "seq_test_grantwait.svh"
   `include "seq_test_reset.svh"
   `include "seq_test_notimeout.svh"
+  `include "seq_test_clrclk.svh"
 endpackage

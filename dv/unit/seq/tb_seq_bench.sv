@@ -1,6 +1,6 @@
 // Switch sequencer unit bench: one arp_pd_seq with NUM_LGC_SEG / NUM_RAM_SEG segments, its
 // interface, the clock, and the test chosen by +test=<pairs|rand|deny|timeout|grantwait|reset|
-// notimeout>.
+// notimeout|clrclk>.
 module tb_seq_bench #(
     parameter int unsigned NUM_LGC_SEG = 2,
     parameter int unsigned NUM_RAM_SEG = 1
@@ -90,6 +90,11 @@ module tb_seq_bench #(
       end
       "notimeout": begin
         seq_test_notimeout x;
+        x = new(vif, NUM_LGC_SEG, NUM_RAM_SEG);
+        t = x;
+      end
+      "clrclk": begin
+        seq_test_clrclk x;
         x = new(vif, NUM_LGC_SEG, NUM_RAM_SEG);
         t = x;
       end
