@@ -142,6 +142,24 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
 - Stopped source mid-switch: the old source stops high or low before the change is requested
   (then the change must need ``force_rel``) or up to three of its periods after the acceptance;
   the change must complete, with the pulse checks above.
+- Stopped-source cases (``+stuck=<k>`` with ``+por_stop``, tests ``clk_gen_*_stuck*``; the
+  configuration sequencer's bounded waits, "Bounded progress" and SW_PARK): the first change
+  leaves source 0, stopped since before power-on reset, for source 1 stopped before the request
+  with a ratio increase (k = 1), with the ratio unchanged (k = 2), or stopping 1 to 12 aon_clk
+  cycles after the acceptance (k = 3); then, in random order from a running setting, a ratio
+  change on a stopped source, a switch from a stopped source onto a stopped one without and with
+  a ratio increase, a switch whose new source stops up to 40 aon_clk cycles after the acceptance
+  with a ratio decrease, a parked ratio change and a parked switch whose source then runs again.
+  Each of these changes must return ``cfg_ready`` within the specification's bound of 8 timeouts
+  plus 64 aon_clk cycles (the bench's release comes one cycle after its 200-cycle count, so 8 x
+  201 + 64 = 1,672); a parked change whose source runs again must resume (``sw_busy`` low again
+  within 64 aon_clk cycles plus 40 of its slowest periods) and reach its setting, every phase then
+  checked as steady; after each case a change onto a running source completes with the phase
+  checks. While a source is stopped within such a change only the lower phase bound applies (a
+  phase lasts as long as the stop, or ends at the forced release). On the RTL before the bounded
+  waits every one of the six tests hangs (watchdog), at its first parked ratio change, ratio
+  change on a stopped source, or switch from a stopped source onto a stopped one with a ratio
+  increase.
 - Gate, no cut pulse: every ``clk_o`` high phase is a whole ``clk_free_o`` high phase (``clk_o``
   never rises or falls inside a ``clk_free_o`` high phase).
 - Gate close latency. Criterion: with ``gate_arm`` high (raised 0.5 to 20 aon_clk cycles before)

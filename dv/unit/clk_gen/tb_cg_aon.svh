@@ -15,6 +15,7 @@ class tb_cg_aon;
   bit              busy_seen;
   tb_clk_src       stop_src;  // when set: stopped stop_delay ps after the next acceptance
   longint          stop_delay;
+  int unsigned     last_cycles;  // aon_clk cycles from the last acceptance to cfg_ready
 
   function new(string name, virtual tb_cg_if vif, tb_cg_mon mon);
     this.name      = name;
@@ -28,6 +29,7 @@ class tb_cg_aon;
     busy_seen      = 1'b0;
     stop_src       = null;
     stop_delay     = 0;
+    last_cycles    = 0;
   endfunction
 
   task force_ctrl();
@@ -119,6 +121,7 @@ class tb_cg_aon;
             )
         );
     end
+    last_cycles        = cycles + 1;
     mon.pending_steady = 1'b1;
     in_change          = 1'b0;
   endtask

@@ -5,7 +5,9 @@
 //   short_phase(b, N); for a ratio change on the same source every high phase is an old or a
 //   new high phase and every low phase an old or a new low phase (the ratio changes at a period
 //   boundary). A change becomes STEADY at the first rising edge after the test saw cfg_ready
-//   return (the period in flight then may still be the old one).
+//   return (the period in flight then may still be the old one). While a test has a source
+//   stopped in a change (stop_span), a phase may hold for as long as the source is stopped or
+//   end at a forced release, so only the lower bound applies.
 // - UNKNOWN (after reset, before the first change): every phase >= the shortest source phase.
 //   The setting after power-on reset is the reset value (source 0 at ratio 1, the setting the aon
 //   side and the clock controller assume), so the first change is checked from that setting,
@@ -32,6 +34,7 @@ class tb_cg_mon;
   int unsigned     ratio_old;
   bit              old_known;
   bit              pending_steady;
+  bit              stop_span;  // a source is stopped during the change: lower bound only
   longint          tol;
   longint          t_free_rise;
   longint          t_free_fall;
@@ -65,6 +68,7 @@ class tb_cg_mon;
     ratio_old               = 1;
     old_known               = 1'b0;
     pending_steady          = 1'b0;
+    stop_span               = 1'b0;
     tol                     = 1;
     t_free_rise             = -1;
     t_free_fall             = -1;
@@ -165,7 +169,7 @@ class tb_cg_mon;
                      ),
                      bound
                      ));
-        if (old_known && src_old == src_new) begin
+        if (old_known && src_old == src_new && !stop_span) begin
           if (was_high && !near(
                   len, model.hi(src_new, ratio_new)
               ) && !near(

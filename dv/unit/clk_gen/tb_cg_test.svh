@@ -16,6 +16,19 @@
 // first change, a switch to PLL 1 at a ratio of 2 to 16, has completed (forced release allowed),
 // so the switch leaves a source that has not run since power-on reset; every phase of it must
 // still be at least the shorter phase of the reset setting and the new one.
+// Plusarg +stuck=<1|2|3> (with +por_stop): the stopped-source cases of the configuration
+// sequencer's bounded waits (clock generator microarchitecture, "Bounded progress" and the
+// SW_PARK state) instead of the random mix. The first change leaves source 0, stopped since
+// before power-on reset, for source 1 that has stopped before the request with a ratio increase
+// (1), with the ratio unchanged (2), or that stops a few aon_clk cycles after the change is taken
+// (3). Then, in random order from a running setting: a ratio change on a stopped source; a
+// switch from a stopped source onto a stopped one, without and with a ratio increase; a switch
+// whose new source stops soon after it, with a ratio decrease; a parked ratio change and a parked
+// switch whose source then runs again. Each such change must return cfg_ready within the
+// specification's bound of 8 timeouts plus 64 aon_clk cycles (the bench's forced release comes
+// one cycle after the timeout, so 8 (T + 1) + 64 with T the bench's timeout); a parked change
+// whose source runs again must resume and reach its setting (every phase checked once steady);
+// after each case a change onto a running source completes with its phases checked.
 class tb_cg_test;
   string           name;
   virtual tb_cg_if vif;
@@ -34,6 +47,9 @@ class tb_cg_test;
   int unsigned     n_stopped;
   int unsigned     n_changes;
   longint          max_fast_latency;
+  int unsigned     n_stuck;
+  int unsigned     n_resumed;
+  int unsigned     max_stuck_cycles;
 
   function new(string name, virtual tb_cg_if vif, virtual tb_src_clk_if cvif, int unsigned num_src,
                int unsigned n_ops);
@@ -62,6 +78,9 @@ class tb_cg_test;
     n_stopped        = 0;
     n_changes        = 0;
     max_fast_latency = 0;
+    n_stuck          = 0;
+    n_resumed        = 0;
+    max_stuck_cycles = 0;
   endfunction
 
   function longint out_per();
@@ -254,13 +273,176 @@ class tb_cg_test;
     check_running("after a switch from a source stopped since power-on reset");
   endtask
 
+  // ---- Stopped-source cases (+stuck) ---------------------------------------------------------
+  function int unsigned stuck_bound();
+    return 8 * (drv.force_timeout + 1) + 64;
+  endfunction
+
+  // A change that a stopped source keeps from completing: cfg_ready back within the bound.
+  task stuck_change(int s, int unsigned div_m1, string what);
+    $display("%s: [%0d ps] %s: change to source %0d ratio %0d", name, now_ps(), what, s,
+             div_m1 + 1);
+    drv.force_allowed = 1'b1;
+    drv.configure(s, div_m1);
+    cur_src    = s;
+    cur_div_m1 = div_m1;
+    n_changes++;
+    n_stuck++;
+    n_checked++;
+    if (drv.last_cycles > stuck_bound())
+      check_fail($sformatf(
+                 "%s: %s: cfg_ready back after %0d aon_clk cycles, bound %0d",
+                 name,
+                 what,
+                 drv.last_cycles,
+                 stuck_bound()
+                 ));
+    if (drv.last_cycles > max_stuck_cycles) max_stuck_cycles = drv.last_cycles;
+  endtask
+
+  // Stops source s at a random level and waits until it is held.
+  task stop_now(int s);
+    mon.stop_span     = 1'b1;
+    src[s].stop_level = $urandom % 2;
+    src[s].stop_req   = 1'b1;
+    wait (src[s].stopped);
+    delay_ps(urand_range(0, 3000));
+  endtask
+
+  // After a case: a change onto a running source (the old one may still be stopped, so a forced
+  // release is allowed), then every source runs again.
+  task recover(string what);
+    int b = urand_range(0, num_src - 1);
+    int tries = 0;
+    while ((src[b].stop_req || b == cur_src) && tries < 100) begin
+      b = urand_range(0, num_src - 1);
+      tries++;
+    end
+    drv.force_allowed = 1'b1;
+    change(b, $urandom % 15, {"running source after ", what});
+    drv.force_allowed = 1'b0;
+    drv.stop_src      = null;
+    for (int x = 0; x < num_src; x++) src[x].stop_req = 1'b0;
+    delay_ps(4 * out_per());
+    mon.stop_span = 1'b0;
+  endtask
+
+  // Running setting with a ratio below 16, every source running.
+  task steady_start();
+    int a = urand_range(0, num_src - 1);
+    change(a, urand_range(1, 14), "running setting");
+  endtask
+
+  // A parked change whose source runs again: it resumes and reaches its setting.
+  task resume_check(int s, string what);
+    longint t0;
+    // the stopped source has no edge, so the monitor stays in the change until it runs
+    mon.pending_steady = 1'b0;
+    drv.in_change      = 1'b1;
+    delay_ps(urand_range(0, 20 * aon_per));
+    src[s].stop_req = 1'b0;
+    t0              = now_ps();
+    // the resume waits for source edges through the synchronizers, then one switch and ratio
+    delay_ps(64 * aon_per + 40 * model.period(s, 16));
+    if (vif.sts.sw_busy !== 1'b0)
+      check_fail($sformatf("%s: %s: still busy after its source ran again", name, what));
+    drv.in_change      = 1'b0;
+    mon.stop_span      = 1'b0;
+    mon.pending_steady = 1'b1;
+    check_running({what, " resumed"});
+    n_resumed++;
+  endtask
+
+  task stuck_first(int unsigned kind);
+    int unsigned div_m1;
+    src[1].stop_level = $urandom % 2;
+    case (kind)
+      1: begin
+        div_m1 = urand_range(1, 15);
+        stop_now(1);
+        stuck_change(1, div_m1, "old source never ran, new stopped, ratio increase");
+      end
+      2: begin
+        stop_now(1);
+        stuck_change(1, 0, "old source never ran, new stopped, switch only");
+      end
+      default: begin
+        mon.stop_span  = 1'b1;
+        drv.stop_src   = src[1];
+        drv.stop_delay = urand_range(aon_per, 12 * aon_per);
+        stuck_change(1, $urandom % 16, "old source never ran, new stops after the change");
+        drv.stop_src = null;
+        // the stop comes after the change was taken, maybe after it completed
+        delay_ps(16 * aon_per);
+      end
+    endcase
+    recover("a first change from a source stopped since power-on reset");
+  endtask
+
+  task stuck_case(int unsigned kind);
+    int a;
+    int b;
+    steady_start();
+    a = cur_src;
+    b = (a + urand_range(1, num_src - 1)) % num_src;
+    case (kind)
+      0: begin
+        stop_now(a);
+        stuck_change(a, (cur_div_m1 + urand_range(1, 14)) % 16, "ratio change on a stopped source");
+      end
+      1: begin
+        stop_now(a);
+        stop_now(b);
+        stuck_change(b, urand_range(0, cur_div_m1), "stopped onto stopped, no ratio increase");
+      end
+      2: begin
+        stop_now(a);
+        stop_now(b);
+        stuck_change(b, urand_range(cur_div_m1 + 1, 15), "stopped onto stopped, ratio increase");
+      end
+      3: begin
+        mon.stop_span  = 1'b1;
+        drv.stop_src   = src[b];
+        drv.stop_delay = urand_range(0, 40 * aon_per);
+        stuck_change(b, urand_range(0, cur_div_m1 - 1), "new source stops after the switch");
+        drv.stop_src = null;
+        delay_ps(44 * aon_per);
+      end
+      4: begin
+        stop_now(a);
+        stuck_change(a, (cur_div_m1 + urand_range(1, 14)) % 16, "parked ratio change");
+        resume_check(a, "parked ratio change");
+      end
+      default: begin
+        stop_now(b);
+        stuck_change(b, $urandom % 16, "parked switch onto a stopped source");
+        resume_check(b, "parked switch");
+      end
+    endcase
+    recover("a stopped-source case");
+  endtask
+
+  task run_stuck(int unsigned first);
+    int unsigned order[$];
+    stuck_first(first);
+    for (int k = 0; k < 6; k++) order.push_back(k);
+    order.shuffle();
+    foreach (order[i]) stuck_case(order[i]);
+    if (n_stuck != 7)
+      check_fail($sformatf("%s: %0d stopped-source cases ran, 7 expected", name, n_stuck));
+    $display("%s: %0d stopped-source changes, longest %0d aon_clk cycles to cfg_ready (bound %0d),",
+             name, n_stuck, max_stuck_cycles, stuck_bound());
+    $display("%s: %0d parked changes resumed", name, n_resumed);
+  endtask
+
   function string setting_str_ratio(int s, int unsigned ratio);
     return mon.setting_str(s, ratio);
   endfunction
 
   task run();
-    string mix;
-    bit    por_stop;
+    string       mix;
+    bit          por_stop;
+    int unsigned stuck;
     delay_ps(1000);  // reset was high since time 0: this assertion is an edge
     vif.aon_rst_n   = 1'b0;
     vif.dft_test_en = 1'b0;
@@ -285,6 +467,11 @@ class tb_cg_test;
     set_gate_bounds();
     mon.open_bound = 100 * aon_per;
     aon_cycles(50);
+    if ($value$plusargs("stuck=%d", stuck)) begin
+      if (!por_stop) $fatal(1, "%s: +stuck needs +por_stop", name);
+      run_stuck(stuck);
+      return;
+    end
     if (por_stop) por_stop_change();
     else change(urand_range(0, num_src - 1), $urandom % 16, "first change");
     if (!$value$plusargs("mix=%s", mix)) mix = "all";
