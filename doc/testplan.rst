@@ -157,7 +157,9 @@ Interpretations of the specification used by the model:
   idle auto-gating the pins cannot always tell the stop's deny from an idle-gating one (it can
   come a cycle before the other clocks' QREQn falls): there a record from below ON to ON may be
   either outcome, and both states are kept until a later record or read decides.
-- In FAULT the settled mode, target and busy fields of PD_STATUS are not compared.
+- In FAULT the settled mode, target and busy fields of PD_STATUS are not compared, nor the
+  released bits (RST_STATUS, RST_CFG) of the domain's reset domains: every output holds its level
+  at the timeout, and a timeout of the clocks' RUN comes after the reset release.
 - PD_WAKE and IRQ_RAW bit 5 follow the register section: a rising edge of a domain's masked wake
   level (wake inputs AND PD_WAKE_MASK) sets its PD_WAKE bit and IRQ_RAW bit 5, a write of one
   clears, an event in the clear's cycle wins. From the register block's microarchitecture the

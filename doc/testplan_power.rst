@@ -86,6 +86,26 @@ devto                Device channel handshake timeout (DEVCH_TIMEOUT 60): a Q-Ch
                      the specification's expected responses directly, not through the
                      environment's register model.
 rststage_pd          Staged reset release across two power domains powered up together (below).
+faultexit            Fault clear after the device exit (the sequences section, FAULT; the policy
+                     unit's errors): the last domain, slots alternating Q-Channel and P-Channel,
+                     ACK_TIMEOUT 300, goes ON while its first clock device never answers the
+                     clock Q-Channel exit: FAULT (STEP_ISO, FLT_CLK, checked against the model)
+                     with every device exited (checked, else the case is not provoked). The clock
+                     device then answers; the clear: every present slot gets an entry request,
+                     and at every segment enable fall and every clock QREQn fall of the domain
+                     each present slot is quiesced (a clear that drops the power or stops the
+                     clocks under exited devices fails); OFF is reached. Second case: slot 0
+                     denies that entry: 300 cycles later still FAULT, the controls and segments
+                     still ON, every device exited again (backed out), PD_STATUS last result
+                     DENIED and PD_DENY (the model); a second clear goes OFF the same way.
+                     Third case: the clock device still holds at the clear: after the device
+                     entry the clocks cannot stop, so ACK_TIMEOUT + 200 cycles later it is still
+                     FAULT, now reported at STEP_LGC_OFF with FLT_CLK (the model), controls and
+                     segments ON, devices quiesced; 200 cycles after the clock device answers it
+                     is still FAULT and unswitched; a second clear goes OFF. After each case ON
+                     and OFF work. On the RTL before the device entry in the clear the test fails
+                     at the first clear (clock stop and switch-off with the devices exited, no
+                     entry request).
 ===================  ==========================================================================
 
 Wake latency

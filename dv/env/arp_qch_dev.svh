@@ -2,7 +2,8 @@
 // Entry (QREQn low): after a latency, accept (QACCEPTn low) or deny (QDENY high). Exit (QREQn
 // high): after a latency, QACCEPTn high; after a deny, QDENY low. It resets with QACCEPTn low and
 // QDENY low, never drives QDENY high with QACCEPTn low, and changes a response only after the
-// request it answers. QACTIVE is fixed or toggles at random. Called once per aon_clk cycle.
+// request it answers. QACTIVE is fixed or toggles at random. A hold (hold set by a test) keeps a
+// response due from coming until it is cleared (a stuck device). Called once per aon_clk cycle.
 class arp_qch_dev;
   typedef enum {
     Q_STOPPED,
@@ -22,6 +23,7 @@ class arp_qch_dev;
   bit          active_rand;  // QACTIVE toggles at random
   int unsigned active_pct;  // chance per cycle of a QACTIVE toggle
   bit          active_val;  // QACTIVE when not random
+  bit          hold;  // no response is given while set
   // Outputs
   logic        qacceptn;
   logic        qdeny;
@@ -48,6 +50,7 @@ class arp_qch_dev;
     active_rand = 1'b0;
     active_pct  = 5;
     active_val  = 1'b1;
+    hold        = 1'b0;
     reset();
   endfunction
 
@@ -102,7 +105,7 @@ class arp_qch_dev;
       default: ;
     endcase
     // Responses (a latency of zero answers in the cycle the request is seen)
-    if (state inside {Q_EXIT, Q_ENTRY, Q_DENY_EXIT}) begin
+    if (state inside {Q_EXIT, Q_ENTRY, Q_DENY_EXIT} && !hold) begin
       if (cnt > 0) begin
         cnt--;
       end else begin

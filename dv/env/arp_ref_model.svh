@@ -813,6 +813,24 @@ class arp_ref_model;
     update_done(d);
   endfunction
 
+  // A software fault clear of domain d was refused because a device denied the entry that comes
+  // first (a FAULT after the device exit): the domain stays in FAULT, the clear reports DENIED
+  // with the deny event.
+  function void fault_clear_refused(int unsigned d);
+    foreach (hyp[d][j]) hyp[d][j].result_event(R_DENIED);
+    dedupe(d);
+  endfunction
+
+  // A software fault clear of domain d was abandoned because its clocks did not report STOP
+  // within the acknowledge timeout: still in FAULT, the report becomes step / code.
+  function void fault_report(int unsigned d, int step, int code);
+    foreach (hyp[d][j]) begin
+      hyp[d][j].fault_step = step;
+      hyp[d][j].fault_code = code;
+    end
+    dedupe(d);
+  endfunction
+
   // ---- Expected settled state ---------------------------------------------------------------
   // Own final target of a state: its last queued request, else its software target.
   static function int final_own(arp_dom_hyp h);
@@ -1100,6 +1118,8 @@ class arp_ref_model;
         for (int r = 0; r < NUM_RST; r++) begin
           v[r] = (hyp[rst_pd(r)][0].mode == 3) &&
               !regs.get_rw(regs.rst_addr(r)) [RST_CFG_SW_ASSERT];
+          // In FAULT the reset holds its level at the timeout, which the model does not know
+          if (hyp[rst_pd(r)][0].fault) mask[r] = 1'b0;
         end
       end
       arp_reg_model::K_SYS_RST, arp_reg_model::K_PD_REQ, arp_reg_model::K_PD_FAULT_CLR,
@@ -1136,6 +1156,7 @@ class arp_ref_model;
       arp_reg_model::K_RST_CFG: begin
         v                   = regs.get_rw(addr);
         v[RST_CFG_RELEASED] = (hyp[rst_pd(i)][0].mode == 3) && !v[RST_CFG_SW_ASSERT];
+        if (hyp[rst_pd(i)][0].fault) mask[RST_CFG_RELEASED] = 1'b0;
       end
       arp_reg_model::K_PD_DEVCH_TO, arp_reg_model::K_PD_TO_SLOT: begin
         // No device channel timeout is reported while no timeout was ever programmed

@@ -1,6 +1,6 @@
 // Top-level power-path tests (dynamic mode, wake latency, the requirements' power corner cases,
-// device channel timeout, slot types, staged reset release across power domains), one class per
-// included file, and their selection by name.
+// device channel timeout, slot types, staged reset release across power domains, the fault
+// clear after the device exit), one class per included file, and their selection by name.
 `include "arp_test_dyn_base.svh"
 `include "arp_test_wakelat.svh"
 `include "arp_test_dyn_act.svh"
@@ -13,6 +13,7 @@
 `include "arp_test_slot3.svh"
 `include "arp_test_devto.svh"
 `include "arp_test_rststage_pd.svh"
+`include "arp_test_faultexit.svh"
 
 // The power-path test named name; null for any other name.
 function automatic arp_test_base create_power_test(string name, arp_env env);
@@ -27,6 +28,7 @@ function automatic arp_test_base create_power_test(string name, arp_env env);
   arp_test_slot3       t_slot3;
   arp_test_devto       t_devto;
   arp_test_rststage_pd t_rststage_pd;
+  arp_test_faultexit   t_faultexit;
   case (name)
     "wakelat": begin
       t_wakelat = new(env);
@@ -71,6 +73,10 @@ function automatic arp_test_base create_power_test(string name, arp_env env);
     "rststage_pd": begin
       t_rststage_pd = new(env);
       return t_rststage_pd;
+    end
+    "faultexit": begin
+      t_faultexit = new(env);
+      return t_faultexit;
     end
     default: return null;
   endcase
