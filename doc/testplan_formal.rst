@@ -27,7 +27,7 @@ Flow
   are proved like every property and add no assumption, but they name the unit's registers and
   follow a renaming.
 - ``dv/formal/run_formal.py`` (``make formal``) runs every task of every ``.sby`` in parallel
-  (four at a time) into ``build/formal/<proof>_<task>/``, a time-out of 300 s per task, and prints
+  (four at a time) into ``build/formal/<proof>_<task>/``, a time-out of 900 s per task, and prints
   one line per proof: PASS only when every task ends PASS. A failed assertion, an unreached cover,
   an undecided proof (UNKNOWN), an elaboration error, a time-out or a missing tool is a FAIL, and
   ``make formal`` then fails. A task listed in ``dv/formal/known_failures.txt`` (name
@@ -168,9 +168,10 @@ grant with a nonzero threshold; an aged request blocking a fitting one; a latenc
 over a waiting candidate of the other class; a grant with two candidates; the budget lowered
 below the weights held; a grant that fills the budget exactly.
 
-Status: proved at ``NUM_PD`` 3, 2 and 1 in the last run of ``make formal``, ``NUM_PD`` 3 in
-198 s, close to the 300 s time-out: under a heavier load the same task has also timed out (at
-200 s, and a separate run with bitwuzla went 15 minutes undecided), and a time-out is a failure.
+Status: proved at ``NUM_PD`` 3, 2 and 1 in a run of ``make formal``, ``NUM_PD`` 3 in 198 s;
+under a heavier load the same task has also timed out (at the earlier 300 s limit, and a separate
+run with bitwuzla went 15 minutes undecided), so the limit per task is 900 s; a time-out is still
+a failure.
 Before the design was flattened and optimized for the solver, yices left the induction step at
 ``NUM_PD`` 3 undecided for 25 minutes, and ``abc pdr``, which takes the assertions one by one,
 proved 64 of the 83 (lemmas included) in 20 minutes. The base

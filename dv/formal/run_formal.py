@@ -22,7 +22,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 FV = ROOT / "dv" / "formal"
 BUILD = ROOT / "build" / "formal"
-TASK_TIMEOUT_S = 300
+TASK_TIMEOUT_S = 900
 JOBS = 4
 
 
