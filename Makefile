@@ -186,11 +186,11 @@ formal:
 	@python3 dv/formal/run_formal.py
 
 # ---------------------------------------------------------------------------------------------
-# coverage: runs test once (every build carries Verilator's line and branch coverage, and test
-# checks the cover points of the test plans), then dv/coverage/cov_report.py: line and branch
-# coverage of rtl/ over the passing tests, per unit and in total, with the exclusions of
-# dv/coverage/exclusions.txt (each with its reason); fails below 90 % of lines or of branches,
-# on missing data, on a stale exclusion and on an excluded point that was hit
+# coverage: runs test once (the unit and Bring-up builds carry Verilator's line and branch
+# coverage, and test checks the cover points of the test plans), then dv/coverage/cov_report.py:
+# line and branch coverage of rtl/ over the passing tests, per unit and in total, with the
+# exclusions of dv/coverage/exclusions.txt (each with its reason); fails below 90 % of lines or of
+# branches, on missing data, on a stale exclusion and on an excluded point that was hit
 # ---------------------------------------------------------------------------------------------
 .PHONY: coverage
 coverage: test

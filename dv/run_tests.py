@@ -5,9 +5,12 @@ Each line of a tests.txt: <test-name> <tb-top-module> <filelist.f> [plusargs...]
 A test passes when the simulation exits 0, prints "TEST PASSED" and prints no "%Error".
 Tests named in dv/known_failures.txt are run and reported; their failure does not fail the run.
 Closing line: "<N> passed, <M> failed (<K> of the failures are listed known issues)".
-Each top-level test (dv/top/*.f) writes its functional coverage (covergroups, --coverage-user)
-to build/test/cov/<build>/<test-name>.dat; the file of a failed test is removed, so only passing
-tests count. dv/cov_check.py merges and checks them.
+Every build but the Phone top level is instrumented for line and branch coverage
+(--coverage-line) and every test writes its coverage data to build/test/cov/<build>/<test>.dat;
+top-level builds (dv/top/*.f) also carry the functional coverage of the covergroups
+(--coverage-user). The file of a failed test is removed, so only passing tests count.
+dv/cov_check.py checks the cover points and dv/coverage/cov_report.py the line and branch
+coverage of rtl/.
 """
 import concurrent.futures as cf
 import os
@@ -54,6 +57,14 @@ def build_key(test):
     return f"{test['top']}__{flist}"
 
 
+# Line and branch coverage in the builds of make test itself, so that the coverage figures need
+# no second run; the control file (read before the sources) keeps the points to the RTL. Not in
+# the Phone top-level build: the same RTL as Bring-up's at a larger size, and by far the largest
+# build, which the instrumentation would grow by about a quarter.
+COVERAGE_FLAGS = ["--coverage-line", "dv/coverage/coverage.vlt"]
+NO_LINE_COVERAGE = {"dv/top/tb_phone.f"}
+
+
 def covered(flist):
     """Top-level builds carry the functional coverage that dv/cov_check.py checks."""
     return flist.startswith("dv/top/")
@@ -62,7 +73,8 @@ def covered(flist):
 def build(key, top, flist):
     mdir = BUILD / key
     log = BUILD / "logs" / f"build_{key}.log"
-    cov = ["--coverage-user"] if covered(flist) else []
+    cov = [] if flist in NO_LINE_COVERAGE else list(COVERAGE_FLAGS)
+    cov += ["--coverage-user"] if covered(flist) else []
     cmd = ["verilator", *VERILATOR_FLAGS, *cov, "--top-module", top, "-f", flist,
            "-Mdir", str(mdir)]
     t0 = time.time()
@@ -84,8 +96,8 @@ def run(test, exe):
     for arg in test["args"]:
         if arg.startswith("+seed="):
             seed = arg.split("=", 1)[1]
-    cov_arg = [f"+verilator+coverage+file+{cov}"] if covered(test["flist"]) else []
-    cmd = [str(exe), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *cov_arg,
+    cmd = [str(exe), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+           f"+verilator+coverage+file+{cov}",
            *test["args"]]
     t0 = time.time()
     try:
