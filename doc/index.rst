@@ -29,3 +29,4 @@ port.
    testplan_clkrst
    testplan_pll_dvfs_thermal
    testplan_formal
+   testplan_coverage
