@@ -122,8 +122,12 @@ only the specification's timing bounds:
   write has arrived when that read completes;
 - a domain's transition starts in the design after its previous transition completed, which is
   not before the previous record closed at the pins, and before its first activity at the pins;
-  the design completes a transition within a bounded number of cycles after its record closes
-  (synchronizers plus the largest programmed step delay);
+  the design completes a transition within a bounded number of cycles after its record closes:
+  16 cycles for the synchronizers, acknowledges, the policy unit's completion and a bridge exit
+  (the specification gives no single figure for these), plus, for a transition ending below ON,
+  the delay of its last step (the step table's last step; N (P + 1) cycles for N ticks at a
+  prescale P, the specification's bound; a delay or prescale written while the transition ran
+  counts with the larger of its old and new values);
 - a dependency raise is certain while a child has been ON since before the window, possible
   while a child may have needed ON (ON, in a transition, recently out of one that used ON, or with
   a request or software target that uses ON, or itself possibly raised); a row write changes the
@@ -175,8 +179,11 @@ Interpretations of the specification used by the model:
   are not predicted.
 
 Register port checks (every test): a posted write that meets APB wait states while no PD_REQ
-could have found its queue full (within the command FIFO's drain time, 24 aon_clk cycles after
-the latest possible arrival of such a request, extended while writes keep coming) fails.
+could have found its queue full fails. After such a request is taken the APB side sees room again
+within the register block's figure for a push to be seen freed (write pointer synchronizer, pop,
+read pointer synchronizer: 27.5 ns, 6 aon_clk cycles) after the latest possible arrival of that
+request, extended by the same 6 cycles after each write that completes in that window (a write
+that keeps coming may find the FIFO full again).
 
 Performance targets (Phone, aon_clk cycles)
 -------------------------------------------

@@ -24,11 +24,19 @@ class arp_ref_model;
   // synchronizer) aon_clk edges after the FIFO push, with the monitor's sampling on either side
   localparam int ARR_MIN = 2;
   localparam int ARR_MAX = 8;
-  // Design completion after a record closes at the pins: acknowledge synchronizers, handshakes
-  // and the last step's delay (added from the registers)
+  // Design completion after a record closes at the pins: acknowledge synchronizers and
+  // handshakes (LAG_BASE), plus the delay of the transition's last step when a delay follows the
+  // close (a down leg: the specification's N (P + 1) cycles at most for a delay of N ticks at a
+  // prescale P). The specification gives no single figure for the first part: after an ON
+  // record closes (devices exited at the pins) the device channel may still wait for a bridge
+  // exit, whose length is the bridge model's; 16 covers the synchronizers, the acknowledges, the
+  // policy unit's completion and the tests' bridge latencies.
   localparam int LAG_BASE = 16;
-  // Command FIFO depth plus the write side's pointer synchronizer
-  localparam int FIFO_DRAIN = 24;
+  // After a PD_REQ stalled on a full queue is taken, the longest time until the APB side sees
+  // room in the command FIFO: the register block's figure for a push to be seen freed (write
+  // pointer synchronizer, pop, read pointer synchronizer: 27.5 ns), 6 aon_clk cycles; writes that
+  // keep coming in that time extend it (each one may find the FIFO full again)
+  localparam int FIFO_DRAIN = 6;
   localparam int MAX_HYP = 64;
 
   arp_reg_model regs;
@@ -104,9 +112,12 @@ class arp_ref_model;
       h = new();
       hyp[d].push_back(h);
       last_close_t[d] = now;
-      on_since[d]     = INF;
-      on_use_t[d]     = -1;
-      n_req[d]        = 0;
+      lag_c[d]        = LAG_BASE;
+      dly_cmd[d]      = -1;
+      for (int k = 0; k < 16; k++) dly_prev[d][k] = '0;
+      on_since[d] = INF;
+      on_use_t[d] = -1;
+      n_req[d]    = 0;
       req_cmd[d].delete();
       req_done_t[d].delete();
       parents[d] = '0;
@@ -130,6 +141,8 @@ class arp_ref_model;
     irq_other      = '0;
     n_errors       = 0;
     devto_armed    = 1'b0;
+    pre_prev       = '0;
+    pre_cmd        = -1;
     wake.reset();
   endfunction
 
@@ -205,29 +218,72 @@ class arp_ref_model;
     return cmd_issue[n] + ARR_MIN;
   endfunction
 
-  // Cycles after a record of domain d closes within which the design completes the transition.
-  longint      lag_c       [NUM_PD];
-  int unsigned lag_version;
+  // Cycles after the last record of domain d closed within which the design completes it.
+  longint       lag_c    [NUM_PD];
+  // Step delays and prescale a step may have sampled: the values before the last write, kept
+  // while that write may not have arrived (command numbers, -1 none)
+  logic   [7:0] dly_prev [NUM_PD] [16];
+  int           dly_cmd  [NUM_PD];
+  logic   [7:0] pre_prev;
+  int           pre_cmd;
 
   function longint lag(int unsigned d);
-    if (lag_version != regs.version) begin
-      lag_version = regs.version;
-      arr_dirty   = 1'b1;
-      for (int x = 0; x < NUM_PD; x++) lag_c[x] = lag_calc(x);
-    end
     return lag_c[d];
   endfunction
 
-  function longint lag_calc(int unsigned d);
-    logic [31:0] v;
-    int          mx;
-    mx = 0;
-    for (int k = 0; k < 4; k++) begin
-      v = regs.get_rw(regs.pd_addr(d, PD_DLY0 + 4 * k));
-      for (int b = 0; b < 4; b++) if (v[8*b+:8] > mx) mx = v[8*b+:8];
+  // A delay or prescale write (command n) replaced old_v.
+  function void dly_written(arp_reg_model::kind_e k, int unsigned d, logic [15:0] addr,
+                            logic [31:0] old_v, int n);
+    if (k == arp_reg_model::K_DLY_PRESCALE) begin
+      if (pre_cmd >= 0 && cmd_hi[pre_cmd] >= now && old_v[7:0] < pre_prev) old_v[7:0] = pre_prev;
+      pre_prev = old_v[7:0];
+      pre_cmd  = n;
+      return;
     end
+    for (int w = 0; w < 4; w++) begin
+      if (addr != regs.pd_addr(d, PD_DLY0 + 4 * w)) continue;
+      for (int b = 0; b < 4; b++) begin
+        logic [7:0] o;
+        o = old_v[8*b+:8];
+        if (dly_cmd[d] >= 0 && cmd_hi[dly_cmd[d]] >= now && dly_prev[d][4*w+b] > o)
+          o = dly_prev[d][4*w+b];
+        dly_prev[d][4*w+b] = o;
+      end
+    end
+    dly_cmd[d] = n;
+  endfunction
+
+  // Delay of step idx of domain d in cycles, at most: ticks N at a prescale P last up to
+  // N (P + 1) cycles; a value written while the transition (opened at t0) ran may be either.
+  function longint step_delay(int unsigned d, int idx, longint t0);
+    logic   [31:0] v;
+    longint        n;
+    longint        p;
+    v = regs.get_rw(regs.pd_addr(d, PD_DLY0 + 4 * (idx / 4)));
+    n = v[8*(idx%4)+:8];
+    if (dly_cmd[d] >= 0 && cmd_hi[dly_cmd[d]] >= t0 && dly_prev[d][idx] > n) n = dly_prev[d][idx];
     v = regs.get_rw(REG_DLY_PRESCALE);
-    return LAG_BASE + longint'(mx) * (longint'(v[7:0]) + 1);
+    p = v[7:0];
+    if (pre_cmd >= 0 && cmd_hi[pre_cmd] >= t0 && pre_prev > p) p = pre_prev;
+    return n * (p + 1);
+  endfunction
+
+  // Last switch step of a record's transition when a delay follows the record's close (a
+  // transition ending below ON: the step table's last step), else -1 (a transition to ON closes
+  // after every delay, at the device exit; a deny switches nothing).
+  static function int last_step(arp_dom_record r);
+    if (r.tuples.size() == 0 || r.to_mode == 3) return -1;
+    case (r.to_mode)
+      0: return (r.from_mode == 1) ? int'(arp_pkg::STEP_RAM_OFF) : int'(arp_pkg::STEP_LGC_OFF);
+      1: return int'(arp_pkg::STEP_LGC_OFF);
+      default: return int'(arp_pkg::STEP_LGC_ONRET_RET);
+    endcase
+  endfunction
+
+  function longint lag_calc(arp_dom_record r);
+    int k;
+    k = last_step(r);
+    return LAG_BASE + ((k < 0) ? 0 : step_delay(r.d, k, r.t_open));
   endfunction
 
   // The command in progress on APB completed (posted, read or checked): its FIFO push.
@@ -350,6 +406,9 @@ class arp_ref_model;
         n     = new_cmd(-1);
         regs.put_rw(addr, data, strb);
         if (k == arp_reg_model::K_PD_WAKE_MASK) wake.mask_written(i, old_v, regs.get_rw(addr), n);
+        if (k == arp_reg_model::K_PD_DLY || k == arp_reg_model::K_DLY_PRESCALE) begin
+          dly_written(k, i, addr, old_v, n);
+        end
         if (k == arp_reg_model::K_DEVCH_TIMEOUT && regs.get_rw(addr) [15:0] != 0) begin
           devto_armed = 1'b1;
         end
@@ -716,6 +775,8 @@ class arp_ref_model;
 
   function void closed(arp_dom_record r);
     last_close_t[r.d] = now;
+    lag_c[r.d]        = lag_calc(r);
+    arr_dirty         = 1'b1;
     if (r.to_mode == 3 && r.from_mode != 3) on_since[r.d] = r.t_open;
     if (r.from_mode == 3 && r.to_mode != 3) on_since[r.d] = INF;
     if (r.uses_on || r.passed_on || r.from_mode == 3 || r.to_mode == 3) on_use_t[r.d] = now;
