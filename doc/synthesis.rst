@@ -215,11 +215,13 @@ coverage targets were added (no RTL change since): synthesis 33,967 cells, 4,790
 11,963.3 um^2 at 40.0 % utilization (5,086 um^2, 43 %, with the tap cells); placement and clock
 tree synthesis completed, one tree per clock source port, traced through the generators' muxes,
 dividers and gates; after clock tree synthesis 39,223 cells, no setup violation, two hold
-endpoints (worst +11.0 ps against the 20 ps margin) repaired with two buffers (worst +22.0 ps).
-Global and detailed routing of that run had not finished when these figures were taken (the
-machine ran at a load average of 60 to 95 on 8 cores): the routed-net count, the DRC count and
-the per-corner setup and hold timing of the routed design, which ``make pnr`` requires, are not
-shown here.
+endpoints (worst +11.0 ps against the 20 ps margin) repaired with two buffers (worst +22.0 ps);
+global routing of 39,111 nets with no overflow on any layer (212,484 um), after which the flow's
+repair, timed with global-route parasitics, found no setup violation and no hold violation
+within its 20 ps margin. Detailed routing of that run had not finished when these figures were
+taken (its pin access alone took 47 minutes; the machine ran at a load average of 40 to 95 on 8
+cores): the router's DRC count and the per-corner setup and hold timing of the routed design
+with extracted parasitics, which ``make pnr`` requires, are not shown here.
 
 Gate-level check: ``make gate`` passed on the netlist of the flow's synthesis of the main line
 before the constraints change, and the same compile and simulation commands passed on the
