@@ -316,7 +316,9 @@ failures were the ordering checks that the previous specification stated. The un
 
 For the abandoned clear (a clock STOP timeout during a fault clear returns to FAULT) and the
 policy unit's device entry before a clear: the same lint and elaboration checks; the sequencer's
-unit tests and the top-level tests of both configurations (the test plan's lists); and a
+unit tests, every Bring-up top-level test of the test plan's lists, and of Phone the timeout,
+wake latency and wake-accept tests with the clock, reset, PLL and emergency tests (the other
+Phone tests were not run to their end for these changes); and a
 designer's scratch probe at the top level of Bring-up (outside the repository, not a test of the
 suite): a clock device whose exit takes 3000 cycles makes the clocks' RUN wait time out after the
 devices exited; the clear then entered the devices to OFF (QREQn low, PSTATE OFF) with the
