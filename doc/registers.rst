@@ -107,6 +107,9 @@ Offset   Name             Class     Reset        Fields
                                                  [13] raised by a child, [14] parents ready,
                                                  [19:16] fault step, [22:20] fault code
 0x0C     PD_FAULT_CLR     CMD       -            [0] 1: clear FAULT and drive the domain to OFF
+                                                 (a denied device entry refuses the clear, a
+                                                 clock stop timeout abandons it: FAULT stays;
+                                                 see the sequences' FAULT section)
 0x10     PD_SLOT          RW        param        [2s+1:2s] slot s type: 0 absent, 1 P-Channel,
                                                  2 Q-Channel; 3 is written as absent (stored and
                                                  read back as 0)

@@ -266,7 +266,7 @@ package arp_pkg;
   typedef struct packed {
     logic cfg_ready;  // ready for a change; a change is done when ready returns
     logic gate_open;  // synchronized gate enable
-    logic sw_busy;    // source switch waiting for the old source's release
+    logic sw_busy;    // a change waiting for source edges (switch, ratio, park)
   } arp_clkgen_sts_t;
 
   // Per reset domain configuration from registers.
