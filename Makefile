@@ -7,6 +7,7 @@ SV_FILES   = $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh' 'dv/*.sv' 'dv/*.svh' 2>
 ASAP7_SEQ_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
 
 .PHONY: all lint test elab synth tools lint-verilator lint-slang lint-format lint-sw clean
+.PHONY: mutants
 
 all: lint test elab
 
@@ -169,6 +170,18 @@ gate:
 	  grep -q "^arp_gate_tb: PASS" $(GATE_DIR)/sim.log && \
 	  ! grep -q "^arp_gate_tb: \(FAIL\|ERROR\)" $(GATE_DIR)/sim.log || \
 	  { echo "gate: FAILED (see $(GATE_DIR)/sim.log)"; exit 1; }
+
+# ---------------------------------------------------------------------------------------------
+# mutants (outside the per-landing checks): every mutant of dv/mutants/mutants.tsv (deliberate
+# one-line test bugs) applied to a copy in build/mutants/<id>/ and run against its named test,
+# 4 at a time, after each named test has passed unmutated; fails on a survivor without a recorded
+# equivalence proof or waiver, on an error (build failure, crash, wall-clock time-out: never a
+# kill) and on a stale table line. MUTANTS_ARGS=--all-tests also lists every other failing test.
+# ---------------------------------------------------------------------------------------------
+mutants: tools
+	@command -v shuf >/dev/null || { echo "missing tool: shuf"; exit 1; }
+	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
+	python3 dv/mutants/run_mutants.py $(MUTANTS_ARGS)
 
 clean:
 	rm -rf $(BUILD)
