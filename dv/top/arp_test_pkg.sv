@@ -22,6 +22,7 @@ package arp_test_pkg;
   `include "arp_clkrst_tests.svh"
   `include "arp_power_tests.svh"
   `include "arp_pdt_tests.svh"
+  `include "arp_mut_tests.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
   function automatic arp_test_base create_test(string name, arp_env env);
@@ -101,6 +102,8 @@ package arp_test_pkg;
         t = create_power_test(name, env);
         if (t != null) return t;
         t = create_pdt_test(name, env);
+        if (t != null) return t;
+        t = create_mut_test(name, env);
         if (t != null) return t;
         return create_clkrst_test(name, env);
       end
