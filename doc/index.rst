@@ -30,3 +30,4 @@ port.
    testplan_pll_dvfs_thermal
    testplan_formal
    testplan_coverage
+   testplan_mutants
