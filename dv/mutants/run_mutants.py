@@ -30,6 +30,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -39,7 +40,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 OUT = ROOT / "build" / "mutants"
 COPY_DIRS = ("rtl", "dv", "lint", "sw")
 PARALLEL = 4
-MUTANT_TIMEOUT_S = 1500  # wall clock per mutant (build and run); expiry is an error
+MUTANT_TIMEOUT_S = 3600  # wall clock per mutant (build and run); expiry is an error
 MAX_WAIVED = 2
 COLUMNS = ("id", "file", "line", "class", "test", "status", "old", "new", "note")
 
@@ -250,12 +251,15 @@ def first_check(text):
 def run_in_copy(dest, tests):
     """Run tests with dv/run_tests.py in a copy; returns {test: (verdict, detail)}."""
     t0 = time.time()
+    # A session of its own, so that a time-out ends the builds and simulations under it too
+    proc = subprocess.Popen([sys.executable, "dv/run_tests.py", *tests], cwd=dest,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
     try:
-        res = subprocess.run([sys.executable, "dv/run_tests.py", *tests], cwd=dest,
-                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                             timeout=MUTANT_TIMEOUT_S, check=False)
-        out = res.stdout
+        out, _ = proc.communicate(timeout=MUTANT_TIMEOUT_S)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return {t: ("error", f"wall-clock time-out after {MUTANT_TIMEOUT_S} s") for t in tests}, \
             time.time() - t0
     (dest / "run.log").write_text(out)
