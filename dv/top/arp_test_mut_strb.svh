@@ -1,10 +1,11 @@
 // Byte-enable test: every read/write register whose writes have no side effect on the power,
 // clock or reset path (the global inrush, timeout and prescale registers, per domain the slot
 // types, wake mask, weights and step delays, and the PLL, DVFS and thermal configuration
-// registers) takes writes under each single byte lane and under mixed lane patterns, each
-// followed by a read that the environment checks against the register model: the specification's
-// RW rule "byte enables honoured", so a lane whose PSTRB bit is low keeps its old value. Every
-// register is written back to its value before the test, and a domain then goes ON and OFF.
+// registers) is read first (its reset value: the set-up writes none of them), then takes writes
+// under each single byte lane and under mixed lane patterns, each followed by a read; the
+// environment checks every read against the register model: the specification's reset values
+// and its RW rule "byte enables honoured", so a lane whose PSTRB bit is low keeps its old value.
+// Every register is written back to its value before the test, and a domain then goes ON and OFF.
 class arp_test_mut_strb extends arp_test_base;
   function new(arp_env env);
     super.new(env, "mut_strb");
@@ -53,6 +54,7 @@ class arp_test_mut_strb extends arp_test_base;
     lanes = {4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0101, 4'b1010, 4'b0110, 4'b1001, 4'b1110};
     n     = 0;
     foreach (a[i]) begin
+      env.rd(a[i]);
       keep.push_back(env.regs.get_rw(a[i]));
       // A known start value in every lane, then each lane pattern with data that differs from
       // the stored value in every bit: only the enabled lanes may change
