@@ -180,7 +180,7 @@ gate:
 # ---------------------------------------------------------------------------------------------
 mutants: tools
 	@command -v shuf >/dev/null || { echo "missing tool: shuf"; exit 1; }
-	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
+	@command -v sby >/dev/null && command -v eqy >/dev/null || { echo "missing tool: sby or eqy"; exit 1; }
 	python3 dv/mutants/run_mutants.py $(MUTANTS_ARGS)
 
 clean:

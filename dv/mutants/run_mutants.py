@@ -21,8 +21,9 @@ test crashes without a check, or the wall-clock time-out: never a kill). Before 
 named test runs once unmutated in build/mutants/base/ and must pass. The run fails on a stale
 table line (old text not on that line), an error, a failing unmutated test, and on a survivor
 unless its row records an equivalence proof or a waiver (at most two waivers). A row marked
-equivalent names its proof, dv/mutants/equiv/<id>.sby: a SymbiYosys miter of the unit against
-its mutated copy (module renamed <module>_mut) from reset, which must pass as well.
+equivalent names its proof, which must pass as well: dv/mutants/equiv/<id>.eqy (eqy against the
+mutated file) or dv/mutants/equiv/<id>.sby (a SymbiYosys miter of the unit against its mutated
+copy, module renamed <module>_mut, from reset).
 """
 import concurrent.futures as cf
 import hashlib
@@ -302,10 +303,15 @@ def read_tests():
 
 
 def prove_equivalent(dest, row):
-    """Run the row's equivalence proof (dv/mutants/equiv/<id>.sby) on the mutated copy."""
-    tmpl = ROOT / "dv" / "mutants" / "equiv" / f"{row['id']}.sby"
+    """Run the row's equivalence proof on the mutated copy: dv/mutants/equiv/<id>.eqy (eqy, the
+    gate is the mutated file) or dv/mutants/equiv/<id>.sby (SymbiYosys miter, the gate is the
+    mutated file with its module renamed <module>_mut)."""
+    equiv = ROOT / "dv" / "mutants" / "equiv"
+    if (equiv / f"{row['id']}.eqy").exists():
+        return prove_eqy(dest, row, equiv / f"{row['id']}.eqy")
+    tmpl = equiv / f"{row['id']}.sby"
     if not tmpl.exists():
-        return False, f"no proof {tmpl.relative_to(ROOT)}"
+        return False, f"no proof {tmpl.relative_to(ROOT)} or .eqy"
     if shutil.which("sby") is None:
         return False, "missing tool: sby"
     src = (dest / row["file"]).read_text()
@@ -325,6 +331,25 @@ def prove_equivalent(dest, row):
     tasks = re.findall(r"\[(\S+)\] DONE \((\w+)", res.stdout)
     ok = res.returncode == 0 and tasks and all(st == "PASS" for _, st in tasks)
     return ok, ", ".join(f"{t} {st}" for t, st in tasks) or "no result"
+
+
+def prove_eqy(dest, row, tmpl):
+    if shutil.which("eqy") is None:
+        return False, "missing tool: eqy"
+    work = dest / "equiv"
+    work.mkdir(parents=True, exist_ok=True)
+    cfg = work / tmpl.name
+    cfg.write_text(tmpl.read_text().replace("{root}", str(ROOT))
+                   .replace("{gate}", str(dest / row["file"])))
+    try:
+        res = subprocess.run(["eqy", "-f", cfg.name], cwd=work, stdout=subprocess.PIPE,
+                             stderr=subprocess.STDOUT, text=True, timeout=900, check=False)
+    except subprocess.TimeoutExpired:
+        return False, "proof time-out"
+    (work / "eqy.log").write_text(res.stdout)
+    done = re.findall(r"DONE \((\w+)", res.stdout)
+    ok = res.returncode == 0 and done[-1:] == ["PASS"]
+    return ok, f"eqy {done[-1] if done else 'no result'}"
 
 
 def run_mutant(row, all_tests=False, tests=None):
