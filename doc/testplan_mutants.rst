@@ -57,34 +57,60 @@ in Phone.
 Equivalence proofs
 ------------------
 
-A mutant whose fault cannot reach an output is proved equivalent with SymbiYosys: a miter
-(``dv/mutants/equiv/``) instantiates the unit and its mutated copy (the runner renames the copy's
-module to ``<module>_mut``) with the same inputs, assumes reset in the first cycle, and asserts in
-every later cycle that every output is equal, with register equalities as strengthening
-invariants, proved by k-induction; cover statements show the miter reaches the unit's main
-handshakes. A partition-wise check (eqy) does not apply to these mutants: their difference is a
-reset value whose effect depends on which states are reachable from reset, which a partition with
-free register inputs cannot see. The proof's run is part of ``make mutants``.
+A mutant whose fault cannot reach an output is proved equivalent, and the proof runs as part of
+``make mutants`` (``dv/mutants/equiv/``):
+
+- eqy, where the fault leaves every register's next-state function unchanged (M28): gold is the
+  unit, gate the mutated copy, every partition proved by the SAT strategy. It fails on a
+  non-equivalent variant of the same line (a hold default of ``'1``), checked by hand.
+- A SymbiYosys miter, where the fault changes a register's reset value whose effect depends on
+  which states are reachable from reset (M17): the unit and its mutated copy (module renamed
+  ``<module>_mut`` by the runner) share every input, reset is assumed in the first cycle, every
+  output is asserted equal in every later cycle, with the equality of every other register and
+  of the changed register in the state that reads it as strengthening invariants, proved by
+  k-induction (depth 4); cover statements show the regulator request and a FAULT are reached.
+  It fails on a non-equivalent mutant of the same unit (M14), checked by hand. eqy was not used
+  there: its partition of the changed register passed although the partition's two reset values
+  differ, so its verdict on a reset-value change is not taken as a proof.
 
 Results
 -------
 
-See the table: each killed row names its test; the rows below needed more than the existing
-tests.
+``make mutants`` at the commit of the draw (24 killed, 6 survived, 40 minutes on the shared
+8-core machine, four mutants at a time; the unmutated run of every named test passed). The
+survivors were then resolved and run again alone:
 
 =====  ==========================================  ============================================
 Row    Fault                                       Resolution
 =====  ==========================================  ============================================
 M01    RW byte-lane merge without the lane mask    No test wrote an RW register with a partial
-       (``arp_wmerge``)                            PSTRB. New test ``top_mut_strb_*``: partial
-                                                   writes under every lane pattern to every RW
-                                                   register without side effects, each read
-                                                   back against the register model ("byte
-                                                   enables honoured").
-M17    Reset value of the DVFS regulator phase     Equivalent: the phase is loaded whenever the
-                                                   controller enters the regulator state and is
-                                                   read only there (``M17.sby``).
+       (``arp_wmerge``)                            PSTRB. New test ``top_mut_strb_*``: every RW
+                                                   register without side effects read (reset
+                                                   value), then written under every lane
+                                                   pattern, each read back against the
+                                                   register model ("byte enables honoured").
+M12    DEVCH_TIMEOUT reset value all ones          The reset test predates the register; killed
+                                                   by ``top_mut_strb_bringup``'s first read.
+M13    TH_STATUS "started by TH_TRIG" shows the    The named emergency test starts by a
+       timeout flag                                critical sensor, where both flags are 0;
+                                                   killed by ``pdt_emerg_vraise_bringup``
+                                                   (started by TH_TRIG).
+M17    Reset value of the DVFS regulator phase     Equivalent (SymbiYosys miter): the phase is
+                                                   loaded whenever the controller enters the
+                                                   regulator state and is read only there.
+M18    TH_STATUS "tripped by timeout" shows the    As M13: killed by
+       TH_TRIG flag                                ``pdt_emerg_vraise_bringup``.
+M23    Averaging count not restarted on a change   The averaging test changes k only with an
+       of k                                        empty accumulation. New test
+                                                   ``top_mut_avgk_*``: k changed with samples
+                                                   held (3 to 1, 1 to 0), TS_STATUS against
+                                                   the thermal reference model.
+M28    Reset hold count default '0 instead of      Equivalent (eqy): the default applies only
+       hold_q                                      with no cause and a zero count.
 =====  ==========================================  ============================================
+
+Kills by a design assertion (M05, M10, M15, M21) count: the design's assertions run in every test
+(``--assert``) and are part of its checks; each of these tests also has checks of its own.
 
 Not covered
 -----------
