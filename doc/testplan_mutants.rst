@@ -109,6 +109,12 @@ M28    Reset hold count default '0 instead of      Equivalent (eqy): the default
        hold_q                                      with no cause and a zero count.
 =====  ==========================================  ============================================
 
+A second full run, on the tree with the later work of the main line, was stopped unfinished
+under the machine's load (its first six mutants, M01 to M05 and M08, were killed as before); the
+table's line numbers were checked against that tree (none stale). The 40 minutes of the first run
+exceed the plan's 25-minute aim for this machine; the time is the Bring-up builds, one per
+mutant.
+
 Kills by a design assertion (M05, M10, M15, M21) count: the design's assertions run in every test
 (``--assert``) and are part of its checks; each of these tests also has checks of its own.
 
