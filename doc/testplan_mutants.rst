@@ -104,14 +104,18 @@ M23    Averaging count not restarted on a change   The averaging test changes k 
        of k                                        empty accumulation. New test
                                                    ``top_mut_avgk_*``: k changed with samples
                                                    held (3 to 1, 1 to 0), TS_STATUS against
-                                                   the thermal reference model.
+                                                   the thermal reference model. Phone fails at
+                                                   k = 0 with the known averaging failure's
+                                                   signature (listed known failure).
 M28    Reset hold count default '0 instead of      Equivalent (eqy): the default applies only
        hold_q                                      with no cause and a zero count.
 =====  ==========================================  ============================================
 
 A second full run, on the tree with the later work of the main line, was stopped unfinished
-under the machine's load (its first six mutants, M01 to M05 and M08, were killed as before); the
-table's line numbers were checked against that tree (none stale). The 40 minutes of the first run
+under the machine's load (its first six mutants, M01 to M05 and M08, were killed as before); later
+RTL changes then moved seven drawn statements (M03, M11, M13, M15, M18, M22, M26): their rows
+follow the statements to their new lines, and those seven, run again on that RTL, were all
+killed. The 40 minutes of the first run
 exceed the plan's 25-minute aim for this machine; the time is the Bring-up builds, one per
 mutant.
 
