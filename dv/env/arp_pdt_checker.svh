@@ -40,10 +40,19 @@ class arp_pdt_checker;
   longint t_pd_leave[NUM_PD];  // first transition of a masked domain in the emergency
   logic pll_en_q[NUM_PLL];
   arp_pll_ref::st_e pll_st_q[NUM_PLL];
+  // Thermal registers read against the model (TS_STATUS of each sensor, then TH_EVT0 and
+  // TH_EVT1): the model's value of the previous cycle and the cycle it last changed
+  localparam int unsigned TH_RD_QUIET = 6;
+  localparam int unsigned TH_RD_TRIES = 8;
+  localparam int unsigned TH_EVT0_IDX = NUM_SENSOR;
+  localparam int unsigned TH_EVT1_IDX = NUM_SENSOR + 1;
+  logic        [ 31:0] th_val_q    [NUM_SENSOR+2];
+  longint              t_th_chg    [NUM_SENSOR+2];
+  int unsigned         n_th_reread;
 
   // +PDT_TRACE: every change of the PLL, regulator and sensor pins, the hooks and thermtrip_o
-  bit trace;
-  logic [255:0] trace_q;
+  bit                  trace;
+  logic        [255:0] trace_q;
 
   function new(arp_env env);
     this.env = env;
@@ -80,6 +89,11 @@ class arp_pdt_checker;
       rec_open_q[d] = 1'b0;
       t_pd_leave[d] = -1;
     end
+    for (int i = 0; i < NUM_SENSOR + 2; i++) begin
+      th_val_q[i] = '0;
+      t_th_chg[i] = 0;
+    end
+    n_th_reread = 0;
     for (int k = 0; k < NUM_DVFS; k++) begin
       rep_rise_t[k]  = -1.0;
       rep_period[k]  = 0.0;
@@ -234,6 +248,7 @@ class arp_pdt_checker;
     dvfs.tick(t, v.vreg_req, v.vreg_ack, v.vreg_code);
     pll.tick(t, v.pll_en, v.pll_cfg, v.pll_lock);
     therm.tick(t, v.ts_req, v.ts_ack, v.ts_data);
+    th_track();
     // The power model learns the emergency OFF requests when the thermal model enters step 2
     if (therm.step == 2 && emg_step_q != 2 && therm.emg_mask != '0)
       env.model.emergency_off(therm.emg_mask);
@@ -285,6 +300,50 @@ class arp_pdt_checker;
     trip_q = v.thermtrip;
     frz.sample(t);
   endfunction
+
+  // ---- Thermal register reads ----------------------------------------------------------------
+  // The cycle of the last change of the model's value of each thermal register that is read
+  // while sampling runs
+  function void th_track();
+    logic [31:0] e;
+    logic [31:0] m;
+    for (int i = 0; i < NUM_SENSOR + 2; i++) begin
+      if (i < NUM_SENSOR) therm.ts_status(i, e, m);
+      else e = (i == TH_EVT0_IDX) ? therm.evt0 : therm.evt1;
+      if (e !== th_val_q[i]) begin
+        th_val_q[i] = e;
+        t_th_chg[i] = t;
+      end
+    end
+  endfunction
+
+  // A read of TS_STATUS of sensor which (or TH_EVT0, TH_EVT1: TH_EVT0_IDX, TH_EVT1_IDX) at a time
+  // the value in effect is defined. The model changes its value in the cycle the acknowledge of
+  // a sample is seen at the pins; the unit shows a new average, with its level and events, 4
+  // cycles after that acknowledge (5 with a late synchronizer; thermal manager
+  // microarchitecture, sampler and filter latency), and a read samples the register in its
+  // execute cycle, between the transfer's start and its end (register block, read latency). So
+  // when the model's value did not change from TH_RD_QUIET cycles before the transfer's start to
+  // its end, the register holds that value at the sampling; otherwise the expected value depends
+  // on the sampling cycle within the transfer and the read is repeated (TH_RD_TRIES times at
+  // most, then a failure). ok: the read may be compared exactly with the model's current value.
+  task th_read(int unsigned which, logic [15:0] addr, output logic [31:0] r, output bit ok);
+    longint t0;
+    ok = 1'b0;
+    for (int i = 0; i < TH_RD_TRIES && !ok; i++) begin
+      t0 = t;
+      urd(addr, r);
+      if (t_th_chg[which] < t0 - TH_RD_QUIET) ok = 1'b1;
+      else n_th_reread++;
+    end
+    if (!ok) begin
+      fail($sformatf(
+           "read of 0x%04h: the model's value changed within each of %0d reads (no defined value)",
+           addr,
+           TH_RD_TRIES
+           ));
+    end
+  endtask
 
   // ---- Accessors of the unit ranges --------------------------------------------------------
   // A read: PSLVERR is a failure (every address used is mapped)
@@ -342,21 +401,25 @@ class arp_pdt_checker;
       end
     end
     for (int s = 0; s < NUM_SENSOR; s++) begin
-      urd(regs.ts_addr(s, arp_pdt_regs::TS_STATUS), r);
+      bit ok;
+      th_read(s, regs.ts_addr(s, arp_pdt_regs::TS_STATUS), r, ok);
       therm.ts_status(s, e, m);
-      if (((r ^ e) & m) != 0) begin
+      if (ok && ((r ^ e) & m) != 0) begin
         fail($sformatf("%s: TS_STATUS[%0d] 0x%08h, expected 0x%08h", what, s, r, e));
       end
     end
     urd(regs.th_addr(arp_pdt_regs::TH_STATUS), r);
     therm.th_status(e, m);
     if (((r ^ e) & m) != 0) fail($sformatf("%s: TH_STATUS 0x%08h, expected 0x%08h", what, r, e));
-    urd(regs.th_addr(arp_pdt_regs::TH_EVT0), r);
-    if (r !== therm.evt0)
-      fail($sformatf("%s: TH_EVT0 0x%08h, expected 0x%08h", what, r, therm.evt0));
-    urd(regs.th_addr(arp_pdt_regs::TH_EVT1), r);
-    if (r !== therm.evt1)
-      fail($sformatf("%s: TH_EVT1 0x%08h, expected 0x%08h", what, r, therm.evt1));
+    begin
+      bit ok;
+      th_read(TH_EVT0_IDX, regs.th_addr(arp_pdt_regs::TH_EVT0), r, ok);
+      if (ok && r !== therm.evt0)
+        fail($sformatf("%s: TH_EVT0 0x%08h, expected 0x%08h", what, r, therm.evt0));
+      th_read(TH_EVT1_IDX, regs.th_addr(arp_pdt_regs::TH_EVT1), r, ok);
+      if (ok && r !== therm.evt1)
+        fail($sformatf("%s: TH_EVT1 0x%08h, expected 0x%08h", what, r, therm.evt1));
+    end
     if (check_irq) begin
       env.read(16'h0010, r, 1'b0);
       e       = '0;

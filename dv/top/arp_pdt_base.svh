@@ -26,6 +26,8 @@ class arp_pdt_base extends arp_test_base;
       pdt_body();
       env.wait_cycles(50);
       chk.check_regs("end of test");
+      $display("PDT READS %s: %0d thermal register reads repeated (value changing at the read)",
+               name, chk.n_th_reread);
     end
     n_local_errors += chk.total_errors();
   endtask
@@ -246,15 +248,19 @@ class arp_pdt_base extends arp_test_base;
           ));
   endtask
 
-  // Compares TS_STATUS of sensor s with the model now (between samples)
+  // Compares TS_STATUS of sensor s with the model's value in effect at the read (the checker's
+  // th_read: repeated while the value in effect at the read's sampling is not defined)
   task check_ts(int unsigned s, string what);
     logic [31:0] r;
     logic [31:0] e;
     logic [31:0] m;
-    chk.urd(chk.regs.ts_addr(s, arp_pdt_regs::TS_STATUS), r);
+    bit          ok;
+    chk.th_read(s, chk.regs.ts_addr(s, arp_pdt_regs::TS_STATUS), r, ok);
     chk.therm.ts_status(s, e, m);
-    check(((r ^ e) & m) == 0, $sformatf("%s: TS_STATUS[%0d] 0x%08h, expected 0x%08h", what, s, r, e
-          ));
+    if (ok) begin
+      check(((r ^ e) & m) == 0, $sformatf(
+            "%s: TS_STATUS[%0d] 0x%08h, expected 0x%08h", what, s, r, e));
+    end
   endtask
 
   // ---- Clocks -----------------------------------------------------------------------------

@@ -10,13 +10,16 @@ class arp_test_therm_levels extends arp_pdt_base;
 
   task one(int v, string what);
     logic [31:0] r0;
+    bit          ok;
     env.drv.ts[0].trace.push_back(v);
     wait_avgs(0, 1, 1000, what);
     env.wait_cycles(8);
     check_ts(0, $sformatf("%s (%0d)", what, v));
-    chk.urd(chk.regs.th_addr(arp_pdt_regs::TH_EVT0), r0);
-    check(r0 == chk.therm.evt0, $sformatf(
-          "%s (%0d): TH_EVT0 0x%08h, expected 0x%08h", what, v, r0, chk.therm.evt0));
+    chk.th_read(chk.TH_EVT0_IDX, chk.regs.th_addr(arp_pdt_regs::TH_EVT0), r0, ok);
+    if (ok) begin
+      check(r0 == chk.therm.evt0, $sformatf(
+            "%s (%0d): TH_EVT0 0x%08h, expected 0x%08h", what, v, r0, chk.therm.evt0));
+    end
     th_evt_clear(32'hFFFF_FFFF, 32'h0000_FFFF);
   endtask
 
