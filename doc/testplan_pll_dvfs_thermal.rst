@@ -55,14 +55,37 @@ rising edge, and from the register writes the test makes:
   counts as hot), given to the DVFS model; the emergency steps with the trip timeout. Predicts
   TS_STATUS, TH_STATUS, TH_EVT0 and TH_EVT1.
 - ``arp_pdt_checker`` owns the three and checks what none sees alone: no clock of a DVFS domain
-  (its first clock, edge-timed) runs with a period shorter than the fastest table point whose
-  voltage code is at or below the rail (the last acknowledged code, or the lower of it and the
-  code of a handshake in flight); the PLL enable never falls from LOCKED before the clock
-  controller's fallback acknowledge (every clock on the reference clock); in an emergency no
+  runs with a period shorter than the fastest table point whose voltage code is at or below the
+  rail (the last acknowledged code, or the lower of it and the code of a handshake in flight),
+  edge by edge on the domain's first clock and, for every clock of the domain, on the shortest
+  period of each aon_clk cycle from the clock probe; the PLL enable never falls from LOCKED
+  before the clock controller's fallback acknowledge (every clock on the reference clock), an
+  internal signal (the hook probe), not the pins; in an emergency no
   masked domain starts a transition before every DVFS domain is at point 0 (or FAULT), and
   thermtrip_o rises only once every masked domain is OFF or the trip timeout expired, and within
   12 cycles of that. ``check_regs`` compares every status and event register and IRQ_RAW bits 6 to
-  11 with the models.
+  11 with the models. Thermal registers that change with the samples (TS_STATUS, TH_EVT0,
+  TH_EVT1) are compared exactly with the model's value in effect at the read: the model changes
+  in the cycle a sample's acknowledge is seen at the pins, the unit shows the new average 4 (5)
+  cycles after that acknowledge (thermal manager microarchitecture, sampler and filter latency)
+  and a read samples the register in its execute cycle inside the transfer (register block, read
+  latency); a read during which, or up to 6 cycles before which, the model's value changed has no
+  single expected value and is repeated (at most 8 times, then a failure). The count of repeated
+  reads is printed at the end of each test.
+- ``arp_pdt_clk_check`` (owned by the checker, every test): the period of every output clock
+  from the clock probe (``arp_pdt_clk_probe`` on every ``gclk_o``: shortest and longest period
+  per aon_clk cycle) against the models: source from CLK_CFG (above NUM_PLL the reference clock;
+  a DVFS domain's clock keeps the source it had when its controller took the ratio), a PLL the
+  model has OFF, in ERROR, in the minimum off time or the lock wait gives the reference clock
+  (the fallback), a PLL settled in LOCKED its own clock; ratio from CLK_CFG or, once the DVFS
+  controller owns it, the DVFS model's ratio in use (the table entry read at the step's start;
+  in a relock the ratio applied so far). Checked only while the clock runs (its power domain
+  settled ON, Q-Channel in RUN, no idle auto-gating), 20 cycles after the expectation changed
+  and 100 cycles after a CLK_CFG write of the clock (plus the acknowledge timeout for a source
+  switch from or to a PLL whose clock the test bench may stop); every shortest and longest
+  period must equal the expectation. Not defined, so not checked: a lock loss being filtered or
+  a request pending, the switch back after a relock (40 cycles in LOCKED), a divider command not
+  yet acknowledged. The count of checked intervals is printed at the end of each test.
 - ``arp_pdt_freeze`` (owned by the checker, every test, active from the trip): no switch,
   isolation, retention, clock channel or device channel request of a new transition begins later
   than the cycle after thermtrip_o rises. A domain whose pins are not settled in the cycle of the
@@ -97,25 +120,32 @@ Tests
 ========================  ===================================================================
 Test                      What is checked
 ========================  ===================================================================
-pll_lock                  every PLL OFF after reset with its clock on the reference clock;
-                          software enable, random lock time, the clock moves to the PLL (period
-                          at the PLL's frequency); a write of the setting in use does not
-                          restart; disable: clock back on the reference clock, state OFF
+pll_lock                  every clock outside the DVFS domains on a PLL (round robin, ratio
+                          2): every PLL OFF after reset, every such clock on the reference
+                          clock; software enable, random lock time, every clock moves to its PLL
+                          (the clock check, and the period of one clock per PLL); a write of the
+                          setting in use does not restart; disable of every other PLL: its
+                          clocks back on the reference clock, the others still on their PLL
 pll_timeout               a lock that never comes: 1 + retries attempts, each ended by the lock
                           timeout, then ERROR (event, status, clock on the reference clock); a
                           new software enable counts retries afresh and locks on a retry; lock
                           timeout 0 waits for ever; disable in the lock wait goes to OFF
 pll_loss                  a lock-low pulse one cycle shorter than the filter is no loss; pulses of
                           the filter length: fallback, restart with the same setting, relock,
-                          switch back, for two clocks at ratios 1 and 3 (source and frequency of
-                          each); loss count and its clear; a loss with the PLL clock stopped
-                          (forced release)
+                          switch back, for every clock outside the DVFS domains on the PLL at
+                          ratios 1 to 3 (source and frequency of each in the lock wait, on the
+                          reference clock, and after the switch back); loss count and its
+                          clear; a loss with the PLL clock stopped (forced release)
 pll_mux                   lock loss (clock stopped) 0 to 21 cycles after a CLK_CFG source switch
-                          onto and away from the PLL (requirements corner case): every switch
-                          completes, no runt, CLK_STATUS source and ratio
+                          onto and away from the PLL (requirements corner case): the loss seen
+                          by the model before the wait for the relock; every switch completes,
+                          no runt, CLK_STATUS source and ratio; seeds 14, 2, 3 and 4 on
+                          Bring-up
 dvfs_updown               walks over the table on every domain: steps at the pins in the order
                           of the specification (up: V then F; down: F then V), done events,
-                          status, frequency allowed by the rail at every clock edge
+                          status, frequency allowed by the rail on every clock of the domain;
+                          after each change every clock of the domain at the point's ratio (as
+                          in every test that moves a DVFS domain to a point)
 dvfs_coalesce             requests during a slow raise: the raise completes, the next step goes
                           to the latest target, superseded targets leave no step (step lists by
                           the specification's rule, written in the test)
@@ -129,7 +159,8 @@ dvfs_meas                 the DVFS frequency-change measurement of the specifica
                           ordered pair of the table (Phone: 240 pairs of ratios 1 to 16 on a
                           625 MHz PLL); fails above 16 cycles and prints the worst figure
 therm_avg                 averages for k = 0, 1, 3, 5, 7 with noise on every sensor against the
-                          model; a change of k restarts the accumulation; period 0; disable
+                          model (exact, at the value in effect at the read); a change of k
+                          restarts the accumulation; period 0; disable
 therm_levels              a trace through warm and hot with values on and next to each band
                           edge; after each sample the status and events, cleared each time, so
                           chatter shows as an event; a band at or above its threshold

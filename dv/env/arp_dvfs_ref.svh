@@ -48,6 +48,9 @@ class arp_dvfs_ref;
   bit relock_first[NUM_DVFS];
   bit relock_done[NUM_DVFS];
   bit owned[NUM_DVFS];  // a divider command has taken the ratio of the clocks
+  int cur_m1[NUM_DVFS];  // ratio minus one in use, once owned (the entry read at its step's start)
+  int step_m1[NUM_DVFS];  // ratio minus one of the frequency step in progress
+  bit div_sent[NUM_DVFS];  // the step's divider command was seen, not yet acknowledged
   int hist_v[NUM_DVFS][$];  // effective targets of the last WIN cycles
   longint hist_t[NUM_DVFS][$];
   longint t_state[NUM_DVFS];
@@ -99,6 +102,9 @@ class arp_dvfs_ref;
       relock_first[k] = 1'b0;
       relock_done[k]  = 1'b0;
       owned[k]        = 1'b0;
+      cur_m1[k]       = 0;
+      step_m1[k]      = 0;
+      div_sent[k]     = 1'b0;
       hist_v[k].delete();
       hist_t[k].delete();
       t_state[k]    = 0;
@@ -263,6 +269,7 @@ class arp_dvfs_ref;
       if (!by_div && (!rl || div_m1(k, t) > div_m1(k, freq[k]))) continue;
       found           = 1'b1;
       step_tgt[k]     = t;
+      step_m1[k]      = div_m1(k, t);
       relock_need[k]  = rl && pll.st[dvfs_pll(k)] == arp_pll_ref::P_LOCKED;
       relock_first[k] = !by_div;
       break;
@@ -277,6 +284,7 @@ class arp_dvfs_ref;
     if (!found) begin
       err(k, $sformatf("unexpected frequency step: %s", s));
       step_tgt[k]     = eff(k);
+      step_m1[k]      = div_m1(k, eff(k));
       relock_need[k]  = !by_div;
       relock_first[k] = !by_div;
     end
@@ -293,6 +301,7 @@ class arp_dvfs_ref;
     st[k]          = S_FREQ;
     kind[k]        = K_FREQ;
     div_done[k]    = 1'b0;
+    div_sent[k]    = by_div;
     relock_done[k] = 1'b0;
     t_state[k]     = now;
     any_step[k]    = 1'b1;
@@ -440,12 +449,21 @@ class arp_dvfs_ref;
         end
         S_FREQ: begin
           if (vrise) err(k, "regulator step started during a frequency step");
-          if (dack_rise) div_done[k] = 1'b1;
+          if (drise) div_sent[k] = 1'b1;
+          if (dack_rise) begin
+            div_done[k] = 1'b1;
+            div_sent[k] = 1'b0;
+          end
           if (drise && !relock_first[k] && div_done[k])
             err(k, "second divider command in one step");
           if (relock_need[k] && pll.dvfs_done[p]) relock_done[k] = 1'b1;
           if (relock_need[k] && pll.st[p] == arp_pll_ref::P_ERROR) begin
-            // A relock ending in ERROR enters FAULT
+            // A relock ending in ERROR enters FAULT (a divider step done first stays applied)
+            if (div_done[k]) begin
+              owned[k]  = 1'b1;
+              cur_m1[k] = step_m1[k];
+            end
+            div_sent[k] = 1'b0;
             n_fault[k]++;
             set_evt(k, E_DVFS_EVT_FAULT);
             st[k]      = S_FAULT;
@@ -453,9 +471,10 @@ class arp_dvfs_ref;
           end else if (div_done[k] && (!relock_need[k] || relock_done[k])) begin
             // The step ends at the acknowledge that completes it; the divider hook's release
             // may overlap the next step
-            freq[k]  = step_tgt[k];
-            owned[k] = 1'b1;
-            recov[k] = 1'b0;
+            freq[k]   = step_tgt[k];
+            owned[k]  = 1'b1;
+            cur_m1[k] = step_m1[k];
+            recov[k]  = 1'b0;
             step_end(k);
           end
         end
@@ -478,6 +497,20 @@ class arp_dvfs_ref;
       dack_q[k] = arp_pdt_probe_pkg::div_ack[k];
       fb_q[k]   = arp_pdt_probe_pkg::fb_req[p];
     end
+  endfunction
+
+  // Ratio minus one of the domain's clocks now, once a divider command has owned them: the ratio
+  // in use outside frequency steps; in a frequency step the old ratio before its divider command
+  // and the new one after its acknowledge (so during a relock, on the reference clock, whichever
+  // was applied); not defined between the command and its acknowledge. Returns 0 when not
+  // defined or not owned.
+  function bit ratio_now(int unsigned k, output int m1);
+    m1 = cur_m1[k];
+    if (!owned[k] && !(st[k] == S_FREQ && div_done[k])) return 1'b0;
+    if (st[k] != S_FREQ) return 1'b1;
+    if (div_sent[k]) return 1'b0;
+    if (div_done[k]) m1 = step_m1[k];
+    return 1'b1;
   endfunction
 
   // ---- Predicted registers ------------------------------------------------------------------

@@ -3,12 +3,15 @@
 // cycle, 1 ns after the rising edge, and checks at the pins what no single reference sees:
 // - no clock of a DVFS domain runs faster than the voltage on the pins allows: the fastest
 //   point of the table whose code is at or below the rail (the last acknowledged code, or the
-//   lower of it and the code of a handshake in flight), on a representative clock of the domain;
+//   lower of it and the code of a handshake in flight), edge by edge on a representative clock of
+//   the domain and on every clock of the domain from the clock probe;
 // - the PLL enable never falls while a running clock that selects the PLL is still on it;
 // - the emergency order: no masked domain leaves its mode before every DVFS domain is at point 0
 //   (or FAULT), thermtrip_o only once every masked domain is OFF or the trip timeout expired, and
 //   within a few cycles of that;
 // - the thermal trip freeze: no request of a new transition after the trip (arp_pdt_freeze);
+// - the source and ratio of every output clock against the models (arp_pdt_clk_check), and the
+//   rail check above on every clock of each DVFS domain, from the clock probe on every gclk_o;
 // Expected register values (status and event words, interrupt bits 6 to 11) come from the
 // reference models (check_regs).
 class arp_pdt_checker;
@@ -21,6 +24,7 @@ class arp_pdt_checker;
   arp_dvfs_ref dvfs;
   arp_therm_ref therm;
   arp_pdt_freeze frz;
+  arp_pdt_clk_check clk;
   longint t;
   bit active;
   int unsigned n_errors;
@@ -31,6 +35,7 @@ class arp_pdt_checker;
   int unsigned n_rep_edges[NUM_DVFS];
   realtime worst_ratio[NUM_DVFS];  // measured frequency over the allowed one (max)
   bit volt_check_en;
+  int unsigned n_volt_checked;  // intervals of every DVFS domain's clocks checked against the rail
   // Emergency
   logic trip_q;
   int emg_step_q;  // emergency step of the previous cycle
@@ -61,6 +66,7 @@ class arp_pdt_checker;
     dvfs     = new(regs, pll);
     therm    = new(regs, dvfs);
     frz      = new(env.pmu_vif, env.mon);
+    clk      = new(env, pll, dvfs);
     for (int k = 0; k < NUM_DVFS; k++) begin
       rep_clk[k] = -1;
       for (int c = NUM_CLK - 1; c >= 0; c--) if (clk_dvfs(c) == k) rep_clk[k] = c;
@@ -78,6 +84,7 @@ class arp_pdt_checker;
     dvfs.reset();
     therm.reset();
     frz.reset();
+    clk.reset();
     t          = 0;
     active     = 1'b0;
     n_errors   = 0;
@@ -93,7 +100,8 @@ class arp_pdt_checker;
       th_val_q[i] = '0;
       t_th_chg[i] = 0;
     end
-    n_th_reread = 0;
+    n_th_reread    = 0;
+    n_volt_checked = 0;
     for (int k = 0; k < NUM_DVFS; k++) begin
       rep_rise_t[k]  = -1.0;
       rep_period[k]  = 0.0;
@@ -108,7 +116,7 @@ class arp_pdt_checker;
   endfunction
 
   function int unsigned total_errors();
-    return n_errors + pll.n_errors + dvfs.n_errors + therm.n_errors + frz.n_errors;
+    return n_errors + pll.n_errors + dvfs.n_errors + therm.n_errors + frz.n_errors + clk.n_errors;
   endfunction
 
   task start();
@@ -192,6 +200,43 @@ class arp_pdt_checker;
       rep_rise_t[k] = $realtime;
     end
   endtask
+
+  // Every clock of each DVFS domain, from the clock probe: the shortest period of the last
+  // interval (the periods that ended since the previous cycle) against the rail now
+  function void volt_all();
+    for (int c = 0; c < NUM_CLK; c++) begin
+      int            k;
+      logic    [7:0] v;
+      realtime       mp;
+      realtime       per;
+      k = clk_dvfs(c);
+      if (k < 0 || arp_pdt_probe_pkg::clk_n[c] == 0) continue;
+      if (!active || !volt_check_en || !dvfs.owned[k] || !rail_now(k, v)) continue;
+      mp  = min_period_ns(k, v);
+      per = arp_pdt_probe_pkg::clk_per_min[c];
+      n_volt_checked++;
+      if (mp == 0.0) begin
+        fail($sformatf(
+             "DVFS %0d: clock %0d runs (period %.3f ns) at rail code 0x%02h, %s",
+             k,
+             c,
+             per,
+             v,
+             "which allows no point of the table"
+             ));
+      end else if (per < mp - TOL_NS) begin
+        fail($sformatf(
+             "DVFS %0d: clock %0d period %.3f ns, the rail (code 0x%02h) %s %.3f",
+             k,
+             c,
+             per,
+             v,
+             "allows no period below",
+             mp
+             ));
+      end
+    end
+  endfunction
 
   // ---- Per cycle ----------------------------------------------------------------------------
   task cycle_loop();
@@ -299,6 +344,10 @@ class arp_pdt_checker;
     end
     trip_q = v.thermtrip;
     frz.sample(t);
+    // The clock probe's intervals: the rail check on every clock of a DVFS domain, then the
+    // source and ratio check (which starts the next interval)
+    volt_all();
+    clk.sample(t);
   endfunction
 
   // ---- Thermal register reads ----------------------------------------------------------------

@@ -1,8 +1,9 @@
 // Storage of the DVFS divider and PLL fallback hook observations (specification: PLL manager,
-// DVFS controller and thermal manager, interfaces between units). The hook probe bound into the
-// clock controller writes it; the unit checker reads it. The DVFS frequency-change measurement
-// starts at the aon_clk edge at which a DVFS controller raises its divider command, an internal
-// signal, so it is observed here; every expected value still comes from the reference models.
+// DVFS controller and thermal manager, interfaces between units), and the periods of the output
+// clocks. The hook probe bound into the clock controller and the clock probe write it; the unit
+// checker reads it. The DVFS frequency-change measurement starts at the aon_clk edge at which a
+// DVFS controller raises its divider command, an internal signal, so it is observed here; every
+// expected value still comes from the reference models.
 package arp_pdt_probe_pkg;
   localparam int unsigned MAXK = 4;
   localparam int unsigned MAXP = 8;
@@ -30,6 +31,14 @@ package arp_pdt_probe_pkg;
   realtime dv_div_rise_t[MAXK];
   realtime dv_at_tgt_t[MAXK];
   int unsigned dv_n_div[MAXK];
+
+  // Output clocks (arp_pdt_clk_probe on every gclk_o): rising edges and the shortest and longest
+  // period since the unit checker last cleared the count, and the time of the last rising edge
+  localparam int unsigned MAXC = 64;
+  int unsigned clk_n[MAXC];
+  realtime clk_per_min[MAXC];
+  realtime clk_per_max[MAXC];
+  realtime clk_last_rise[MAXC];
 
   function automatic int unsigned register_dvfs();
     n_dvfs_probe++;

@@ -28,6 +28,8 @@ class arp_pdt_base extends arp_test_base;
       chk.check_regs("end of test");
       $display("PDT READS %s: %0d thermal register reads repeated (value changing at the read)",
                name, chk.n_th_reread);
+      $display("PDT CLOCKS %s: %0d clock intervals checked for source and ratio, %0d against %s",
+               name, chk.clk.n_checked, chk.n_volt_checked, "the rail");
     end
     n_local_errors += chk.total_errors();
   endtask
@@ -407,6 +409,42 @@ class arp_pdt_base extends arp_test_base;
     if (chk.rep_clk[k] >= 0 && chk.dvfs.at_target(k) && chk.dvfs.owned[k]) begin
       wait_period(chk.rep_clk[k], src_period_ps(1 + dvfs_pll(k)) * (chk.dvfs.div_m1(
                   k, chk.dvfs.eff(k)) + 1) / 1000.0, 400, what);
+      wait_dvfs_clocks(k, chk.dvfs.eff(k), what);
+    end
+  endtask
+
+  // Waits until the clock check has compared n intervals of clock c at the period exp_ns (the
+  // expected value of the test, from the specification; the check's own, from the models, must
+  // agree); fails after timeout cycles
+  task wait_clk_checked(int unsigned c, realtime exp_ns, int unsigned n, int unsigned timeout,
+                        string what);
+    int unsigned i;
+    i = 0;
+    while (!(chk.clk.exp_ns[c] > exp_ns - TOL_NS && chk.clk.exp_ns[c] < exp_ns + TOL_NS &&
+             chk.clk.n_ok[c] >= n) && i < timeout) begin
+      env.wait_cycles(1);
+      i++;
+    end
+    check(i < timeout, $sformatf(
+          "%s: clock %0d not checked %0d times at period %.3f ns in %0d cycles (%s %.3f, %0d)",
+          what,
+          c,
+          n,
+          exp_ns,
+          timeout,
+          "the check's expectation and count",
+          chk.clk.exp_ns[c],
+          chk.clk.n_ok[c]
+          ));
+  endtask
+
+  // Every clock of DVFS domain k whose power domain is ON: checked at the point's ratio on the
+  // domain's PLL
+  task wait_dvfs_clocks(int unsigned k, int unsigned i, string what);
+    for (int unsigned c = 0; c < NUM_CLK; c++) begin
+      if (clk_dvfs(c) != k || env.mon.settled[clk_pd(c)] != 3) continue;
+      wait_clk_checked(c, src_period_ps(1 + dvfs_pll(k)) * (chk.dvfs.div_m1(k, i) + 1) / 1000.0, 3,
+                       400, what);
     end
   endtask
 

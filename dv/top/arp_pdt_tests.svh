@@ -7,6 +7,7 @@
 `include "arp_dvfs_ref.svh"
 `include "arp_therm_ref.svh"
 `include "arp_pdt_freeze.svh"
+`include "arp_pdt_clk_check.svh"
 `include "arp_pdt_checker.svh"
 `include "arp_pdt_base.svh"
 `include "arp_test_pll_lock.svh"

@@ -2,7 +2,9 @@
 // its clocks on the reference clock; a software enable drives the setting, raises the enable
 // after the minimum off time and locks after a random lock time; the clocks that select the PLL
 // move from the reference clock to the PLL; a software disable returns them to the reference
-// clock and the PLL to OFF. The PLL model checks the pins, status and events come from the model.
+// clock and the PLL to OFF. Every clock outside the DVFS domains selects a PLL and is checked at
+// each step by the clock check. The PLL model checks the pins, status and events come from the
+// model.
 class arp_test_pll_lock extends arp_pdt_base;
   function new(arp_env env, string name);
     super.new(env, name);
@@ -13,11 +15,14 @@ class arp_test_pll_lock extends arp_pdt_base;
     int unsigned pc[NUM_PLL];
     free_clocks(fc);
     pll_timing(1024, 8, 2, 4);
-    // One clock outside the DVFS domains on each PLL, at ratio 2, its domain ON
-    for (int p = 0; p < NUM_PLL; p++) begin
-      pc[p] = fc[p%fc.size()];
-      clk_set(pc[p], 1 + p, 1);
-      req(clk_pd(pc[p]), 3);
+    // Every clock outside the DVFS domains on a PLL (PLL i mod NUM_PLL for the i-th), at ratio 2,
+    // its domain ON; pc[p] is the first clock on PLL p
+    check(fc.size() >= NUM_PLL, $sformatf(
+          "%0d clocks outside the DVFS domains for %0d PLLs (test error)", fc.size(), NUM_PLL));
+    for (int p = 0; p < NUM_PLL; p++) pc[p] = fc[p%fc.size()];
+    foreach (fc[i]) begin
+      clk_set(fc[i], 1 + i % NUM_PLL, 1);
+      if (env.model.last_target(clk_pd(fc[i])) != 3) req(clk_pd(fc[i]), 3);
     end
     settle("clock domains ON");
     for (int p = 0; p < NUM_PLL; p++) begin
@@ -26,6 +31,7 @@ class arp_test_pll_lock extends arp_pdt_base;
         check_period(pc[p], 2 * REF_PERIOD_PS / 1000.0, 3, $sformatf("PLL %0d off", p));
       end
     end
+    foreach (fc[i]) wait_clk_checked(fc[i], 2 * REF_PERIOD_PS / 1000.0, 2, 400, "PLLs off");
     chk.check_regs("after reset");
     for (int p = 0; p < NUM_PLL; p++) begin
       env.drv.pll[p].lock_min = 5 + 10 * p;
@@ -40,6 +46,10 @@ class arp_test_pll_lock extends arp_pdt_base;
         wait_period(pc[p], 2 * src_period_ps(1 + p) / 1000.0, 400, $sformatf("PLL %0d locked", p));
       end
     end
+    foreach (fc[i]) begin
+      wait_clk_checked(fc[i], 2 * src_period_ps(1 + i % NUM_PLL) / 1000.0, 2, 400,
+                       "every PLL locked");
+    end
     chk.check_regs("every PLL locked");
     // The same setting again while locked: completed at once, no relock
     pll_ctrl(0, 1'b1, 8'h21);
@@ -52,6 +62,10 @@ class arp_test_pll_lock extends arp_pdt_base;
       if (fc.size() >= NUM_PLL || p < fc.size()) begin
         wait_period(pc[p], 2 * REF_PERIOD_PS / 1000.0, 400, $sformatf("PLL %0d disabled", p));
       end
+    end
+    foreach (fc[i]) begin
+      wait_clk_checked(fc[i], 2 * ((i % NUM_PLL) % 2 == 0 ? REF_PERIOD_PS : src_period_ps(
+                       1 + i % NUM_PLL)) / 1000.0, 2, 400, "every other PLL disabled");
     end
     pll_evt_clear(32'h00FF_FFFF);
     chk.check_regs("after disable");

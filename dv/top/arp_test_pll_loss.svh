@@ -3,19 +3,28 @@
 // length is a loss: every clock that selects the PLL moves to the reference clock before the
 // enable falls, the PLL restarts with the same setting, relocks, and the clocks return; the
 // loss count saturates in status and PLL_CMD clears it. Then a loss where the PLL clock stops
-// while the lock is low (the clock controller's forced release). Every clock on the PLL is
-// checked for source and frequency.
+// while the lock is low (the clock controller's forced release). Every clock outside the DVFS
+// domains is on the PLL, at ratios 1 to 3, and each is checked for source and frequency after
+// each fallback and each switch back.
 class arp_test_pll_loss extends arp_pdt_base;
   function new(arp_env env, string name);
     super.new(env, name);
   endfunction
 
+  // Ratio of the i-th clock on the PLL: 1 and 3 for the first two, then 1 to 3 in turn
+  function int unsigned ratio(int unsigned i);
+    if (i < 2) return (i == 0) ? 1 : 3;
+    return 1 + i % 3;
+  endfunction
+
+  // The first two clocks found at the expected period; then every clock on the PLL checked by the
+  // unit checker's clock check at its expected period
   task check_clocks(int unsigned cs[$], int unsigned p, bit on_pll, string what);
     foreach (cs[i]) begin
-      int unsigned n;
-      n = (i == 0) ? 1 : 3;
-      wait_period(cs[i], (on_pll ? src_period_ps(1 + p) : REF_PERIOD_PS) * n / 1000.0, 2000,
-                  $sformatf("%s, clock %0d", what, cs[i]));
+      realtime e;
+      e = (on_pll ? src_period_ps(1 + p) : REF_PERIOD_PS) * ratio(i) / 1000.0;
+      if (i < 2) wait_period(cs[i], e, 2000, $sformatf("%s, clock %0d", what, cs[i]));
+      wait_clk_checked(cs[i], e, 2, 2000, $sformatf("%s, clock %0d", what, cs[i]));
     end
   endtask
 
@@ -29,16 +38,18 @@ class arp_test_pll_loss extends arp_pdt_base;
     filter = 5;
     env.wr(REG_ACK_TIMEOUT, 32'd400);
     pll_timing(1024, 4, 2, filter);
-    // Two clocks on the PLL, ratios 1 and 3
-    cs.push_back(fc[0]);
-    if (fc.size() > 1) cs.push_back(fc[1]);
+    // Every clock outside the DVFS domains on the PLL, ratios 1 and 3 for the first two, then 1 to
+    // 3; their power domains ON
+    foreach (fc[i]) cs.push_back(fc[i]);
     foreach (cs[i]) begin
-      clk_set(cs[i], 1 + p, (i == 0) ? 0 : 2);
-      req(clk_pd(cs[i]), 3);
+      clk_set(cs[i], 1 + p, ratio(i) - 1);
+      if (env.model.last_target(clk_pd(cs[i])) != 3) req(clk_pd(cs[i]), 3);
     end
     settle("clock domains ON");
-    env.drv.pll[p].lock_min = 20;
-    env.drv.pll[p].lock_max = 50;
+    // A lock time long enough for the clock check to see every clock on the reference clock
+    // during each relock's lock wait
+    env.drv.pll[p].lock_min = 150;
+    env.drv.pll[p].lock_max = 200;
     pll_start(p, 8'h77, "start");
     check_clocks(cs, p, 1'b1, "locked");
     // A pulse one cycle shorter than the filter: no loss

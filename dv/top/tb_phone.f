@@ -18,4 +18,5 @@ dv/env/arp_gclk_mon.sv
 dv/env/arp_pdt_sva.sv
 dv/env/arp_pdt_hook_probe.sv
 dv/env/arp_pdt_dvfs_probe.sv
+dv/env/arp_pdt_clk_probe.sv
 dv/top/tb_arp_pmu.sv
