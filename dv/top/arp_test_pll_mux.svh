@@ -9,7 +9,16 @@ class arp_test_pll_mux extends arp_pdt_base;
     super.new(env, name);
   endfunction
 
+  // CLK_CFG write of clock c with the run window of a PLL that may stop set at once (clk_set
+  // alone sets the window of the new setting, too short while a fallback may be in flight)
+  task clk_set_stop(int unsigned c, int unsigned src, int unsigned div_m1);
+    clk_set(c, src, div_m1);
+    stop_win(c, 300, 80);
+  endtask
+
   task pdt_body();
+    int unsigned        n;
+    int unsigned        nl;
     int unsigned        fc [$];
     int unsigned        c0;
     int unsigned        c1;
@@ -35,13 +44,19 @@ class arp_test_pll_mux extends arp_pdt_base;
     pll_start(p, 8'h42, "start");
     for (int dly = 0; dly < 24; dly += 3) begin
       // c0: reference -> PLL, c1: PLL -> reference, the loss dly cycles after the writes
-      clk_set(c0, 1 + p, 1);
-      if (c1 != c0) clk_set(c1, 0, 2);
-      stop_win(c0, 300, 80);
-      stop_win(c1, 300, 80);
+      clk_set_stop(c0, 1 + p, 1);
+      if (c1 != c0) clk_set_stop(c1, 0, 2);
       env.wait_cycles(dly);
       if (dly <= 3) env.cov.hit_corner(4);
+      // The loss: the model sees it after the filter, then the relock
+      nl = chk.pll.n_loss[p];
       env.drv.pll[p].lose_lock(0);
+      n = 0;
+      while (chk.pll.n_loss[p] == nl && n < 200) begin
+        env.wait_cycles(1);
+        n++;
+      end
+      check(chk.pll.n_loss[p] != nl, $sformatf("loss %0d cycles in: no lock loss seen", dly));
       wait_pll(p, arp_pll_ref::P_LOCKED, 4000, $sformatf("relock, loss %0d cycles in", dly));
       wait_period(c0, 2 * src_period_ps(1 + p) / 1000.0, 2000, $sformatf("c0 on PLL, %0d", dly));
       if (c1 != c0)
@@ -55,10 +70,8 @@ class arp_test_pll_mux extends arp_pdt_base;
             p
             ));
       // And back
-      clk_set(c0, 0, 1);
-      if (c1 != c0) clk_set(c1, 1 + p, 1);
-      stop_win(c0, 300, 80);
-      stop_win(c1, 300, 80);
+      clk_set_stop(c0, 0, 1);
+      if (c1 != c0) clk_set_stop(c1, 1 + p, 1);
       wait_period(c0, 2 * REF_PERIOD_PS / 1000.0, 2000, $sformatf("c0 back on ref, %0d", dly));
       if (c1 != c0)
         wait_period(c1, 2 * src_period_ps(1 + p) / 1000.0, 2000, $sformatf("c1 back, %0d", dly));
