@@ -207,10 +207,17 @@ Status
 
 ``pdt_dvfs_meas_*`` prints ``DVFS FREQUENCY CHANGE <configuration>: worst <n> aon_clk cycles
 (ratio a -> b)`` and fails when any ordered pair takes more than 16 cycles. The unit checker tells
-the power reference model the emergency OFF requests when the thermal model enters step 2. In the
-last full run (``make test``) every test here passed except four listed in ``dv/known_failures.txt``
-with their reasons: ``pdt_emerg_timeout_*`` (after a trip by the timeout a masked domain that keeps
-denying is still retried under the thermal reset, and its devices are exited with their reset
-asserted; the specification does not yet say what a domain does after the trip),
-``pdt_random_phone_s2`` (a PLL that does not return to LOCKED after a short lock drop, not
-analysed) and ``pdt_therm_avg_phone`` (one average off the model's, not analysed).
+the power reference model the emergency OFF requests when the thermal model enters step 2. Each
+test prints the number of repeated thermal register reads, of clock intervals checked for source
+and ratio and against the rail, and the emergency tests the domains in progress at the trip.
+
+What was run (not a full ``make test``): every ``pdt_*`` test on Bring-up (21, seeds as listed)
+on the current RTL, and every ``pdt_*`` Phone test once on the RTL of the main line just before
+its last fault-clear, clock generator and thermal OFF-step changes: all passed except
+``pdt_random_phone_s2``, listed in ``dv/known_failures.txt`` (PLL 7 not back in LOCKED after a
+short lock drop; found to be the PLL manager, a loss whose filter run falls in FB_EXIT). With
+old RTL in a scratch copy the freeze checks fail (the policy units of the main line before the
+freeze: a denied domain retried after the trip, seen at the pins, by the power model and by the
+scoreboard), and the clock check fails with a planted bug in a scratch copy (the DVFS ratio
+applied to the first clock of a domain only: every other clock at the old ratio; the PLL
+fallback applied to some clocks only).
