@@ -80,7 +80,8 @@ LOCKWAIT      enable high, fallback requested            software disable pendin
                                                          retries were made, else ERROR
 FB_EXIT       enable high, fallback request low          fallback acknowledge low: LOCKED
                                                          (event ``locked``)
-LOCKED        enable high                                lock loss: fallback requested, FB_ENTER
+LOCKED        enable high                                lock loss (of this cycle, or held from
+                                                         FB_EXIT): fallback requested, FB_ENTER
                                                          (event ``loss``, count + 1). Else a DVFS
                                                          request, then a software request: same
                                                          setting (enable 1): answered at once;
@@ -94,8 +95,10 @@ FB_ENTER      enable high, fallback requested            fallback acknowledged: 
 The lock wait counter is 1 in the first LOCKWAIT cycle, so enable is high for exactly
 ``lock_timeout`` cycles of a failed attempt. The loss filter: a loss is taken in the cycle where
 the synchronized lock is low for the ``loss_filter``-th consecutive cycle (0 counts as 1); the run
-is counted in FB_EXIT and LOCKED, so a loss that starts while the clocks move back onto the PLL is
-taken in the first LOCKED cycles.
+is counted in FB_EXIT and LOCKED. A run that reaches the filter length in FB_EXIT sets a held-loss
+flop (cleared outside FB_EXIT and LOCKED), and LOCKED takes the loss in its first cycle even if the
+lock has returned, so no loss during the switch back onto the PLL is dropped: FB_EXIT to LOCKED
+(event ``locked``, a DVFS relock answered), then FB_ENTER at the next edge (event ``loss``).
 
 Requests. A software request (PLL_CTRL write) is held in one register; a later write replaces it.
 A DVFS request is pending while its request is high, its acknowledge low and it is not being
@@ -144,7 +147,8 @@ Timing
 
 Per PLL the longest paths are the 16-bit lock-wait compare and the 8-bit setting compares into
 the next-state logic, a few gate levels each; the read mux of the register file is 26 words deep
-into one register. All fit aon_clk at 200 MHz with margin (estimate; synthesis not run).
+into one register. The held-loss flop adds one gate to the loss condition. All fit aon_clk at
+200 MHz with margin (estimate; synthesis not run).
 
 Assertions
 ----------
@@ -153,8 +157,10 @@ Pins: the setting changes only while enable is low and was low in the cycle befo
 only with the fallback requested, never from LOCKED or FB_EXIT, and from FB_ENTER only with the
 fallback acknowledged; enable high in LOCKED; fallback request low only with enable high.
 Fallback hook: the request changes only once the acknowledge has followed it; it falls only with
-the lock seen. Relock request: held with its setting until acknowledged; the acknowledge rises
-only after a request and falls only after the request fell; one DVFS request served at a time.
+the lock seen. Loss filter (with its own run counter, simulation only): once the synchronized lock
+has been low for the filter length in FB_EXIT or LOCKED, the next LOCKED edge goes to FB_ENTER.
+Relock request: held with its setting until acknowledged; the acknowledge rises only after a
+request and falls only after the request fell; one DVFS request served at a time.
 State encoding valid; known values on every output. Register file: no read and write in one
 cycle, writes only to writable registers, reads only of mapped registers, known outputs.
 
@@ -172,5 +178,9 @@ from LOCKED; DVFS requests in OFF and ERROR; disable during LOCKWAIT; a DVFS and
 request pending together (DVFS first). A second bench with the DVFS controller and the clock
 controller and generators of the repository ran relocks up and down, lock losses with the PLL clock
 running and stopped, and 24 random seeds of mixed DVFS, lock-loss and software traffic (see the
-DVFS controller's section) with no assertion failure. These are not tests of the specification;
-the unit's tests are written separately from the specification.
+DVFS controller's section) with no assertion failure. The held loss of FB_EXIT: a scratch replay
+outside the repository of one state machine with a fallback acknowledge 10 cycles after the
+request and a lock drop of the filter length starting one cycle after FB_EXIT is entered; the state
+machine before the change fails ``a_loss_taken`` at its first LOCKED cycle, the changed one takes
+the loss one edge after the ``locked`` event. These are not tests of the specification; the unit's
+tests are written separately from the specification.

@@ -71,6 +71,12 @@ States and transitions:
 - LOCKED: monitored. Lock low for ``loss_filter`` consecutive cycles (0 counts as 1) is a lock loss:
   event ``loss``, the saturating loss count is incremented, fallback requested, FB_ENTER. A shorter
   low pulse is no loss. A pending request (below) is taken here: FB_ENTER.
+- The lock is monitored from FB_EXIT on (the cycle after LOCKWAIT takes the lock): a run of
+  ``loss_filter`` lock-low cycles in FB_EXIT (a lock loss while the clocks move back onto the PLL)
+  is a lock loss even if the lock is high again before LOCKED. Since the fallback request cannot
+  rise again before the acknowledge has fallen, it is taken at the first LOCKED cycle: event
+  ``locked`` (a relock being served for DVFS is answered), then at the next edge the lock loss as
+  above.
 - FB_ENTER: fallback request high; once the acknowledge is high (every clock on the reference clock,
   using the clock controller's forced release if the PLL has stopped), enable low and OFF_WAIT with the
   setting of the request being served (a relock after loss keeps the setting), or OFF for a software

@@ -71,7 +71,9 @@ module arp_pll_fsm
   logic                        dv_ack_q;
   logic                        dv_ok_q;
   logic                        dv_pend;  // DVFS request waiting to be taken
-  logic                        loss;  // lock low for the filter length, in LOCKED
+  logic                        loss_run;  // lock low for the filter length, FB_EXIT or LOCKED
+  logic                        loss_fbx_q;  // a loss run completed in FB_EXIT, not yet taken
+  logic                        loss;  // a lock loss taken in LOCKED
   logic                        take_st;  // a state that takes requests
   logic                        take_dv;
   logic                        take_sw;
@@ -119,9 +121,11 @@ module arp_pll_fsm
   logic                 lk_tmo;  // lock wait timed out in this cycle
   logic                 off_done;  // minimum off time elapsed
 
-  assign lf_len   = (timing_i.loss_filter == '0) ? (LF_W + 1)'(1) : {1'b0, timing_i.loss_filter};
-  assign loss     = (st_q == PLL_ST_LOCKED) && !lock_i && (({1'b0, lf_cnt_q} + 1'b1) >= lf_len);
-  assign lk_tmo   = (timing_i.lock_timeout != '0) && (lk_cnt_q >= timing_i.lock_timeout);
+  assign lf_len = (timing_i.loss_filter == '0) ? (LF_W + 1)'(1) : {1'b0, timing_i.loss_filter};
+  assign loss_run = ((st_q == PLL_ST_LOCKED) || (st_q == PLL_ST_FB_EXIT)) && !lock_i &&
+      (({1'b0, lf_cnt_q} + 1'b1) >= lf_len);
+  assign loss = (st_q == PLL_ST_LOCKED) && (loss_run || loss_fbx_q);
+  assign lk_tmo = (timing_i.lock_timeout != '0) && (lk_cnt_q >= timing_i.lock_timeout);
   assign off_done = (off_cnt_q == '0);
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
@@ -163,6 +167,19 @@ module arp_pll_fsm
       lf_cnt_q <= '0;
     end else if (lf_cnt_q != LF_MAX) begin
       lf_cnt_q <= lf_cnt_q + 1'b1;
+    end
+  end
+
+  // A run of the filter length that ends while the clocks move back onto the PLL (FB_EXIT, the
+  // fallback acknowledge still high) is a loss too: it is held until the first LOCKED cycle,
+  // since the fallback request may only rise again once the acknowledge has fallen.
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      loss_fbx_q <= 1'b0;
+    end else if (st_q == PLL_ST_FB_EXIT) begin
+      loss_fbx_q <= loss_fbx_q || loss_run;
+    end else begin
+      loss_fbx_q <= 1'b0;
     end
   end
 
@@ -263,7 +280,8 @@ module arp_pll_fsm
           dv_fin_ok = 1'b1;
         end
       end
-      // A lock loss goes first; then a DVFS request, then a software request.
+      // A lock loss (of this cycle, or held from FB_EXIT) goes first; then a DVFS request, then
+      // a software request.
       PLL_ST_LOCKED: begin
         if (loss) begin
           ev_loss   = 1'b1;
@@ -418,6 +436,31 @@ module arp_pll_fsm
   `ARP_ASSERT(a_dv_ack_rise, $rose(dv_ack_q) |-> $past(cfg_req_i.req), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_dv_ack_fall, $fell(dv_ack_q) |-> !$past(cfg_req_i.req), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_srv_one, !(srv_set && srv_dv_q), aon_clk_i, aon_rst_ni)
+  // Lock-loss filter, counted apart from the design's counter: once the synchronized lock has
+  // been low for the filter length since it was seen (FB_EXIT or LOCKED), the PLL leaves LOCKED
+  // for FB_ENTER at its next LOCKED edge; no such run is dropped.
+`ifdef ARP_CHECKERS
+  logic [LF_W:0] chk_run_q;  // consecutive lock-low cycles before this one, FB_EXIT or LOCKED
+  logic          chk_mon;  // the lock is monitored in this cycle
+  logic          chk_lost_q;  // a run of the filter length was seen in FB_EXIT or LOCKED
+
+  assign chk_mon = (st_q == PLL_ST_FB_EXIT) || (st_q == PLL_ST_LOCKED);
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      chk_run_q  <= '0;
+      chk_lost_q <= 1'b0;
+    end else begin
+      if (!chk_mon || lock_i) chk_run_q <= '0;
+      else if (chk_run_q <= {1'b0, LF_MAX}) chk_run_q <= chk_run_q + 1'b1;
+      chk_lost_q <= chk_mon && (chk_lost_q || (!lock_i && ((chk_run_q + 1'b1) >= lf_len)));
+    end
+  end
+
+  `ARP_ASSERT_EXPR(a_loss_taken,
+                   !((st_q == PLL_ST_LOCKED) && chk_lost_q) || (st_d == PLL_ST_FB_ENTER),
+                   aon_clk_i, aon_rst_ni)
+`endif
   `ARP_ASSERT_EXPR(a_st_valid, st_q <= PLL_ST_ERROR, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_out, {pll_en_o, pll_cfg_o, fb_req_o, cfg_rsp_o, evt_o}, aon_clk_i,
                     aon_rst_ni)
