@@ -159,8 +159,10 @@ Timing
 
 The longest path of ``arp_dvfs`` is IDLE's decision: the 4-bit min of the target, the 16-entry
 muxes of 20 bits at T and at ``volt_opp``, an 8-bit compare and the next-state logic into the step
-registers, about 20 gate levels, within aon_clk at 200 MHz (estimate; synthesis not run). The
-register file's read path is an 84-word mux into one register at Phone.
+registers, about 20 gate levels. The register file's read path is an 84-word mux into one
+register at Phone. Synthesis (see the synthesis section): ``arp_dvfs`` alone at 16 operating
+points, slow corner, worst setup slack +2458.8 ps of the 5000 ps aon_clk period,
+``arp_dvfs_regs`` +3506.4 ps; the whole Phone design, wired, has no negative aon_clk slack.
 
 Assertions
 ----------

@@ -147,8 +147,10 @@ Timing
 
 Per PLL the longest paths are the 16-bit lock-wait compare and the 8-bit setting compares into
 the next-state logic, a few gate levels each; the read mux of the register file is 26 words deep
-into one register. The held-loss flop adds one gate to the loss condition. All fit aon_clk at
-200 MHz with margin (estimate; synthesis not run).
+into one register. The held-loss flop adds one gate to the loss condition. Synthesis (see the
+synthesis section): ``arp_pll_mgr`` alone at 8 PLLs, slow corner, worst setup slack +2854.4 ps of
+the 5000 ps aon_clk period, ``arp_pll_regs`` +3679.1 ps; the whole Phone design, wired, has no
+negative aon_clk slack. Those runs predate the held-loss flop, which was not synthesized.
 
 Assertions
 ----------
