@@ -129,8 +129,13 @@ Clock controller (aon_clk)
 - DVFS hook k: a request with the acknowledge low captures ``dvfs_div_m1_i[k]``; the acknowledge
   rises one cycle after every clock of k is settled on it and falls the cycle after the request
   falls.
-- PLL hook p: the acknowledge rises one cycle after every clock configured on p is settled on the
-  reference clock, and falls one cycle after every such clock is settled back on p.
+- PLL hook p: the acknowledge rises one cycle after every clock configured on p, and every clock
+  whose channel reports p in use (``sts.src``) or offers or has in flight a change to p
+  (``cfg_busy`` with the offered source p), is settled on its target (the reference clock, or
+  the clock's new register source); it falls one cycle after every clock configured on p is
+  settled back on p. An assertion checks that the acknowledge never rises while a channel reports
+  p in use or in flight. (Before, only the clocks whose CLK_CFG selected p counted, so a clock
+  moved off p by software while its generator still used p did not hold the acknowledge back.)
 - Domain response (registered, per power domain with static clock masks from ``CLK_PD``): state
   = the request once every clock of d has reached it (STOP: STOPPED; OPEN: OPEN; RUN: RUN or
   idle flag), otherwise the last state reached (so a denied stop keeps reporting RUN);

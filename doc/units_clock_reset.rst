@@ -64,8 +64,12 @@ through ``arp_sync2``) and the aon side of its clock generator (``gen_ctl_o[c]``
 - DVFS hooks: ``dvfs_div_req_i[k]``/``dvfs_div_ack_o[k]`` (four-phase): apply ``dvfs_div_m1_i[k]`` to
   every clock of DVFS domain k, acknowledge when all are done. PLL hooks:
   ``pll_fallback_req_i[p]``/``pll_fallback_ack_o[p]`` (four-phase): move every clock whose source is
-  PLL p to the reference clock, acknowledge when done; on release move them back. The DVFS
-  controllers and the PLL manager drive them.
+  PLL p to the reference clock, acknowledge when done; on release move them back. "Done" going
+  to the reference clock also waits for every clock whose generator still uses PLL p, or has a
+  change to or from it in flight, even if its CLK_CFG no longer selects p (software moved it
+  meanwhile): the acknowledge, after which the PLL manager may remove the PLL output, never comes
+  while a clock uses that output (assertion). The DVFS controllers and the PLL manager drive
+  them.
 - Status per clock: ``arp_clk_sts_t``.
 
 Clock generator (arp_clk_gen, one per gated clock)
