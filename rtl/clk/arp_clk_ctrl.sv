@@ -117,6 +117,7 @@ module arp_clk_ctrl
   logic [ NUM_CLK-1:0][  SRC_W-1:0] tgt_src;
   logic [ NUM_CLK-1:0][  DIV_W-1:0] tgt_div;
   logic [ NUM_PLL-1:0][NUM_CLK-1:0] pll_member;  // clock c is configured on PLL p
+  logic [ NUM_PLL-1:0][NUM_CLK-1:0] pll_active;  // generator c uses PLL p, or a change to it flies
   logic [NUM_DVFS-1:0]              dvfs_own_q;  // DVFS domain k has set a ratio
   logic [NUM_DVFS-1:0][  DIV_W-1:0] dvfs_div_q;  // last ratio set by DVFS domain k
 
@@ -127,8 +128,11 @@ module arp_clk_ctrl
 
     assign src_map[c] = (32'(cfg_i[c].src) > NUM_PLL) ? '0 : cfg_i[c].src;
     for (genvar p = 0; p < NUM_PLL; p++) begin : g_member
-      assign on_pll[p]        = (32'(src_map[c]) == p + 1);
+      assign on_pll[p] = (32'(src_map[c]) == p + 1);
       assign pll_member[p][c] = on_pll[p];
+      // In use by the generator, or offered / in flight to it (a configuration change pending)
+      assign pll_active[p][c] = (32'(sts_o[c].src) == p + 1) ||
+          (sts_o[c].cfg_busy && (32'(gen_ctl_o[c].src) == p + 1));
     end
     assign fallback   = |(pll_fallback_req_i & on_pll);
     assign tgt_src[c] = fallback ? '0 : src_map[c];
@@ -273,14 +277,18 @@ module arp_clk_ctrl
 
   // ----------------------------------------------------------------------------------------------
   // PLL hook: acknowledge high once every clock on the PLL runs on the reference clock, low once
-  // they are all back on the PLL
+  // they are all back on the PLL. Going to the reference clock, a clock counts while its register
+  // selects the PLL and also while its generator still uses the PLL or a change to or from it is
+  // in flight (software moved the clock off the PLL meanwhile): the PLL output, which the PLL
+  // manager may remove after the acknowledge, is never removed under a clock that uses it.
   // ----------------------------------------------------------------------------------------------
   logic [NUM_PLL-1:0] pll_ack_q;
 
   for (genvar p = 0; p < NUM_PLL; p++) begin : g_pll_hook
     logic done;
 
-    assign done = &(settled | ~pll_member[p]);
+    assign done = pll_fallback_req_i[p] ? &(settled | ~(pll_member[p] | pll_active[p])) :
+        &(settled | ~pll_member[p]);
 
     always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
       if (!aon_rst_ni) begin
@@ -296,6 +304,9 @@ module arp_clk_ctrl
                     pll_fallback_req_i[p]
                 ),
                 aon_clk_i, aon_rst_ni)
+    // The acknowledge of a fallback rises only with no generator using the PLL or changing to it
+    `ARP_ASSERT(a_pll_ack_unused, $rose(pll_ack_q[p]) |-> $past(pll_active[p] == '0), aon_clk_i,
+                aon_rst_ni)
   end
 
   assign pll_fallback_ack_o = pll_ack_q;
