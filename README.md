@@ -5,7 +5,7 @@ SystemVerilog. It sits in the always-on domain under a system control processor,
 it through APB4, and drives the digital controls of the chip's power switches, isolation,
 retention, clock gates, dividers, PLLs, voltage regulator requests and resets.
 
-Test command: `make lint test elab`
+Test command: `make lint test elab coverage formal mutants`
 
 The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
