@@ -70,7 +70,11 @@ OFF_WAIT      enable low                                 software disable pendin
                                                          enable fell), then ``min_off`` cycles
                                                          (0 as 1) with it; then, once the
                                                          synchronized lock is low: enable high,
-                                                         LOCKWAIT
+                                                         LOCKWAIT. Lock still high
+                                                         ``lock_timeout`` (non-zero) cycles
+                                                         after the off time started: the off
+                                                         time again if fewer than ``retries``
+                                                         retries were made, else ERROR
 LOCKWAIT      enable high, fallback requested            software disable pending: enable low,
                                                          OFF. Lock seen and fallback
                                                          acknowledged: fallback request low,
@@ -93,7 +97,9 @@ FB_ENTER      enable high, fallback requested            fallback acknowledged: 
 ============  =========================================  ========================================
 
 The lock wait counter is 1 in the first LOCKWAIT cycle, so enable is high for exactly
-``lock_timeout`` cycles of a failed attempt. The loss filter: a loss is taken in the cycle where
+``lock_timeout`` cycles of a failed attempt. The same counter restarts at 1 at each start of the
+off time (entry to OFF_WAIT, the cycle the new setting is driven, a retry) and bounds the wait for
+the previous lock to fall. The loss filter: a loss is taken in the cycle where
 the synchronized lock is low for the ``loss_filter``-th consecutive cycle (0 counts as 1); the run
 is counted in FB_EXIT and LOCKED. A run that reaches the filter length in FB_EXIT sets a held-loss
 flop (cleared outside FB_EXIT and LOCKED), and LOCKED takes the loss in its first cycle even if the
@@ -120,7 +126,10 @@ Readings of the specification
 - OFF_WAIT waits for the synchronized lock to be low before enable rises, so LOCKWAIT never takes
   the lock of the previous enable (after a relock with a short ``min_off`` the lock of the old
   enable can still be high in the synchronizer). A PLL whose lock never falls after enable falls
-  holds OFF_WAIT.
+  makes each attempt fail after ``lock_timeout`` cycles, then ERROR (event ``lock_err``, a DVFS
+  relock answered with ok low); with ``lock_timeout`` 0 it holds OFF_WAIT.
+- FB_ENTER and FB_EXIT wait for the clock controller's acknowledge with no counter of their own;
+  the bound is the clock controller's (forced release after ACK_TIMEOUT), none with ACK_TIMEOUT 0.
 - ``pll_cfg_o`` never changes in the edge where enable falls: after FB_ENTER the new setting is
   driven one cycle later, so OFF_WAIT lasts 1 + ``min_off`` cycles there (``min_off`` from OFF,
   ERROR and after a retry).
@@ -161,6 +170,8 @@ fallback acknowledged; enable high in LOCKED; fallback request low only with ena
 Fallback hook: the request changes only once the acknowledge has followed it; it falls only with
 the lock seen. Loss filter (with its own run counter, simulation only): once the synchronized lock
 has been low for the filter length in FB_EXIT or LOCKED, the next LOCKED edge goes to FB_ENTER.
+OFF_WAIT (with a non-zero lock timeout) lasts at most ``(retries + 1) x (lock_timeout + min_off +
+2)`` consecutive cycles.
 Relock request: held with its setting until acknowledged; the acknowledge rises only after a
 request and falls only after the request fell; one DVFS request served at a time.
 State encoding valid; known values on every output. Register file: no read and write in one

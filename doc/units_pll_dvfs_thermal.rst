@@ -62,10 +62,15 @@ States and transitions:
 - OFF: enable low, fallback requested. A software enable (PLL_CTRL written with enable 1) drives the
   setting of that write on ``pll_cfg_o`` and goes to OFF_WAIT.
 - OFF_WAIT: enable low with the new setting driven for ``min_off`` cycles (at least one), then enable
-  high and LOCKWAIT. ``pll_cfg_o`` changes only while enable is low (the pin protocol).
+  high and LOCKWAIT. ``pll_cfg_o`` changes only while enable is low (the pin protocol). Enable
+  rises only once the synchronized lock of the previous enable has fallen; if ``lock_timeout``
+  (non-zero) cycles pass from the start of the off time with the lock still high (a PLL that
+  breaks the pin protocol), the attempt has failed as in LOCKWAIT: a retry (the off time again)
+  or ERROR.
 - LOCKWAIT: waits for the synchronized lock. Lock seen: FB_EXIT. If ``lock_timeout`` (non-zero)
   cycles pass first: if fewer than ``retries`` retries were made in this attempt, enable low and
-  OFF_WAIT again (a retry); otherwise ERROR (event ``lock_err``, status error).
+  OFF_WAIT again (a retry); otherwise ERROR (event ``lock_err``, status error). With
+  ``lock_timeout`` 0 the lock wait has no bound (software's choice).
 - FB_EXIT: fallback request low; once the clock controller's acknowledge is low (every clock back on
   the PLL), LOCKED with event ``locked``.
 - LOCKED: monitored. Lock low for ``loss_filter`` consecutive cycles (0 counts as 1) is a lock loss:
@@ -80,7 +85,9 @@ States and transitions:
 - FB_ENTER: fallback request high; once the acknowledge is high (every clock on the reference clock,
   using the clock controller's forced release if the PLL has stopped), enable low and OFF_WAIT with the
   setting of the request being served (a relock after loss keeps the setting), or OFF for a software
-  disable.
+  disable. FB_ENTER and FB_EXIT have no bound of their own: the clock controller bounds the switch
+  of each clock (its forced release after ACK_TIMEOUT cycles); ACK_TIMEOUT 0 removes that bound,
+  and a PLL whose clock stops then holds the state, with any request waiting for it.
 - ERROR: enable low, fallback requested. Left only by a software write of PLL_CTRL: enable 1 starts
   a new attempt (OFF_WAIT with that write's setting, retries counted afresh); enable 0 goes to OFF.
 

@@ -138,12 +138,14 @@ module arp_pll_fsm
     end
   end
 
+  // The same count bounds the wait for the previous lock to fall in OFF_WAIT (from each start of
+  // the off time) and the lock wait in LOCKWAIT (from enable high).
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       lk_cnt_q <= '0;
-    end else if (start_lock) begin
+    end else if (start_lock || start_off) begin
       lk_cnt_q <= TIMEOUT_W'(1);
-    end else if ((st_q == PLL_ST_LOCKWAIT) && (lk_cnt_q != LK_MAX)) begin
+    end else if (((st_q == PLL_ST_LOCKWAIT) || (st_q == PLL_ST_OFF_WAIT)) && (lk_cnt_q != LK_MAX)) begin
       lk_cnt_q <= lk_cnt_q + 1'b1;
     end
   end
@@ -229,7 +231,9 @@ module arp_pll_fsm
       end
       // Enable low. After a relock from FB_ENTER the new setting is driven one cycle after
       // enable fell, then held for the minimum off time. Enable rises only once the lock of
-      // the previous enable has fallen, so LOCKWAIT never takes a stale lock.
+      // the previous enable has fallen, so LOCKWAIT never takes a stale lock. A lock still high
+      // after the lock timeout is a failed attempt (a retry, or ERROR), so a PLL that breaks the
+      // pin protocol holds no request for ever.
       PLL_ST_OFF_WAIT: begin
         if (abort_sw) begin
           st_d      = PLL_ST_OFF;
@@ -243,6 +247,16 @@ module arp_pll_fsm
           en_d       = 1'b1;
           st_d       = PLL_ST_LOCKWAIT;
           start_lock = 1'b1;
+        end else if (lock_i && lk_tmo) begin
+          if (retry_q < timing_i.retries) begin
+            retry_inc = 1'b1;
+            start_off = 1'b1;
+          end else begin
+            ev_err    = 1'b1;
+            st_d      = PLL_ST_ERROR;
+            dv_fin    = srv_dv_q;
+            dv_fin_ok = 1'b0;
+          end
         end
       end
       // Enable high, fallback requested. The clocks leave the reference clock only once the
@@ -457,6 +471,24 @@ module arp_pll_fsm
     end
   end
 
+  // OFF_WAIT is bounded when the lock timeout is non-zero: at most retries + 1 attempts, each
+  // of the off time plus the setting cycle and at most the lock timeout for the lock to fall.
+  logic [31:0] chk_offw_q;  // consecutive OFF_WAIT cycles before this one
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      chk_offw_q <= '0;
+    end else if (st_q != PLL_ST_OFF_WAIT) begin
+      chk_offw_q <= '0;
+    end else if (chk_offw_q != '1) begin
+      chk_offw_q <= chk_offw_q + 1'b1;
+    end
+  end
+
+  `ARP_ASSERT(
+      a_offwait_bound,
+      (st_q == PLL_ST_OFF_WAIT) && (timing_i.lock_timeout != '0) |-> (chk_offw_q <= (32'(timing_i.retries) + 32'd1) * (32'(timing_i.lock_timeout) + 32'(timing_i.min_off) + 32'd2)),
+      aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_loss_taken,
                    !((st_q == PLL_ST_LOCKED) && chk_lost_q) || (st_d == PLL_ST_FB_ENTER),
                    aon_clk_i, aon_rst_ni)
