@@ -75,7 +75,9 @@ Step state machine
 State       Does                                          Leaves when (at the next edge)
 ==========  ============================================  =========================================
 IDLE        compares the voltage and frequency points     differ: voltage up if the code of T is
-            with ``(T, T)``                               above that of ``volt_opp``; else
+            with ``(T, T)``                               above the code at the pins (``vreg_code_o``
+                                                          once acknowledged, else the code of
+                                                          ``volt_opp``); else
                                                           frequency if ``freq_opp != T``; else
                                                           voltage down. A voltage step goes to
                                                           VREG, or is taken at once when the code
@@ -110,11 +112,16 @@ previous acknowledge to fall.
 
 Latency. A step starts at the edge after the cycle in which IDLE sees a difference. The step that
 completes on an acknowledge (divider, relock, regulator low phase) ends at the edge after the
-cycle in which the acknowledge (for the regulator: its synchronized image) is seen; the status
-(``sts_o`` is combinational from flops) and the done event show it from that edge. So, for the
-frequency-change measurement, the status shows the new point one cycle after the clock
-controller's acknowledge; the clock controller's hook takes the rest (its section gives about 6
-cycles from the divider switch). Regulator step: request high one cycle after the code, then the
+cycle in which the acknowledge (for the regulator: its synchronized image) is seen; the registers,
+the step field and the done event show it from that edge. The points and busy of ``sts_o`` look
+one edge ahead at a step's end only: the frequency point is the step's point in the cycle the
+frequency step ends (``go_fend``), the voltage point in that cycle when the code is unchanged and
+in the last SETTLE cycle, and busy is low in that cycle if both are then at T. So, for the
+frequency-change measurement, the status shows the new point in the cycle the clock controller's
+acknowledge flop is high, with no cycle of its own; the clock controller's hook takes the rest.
+A voltage point taken at once in IDLE (no handshake) is not looked ahead and shows one edge
+later. The look-ahead is a short path: the acknowledges, the state and step flops, one compare of
+the step's point with T and the 16-entry code mux at the step's point, into the status mux. Regulator step: request high one cycle after the code, then the
 regulator's time, 2 to 3 cycles of synchronizer each way, and ``settle`` cycles.
 
 Readings of the specification
@@ -126,8 +133,14 @@ Readings of the specification
   edge as ``freq_opp`` (so a change at fixed voltage ends with the divider's acknowledge). After
   reset, and after a regulator timeout, no code counts as acknowledged until a handshake
   completes; the re-apply after a fault clear always makes the handshake.
-- ``busy`` = not FAULT and (a step in flight, or ``(volt_opp, freq_opp) != (T, T)``), so software
-  never sees busy low before a step it caused has started. ``capped`` = ``T < req``.
+- ``busy`` = not FAULT and (a step in flight that does not end in this cycle, or the points
+  shown differ from ``(T, T)``), so software never sees busy low before a step it caused has
+  started. ``capped`` = ``T < req``. In the cycle a step ends the status may show busy low and the
+  new points while the step field still shows DIV, PLL or SETTLE (the step field is the state
+  flop).
+- Voltage before frequency is decided against the code at the pins: after software rewrites the
+  code of the point in use, a step up whose code is above the acknowledged one starts with the
+  regulator handshake, even if the table says the voltage point already has a higher code.
 - The step field shows RECOVER only while the regulator request is released, then VREG, SETTLE,
   PLL and DIV of the re-apply. A fault clear outside FAULT is ignored.
 - After a fault clear the release waits at least 4 cycles (synchronizer latency plus one), then
@@ -167,7 +180,10 @@ points, slow corner, worst setup slack +2458.8 ps of the 5000 ps aon_clk period,
 Assertions
 ----------
 
-One request at a time (regulator, divider, relock), each only in its own states. Regulator pins:
+One request at a time (regulator, divider, relock), each only in its own states. A frequency
+step starts only to a point whose code is at or below the code acknowledged at the pins (when one
+is). The status points equal the registers' values one edge later (the voltage point taken at once
+in IDLE excepted). Regulator pins:
 the code changes only with the request and the synchronized acknowledge low in the cycle before,
 and is stable while either is high; the request rises only with the acknowledge low and falls
 only after it was seen, or on a fault clear. Divider hook and relock request: data stable while

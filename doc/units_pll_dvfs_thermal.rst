@@ -116,13 +116,16 @@ the board's default; the first transition sets both. The effective target is
 Operating points: software programs the table so that a higher index never has a lower voltage code
 and every point's frequency is allowed at its own voltage and at any higher voltage. Table writes are
 never refused: each step reads the entry of its target point when the step starts, so a write to the
-point in use takes effect at the next step that targets it.
+point in use takes effect at the next step that targets it. Step 1 compares with the code at the
+pins, so a rewritten code of the voltage point never lets a frequency step start above the voltage
+the rail carries.
 
 Steps. Whenever no step is in progress and ``(volt_opp, freq_opp)`` differs from
 ``(T, T)`` for the effective target T, the controller starts one step, chosen in this order:
 
-1. voltage up: if ``vcode[T] > vcode[volt_opp]``, regulator handshake to ``vcode[T]``, then
-   ``volt_opp = T``;
+1. voltage up: if ``vcode[T]`` is above the code at the pins (the code last acknowledged; while
+   none is, after reset or a regulator timeout, ``vcode[volt_opp]``), regulator handshake to
+   ``vcode[T]``, then ``volt_opp = T``;
 2. frequency: else if ``freq_opp != T``: frequency step to T, then ``freq_opp = T``;
 3. voltage down: else (``volt_opp != T``): regulator handshake to ``vcode[T]``, then
    ``volt_opp = T``.
@@ -135,7 +138,10 @@ every step, so a request arriving during a transition replaces the pending targe
 step in flight, the latest target pending, nothing reordered), a cap takes effect at the next step,
 and in an emergency a voltage raise in flight completes its handshake and then the domain goes down,
 frequency first. When ``(volt_opp, freq_opp)`` reaches ``(T, T)`` after at least one step the event
-``done`` fires.
+``done`` fires. DVFS_STATUS shows the end of a step (its points and busy) from the cycle in which
+the acknowledge that completes it is seen (for a frequency step, the clock controller's divider
+acknowledge; for a voltage step, the last settle cycle); the step field and the ``done`` event
+follow one cycle later.
 
 Regulator handshake: ``vreg_code_o`` set, then ``vreg_req_o`` high; the synchronized ``vreg_ack_i``
 high; ``vreg_req_o`` low; acknowledge low; then ``settle`` cycles. If a phase waits ``timeout``
@@ -312,7 +318,8 @@ voltage code and the same PLL setting, the domain's clocks running (not gated) o
 625 MHz (the specified output clock frequency), from the start event, the aon_clk edge at which the
 DVFS controller raises its divider command to the clock controller, to the end event, the later of
 (a) the first aon_clk edge at which the DVFS status shows frequency and voltage point equal to the
-target with busy low, and (b) for every clock of the domain, the end of its first full output period
+target with busy low (the status of the controller's status port, which shows a step's end in the
+cycle its completing acknowledge is seen), and (b) for every clock of the domain, the end of its first full output period
 at the new ratio, seen by the clock monitor. At most 16 cycles over every ordered ratio pair of a
 16-point table (ratios 1 to 16); the clock monitor on every ``gclk_o`` finds no pulse shorter than its
 configuration allows in any test.

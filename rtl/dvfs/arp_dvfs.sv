@@ -152,6 +152,7 @@ module arp_dvfs
   arp_opp_t                     e_tgt;  // entry of the effective target
   arp_opp_t                     e_freq;  // entry of the frequency point
   logic         [  VCODE_W-1:0] vc_volt;  // voltage code of the voltage point
+  logic         [  VCODE_W-1:0] vc_pins;  // code at the pins, or vc_volt while none is known
   logic         [  VCODE_W-1:0] vc_step;  // voltage code of the step's target
   logic                         at_tgt;  // voltage and frequency point at the effective target
   logic                         tmo;  // the current regulator phase waited the timeout
@@ -161,6 +162,10 @@ module arp_dvfs
   assign e_freq  = f_opp(opp_i, freq_q);
   assign vc_volt = f_vcode(opp_i, volt_q);
   assign vc_step = f_vcode(opp_i, step_q);
+  // The code last acknowledged at the pins is what the rail carries, even after software has
+  // rewritten the table entry of the voltage point; with no code acknowledged (after reset or a
+  // regulator timeout) the table entry of the voltage point stands for it.
+  assign vc_pins = code_ok_q ? code_q : vc_volt;
   assign at_tgt  = (volt_q == tgt) && (freq_q == tgt);
   assign tmo     = (timing_i.timeout != '0) && (cnt_q >= timing_i.timeout);
   assign settled = (cnt_q >= timing_i.settle);
@@ -210,12 +215,13 @@ module arp_dvfs
     go_freq    = 1'b0;
     go_fend    = 1'b0;
     unique case (st_q)
-      // Step selection: voltage up, else frequency, else voltage down. A voltage step to the
-      // code last acknowledged at the pins is taken at once, with no handshake.
+      // Step selection: voltage up (the target's code above the code at the pins), else
+      // frequency, else voltage down. A voltage step to the code last acknowledged at the pins
+      // is taken at once, with no handshake.
       DVFS_ST_IDLE: begin
         if (!at_tgt) begin
           step_start = 1'b1;
-          if ((e_tgt.vcode <= vc_volt) && (freq_q != tgt)) begin
+          if ((e_tgt.vcode <= vc_pins) && (freq_q != tgt)) begin
             go_freq = 1'b1;
           end else if (code_ok_q && (e_tgt.vcode == code_q)) begin
             volt_d = tgt;
@@ -428,23 +434,40 @@ module arp_dvfs
     end
   end
 
-  assign evt_o           = evt_q;
-  assign emg_done_o      = emg_done_q;
-  assign sts_o.state     = st_q;
+  // Status: the points and busy show the end of a step in the cycle its completing acknowledge
+  // is seen (the values the points take at the next edge), so the status follows the clock
+  // controller's divider acknowledge with no cycle of its own. Only step ends are looked ahead
+  // (a short path from the acknowledges and the step flops); the step field, the fault flag,
+  // the done event and every register stay as they are.
+  logic             end_idle;  // the step in flight ends at the next edge, back to IDLE
+  logic [OPP_W-1:0] sts_volt;
+  logic [OPP_W-1:0] sts_freq;
+  logic             sts_busy;
+
+  assign end_idle = go_fend || ((st_q == DVFS_ST_SETTLE) && settled && !rec_q);
+  assign sts_freq = go_fend ? step_q : freq_q;
+  assign sts_volt = ((go_fend && fend_volt) || ((st_q == DVFS_ST_SETTLE) && settled)) ? step_q :
+      volt_q;
+  assign sts_busy = (st_q != DVFS_ST_FAULT) &&
+      !(((st_q == DVFS_ST_IDLE) || end_idle) && (sts_volt == tgt) && (sts_freq == tgt));
+
+  assign evt_o = evt_q;
+  assign emg_done_o = emg_done_q;
+  assign sts_o.state = st_q;
   assign sts_o.emergency = emerg_i;
-  assign sts_o.capped    = (tgt < req_q);
-  assign sts_o.fault     = (st_q == DVFS_ST_FAULT);
-  assign sts_o.busy      = (st_q != DVFS_ST_FAULT) && ((st_q != DVFS_ST_IDLE) || !at_tgt);
-  assign sts_o.req_opp   = req_q;
-  assign sts_o.tgt_opp   = tgt;
-  assign sts_o.volt_opp  = volt_q;
-  assign sts_o.freq_opp  = freq_q;
-  assign pll_req_o.req   = preq_q;
-  assign pll_req_o.cfg   = pcfg_q;
-  assign div_req_o       = dreq_q;
-  assign div_m1_o        = div_q;
-  assign vreg_req_o      = vreq_q;
-  assign vreg_code_o     = code_q;
+  assign sts_o.capped = (tgt < req_q);
+  assign sts_o.fault = (st_q == DVFS_ST_FAULT);
+  assign sts_o.busy = sts_busy;
+  assign sts_o.req_opp = req_q;
+  assign sts_o.tgt_opp = tgt;
+  assign sts_o.volt_opp = sts_volt;
+  assign sts_o.freq_opp = sts_freq;
+  assign pll_req_o.req = preq_q;
+  assign pll_req_o.cfg = pcfg_q;
+  assign div_req_o = dreq_q;
+  assign div_m1_o = div_q;
+  assign vreg_req_o = vreq_q;
+  assign vreg_code_o = code_q;
 
   // ----------------------------------------------------------------------------------------------
   // Assertions
@@ -472,6 +495,14 @@ module arp_dvfs
   `ARP_ASSERT(a_pcfg_stable, preq_q |-> $stable(pcfg_q), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_preq_rise, $rose(preq_q) |-> !$past(pll_rsp_i.ack), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_preq_fall, $fell(preq_q) |-> $past(pll_rsp_i.ack), aon_clk_i, aon_rst_ni)
+  // Voltage before frequency at the pins: a frequency step starts only to a point whose code is
+  // at or below the code acknowledged at the pins (when one is).
+  `ARP_ASSERT_EXPR(a_vf_pins, !go_freq || !code_ok_q || (e_go.vcode <= code_q), aon_clk_i,
+                   aon_rst_ni)
+  // The status shows the points the registers hold one edge later (the voltage point taken at
+  // once in IDLE, with no handshake, shows from that edge).
+  `ARP_ASSERT(a_sts_ahead, 1'b1 |=> (freq_q == $past(sts_freq)) && ((volt_q == $past(sts_volt)
+                           ) || ($past(st_q) == DVFS_ST_IDLE)), aon_clk_i, aon_rst_ni)
   // Requested index in range (checked in apb_clk); points always inside the table.
   `ARP_ASSERT_EXPR(a_req_range, !req_valid_i || (32'(req_opp_i) < NUM_OPP), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_pt_range,
