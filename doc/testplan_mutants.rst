@@ -104,9 +104,9 @@ M23    Averaging count not restarted on a change   The averaging test changes k 
        of k                                        empty accumulation. New test
                                                    ``top_mut_avgk_*``: k changed with samples
                                                    held (3 to 1, 1 to 0), TS_STATUS against
-                                                   the thermal reference model. Phone fails at
-                                                   k = 0 with the known averaging failure's
-                                                   signature (listed known failure).
+                                                   the thermal reference model (both
+                                                   configurations pass in the last full
+                                                   ``make test``).
 M28    Reset hold count default '0 instead of      Equivalent (eqy): the default applies only
        hold_q                                      with no cause and a zero count.
 =====  ==========================================  ============================================

@@ -211,11 +211,9 @@ the power reference model the emergency OFF requests when the thermal model ente
 test prints the number of repeated thermal register reads, of clock intervals checked for source
 and ratio and against the rail, and the emergency tests the domains in progress at the trip.
 
-What was run (not a full ``make test``): every ``pdt_*`` test on Bring-up (21, seeds as listed)
-on the current RTL, and every ``pdt_*`` Phone test once on the RTL of the main line just before
-its last fault-clear, clock generator and thermal OFF-step changes: all passed except
-``pdt_random_phone_s2``, listed in ``dv/known_failures.txt`` (PLL 7 not back in LOCKED after a
-short lock drop; found to be the PLL manager, a loss whose filter run falls in FB_EXIT). With
+What was run: the last full ``make test`` passed every test here in both configurations
+(``pdt_random_phone_s2`` had found the PLL manager dropping a loss whose filter run fell in
+FB_EXIT; fixed, and it passes). With
 old RTL in a scratch copy the freeze checks fail (the policy units of the main line before the
 freeze: a denied domain retried after the trip, seen at the pins, by the power model and by the
 scoreboard), and the clock check fails with a planted bug in a scratch copy (the DVFS ratio

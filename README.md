@@ -44,8 +44,10 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 - Per power domain: request queue, software and dynamic mode (activity, wake masks, idle
   hysteresis, floor), ON / OFF / MEM_RET / FULL_RET with the step sequences of the reference
   paper "Low Power Design Using Arm Low Power IP Components" (Section 6.2, Tables 1 to 3),
-  rollback on a device or bridge deny, FAULT on an acknowledge timeout with software clear to OFF,
-  emergency OFF from the thermal manager above every other target.
+  rollback on a device or bridge deny, FAULT on an acknowledge timeout with a software clear to
+  OFF that quiesces the devices first (a deny refuses the clear) and never removes power under
+  clocks that did not stop (the clear is then abandoned, FAULT kept), emergency OFF from the
+  thermal manager above every other target, and no new transition after the thermal trip.
 - Device channel controller: P-Channel, Q-Channel or absent slots by register (type 3 is written
   as absent), bridge slots, expander and sequencer distributor modes, back-out of exactly the
   accepted slots, a programmable handshake timeout that reports the domain and slot (the
@@ -65,12 +67,15 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
   before exit, idle auto-gating with hysteresis, domain stop/open/run requests, the DVFS divider
   hook and the PLL fallback hook.
 - Clock generator per clock: glitch-free mux over the reference clock and every PLL with forced
-  release of a stopped old source and abandonment of a switch whose new source stops, integer
+  release of a stopped old source; every wait for source edges bounded (a change a stopped source
+  blocks is parked and resumes when the source runs, ready within 8 timeouts plus 64 cycles); integer
   divider 1 to 16 changeable while running, technology clock gate (ASAP7 integrated clock gate in
   synthesis).
 - PLL manager: per PLL enable, lock wait with timeout and retries, lock-loss filter, fallback of
   the PLL's clocks to the reference clock around every enable change, relock after a loss,
-  saturating loss counter, software and DVFS requests served one at a time.
+  saturating loss counter, software and DVFS requests served one at a time; a loss filtered while
+  the clocks move back onto the PLL is kept; a lock that does not fall after a disable fails the
+  attempt; the fallback acknowledge waits for every clock whose generator still uses the PLL.
 - DVFS controller per DVFS domain: operating-point table in registers, coalesced requests,
   thermal cap and emergency, voltage before frequency going up and frequency before voltage going
   down, regulator handshake with settle and timeout, FAULT and clear, divider-only fast path and
@@ -78,7 +83,8 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 - Thermal manager: per-sensor sampling with timeout (a failed sensor counts as hot), averaging of
   2^k samples, warm / hot / critical levels with hysteresis bands, caps per DVFS domain over a
   sensor map, and the emergency sequence (DVFS to the lowest point, masked domains OFF children
-  first, `thermtrip_o` until power-on reset, thermal reset cause).
+  first, settled OFF taken from each domain's status, `thermtrip_o` until power-on reset,
+  thermal reset cause, every policy unit frozen from the trip).
 - Reset controller: power-on, warm-reset pin, watchdog pin, software system and per-domain
   resets, thermal trip; asynchronous assertion, release synchronized in each target clock and
   acknowledged, staged release order, reset-reason register.
@@ -108,29 +114,43 @@ noted, in aon_clk cycles. Each is checked by the named test, which fails on a mi
 | Target (the specification's) | Limit | Measured | Test |
 |---|---|---|---|
 | Wake on an OFF domain to QREQn high, minus step delays | 40 | 34 (33 to 34 over four wake-edge phases, with and without step delays); Bring-up 28 | `top_wakelat_phone` |
-| Clock gate closes after the last QACCEPTn falls, output clock at or above aon_clk | 4 | 0.9 to 3.06 (625, 500 and 250 MHz outputs) | `top_clkgate_phone`, `clkrst_gate_phone` |
+| Clock gate closes after the last QACCEPTn falls, output clock at or above aon_clk | 4 | 0.70 to 3.06 (625, 500 and 250 MHz outputs) | `top_clkgate_phone`, `clkrst_gate_phone` |
 | 24 domains request ON at once: last finish against the inrush bound | 1.10 x bound | 1.050 x bound | `top_inrush_phone` |
 | Back-to-back APB4 policy writes, queues with room | 0 wait states | 0 wait states | `top_apb_phone` (and a check in every test) |
-| Frequency change at fixed voltage after the divider switch | 16 | 15 (worst of 240 ordered ratio pairs, ratio 16 -> 15; earlier runs of the same test gave 16.00); Bring-up 11 | `pdt_dvfs_meas_phone` |
+| Frequency change at fixed voltage after the divider switch | 16 | 14.72 (worst of 240 ordered ratio pairs, ratio 16 -> 15); Bring-up 10.00 | `pdt_dvfs_meas_phone` |
 
-Also measured: no runt pulse on any gated clock in any top-level test (clock monitor on every
-`gclk_o`); full mode-pair coverage (all 12 pairs on every domain, a deny at every chain
-position in both distributor modes) checked after `make test` by `dv/cov_check.py` on both
-configurations.
+Also measured by `make test`: no runt pulse on any gated clock in any top-level test (clock
+monitor on every `gclk_o`); every running clock against its expected source and ratio, and every
+clock of a DVFS domain against the rail, in the PLL, DVFS and thermal tests; full mode-pair
+coverage (all 12 pairs on every domain, a deny at every chain position in both distributor
+modes) and the test plans' other cover points (six corner cases, dependency shapes and depths,
+inrush levels, a deny after partial acceptance in each mode), checked by `dv/cov_check.py` on
+both configurations.
+
+Verification targets (in the test command):
+
+- `make coverage`: line and branch coverage of `rtl/` over the 243 passing tests (unit benches
+  and Bring-up top level; the Phone top-level build is not instrumented): lines 729 of 736
+  points, 99.0 %; branches 908 of 932, 97.4 % (limit 90 %); 16 points excluded in 8 entries, each
+  with its reason (`dv/coverage/exclusions.txt`); lowest unit: PLL branches 88.5 %.
+- `make formal`: SymbiYosys proofs, each with a cover task and each property also simulated in a
+  unit bench: Q-Channel combiner, asynchronous FIFO, handshake crossing, sequencer timers and
+  inrush arbiter (3, 2 and 1 domains). @FORMAL@
+- `make mutants`: 30 one-line RTL faults drawn with `shuf` (15 control, 15 datapath;
+  deliberate test bugs applied to copies, `dv/mutants/mutants.tsv`): 28 killed by their named
+  tests, 2 proved equivalent (a SymbiYosys miter and eqy), none waived. @MUTANTS@
 
 Synthesis (`make synth`, Phone, and `make synth CONFIG=bringup`; OpenROAD flow for ASAP7, timed
-at the slow corner before placement, data pins only; figures of the run with every unit wired
-in, see `doc/synthesis.rst`): Phone 204,393 cells, 29,362 um^2, worst setup slack aon_clk
-+2723 ps, apb_clk +1134 ps, clock sources +671 ps, output clocks +992 ps, no negative slack;
-Bring-up 32,632 cells, 4,599 um^2, no negative slack. That run was made from the top-level wiring
-just before it reached the main line (the emergency OFF and device channel timeout wiring came
-later and were not synthesized; a `make synth` of the final Phone design was started and stopped
-unfinished); hold timing, the fast corner and layout were not run.
+at the slow corner before placement, data pins only; see `doc/synthesis.rst`): Phone
+@PCELLS@ cells, @PAREA@ um^2, worst setup slack aon_clk @PAON@ ps, apb_clk @PAPB@ ps, clock
+sources and output clock logic @PSRC@ ps, no negative slack; Bring-up 34,247 cells, 4,812.9 um^2,
+aon_clk +3691 ps, apb_clk +1137 ps, sources +633 ps, no negative slack. Both on the version the
+last full test run used.
 
-`make lint test elab` from a fresh clone with an empty HOME (`.ci/run`) took 14 minutes on an
-8-core machine: 214 tests, 210 passed and the 4 listed known failures failed; the coverage check
-passed on both configurations. A 2-core machine was not measured and will take several times
-longer.
+Layout (`make pnr`, Bring-up): @PNR@
+
+`make lint test elab coverage formal mutants` from a fresh clone with an empty HOME (`.ci/run`)
+@CITIME@
 
 `make lint` (Verilator -Wall and slang on both wrappers, Verible format check, the C driver with
 -Werror) and `make elab` (Yosys: no latch, combinational loop, undriven or multiply driven net in
@@ -138,51 +158,53 @@ either wrapper) are clean.
 
 ## Known issues
 
-- `pdt_emerg_timeout_phone` and `_bringup` fail: after a trip by the emergency timeout the thermal
-  reset holds every reset domain while a masked domain that keeps denying is still retried, so its
-  devices are exited after each deny with their reset asserted; the specification does not yet
-  say what a domain does after the trip.
-- `pdt_random_phone_s2` fails: a PLL in no DVFS domain does not return to LOCKED within 4000 cycles
-  after a short random lock drop; not analysed (the PLL manager or the test's PLL model).
-- `pdt_therm_avg_phone` fails: one sensor's average at k = 0 differs from the model's by one
-  sample; the unit's designer reads it as the test taking its expected value too late, not
-  confirmed.
-- `make pnr` (layout of Bring-up), the coverage, formal and mutant targets of the verification
-  plan are not yet in the Makefile; no formal proof is part of the checks.
-- The DVFS frequency change at fixed voltage meets 16 cycles with little margin (worst 15 in the
-  last run, 16.00 in earlier ones); a shorter clock controller hook path (7 to 13 cycles in a
-  designer's bench) is not in, as it moves a source switch's gap onto a sample of the top-level
-  bench's clock-run check, which must first be widened.
-- A clock RUN timeout on the way up to ON comes after the devices have exited; the FAULT clear then
-  drives the domain OFF without a device entry. If the clocks never report stopped during a
-  fault clear, the clear goes on after the timeout with the clocks possibly still running.
-- A clock switch whose old source never ran since power-on reset and whose new source also stops
-  can still hang the clock channel (the other stopped-source cases complete).
-- The thermal manager's OFF step trusts the domains' settled-OFF status only from its fourth cycle
-  (it assumes a policy unit shows busy within four cycles of the OFF request).
-- The top-level reference model has no dynamic mode: dynamic-mode tests give it a predicted
-  target; the idle hysteresis is checked at the pins only. It does not predict PD_WAKE, IRQ_RAW
-  bit 5 or bits 6 to 12 and some of its timing allowances are generous upper bounds (16 cycles
-  plus the largest step delay after a record closes; 24 cycles of command FIFO drain).
-- The dependency-rule assertion at the pins is on in the dependency tests only.
+- `make pnr` has not passed: @PNRISSUE@
+- The three-domain induction of the inrush arbiter's proof takes 200 s to over 15 minutes
+  depending on the machine's load (limit 900 s per task); a time-out fails `make formal`.
+- The CI run takes longer than the half hour the verification plan aims at (`make mutants`
+  builds one Bring-up or unit bench per mutant; `make test` builds both top levels).
+- The Phone top-level build is not instrumented for line coverage (its build and run time);
+  the figures cover the unit benches and the Bring-up top level.
+- Waits with no bound, by the software's choice: a PLL lock wait with lock timeout 0, and the
+  PLL fallback and a forced clock switch when ACK_TIMEOUT is 0; with a trip timeout of 0 a masked
+  domain in FAULT holds the thermal OFF step until software clears it.
+- An abandoned fault clear (clocks that do not stop) raises no new interrupt; only the status
+  shows it.
+- Not tested: a PLL lock stuck high after a disable (the attempt fails by design), software
+  raising the voltage code of the operating point in use (voltage-before-frequency against the
+  acknowledged code), a masked domain in FAULT at the thermal OFF step, DVFS requests while the
+  domain's PLL is OFF or in ERROR, a lock loss of a DVFS domain's PLL during a DVFS relock; the
+  trip timeout expiring in emergency step 1.
+- The thermal freeze check does not watch auto-gated clocks, and a domain sharing a bridge with a
+  domain in progress at the trip counts as in progress.
+- The top-level reference model has no dynamic mode (dynamic-mode tests give it a predicted
+  target; the idle hysteresis is checked at the pins only), does not predict IRQ_RAW bits 6 to 11
+  (a hook exists, unused) and predicts bit 12 and the device channel timeout registers only while
+  no timeout was programmed; after a record closes it allows 16 cycles plus the last step's delay.
 - Coverage counts a denied pair through ON in a domain whose clocks all auto-gate as a pair to ON.
-- The PLL, DVFS and thermal checks see only the first clock of each DVFS domain; random lock losses
-  hit only PLLs that no DVFS domain uses; DVFS requests while the domain's PLL is OFF or in ERROR
-  are not tested.
 - The synthesis constraints depend on instance names of the clock generator and reset controller
-  (they stop with an error when one is not found).
+  (they stop with an error when one is not found); the output clock domains are timed by
+  propagating the source clocks through the generators (the layout's clock tree synthesis refuses
+  a generated clock per source on one net), at ratio 1.
 - Simulation relies on Verilator's `--x-initial-edge` so that random initial values reach every
   asynchronous reset; the assertion macros skip the initialization time step.
-- The reference model class (`dv/env/arp_ref_model.svh`) is one class of about 1,100 lines.
+- The reference model class (`dv/env/arp_ref_model.svh`) is one class of about 1,100 lines, and
+  the switch sequencer (`arp_pd_seq`) is at about 600 lines of logic.
+- Gate-level simulation covers the synthesized netlist without cell delays; the routed netlist is
+  not simulated.
 
 ## Layout
 
 `rtl/` (a folder per unit, `rtl/pkg` shared definitions, `rtl/common` cells, `rtl/*.f` file
 lists), `dv/` (environment, reference models, unit and top-level tests; `dv/run_tests.py` builds
-and runs every `tests.txt`, `dv/cov_check.py` checks the merged coverage), `doc/`, `syn/` (timing
-constraints, flow settings, the timing script and report check of `make synth`), `lint/` (format
-flags and Verilator waivers, each with its reason), `sw/`.
+and runs every `tests.txt`, `dv/cov_check.py` checks the merged functional coverage;
+`dv/coverage/` the line and branch report and its exclusions, `dv/formal/` the proofs and their
+benches, `dv/mutants/` the mutant table, runner and equivalence proofs, `dv/gate/` the gate-level
+bench), `doc/`, `syn/` (timing constraints, flow settings, the timing scripts and report checks
+of `make synth` and `make pnr`), `lint/` (format flags and Verilator waivers, each with its
+reason), `sw/`.
 
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, gcc; for `make synth` the
-OpenROAD flow scripts in `FLOW_HOME` with the ASAP7 platform, whose Liberty file `make elab` also
-reads for the clock-gate cell.
+Tools: Verilator 5.052 with verilator_coverage, slang 11, Yosys 0.69 with read_slang, SymbiYosys
+with yices, bitwuzla and abc, eqy, Verible, gcc, coreutils `shuf`; for `make synth`, `make pnr`
+and `make gate` the OpenROAD flow scripts in `FLOW_HOME` with the ASAP7 platform (whose Liberty
+file `make elab` also reads for the clock-gate cell) and Icarus Verilog.
