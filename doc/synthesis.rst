@@ -143,12 +143,12 @@ changes and the fallback acknowledge fix, the version the last full test run use
 =====================  ============  ============  ============  ============
 Figure                 A: Phone      B: Phone      C: Phone      C: Bring-up
 =====================  ============  ============  ============  ============
-cells                  219,956       221,713       @CELLS@       34,247
-area (um^2)            31,291.4      31,377.4      @AREA@        4,812.9
-aon_clk WNS            2780.0        2756.3        @AON@         3691.0
-apb_clk WNS            1261.3        1242.1        @APB@         1137.4
-PLL source WNS         670.8         670.8         @PLL@         670.8
-``ref_clk`` WNS        670.8         637.1         @REF@         633.2
+cells                  219,956       221,713       225,972       34,247
+area (um^2)            31,291.4      31,377.4      31,931.9      4,812.9
+aon_clk WNS            2780.0        2756.3        2717.1        3691.0
+apb_clk WNS            1261.3        1242.1        1232.9        1137.4
+PLL source WNS         670.8         670.8         670.8         670.8
+``ref_clk`` WNS        670.8         637.1         637.2         633.2
 output clocks WNS      991.6         (in source)   (in source)   (in source)
 TNS, every group       0             0             0             0
 =====================  ============  ============  ============  ============
@@ -249,8 +249,9 @@ taken (its pin access alone took 47 minutes; the machine ran at a load average o
 cores): the router's DRC count and the per-corner setup and hold timing of the routed design
 with extracted parasitics, which ``make pnr`` requires, are not shown here.
 
-Gate-level check: ``make gate`` passed on the netlist of the flow's synthesis of the main line
-before the constraints change, and the same compile and simulation commands passed on the
+Gate-level check: ``make gate`` passed on the version the last full test run used (with the
+fault clear, clock generator, PLL manager and DVFS changes), and before that on the netlist of the
+flow's synthesis of the main line before the constraints change, and the same compile and simulation commands passed on the
 synthesized netlist of the second layout run: every output at its reset value in reset, every
 output known and at its reset value 100 cycles after reset, and the directed sequence (the DONE
 interrupt 39 aon_clk cycles after the PD_REQ write to ON completed on APB, 40 for the write to

@@ -135,22 +135,34 @@ Verification targets (in the test command):
   with its reason (`dv/coverage/exclusions.txt`); lowest unit: PLL branches 88.5 %.
 - `make formal`: SymbiYosys proofs, each with a cover task and each property also simulated in a
   unit bench: Q-Channel combiner, asynchronous FIFO, handshake crossing, sequencer timers and
-  inrush arbiter (3, 2 and 1 domains). @FORMAL@
+  inrush arbiter (3, 2 and 1 domains). All five passed in the last run (the three-domain
+  arbiter induction in 171 s).
 - `make mutants`: 30 one-line RTL faults drawn with `shuf` (15 control, 15 datapath;
   deliberate test bugs applied to copies, `dv/mutants/mutants.tsv`): 28 killed by their named
-  tests, 2 proved equivalent (a SymbiYosys miter and eqy), none waived. @MUTANTS@
+  tests, 2 proved equivalent (a SymbiYosys miter and eqy), none waived.
+  Each named test first passes unmutated; the last run took 56 minutes (four at a time).
 
 Synthesis (`make synth`, Phone, and `make synth CONFIG=bringup`; OpenROAD flow for ASAP7, timed
 at the slow corner before placement, data pins only; see `doc/synthesis.rst`): Phone
-@PCELLS@ cells, @PAREA@ um^2, worst setup slack aon_clk @PAON@ ps, apb_clk @PAPB@ ps, clock
-sources and output clock logic @PSRC@ ps, no negative slack; Bring-up 34,247 cells, 4,812.9 um^2,
+225,972 cells, 31,932 um^2, worst setup slack aon_clk +2717 ps, apb_clk +1233 ps, clock
+sources and output clock logic +637 ps, no negative slack; Bring-up 34,247 cells, 4,812.9 um^2,
 aon_clk +3691 ps, apb_clk +1137 ps, sources +633 ps, no negative slack. Both on the version the
 last full test run used.
 
-Layout (`make pnr`, Bring-up): @PNR@
+Layout (`make pnr`, Bring-up, the whole block): not passed yet. A run of an earlier version (before
+the fault clear, clock generator, PLL manager and DVFS changes) completed placement, clock tree
+synthesis (39,223 cells, no setup violation, two hold endpoints repaired, worst hold +22 ps) and
+global routing (39,111 nets, no overflow; no setup or hold violation with global-route
+parasitics); its detailed routing did not finish, so there is no router DRC count and no routed
+timing per corner. `make gate` (the synthesized Bring-up netlist in Icarus from X: every output
+at its reset value in reset and known after it, and a directed OFF/ON/OFF sequence of domain 0
+at the pins) passed on the version the last full test run used.
 
 `make lint test elab coverage formal mutants` from a fresh clone with an empty HOME (`.ci/run`)
-@CITIME@
+passed in 78 minutes on this 8-core machine, with a layout and two synthesis runs sharing it:
+lint clean, 243 tests passed with no known failure listed, the functional and line/branch
+coverage checks passed, elab clean, 5 proofs passed, 30 mutants resolved (28 killed, 2
+equivalent).
 
 `make lint` (Verilator -Wall and slang on both wrappers, Verible format check, the C driver with
 -Werror) and `make elab` (Yosys: no latch, combinational loop, undriven or multiply driven net in
@@ -158,7 +170,9 @@ either wrapper) are clean.
 
 ## Known issues
 
-- `make pnr` has not passed: @PNRISSUE@
+- `make pnr` has not passed: detailed routing of Bring-up (about 39,000 cells after clock tree
+  synthesis) did not finish on this shared machine (pin access alone took 47 minutes at a load
+  of 40 to 95); the routed design's DRC count and per-corner setup and hold slack are unknown.
 - The three-domain induction of the inrush arbiter's proof takes 200 s to over 15 minutes
   depending on the machine's load (limit 900 s per task); a time-out fails `make formal`.
 - The CI run takes longer than the half hour the verification plan aims at (`make mutants`
