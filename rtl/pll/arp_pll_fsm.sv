@@ -140,12 +140,16 @@ module arp_pll_fsm
 
   // The same count bounds the wait for the previous lock to fall in OFF_WAIT (from each start of
   // the off time) and the lock wait in LOCKWAIT (from enable high).
+  logic lk_wait;  // a state whose wait the lock count bounds
+
+  assign lk_wait = (st_q == PLL_ST_LOCKWAIT) || (st_q == PLL_ST_OFF_WAIT);
+
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       lk_cnt_q <= '0;
     end else if (start_lock || start_off) begin
       lk_cnt_q <= TIMEOUT_W'(1);
-    end else if (((st_q == PLL_ST_LOCKWAIT) || (st_q == PLL_ST_OFF_WAIT)) && (lk_cnt_q != LK_MAX)) begin
+    end else if (lk_wait && (lk_cnt_q != LK_MAX)) begin
       lk_cnt_q <= lk_cnt_q + 1'b1;
     end
   end
@@ -474,6 +478,10 @@ module arp_pll_fsm
   // OFF_WAIT is bounded when the lock timeout is non-zero: at most retries + 1 attempts, each
   // of the off time plus the setting cycle and at most the lock timeout for the lock to fall.
   logic [31:0] chk_offw_q;  // consecutive OFF_WAIT cycles before this one
+  logic [31:0] chk_offw_max;  // the bound: every attempt's lock timeout, off time and two cycles
+
+  assign chk_offw_max = (32'(timing_i.retries) + 32'd1) *
+      (32'(timing_i.lock_timeout) + 32'(timing_i.min_off) + 32'd2);
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
@@ -487,7 +495,7 @@ module arp_pll_fsm
 
   `ARP_ASSERT(
       a_offwait_bound,
-      (st_q == PLL_ST_OFF_WAIT) && (timing_i.lock_timeout != '0) |-> (chk_offw_q <= (32'(timing_i.retries) + 32'd1) * (32'(timing_i.lock_timeout) + 32'(timing_i.min_off) + 32'd2)),
+      (st_q == PLL_ST_OFF_WAIT) && (timing_i.lock_timeout != '0) |-> (chk_offw_q <= chk_offw_max),
       aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_loss_taken,
                    !((st_q == PLL_ST_LOCKED) && chk_lost_q) || (st_d == PLL_ST_FB_ENTER),
