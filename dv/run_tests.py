@@ -134,7 +134,9 @@ def main():
     if not only and COV.exists():
         # A full run rewrites the coverage of every test; nothing of an earlier run may count
         shutil.rmtree(COV)
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    # ARP_JOBS: parallel builds (each Verilator -j 4) and twice as many simulations; default
+    # half the cores
+    jobs = int(os.environ.get("ARP_JOBS", "0")) or max(1, (os.cpu_count() or 2) // 2)
 
     builds = {}
     for t in tests:
