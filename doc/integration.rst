@@ -177,6 +177,10 @@ power path, clock and reset units:
   (``arp_emg_pd_t``) to every policy unit, ``pd_off[d]`` (domain d's status shows OFF and not
   busy) back, the trip to the reset controller's ``thermal_trip_i`` (the same flop as
   ``thermtrip_o``), and the sensor pins.
+- Energy unit (``arp_energy``, ranges 0x3C00 and 0x4000): every policy unit's status and every
+  DVFS controller's status in; the thermal manager's caps in and, per DVFS domain, the lower of
+  the thermal cap and the throttle cap out to the DVFS controller's ``cap_i``
+  (:doc:`units_energy`).
 - Register block: DEVCH_TIMEOUT to every device channel's ``timeout_i``; each device channel's
   ``to_evt_o`` to the register block (PD_TO_SLOT, PD_DEVCH_TO, IRQ_DEVCH_TO).
 

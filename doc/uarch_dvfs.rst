@@ -35,7 +35,8 @@ Port                 Dir  Type                     Connection
 ``fault_clr_i``      in   1                        ``arp_dvfs_regs.fault_clr_o[k]``: DVFS_CMD[0]
 ``sts_o``            out  ``arp_dvfs_sts_t``       ``arp_dvfs_regs.sts_i[k]`` (DVFS_STATUS)
 ``evt_o``            out  ``arp_dvfs_evt_t``       ``arp_dvfs_regs.evt_i[k]``: one-cycle pulses
-``cap_i``            in   ``OPP_W``                ``arp_thermal`` cap of k
+``cap_i``            in   ``OPP_W``                ``arp_energy`` cap of k: the lower of
+                                                     the thermal and throttle caps
 ``emerg_i``          in   1                        ``arp_thermal`` emergency
 ``emg_done_o``       out  1 (flop)                 ``arp_thermal`` emergency done of k
 ``pll_req_o``        out  ``arp_pll_cfg_req_t``    ``arp_pll_mgr.cfg_req_i[DVFS_PLL[k]]``

@@ -26,7 +26,9 @@ DVFS[k] -> PLL mgr     arp_pll_cfg_req_t    relock PLL ``DVFS_PLL[k]`` at ``cfg`
 PLL mgr -> DVFS[k]     pll_cfg_cur          setting in use of PLL ``DVFS_PLL[k]`` (level)
 DVFS[k] -> clk ctrl    dvfs_div_req/m1/ack  ratio of every clock of DVFS domain k (existing hook);
                                             ack once every such clock has the ratio in use
-thermal -> DVFS[k]     cap[k] (OPP_W)       highest OPP index allowed (level)
+thermal -> DVFS[k]     cap[k] (OPP_W)       highest OPP index allowed (level), through the energy
+                                            unit, which passes the lower of it and its throttle
+                                            cap (:doc:`units_energy`)
 thermal -> DVFS[k]     emerg (1 bit)        emergency: effective target is point 0 (level)
 DVFS[k] -> thermal     emg_done[k]          high while emerg is high and the domain is idle at
                                             point 0 (voltage and frequency), or in FAULT
