@@ -87,6 +87,9 @@ logic / RAM switch segments per domain            4 / 2         2 / 1
 policy request queue depth ``QDEPTH``             4             2
 bridges ``NUM_BRIDGE``, fan-in up to              8, 4          2, 2
 wake inputs ``NUM_WAKE``                          32            4
+ring-oscillator monitors per DVFS domain          2             1
+``NUM_ROSC``
+busy inputs per DVFS domain ``NUM_BUSY``          4             2
 divider ratio                                     1 to 16       1 to 16
 ================================================  ============  ============
 
@@ -161,11 +164,13 @@ reset release acknowledge              target clk -> aon   arp_rst_sync acknowle
 warm_rst_ni, wdog_rst_ni               pin -> aon          arp_sync2 (in arp_rst_ctrl)
 PLL lock, regulator and sensor ack     pin -> aon          arp_sync2 (in arp_pll_mgr, arp_dvfs,
                                                            arp_thermal's sampler)
+ring-oscillator monitor acknowledge    pin -> aon          arp_sync2 (in arp_avs)
+busy inputs                            pin -> aon          arp_sync2 (in arp_dvfs_gov)
 =====================================  ==================  ==================================
 
 Multi-bit values cross only under a handshake that holds them stable (``arp_hs_cdc`` and the
-FIFOs). Sensor data is sampled only while its synchronized acknowledge is high, when the sensor
-holds it stable.
+FIFOs). Sensor data and ring-oscillator counts are sampled only while their synchronized
+acknowledge is high, when the sensor or monitor holds them stable.
 
 Interfaces between units
 ------------------------

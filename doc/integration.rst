@@ -67,6 +67,12 @@ ts_req_o               out  NUM_SENSOR               aon           0       senso
 ts_ack_i               in   NUM_SENSOR               async         -       sensor acknowledge
 ts_data_i              in   NUM_SENSOR x 10          async         -       temperature, stable with ack
 thermtrip_o            out  1                        aon           0       thermal trip to the board
+rosc_req_o             out  NUM_DVFS x NUM_ROSC      aon           0       ring-oscillator monitor request
+rosc_ack_i             in   NUM_DVFS x NUM_ROSC      async         -       monitor acknowledge
+rosc_cnt_i             in   NUM_DVFS x NUM_ROSC x    async         -       monitor count, stable while
+                            16                                             the acknowledge is high
+busy_i                 in   NUM_DVFS x NUM_BUSY      async         -       utilization (busy) level per
+                                                                           core of a DVFS domain
 =====================  ===  =======================  ============  ======  ================================
 
 Multi-dimensional ports are packed, outer index first (``dev_qreqn_o[d][s]``).
@@ -124,7 +130,33 @@ Voltage regulator
                   settle                     (four-phase)
 
 ``vreg_code_o`` is stable while ``vreg_req_o`` or ``vreg_ack_i`` is high; ``vreg_ack_i`` rises when
-the rail has settled at the code.
+the rail has settled at the code. An AVS step is one more such handshake, at the point in use.
+
+Ring-oscillator monitor
+-----------------------
+
+::
+
+   rosc_req  ____/~~~~~~~~~~~~~~~~~~~~~~~\_______________
+   rosc_ack  ____________________/~~~~~~~~~~~~~~\________
+   rosc_cnt  ==================X=== count ==========X====
+                |<-- window -->|  stable while ack high
+
+``NUM_ROSC`` monitors per DVFS domain (Phone 2, Bring-up 1; parameter 1 to 4). Four-phase: the
+request rises with the acknowledge low; the monitor counts its oscillator's edges over its own
+window, drives the count and then raises the acknowledge, and holds the count stable while the
+acknowledge is high; the request falls only after the acknowledge rose, and the acknowledge falls
+after the request. A monitor that does not answer within the AVS timeout is reported (AVS_EVT);
+its request stays high until it answers. After power-on reset every request is low.
+
+Busy inputs
+-----------
+
+``busy_i[k][b]``, ``NUM_BUSY`` per DVFS domain (Phone 4, Bring-up 2; parameter 1, 2, 4 or 8): a
+level per core, high while the core is busy, asynchronous to aon_clk and synchronized inside. The
+governor counts each input's synchronized level once per aon_clk cycle, so a busy period shorter
+than a few aon_clk cycles may be missed or counted in part; that is the measurement's resolution.
+An unused input is tied low (never busy).
 
 Thermal sensor
 --------------
@@ -172,6 +204,12 @@ power path, clock and reset units:
   (``dvfs_div_req[k]``, ``dvfs_div_m1[k]``, ``dvfs_div_ack[k]``), relock request to PLL
   ``DVFS_PLL[k]``, cap k and the emergency level from the thermal manager, ``emg_done[k]`` back,
   and the regulator pins of domain k.
+- AVS units (``arp_avs``, one per DVFS domain) and their register file (``arp_avs_regs``, range
+  0x3000): the effective code table and the AVS request to DVFS controller k, ``settled`` and the
+  status back, the hardware offset writes to the register file, and the monitor pins of domain k.
+- DVFS governors (``arp_dvfs_gov``, one per DVFS domain) and their register file
+  (``arp_dvfs_gov_regs``, range 0x3400): DVFS_REQ pulses of domain k in, the request path out to
+  DVFS controller k, the controller's status back, and the busy inputs of domain k.
 - Thermal manager (``arp_thermal``) and its register file (``arp_therm_regs``, range 0x2800):
   caps and the emergency level to the DVFS controllers, the emergency OFF request
   (``arp_emg_pd_t``) to every policy unit, ``pd_off[d]`` (domain d's status shows OFF and not

@@ -81,8 +81,10 @@ FAULT, 3 DEP_ERR (a dependency write was refused), 4 INRUSH_CFG (a weight above 
 granted alone), 5 WAKE, 6 PLL (event bit 0 of the PLL range: a PLL_EVT bit set), 7 DVFS (event
 bit 0 of the DVFS range: a DVFS_EVT bit set), 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT, 11
 SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (any device channel timeout
-pulse), 19 ENERGY (any event bit of the second energy range: an EB_EVT bit set by a budget
-decision). A bit whose unit range is not served stays zero. IRQ_RAW bits 0, 1, 2, 5 and 12 are set
+pulse), 16 AVS (event bit 0 of the AVS range: an AVS_EVT bit set), 17 GOV (event bit 0 of the
+governor range: a GOV_EVT bit set), 19 ENERGY (any event bit of the second energy range: an EB_EVT
+bit set by a budget decision). A bit whose unit range is not served stays zero. IRQ_RAW bits 0, 1,
+2, 5 and 12 are set
 by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
 does not clear the IRQ_RAW bit. An event in the
 same aon_clk cycle as a write-one-to-clear of its bit (IRQ_RAW or per-domain) leaves the bit set.
@@ -166,13 +168,18 @@ Unit ranges
 -----------
 
 1 KiB ranges belong to the units' register files: PLL manager at 0x2000, DVFS controller at
-0x2400, thermal manager at 0x2800, energy unit at 0x3C00 (per power domain) and 0x4000 (per DVFS
-domain). The maps, reset values and access classes of the first three are in
-:doc:`units_pll_dvfs_thermal` ("Registers"), those of the energy ranges in :doc:`units_energy`; the
-class of each address is decided in apb_clk (``arp_pll_class``, ``arp_dvfs_class``,
-``arp_therm_class``, ``arp_energy_class``, ``arp_energy2_class``, called by ``arp_reg_class``), so the
+0x2400, thermal manager at 0x2800, adaptive voltage scaling at 0x3000 (range bit 4, AVS), the
+DVFS governors at 0x3400 (range bit 5, GOV), and the energy unit at 0x3C00 (per power domain) and
+0x4000 (per DVFS domain). The maps, reset values and access classes of the PLL, DVFS, thermal, AVS
+and governor ranges are in :doc:`units_pll_dvfs_thermal` ("Registers"), those of the energy ranges
+in :doc:`units_energy`; the class of each address is decided in apb_clk (``arp_pll_class``,
+``arp_dvfs_class``, ``arp_therm_class``, ``arp_avs_class``, ``arp_gov_class``,
+``arp_energy_class``, ``arp_energy2_class``, called by ``arp_reg_class``), so the
 unit's register file sees only writes of class RW, W1C or CMD and reads of mapped addresses. A
 write drives the range's write strobe for one aon_clk cycle in the register block's execute stage;
 a read drives its read strobe and takes the unit's registered read data in the next cycle. The
-package constant ``REG_RANGES_MAPPED`` names the ranges served by this release (all three); a range
-not served would decode UNMAPPED as a whole (PSLVERR on any access).
+package constant ``REG_RANGES_MAPPED`` names the ranges served by this release; a range not served
+decodes UNMAPPED as a whole (PSLVERR on any access). The AVS and governor ranges are laid out as the
+DVFS range, DVFS domain k at offset 0x100 k, and every register of domain k's block belongs to the
+security attribute of DVFS domain k. Until the AVS and governor register files are wired at the
+top level, their range bits are clear and the ranges decode UNMAPPED.
