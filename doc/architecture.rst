@@ -65,6 +65,8 @@ arp_dvfs,              aon_clk             per DVFS domain: operating points, vo
 arp_dvfs_regs                              ordering, regulator handshake; DVFS register range
 arp_thermal,           aon_clk             sensors, averaging, thresholds, caps, emergency
 arp_therm_regs                             sequence; thermal register range
+arp_cluster,           aon_clk             per cluster: last-man-down idle of a cluster domain
+arp_cluster_regs                           under its member domains; cluster register range
 =====================  ==================  =======================================================
 
 Configurations
@@ -90,6 +92,7 @@ wake inputs ``NUM_WAKE``                          32            4
 ring-oscillator monitors per DVFS domain          2             1
 ``NUM_ROSC``
 busy inputs per DVFS domain ``NUM_BUSY``          4             2
+clusters ``NUM_CLUSTER``, members ``NUM_MEMBER``  4 / 8         1 / 2
 divider ratio                                     1 to 16       1 to 16
 ================================================  ============  ============
 
@@ -185,11 +188,14 @@ Interface                            Content
 ===================================  ==============================================================
 regs -> policy: ``arp_pol_push_t``   valid/ready push of a mode into the domain's queue
 regs -> policy etc: ``arp_pd_cfg_t``  dynamic enable, floor, idle hysteresis, distributor mode,
-                                     latency-critical bit, weights, step delays
+                                     latency-critical bit, abort enable, weights, step delays
 policy -> regs: ``arp_pd_sts_t``     settled mode, effective target, busy, fault, last result,
                                      queue level, clock-idle, fault step and code, raise,
                                      parents-ready
-policy -> regs: ``arp_pd_evt_t``     pulses: done, denied, fault, wake
+policy -> regs: ``arp_pd_evt_t``     pulses: done, denied, fault, wake, aborted
+cluster <-> policy                   ``need_on``, status and events of every domain in; hold and
+                                     idle mode to the cluster domain (``clu_hold_i``,
+                                     ``clu_mode_i``), level
 policy <-> devch                     ``arp_devch_req_t`` {req, mode} / ``arp_devch_rsp_t`` {ack,
                                      denied}
 policy <-> seq                       ``arp_seq_req_t`` {req, mode} / ``arp_seq_rsp_t`` {ack, result,

@@ -221,5 +221,11 @@ power path, clock and reset units:
   (:doc:`units_energy`).
 - Register block: DEVCH_TIMEOUT to every device channel's ``timeout_i``; each device channel's
   ``to_evt_o`` to the register block (PD_TO_SLOT, PD_DEVCH_TO, IRQ_DEVCH_TO).
+- Cluster idle units (``arp_cluster``, ``NUM_CLUSTER`` of them) and their register file
+  (``arp_cluster_regs``, range 0x3800): every policy unit's ``need_on_o``, status and events and
+  the dependency matrix's rows in; per cluster the hold, its idle mode and its cluster domain out,
+  combined per domain into the policy unit's ``clu_hold_i`` and ``clu_mode_i`` (at most one
+  cluster holds a domain: a second is a configuration error). ``NUM_CLUSTER`` and ``NUM_MEMBER``
+  are parameters of ``arp_pmu_top`` and of both wrappers (Phone 4 and 8, Bring-up 1 and 2).
 
 Every control output pin is driven from a flop of the unit that owns it.

@@ -82,10 +82,10 @@ granted alone), 5 WAKE, 6 PLL (event bit 0 of the PLL range: a PLL_EVT bit set),
 bit 0 of the DVFS range: a DVFS_EVT bit set), 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT, 11
 SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (any device channel timeout
 pulse), 16 AVS (event bit 0 of the AVS range: an AVS_EVT bit set), 17 GOV (event bit 0 of the
-governor range: a GOV_EVT bit set), 19 ENERGY (any event bit of the second energy range: an EB_EVT
-bit set by a budget decision). A bit whose unit range is not served stays zero. IRQ_RAW bits 0, 1,
-2, 5 and 12 are set
-by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
+governor range: a GOV_EVT bit set), 18 CLUSTER (event bit 0 of the cluster range: a CL_EVT bit
+set), 19 ENERGY (any event bit of the second energy range: an EB_EVT bit set by a budget
+decision). A bit whose unit range is not served stays zero. IRQ_RAW bits 0, 1, 2, 5 and 12 are
+set by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
 does not clear the IRQ_RAW bit. An event in the
 same aon_clk cycle as a write-one-to-clear of its bit (IRQ_RAW or per-domain) leaves the bit set.
 ``irq_o`` is a level, registered, high while ``IRQ_RAW & IRQ_EN`` is non-zero.
@@ -102,13 +102,15 @@ Offset   Name             Class     Reset        Fields
                                                  2 FULL_RET, 3 ON); 4 to 7: PSLVERR, not queued.
                                                  Pushed into the domain's request queue.
 0x04     PD_CTRL          RW        0            [0] dynamic mode, [1] distributor mode (0 expander,
-                                                 1 sequencer), [2] latency-critical, [5:4] software
-                                                 floor (dynamic mode), [31:16] idle hysteresis
+                                                 1 sequencer), [2] latency-critical, [3] abort
+                                                 enable (dynamic mode), [5:4] software floor
+                                                 (dynamic mode), [31:16] idle hysteresis
 0x08     PD_STATUS        RO        0            [1:0] settled mode, [3:2] effective target, [4] busy,
-                                                 [5] fault, [7:6] last result (arp_result_e),
-                                                 [11:8] queue level, [12] clock-gated idle,
-                                                 [13] raised by a child, [14] parents ready,
-                                                 [19:16] fault step, [22:20] fault code
+                                                 [5] fault, [7:6] last result (arp_result_e
+                                                 bits 1:0), [11:8] queue level, [12] clock-gated
+                                                 idle, [13] raised by a child, [14] parents
+                                                 ready, [15] last result bit 2, [19:16] fault
+                                                 step, [22:20] fault code
 0x0C     PD_FAULT_CLR     CMD       -            [0] 1: clear FAULT and drive the domain to OFF
                                                  (a denied device entry refuses the clear, a
                                                  clock stop timeout abandons it: FAULT stays;
@@ -130,6 +132,11 @@ Offset   Name             Class     Reset        Fields
                                                  its response (the handshake goes on and
                                                  completes if the device answers later)
 =======  ===============  ========  ===========  ======================================================
+
+Last result (``arp_result_e``, {PD_STATUS [15], [7:6]}): 0 NONE (no request completed since
+reset), 1 DONE, 2 DENIED, 3 FAULT, 4 ABORTED (a transition leaving ON cancelled before its
+sequencer request: see :doc:`uarch_policy`, "Abort"). Only a cluster hold or PD_CTRL abort
+enable in dynamic mode can give ABORTED, so [15] stays 0 otherwise.
 
 Configuration writes (PD_CTRL, PD_SLOT, PD_WEIGHT, delays) take effect at the next decision point
 of the unit that uses them: the slot types and distributor mode are sampled at the start of each
@@ -182,4 +189,7 @@ package constant ``REG_RANGES_MAPPED`` names the ranges served by this release; 
 decodes UNMAPPED as a whole (PSLVERR on any access). The AVS and governor ranges are laid out as the
 DVFS range, DVFS domain k at offset 0x100 k, and every register of domain k's block belongs to the
 security attribute of DVFS domain k. Until the AVS and governor register files are wired at the
-top level, their range bits are clear and the ranges decode UNMAPPED.
+top level, their range bits are clear and the ranges decode UNMAPPED. The cluster idle unit's
+range is at 0x3800 (range bit 6, CLUSTER, ``arp_cluster_class``); its map is in
+:doc:`uarch_cluster` ("Registers"); until its register file is wired at the top level its range
+bit is clear.

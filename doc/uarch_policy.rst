@@ -14,6 +14,7 @@ Structure
    cfg_i.floor, dev_act_i, wake_i --> act_lvl --> dynamic target (hold + hysteresis counter)
                                                           |
                       own target = dyn_en ? dynamic : (queue head, or last popped mode)
+                      clu_hold_i: own target = min(own target, clu_mode_i)
                       effective target = raise_i ? ON : own target
                                                           |
    parents_ready_i, children_clear_i, is_on (last cycle) --> start --> transition FSM
@@ -65,6 +66,18 @@ The own target in dynamic mode is ``max(act_lvl, dyn_hold)``: a rise takes effec
 cycle as the activity (no register stage), a fall in the cycle after the hysteresis expired. The
 compare ``counter + 1 >= idle_hyst`` is one 17-bit add and compare.
 
+Cluster hold
+------------
+
+Inputs ``clu_hold_i`` (level) and ``clu_mode_i`` (``arp_mode_e``, below ON), from the cluster
+unit that names this domain as its cluster domain (:doc:`uarch_cluster`; low for every other
+domain). While ``clu_hold_i`` is high the own target, software or dynamic, is replaced by the
+lower of it and ``clu_mode_i``; the effective target keeps its order (emergency OFF, then
+``raise_i``, then the own target). Nothing else changes: the queue, the software target register
+and the dynamic held target keep their rules (a queued request above the idle mode waits at the
+head until the hold falls), and leaving ON follows the start rule below. The minimum is one
+2-bit compare and multiplexer in front of the effective target's multiplexer.
+
 Start rule and dependency outputs
 ---------------------------------
 
@@ -100,9 +113,10 @@ State       Meaning
 IDLE        settled in mode A; no request outstanding
 ENTRY       device channel entry into B (``devch_req`` high, mode B)
 SEQ         sequencer request to B (``seq_req`` high, mode B)
-EXIT        device channel exit (``devch_req`` high, mode ON): after DONE to ON, or after the
-            sequencer's DENIED (then the result is DENIED); completes when the exit is
-            answered and the sequencer's hardware mode reads ON
+EXIT        device channel exit (``devch_req`` high, mode ON): after DONE to ON, after the
+            sequencer's DENIED (then the result is DENIED), or after an aborted entry (then
+            the result is ABORTED); completes when the exit is answered and the sequencer's
+            hardware mode reads ON
 FAULT       waiting for ``seq_rsp_i.fault`` and ``seq_rsp_i.ack`` low
 FCLR        fault clear of a domain whose devices were exited: device channel entry
             (``devch_req`` high, mode OFF) before the clear reaches the sequencer
@@ -115,7 +129,8 @@ IDLE       ``seq_rsp_i.fault`` high                               FAULT     ``ev
 IDLE       start, A == ON                                         ENTRY     latch B; devch_req
 IDLE       start, A != ON                                         SEQ       latch B; seq_req
 ENTRY      ack, denied                                            IDLE      result DENIED
-ENTRY      ack, not denied                                        SEQ       seq_req
+ENTRY      ack, not denied, abort pending or abort condition      EXIT      devch_req (ON)
+ENTRY      ack, not denied, otherwise                             SEQ       seq_req
 SEQ        ack, result DONE, B == ON                              EXIT      devch_req (ON)
 SEQ        ack, result DONE, B != ON                              IDLE      A <= B; result DONE
 SEQ        ack, result DENIED                                     EXIT      devch_req (ON)
@@ -124,6 +139,8 @@ SEQ        ack, result FAULT                                      FAULT     resu
 EXIT       exit answered (now or before) and ``seq_rsp_i.mode``   IDLE      A <= ON; result DONE
            ON, after DONE
 EXIT       the same, after DENIED                                 IDLE      A <= ON; result DENIED
+EXIT       the same, after an aborted entry                       IDLE      A <= ON; result
+                                                                            ABORTED
 EXIT       exit answered and ``seq_rsp_i.fault``                  FAULT     result FAULT,
                                                                             ``evt.fault``
 FAULT      fault low and ack low                                  IDLE      A <= OFF
@@ -159,6 +176,40 @@ are running again): back to FAULT with ``dev_out`` kept, ``last_result`` DENIED 
 emergency retry count), nothing sent to the sequencer; a later clear tries the entry again.
 FCLR counts as busy in the status; ``fault`` stays high throughout.
 
+Abort
+-----
+
+A transition leaving ON (A == ON, so it starts in ENTRY) is *abortable* when, in its start cycle,
+``clu_hold_i`` is high (a cluster's entry) or the domain is in dynamic mode with PD_CTRL abort
+enable set (``cfg_i.abort_en``); the flag ``abortable_q`` is latched at the start and cleared at
+completion. Software-mode transitions outside a cluster hold are never aborted.
+
+- Abort condition, in a cycle of ENTRY: ``abortable_q`` and the effective target is ON (a raise
+  from a child, the cluster hold falling with the own target ON, or dynamic activity or wake).
+  The flag ``abort_pend_q`` is set by the condition and kept until ENTRY is left; it is cleared
+  while ``emerg_off_i`` is high (an emergency cancels a pending abort: the transition then goes
+  on towards its target, and the emergency's OFF follows).
+- At the entry acknowledge (``devch_req_q`` and ``devch_rsp_i.ack``): denied: result DENIED as
+  before (the channel has backed out the accepted slots). Not denied, with ``abort_pend_q`` or
+  the condition in that cycle: EXIT with ``abort_exit_q`` set; the device channel exit (mode ON)
+  request rises in the third cycle after the acknowledge (the entry's request falls, its
+  acknowledge falls, the exit request rises), and every slot exits (all of them accepted), in
+  reverse chain order in sequencer mode: the slots a deny would back out. The sequencer is never
+  asked; its hardware mode still reads ON, so EXIT completes with the exit's answer: settled mode
+  ON, result ABORTED.
+- Point of no return: the acknowledge taken without an abort. ``seq_req`` rises in the next cycle
+  and the transition completes as any other (DONE, DENIED on a clock deny, FAULT); with the
+  effective target ON, the next transition starts towards ON once both acknowledges are low. The
+  sequencer's ordering stages before its switch steps are not cancelled (:doc:`uarch_cluster`,
+  "Abort and point of no return", gives the reason).
+- ABORTED (``RES_ABORTED``, ``arp_result_e`` value 4): sets ``last_result``, pulses
+  ``evt_o.aborted`` (neither ``done`` nor ``denied``), pops the head if the transition served it
+  (a queued request can be aborted only under a cluster hold), sets the software target register
+  to the settled mode (ON) and restarts the dynamic hysteresis, as a deny does; it loads no
+  emergency retry count. The register block records no per-domain bit and raises no interrupt
+  for it; the cluster unit counts the aborts of its cluster domain (CL_COUNT, CL_EVT, interrupt
+  18).
+
 Request flops: a request rises in the cycle its state is entered if its acknowledge is low (else
 as soon as it is), stays high until its acknowledge is seen and falls in the next cycle; the state
 machine only takes an acknowledge while its own request is high, so a late-falling acknowledge of
@@ -182,6 +233,8 @@ request equal to the settled mode: head visible to ``evt``   1
 ``wake_i`` rise to ``evt.wake``                              1
 completion to the next transition's request                  3 (request falls, acknowledge falls,
                                                              decision)
+entry acknowledge with an abort to the device exit request   3 (request falls, acknowledge falls,
+                                                             exit request)
 dynamic fall: last cycle of activity at the higher level      ``idle_hyst`` (at least 1) + 1 to the
 to request                                                   request
 ===========================================================  =====================================
@@ -227,8 +280,9 @@ having been low for a cycle.
 Status
 ------
 
-``cur_mode`` settled mode; ``tgt_mode`` effective target (combinational); ``busy`` state ENTRY,
-SEQ or EXIT; ``fault`` state FAULT or ``seq_rsp_i.fault``; ``last_result``; ``q_level`` fill
+``cur_mode`` settled mode; ``tgt_mode`` effective target (combinational, after the cluster
+hold); ``busy`` state ENTRY, SEQ, EXIT or FCLR; ``fault`` state FAULT or ``seq_rsp_i.fault``;
+``last_result`` (3 bits: PD_STATUS [7:6] its low bits, [15] its high bit); ``q_level`` fill
 count; ``clk_idle`` = ``clk_idle_i`` while the settled mode is ON; ``fault_step`` and
 ``fault_code`` from the sequencer; ``raise`` and ``parents_ready`` from the dependency matrix.
 ``evt_o`` is a register: each field a one-cycle pulse.
@@ -257,9 +311,12 @@ the acknowledge rises only while requested and falls only after the request fell
 expressions (simulation and formal): queue level at most ``QDEPTH``; a sequencer acknowledge
 carries a result; never both requests high; a start towards ON only with ``parents_ready_i``; a
 start leaving ON only with ``children_clear_i``; ``need_on_o`` high during every transition that
-uses ON; ``is_on_o`` only while idle; DONE and DENIED never together; during an emergency, a
-start only towards OFF, the queue empty and a start only with the retry counter at zero. Known-value checks on the
-requests, the dependency outputs, status and events.
+uses ON; an abort only for an abortable transition, only from ENTRY and only without a deny;
+``clu_mode_i`` below ON while ``clu_hold_i``; an ABORTED completion with the settled mode ON;
+``is_on_o`` only while idle; DONE, DENIED and ABORTED events never together; during an
+emergency, a start only towards OFF, the queue empty and a start only with the retry counter at
+zero. Known-value checks on the requests, the dependency outputs, status and events. Cover points
+of the abort: :doc:`uarch_cluster`.
 
 What was run
 ------------

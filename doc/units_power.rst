@@ -15,6 +15,7 @@ stages, latency in aon_clk cycles) is in its own section.
    uarch_dep_matrix
    uarch_seq
    uarch_inrush
+   uarch_cluster
 
 Register and interrupt block (arp_apb_if, arp_regs, arp_irq)
 ------------------------------------------------------------
@@ -73,6 +74,8 @@ Domain policy unit (arp_pd_policy)
   power-on reset; if it falls, the software target is the settled mode (it follows the settled
   mode during the emergency, as in dynamic mode), so in software mode the domain stays where the
   emergency left it, while dynamic mode and raises apply again at once.
+- Cluster hold (``clu_hold_i``, ``clu_mode_i``, from the cluster unit whose cluster domain this
+  is): while high, the own target is the lower of the own target and the cluster's idle mode.
 - Effective target: OFF during an emergency, else ON when ``raise_i`` is high, otherwise the own
   target. Every transition
   reports its result (``last_result`` and an event pulse), also one started by ``raise_i`` or by
@@ -109,8 +112,24 @@ Domain policy unit (arp_pd_policy)
      last result DENIED, ``evt.denied``; a later clear tries again).
 
   A request whose mode equals the settled mode completes DONE at once, without any handshake.
+- Abort: a transition leaving ON that started under the cluster hold, or in dynamic mode with
+  PD_CTRL abort enable set, is cancelled when the effective target is ON before the device
+  channel's entry acknowledge has been taken (the point of no return: the sequencer request that
+  follows it). The devices exit (device channel exit to ON) and the request completes ABORTED
+  (``evt.aborted``; no DONE or DENIED event); a deny of the entry still completes DENIED. Past
+  the point of no return the transition completes and the domain comes back up at once.
 - Status: the fields of ``arp_pd_sts_t``; ``last_result`` holds the result of the last completed
   request; ``clk_idle`` is ``clk_idle_i`` while the settled mode is ON.
+
+Cluster idle unit (arp_cluster)
+-------------------------------
+
+- One per cluster (``NUM_CLUSTER``), with one register file (``arp_cluster_regs``, range
+  0x3800). Inputs: every domain's ``need_on_o``, status and events from the policy units, the
+  dependency rows (``row_o`` of the dependency matrix). Output per cluster: the hold (level),
+  its idle mode and its cluster domain index; ``arp_pmu_top`` routes the hold to the cluster
+  domain's policy unit (``clu_hold_i``, ``clu_mode_i``).
+- Behaviour, registers, cycle counts and the wake latency target: :doc:`uarch_cluster`.
 
 Device channel controller (arp_devch)
 -------------------------------------

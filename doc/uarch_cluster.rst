@@ -1,0 +1,315 @@
+Cluster idle unit (arp_cluster)
+===============================
+
+Last-man-down coordination of a cluster: one cluster domain (shared logic and RAM, such as a
+level-2 cache) and a member set (the cores below it). Once every member is down for the
+programmed residency hysteresis, the unit lowers the cluster domain's own target to the cluster's
+idle mode; when a member wants to come up again, the dependency matrix raises the cluster domain
+first (the members are its dependency children) and the unit lets its own target go back. A
+transition of the cluster domain down is cancelled (result ABORTED) when a member wants up before
+the transition's point of no return. In aon_clk. One ``arp_cluster`` per cluster and one register
+file, ``arp_cluster_regs``, for all clusters (range 0x3800). Files: ``rtl/cluster/arp_cluster.sv``,
+``rtl/cluster/arp_cluster_regs.sv``.
+
+The policy unit's side (the lowered target and the abort, also available to a domain in dynamic
+mode) is in :doc:`uarch_policy`, sections "Cluster hold" and "Abort".
+
+Parameters
+----------
+
+===============  ============  ===========  ====================================================
+Parameter        Phone         Bring-up     Meaning
+===============  ============  ===========  ====================================================
+``NUM_CLUSTER``  4             1            clusters (1 to ``MAX_CLUSTER`` = 8)
+``NUM_MEMBER``   8             2            most members a cluster may have (1 to NUM_PD - 1);
+                                            more is a configuration error
+===============  ============  ===========  ====================================================
+
+Both are parameters of ``arp_pmu_top`` and of both wrappers, checked at elaboration. Every cluster
+is disabled at reset (CL_CTRL enable 0): the block then behaves exactly as without the unit.
+
+Terms
+-----
+
+For a power domain d, from its policy unit's outputs in the same cycle:
+
+- **down**: ``need_on_o`` low (the settled mode is below ON, the effective target is below ON and
+  no transition through ON is pending or running), status ``busy`` low and ``fault`` low. So a
+  member moving between two low modes, waiting in FAULT, or asking for ON is not down.
+- **wants up**: ``need_on_o`` high: the effective target is ON, or the domain is ON, or a
+  transition that uses ON (``arp_pair_uses_on``) is pending or running. This is the signal that
+  makes the dependency matrix raise the domain's parents.
+
+A member's target "leaving its low mode" in the architecture's words is the member becoming
+"wants up": a target that stays below ON without a pair through ON (such as MEM_RET to OFF) needs
+no cluster and does not wake it.
+
+Registers
+---------
+
+Range 0x3800 (1 KiB, ``CLUSTER_BASE``), served when ``REG_RANGES_MAPPED`` bit 6 is set. Cluster k
+(k < ``NUM_CLUSTER``) at 0x3800 + 0x20 k; every other address of the range is UNMAPPED (PSLVERR).
+Access classes as in :doc:`registers` (decided in apb_clk by ``arp_cluster_class``).
+
+=======  ============  =====  ======  ===========================================================
+Offset   Name          Class  Reset   Fields
+=======  ============  =====  ======  ===========================================================
+0x00     CL_CTRL       RW     0       [0] enable, [5:4] idle mode (``arp_mode_e``: 0 OFF,
+                                      1 MEM_RET, 2 FULL_RET; 3 is stored and is a configuration
+                                      error), [12:8] cluster domain index
+0x04     CL_MEMBERS    RW     0       bit d: domain d is a member (bits at and above NUM_PD are
+                                      not stored and read 0)
+0x08     CL_HYST       RW     0       [23:0] residency hysteresis, aon_clk cycles (0 acts as 1)
+0x0C     CL_STATUS     RO     0       [1:0] state (0 IDLE, 1 RUN, 2 COUNT, 3 HOLD), [2] members
+                                      down, [3] cluster down, [4] configuration error, [8] error:
+                                      cluster domain, [9] error: idle mode, [10] error: member
+                                      count, [11] error: a member not a dependency child, [12]
+                                      error: cluster domain shared
+0x10     CL_MDOWN      RO     0       bit d: member d is down (as seen by the unit)
+0x14     CL_COUNT      RO     0       [15:0] cluster-down entries, [31:16] aborts; each
+                                      saturates at 0xFFFF
+0x18     CL_EVT        W1C    0       [0] DOWN: a cluster-down entry, [1] ABORT: a transition of
+                                      the cluster domain ended ABORTED, [2] CFG_ERR: the
+                                      configuration error was raised
+0x1C     CL_CMD        CMD    -       [0] 1: clear both counts of CL_COUNT
+=======  ============  =====  ======  ===========================================================
+
+- Configuration writes take effect in the cycle after the write (the unit's decisions follow the
+  cycle counts below). Program the member set, the hysteresis and the members' dependency rows
+  (``PD_DEP``) before setting the enable; a cluster enabled before its members are children of
+  its domain reports the configuration error at once.
+- CL_STATUS, CL_MDOWN and CL_COUNT are read from registers of the unit; a read returns the value
+  of the cycle the register block executes it.
+- CL_EVT: a bit is set by its event and cleared by writing one; an event in the cycle of the
+  clear leaves it set. Any event of any cluster sets ``IRQ_RAW`` bit 18 (CLUSTER; the range's
+  event bit 0).
+- CL_CMD bit 0 clears both counts; an event in the same cycle counts after the clear (the count
+  reads 1).
+- Security resource: every register of cluster k belongs to the power domain named by its
+  CL_CTRL cluster-domain field (that domain's attribute bit). A non-secure CL_CTRL write takes
+  effect only if both the domain named before the write and the domain the write names are
+  non-secure; otherwise it is treated as a non-secure access to a secure register. The member
+  set may name domains of either attribute: the unit only reads the members' state, and that
+  state is visible to the cluster's owner in CL_MDOWN and CL_STATUS (an integrator keeps secure
+  members in secure clusters). The interrupt source follows the register specification's rule
+  for sources shared by several resources.
+
+Configuration error
+-------------------
+
+An enabled cluster (CL_CTRL enable 1) has a configuration error when any of these holds; each
+cause has its CL_STATUS bit:
+
+- [8] the cluster domain index is NUM_PD or above, or the cluster domain is in its own member set;
+- [9] the idle mode is 3 (ON);
+- [10] the member set is empty or has more than ``NUM_MEMBER`` members;
+- [11] a member is not a dependency child of the cluster domain: bit c (the cluster domain) of
+  the member's dependency row (``PD_DEP``) is 0. Only the direct parent counts;
+- [12] another enabled cluster names the same cluster domain (both report it).
+
+The causes are recomputed every cycle from the registers and the dependency table, so a later
+``PD_DEP`` write that removes a member's parent bit raises the error as well. While the error
+stands the unit is in IDLE: it holds nothing (a cluster domain it was holding returns to its own
+target at once) and counts nothing. CL_STATUS [4] and the causes read 0 while the cluster is
+disabled. The CFG_ERR event pulses when [4] rises. When the cause goes away (a register
+corrected, a dependency row rewritten, the other cluster disabled) the error clears by itself and
+the unit starts again from RUN.
+
+State machine
+-------------
+
+Register ``st_q`` (``arp_cl_state_e``), one per cluster, with a 24-bit residency counter. The
+inputs are the unit's registered views (see "Pipeline"): ``all_down`` (every member down),
+``any_up`` (some member wants up), the error, and the cluster domain's status and result events.
+
+=========  ===================================================  =========  ======================
+From       Condition                                            To         Action
+=========  ===================================================  =========  ======================
+any        enable low or configuration error                    IDLE       hold low
+IDLE       enabled, no configuration error                      RUN
+RUN        ``all_down`` and max(1, CL_HYST) = 1                 HOLD       hold high
+RUN        ``all_down`` and max(1, CL_HYST) > 1                 COUNT      counter = 1
+COUNT      not ``all_down``                                     RUN        counter cleared
+COUNT      ``all_down`` and counter + 1 >= max(1, CL_HYST)      HOLD       hold high
+COUNT      ``all_down`` otherwise                               COUNT      counter + 1
+HOLD       ``any_up``                                           RUN        hold low
+HOLD       the cluster domain's transition ended DENIED, or     RUN        hold low; the
+           the domain entered FAULT                                        residency count
+                                                                           starts again
+=========  ===================================================  =========  ======================
+
+So the hold rises after ``all_down`` has been seen in max(1, CL_HYST) consecutive cycles, and
+falls as soon as a member wants up. In HOLD a member that stops being down without wanting up
+(moving from MEM_RET to OFF, or entering FAULT there) keeps the hold. A deny of the cluster's
+entry (a device of the cluster domain denied) restarts the residency count instead of retrying
+at once, as a deny restarts a dynamic-mode domain's idle hysteresis.
+
+Hold
+----
+
+While cluster k is in HOLD its cluster domain's policy unit sees ``clu_hold_i`` high with
+``clu_mode_i`` = the idle mode: its own target (software or dynamic) is replaced by the lower of
+that target and the idle mode. The effective target keeps its order: OFF during an emergency,
+else ON while the dependency matrix raises the domain, else the (lowered) own target. So the
+cluster domain leaves ON only through its policy unit's normal path (device entry, then the
+sequencer; ``children_clear_i`` holds, since no member needs it), and a member that wants up
+raises it through the dependency matrix one cycle after its ``need_on_o``, earlier than the hold
+falls. A domain is held by at most one cluster (a shared cluster domain is a configuration error).
+
+Abort and point of no return
+----------------------------
+
+A transition of the cluster domain away from ON that started while the hold was high is
+abortable (so is a dynamic-mode domain's with PD_CTRL abort enable set, :doc:`uarch_policy`). If
+its effective target is ON (a member's need raises it) in any cycle before its point of no
+return, the transition is cancelled: the device channel entry, which cannot be withdrawn before
+its response, is answered, the devices that accepted exit (device channel exit to ON: Q-Channel
+QREQn high, P-Channel PSTATE ON, in reverse chain order in sequencer mode, exactly the slots a
+deny would back out), and the transition completes with result ABORTED: the domain stays ON,
+``PD_STATUS`` last result reads ABORTED, the policy unit pulses its ``aborted`` event, and the
+cluster counts an abort (CL_COUNT, CL_EVT ABORT, interrupt). If the device channel answers
+denied, the result is DENIED as for any deny.
+
+**The point of no return is the sequencer request**: the cycle in which the device channel's
+entry acknowledge is taken without an abort, after which ``seq_req`` rises. From then on the
+transition runs to its end (clock stop, isolation, retention save, reset, switch steps) and
+completes DONE (or DENIED on a clock deny, or FAULT); with the effective target ON the next
+transition, towards ON, starts as soon as the handshakes have returned to zero (three cycles):
+the domain comes straight back up. The status shows the difference:
+
+- cancelled: ``PD_STATUS`` busy until the device exit is answered, settled mode ON throughout,
+  last result ABORTED; no ``PD_DONE`` or ``PD_DENY`` bit; CL_COUNT aborts + 1;
+- past the point: busy, last result DONE of the down transition (``PD_DONE`` bit, DONE
+  interrupt, settled mode the idle mode, CL_COUNT cluster-down entries + 1, CL_EVT DOWN), then
+  busy again and DONE of the transition to ON.
+
+The architecture places the point of no return at the start of the switch steps. The sequencer's
+ordering stages before them (clock stop, isolation on, retention save, reset assertion) are not
+cancelled in this release: the sequencer has no path back from a reset assertion or a retention
+save other than a full up sequence, and it takes no new request before its acknowledge. A member
+wanting up during those stages therefore waits for the down transition and the way back up.
+
+Status, counts and events
+-------------------------
+
+- CL_STATUS [1:0] ``st_q``: IDLE (disabled or in error), RUN (running: some member not down),
+  COUNT (every member down, the residency hysteresis counting), HOLD (the cluster domain's target
+  lowered).
+- [2] members down: ``all_down`` as the unit sees it, while the state is not IDLE.
+- [3] cluster down: the state is not IDLE and the cluster domain is settled below ON (status
+  settled mode below ON, busy low, fault low).
+- CL_MDOWN: the registered member-down bits of the cluster's members (whatever the state).
+- Cluster-down entries: the cluster domain's settled mode goes from ON to a mode below ON while
+  the state is not IDLE (also when a member wanted up after the point of no return). DOWN event
+  in the same cycle.
+- Aborts: the cluster domain's policy unit reports a result ABORTED while the state is not IDLE.
+  ABORT event in the same cycle.
+- Events reach CL_EVT and the counts one cycle after the unit's decision; ``IRQ_RAW`` bit 18
+  follows through the range's event bit 0 as for the other unit ranges.
+
+Pipeline
+--------
+
+Every decision is taken from registers; no path runs from one policy unit through the cluster
+unit into another policy unit in one cycle.
+
+=======  =======================================================================================
+Stage    Registers (per cluster)
+=======  =======================================================================================
+1        member down and wants-up bits of every domain in the member set (NUM_PD each); the
+         dependency column of the cluster domain (bit c of every domain's row: NUM_PD 24:1
+         multiplexers); the member count (population count of CL_MEMBERS); the cluster domain's
+         settled mode, busy, fault and result events (one multiplexer each); the shared-domain
+         flag from the register file
+2        ``all_down``, ``any_up`` (one NUM_PD-input reduction each); the configuration error and
+         its causes
+3        ``st_q``, the residency counter; the hold output and events are decoded from flops
+=======  =======================================================================================
+
+The hold reaches the cluster domain's policy unit through one AND-OR of the clusters in
+``arp_pmu_top`` (domain index compare, at most ``NUM_CLUSTER`` terms); there it enters the own
+target's minimum in front of the existing target logic.
+
+Cycle counts
+------------
+
+aon_clk cycles; "seen" is the cycle in which the named signal has the new value at the policy
+unit's output (or the register's new value, for a configuration write).
+
+===============================================================  ==============================
+Event                                                            Cycles
+===============================================================  ==============================
+last member down (its down condition true from cycle t) to       t + 2 + max(1, CL_HYST)
+the hold high (every member still down)
+hold high to the cluster domain's device entry request           2 (the policy unit's leaving-
+                                                                 ON rule)
+a member wants up (``need_on_o`` high in t) to the cluster       t + 1 (dependency matrix)
+domain's ``raise_i``
+the same to the hold low                                         t + 3
+a member down or up to CL_MDOWN / CL_STATUS [2]                  1 / 2
+register or dependency-row change to the configuration error     2 (its status bit, and the
+                                                                 state IDLE one cycle later)
+cluster domain's result event or settled-mode change (seen in    the unit's event in s + 2,
+s) to the count and CL_EVT                                       CL_COUNT and CL_EVT in s + 3
+abort condition in cycle t during the entry, entry acknowledge   exit request in a + 3;
+taken in cycle a >= t                                            ABORTED with the exit answer
+===============================================================  ==============================
+
+Wake latency target
+-------------------
+
+A member's wake with its cluster down deasserts the member's QREQn within **80 aon_clk cycles
+plus both domains' programmed step delays** (Phone). Conditions, as for the wake latency target
+of :doc:`sequences`: the member in dynamic mode with the wake input in its wake mask, settled in
+a mode below ON; the cluster domain settled in the cluster's idle mode (CL_STATUS cluster down);
+the cluster domain's parents ON; no inrush contention; every model answering at once; the
+devices of both domains Q-Channel or absent, in expander mode. Measured from the wake pin's edge
+to QREQn high on every Q-Channel device of the member, minus the sum of both domains' programmed
+delays (steps, isolation, retention save and restore). A top-level test measures it over every
+idle mode and member low mode and fails on a miss.
+
+Budget (Phone, models at once, delays zero, cycle numbers from the wake pin's edge as in the wake
+budget of :doc:`sequences`), cluster domain and member both from OFF:
+
+==============================================================  ==============================
+Stage                                                           Cycles (cumulative)
+==============================================================  ==============================
+wake synchronizer (2 flops) and the member's ``pd_wake``        3 (3)
+member's target ON, ``need_on_o``; the dependency matrix's      1 (4)
+``raise`` of the cluster domain
+cluster domain: policy decision, ``seq_req`` flop               1 (5)
+cluster domain's up sequence to its acknowledge (as in the      27 (32)
+wake budget: first logic segment to isolation off)
+cluster domain's device exit (request flop, QREQn, two          6 (38)
+synchronizer flops, acknowledge) beside its clocks' RUN
+cluster domain's completion: settled ON, ``is_on_o``            1 (39)
+member's ``parents_ready`` (dependency matrix register)         1 (40)
+member: policy decision, ``seq_req`` flop                       1 (41)
+member's up sequence to its acknowledge                         27 (68)
+member's device exit request flop, QREQn flop                   2 (70)
+==============================================================  ==============================
+
+About 70 cycles from OFF. A retention mode costs more in each domain's up sequence: MEM_RET to
+ON one retention-only step (about 1 cycle), FULL_RET to ON two retention-only steps and the
+restore strobe of at least one cycle (about 4 cycles); the worst case, both domains from
+FULL_RET, is estimated at about 78. These are estimates from the units' cycle counts; the figure
+is the test's. The stages that are not on this path: the cluster unit's own pipeline (the
+dependency raise wakes the cluster domain, not the hold), and the abort (the cluster is settled).
+
+Assertions and cover points
+---------------------------
+
+Assertions (``arp_cluster``): the hold only in HOLD, never with the enable low or an error
+standing; the state leaves IDLE only enabled without error; the residency counter stays below
+the hysteresis; no event while IDLE; the member-down and wants-up views are never both set for a
+domain; known values on every output. In ``arp_pmu_top``: at most one cluster holds a domain.
+In ``arp_cluster_regs``: counts never wrap (saturate), a clear and the access strobes are
+one-cycle.
+
+Cover points (``cover property``, simulation): every transition of the state table (IDLE to
+RUN, RUN to COUNT, RUN to HOLD, COUNT to RUN, COUNT to HOLD, HOLD to RUN by a member, HOLD to RUN
+by a deny or fault, any state to IDLE by the enable and by an error), a cluster-down entry, a
+count saturating; in ``arp_pd_policy``: an abort condition first seen while the entry request
+waits for its acknowledge, an abort condition first seen in the acknowledge's cycle, a deny
+taking precedence over a pending abort, an abortable transition whose target rose past the point
+of no return (in SEQ), and an ABORTED completion.
