@@ -74,6 +74,12 @@ Offset   Name             Class   Reset        Fields
 0x068    PD_DEVCH_TO      W1C     0            bit d: a device or bridge slot of domain d waited
                                                for its response for DEVCH_TIMEOUT cycles (which
                                                slot: PD_TO_SLOT of d)
+0x070    PD_FCLR_DONE     W1C     0            bit d: a fault clear of domain d completed: the domain
+                                               left FAULT at OFF
+0x074    PD_FCLR_FAIL     W1C     0            bit d: a fault clear of domain d was abandoned because
+                                               the domain's clocks did not report stopped within the
+                                               acknowledge timeout (FAULT kept; see the sequences'
+                                               FAULT section)
 =======  ===============  ======  ===========  =========================================================
 
 Interrupt sources (bit of IRQ_RAW, IRQ_EN, IRQ_STATUS): 0 DONE (any PD_DONE bit set), 1 DENIED, 2
@@ -81,11 +87,14 @@ FAULT, 3 DEP_ERR (a dependency write was refused), 4 INRUSH_CFG (a weight above 
 granted alone), 5 WAKE, 6 PLL (event bit 0 of the PLL range: a PLL_EVT bit set), 7 DVFS (event
 bit 0 of the DVFS range: a DVFS_EVT bit set), 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT, 11
 SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (any device channel timeout
-pulse), 16 AVS (event bit 0 of the AVS range: an AVS_EVT bit set), 17 GOV (event bit 0 of the
+pulse), 13 FCLR_DONE (a fault clear reached OFF), 14 FCLR_FAIL (a fault clear was abandoned),
+16 AVS (event bit 0 of the AVS range: an AVS_EVT bit set), 17 GOV (event bit 0 of the
 governor range: a GOV_EVT bit set), 18 CLUSTER (event bit 0 of the cluster range: a CL_EVT bit
 set), 19 ENERGY (any event bit of the second energy range: an EB_EVT bit set by a budget
-decision). A bit whose unit range is not served stays zero. IRQ_RAW bits 0, 1, 2, 5 and 12 are
-set by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
+decision). A bit whose unit range is not served stays zero. Every outcome of a request or a
+fault clear that software must act on has a source: DONE, DENIED (a denied request, or a clear
+refused by a device deny), FAULT, FCLR_DONE and FCLR_FAIL. IRQ_RAW bits 0, 1, 2, 5, 12, 13 and
+14 are set by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
 does not clear the IRQ_RAW bit. An event in the
 same aon_clk cycle as a write-one-to-clear of its bit (IRQ_RAW or per-domain) leaves the bit set.
 ``irq_o`` is a level, registered, high while ``IRQ_RAW & IRQ_EN`` is non-zero.

@@ -181,11 +181,15 @@ reach the requested state, or for the reset controller's acknowledge puts the do
      it expires the clear is abandoned: the domain stays in FAULT with the switches, isolation,
      reset and the ``CLKD_STOP`` request as they are, and the fault report becomes step
      ``STEP_LGC_OFF`` with code ``FLT_CLK`` (the clear's switch-off waiting for the clocks, a
-     pair no other wait reports); the fault level stays high (no new fault event); software may
+     pair no other wait reports); the fault level stays high (no new fault event), and the
+     abandon is reported by the domain's ``PD_FCLR_FAIL`` bit and interrupt source FCLR_FAIL
+     (the sequencer's one-cycle abandon pulse, seen by the register block two cycles after the
+     timeout cycle); software may
      write ``PD_FAULT_CLR`` again, which drops the switches at once if the clocks have reported
      STOP by then, or waits again. Then every segment enable low and all four controls high; the
      fault clears and the mode reads OFF once every segment acknowledge is low (a timeout of that
-     wait re-enters FAULT).
+     wait re-enters FAULT). In the cycle the domain leaves FAULT at OFF the policy unit reports
+     the clear's completion: the domain's ``PD_FCLR_DONE`` bit and interrupt source FCLR_DONE.
 
   So power is removed only with the devices quiesced and the clocks requested and reported
   stopped, in a fault clear as on every down path.

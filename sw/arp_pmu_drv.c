@@ -188,17 +188,45 @@ int arp_pmu_clear_fault(arp_pmu_t *pmu, unsigned pd, uint32_t max_polls) {
   if (!pd_ok(pmu, pd)) {
     return ARP_PMU_ERR_ARG;
   }
-  rc = wr(pmu, ARP_PD_ADDR(pd, ARP_PD_FAULT_CLR), 1u);
+  /* Stale outcome flags of this domain are cleared first, so the one found below is this clear's */
+  rc = wr(pmu, ARP_REG_PD_FCLR_DONE, 1u << pd);
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_REG_PD_FCLR_FAIL, 1u << pd);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_REG_PD_DENY, 1u << pd);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_PD_ADDR(pd, ARP_PD_FAULT_CLR), 1u);
+  }
   if (rc != ARP_PMU_OK) {
     return rc;
   }
+  /* Each outcome sets its per-domain flag (and interrupt source): reached OFF, or abandoned
+   * because the domain's clocks did not stop (FAULT kept); a denied device entry sets PD_DENY. */
   for (n = 0u; n < max_polls; n++) {
-    rc = rd(pmu, ARP_PD_ADDR(pd, ARP_PD_STATUS), &v);
+    rc = rd(pmu, ARP_REG_PD_FCLR_DONE, &v);
     if (rc != ARP_PMU_OK) {
       return rc;
     }
-    if ((v & ARP_PD_ST_FAULT) == 0u) {
-      return ARP_PMU_OK;
+    if ((v & (1u << pd)) != 0u) {
+      return wr(pmu, ARP_REG_PD_FCLR_DONE, 1u << pd);
+    }
+    rc = rd(pmu, ARP_REG_PD_FCLR_FAIL, &v);
+    if (rc != ARP_PMU_OK) {
+      return rc;
+    }
+    if ((v & (1u << pd)) != 0u) {
+      rc = wr(pmu, ARP_REG_PD_FCLR_FAIL, 1u << pd);
+      return (rc != ARP_PMU_OK) ? rc : ARP_PMU_ERR_ABANDONED;
+    }
+    rc = rd(pmu, ARP_REG_PD_DENY, &v);
+    if (rc != ARP_PMU_OK) {
+      return rc;
+    }
+    if ((v & (1u << pd)) != 0u) {
+      rc = wr(pmu, ARP_REG_PD_DENY, 1u << pd);
+      return (rc != ARP_PMU_OK) ? rc : ARP_PMU_ERR_DENIED;
     }
   }
   return ARP_PMU_ERR_TIMEOUT;

@@ -30,6 +30,7 @@
 #define ARP_PMU_ERR_CYCLE   (-6) /* dependency write refused: it would create a cycle */
 #define ARP_PMU_ERR_ID      (-7) /* identification register does not match */
 #define ARP_PMU_ERR_PLL     (-8) /* the PLL ended in its lock-error state */
+#define ARP_PMU_ERR_ABANDONED (-9) /* a fault clear was abandoned: clocks did not stop */
 
 typedef int (*arp_pmu_read32_fn)(void *ctx, uint32_t offset, uint32_t *value);
 typedef int (*arp_pmu_write32_fn)(void *ctx, uint32_t offset, uint32_t value);
@@ -88,7 +89,10 @@ int arp_pmu_status(arp_pmu_t *pmu, unsigned pd, arp_pmu_pd_status_t *status);
 int arp_pmu_set_parents(arp_pmu_t *pmu, unsigned pd, uint32_t parents);
 
 /* Clears the FAULT of domain pd (the block then drives the domain to OFF) and polls at most
- * max_polls times until PD_STATUS no longer reports the fault. */
+ * max_polls times for the clear's outcome: ARP_PMU_OK (OFF reached, PD_FCLR_DONE),
+ * ARP_PMU_ERR_ABANDONED (the clocks did not stop, FAULT kept: PD_FCLR_FAIL), ARP_PMU_ERR_DENIED
+ * (a device denied the entry owed first, FAULT kept) or ARP_PMU_ERR_TIMEOUT. The flag found is
+ * cleared. */
 int arp_pmu_clear_fault(arp_pmu_t *pmu, unsigned pd, uint32_t max_polls);
 
 /* Interrupts: sets IRQ_EN to mask (ARP_IRQ_* bits); reads IRQ_STATUS; clears IRQ_RAW bits. */

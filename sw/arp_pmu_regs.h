@@ -43,6 +43,8 @@
 #define ARP_REG_RST_STATUS    0x0060u /* RO, bit per reset domain */
 #define ARP_REG_DEVCH_TIMEOUT 0x0064u /* RW [15:0] device channel handshake timeout, 0 off */
 #define ARP_REG_PD_DEVCH_TO   0x0068u /* W1C, bit per domain: a slot timed out (PD_TO_SLOT) */
+#define ARP_REG_PD_FCLR_DONE  0x0070u /* W1C, bit per domain: a fault clear reached OFF */
+#define ARP_REG_PD_FCLR_FAIL  0x0074u /* W1C, bit per domain: a fault clear was abandoned */
 
 #define ARP_SYS_RST_KEY 0x5AFE0001u
 
@@ -92,7 +94,9 @@
 #define ARP_IRQ_THERM_CRIT_BIT  10u /* critical level, or an emergency step event */
 #define ARP_IRQ_SENSOR_FAIL_BIT 11u /* a sensor sample timed out */
 #define ARP_IRQ_DEVCH_TO_BIT    12u /* a device channel handshake passed DEVCH_TIMEOUT */
-#define ARP_NUM_IRQ             13u
+#define ARP_IRQ_FCLR_DONE_BIT   13u /* a fault clear reached OFF (PD_FCLR_DONE) */
+#define ARP_IRQ_FCLR_FAIL_BIT   14u /* a fault clear was abandoned (PD_FCLR_FAIL) */
+#define ARP_NUM_IRQ             15u
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
 #define ARP_IRQ_DENIED     (1u << ARP_IRQ_DENIED_BIT)
@@ -107,6 +111,8 @@
 #define ARP_IRQ_THERM_CRIT (1u << ARP_IRQ_THERM_CRIT_BIT)
 #define ARP_IRQ_SENSOR_FAIL (1u << ARP_IRQ_SENSOR_FAIL_BIT)
 #define ARP_IRQ_DEVCH_TO   (1u << ARP_IRQ_DEVCH_TO_BIT)
+#define ARP_IRQ_FCLR_DONE  (1u << ARP_IRQ_FCLR_DONE_BIT)
+#define ARP_IRQ_FCLR_FAIL  (1u << ARP_IRQ_FCLR_FAIL_BIT)
 #define ARP_IRQ_ALL        ((1u << ARP_NUM_IRQ) - 1u)
 
 /* INRUSH_STATUS fields */

@@ -184,10 +184,12 @@ package arp_pkg;
 
   // Policy unit -> register/interrupt block: single-cycle event pulses.
   typedef struct packed {
-    logic done;    // a request completed (result DONE)
-    logic denied;  // a request completed as DENIED
-    logic fault;   // the domain entered FAULT
-    logic wake;    // an enabled wake event arrived
+    logic done;       // a request completed (result DONE)
+    logic denied;     // a request completed as DENIED
+    logic fault;      // the domain entered FAULT
+    logic wake;       // an enabled wake event arrived
+    logic fclr_done;  // a fault clear completed: the domain left FAULT at OFF
+    logic fclr_fail;  // a fault clear was abandoned: the clocks did not stop, FAULT kept
   } arp_pd_evt_t;
 
   // Policy unit <-> device channel controller. mode == MODE_ON: exit (QREQn high, PSTATE ON);
@@ -215,6 +217,7 @@ package arp_pkg;
     logic        fault;       // level: domain in FAULT until cleared
     arp_step_e   fault_step;
     arp_fault_e  fault_code;
+    logic        clr_fail;    // one-cycle pulse: a fault clear was abandoned (clocks not stopped)
   } arp_seq_rsp_t;
 
   // Switch sequencer -> inrush arbiter, per domain. req: level, high while the domain waits for

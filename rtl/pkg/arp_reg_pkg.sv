@@ -73,6 +73,8 @@ package arp_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RST_STATUS = 16'h0060;  // RO, bit per reset domain
   localparam logic [APB_ADDR_W-1:0] REG_DEVCH_TIMEOUT = 16'h0064;  // RW [15:0], 0 off
   localparam logic [APB_ADDR_W-1:0] REG_PD_DEVCH_TO = 16'h0068;  // W1C, bit per domain
+  localparam logic [APB_ADDR_W-1:0] REG_PD_FCLR_DONE = 16'h0070;  // W1C, bit per domain
+  localparam logic [APB_ADDR_W-1:0] REG_PD_FCLR_FAIL = 16'h0074;  // W1C, bit per domain
 
   localparam logic [31:0] SYS_RST_KEY = 32'h5AFE_0001;
 
@@ -90,7 +92,9 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_THERM_CRIT = 10;  // critical level, or an emergency step event
   localparam int unsigned IRQ_SENSOR_FAIL = 11;  // a sensor sample timed out
   localparam int unsigned IRQ_DEVCH_TO = 12;  // a device channel handshake passed its timeout
-  localparam int unsigned NUM_IRQ = 13;
+  localparam int unsigned IRQ_FCLR_DONE = 13;  // any PD_FCLR_DONE bit set
+  localparam int unsigned IRQ_FCLR_FAIL = 14;  // any PD_FCLR_FAIL bit set
+  localparam int unsigned NUM_IRQ = 15;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -312,7 +316,7 @@ package arp_reg_pkg;
         REG_RST_STATUS[7:0]:
         return RC_RO;
         REG_IRQ_RAW[7:0], REG_PD_DONE[7:0], REG_PD_DENY[7:0], REG_PD_FAULT[7:0], REG_PD_WAKE[7:0],
-        REG_PD_DEVCH_TO[7:0]:
+        REG_PD_DEVCH_TO[7:0], REG_PD_FCLR_DONE[7:0], REG_PD_FCLR_FAIL[7:0]:
         return RC_W1C;
         REG_IRQ_EN[7:0], REG_INRUSH_BUDGET[7:0], REG_INRUSH_AGE[7:0], REG_ACK_TIMEOUT[7:0],
         REG_DLY_PRESCALE[7:0], REG_DEVCH_TIMEOUT[7:0]:

@@ -490,6 +490,12 @@ module arp_pd_policy
     evt_d.wake   = wake_i && !wake_q;
   end
 
+  // The fault level falls only through a clear, which leaves FAULT at OFF in that cycle
+  always_comb begin : p_evt_fclr
+    evt_d.fclr_done = (state_q == ST_FAULT) && !fault_lvl && !seq_rsp_i.ack;
+    evt_d.fclr_fail = seq_rsp_i.clr_fail;
+  end
+
   // ----------------------------------------------------------------------------------------------
   // Register update
   // ----------------------------------------------------------------------------------------------

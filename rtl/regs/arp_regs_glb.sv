@@ -99,6 +99,8 @@ module arp_regs_glb
   localparam logic [4:0] GW_RST_STATUS = REG_RST_STATUS[6:2];
   localparam logic [4:0] GW_DEVCH_TIMEOUT = REG_DEVCH_TIMEOUT[6:2];
   localparam logic [4:0] GW_PD_DEVCH_TO = REG_PD_DEVCH_TO[6:2];
+  localparam logic [4:0] GW_PD_FCLR_DONE = REG_PD_FCLR_DONE[6:2];
+  localparam logic [4:0] GW_PD_FCLR_FAIL = REG_PD_FCLR_FAIL[6:2];
 
   // INRUSH_STATUS and DEP_STATUS field positions
   localparam int unsigned INRUSH_ST_CFG_ERR = 16;
@@ -130,6 +132,8 @@ module arp_regs_glb
   logic [ NUM_PD-1:0] evt_denied;
   logic [ NUM_PD-1:0] evt_fault;
   logic [ NUM_PD-1:0] evt_wake;
+  logic [ NUM_PD-1:0] evt_fclr_done;
+  logic [ NUM_PD-1:0] evt_fclr_fail;
 
   always_comb begin : p_evt_split
     for (int unsigned d = 0; d < NUM_PD; d++) begin
@@ -137,6 +141,13 @@ module arp_regs_glb
       evt_denied[d] = pd_evt_i[d].denied;
       evt_fault[d]  = pd_evt_i[d].fault;
       evt_wake[d]   = pd_evt_i[d].wake;
+    end
+  end
+
+  always_comb begin : p_evt_split_fclr
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      evt_fclr_done[d] = pd_evt_i[d].fclr_done;
+      evt_fclr_fail[d] = pd_evt_i[d].fclr_fail;
     end
   end
 
@@ -157,6 +168,8 @@ module arp_regs_glb
     irq_evt[IRQ_THERM_CRIT]  = therm_evt_i[2];
     irq_evt[IRQ_SENSOR_FAIL] = therm_evt_i[3];
     irq_evt[IRQ_DEVCH_TO]    = |devch_to_i;
+    irq_evt[IRQ_FCLR_DONE]   = |evt_fclr_done;
+    irq_evt[IRQ_FCLR_FAIL]   = |evt_fclr_fail;
   end
 
   always_comb begin : p_irq_writes
@@ -251,6 +264,31 @@ module arp_regs_glb
   // Last dependency write refused: updated by every answer of the matrix
   always_comb begin : p_dep_status_next
     dep_refused_d = dep_rsp_i.done ? dep_rsp_i.error : dep_refused_q;
+  end
+
+  // Fault clear outcomes, W1C like the other per-domain event registers
+  logic [NUM_PD-1:0] fclr_done_q;
+  logic [NUM_PD-1:0] fclr_done_d;
+  logic [NUM_PD-1:0] fclr_fail_q;
+  logic [NUM_PD-1:0] fclr_fail_d;
+
+  always_comb begin : p_fclr_next
+    logic [NUM_PD-1:0] clr_fdone;
+    logic [NUM_PD-1:0] clr_ffail;
+    clr_fdone   = (wr_i && (word_i == GW_PD_FCLR_DONE)) ? w1c_mask[NUM_PD-1:0] : '0;
+    clr_ffail   = (wr_i && (word_i == GW_PD_FCLR_FAIL)) ? w1c_mask[NUM_PD-1:0] : '0;
+    fclr_done_d = (fclr_done_q & ~clr_fdone) | evt_fclr_done;
+    fclr_fail_d = (fclr_fail_q & ~clr_ffail) | evt_fclr_fail;
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      fclr_done_q <= '0;
+      fclr_fail_q <= '0;
+    end else begin
+      fclr_done_q <= fclr_done_d;
+      fclr_fail_q <= fclr_fail_d;
+    end
   end
 
   // Software system reset: the APB slave accepts only the key; checked again here
@@ -374,6 +412,8 @@ module arp_regs_glb
     word_o[GW_RST_STATUS] = DATA_W'(rst_released_i);
     word_o[GW_DEVCH_TIMEOUT] = DATA_W'(devch_timeout_q);
     word_o[GW_PD_DEVCH_TO] = DATA_W'(pd_devch_to_q);
+    word_o[GW_PD_FCLR_DONE] = DATA_W'(fclr_done_q);
+    word_o[GW_PD_FCLR_FAIL] = DATA_W'(fclr_fail_q);
   end
 
   // ----------------------------------------------------------------------------------------------
@@ -385,6 +425,11 @@ module arp_regs_glb
   // A device channel timeout pulse of a domain sets its PD_DEVCH_TO bit and IRQ_DEVCH_TO
   `ARP_ASSERT(a_devch_to_sets, |devch_to_i |=> ((pd_devch_to_q & $past(devch_to_i)) == $past
                                (devch_to_i)) && irq_raw[IRQ_DEVCH_TO], aon_clk_i, aon_rst_ni)
+
+  // A fault clear outcome of a domain sets its per-domain bit and its interrupt source
+  `ARP_ASSERT(a_fclr_sets, |{evt_fclr_done, evt_fclr_fail} |=> ((fclr_done_q & $past(evt_fclr_done)
+                           ) == $past(evt_fclr_done)) && ((fclr_fail_q & $past(evt_fclr_fail)
+                           ) == $past(evt_fclr_fail)), aon_clk_i, aon_rst_ni)
 
   // W1C registers are at most 32 bits wide, so the upper mask bits are unused in the smaller
   // configurations; the range event bits past those named have no interrupt

@@ -131,6 +131,8 @@ module arp_pd_seq
   arp_step_e fault_step_d;
   arp_fault_e fault_code_q;
   arp_fault_e fault_code_d;
+  logic clr_fail_q;  // a fault clear was abandoned in the previous cycle
+  logic clr_fail_d;
 
   // ----------------------------------------------------------------------------------------------
   // Timers (the delay counter is shared by the ordering stages and the step engine)
@@ -339,6 +341,11 @@ module arp_pd_seq
   assign via_next  = (ph_q == PH_EXIT) && via_q && clk_run && !iso_q && !flt_now;
   assign chain_flt = flt_now;
   assign chain_clr = (clr_start && clk_safe) || ((ph_q == PH_CLR_CLK) && clk_stopped);
+
+  // The abandon of a clear: the clock stop wait of PH_CLR_CLK timed out
+  always_comb begin : p_clr_fail
+    clr_fail_d = (ph_q == PH_CLR_CLK) && flt_now;
+  end
 
   // Leg start: from the settled hardware mode (or ON after the first leg of a pair through ON)
   function automatic phase_e leg_first_phase(arp_mode_e from_mode, arp_mode_e to_mode);
@@ -660,6 +667,7 @@ module arp_pd_seq
       fault_q      <= 1'b0;
       fault_step_q <= STEP_NONE;
       fault_code_q <= FLT_NONE;
+      clr_fail_q   <= 1'b0;
     end else begin
       ph_q         <= ph_d;
       mode_q       <= mode_d;
@@ -678,6 +686,7 @@ module arp_pd_seq
       fault_q      <= fault_d;
       fault_step_q <= fault_step_d;
       fault_code_q <= fault_code_d;
+      clr_fail_q   <= clr_fail_d;
     end
   end
 
@@ -692,6 +701,7 @@ module arp_pd_seq
     rsp_o.fault      = fault_q;
     rsp_o.fault_step = fault_step_q;
     rsp_o.fault_code = fault_code_q;
+    rsp_o.clr_fail   = clr_fail_q;
   end
 
   // The clock-idle report goes to the policy unit directly; the sequencer does not use it.
