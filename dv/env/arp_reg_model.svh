@@ -317,6 +317,73 @@ class arp_reg_model;
     endcase
   endfunction
 
+  // Value that a read returns after power-on reset, for every mapped register, from the reset
+  // columns of the register section and of the unit ranges, with the pins at their reset values
+  // (wake inputs low, every PLL lock low, no sensor answering) and no access since the reset.
+  // Where the text says what a field shows after reset, that is the value:
+  // - PD_STATUS [14] parents ready: the dependency table resets to no parent, so every domain's
+  //   parents are ready (the column's 0 holds for every other field);
+  // - PLL_STATUS [4] clocks on the reference clock: after reset every PLL is OFF with its
+  //   fallback requested, and the bit is the clock controller's fallback acknowledge, high once
+  //   every clock whose source selects the PLL runs on the reference clock (no clock selects a
+  //   PLL at reset: CLK_CFG source 0), so it reads 1; the state field reads 0 (OFF);
+  // - RST_REASON: the power-on cause, bit 0;
+  // - ID and CONFIG0/CONFIG1: the identification value and the configuration's sizes.
+  // Returns 0 for an unmapped address.
+  function bit reset_value(logic [15:0] addr, output logic [31:0] v);
+    cls_e        c;
+    kind_e       k;
+    int unsigned i;
+    decode(addr, c, k, i);
+    v = '0;
+    if (c == C_UNMAPPED) return 1'b0;
+    case (k)
+      K_ID: v = ID_VALUE;
+      K_CONFIG0:
+      v = {
+        8'(arp_tb_cfg_pkg::NUM_RST),
+        8'(arp_tb_cfg_pkg::NUM_CLK),
+        8'(arp_tb_cfg_pkg::NUM_SLOT),
+        8'(arp_tb_cfg_pkg::NUM_PD)
+      };
+      K_CONFIG1:
+      v = {
+        4'd0,
+        4'(arp_tb_cfg_pkg::QDEPTH),
+        8'(arp_tb_cfg_pkg::NUM_WAKE),
+        4'(arp_tb_cfg_pkg::NUM_BRIDGE),
+        4'(arp_tb_cfg_pkg::NUM_SENSOR),
+        4'(arp_tb_cfg_pkg::NUM_DVFS),
+        4'(arp_tb_cfg_pkg::NUM_PLL)
+      };
+      K_RST_REASON: v = 32'h1;
+      K_PD_STATUS: v[PD_ST_PARENTS_RDY] = 1'b1;
+      K_PLL_STATUS: v[4] = 1'b1;
+      K_RST_CFG: v = rw_reset(k, i);
+      default: begin
+        // Read/write registers at their reset value; read-only, event and command registers
+        // and the dependency rows read zero
+        if (c == C_RW) v = rw_reset(k, i);
+      end
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Number of mapped registers (words) of the map in this configuration, counted from the
+  // register tables: for the reset test's check that its sweep met every one.
+  function int unsigned n_registers();
+    int unsigned n;
+    n = 20;  // global registers 0x000 to 0x060
+    if (has_devch_to) n += 2;  // DEVCH_TIMEOUT, PD_DEVCH_TO
+    n += arp_tb_cfg_pkg::NUM_PD * (has_devch_to ? 13 : 12);
+    n += arp_tb_cfg_pkg::NUM_CLK * 2;
+    n += arp_tb_cfg_pkg::NUM_RST;
+    if (has_pll) n += 2 + 3 * arp_tb_cfg_pkg::NUM_PLL;
+    if (has_dvfs) n += arp_tb_cfg_pkg::NUM_DVFS * (5 + arp_tb_cfg_pkg::NUM_OPP);
+    if (has_thermal) n += 10 + 4 * arp_tb_cfg_pkg::NUM_SENSOR;
+    return n;
+  endfunction
+
   function void reset();
     rw_val.delete();
     version++;

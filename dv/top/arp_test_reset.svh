@@ -1,8 +1,16 @@
 // Reset test: from a random state (random pin values and simulator-random flop values), power-on
-// reset must leave every control output known and at its reset value, and the identification,
-// configuration and every read/write register at its reset value; repeated after a reset under
-// traffic, whose first accesses are posted writes (no wait state, each takes effect).
+// reset must leave every control output known and at its reset value, and every register of the
+// map at its reset value: a sweep reads every word address of every range (global registers,
+// per-domain registers with the device channel timeout registers, per-clock, per-reset-domain,
+// PLL, DVFS and thermal ranges, and the first unmapped instance past each configured count),
+// compares each mapped register with the register model's reset value (the specification's reset
+// columns) and each unmapped address with PSLVERR. Repeated after a reset under traffic in which
+// the read/write registers hold random values. The first accesses after a reset are posted
+// writes (no wait state, each takes effect).
 class arp_test_reset extends arp_test_base;
+  int unsigned n_mapped;  // registers met by the last sweep
+  int unsigned n_unmapped;
+
   function new(arp_env env);
     super.new(env, "reset");
   endfunction
@@ -41,34 +49,77 @@ class arp_test_reset extends arp_test_base;
     end
   endtask
 
-  task check_regs();
-    env.rd(REG_ID);
-    env.rd(REG_CONFIG0);
-    env.rd(REG_CONFIG1);
-    env.rd(REG_IRQ_RAW);
-    env.rd(REG_IRQ_EN);
-    env.rd(REG_IRQ_STATUS);
-    env.rd(REG_PD_DONE);
-    env.rd(REG_PD_DENY);
-    env.rd(REG_PD_FAULT);
-    env.rd(REG_PD_WAKE);
-    env.rd(REG_INRUSH_BUDGET);
-    env.rd(REG_INRUSH_AGE);
-    env.rd(REG_INRUSH_STATUS);
-    env.rd(REG_ACK_TIMEOUT);
-    env.rd(REG_DLY_PRESCALE);
-    env.rd(REG_DEP_STATUS);
-    env.rd(REG_RST_REASON);
-    env.rd(REG_SYS_RST);
-    env.rd(REG_RST_STATUS);
-    for (int d = 0; d < NUM_PD; d++) begin
-      for (int off = PD_REQ; off <= PD_DLY3; off += 4) env.rd(env.regs.pd_addr(d, off));
+  // One address of the sweep: a mapped register reads its reset value (and what the reference
+  // model predicts); an unmapped address gets PSLVERR (the register model's decode gives the
+  // expectation, the APB agent compares it).
+  task check_addr(logic [15:0] a, string when);
+    logic [31:0] v;
+    logic [31:0] exp;
+    bit          mapped;
+    mapped = env.regs.reset_value(a, exp);
+    env.read(a, v);
+    if (mapped) begin
+      n_mapped++;
+      check(v === exp, $sformatf(
+            "%s: register 0x%04h reads 0x%08h, reset value 0x%08h", when, a, v, exp));
+    end else begin
+      n_unmapped++;
     end
-    for (int c = 0; c < NUM_CLK; c++) begin
-      env.rd(env.regs.clk_addr(c, CLK_CFG));
-      env.rd(env.regs.clk_addr(c, CLK_STATUS));
+  endtask
+
+  // Every word address of a window: base + 4 * i for i < n.
+  task sweep(logic [15:0] base, int unsigned n, string when);
+    for (int unsigned i = 0; i < n; i++) check_addr(16'(base + 4 * i), when);
+  endtask
+
+  task check_regs(string when);
+    n_mapped   = 0;
+    n_unmapped = 0;
+    // Global registers 0x000 to 0x0FC
+    sweep(16'h0000, 64, when);
+    // Every offset of each domain, and of the first domain past the count (unmapped)
+    for (int d = 0; d < NUM_PD + 1 && d < 32; d++) sweep(env.regs.pd_addr(d, 6'h00), 16, when);
+    for (int c = 0; c < NUM_CLK + 1 && c < 64; c++) sweep(env.regs.clk_addr(c, 3'h0), 2, when);
+    for (int r = 0; r < NUM_RST + 1 && r < 32; r++) check_addr(env.regs.rst_addr(r), when);
+    // PLL range: globals 0x000 to 0x07C, then the four words of each PLL and one past the count
+    sweep(PLL_BASE, 32, when);
+    for (int p = 0; p < NUM_PLL + 1 && p < 8; p++) sweep(env.regs.pll_addr(p, 4'h0), 4, when);
+    // DVFS range: every word of each DVFS domain, and of one past the count
+    for (int k = 0; k < NUM_DVFS + 1 && k < 4; k++) sweep(env.regs.dvfs_addr(k, 8'h00), 64, when);
+    // Thermal range: globals, then the four words of each sensor and one past the count
+    sweep(THERMAL_BASE, 32, when);
+    for (int s = 0; s < NUM_SENSOR + 1 && s < 8; s++) sweep(env.regs.ts_addr(s, 4'h0), 4, when);
+    check(n_mapped == env.regs.n_registers(), $sformatf(
+          "%s: the sweep met %0d registers, the map has %0d", when, n_mapped, env.regs.n_registers()
+          ));
+    $display("%t %s: %0d registers at their reset value checked, %0d unmapped addresses",
+             $realtime, when, n_mapped, n_unmapped);
+  endtask
+
+  // Random values in the read/write registers whose units are idle in this test (no request
+  // reads them while the reset test's traffic runs): the next sweep then shows that the reset
+  // restores them. Left alone: the registers that steer the traffic (domain control, slots,
+  // weights, dependency rows, budget, arbiter age, timeouts, clock sources and gating, reset
+  // domains, PLL control) and the sensor enables.
+  task scramble_regs();
+    for (int d = 0; d < NUM_PD; d++) env.wr(env.regs.pd_addr(d, PD_WAKE_MASK), $urandom());
+    env.wr(REG_IRQ_EN, $urandom());
+    env.wr(env.regs.pll_glb_addr(PLL_TIMING), $urandom() | 32'h0000_0400);
+    for (int k = 0; k < NUM_DVFS; k++) begin
+      env.wr(env.regs.dvfs_addr(k, DVFS_TIMING), $urandom());
+      for (int i = 0; i < NUM_OPP; i++) env.wr(env.regs.opp_addr(k, i), $urandom());
     end
-    for (int r = 0; r < NUM_RST; r++) env.rd(env.regs.rst_addr(r));
+    env.wr(env.regs.th_addr(TH_CTRL), $urandom() & 32'h0000_0700);
+    env.wr(env.regs.th_addr(TH_PERIOD), $urandom());
+    env.wr(env.regs.th_addr(TH_EMG_MASK), $urandom());
+    env.wr(env.regs.th_addr(TH_EMG_TIMING), $urandom());
+    env.wr(env.regs.th_addr(TH_MAP), $urandom());
+    env.wr(env.regs.th_addr(TH_CAP), $urandom());
+    for (int s = 0; s < NUM_SENSOR; s++) begin
+      env.wr(env.regs.ts_addr(s, TS_THR), $urandom());
+      env.wr(env.regs.ts_addr(s, TS_CRIT), $urandom());
+      env.wr(env.regs.ts_addr(s, TS_HYST), $urandom());
+    end
   endtask
 
   // The first accesses after reset are posted writes, back to back: no wait state, and each
@@ -92,30 +143,31 @@ class arp_test_reset extends arp_test_base;
     foreach (a[i]) env.rd(a[i]);
     req(0, 0);
     settle("PD0 OFF");
-    // Back to the reset values for the register checks
-    foreach (a[i]) env.wr(a[i], env.regs.rw_reset(arp_reg_model::K_NONE));
-    env.wr(REG_INRUSH_AGE, 32'h40);
-    for (int c = 0; c < NUM_CLK; c++) env.wr(env.regs.clk_addr(c, CLK_CFG), 32'h0000_0100);
-    env.wr(REG_PD_DONE, 32'hFFFF_FFFF);
-    env.wr(REG_IRQ_RAW, IRQ_ALL);
+  endtask
+
+  // Every domain requested ON with random register contents, then a power-on reset in the middle
+  // of the traffic.
+  task reset_under_traffic();
+    setup_default();
+    for (int d = 0; d < NUM_PD; d++) req(d, 3);
+    scramble_regs();
+    env.wait_cycles(60 + $urandom_range(200, 0));
+    env.por(5);
+    env.wait_cycles(2);
   endtask
 
   task body();
     env.wait_cycles(2);
     check_pins("after power-on reset");
     check_clocks_stopped("after power-on reset");
-    first_writes();
-    check_regs();
-    // Traffic, then a power-on reset in the middle of it
-    setup_default();
-    for (int d = 0; d < NUM_PD; d++) req(d, 3);
-    env.wait_cycles(60 + $urandom_range(200, 0));
-    env.por(5);
-    env.wait_cycles(2);
+    check_regs("after power-on reset");
+    reset_under_traffic();
     check_pins("after power-on reset under traffic");
     check_clocks_stopped("after power-on reset under traffic");
-    check_regs();
-    // Posted writes as the very first accesses after this reset, then the block works
+    check_regs("after power-on reset under traffic");
+    // Posted writes as the very first accesses after a reset under traffic, then the block works
+    reset_under_traffic();
+    check_pins("after a second power-on reset under traffic");
     first_writes();
     setup_default();
     for (int d = 0; d < NUM_PD; d++) req(d, 3);
