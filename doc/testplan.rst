@@ -344,5 +344,7 @@ Not covered yet
 - The mode-pair cross (domain x from x to) includes the twelve-per-domain reachable pairs and the
   four unreachable same-mode bins per domain; the printed count and the coverage check exclude
   the same-mode bins.
-- A denied pair through ON whose deny the pins do not show (a domain with idle auto-gated clocks)
-  is sampled as the pair from its old mode to ON.
+- A record from below ON that closes at ON where the pins may not show a deny (a domain with
+  idle auto-gated clocks) is sampled as a pair to ON only once the model decides that it was one;
+  a denied pair through ON is never sampled as a pair, and a record left undecided at the
+  domain's next record is not sampled.

@@ -72,9 +72,16 @@ prints, and fails naming every point that was never hit:
   parents; every inrush contention level (no charging weight, up to 25, 50, 75 and 100 % of the
   budget);
 - over both configurations, from the ``COVERAGE`` lines: a deny after partial acceptance in each
-  distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, and a refused dependency
-  row. The environment counts a refused self dependency as a refused cycle (it classifies the row
-  after the refusal, when the table still holds the old row), so the two are checked together.
+  distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, a dependency row refused as
+  a self dependency (the row names its own domain) and one refused as a cycle (another parent of
+  the row has the domain as an ancestor), each its own point; the environment classifies a refused
+  row from the row written, so a row that does both counts for both.
+- a mode pair to ON counts only when it happened: a record from below ON that closes at ON in a
+  domain with idle auto-gated clocks may also be a pair through ON denied in its down half (the
+  pins do not show that deny); it is counted once the reference model's states all take it as a
+  pair to ON (a status read or a later record decides), never when they take it as a denied pair,
+  and not at all when the domain's next record closes with it undecided (each test's
+  ``COVERAGE`` line gives the number left undecided).
 
 Exclusions in the list
 ----------------------

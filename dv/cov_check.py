@@ -7,7 +7,8 @@ chain position (each device slot and a bridge slot) in both distributor modes.
 Over the passing top-level tests of both configurations: each of the requirements' six corner
 cases, dependency rows with 0, 1, 2 and 3 or more parents, every inrush contention level
 (covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
-distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, and a refused dependency row.
+distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, a dependency row refused as a
+self dependency and one refused as a cycle.
 
 Merges the coverage data files of the passing tests of each configuration's top-level build
 (build/test/cov/<build>/*.dat, written by dv/run_tests.py) with verilator_coverage, reads the
@@ -156,10 +157,12 @@ def check_logs(tests):
     for i, n in enumerate(depth):
         if n == 0:
             holes.append(f"no dependency chain of depth {['1', '2', '3', '4 or more'][i]}")
-    # The environment counts a refused self dependency as a cycle (it classifies the row after
-    # the refusal, when the table still holds the old row), so the two are checked together
-    if refused[0] + refused[1] == 0:
-        holes.append("no refused dependency row (cycle or self dependency)")
+    # A refused row is classified from the row written: a self dependency (the row names its
+    # own domain) and a cycle (another parent has the domain as an ancestor) are points apart
+    if refused[0] == 0:
+        holes.append("no dependency row refused as a self dependency")
+    if refused[1] == 0:
+        holes.append("no dependency row refused as a cycle")
     print(f"coverage over {len(tests)} tests: deny after partial acceptance expander "
           f"{partial['expander']} sequencer {partial['sequencer']}; dependency depth 1/2/3/4+ "
           f"{' '.join(map(str, depth))}; refused self {refused[0]} cycle {refused[1]}")

@@ -14,8 +14,11 @@ class arp_coverage;
   int unsigned deny_partial[2];  // a deny after at least one other slot accepted
   int unsigned dep_parents[4];  // rows written with 0, 1, 2, 3+ parents
   int unsigned dep_depth[4];  // longest chain 1, 2, 3, 4+ domains
-  int unsigned dep_refused_self;
-  int unsigned dep_refused_cycle;
+  int unsigned dep_refused_self;  // refused rows that name their own domain
+  int unsigned dep_refused_cycle;  // refused rows with another parent that closes a cycle
+  // Records from below ON that closed at ON and that the model never decided between a pair to ON
+  // and a pair through ON denied in its down half (not counted as a pair)
+  int unsigned pair_undecided;
   int unsigned inrush_lvl[5];  // charging weight: 0, <=25 %, <=50 %, <=75 %, <=100 % of budget
   int unsigned corner[NUM_CORNER];
   string corner_name[NUM_CORNER];
@@ -81,6 +84,7 @@ class arp_coverage;
     foreach (corner[i]) corner[i] = 0;
     dep_refused_self  = 0;
     dep_refused_cycle = 0;
+    pair_undecided    = 0;
   endfunction
 
   function void sample_pair(int d, int f, int t);
@@ -151,7 +155,13 @@ class arp_coverage;
     end
     fd = 0;
     if (path != "") fd = $fopen(path, "w");
-    s = $sformatf("COVERAGE %s mode pairs %0d/%0d", test, n_pair_hit, n_pair);
+    s = $sformatf(
+        "COVERAGE %s mode pairs %0d/%0d (records to ON left undecided %0d)",
+        test,
+        n_pair_hit,
+        n_pair,
+        pair_undecided
+    );
     $display("%s", s);
     if (fd != 0) $fdisplay(fd, "%s", s);
     for (int m = 0; m < 2; m++) begin

@@ -133,7 +133,7 @@ class arp_env;
       apb.xfer(t, 1'b0);
       model.cmd_completed(t.waits, 1'b0, 1'b1);
       model.dep_write_done(i);
-      dep_written(i, t.exp_err);
+      dep_written(i, data, t.exp_err);
       sb.dep_inflight[i] = 1'b0;
     end else begin
       t.exp_err = model.write(addr, data, strb);
@@ -149,13 +149,19 @@ class arp_env;
   endtask
 
   // After a dependency row write: coverage of the shape, and newly added parents of a child that
-  // is ON are held (the child is not forced down; the parent is raised).
-  function void dep_written(int unsigned c, bit refused);
-    int npar;
+  // is ON are held (the child is not forced down; the parent is raised). A refused row is
+  // classified from the row written (the table still holds the old one): a self dependency when
+  // it names the child itself, a cycle when one of its other parents has the child as an
+  // ancestor; a row that does both counts as both.
+  function void dep_written(int unsigned c, logic [31:0] row, bit refused);
+    int          npar;
+    logic [31:0] others;
     npar = $countones(model.parents[c]);
     if (refused) begin
-      if (model.parents[c][c]) cov.dep_refused_self++;
-      else cov.dep_refused_cycle++;
+      others    = row;
+      others[c] = 1'b0;
+      if (row[c]) cov.dep_refused_self++;
+      if (model.dep_row_refused(c, others)) cov.dep_refused_cycle++;
       return;
     end
     cov.sample_dep_row(npar, dep_depth());

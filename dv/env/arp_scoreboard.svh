@@ -34,6 +34,12 @@ class arp_scoreboard;
   // Thermal trip (specification: thermal manager, emergency sequence, after the trip): monitor
   // cycle thermtrip_o was first seen high, -1 before
   longint trip_t;
+  // A record from below ON that closed at ON is a pair to ON, or a pair through ON denied in its
+  // down half where the pins do not show the deny (idle auto-gated clocks): the mode pair is
+  // counted once the model's states decide it. From mode of the undecided record (-1: none) and
+  // the states in which it was a pair to ON.
+  int pair_pend[NUM_PD];
+  arp_dom_hyp pair_done_states[NUM_PD][$];
 
   function new(arp_ref_model model, arp_coverage cov);
     this.model          = model;
@@ -56,6 +62,8 @@ class arp_scoreboard;
       dep_inflight[d]   = 1'b0;
       must_stop_prev[d] = 1'b1;
       for (int p = 0; p < NUM_PD; p++) dep_hold[d][p] = 1'b0;
+      pair_pend[d] = -1;
+      pair_done_states[d].delete();
     end
     n_deny_records = 0;
     max_charging   = 0;
@@ -167,6 +175,7 @@ class arp_scoreboard;
     // rise) the model freezes every domain
     if (trip_t < 0 && m.vif.thermtrip === 1'b1) trip_t = m.t;
     if (trip_t >= 0 && m.t == trip_t + 2) model.freeze(trip_t);
+    for (int d = 0; d < NUM_PD; d++) if (pair_pend[d] >= 0) pair_resolve(d, 1'b0);
     // The model completes requests for the settled mode of idle domains
     model.now = m.t;
     model.tick();
@@ -520,6 +529,7 @@ class arp_scoreboard;
     seqm = model.regs.get_rw(model.regs.pd_addr(r.d, PD_CTRL)) [1];
     for (int s = 0; s < NUM_SLOT; s++)
     if (m.slot_type(r.d, s) inside {2'd1, 2'd2}) pres.push_back(s);
+    if (pair_pend[r.d] >= 0) pair_resolve(r.d, 1'b1);
     if (fclr) begin
       fault_clr_pend[r.d] = 1'b0;
       fault_expect[r.d]   = 1'b0;
@@ -561,9 +571,49 @@ class arp_scoreboard;
       end
       if (r.from_mode == 3 && pres.size() > 0) check_entry_order(r, pres, seqm);
       if (r.to_mode == 3 && r.from_mode != 3 && pres.size() > 0) check_exit_order(r, pres, seqm);
-      cov.sample_pair(r.d, r.from_mode, r.to_mode);
+      if (r.to_mode != 3) cov.sample_pair(r.d, r.from_mode, r.to_mode);
     end
     model.observe(r, 1'b0);
+    if (r.to_mode == 3 && r.from_mode != 3) pair_to_on(r.d, r.from_mode);
+  endfunction
+
+  // A record from below ON closed at ON and the model has taken it: the states whose last result
+  // is DONE took it as a pair to ON, those with DENIED as a pair through ON denied in its down
+  // half. The pair is counted when every state says DONE, now or once reads and later records
+  // have dropped the others.
+  function void pair_to_on(int unsigned d, int from_mode);
+    pair_done_states[d].delete();
+    foreach (model.hyp[d][j]) begin
+      arp_dom_hyp h;
+      h = model.hyp[d][j];
+      if (h.last_result == RESULT_DONE) pair_done_states[d].push_back(h);
+    end
+    pair_pend[d] = from_mode;
+    pair_resolve(d, 1'b0);
+  endfunction
+
+  // Counts the undecided pair of domain d once every state of the model is one that took it as a
+  // pair to ON; drops it once none is, or (last) when the domain's next record closes undecided.
+  function void pair_resolve(int unsigned d, bit last);
+    int n_done;
+    n_done = 0;
+    foreach (model.hyp[d][j]) begin
+      foreach (pair_done_states[d][i]) begin
+        if (pair_done_states[d][i] == model.hyp[d][j]) begin
+          n_done++;
+          break;
+        end
+      end
+    end
+    if (n_done == model.hyp[d].size() && n_done > 0) begin
+      cov.sample_pair(d, pair_pend[d], 3);
+    end else if (n_done != 0 && !last) begin
+      return;
+    end else if (n_done != 0) begin
+      cov.pair_undecided++;
+    end
+    pair_pend[d] = -1;
+    pair_done_states[d].delete();
   endfunction
 
   function void check_entry_order(arp_dom_record r, int pres[$], bit seqm);
