@@ -235,9 +235,15 @@ Every test runs in both configurations (``top_<test>_phone``, ``top_<test>_bring
 Test                 What it covers
 ===================  ==========================================================================
 reset                Power-on reset from a random state (random pins during reset, random flop
-                     values): every control output known and at reset, clocks gated; posted
-                     writes as the first accesses (no wait state, effect seen); ID, CONFIG0/1 and
-                     every register at its reset value; again after a reset under traffic.
+                     values): every control output known and at reset, clocks gated; a sweep
+                     of every word address of every range (global, per-domain with PD_TO_SLOT,
+                     per-clock, per-reset-domain, PLL, DVFS and thermal ranges, and the first
+                     instance past each configured count): every register reads its reset value
+                     of the register tables (DEVCH_TIMEOUT and PD_DEVCH_TO included), every
+                     other address answers PSLVERR, and the number of registers met equals the
+                     map's; again after a reset under traffic with random values in the
+                     read/write registers of the idle units; posted writes as the first accesses
+                     after a reset (no wait state, effect seen).
 onoff                OFF -> ON -> OFF of every domain alone and of all together, expander and
                      sequencer mode; the full order at the pins; status registers.
 apb                  Zero-wait back-to-back policy and configuration writes; decode errors
