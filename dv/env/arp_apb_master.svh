@@ -1,9 +1,11 @@
 // APB4 requester agent: driver and monitor in one. Runs transfers through the driver clocking
 // block, back to back (the next setup phase in the cycle the previous access completes) unless
-// the transaction asks for idle cycles first. Measures access-phase wait states, checks PSLVERR
-// against the caller's expectation and keeps wait-state statistics per access kind. An APB reset
-// (presetn low) during a transfer abandons it: the bus goes idle and the transaction is marked
-// aborted.
+// the transaction asks for idle cycles first. PPROT[1] is the transaction's world (0 secure, 1
+// non-secure); PPROT[0] and PPROT[2] are random. A test that asks for it gets the world of each
+// transfer drawn at random (pick_nonsec, with ns_pct percent non-secure). Measures access-phase
+// wait states, checks PSLVERR against the caller's expectation and keeps wait-state statistics
+// per access kind. An APB reset (presetn low) during a transfer abandons it: the bus goes idle
+// and the transaction is marked aborted.
 class arp_apb_master;
   virtual arp_apb_intf vif;
   semaphore lock;
@@ -11,6 +13,8 @@ class arp_apb_master;
   realtime t_evt;  // time of the last driver clocking event seen
   int unsigned timeout_cycles;  // an access longer than this fails the test
   bit trace;  // +APB_TRACE: print every transfer
+  int unsigned ns_pct;  // pick_nonsec: percentage of non-secure transfers
+  int unsigned n_nonsec;  // transfers driven with PPROT[1] high
   // Statistics
   int unsigned n_xfer;
   int unsigned n_abort;  // transfers abandoned by an APB reset
@@ -26,6 +30,7 @@ class arp_apb_master;
     t_evt          = -1.0;
     timeout_cycles = 20000;
     trace          = $test$plusargs("APB_TRACE");
+    ns_pct         = 50;
     clear_stats();
   endfunction
 
@@ -33,9 +38,15 @@ class arp_apb_master;
     n_xfer          = 0;
     n_abort         = 0;
     n_err_mismatch  = 0;
+    n_nonsec        = 0;
     max_wait_posted = 0;
     max_wait_other  = 0;
     foreach (wait_hist[i]) wait_hist[i] = 0;
+  endfunction
+
+  // A random world for a transfer: 1 (non-secure) with ns_pct percent.
+  function bit pick_nonsec();
+    return ($urandom_range(99, 0) < ns_pct);
   endfunction
 
   task count_cycles();
@@ -82,7 +93,9 @@ class arp_apb_master;
     vif.paddr   <= t.addr;
     vif.pwdata  <= t.write ? t.wdata : 32'h0;
     vif.pstrb   <= t.write ? t.strb : 4'h0;
-    vif.pprot   <= 3'($urandom_range(7, 0));
+    t.pprot = {1'($urandom_range(1, 0)), t.nonsec, 1'($urandom_range(1, 0))};
+    vif.pprot <= t.pprot;
+    if (t.nonsec) n_nonsec++;
     next_edge();
     // Access phase: the first sample is PREADY in the first access cycle
     vif.penable <= 1'b1;

@@ -1,10 +1,13 @@
-// One APB4 transfer: request fields, the expected error response, and what was observed
-// (read data, PSLVERR, wait states, the apb_clk cycle the transfer completed in).
+// One APB4 transfer: request fields (the world of the requester: PPROT[1] 0 secure, 1
+// non-secure), the expected error response, and what was observed (read data, PSLVERR, wait
+// states, the apb_clk cycle the transfer completed in).
 class arp_apb_txn;
   bit                 write;
   logic        [15:0] addr;
   logic        [31:0] wdata;
   logic        [ 3:0] strb;
+  bit                 nonsec;  // PPROT[1]: 0 secure, 1 non-secure
+  logic        [ 2:0] pprot;  // driven PPROT (bits 0 and 2 random), set by the agent
   int unsigned        idle_before;  // idle apb_clk cycles before the setup phase
   // Expectation (from the model) and result
   bit                 exp_err;
@@ -22,6 +25,8 @@ class arp_apb_txn;
     this.addr   = addr;
     this.wdata  = wdata;
     this.strb   = strb;
+    nonsec      = 1'b0;
+    pprot       = 3'b000;
     idle_before = 0;
     exp_err     = 1'b0;
     chk_err     = 1'b1;
@@ -35,8 +40,9 @@ class arp_apb_txn;
 
   function string sprint();
     return $sformatf(
-        "%s addr=0x%04h data=0x%08h strb=%b err=%0b waits=%0d",
+        "%s %s addr=0x%04h data=0x%08h strb=%b err=%0b waits=%0d",
         write ? "WR" : "RD",
+        nonsec ? "NS" : "S",
         addr,
         write ? wdata : rdata,
         strb,
