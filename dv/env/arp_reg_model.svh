@@ -38,6 +38,8 @@ class arp_reg_model;
     K_RST_STATUS,
     K_DEVCH_TIMEOUT,
     K_PD_DEVCH_TO,
+    K_PD_FCLR_DONE,
+    K_PD_FCLR_FAIL,
     K_PD_REQ,
     K_PD_CTRL,
     K_PD_STATUS,
@@ -84,6 +86,7 @@ class arp_reg_model;
   // Register groups that the specification reserves until their unit is built: while a flag is
   // clear its addresses decode as unmapped (PSLVERR), as the register section states.
   bit has_devch_to;  // DEVCH_TIMEOUT, PD_DEVCH_TO, PD_TO_SLOT
+  bit has_fclr;  // PD_FCLR_DONE, PD_FCLR_FAIL and interrupt sources FCLR_DONE, FCLR_FAIL
   bit has_pll;  // PLL range
   bit has_dvfs;  // DVFS range
   bit has_thermal;  // thermal range
@@ -92,6 +95,7 @@ class arp_reg_model;
   function new();
     slot3_as_absent = 1'b1;
     has_devch_to    = 1'b1;
+    has_fclr        = 1'b1;
     has_pll         = 1'b1;
     has_dvfs        = 1'b1;
     has_thermal     = 1'b1;
@@ -133,6 +137,8 @@ class arp_reg_model;
         REG_RST_STATUS:    kind = K_RST_STATUS;
         REG_DEVCH_TIMEOUT: if (has_devch_to) kind = K_DEVCH_TIMEOUT;
         REG_PD_DEVCH_TO:   if (has_devch_to) kind = K_PD_DEVCH_TO;
+        REG_PD_FCLR_DONE:  if (has_fclr) kind = K_PD_FCLR_DONE;
+        REG_PD_FCLR_FAIL:  if (has_fclr) kind = K_PD_FCLR_FAIL;
         default:           kind = K_NONE;
       endcase
     end else if (a >= PD_BASE && a < PD_BASE + 32 * PD_STRIDE) begin
@@ -222,7 +228,8 @@ class arp_reg_model;
       K_RST_REASON, K_RST_STATUS, K_PD_STATUS, K_CLK_STATUS, K_PLL_STATUS, K_DVFS_STATUS,
       K_TH_STATUS, K_TS_STATUS:
       cls = C_RO;
-      K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_TO_SLOT,
+      K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_FCLR_DONE,
+      K_PD_FCLR_FAIL, K_PD_TO_SLOT,
       K_PLL_EVT, K_DVFS_EVT, K_TH_EVT0, K_TH_EVT1:
       cls = C_W1C;
       K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR, K_PLL_CMD, K_DVFS_REQ, K_DVFS_CMD, K_TH_TRIG:
@@ -232,11 +239,19 @@ class arp_reg_model;
     endcase
   endfunction
 
+  // Interrupt sources of this release (IRQ_RAW, IRQ_EN and IRQ_STATUS bits that exist).
+  function logic [31:0] irq_mask();
+    logic [31:0] m;
+    m = 32'h0000_1FFF;
+    if (has_fclr) m = m | (32'h1 << IRQ_FCLR_DONE) | (32'h1 << IRQ_FCLR_FAIL);
+    return m;
+  endfunction
+
   // Read-back mask of a read/write register.
   function logic [31:0] rw_mask(kind_e kind);
     logic [31:0] m;
     case (kind)
-      K_IRQ_EN:        return IRQ_ALL;
+      K_IRQ_EN:        return irq_mask();
       K_INRUSH_BUDGET: return 32'h0000_03FF;
       K_INRUSH_AGE:    return 32'h0000_00FF;
       K_ACK_TIMEOUT:   return 32'h0000_FFFF;
@@ -375,6 +390,7 @@ class arp_reg_model;
     int unsigned n;
     n = 20;  // global registers 0x000 to 0x060
     if (has_devch_to) n += 2;  // DEVCH_TIMEOUT, PD_DEVCH_TO
+    if (has_fclr) n += 2;  // PD_FCLR_DONE, PD_FCLR_FAIL
     n += arp_tb_cfg_pkg::NUM_PD * (has_devch_to ? 13 : 12);
     n += arp_tb_cfg_pkg::NUM_CLK * 2;
     n += arp_tb_cfg_pkg::NUM_RST;

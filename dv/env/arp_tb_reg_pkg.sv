@@ -27,6 +27,8 @@ package arp_tb_reg_pkg;
   localparam logic [15:0] REG_RST_STATUS = 16'h0060;  // RO bit per reset domain
   localparam logic [15:0] REG_DEVCH_TIMEOUT = 16'h0064;  // RW [15:0] device channel timeout
   localparam logic [15:0] REG_PD_DEVCH_TO = 16'h0068;  // W1C bit per domain
+  localparam logic [15:0] REG_PD_FCLR_DONE = 16'h0070;  // W1C bit per domain
+  localparam logic [15:0] REG_PD_FCLR_FAIL = 16'h0074;  // W1C bit per domain
 
   localparam logic [31:0] ID_VALUE = 32'h4152_0100;
   localparam logic [31:0] SYS_RST_KEY = 32'h5AFE_0001;
@@ -46,7 +48,9 @@ package arp_tb_reg_pkg;
   localparam int unsigned IRQ_THERM_CRIT = 10;
   localparam int unsigned IRQ_SENSOR_FAIL = 11;
   localparam int unsigned IRQ_DEVCH_TO = 12;
-  localparam int unsigned NUM_IRQ = 13;
+  localparam int unsigned IRQ_FCLR_DONE = 13;
+  localparam int unsigned IRQ_FCLR_FAIL = 14;
+  localparam int unsigned NUM_IRQ = 15;
   localparam logic [31:0] IRQ_ALL = 32'((64'd1 << NUM_IRQ) - 1);
 
   // ---- Per-domain registers: PD_BASE + PD_STRIDE * d + offset -------------------------------
