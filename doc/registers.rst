@@ -183,22 +183,40 @@ acknowledged. Reset value: stage 0, not asserted by software.
 Unit ranges
 -----------
 
-1 KiB ranges belong to the units' register files: PLL manager at 0x2000, DVFS controller at
-0x2400, thermal manager at 0x2800, adaptive voltage scaling at 0x3000 (range bit 4, AVS), the
-DVFS governors at 0x3400 (range bit 5, GOV), and the energy unit at 0x3C00 (per power domain) and
-0x4000 (per DVFS domain). The maps, reset values and access classes of the PLL, DVFS, thermal, AVS
-and governor ranges are in :doc:`units_pll_dvfs_thermal` ("Registers"), those of the energy ranges
-in :doc:`units_energy`; the class of each address is decided in apb_clk (``arp_pll_class``,
-``arp_dvfs_class``, ``arp_therm_class``, ``arp_avs_class``, ``arp_gov_class``,
-``arp_energy_class``, ``arp_energy2_class``, called by ``arp_reg_class``), so the
-unit's register file sees only writes of class RW, W1C or CMD and reads of mapped addresses. A
-write drives the range's write strobe for one aon_clk cycle in the register block's execute stage;
-a read drives its read strobe and takes the unit's registered read data in the next cycle. The
-package constant ``REG_RANGES_MAPPED`` names the ranges served by this release; a range not served
-decodes UNMAPPED as a whole (PSLVERR on any access). The AVS and governor ranges are laid out as the
-DVFS range, DVFS domain k at offset 0x100 k, and every register of domain k's block belongs to the
-security attribute of DVFS domain k. Until the AVS and governor register files are wired at the
-top level, their range bits are clear and the ranges decode UNMAPPED. The cluster idle unit's
-range is at 0x3800 (range bit 6, CLUSTER, ``arp_cluster_class``); its map is in
-:doc:`uarch_cluster` ("Registers"); until its register file is wired at the top level its range
-bit is clear.
+From 0x2000 the map is a row of 1 KiB ranges, each belonging to one unit's register file: range r
+at 0x2000 + 0x400 * r, indexed by the package constants ``RANGE_*``.
+
+=====  ========  ==============  ===========================================================
+Index  Base      Constant        Unit
+=====  ========  ==============  ===========================================================
+0      0x2000    RANGE_PLL       PLL manager
+1      0x2400    RANGE_DVFS      DVFS controllers
+2      0x2800    RANGE_THERM     thermal manager
+3      0x2C00    RANGE_SEC       security attributes and violation status (next release)
+4      0x3000    RANGE_AVS       adaptive voltage scaling (next release)
+5      0x3400    RANGE_GOV       DVFS governors (next release)
+6      0x3800    RANGE_CLUSTER   cluster idle units (next release)
+7      0x3C00    RANGE_ENERGY    energy counters, per power domain (next release)
+8      0x4000    RANGE_ENERGY2   energy budget throttling, per DVFS domain (next release)
+=====  ========  ==============  ===========================================================
+
+The maps, reset values and access classes of the PLL, DVFS, thermal, AVS and governor ranges are
+in :doc:`units_pll_dvfs_thermal` ("Registers"), those of the energy ranges in :doc:`units_energy`
+and that of the cluster range in :doc:`uarch_cluster` ("Registers"). The AVS and governor ranges
+are laid out as the DVFS range, DVFS domain k at offset 0x100 k. The class of each address is
+decided in apb_clk by the range's class function (``arp_pll_class``, ``arp_dvfs_class``,
+``arp_therm_class``, ``arp_avs_class``, ``arp_gov_class``, ``arp_cluster_class``,
+``arp_energy_class``, ``arp_energy2_class``), called for range r by ``arp_unit_class``, which
+``arp_reg_class`` calls; so the unit's register file sees only writes of class RW, W1C or CMD and
+reads of mapped addresses. A write drives the range's write strobe for one aon_clk cycle in the
+register block's execute stage; a read drives its read strobe and takes the unit's registered read
+data in the next cycle. The package constant ``REG_RANGES_MAPPED`` has a bit per range and names
+the ranges served (this release: 0, 1 and 2); a range whose bit is clear decodes UNMAPPED as a
+whole (PSLVERR on any access), its element of the register block's range ports is tied off and
+its response is not used. Until a unit's register file is wired at the top level, its range bit
+is clear.
+
+A unit joins the map by setting its range's ``REG_RANGES_MAPPED`` bit, adding its class function
+to ``arp_unit_class`` (with any configuration size it needs added to ``arp_reg_cfg_t``, which the
+top level fills from its parameters), and connecting its element of ``arp_regs``'s ``sub_req_o``
+and ``sub_rsp_i`` arrays in ``arp_pmu_top``.

@@ -15,7 +15,7 @@ Module                Clock        Content
                                    and PSLVERR flops; the command FIFO (apb -> aon) and the
                                    response FIFO (aon -> apb), both ``arp_async_fifo``
 ``arp_regs``          aon_clk      the aon side: holds the modules below and drives the access
-                                   ports of the three unit ranges
+                                   ports of the unit ranges (an array indexed by ``RANGE_*``)
 ``arp_reg_dispatch``  aon_clk      execute register, one-hot decode, policy pushes, checked
                                    dependency writes, response register
 ``arp_reg_rdmux``     aon_clk      pipelined read mux, one register per address block, and the
@@ -50,7 +50,7 @@ APB slave (arp_apb_if)
 The slave has four states: IDLE, WAIT_ROOM, PUSH and RSP.
 
 - Setup phase (IDLE, ``psel`` high, ``penable`` low): the address class is decoded from
-  ``paddr`` with ``arp_reg_class`` and the configured sizes, and the checks of :doc:`registers`
+  ``paddr`` with ``arp_reg_class`` and the configured sizes (``REG_CFG``), and the checks of :doc:`registers`
   are made: an unmapped address, a write to a read-only register, a partial PSTRB on a CMD or
   CHECKED register, a PD_REQ mode above 3 (``pwdata[2]`` set), or a SYS_RST value other than the
   key. The command (direction, need_rsp, class, word address, strobes, data) is loaded into the
@@ -112,7 +112,7 @@ Dispatcher (arp_reg_dispatch)
 
 The FIFO head (first-word fall-through) is popped into the execute register when the execute
 stage is free or completes in that cycle. The execute stage decodes the block (global, domain,
-clock, reset domain, PLL range, DVFS range, thermal range) and the index into one-hot selects
+clock, reset domain, one of the unit ranges) and the index into one-hot selects
 shared by the register writes and the read mux, and the kind of command:
 
 ==============  ====================================================================  ==========
@@ -158,8 +158,8 @@ its status inputs. The mux has two stages:
 2. Stage 2: the OR of the four block registers, into the dispatcher's response register. A unit
    range's read data is registered by the unit's register file in the stage-1 cycle (valid the
    cycle after ``rd``, held until its next read), so it enters stage 2 ANDed with a flag
-   registered at the read ("this range was read"); the three ranges add three 32-bit AND terms
-   and three flag flops.
+   registered at the read ("this range was read"); each range served adds a 32-bit AND term and
+   a flag flop (a range not served has a constant zero term, removed by synthesis).
 
 So a read's value is in the response register two cycles after its execute cycle, and the
 response FIFO is written from flops.

@@ -160,11 +160,55 @@ package arp_reg_pkg;
   localparam int unsigned RST_CFG_RELEASED = 16;
 
   // ----------------------------------------------------------------------------------------------
-  // Unit ranges: PLL manager, DVFS controller, thermal manager (1 KiB each, SUB_ADDR_W offsets)
+  // Unit ranges: 1 KiB each (SUB_ADDR_W offsets), range r at UNIT_BASE + r * UNIT_STRIDE. The
+  // range index is the address bits above SUB_ADDR_W less UNIT_BASE's, so it decodes with one
+  // comparator per range.
   // ----------------------------------------------------------------------------------------------
+  localparam int unsigned RANGE_PLL = 0;  // PLL manager
+  localparam int unsigned RANGE_DVFS = 1;  // DVFS controllers
+  localparam int unsigned RANGE_THERM = 2;  // thermal manager
+  localparam int unsigned RANGE_SEC = 3;  // security attributes and violation status
+  localparam int unsigned RANGE_AVS = 4;  // adaptive voltage scaling
+  localparam int unsigned RANGE_GOV = 5;  // DVFS governors
+  localparam int unsigned RANGE_CLUSTER = 6;  // cluster idle units
+  localparam int unsigned RANGE_ENERGY = 7;  // energy counters and budget throttling
+  localparam int unsigned RANGE_ENERGY2 = 8;  // second energy range
+  localparam int unsigned NUM_RANGE = 9;
+  localparam int unsigned RANGE_IDX_W = APB_ADDR_W - SUB_ADDR_W;
+
+  localparam logic [APB_ADDR_W-1:0] UNIT_BASE = 16'h2000;
+  localparam logic [APB_ADDR_W-1:0] UNIT_STRIDE = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] PLL_BASE = 16'h2000;
   localparam logic [APB_ADDR_W-1:0] DVFS_BASE = 16'h2400;
   localparam logic [APB_ADDR_W-1:0] THERMAL_BASE = 16'h2800;
+  localparam logic [APB_ADDR_W-1:0] SEC_BASE = 16'h2C00;
+  localparam logic [APB_ADDR_W-1:0] AVS_BASE = 16'h3000;
+  localparam logic [APB_ADDR_W-1:0] GOV_BASE = 16'h3400;
+  localparam logic [APB_ADDR_W-1:0] CLUSTER_BASE = 16'h3800;
+  localparam logic [APB_ADDR_W-1:0] ENERGY_BASE = 16'h3C00;
+  localparam logic [APB_ADDR_W-1:0] ENERGY2_BASE = 16'h4000;
+
+  // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
+  // whole; a unit of the next release sets its bit and adds its class function to
+  // arp_unit_class.
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b0_0000_0111;
+
+  // Address bits above SUB_ADDR_W of range r
+  function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
+    return RANGE_IDX_W'((UNIT_BASE + APB_ADDR_W'(r) * UNIT_STRIDE) >> SUB_ADDR_W);
+  endfunction
+
+  // Configuration sizes the address decode needs (from the top parameters). A unit range of the
+  // next release adds the sizes its class function takes.
+  typedef struct packed {
+    int unsigned num_pd;
+    int unsigned num_clk;
+    int unsigned num_rst;
+    int unsigned num_pll;
+    int unsigned num_dvfs;
+    int unsigned num_opp;
+    int unsigned num_sensor;
+  } arp_reg_cfg_t;
 
   // PLL range. Globals, then PLL p at PLL_P_BASE + p * PLL_P_STRIDE.
   localparam logic [SUB_ADDR_W-1:0] PLL_TIMING = 10'h000;  // RW  arp_pll_timing_t
@@ -260,6 +304,17 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  // Access class at offset a of unit range r (the range's REG_RANGES_MAPPED bit is set).
+  function automatic arp_reg_class_e arp_unit_class(int unsigned r, logic [SUB_ADDR_W-1:0] a,
+                                                    arp_reg_cfg_t cfg);
+    unique case (r)
+      RANGE_PLL:   return arp_pll_class(a, cfg.num_pll);
+      RANGE_DVFS:  return arp_dvfs_class(a, cfg.num_dvfs, cfg.num_opp);
+      RANGE_THERM: return arp_therm_class(a, cfg.num_sensor);
+      default:     return RC_UNMAPPED;
+    endcase
+  endfunction
+
   // Address of a per-domain register.
   function automatic logic [APB_ADDR_W-1:0] arp_pd_addr(int unsigned d, logic [5:0] off);
     return APB_ADDR_W'(PD_BASE + APB_ADDR_W'(d) * PD_STRIDE + APB_ADDR_W'(off));
@@ -272,13 +327,6 @@ package arp_reg_pkg;
   function automatic logic [APB_ADDR_W-1:0] arp_rst_addr(int unsigned r);
     return APB_ADDR_W'(RST_BASE + APB_ADDR_W'(r) * RST_STRIDE);
   endfunction
-
-  // Unit ranges served on this release, bit per range: [0] PLL, [1] DVFS, [2] thermal. A range
-  // whose bit is clear decodes UNMAPPED as a whole.
-  localparam int unsigned RANGE_PLL = 0;
-  localparam int unsigned RANGE_DVFS = 1;
-  localparam int unsigned RANGE_THERM = 2;
-  localparam logic [2:0] REG_RANGES_MAPPED = 3'b111;
 
   // Bit mask of the byte lanes a write enables.
   function automatic logic [DATA_W-1:0] arp_strb_mask(logic [3:0] strb);
@@ -296,9 +344,7 @@ package arp_reg_pkg;
   // Access class of a byte address for a configuration. Address bits [1:0] are ignored.
   // The per-block index is taken from the address bits (strides are powers of two), so this
   // decodes with comparators only.
-  function automatic arp_reg_class_e arp_reg_class(
-      logic [APB_ADDR_W-1:0] addr, int unsigned num_pd, int unsigned num_clk, int unsigned num_rst,
-      int unsigned num_pll, int unsigned num_dvfs, int unsigned num_opp, int unsigned num_sensor);
+  function automatic arp_reg_class_e arp_reg_class(logic [APB_ADDR_W-1:0] addr, arp_reg_cfg_t cfg);
     logic [APB_ADDR_W-1:0] a;
     logic [           5:0] pd_off;
     logic [           4:0] pd_idx;
@@ -326,7 +372,7 @@ package arp_reg_pkg;
       endcase
     end else if (a[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]) begin
       // 0x0800 .. 0x0FFF: per-domain block
-      if (32'(pd_idx) >= num_pd) return RC_UNMAPPED;
+      if (32'(pd_idx) >= cfg.num_pd) return RC_UNMAPPED;
       unique case (pd_off)
         PD_REQ, PD_FAULT_CLR: return RC_CMD;
         PD_CTRL, PD_SLOT, PD_WAKE_MASK, PD_WEIGHT, PD_DLY0, PD_DLY1, PD_DLY2, PD_DLY3: return RC_RW;
@@ -336,20 +382,17 @@ package arp_reg_pkg;
         default: return RC_UNMAPPED;
       endcase
     end else if (a[APB_ADDR_W-1:9] == CLK_BASE[APB_ADDR_W-1:9]) begin
-      if (32'(clk_idx) >= num_clk) return RC_UNMAPPED;
+      if (32'(clk_idx) >= cfg.num_clk) return RC_UNMAPPED;
       return (a[2] == 1'b0) ? RC_RW : RC_RO;
     end else if (a[APB_ADDR_W-1:7] == RST_BASE[APB_ADDR_W-1:7]) begin
-      if (32'(rst_idx) >= num_rst) return RC_UNMAPPED;
+      if (32'(rst_idx) >= cfg.num_rst) return RC_UNMAPPED;
       return RC_RW;
-    end else if (a[APB_ADDR_W-1:SUB_ADDR_W] == PLL_BASE[APB_ADDR_W-1:SUB_ADDR_W]) begin
-      if (!REG_RANGES_MAPPED[RANGE_PLL]) return RC_UNMAPPED;
-      return arp_pll_class(a[SUB_ADDR_W-1:0], num_pll);
-    end else if (a[APB_ADDR_W-1:SUB_ADDR_W] == DVFS_BASE[APB_ADDR_W-1:SUB_ADDR_W]) begin
-      if (!REG_RANGES_MAPPED[RANGE_DVFS]) return RC_UNMAPPED;
-      return arp_dvfs_class(a[SUB_ADDR_W-1:0], num_dvfs, num_opp);
-    end else if (a[APB_ADDR_W-1:SUB_ADDR_W] == THERMAL_BASE[APB_ADDR_W-1:SUB_ADDR_W]) begin
-      if (!REG_RANGES_MAPPED[RANGE_THERM]) return RC_UNMAPPED;
-      return arp_therm_class(a[SUB_ADDR_W-1:0], num_sensor);
+    end
+    for (int unsigned r = 0; r < NUM_RANGE; r++) begin
+      if (a[APB_ADDR_W-1:SUB_ADDR_W] == arp_range_hi(r)) begin
+        if (!REG_RANGES_MAPPED[r]) return RC_UNMAPPED;
+        return arp_unit_class(r, a[SUB_ADDR_W-1:0], cfg);
+      end
     end
     return RC_UNMAPPED;
   endfunction

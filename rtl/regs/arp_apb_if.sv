@@ -19,15 +19,18 @@ module arp_apb_if
   import arp_pkg::*;
   import arp_reg_pkg::*;
 #(
-    parameter int unsigned NUM_PD     = 3,
-    parameter int unsigned NUM_CLK    = 8,
-    parameter int unsigned NUM_RST    = 4,
-    parameter int unsigned NUM_PLL    = 2,
-    parameter int unsigned NUM_DVFS   = 1,
-    parameter int unsigned NUM_OPP    = 4,
-    parameter int unsigned NUM_SENSOR = 2,
-    parameter int unsigned CMD_DEPTH  = 16,  // command FIFO entries (see the microarchitecture)
-    parameter int unsigned RSP_DEPTH  = 2    // response FIFO entries (one response outstanding)
+    // Configuration sizes of the address decode (Bring-up values by default)
+    parameter arp_reg_cfg_t REG_CFG = '{
+        num_pd: 3,
+        num_clk: 8,
+        num_rst: 4,
+        num_pll: 2,
+        num_dvfs: 1,
+        num_opp: 4,
+        num_sensor: 2
+    },
+    parameter int unsigned CMD_DEPTH = 16,  // command FIFO entries (see the microarchitecture)
+    parameter int unsigned RSP_DEPTH = 2  // response FIFO entries (one response outstanding)
 ) (
     // APB4 requester side (apb_clk_i)
     input  logic                          apb_clk_i,
@@ -61,26 +64,26 @@ module arp_apb_if
   // ----------------------------------------------------------------------------------------------
   // Elaboration checks
   // ----------------------------------------------------------------------------------------------
-  if (NUM_PD < 1 || NUM_PD > MAX_PD) begin : g_chk_num_pd
-    $error("arp_apb_if: NUM_PD out of range");
+  if (REG_CFG.num_pd < 1 || REG_CFG.num_pd > MAX_PD) begin : g_chk_num_pd
+    $error("arp_apb_if: num_pd out of range");
   end
-  if (NUM_CLK < 1 || NUM_CLK > MAX_CLK) begin : g_chk_num_clk
-    $error("arp_apb_if: NUM_CLK out of range");
+  if (REG_CFG.num_clk < 1 || REG_CFG.num_clk > MAX_CLK) begin : g_chk_num_clk
+    $error("arp_apb_if: num_clk out of range");
   end
-  if (NUM_RST < 1 || NUM_RST > MAX_RST) begin : g_chk_num_rst
-    $error("arp_apb_if: NUM_RST out of range");
+  if (REG_CFG.num_rst < 1 || REG_CFG.num_rst > MAX_RST) begin : g_chk_num_rst
+    $error("arp_apb_if: num_rst out of range");
   end
-  if (NUM_PLL < 1 || NUM_PLL > MAX_PLL) begin : g_chk_num_pll
-    $error("arp_apb_if: NUM_PLL out of range");
+  if (REG_CFG.num_pll < 1 || REG_CFG.num_pll > MAX_PLL) begin : g_chk_num_pll
+    $error("arp_apb_if: num_pll out of range");
   end
-  if (NUM_DVFS < 1 || NUM_DVFS > MAX_DVFS) begin : g_chk_num_dvfs
-    $error("arp_apb_if: NUM_DVFS out of range");
+  if (REG_CFG.num_dvfs < 1 || REG_CFG.num_dvfs > MAX_DVFS) begin : g_chk_num_dvfs
+    $error("arp_apb_if: num_dvfs out of range");
   end
-  if (NUM_OPP < 2 || NUM_OPP > MAX_OPP) begin : g_chk_num_opp
-    $error("arp_apb_if: NUM_OPP out of range");
+  if (REG_CFG.num_opp < 2 || REG_CFG.num_opp > MAX_OPP) begin : g_chk_num_opp
+    $error("arp_apb_if: num_opp out of range");
   end
-  if (NUM_SENSOR < 1 || NUM_SENSOR > MAX_SENSOR) begin : g_chk_num_sensor
-    $error("arp_apb_if: NUM_SENSOR out of range");
+  if (REG_CFG.num_sensor < 1 || REG_CFG.num_sensor > MAX_SENSOR) begin : g_chk_num_sensor
+    $error("arp_apb_if: num_sensor out of range");
   end
   if (CMD_DEPTH < 8 || CMD_DEPTH > 64 || (CMD_DEPTH & (CMD_DEPTH - 1)) != 0) begin : g_chk_cmd_depth
     $error("arp_apb_if: CMD_DEPTH must be a power of two from 8 to 64");
@@ -157,8 +160,7 @@ module arp_apb_if
   assign setup = (state_q == ST_IDLE) && psel_i && !pready_q && !flush;
 
   always_comb begin : p_decode
-    acc_class =
-        arp_reg_class(paddr_i, NUM_PD, NUM_CLK, NUM_RST, NUM_PLL, NUM_DVFS, NUM_OPP, NUM_SENSOR);
+    acc_class = arp_reg_class(paddr_i, REG_CFG);
     strb_full = (pstrb_i == 4'hF);
     is_pd_req  = (paddr_i[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]) &&
                  (paddr_i[5:2] == PD_REQ[5:2]);
@@ -171,7 +173,7 @@ module arp_apb_if
     // PD_REQ: modes 4 to 7 are unsupported. SYS_RST and TH_TRIG: only the key is accepted.
     // DVFS_REQ: an operating point index of NUM_OPP or above does not exist.
     bad_value = (is_pd_req && pwdata_i[2]) || (is_sys_rst && (pwdata_i != SYS_RST_KEY)) ||
-                (is_dvfs_req && (32'(pwdata_i[OPP_W-1:0]) >= NUM_OPP)) ||
+                (is_dvfs_req && (32'(pwdata_i[OPP_W-1:0]) >= REG_CFG.num_opp)) ||
                 (is_th_trig && (pwdata_i != TH_TRIG_KEY));
     dec_err = 1'b0;
     unique case (acc_class)

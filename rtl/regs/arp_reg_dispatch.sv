@@ -50,7 +50,7 @@ module arp_reg_dispatch
     output logic          [    NUM_PD-1:0] pd_sel_o,          // domain addressed (one-hot or zero)
     output logic          [   NUM_CLK-1:0] clk_sel_o,         // clock addressed (one-hot or zero)
     output logic          [   NUM_RST-1:0] rst_sel_o,         // reset domain addressed
-    output logic          [           2:0] sub_sel_o,         // unit range: PLL, DVFS, thermal
+    output logic          [ NUM_RANGE-1:0] sub_sel_o,         // unit range addressed (RANGE_*)
     // Read mux result (valid in the cycle after rd_o)
     input  logic                           rd_valid_i,
     input  logic          [    DATA_W-1:0] rd_data_i
@@ -108,20 +108,17 @@ module arp_reg_dispatch
   logic                           pd_blk;
   logic                           clk_blk;
   logic                           rst_blk;
-  logic         [            2:0] sub_blk;
+  logic         [  NUM_RANGE-1:0] sub_blk;
   logic         [   PD_IDX_W-1:0] pd_idx;
 
   always_comb begin : p_block_decode
     glb_blk = (ex_cmd_q.addr[APB_ADDR_W-1:7] == '0);
-    pd_blk = (ex_cmd_q.addr[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]);
+    pd_blk  = (ex_cmd_q.addr[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]);
     clk_blk = (ex_cmd_q.addr[APB_ADDR_W-1:9] == CLK_BASE[APB_ADDR_W-1:9]);
     rst_blk = (ex_cmd_q.addr[APB_ADDR_W-1:7] == RST_BASE[APB_ADDR_W-1:7]);
-    sub_blk[RANGE_PLL] =
-        (ex_cmd_q.addr[APB_ADDR_W-1:SUB_ADDR_W] == PLL_BASE[APB_ADDR_W-1:SUB_ADDR_W]);
-    sub_blk[RANGE_DVFS] =
-        (ex_cmd_q.addr[APB_ADDR_W-1:SUB_ADDR_W] == DVFS_BASE[APB_ADDR_W-1:SUB_ADDR_W]);
-    sub_blk[RANGE_THERM] =
-        (ex_cmd_q.addr[APB_ADDR_W-1:SUB_ADDR_W] == THERMAL_BASE[APB_ADDR_W-1:SUB_ADDR_W]);
+    for (int unsigned r = 0; r < NUM_RANGE; r++) begin
+      sub_blk[r] = (ex_cmd_q.addr[APB_ADDR_W-1:SUB_ADDR_W] == arp_range_hi(r));
+    end
     pd_idx = ex_cmd_q.addr[10:6];
   end
 

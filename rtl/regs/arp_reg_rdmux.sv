@@ -2,7 +2,7 @@
 // Function : selects the read word of the register addressed in the execute stage. Stage 1 (a
 //            register per block): each block selects its word with the dispatcher's one-hot
 //            index select and the word offset, and registers it; blocks not addressed register
-//            zero. The unit register files (PLL, DVFS, thermal) register their own read data in
+//            zero. The unit register files (one per unit range) register their own read data in
 //            the same cycle; a flag per range registers whether that range was read. Stage 2
 //            (combinational, into the dispatcher's response register): the OR of the four block
 //            registers and of each unit's read data masked by its flag.
@@ -12,6 +12,7 @@
 // Handshake: none (the dispatcher issues a read only when its response path is free).
 module arp_reg_rdmux
   import arp_pkg::*;
+  import arp_reg_pkg::*;
 #(
     parameter int unsigned NUM_PD    = 3,
     parameter int unsigned NUM_CLK   = 8,
@@ -26,7 +27,7 @@ module arp_reg_rdmux
     // Read request from the execute stage
     input  logic                                            rd_i,
     input  logic [          4:0]                            word_i,       // byte address [6:2]
-    input  logic [          2:0]                            sub_sel_i,    // unit range addressed
+    input  logic [NUM_RANGE-1:0]                            sub_sel_i,    // unit range addressed
     input  logic                                            glb_sel_i,
     input  logic [   NUM_PD-1:0]                            pd_sel_i,
     input  logic [  NUM_CLK-1:0]                            clk_sel_i,
@@ -37,7 +38,7 @@ module arp_reg_rdmux
     input  logic [  NUM_CLK-1:0][CLK_WORDS-1:0][DATA_W-1:0] clk_word_i,
     input  logic [  NUM_RST-1:0][   DATA_W-1:0]             rst_word_i,
     // Read data of the unit register files, registered by them, valid in the cycle after rd_i
-    input  logic [          2:0][   DATA_W-1:0]             sub_rdata_i,
+    input  logic [NUM_RANGE-1:0][   DATA_W-1:0]             sub_rdata_i,
     // Result
     output logic                                            rd_valid_o,
     output logic [   DATA_W-1:0]                            rd_data_o
@@ -66,8 +67,8 @@ module arp_reg_rdmux
   logic                    clk_word_idx;
 
   logic                    rd1_valid_q;
-  logic [             2:0] sub_q;  // unit range read in the previous cycle
-  logic [             2:0] sub_d;
+  logic [   NUM_RANGE-1:0] sub_q;  // unit range read in the previous cycle
+  logic [   NUM_RANGE-1:0] sub_d;
   logic [      DATA_W-1:0] sub_data;
   logic [      DATA_W-1:0] glb_q;
   logic [      DATA_W-1:0] glb_d;
@@ -111,7 +112,7 @@ module arp_reg_rdmux
     end
   end
 
-  assign sub_d = rd_i ? sub_sel_i : 3'b000;
+  assign sub_d = rd_i ? sub_sel_i : '0;
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
@@ -144,7 +145,7 @@ module arp_reg_rdmux
   // ----------------------------------------------------------------------------------------------
   always_comb begin : p_sub_data
     sub_data = '0;
-    for (int unsigned u = 0; u < 3; u++) begin
+    for (int unsigned u = 0; u < NUM_RANGE; u++) begin
       sub_data = sub_data | (sub_rdata_i[u] & {DATA_W{sub_q[u]}});
     end
   end

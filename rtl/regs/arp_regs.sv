@@ -2,7 +2,8 @@
 // Function : the command dispatcher (arp_reg_dispatch), the register files (global with the
 //            interrupt block: arp_regs_glb; one per power domain: arp_regs_pd; per clock and per
 //            reset domain: arp_regs_clkrst), the pipelined read mux (arp_reg_rdmux) and the
-//            access ports of the unit ranges (PLL, DVFS, thermal register files).
+//            access ports of the unit ranges (an array indexed by RANGE_*: PLL, DVFS, thermal
+//            and the ranges of the next release; REG_RANGES_MAPPED names those served).
 // Latency  : aon_clk cycles. A command enters the execute stage in the cycle after its pop. A
 //            register write loads the register at the end of the execute cycle; a unit range
 //            write drives its wr strobe in the execute cycle. A read's response is in the
@@ -77,13 +78,11 @@ module arp_regs
     input  logic           [  NUM_RST-1:0]                               rst_released_i,
     input  arp_rst_cause_t                                               rst_reason_i,
     output logic                                                         sys_rst_req_o,
-    // Unit register files: PLL (0x2000), DVFS (0x2400) and thermal (0x2800) ranges
-    output arp_sub_req_t                                                 pll_req_o,
-    input  arp_sub_rsp_t                                                 pll_rsp_i,
-    output arp_sub_req_t                                                 dvfs_req_o,
-    input  arp_sub_rsp_t                                                 dvfs_rsp_i,
-    output arp_sub_req_t                                                 therm_req_o,
-    input  arp_sub_rsp_t                                                 therm_rsp_i,
+    // Unit register files, one per unit range (index RANGE_*, range r at UNIT_BASE + r *
+    // UNIT_STRIDE). The element of a range whose REG_RANGES_MAPPED bit is clear is driven zero
+    // and its response is not used.
+    output arp_sub_req_t   [NUM_RANGE-1:0]                               sub_req_o,
+    input  arp_sub_rsp_t   [NUM_RANGE-1:0]                               sub_rsp_i,
     // Interrupt line (level)
     output logic                                                         irq_o
 );
@@ -141,7 +140,7 @@ module arp_regs
   logic         [    NUM_PD-1:0]                            pd_sel;
   logic         [   NUM_CLK-1:0]                            clk_sel;
   logic         [   NUM_RST-1:0]                            rst_sel;
-  logic         [           2:0]                            sub_sel;
+  logic         [ NUM_RANGE-1:0]                            sub_sel;
   logic                                                     rd_valid;
   logic         [    DATA_W-1:0]                            rd_data;
 
@@ -150,10 +149,11 @@ module arp_regs
   logic         [    NUM_PD-1:0][ PD_WORDS-1:0][DATA_W-1:0] pd_word;
   logic         [   NUM_CLK-1:0][CLK_WORDS-1:0][DATA_W-1:0] clk_word;
   logic         [   NUM_RST-1:0][   DATA_W-1:0]             rst_word;
-  logic         [           2:0][   DATA_W-1:0]             sub_rdata;
+  logic         [ NUM_RANGE-1:0][   DATA_W-1:0]             sub_rdata;
 
-  // Unit range access and events, indexed by range (RANGE_PLL, RANGE_DVFS, RANGE_THERM)
-  arp_sub_req_t [           2:0]                            sub_req;
+  // Unit range access and events, indexed by range (RANGE_*)
+  arp_sub_req_t [ NUM_RANGE-1:0]                            sub_req;
+  arp_sub_rsp_t [ NUM_RANGE-1:0]                            sub_rsp;
 
   arp_reg_dispatch #(
       .NUM_PD (NUM_PD),
@@ -218,7 +218,7 @@ module arp_regs
   // CMD and a read is of a mapped address
   // ----------------------------------------------------------------------------------------------
   always_comb begin : p_sub_req
-    for (int unsigned u = 0; u < 3; u++) begin
+    for (int unsigned u = 0; u < NUM_RANGE; u++) begin
       sub_req[u].wr    = reg_we && sub_sel[u];
       sub_req[u].rd    = rd && sub_sel[u];
       sub_req[u].addr  = ex_addr[SUB_ADDR_W-1:0];
@@ -227,12 +227,14 @@ module arp_regs
     end
   end
 
-  assign pll_req_o              = sub_req[RANGE_PLL];
-  assign dvfs_req_o             = sub_req[RANGE_DVFS];
-  assign therm_req_o            = sub_req[RANGE_THERM];
-  assign sub_rdata[RANGE_PLL]   = pll_rsp_i.rdata;
-  assign sub_rdata[RANGE_DVFS]  = dvfs_rsp_i.rdata;
-  assign sub_rdata[RANGE_THERM] = therm_rsp_i.rdata;
+  // A range not served has no unit behind it: its request is tied off and its response ignored
+  always_comb begin : p_sub_ports
+    for (int unsigned u = 0; u < NUM_RANGE; u++) begin
+      sub_req_o[u] = REG_RANGES_MAPPED[u] ? sub_req[u] : '0;
+      sub_rsp[u]   = REG_RANGES_MAPPED[u] ? sub_rsp_i[u] : '0;
+      sub_rdata[u] = sub_rsp[u].rdata;
+    end
+  end
 
   // ----------------------------------------------------------------------------------------------
   // Global registers and interrupts
@@ -269,9 +271,9 @@ module arp_regs
       .dep_rsp_i       (dep_rsp_i),
       .inrush_cfg_err_i(inrush_cfg_err_i),
       .devch_to_i      (devch_to_any),
-      .pll_evt_i       (pll_rsp_i.evt),
-      .dvfs_evt_i      (dvfs_rsp_i.evt),
-      .therm_evt_i     (therm_rsp_i.evt),
+      .pll_evt_i       (sub_rsp[RANGE_PLL].evt),
+      .dvfs_evt_i      (sub_rsp[RANGE_DVFS].evt),
+      .therm_evt_i     (sub_rsp[RANGE_THERM].evt),
       .dep_busy_i      (dep_busy_i),
       .inrush_in_use_i (inrush_in_use_i),
       .rst_released_i  (rst_released_i),
@@ -347,15 +349,20 @@ module arp_regs
   `ARP_ASSERT_EXPR(a_fault_clr_onehot0, $onehot0(fault_clr_o), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_wr_onehot0, !reg_we || $onehot0
                    ({glb_sel, |pd_sel, |clk_sel, |rst_sel, sub_sel}), aon_clk_i, aon_rst_ni)
-  // A unit range sees at most one strobe per cycle, and only for its own range
-  `ARP_ASSERT_EXPR(a_sub_onehot0, $onehot0({sub_req[0].wr, sub_req[0].rd, sub_req[1].wr,
-                                            sub_req[1].rd, sub_req[2].wr, sub_req[2].rd}),
-                   aon_clk_i, aon_rst_ni)
+  // The unit ranges see at most one strobe per cycle between them, and only for their own range
+  logic [2*NUM_RANGE-1:0] sub_strobes;
+  always_comb begin : p_sub_strobes
+    for (int unsigned u = 0; u < NUM_RANGE; u++) begin
+      sub_strobes[2*u]   = sub_req[u].wr;
+      sub_strobes[2*u+1] = sub_req[u].rd;
+    end
+  end
+  `ARP_ASSERT_EXPR(a_sub_onehot0, $onehot0(sub_strobes), aon_clk_i, aon_rst_ni)
   // A unit range is accessed only while the package maps it (the APB slave decodes it UNMAPPED
   // otherwise, so no command reaches it)
-  logic [2:0] sub_acc;
-  assign sub_acc = (reg_we || rd) ? sub_sel : 3'b000;
-  `ARP_ASSERT_EXPR(a_sub_mapped, (sub_acc & ~REG_RANGES_MAPPED) == 3'b000, aon_clk_i, aon_rst_ni)
+  logic [NUM_RANGE-1:0] sub_acc;
+  assign sub_acc = (reg_we || rd) ? sub_sel : '0;
+  `ARP_ASSERT_EXPR(a_sub_mapped, (sub_acc & ~REG_RANGES_MAPPED) == '0, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_irq_known, irq_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_pd_wake_known, pd_wake_o, aon_clk_i, aon_rst_ni)
 

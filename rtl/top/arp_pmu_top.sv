@@ -276,12 +276,10 @@ module arp_pmu_top
   logic                                                            sys_rst_req;
   logic             [ TIMEOUT_W-1:0]                               devch_timeout;
   logic             [    NUM_PD-1:0][NUM_SLOT+NUM_BRIDGE-1:0]      devch_to_evt;
-  arp_sub_req_t                                                    pll_sub_req;
-  arp_sub_rsp_t                                                    pll_sub_rsp;
-  arp_sub_req_t                                                    dvfs_sub_req;
-  arp_sub_rsp_t                                                    dvfs_sub_rsp;
-  arp_sub_req_t                                                    therm_sub_req;
-  arp_sub_rsp_t                                                    therm_sub_rsp;
+  // Unit range register ports, indexed by RANGE_* (a unit connects its element; the element of
+  // a range with no unit answers zero)
+  arp_sub_req_t     [ NUM_RANGE-1:0]                               sub_req;
+  arp_sub_rsp_t     [ NUM_RANGE-1:0]                               sub_rsp;
 
   // Dependency matrix
   arp_dep_wr_t                                                     dep_wr;
@@ -385,14 +383,19 @@ module arp_pmu_top
   // ----------------------------------------------------------------------------------------------
   // Register port and register/interrupt block
   // ----------------------------------------------------------------------------------------------
+  // Configuration sizes of the register map's address decode
+  localparam arp_reg_cfg_t REG_CFG = '{
+      num_pd: NUM_PD,
+      num_clk: NUM_CLK,
+      num_rst: NUM_RST,
+      num_pll: NUM_PLL,
+      num_dvfs: NUM_DVFS,
+      num_opp: NUM_OPP,
+      num_sensor: NUM_SENSOR
+  };
+
   arp_apb_if #(
-      .NUM_PD    (NUM_PD),
-      .NUM_CLK   (NUM_CLK),
-      .NUM_RST   (NUM_RST),
-      .NUM_PLL   (NUM_PLL),
-      .NUM_DVFS  (NUM_DVFS),
-      .NUM_OPP   (NUM_OPP),
-      .NUM_SENSOR(NUM_SENSOR)
+      .REG_CFG(REG_CFG)
   ) u_apb_if (
       .apb_clk_i  (apb_clk_i),
       .apb_rst_ni (apb_rst_n),
@@ -466,14 +469,18 @@ module arp_pmu_top
       .rst_released_i  (rst_released),
       .rst_reason_i    (rst_reason),
       .sys_rst_req_o   (sys_rst_req),
-      .pll_req_o       (pll_sub_req),
-      .pll_rsp_i       (pll_sub_rsp),
-      .dvfs_req_o      (dvfs_sub_req),
-      .dvfs_rsp_i      (dvfs_sub_rsp),
-      .therm_req_o     (therm_sub_req),
-      .therm_rsp_i     (therm_sub_rsp),
+      .sub_req_o       (sub_req),
+      .sub_rsp_i       (sub_rsp),
       .irq_o           (irq_o)
   );
+
+  // Unit ranges this release does not serve: no unit answers (a unit that sets its
+  // REG_RANGES_MAPPED bit connects its element instead)
+  for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_tie
+    if (!REG_RANGES_MAPPED[r]) begin : g_unmapped
+      assign sub_rsp[r] = '0;
+    end
+  end
 
   // ----------------------------------------------------------------------------------------------
   // Dependency matrix
@@ -737,8 +744,8 @@ module arp_pmu_top
   ) u_pll_regs (
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_n),
-      .sub_req_i (pll_sub_req),
-      .sub_rsp_o (pll_sub_rsp),
+      .sub_req_i (sub_req[RANGE_PLL]),
+      .sub_rsp_o (sub_rsp[RANGE_PLL]),
       .timing_o  (pll_timing),
       .sw_req_o  (pll_sw_req),
       .loss_clr_o(pll_loss_clr),
@@ -784,8 +791,8 @@ module arp_pmu_top
   ) u_dvfs_regs (
       .aon_clk_i  (aon_clk_i),
       .aon_rst_ni (aon_rst_n),
-      .sub_req_i  (dvfs_sub_req),
-      .sub_rsp_o  (dvfs_sub_rsp),
+      .sub_req_i  (sub_req[RANGE_DVFS]),
+      .sub_rsp_o  (sub_rsp[RANGE_DVFS]),
       .opp_o      (dvfs_opp),
       .timing_o   (dvfs_timing),
       .req_valid_o(dvfs_req_valid),
@@ -836,8 +843,8 @@ module arp_pmu_top
   ) u_therm_regs (
       .aon_clk_i   (aon_clk_i),
       .aon_rst_ni  (aon_rst_n),
-      .sub_req_i   (therm_sub_req),
-      .sub_rsp_o   (therm_sub_rsp),
+      .sub_req_i   (sub_req[RANGE_THERM]),
+      .sub_rsp_o   (sub_rsp[RANGE_THERM]),
       .ts_en_o     (ts_en),
       .avg_k_o     (ts_avg_k),
       .ts_timing_o (ts_timing),
