@@ -25,7 +25,8 @@ psel_i .. pprot_i      in   APB4                     apb_clk       -       APB4 
 pready_o               out  1                        apb_clk       0       APB4 ready (flop)
 prdata_o               out  32                       apb_clk       0       APB4 read data (flop)
 pslverr_o              out  1                        apb_clk       0       APB4 error (flop)
-irq_o                  out  1                        aon           0       interrupt, level
+irq_s_o                out  1                        aon           0       secure interrupt, level
+irq_ns_o               out  1                        aon           0       non-secure interrupt, level
 wake_i                 in   NUM_WAKE                 async         -       wake events, level
 dev_preq_o             out  NUM_PD x NUM_SLOT        aon           0       P-Channel PREQ
 dev_pstate_o           out  NUM_PD x NUM_SLOT x 4    aon           OFF     P-Channel PSTATE
@@ -76,6 +77,16 @@ busy_i                 in   NUM_DVFS x NUM_BUSY      async         -       utili
 =====================  ===  =======================  ============  ======  ================================
 
 Multi-dimensional ports are packed, outer index first (``dev_qreqn_o[d][s]``).
+
+Security split: ``pprot_i[1]`` of each transfer is the world of the access (0 secure, 1
+non-secure) and must be driven by the interconnect from the requester's security state;
+``pprot_i[0]`` and ``pprot_i[2]`` are not used. ``irq_s_o`` carries the secure interrupt bank and
+goes to the secure world's interrupt controller input, ``irq_ns_o`` carries the non-secure bank
+(:doc:`registers`, "Security split"). Both are flops. After power-on reset every resource is
+secure, so until secure software writes the attribute registers a non-secure requester reads zero
+from every register but ID, CONFIG0 and CONFIG1, and ``irq_ns_o`` stays low. The first release's
+``irq_o`` is ``irq_s_o``: a system with no non-secure software ties ``pprot_i[1]`` low and uses
+``irq_s_o`` alone.
 
 Power switch segments
 ---------------------
@@ -221,6 +232,18 @@ power path, clock and reset units:
   (:doc:`units_energy`).
 - Register block: DEVCH_TIMEOUT to every device channel's ``timeout_i``; each device channel's
   ``to_evt_o`` to the register block (PD_TO_SLOT, PD_DEVCH_TO, IRQ_DEVCH_TO).
+- Unit ranges: ``arp_regs`` has one request and one response port per unit range, arrays
+  ``sub_req_o`` and ``sub_rsp_i`` indexed by the range constants of :doc:`registers` ("Unit
+  ranges"); the top level connects the element of each unit served and ties the response of
+  every other range to zero. A response's ``evt`` bits are the range's interrupt events: for a
+  range whose source has instances (PLL, DVFS and the ranges of the next release), bit i is the
+  event of instance i; for the thermal range, bits 0 to 3 are its four secure-only sources.
+- Security attributes: ``arp_regs`` drives ``sec_attr_o`` (``arp_sec_attr_t``: the attribute bits
+  of every power domain, DVFS domain and PLL, from their flops) for a unit whose instances take
+  their resource from a register (a cluster takes the attribute of its cluster domain). Such a
+  unit returns the attribute of each instance on ``range_ns_i`` of its range, which the register
+  block uses for the instance's registers and interrupt source; ``range_ns_i`` of every other
+  range is tied to zero.
 - Cluster idle units (``arp_cluster``, ``NUM_CLUSTER`` of them) and their register file
   (``arp_cluster_regs``, range 0x3800): every policy unit's ``need_on_o``, status and events and
   the dependency matrix's rows in; per cluster the hold, its idle mode and its cluster domain out,

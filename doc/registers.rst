@@ -33,7 +33,8 @@ in APB order and a read returns a value that reflects every earlier write. A pos
 on APB before it takes effect in aon_clk. Reads and checked writes hold the APB access (PREADY low)
 until their response returns. If the FIFO is full, any access waits (PREADY low) until it has room.
 A full policy queue stalls the aon dispatcher, which fills the FIFO: wait states, never an error.
-PPROT is ignored in the first release.
+PPROT[1] names the world of the access (see "Security split"); PPROT[0] and PPROT[2] are not
+used.
 
 Global registers
 ----------------
@@ -49,7 +50,7 @@ Offset   Name             Class   Reset        Fields
                                                [31:28] reserved (0)
 0x010    IRQ_RAW          W1C     0            bit per source (below); a source event sets its bit
 0x014    IRQ_EN           RW      0            bit per source
-0x018    IRQ_STATUS       RO      0            IRQ_RAW & IRQ_EN; ``irq_o`` is the registered OR
+0x018    IRQ_STATUS       RO      0            IRQ_RAW & IRQ_EN (each bank: "Security split")
 0x020    PD_DONE          W1C     0            bit d: a request of domain d completed DONE
 0x024    PD_DENY          W1C     0            bit d: a request of domain d completed DENIED
 0x028    PD_FAULT         W1C     0            bit d: domain d entered FAULT
@@ -82,22 +83,27 @@ Offset   Name             Class   Reset        Fields
                                                FAULT section)
 =======  ===============  ======  ===========  =========================================================
 
-Interrupt sources (bit of IRQ_RAW, IRQ_EN, IRQ_STATUS): 0 DONE (any PD_DONE bit set), 1 DENIED, 2
+Interrupt sources (bit of IRQ_RAW, IRQ_EN, IRQ_STATUS): 0 DONE (a PD_DONE bit set), 1 DENIED, 2
 FAULT, 3 DEP_ERR (a dependency write was refused), 4 INRUSH_CFG (a weight above the budget was
-granted alone), 5 WAKE, 6 PLL (event bit 0 of the PLL range: a PLL_EVT bit set), 7 DVFS (event
-bit 0 of the DVFS range: a DVFS_EVT bit set), 8 THERM_WARN, 9 THERM_HOT, 10 THERM_CRIT, 11
-SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (any device channel timeout
-pulse), 13 FCLR_DONE (a fault clear reached OFF), 14 FCLR_FAIL (a fault clear was abandoned),
-16 AVS (event bit 0 of the AVS range: an AVS_EVT bit set), 17 GOV (event bit 0 of the
-governor range: a GOV_EVT bit set), 18 CLUSTER (event bit 0 of the cluster range: a CL_EVT bit
-set), 19 ENERGY (any event bit of the second energy range: an EB_EVT bit set by a budget
-decision). A bit whose unit range is not served stays zero. Every outcome of a request or a
-fault clear that software must act on has a source: DONE, DENIED (a denied request, or a clear
-refused by a device deny), FAULT, FCLR_DONE and FCLR_FAIL. IRQ_RAW bits 0, 1, 2, 5, 12, 13 and
-14 are set by the event pulse (the per-domain W1C registers record which domain); clearing a per-domain bit
-does not clear the IRQ_RAW bit. An event in the
-same aon_clk cycle as a write-one-to-clear of its bit (IRQ_RAW or per-domain) leaves the bit set.
-``irq_o`` is a level, registered, high while ``IRQ_RAW & IRQ_EN`` is non-zero.
+granted alone), 5 WAKE, 6 PLL (a PLL_EVT bit set; event bit p of the PLL range for PLL p), 7 DVFS
+(a DVFS_EVT bit set; event bit k of the DVFS range for DVFS domain k), 8 THERM_WARN, 9 THERM_HOT,
+10 THERM_CRIT, 11 SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (a device
+channel timeout pulse), 13 FCLR_DONE (a fault clear reached OFF), 14 FCLR_FAIL (a fault clear was
+abandoned), 15 SEC_VIOL (a violation of the security split), 16 AVS (an AVS_EVT bit set; event
+bit k of the AVS range for DVFS domain k), 17 GOV (a GOV_EVT bit set; event bit k of the governor
+range), 18 CLUSTER (a CL_EVT bit set; event bit c of the cluster range for cluster c), 19 ENERGY
+(an EB_EVT bit set by a budget decision; event bit k of the second energy range for DVFS domain
+k). Each event names its instance (the domain, DVFS domain, PLL or cluster; "Security split",
+"Interrupt lines and banks"), and the block keeps a pending bit per source and instance; IRQ_RAW
+bit k shows the OR of source k's pending bits of the bank's world. A bit whose unit range is not
+served stays zero. Every outcome of a request or a fault clear that software must act on has a
+source: DONE, DENIED (a denied request, or a clear refused by a device deny), FAULT, FCLR_DONE and
+FCLR_FAIL. The pending bits are set by the event pulse (the per-domain W1C registers record which
+domain as well); clearing a per-domain bit does not clear a pending bit, nor the reverse. An
+event in the same aon_clk cycle as a write-one-to-clear of its bit (IRQ_RAW or per-domain) leaves
+the bit set.
+``irq_s_o`` and ``irq_ns_o`` are levels, registered, high while the IRQ_RAW & IRQ_EN of their bank
+is non-zero ("Security split"); IRQ_RAW, IRQ_EN and IRQ_STATUS are banked by world.
 
 Per-domain registers
 --------------------
@@ -192,7 +198,7 @@ Index  Base      Constant        Unit
 0      0x2000    RANGE_PLL       PLL manager
 1      0x2400    RANGE_DVFS      DVFS controllers
 2      0x2800    RANGE_THERM     thermal manager
-3      0x2C00    RANGE_SEC       security attributes and violation status (next release)
+3      0x2C00    RANGE_SEC       security attributes and violation status ("Security split")
 4      0x3000    RANGE_AVS       adaptive voltage scaling (next release)
 5      0x3400    RANGE_GOV       DVFS governors (next release)
 6      0x3800    RANGE_CLUSTER   cluster idle units (next release)
@@ -220,3 +226,260 @@ A unit joins the map by setting its range's ``REG_RANGES_MAPPED`` bit, adding it
 to ``arp_unit_class`` (with any configuration size it needs added to ``arp_reg_cfg_t``, which the
 top level fills from its parameters), and connecting its element of ``arp_regs``'s ``sub_req_o``
 and ``sub_rsp_i`` arrays in ``arp_pmu_top``.
+
+Security split
+--------------
+
+The block serves a secure and a non-secure world through the one APB4 port. PPROT[1] of each
+transfer names the world of the access: 0 secure, 1 non-secure (PPROT[0] and PPROT[2] are not
+used). It travels with the command through the command FIFO. The apb_clk side does not depend on
+it: the access class, the decode errors of "Access classes" and the wait states are those of the
+address, strobes and data alone, in either world. The attribute check is made in aon_clk when the
+command executes, against the attributes in effect in that cycle: an attribute write applies to
+every command behind it in the FIFO and to none ahead of it.
+
+Resources and attributes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every register, and every field of a split register (below), belongs to one resource:
+
+- a power domain d, a DVFS domain k or a PLL p. Each has an attribute bit (SEC_PD_NS, SEC_DVFS_NS,
+  SEC_PLL_NS): 0 secure, 1 non-secure; every bit resets to secure. A clock c belongs to its power
+  domain ``CLK_PD[c]`` and a reset domain r to its power domain ``RST_PD[r]`` (the static topology
+  tables of :doc:`integration`), so they follow that domain's attribute;
+- "secure only": the dependency matrix (PD_DEP, DEP_STATUS), the inrush budget and weights
+  (INRUSH_BUDGET, INRUSH_AGE, INRUSH_STATUS, every domain's PD_WEIGHT), the thermal manager and
+  its emergency (the whole thermal range), reset control and reset reason (SYS_RST, RST_REASON),
+  global control (ACK_TIMEOUT, DLY_PRESCALE, DEVCH_TIMEOUT), the synchronized wake inputs
+  (WAKE_IN), the PLL manager's shared timing (PLL_TIMING) and the security range itself;
+- "public": the identification registers ID, CONFIG0 and CONFIG1, read by both worlds.
+
+A secure register is a register whose resource is secure only, or a power domain, DVFS domain or
+PLL whose attribute is secure. A split register holds fields of several resources (a bit per
+domain, per reset domain or per PLL); its fields follow their own resources. Every split register
+is RO or W1C, except IRQ_EN, which is banked (below).
+
+Access rules
+~~~~~~~~~~~~
+
+==========================================  ===================================================
+Access                                      Effect
+==========================================  ===================================================
+secure, any register                        as in the first release: every register and field of
+                                            both attributes; the interrupt registers show the
+                                            secure bank
+non-secure, public register or register of  as a secure access
+a non-secure resource
+non-secure read of a secure register        reads zero; violation
+non-secure write of a secure register       no effect (a PD_REQ is not queued, a command strobes
+                                            nothing, a PD_DEP write is not offered to the
+                                            dependency matrix and changes neither DEP_STATUS nor
+                                            IRQ_RAW); violation
+non-secure read of a split register         the fields of non-secure resources as a secure read
+                                            shows them, zero in the fields of secure resources;
+                                            no violation
+non-secure W1C write of a split register    clears the written ones in fields of non-secure
+                                            resources only; a one (in an enabled byte lane) in a
+                                            field of a secure resource is a violation, and the
+                                            non-secure ones are still cleared
+non-secure access to IRQ_RAW, IRQ_EN,       reaches the non-secure bank (below); a one written
+IRQ_STATUS                                  to IRQ_RAW in a bit of a secure-only source is a
+                                            violation
+==========================================  ===================================================
+
+Response on APB:
+
+- A posted write (RW, W1C, CMD) completes as in the first release, with PREADY high in its first
+  access cycle while the command FIFO has room and no PSLVERR, also when it is ignored and when it
+  is a violation: the APB target of back-to-back policy writes with no wait state holds for both
+  worlds.
+- A read or checked write that is a violation returns PSLVERR when SEC_CTRL.ERR_EN is 1, and an
+  OKAY response when it is 0; the read data is zero either way. Its response comes after the same
+  number of aon_clk cycles as a read of the same address (a violating PD_DEP write does not wait
+  for the dependency matrix).
+- Decode errors (unmapped address, write to a read-only register, PSTRB other than 4'hF on a CMD
+  or CHECKED register, a command value refused in apb_clk) are decided in apb_clk before any
+  attribute check and answer PSLVERR in either world; they are not violations and change nothing.
+
+Violation record: every violation adds one to SEC_VIOL_COUNT (saturating at 255) and pulses the
+SEC_VIOL interrupt source; the first violation after a clear (SEC_VIOL_INFO valid clear) also
+records its word address and whether it was a write. SEC_VIOL_CLR clears the record and the count.
+One command executes per aon_clk cycle, so a violation and a clear never fall in the same cycle.
+
+Lock: a secure write of one to SEC_LOCK[0] sets the lock. From the next command on, writes to
+SEC_PD_NS, SEC_DVFS_NS and SEC_PLL_NS are ignored (no PSLVERR, no violation); a write of zero to
+SEC_LOCK has no effect. Only the power-on reset clears the lock (every flop of the register block
+is reset by power-on only). SEC_CTRL is not frozen by the lock.
+
+What the split does not change (by construction: the attributes gate register accesses and route
+interrupts, and no other unit reads them):
+
+- a non-secure child's ON request still raises its secure parents through the dependency matrix,
+  and a secure parent still waits for its non-secure children before it leaves ON;
+- the thermal emergency still turns off every domain in TH_EMG_MASK, secure or non-secure, and
+  caps every DVFS domain;
+- a wake input routed by PD_WAKE_MASK to a domain still wakes it, whatever the domain's attribute
+  (the routing register PD_WAKE_MASK belongs to the woken domain, so the routing of a secure
+  domain is secure);
+- requests already queued and transitions in flight complete when an attribute changes; the
+  inrush arbiter, the clock and reset controllers, the PLL managers and the DVFS controllers see
+  no attribute.
+
+Interrupt lines and banks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two interrupt lines, ``irq_s_o`` (secure) and ``irq_ns_o`` (non-secure), replace ``irq_o``. Each
+source of the interrupt table has a resource class; an event of a source names its instance (the
+domain, DVFS domain, PLL or cluster that caused it), and the block keeps one pending bit per
+source and instance. A pending bit counts on the line of its instance's attribute; the sources
+that are secure only have a single instance and count on the secure line.
+
+=====  ===========  ==========================================================================
+Bit    Source       Instance and resource
+=====  ===========  ==========================================================================
+0      DONE         power domain d whose request completed DONE
+1      DENIED       power domain d
+2      FAULT        power domain d
+3      DEP_ERR      secure only
+4      INRUSH_CFG   secure only
+5      WAKE         power domain d
+6      PLL          PLL p (any of its PLL_EVT bits set)
+7      DVFS         DVFS domain k (any of its DVFS_EVT bits set)
+8      THERM_WARN   secure only
+9      THERM_HOT    secure only
+10     THERM_CRIT   secure only
+11     SENSOR_FAIL  secure only
+12     DEVCH_TO     power domain d
+13     FCLR_DONE    power domain d
+14     FCLR_FAIL    power domain d
+15     SEC_VIOL     secure only
+16     AVS          DVFS domain k (next release)
+17     GOV          DVFS domain k (next release)
+18     CLUSTER      cluster c: the power domain that is its cluster domain (next release)
+19     ENERGY       DVFS domain k of the budget group (next release)
+=====  ===========  ==========================================================================
+
+IRQ_RAW, IRQ_EN and IRQ_STATUS are banked: a secure access reaches the secure bank, a non-secure
+access the non-secure bank, at the same addresses.
+
+- IRQ_RAW of a bank, bit k: the OR of source k's pending bits whose instance is in that bank's
+  world (the attribute in effect); in the non-secure bank the bits of secure-only sources read
+  zero. A write of one to bit k clears those pending bits (the ones of the bank's world) and no
+  other; an event in the same cycle as the clear leaves its pending bit set.
+- IRQ_EN: one register per bank. The non-secure bank's bits of secure-only sources read zero and
+  ignore writes (no violation: IRQ_EN is RW).
+- IRQ_STATUS of a bank: its IRQ_RAW AND its IRQ_EN.
+- ``irq_s_o`` is high while the secure bank's IRQ_STATUS is non-zero, ``irq_ns_o`` while the
+  non-secure bank's is. Both are flops loaded with the next-state values of the pending bits, the
+  enables and the attributes, so a line rises in the cycle the pending bit appears in its bank.
+- An attribute change moves the pending bits of that resource's instances from one bank, and one
+  line, to the other in the cycle the attribute register takes its new value: a pending bit is
+  never in both banks and never in neither. It moves with its own state; whether it drives the
+  new line depends on the new bank's IRQ_EN.
+
+With every attribute secure (the reset state) the secure bank shows exactly the first release's
+IRQ_RAW, IRQ_EN and IRQ_STATUS, ``irq_s_o`` behaves as the first release's ``irq_o`` and
+``irq_ns_o`` stays low. The per-domain event registers (PD_DONE and the others) are separate from
+the pending bits, as before: clearing one does not clear the other. INRUSH_STATUS[16] is the
+pending bit of INRUSH_CFG (secure only).
+
+Attribute of every register
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+"PD d", "DVFS k", "PLL p": the register belongs to that resource. "Split": fields by resource as
+given. "Banked": see above.
+
+===========================================  ==================================================
+Register                                     Attribute
+===========================================  ==================================================
+ID, CONFIG0, CONFIG1                         public
+IRQ_RAW, IRQ_EN, IRQ_STATUS                  banked
+PD_DONE, PD_DENY, PD_FAULT, PD_WAKE,         split: bit d is PD d
+PD_DEVCH_TO, PD_FCLR_DONE, PD_FCLR_FAIL
+RST_STATUS                                   split: bit r is PD ``RST_PD[r]``
+WAKE_IN, INRUSH_BUDGET, INRUSH_AGE,          secure only
+INRUSH_STATUS, ACK_TIMEOUT, DLY_PRESCALE,
+DEP_STATUS, RST_REASON, SYS_RST,
+DEVCH_TIMEOUT
+per-domain block of d: PD_REQ, PD_CTRL,      PD d (PD_CTRL whole, with its latency-critical
+PD_STATUS, PD_FAULT_CLR, PD_SLOT,            bit; PD_WAKE_MASK is the routing of d's wake)
+PD_WAKE_MASK, PD_DLY0 to PD_DLY3,
+PD_TO_SLOT
+per-domain block of d: PD_WEIGHT, PD_DEP     secure only (inrush weights, dependency matrix)
+CLK_CFG, CLK_STATUS of clock c               PD ``CLK_PD[c]``
+RST_CFG of reset domain r                    PD ``RST_PD[r]``
+PLL_TIMING                                   secure only
+PLL_EVT                                      split: bits p, 8 + p and 16 + p are PLL p
+PLL_CTRL, PLL_STATUS, PLL_CMD of PLL p       PLL p
+every register of DVFS domain k (DVFS_REQ,   DVFS k
+DVFS_TIMING, DVFS_STATUS, DVFS_EVT,
+DVFS_CMD, OPP_i)
+thermal range (every register)               secure only
+security range (every register)              secure only
+===========================================  ==================================================
+
+Registers of the next release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every register a unit adds belongs to a resource, by these rules; the unit's register section
+gives the attribute of each of its registers in the form of the table above.
+
+- A register that configures, commands or reports one resource belongs to it: the adaptive
+  voltage scaling and governor registers of DVFS domain k belong to DVFS k; the registers of
+  cluster c belong to the power domain that is c's cluster domain; the energy counter of power
+  domain d (both words and its clear command) belongs to PD d; the budget registers of DVFS
+  domain k (budget, window, release level, floor, budget group) belong to DVFS k.
+- A register whose resource is named by one of its own fields (CL_CTRL of cluster c, whose
+  cluster-domain field names the power domain the cluster's registers belong to): a non-secure
+  write takes effect only if the domain named before the write and the domain the write names
+  are both non-secure; otherwise it is a non-secure write of a secure register (no effect,
+  violation). So no write of one world places a domain of the other under a cluster it controls.
+  The unit reports the attribute of each instance to the register block (``range_ns_i``, see
+  :doc:`integration`), and the package's resource function names the field.
+- A field that only reads the state of other resources (the member set of a cluster, the budget
+  group of a DVFS domain) follows its register's resource: it may name domains of either
+  attribute, and the values derived from them are visible to that register's owner.
+- A register shared by every instance of a unit (a global control or timing register) is secure
+  only.
+- A register with a field per resource (an event or status bit vector) is split, field by field,
+  and is RO or W1C; an RW or CMD register never holds fields of two resources.
+- An interrupt source names its instance and resource class in the interrupt table above; the
+  unit's event pulses are a vector by instance (bit i of its range's ``evt`` for instance i), so
+  that each instance's pending bit follows its own attribute.
+
+Security range (0x2C00)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every register of the range is secure only.
+
+=======  ==============  =====  =====  ========================================================
+Offset   Name            Class  Reset  Fields
+=======  ==============  =====  =====  ========================================================
+0x000    SEC_CTRL        RW     0      [0] ERR_EN: a non-secure read or checked write of a
+                                       secure register returns PSLVERR
+0x004    SEC_LOCK        RW     0      [0] lock: a write of one sets it, a write of zero has no
+                                       effect; cleared only by power-on reset
+0x008    SEC_PD_NS       RW     0      bit d: power domain d is non-secure (d < NUM_PD)
+0x00C    SEC_DVFS_NS     RW     0      bit k: DVFS domain k is non-secure (k < NUM_DVFS)
+0x010    SEC_PLL_NS      RW     0      bit p: PLL p is non-secure (p < NUM_PLL)
+0x020    SEC_VIOL_INFO   RO     0      [15:0] word address (bits [1:0] zero) of the first
+                                       violation since the last clear, [16] it was a write,
+                                       [31] valid (a violation was recorded)
+0x024    SEC_VIOL_COUNT  RO     0      [7:0] violations since the last clear, saturating at 255
+0x028    SEC_VIOL_CLR    CMD    -      [0] 1: clear SEC_VIOL_INFO and SEC_VIOL_COUNT
+=======  ==============  =====  =====  ========================================================
+
+Bits of SEC_PD_NS, SEC_DVFS_NS and SEC_PLL_NS past the configured count read zero and ignore
+writes; the attribute registers ignore writes while the lock is set. Any other offset of the
+range is UNMAPPED.
+
+Software view
+~~~~~~~~~~~~~
+
+``sw/arp_pmu_regs.h`` gives the security range, the attribute of every register (in the comment
+of its offset) and ``ARP_IRQ_NS_SOURCES``, the interrupt bits that exist in the non-secure bank.
+The driver (``sw/arp_pmu_drv.h``) takes the world of its accessors in ``arp_pmu_t.world``: the
+secure view has every call and the security calls (attributes, lock, error control, violation
+record); the non-secure view refuses the calls that reach only secure-only registers with
+``ARP_PMU_ERR_WORLD``, before any access, and reads and clears the interrupts of the non-secure
+bank.
