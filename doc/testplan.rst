@@ -111,6 +111,16 @@ with the model.
 Reference model
 ---------------
 
+The model is one class per concern (``dv/env/arp_ref_*.svh``), held together by
+``arp_ref_model``, which decodes every register access and passes it to the part it concerns:
+command arrival windows and the register port check (``arp_ref_cmd_arrival``), the dependency
+table and its history (``arp_ref_dep_table``), step delays and completion lag
+(``arp_ref_step_timing``), the allowed states of every domain and its requests
+(``arp_ref_dom_states``), bounds on dependency raises (``arp_ref_dep_raise``), closed records
+against the states (``arp_ref_transitions``), the expected settled state (``arp_ref_settle``),
+the event and interrupt registers (``arp_ref_events``) and register reads (``arp_ref_reads``),
+with the wake events (``arp_wake_model``).
+
 The model keeps, per domain, the set of states (settled mode, queued requests, software target,
 last result, event bits) that the specification allows after what has been observed. It uses
 only the specification's timing bounds:

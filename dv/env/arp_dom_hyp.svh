@@ -4,6 +4,12 @@
 // has observed; two states differ only where the pins cannot tell them apart (for example whether
 // a request reached the queue before or after a transition started).
 class arp_dom_hyp;
+  // Results (PD_STATUS last result encoding)
+  localparam int R_NONE = 0;
+  localparam int R_DONE = 1;
+  localparam int R_DENIED = 2;
+  localparam int R_FAULT = 3;
+
   int mode;  // settled mode; -1 in FAULT
   int q                                   [$];  // requested modes, oldest first
   int qn                                  [$];  // command number of each request
@@ -67,15 +73,15 @@ class arp_dom_hyp;
   function void result_event(int result);
     last_result = result;
     case (result)
-      1: begin
+      R_DONE: begin
         ev_done  = 1'b1;
         irq_done = 1'b1;
       end
-      2: begin
+      R_DENIED: begin
         ev_deny  = 1'b1;
         irq_deny = 1'b1;
       end
-      3: begin
+      R_FAULT: begin
         ev_fault  = 1'b1;
         irq_fault = 1'b1;
       end

@@ -156,17 +156,18 @@ class arp_env;
   function void dep_written(int unsigned c, logic [31:0] row, bit refused);
     int          npar;
     logic [31:0] others;
-    npar = $countones(model.parents[c]);
+    npar = $countones(model.deps.parents[c]);
     if (refused) begin
       others    = row;
       others[c] = 1'b0;
       if (row[c]) cov.dep_refused_self++;
-      if (model.dep_row_refused(c, others)) cov.dep_refused_cycle++;
+      if (model.deps.dep_row_refused(c, others)) cov.dep_refused_cycle++;
       return;
     end
     cov.sample_dep_row(npar, dep_depth());
     for (int p = 0; p < NUM_PD; p++) begin
-      if (model.parents[c][p] && mon.pin_needs_on(c) && !mon.pin_on(p)) sb.dep_hold[c][p] = 1'b1;
+      if (model.deps.parents[c][p] && mon.pin_needs_on(c) && !mon.pin_on(p))
+        sb.dep_hold[c][p] = 1'b1;
     end
   endfunction
 
@@ -179,7 +180,7 @@ class arp_env;
     for (int it = 0; it < NUM_PD; it++) begin
       for (int c = 0; c < NUM_PD; c++) begin
         for (int p = 0; p < NUM_PD; p++) begin
-          if (model.parents[c][p] && depth[p] < depth[c] + 1) depth[p] = depth[c] + 1;
+          if (model.deps.parents[c][p] && depth[p] < depth[c] + 1) depth[p] = depth[c] + 1;
         end
       end
     end
@@ -267,7 +268,7 @@ class arp_env;
       for (int d = 0; d < NUM_PD; d++) begin
         bit dok;
         dok = 1'b0;
-        foreach (model.hyp[d][j]) if (model.hyp_settled(d, model.hyp[d][j])) dok = 1'b1;
+        foreach (model.doms.hyp[d][j]) if (model.hyp_settled(d, model.doms.hyp[d][j])) dok = 1'b1;
         if (!dok) begin
           $error("SETTLE %s: PD%0d is %s%s, the model expects %s; model states: %s", what, d,
                  arp_dom_record::mode_name(mon.settled[d]),

@@ -8,6 +8,15 @@ package arp_env_pkg;
   typedef class arp_coverage;
   typedef class arp_pin_monitor;
   typedef class arp_ref_model;
+  typedef class arp_ref_cmd_arrival;
+  typedef class arp_ref_dep_table;
+  typedef class arp_ref_step_timing;
+  typedef class arp_ref_dom_states;
+  typedef class arp_ref_dep_raise;
+  typedef class arp_ref_transitions;
+  typedef class arp_ref_settle;
+  typedef class arp_ref_events;
+  typedef class arp_ref_reads;
 
   `include "arp_apb_txn.svh"
   `include "arp_apb_master.svh"
@@ -24,6 +33,15 @@ package arp_env_pkg;
   `include "arp_dom_hyp.svh"
   `include "arp_irq_src.svh"
   `include "arp_wake_model.svh"
+  `include "arp_ref_cmd_arrival.svh"
+  `include "arp_ref_dep_table.svh"
+  `include "arp_ref_step_timing.svh"
+  `include "arp_ref_dom_states.svh"
+  `include "arp_ref_dep_raise.svh"
+  `include "arp_ref_transitions.svh"
+  `include "arp_ref_settle.svh"
+  `include "arp_ref_events.svh"
+  `include "arp_ref_reads.svh"
   `include "arp_ref_model.svh"
   `include "arp_pin_monitor.svh"
   `include "arp_scoreboard.svh"

@@ -213,13 +213,13 @@ class arp_scoreboard;
     // Dependency rule at the pins
     for (int c = 0; c < NUM_PD; c++) begin
       for (int p = 0; p < NUM_PD; p++) begin
-        m.vif.dep_rule[c][p] = model.parents[c][p] && !dep_hold[c][p] && !dep_inflight[c];
+        m.vif.dep_rule[c][p] = model.deps.parents[c][p] && !dep_hold[c][p] && !dep_inflight[c];
       end
     end
     for (int c = 0; c < NUM_PD; c++) begin
       if (dep_inflight[c] || !m.pin_needs_on(c)) continue;
       for (int p = 0; p < NUM_PD; p++) begin
-        if (!model.parents[c][p]) continue;
+        if (!model.deps.parents[c][p]) continue;
         if (dep_hold[c][p]) begin
           if (m.pin_on(p)) dep_hold[c][p] = 1'b0;
           continue;
@@ -583,9 +583,9 @@ class arp_scoreboard;
   // have dropped the others.
   function void pair_to_on(int unsigned d, int from_mode);
     pair_done_states[d].delete();
-    foreach (model.hyp[d][j]) begin
+    foreach (model.doms.hyp[d][j]) begin
       arp_dom_hyp h;
-      h = model.hyp[d][j];
+      h = model.doms.hyp[d][j];
       if (h.last_result == RESULT_DONE) pair_done_states[d].push_back(h);
     end
     pair_pend[d] = from_mode;
@@ -597,15 +597,15 @@ class arp_scoreboard;
   function void pair_resolve(int unsigned d, bit last);
     int n_done;
     n_done = 0;
-    foreach (model.hyp[d][j]) begin
+    foreach (model.doms.hyp[d][j]) begin
       foreach (pair_done_states[d][i]) begin
-        if (pair_done_states[d][i] == model.hyp[d][j]) begin
+        if (pair_done_states[d][i] == model.doms.hyp[d][j]) begin
           n_done++;
           break;
         end
       end
     end
-    if (n_done == model.hyp[d].size() && n_done > 0) begin
+    if (n_done == model.doms.hyp[d].size() && n_done > 0) begin
       cov.sample_pair(d, pair_pend[d], 3);
     end else if (n_done != 0 && !last) begin
       return;

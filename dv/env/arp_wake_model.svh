@@ -115,7 +115,7 @@ class arp_wake_model;
         longint lo;
         longint hi;
         lo = model.cmd_lo(mask_cmd[d]);
-        hi = model.cmd_hi[mask_cmd[d]];
+        hi = model.cmds.cmd_hi[mask_cmd[d]];
         if (now < lo) begin
           can0 = !lv_old;
           can1 = lv_old;
@@ -155,7 +155,7 @@ class arp_wake_model;
     c_hi = NEG;
     if (clr_cmd[d] >= 0) begin
       c_lo = model.cmd_lo(clr_cmd[d]);
-      c_hi = model.cmd_hi[clr_cmd[d]];
+      c_hi = model.cmds.cmd_hi[clr_cmd[d]];
     end
     v     = 1'b0;
     maybe = 1'b0;

@@ -1,0 +1,210 @@
+// Reference model, register reads: the expected value of every register of the register section
+// with the mask of the bits predicted (values that depend on pins or timing, or on which of several
+// allowed states the design is in, are not compared); after a read completes, the states its value
+// contradicts are dropped; and the bits that depend on when the read sampled (the wake event bits)
+// are predicted from the read's own window.
+class arp_ref_reads;
+
+  arp_ref_model m;
+
+  function new(arp_ref_model m);
+    this.m = m;
+  endfunction
+
+  // Expected PD_STATUS of state h in the settled state; mask: the bits that are compared.
+  function void pd_status(int unsigned d, arp_dom_hyp h, output logic [31:0] v,
+                          output logic [31:0] mask);
+    logic raise;
+    logic prdy;
+    int   md;
+    raise = m.dep_raise.raised_at_pins(d);
+    prdy  = 1'b1;
+    for (int p = 0; p < NUM_PD; p++) if (m.deps.parents[d][p] && m.mon.settled[p] != 3) prdy = 1'b0;
+    md                     = (h.mode < 0) ? 0 : h.mode;
+    v                      = '0;
+    v[PD_ST_CUR_LSB+:2]    = 2'(md);
+    v[PD_ST_TGT_LSB+:2]    = 2'(raise ? 3 : (h.q.size() > 0 ? h.q[0] : h.sw_tgt));
+    v[PD_ST_BUSY]          = 1'b0;
+    v[PD_ST_FAULT]         = h.fault;
+    v[PD_ST_RESULT_LSB+:2] = 2'(h.last_result);
+    v[PD_ST_QLEVEL_LSB+:4] = 4'(h.q.size());
+    v[PD_ST_CLK_IDLE]      = 1'b0;
+    v[PD_ST_RAISE]         = raise;
+    v[PD_ST_PARENTS_RDY]   = prdy;
+    mask                   = 32'h0000_7FFF;
+    if (h.fault) begin
+      // In FAULT the settled mode, target and busy bit are not specified: not compared
+      v[PD_ST_FSTEP_LSB+:4] = 4'(h.fault_step);
+      v[PD_ST_FCODE_LSB+:3] = 3'(h.fault_code);
+      mask                  = 32'h007F_0FE0;
+    end
+    // Frozen after the thermal trip: the effective target of a domain is not specified (only the
+    // flushed queue is): not compared
+    if (m.doms.frozen) mask[PD_ST_TGT_LSB+:2] = 2'b00;
+  endfunction
+
+  // Expected read data; mask 0 bits are not compared (values that depend on pins or timing, or on
+  // which of several allowed states the design is in). Returns the expected PSLVERR.
+  function bit read(logic [15:0] addr, output logic [31:0] v, output logic [31:0] mask);
+    arp_reg_model::cls_e  c;
+    arp_reg_model::kind_e k;
+    int unsigned          i;
+    m.regs.decode(addr, c, k, i);
+    v    = '0;
+    mask = 32'hFFFF_FFFF;
+    if (c == arp_reg_model::C_UNMAPPED) begin
+      mask = '0;
+      return 1'b1;
+    end
+    case (k)
+      arp_reg_model::K_ID: v = ID_VALUE;
+      arp_reg_model::K_CONFIG0: v = {8'(NUM_RST), 8'(NUM_CLK), 8'(NUM_SLOT), 8'(NUM_PD)};
+      arp_reg_model::K_CONFIG1:
+      v = {
+        4'd0, 4'(QDEPTH), 8'(NUM_WAKE), 4'(NUM_BRIDGE), 4'(NUM_SENSOR), 4'(NUM_DVFS), 4'(NUM_PLL)
+      };
+      arp_reg_model::K_IRQ_RAW: m.evts.irq_raw_exp(v, mask);
+      arp_reg_model::K_IRQ_STATUS: begin
+        m.evts.irq_raw_exp(v, mask);
+        v = v & m.regs.get_rw(REG_IRQ_EN);
+      end
+      arp_reg_model::K_PD_DONE, arp_reg_model::K_PD_DENY, arp_reg_model::K_PD_FAULT: begin
+        int w;
+        w = (k == arp_reg_model::K_PD_DONE) ? 0 : ((k == arp_reg_model::K_PD_DENY) ? 1 : 2);
+        for (int d = 0; d < NUM_PD; d++) begin
+          int x;
+          x = m.evts.dom_bit(d, w);
+          if (x < 0) mask[d] = 1'b0;
+          else v[d] = x[0];
+        end
+      end
+      arp_reg_model::K_PD_WAKE: mask = '0;  // predicted after the read completes (read_post)
+      arp_reg_model::K_WAKE_IN: mask = '0;
+      arp_reg_model::K_INRUSH_STATUS: v = '0;
+      arp_reg_model::K_DEP_STATUS: v = {30'd0, m.deps.dep_refused, 1'b0};
+      arp_reg_model::K_RST_REASON: v = 32'h1;
+      arp_reg_model::K_RST_STATUS: begin
+        for (int r = 0; r < NUM_RST; r++) begin
+          v[r] = (m.doms.hyp[rst_pd(r)][0].mode == 3) &&
+              !m.regs.get_rw(m.regs.rst_addr(r)) [RST_CFG_SW_ASSERT];
+          // In FAULT the reset holds its level at the timeout, which the model does not know
+          if (m.doms.hyp[rst_pd(r)][0].fault) mask[r] = 1'b0;
+        end
+      end
+      arp_reg_model::K_SYS_RST, arp_reg_model::K_PD_REQ, arp_reg_model::K_PD_FAULT_CLR,
+      arp_reg_model::K_PLL_CMD, arp_reg_model::K_DVFS_REQ, arp_reg_model::K_DVFS_CMD,
+      arp_reg_model::K_TH_TRIG:
+      v = '0;
+      arp_reg_model::K_PD_STATUS: begin
+        // Bits on which every state agrees are compared; the others drop states after the read
+        logic [31:0] v0;
+        logic [31:0] m0;
+        pd_status(i, m.doms.hyp[i][0], v0, m0);
+        v    = v0;
+        mask = m0;
+        foreach (m.doms.hyp[i][j]) begin
+          logic [31:0] vj;
+          logic [31:0] mj;
+          pd_status(i, m.doms.hyp[i][j], vj, mj);
+          mask = mask & mj & ~(vj ^ v0);
+        end
+      end
+      arp_reg_model::K_PD_DEP: v = m.deps.parents[i];
+      arp_reg_model::K_CLK_STATUS: begin
+        logic [31:0] cfg;
+        bit          on;
+        cfg                  = m.regs.get_rw(m.regs.clk_addr(i, CLK_CFG));
+        on                   = (m.doms.hyp[clk_pd(i)][0].mode == 3);
+        v[CLK_ST_GATE_OPEN]  = on;
+        v[CLK_ST_QREQN]      = on;
+        v[CLK_ST_BUSY]       = 1'b0;
+        v[CLK_ST_SRC_LSB+:4] = (cfg[3:0] > NUM_PLL) ? 4'd0 : cfg[3:0];
+        v[CLK_ST_DIV_LSB+:4] = cfg[7:4];
+        mask                 = 32'h0000_0FF7;
+      end
+      arp_reg_model::K_RST_CFG: begin
+        v                   = m.regs.get_rw(addr);
+        v[RST_CFG_RELEASED] = (m.doms.hyp[rst_pd(i)][0].mode == 3) && !v[RST_CFG_SW_ASSERT];
+        if (m.doms.hyp[rst_pd(i)][0].fault) mask[RST_CFG_RELEASED] = 1'b0;
+      end
+      arp_reg_model::K_PD_DEVCH_TO, arp_reg_model::K_PD_TO_SLOT: begin
+        // No device channel timeout is reported while no timeout was ever programmed
+        if (m.evts.devto_armed) mask = '0;
+      end
+      arp_reg_model::K_PLL_EVT, arp_reg_model::K_PLL_STATUS, arp_reg_model::K_DVFS_STATUS,
+      arp_reg_model::K_DVFS_EVT, arp_reg_model::K_TH_STATUS, arp_reg_model::K_TH_EVT0,
+      arp_reg_model::K_TH_EVT1, arp_reg_model::K_TS_STATUS:
+      // Status and events of the PLL, DVFS and thermal units: predicted by their own tests
+      mask = '0;
+      default: v = m.regs.get_rw(addr);
+    endcase
+    return 1'b0;
+  endfunction
+
+  // A read completed with data: drops the states its value contradicts. Returns 0 when no state
+  // of some domain matches (the caller reports the mismatch).
+  function bit read_done(logic [15:0] addr, logic [31:0] data);
+    arp_reg_model::cls_e  c;
+    arp_reg_model::kind_e k;
+    int unsigned          i;
+    bit                   ok;
+    ok = 1'b1;
+    m.regs.decode(addr, c, k, i);
+    case (k)
+      arp_reg_model::K_PD_STATUS: begin
+        arp_dom_hyp o[$];
+        foreach (m.doms.hyp[i][j]) begin
+          logic [31:0] vj;
+          logic [31:0] mj;
+          pd_status(i, m.doms.hyp[i][j], vj, mj);
+          if (((vj ^ data) & mj) == 0) o.push_back(m.doms.hyp[i][j]);
+        end
+        if (o.size() == 0) ok = 1'b0;
+        else m.doms.hyp[i] = o;
+      end
+      arp_reg_model::K_PD_DONE, arp_reg_model::K_PD_DENY, arp_reg_model::K_PD_FAULT: begin
+        int w;
+        w = (k == arp_reg_model::K_PD_DONE) ? 0 : ((k == arp_reg_model::K_PD_DENY) ? 1 : 2);
+        for (int d = 0; d < NUM_PD; d++) m.evts.keep_bit(d, w, data[d], ok);
+      end
+      arp_reg_model::K_IRQ_RAW: m.evts.irq_raw_read(data, ok);
+      default:                  ;
+    endcase
+    return ok;
+  endfunction
+
+  // Expected bits of a read (command n) that depend on when it sampled: the wake event bits of
+  // PD_WAKE and IRQ_RAW / IRQ_STATUS bit 5. Called once the read has completed on APB.
+  function void read_post(logic [15:0] addr, int n, output logic [31:0] v,
+                          output logic [31:0] mask);
+    arp_reg_model::cls_e  c;
+    arp_reg_model::kind_e k;
+    int unsigned          i;
+    longint               x_lo;
+    longint               x_hi;
+    bit                   b;
+    bit                   known;
+    m.regs.decode(addr, c, k, i);
+    v    = '0;
+    mask = '0;
+    x_lo = m.cmds.cmd_lo(n);
+    x_hi = m.cmds.cmd_done[n];
+    case (k)
+      arp_reg_model::K_PD_WAKE: begin
+        for (int d = 0; d < NUM_PD; d++) begin
+          m.wake.expect_bit(d, x_lo, x_hi, b, known);
+          v[d]    = b;
+          mask[d] = known;
+        end
+        for (int d = NUM_PD; d < 32; d++) mask[d] = 1'b1;
+      end
+      arp_reg_model::K_IRQ_RAW, arp_reg_model::K_IRQ_STATUS: begin
+        m.wake.expect_bit(NUM_PD, x_lo, x_hi, b, known);
+        if (k == arp_reg_model::K_IRQ_STATUS) b = b && m.regs.get_rw(REG_IRQ_EN) [IRQ_WAKE];
+        v[IRQ_WAKE]    = b;
+        mask[IRQ_WAKE] = known;
+      end
+      default: ;
+    endcase
+  endfunction
+endclass

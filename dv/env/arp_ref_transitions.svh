@@ -1,0 +1,254 @@
+// Reference model, observed transitions: when a domain's record closes at the pins, every way the
+// design could have started that transition (how many queued requests had arrived, a dependency
+// raise or none) is applied to every state by the policy rules of the specification; the states
+// that explain the record are kept, the others dropped, and a record no state explains is an
+// error. Every cycle, a request for the settled mode at the head of a domain idle at the pins
+// completes at once once it has certainly arrived.
+class arp_ref_transitions;
+
+  localparam int R_DONE = arp_dom_hyp::R_DONE;
+  localparam int R_DENIED = arp_dom_hyp::R_DENIED;
+
+  arp_ref_model m;
+
+  function new(arp_ref_model m);
+    this.m = m;
+  endfunction
+
+  // A clock of the domain has idle auto-gating: a deny of the domain's stop in the down half of a
+  // pair through ON cannot always be told at the pins from an idle-gating deny (it may come
+  // before the other clocks' QREQn falls), so a pair ending at ON may have been denied unseen.
+  function bit deny_hidden(int unsigned d);
+    foreach (m.mon.dom_clks[d][i]) if (m.mon.autogate(m.mon.dom_clks[d][i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The states that follow from h when the design started the transition of record r with the
+  // first k requests in the queue and the raise as given; appended to out.
+  function void successors(arp_dom_hyp h, arp_dom_record r, int k, bit raise,
+                           ref arp_dom_hyp out[$]);
+    arp_dom_hyp s;
+    int         a;
+    int         j;
+    int         eff;
+    int         head;
+    bit         served;
+    bit         to_on_denied;
+    a = r.from_mode;
+    s = h.copy();
+    // Requests for the settled mode at the head complete at once while the domain is idle
+    j = 0;
+    while (j < k && s.q.size() > 0 && s.q[0] == a) begin
+      s.sw_tgt = a;
+      s.complete(R_DONE);
+      j++;
+    end
+    head = (j < k && s.q.size() > 0) ? s.q[0] : -1;
+    eff  = raise ? 3 : ((head >= 0) ? head : s.sw_tgt);
+    if (m.doms.emg[r.d]) begin
+      // Emergency OFF, above the queue and any raise; the software target follows the settled
+      // mode; a denied attempt completes as usual (DENIED) and is retried
+      if (a == 0) return;
+      if (r.to_mode == a) begin
+        if (!r.denied) return;
+        s.result_event(R_DENIED);
+        s.sw_tgt = a;
+        m.doms.add_state(out, s);
+        return;
+      end
+      if (r.to_mode != 0) return;
+      s.mode   = 0;
+      s.sw_tgt = 0;
+      s.result_event(R_DONE);
+      m.doms.add_state(out, s);
+      return;
+    end
+    if (eff == a) return;
+    served = (head >= 0 && head == eff);
+    if (a == 3) begin
+      if (r.to_mode == 3) begin
+        // Leaving ON, denied (a device, bridge or clock deny): back at ON, own target ON
+        if (!r.denied) return;
+        if (served) s.complete(R_DENIED);
+        else s.result_event(R_DENIED);
+        s.sw_tgt = 3;
+      end else begin
+        // A deny flag on a completed transition comes from another domain's use of a shared
+        // bridge or from idle gating: not this transition's result
+        if (r.to_mode != eff) return;
+        if (served) begin
+          s.sw_tgt = head;
+          s.complete(R_DONE);
+        end else s.result_event(R_DONE);
+      end
+    end else if (r.to_mode == eff) begin
+      if (served) begin
+        s.sw_tgt = head;
+        s.complete(R_DONE);
+      end else s.result_event(R_DONE);
+    end else if (r.to_mode == 3 && arp_ref_dom_states::via_on(a, eff)) begin
+      // A pair through ON whose down half a clock device denied: ON, DENIED, own target ON
+      to_on_denied = r.denied || deny_hidden(r.d);
+      if (!to_on_denied) return;
+      if (served) s.complete(R_DENIED);
+      else s.result_event(R_DENIED);
+      s.sw_tgt = 3;
+    end else begin
+      return;
+    end
+    s.mode = r.to_mode;
+    m.doms.add_state(out, s);
+  endfunction
+
+  // An observed transition of domain d closed. Keeps the states that explain it.
+  function void observe(arp_dom_record r, bit fault_clr);
+    int unsigned d;
+    arp_dom_hyp  nxt  [     $];
+    longint      t_es;
+    bit          rs;
+    bit          rm;
+    bit          need [NUM_PD];
+    d    = r.d;
+    t_es = m.doms.last_close_t[d];
+    if (fault_clr) begin
+      if (r.to_mode != 0)
+        m.err($sformatf(
+              "PD%0d: fault clear ended in %s, not OFF", d, arp_dom_record::mode_name(r.to_mode)));
+      foreach (m.doms.hyp[d][j]) begin
+        m.doms.hyp[d][j].fault = 1'b0;
+        m.doms.hyp[d][j].mode  = r.to_mode;
+      end
+      closed(r);
+      return;
+    end
+    // After the thermal trip only the transition in progress at the trip may complete: its record
+    // opened no later than the cycle after the trip
+    if (m.doms.frozen && r.t_open > m.doms.trip_t + 1) begin
+      m.err($sformatf(
+            "PD%0d: transition %s->%s opened at cycle %0d, after the thermal trip (cycle %0d)",
+            d,
+            arp_dom_record::mode_name(
+                r.from_mode
+            ),
+            arp_dom_record::mode_name(
+                r.to_mode
+            ),
+            r.t_open,
+            m.doms.trip_t
+            ));
+    end
+    m.dep_raise.need_on_maybe(t_es, need);
+    rs = m.dep_raise.raise_sure(d, t_es);
+    rm = rs || m.dep_raise.raise_maybe(d, t_es, need);
+    foreach (m.doms.hyp[d][j]) begin
+      arp_dom_hyp h;
+      int         kmin;
+      int         kmax;
+      h = m.doms.hyp[d][j];
+      if (h.mode != r.from_mode || h.fault) continue;
+      kmin = m.doms.n_arrived_sure(h, t_es);
+      kmax = m.doms.n_arrived_maybe(h, r.t_open);
+      if (kmax < kmin) kmax = kmin;
+      for (int k = kmin; k <= kmax; k++) begin
+        if (!rs) successors(h, r, k, 1'b0, nxt);
+        if (rm) successors(h, r, k, 1'b1, nxt);
+      end
+    end
+    if (nxt.size() == 0) begin
+      m.err($sformatf(
+            {
+              "PD%0d: transition %s->%s%s not explained by the requests, the own target or a ",
+              "dependency raise; model: %s"
+            },
+            d,
+            arp_dom_record::mode_name(
+                r.from_mode
+            ),
+            arp_dom_record::mode_name(
+                r.to_mode
+            ),
+            r.denied ? " (denied)" : "",
+            m.doms.hyp_text(
+                d
+            )
+            ));
+      // Continue from the pins: the first state, at the observed mode
+      m.doms.hyp[d][0].mode = r.to_mode;
+      nxt.push_back(m.doms.hyp[d][0]);
+    end
+    m.doms.hyp[d] = nxt;
+    if (m.doms.hyp[d].size() > m.max_hyp) m.max_hyp = m.doms.hyp[d].size();
+    // Frozen: what was queued behind the transition in progress at the trip is dropped
+    if (m.doms.frozen) m.doms.freeze_domain(d);
+    closed(r);
+  endfunction
+
+  function void closed(arp_dom_record r);
+    m.doms.last_close_t[r.d] = m.now;
+    m.timing.closed(r);
+    m.cmds.arr_dirty = 1'b1;
+    if (r.to_mode == 3 && r.from_mode != 3) m.doms.on_since[r.d] = r.t_open;
+    if (r.from_mode == 3 && r.to_mode != 3) m.doms.on_since[r.d] = arp_ref_dom_states::INF;
+    if (r.uses_on || r.passed_on || r.from_mode == 3 || r.to_mode == 3) begin
+      m.doms.on_use_t[r.d] = m.now;
+    end
+    m.doms.update_done(r.d);
+    m.cmds.update_arrivals();
+  endfunction
+
+  // Every aon_clk cycle: a request for the settled mode at the head of a domain idle at the pins
+  // completes at once once it has certainly arrived. If a transition can have started unseen
+  // before it arrived (a raise, or an own target away from the settled mode), the request may
+  // instead wait behind that transition: both states are kept.
+  function void tick();
+    bit need     [NUM_PD];
+    bit any_head;
+    // Only a domain idle at the pins with a request for its settled mode at the head has work
+    any_head = 1'b0;
+    for (int d = 0; d < NUM_PD; d++) begin
+      if (m.mon.rec[d] != null) continue;
+      foreach (m.doms.hyp[d][j]) begin
+        if (m.doms.hyp[d][j].q.size() > 0 && m.doms.hyp[d][j].q[0] == m.doms.hyp[d][j].mode) begin
+          any_head = 1'b1;
+        end
+      end
+    end
+    if (!any_head) begin
+      m.cmds.update_arrivals();
+      return;
+    end
+    m.dep_raise.need_on_maybe(m.now, need);
+    for (int d = 0; d < NUM_PD; d++) begin
+      arp_dom_hyp o       [$];
+      bit         changed;
+      bit         rm;
+      if (m.mon.rec[d] != null) continue;
+      changed = 1'b0;
+      rm      = m.dep_raise.raise_maybe(d, m.now, need);
+      foreach (m.doms.hyp[d][j]) begin
+        arp_dom_hyp h;
+        h = m.doms.hyp[d][j];
+        if (!h.fault && h.mode >= 0 && h.q.size() > 0 && h.q[0] == h.mode &&
+            m.cmds.cmd_hi[h.qn[0]] <= m.now) begin
+          if (h.sw_tgt == h.mode && (h.mode == 3 || !rm)) begin
+            h.complete(R_DONE);
+          end else begin
+            arp_dom_hyp x;
+            x        = h.copy();
+            x.sw_tgt = x.mode;
+            x.complete(R_DONE);
+            o.push_back(x);
+          end
+          changed = 1'b1;
+        end
+        o.push_back(h);
+      end
+      if (changed) begin
+        m.doms.hyp[d].delete();
+        foreach (o[j]) m.doms.add_state(m.doms.hyp[d], o[j]);
+        m.doms.update_done(d);
+      end
+    end
+    m.cmds.update_arrivals();
+  endfunction
+endclass
