@@ -79,8 +79,8 @@ elab: tools
 # synth (outside the per-landing checks): the OpenROAD flow synthesizes one configuration for
 # ASAP7 (CONFIG=phone, the default, or CONFIG=bringup) into build/synth_<config>/, times the
 # netlist at the slow corner before placement (syn/sta_synth.tcl) and checks the reports
-# (syn/synth_report.py: fails on negative slack, an unconstrained endpoint the constraints do
-# not name, a missing report or an unparsed line)
+# (syn/flow_report.py synth: fails on negative slack, an unconstrained endpoint the constraints
+# do not name, a missing report or an unparsed line)
 # ---------------------------------------------------------------------------------------------
 CONFIG  ?= phone
 SYN_DIR := $(BUILD)/synth_$(CONFIG)
@@ -101,14 +101,34 @@ synth:
 	@cd $(SYN_DIR) && $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl \
 	  RUN_LOG_NAME_STEM=sta_synth > sta.log 2>&1 || \
 	  { tail -20 sta.log; echo "timing failed"; exit 1; }
-	python3 syn/synth_report.py $(SYN_DIR) arp_pmu_$(CONFIG)
+	python3 syn/flow_report.py synth $(SYN_DIR) arp_pmu_$(CONFIG)
+
+# ---------------------------------------------------------------------------------------------
+# synth-units (outside the per-landing checks): the flow's synthesis of one configuration with
+# its hierarchy kept (SYNTH_HIERARCHICAL=1: every module kept, so nothing is optimized across a
+# module boundary) into build/units_<config>/, then the cells and area per rtl/ folder
+# (syn/flow_report.py units). Its netlist is for this table only; make synth and make pnr use
+# the flattened synthesis.
+# ---------------------------------------------------------------------------------------------
+UNITS_DIR := $(BUILD)/units_$(CONFIG)
+.PHONY: synth-units
+
+synth-units:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
+	  { echo "missing OpenROAD flow: FLOW_HOME"; exit 1; }
+	@[ -f syn/config_$(CONFIG).mk ] || { echo "unknown CONFIG=$(CONFIG)"; exit 1; }
+	@mkdir -p $(UNITS_DIR)
+	@echo "hierarchical flow synthesis: arp_pmu_$(CONFIG) (log $(UNITS_DIR)/synth.log)"
+	@cd $(UNITS_DIR) && $(SYN_FLOW) SYNTH_HIERARCHICAL=1 synth > synth.log 2>&1 || \
+	  { tail -20 synth.log; echo "synthesis failed"; exit 1; }
+	python3 syn/flow_report.py units $(UNITS_DIR) arp_pmu_$(CONFIG)
 
 # ---------------------------------------------------------------------------------------------
 # pnr (outside the per-landing checks): the stock OpenROAD flow lays out the smallest shipped
 # configuration (Bring-up, whole block) into build/pnr_bringup/, from the settings of
 # syn/config_bringup.mk and the constraints of syn/constraints.sdc, to the routed design; then
 # syn/sta_final.tcl times it per corner (WC slow, BC fast; setup and hold, propagated clocks,
-# extracted parasitics) and counts unrouted nets, syn/pnr_report.py checks the reports (fails on
+# extracted parasitics) and counts unrouted nets, syn/flow_report.py pnr checks the reports (fails on
 # an unrouted net, a router DRC violation, negative slack, an unconstrained endpoint the
 # constraints do not name, a missing report or an unparsed line), and make gate runs.
 # gate: the Bring-up netlist of the flow's synthesis (build/pnr_bringup/, synthesized first if
@@ -143,7 +163,7 @@ pnr-flow:
 	@cd $(PNR_DIR) && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_final.tcl \
 	  RUN_LOG_NAME_STEM=sta_final > sta.log 2>&1 || \
 	  { tail -20 sta.log; echo "timing failed"; exit 1; }
-	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_DESIGN)
+	python3 syn/flow_report.py pnr $(PNR_DIR) $(PNR_DESIGN)
 
 pnr:
 	@rc=0; $(MAKE) --no-print-directory pnr-flow || rc=1; \
@@ -172,14 +192,13 @@ gate:
 	  { echo "gate: FAILED (see $(GATE_DIR)/sim.log)"; exit 1; }
 
 # ---------------------------------------------------------------------------------------------
-# mutants (outside the per-landing checks): every mutant of dv/mutants/mutants.tsv (deliberate
-# one-line test bugs) applied to a copy in build/mutants/<id>/ and run against its named test,
-# 4 at a time, after each named test has passed unmutated; fails on a survivor without a recorded
-# equivalence proof or waiver, on an error (build failure, crash, wall-clock time-out: never a
-# kill) and on a stale table line. MUTANTS_ARGS=--all-tests also lists every other failing test.
+# mutants: every mutant of dv/mutants/mutants.tsv (deliberate one-line test bugs) applied to a
+# copy in build/mutants/<id>/ and run against its named test, 8 at a time, after each named test
+# has passed unmutated (reusing the models make test built); fails on a survivor without a
+# recorded equivalence proof or waiver, on an error (build failure, crash, wall-clock time-out:
+# never a kill) and on a stale table row. MUTANTS_ARGS=<ids> runs only those mutants.
 # ---------------------------------------------------------------------------------------------
 mutants: tools
-	@command -v shuf >/dev/null || { echo "missing tool: shuf"; exit 1; }
 	@command -v sby >/dev/null && command -v eqy >/dev/null || { echo "missing tool: sby or eqy"; exit 1; }
 	python3 dv/mutants/run_mutants.py $(MUTANTS_ARGS)
 

@@ -20,7 +20,7 @@ Flow
   It writes per capture clock the worst slack, the sum of negative slacks and the failing
   endpoint count, and the timer's constraint checks (unconstrained endpoints, clock pins with no
   clock or several clocks, inputs with no delay, combinational loops, generated clocks).
-- Summary and check: ``syn/synth_report.py`` prints cell count, area, worst setup slack (WNS) and
+- Summary and check: ``syn/flow_report.py synth`` prints cell count, area, worst setup slack (WNS) and
   total negative slack (TNS) per clock group and the unconstrained endpoints. It fails on negative
   slack, on an unconstrained endpoint that the constraints do not name with a reason, on any
   other constraint-check finding (several clocks are accepted only on the flops of a clock
@@ -72,7 +72,7 @@ instance names of the clock generator (``u_clk_gen``, ``u_div.u_byp_gate.u_icg``
 Results
 -------
 
-Source: ``make synth`` and ``make synth CONFIG=bringup`` (summary of ``syn/synth_report.py``),
+Source: ``make synth`` and ``make synth CONFIG=bringup`` (summary of ``syn/flow_report.py synth``),
 slow corner, before placement. WNS and TNS in ps, per clock group: ``aon_clk``, ``apb_clk``, each
 source alone (its mux enable chains; every source clock has the same figures) and the output
 clocks generated from the sources (again the same for every source).
@@ -181,7 +181,7 @@ go unit by unit. It is not part of the per-change checks and needs the flow in `
   check and capture clock the worst slack, the sum of negative slacks and the failing endpoint
   count, the cell count and area, the signal nets without routing (with the flow's own
   ``design_is_routed``) and the timer's constraint checks.
-- Summary: ``syn/pnr_report.py`` prints cells and area after synthesis and after layout, the
+- Summary: ``syn/flow_report.py pnr`` prints cells and area after synthesis and after layout, the
   utilization, the routed nets, the detailed router's DRC violations (its last iteration in the
   log and its report), and WNS and TNS per corner, check and clock group. It fails on an unrouted
   net, on a DRC violation, on negative setup or hold slack at either corner, on an unconstrained
