@@ -10,15 +10,16 @@ under ``build/mutants/``, never in the working files or behind a switch in the p
 Drawing the lines
 -----------------
 
-The candidate lines are the RTL statement lines under ``rtl/``, listed by
-``python3 dv/mutants/run_mutants.py --candidates``: every line of a statement or a condition,
-without comments, blank lines, declarations (signals, types, parameters, localparams), port lists,
-instance connections, typedef bodies, assertion macros, preprocessor lines, elaboration checks,
-lint sinks, process headers and lines of block structure only. At the commit the table was drawn
-at there were 3130. ``--draw 120`` writes them to ``build/mutants/candidates.txt``, writes a fixed
-random source (SHA-256 of ``arroyo-pmu mutants <i>`` for i = 0, 1, ...) and runs
-``shuf -n 120 --random-source=build/mutants/draw.rnd build/mutants/candidates.txt``; the command is
-recorded in the table's header, so the draw can be repeated. The drawn lines were taken in draw
+The candidate lines are the RTL statement lines under ``rtl/``: every line of a statement or a
+condition, without comments, blank lines, declarations (signals, types, parameters,
+localparams), port lists, instance connections, typedef bodies, assertion macros, preprocessor
+lines, elaboration checks, lint sinks, process headers and lines of block structure only. At the
+commit the table was drawn at there were 3130. The draw was made once, by the runner of that
+time: ``--draw 120`` wrote them to ``build/mutants/candidates.txt``, wrote a fixed random source
+(SHA-256 of ``arroyo-pmu mutants <i>`` for i = 0, 1, ...) and ran
+``shuf -n 120 --random-source=build/mutants/draw.rnd build/mutants/candidates.txt``. The table's
+header gives the commits and commands that repeat it (the RTL of the draw with the runner that
+had the draw; the runner of today only runs the table). The drawn lines were taken in draw
 order until 30 were usable, 15 of each class; a drawn line with no meaningful one-line fault, or
 whose class was already full, is a skipped row with its reason (two rows).
 
@@ -33,22 +34,32 @@ The table keeps the old and new text of the line exactly.
 Running
 -------
 
-``make mutants`` runs ``dv/mutants/run_mutants.py``:
+``make mutants`` runs ``dv/mutants/run_mutants.py`` (``MUTANTS_ARGS=<ids>`` runs only those
+mutants):
 
-- it checks every row's old text is still on that line of the file (else the table is stale and
-  the run fails, naming the line the text moved to);
-- it copies ``rtl/``, ``dv/``, ``lint/`` and ``sw/`` to ``build/mutants/base/`` and runs every
-  named test there unmutated; each must pass;
-- for each mutant it copies the same folders to ``build/mutants/<id>/``, replaces the line and
-  runs ``python3 dv/run_tests.py <test>`` in the copy (which builds into the copy's ``build/``),
-  four mutants at a time;
+- it checks every row: a known status, a proof or reason where the status needs one, at most two
+  waivers, a named test listed in a ``tests.txt``, and the row's old text in its file. The row
+  applies on its line when that line reads the old text, else on the one line of the file that
+  does (a note names the new line; RTL changes move lines, and the row's number is brought up to
+  date). A row whose old text is on no line of the file, or on several lines none of which is
+  the row's, is stale and fails the run;
+- it runs every named test unmutated in the working tree with ``dv/run_tests.py``; each must pass
+  (the mutants of a test that does not are not run, and the run fails). The test runner reuses
+  the model that ``make test`` built: it re-verilates and recompiles only generated files whose
+  contents changed, so after ``make test`` on the same tree nothing is recompiled;
+- for each mutant it copies ``rtl/``, ``dv/``, ``lint/``, ``sw/`` and the named test's model
+  folder (with its file times) to ``build/mutants/<id>/``, replaces the line there and runs
+  ``python3 dv/run_tests.py <test>`` in the copy. The copy is re-verilated from the mutated RTL;
+  make recompiles the generated files whose contents the fault changed (typically two or three
+  of the model's C++ files) and relinks. Eight mutants run at a time; only the named test's
+  bench is built;
 - killed: the test fails by its own checks (an assertion, a checker or scoreboard error,
   ``TEST FAILED``, the cycle watchdog). A copy that does not build, a test that crashes without a
-  check and the wall-clock time-out are errors, never kills, and fail the run;
+  check and the wall-clock time-out (an hour per mutant) are errors, never kills, and fail the
+  run;
 - a survivor fails the run unless its row is marked equivalent with a proof that passes, or
-  waived with its reason (at most two waivers);
-- ``MUTANTS_ARGS=--all-tests`` also runs every other test of the named test's bench on each
-  mutant and lists those that fail (used to choose the named test; not needed for the verdict).
+  waived with its reason (at most two waivers); a killed mutant recorded as equivalent or waived
+  fails too (the table is then out of date).
 
 The named test is in the smallest configuration that has the line: a unit bench where one covers
 the line (sequencer, Q-Channel combiner, crossing cells), else Bring-up; no drawn line exists only
@@ -111,13 +122,13 @@ M28    Reset hold count default '0 instead of      Equivalent (eqy): the default
        hold_q                                      with no cause and a zero count.
 =====  ==========================================  ============================================
 
-A second full run, on the tree with the later work of the main line, was stopped unfinished
-under the machine's load (its first six mutants, M01 to M05 and M08, were killed as before); later
-RTL changes then moved seven drawn statements (M03, M11, M13, M15, M18, M22, M26): their rows
-follow the statements to their new lines, and those seven, run again on that RTL, were all
-killed. The 40 minutes of the first run
-exceed the plan's 25-minute aim for this machine; the time is the Bring-up builds, one per
-mutant.
+``make mutants`` with the runner described above, on the RTL of the main line after the fault
+clear interrupts: every named test passed unmutated, 30 mutants run, 28 killed by their named
+tests, 2 survived with their proofs passing (M17 SymbiYosys prove and cover PASS, M28 eqy PASS),
+none waived, no error, in 819 s (14 minutes) on the 8-core machine while a layout run and other
+builds shared it (load average 16 to 18). Most mutants recompiled two or three of the model's C++
+files (9 to 150 s each); four (M01, M04, M27, M30) change the model's variable set, so its header
+and every file recompile (about 570 s each under that load).
 
 Kills by a design assertion (M05, M10, M15, M21) count: the design's assertions run in every test
 (``--assert``) and are part of its checks; each of these tests also has checks of its own.
@@ -126,8 +137,9 @@ Not covered
 -----------
 
 - 30 lines out of 3130: the check samples the tests' strength, it does not measure it.
-- Only the named test of each mutant counts; ``--all-tests`` shows which other tests of the same
-  bench also catch it.
+- Only the named test of each mutant counts; no other test is run on the mutants.
 - Phone-only behaviour (more domains, slots, PLLs) is not sampled separately: no drawn line exists
   only in Phone.
-- The table goes stale when a drawn line moves; the runner then fails and names the new line.
+- A row whose old text occurs on several lines of its file (six rows today: M03, M11, M14, M15,
+  M22, M26) is found only on its own line number: when such a line moves, the row is stale until
+  its line number is updated.

@@ -10,9 +10,11 @@ Every build but the Phone top level is instrumented for line and branch coverage
 top-level builds (dv/top/*.f) also carry the functional coverage of the covergroups
 (--coverage-user). The file of a failed test is removed, so only passing tests count.
 dv/cov_check.py checks the cover points and dv/coverage/cov_report.py the line and branch
-coverage of rtl/.
+coverage of rtl/. A build re-verilates every time and recompiles only the generated files whose
+contents changed (build/test/<top>__<file list>/ keeps the model between runs).
 """
 import concurrent.futures as cf
+import filecmp
 import os
 import pathlib
 import re
@@ -25,11 +27,14 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 COV = BUILD / "cov"
 TEST_TIMEOUT_S = 900
+BUILD_JOBS = "4"
+# --binary without its --build: build() runs make itself, after copying in only the generated
+# files that changed
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge",
-    "-j", "4", "-CFLAGS", "-O1",
+    "-j", BUILD_JOBS, "-CFLAGS", "-O1",
 ]
 
 
@@ -71,17 +76,41 @@ def covered(flist):
 
 
 def build(key, top, flist):
+    """Verilate into a staging folder, then copy into the model folder only the files whose
+    contents changed, so that make recompiles only those (a one-line RTL change rebuilds a few
+    files; an unchanged tree only re-verilates). A copy of a model folder (the mutant runner's)
+    rebuilds the same way."""
     mdir = BUILD / key
+    stage = BUILD / f"{key}.stage"
     log = BUILD / "logs" / f"build_{key}.log"
     cov = [] if flist in NO_LINE_COVERAGE else list(COVERAGE_FLAGS)
     cov += ["--coverage-user"] if covered(flist) else []
     cmd = ["verilator", *VERILATOR_FLAGS, *cov, "--top-module", top, "-f", flist,
-           "-Mdir", str(mdir)]
+           "-Mdir", str(stage)]
     t0 = time.time()
+    shutil.rmtree(stage, ignore_errors=True)
     res = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                          text=True, check=False)
-    log.write_text(" ".join(cmd) + "\n" + res.stdout)
-    ok = res.returncode == 0 and (mdir / f"V{top}").exists()
+    out, ok = " ".join(cmd) + "\n" + res.stdout, res.returncode == 0
+    exe = mdir / f"V{top}"
+    if ok:
+        mdir.mkdir(parents=True, exist_ok=True)
+        changed = [f for f in stage.iterdir()
+                   if not (mdir / f.name).exists()
+                   or not filecmp.cmp(f, mdir / f.name, shallow=False)]
+        if changed:
+            # A new archive and link: no object of an earlier file list is linked in
+            for old in (exe, mdir / f"V{top}__ALL.a"):
+                old.unlink(missing_ok=True)
+        for f in changed:
+            shutil.copyfile(f, mdir / f.name)
+        make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", BUILD_JOBS]
+        res = subprocess.run(make, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                             text=True, check=False)
+        out += f"{len(changed)} generated files changed\n" + " ".join(make) + "\n" + res.stdout
+        ok = res.returncode == 0 and exe.exists()
+    shutil.rmtree(stage, ignore_errors=True)
+    log.write_text(out)
     return key, ok, time.time() - t0
 
 
