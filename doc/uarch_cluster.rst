@@ -20,7 +20,7 @@ Parameters
 ===============  ============  ===========  ====================================================
 Parameter        Phone         Bring-up     Meaning
 ===============  ============  ===========  ====================================================
-``NUM_CLUSTER``  4             1            clusters (1 to ``MAX_CLUSTER`` = 8)
+``NUM_CLUSTER``  4             1            clusters (1 to ``MAX_CLUSTER`` = 4)
 ``NUM_MEMBER``   8             2            most members a cluster may have (1 to NUM_PD - 1);
                                             more is a configuration error
 ===============  ============  ===========  ====================================================
@@ -75,14 +75,18 @@ Offset   Name          Class  Reset   Fields
 =======  ============  =====  ======  ===========================================================
 
 - Configuration writes take effect in the cycle after the write (the unit's decisions follow the
-  cycle counts below). Program the member set, the hysteresis and the members' dependency rows
+  cycle counts below). A write that changes the cluster domain or the member set of an enabled
+  cluster restarts it: the hold falls in the cycle the unit first sees the new value, the state
+  goes to RUN and the residency count starts again (no entry or abort of the old domain is
+  counted in that cycle). A change of the idle mode or the hysteresis applies at once: a held
+  cluster domain's target follows the new idle mode. Program the member set, the hysteresis and the members' dependency rows
   (``PD_DEP``) before setting the enable; a cluster enabled before its members are children of
   its domain reports the configuration error at once.
 - CL_STATUS, CL_MDOWN and CL_COUNT are read from registers of the unit; a read returns the value
   of the cycle the register block executes it.
 - CL_EVT: a bit is set by its event and cleared by writing one; an event in the cycle of the
-  clear leaves it set. Any event of any cluster sets ``IRQ_RAW`` bit 18 (CLUSTER; the range's
-  event bit 0).
+  clear leaves it set. Any event of cluster k sets the cluster range's event bit k, and so
+  ``IRQ_RAW`` bit 18 (CLUSTER).
 - CL_CMD bit 0 clears both counts; an event in the same cycle counts after the clear (the count
   reads 1).
 - Security resource: every register of cluster k belongs to the power domain named by its
@@ -136,6 +140,8 @@ HOLD       ``any_up``                                           RUN        hold 
 HOLD       the cluster domain's transition ended DENIED, or     RUN        hold low; the
            the domain entered FAULT                                        residency count
                                                                            starts again
+COUNT,     the cluster domain or the member set changed         RUN        hold low, counter
+HOLD                                                                       cleared
 =========  ===================================================  =========  ======================
 
 So the hold rises after ``all_down`` has been seen in max(1, CL_HYST) consecutive cycles, and
@@ -262,8 +268,8 @@ A member's wake with its cluster down deasserts the member's QREQn within **80 a
 plus both domains' programmed step delays** (Phone). Conditions, as for the wake latency target
 of :doc:`sequences`: the member in dynamic mode with the wake input in its wake mask, settled in
 a mode below ON; the cluster domain settled in the cluster's idle mode (CL_STATUS cluster down);
-the cluster domain's parents ON; no inrush contention; every model answering at once; the
-devices of both domains Q-Channel or absent, in expander mode. Measured from the wake pin's edge
+the cluster domain's parents ON; no inrush contention; every model answering at once; both
+domains' device channels in expander mode. Measured from the wake pin's edge
 to QREQn high on every Q-Channel device of the member, minus the sum of both domains' programmed
 delays (steps, isolation, retention save and restore). A top-level test measures it over every
 idle mode and member low mode and fails on a miss.
@@ -289,27 +295,61 @@ member's up sequence to its acknowledge                         27 (68)
 member's device exit request flop, QREQn flop                   2 (70)
 ==============================================================  ==============================
 
-About 70 cycles from OFF. A retention mode costs more in each domain's up sequence: MEM_RET to
-ON one retention-only step (about 1 cycle), FULL_RET to ON two retention-only steps and the
-restore strobe of at least one cycle (about 4 cycles); the worst case, both domains from
-FULL_RET, is estimated at about 78. These are estimates from the units' cycle counts; the figure
-is the test's. The stages that are not on this path: the cluster unit's own pipeline (the
-dependency raise wakes the cluster domain, not the hold), and the abort (the cluster is settled).
+About 70 cycles from OFF. A retention mode costs more in each domain's up sequence (MEM_RET to
+ON one retention-only step, FULL_RET to ON two retention-only steps and the restore strobe of at
+least one cycle), and a P-Channel device of the cluster domain lengthens its device exit (seven
+cycles against three for a Q-Channel device), which the member's start waits for. The stages
+that are not on this path: the cluster unit's own pipeline (the dependency raise wakes the
+cluster domain, not the hold), and the abort (the cluster is settled).
+
+A designer's scratch probe at the Phone top level (outside the repository, not a test of the
+suite; cluster domain 22 with member 23, the wake input raised 1 ps after an aon_clk edge at each
+of the four phases against the reference clock, every model at once, delays zero) measured, from
+the wake pin's edge to the last QREQn of the member's Q-Channel devices: 70 to 72 cycles with
+both domains from OFF; at most 74 with either domain in MEM_RET or the member in FULL_RET; 76
+with both in FULL_RET and the cluster domain's devices all Q-Channel; 79 with both in FULL_RET
+and the cluster domain's slots at their reset types (two of them P-Channel). The margin to 80
+is small in that last case; the figure is the top-level test's.
 
 Assertions and cover points
 ---------------------------
 
-Assertions (``arp_cluster``): the hold only in HOLD, never with the enable low or an error
-standing; the state leaves IDLE only enabled without error; the residency counter stays below
-the hysteresis; no event while IDLE; the member-down and wants-up views are never both set for a
-domain; known values on every output. In ``arp_pmu_top``: at most one cluster holds a domain.
-In ``arp_cluster_regs``: counts never wrap (saturate), a clear and the access strobes are
-one-cycle.
+Assertions (``arp_cluster``): the hold only in HOLD, with an idle mode below ON, on one
+configured domain that is not a member; the state leaves IDLE only enabled without error; an
+error or the enable low puts it in IDLE in the next cycle (hold low); the residency counter is
+non-zero in COUNT and zero in IDLE and RUN; no down or abort event while IDLE; the member-down
+and wants-up views never both set for a domain, and set only for members; known values on every
+output. In ``arp_pmu_top``: at most one cluster holds a domain.
+In ``arp_cluster_regs``: a count at its maximum stays there (no wrap), an event sets its CL_EVT
+bit whatever a same-cycle clear, never a write and a read strobe in one cycle.
 
 Cover points (``cover property``, simulation): every transition of the state table (IDLE to
 RUN, RUN to COUNT, RUN to HOLD, COUNT to RUN, COUNT to HOLD, HOLD to RUN by a member, HOLD to RUN
-by a deny or fault, any state to IDLE by the enable and by an error), a cluster-down entry, a
-count saturating; in ``arp_pd_policy``: an abort condition first seen while the entry request
-waits for its acknowledge, an abort condition first seen in the acknowledge's cycle, a deny
-taking precedence over a pending abort, an abortable transition whose target rose past the point
-of no return (in SEQ), and an ABORTED completion.
+by a deny or fault, COUNT or HOLD to RUN by a change of the cluster domain or member set, any
+state to IDLE by the enable and by an error), a cluster-down entry, an abort, a count
+saturating; in ``arp_pd_policy``: an abort condition first seen while the entry request waits
+for its acknowledge, an abort condition first seen in the acknowledge's cycle, a deny taking
+precedence over a pending abort, a pending abort cancelled by an emergency, an abortable
+transition whose target rose past the point of no return (in SEQ), and an ABORTED completion.
+
+What was run
+------------
+
+Verilator ``--lint-only -Wall`` of ``arp_cluster`` and ``arp_cluster_regs`` alone at NUM_PD 24
+and 3; ``make lint`` (Verilator, slang, the Verible format check, the C driver) and ``make elab``
+on both configurations with the units wired. The power-path top-level tests on both
+configurations with every cluster disabled (top_onoff, top_deny, top_dep, top_dyn_act,
+top_dyn_wake, top_dyn_dep, top_dyn_deny, top_dyn_switch, top_wakelat, top_random seed 1) and
+top_apb, top_reset and top_mut_strb: all pass; top_wakelat_phone measures 34 cycles, as before.
+A designer's scratch probe (outside the repository; the reference model does not know clusters,
+so its mismatch reports were expected and ignored; no design assertion fired) programmed cluster
+0 through its registers on both configurations: the configuration error with its cause, event
+and interrupt before the member's dependency row, the hold to each idle mode, the cluster wake
+latency (figures above), a cluster-down entry counted and its event, the counts and events
+cleared, the error again when the row was cleared (the hold fell, the cluster domain returned to
+its own target), the cluster disabled; an abort (cluster domain devices answering after 40
+cycles, the member's wake during the entry: PD_STATUS last result ABORTED, settled ON, the member
+then up) and a wake past the point of no return (during a 200-tick isolation delay of the way
+down: the transition completed DONE and the domain came straight back up). The unit tests, the
+reference model's cluster prediction and the top-level tests of the feature are not written by
+the designer and were not run.

@@ -332,3 +332,9 @@ a designer's scratch simulation (outside the repository) with behavioural respon
 and queue flushed during an emergency, pushes accepted, raise and dynamic wake ignored, a domain
 left OFF when the emergency falls, denied attempts retried exactly ``emerg_retry_i`` cycles after
 the completion cycle, a parent waiting for ``children_clear_i``.
+
+Cluster hold and abort: ``make lint`` and ``make elab`` on both configurations; the power-path
+top-level tests listed in :doc:`uarch_cluster` ("What was run") with clusters disabled and abort
+enable off (unchanged results; top_wakelat_phone 34 cycles); a designer's scratch probe of an
+abort under a cluster hold and of a wake past the point of no return on both configurations.
+The abort in dynamic mode with PD_CTRL abort enable was not exercised by the designer.

@@ -42,4 +42,6 @@ rtl/clk/arp_clk_ctrl.sv
 rtl/clk/arp_clk_div.sv
 rtl/clk/arp_clk_gen.sv
 rtl/rst/arp_rst_ctrl.sv
+rtl/cluster/arp_cluster.sv
+rtl/cluster/arp_cluster_regs.sv
 rtl/top/arp_pmu_top.sv

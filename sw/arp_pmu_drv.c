@@ -144,7 +144,8 @@ int arp_pmu_status(arp_pmu_t *pmu, unsigned pd, arp_pmu_pd_status_t *status) {
   status->tgt_mode      = (unsigned)((v & ARP_PD_ST_TGT_MASK) >> ARP_PD_ST_TGT_SHIFT);
   status->busy          = (v & ARP_PD_ST_BUSY) != 0u;
   status->fault         = (v & ARP_PD_ST_FAULT) != 0u;
-  status->last_result   = (unsigned)((v & ARP_PD_ST_RESULT_MASK) >> ARP_PD_ST_RESULT_SHIFT);
+  status->last_result   = (unsigned)((v & ARP_PD_ST_RESULT_MASK) >> ARP_PD_ST_RESULT_SHIFT) |
+                          (((v & ARP_PD_ST_RESULT_HI) != 0u) ? 4u : 0u);
   status->queue_level   = (unsigned)((v & ARP_PD_ST_QLEVEL_MASK) >> ARP_PD_ST_QLEVEL_SHIFT);
   status->clk_idle      = (v & ARP_PD_ST_CLK_IDLE) != 0u;
   status->raised        = (v & ARP_PD_ST_RAISE) != 0u;

@@ -96,7 +96,8 @@
 #define ARP_IRQ_DEVCH_TO_BIT    12u /* a device channel handshake passed DEVCH_TIMEOUT */
 #define ARP_IRQ_FCLR_DONE_BIT   13u /* a fault clear reached OFF (PD_FCLR_DONE) */
 #define ARP_IRQ_FCLR_FAIL_BIT   14u /* a fault clear was abandoned (PD_FCLR_FAIL) */
-#define ARP_NUM_IRQ             15u
+#define ARP_IRQ_CLUSTER_BIT     18u /* a CL_EVT bit set */
+#define ARP_NUM_IRQ             19u
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
 #define ARP_IRQ_DENIED     (1u << ARP_IRQ_DENIED_BIT)
@@ -113,6 +114,7 @@
 #define ARP_IRQ_DEVCH_TO   (1u << ARP_IRQ_DEVCH_TO_BIT)
 #define ARP_IRQ_FCLR_DONE  (1u << ARP_IRQ_FCLR_DONE_BIT)
 #define ARP_IRQ_FCLR_FAIL  (1u << ARP_IRQ_FCLR_FAIL_BIT)
+#define ARP_IRQ_CLUSTER    (1u << ARP_IRQ_CLUSTER_BIT)
 #define ARP_IRQ_ALL        ((1u << ARP_NUM_IRQ) - 1u)
 
 /* INRUSH_STATUS fields */
@@ -158,6 +160,7 @@
 #define ARP_PD_CTRL_DYN_EN      (1u << 0)  /* dynamic mode */
 #define ARP_PD_CTRL_DIST_MODE   (1u << 1)  /* 0 expander, 1 sequencer */
 #define ARP_PD_CTRL_LAT_CRIT    (1u << 2)  /* latency-critical inrush class */
+#define ARP_PD_CTRL_ABORT_EN    (1u << 3)  /* dynamic mode: a cancelled entry is aborted */
 #define ARP_PD_CTRL_FLOOR_SHIFT 4u         /* [5:4] software floor in dynamic mode */
 #define ARP_PD_CTRL_FLOOR_MASK  0x00000030u
 #define ARP_PD_CTRL_HYST_SHIFT  16u        /* [31:16] idle hysteresis, aon_clk cycles */
@@ -177,6 +180,7 @@
 #define ARP_PD_ST_CLK_IDLE          (1u << 12)
 #define ARP_PD_ST_RAISE             (1u << 13)
 #define ARP_PD_ST_PARENTS_RDY       (1u << 14)
+#define ARP_PD_ST_RESULT_HI         (1u << 15) /* bit 2 of the last result (ABORTED) */
 #define ARP_PD_ST_FSTEP_SHIFT       16u /* [19:16] step that timed out */
 #define ARP_PD_ST_FSTEP_MASK        0x000F0000u
 #define ARP_PD_ST_FCODE_SHIFT       20u /* [22:20] fault code */
@@ -419,6 +423,48 @@
 #define ARP_EMG_TRIPPED 3u
 
 /* ---------------------------------------------------------------------------------------------
+ * Cluster range (0x3800): cluster k at ARP_CLUSTER_BASE + k * ARP_CL_K_STRIDE + offset
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_CLUSTER_BASE  0x3800u
+#define ARP_CL_K_STRIDE   0x020u
+#define ARP_CL_CTRL       0x00u /* RW: [0] enable, [5:4] idle mode, [12:8] cluster domain */
+#define ARP_CL_MEMBERS    0x04u /* RW: bit per member domain */
+#define ARP_CL_HYST       0x08u /* RW: [23:0] residency hysteresis, aon_clk cycles */
+#define ARP_CL_STATUS     0x0Cu /* RO */
+#define ARP_CL_MDOWN      0x10u /* RO: bit per member: down */
+#define ARP_CL_COUNT      0x14u /* RO: [15:0] cluster-down entries, [31:16] aborts */
+#define ARP_CL_EVT        0x18u /* W1C */
+#define ARP_CL_CMD        0x1Cu /* CMD: [0] 1 clears CL_COUNT */
+#define ARP_CL_ADDR(k, off) \
+  (ARP_CLUSTER_BASE + (unsigned)(k) * ARP_CL_K_STRIDE + (unsigned)(off))
+
+#define ARP_CL_CTRL_EN          (1u << 0)
+#define ARP_CL_CTRL_MODE_SHIFT  4u /* [5:4] idle mode, ARP_MODE_* below ON */
+#define ARP_CL_CTRL_MODE_MASK   0x00000030u
+#define ARP_CL_CTRL_DOM_SHIFT   8u /* [12:8] cluster domain */
+#define ARP_CL_CTRL_DOM_MASK    0x00001F00u
+#define ARP_CL_HYST_MASK        0x00FFFFFFu
+#define ARP_CL_ST_STATE_MASK    0x00000003u /* ARP_CL_STATE_* */
+#define ARP_CL_ST_MEMBERS_DOWN  (1u << 2)
+#define ARP_CL_ST_CLUSTER_DOWN  (1u << 3)
+#define ARP_CL_ST_CFG_ERR       (1u << 4)
+#define ARP_CL_ST_ERR_DOM       (1u << 8)  /* domain out of range or in its member set */
+#define ARP_CL_ST_ERR_MODE      (1u << 9)  /* idle mode ON */
+#define ARP_CL_ST_ERR_COUNT     (1u << 10) /* member set empty or too large */
+#define ARP_CL_ST_ERR_NOT_CHILD (1u << 11) /* a member not a dependency child */
+#define ARP_CL_ST_ERR_SHARED    (1u << 12) /* another enabled cluster names the domain */
+#define ARP_CL_COUNT_DOWN_MASK  0x0000FFFFu
+#define ARP_CL_COUNT_ABORT_SHIFT 16u
+#define ARP_CL_EVT_DOWN         (1u << 0)
+#define ARP_CL_EVT_ABORT        (1u << 1)
+#define ARP_CL_EVT_CFG_ERR      (1u << 2)
+
+#define ARP_CL_STATE_IDLE  0u
+#define ARP_CL_STATE_RUN   1u
+#define ARP_CL_STATE_COUNT 2u
+#define ARP_CL_STATE_HOLD  3u
+
+/* ---------------------------------------------------------------------------------------------
  * Encodings
  * ------------------------------------------------------------------------------------------- */
 /* Power mode (PD_REQ, PD_CTRL floor, PD_STATUS modes) */
@@ -432,6 +478,7 @@
 #define ARP_RES_DONE   1u
 #define ARP_RES_DENIED 2u
 #define ARP_RES_FAULT  3u
+#define ARP_RES_ABORTED 4u /* {PD_STATUS [15], [7:6]}: an entry cancelled before the sequencer */
 
 /* Fault code (PD_STATUS) */
 #define ARP_FLT_NONE   0u
@@ -479,5 +526,6 @@
 #define ARP_MAX_OPP    16u
 #define ARP_MAX_SENSOR 8u
 #define ARP_MAX_BRIDGE 8u
+#define ARP_MAX_CLUSTER 8u
 
 #endif /* ARP_PMU_REGS_H */

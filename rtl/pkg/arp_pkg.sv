@@ -24,6 +24,7 @@ package arp_pkg;
   localparam int unsigned MAX_FANIN = 4;  // domains joined by one bridge
   localparam int unsigned MAX_QDEPTH = 8;  // policy request queue depth
   localparam int unsigned MAX_SEG = 4;  // switch segments per switch chain
+  localparam int unsigned MAX_CLUSTER = 4;  // clusters (one event bit of the range each)
 
   // ----------------------------------------------------------------------------------------------
   // Named widths
@@ -105,12 +106,16 @@ package arp_pkg;
     SLOT_QCH    = 2'd2
   } arp_slot_e;
 
-  // Outcome of a policy request.
-  typedef enum logic [1:0] {
-    RES_NONE   = 2'd0,
-    RES_DONE   = 2'd1,
-    RES_DENIED = 2'd2,
-    RES_FAULT  = 2'd3
+  // Outcome of a policy request. ABORTED: a transition leaving ON cancelled before its
+  // sequencer request (the devices exited again); only the policy unit reports it.
+  localparam int unsigned RESULT_W = 3;
+
+  typedef enum logic [RESULT_W-1:0] {
+    RES_NONE    = 3'd0,
+    RES_DONE    = 3'd1,
+    RES_DENIED  = 3'd2,
+    RES_FAULT   = 3'd3,
+    RES_ABORTED = 3'd4
   } arp_result_e;
 
   // Cause of a domain fault.
@@ -162,6 +167,7 @@ package arp_pkg;
     logic [HYST_W-1:0]             idle_hyst;   // idle hysteresis, aon_clk cycles
     arp_dist_e                     dist_mode;   // device channel distributor mode
     logic                          lat_crit;    // latency-critical inrush class
+    logic                          abort_en;    // dynamic mode: abort a cancelled entry
     logic [WEIGHT_W-1:0]           lgc_weight;  // inrush weight of one logic segment
     logic [WEIGHT_W-1:0]           ram_weight;  // inrush weight of one RAM segment
     logic [NUM_DLY-1:0][DLY_W-1:0] dly;         // step delays, indexed by arp_step_e
@@ -190,6 +196,7 @@ package arp_pkg;
     logic wake;       // an enabled wake event arrived
     logic fclr_done;  // a fault clear completed: the domain left FAULT at OFF
     logic fclr_fail;  // a fault clear was abandoned: the clocks did not stop, FAULT kept
+    logic aborted;    // a transition completed as ABORTED
   } arp_pd_evt_t;
 
   // Policy unit <-> device channel controller. mode == MODE_ON: exit (QREQn high, PSTATE ON);
@@ -303,6 +310,54 @@ package arp_pkg;
   // Device channel handshake timeout: one-cycle pulse per slot (external slots, then bridge
   // slots) when a handshake has been waiting for its response for the programmed time.
   localparam int unsigned DEVCH_TO_W = MAX_SLOT + MAX_BRIDGE;
+
+  // ----------------------------------------------------------------------------------------------
+  // Cluster idle unit
+  // ----------------------------------------------------------------------------------------------
+  localparam int unsigned CL_HYST_W = 24;  // residency hysteresis, aon_clk cycles
+  localparam int unsigned CL_CNT_W = 16;  // cluster-down entry and abort counts (saturating)
+
+  // State of one cluster (CL_STATUS [1:0]).
+  typedef enum logic [1:0] {
+    CL_ST_IDLE  = 2'd0,  // disabled, or a configuration error
+    CL_ST_RUN   = 2'd1,  // some member is not down
+    CL_ST_COUNT = 2'd2,  // every member down, residency hysteresis counting
+    CL_ST_HOLD  = 2'd3   // the cluster domain's own target lowered to the idle mode
+  } arp_cl_state_e;
+
+  // Configuration of one cluster (CL_CTRL, CL_MEMBERS, CL_HYST).
+  typedef struct packed {
+    logic                 enable;
+    arp_mode_e            idle_mode;  // 3 (ON) is a configuration error
+    logic [PD_IDX_W-1:0]  dom;        // cluster domain
+    logic [MAX_PD-1:0]    members;    // member set, bit per domain
+    logic [CL_HYST_W-1:0] hyst;       // residency hysteresis (0 acts as 1)
+  } arp_cl_cfg_t;
+
+  // Causes of a configuration error (CL_STATUS [12:8]).
+  typedef struct packed {
+    logic shared;     // another enabled cluster names the same cluster domain
+    logic not_child;  // a member is not a dependency child of the cluster domain
+    logic count;      // member set empty or above the configured maximum
+    logic mode;       // idle mode ON
+    logic dom;        // cluster domain out of range or in its own member set
+  } arp_cl_err_t;
+
+  typedef struct packed {
+    arp_cl_state_e     state;
+    logic              members_down;  // every member down
+    logic              cluster_down;  // cluster domain settled below ON
+    logic              cfg_err;
+    arp_cl_err_t       cause;
+    logic [MAX_PD-1:0] mdown;         // member d down
+  } arp_cl_sts_t;
+
+  // One-cycle events of one cluster (CL_EVT).
+  typedef struct packed {
+    logic cfg_err;  // the configuration error was raised
+    logic aborted;  // a transition of the cluster domain ended ABORTED
+    logic down;     // the cluster domain's settled mode left ON
+  } arp_cl_evt_t;
 
   // ----------------------------------------------------------------------------------------------
   // PLL manager

@@ -94,7 +94,8 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_DEVCH_TO = 12;  // a device channel handshake passed its timeout
   localparam int unsigned IRQ_FCLR_DONE = 13;  // any PD_FCLR_DONE bit set
   localparam int unsigned IRQ_FCLR_FAIL = 14;  // any PD_FCLR_FAIL bit set
-  localparam int unsigned NUM_IRQ = 15;
+  localparam int unsigned IRQ_CLUSTER = 18;  // a CL_EVT bit set (cluster range event bit 0)
+  localparam int unsigned NUM_IRQ = 19;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -119,6 +120,7 @@ package arp_reg_pkg;
   localparam int unsigned PD_CTRL_DYN_EN = 0;
   localparam int unsigned PD_CTRL_DIST_MODE = 1;
   localparam int unsigned PD_CTRL_LAT_CRIT = 2;
+  localparam int unsigned PD_CTRL_ABORT_EN = 3;
   localparam int unsigned PD_CTRL_FLOOR_LSB = 4;  // [5:4]
   localparam int unsigned PD_CTRL_HYST_LSB = 16;  // [31:16]
 
@@ -132,6 +134,7 @@ package arp_reg_pkg;
   localparam int unsigned PD_ST_CLK_IDLE = 12;
   localparam int unsigned PD_ST_RAISE = 13;
   localparam int unsigned PD_ST_PARENTS_RDY = 14;
+  localparam int unsigned PD_ST_RESULT_HI = 15;  // arp_result_e bit 2 (ABORTED)
   localparam int unsigned PD_ST_FSTEP_LSB = 16;  // [19:16] arp_step_e that timed out
   localparam int unsigned PD_ST_FCODE_LSB = 20;  // [22:20] arp_fault_e
 
@@ -191,7 +194,7 @@ package arp_reg_pkg;
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
   // whole; a unit of the next release sets its bit and adds its class function to
   // arp_unit_class.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b0_0000_0111;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b0_0100_0111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -208,6 +211,7 @@ package arp_reg_pkg;
     int unsigned num_dvfs;
     int unsigned num_opp;
     int unsigned num_sensor;
+    int unsigned num_cluster;
   } arp_reg_cfg_t;
 
   // PLL range. Globals, then PLL p at PLL_P_BASE + p * PLL_P_STRIDE.
@@ -259,6 +263,29 @@ package arp_reg_pkg;
   localparam logic [31:0] TS_CRIT_RST = 32'h0000_0384;  // critical 900
   localparam logic [31:0] TS_HYST_RST = 32'h0010_1010;  // 16 each
 
+  // Cluster range: cluster k at CL_K_STRIDE * k (k < NUM_CLUSTER), offsets below.
+  localparam logic [SUB_ADDR_W-1:0] CL_K_STRIDE = 10'h020;
+  localparam logic [4:0] CL_CTRL = 5'h00;  // RW  [0] enable, [5:4] idle mode, [12:8] domain
+  localparam logic [4:0] CL_MEMBERS = 5'h04;  // RW  bit per member domain
+  localparam logic [4:0] CL_HYST = 5'h08;  // RW  [23:0] residency hysteresis
+  localparam logic [4:0] CL_STATUS = 5'h0C;  // RO  arp_cl_sts_t fields below
+  localparam logic [4:0] CL_MDOWN = 5'h10;  // RO  bit per member: down
+  localparam logic [4:0] CL_COUNT = 5'h14;  // RO  [15:0] down entries, [31:16] aborts
+  localparam logic [4:0] CL_EVT = 5'h18;  // W1C [0] down, [1] abort, [2] configuration error
+  localparam logic [4:0] CL_CMD = 5'h1C;  // CMD [0] 1: clear CL_COUNT
+  localparam int unsigned CL_CTRL_EN = 0;
+  localparam int unsigned CL_CTRL_MODE_LSB = 4;  // [5:4]
+  localparam int unsigned CL_CTRL_DOM_LSB = 8;  // [12:8]
+  localparam int unsigned CL_STS_STATE_LSB = 0;  // [1:0] arp_cl_state_e
+  localparam int unsigned CL_STS_MDOWN = 2;  // every member down
+  localparam int unsigned CL_STS_CDOWN = 3;  // cluster domain settled below ON
+  localparam int unsigned CL_STS_ERR = 4;  // configuration error
+  localparam int unsigned CL_STS_CAUSE_LSB = 8;  // [12:8] arp_cl_err_t
+  localparam int unsigned CL_COUNT_ABORT_LSB = 16;
+  localparam int unsigned CL_EVT_DOWN = 0;
+  localparam int unsigned CL_EVT_ABORT = 1;
+  localparam int unsigned CL_EVT_CFG_ERR = 2;
+
   // Access class inside a unit range (offset a of the range, bits [1:0] zero).
   function automatic arp_reg_class_e arp_pll_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_pll);
     if (a == PLL_TIMING) return RC_RW;
@@ -304,14 +331,27 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  function automatic arp_reg_class_e arp_cluster_class(logic [SUB_ADDR_W-1:0] a,
+                                                       int unsigned num_cluster);
+    if (32'(a[9:5]) >= num_cluster) return RC_UNMAPPED;
+    unique case (a[4:0])
+      CL_CTRL, CL_MEMBERS, CL_HYST:  return RC_RW;
+      CL_STATUS, CL_MDOWN, CL_COUNT: return RC_RO;
+      CL_EVT:                        return RC_W1C;
+      CL_CMD:                        return RC_CMD;
+      default:                       return RC_UNMAPPED;
+    endcase
+  endfunction
+
   // Access class at offset a of unit range r (the range's REG_RANGES_MAPPED bit is set).
   function automatic arp_reg_class_e arp_unit_class(int unsigned r, logic [SUB_ADDR_W-1:0] a,
                                                     arp_reg_cfg_t cfg);
     unique case (r)
-      RANGE_PLL:   return arp_pll_class(a, cfg.num_pll);
-      RANGE_DVFS:  return arp_dvfs_class(a, cfg.num_dvfs, cfg.num_opp);
-      RANGE_THERM: return arp_therm_class(a, cfg.num_sensor);
-      default:     return RC_UNMAPPED;
+      RANGE_PLL:     return arp_pll_class(a, cfg.num_pll);
+      RANGE_DVFS:    return arp_dvfs_class(a, cfg.num_dvfs, cfg.num_opp);
+      RANGE_THERM:   return arp_therm_class(a, cfg.num_sensor);
+      RANGE_CLUSTER: return arp_cluster_class(a, cfg.num_cluster);
+      default:       return RC_UNMAPPED;
     endcase
   endfunction
 

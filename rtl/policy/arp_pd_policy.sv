@@ -1,13 +1,13 @@
 // Domain policy unit: request queue, software and dynamic target, transition orchestration.
-// Function : keeps the domain's settled mode and runs one transition at a time towards the
-//            effective target (OFF while emerg_off_i, else ON while raise_i, else the queue head
-//            in software mode or the activity-driven target in dynamic mode): device channel
-//            entry when leaving ON, switch sequencer, device channel exit when reaching ON; rolls
-//            back on a deny (in an emergency, retried emerg_retry_i cycles later) and holds the
-//            domain in FAULT until the sequencer reports the fault cleared. A software fault
-//            clear reaches the sequencer through here: at once, or, if the FAULT came after the
-//            device exit, after a device entry to OFF (a deny refuses the clear). Once frozen_i
-//            (the thermal trip) is high nothing new starts; a transition in progress completes.
+// Function : runs one transition at a time towards the effective target (OFF while emerg_off_i,
+//            else ON while raise_i, else the own target: queue head or activity-driven target,
+//            lowered to the idle mode while a cluster holds the domain): device entry when leaving
+//            ON, sequencer, device exit when reaching ON. A deny rolls back (in an emergency,
+//            retried emerg_retry_i cycles later); an abortable entry (cluster hold, or dynamic
+//            mode with abort_en) whose target is ON again before its acknowledge exits the devices
+//            (ABORTED). FAULT lasts until the sequencer reports it cleared; a software clear goes
+//            to the sequencer at once or, after a device exit, once a device entry to OFF was
+//            accepted. Once frozen_i (thermal trip) is high nothing new starts.
 // Latency  : a change of the effective target raises seq_req_o (or devch_req_o) one cycle
 //            later; each acknowledge hands off to the next request in one cycle; a transition
 //            leaving ON starts no earlier than the cycle after is_on_o fell. Events and status
@@ -43,6 +43,9 @@ module arp_pd_policy
     input  logic                           emerg_off_i,
     input  logic           [TIMEOUT_W-1:0] emerg_retry_i,
     input  logic                           frozen_i,
+    // Cluster unit: the own target is held at most at the cluster's idle mode (level)
+    input  logic                           clu_hold_i,
+    input  arp_mode_e                      clu_mode_i,
     // Device channel controller (four-phase)
     output arp_devch_req_t                 devch_req_o,
     input  arp_devch_rsp_t                 devch_rsp_i,
@@ -96,6 +99,12 @@ module arp_pd_policy
   logic                        exit_ack_q;  // the device exit of ST_EXIT has been answered
   logic                        exit_ack_d;
   logic                        deny_exit_d;
+  logic                        abortable_q;  // the transition leaving ON may be aborted
+  logic                        abortable_d;
+  logic                        abort_pend_q;  // the target returned to ON during the entry
+  logic                        abort_pend_d;
+  logic                        abort_exit_q;  // device exit after an aborted entry
+  logic                        abort_exit_d;
   logic                        devch_req_q;
   logic                        devch_req_d;
   arp_mode_e                   devch_mode_q;
@@ -143,6 +152,7 @@ module arp_pd_policy
   arp_mode_e                   act_lvl;  // highest mode asked by floor, devices and wake
   arp_mode_e                   own_dyn;
   arp_mode_e                   own_sw;
+  arp_mode_e                   own_base;  // software or dynamic own target
   arp_mode_e                   own_tgt;
   arp_mode_e                   eff_tgt;
   logic                        hyst_expired;
@@ -155,6 +165,8 @@ module arp_pd_policy
   arp_result_e                 cmpl_res;
   logic                        fault_enter;  // entering FAULT this cycle
   logic                        deny_cmpl;  // a deny: cancels the own target
+  logic                        abort_cmpl;  // an abort: cancels the own target as a deny does
+  logic                        abort_cond;  // abortable entry with the effective target ON
   logic                        q_flush;  // queue held empty, pushes accepted and dropped
   logic                        retry_wait;  // emergency: a denied attempt waits for its retry
   logic                        owe_entry;  // a clear needs the device entry first
@@ -225,7 +237,9 @@ module arp_pd_policy
   );
   assign own_dyn = arp_mode_max(act_lvl, dyn_hold_q);
   assign own_sw = q_nonempty ? q_head : sw_tgt_q;
-  assign own_tgt = cfg_i.dyn_en ? own_dyn : own_sw;
+  assign own_base = cfg_i.dyn_en ? own_dyn : own_sw;
+  // Cluster hold: the lower of the own target and the cluster's idle mode
+  assign own_tgt = (clu_hold_i && (clu_mode_i < own_base)) ? clu_mode_i : own_base;
   // The emergency OFF is above everything: queue, dynamic target, wake and raise.
   assign eff_tgt = emerg_off_i ? MODE_OFF : (raise_i ? MODE_ON : own_tgt);
   assign hyst_expired = ({1'b0, hyst_cnt_q} + (HYST_W + 1)'(1)) >= {1'b0, cfg_i.idle_hyst};
@@ -238,14 +252,14 @@ module arp_pd_policy
     sw_tgt_d = sw_tgt_q;
     if (q_flush) sw_tgt_d = cur_mode_d;
     else if (fault_enter) sw_tgt_d = MODE_OFF;
-    else if (deny_cmpl) sw_tgt_d = cur_mode_d;
+    else if (deny_cmpl || abort_cmpl) sw_tgt_d = cur_mode_d;
     else if (q_pop) sw_tgt_d = q_head;
   end
 
   always_comb begin : p_dyn_target
     dyn_hold_d = dyn_hold_q;
     hyst_cnt_d = hyst_cnt_q;
-    if (!cfg_i.dyn_en || deny_cmpl || emerg_off_i) begin
+    if (!cfg_i.dyn_en || deny_cmpl || abort_cmpl || emerg_off_i) begin
       dyn_hold_d = cur_mode_d;
       hyst_cnt_d = '0;
     end else if (act_lvl >= dyn_hold_q) begin
@@ -310,28 +324,33 @@ module arp_pd_policy
   // Transition state machine
   // ----------------------------------------------------------------------------------------------
   always_comb begin : p_fsm
-    state_d     = state_q;
-    cur_mode_d  = cur_mode_q;
-    tgt_d       = tgt_q;
-    for_head_d  = for_head_q && !q_flush;
-    deny_exit_d = deny_exit_q;
-    exit_ack_d  = exit_ack_q;
-    dev_out_d   = dev_out_q;
-    clr_fwd_d   = 1'b0;
-    clr_denied  = 1'b0;
-    cmpl        = 1'b0;
-    cmpl_res    = RES_NONE;
-    fault_enter = 1'b0;
+    state_d      = state_q;
+    cur_mode_d   = cur_mode_q;
+    tgt_d        = tgt_q;
+    for_head_d   = for_head_q && !q_flush;
+    deny_exit_d  = deny_exit_q;
+    abortable_d  = abortable_q;
+    abort_exit_d = abort_exit_q;
+    exit_ack_d   = exit_ack_q;
+    dev_out_d    = dev_out_q;
+    clr_fwd_d    = 1'b0;
+    clr_denied   = 1'b0;
+    cmpl         = 1'b0;
+    cmpl_res     = RES_NONE;
+    fault_enter  = 1'b0;
     unique case (state_q)
       ST_IDLE: begin
         if (fault_lvl) begin
           state_d     = ST_FAULT;
           fault_enter = 1'b1;
         end else if (start) begin
-          tgt_d       = eff_tgt;
-          for_head_d  = !q_flush && q_nonempty && (q_head == eff_tgt);
+          tgt_d = eff_tgt;
+          for_head_d = !q_flush && q_nonempty && (q_head == eff_tgt);
           deny_exit_d = 1'b0;
-          state_d     = (cur_mode_q == MODE_ON) ? ST_ENTRY : ST_SEQ;
+          abort_exit_d = 1'b0;
+          // Leaving ON under a cluster hold, or in dynamic mode with the abort enabled
+          abortable_d = (cur_mode_q == MODE_ON) && (clu_hold_i || (cfg_i.dyn_en && cfg_i.abort_en));
+          state_d = (cur_mode_q == MODE_ON) ? ST_ENTRY : ST_SEQ;
         end
       end
       ST_ENTRY: begin
@@ -340,6 +359,11 @@ module arp_pd_policy
             cmpl     = 1'b1;
             cmpl_res = RES_DENIED;
             state_d  = ST_IDLE;
+          end else if (abort_pend_q || abort_cond) begin
+            // Cancelled before the sequencer request (the point of no return): the devices,
+            // all of which accepted, exit again
+            abort_exit_d = 1'b1;
+            state_d      = ST_EXIT;
           end else begin
             state_d = ST_SEQ;
           end
@@ -393,7 +417,7 @@ module arp_pd_policy
           end else if (seq_rsp_i.mode == MODE_ON) begin
             cur_mode_d = MODE_ON;
             cmpl       = 1'b1;
-            cmpl_res   = deny_exit_q ? RES_DENIED : RES_DONE;
+            cmpl_res   = abort_exit_q ? RES_ABORTED : (deny_exit_q ? RES_DENIED : RES_DONE);
             exit_ack_d = 1'b0;
             state_d    = ST_IDLE;
           end
@@ -426,7 +450,22 @@ module arp_pd_policy
     endcase
   end
 
-  assign deny_cmpl = cmpl && (cmpl_res == RES_DENIED);
+  assign deny_cmpl  = cmpl && (cmpl_res == RES_DENIED);
+  assign abort_cmpl = cmpl && (cmpl_res == RES_ABORTED);
+
+  // ----------------------------------------------------------------------------------------------
+  // Abort of an entry: the effective target back at ON in any cycle of the entry, while the
+  // transition is abortable. Kept until the entry's acknowledge; an emergency cancels it (the
+  // effective target is then OFF).
+  // ----------------------------------------------------------------------------------------------
+  assign abort_cond = (state_q == ST_ENTRY) && abortable_q && (eff_tgt == MODE_ON);
+
+  always_comb begin : p_abort_pend
+    abort_pend_d = 1'b0;
+    if (state_q == ST_ENTRY && state_d == ST_ENTRY && !emerg_off_i) begin
+      abort_pend_d = abort_pend_q || abort_cond;
+    end
+  end
 
   // ----------------------------------------------------------------------------------------------
   // Fault clear. Without an entry owed the pulse goes to the sequencer in its own cycle (the
@@ -484,10 +523,11 @@ module arp_pd_policy
   end
 
   always_comb begin : p_evt
-    evt_d.done   = (cmpl && (cmpl_res == RES_DONE)) || pop_now;
-    evt_d.denied = (cmpl && (cmpl_res == RES_DENIED)) || clr_denied;
-    evt_d.fault  = fault_enter;
-    evt_d.wake   = wake_i && !wake_q;
+    evt_d.done    = (cmpl && (cmpl_res == RES_DONE)) || pop_now;
+    evt_d.denied  = (cmpl && (cmpl_res == RES_DENIED)) || clr_denied;
+    evt_d.fault   = fault_enter;
+    evt_d.wake    = wake_i && !wake_q;
+    evt_d.aborted = abort_cmpl;
   end
 
   // The fault level falls only through a clear, which leaves FAULT at OFF in that cycle
@@ -506,6 +546,9 @@ module arp_pd_policy
       tgt_q         <= MODE_OFF;
       for_head_q    <= 1'b0;
       deny_exit_q   <= 1'b0;
+      abortable_q   <= 1'b0;
+      abort_pend_q  <= 1'b0;
+      abort_exit_q  <= 1'b0;
       exit_ack_q    <= 1'b0;
       devch_req_q   <= 1'b0;
       devch_mode_q  <= MODE_OFF;
@@ -530,6 +573,9 @@ module arp_pd_policy
       tgt_q         <= tgt_d;
       for_head_q    <= for_head_d;
       deny_exit_q   <= deny_exit_d;
+      abortable_q   <= abortable_d;
+      abort_pend_q  <= abort_pend_d;
+      abort_exit_q  <= abort_exit_d;
       exit_ack_q    <= exit_ack_d;
       devch_req_q   <= devch_req_d;
       devch_mode_q  <= devch_mode_d;
@@ -623,11 +669,49 @@ module arp_pd_policy
                    aon_rst_ni)
   `ARP_ASSERT_EXPR(a_fclr_mode, !(devch_req_q && state_q == ST_FCLR) || (devch_mode_q == MODE_OFF),
                    aon_clk_i, aon_rst_ni)
+  // Cluster hold and abort: the hold never asks for ON; an abort only for an abortable entry
+  // that was not denied, before any sequencer request, and it ends with the domain ON
+  `ARP_ASSERT_EXPR(a_clu_mode, !clu_hold_i || (clu_mode_i != MODE_ON), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(
+      a_abort_entry,
+      !(state_q == ST_ENTRY && state_d == ST_EXIT) || (abortable_q && !devch_rsp_i.denied),
+      aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_abort_no_seq, !(abort_exit_q && (seq_req_q || state_q == ST_SEQ)), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_abort_on, !abort_cmpl || (cur_mode_d == MODE_ON), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_abort_pend, !abort_pend_q || (state_q == ST_ENTRY && abortable_q), aon_clk_i,
+                   aon_rst_ni)
   // Events
   `ARP_ASSERT_EXPR(a_evt_excl, !(evt_q.done && evt_q.denied), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_evt_abort_excl, !(evt_q.aborted && (evt_q.done || evt_q.denied)), aon_clk_i,
+                   aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_req, {devch_req_o, seq_req_o}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_dep, {need_on_o, is_on_o, push_ready_o}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_emerg, {emerg_off_i, frozen_i}, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_clu, {clu_hold_i, clu_mode_i}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
+
+  // ----------------------------------------------------------------------------------------------
+  // Cover points of the abort: where the abort condition is first seen, a deny winning over a
+  // pending abort, an emergency cancelling it, a target back at ON past the point of no return
+  // ----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  c_abort_wait :
+  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
+      abort_cond && !abort_pend_q && devch_req_q && !devch_rsp_i.ack);
+  c_abort_at_ack :
+  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
+      abort_cond && !abort_pend_q && devch_req_q && devch_rsp_i.ack && !devch_rsp_i.denied);
+  c_abort_denied :
+  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
+      (abort_pend_q || abort_cond) && devch_req_q && devch_rsp_i.ack && devch_rsp_i.denied);
+  c_abort_emerg :
+  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) abort_pend_q && emerg_off_i);
+  c_past_point :
+  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
+      (state_q == ST_SEQ) && abortable_q && (eff_tgt == MODE_ON));
+  c_aborted :
+  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) abort_cmpl);
+`endif
 
 endmodule

@@ -274,6 +274,7 @@ module arp_regs
       .pll_evt_i       (sub_rsp[RANGE_PLL].evt),
       .dvfs_evt_i      (sub_rsp[RANGE_DVFS].evt),
       .therm_evt_i     (sub_rsp[RANGE_THERM].evt),
+      .cluster_evt_i   (sub_rsp[RANGE_CLUSTER].evt),
       .dep_busy_i      (dep_busy_i),
       .inrush_in_use_i (inrush_in_use_i),
       .rst_released_i  (rst_released_i),

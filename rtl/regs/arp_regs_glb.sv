@@ -41,6 +41,7 @@ module arp_regs_glb
     input  logic           [SUB_EVT_W-1:0]             pll_evt_i,
     input  logic           [SUB_EVT_W-1:0]             dvfs_evt_i,
     input  logic           [SUB_EVT_W-1:0]             therm_evt_i,
+    input  logic           [SUB_EVT_W-1:0]             cluster_evt_i,
     // Status inputs
     input  logic                                       dep_busy_i,
     input  logic           [ BUDGET_W-1:0]             inrush_in_use_i,
@@ -152,7 +153,8 @@ module arp_regs_glb
   end
 
   // Unit range events: PLL evt[0], DVFS evt[0], thermal evt[3:0] (warm, hot, critical, sensor
-  // failure); the other event bits of a range are not defined and have no interrupt
+  // failure), cluster evt[k] (cluster k); the other event bits of a range are not defined and
+  // have no interrupt
   always_comb begin : p_irq_sources
     irq_evt                  = '0;
     irq_evt[IRQ_DONE]        = |evt_done;
@@ -167,6 +169,7 @@ module arp_regs_glb
     irq_evt[IRQ_THERM_HOT]   = therm_evt_i[1];
     irq_evt[IRQ_THERM_CRIT]  = therm_evt_i[2];
     irq_evt[IRQ_SENSOR_FAIL] = therm_evt_i[3];
+    irq_evt[IRQ_CLUSTER]     = |cluster_evt_i;
     irq_evt[IRQ_DEVCH_TO]    = |devch_to_i;
     irq_evt[IRQ_FCLR_DONE]   = |evt_fclr_done;
     irq_evt[IRQ_FCLR_FAIL]   = |evt_fclr_fail;

@@ -82,6 +82,7 @@ module arp_regs_pd
       idle_hyst: '0,
       dist_mode: DIST_EXPANDER,
       lat_crit: 1'b0,
+      abort_en: 1'b0,
       lgc_weight: 8'h01,
       ram_weight: 8'h01,
       dly: '0
@@ -151,6 +152,7 @@ module arp_regs_pd
       cfg_d.dyn_en     = ctrl_m[PD_CTRL_DYN_EN];
       cfg_d.dist_mode  = arp_dist_e'(ctrl_m[PD_CTRL_DIST_MODE]);
       cfg_d.lat_crit   = ctrl_m[PD_CTRL_LAT_CRIT];
+      cfg_d.abort_en   = ctrl_m[PD_CTRL_ABORT_EN];
       cfg_d.floor_mode = arp_mode_e'(ctrl_m[PD_CTRL_FLOOR_LSB+:MODE_W]);
       cfg_d.idle_hyst  = ctrl_m[PD_CTRL_HYST_LSB+:HYST_W];
     end
@@ -217,13 +219,15 @@ module arp_regs_pd
     word_o[PW_CTRL][PD_CTRL_DYN_EN]               = cfg_q.dyn_en;
     word_o[PW_CTRL][PD_CTRL_DIST_MODE]            = cfg_q.dist_mode;
     word_o[PW_CTRL][PD_CTRL_LAT_CRIT]             = cfg_q.lat_crit;
+    word_o[PW_CTRL][PD_CTRL_ABORT_EN]             = cfg_q.abort_en;
     word_o[PW_CTRL][PD_CTRL_FLOOR_LSB+:MODE_W]    = cfg_q.floor_mode;
     word_o[PW_CTRL][PD_CTRL_HYST_LSB+:HYST_W]     = cfg_q.idle_hyst;
     word_o[PW_STATUS][PD_ST_CUR_LSB+:MODE_W]      = sts_i.cur_mode;
     word_o[PW_STATUS][PD_ST_TGT_LSB+:MODE_W]      = sts_i.tgt_mode;
     word_o[PW_STATUS][PD_ST_BUSY]                 = sts_i.busy;
     word_o[PW_STATUS][PD_ST_FAULT]                = sts_i.fault;
-    word_o[PW_STATUS][PD_ST_RESULT_LSB+:2]        = sts_i.last_result;
+    word_o[PW_STATUS][PD_ST_RESULT_LSB+:2]        = sts_i.last_result[1:0];
+    word_o[PW_STATUS][PD_ST_RESULT_HI]            = sts_i.last_result[2];
     word_o[PW_STATUS][PD_ST_QLEVEL_LSB+:QLEVEL_W] = sts_i.q_level;
     word_o[PW_STATUS][PD_ST_CLK_IDLE]             = sts_i.clk_idle;
     word_o[PW_STATUS][PD_ST_RAISE]                = sts_i.raise;

@@ -1,6 +1,7 @@
 // Arroyo-PMU, Bring-up configuration.
 // Function : parameter-only wrapper of arp_pmu_top: three domains of two device slots, eight
-//            clocks, two PLLs, one DVFS domain of four points, two sensors, four reset domains.
+//            clocks, two PLLs, one DVFS domain of four points, two sensors, four reset domains,
+//            one cluster of up to two members.
 //            Static topology tables are built here (shared tables from arp_topo_pkg).
 // Latency  : as arp_pmu_top.
 // Handshake: as arp_pmu_top.
@@ -20,7 +21,9 @@ module arp_pmu_bringup
     parameter int unsigned NUM_RAM_SEG = 1,
     parameter int unsigned QDEPTH      = 2,
     parameter int unsigned NUM_BRIDGE  = 2,
-    parameter int unsigned NUM_WAKE    = 4
+    parameter int unsigned NUM_WAKE    = 4,
+    parameter int unsigned NUM_CLUSTER = 1,
+    parameter int unsigned NUM_MEMBER  = 2
 ) (
     // Always-on clock and power-on reset
     input logic               aon_clk_i,
@@ -147,6 +150,8 @@ module arp_pmu_bringup
       .QDEPTH       (QDEPTH),
       .NUM_BRIDGE   (NUM_BRIDGE),
       .NUM_WAKE     (NUM_WAKE),
+      .NUM_CLUSTER  (NUM_CLUSTER),
+      .NUM_MEMBER   (NUM_MEMBER),
       .CLK_PD       (CLK_PD),
       .CLK_DVFS     (CLK_DVFS),
       .DVFS_PLL     (DVFS_PLL),

@@ -1,6 +1,7 @@
 // Arroyo-PMU, Phone configuration.
 // Function : parameter-only wrapper of arp_pmu_top: 24 domains of four device slots, 64 clocks,
-//            eight PLLs, four DVFS domains of 16 points, eight sensors, 32 reset domains.
+//            eight PLLs, four DVFS domains of 16 points, eight sensors, 32 reset domains, four
+//            clusters of up to eight members.
 //            Static topology tables are built here (shared tables from arp_topo_pkg).
 // Latency  : as arp_pmu_top.
 // Handshake: as arp_pmu_top.
@@ -20,7 +21,9 @@ module arp_pmu_phone
     parameter int unsigned NUM_RAM_SEG = 2,
     parameter int unsigned QDEPTH      = 4,
     parameter int unsigned NUM_BRIDGE  = 8,
-    parameter int unsigned NUM_WAKE    = 32
+    parameter int unsigned NUM_WAKE    = 32,
+    parameter int unsigned NUM_CLUSTER = 4,
+    parameter int unsigned NUM_MEMBER  = 8
 ) (
     // Always-on clock and power-on reset
     input logic               aon_clk_i,
@@ -148,6 +151,8 @@ module arp_pmu_phone
       .QDEPTH       (QDEPTH),
       .NUM_BRIDGE   (NUM_BRIDGE),
       .NUM_WAKE     (NUM_WAKE),
+      .NUM_CLUSTER  (NUM_CLUSTER),
+      .NUM_MEMBER   (NUM_MEMBER),
       .CLK_PD       (CLK_PD),
       .CLK_DVFS     (CLK_DVFS),
       .DVFS_PLL     (DVFS_PLL),

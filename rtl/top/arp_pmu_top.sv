@@ -27,6 +27,8 @@ module arp_pmu_top
     parameter int unsigned QDEPTH = 2,
     parameter int unsigned NUM_BRIDGE = 2,
     parameter int unsigned NUM_WAKE = 4,
+    parameter int unsigned NUM_CLUSTER = 1,  // cluster idle units
+    parameter int unsigned NUM_MEMBER = 2,  // most member domains per cluster
     // Static topology (entries past the configured count are ignored)
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = '1,  // DVFS domain or DVFS_NONE
@@ -126,6 +128,8 @@ module arp_pmu_top
 
   import arp_reg_pkg::*;
 
+  `include "arp_assert.svh"
+
   localparam int unsigned NUM_SRC = NUM_PLL + 1;  // reference clock and every PLL
 
   // ----------------------------------------------------------------------------------------------
@@ -169,6 +173,12 @@ module arp_pmu_top
   end
   if (NUM_WAKE < 1 || NUM_WAKE > MAX_WAKE) begin : g_err_13
     $error("NUM_WAKE out of range");
+  end
+  if (NUM_CLUSTER < 1 || NUM_CLUSTER > MAX_CLUSTER) begin : g_err_23
+    $error("NUM_CLUSTER out of range");
+  end
+  if (NUM_MEMBER < 1 || NUM_MEMBER > NUM_PD - 1) begin : g_err_24
+    $error("NUM_MEMBER out of range");
   end
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_chk_clk
     if (32'(CLK_PD[c]) >= NUM_PD) begin : g_err_14
@@ -391,7 +401,8 @@ module arp_pmu_top
       num_pll: NUM_PLL,
       num_dvfs: NUM_DVFS,
       num_opp: NUM_OPP,
-      num_sensor: NUM_SENSOR
+      num_sensor: NUM_SENSOR,
+      num_cluster: NUM_CLUSTER
   };
 
   arp_apb_if #(
@@ -505,6 +516,10 @@ module arp_pmu_top
   // ----------------------------------------------------------------------------------------------
   // Per power domain: policy unit, device channel controller, switch sequencer
   // ----------------------------------------------------------------------------------------------
+  // Cluster hold of each domain (from the cluster units below)
+  logic      [NUM_PD-1:0] clu_hold;
+  arp_mode_e [NUM_PD-1:0] clu_mode;
+
   for (genvar d = 0; d < NUM_PD; d++) begin : g_pd
     // Bridges that touch this domain
     localparam logic [NUM_BRIDGE-1:0] BRG_MASK = brg_mask_of(PD_IDX_W'(d));
@@ -529,6 +544,8 @@ module arp_pmu_top
         .emerg_off_i     (emg_pd.off[d]),
         .emerg_retry_i   (emg_pd.retry_ival),
         .frozen_i        (emg_pd.frozen),
+        .clu_hold_i      (clu_hold[d]),
+        .clu_mode_i      (clu_mode[d]),
         .need_on_o       (need_on[d]),
         .is_on_o         (is_on[d]),
         .devch_req_o     (devch_req[d]),
@@ -905,6 +922,77 @@ module arp_pmu_top
       .ts_data_i   (ts_data_i),
       .thermtrip_o (thermtrip_o)
   );
+
+  // ----------------------------------------------------------------------------------------------
+  // Cluster idle units, one per cluster, and their register file
+  // ----------------------------------------------------------------------------------------------
+  // Per cluster: configuration, status and events; its hold, idle mode and one-hot cluster
+  // domain.
+  arp_cl_cfg_t [NUM_CLUSTER-1:0]             cl_cfg;
+  logic        [NUM_CLUSTER-1:0]             cl_shared;
+  arp_cl_sts_t [NUM_CLUSTER-1:0]             cl_sts;
+  arp_cl_evt_t [NUM_CLUSTER-1:0]             cl_evt;
+  logic        [NUM_CLUSTER-1:0]             cl_hold;
+  arp_mode_e   [NUM_CLUSTER-1:0]             cl_hold_mode;
+  logic        [NUM_CLUSTER-1:0][NUM_PD-1:0] cl_hold_dom;
+
+  arp_cluster_regs #(
+      .NUM_PD     (NUM_PD),
+      .NUM_CLUSTER(NUM_CLUSTER)
+  ) u_cluster_regs (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_n),
+      .sub_req_i (sub_req[RANGE_CLUSTER]),
+      .sub_rsp_o (sub_rsp[RANGE_CLUSTER]),
+      .cfg_o     (cl_cfg),
+      .shared_o  (cl_shared),
+      .sts_i     (cl_sts),
+      .evt_i     (cl_evt)
+  );
+
+  for (genvar k = 0; k < NUM_CLUSTER; k++) begin : g_cluster
+    arp_cluster #(
+        .NUM_PD    (NUM_PD),
+        .NUM_MEMBER(NUM_MEMBER)
+    ) u_cluster (
+        .aon_clk_i  (aon_clk_i),
+        .aon_rst_ni (aon_rst_n),
+        .cfg_i      (cl_cfg[k]),
+        .shared_i   (cl_shared[k]),
+        .need_on_i  (need_on),
+        .pd_sts_i   (pd_sts),
+        .pd_evt_i   (pd_evt),
+        .dep_row_i  (dep_row),
+        .hold_o     (cl_hold[k]),
+        .hold_mode_o(cl_hold_mode[k]),
+        .hold_dom_o (cl_hold_dom[k]),
+        .sts_o      (cl_sts[k]),
+        .evt_o      (cl_evt[k])
+    );
+  end
+
+  // Hold of each domain: the cluster that names it as its cluster domain (at most one: a domain
+  // named by two enabled clusters is a configuration error of both, which drops their holds).
+  always_comb begin : p_clu_hold
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      clu_hold[d] = 1'b0;
+      clu_mode[d] = MODE_OFF;
+      for (int unsigned k = 0; k < NUM_CLUSTER; k++) begin
+        if (cl_hold[k] && cl_hold_dom[k][d]) begin
+          clu_hold[d] = 1'b1;
+          clu_mode[d] = arp_mode_e'(clu_mode[d] | cl_hold_mode[k]);
+        end
+      end
+    end
+  end
+
+  for (genvar d = 0; d < NUM_PD; d++) begin : g_chk_clu_hold
+    logic [NUM_CLUSTER-1:0] holders;
+    for (genvar k = 0; k < NUM_CLUSTER; k++) begin : g_holder
+      assign holders[k] = cl_hold[k] && cl_hold_dom[k][d];
+    end
+    `ARP_ASSERT_EXPR(a_one_holder, `ARP_ONEHOT0(holders), aon_clk_i, aon_rst_n)
+  end
 
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
