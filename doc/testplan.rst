@@ -118,8 +118,11 @@ table and its history (``arp_ref_dep_table``), step delays and completion lag
 (``arp_ref_step_timing``), the allowed states of every domain and its requests
 (``arp_ref_dom_states``), bounds on dependency raises (``arp_ref_dep_raise``), closed records
 against the states (``arp_ref_transitions``), the expected settled state (``arp_ref_settle``),
-the event and interrupt registers (``arp_ref_events``) and register reads (``arp_ref_reads``),
-with the wake events (``arp_wake_model``).
+the event and interrupt registers (``arp_ref_events``), register reads (``arp_ref_reads``), the
+dynamic-mode own target (``arp_ref_dyn_target``), the device channel timeout registers
+(``arp_ref_devch_to``), IRQ_RAW bits 6 to 11 (``arp_ref_unit_irq``), the fault clear
+outcomes (``arp_ref_fclr``), with the wake events
+(``arp_wake_model``) and a generic W1C event-bit predictor (``arp_ref_evt_bits``).
 
 The model keeps, per domain, the set of states (settled mode, queued requests, software target,
 last result, event bits) that the specification allows after what has been observed. It uses
@@ -182,11 +185,63 @@ Interpretations of the specification used by the model:
   and t + 7. A mask write and a clear take effect in their command's arrival window, a read
   samples in its own; a bit is compared only when every window gives the same value (checked
   once the read has completed). Every status check (``check_status``) reads PD_WAKE.
-- IRQ_RAW bit 12 (device channel timeout), PD_DEVCH_TO and PD_TO_SLOT are predicted zero while
-  DEVCH_TIMEOUT has not been written non-zero since power-on reset, and not compared after that.
-- IRQ_RAW bits 6 to 11 (PLL, DVFS, thermal, sensor) are compared only for the bits a predictor of
-  those units' models marks (``arp_irq_src``, added to the model by a test); with none added they
-  are not predicted.
+- Dynamic mode (policy section): the model computes the own target itself. act_lvl is the
+  highest of the software floor (PD_CTRL), the device activity (each present P-Channel slot's
+  highest PACTIVE bit, ON for a present Q-Channel slot's QACTIVE or the QACTIVE of a bridge the
+  domain touches, slot types as PD_SLOT holds them) and ON while the masked wake level is high;
+  the held target and its counter follow the specification (act_lvl at or above it: take it,
+  counter cleared; below it: after the idle_hyst-th consecutive cycle, 0 acting as 1, take
+  act_lvl; a DENIED result or dynamic mode off: the settled mode); the own target is the higher of
+  act_lvl and the held target. Timing allowance: act_lvl reflects each input at the pins 2 to 5
+  monitor cycles earlier, independently per input (the specification's 2-flop synchronizer, an
+  asynchronous input being seen at the second or third rising edge, then the device channel's
+  activity flop or the register block's masked wake flop: 3 to 4 aon_clk edges, with the
+  monitor's half-cycle sampling offset on either side); a PD_CTRL write takes effect anywhere in
+  its arrival window; a DENIED result restarts the hysteresis anywhere from the record's close to
+  the end of its completion lag; the design's settled mode, used when dynamic mode is off, lags
+  the pins' by up to that lag. The model keeps every (held target, counter) pair these allowances
+  leave possible and records, per cycle, the own targets the domain may have had. A transition
+  that may have started in dynamic mode is explained by any own target of its start window (the
+  previous record's close to its own first activity); pushes written while PD_CTRL has dynamic
+  mode on are discarded, and the queue is flushed at the arrival of the write that turns it on
+  (at the close of a transition open then, after the transition has served its request). The
+  software target follows the settled mode in dynamic mode and takes the design's settled mode at
+  the arrival of a write that turns it off (every mode it may have had then is kept). A domain is
+  settled in dynamic mode only when its target can no longer change without a change at the pins;
+  PD_STATUS's effective target is compared when the own target had one value over the read's
+  window. A domain idle in ON whose own target has certainly been below ON for more than 12
+  cycles (after the completion lag of its last transition), with no child that may need it ON
+  and no possible raise, the emergency, the trip or FAULT holding it, fails the test: a too late
+  fall is caught as well as a too early one.
+- IRQ_RAW bit 12 (device channel timeout), PD_DEVCH_TO and PD_TO_SLOT: external slots are
+  followed at the pins (a Q-Channel handshake from its QREQn change to the answer, a P-Channel
+  one from its PSTATE change or PREQ rise to PREQ, PACCEPT and PDENY low). From the device
+  channel's latency table a handshake of p cycles at the pins lasts p + 2 to p + 6 cycles in the
+  design; it has certainly timed out when p + 2 reaches DEVCH_TIMEOUT, possibly when p + 6 does,
+  and the bit is set within 4 cycles of its start plus the timeout (a DEVCH_TIMEOUT write counts
+  with both values in its arrival window; 0 is off). A bit is compared when every allowed timing
+  gives the same value (a W1C clear in its arrival window, an event in the clear's cycle
+  winning). A bridge slot's handshake is internal: it waits at most for two handshakes of the
+  bridge at its pins plus the combiner's latency, so its bits are predicted zero while every
+  bridge handshake at the pins lasts less than (DEVCH_TIMEOUT - 16) / 2 cycles and are not
+  compared from a longer one until a clear after it.
+- IRQ_RAW bits 6 to 11 (PLL, DVFS, thermal warm, hot, critical, sensor fail): every event the
+  PLL, DVFS and thermal reference models report (``arp_pdt_irq_src``, added by the tests of those
+  units) sets its bit within 10 cycles either side of the cycle the model sees it; a W1C clear
+  takes effect in its arrival window. In a test without those models the bits are not compared.
+- PD_FCLR_DONE, PD_FCLR_FAIL and IRQ_RAW bits 13 (FCLR_DONE) and 14 (FCLR_FAIL) (register
+  section; sequences section, FAULT): a fault clear's record closing at OFF sets the domain's
+  PD_FCLR_DONE bit and bit 13 from 2 cycles before the close to the end of the completion lag
+  after it. A PD_FAULT_CLR write while the domain is in FAULT is followed at the pins: its wait
+  for the clocks starts once every device slot is quiesced (after the clear's device entry, or at
+  once), from the first such cycle t_q after the clear's earliest arrival; the clear is abandoned
+  (PD_FCLR_FAIL and bit 14, within 15 cycles after t_q plus ACK_TIMEOUT) certainly when the
+  domain's clocks are not all stopped at the pins (QREQn and QACCEPTn low) by t_q + ACK_TIMEOUT +
+  12, not abandoned when they stop before t_q + ACK_TIMEOUT - 4, possibly in between. A clear
+  whose device entry is denied never quiesces the devices and is not abandoned. The model learns
+  a completion from the clear's record: a clear that changed nothing at the pins (a FAULT with
+  every switch already off, as a switch-off acknowledge timeout could leave) would close none and
+  the model would not expect its PD_FCLR_DONE bit; no test provokes such a FAULT.
 
 Register port checks (every test): a posted write that meets APB wait states while no PD_REQ
 could have found its queue full fails. After such a request is taken the APB side sees room again
@@ -333,9 +388,9 @@ and inrush-level covergroups are printed but not checked.
 Not covered yet
 ---------------
 
-- The model does not know dynamic mode (activity, wake, hysteresis, floor): a test of dynamic
-  mode gives it the own target it predicts (``set_own_target``). It does not know the emergency
-  OFF of the thermal manager.
+- The model learns the emergency OFF of the thermal manager from the thermal reference model
+  (``emergency_off``), so only in the PLL, DVFS and thermal tests. A write of PD_SLOT changes the
+  slot types the dynamic-mode activity uses at once, not in the write's arrival window.
 - Where the pins cannot tell two allowed outcomes apart and no later record or read decides, the
   model accepts either; the status reads after every settled phase decide most of them.
 - The check of wait states while every queue has room allows wait states for 24 aon_clk cycles

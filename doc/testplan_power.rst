@@ -14,17 +14,12 @@ register map in :doc:`registers`.
 Dynamic mode in the reference model
 -----------------------------------
 
-The reference model has no dynamic mode. The tests in dynamic mode therefore carry a predictor
-(``arp_test_dyn_base``): every cycle it computes each dynamic domain's own target by the
-specification's rule without the hysteresis (the highest of the software floor, the activity of
-the domain's present slots and bridges as the device models drive it, and ON while a wake input of
-the domain's mask is high) and hands it to the model as the domain's own target; it also empties
-the model's queue of a dynamic domain (pushes in dynamic mode are discarded). The model then
-checks every closed transition against that target and gives the settled state the tests wait
-for. The hysteresis itself is checked by the tests at the pins (below), not by the model. Where the
-specification makes a started transition run to its end before a new target applies (a mode
-switch or a wake inside a transition), the test holds the predicted target at the started
-transition's target until its record closes.
+The reference model predicts the own target of every domain in dynamic mode itself, from the
+PD_CTRL and PD_WAKE_MASK writes and the activity and wake levels at the pins, with the hysteresis
+and the timing allowance of the main test plan (:doc:`testplan`, "Reference model"); it checks
+every closed transition against it, gives the settled state the tests wait for, and fails a
+domain that stays ON too long after its own target fell below ON. The tests add their own checks
+at the pins (below).
 
 Tests
 -----
@@ -213,11 +208,8 @@ Not covered
   dependency row the assertion has no pair to check. The assertion is weaker than the rule: it
   checks a child whose logic or RAM switch is on, not a child in a transition that has not
   switched yet.
-- The predictor gives the model the dynamic own target without the hysteresis; a domain that
-  goes down too early against the hysteresis is caught by ``dyn_act`` only (the model would
-  accept it).
+- The model judges the hysteresis within its timing allowance (a few cycles); the exact counts
+  are checked by ``dyn_act`` at the pins.
 - Dynamic mode with bridge denies and with clock-device denies; dynamic mode under random
-  traffic (the random test runs software mode only; the predictor has no hysteresis, so it
-  cannot judge a transition that starts while activity changes within a few cycles of the
-  decision).
+  traffic (the random test runs software mode only).
 - Wake latency from MEM_RET or FULL_RET, in sequencer distributor mode, and with clocks on PLLs.

@@ -75,6 +75,7 @@ class arp_dvfs_ref;
   longint t_skip[NUM_DVFS];  // a voltage step to the code on the pins was taken as skipped
   logic [7:0] skip_code[NUM_DVFS];
   bit irq;
+  int unsigned n_irq;  // events that set IRQ_DVFS since reset
   longint now;
   int unsigned n_errors;
 
@@ -130,6 +131,7 @@ class arp_dvfs_ref;
       skip_code[k] = 8'h00;
     end
     irq      = 1'b0;
+    n_irq    = 0;
     now      = 0;
     n_errors = 0;
   endfunction
@@ -229,6 +231,7 @@ class arp_dvfs_ref;
   function void set_evt(int unsigned k, int unsigned b);
     evt[k][b] = 1'b1;
     irq       = 1'b1;
+    n_irq++;
   endfunction
 
   function void fault_clear(int unsigned k);

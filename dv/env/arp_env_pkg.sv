@@ -17,6 +17,11 @@ package arp_env_pkg;
   typedef class arp_ref_settle;
   typedef class arp_ref_events;
   typedef class arp_ref_reads;
+  typedef class arp_ref_dyn_target;
+  typedef class arp_ref_evt_bits;
+  typedef class arp_ref_devch_to;
+  typedef class arp_ref_unit_irq;
+  typedef class arp_ref_fclr;
 
   `include "arp_apb_txn.svh"
   `include "arp_apb_master.svh"
@@ -42,6 +47,11 @@ package arp_env_pkg;
   `include "arp_ref_settle.svh"
   `include "arp_ref_events.svh"
   `include "arp_ref_reads.svh"
+  `include "arp_ref_dyn_target.svh"
+  `include "arp_ref_evt_bits.svh"
+  `include "arp_ref_devch_to.svh"
+  `include "arp_ref_unit_irq.svh"
+  `include "arp_ref_fclr.svh"
   `include "arp_ref_model.svh"
   `include "arp_pin_monitor.svh"
   `include "arp_scoreboard.svh"

@@ -25,6 +25,7 @@ class arp_pdt_checker;
   arp_therm_ref therm;
   arp_pdt_freeze frz;
   arp_pdt_clk_check clk;
+  arp_pdt_irq_src irq_src;
   longint t;
   bit active;
   int unsigned n_errors;
@@ -67,6 +68,9 @@ class arp_pdt_checker;
     therm    = new(regs, dvfs);
     frz      = new(env.pmu_vif, env.mon);
     clk      = new(env, pll, dvfs);
+    irq_src  = new(pll, dvfs, therm);
+    // The power reference model predicts IRQ_RAW bits 6 to 11 from these models' events
+    env.model.add_irq_src(irq_src);
     for (int k = 0; k < NUM_DVFS; k++) begin
       rep_clk[k] = -1;
       for (int c = NUM_CLK - 1; c >= 0; c--) if (clk_dvfs(c) == k) rep_clk[k] = c;
@@ -470,7 +474,9 @@ class arp_pdt_checker;
         fail($sformatf("%s: TH_EVT1 0x%08h, expected 0x%08h", what, r, therm.evt1));
     end
     if (check_irq) begin
-      env.read(16'h0010, r, 1'b0);
+      // IRQ_RAW is also compared with the power reference model, which places each event of
+      // these models in a window; then bits 6 to 11 are cleared and read again against it
+      env.read(16'h0010, r);
       e       = '0;
       e[6]    = pll.irq;
       e[7]    = dvfs.irq;
@@ -478,6 +484,11 @@ class arp_pdt_checker;
       if (r[11:6] !== e[11:6]) begin
         fail($sformatf("%s: IRQ_RAW bits 11:6 %06b, expected %06b", what, r[11:6], e[11:6]));
       end
+      env.wr(16'h0010, 32'h0000_0FC0);
+      pll.irq   = 1'b0;
+      dvfs.irq  = 1'b0;
+      therm.irq = '0;
+      env.read(16'h0010, r);
     end
   endtask
 endclass

@@ -49,6 +49,7 @@ class arp_pll_ref;
   logic [7:0] cfg_q[NUM_PLL];
   logic [31:0] evt;  // PLL_EVT bits set by the hardware and not yet cleared
   bit irq;  // IRQ_PLL expected set
+  int unsigned n_irq;  // events that set IRQ_PLL since reset
   longint now;
   int unsigned n_errors;
   longint fb_limit;  // cycles allowed for the clocks to reach the reference clock
@@ -88,6 +89,7 @@ class arp_pll_ref;
     end
     evt      = '0;
     irq      = 1'b0;
+    n_irq    = 0;
     now      = 0;
     n_errors = 0;
   endfunction
@@ -149,6 +151,7 @@ class arp_pll_ref;
   function void set_evt(int unsigned b);
     evt[b] = 1'b1;
     irq    = 1'b1;
+    n_irq++;
   endfunction
 
   function void enter(int unsigned p, st_e s);

@@ -1,8 +1,8 @@
 // Reference model, dependency raise: bounds on whether the dependency matrix raised a domain in a
 // window of cycles. A raise is certain while a child has been ON since before the window (and the
 // edge held all the time); possible while a child may have needed ON (ON or in a transition at the
-// pins, recently out of one that used ON, or with a request or software target that uses ON, or
-// itself possibly raised) through an edge that may have been in force.
+// pins, recently out of one that used ON, or with a request, software target or dynamic-mode own
+// target that uses ON, or itself possibly raised) through an edge that may have been in force.
 class arp_ref_dep_raise;
 
   arp_ref_model m;
@@ -14,17 +14,26 @@ class arp_ref_dep_raise;
   // Domains that may have needed ON at some time since t0: their own state, or a raise of
   // their own by a child that may have.
   function void need_on_maybe(longint t0, output bit need[NUM_PD]);
-    bit changed;
+    bit         changed;
+    logic [3:0] outs;
+    bit         on_p;
+    bit         off_p;
     for (int c = 0; c < NUM_PD; c++) begin
       need[c] = (m.mon.rec[c] != null || m.mon.settled[c] == 3);
       // need_on lasts until the design completes a transition that used ON
       if (m.doms.on_use_t[c] >= 0 && m.doms.on_use_t[c] + m.timing.lag(c) >= t0) need[c] = 1'b1;
+      // Dynamic mode: an own target the domain may have had since t0
+      m.dyn.window(c, t0, m.now, outs, on_p, off_p);
+      if (!on_p) outs = 4'b0000;
       foreach (m.doms.hyp[c][j]) begin
         arp_dom_hyp h;
         h = m.doms.hyp[c][j];
         if (h.mode < 0) continue;
         if (arp_ref_dom_states::uses_on(h.mode, h.sw_tgt)) need[c] = 1'b1;
         foreach (h.q[i]) if (arp_ref_dom_states::uses_on(h.mode, h.q[i])) need[c] = 1'b1;
+        for (int v = 0; v < 4; v++) begin
+          if (outs[v] && arp_ref_dom_states::uses_on(h.mode, v)) need[c] = 1'b1;
+        end
       end
     end
     do begin

@@ -61,6 +61,8 @@ class arp_ref_dom_states;
     n = m.cmds.new_cmd(d);
     // Frozen after the thermal trip: the push is accepted and dropped (the queue never fills)
     if (frozen) return;
+    // Dynamic mode (the last PD_CTRL write, which the design receives first): the same
+    if (m.dyn.dyn_written(d)) return;
     m.cmds.cmd_dep[n] = (n_req[d] >= QDEPTH) ? n_req[d] - QDEPTH : -1;
     req_cmd[d].push_back(n);
     req_done_t[d].push_back(INF);
@@ -231,11 +233,6 @@ class arp_ref_dom_states;
     update_done(d);
   endfunction
 
-  // A test that predicts a domain's own target itself sets it.
-  function void set_own_target(int unsigned d, int md);
-    foreach (hyp[d][j]) hyp[d][j].sw_tgt = md;
-    dedupe(d);
-  endfunction
 
   // ---- Queries ------------------------------------------------------------------------------
   // Own final target of a state: its last queued request, else its software target.

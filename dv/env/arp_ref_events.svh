@@ -1,27 +1,25 @@
 // Reference model, event and interrupt registers: the per-domain event bits (PD_DONE, PD_DENY,
 // PD_FAULT) and each domain's share of IRQ_RAW bits 0 to 2 live in the domain states; this class
 // combines them over the states, holds the interrupt bits that do not come from domains (the
-// refused dependency write, bit 3), hands IRQ_RAW bits 6 to 11 to the predictors of the PLL, DVFS
-// and thermal models (arp_irq_src), and applies write-one-to-clear writes to all of them.
+// refused dependency write, bit 3), keeps the event sources of the PLL, DVFS and thermal models
+// (arp_irq_src, predicted by arp_ref_unit_irq), and applies write-one-to-clear writes to all
+// of them (the wake bits to the wake part, the device channel timeout bits to arp_ref_devch_to,
+// the fault clear outcome bits to arp_ref_fclr).
 class arp_ref_events;
 
   arp_ref_model               m;
 
   // Interrupt bits that do not come from domains
   logic         [NUM_IRQ-1:0] irq_other;
-  // DEVCH_TIMEOUT was written non-zero since reset: device channel timeouts may have been
-  // reported (PD_DEVCH_TO, PD_TO_SLOT, IRQ_RAW bit 12 are then not predicted)
-  bit                         devto_armed;
-  // Predictors of IRQ_RAW bits 6 to 11 (the PLL, DVFS and thermal models)
-  arp_irq_src                 irq_srcs    [$];
+  // Event sources of IRQ_RAW bits 6 to 11 (the PLL, DVFS and thermal models)
+  arp_irq_src                 irq_srcs  [$];
 
   function new(arp_ref_model m);
     this.m = m;
   endfunction
 
   function void reset();
-    irq_other   = '0;
-    devto_armed = 1'b0;
+    irq_other = '0;
   endfunction
 
   function void add_irq_src(arp_irq_src src);
@@ -61,25 +59,12 @@ class arp_ref_events;
     else m.doms.hyp[d] = o;
   endfunction
 
-  // Expected IRQ_RAW and the bits the states agree on. Bit 5 (wake) is predicted after the read
-  // completes (read_post); bits 6 to 11 (PLL, DVFS, thermal, sensor) come from the sources
-  // added with add_irq_src(); bit 12 (device channel timeout) is zero while no timeout was ever
-  // programmed.
+  // Expected IRQ_RAW and the bits the states agree on. Bits 5 (wake), 6 to 11 (PLL, DVFS,
+  // thermal, sensor; those of an added source) and 12 (device channel timeout) depend on when the
+  // read samples and are predicted after it completes (read_post).
   function void irq_raw_exp(output logic [31:0] v, output logic [31:0] mask);
     v    = 32'(irq_other);
     mask = 32'h0000_001F;
-    if (!devto_armed) begin
-      v[IRQ_DEVCH_TO]    = 1'b0;
-      mask[IRQ_DEVCH_TO] = 1'b1;
-    end
-    foreach (irq_srcs[x]) begin
-      logic [31:0] sv;
-      logic [31:0] sm;
-      irq_srcs[x].irq_exp(sv, sm);
-      sm   = sm & 32'h0000_0FC0;
-      v    = (v & ~sm) | (sv & sm);
-      mask = mask | sm;
-    end
     for (int b = 0; b < 3; b++) begin
       bit any1;
       bit all0;
@@ -97,25 +82,30 @@ class arp_ref_events;
   endfunction
 
   // A read of IRQ_RAW completed with data: a bit 0 to 2 read as zero means no domain's event set
-  // it since the clear; the unit predictors see the value.
+  // it since the clear.
   function void irq_raw_read(logic [31:0] data, inout bit ok);
     for (int b = 0; b < 3; b++) begin
       if (!data[b]) for (int d = 0; d < NUM_PD; d++) keep_bit(d, 3 + b, 1'b0, ok);
     end
-    foreach (irq_srcs[x]) irq_srcs[x].irq_read(data);
   endfunction
 
-  // A write-one-to-clear register write (command n) of kind k, data and strobes (bm: the strobe
-  // mask by byte).
-  function void w1c_written(arp_reg_model::kind_e k, logic [31:0] data, logic [3:0] strb,
-                            logic [31:0] bm, int n);
+  // A write-one-to-clear register write (command n) of kind k and index i, data and strobes (bm:
+  // the strobe mask by byte).
+  function void w1c_written(arp_reg_model::kind_e k, int unsigned i, logic [31:0] data,
+                            logic [3:0] strb, logic [31:0] bm, int n);
     if (k == arp_reg_model::K_PD_WAKE) begin
       for (int d = 0; d < NUM_PD; d++) if ((data & bm) >> d & 1) m.wake.cleared(d, n);
     end
     if (k == arp_reg_model::K_IRQ_RAW) begin
       if ((data & bm) >> IRQ_WAKE & 1) m.wake.cleared(NUM_PD, n);
-      foreach (irq_srcs[x]) irq_srcs[x].irq_clear(data & bm);
+      m.unit_irq.cleared(data & bm, n);
+      if ((data & bm) >> IRQ_DEVCH_TO & 1) m.devto.irq_cleared(n);
     end
+    if (k == arp_reg_model::K_IRQ_RAW) m.fclr.irq_cleared(data & bm, n);
+    if (k == arp_reg_model::K_PD_FCLR_DONE) m.fclr.done_cleared(data & bm, n);
+    if (k == arp_reg_model::K_PD_FCLR_FAIL) m.fclr.fail_cleared(data & bm, n);
+    if (k == arp_reg_model::K_PD_DEVCH_TO) m.devto.dom_cleared(data & bm, n);
+    if (k == arp_reg_model::K_PD_TO_SLOT) m.devto.slot_cleared(i, data & bm, n);
     for (int d = 0; d < NUM_PD; d++) begin
       foreach (m.doms.hyp[d][j]) begin
         case (k)

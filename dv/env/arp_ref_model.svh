@@ -36,6 +36,10 @@ class arp_ref_model;
   arp_ref_settle      settle;  // expected settled state
   arp_ref_events      evts;  // event and interrupt registers
   arp_ref_reads       reads;  // register read prediction
+  arp_ref_dyn_target  dyn;  // own target in dynamic mode
+  arp_ref_devch_to    devto;  // device channel timeout registers, IRQ_RAW bit 12
+  arp_ref_unit_irq    unit_irq;  // IRQ_RAW bits 6 to 11 from the PLL, DVFS and thermal models
+  arp_ref_fclr        fclr;  // fault clear outcomes (PD_FCLR_DONE, PD_FCLR_FAIL, IRQ 13, 14)
   arp_wake_model      wake;  // wake events (PD_WAKE, IRQ_RAW bit 5)
 
   function new(arp_reg_model regs);
@@ -49,6 +53,10 @@ class arp_ref_model;
     settle    = new(this);
     evts      = new(this);
     reads     = new(this);
+    dyn       = new(this);
+    devto     = new(this);
+    unit_irq  = new(this);
+    fclr      = new(this);
     wake      = new(this);
     reset();
   endfunction
@@ -64,6 +72,10 @@ class arp_ref_model;
     deps.reset();
     cmds.reset();
     evts.reset();
+    dyn.reset();
+    devto.reset();
+    unit_irq.reset();
+    fclr.reset();
     n_errors = 0;
     wake.reset();
   endfunction
@@ -111,18 +123,17 @@ class arp_ref_model;
         n     = cmds.new_cmd(-1);
         regs.put_rw(addr, data, strb);
         if (k == arp_reg_model::K_PD_WAKE_MASK) wake.mask_written(i, old_v, regs.get_rw(addr), n);
+        if (k == arp_reg_model::K_PD_CTRL) dyn.ctrl_written(i, old_v, regs.get_rw(addr), n);
         if (k == arp_reg_model::K_PD_DLY || k == arp_reg_model::K_DLY_PRESCALE) begin
           timing.dly_written(k, i, addr, old_v, n);
         end
-        if (k == arp_reg_model::K_DEVCH_TIMEOUT && regs.get_rw(addr) [15:0] != 0) begin
-          evts.devto_armed = 1'b1;
-        end
+        if (k == arp_reg_model::K_DEVCH_TIMEOUT) devto.timeout_written(old_v, regs.get_rw(addr), n);
         return 1'b0;
       end
       arp_reg_model::C_W1C: begin
         int n;
         n = cmds.new_cmd(-1);
-        evts.w1c_written(k, data, strb, bm, n);
+        evts.w1c_written(k, i, data, strb, bm, n);
         return 1'b0;
       end
       arp_reg_model::C_CMD: begin
@@ -143,6 +154,11 @@ class arp_ref_model;
           arp_reg_model::K_TH_TRIG: begin
             if (data != TH_TRIG_KEY) return 1'b1;
             void'(cmds.new_cmd(-1));
+          end
+          arp_reg_model::K_PD_FAULT_CLR: begin
+            int n;
+            n = cmds.new_cmd(-1);
+            if (data[0]) fclr.clear_written(i, n);
           end
           default: void'(cmds.new_cmd(-1));
         endcase
@@ -191,6 +207,10 @@ class arp_ref_model;
   // Every aon_clk cycle, after the monitor sampled the pins.
   function void tick();
     wake.tick(now, 32'(mon.vif.wake));
+    dyn.tick();
+    devto.tick();
+    unit_irq.tick();
+    fclr.tick();
     trans.tick();
   endfunction
 
@@ -219,9 +239,6 @@ class arp_ref_model;
     doms.flush_queue(d);
   endfunction
 
-  function void set_own_target(int unsigned d, int md);
-    doms.set_own_target(d, md);
-  endfunction
 
   // ---- Queries ------------------------------------------------------------------------------
   function int last_target(int unsigned d);

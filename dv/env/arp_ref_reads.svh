@@ -41,6 +41,10 @@ class arp_ref_reads;
     // Frozen after the thermal trip: the effective target of a domain is not specified (only the
     // flushed queue is): not compared
     if (m.doms.frozen) mask[PD_ST_TGT_LSB+:2] = 2'b00;
+    // Dynamic mode: the target depends on when the read samples (read_post); the queue level is
+    // not known while a PD_CTRL write or its flush is in flight
+    if (m.dyn.maybe_on(d)) mask[PD_ST_TGT_LSB+:2] = 2'b00;
+    if (m.dyn.in_flux(d)) mask[PD_ST_QLEVEL_LSB+:4] = 4'h0;
   endfunction
 
   // Expected read data; mask 0 bits are not compared (values that depend on pins or timing, or on
@@ -127,10 +131,11 @@ class arp_ref_reads;
         v[RST_CFG_RELEASED] = (m.doms.hyp[rst_pd(i)][0].mode == 3) && !v[RST_CFG_SW_ASSERT];
         if (m.doms.hyp[rst_pd(i)][0].fault) mask[RST_CFG_RELEASED] = 1'b0;
       end
-      arp_reg_model::K_PD_DEVCH_TO, arp_reg_model::K_PD_TO_SLOT: begin
-        // No device channel timeout is reported while no timeout was ever programmed
-        if (m.evts.devto_armed) mask = '0;
-      end
+      arp_reg_model::K_PD_DEVCH_TO, arp_reg_model::K_PD_TO_SLOT, arp_reg_model::K_PD_FCLR_DONE,
+      arp_reg_model::K_PD_FCLR_FAIL:
+      // Set by device channel timeouts or fault clear outcomes at a cycle known within a window:
+      // read_post
+      mask = '0;
       arp_reg_model::K_PLL_EVT, arp_reg_model::K_PLL_STATUS, arp_reg_model::K_DVFS_STATUS,
       arp_reg_model::K_DVFS_EVT, arp_reg_model::K_TH_STATUS, arp_reg_model::K_TH_EVT0,
       arp_reg_model::K_TH_EVT1, arp_reg_model::K_TS_STATUS:
@@ -174,7 +179,9 @@ class arp_ref_reads;
   endfunction
 
   // Expected bits of a read (command n) that depend on when it sampled: the wake event bits of
-  // PD_WAKE and IRQ_RAW / IRQ_STATUS bit 5. Called once the read has completed on APB.
+  // PD_WAKE and IRQ_RAW / IRQ_STATUS bit 5, IRQ_RAW bits 6 to 14, the device channel timeout
+  // registers and the fault clear outcome registers, and the effective target of PD_STATUS in dynamic mode (compared when the own
+  // target had one value over the read's window). Called once the read has completed on APB.
   function void read_post(logic [15:0] addr, int n, output logic [31:0] v,
                           output logic [31:0] mask);
     arp_reg_model::cls_e  c;
@@ -199,12 +206,40 @@ class arp_ref_reads;
         for (int d = NUM_PD; d < 32; d++) mask[d] = 1'b1;
       end
       arp_reg_model::K_IRQ_RAW, arp_reg_model::K_IRQ_STATUS: begin
+        logic [31:0] uv;
+        logic [31:0] um;
         m.wake.expect_bit(NUM_PD, x_lo, x_hi, b, known);
-        if (k == arp_reg_model::K_IRQ_STATUS) b = b && m.regs.get_rw(REG_IRQ_EN) [IRQ_WAKE];
         v[IRQ_WAKE]    = b;
         mask[IRQ_WAKE] = known;
+        m.unit_irq.expect_bits(x_lo, x_hi, uv, um);
+        v    = v | (uv & um);
+        mask = mask | um;
+        m.devto.irq_read(x_lo, x_hi, b, known);
+        v[IRQ_DEVCH_TO]    = b;
+        mask[IRQ_DEVCH_TO] = known;
+        m.fclr.irq_read(x_lo, x_hi, uv, um);
+        v    = v | (uv & um);
+        mask = mask | um;
+        if (k == arp_reg_model::K_IRQ_STATUS) v = v & m.regs.get_rw(REG_IRQ_EN);
       end
-      default: ;
+      arp_reg_model::K_PD_DEVCH_TO: begin
+        m.devto.dom_read(x_lo, x_hi, v, mask);
+        for (int d = NUM_PD; d < 32; d++) mask[d] = 1'b1;
+      end
+      arp_reg_model::K_PD_TO_SLOT: m.devto.slot_read(i, x_lo, x_hi, v, mask);
+      arp_reg_model::K_PD_FCLR_DONE, arp_reg_model::K_PD_FCLR_FAIL: begin
+        m.fclr.dom_read(k == arp_reg_model::K_PD_FCLR_FAIL, x_lo, x_hi, v, mask);
+        for (int d = NUM_PD; d < 32; d++) mask[d] = 1'b1;
+      end
+      arp_reg_model::K_PD_STATUS: begin
+        int t;
+        t = m.dyn.maybe_on(i) ? m.dyn.read_target(i, x_lo, x_hi) : -1;
+        if (t >= 0 && !m.doms.emg[i] && !m.doms.frozen && m.mon.rec[i] == null) begin
+          v[PD_ST_TGT_LSB+:2]    = 2'(m.dep_raise.raised_at_pins(i) ? 3 : t);
+          mask[PD_ST_TGT_LSB+:2] = 2'b11;
+        end
+      end
+      default:                     ;
     endcase
   endfunction
 endclass

@@ -22,6 +22,11 @@ class arp_ref_settle;
     if (m.now < m.doms.last_close_t[d] + m.timing.lag(d)) return 1'b0;
     rz = m.dep_raise.raised_at_pins(d);
     f  = arp_ref_dom_states::final_own(h);
+    // Dynamic mode: the own target once nothing but a change at the pins can move it
+    if (m.dyn.settled_target(d) != -2) begin
+      f = m.dyn.settled_target(d);
+      if (f < 0) return 1'b0;
+    end
     if (m.doms.emg[d]) f = 0;
     if (m.mon.rec[d] != null) return 1'b0;
     // Frozen after the thermal trip: the domain stays in the mode it is in
@@ -34,7 +39,10 @@ class arp_ref_settle;
   // that end ON), for tests that want to know where the domains go.
   function void final_modes(output int fm[NUM_PD]);
     bit changed;
-    for (int d = 0; d < NUM_PD; d++) fm[d] = arp_ref_dom_states::final_own(m.doms.hyp[d][0]);
+    for (int d = 0; d < NUM_PD; d++) begin
+      fm[d] = arp_ref_dom_states::final_own(m.doms.hyp[d][0]);
+      if (m.dyn.settled_target(d) != -2) fm[d] = m.dyn.settled_target(d);
+    end
     do begin
       changed = 1'b0;
       for (int c = 0; c < NUM_PD; c++) begin

@@ -24,9 +24,13 @@ class arp_ref_transitions;
   endfunction
 
   // The states that follow from h when the design started the transition of record r with the
-  // first k requests in the queue and the raise as given; appended to out.
+  // first k requests in the queue and the raise as given; appended to out. In dynamic mode
+  // (dyn_tgt >= 0: the own target at the start, k 0) no request is served (the design's queue is
+  // empty; a request the model still holds was written after dynamic mode went off, or is one
+  // the flush at the arrival of the write that turned it on drops) and the software target
+  // follows the settled mode, unless keep_sw (fixed when dynamic mode went off).
   function void successors(arp_dom_hyp h, arp_dom_record r, int k, bit raise,
-                           ref arp_dom_hyp out[$]);
+                           ref arp_dom_hyp out[$], input int dyn_tgt = -1, input bit keep_sw = 0);
     arp_dom_hyp s;
     int         a;
     int         j;
@@ -45,6 +49,7 @@ class arp_ref_transitions;
     end
     head = (j < k && s.q.size() > 0) ? s.q[0] : -1;
     eff  = raise ? 3 : ((head >= 0) ? head : s.sw_tgt);
+    if (dyn_tgt >= 0) eff = raise ? 3 : dyn_tgt;
     if (m.doms.emg[r.d]) begin
       // Emergency OFF, above the queue and any raise; the software target follows the settled
       // mode; a denied attempt completes as usual (DENIED) and is retried
@@ -97,17 +102,22 @@ class arp_ref_transitions;
       return;
     end
     s.mode = r.to_mode;
+    if (dyn_tgt >= 0 && !keep_sw) s.sw_tgt = s.mode;
     m.doms.add_state(out, s);
   endfunction
 
   // An observed transition of domain d closed. Keeps the states that explain it.
   function void observe(arp_dom_record r, bit fault_clr);
-    int unsigned d;
-    arp_dom_hyp  nxt  [     $];
-    longint      t_es;
-    bit          rs;
-    bit          rm;
-    bit          need [NUM_PD];
+    int unsigned       d;
+    arp_dom_hyp        nxt      [     $];
+    longint            t_es;
+    bit                rs;
+    bit                rm;
+    bit                need     [NUM_PD];
+    logic        [3:0] dyn_outs;
+    bit                dyn_on;
+    bit                dyn_off;
+    bit                keep_sw;
     d    = r.d;
     t_es = m.doms.last_close_t[d];
     if (fault_clr) begin
@@ -118,6 +128,8 @@ class arp_ref_transitions;
         m.doms.hyp[d][j].fault = 1'b0;
         m.doms.hyp[d][j].mode  = r.to_mode;
       end
+      // The clear reached OFF: PD_FCLR_DONE and IRQ_RAW bit FCLR_DONE
+      if (r.to_mode == 0) m.fclr.clear_done(d);
       closed(r);
       return;
     end
@@ -140,25 +152,38 @@ class arp_ref_transitions;
     m.dep_raise.need_on_maybe(t_es, need);
     rs = m.dep_raise.raise_sure(d, t_es);
     rm = rs || m.dep_raise.raise_maybe(d, t_es, need);
+    // Dynamic mode: the own targets the domain may have had from the window's start to the
+    // record's first activity, and whether the transition may have started in software mode
+    m.dyn.window(d, t_es, r.t_open, dyn_outs, dyn_on, dyn_off);
+    keep_sw = m.dyn.keep_sw(d, t_es);
     foreach (m.doms.hyp[d][j]) begin
       arp_dom_hyp h;
       int         kmin;
       int         kmax;
       h = m.doms.hyp[d][j];
       if (h.mode != r.from_mode || h.fault) continue;
-      kmin = m.doms.n_arrived_sure(h, t_es);
-      kmax = m.doms.n_arrived_maybe(h, r.t_open);
-      if (kmax < kmin) kmax = kmin;
-      for (int k = kmin; k <= kmax; k++) begin
-        if (!rs) successors(h, r, k, 1'b0, nxt);
-        if (rm) successors(h, r, k, 1'b1, nxt);
+      if (dyn_off) begin
+        kmin = m.doms.n_arrived_sure(h, t_es);
+        kmax = m.doms.n_arrived_maybe(h, r.t_open);
+        if (kmax < kmin) kmax = kmin;
+        for (int k = kmin; k <= kmax; k++) begin
+          if (!rs) successors(h, r, k, 1'b0, nxt);
+          if (rm) successors(h, r, k, 1'b1, nxt);
+        end
+      end
+      if (dyn_on) begin
+        for (int t = 0; t < 4; t++) begin
+          if (!dyn_outs[t]) continue;
+          if (!rs) successors(h, r, 0, 1'b0, nxt, t, keep_sw);
+          if (rm) successors(h, r, 0, 1'b1, nxt, t, keep_sw);
+        end
       end
     end
     if (nxt.size() == 0) begin
       m.err($sformatf(
             {
-              "PD%0d: transition %s->%s%s not explained by the requests, the own target or a ",
-              "dependency raise; model: %s"
+              "PD%0d: transition %s->%s%s not explained by the requests, the own target ",
+              "(software or dynamic mode) or a dependency raise; model: %s"
             },
             d,
             arp_dom_record::mode_name(
@@ -186,6 +211,7 @@ class arp_ref_transitions;
   function void closed(arp_dom_record r);
     m.doms.last_close_t[r.d] = m.now;
     m.timing.closed(r);
+    m.dyn.closed(r);
     m.cmds.arr_dirty = 1'b1;
     if (r.to_mode == 3 && r.from_mode != 3) m.doms.on_since[r.d] = r.t_open;
     if (r.from_mode == 3 && r.to_mode != 3) m.doms.on_since[r.d] = arp_ref_dom_states::INF;

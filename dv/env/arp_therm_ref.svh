@@ -53,6 +53,7 @@ class arp_therm_ref;
   logic [31:0] evt0;
   logic [31:0] evt1;
   logic [3:0] irq;  // IRQ_THERM_WARN, _HOT, _CRIT, IRQ_SENSOR_FAIL expected set
+  int unsigned n_irq[4];  // events that set each of those bits since reset
   // Emergency
   int step;  // arp_emg_step_e value
   bit by_trig;
@@ -94,6 +95,7 @@ class arp_therm_ref;
     evt0       = '0;
     evt1       = '0;
     irq        = '0;
+    n_irq      = '{default: 0};
     step       = 0;
     by_trig    = 1'b0;
     by_timeout = 1'b0;
@@ -193,11 +195,13 @@ class arp_therm_ref;
   function void set_evt0(int unsigned b, int unsigned irq_i);
     evt0[b]    = 1'b1;
     irq[irq_i] = 1'b1;
+    n_irq[irq_i]++;
   endfunction
 
   function void set_evt1(int unsigned b, int unsigned irq_i);
     evt1[b]    = 1'b1;
     irq[irq_i] = 1'b1;
+    n_irq[irq_i]++;
   endfunction
 
   // One flag: set at or above the threshold, clear when average + band < threshold

@@ -6,6 +6,7 @@
 `include "arp_pll_ref.svh"
 `include "arp_dvfs_ref.svh"
 `include "arp_therm_ref.svh"
+`include "arp_pdt_irq_src.svh"
 `include "arp_pdt_freeze.svh"
 `include "arp_pdt_clk_check.svh"
 `include "arp_pdt_checker.svh"

@@ -12,7 +12,8 @@
 // - QACTIVE of a bridge takes every dynamic domain the bridge joins ON;
 // - the software floor: with no activity the domain settles at the floor (MEM_RET), activity
 //   takes it ON and it falls back to the floor, not below.
-// The reference model checks every transition against the own target the test predicts.
+// The reference model predicts the own target (hysteresis included) and checks every transition
+// against it.
 class arp_test_dyn_act extends arp_test_dyn_base;
   function new(arp_env env);
     super.new(env, "dyn_act");
@@ -70,7 +71,6 @@ class arp_test_dyn_act extends arp_test_dyn_base;
     int          sp;
     setup_default();
     all_inactive();
-    start_predictor();
     d  = 0;
     sq = first_q(d);
     sp = -1;

@@ -1,11 +1,8 @@
 // Base of the power-path tests in dynamic mode: register offsets and fields typed in from the
-// specification's register section, control of device, bridge and wake activity, waits on the
-// settled mode at the pins, and a predictor of the own target of every domain in dynamic mode.
-// The predictor applies the specification's rule without the hysteresis (the highest of the
-// software floor, the activity of the domain's present slots and bridges, and ON while a wake
-// input of its mask is high) and hands it to the reference model every cycle as the domain's own
-// target; it also empties the model's queue of a domain in dynamic mode (the specification:
-// pushes in dynamic mode are accepted and discarded). The model itself has no dynamic mode.
+// specification's register section, control of device, bridge and wake activity, and waits on
+// the settled mode at the pins. The reference model predicts the own target of every domain in
+// dynamic mode itself, from the PD_CTRL and PD_WAKE_MASK writes and the activity and wake levels
+// at the pins, and checks every transition against it.
 class arp_test_dyn_base extends arp_test_base;
   // Register offsets and fields (the specification's register section)
   localparam logic [15:0] RegIrqRaw = 16'h0010;
@@ -41,21 +38,17 @@ class arp_test_dyn_base extends arp_test_base;
   localparam int unsigned StepRestore = 14;
   localparam int unsigned StepIso = 15;
 
-  bit dyn[NUM_PD];  // dynamic mode programmed
-  int floor_m[NUM_PD];
-  logic [31:0] wmask[NUM_PD];
-  bit pred_run;  // the predictor runs
-  bit pred_hold[NUM_PD];  // the test sets the model's own target itself
+  bit          dyn    [NUM_PD];  // dynamic mode programmed
+  int          floor_m[NUM_PD];
+  logic [31:0] wmask  [NUM_PD];
 
   function new(arp_env env, string name);
     super.new(env, name);
     for (int d = 0; d < NUM_PD; d++) begin
-      dyn[d]       = 1'b0;
-      floor_m[d]   = ModeOff;
-      wmask[d]     = '0;
-      pred_hold[d] = 1'b0;
+      dyn[d]     = 1'b0;
+      floor_m[d] = ModeOff;
+      wmask[d]   = '0;
     end
-    pred_run = 1'b0;
   endfunction
 
   // ---- Register helpers -----------------------------------------------------------------------
@@ -69,7 +62,7 @@ class arp_test_dyn_base extends arp_test_base;
     return v;
   endfunction
 
-  // Programs PD_CTRL of d; the predictor follows from the same cycle.
+  // Programs PD_CTRL of d.
   task set_ctrl(int unsigned d, bit dyn_en, int floor_mode = ModeOff, int unsigned hyst = 8,
                 bit seq_mode = 1'b0);
     env.wr(env.regs.pd_addr(d, PdCtrl), ctrl_val(dyn_en, seq_mode, floor_mode, hyst));
@@ -122,66 +115,6 @@ class arp_test_dyn_base extends arp_test_base;
     v = env.regs.get_rw(env.regs.pd_addr(d, PdSlot));
     return v[2*s+:2];
   endfunction
-
-  // Highest mode asked by the activity of d's present slots and bridges, OFF if none.
-  function int pred_act(int unsigned d);
-    int a;
-    a = ModeOff;
-    for (int s = 0; s < NUM_SLOT; s++) begin
-      if (slot_type(d, s) == SlotQ && env.drv.qdev[d][s].active_val) a = ModeOn;
-      if (slot_type(d, s) == SlotP) begin
-        for (int m = 3; m >= 0; m--) begin
-          if (env.drv.pdev[d][s].active_val[m]) begin
-            if (m > a) a = m;
-            break;
-          end
-        end
-      end
-    end
-    for (int b = 0; b < NUM_BRIDGE; b++) begin
-      if (bridge_pd(b) [d] && env.drv.brg[b].active_val) a = ModeOn;
-    end
-    return a;
-  endfunction
-
-  // The specification's dynamic own target of d, without the hysteresis.
-  function int pred_own(int unsigned d);
-    int t;
-    t = floor_m[d];
-    if (pred_act(d) > t) t = pred_act(d);
-    if ((32'(env.pmu_vif.wake) & wmask[d]) != 0) t = ModeOn;
-    return t;
-  endfunction
-
-  // ---- The reference model's view of a domain --------------------------------------------------
-  // The own target the test predicts for d (the model takes it as the software target).
-  function void expect_own(int unsigned d, int m);
-    env.model.set_own_target(d, m);
-  endfunction
-
-  // The design discards the queue of a domain in dynamic mode.
-  function void flush_model_queue(int unsigned d);
-    env.model.flush_queue(d);
-  endfunction
-
-  task predictor();
-    forever begin
-      @(negedge env.pmu_vif.aon_clk);
-      if (!pred_run) continue;
-      for (int d = 0; d < NUM_PD; d++) begin
-        if (!dyn[d] || pred_hold[d]) continue;
-        expect_own(d, pred_own(d));
-        flush_model_queue(d);
-      end
-    end
-  endtask
-
-  task start_predictor();
-    pred_run = 1'b1;
-    fork
-      predictor();
-    join_none
-  endtask
 
   // ---- Waits ----------------------------------------------------------------------------------
   // Waits until d is settled at mode m at the pins; fails after timeout cycles.

@@ -29,7 +29,6 @@ class arp_test_dyn_deny extends arp_test_dyn_base;
     int unsigned sd;
     setup_default();
     all_inactive();
-    start_predictor();
     d = NUM_PD - 1;
     for (int run = 0; run < 4; run++) begin
       longint t_deny[$];

@@ -18,7 +18,6 @@ class arp_test_dyn_dep extends arp_test_dyn_base;
     int unsigned g;
     setup_default();
     all_inactive();
-    start_predictor();
     g = 0;
     p = 1;
     c = 2;
@@ -35,7 +34,6 @@ class arp_test_dyn_dep extends arp_test_dyn_base;
     // Dynamic parent, software child
     set_ctrl(c, 1'b0);
     dyn[c] = 1'b0;
-    expect_own(c, ModeOff);
     set_ctrl(p, 1'b1, ModeOff, 25);
     req(c, ModeOn);
     wait_mode(c, ModeOn, "software child ON");

@@ -31,56 +31,40 @@ class arp_test_dyn_switch extends arp_test_dyn_base;
     logic        [31:0] v;
     setup_default();
     all_inactive();
-    start_predictor();
     d = NUM_PD - 1;
     w = 0;
     set_wake_mask(d, 32'h1 << w);
     // Software to dynamic during OFF -> ON
     req(d, ModeOn);
     wait_open(d, "request ON");
-    pred_hold[d] = 1'b1;  // the model's own target stays ON until the started transition closes
-    flush_model_queue(d);
-    expect_own(d, ModeOn);
     set_ctrl(d, 1'b1, ModeOff, 20);
     wait_mode(d, ModeOn, "sw -> dyn: started transition completes");
-    pred_hold[d] = 1'b0;
     wait_mode(d, ModeOff, "sw -> dyn: no activity");
     // Software to dynamic during ON -> OFF, activity present
     set_ctrl(d, 1'b0);
     dyn[d] = 1'b0;
-    expect_own(d, ModeOff);
     req(d, ModeOn);
     wait_mode(d, ModeOn, "software ON");
     set_slot_act(d, 0, ModeOn);
     req(d, ModeOff);
     wait_open(d, "request OFF");
-    pred_hold[d] = 1'b1;
-    flush_model_queue(d);
-    expect_own(d, ModeOff);
     set_ctrl(d, 1'b1, ModeOff, 20);
     wait_mode(d, ModeOff, "sw -> dyn: started down transition completes");
-    pred_hold[d] = 1'b0;
     wait_mode(d, ModeOn, "sw -> dyn: activity takes it back ON");
     set_slot_act(d, 0, -1);
     wait_mode(d, ModeOff, "activity gone");
     // Dynamic to software during a wake OFF -> ON: back to the settled mode at the switch (OFF)
     env.pmu_vif.wake[w] = 1'b1;
     wait_open(d, "wake");
-    pred_hold[d] = 1'b1;
-    expect_own(d, ModeOn);
     set_ctrl(d, 1'b0);
     dyn[d] = 1'b0;
     wait_mode(d, ModeOn, "dyn -> sw: started transition completes");
-    expect_own(d, ModeOff);
     wait_mode(d, ModeOff, "dyn -> sw: software target held OFF");
     env.pmu_vif.wake[w] = 1'b0;
     // Dynamic to software during a wake, then a request for ON
-    pred_hold[d]        = 1'b0;
     set_ctrl(d, 1'b1, ModeOff, 20);
     env.pmu_vif.wake[w] = 1'b1;
     wait_open(d, "wake again");
-    pred_hold[d] = 1'b1;
-    expect_own(d, ModeOn);
     set_ctrl(d, 1'b0);
     dyn[d] = 1'b0;
     req(d, ModeOn);
@@ -91,7 +75,6 @@ class arp_test_dyn_switch extends arp_test_dyn_base;
     // A request in dynamic mode is discarded
     req(d, ModeOff);
     settle("software OFF");
-    pred_hold[d] = 1'b0;
     set_ctrl(d, 1'b1, ModeOff, 20);
     env.wait_cycles(20);
     env.wr(env.regs.pd_addr(d, PdReq), ModeOn);

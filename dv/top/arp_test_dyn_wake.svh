@@ -12,7 +12,6 @@ class arp_test_dyn_wake extends arp_test_dyn_base;
     logic [31:0] set_of[4];
     setup_default();
     all_inactive();
-    start_predictor();
     // Wake input k wakes the domains d with (d + k) % 3 == 0, input 3 wakes domain NUM_PD - 1
     for (int k = 0; k < 4; k++) begin
       set_of[k] = '0;

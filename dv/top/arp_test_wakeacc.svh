@@ -6,8 +6,8 @@
 // Outcome by the specification's policy section (a transition that has started runs to its end
 // and has no abort path; the effective target is then ON while the wake level is high, and the
 // target rises at once): the ON -> OFF transition completes, then OFF -> ON follows at once; the
-// domain ends ON with its devices exited. The test predicts that outcome (own target OFF until
-// the started transition closes, then ON) and the reference model checks both records. Every
+// domain ends ON with its devices exited. The reference model predicts the own target (OFF at the
+// start of the down transition, ON with the wake level high) and checks both records. Every
 // cycle the test checks that each device of the domain has accepted quiescence whenever the
 // domain's power is not fully on or any of its clocks is not toggling (no device loses its clock
 // or power while it has work); the scoreboard checks the ordering invariants as in every test.
@@ -63,9 +63,6 @@ class arp_test_wakeacc extends arp_test_dyn_base;
         env.pmu_vif.wake[w] = 1'b1;
         t_wake              = $realtime;
         hit                 = 1'b1;
-        // The started transition completes first: own target OFF until its record closes
-        pred_hold[d]        = 1'b1;
-        expect_own(d, ModeOff);
       end else if (env.pmu_vif.aon_clk === 1'b0) begin
         n++;
       end
@@ -79,7 +76,6 @@ class arp_test_wakeacc extends arp_test_dyn_base;
     env.cov.hit_corner(0);
     // The down transition closes at OFF, then the own target is ON (wake high)
     wait_mode(d, ModeOff, {what, ": started transition completes"});
-    pred_hold[d] = 1'b0;
     wait_mode(d, ModeOn, {what, ": ON after the wake"});
     check(env.mon.closed_q.size() == mark + 2, $sformatf(
           "%s: %0d transitions after the wake, expected 2", what, env.mon.closed_q.size() - mark));
@@ -103,7 +99,6 @@ class arp_test_wakeacc extends arp_test_dyn_base;
     int unsigned s_last;
     setup_default();
     all_inactive();
-    start_predictor();
     d = NUM_PD - 1;
     w = 0;
     set_wake_mask(d, 32'h1 << w);

@@ -104,7 +104,6 @@ class arp_test_wakelat extends arp_test_dyn_base;
     env.drv.set_clk_behaviour(0, 0, 0, 1'b0);
     env.drv.set_seg_behaviour(0, 0, 0, 0);
     all_inactive();
-    start_predictor();
     d = NUM_PD - 1;
     p = NUM_PD - 2;
     w = NUM_WAKE - 1;
@@ -144,9 +143,7 @@ class arp_test_wakelat extends arp_test_dyn_base;
     $display("WAKE LATENCY %s: %0d aon_clk cycles, worst of every run (limit %0d), test %s",
              CFG_NAME, worst, Limit, name);
     set_ctrl(d, 1'b0);
-    pred_hold[d] = 1'b1;
-    expect_own(d, ModeOff);
-    // The model does not predict the wake event bits: cleared before the status check
+    // The wake event bits are cleared before the status check
     env.wr(RegPdWake, 32'hFFFF_FFFF);
     env.wr(RegIrqRaw, 32'h1 << IrqWake);
     env.check_status();
