@@ -22,15 +22,34 @@ class arp_coverage;
   int unsigned inrush_lvl[5];  // charging weight: 0, <=25 %, <=50 %, <=75 %, <=100 % of budget
   int unsigned corner[NUM_CORNER];
   string corner_name[NUM_CORNER];
+  // Security split: accesses by access class (arp_reg_model::cls_e, 1 RW to 5 CHECKED) and by
+  // resource class (0 public, 1 secure only, 2 a secure resource's register, 3 a non-secure
+  // resource's register, 4 split, 5 banked), each by world; violations by kind (0 read, 1 read
+  // with PSLVERR, 2 posted write, 3 checked write, 4 checked write with PSLVERR, 5 a one in a
+  // secure field of a split register, 6 a one in a secure-only source bit of IRQ_RAW); interrupt
+  // sources seen pending on each line
+  localparam int NUM_SEC_CLS = 6;
+  localparam int NUM_SEC_RES = 6;
+  localparam int NUM_SEC_VIOL = 7;
+  localparam int NUM_SEC_SRC = 20;
+  int unsigned sec_cls_hits [ NUM_SEC_CLS] [2];
+  int unsigned sec_res_hits [ NUM_SEC_RES] [2];
+  int unsigned sec_viol_hits[NUM_SEC_VIOL];
+  int unsigned sec_irq_hits [ NUM_SEC_SRC] [2];
+  int          cg_sec_cls;
+  int          cg_sec_res;
+  int          cg_sec_world;
+  int          cg_sec_vk;
+  int          cg_sec_src;
 
-  int cg_dom;
-  int cg_from;
-  int cg_to;
-  int cg_seqm;
-  int cg_pos;
-  int cg_lvl;
-  int cg_npar;
-  int cg_corner_i;
+  int          cg_dom;
+  int          cg_from;
+  int          cg_to;
+  int          cg_seqm;
+  int          cg_pos;
+  int          cg_lvl;
+  int          cg_npar;
+  int          cg_corner_i;
 
   covergroup cg_pair;
     cp_dom: coverpoint cg_dom {bins d[] = {[0 : NUM_PD - 1]};}
@@ -63,12 +82,35 @@ class arp_coverage;
     cp_corner: coverpoint cg_corner_i {bins c[] = {[0 : NUM_CORNER - 1]};}
   endgroup
 
+  // Bin names: k<access class>, r<resource class>, w<world> (0 secure, 1 non-secure)
+  covergroup cg_sec_access;
+    cp_sec_cls: coverpoint cg_sec_cls {bins k[] = {[1 : NUM_SEC_CLS - 1]};}
+    cp_sec_res: coverpoint cg_sec_res {bins r[] = {[0 : NUM_SEC_RES - 1]};}
+    cp_sec_world: coverpoint cg_sec_world {bins w[] = {[0 : 1]};}
+    x_sec_cls: cross cp_sec_cls, cp_sec_world;
+    x_sec_res: cross cp_sec_res, cp_sec_world;
+  endgroup
+
+  covergroup cg_sec_viol;
+    cp_sec_viol: coverpoint cg_sec_vk {bins v[] = {[0 : NUM_SEC_VIOL - 1]};}
+  endgroup
+
+  // Bin names: s<source>, l<line> (0 irq_s_o, 1 irq_ns_o)
+  covergroup cg_sec_irq;
+    cp_sec_src: coverpoint cg_sec_src {bins s[] = {[0 : NUM_SEC_SRC - 1]};}
+    cp_sec_line: coverpoint cg_sec_world {bins l[] = {[0 : 1]};}
+    x_sec_irq: cross cp_sec_src, cp_sec_line;
+  endgroup
+
   function new();
     cg_pair        = new();
     cg_deny        = new();
     cg_dep         = new();
     cg_inrush      = new();
     cg_corner      = new();
+    cg_sec_access  = new();
+    cg_sec_viol    = new();
+    cg_sec_irq     = new();
     corner_name[0] = "wake in the cycle QACCEPTn falls";
     corner_name[1] = "deny after other devices accepted";
     corner_name[2] = "parent OFF and child ON requests in the same cycle";
@@ -82,6 +124,10 @@ class arp_coverage;
     foreach (dep_depth[i]) dep_depth[i] = 0;
     foreach (inrush_lvl[i]) inrush_lvl[i] = 0;
     foreach (corner[i]) corner[i] = 0;
+    foreach (sec_cls_hits[i, w]) sec_cls_hits[i][w] = 0;
+    foreach (sec_res_hits[i, w]) sec_res_hits[i][w] = 0;
+    foreach (sec_viol_hits[i]) sec_viol_hits[i] = 0;
+    foreach (sec_irq_hits[i, w]) sec_irq_hits[i][w] = 0;
     dep_refused_self  = 0;
     dep_refused_cycle = 0;
     pair_undecided    = 0;
@@ -128,6 +174,32 @@ class arp_coverage;
     inrush_lvl[l]++;
     cg_lvl = l;
     cg_inrush.sample();
+  endfunction
+
+  function void sample_sec_access(int cls, int res, bit nonsec);
+    if (cls < 1 || cls >= NUM_SEC_CLS || res < 0 || res >= NUM_SEC_RES) return;
+    sec_cls_hits[cls][nonsec]++;
+    sec_res_hits[res][nonsec]++;
+    cg_sec_cls   = cls;
+    cg_sec_res   = res;
+    cg_sec_world = nonsec;
+    cg_sec_access.sample();
+  endfunction
+
+  function void sample_sec_viol(int kind);
+    if (kind < 0 || kind >= NUM_SEC_VIOL) return;
+    sec_viol_hits[kind]++;
+    cg_sec_vk = kind;
+    cg_sec_viol.sample();
+  endfunction
+
+  // Source k seen pending in the bank of a line (nonsec: irq_ns_o).
+  function void sample_sec_irq(int k, bit nonsec);
+    if (k < 0 || k >= NUM_SEC_SRC) return;
+    sec_irq_hits[k][nonsec]++;
+    cg_sec_src   = k;
+    cg_sec_world = nonsec;
+    cg_sec_irq.sample();
   endfunction
 
   function void hit_corner(int i);
@@ -206,6 +278,24 @@ class arp_coverage;
       $display("%s", s);
       if (fd != 0) $fdisplay(fd, "%s", s);
     end
+    s = $sformatf("COVERAGE %s security accesses by class secure/non-secure:", test);
+    for (int i = 1; i < NUM_SEC_CLS; i++) begin
+      s = {s, $sformatf(" %0d/%0d", sec_cls_hits[i][0], sec_cls_hits[i][1])};
+    end
+    s = {s, "; by resource:"};
+    for (int i = 0; i < NUM_SEC_RES; i++) begin
+      s = {s, $sformatf(" %0d/%0d", sec_res_hits[i][0], sec_res_hits[i][1])};
+    end
+    s = {s, "; violations by kind:"};
+    for (int i = 0; i < NUM_SEC_VIOL; i++) s = {s, $sformatf(" %0d", sec_viol_hits[i])};
+    $display("%s", s);
+    if (fd != 0) $fdisplay(fd, "%s", s);
+    s = $sformatf("COVERAGE %s interrupt sources on irq_s_o/irq_ns_o:", test);
+    for (int k = 0; k < NUM_SEC_SRC; k++) begin
+      s = {s, $sformatf(" %0d/%0d", sec_irq_hits[k][0], sec_irq_hits[k][1])};
+    end
+    $display("%s", s);
+    if (fd != 0) $fdisplay(fd, "%s", s);
     if (fd != 0) $fclose(fd);
   endfunction
 endclass

@@ -13,6 +13,7 @@ class arp_env;
   arp_ref_model        model;
   arp_scoreboard       sb;
   arp_coverage         cov;
+  arp_sec_access       sec;  // accesses of either world (security split)
   longint              watchdog_cycles;  // the test fails after this many aon_clk cycles
   string               test_name;
   int unsigned         n_read_mismatch;
@@ -31,6 +32,7 @@ class arp_env;
     mon             = new(pmu_vif, regs);
     mon.sb          = sb;
     model.mon       = mon;
+    sec             = new(this);
     watchdog_cycles = 200000;
     n_read_mismatch = 0;
     post_por_cycles = 64;
@@ -96,6 +98,7 @@ class arp_env;
     drv.reset_models();
     pmu_vif.wake = '0;
     model.reset();
+    sec.irqm.reset();
     sb.reset();
     sb.sys_rst_active = 1'b1;
     wait_cycles(2);
@@ -118,14 +121,26 @@ class arp_env;
     return c inside {arp_reg_model::C_RW, arp_reg_model::C_W1C, arp_reg_model::C_CMD};
   endfunction
 
+  // A write from the secure world, or from the non-secure world (nonsec: PPROT[1] high).
   task write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF, int unsigned idle = 0,
-             output arp_apb_txn t);
+             output arp_apb_txn t, input bit nonsec = 1'b0);
+    if (nonsec || sec.handles(addr)) begin
+      sec.write(addr, data, strb, idle, nonsec, t);
+      return;
+    end
+    if (regs.has_sec) sec.note_access(addr, 1'b1, 1'b0, regs.predict(addr, 1'b1, data, strb, 1'b0));
+    t             = new(1'b1, addr, data, strb);
+    t.idle_before = idle;
+    write_model(addr, data, strb, t);
+  endtask
+
+  // A write that reaches its register: the reference model's prediction and effect (data: the
+  // value that takes effect; t: the transfer to drive).
+  task write_model(logic [15:0] addr, logic [31:0] data, logic [3:0] strb, arp_apb_txn t);
     arp_reg_model::cls_e  c;
     arp_reg_model::kind_e k;
     int unsigned          i;
     regs.decode(addr, c, k, i);
-    t             = new(1'b1, addr, data, strb);
-    t.idle_before = idle;
     if (k == arp_reg_model::K_PD_DEP) begin
       // A dependency write: the child's rule check is suspended until the response
       sb.dep_inflight[i] = 1'b1;
@@ -137,15 +152,18 @@ class arp_env;
       sb.dep_inflight[i] = 1'b0;
     end else begin
       t.exp_err = model.write(addr, data, strb);
+      if (k == arp_reg_model::K_IRQ_RAW && !t.exp_err) begin
+        sec.irqm.clear_kept(1'b0, data & {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}});
+      end
       apb.xfer(t, is_posted(addr) && !t.exp_err);
       model.cmd_completed(t.waits, is_posted(addr) && !t.exp_err, !is_posted(addr));
       if (k == arp_reg_model::K_CLK_CFG && !t.exp_err) clk_cfg_written(i);
     end
   endtask
 
-  task wr(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+  task wr(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF, bit nonsec = 1'b0);
     arp_apb_txn t;
-    write(addr, data, strb, 0, t);
+    write(addr, data, strb, 0, t, nonsec);
   endtask
 
   // After a dependency row write: coverage of the shape, and newly added parents of a child that
@@ -208,25 +226,51 @@ class arp_env;
     if (ph < pmu_vif.gclk_min_phase[c]) pmu_vif.gclk_min_phase[c] = ph;
   endfunction
 
-  // Read, compare with the model where it predicts the value; returns the data.
-  task read(logic [15:0] addr, output logic [31:0] data, input bit check = 1'b1);
-    arp_apb_txn        t;
-    logic       [31:0] ev;
-    logic       [31:0] em;
-    logic       [31:0] pv;
-    logic       [31:0] pm;
-    bit                eerr;
-    int                n;
-    t         = new(1'b0, addr);
-    eerr      = model.read(addr, ev, em);
+  // Read from the secure world, or from the non-secure world (nonsec), compare with the model
+  // where it predicts the value; returns the data.
+  task read(logic [15:0] addr, output logic [31:0] data, input bit check = 1'b1,
+            input bit nonsec = 1'b0);
+    arp_apb_txn t;
+    if (nonsec || sec.handles(addr)) begin
+      sec.read(addr, data, check, nonsec);
+      return;
+    end
+    if (regs.has_sec) sec.note_access(addr, 1'b0, 1'b0, regs.predict(addr, 1'b0, '0, '0, 1'b0));
+    t = new(1'b0, addr);
+    read_model(addr, data, check, t);
+  endtask
+
+  // A read that reaches its register, predicted by the reference model (t: the transfer).
+  task read_model(logic [15:0] addr, output logic [31:0] data, input bit check, arp_apb_txn t);
+    logic [31:0] ev;
+    logic [31:0] em;
+    logic [31:0] pv;
+    logic [31:0] pm;
+    bit          eerr;
+    int          n;
+    eerr = model.read(addr, ev, em);
+    // Status and events of the next-release units: predicted by their own tests
+    begin
+      arp_reg_model::cls_e  c;
+      arp_reg_model::kind_e k;
+      int unsigned          i;
+      regs.decode(addr, c, k, i);
+      if (regs.unit_dynamic(k)) em = '0;
+    end
     t.exp_err = eerr;
     n         = -1;
     if (!eerr) n = model.new_cmd(-1);
     apb.xfer(t, 1'b0);
     model.cmd_completed(t.waits, 1'b0, 1'b1);
     data = t.rdata;
+    // With every attribute secure the secure bank is the first release's view: the sources read
+    // pending are on the secure line
+    if (regs.has_sec && !t.nonsec && !eerr && (addr[15:2] == REG_IRQ_RAW[15:2] ||
+                                               addr[15:2] == REG_IRQ_STATUS[15:2])) begin
+      sec.sample_lines(data, 1'b0);
+    end
     // Bits whose value depends on when the read sampled, predicted once it has completed
-    pm   = '0;
+    pm = '0;
     if (!eerr) model.read_post(addr, n, pv, pm);
     if (check && !eerr && ((t.rdata ^ ev) & em) != 0) begin
       n_read_mismatch++;
@@ -241,9 +285,9 @@ class arp_env;
     end
   endtask
 
-  task rd(logic [15:0] addr);
+  task rd(logic [15:0] addr, bit nonsec = 1'b0);
     logic [31:0] v;
-    read(addr, v);
+    read(addr, v, 1'b1, nonsec);
   endtask
 
   // ---- Settled state ------------------------------------------------------------------------

@@ -22,6 +22,7 @@ package arp_env_pkg;
   typedef class arp_ref_devch_to;
   typedef class arp_ref_unit_irq;
   typedef class arp_ref_fclr;
+  typedef class arp_env;
 
   `include "arp_apb_txn.svh"
   `include "arp_apb_master.svh"
@@ -55,5 +56,7 @@ package arp_env_pkg;
   `include "arp_ref_model.svh"
   `include "arp_pin_monitor.svh"
   `include "arp_scoreboard.svh"
+  `include "arp_sec_irq.svh"
+  `include "arp_sec_access.svh"
   `include "arp_env.svh"
 endpackage

@@ -11,7 +11,8 @@ interface arp_pmu_intf (
   logic por_n;
   logic warm_rst_n;
   logic wdog_rst_n;
-  logic irq;
+  logic irq;  // secure interrupt line (irq_s_o)
+  logic irq_ns;  // non-secure interrupt line (irq_ns_o)
   logic [NUM_WAKE-1:0] wake;
   // Device slots
   logic [NUM_PD-1:0][NUM_SLOT-1:0] dev_preq;

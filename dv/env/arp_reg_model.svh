@@ -77,8 +77,82 @@ class arp_reg_model;
     K_TS_THR,
     K_TS_CRIT,
     K_TS_HYST,
-    K_TS_STATUS
+    K_TS_STATUS,
+    K_SEC_CTRL,
+    K_SEC_LOCK,
+    K_SEC_PD_NS,
+    K_SEC_DVFS_NS,
+    K_SEC_PLL_NS,
+    K_SEC_VIOL_INFO,
+    K_SEC_VIOL_COUNT,
+    K_SEC_VIOL_CLR,
+    K_AVS_CTRL,
+    K_AVS_TIMING,
+    K_AVS_STATUS,
+    K_AVS_EVT,
+    K_AVS_CNT,
+    K_AVS_TGT,
+    K_AVS_VLIM,
+    K_AVS_OFS,
+    K_GOV_CTRL,
+    K_GOV_THR,
+    K_GOV_HYST,
+    K_GOV_PTS,
+    K_GOV_STATUS,
+    K_GOV_BUSY,
+    K_GOV_DECS,
+    K_GOV_EVT,
+    K_GOV_CMD,
+    K_CL_CTRL,
+    K_CL_MEMBERS,
+    K_CL_HYST,
+    K_CL_STATUS,
+    K_CL_MDOWN,
+    K_CL_COUNT,
+    K_CL_EVT,
+    K_CL_CMD,
+    K_EN_CNT_LO,
+    K_EN_CNT_HI,
+    K_EN_W_ON,
+    K_EN_W_RET,
+    K_EN_W_OFF,
+    K_EN_CMD,
+    K_EN_PW,
+    K_EB_CTRL,
+    K_EB_GROUP,
+    K_EB_BUDGET,
+    K_EB_RELEASE,
+    K_EB_STATUS,
+    K_EB_EVT,
+    K_EB_LAST_LO,
+    K_EB_LAST_HI,
+    K_EB_PF
   } kind_e;
+
+  // Resource of a register (specification: register section, "Security split"): public, secure
+  // only, a power domain, DVFS domain or PLL (its attribute decides), split by field (a bit per
+  // power domain, per reset domain or per PLL), or banked by world (the interrupt registers)
+  typedef enum {
+    R_PUBLIC,
+    R_SECURE,
+    R_PD,
+    R_DVFS,
+    R_PLL,
+    R_SPLIT_PD,
+    R_SPLIT_RST,
+    R_SPLIT_PLL,
+    R_BANKED
+  } res_e;
+
+  // Security verdict of one access, before it is made
+  typedef struct {
+    bit          derr;    // decode error in apb_clk: PSLVERR, no effect, no violation
+    bit          viol;    // a violation: recorded, SEC_VIOL pulsed
+    bit          err;     // PSLVERR expected
+    bit          ignore;  // the command has no effect; a read returns zero
+    bit          banked;  // an interrupt register: the bank of the access's world
+    logic [31:0] vis;     // bits of the register the access reaches (others read zero)
+  } sec_pred_t;
 
   // Stored read/write values, by word address
   logic [31:0] rw_val[int unsigned];
@@ -91,6 +165,21 @@ class arp_reg_model;
   bit has_dvfs;  // DVFS range
   bit has_thermal;  // thermal range
   bit slot3_as_absent;  // a PD_SLOT field written 3 stores 0 (absent)
+  bit has_sec;  // security split: security range, PPROT[1] checked, interrupt banks
+  // Next-release unit ranges, each decoded while its register file is wired
+  bit has_avs;
+  bit has_gov;
+  bit has_cluster;
+  bit has_energy;  // both energy ranges
+  bit has_pd_abort;  // PD_CTRL [3] abort enable (policy unit abort)
+  // Security state that is no read/write register value: IRQ_EN of the non-secure bank, the
+  // SEC_VIOL pending bit (a secure-only source), violations predicted since reset, and whether a
+  // non-secure access or attribute occurred since reset (the interrupt banks then differ from the
+  // first release's single view)
+  logic [31:0] irq_en_ns;
+  bit viol_pend;
+  int unsigned n_viol;
+  bit ns_seen;
 
   function new();
     slot3_as_absent = 1'b1;
@@ -99,6 +188,12 @@ class arp_reg_model;
     has_pll         = 1'b1;
     has_dvfs        = 1'b1;
     has_thermal     = 1'b1;
+    has_sec         = 1'b0;
+    has_avs         = 1'b0;
+    has_gov         = 1'b0;
+    has_cluster     = 1'b1;
+    has_energy      = 1'b0;
+    has_pd_abort    = 1'b1;
     reset();
   endfunction
 
@@ -195,6 +290,112 @@ class arp_reg_model;
           endcase
         end
       end
+    end else if (a >= AVS_BASE && a < AVS_BASE + UNIT_RANGE && has_avs) begin
+      idx = u[9:8];
+      if (idx < arp_tb_cfg_pkg::NUM_DVFS) begin
+        case (u[7:6])
+          2'd0: begin
+            case (u[7:0])
+              AVS_CTRL:   kind = K_AVS_CTRL;
+              AVS_TIMING: kind = K_AVS_TIMING;
+              AVS_STATUS: kind = K_AVS_STATUS;
+              AVS_EVT:    kind = K_AVS_EVT;
+              default: begin
+                if (u[5:2] >= 4 && u[5:2] - 4 < arp_tb_cfg_pkg::NUM_ROSC) begin
+                  kind = K_AVS_CNT;
+                  idx  = idx * 16 + u[5:2] - 4;
+                end
+              end
+            endcase
+          end
+          default: begin
+            if (u[5:2] < arp_tb_cfg_pkg::NUM_OPP) begin
+              kind = (u[7:6] == 2'd1) ? K_AVS_TGT : ((u[7:6] == 2'd2) ? K_AVS_VLIM : K_AVS_OFS);
+              idx  = idx * 16 + u[5:2];
+            end
+          end
+        endcase
+      end
+    end else if (a >= GOV_BASE && a < GOV_BASE + UNIT_RANGE && has_gov) begin
+      idx = u[9:8];
+      if (idx < arp_tb_cfg_pkg::NUM_DVFS) begin
+        case (u[7:0])
+          GOV_CTRL:   kind = K_GOV_CTRL;
+          GOV_THR:    kind = K_GOV_THR;
+          GOV_HYST:   kind = K_GOV_HYST;
+          GOV_PTS:    kind = K_GOV_PTS;
+          GOV_STATUS: kind = K_GOV_STATUS;
+          GOV_BUSY:   kind = K_GOV_BUSY;
+          GOV_DECS:   kind = K_GOV_DECS;
+          GOV_EVT:    kind = K_GOV_EVT;
+          GOV_CMD:    kind = K_GOV_CMD;
+          default:    kind = K_NONE;
+        endcase
+      end
+    end else if (a >= CLUSTER_BASE && a < CLUSTER_BASE + UNIT_RANGE && has_cluster) begin
+      idx = u[9:5];
+      if (idx < arp_tb_cfg_pkg::NUM_CLUSTER) begin
+        case (u[4:0])
+          CL_CTRL:    kind = K_CL_CTRL;
+          CL_MEMBERS: kind = K_CL_MEMBERS;
+          CL_HYST:    kind = K_CL_HYST;
+          CL_STATUS:  kind = K_CL_STATUS;
+          CL_MDOWN:   kind = K_CL_MDOWN;
+          CL_COUNT:   kind = K_CL_COUNT;
+          CL_EVT:     kind = K_CL_EVT;
+          CL_CMD:     kind = K_CL_CMD;
+          default:    kind = K_NONE;
+        endcase
+      end
+    end else if (a >= ENERGY_BASE && a < ENERGY_BASE + UNIT_RANGE && has_energy) begin
+      idx = u[9:5];
+      if (idx < arp_tb_cfg_pkg::NUM_PD) begin
+        case (u[4:0])
+          EN_CNT_LO: kind = K_EN_CNT_LO;
+          EN_CNT_HI: kind = K_EN_CNT_HI;
+          EN_W_ON:   kind = K_EN_W_ON;
+          EN_W_RET:  kind = K_EN_W_RET;
+          EN_W_OFF:  kind = K_EN_W_OFF;
+          EN_CMD:    kind = K_EN_CMD;
+          EN_PW:     kind = K_EN_PW;
+          default:   kind = K_NONE;
+        endcase
+      end
+    end else if (a >= ENERGY2_BASE && a < ENERGY2_BASE + UNIT_RANGE && has_energy) begin
+      idx = u[9:7];
+      if (idx < arp_tb_cfg_pkg::NUM_DVFS) begin
+        if (u[6:5] != 2'd0) begin
+          // EB_PF_j: points 2j and 2j + 1, j < NUM_OPP / 2 rounded up
+          if (2 * (u[6:2] - 8) < arp_tb_cfg_pkg::NUM_OPP) begin
+            kind = K_EB_PF;
+            idx  = idx * 16 + u[6:2] - 8;
+          end
+        end else begin
+          case (u[6:0])
+            EB_CTRL:    kind = K_EB_CTRL;
+            EB_GROUP:   kind = K_EB_GROUP;
+            EB_BUDGET:  kind = K_EB_BUDGET;
+            EB_RELEASE: kind = K_EB_RELEASE;
+            EB_STATUS:  kind = K_EB_STATUS;
+            EB_EVT:     kind = K_EB_EVT;
+            EB_LAST_LO: kind = K_EB_LAST_LO;
+            EB_LAST_HI: kind = K_EB_LAST_HI;
+            default:    kind = K_NONE;
+          endcase
+        end
+      end
+    end else if (a >= SEC_BASE && a < SEC_BASE + UNIT_RANGE && has_sec) begin
+      case (u)
+        SEC_CTRL:       kind = K_SEC_CTRL;
+        SEC_LOCK:       kind = K_SEC_LOCK;
+        SEC_PD_NS:      kind = K_SEC_PD_NS;
+        SEC_DVFS_NS:    kind = K_SEC_DVFS_NS;
+        SEC_PLL_NS:     kind = K_SEC_PLL_NS;
+        SEC_VIOL_INFO:  kind = K_SEC_VIOL_INFO;
+        SEC_VIOL_COUNT: kind = K_SEC_VIOL_COUNT;
+        SEC_VIOL_CLR:   kind = K_SEC_VIOL_CLR;
+        default:        kind = K_NONE;
+      endcase
     end else if (a >= THERMAL_BASE && a < THERMAL_BASE + UNIT_RANGE && has_thermal) begin
       if (u[9:7] == TS_S_BASE[9:7]) begin
         idx = u[6:4];
@@ -226,13 +427,16 @@ class arp_reg_model;
       K_NONE: cls = C_UNMAPPED;
       K_ID, K_CONFIG0, K_CONFIG1, K_IRQ_STATUS, K_WAKE_IN, K_INRUSH_STATUS, K_DEP_STATUS,
       K_RST_REASON, K_RST_STATUS, K_PD_STATUS, K_CLK_STATUS, K_PLL_STATUS, K_DVFS_STATUS,
-      K_TH_STATUS, K_TS_STATUS:
+      K_TH_STATUS, K_TS_STATUS, K_SEC_VIOL_INFO, K_SEC_VIOL_COUNT, K_AVS_STATUS, K_AVS_CNT,
+      K_GOV_STATUS, K_GOV_BUSY, K_GOV_DECS, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_EN_CNT_LO,
+      K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_LAST_LO, K_EB_LAST_HI:
       cls = C_RO;
       K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_FCLR_DONE,
       K_PD_FCLR_FAIL, K_PD_TO_SLOT,
-      K_PLL_EVT, K_DVFS_EVT, K_TH_EVT0, K_TH_EVT1:
+      K_PLL_EVT, K_DVFS_EVT, K_TH_EVT0, K_TH_EVT1, K_AVS_EVT, K_GOV_EVT, K_CL_EVT, K_EB_EVT:
       cls = C_W1C;
-      K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR, K_PLL_CMD, K_DVFS_REQ, K_DVFS_CMD, K_TH_TRIG:
+      K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR, K_PLL_CMD, K_DVFS_REQ, K_DVFS_CMD, K_TH_TRIG,
+      K_SEC_VIOL_CLR, K_GOV_CMD, K_CL_CMD, K_EN_CMD:
       cls = C_CMD;
       K_PD_DEP: cls = C_CHECKED;
       default: cls = C_RW;
@@ -244,7 +448,28 @@ class arp_reg_model;
     logic [31:0] m;
     m = 32'h0000_1FFF;
     if (has_fclr) m = m | (32'h1 << IRQ_FCLR_DONE) | (32'h1 << IRQ_FCLR_FAIL);
+    if (has_sec) m = m | (32'h1 << IRQ_SEC_VIOL);
+    if (has_avs) m = m | (32'h1 << IRQ_AVS);
+    if (has_gov) m = m | (32'h1 << IRQ_GOV);
+    if (has_cluster) m = m | (32'h1 << IRQ_CLUSTER);
+    if (has_energy) m = m | (32'h1 << IRQ_ENERGY);
     return m;
+  endfunction
+
+  // EB_PF_j of DVFS domain k (idx = 16 k + j): the upper half is point 2j + 1, stored only when
+  // that point exists.
+  function logic [31:0] eb_pf_mask(int unsigned idx);
+    if (2 * (idx % 16) + 1 < arp_tb_cfg_pkg::NUM_OPP) return 32'hFFFF_FFFF;
+    return 32'h0000_FFFF;
+  endfunction
+
+  // Read-only and event registers of the next-release units, which the reference model does not
+  // predict (their own tests do).
+  function bit unit_dynamic(kind_e k);
+    return k inside {K_AVS_STATUS, K_AVS_EVT, K_AVS_CNT, K_AVS_OFS, K_GOV_STATUS, K_GOV_BUSY,
+                     K_GOV_DECS, K_GOV_EVT, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_CL_EVT,
+                     K_EN_CNT_LO, K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_EVT, K_EB_LAST_LO,
+                     K_EB_LAST_HI};
   endfunction
 
   // Read-back mask of a read/write register.
@@ -257,7 +482,7 @@ class arp_reg_model;
       K_ACK_TIMEOUT:   return 32'h0000_FFFF;
       K_DLY_PRESCALE:  return 32'h0000_00FF;
       K_DEVCH_TIMEOUT: return 32'h0000_FFFF;
-      K_PD_CTRL:       return 32'hFFFF_0037;
+      K_PD_CTRL:       return has_pd_abort ? 32'hFFFF_003F : 32'hFFFF_0037;
       K_PD_SLOT:       return 32'((64'd1 << (2 * arp_tb_cfg_pkg::NUM_SLOT)) - 1);
       K_PD_WAKE_MASK:  return 32'((64'd1 << arp_tb_cfg_pkg::NUM_WAKE) - 1);
       K_PD_WEIGHT:     return 32'h0000_FFFF;
@@ -283,6 +508,31 @@ class arp_reg_model;
       K_TS_THR:        return 32'h03FF_03FF;
       K_TS_CRIT:       return 32'h0000_03FF;
       K_TS_HYST:       return 32'h00FF_FFFF;
+      K_SEC_CTRL:      return 32'h0000_0001;
+      K_SEC_LOCK:      return 32'h0000_0001;
+      K_SEC_PD_NS:     return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
+      K_SEC_DVFS_NS:   return 32'((64'd1 << arp_tb_cfg_pkg::NUM_DVFS) - 1);
+      K_SEC_PLL_NS:    return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PLL) - 1);
+      K_AVS_CTRL:      return 32'h0000_0001;
+      K_AVS_TIMING:    return 32'hFFFF_FFFF;
+      K_AVS_TGT:       return 32'hFFFF_FFFF;
+      K_AVS_VLIM:      return 32'h0000_FFFF;
+      K_AVS_OFS:       return 32'h0000_01FF;
+      K_GOV_CTRL:      return 32'h0000_00F7;
+      K_GOV_THR:       return 32'h01FF_01FF;
+      K_GOV_HYST:      return 32'h0000_FFFF;
+      K_GOV_PTS:       return 32'h000F_0F0F;
+      K_CL_CTRL:       return 32'h0000_1F31;
+      K_CL_MEMBERS:    return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
+      K_CL_HYST:       return 32'h00FF_FFFF;
+      K_EN_W_ON:       return 32'hFFFF_FFFF;
+      K_EN_W_RET:      return 32'hFFFF_FFFF;
+      K_EN_W_OFF:      return 32'h0000_FFFF;
+      K_EB_CTRL:       return 32'h0F0F_1F01;
+      K_EB_GROUP:      return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
+      K_EB_BUDGET:     return 32'hFFFF_FFFF;
+      K_EB_RELEASE:    return 32'hFFFF_FFFF;
+      K_EB_PF:         return 32'hFFFF_FFFF;
       default:         return 32'h0;
     endcase
   endfunction
@@ -328,6 +578,30 @@ class arp_reg_model;
       K_TS_THR:        return TS_THR_RST;
       K_TS_CRIT:       return TS_CRIT_RST;
       K_TS_HYST:       return TS_HYST_RST;
+      K_AVS_TIMING:    return AVS_TIMING_RST;
+      K_AVS_TGT:       return AVS_TGT_RST;
+      K_AVS_VLIM:      return AVS_VLIM_RST;
+      K_GOV_THR:       return GOV_THR_RST;
+      K_GOV_HYST:      return GOV_HYST_RST;
+      K_GOV_PTS: begin
+        v        = '0;
+        v[11:8]  = 4'(arp_tb_cfg_pkg::NUM_OPP - 1);
+        v[19:16] = 4'(arp_tb_cfg_pkg::NUM_OPP - 1);
+        return v;
+      end
+      K_EN_W_ON:       return EN_W_ON_RST;
+      K_EN_W_RET:      return EN_W_RET_RST;
+      K_EB_CTRL:       return EB_CTRL_RST;
+      K_EB_BUDGET:     return 32'hFFFF_FFFF;
+      K_EB_GROUP: begin
+        // The power domains whose clocks belong to DVFS domain idx
+        v = '0;
+        for (int c = 0; c < arp_tb_cfg_pkg::NUM_CLK; c++) begin
+          if (arp_tb_cfg_pkg::clk_dvfs(c) == int'(idx)) v[arp_tb_cfg_pkg::clk_pd(c)] = 1'b1;
+        end
+        return v;
+      end
+      K_EB_PF:         return EB_PF_RST & eb_pf_mask(idx);
       default:         return 32'h0;
     endcase
   endfunction
@@ -374,6 +648,7 @@ class arp_reg_model;
       K_RST_REASON: v = 32'h1;
       K_PD_STATUS: v[PD_ST_PARENTS_RDY] = 1'b1;
       K_PLL_STATUS: v[4] = 1'b1;
+      K_EB_STATUS: v[3:0] = 4'(arp_tb_cfg_pkg::NUM_OPP - 1);
       K_RST_CFG: v = rw_reset(k, i);
       default: begin
         // Read/write registers at their reset value; read-only, event and command registers
@@ -382,6 +657,15 @@ class arp_reg_model;
       end
     endcase
     return 1'b1;
+  endfunction
+
+  // The address decodes to a register.
+  function bit mapped(logic [15:0] addr);
+    cls_e        c;
+    kind_e       k;
+    int unsigned i;
+    decode(addr, c, k, i);
+    return c != C_UNMAPPED;
   endfunction
 
   // Number of mapped registers (words) of the map in this configuration, counted from the
@@ -397,11 +681,24 @@ class arp_reg_model;
     if (has_pll) n += 2 + 3 * arp_tb_cfg_pkg::NUM_PLL;
     if (has_dvfs) n += arp_tb_cfg_pkg::NUM_DVFS * (5 + arp_tb_cfg_pkg::NUM_OPP);
     if (has_thermal) n += 10 + 4 * arp_tb_cfg_pkg::NUM_SENSOR;
+    if (has_sec) n += 8;
+    if (has_avs)
+      n += arp_tb_cfg_pkg::NUM_DVFS * (4 + arp_tb_cfg_pkg::NUM_ROSC + 3 * arp_tb_cfg_pkg::NUM_OPP);
+    if (has_gov) n += arp_tb_cfg_pkg::NUM_DVFS * 9;
+    if (has_cluster) n += arp_tb_cfg_pkg::NUM_CLUSTER * 8;
+    if (has_energy) begin
+      n += arp_tb_cfg_pkg::NUM_PD * 7;
+      n += arp_tb_cfg_pkg::NUM_DVFS * (8 + (arp_tb_cfg_pkg::NUM_OPP + 1) / 2);
+    end
     return n;
   endfunction
 
   function void reset();
     rw_val.delete();
+    irq_en_ns = '0;
+    viol_pend = 1'b0;
+    n_viol    = 0;
+    ns_seen   = 1'b0;
     version++;
   endfunction
 
@@ -428,10 +725,263 @@ class arp_reg_model;
     old       = get_rw(a);
     bm        = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     rw_val[a] = ((old & ~bm) | (data & bm)) & rw_mask(k);
+    if (k == K_EB_PF) rw_val[a] = rw_val[a] & eb_pf_mask(i);
+    // SEC_LOCK: a one sets the lock, a zero leaves it
+    if (k == K_SEC_LOCK) rw_val[a] = rw_val[a] | old;
+    if (k inside {K_SEC_PD_NS, K_SEC_DVFS_NS, K_SEC_PLL_NS} && rw_val[a] != 0) ns_seen = 1'b1;
     if (k == K_PD_SLOT && slot3_as_absent) begin
       for (int f = 0; f < 16; f++) if (rw_val[a][2*f+:2] == 2'd3) rw_val[a][2*f+:2] = 2'd0;
     end
     version++;
+  endfunction
+
+  // ---- Security split (register section, "Security split") --------------------------------
+  // Attribute of a power domain, DVFS domain or PLL: 1 non-secure. Everything is secure without
+  // the split.
+  function bit pd_ns(int unsigned d);
+    if (!has_sec || d >= arp_tb_cfg_pkg::NUM_PD) return 1'b0;
+    return get_rw(sec_reg(SEC_PD_NS)) [d];
+  endfunction
+
+  function bit dvfs_ns(int unsigned k);
+    if (!has_sec || k >= arp_tb_cfg_pkg::NUM_DVFS) return 1'b0;
+    return get_rw(sec_reg(SEC_DVFS_NS)) [k];
+  endfunction
+
+  function bit pll_ns(int unsigned p);
+    if (!has_sec || p >= arp_tb_cfg_pkg::NUM_PLL) return 1'b0;
+    return get_rw(sec_reg(SEC_PLL_NS)) [p];
+  endfunction
+
+  function bit locked();
+    return has_sec && get_rw(sec_reg(SEC_LOCK)) [0];
+  endfunction
+
+  function bit err_en();
+    return has_sec && get_rw(sec_reg(SEC_CTRL)) [SEC_CTRL_ERR_EN];
+  endfunction
+
+  // Resource of a register; ri: the domain, DVFS domain or PLL for R_PD, R_DVFS, R_PLL.
+  function void resource(kind_e k, int unsigned idx, output res_e r, output int unsigned ri);
+    ri = 0;
+    case (k)
+      K_ID, K_CONFIG0, K_CONFIG1: r = R_PUBLIC;
+      K_IRQ_RAW, K_IRQ_EN, K_IRQ_STATUS: r = R_BANKED;
+      K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_FCLR_DONE, K_PD_FCLR_FAIL:
+      r = R_SPLIT_PD;
+      K_RST_STATUS: r = R_SPLIT_RST;
+      K_PLL_EVT: r = R_SPLIT_PLL;
+      K_PD_REQ, K_PD_CTRL, K_PD_STATUS, K_PD_FAULT_CLR, K_PD_SLOT, K_PD_WAKE_MASK, K_PD_DLY,
+      K_PD_TO_SLOT: begin
+        r  = R_PD;
+        ri = idx;
+      end
+      K_CLK_CFG, K_CLK_STATUS: begin
+        r  = R_PD;
+        ri = arp_tb_cfg_pkg::clk_pd(idx);
+      end
+      K_RST_CFG: begin
+        r  = R_PD;
+        ri = arp_tb_cfg_pkg::rst_pd(idx);
+      end
+      K_PLL_CTRL, K_PLL_STATUS, K_PLL_CMD: begin
+        r  = R_PLL;
+        ri = idx;
+      end
+      K_DVFS_REQ, K_DVFS_TIMING, K_DVFS_STATUS, K_DVFS_EVT, K_DVFS_CMD: begin
+        r  = R_DVFS;
+        ri = idx;
+      end
+      K_DVFS_OPP, K_AVS_CNT, K_AVS_TGT, K_AVS_VLIM, K_AVS_OFS, K_EB_PF: begin
+        r  = R_DVFS;
+        ri = idx / 16;
+      end
+      K_AVS_CTRL, K_AVS_TIMING, K_AVS_STATUS, K_AVS_EVT, K_GOV_CTRL, K_GOV_THR, K_GOV_HYST,
+      K_GOV_PTS, K_GOV_STATUS, K_GOV_BUSY, K_GOV_DECS, K_GOV_EVT, K_GOV_CMD, K_EB_CTRL,
+      K_EB_GROUP, K_EB_BUDGET, K_EB_RELEASE, K_EB_STATUS, K_EB_EVT, K_EB_LAST_LO,
+      K_EB_LAST_HI: begin
+        r  = R_DVFS;
+        ri = idx;
+      end
+      K_EN_CNT_LO, K_EN_CNT_HI, K_EN_W_ON, K_EN_W_RET, K_EN_W_OFF, K_EN_CMD, K_EN_PW: begin
+        r  = R_PD;
+        ri = idx;
+      end
+      K_CL_CTRL, K_CL_MEMBERS, K_CL_HYST, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_CL_EVT,
+      K_CL_CMD: begin
+        // The power domain named by the cluster's CL_CTRL cluster-domain field
+        r  = R_PD;
+        ri = get_rw(16'(CLUSTER_BASE + 32 * idx + CL_CTRL)) [12:8];
+      end
+      // Secure only: WAKE_IN, the inrush registers and weights, global control and timeouts,
+      // the dependency matrix, reset control and reason, PLL_TIMING, the thermal range and the
+      // security range
+      default: r = R_SECURE;
+    endcase
+  endfunction
+
+  // A register of resource (r, ri) is non-secure (public counts as non-secure).
+  function bit res_ns(res_e r, int unsigned ri);
+    case (r)
+      R_PUBLIC: return 1'b1;
+      R_PD:     return pd_ns(ri);
+      R_DVFS:   return dvfs_ns(ri);
+      R_PLL:    return pll_ns(ri);
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  // Fields of a split register: every field (implemented bits) and those of non-secure resources.
+  function void split_fields(res_e r, output logic [31:0] all, output logic [31:0] ns);
+    all = '0;
+    ns  = '0;
+    case (r)
+      R_SPLIT_PD:
+      for (int d = 0; d < arp_tb_cfg_pkg::NUM_PD; d++) begin
+        all[d] = 1'b1;
+        ns[d]  = pd_ns(d);
+      end
+      R_SPLIT_RST:
+      for (int x = 0; x < arp_tb_cfg_pkg::NUM_RST; x++) begin
+        all[x] = 1'b1;
+        ns[x]  = pd_ns(arp_tb_cfg_pkg::rst_pd(x));
+      end
+      R_SPLIT_PLL:
+      for (int p = 0; p < arp_tb_cfg_pkg::NUM_PLL; p++) begin
+        all[p]    = 1'b1;
+        all[8+p]  = 1'b1;
+        all[16+p] = 1'b1;
+        ns[p]     = pll_ns(p);
+        ns[8+p]   = pll_ns(p);
+        ns[16+p]  = pll_ns(p);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Interrupt sources: those that are secure only (a single instance on the secure line), and the
+  // bits that exist in the non-secure bank.
+  function logic [31:0] irq_secure_only();
+    logic [31:0] m;
+    m                  = '0;
+    m[IRQ_DEP_ERR]     = 1'b1;
+    m[IRQ_INRUSH_CFG]  = 1'b1;
+    m[IRQ_THERM_WARN]  = 1'b1;
+    m[IRQ_THERM_HOT]   = 1'b1;
+    m[IRQ_THERM_CRIT]  = 1'b1;
+    m[IRQ_SENSOR_FAIL] = 1'b1;
+    m[IRQ_SEC_VIOL]    = 1'b1;
+    return m & irq_mask();
+  endfunction
+
+  function logic [31:0] irq_ns_bits();
+    return irq_mask() & ~irq_secure_only();
+  endfunction
+
+  // Decode errors of the access classes, decided in apb_clk from the address, strobes and data
+  // alone (either world): unmapped, a write to a read-only register, PSTRB other than 4'hF on a
+  // command or checked register, and the command values refused there.
+  function bit apb_decode_err(logic [15:0] addr, bit write, logic [31:0] data, logic [3:0] strb);
+    cls_e        c;
+    kind_e       k;
+    int unsigned i;
+    decode(addr, c, k, i);
+    if (c == C_UNMAPPED) return 1'b1;
+    if (!write) return 1'b0;
+    if (c == C_RO) return 1'b1;
+    if ((c == C_CMD || c == C_CHECKED) && strb != 4'hF) return 1'b1;
+    case (k)
+      K_PD_REQ:   return data[2:0] > 3'd3;
+      K_SYS_RST:  return data != SYS_RST_KEY;
+      K_TH_TRIG:  return data != TH_TRIG_KEY;
+      K_DVFS_REQ: return data[3:0] >= arp_tb_cfg_pkg::NUM_OPP || data[31:4] != 0;
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  // Verdict of an access from a world (nonsec: PPROT[1]) against the attributes in effect now
+  // (the accesses are predicted in APB order, which is the order they execute in).
+  function sec_pred_t predict(logic [15:0] addr, bit write, logic [31:0] data, logic [3:0] strb,
+                              bit nonsec);
+    sec_pred_t          p;
+    cls_e               c;
+    kind_e              k;
+    int unsigned        i;
+    res_e               r;
+    int unsigned        ri;
+    logic        [31:0] bm;
+    logic        [31:0] all;
+    logic        [31:0] nsf;
+    decode(addr, c, k, i);
+    resource(k, i, r, ri);
+    bm       = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    p.derr   = apb_decode_err(addr, write, data, strb);
+    p.viol   = 1'b0;
+    p.err    = p.derr;
+    p.ignore = p.derr;
+    p.banked = has_sec && (r == R_BANKED);
+    p.vis    = 32'hFFFF_FFFF;
+    if (p.derr || !has_sec) return p;
+    if (!nonsec) begin
+      // Secure: every register; the attributes ignore writes while the lock is set
+      if (write && locked() && k inside {K_SEC_PD_NS, K_SEC_DVFS_NS, K_SEC_PLL_NS}) p.ignore = 1'b1;
+      return p;
+    end
+    case (r)
+      R_PUBLIC: ;
+      R_BANKED: begin
+        p.vis = irq_ns_bits();
+        if (write && k == K_IRQ_RAW && (data & bm & irq_secure_only()) != 0) p.viol = 1'b1;
+      end
+      R_SPLIT_PD, R_SPLIT_RST, R_SPLIT_PLL: begin
+        split_fields(r, all, nsf);
+        p.vis = nsf;
+        if (write && (data & bm & all & ~nsf) != 0) p.viol = 1'b1;
+      end
+      default: begin
+        // A cluster's CL_CTRL written from the non-secure world takes effect only if the cluster
+        // domain it names before and after the write are both non-secure
+        if (write && k == K_CL_CTRL && (strb[1] && !pd_ns(data[12:8]))) ri = data[12:8];
+        if (!res_ns(r, ri)) begin
+          p.viol   = 1'b1;
+          p.ignore = 1'b1;
+          p.vis    = '0;
+          p.err    = err_en() && (!write || c == C_CHECKED);
+        end
+      end
+    endcase
+    return p;
+  endfunction
+
+  // A violation executed: count (saturating), first address and direction since the last clear,
+  // SEC_VIOL pending.
+  function void violation(logic [15:0] addr, bit write);
+    logic [31:0] info;
+    logic [31:0] cnt;
+    info = get_rw(sec_reg(SEC_VIOL_INFO));
+    cnt  = get_rw(sec_reg(SEC_VIOL_COUNT));
+    if (!info[SEC_VIOL_VALID]) begin
+      info                           = '0;
+      info[15:0]                     = {addr[15:2], 2'b00};
+      info[SEC_VIOL_WRITE]           = write;
+      info[SEC_VIOL_VALID]           = 1'b1;
+      rw_val[sec_reg(SEC_VIOL_INFO)] = info;
+    end
+    if (cnt < SEC_VIOL_MAX) rw_val[sec_reg(SEC_VIOL_COUNT)] = cnt + 1;
+    viol_pend = 1'b1;
+    n_viol++;
+    version++;
+  endfunction
+
+  // SEC_VIOL_CLR with bit 0 set: the record and the count clear.
+  function void violation_clear();
+    rw_val[sec_reg(SEC_VIOL_INFO)]  = '0;
+    rw_val[sec_reg(SEC_VIOL_COUNT)] = '0;
+    version++;
+  endfunction
+
+  function logic [15:0] sec_addr(logic [9:0] off);
+    return sec_reg(off);
   endfunction
 
   // Addresses (arp_tb_reg_pkg names the offsets)

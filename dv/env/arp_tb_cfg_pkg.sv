@@ -18,6 +18,8 @@ package arp_tb_cfg_pkg;
   localparam int unsigned QDEPTH = 4;
   localparam int unsigned NUM_BRIDGE = 8;
   localparam int unsigned NUM_WAKE = 32;
+  localparam int unsigned NUM_ROSC = 2;  // ring-oscillator monitors per DVFS domain
+  localparam int unsigned NUM_CLUSTER = 4;
 `else
   localparam string CFG_NAME = "bringup";
   localparam int unsigned NUM_PD = 3;
@@ -33,6 +35,8 @@ package arp_tb_cfg_pkg;
   localparam int unsigned QDEPTH = 2;
   localparam int unsigned NUM_BRIDGE = 2;
   localparam int unsigned NUM_WAKE = 4;
+  localparam int unsigned NUM_ROSC = 1;
+  localparam int unsigned NUM_CLUSTER = 1;
 `endif
 
   localparam int unsigned NUM_SEG = NUM_LGC_SEG + NUM_RAM_SEG;

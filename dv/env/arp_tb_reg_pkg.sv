@@ -50,6 +50,11 @@ package arp_tb_reg_pkg;
   localparam int unsigned IRQ_DEVCH_TO = 12;
   localparam int unsigned IRQ_FCLR_DONE = 13;
   localparam int unsigned IRQ_FCLR_FAIL = 14;
+  localparam int unsigned IRQ_SEC_VIOL = 15;
+  localparam int unsigned IRQ_AVS = 16;
+  localparam int unsigned IRQ_GOV = 17;
+  localparam int unsigned IRQ_CLUSTER = 18;
+  localparam int unsigned IRQ_ENERGY = 19;
   localparam int unsigned NUM_IRQ = 15;
   localparam logic [31:0] IRQ_ALL = 32'((64'd1 << NUM_IRQ) - 1);
 
@@ -187,6 +192,79 @@ package arp_tb_reg_pkg;
   localparam logic [31:0] TS_CRIT_RST = 32'h0000_0384;
   localparam logic [31:0] TS_HYST_RST = 32'h0010_1010;
 
+  // Next-release unit ranges: AVS and governor (DVFS domain k at 0x100 k), cluster (cluster k at
+  // 0x20 k), energy (power domain d at 0x20 d) and second energy range (DVFS domain k at 0x80 k)
+  localparam logic [15:0] AVS_BASE = 16'h3000;
+  localparam logic [15:0] GOV_BASE = 16'h3400;
+  localparam logic [15:0] CLUSTER_BASE = 16'h3800;
+  localparam logic [15:0] ENERGY_BASE = 16'h3C00;
+  localparam logic [15:0] ENERGY2_BASE = 16'h4000;
+  localparam logic [7:0] AVS_CTRL = 8'h00;  // RW [0] enable
+  localparam logic [7:0] AVS_TIMING = 8'h04;  // RW
+  localparam logic [7:0] AVS_STATUS = 8'h08;  // RO
+  localparam logic [7:0] AVS_EVT = 8'h0C;  // W1C
+  localparam logic [7:0] AVS_CNT0 = 8'h10;  // RO monitor m at + 4 m
+  localparam logic [7:0] AVS_TGT0 = 8'h40;  // RW point i at + 4 i
+  localparam logic [7:0] AVS_VLIM0 = 8'h80;  // RW
+  localparam logic [7:0] AVS_OFS0 = 8'hC0;  // RW [8:0]
+  localparam logic [31:0] AVS_TIMING_RST = 32'h0100_0040;
+  localparam logic [31:0] AVS_TGT_RST = 32'hFFFF_0000;
+  localparam logic [31:0] AVS_VLIM_RST = 32'h0000_FF00;
+  localparam logic [7:0] GOV_CTRL = 8'h00;  // RW
+  localparam logic [7:0] GOV_THR = 8'h04;  // RW
+  localparam logic [7:0] GOV_HYST = 8'h08;  // RW
+  localparam logic [7:0] GOV_PTS = 8'h0C;  // RW
+  localparam logic [7:0] GOV_STATUS = 8'h10;  // RO
+  localparam logic [7:0] GOV_BUSY = 8'h14;  // RO
+  localparam logic [7:0] GOV_DECS = 8'h18;  // RO
+  localparam logic [7:0] GOV_EVT = 8'h1C;  // W1C
+  localparam logic [7:0] GOV_CMD = 8'h20;  // CMD
+  localparam logic [31:0] GOV_THR_RST = 32'h0040_00C0;
+  localparam logic [31:0] GOV_HYST_RST = 32'h0000_0401;
+  localparam logic [4:0] CL_CTRL = 5'h00;  // RW
+  localparam logic [4:0] CL_MEMBERS = 5'h04;  // RW
+  localparam logic [4:0] CL_HYST = 5'h08;  // RW
+  localparam logic [4:0] CL_STATUS = 5'h0C;  // RO
+  localparam logic [4:0] CL_MDOWN = 5'h10;  // RO
+  localparam logic [4:0] CL_COUNT = 5'h14;  // RO
+  localparam logic [4:0] CL_EVT = 5'h18;  // W1C
+  localparam logic [4:0] CL_CMD = 5'h1C;  // CMD
+  localparam logic [4:0] EN_CNT_LO = 5'h00;  // RO
+  localparam logic [4:0] EN_CNT_HI = 5'h04;  // RO
+  localparam logic [4:0] EN_W_ON = 5'h08;  // RW
+  localparam logic [4:0] EN_W_RET = 5'h0C;  // RW
+  localparam logic [4:0] EN_W_OFF = 5'h10;  // RW [15:0]
+  localparam logic [4:0] EN_CMD = 5'h14;  // CMD
+  localparam logic [4:0] EN_PW = 5'h18;  // RO
+  localparam logic [31:0] EN_W_ON_RST = 32'h0040_0100;
+  localparam logic [31:0] EN_W_RET_RST = 32'h0010_0004;
+  localparam logic [6:0] EB_CTRL = 7'h00;  // RW
+  localparam logic [6:0] EB_GROUP = 7'h04;  // RW
+  localparam logic [6:0] EB_BUDGET = 7'h08;  // RW
+  localparam logic [6:0] EB_RELEASE = 7'h0C;  // RW
+  localparam logic [6:0] EB_STATUS = 7'h10;  // RO
+  localparam logic [6:0] EB_EVT = 7'h14;  // W1C
+  localparam logic [6:0] EB_LAST_LO = 7'h18;  // RO
+  localparam logic [6:0] EB_LAST_HI = 7'h1C;  // RO
+  localparam logic [6:0] EB_PF0 = 7'h20;  // RW points 2j, 2j + 1 at + 4 j
+  localparam logic [31:0] EB_CTRL_RST = 32'h0100_1000;
+  localparam logic [31:0] EB_PF_RST = 32'h0100_0100;
+
+  // Security range (every register secure only)
+  localparam logic [15:0] SEC_BASE = 16'h2C00;
+  localparam logic [9:0] SEC_CTRL = 10'h000;  // RW [0] ERR_EN
+  localparam logic [9:0] SEC_LOCK = 10'h004;  // RW [0] lock: set by a one, cleared by power-on
+  localparam logic [9:0] SEC_PD_NS = 10'h008;  // RW bit per power domain: 1 non-secure
+  localparam logic [9:0] SEC_DVFS_NS = 10'h00C;  // RW bit per DVFS domain
+  localparam logic [9:0] SEC_PLL_NS = 10'h010;  // RW bit per PLL
+  localparam logic [9:0] SEC_VIOL_INFO = 10'h020;  // RO [15:0] address, [16] write, [31] valid
+  localparam logic [9:0] SEC_VIOL_COUNT = 10'h024;  // RO [7:0] saturating count
+  localparam logic [9:0] SEC_VIOL_CLR = 10'h028;  // CMD [0] 1: clear the record and the count
+  localparam int unsigned SEC_CTRL_ERR_EN = 0;
+  localparam int unsigned SEC_VIOL_WRITE = 16;
+  localparam int unsigned SEC_VIOL_VALID = 31;
+  localparam int unsigned SEC_VIOL_MAX = 255;
+
   // ---- Addresses ------------------------------------------------------------------------------
   function automatic logic [15:0] pd_reg(int unsigned d, logic [5:0] off);
     return 16'(PD_BASE + d * PD_STRIDE + off);
@@ -210,6 +288,10 @@ package arp_tb_reg_pkg;
 
   function automatic logic [15:0] dvfs_opp_reg(int unsigned k, int unsigned i);
     return 16'(DVFS_BASE + k * DVFS_K_STRIDE + DVFS_OPP0 + 4 * i);
+  endfunction
+
+  function automatic logic [15:0] sec_reg(logic [9:0] off);
+    return 16'(SEC_BASE + off);
   endfunction
 
   function automatic logic [15:0] ts_reg(int unsigned s, logic [3:0] off);
