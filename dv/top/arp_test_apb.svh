@@ -79,6 +79,19 @@ class arp_test_apb extends arp_test_base;
     // and the register groups the specification reserves until their unit is built)
     a.delete();
     a = {16'h000C, 16'h0034, 16'h006C, 16'h00FC, 16'h0100, 16'h0700, 16'h2C00, 16'h3000, 16'hFFFC};
+    // The bases of the ranges of the next release that are not served yet; and only what the
+    // register model decodes as unmapped (a range served in this release is no hole)
+    if (!env.regs.has_gov) a.push_back(GOV_BASE);
+    if (!env.regs.has_cluster) a.push_back(CLUSTER_BASE);
+    if (!env.regs.has_energy) begin
+      a.push_back(ENERGY_BASE);
+      a.push_back(ENERGY2_BASE);
+    end
+    begin
+      logic [15:0] holes[$];
+      foreach (a[i]) if (!env.regs.mapped(a[i])) holes.push_back(a[i]);
+      a = holes;
+    end
     if (!env.regs.has_devch_to) begin
       a.push_back(REG_DEVCH_TIMEOUT);
       a.push_back(REG_PD_DEVCH_TO);

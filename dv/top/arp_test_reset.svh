@@ -2,7 +2,8 @@
 // reset must leave every control output known and at its reset value, and every register of the
 // map at its reset value: a sweep reads every word address of every range (global registers,
 // per-domain registers with the device channel timeout registers, per-clock, per-reset-domain,
-// PLL, DVFS and thermal ranges, and the first unmapped instance past each configured count),
+// PLL, DVFS and thermal ranges, the security range and the next-release unit ranges that are
+// served, and the first unmapped instance past each configured count),
 // compares each mapped register with the register model's reset value (the specification's reset
 // columns) and each unmapped address with PSLVERR. Repeated after a reset under traffic in which
 // the read/write registers hold random values. The first accesses after a reset are posted
@@ -89,6 +90,19 @@ class arp_test_reset extends arp_test_base;
     // Thermal range: globals, then the four words of each sensor and one past the count
     sweep(THERMAL_BASE, 32, when);
     for (int s = 0; s < NUM_SENSOR + 1 && s < 8; s++) sweep(env.regs.ts_addr(s, 4'h0), 4, when);
+    // Security range and the next-release unit ranges, each while the register model serves it
+    if (env.regs.has_sec) sweep(SEC_BASE, 16, when);
+    for (int k = 0; k < NUM_DVFS + 1 && k < 4; k++) begin
+      if (env.regs.has_avs) sweep(16'(AVS_BASE + 16'h100 * k), 64, when);
+      if (env.regs.has_gov) sweep(16'(GOV_BASE + 16'h100 * k), 16, when);
+      if (env.regs.has_energy) sweep(16'(ENERGY2_BASE + 16'h80 * k), 32, when);
+    end
+    for (int c = 0; c < NUM_CLUSTER + 1 && c < 32; c++) begin
+      if (env.regs.has_cluster) sweep(16'(CLUSTER_BASE + 16'h20 * c), 8, when);
+    end
+    for (int d = 0; d < NUM_PD + 1 && d < 32; d++) begin
+      if (env.regs.has_energy) sweep(16'(ENERGY_BASE + 16'h20 * d), 8, when);
+    end
     check(n_mapped == env.regs.n_registers(), $sformatf(
           "%s: the sweep met %0d registers, the map has %0d", when, n_mapped, env.regs.n_registers()
           ));
