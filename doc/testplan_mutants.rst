@@ -130,6 +130,11 @@ builds shared it (load average 16 to 18). Most mutants recompiled two or three o
 files (9 to 150 s each); four (M01, M04, M27, M30) change the model's variable set, so its header
 and every file recompile (about 570 s each under that load).
 
+Row M27 is stale on the main line since the register block's unit ranges became an array: the
+drawn statement (``assign pll_req_o = sub_req[RANGE_PLL];``) is no longer in
+``rtl/regs/arp_regs.sv`` (each range's request is now one element of a loop), so ``make mutants``
+fails on that row until it follows its statement; the run above predates that change.
+
 Kills by a design assertion (M05, M10, M15, M21) count: the design's assertions run in every test
 (``--assert``) and are part of its checks; each of these tests also has checks of its own.
 
