@@ -336,5 +336,7 @@ the completion cycle, a parent waiting for ``children_clear_i``.
 Cluster hold and abort: ``make lint`` and ``make elab`` on both configurations; the power-path
 top-level tests listed in :doc:`uarch_cluster` ("What was run") with clusters disabled and abort
 enable off (unchanged results; top_wakelat_phone 34 cycles); a designer's scratch probe of an
-abort under a cluster hold and of a wake past the point of no return on both configurations.
-The abort in dynamic mode with PD_CTRL abort enable was not exercised by the designer.
+abort under a cluster hold and of a wake past the point of no return on both configurations,
+and on Phone of a dynamic-mode domain whose wake rose again during its entry (devices answering
+after 40 cycles): ABORTED with PD_CTRL abort enable set, the entry completed and the domain came
+back up (DONE) with it clear.
