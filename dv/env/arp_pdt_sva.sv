@@ -20,9 +20,10 @@ module arp_pdt_sva
         pins.pll_cfg[p]
     ))
     else $error("PLL %0d: pll_cfg_o changed while pll_en_o was high or rising", p);
-    // Model side: the lock is low while the enable is low
+    // Model side: the lock is low while the enable is low (unless the test makes the model break
+    // the pin protocol)
     a_pll_lock_en :
-    assert property (@(posedge clk) disable iff (!chk_en) !$past(
+    assert property (@(posedge clk) disable iff (!chk_en || pins.pll_lock_hold[p]) !$past(
         pins.pll_en[p]
     ) |-> !pins.pll_lock[p])
     else $error("PLL %0d: model lock high while the enable was low", p);

@@ -3,7 +3,9 @@
 // when the enable falls. A lock that never comes: never_lock, or the next fail_attempts attempts.
 // Lock loss on command: lose_lock(n) drops the lock for n cycles (then it returns by itself), or
 // until the next enable (n = 0). While stop_unlocked is set, the output clock stops (stop) while
-// the lock is low, and runs again two cycles before the lock rises. The setting is not modelled:
+// the lock is low, and runs again two cycles before the lock rises. While hold_lock is set a lock
+// that is high stays high when the enable falls, until hold_lock is cleared (a PLL that breaks the
+// pin protocol; the test sets the interface's pll_lock_hold with it). The setting is not modelled:
 // the test-bench PLL clock keeps its period (the pin rules are checked by the SVA bind).
 class arp_pll_model;
   string       name;
@@ -12,6 +14,7 @@ class arp_pll_model;
   bit          never_lock;  // no attempt locks
   int unsigned fail_attempts;  // the next attempts that never lock
   bit          stop_unlocked;  // the PLL clock stops while lock is low
+  bit          hold_lock;  // a high lock stays high after the enable falls
   logic        lock;
   logic        stop;  // the output clock should be held (drive pll_stop)
   int unsigned cnt;  // cycles since the enable rose
@@ -29,6 +32,7 @@ class arp_pll_model;
     never_lock    = 1'b0;
     fail_attempts = 0;
     stop_unlocked = 1'b0;
+    hold_lock     = 1'b0;
     reset();
   endfunction
 
@@ -69,7 +73,7 @@ class arp_pll_model;
     end
     en_q = en;
     if (en !== 1'b1) begin
-      nlock     = 1'b0;
+      nlock     = hold_lock && lock === 1'b1;
       drop_left = 0;
     end else begin
       if (cnt < 32'hFFFF_FFFF) cnt++;

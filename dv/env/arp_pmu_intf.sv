@@ -55,6 +55,9 @@ interface arp_pmu_intf (
   logic [NUM_PLL-1:0] pll_lock;
   // Test-bench control: while bit p is set, PLL p's output clock holds its current level
   logic [NUM_PLL-1:0] pll_stop;
+  // Test-bench control: while bit p is set, PLL p's model keeps its lock high after the enable
+  // falls (a PLL that breaks the pin protocol) and the model-side lock check is off for it
+  logic [NUM_PLL-1:0] pll_lock_hold;
   logic [NUM_DVFS-1:0] vreg_req;
   logic [NUM_DVFS-1:0][7:0] vreg_code;
   logic [NUM_DVFS-1:0] vreg_ack;

@@ -55,6 +55,9 @@ module tb_arp_pmu;
     end
   end
 
+  // No PLL model breaks the lock protocol unless a test asks for it
+  initial pmu_if.pll_lock_hold = '0;
+
   // Resets start high and fall just after time zero, so that every asynchronous reset sees an edge
   initial begin
     pmu_if.por_n   = 1'b1;
