@@ -7,7 +7,12 @@
 // effective target of the last few cycles (a request reaches the controller a few cycles after
 // its APB write completes), with the table entry read when the step starts; the settle time;
 // FAULT on a regulator timeout and the re-apply after a fault clear; the done event; and
-// DVFS_STATUS in settled states. Times are aon_clk cycles.
+// DVFS_STATUS in settled states. Voltage up is decided against the code acknowledged at the pins
+// (the table's code of the voltage point until one is). A relock that the PLL manager answers at
+// once (the PLL OFF or in ERROR: the setting is stored) is not seen at the pins: with the PLL OFF
+// the step goes on with its divider command, in ERROR it ends in FAULT (predicted when the relock
+// comes first, taken at the divider's acknowledge when the divider goes first). Times are aon_clk
+// cycles.
 class arp_dvfs_ref;
   // Event bit positions (specification: registers of the range)
   localparam int unsigned E_DVFS_EVT_DONE = 0;
@@ -210,10 +215,16 @@ class arp_dvfs_ref;
     foreach (hist_v[k][i]) q.push_back(hist_v[k][i]);
   endfunction
 
+  // The code at the pins: the code last acknowledged; while none is (after reset or a regulator
+  // timeout), the table's code of the voltage point
+  function logic [7:0] code_at_pins(int unsigned k);
+    return ack_valid[k] ? rail[k] : vcode(k, volt[k]);
+  endfunction
+
   // The step the rule chooses for target t
   function kind_e choose(int unsigned k, int t);
     if (volt[k] == t && freq[k] == t) return K_NONE;
-    if (vcode(k, t) > vcode(k, volt[k])) return K_VUP;
+    if (vcode(k, t) > code_at_pins(k)) return K_VUP;
     if (freq[k] != t) return K_FREQ;
     return K_VDOWN;
   endfunction
@@ -253,6 +264,11 @@ class arp_dvfs_ref;
     end
   endfunction
 
+  // The domain's PLL answers a relock at once, storing the setting: OFF (ok) or ERROR (not ok)
+  function bit pll_idle(int unsigned k);
+    return pll.st[dvfs_pll(k)] == arp_pll_ref::P_OFF || pll.st[dvfs_pll(k)] == arp_pll_ref::P_ERROR;
+  endfunction
+
   // Start of a frequency step seen at the hooks: the step to a candidate target t
   function void freq_start(int unsigned k, bit by_div, int unsigned m1);
     int    q     [$];
@@ -265,6 +281,24 @@ class arp_dvfs_ref;
       bit rl;
       t = recov[k] ? freq[k] : q[i];
       if (!recov[k] && choose(k, t) != K_FREQ) continue;
+      if (pll_idle(k)) begin
+        // A relock is answered at once and not seen: the divider command is the first thing seen
+        // of the step, which comes first with a relock only when the ratio grows (the relock
+        // follows it); otherwise a relock went first, and in ERROR ended the step in FAULT
+        bit grow;
+        bit in_err;
+        rl     = pcfg(k, t) != pll.cfg_use[dvfs_pll(k)];
+        grow   = div_m1(k, t) > div_m1(k, freq[k]);
+        in_err = pll.st[dvfs_pll(k)] == arp_pll_ref::P_ERROR;
+        if (!by_div || m1 != div_m1(k, t) || (rl && !grow && in_err)) continue;
+        found           = 1'b1;
+        step_tgt[k]     = t;
+        step_m1[k]      = div_m1(k, t);
+        relock_need[k]  = rl && grow;
+        relock_first[k] = rl && !grow;
+        if (rl) pll.dvfs_request(dvfs_pll(k), pcfg(k, t));
+        break;
+      end
       rl = pcfg(k, t) != pll.cfg_use[dvfs_pll(k)] || pll.st[dvfs_pll(k)] != arp_pll_ref::P_LOCKED;
       // With a relock the divider goes first only when the new ratio is larger
       if (by_div && (m1 != div_m1(k, t))) continue;
@@ -311,7 +345,33 @@ class arp_dvfs_ref;
     n_steps[k]++;
     n_fsteps[k]++;
     log[k].push_back($sformatf("F%0d", step_tgt[k]));
-    if (relock_need[k]) pll.dvfs_request(dvfs_pll(k), pcfg(k, step_tgt[k]));
+    if (relock_need[k] && !pll_idle(k)) pll.dvfs_request(dvfs_pll(k), pcfg(k, step_tgt[k]));
+  endfunction
+
+  // A frequency step whose relock comes first while the PLL is in ERROR: the relock is answered
+  // at once with ok low, so the step ends in FAULT with nothing seen at the pins. True when the
+  // rule starts such a step now (target stable, the previous step and its settle time over).
+  function bit relock_fault_now(int unsigned k);
+    int t;
+    bit in_err;
+    in_err = pll.st[dvfs_pll(k)] == arp_pll_ref::P_ERROR;
+    if (!in_err || now - t_state[k] <= settle(k) + 4 || now - t_tgt[k] <= 6) return 1'b0;
+    if (recov[k]) begin
+      // The re-apply's frequency step, once its voltage step is done
+      if (volt[k] != freq[k]) return 1'b0;
+      t = freq[k];
+    end else begin
+      t = eff(k);
+      if (choose(k, t) != K_FREQ) return 1'b0;
+    end
+    return pcfg(k, t) != pll.cfg_use[dvfs_pll(k)] && !(div_m1(k, t) > div_m1(k, freq[k]));
+  endfunction
+
+  function void enter_fault(int unsigned k);
+    n_fault[k]++;
+    set_evt(k, E_DVFS_EVT_FAULT);
+    st[k]      = S_FAULT;
+    t_state[k] = now;
   endfunction
 
   function void volt_start(int unsigned k, logic [7:0] code);
@@ -402,7 +462,15 @@ class arp_dvfs_ref;
           end else if (vrise) volt_start(k, vcode_pin[k]);
           else if (drise) freq_start(k, 1'b1, arp_pdt_probe_pkg::div_m1[k]);
           else if (fbrise && relock_cause(p)) freq_start(k, 1'b0, 0);
-          else if (st[k] == S_IDLE && !recov[k] && ack_valid[k] && (choose(
+          else if (relock_fault_now(k)) begin
+            step_tgt[k] = recov[k] ? freq[k] : eff(k);
+            any_step[k] = 1'b1;
+            n_steps[k]++;
+            n_fsteps[k]++;
+            log[k].push_back($sformatf("F%0d", step_tgt[k]));
+            pll.dvfs_request(p, pcfg(k, step_tgt[k]));
+            enter_fault(k);
+          end else if (st[k] == S_IDLE && !recov[k] && ack_valid[k] && (choose(
                   k, eff(k)
               ) == K_VDOWN || choose(
                   k, eff(k)
@@ -459,8 +527,9 @@ class arp_dvfs_ref;
           end
           if (drise && !relock_first[k] && div_done[k])
             err(k, "second divider command in one step");
-          if (relock_need[k] && pll.dvfs_done[p]) relock_done[k] = 1'b1;
-          if (relock_need[k] && pll.st[p] == arp_pll_ref::P_ERROR) begin
+          if (relock_need[k] && pll.dvfs_done[p] && pll.dvfs_ok[p]) relock_done[k] = 1'b1;
+          if (relock_need[k] && pll.st[p] == arp_pll_ref::P_ERROR &&
+              (relock_first[k] || div_done[k])) begin
             // A relock ending in ERROR enters FAULT (a divider step done first stays applied)
             if (div_done[k]) begin
               owned[k]  = 1'b1;

@@ -3,8 +3,11 @@
 // requests announced by the DVFS reference model, the timing register and the pins (enable,
 // setting, lock), and checks at the pins: the enable rises only after the minimum off time with
 // the expected setting, falls only for a lock timeout, a lock loss, a relock or a disable, the
-// retries and ERROR, the lock-loss filter. It predicts PLL_STATUS in settled states, PLL_EVT and
-// the lock-loss count. Times are aon_clk cycles; the 2-flop lock synchronizer is allowed for.
+// retries and ERROR, the lock-loss filter; in the off time the enable rises only once the lock of
+// the previous enable has fallen, and a lock still high lock_timeout cycles after the off time
+// started fails the attempt (a retry, the off time again, or ERROR), with no pin activity. It
+// predicts PLL_STATUS in settled states, PLL_EVT and the lock-loss count. Times are aon_clk
+// cycles; the 2-flop lock synchronizer is allowed for.
 class arp_pll_ref;
   // Event bit positions (specification: registers of the range)
   localparam int unsigned E_PLL_EVT_LOCKED_LSB = 0;
@@ -25,13 +28,17 @@ class arp_pll_ref;
   arp_pdt_regs regs;
   string tag;
   st_e st[NUM_PLL];
-  logic [7:0] cfg_use[NUM_PLL];  // setting on the pins for the current attempt
+  logic [7:0] cfg_use[NUM_PLL];  // setting in use: on the pins for the current attempt or stored
   logic [7:0] cfg_next[NUM_PLL];  // setting of the next attempt
   int unsigned retry[NUM_PLL];  // retries made in this attempt
   longint t_state[NUM_PLL];
   longint t_en_rise[NUM_PLL];
   longint t_cfg_chg[NUM_PLL];
   int unsigned lock_low_run[NUM_PLL];
+  longint t_off[NUM_PLL];  // start of the off time of OFF_WAIT (the lock timeout counts from it)
+  bit lock_hi_off[NUM_PLL];  // the lock has been high at every sample since t_off
+  longint t_lock_fall[NUM_PLL];  // last fall of the lock pin
+  logic lock_q[NUM_PLL];  // lock pin of the previous sample
   bit loss_seen[NUM_PLL];  // a loss was detected: the enable must fall (relock)
   bit sw_pend[NUM_PLL];
   bit sw_en[NUM_PLL];
@@ -71,6 +78,10 @@ class arp_pll_ref;
       t_en_rise[p]    = 0;
       t_cfg_chg[p]    = 0;
       lock_low_run[p] = 0;
+      t_off[p]        = 0;
+      lock_hi_off[p]  = 1'b0;
+      lock_q[p]       = 1'b0;
+      t_lock_fall[p]  = -1000;
       loss_seen[p]    = 1'b0;
       sw_pend[p]      = 1'b0;
       sw_en[p]        = 1'b0;
@@ -157,18 +168,42 @@ class arp_pll_ref;
   function void enter(int unsigned p, st_e s);
     st[p]      = s;
     t_state[p] = now;
-    if (s == P_OFF_WAIT) lock_low_run[p] = 0;
+    if (s == P_OFF_WAIT) begin
+      lock_low_run[p] = 0;
+      t_off[p]        = now;
+      lock_hi_off[p]  = 1'b1;
+    end
+  endfunction
+
+  // The attempt of PLL p failed (lock timeout): a retry, or ERROR with a DVFS relock answered with
+  // ok low
+  function void attempt_failed(int unsigned p, st_e retry_st);
+    if (retry[p] < retries()) begin
+      retry[p]++;
+      enter(p, retry_st);
+    end else begin
+      n_err[p]++;
+      set_evt(E_PLL_EVT_ERR_LSB + p);
+      enter(p, P_ERROR);
+      if (dvfs_pend[p]) begin
+        dvfs_pend[p] = 1'b0;
+        dvfs_done[p] = 1'b1;
+        dvfs_ok[p]   = 1'b0;
+      end
+    end
   endfunction
 
   // The pending requests taken in a state that takes requests (OFF, LOCKED, ERROR).
   function void take_requests(int unsigned p, logic en);
     if (dvfs_pend[p]) begin
       if (st[p] == P_OFF || st[p] == P_ERROR) begin
-        // Stored for the next enable; acknowledged with ok high (OFF) or low (ERROR)
+        // Stored for the next enable and driven on the pins (the setting in use); acknowledged
+        // with ok high (OFF) or low (ERROR)
         dvfs_pend[p] = 1'b0;
         dvfs_done[p] = 1'b1;
         dvfs_ok[p]   = (st[p] == P_OFF);
         cfg_next[p]  = dvfs_cfg[p];
+        cfg_use[p]   = dvfs_cfg[p];
       end else if (st[p] == P_LOCKED && dvfs_cfg[p] == cfg_use[p]) begin
         dvfs_pend[p] = 1'b0;
         dvfs_done[p] = 1'b1;
@@ -199,12 +234,17 @@ class arp_pll_ref;
       rise = en[p] === 1'b1 && en_q[p] !== 1'b1;
       fall = en[p] !== 1'b1 && en_q[p] === 1'b1;
       if (cfg[p] !== cfg_q[p]) t_cfg_chg[p] = now;
+      if (lock[p] !== 1'b1 && lock_q[p] === 1'b1) t_lock_fall[p] = now;
       take_requests(p, en[p]);
       case (st[p])
         P_OFF, P_ERROR: begin
           if (rise) err(p, "pll_en_o rose without a software enable");
         end
         P_OFF_WAIT: begin
+          if (lock[p] !== 1'b1) lock_hi_off[p] = 1'b0;
+          if (rise && lock_q[p] === 1'b1) begin
+            err(p, "enable rose while the lock of the previous enable was still high");
+          end
           if (rise) begin
             if (cfg[p] !== cfg_next[p]) begin
               err(p, $sformatf("enabled with setting 0x%02h, expected 0x%02h", cfg[p], cfg_next[p]
@@ -225,7 +265,20 @@ class arp_pll_ref;
             lock_low_run[p] = 0;
             n_attempt[p]++;
             enter(p, P_LOCKWAIT);
-          end else if (now - t_state[p] > min_off() + 3 * SYNC_SLACK) begin
+          end else if (lock_hi_off[p]) begin
+            // The lock of the previous enable has not fallen: the enable waits; the attempt
+            // fails lock_timeout (non-zero) cycles after the off time started (the design counts
+            // from its own start, a few cycles from the model's), and the setting of the attempt
+            // stays in use
+            if (lock_timeout() != 0 && now - t_off[p] >= lock_timeout() + SYNC_SLACK) begin
+              longint t_next;
+              t_next     = t_off[p] + lock_timeout() + 1;
+              cfg_use[p] = cfg_next[p];
+              attempt_failed(p, P_OFF_WAIT);
+              if (st[p] == P_OFF_WAIT) t_off[p] = t_next;
+            end
+          end else if (now - t_state[p] > min_off() + 3 * SYNC_SLACK &&
+                       now - t_lock_fall[p] > 3 * SYNC_SLACK) begin
             err(p, $sformatf(
                 "pll_en_o still low %0d cycles after the attempt started", now - t_state[p]));
             t_state[p] = now;
@@ -249,19 +302,7 @@ class arp_pll_ref;
             else if (el < lock_timeout() || el > lock_timeout() + SYNC_SLACK) begin
               err(p, $sformatf("lock timeout after %0d cycles, expected %0d", el, lock_timeout()));
             end
-            if (retry[p] < retries()) begin
-              retry[p]++;
-              enter(p, P_OFF_WAIT);
-            end else begin
-              n_err[p]++;
-              set_evt(E_PLL_EVT_ERR_LSB + p);
-              enter(p, P_ERROR);
-              if (dvfs_pend[p]) begin
-                dvfs_pend[p] = 1'b0;
-                dvfs_done[p] = 1'b1;
-                dvfs_ok[p]   = 1'b0;
-              end
-            end
+            attempt_failed(p, P_OFF_WAIT);
           end else if (lock_timeout() != 0 &&
                        now - t_en_rise[p] > lock_timeout() + SYNC_SLACK) begin
             err(p, $sformatf(
@@ -303,8 +344,9 @@ class arp_pll_ref;
         end
         default: ;
       endcase
-      en_q[p]  = en[p];
-      cfg_q[p] = cfg[p];
+      en_q[p]   = en[p];
+      cfg_q[p]  = cfg[p];
+      lock_q[p] = lock[p];
     end
   endfunction
 
@@ -327,8 +369,6 @@ class arp_pll_ref;
     v[6]     = 1'b0;
     v[14:7]  = cfg_use[p];
     v[22:15] = 8'(loss_cnt[p]);
-    // The setting of a PLL that never started is the reset value
-    if (n_attempt[p] == 0) v[14:7] = 8'h00;
   endfunction
 
   function void clear_loss_cnt(int unsigned p);
