@@ -21,7 +21,9 @@ Models behind the pin interfaces (``dv/env``):
   range), falls with the enable; a lock that never comes (always, or for the next N attempts);
   lock loss on command, for N cycles (the lock then returns by itself) or until the next enable;
   optionally the PLL clock stops while the lock is low and runs again two cycles before it rises
-  (the test bench's ``pll_stop``).
+  (the test bench's ``pll_stop``); a lock that stays high after the enable falls, against the pin
+  protocol, until the test releases it (the test bench's ``pll_lock_hold``, which also turns off
+  the model-side lock assertion for that PLL).
 - Regulator model: the acknowledge rises a random delay after the request (the rail is then at
   the code) and falls a random delay after the request falls; an acknowledge that never comes
   (always or for the next N requests), or that never falls.
@@ -37,15 +39,24 @@ rising edge, and from the register writes the test makes:
   enable rises only after the minimum off time with the expected setting; that it falls in the
   lock wait only at the lock timeout (within the synchronizer's latency), after which the PLL is
   restarted as often as the retries allow and then stays in ERROR; that it falls from LOCKED only
-  for a lock loss (lock low for the filter length), a relock or a disable; predicts PLL_STATUS in
-  settled states, PLL_EVT and the saturating loss count.
+  for a lock loss (lock low for the filter length), a relock or a disable; that in the off time it
+  rises only once the lock of the previous enable has fallen at the pin, a lock still high
+  ``lock_timeout`` cycles after the off time started failing the attempt (a retry, the off time
+  again, or ERROR) with nothing seen at the pins; a DVFS relock while the PLL is OFF or in ERROR
+  stores its setting, which PLL_STATUS then shows; predicts PLL_STATUS in settled states, PLL_EVT
+  and the saturating loss count.
 - ``arp_dvfs_ref``: requested index, cap and emergency, effective target, voltage point and
   frequency point of each domain, and the step rule of the specification. Each step seen at the
   pins or hooks (regulator handshake, divider command, PLL relock) must be the step the rule
   chooses for an effective target of the last 16 cycles (a request reaches the controller a few
   cycles after its APB write completes), with the table entry of that moment: voltage up, then
-  frequency (divider first with a relock only when the ratio grows), then voltage down; a voltage
-  step to the code last acknowledged is taken with no handshake; the settle time before the next
+  frequency (divider first with a relock only when the ratio grows), then voltage down, voltage
+  up decided against the code acknowledged at the pins (the table's code of the voltage point
+  until one is); a voltage step to the code last acknowledged is taken with no handshake; a relock
+  answered at once because the PLL is OFF or in ERROR (not seen at the pins): the step goes on
+  with its divider command (OFF), or ends in FAULT (ERROR: at the divider's acknowledge when the
+  divider goes first, predicted with no pin activity when the relock goes first); the settle time
+  before the next
   step; FAULT on a regulator timeout, nothing started in FAULT, and after the fault clear the
   release and the re-apply of the frequency point, voltage first. Predicts DVFS_STATUS in settled
   states and DVFS_EVT.
@@ -88,12 +99,22 @@ rising edge, and from the register writes the test makes:
   yet acknowledged. The count of checked intervals is printed at the end of each test.
 - ``arp_pdt_freeze`` (owned by the checker, every test, active from the trip): no switch,
   isolation, retention, clock channel or device channel request of a new transition begins later
-  than the cycle after thermtrip_o rises. A domain whose pins are not settled in the cycle of the
-  rise or the next one (or whose requests change in one of them) has the transition in progress:
-  its requests may change until its pins settle again (the transition and its rollback done:
-  switches, segments, isolation, clocks, every device slot and bridge with no handshake open, a
-  bridge between ON domains in RUN); any later change, and any change of a domain settled at the
-  trip, fails. Clocks with idle auto-gating are not watched (their Q-Channel follows idleness).
+  than the cycle after thermtrip_o rises. A domain whose own pins (switches, segments, isolation,
+  retention strobes, clock channels, device slots; its bridges left out) are not settled in the
+  cycle of the rise or the next one (or whose own requests change in one of them) has the
+  transition in progress: its requests may change until its pins settle again (the transition and
+  its rollback done: switches, segments, isolation, clocks, every device slot and bridge with no
+  handshake open, a bridge between ON domains in RUN); any later change, and any change of a
+  domain not in progress at the trip, fails. A bridge handshake open at the trip makes no domain
+  in progress when a domain the bridge joins is in progress by its own pins; only when none is
+  (a chain that starts with the bridge slot shows nothing else) the joined domains with no
+  external slot present count as in progress. A bridge request may change while a domain it joins
+  is in progress. Clocks with idle auto-gating are watched too: for a domain not in progress and
+  ON at the pins, QREQn may fall only after QACTIVE has been low at the pin for the clock's
+  hysteresis and rise only within 200 cycles of QACTIVE or QDENY high (idle gating and its
+  return, a denied idle stop; the accepted moves are counted); in any other mode it must not
+  change. A domain stop request with QACTIVE low for the hysteresis looks like idle gating and
+  passes.
 
 Power environment at the trip (shared environment, for these tests): the scoreboard accepts a
 device exit with the domain's reset asserted only in the record open at the pins no later than the
@@ -190,15 +211,88 @@ emerg_vraise              critical trip during a voltage raise (requirements cor
 random                    random DVFS requests, lock losses on the PLLs no DVFS domain uses,
                           temperature ramps with noise through warm and hot, power requests on
                           the other domains, two seeds per configuration
+pll_stuck                 a lock that stays high after the enable falls, on a PLL no DVFS
+                          domain uses with a clock on it: a new setting while LOCKED: the
+                          enable never rises again, ERROR (PLL_STATUS polled) between
+                          (1 + retries) x lock timeout and (1 + retries) x (lock timeout +
+                          minimum off + 2) after the enable fell, event, IRQ_RAW, the clock on
+                          the reference clock; released, an enable locks; a disable with the
+                          lock stuck, then an enable: OFF_WAIT after the first lock timeout
+                          (status), the lock released during the retry raises the enable 3 to
+                          ``min_off`` + 12 cycles later and locks, no second error; lock
+                          timeout 0: OFF_WAIT held for 1000 cycles, then the enable rises once
+                          the lock is released
+dvfs_vcode                software raising the voltage code of the point in use, every DVFS
+                          domain: no step on the write; the next step up raises the voltage
+                          first because the target's code is above the acknowledged code, even
+                          though it is not above the table's new code of the voltage point (a
+                          raise to point 2's code, and one above point 3's); the rewritten code
+                          applies at the next step that targets the point (voltage up before a
+                          frequency fall); restored while in use, no step; the steps and
+                          regulator handshakes per move; an independent watcher holds every
+                          divider command against the regulator model's last acknowledged code
+                          (the checker's rail check, which holds clocks to the table as
+                          rewritten, is off from each rewrite until the next raise)
+dvfs_pll_idle             DVFS requests while the domain's PLL is OFF and while it is in ERROR,
+                          every DVFS domain, points alternating two PLL settings: OFF: relock
+                          first (stored) then divider, divider first then relock (stored), the
+                          stored setting (divider only), no FAULT, no enable rise, PLL_STATUS
+                          and the pins showing the stored setting, every clock of the domain on
+                          the reference clock at the point's ratio; a software enable uses its
+                          own setting; ERROR: divider first then FAULT (divider applied,
+                          frequency point kept, setting stored), a clear in ERROR re-applies
+                          the point (divider only, the stored setting) and goes on; relock
+                          first: FAULT with no divider command; the PLL recovered by software,
+                          a clear re-applies with a relock and goes on
+dvfs_pll_loss             a lock loss of DVFS domain 0's PLL during a DVFS relock (relock then
+                          divider going up, divider then relock going down): a drop in the lock
+                          wait (no loss, one enable); drops of the filter length 0 to 60 cycles
+                          after the relock's lock rises (the switch back, FB_EXIT, and LOCKED):
+                          the step completes at its target, then one loss and a second enable at
+                          the new setting; a pulse one cycle shorter (no loss); a loss while the
+                          divider goes first (the loss relock at the old setting, then the DVFS
+                          relock at the new); after each, every clock at the point's ratio on the
+                          PLL, status, loss count and events
+emerg_fault               a masked domain in FAULT (a logic segment that never acknowledges on
+                          the way ON) at the emergency's OFF step, with a second masked domain
+                          ON: the second goes OFF, step 2 waits (TH_STATUS step 2, no trip in
+                          3000 cycles, no trip timeout); the fault clear takes the domain OFF and
+                          the trip follows; reset reason thermal; ``emerg_fault_timeout``: the
+                          trip timeout ends step 2 with the domain in FAULT (TH_STATUS by
+                          timeout, 16 x timeout after the start), the domain stays in FAULT
+                          after the trip, and a fault clear while frozen takes it to OFF
+emerg_dvfs_timeout        the trip timeout expiring in emergency step 1: a raise whose
+                          regulator never answers (no regulator timeout) keeps DVFS domain 0 from
+                          point 0; the trip 16 x timeout after the start, TH_STATUS step 3, by
+                          timeout and by TH_TRIG, TH_EVT1 start and trip only; no OFF request:
+                          every masked domain ON with its effective target ON; after the
+                          regulator answers, the raise completes and the domain goes to point 0,
+                          frequency first; a queue write after the trip is dropped
+emerg_vraise_sensor       critical trip during a voltage raise started by sensor 0's critical
+                          average (requirements corner case, the second way of starting it):
+                          the average lands while the raise is in flight (checked), then as in
+                          ``emerg_vraise``; TH_STATUS sensor 0 reached critical, not by TH_TRIG;
+                          TH_EVT1 critical and every step event; IRQ_RAW THERM_CRIT
+emerg_freeze              the freeze around a bridge and idle auto-gated clocks: every domain of
+                          bridge 1 ON, the last goes OFF with the bridge answering after 400
+                          cycles and the trip comes while that handshake is open: that domain is
+                          in progress at the trip and completes OFF, the others of the bridge
+                          are not (a queue write OFF to each after the trip is dropped); a
+                          domain with no device slot and every clock auto-gated, busy and
+                          denying stops: a queue write OFF after the trip is dropped (no clock
+                          QREQn moves); then QACTIVE low 200 cycles and high on its clocks:
+                          idle gating and its return after the trip, each accepted by the check
 ========================  ===================================================================
 
 Not covered
 -----------
 
-- Lock loss of a DVFS domain's PLL during a DVFS relock (the random test keeps lock losses to the
-  PLLs that no DVFS domain uses).
-- DVFS requests while the domain's PLL is OFF or in ERROR (stored setting).
-- The trip timeout expiring during emergency step 1.
+- Lock losses of a DVFS domain's PLL under random traffic (the random test keeps lock losses to
+  the PLLs that no DVFS domain uses; ``dvfs_pll_loss`` places them in relocks, directed); a lock
+  drop while the relock's fallback is entered (FB_ENTER, where the lock is not monitored; the PLL
+  model cannot tell FB_ENTER from LOCKED at the pins).
+- A lock stuck high after a DVFS relock's enable falls (``pll_stuck`` uses a PLL no DVFS domain
+  uses; the relock ending in ERROR is covered by ``dvfs_pll_idle`` with a lock that never comes).
 - Metastability of the synchronizers (simulation does not model it); timing checks allow for the
   two-flop synchronizer's latency.
 

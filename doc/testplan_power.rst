@@ -101,6 +101,23 @@ faultexit            Fault clear after the device exit (the sequences section, F
                      and OFF work. On the RTL before the device entry in the clear the test fails
                      at the first clear (clock stop and switch-off with the devices exited, no
                      entry request).
+fclr                 Interrupts of the fault clear's outcomes (the register section: PD_FCLR_DONE
+                     and PD_FCLR_FAIL, sources 13 and 14; the sequences section, FAULT): nothing
+                     of either is reported after reset or while a domain is in FAULT before its
+                     clear. A clear that reaches OFF (the first domain, FAULT by a logic segment
+                     that never acknowledges): PD_FCLR_DONE has exactly the domain's bit,
+                     IRQ_RAW bit 13 set, bit 14 and PD_FCLR_FAIL zero. A clear abandoned because
+                     the clocks do not stop (the last domain, FAULT by the clocks' RUN timeout
+                     after the device exit, the clock device still not answering at the clear):
+                     ACK_TIMEOUT + 200 cycles later still FAULT and switched ON, the report at
+                     STEP_LGC_OFF with FLT_CLK (the model), PD_FCLR_FAIL exactly the domain's
+                     bit, IRQ_RAW bit 14, no FCLR_DONE; a second clear once the clock device
+                     answers reaches OFF and sets PD_FCLR_DONE. For each source: IRQ_STATUS and
+                     irq_o low with IRQ_EN 0 and with only the other outcome's bit enabled, high
+                     (exactly that bit) with it enabled; a write of ones clears the per-domain
+                     register and leaves the IRQ_RAW bit (and irq_o) set; clearing the IRQ_RAW
+                     bit drops irq_o. Both domains then go ON and OFF. The two registers are
+                     accessed with the specification's expected responses directly.
 ===================  ==========================================================================
 
 Wake latency

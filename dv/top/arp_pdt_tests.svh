@@ -28,6 +28,14 @@
 `include "arp_test_emerg_timeout.svh"
 `include "arp_test_emerg_vraise.svh"
 `include "arp_test_pdt_random.svh"
+`include "arp_test_pll_stuck.svh"
+`include "arp_test_dvfs_vcode.svh"
+`include "arp_test_dvfs_pll_idle.svh"
+`include "arp_test_dvfs_pll_loss.svh"
+`include "arp_test_emerg_fault.svh"
+`include "arp_test_emerg_dvfs_timeout.svh"
+`include "arp_test_emerg_vraise_sensor.svh"
+`include "arp_test_emerg_freeze.svh"
 
 // The test named name; null for any other name or for the name of the other configuration.
 function automatic arp_test_base create_pdt_test(string name, arp_env env);
@@ -127,6 +135,46 @@ function automatic arp_test_base create_pdt_test(string name, arp_env env);
     "random": begin
       t_pdt_random = new(env, name);
       return t_pdt_random;
+    end
+    "pll_stuck": begin
+      arp_test_pll_stuck t;
+      t = new(env, name);
+      return t;
+    end
+    "dvfs_vcode": begin
+      arp_test_dvfs_vcode t;
+      t = new(env, name);
+      return t;
+    end
+    "dvfs_pll_idle": begin
+      arp_test_dvfs_pll_idle t;
+      t = new(env, name);
+      return t;
+    end
+    "dvfs_pll_loss": begin
+      arp_test_dvfs_pll_loss t;
+      t = new(env, name);
+      return t;
+    end
+    "emerg_fault": begin
+      arp_test_emerg_fault t;
+      t = new(env, name);
+      return t;
+    end
+    "emerg_dvfs_timeout": begin
+      arp_test_emerg_dvfs_timeout t;
+      t = new(env, name);
+      return t;
+    end
+    "emerg_vraise_sensor": begin
+      arp_test_emerg_vraise_sensor t;
+      t = new(env, name);
+      return t;
+    end
+    "emerg_freeze": begin
+      arp_test_emerg_freeze t;
+      t = new(env, name);
+      return t;
     end
     default: return null;
   endcase

@@ -1,6 +1,7 @@
 // Top-level power-path tests (dynamic mode, wake latency, the requirements' power corner cases,
 // device channel timeout, slot types, staged reset release across power domains, the fault
-// clear after the device exit), one class per included file, and their selection by name.
+// clear after the device exit, the fault clear's interrupts), one class per included file, and
+// their selection by name.
 `include "arp_test_dyn_base.svh"
 `include "arp_test_wakelat.svh"
 `include "arp_test_dyn_act.svh"
@@ -14,6 +15,7 @@
 `include "arp_test_devto.svh"
 `include "arp_test_rststage_pd.svh"
 `include "arp_test_faultexit.svh"
+`include "arp_test_fclr.svh"
 
 // The power-path test named name; null for any other name.
 function automatic arp_test_base create_power_test(string name, arp_env env);
@@ -77,6 +79,11 @@ function automatic arp_test_base create_power_test(string name, arp_env env);
     "faultexit": begin
       t_faultexit = new(env);
       return t_faultexit;
+    end
+    "fclr": begin
+      arp_test_fclr t;
+      t = new(env);
+      return t;
     end
     default: return null;
   endcase
