@@ -178,13 +178,24 @@ at 0x4000 (per DVFS domain). Their access classes are decided in apb_clk (``arp_
 domain or DVFS domain at or above the configured count, offsets not listed and EB_PF words past the
 table are UNMAPPED.
 
-Security resources (for the secure and non-secure split): every register of the block of power
-domain d in the energy range belongs to power domain d; every register of the block of DVFS
-domain k in the second range (budget registers and power factors) belongs to DVFS domain k. The
-EB_GROUP of DVFS domain k may name domains of either attribute: the window energy in EB_LAST then
-shows their sum to DVFS domain k's owner, so secure software keeps a secure domain out of the group
-of a non-secure DVFS domain if its energy is not to be seen. The interrupt event of DVFS domain k is
-bit k of the second range's ``evt``, so it can be routed by DVFS domain k's attribute.
+Attributes (the security split's rules for the registers of the next release, in the form of its
+attribute table):
+
+===========================================  ==================================================
+Register                                     Attribute
+===========================================  ==================================================
+block of power domain d in the energy        PD d
+range: EN_CNT_LO, EN_CNT_HI, EN_W_ON,
+EN_W_RET, EN_W_OFF, EN_CMD, EN_PW
+block of DVFS domain k in the second         DVFS k (EB_GROUP may name domains of either
+energy range: EB_CTRL, EB_GROUP,             attribute; EB_LAST shows their energy to DVFS
+EB_BUDGET, EB_RELEASE, EB_STATUS, EB_EVT,    domain k's owner)
+EB_LAST_LO, EB_LAST_HI, EB_PF_j
+===========================================  ==================================================
+
+The window energy in EB_LAST is derived from the group's present weights, so secure software keeps
+a secure domain out of the group of a non-secure DVFS domain if its energy is not to be seen. The
+interrupt source ENERGY has one instance per DVFS domain: bit k of the second range's ``evt``.
 
 Energy range (0x3C00): power domain d at 0x3C00 + 0x20 d
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,9 +348,25 @@ within NUM_PD cycles; the pipeline's valid flags and domain indices follow the i
 write-back only for the domain issued three cycles before); a present weight changes only at a
 write-back; the counter never decreases except at a clear and holds at 2^48 - 1 once saturated;
 the throttle cap stays within ``f`` to NUM_OPP - 1 after a decision and at NUM_OPP - 1 while
-disabled; it moves by at most one point per decision; the cap output is at or below both caps;
+disabled; a decision lowers it by at most one point and raises it by at most one point or to the
+floor, and it holds between decisions; the cap output is at or below both caps;
 no register access is a read and a write at once; only writable registers are written and only
 mapped ones read; known values on every output. Cover points: each decision kind (lowered, over
 at the floor, raised, under at the top, under counting, neither), a window abandoned by a
 disable, a recompute that makes a domain pending while its issue is in the pipeline, every
 domain pending at once, a counter saturation.
+
+What was run
+------------
+
+Verilator ``--lint-only -Wall`` (with ``lint/verilator.vlt``) of ``arp_energy`` alone at Phone
+size (24 domains, 4 DVFS domains, 16 points) and, through ``make lint``, of both configurations;
+slang on both configurations; ``make elab``; the Verible format check. A designer's smoke
+simulation outside the repository (random status changes of every domain and operating point,
+random weight, power-factor, clear, budget and window writes, reads of every read-only register)
+against a cycle model written from the rules above, comparing every present weight, counter,
+saturation flag, throttle cap, release count, window energy, event register, cap output and read
+value in every cycle: 3,000 cycles at 5 domains and 2 DVFS domains with no mismatch. These are
+not tests of the specification; the unit's tests are written separately, from the specification.
+The top-level tests run before landing are named in the landing's report. Synthesis of the unit
+has not been run: the timing figures of the microarchitecture section are estimates.

@@ -44,4 +44,9 @@ rtl/clk/arp_clk_gen.sv
 rtl/rst/arp_rst_ctrl.sv
 rtl/cluster/arp_cluster.sv
 rtl/cluster/arp_cluster_regs.sv
+rtl/energy/arp_energy_wupd.sv
+rtl/energy/arp_energy_acc.sv
+rtl/energy/arp_energy_thr.sv
+rtl/energy/arp_energy_regs.sv
+rtl/energy/arp_energy.sv
 rtl/top/arp_pmu_top.sv

@@ -97,7 +97,8 @@
 #define ARP_IRQ_FCLR_DONE_BIT   13u /* a fault clear reached OFF (PD_FCLR_DONE) */
 #define ARP_IRQ_FCLR_FAIL_BIT   14u /* a fault clear was abandoned (PD_FCLR_FAIL) */
 #define ARP_IRQ_CLUSTER_BIT     18u /* a CL_EVT bit set */
-#define ARP_NUM_IRQ             19u
+#define ARP_IRQ_ENERGY_BIT      19u /* a budget decision set an EB_EVT bit */
+#define ARP_NUM_IRQ             20u
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
 #define ARP_IRQ_DENIED     (1u << ARP_IRQ_DENIED_BIT)
@@ -115,7 +116,10 @@
 #define ARP_IRQ_FCLR_DONE  (1u << ARP_IRQ_FCLR_DONE_BIT)
 #define ARP_IRQ_FCLR_FAIL  (1u << ARP_IRQ_FCLR_FAIL_BIT)
 #define ARP_IRQ_CLUSTER    (1u << ARP_IRQ_CLUSTER_BIT)
-#define ARP_IRQ_ALL        ((1u << ARP_NUM_IRQ) - 1u)
+#define ARP_IRQ_ENERGY     (1u << ARP_IRQ_ENERGY_BIT)
+/* Sources built in this release (bits 15 to 17 belong to units not yet built) */
+#define ARP_IRQ_ALL \
+  ((((1u << ARP_IRQ_FCLR_FAIL_BIT) << 1) - 1u) | ARP_IRQ_CLUSTER | ARP_IRQ_ENERGY)
 
 /* INRUSH_STATUS fields */
 #define ARP_INRUSH_STATUS_IN_USE_MASK 0x000003FFu /* weight in use */
@@ -463,6 +467,82 @@
 #define ARP_CL_STATE_RUN   1u
 #define ARP_CL_STATE_COUNT 2u
 #define ARP_CL_STATE_HOLD  3u
+
+/* ---------------------------------------------------------------------------------------------
+ * Energy ranges: counters and weights per power domain (ARP_ENERGY_BASE), budget throttling and
+ * power factors per DVFS domain (ARP_ENERGY2_BASE)
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_ENERGY_BASE  0x3C00u
+#define ARP_ENERGY2_BASE 0x4000u
+
+/* Energy range: power domain d at ARP_ENERGY_BASE + d * ARP_EN_D_STRIDE + offset */
+#define ARP_EN_D_STRIDE 0x20u
+#define ARP_EN_CNT_LO   0x00u /* RO: counter [31:0]; the read takes the snapshot of the high word */
+#define ARP_EN_CNT_HI   0x04u /* RO: [15:0] snapshot of counter [47:32], [31] saturated */
+#define ARP_EN_W_ON     0x08u /* RW: [15:0] ON running weight, [31:16] ON idle-gated weight */
+#define ARP_EN_W_RET    0x0Cu /* RW: [15:0] MEM_RET weight, [31:16] FULL_RET weight */
+#define ARP_EN_W_OFF    0x10u /* RW: [15:0] OFF weight */
+#define ARP_EN_CMD      0x14u /* CMD: [0] 1 clears the counter and its saturation flag */
+#define ARP_EN_PW       0x18u /* RO: [23:0] present weight, [26:24] class, [28] pending */
+
+#define ARP_EN_ADDR(d, off) \
+  (ARP_ENERGY_BASE + (unsigned)(d) * ARP_EN_D_STRIDE + (unsigned)(off))
+
+#define ARP_EN_W_ON_RESET    0x00400100u
+#define ARP_EN_W_RET_RESET   0x00100004u
+#define ARP_EN_W_OFF_RESET   0x00000000u
+#define ARP_EN_CNT_HI_MASK   0x0000FFFFu
+#define ARP_EN_CNT_HI_SAT    (1u << 31)
+#define ARP_EN_PW_MASK       0x00FFFFFFu
+#define ARP_EN_PW_CLS_SHIFT  24u /* [26:24] class, ARP_EN_CLS_* */
+#define ARP_EN_PW_CLS_MASK   0x07000000u
+#define ARP_EN_PW_PENDING    (1u << 28)
+
+#define ARP_EN_CLS_OFF      0u
+#define ARP_EN_CLS_MEM_RET  1u
+#define ARP_EN_CLS_FULL_RET 2u
+#define ARP_EN_CLS_ON_RUN   3u
+#define ARP_EN_CLS_ON_IDLE  4u
+
+/* Second energy range: DVFS domain k at ARP_ENERGY2_BASE + k * ARP_EB_K_STRIDE + offset */
+#define ARP_EB_K_STRIDE  0x80u
+#define ARP_EB_CTRL      0x00u /* RW: enable, window exponent, floor, release windows */
+#define ARP_EB_GROUP     0x04u /* RW: bit per power domain of the budget group */
+#define ARP_EB_BUDGET    0x08u /* RW: budget, average weight per cycle */
+#define ARP_EB_RELEASE   0x0Cu /* RW: release level, average weight per cycle */
+#define ARP_EB_STATUS    0x10u /* RO */
+#define ARP_EB_EVT       0x14u /* W1C: [0] lowered, [1] over at the floor, [2] raised */
+#define ARP_EB_LAST_LO   0x18u /* RO: last window's energy [31:0]; the read takes the snapshot */
+#define ARP_EB_LAST_HI   0x1Cu /* RO: [20:0] snapshot of [52:32] */
+#define ARP_EB_PF0       0x20u /* RW: EB_PF_j at 0x20 + 4 j: points 2j and 2j + 1 */
+
+#define ARP_EB_ADDR(k, off) \
+  (ARP_ENERGY2_BASE + (unsigned)(k) * ARP_EB_K_STRIDE + (unsigned)(off))
+#define ARP_EB_PF_ADDR(k, i) ARP_EB_ADDR((k), ARP_EB_PF0 + 4u * ((unsigned)(i) / 2u))
+#define ARP_EB_PF_SHIFT(i)   (16u * ((unsigned)(i) % 2u))
+
+#define ARP_EB_CTRL_RESET      0x01001000u
+#define ARP_EB_BUDGET_RESET    0xFFFFFFFFu
+#define ARP_EB_RELEASE_RESET   0x00000000u
+#define ARP_EB_PF_RESET        0x01000100u
+#define ARP_EB_PF_ONE          0x0100u /* power factor 1.0 (8 fraction bits) */
+#define ARP_EB_CTRL_EN         (1u << 0)
+#define ARP_EB_CTRL_WIN_SHIFT  8u  /* [12:8] window exponent, clamped to 4 .. 24 */
+#define ARP_EB_CTRL_WIN_MASK   0x00001F00u
+#define ARP_EB_CTRL_FLOOR_SHIFT 16u /* [19:16] floor point */
+#define ARP_EB_CTRL_FLOOR_MASK 0x000F0000u
+#define ARP_EB_CTRL_NREL_SHIFT 24u /* [27:24] release windows, 0 acts as 1 */
+#define ARP_EB_CTRL_NREL_MASK  0x0F000000u
+#define ARP_EB_ST_CAP_MASK     0x0000000Fu /* [3:0] throttle cap */
+#define ARP_EB_ST_RCNT_SHIFT   8u          /* [11:8] release count */
+#define ARP_EB_ST_RCNT_MASK    0x00000F00u
+#define ARP_EB_ST_EN           (1u << 16)
+#define ARP_EB_ST_OVER         (1u << 17)
+#define ARP_EB_ST_UNDER        (1u << 18)
+#define ARP_EB_EVT_LOWERED     (1u << 0)
+#define ARP_EB_EVT_FLOOR       (1u << 1)
+#define ARP_EB_EVT_RAISED      (1u << 2)
+#define ARP_EB_LAST_HI_MASK    0x001FFFFFu
 
 /* ---------------------------------------------------------------------------------------------
  * Encodings

@@ -192,7 +192,7 @@ class arp_reg_model;
     has_avs         = 1'b0;
     has_gov         = 1'b0;
     has_cluster     = 1'b1;
-    has_energy      = 1'b0;
+    has_energy      = 1'b1;
     has_pd_abort    = 1'b1;
     reset();
   endfunction

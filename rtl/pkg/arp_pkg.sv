@@ -548,6 +548,97 @@ package arp_pkg;
   } arp_emg_evt_t;
 
   // ----------------------------------------------------------------------------------------------
+  // Energy counters and budget throttling
+  // ----------------------------------------------------------------------------------------------
+  localparam int unsigned EN_W_W = 16;  // weight of one state class, energy units per cycle
+  localparam int unsigned EN_PF_W = 16;  // power factor of an operating point
+  localparam int unsigned EN_PF_FRAC = 8;  // fraction bits of a power factor (0x0100 is 1.0)
+  localparam int unsigned EN_PW_W = 24;  // present (scaled) weight: EN_W_W + EN_PF_W - EN_PF_FRAC
+  localparam int unsigned EN_CNT_W = 48;  // energy counter
+  localparam int unsigned EN_HALF_W = 24;  // each half of the split counter
+  localparam int unsigned EN_CLS_W = 3;  // arp_en_cls_e
+  localparam int unsigned EN_WIN_W = 5;  // window exponent field
+  localparam int unsigned EN_WIN_MIN = 4;  // window exponent clamp
+  localparam int unsigned EN_WIN_MAX = 24;
+  localparam int unsigned EN_BUD_W = 32;  // budget and release level, average weight per cycle
+  localparam int unsigned EN_NREL_W = 4;  // release windows and release count
+  localparam int unsigned EN_SUM_W = 29;  // group sum of one cycle (up to 32 present weights)
+  localparam int unsigned EN_WE_W = 53;  // window energy: EN_SUM_W + EN_WIN_MAX
+  localparam int unsigned EN_CMP_W = 56;  // budget or release level shifted by the window exponent
+
+  // State class of a power domain for its weight.
+  typedef enum logic [EN_CLS_W-1:0] {
+    EN_CLS_OFF      = 3'd0,
+    EN_CLS_MEM_RET  = 3'd1,
+    EN_CLS_FULL_RET = 3'd2,
+    EN_CLS_ON_RUN   = 3'd3,  // ON, some clock running
+    EN_CLS_ON_IDLE  = 3'd4   // ON with every clock idle-gated
+  } arp_en_cls_e;
+
+  // Weights of one power domain (EN_W_ON, EN_W_RET, EN_W_OFF).
+  typedef struct packed {
+    logic [EN_W_W-1:0] off;
+    logic [EN_W_W-1:0] full_ret;
+    logic [EN_W_W-1:0] mem_ret;
+    logic [EN_W_W-1:0] on_idle;
+    logic [EN_W_W-1:0] on_run;
+  } arp_en_w_t;
+
+  // Split energy counter of one domain: value = (hi + carry) * 2^EN_HALF_W + lo, saturated when
+  // sat is set or hi is all ones with carry set (see arp_en_cnt_val).
+  typedef struct packed {
+    logic                 sat;
+    logic                 carry;
+    logic [EN_HALF_W-1:0] hi;
+    logic [EN_HALF_W-1:0] lo;
+  } arp_en_cnt_t;
+
+  // Budget throttle configuration of one DVFS domain (EB_CTRL, EB_GROUP, EB_BUDGET, EB_RELEASE).
+  typedef struct packed {
+    logic [MAX_PD-1:0]    group;      // power domains of the budget group
+    logic [EN_BUD_W-1:0]  budget;     // average weight per cycle above which the cap drops
+    logic [EN_BUD_W-1:0]  rel_lvl;    // average weight per cycle below which the cap may rise
+    logic [EN_NREL_W-1:0] nrel;       // consecutive windows below the release level (0 as 1)
+    logic [OPP_W-1:0]     floor_opp;  // lowest throttle cap
+    logic [EN_WIN_W-1:0]  win;        // window exponent (clamped to EN_WIN_MIN .. EN_WIN_MAX)
+    logic                 en;
+  } arp_en_bud_cfg_t;
+
+  // Budget throttle status of one DVFS domain (EB_STATUS, EB_LAST).
+  typedef struct packed {
+    logic [EN_WE_W-1:0]   last;   // window energy of the last window
+    logic                 under;  // last decision: below the release level
+    logic                 over;   // last decision: above the budget
+    logic [EN_NREL_W-1:0] rcnt;   // release count
+    logic [OPP_W-1:0]     cap;    // throttle cap
+  } arp_en_bud_sts_t;
+
+  // Events of one decision (valid in the decision cycle).
+  typedef struct packed {
+    logic raised;    // the cap rose one point
+    logic at_floor;  // above the budget with the cap at the floor
+    logic lowered;   // the cap dropped one point
+  } arp_en_bud_evt_t;
+
+  // State class from a domain's settled mode and clock-gated idle bit.
+  function automatic arp_en_cls_e arp_en_cls(arp_mode_e mode, logic clk_idle);
+    unique case (mode)
+      MODE_MEM_RET:  return EN_CLS_MEM_RET;
+      MODE_FULL_RET: return EN_CLS_FULL_RET;
+      MODE_ON:       return clk_idle ? EN_CLS_ON_IDLE : EN_CLS_ON_RUN;
+      default:       return EN_CLS_OFF;
+    endcase
+  endfunction
+
+  // Saturation flag and value of a split counter: {saturated, 48-bit value}.
+  function automatic logic [EN_CNT_W:0] arp_en_cnt_val(arp_en_cnt_t c);
+    logic sat;
+    sat = c.sat || (c.carry && (&c.hi));
+    if (sat) return {1'b1, {EN_CNT_W{1'b1}}};
+    return {1'b0, c.hi + EN_HALF_W'(c.carry), c.lo};
+  endfunction
+
+  // ----------------------------------------------------------------------------------------------
   // Unit register files behind the register block (PLL, DVFS and thermal ranges)
   // ----------------------------------------------------------------------------------------------
   // Access of one unit range, from the register block's execute stage: wr and rd are one-cycle

@@ -95,7 +95,10 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_FCLR_DONE = 13;  // any PD_FCLR_DONE bit set
   localparam int unsigned IRQ_FCLR_FAIL = 14;  // any PD_FCLR_FAIL bit set
   localparam int unsigned IRQ_CLUSTER = 18;  // a CL_EVT bit set (cluster range event bit 0)
-  localparam int unsigned NUM_IRQ = 19;
+  localparam int unsigned IRQ_ENERGY = 19;  // a budget decision set an EB_EVT bit
+  localparam int unsigned NUM_IRQ = 20;
+  // Sources built in this release; the other bits are never set and IRQ_EN does not store them
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 20'hC_7FFF;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -194,7 +197,7 @@ package arp_reg_pkg;
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
   // whole; a unit of the next release sets its bit and adds its class function to
   // arp_unit_class.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b0_0100_0111;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b1_1100_0111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -286,6 +289,51 @@ package arp_reg_pkg;
   localparam int unsigned CL_EVT_ABORT = 1;
   localparam int unsigned CL_EVT_CFG_ERR = 2;
 
+  // Energy range: power domain d at EN_D_STRIDE * d. Second energy range: DVFS domain k at
+  // EB_K_STRIDE * k.
+  localparam logic [SUB_ADDR_W-1:0] EN_D_STRIDE = 10'h020;
+  localparam logic [4:0] EN_CNT_LO = 5'h00;  // RO  counter [31:0]; a read takes the snapshot
+  localparam logic [4:0] EN_CNT_HI = 5'h04;  // RO  [15:0] snapshot of [47:32], [31] saturated
+  localparam logic [4:0] EN_W_ON = 5'h08;  // RW  [15:0] ON_RUN, [31:16] ON_IDLE weight
+  localparam logic [4:0] EN_W_RET = 5'h0C;  // RW  [15:0] MEM_RET, [31:16] FULL_RET weight
+  localparam logic [4:0] EN_W_OFF = 5'h10;  // RW  [15:0] OFF weight
+  localparam logic [4:0] EN_CMD = 5'h14;  // CMD [0] 1: clear the counter and its flag
+  localparam logic [4:0] EN_PW = 5'h18;  // RO  [23:0] present weight, [26:24] class, [28] pending
+  localparam logic [31:0] EN_W_ON_RST = 32'h0040_0100;  // ON_IDLE 64, ON_RUN 256
+  localparam logic [31:0] EN_W_RET_RST = 32'h0010_0004;  // FULL_RET 16, MEM_RET 4
+  localparam logic [31:0] EN_W_OFF_RST = 32'h0000_0000;
+  localparam int unsigned EN_CNT_HI_SAT = 31;
+  localparam int unsigned EN_PW_CLS_LSB = 24;
+  localparam int unsigned EN_PW_PEND = 28;
+  localparam logic [SUB_ADDR_W-1:0] EB_K_STRIDE = 10'h080;
+  localparam logic [6:0] EB_CTRL = 7'h00;  // RW  [0] en, [12:8] window exponent, [19:16] floor,
+                                           //     [27:24] release windows
+  localparam logic [6:0] EB_GROUP = 7'h04;  // RW  bit per power domain
+  localparam logic [6:0] EB_BUDGET = 7'h08;  // RW  budget, average weight per cycle
+  localparam logic [6:0] EB_RELEASE = 7'h0C;  // RW  release level, average weight per cycle
+  localparam logic [6:0] EB_STATUS = 7'h10;  // RO  [3:0] cap, [11:8] release count, [16] enabled,
+                                             //     [17] over, [18] under
+  localparam logic [6:0] EB_EVT = 7'h14;  // W1C [0] lowered, [1] at the floor, [2] raised
+  localparam logic [6:0] EB_LAST_LO = 7'h18;  // RO  window energy [31:0]; a read takes the snapshot
+  localparam logic [6:0] EB_LAST_HI = 7'h1C;  // RO  [20:0] snapshot of [52:32]
+  localparam logic [6:0] EB_PF0 = 7'h20;  // RW  EB_PF_j at 0x20 + 4 j: points 2j, 2j + 1
+  localparam logic [31:0] EB_CTRL_RST = 32'h0100_1000;  // off, window 2^16, floor 0, 1 window
+  localparam logic [31:0] EB_BUDGET_RST = 32'hFFFF_FFFF;
+  localparam logic [31:0] EB_RELEASE_RST = 32'h0000_0000;
+  localparam logic [31:0] EB_PF_RST = 32'h0100_0100;  // 1.0 for both points
+  localparam int unsigned EB_CTRL_EN = 0;
+  localparam int unsigned EB_CTRL_WIN_LSB = 8;
+  localparam int unsigned EB_CTRL_FLOOR_LSB = 16;
+  localparam int unsigned EB_CTRL_NREL_LSB = 24;
+  localparam int unsigned EB_ST_CAP_LSB = 0;
+  localparam int unsigned EB_ST_RCNT_LSB = 8;
+  localparam int unsigned EB_ST_EN = 16;
+  localparam int unsigned EB_ST_OVER = 17;
+  localparam int unsigned EB_ST_UNDER = 18;
+  localparam int unsigned EB_EVT_LOWERED = 0;
+  localparam int unsigned EB_EVT_FLOOR = 1;
+  localparam int unsigned EB_EVT_RAISED = 2;
+
   // Access class inside a unit range (offset a of the range, bits [1:0] zero).
   function automatic arp_reg_class_e arp_pll_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_pll);
     if (a == PLL_TIMING) return RC_RW;
@@ -343,6 +391,31 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  function automatic arp_reg_class_e arp_energy_class(logic [SUB_ADDR_W-1:0] a,
+                                                      int unsigned num_pd);
+    if (32'(a[9:5]) >= num_pd) return RC_UNMAPPED;
+    unique case (a[4:0])
+      EN_CNT_LO, EN_CNT_HI, EN_PW: return RC_RO;
+      EN_W_ON, EN_W_RET, EN_W_OFF: return RC_RW;
+      EN_CMD:                      return RC_CMD;
+      default:                     return RC_UNMAPPED;
+    endcase
+  endfunction
+
+  function automatic arp_reg_class_e arp_energy2_class(logic [SUB_ADDR_W-1:0] a,
+                                                       int unsigned num_dvfs, int unsigned num_opp);
+    logic [6:0] off;
+    off = a[6:0];
+    if (a[9] || (32'(a[8:7]) >= num_dvfs)) return RC_UNMAPPED;
+    if (off[6:5] == EB_PF0[6:5]) return (2 * 32'(off[4:2]) < num_opp) ? RC_RW : RC_UNMAPPED;
+    unique case (off)
+      EB_CTRL, EB_GROUP, EB_BUDGET, EB_RELEASE: return RC_RW;
+      EB_STATUS, EB_LAST_LO, EB_LAST_HI:        return RC_RO;
+      EB_EVT:                                   return RC_W1C;
+      default:                                  return RC_UNMAPPED;
+    endcase
+  endfunction
+
   // Access class at offset a of unit range r (the range's REG_RANGES_MAPPED bit is set).
   function automatic arp_reg_class_e arp_unit_class(int unsigned r, logic [SUB_ADDR_W-1:0] a,
                                                     arp_reg_cfg_t cfg);
@@ -351,6 +424,8 @@ package arp_reg_pkg;
       RANGE_DVFS:    return arp_dvfs_class(a, cfg.num_dvfs, cfg.num_opp);
       RANGE_THERM:   return arp_therm_class(a, cfg.num_sensor);
       RANGE_CLUSTER: return arp_cluster_class(a, cfg.num_cluster);
+      RANGE_ENERGY:  return arp_energy_class(a, cfg.num_pd);
+      RANGE_ENERGY2: return arp_energy2_class(a, cfg.num_dvfs, cfg.num_opp);
       default:       return RC_UNMAPPED;
     endcase
   endfunction

@@ -42,6 +42,7 @@ module arp_regs_glb
     input  logic           [SUB_EVT_W-1:0]             dvfs_evt_i,
     input  logic           [SUB_EVT_W-1:0]             therm_evt_i,
     input  logic           [SUB_EVT_W-1:0]             cluster_evt_i,
+    input  logic           [SUB_EVT_W-1:0]             energy_evt_i,      // bit k: DVFS domain k
     // Status inputs
     input  logic                                       dep_busy_i,
     input  logic           [ BUDGET_W-1:0]             inrush_in_use_i,
@@ -173,12 +174,13 @@ module arp_regs_glb
     irq_evt[IRQ_DEVCH_TO]    = |devch_to_i;
     irq_evt[IRQ_FCLR_DONE]   = |evt_fclr_done;
     irq_evt[IRQ_FCLR_FAIL]   = |evt_fclr_fail;
+    irq_evt[IRQ_ENERGY]      = |energy_evt_i;
   end
 
   always_comb begin : p_irq_writes
     irq_raw_clr = (wr_i && (word_i == GW_IRQ_RAW)) ? w1c_mask[NUM_IRQ-1:0] : '0;
     irq_en_we   = wr_i && (word_i == GW_IRQ_EN);
-    irq_en_new  = NUM_IRQ'(arp_wmerge(word_o[GW_IRQ_EN], wdata_i, strb_i));
+    irq_en_new  = NUM_IRQ'(arp_wmerge(word_o[GW_IRQ_EN], wdata_i, strb_i)) & IRQ_IMPL;
   end
 
   arp_irq #(

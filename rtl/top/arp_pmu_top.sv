@@ -384,6 +384,7 @@ module arp_pmu_top
   arp_emg_sts_t                                                    emg_sts;
   arp_emg_evt_t                                                    emg_evt;
   logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      th_cap;
+  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_cap;
   logic                                                            emerg;
   arp_emg_pd_t                                                     emg_pd;
   logic             [    NUM_PD-1:0]                               pd_off;
@@ -834,7 +835,7 @@ module arp_pmu_top
         .fault_clr_i  (dvfs_fault_clr[k]),
         .sts_o        (dvfs_sts[k]),
         .evt_o        (dvfs_evt[k]),
-        .cap_i        (th_cap[k]),
+        .cap_i        (dvfs_cap[k]),
         .emerg_i      (emerg),
         .emg_done_o   (dvfs_emg_done[k]),
         .pll_req_o    (dvfs_pll_req[k]),
@@ -993,6 +994,28 @@ module arp_pmu_top
     end
     `ARP_ASSERT_EXPR(a_one_holder, `ARP_ONEHOT0(holders), aon_clk_i, aon_rst_n)
   end
+
+  // ----------------------------------------------------------------------------------------------
+  // Energy unit: counters, budget throttling, and the cap of each DVFS controller (the lower of
+  // the thermal cap and the throttle cap)
+  // ----------------------------------------------------------------------------------------------
+  arp_energy #(
+      .NUM_PD  (NUM_PD),
+      .NUM_DVFS(NUM_DVFS),
+      .NUM_OPP (NUM_OPP),
+      .NUM_CLK (NUM_CLK),
+      .CLK_PD  (CLK_PD),
+      .CLK_DVFS(CLK_DVFS)
+  ) u_energy (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_n),
+      .sub_req_i (sub_req[RANGE_ENERGY2:RANGE_ENERGY]),
+      .sub_rsp_o (sub_rsp[RANGE_ENERGY2:RANGE_ENERGY]),
+      .pd_sts_i  (pd_sts),
+      .dvfs_sts_i(dvfs_sts),
+      .th_cap_i  (th_cap),
+      .cap_o     (dvfs_cap)
+  );
 
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
