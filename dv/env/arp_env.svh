@@ -277,7 +277,7 @@ class arp_env;
       $error("READ 0x%04h: 0x%08h, expected 0x%08h (compared bits 0x%08h)", addr, t.rdata, ev, em);
     end else if (check && !eerr && ((t.rdata ^ pv) & pm) != 0) begin
       n_read_mismatch++;
-      $error("READ 0x%04h: 0x%08h, expected 0x%08h in the wake event bits (compared bits 0x%08h)",
+      $error("READ 0x%04h: 0x%08h, expected 0x%08h in the bits timed by the read (compared 0x%08h)",
              addr, t.rdata, pv, pm);
     end else if (check && !eerr && !model.read_done(addr, t.rdata)) begin
       n_read_mismatch++;
