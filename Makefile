@@ -105,10 +105,12 @@ synth:
 
 # ---------------------------------------------------------------------------------------------
 # synth-units (outside the per-landing checks): the flow's synthesis of one configuration with
-# its hierarchy kept (SYNTH_HIERARCHICAL=1: every module kept, so nothing is optimized across a
-# module boundary) into build/units_<config>/, then the cells and area per rtl/ folder
-# (syn/flow_report.py units). Its netlist is for this table only; make synth and make pnr use
-# the flattened synthesis.
+# its hierarchy kept (SYNTH_HIERARCHICAL=1 and SYNTH_MINIMUM_KEEP_SIZE=0: every module instance
+# kept, so nothing is optimized across a module boundary) into build/units_<config>/, then the
+# cells and area per unit (syn/flow_report.py units: each rtl/ folder, a common cell counted
+# in the unit that instantiates it). The flow stops after its synthesis step: the netlist is for
+# this table only (the constraints' instance search needs the flattened netlist of make synth
+# and make pnr).
 # ---------------------------------------------------------------------------------------------
 UNITS_DIR := $(BUILD)/units_$(CONFIG)
 .PHONY: synth-units
@@ -117,9 +119,10 @@ synth-units:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
 	  { echo "missing OpenROAD flow: FLOW_HOME"; exit 1; }
 	@[ -f syn/config_$(CONFIG).mk ] || { echo "unknown CONFIG=$(CONFIG)"; exit 1; }
-	@mkdir -p $(UNITS_DIR)
+	@rm -rf $(UNITS_DIR) && mkdir -p $(UNITS_DIR)
 	@echo "hierarchical flow synthesis: arp_pmu_$(CONFIG) (log $(UNITS_DIR)/synth.log)"
-	@cd $(UNITS_DIR) && $(SYN_FLOW) SYNTH_HIERARCHICAL=1 synth > synth.log 2>&1 || \
+	@cd $(UNITS_DIR) && $(SYN_FLOW) SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 \
+	  results/asap7/arp_pmu_$(CONFIG)/base/1_2_yosys.v > synth.log 2>&1 || \
 	  { tail -20 synth.log; echo "synthesis failed"; exit 1; }
 	python3 syn/flow_report.py units $(UNITS_DIR) arp_pmu_$(CONFIG)
 
@@ -128,9 +131,9 @@ synth-units:
 # configuration (Bring-up, whole block) into build/pnr_bringup/, from the settings of
 # syn/config_bringup.mk and the constraints of syn/constraints.sdc, to the routed design; then
 # syn/sta_final.tcl times it per corner (WC slow, BC fast; setup and hold, propagated clocks,
-# extracted parasitics) and counts unrouted nets, syn/flow_report.py pnr checks the reports (fails on
-# an unrouted net, a router DRC violation, negative slack, an unconstrained endpoint the
-# constraints do not name, a missing report or an unparsed line), and make gate runs.
+# extracted parasitics) and counts unrouted nets, syn/flow_report.py pnr checks the reports
+# (fails on an unrouted net, a router DRC violation, negative slack, an unconstrained endpoint
+# the constraints do not name, a missing report or an unparsed line), and make gate runs.
 # gate: the Bring-up netlist of the flow's synthesis (build/pnr_bringup/, synthesized first if
 # missing or out of date) in Icarus with the platform's standard-cell models: dv/gate/ bench,
 # start from X, reset values, every output known after reset, one top-level directed test.

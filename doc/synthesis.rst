@@ -20,9 +20,10 @@ Flow
   It writes per capture clock the worst slack, the sum of negative slacks and the failing
   endpoint count, and the timer's constraint checks (unconstrained endpoints, clock pins with no
   clock or several clocks, inputs with no delay, combinational loops, generated clocks).
-- Summary and check: ``syn/flow_report.py synth`` prints cell count, area, worst setup slack (WNS) and
-  total negative slack (TNS) per clock group and the unconstrained endpoints. It fails on negative
-  slack, on an unconstrained endpoint that the constraints do not name with a reason, on any
+- Summary and check: ``syn/flow_report.py synth`` prints cell count, area, worst setup slack
+  (WNS) and total negative slack (TNS) per clock group and the unconstrained endpoints. It fails
+  on negative slack, on an unconstrained endpoint that the constraints do not name with a reason,
+  on any
   other constraint-check finding (several clocks are accepted only on the flops of a clock
   generator and of the reset release synchronizers, whose per-source clocks are physically
   exclusive), on a missing report and on a line it cannot parse.
@@ -72,92 +73,76 @@ instance names of the clock generator (``u_clk_gen``, ``u_div.u_byp_gate.u_icg``
 Results
 -------
 
-Source: ``make synth`` and ``make synth CONFIG=bringup`` (summary of ``syn/flow_report.py synth``),
-slow corner, before placement. WNS and TNS in ps, per clock group: ``aon_clk``, ``apb_clk``, each
-source alone (its mux enable chains; every source clock has the same figures) and the output
-clocks generated from the sources (again the same for every source).
+Source: ``make synth`` and ``make synth CONFIG=bringup`` (summary of ``syn/flow_report.py
+synth``), slow corner, before placement, each run end to end (flow synthesis, timing, summary),
+on the version of the main line with the fault clear, bounded clock generator waits, exact
+thermal OFF step, PLL manager and DVFS changes and the fallback acknowledge fix. The summary
+passed: no negative slack, only the named ``gclk_o`` endpoints unconstrained. WNS per clock
+group in ps; a source clock's group also holds the output clock logic it reaches through the
+generators.
 
-First run: Phone netlist of the design as it was before the PLL manager, DVFS controller and
-thermal manager existed and before the clock generator's forced-release and power-on changes
-(the flow's synthesis run from that version, timed with these constraints); Bring-up netlist of
-the design with those clock generator changes, still without the three units. The Phone netlist
-of the first run was also timed with these constraints after the flow's synthesis of that
-version; a full ``make synth`` of Phone on the main line between the two runs was stopped to
-leave the machine to the second run.
+=====================  ============  ============
+Figure                 Phone         Bring-up
+=====================  ============  ============
+cells                  225,972       34,247
+area (um^2)            31,931.9      4,812.9
+aon_clk WNS            2717.1        3691.0
+apb_clk WNS            1232.9        1137.4
+PLL source WNS         670.8         670.8
+``ref_clk`` WNS        637.2         633.2
+TNS, every group       0             0
+=====================  ============  ============
 
-=====================  ==============  =============
-Figure                 Phone           Bring-up
-=====================  ==============  =============
-cells                  171,214         24,092
-area (um^2)            24,413.4        3,408.6
-aon_clk WNS / TNS      2796.4 / 0      3778.6 / 0
-apb_clk WNS / TNS      1409.2 / 0      1434.5 / 0
-source clock WNS/TNS   670.8 / 0       670.8 / 0
-output clocks WNS/TNS  1034.0 / 0      1048.6 / 0
-unconstrained          64 (``gclk_o``  8 (``gclk_o``
-endpoints              named)          named)
-=====================  ==============  =============
-
-The Bring-up cell count decides how the layout is run (whole block below 40,000 cells).
-
-Early check of the PLL manager, DVFS controller and thermal manager before they were wired into
-the top level: each unit alone, with the Phone parameters, through the same flow and timing at the
-slow corner, ``aon_clk`` only and 20 % delays on every port, in a scratch setup outside the
-repository (not a make target). Cells and worst setup slack (ps): ``arp_dvfs`` (16 operating
-points) 2,419, +2458.8; ``arp_pll_mgr`` (8 PLLs) 4,691, +2854.4; ``arp_thermal`` (8 sensors, 4
-DVFS domains, 24 power domains, 16 operating points) 9,429, +2895.9; their register blocks
-``arp_dvfs_regs`` 9,384, +3506.4; ``arp_therm_regs`` 4,303, +3602.8; ``arp_pll_regs`` 1,332,
-+3679.1. No path of these units fails on its own; paths between them and the rest are timed only
-in the second run.
-
-Second run: the design with the PLL manager, DVFS controllers and thermal manager wired into the
-top level, from a version of that top-level wiring before it was on the main line (the clock
-generator as above plus the parked switch), run through the same flow, constraints, timing script
-and summary. No path fails in either configuration.
-
-=====================  ==============  =============
-Figure                 Phone           Bring-up
-=====================  ==============  =============
-cells                  204,393         32,632
-area (um^2)            29,362.4        4,599.2
-aon_clk WNS / TNS      2723.2 / 0      3709.0 / 0
-apb_clk WNS / TNS      1133.7 / 0      1214.3 / 0
-source clock WNS/TNS   670.8 / 0       670.8 / 0
-output clocks WNS/TNS  991.7 / 0       1049.2 / 0
-unconstrained          64 (``gclk_o``  8 (``gclk_o``
-endpoints              named)          named)
-=====================  ==============  =============
-
-Bring-up stays below 40,000 cells with the three units: its layout runs on the whole block.
-
-Runs of ``make synth`` on the main line, each end to end (flow synthesis, timing, summary; the
-summary passed: no negative slack, only the named ``gclk_o`` endpoints unconstrained). A: Phone
-at the version with every unit wired in, the emergency OFF and device channel timeout wiring
-included, with the earlier constraints (per-source generated clocks on the generator roots, so the
-output clocks form their own groups). B: Phone after the constraints change above (source clocks
-propagated through the generators; the output clock logic is then timed in each source's group,
-and ``ref_clk`` shows a clock-gating check at a mux gate). C: Phone and Bring-up at the version
-with the fault clear, bounded clock generator waits, exact thermal OFF step, PLL manager and DVFS
-changes and the fallback acknowledge fix, the version the last full test run used.
-
-=====================  ============  ============  ============  ============
-Figure                 A: Phone      B: Phone      C: Phone      C: Bring-up
-=====================  ============  ============  ============  ============
-cells                  219,956       221,713       225,972       34,247
-area (um^2)            31,291.4      31,377.4      31,931.9      4,812.9
-aon_clk WNS            2780.0        2756.3        2717.1        3691.0
-apb_clk WNS            1261.3        1242.1        1232.9        1137.4
-PLL source WNS         670.8         670.8         670.8         670.8
-``ref_clk`` WNS        670.8         637.1         637.2         633.2
-output clocks WNS      991.6         (in source)   (in source)   (in source)
-TNS, every group       0             0             0             0
-=====================  ============  ============  ============  ============
-
-Slack in ps at the slow corner before placement. The Phone run takes 20 to 65 minutes on this
-machine, depending on its load.
+Earlier runs of earlier versions (before the PLL manager, DVFS controller and thermal manager,
+and with per-source generated clocks on the generator roots) had no negative slack either; their
+figures are superseded by the table. The Phone run takes 20 to 65 minutes on this machine,
+depending on its load. The Bring-up cell count decides how the layout is run (whole block below
+40,000 cells).
 
 What was not run: hold timing and the fast corner before placement (the layout's timing covers
 both on Bring-up, below), timing with propagated clocks of the Phone netlist.
+
+Cells per unit
+--------------
+
+``make synth-units CONFIG=bringup`` runs the flow's synthesis step of Bring-up with its
+hierarchy kept (``SYNTH_HIERARCHICAL=1``, ``SYNTH_MINIMUM_KEEP_SIZE=0``: every module instance
+kept, each reported with its own cells) into ``build/units_bringup/``, and ``syn/flow_report.py
+units`` adds up each instance's cells and area by the ``rtl/`` folder of its module (a unit); an
+instance of a common cell (``rtl/common``: synchronizers, the asynchronous FIFOs, clock gates and
+muxes) counts in the unit that instantiates it. The reader checks that the instances add up to
+the design's total. Nothing is optimized across a module boundary in this run (a constant or an
+unused output of a unit stays), so the total is larger than that of the flattened synthesis of
+``make synth`` and ``make pnr``: the table gives each unit's share, not the layout's cells.
+
+Result of ``make synth-units CONFIG=bringup`` on commit 85e8896 of the main line (the cluster
+idle units wired in), 309 module instances:
+
+==========  =======  =========  =====
+Unit        Cells    um^2       Share
+==========  =======  =========  =====
+regs        20,654   2,458.4    42.4%
+clk         7,208    1,037.0    14.8%
+thermal     4,702    610.8      9.6%
+seq         4,448    530.9      9.1%
+devch       2,693    366.1      5.5%
+dvfs        2,029    263.6      4.2%
+policy      1,994    264.9      4.1%
+pll         1,945    268.8      4.0%
+cluster     1,191    167.2      2.4%
+inrush      1,190    156.3      2.4%
+rst         275      36.5       0.6%
+dep         235      31.6       0.5%
+qch         157      22.9       0.3%
+top         42       5.9        0.1%
+total       48,763   6,220.8
+==========  =======  =========  =====
+
+regs is the APB slave with its command and response FIFOs, the interrupt controller, the
+global, per-domain, clock and reset registers and the read mux; the register blocks of the PLL,
+DVFS, thermal and cluster ranges count in their units. clk is the clock controller and the eight
+clock generators; top is the wrapper and the top-level glue. Not run: the same table for Phone,
+for lack of machine time (its flat synthesis alone takes 20 to 65 minutes here).
 
 Layout and gate-level check
 ---------------------------
@@ -232,30 +217,42 @@ the run:
 The bench was checked to fail on a planted error in a copy (a wrong PSTATE value expected; an
 unknown ``dft_test_en_i``, which leaves the clock gates and outputs unknown).
 
-Layout runs. The first, with one generated clock per source on each generator's roots,
-stopped at clock tree synthesis with "Clock gclk0_mux_pll_clk_1 overlaps a previous clock" (its
-floorplan-stage timing showed -9.1 ns at the asynchronous set pins on the then unbuffered reset
-nets; after global placement, with the reset nets buffered, the worst slack was +660.9 ps). The
-second, with the constraints above, from the design of the main line after the formal and
-coverage targets were added (no RTL change since): synthesis 33,967 cells, 4,790.9 um^2; core
-11,963.3 um^2 at 40.0 % utilization (5,086 um^2, 43 %, with the tap cells); placement and clock
-tree synthesis completed, one tree per clock source port, traced through the generators' muxes,
-dividers and gates; after clock tree synthesis 39,223 cells, no setup violation, two hold
-endpoints (worst +11.0 ps against the 20 ps margin) repaired with two buffers (worst +22.0 ps);
-global routing of 39,111 nets with no overflow on any layer (212,484 um), after which the flow's
-repair, timed with global-route parasitics, found no setup violation and no hold violation
-within its 20 ps margin. Detailed routing of that run had not finished when these figures were
-taken (its pin access alone took 47 minutes; the machine ran at a load average of 40 to 95 on 8
-cores): the router's DRC count and the per-corner setup and hold timing of the routed design
-with extracted parasitics, which ``make pnr`` requires, are not shown here.
+Result
+~~~~~~
 
-Gate-level check: ``make gate`` passed on the version the last full test run used (with the
-fault clear, clock generator, PLL manager and DVFS changes), and before that on the netlist of the
-flow's synthesis of the main line before the constraints change, and the same compile and simulation commands passed on the
-synthesized netlist of the second layout run: every output at its reset value in reset, every
-output known and at its reset value 100 cycles after reset, and the directed sequence (the DONE
-interrupt 39 aon_clk cycles after the PD_REQ write to ON completed on APB, 40 for the write to
-OFF).
+``make pnr`` (``PNR_CORES=4``) passed on commit 7bb4ae9 of the main line (the fault clear
+interrupts; none of the next release's units): layout, timing and routing check, summary and
+``make gate``. It took about 2 hours on this 8-core machine while other builds shared it (detailed
+routing 102 minutes; peak memory 12.6 GB). What it printed:
+
+- cells and area: 34,088 cells and 4,805.0 um^2 after synthesis; routed design 39,450 cells
+  (clock tree and repair buffers included) and 57,774 tap, end cap and filler cells; 5,302.0 um^2
+  of cells (fillers not counted) in a core of 11,981.0 um^2: utilization 44.3 %;
+- routing: 39,343 signal nets, 39,331 of two or more pins, none without routing (the flow's
+  check: routed); router DRC violations 0 (last iteration of the detailed router, its report
+  and the flow's metric); wire length 158,625 um;
+- timing of the routed design (propagated clocks, extracted parasitics), WNS in ps, TNS 0 and no
+  failing endpoint in every row:
+
+  ========  ======  =======  =======  =========  =========  =======
+  Check     Corner  aon_clk  apb_clk  pll_clk_0  pll_clk_1  ref_clk
+  ========  ======  =======  =======  =========  =========  =======
+  setup     WC      3074.0   1187.9   415.5      694.9      681.2
+  setup     BC      3580.3   1644.9   601.7      752.9      757.7
+  hold      WC      59.5     66.9     66.3       66.3       66.3
+  hold      BC      22.3     28.6     30.2       30.2       30.2
+  ========  ======  =======  =======  =========  =========  =======
+
+  Recovery and removal of the asynchronous resets are in the setup and hold rows. The source
+  clocks' rows include the output clock logic they reach through the generators;
+- constraint checks: 8 unconstrained endpoints, all ``gclk_o`` (named by the constraints with
+  their reason), 328 register clock pins with several clocks, all in the output clock domains
+  (per-source clocks, one source at a time), no other finding;
+- ``make gate`` on the netlist of that synthesis: every control output at its reset value in
+  reset, every output known and at its reset value 100 cycles after reset, the DONE interrupt 39
+  aon_clk cycles after the PD_REQ write to ON and 40 after the write to OFF; PASS.
+
+``syn/flow_report.py pnr`` read the same reports again with the same figures and verdict.
 
 What was not run: a simulation of the routed netlist (clock tree and hold buffers) and any
 simulation with cell delays; the Phone layout (outside the requirement).

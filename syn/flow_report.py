@@ -156,7 +156,8 @@ def pnr(base, design):
     if set(vals) != {"instances", "physical", "area", "core_area"} or vals["core_area"] <= 0:
         fail("incomplete pnr_area.txt")
     print(f"{design}: after synthesis {cells} cells, {area:.1f} um^2; routed "
-          f"{int(vals['instances'])} cells (and {int(vals['physical'])} tap and end cap cells), "
+          f"{int(vals['instances'])} cells (and {int(vals['physical'])} tap, end cap and filler "
+          f"cells), "
           f"{vals['area']:.1f} um^2, core {vals['core_area']:.1f} um^2, utilization "
           f"{100.0 * vals['area'] / vals['core_area']:.1f} %")
 
@@ -198,45 +199,47 @@ def pnr(base, design):
 
 
 def units(base, design):
-    """Cells and area per rtl/ folder: each module's own cells (without its submodules) times
-    its instance count in the design hierarchy of the statistics."""
+    """Cells and area per unit from a synthesis that kept every module instance (each module
+    named <module>$<instance path>, with its own cells): the rtl/ folder of the module, a module
+    of rtl/common counted in the folder of the nearest enclosing module of another folder."""
     text = "\n".join(lines(base / "reports" / "asap7" / design / "base" / "synth_stat.txt"))
     folder = {p.stem: p.parent.name for p in (ROOT / "rtl").rglob("*.sv")}
-    own = {}
+    mods = {}  # instance path: (folder, cells, area)
     for name, body in re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== )", text + "\n=== ", re.M | re.S):
+        if name == "design":
+            continue
+        mod, _, path = name.partition("$")
+        if name != design and not path:
+            fail(f"module {name} is not one instance (no instance path)")
         c = re.search(r"^\s*(\d+)\s+([\d.eE+-]+)\s+cells\s*$", body, re.M)
-        a = re.search(r"^\s*Chip area for module '\\?[^']*':\s+([\d.]+)\s*$", body, re.M)
-        if name != "design" and (not c or not a):
+        a = re.search(r"^\s*Chip area for (?:top )?module '\\?[^']*':\s+([\d.]+)\s*$", body,
+                      re.M)
+        if not a or (not c and float(a[1]) != 0.0):
             fail(f"no cell count or area of module {name}")
-        if name != "design":
-            own[name] = (int(c[1]), float(a[1]))
-    hier = re.search(r"^=== design hierarchy ===\n(.*?)(?:^\s*$|\Z)", text + "\n\n", re.M | re.S)
-    if not hier:
-        fail("no design hierarchy in synth_stat.txt")
-    count = {}
-    for ln in hier[1].splitlines():
-        m = re.fullmatch(r"\s+(\S+)\s+(\d+)", ln)
-        if m and m[1] in own:
-            count[m[1]] = int(m[2])
-    rows = {}
-    for mod, (cells, area) in own.items():
-        base_name = re.sub(r"^\$paramod\$[0-9a-f]+\\|^\$paramod\\|\\.*$", "", mod)
-        unit = "top" if mod == design else folder.get(base_name)
-        if unit is None:
+        if mod not in folder:
             fail(f"module {mod} is in no rtl/ folder")
-        n = 1 if mod == design else count.get(mod)
-        if n is None:
-            fail(f"module {mod} is not in the design hierarchy")
-        r = rows.setdefault(unit, [0, 0, 0.0])
-        r[0] += n
-        r[1] += n * cells
-        r[2] += n * area
-    total = sum(r[1] for r in rows.values()), sum(r[2] for r in rows.values())
-    print(f"{design}: cells per rtl/ folder (hierarchical synthesis; each module's own cells)")
-    print(f"{'unit':<10} {'instances':>9} {'cells':>8} {'area um^2':>10} {'share':>6}")
-    for unit, (n, cells, area) in sorted(rows.items(), key=lambda kv: -kv[1][1]):
-        print(f"{unit:<10} {n:>9} {cells:>8} {area:>10.1f} {100.0 * cells / total[0]:>5.1f}%")
-    print(f"{'total':<10} {'':>9} {total[0]:>8} {total[1]:>10.1f}")
+        mods[path or design] = (folder[mod], int(c[1]) if c else 0, float(a[1]))
+    total = re.search(rf"^\s*(\d+)\s+\S+\s+{re.escape(design)}\s*$", text, re.M)
+    if not total or int(total[1]) != sum(m[1] for m in mods.values()):
+        fail("the modules' cells do not add up to the design's total")
+    rows = {}
+    for path, (unit, cells, area) in mods.items():
+        up = path
+        while unit == "common":
+            up = up.rpartition(".")[0]
+            if not up:
+                fail(f"common cell {path} has no enclosing unit")
+            unit = mods[up][0] if up in mods else "common"
+        r = rows.setdefault(unit, [0, 0.0])
+        r[0] += cells
+        r[1] += area
+    cells_all, area_all = sum(r[0] for r in rows.values()), sum(r[1] for r in rows.values())
+    print(f"{design}: cells and area per unit, hierarchical synthesis (every module kept; "
+          f"{len(mods)} module instances)")
+    print(f"{'unit':<10} {'cells':>8} {'area um^2':>10} {'share':>6}")
+    for unit, (cells, area) in sorted(rows.items(), key=lambda kv: -kv[1][0]):
+        print(f"{unit:<10} {cells:>8} {area:>10.1f} {100.0 * cells / cells_all:>5.1f}%")
+    print(f"{'total':<10} {cells_all:>8} {area_all:>10.1f}")
     return []
 
 
