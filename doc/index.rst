@@ -29,6 +29,7 @@ port.
    testplan_units_power
    testplan_clkrst
    testplan_pll_dvfs_thermal
+   testplan_security
    testplan_formal
    testplan_coverage
    testplan_mutants

@@ -3,7 +3,8 @@ Test plan
 
 This section lists what the top-level verification environment checks, how each performance
 target is measured, which test covers which feature, and what is not covered yet. Unit test
-benches of the hardest units have test plans of their own.
+benches of the hardest units have test plans of their own. The secure and non-secure register
+split is tested as :doc:`testplan_security` describes.
 
 Environment
 -----------

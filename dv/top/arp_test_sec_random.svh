@@ -1,0 +1,158 @@
+// Random test of the security split (specification: register section, "Security split"):
+// secure and non-secure masters mixed over the whole map under power traffic. Each round: random
+// attributes (secure writes), random policy requests to every domain from random worlds (those
+// of the non-secure world to secure domains are ignored, which the model follows), random reads
+// and writes of random registers of the map from random worlds (write values as the map test's),
+// random device latencies and denies; then the settled state, the status registers, both
+// interrupt banks and both lines are compared. Then the hardware safety rules across the split:
+// - a non-secure child's ON request (non-secure world) raises its secure parent, which waits for
+//   the child before it leaves ON (the scoreboard checks the dependency rule every cycle);
+// - a wake input routed by a secure domain's PD_WAKE_MASK wakes that domain in dynamic mode,
+//   while the non-secure world cannot change the routing;
+// - the thermal emergency (TH_TRIG from the secure world) turns off the non-secure domains in
+//   TH_EMG_MASK, a secure domain outside the mask stays ON, thermtrip_o rises; a non-secure
+//   TH_TRIG write before it is a violation with no effect.
+class arp_test_sec_random extends arp_test_sec_base;
+  int unsigned        rounds;
+  logic        [31:0] dyn_mask;
+
+  function new(arp_env env);
+    super.new(env, "sec_random");
+    rounds = 12;
+  endfunction
+
+  task round(int r);
+    int unsigned n;
+    if ($urandom_range(2, 0) != 0) random_attrs();
+    err_en($urandom_range(1, 0));
+    for (int d = 0; d < NUM_PD; d++) begin
+      int k;
+      k = $urandom_range(QDEPTH - 1, 0);
+      for (int q = 0; q < k; q++) begin
+        env.wr(env.regs.pd_addr(d, PD_REQ), 32'($urandom_range(3, 0)), 4'hF, $urandom_range(1, 0));
+      end
+    end
+    n = 20 + $urandom_range(40, 0);
+    for (int i = 0; i < n; i++) begin
+      logic                 [15:0] a;
+      arp_reg_model::kind_e        k;
+      int unsigned                 x;
+      bit                          w;
+      a = map_addr[$urandom_range(map_addr.size()-1, 0)];
+      k = kind_of(a, x);
+      w = $urandom_range(1, 0);
+      if ($urandom_range(
+              1, 0
+          ) == 0 || k inside {arp_reg_model::K_SEC_LOCK, arp_reg_model::K_SEC_PD_NS,
+                              arp_reg_model::K_SEC_DVFS_NS, arp_reg_model::K_SEC_PLL_NS,
+                              arp_reg_model::K_PD_REQ, arp_reg_model::K_PD_DEP,
+                              arp_reg_model::K_SEC_CTRL}) begin
+        env.rd(a, w);
+      end else begin
+        env.wr(a, probe_value(a, w), 4'hF, w);
+      end
+    end
+    settle($sformatf("round %0d", r));
+    env.check_status();
+    irq_regs();
+    lines($sformatf("round %0d", r));
+    check_viol($sformatf("round %0d", r));
+    if ($urandom_range(3, 0) == 0) clear_viol();
+  endtask
+
+  task sec_body();
+    int unsigned        c;
+    int unsigned        p;
+    bit                 err;
+    logic        [31:0] m;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    setup_default();
+    env.drv.set_dev_behaviour(10, 0, 8);
+    env.wr(REG_IRQ_RAW, 32'hFFFF_FFFF);
+    env.wr(REG_IRQ_EN, 32'hFFFF_FFFF);
+    for (int r = 0; r < rounds; r++) round(r);
+    env.drv.set_dev_behaviour(0, 0, 3);
+    for (int d = 0; d < NUM_PD; d++) req(d, 0);
+    settle("every domain OFF");
+    // A non-secure child raises its secure parent
+    c = NUM_PD - 1;
+    p = 0;
+    set_attrs(32'h1 << c, 32'h0, 32'h0);
+    dep(c, 32'h1 << p, err);
+    check(!err, "dependency row refused");
+    env.wr(env.regs.pd_addr(c, PD_REQ), 32'd3, 4'hF, 1'b1);
+    settle("non-secure child ON");
+    check(env.mon.settled[p] == 3, "the secure parent was not raised by the non-secure child");
+    env.wr(env.regs.pd_addr(c, PD_REQ), 32'd0, 4'hF, 1'b1);
+    settle("non-secure child OFF, the parent follows its own target");
+    check(env.mon.settled[p] == 0, "the secure parent stayed ON");
+    dep(c, 32'h0, err);
+    env.check_status();
+    // A wake input routed to a secure domain in dynamic mode wakes it; the non-secure world cannot
+    // change the routing or the mode
+    dyn_mask = 32'h1;
+    env.wr(env.regs.pd_addr(p, PD_WAKE_MASK), dyn_mask);
+    env.wr(env.regs.pd_addr(p, PD_WAKE_MASK), 32'h0, 4'hF, 1'b1);
+    env.wr(env.regs.pd_addr(p, PD_CTRL), 32'h0, 4'hF, 1'b1);
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      env.drv.qdev[p][s].active_rand = 1'b0;
+      env.drv.qdev[p][s].active_val  = 1'b0;
+      env.drv.pdev[p][s].active_rand = 1'b0;
+      env.drv.pdev[p][s].active_val  = 4'b0001;
+    end
+    env.wr(env.regs.pd_addr(p, PD_CTRL), 32'h0010_0001);
+    env.wait_cycles(100);
+    check(env.mon.settled[p] == 0, "the dynamic-mode domain left OFF without a wake");
+    env.pmu_vif.wake[0] = 1'b1;
+    settle("woken");
+    check(env.mon.settled[p] == 3, "a wake routed to the secure domain did not wake it");
+    env.pmu_vif.wake[0] = 1'b0;
+    env.wait_cycles(200);
+    settle("wake fell");
+    env.wr(env.regs.pd_addr(p, PD_CTRL), 32'h0);
+    env.wr(REG_PD_WAKE, 32'hFFFF_FFFF);
+    env.sec.irqm.event_inst(IRQ_WAKE, p);
+    env.check_status();
+    irq_regs();
+    // The emergency turns off the non-secure domains of the mask; a secure one outside it stays
+    m = '0;
+    for (int d = 1; d < NUM_PD; d += 2) m[d] = 1'b1;
+    set_attrs(m, 32'h0, 32'h0);
+    for (int d = 0; d < NUM_PD; d++) req(d, 3);
+    settle("every domain ON before the emergency");
+    env.wr(env.regs.th_addr(TH_EMG_MASK), m);
+    env.wr(env.regs.th_addr(TH_EMG_MASK), 32'hFFFF_FFFF, 4'hF, 1'b1);
+    env.wr(env.regs.th_addr(TH_TRIG), TH_TRIG_KEY, 4'hF, 1'b1);
+    env.wait_cycles(200);
+    check(env.pmu_vif.thermtrip === 1'b0, "a non-secure TH_TRIG started the emergency");
+    for (int d = 0; d < NUM_PD; d++) begin
+      check(env.mon.settled[d] == 3, $sformatf("PD%0d left ON after a non-secure TH_TRIG", d));
+    end
+    check_viol("non-secure TH_TRIG");
+    env.wr(env.regs.th_addr(TH_TRIG), TH_TRIG_KEY);
+    env.model.emergency_off(m);
+    begin
+      int unsigned n;
+      n = 0;
+      while (env.pmu_vif.thermtrip !== 1'b1 && n < 40000) begin
+        env.wait_cycles(1);
+        n++;
+      end
+    end
+    check(env.pmu_vif.thermtrip === 1'b1, "thermtrip_o did not rise");
+    env.wait_cycles(50);
+    for (int d = 0; d < NUM_PD; d++) begin
+      check(env.mon.settled[d] == (m[d] ? 0 : 3), $sformatf(
+            "after the emergency PD%0d (%s) is %s",
+            d,
+            m[d] ? "non-secure, masked" : "secure",
+            arp_dom_record::mode_name(
+                env.mon.settled[d]
+            )
+            ));
+    end
+    // Power-on reset ends the trip
+    env.por(5);
+    env.rd(REG_RST_REASON);
+  endtask
+endclass
