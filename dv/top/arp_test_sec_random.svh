@@ -100,6 +100,12 @@ class arp_test_sec_random extends arp_test_sec_base;
       env.drv.pdev[p][s].active_rand = 1'b0;
       env.drv.pdev[p][s].active_val  = 4'b0001;
     end
+    for (int b = 0; b < NUM_BRIDGE; b++) begin
+      if (bridge_pd(b) [p]) begin
+        env.drv.brg[b].active_rand = 1'b0;
+        env.drv.brg[b].active_val  = 1'b0;
+      end
+    end
     env.wr(env.regs.pd_addr(p, PD_CTRL), 32'h0010_0001);
     env.wait_cycles(100);
     check(env.mon.settled[p] == 0, "the dynamic-mode domain left OFF without a wake");
@@ -129,6 +135,14 @@ class arp_test_sec_random extends arp_test_sec_base;
       check(env.mon.settled[d] == 3, $sformatf("PD%0d left ON after a non-secure TH_TRIG", d));
     end
     check_viol("non-secure TH_TRIG");
+    // The trip holds every reset domain in reset (the thermal cause): from its rise on the
+    // scoreboard takes the resets as a system reset
+    fork
+      begin
+        @(posedge env.pmu_vif.thermtrip);
+        env.sb.sys_rst_active = 1'b1;
+      end
+    join_none
     env.wr(env.regs.th_addr(TH_TRIG), TH_TRIG_KEY);
     env.model.emergency_off(m);
     begin
