@@ -118,9 +118,10 @@ class arp_test_pll_stuck extends arp_pdt_base;
     wait_pll(p, arp_pll_ref::P_ERROR, 400, "lock stuck, ERROR");
     wait_period(c, REF_PERIOD_PS / 1000.0, 400, "ERROR: reference clock");
     wait_clk_checked(c, REF_PERIOD_PS / 1000.0, 2, 400, "ERROR: reference clock");
-    chk.check_regs("ERROR with the lock stuck high");
+    // The PLL interrupt source, before the register check (which clears it)
     env.read(REG_IRQ_RAW, v, 1'b0);
     check(v[6] === 1'b1, "IRQ_RAW PLL bit not set after the lock error");
+    chk.check_regs("ERROR with the lock stuck high");
 
     // The lock released: a software enable locks at its setting
     lock_hold(p, 1'b0);
