@@ -21,7 +21,8 @@ time: ``--draw 120`` wrote them to ``build/mutants/candidates.txt``, wrote a fix
 header gives the commits and commands that repeat it (the RTL of the draw with the runner that
 had the draw; the runner of today only runs the table). The drawn lines were taken in draw
 order until 30 were usable, 15 of each class; a drawn line with no meaningful one-line fault, or
-whose class was already full, is a skipped row with its reason (two rows).
+whose class was already full, is a skipped row with its reason (four rows; a removed row, below,
+was replaced by the next usable line of the same draw).
 
 Class: control is a state machine transition, a handshake signal, a condition or a flag that
 decides one; datapath is a value, a register field, a read-back, a reset value of a
@@ -130,10 +131,15 @@ builds shared it (load average 16 to 18). Most mutants recompiled two or three o
 files (9 to 150 s each); four (M01, M04, M27, M30) change the model's variable set, so its header
 and every file recompile (about 570 s each under that load).
 
-Row M27 is stale on the main line since the register block's unit ranges became an array: the
-drawn statement (``assign pll_req_o = sub_req[RANGE_PLL];``) is no longer in
-``rtl/regs/arp_regs.sv`` (each range's request is now one element of a loop), so ``make mutants``
-fails on that row until it follows its statement; the run above predates that change.
+Row M27 was removed after that run: the register block's unit ranges became an array, and the
+drawn statement (``assign pll_req_o = sub_req[RANGE_PLL];``) left ``rtl/regs/arp_regs.sv``; each
+range's request is now one element of a loop over every range, so the one-line fault has no
+equivalent. The draw went on in order for the datapath half: draws 33 and 34 are control lines
+(skipped rows S03 and S04, that half being full) and draw 35, ``assign cap_o = cap_q;`` in the
+thermal manager, is M31 (the caps output tied to its reset value), named test
+``pdt_therm_caps_bringup``. ``make mutants`` on M31 alone (``MUTANTS_ARGS=M31``), on the main
+line with the energy unit: the named test passed unmutated and killed the mutant (the DVFS
+reference model's check: a cap that should start a step down started none).
 
 Kills by a design assertion (M05, M10, M15, M21) count: the design's assertions run in every test
 (``--assert``) and are part of its checks; each of these tests also has checks of its own.

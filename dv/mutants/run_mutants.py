@@ -4,7 +4,8 @@
   python3 dv/mutants/run_mutants.py            every mutant of dv/mutants/mutants.tsv
   python3 dv/mutants/run_mutants.py M07 M12    the named mutants only
 
-1. Every row is checked: a known status, a proof or reason where one is needed, at most two
+1. Every row is checked (a skipped row, a drawn line never mutated, and a removed row, whose
+   statement left the RTL, are not run; each gives its reason): a known status, a proof or reason where one is needed, at most two
    waivers, a named test of some tests.txt, and its old text found in its file: on the row's line,
    else on exactly one line of the file (a row whose text is absent, or on several lines none of
    which is the row's, is stale and fails).
@@ -59,7 +60,9 @@ def read_table(fails):
         sys.exit("duplicate mutant ids")
     if sum(r["status"] == "waived" for r in rows) > MAX_WAIVED:
         fails.append(f"more than {MAX_WAIVED} waived rows")
-    return [r for r in rows if r["status"] != "skipped"]
+    fails += [f"{r['id']}: {r['status']} without its reason" for r in rows
+              if r["status"] in ("skipped", "removed") and not r["note"].strip()]
+    return [r for r in rows if r["status"] not in ("skipped", "removed")]
 
 
 def locate(row):
