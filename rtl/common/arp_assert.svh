@@ -9,6 +9,8 @@
 //                                            formal (the form the formal flow reads)
 //   ARP_ASSUME_EXPR(name, expr, clk, rst_n)  clocked assumption of one expression; formal only
 //   ARP_ASSERT_KNOWN(name, sig, clk, rst_n)  no X or Z on sig out of reset; simulation
+//   ARP_COVER(name, expr, clk, rst_n)        cover point of one expression out of reset;
+//                                            simulation (counted with --coverage-user) and formal
 //   ARP_CHECKERS                             defined in simulation and formal: guards the
 //                                            registers that only assertions read
 //   ARP_ONEHOT0(x)                           at most one bit of x set ($onehot0, which the
@@ -29,11 +31,14 @@
 `define ARP_ASSUME_EXPR(name, expr, clk, rst_n) \
     name: assume property (@(posedge clk) (!(rst_n) || (expr)));
 `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
+`define ARP_COVER(name, expr, clk, rst_n) \
+    name: cover property (@(posedge clk) ((rst_n) && (expr)));
 `elsif SYNTHESIS
 `define ARP_ASSERT(name, prop, clk, rst_n)
 `define ARP_ASSERT_EXPR(name, expr, clk, rst_n)
 `define ARP_ASSUME_EXPR(name, expr, clk, rst_n)
 `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n)
+`define ARP_COVER(name, expr, clk, rst_n)
 `else
 `define ARP_CHECKERS
 `define ARP_ASSERT(name, prop, clk, rst_n) \
@@ -46,6 +51,8 @@
 `define ARP_ASSERT_KNOWN(name, sig, clk, rst_n) \
     name: assert property (@(posedge clk) disable iff (!(rst_n) || $time == 0) !$isunknown(sig)) \
       else $error("assertion %s failed in %m", `"name`");
+`define ARP_COVER(name, expr, clk, rst_n) \
+    name: cover property (@(posedge clk) disable iff (!(rst_n) || $time == 0) (expr));
 `endif
 
 `endif

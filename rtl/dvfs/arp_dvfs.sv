@@ -5,15 +5,18 @@
 //            controller, relock of the domain's PLL through the PLL manager when the PLL setting
 //            differs, the divider first when its ratio grows), else voltage down. Regulator
 //            timeout or a relock ending in ERROR: FAULT until software clears it, then the
-//            request is released and the frequency point is re-applied, voltage first.
+//            request is released and the frequency point is re-applied, voltage first. The
+//            table's voltage codes are the AVS unit's effective codes; an AVS request at the
+//            target re-applies the code of the point in use (AVS step).
 // Latency  : a step starts at the edge after the cycle in which the target differs; the step
 //            ends at the edge after the acknowledge that completes it is seen (the status and the
 //            done event show it from that edge: one cycle after the divider hook's acknowledge);
 //            vreg_ack_i enters through arp_sync2 (2 to 3 edges).
 // Handshake: div_req_o / div_ack_i, pll_req_o / pll_rsp_i and vreg_req_o / vreg_ack_i
 //            four-phase: data set before the request rises and held while the request or the
-//            acknowledge is high; one request in flight at a time. req_valid_i and fault_clr_i
-//            are one-cycle pulses; evt_o one-cycle pulses; emg_done_o a level (flop).
+//            acknowledge is high; one request in flight at a time. avs_req_i / avs_ack_o
+//            four-phase. req_valid_i and fault_clr_i are one-cycle pulses; evt_o one-cycle
+//            pulses; emg_done_o a level (flop).
 module arp_dvfs
   import arp_pkg::*;
 #(
@@ -30,6 +33,10 @@ module arp_dvfs
     input  logic                             fault_clr_i,    // one cycle: DVFS_CMD bit 0
     output arp_dvfs_sts_t                    sts_o,
     output arp_dvfs_evt_t                    evt_o,
+    // AVS unit: AVS step request, settled at the target
+    input  logic                             avs_req_i,
+    output logic                             avs_ack_o,
+    output logic                             settled_o,
     // Thermal manager: cap, emergency, emergency done
     input  logic             [    OPP_W-1:0] cap_i,
     input  logic                             emerg_i,
@@ -132,6 +139,10 @@ module arp_dvfs
   logic                         div_done_d;
   logic                         rec_q;  // re-applying the frequency point after a fault clear
   logic                         rec_d;
+  logic                         avs_q;  // the step in flight is an AVS step
+  logic                         avs_d;
+  logic                         avs_ack_q;  // avs_ack_o
+  logic                         avs_ack_d;
   logic                         vreq_q;  // vreg_req_o
   logic                         vreq_d;
   logic         [  VCODE_W-1:0] code_q;  // vreg_code_o
@@ -155,20 +166,22 @@ module arp_dvfs
   logic         [  VCODE_W-1:0] vc_pins;  // code at the pins, or vc_volt while none is known
   logic         [  VCODE_W-1:0] vc_step;  // voltage code of the step's target
   logic                         at_tgt;  // voltage and frequency point at the effective target
+  logic                         avs_pend;  // an AVS request waits for service
   logic                         tmo;  // the current regulator phase waited the timeout
   logic                         settled;  // the settle time has passed
 
-  assign e_tgt   = f_opp(opp_i, tgt);
-  assign e_freq  = f_opp(opp_i, freq_q);
-  assign vc_volt = f_vcode(opp_i, volt_q);
-  assign vc_step = f_vcode(opp_i, step_q);
+  assign e_tgt    = f_opp(opp_i, tgt);
+  assign e_freq   = f_opp(opp_i, freq_q);
+  assign vc_volt  = f_vcode(opp_i, volt_q);
+  assign vc_step  = f_vcode(opp_i, step_q);
   // The code last acknowledged at the pins is what the rail carries, even after software has
   // rewritten the table entry of the voltage point; with no code acknowledged (after reset or a
   // regulator timeout) the table entry of the voltage point stands for it.
-  assign vc_pins = code_ok_q ? code_q : vc_volt;
-  assign at_tgt  = (volt_q == tgt) && (freq_q == tgt);
-  assign tmo     = (timing_i.timeout != '0) && (cnt_q >= timing_i.timeout);
-  assign settled = (cnt_q >= timing_i.settle);
+  assign vc_pins  = code_ok_q ? code_q : vc_volt;
+  assign at_tgt   = (volt_q == tgt) && (freq_q == tgt);
+  assign avs_pend = avs_req_i && !avs_ack_q;
+  assign tmo      = (timing_i.timeout != '0) && (cnt_q >= timing_i.timeout);
+  assign settled  = (cnt_q >= timing_i.settle);
 
   // ----------------------------------------------------------------------------------------------
   // Step state machine
@@ -204,6 +217,8 @@ module arp_dvfs
     freq_d     = freq_q;
     div_done_d = div_done_q;
     rec_d      = rec_q;
+    avs_d      = avs_q;
+    avs_ack_d  = avs_ack_q && avs_req_i;
     vreq_d     = vreq_q;
     code_ok_d  = code_ok_q;
     dreq_d     = dreq_q;
@@ -218,6 +233,10 @@ module arp_dvfs
       // Step selection: voltage up (the target's code above the code at the pins), else
       // frequency, else voltage down. A voltage step to the code last acknowledged at the pins
       // is taken at once, with no handshake.
+      // At the target, an AVS request re-applies the code of the point in use: with no
+      // handshake when the pins already carry it or in an emergency (acknowledged at once),
+      // else by a regulator handshake (AVS step, acknowledged at its end). It is no transition:
+      // no step_start, so no done event.
       DVFS_ST_IDLE: begin
         if (!at_tgt) begin
           step_start = 1'b1;
@@ -227,6 +246,13 @@ module arp_dvfs
             volt_d = tgt;
           end else begin
             go_volt = 1'b1;
+          end
+        end else if (avs_pend) begin
+          if (emerg_i || (code_ok_q && (e_tgt.vcode == code_q))) begin
+            avs_ack_d = 1'b1;
+          end else begin
+            go_volt = 1'b1;
+            avs_d   = 1'b1;
           end
         end
       end
@@ -272,6 +298,10 @@ module arp_dvfs
           end else begin
             st_d = DVFS_ST_IDLE;
           end
+          if (avs_q) begin
+            avs_d     = 1'b0;
+            avs_ack_d = 1'b1;
+          end
         end
       end
       // Relock of the domain's PLL (the clocks run on the reference clock meanwhile).
@@ -303,7 +333,10 @@ module arp_dvfs
       end
       // Requests and code hold (a four-phase request is not withdrawn); a clear releases the
       // regulator request.
+      // A pending AVS request is acknowledged with no step.
       DVFS_ST_FAULT: begin
+        avs_d = 1'b0;
+        if (avs_pend) avs_ack_d = 1'b1;
         if (fault_clr_i) begin
           vreq_d  = 1'b0;
           cnt_rst = 1'b1;
@@ -325,6 +358,8 @@ module arp_dvfs
       end
       default: st_d = DVFS_ST_FAULT;
     endcase
+    // A regulator timeout ends an AVS step too.
+    if (st_d == DVFS_ST_FAULT) avs_d = 1'b0;
     // Step starts and the end of a frequency step.
     if (go_volt) begin
       vph_d = VPH_SET;
@@ -349,6 +384,8 @@ module arp_dvfs
       volt_q     <= '0;
       freq_q     <= '0;
       rec_q      <= 1'b0;
+      avs_q      <= 1'b0;
+      avs_ack_q  <= 1'b0;
       div_done_q <= 1'b0;
       vreq_q     <= 1'b0;
       code_ok_q  <= 1'b0;
@@ -360,6 +397,8 @@ module arp_dvfs
       volt_q     <= volt_d;
       freq_q     <= freq_d;
       rec_q      <= rec_d;
+      avs_q      <= avs_d;
+      avs_ack_q  <= avs_ack_d;
       div_done_q <= div_done_d;
       vreq_q     <= vreq_d;
       code_ok_q  <= code_ok_d;
@@ -453,6 +492,7 @@ module arp_dvfs
 
   assign evt_o = evt_q;
   assign emg_done_o = emg_done_q;
+  assign sts_o.avs = avs_q;
   assign sts_o.state = st_q;
   assign sts_o.emergency = emerg_i;
   assign sts_o.capped = (tgt < req_q);
@@ -468,6 +508,9 @@ module arp_dvfs
   assign div_m1_o = div_q;
   assign vreg_req_o = vreq_q;
   assign vreg_code_o = code_q;
+  assign avs_ack_o = avs_ack_q;
+  // Settled at the target: IDLE, both points at T, no emergency (the AVS loop runs only then).
+  assign settled_o = (st_q == DVFS_ST_IDLE) && at_tgt && !emerg_i;
 
   // ----------------------------------------------------------------------------------------------
   // Assertions
@@ -509,7 +552,23 @@ module arp_dvfs
                    (32'(volt_q) < NUM_OPP) && (32'(freq_q) < NUM_OPP) && (32'(step_q) < NUM_OPP),
                    aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_st_valid, st_q <= DVFS_ST_RECOVER, aon_clk_i, aon_rst_ni)
+  // AVS request four-phase: the acknowledge rises only while the request is high and follows
+  // its fall; an AVS step is a voltage step at the target, the regulator handshake of its state.
+  `ARP_ASSERT(a_avs_ack_rise, $rose(avs_ack_q) |-> $past(avs_req_i), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_avs_ack_fall, $fell(avs_ack_q) |-> !$past(avs_req_i), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_avs_req_held, avs_req_i && !avs_ack_q |=> avs_req_i, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_avs_step_st, !avs_q || (st_q == DVFS_ST_VREG) || (st_q == DVFS_ST_SETTLE),
+                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_avs_step_pt, !avs_q || ((step_q == volt_q) && (step_q == freq_q)), aon_clk_i,
+                   aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_out, {vreg_req_o, vreg_code_o, div_req_o, div_m1_o, pll_req_o, evt_o,
-                                  emg_done_o}, aon_clk_i, aon_rst_ni)
+                                  emg_done_o, avs_ack_o, settled_o}, aon_clk_i, aon_rst_ni)
+
+  `ARP_COVER(c_avs_step, (st_q == DVFS_ST_IDLE) && go_volt && avs_d, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_avs_at_pins, (st_q == DVFS_ST_IDLE) && avs_pend && avs_ack_d && !emerg_i, aon_clk_i,
+             aon_rst_ni)
+  `ARP_COVER(c_avs_emerg, (st_q == DVFS_ST_IDLE) && avs_pend && emerg_i, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_avs_fault, (st_q == DVFS_ST_FAULT) && avs_pend, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_avs_wait_step, (st_q == DVFS_ST_IDLE) && avs_pend && !at_tgt, aon_clk_i, aon_rst_ni)
 
 endmodule

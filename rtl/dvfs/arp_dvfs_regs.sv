@@ -6,7 +6,8 @@
 //            DVFS_EVT (write one to clear, a bit set by hardware in the cycle of a clear stays
 //            set), and serves reads.
 // Latency  : req_valid_o and fault_clr_o pulse in the cycle after the write strobe; a table or
-//            timing write is seen by the controller in the cycle after it; read data is
+//            timing write is seen in the cycle after it, with opp_wr_o high for a table write
+//            (the AVS unit reloads its effective codes then); read data is
 //            registered, valid in the cycle after rd and held until the next rd;
 //            sub_rsp_o.evt[0] pulses in the cycle after any event pulse of a controller.
 // Handshake: sub_req_i.wr and sub_req_i.rd are one-cycle strobes; the access class and the
@@ -26,6 +27,7 @@ module arp_dvfs_regs
     output arp_sub_rsp_t                                 sub_rsp_o,
     // DVFS controllers, one per domain
     output arp_opp_t         [NUM_DVFS-1:0][NUM_OPP-1:0] opp_o,
+    output logic             [NUM_DVFS-1:0]              opp_wr_o,     // an OPP_i took a write
     output arp_dvfs_timing_t [NUM_DVFS-1:0]              timing_o,
     output logic             [NUM_DVFS-1:0]              req_valid_o,
     output logic             [NUM_DVFS-1:0][  OPP_W-1:0] req_opp_o,
@@ -87,6 +89,7 @@ module arp_dvfs_regs
   logic     [NUM_DVFS-1:0]              req_v_q;
   logic     [NUM_DVFS-1:0][  OPP_W-1:0] req_opp_q;
   logic     [NUM_DVFS-1:0]              clr_q;
+  logic     [NUM_DVFS-1:0]              opp_wr_q;
   arp_opp_t [NUM_DVFS-1:0][NUM_OPP-1:0] opp_q;
 
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_dom
@@ -106,11 +109,13 @@ module arp_dvfs_regs
 
     always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
       if (!aon_rst_ni) begin
-        req_v_q[k] <= 1'b0;
-        clr_q[k]   <= 1'b0;
+        req_v_q[k]  <= 1'b0;
+        clr_q[k]    <= 1'b0;
+        opp_wr_q[k] <= 1'b0;
       end else begin
-        req_v_q[k] <= wr_dom && (off == DVFS_REQ);
-        clr_q[k]   <= wr_dom && (off == DVFS_CMD) && sub_req_i.wdata[0];
+        req_v_q[k]  <= wr_dom && (off == DVFS_REQ);
+        clr_q[k]    <= wr_dom && (off == DVFS_CMD) && sub_req_i.wdata[0];
+        opp_wr_q[k] <= wr_dom && sel_opp;
       end
     end
 
@@ -157,6 +162,7 @@ module arp_dvfs_regs
     assign req_valid_o[k] = req_v_q[k];
     assign req_opp_o[k]   = req_opp_q[k];
     assign fault_clr_o[k] = clr_q[k];
+    assign opp_wr_o[k]    = opp_wr_q[k];
   end
 
   assign opp_o = opp_q;

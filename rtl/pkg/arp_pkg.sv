@@ -25,6 +25,8 @@ package arp_pkg;
   localparam int unsigned MAX_QDEPTH = 8;  // policy request queue depth
   localparam int unsigned MAX_SEG = 4;  // switch segments per switch chain
   localparam int unsigned MAX_CLUSTER = 4;  // clusters (one event bit of the range each)
+  localparam int unsigned MAX_ROSC = 4;  // ring-oscillator monitors per DVFS domain
+  localparam int unsigned MAX_BUSY = 8;  // utilization (busy) inputs per DVFS domain
 
   // ----------------------------------------------------------------------------------------------
   // Named widths
@@ -445,6 +447,7 @@ package arp_pkg;
   } arp_dvfs_st_e;
 
   typedef struct packed {
+    logic             avs;        // the step in flight is an AVS step (code of the point in use)
     arp_dvfs_st_e     state;
     logic             emergency;  // forced to the lowest point by the thermal manager
     logic             capped;     // effective target below the requested index
@@ -460,6 +463,106 @@ package arp_pkg;
     logic fault;  // regulator timeout
     logic done;   // reached the effective target (voltage and frequency)
   } arp_dvfs_evt_t;
+
+  // ----------------------------------------------------------------------------------------------
+  // Adaptive voltage scaling (one unit per DVFS domain)
+  // ----------------------------------------------------------------------------------------------
+  localparam int unsigned ROSC_CNT_W = 16;  // ring-oscillator monitor count
+  localparam int unsigned AVS_OFS_W = 9;  // learned offset, two's complement (-256 to 255)
+  localparam int unsigned AVS_PERIOD_W = 16;  // period between rounds, units of 16 cycles
+  localparam int unsigned AVS_PERIOD_UNIT_W = 4;  // log2 of the period unit
+
+  typedef logic [AVS_OFS_W-1:0] arp_avs_ofs_t;  // learned offset of one operating point
+
+  // AVS fields of one operating point (AVS_TGT_i, AVS_VLIM_i).
+  typedef struct packed {
+    logic [ROSC_CNT_W-1:0] band;    // counts above the target that need no step
+    logic [ROSC_CNT_W-1:0] target;  // lowest count the point needs
+    logic [VCODE_W-1:0]    vmax;    // highest effective code
+    logic [VCODE_W-1:0]    vmin;    // lowest effective code
+  } arp_avs_ent_t;
+
+  // Loop timing (AVS_TIMING).
+  typedef struct packed {
+    logic [TIMEOUT_W-1:0]    timeout;  // cycles a monitor may take to acknowledge; 0: none
+    logic [AVS_PERIOD_W-1:0] period;   // units of 16 cycles between rounds; 0 counts as 1
+  } arp_avs_timing_t;
+
+  // Loop state (AVS_STATUS [2:0]).
+  typedef enum logic [2:0] {
+    AVS_ST_OFF     = 3'd0,  // disabled
+    AVS_ST_SUSP    = 3'd1,  // enabled, the domain not settled
+    AVS_ST_WAIT    = 3'd2,  // period count running
+    AVS_ST_MEASURE = 3'd3,  // monitor handshakes of a round
+    AVS_ST_DECIDE  = 3'd4,  // lowest count against the entry's target and band
+    AVS_ST_ADJUST  = 3'd5   // code change through the DVFS controller
+  } arp_avs_st_e;
+
+  // Status (AVS_STATUS).
+  typedef struct packed {
+    logic [ROSC_CNT_W-1:0] low_cnt;  // lowest count of the last decision's round
+    logic [VCODE_W-1:0]    code;     // effective code of that entry after the decision
+    logic [OPP_W-1:0]      entry;    // entry (operating point) of the last decision
+    logic                  rsvd;
+    arp_avs_st_e           state;
+  } arp_avs_sts_t;
+
+  // Last measurement of one monitor (AVS_CNT_m).
+  typedef struct packed {
+    logic                  tout;   // the last measurement timed out
+    logic                  valid;  // the last measurement was captured
+    logic [ROSC_CNT_W-1:0] cnt;
+  } arp_avs_cnt_t;
+
+  // One-cycle events (AVS_EVT).
+  typedef struct packed {
+    logic bound;    // a step brought the effective code onto vmin or vmax
+    logic timeout;  // a monitor did not acknowledge within the timeout
+    logic limit;    // a round below target at vmax
+  } arp_avs_evt_t;
+
+  // Offset write of the loop into its register file (one-cycle pulse).
+  typedef struct packed {
+    logic                 valid;
+    logic [OPP_W-1:0]     idx;
+    logic [AVS_OFS_W-1:0] ofs;
+  } arp_avs_ofs_wr_t;
+
+  // ----------------------------------------------------------------------------------------------
+  // DVFS governor (one per DVFS domain)
+  // ----------------------------------------------------------------------------------------------
+  localparam int unsigned GOV_WEXP_W = 4;  // window exponent field: w = GOV_WIN_MIN + field
+  localparam int unsigned GOV_WIN_MIN = 8;  // log2 of the shortest window
+  localparam int unsigned GOV_UTIL_W = 9;  // utilization, 0 to 256 (256: every input busy)
+  localparam int unsigned GOV_RUN_W = 8;  // consecutive-window counts
+  localparam int unsigned GOV_DEC_W = 16;  // decision counts
+  localparam int unsigned GOV_BUSY_W = 27;  // busy count: MAX_BUSY x 2^(GOV_WIN_MIN + 15)
+
+  // Configuration (GOV_CTRL, GOV_THR, GOV_HYST, GOV_PTS).
+  typedef struct packed {
+    logic [OPP_W-1:0]      up_pt;     // jump mode target
+    logic [OPP_W-1:0]      max_pt;    // highest point requested
+    logic [OPP_W-1:0]      min_pt;    // lowest point requested
+    logic [GOV_RUN_W-1:0]  down_n;    // windows below the down threshold per decision (0 as 1)
+    logic [GOV_RUN_W-1:0]  up_n;      // windows above the up threshold per decision (0 as 1)
+    logic [GOV_UTIL_W-1:0] down_thr;
+    logic [GOV_UTIL_W-1:0] up_thr;
+    logic [GOV_WEXP_W-1:0] wexp;      // window of 2^(GOV_WIN_MIN + wexp) cycles
+    logic                  jump;      // up decisions go to up_pt
+    logic                  sel;       // the governor drives the requested index
+    logic                  en;        // windows and utilization
+  } arp_gov_cfg_t;
+
+  // Status (GOV_STATUS).
+  typedef struct packed {
+    logic [GOV_RUN_W-1:0]  down_run;
+    logic [GOV_RUN_W-1:0]  up_run;
+    logic [OPP_W-1:0]      last_pt;   // point of the last request
+    logic                  rsvd;
+    logic                  hold;      // the controller was in FAULT at the last window's end
+    logic                  valid;     // a window ended since the restart
+    logic [GOV_UTIL_W-1:0] util;      // utilization of the last window
+  } arp_gov_sts_t;
 
   // ----------------------------------------------------------------------------------------------
   // Thermal manager

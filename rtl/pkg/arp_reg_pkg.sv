@@ -288,6 +288,49 @@ package arp_reg_pkg;
   localparam int unsigned CL_EVT_DOWN = 0;
   localparam int unsigned CL_EVT_ABORT = 1;
   localparam int unsigned CL_EVT_CFG_ERR = 2;
+  // AVS range: DVFS domain k at AVS_K_STRIDE * k (as the DVFS range). Monitor m at
+  // AVS_CNT0 + 4 m, point i at AVS_TGT0 / AVS_VLIM0 / AVS_OFS0 + 4 i.
+  localparam logic [SUB_ADDR_W-1:0] AVS_K_STRIDE = 10'h100;
+  localparam logic [7:0] AVS_CTRL = 8'h00;  // RW  [0] enable
+  localparam logic [7:0] AVS_TIMING = 8'h04;  // RW  arp_avs_timing_t
+  localparam logic [7:0] AVS_STATUS = 8'h08;  // RO  arp_avs_sts_t
+  localparam logic [7:0] AVS_EVT = 8'h0C;  // W1C [0] limit, [1] timeout, [2] bound
+  localparam logic [7:0] AVS_CNT0 = 8'h10;  // RO  arp_avs_cnt_t of monitor m (m < 4)
+  localparam logic [7:0] AVS_TGT0 = 8'h40;  // RW  [15:0] target count, [31:16] band
+  localparam logic [7:0] AVS_VLIM0 = 8'h80;  // RW  [7:0] vmin, [15:8] vmax
+  localparam logic [7:0] AVS_OFS0 = 8'hC0;  // RW  [8:0] learned offset (two's complement)
+  localparam logic [31:0] AVS_TIMING_RST = 32'h0100_0040;  // timeout 256, period 64 x 16
+  localparam logic [31:0] AVS_TGT_RST = 32'hFFFF_0000;  // band 0xFFFF, target 0: no step
+  localparam logic [31:0] AVS_VLIM_RST = 32'h0000_FF00;  // vmax 0xFF, vmin 0
+  localparam int unsigned AVS_EVT_LIMIT = 0;
+  localparam int unsigned AVS_EVT_TIMEOUT = 1;
+  localparam int unsigned AVS_EVT_BOUND = 2;
+
+  // Governor range: DVFS domain k at GOV_K_STRIDE * k.
+  localparam logic [SUB_ADDR_W-1:0] GOV_K_STRIDE = 10'h100;
+  localparam logic [7:0] GOV_CTRL = 8'h00;  // RW  [0] en, [1] sel, [2] jump, [7:4] window exp
+  localparam logic [7:0] GOV_THR = 8'h04;  // RW  [8:0] up, [24:16] down threshold
+  localparam logic [7:0] GOV_HYST = 8'h08;  // RW  [7:0] up windows, [15:8] down windows
+  localparam logic [7:0] GOV_PTS = 8'h0C;  // RW  [3:0] min, [11:8] max, [19:16] up point
+  localparam logic [7:0] GOV_STATUS = 8'h10;  // RO  arp_gov_sts_t
+  localparam logic [7:0] GOV_BUSY = 8'h14;  // RO  [26:0] busy count of the window in progress
+  localparam logic [7:0] GOV_DECS = 8'h18;  // RO  [15:0] up, [31:16] down decisions
+  localparam logic [7:0] GOV_EVT = 8'h1C;  // W1C [0] request
+  localparam logic [7:0] GOV_CMD = 8'h20;  // CMD [0] 1: clear GOV_DECS
+  localparam logic [31:0] GOV_THR_RST = 32'h0040_00C0;  // down 64, up 192 (of 256)
+  localparam logic [31:0] GOV_HYST_RST = 32'h0000_0401;  // down 4 windows, up 1 window
+  localparam int unsigned GOV_CTRL_EN = 0;
+  localparam int unsigned GOV_CTRL_SEL = 1;
+  localparam int unsigned GOV_CTRL_JUMP = 2;
+  localparam int unsigned GOV_CTRL_WEXP_LSB = 4;  // [7:4]
+  localparam int unsigned GOV_EVT_REQ = 0;
+
+  // Reset value of GOV_PTS: minimum 0, maximum and up point NUM_OPP - 1.
+  function automatic logic [31:0] arp_gov_pts_rst(int unsigned num_opp);
+    logic [3:0] top;
+    top = 4'(num_opp - 1);
+    return {12'h000, top, 4'h0, top, 8'h00};
+  endfunction
 
   // Energy range: power domain d at EN_D_STRIDE * d. Second energy range: DVFS domain k at
   // EB_K_STRIDE * k.
@@ -361,6 +404,32 @@ package arp_reg_pkg;
       DVFS_STATUS:        return RC_RO;
       DVFS_EVT:           return RC_W1C;
       default:            return RC_UNMAPPED;
+    endcase
+  endfunction
+
+  function automatic arp_reg_class_e arp_avs_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_dvfs,
+                                                   int unsigned num_opp, int unsigned num_rosc);
+    logic [7:0] off;
+    off = a[7:0];
+    if (32'(a[9:8]) >= num_dvfs) return RC_UNMAPPED;
+    if (off[7:6] != 2'b00) return (32'(off[5:2]) < num_opp) ? RC_RW : RC_UNMAPPED;
+    if (off[7:4] == AVS_CNT0[7:4]) return (32'(off[3:2]) < num_rosc) ? RC_RO : RC_UNMAPPED;
+    unique case (off)
+      AVS_CTRL, AVS_TIMING: return RC_RW;
+      AVS_STATUS:           return RC_RO;
+      AVS_EVT:              return RC_W1C;
+      default:              return RC_UNMAPPED;
+    endcase
+  endfunction
+
+  function automatic arp_reg_class_e arp_gov_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_dvfs);
+    if (32'(a[9:8]) >= num_dvfs) return RC_UNMAPPED;
+    unique case (a[7:0])
+      GOV_CTRL, GOV_THR, GOV_HYST, GOV_PTS: return RC_RW;
+      GOV_STATUS, GOV_BUSY, GOV_DECS:       return RC_RO;
+      GOV_EVT:                              return RC_W1C;
+      GOV_CMD:                              return RC_CMD;
+      default:                              return RC_UNMAPPED;
     endcase
   endfunction
 

@@ -1,0 +1,473 @@
+// Adaptive voltage scaling of one DVFS domain.
+// Function : holds the effective voltage code of every operating point (OPP_i code plus the
+//            learned offset, clamped to vmin..vmax) for the DVFS controller; while the domain is
+//            settled and the loop enabled, every period measures every ring-oscillator monitor,
+//            takes the lowest count and moves the effective code of the point in use one code up
+//            (below target) or down (above target plus band) by writing the point's offset, then
+//            asks the DVFS controller for the AVS step. Events: limit (below target at vmax),
+//            monitor timeout, bound (a step reached vmin or vmax).
+// Latency  : the effective codes load one cycle after a table write is seen (base_wr_i,
+//            tab_wr_i); rosc_ack_i enters through arp_sync2 (2 to 3 edges); from the edge that
+//            captures the last count: lowest count at edge 1, decision and offset write at edge 2,
+//            avs_req_o at edge 4 (with the reloaded table).
+// Handshake: rosc_req_o / rosc_ack_i four-phase per monitor (count held while the acknowledge is
+//            high, taken only while the synchronized acknowledge is high); avs_req_o / avs_ack_i
+//            four-phase, one in flight. ofs_wr_o and evt_o are one-cycle pulses (flops).
+module arp_avs
+  import arp_pkg::*;
+#(
+    parameter int unsigned NUM_OPP  = 4,
+    parameter int unsigned NUM_ROSC = 1
+) (
+    // Always-on clock and reset
+    input  logic                                           aon_clk_i,
+    input  logic                                           aon_rst_ni,   // also for assertions
+    // Register file: enable, timing, per-point fields and offsets, status, events
+    input  logic                                           en_i,
+    input  arp_avs_timing_t                                timing_i,
+    input  arp_avs_ent_t    [ NUM_OPP-1:0]                 ent_i,
+    input  logic            [ NUM_OPP-1:0][ AVS_OFS_W-1:0] ofs_i,
+    input  logic                                           tab_wr_i,     // VLIM or OFS written
+    output arp_avs_ofs_wr_t                                ofs_wr_o,
+    output arp_avs_sts_t                                   sts_o,
+    output arp_avs_cnt_t    [NUM_ROSC-1:0]                 cnt_o,
+    output arp_avs_evt_t                                   evt_o,
+    // DVFS register file: OPP_i voltage codes and their write strobe
+    input  logic            [ NUM_OPP-1:0][   VCODE_W-1:0] base_i,
+    input  logic                                           base_wr_i,    // OPP_i written
+    // DVFS controller: effective codes, AVS step request, settled, effective target
+    output logic            [ NUM_OPP-1:0][   VCODE_W-1:0] vcode_eff_o,
+    output logic                                           avs_req_o,
+    input  logic                                           avs_ack_i,
+    input  logic                                           settled_i,
+    input  logic            [   OPP_W-1:0]                 tgt_i,
+    // Ring-oscillator monitor pins (acknowledge and count asynchronous)
+    output logic            [NUM_ROSC-1:0]                 rosc_req_o,
+    input  logic            [NUM_ROSC-1:0]                 rosc_ack_i,
+    input  logic            [NUM_ROSC-1:0][ROSC_CNT_W-1:0] rosc_cnt_i
+);
+
+  `include "arp_assert.svh"
+
+  if (NUM_OPP < 2 || NUM_OPP > MAX_OPP) begin : g_chk_num_opp
+    $error("arp_avs: NUM_OPP out of range");
+  end
+  if (NUM_ROSC < 1 || NUM_ROSC > MAX_ROSC) begin : g_chk_num_rosc
+    $error("arp_avs: NUM_ROSC out of range");
+  end
+
+  localparam int unsigned SUM_W = VCODE_W + 2;  // signed base plus offset, never wraps
+  localparam int unsigned PCNT_W = AVS_PERIOD_W + AVS_PERIOD_UNIT_W;  // period count
+  localparam logic [VCODE_W-1:0] VCODE_RST_BASE = 8'h40;  // OPP_i reset code 0x40 + 8 i
+  localparam int unsigned VCODE_RST_STEP = 8;
+
+  // Internal state: the loop states of AVS_STATUS with the cycles of DECIDE and ADJUST.
+  typedef enum logic [3:0] {
+    S_OFF     = 4'd0,
+    S_SUSP    = 4'd1,
+    S_WAIT    = 4'd2,
+    S_MEASURE = 4'd3,
+    S_DEC_LD  = 4'd4,  // lowest count and the entry's fields into registers
+    S_DEC_CMP = 4'd5,  // compare, offset write, events
+    S_ADJ_TAB = 4'd6,  // offset in flight to the register file and the table
+    S_ADJ_REQ = 4'd7,  // avs_req_o high until the acknowledge
+    S_ADJ_REL = 4'd8   // request low, waiting for the acknowledge to fall
+  } st_e;
+
+  // ----------------------------------------------------------------------------------------------
+  // Effective code table
+  // ----------------------------------------------------------------------------------------------
+  // eff = max(vmin, min(vmax, base + offset)) in SUM_W-bit signed arithmetic. The table reloads
+  // in the cycle after any write of the domain's OPP_i, AVS_VLIM_i or AVS_OFS_i is seen, so the
+  // DVFS controller reads a code that matches the registers from that edge on.
+  logic [NUM_OPP-1:0][VCODE_W-1:0] eff_q;
+  logic [NUM_OPP-1:0][VCODE_W-1:0] eff_d;
+  logic                            eff_ld;
+
+  function automatic logic [VCODE_W-1:0] f_eff(logic [VCODE_W-1:0] base, logic [AVS_OFS_W-1:0] ofs,
+                                               logic [VCODE_W-1:0] vmin, logic [VCODE_W-1:0] vmax);
+    logic signed [SUM_W-1:0] sum;
+    logic signed [SUM_W-1:0] lo;
+    logic signed [SUM_W-1:0] hi;
+    logic signed [SUM_W-1:0] t;
+    sum = $signed({2'b00, base}) + $signed({ofs[AVS_OFS_W-1], ofs});
+    lo  = $signed({2'b00, vmin});
+    hi  = $signed({2'b00, vmax});
+    t   = (sum > hi) ? hi : sum;
+    t   = (t < lo) ? lo : t;
+    return t[VCODE_W-1:0];
+  endfunction
+
+  assign eff_ld = base_wr_i || tab_wr_i;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_OPP; i++) begin
+      eff_d[i] = f_eff(base_i[i], ofs_i[i], ent_i[i].vmin, ent_i[i].vmax);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_OPP; i++) begin : g_eff
+    always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+      if (!aon_rst_ni) begin
+        eff_q[i] <= VCODE_RST_BASE + VCODE_W'(VCODE_RST_STEP * i);
+      end else if (eff_ld) begin
+        eff_q[i] <= eff_d[i];
+      end
+    end
+  end
+
+  assign vcode_eff_o = eff_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Monitor handshakes
+  // ----------------------------------------------------------------------------------------------
+  logic [NUM_ROSC-1:0] ack_s;  // synchronized acknowledges
+
+  arp_sync2 #(
+      .WIDTH    (NUM_ROSC),
+      .RESET_VAL('0)
+  ) u_ack_sync (
+      .clk_i (aon_clk_i),
+      .rst_ni(aon_rst_ni),
+      .d_i   (rosc_ack_i),
+      .q_o   (ack_s)
+  );
+
+  st_e                          st_q;
+  st_e                          st_d;
+  logic                         start;  // a round starts at this edge
+  logic         [ NUM_ROSC-1:0] req_q;  // rosc_req_o
+  logic         [ NUM_ROSC-1:0] late_q;  // timed out: the count of this handshake is dropped
+  logic         [ NUM_ROSC-1:0] done_q;  // captured or timed out in the current round
+  logic         [ NUM_ROSC-1:0] capture;  // request and synchronized acknowledge high
+  logic         [ NUM_ROSC-1:0] tmo;  // timed out in this cycle
+  logic         [ NUM_ROSC-1:0] done_d;
+  logic                         rnd_tout_q;  // a monitor of this round timed out
+  logic         [TIMEOUT_W-1:0] rcnt_q;  // cycles of the round, from 1
+  logic                         tmo_cyc;  // the round's timeout cycle has come
+  logic                         all_idle;  // every request and acknowledge low
+  arp_avs_cnt_t [ NUM_ROSC-1:0] cnt_q;
+
+  assign capture  = req_q & ack_s;
+  assign all_idle = !(|req_q) && !(|ack_s);
+  assign tmo_cyc  = (st_q == S_MEASURE) && (timing_i.timeout != '0) && (rcnt_q >= timing_i.timeout);
+  assign tmo      = tmo_cyc ? (~done_q & ~capture) : '0;
+  assign done_d   = done_q | capture | tmo;
+
+  // A request rises only at a round's start, when every handshake has ended, and falls at the
+  // capture; a timed-out request stays high until the late acknowledge.
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      req_q  <= '0;
+      late_q <= '0;
+    end else if (start) begin
+      req_q  <= '1;
+      late_q <= '0;
+    end else begin
+      req_q  <= req_q & ~capture;
+      late_q <= (late_q | tmo) & ~capture;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      done_q     <= '0;
+      rnd_tout_q <= 1'b0;
+    end else if (start) begin
+      done_q     <= '0;
+      rnd_tout_q <= 1'b0;
+    end else if (st_q == S_MEASURE) begin
+      done_q     <= done_d;
+      rnd_tout_q <= rnd_tout_q || (|tmo);
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      rcnt_q <= '0;
+    end else if (start) begin
+      rcnt_q <= TIMEOUT_W'(1);
+    end else if ((st_q == S_MEASURE) && (rcnt_q != '1)) begin
+      rcnt_q <= rcnt_q + 1'b1;
+    end
+  end
+
+  // Counts: taken from the pins while the synchronized acknowledge is high (the monitor holds
+  // the count stable while its acknowledge is high, so it has been stable for two cycles).
+  for (genvar m = 0; m < NUM_ROSC; m++) begin : g_cnt
+    always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+      if (!aon_rst_ni) begin
+        cnt_q[m] <= '0;
+      end else if (capture[m] && !late_q[m]) begin
+        cnt_q[m].cnt   <= rosc_cnt_i[m];
+        cnt_q[m].valid <= 1'b1;
+        cnt_q[m].tout  <= 1'b0;
+      end else if (tmo[m]) begin
+        cnt_q[m].valid <= 1'b0;
+        cnt_q[m].tout  <= 1'b1;
+      end
+    end
+  end
+
+  assign rosc_req_o = req_q;
+  assign cnt_o      = cnt_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Loop state machine
+  // ----------------------------------------------------------------------------------------------
+  logic [PCNT_W-1:0] pcnt_q;  // WAIT cycles, from 1
+  logic [PCNT_W-1:0] per_len;  // 16 x max(period, 1)
+  logic              per_done;
+  logic              adj_cnt_q;  // cycles of S_ADJ_TAB minus one
+  logic              avs_req_q;
+  logic              avs_req_d;
+  logic              chg;  // the decision changes the code (from S_DEC_CMP's compare)
+  logic              run;  // enabled and settled
+
+  assign per_len = {
+    (timing_i.period == '0) ? AVS_PERIOD_W'(1) : timing_i.period, AVS_PERIOD_UNIT_W'(0)
+  };
+  assign per_done = (st_q == S_WAIT) && (pcnt_q >= per_len);
+  assign run = en_i && settled_i;
+  assign start = per_done && all_idle && run;
+
+  // Where the loop rests when no round is in flight.
+  function automatic st_e f_rest(logic en, logic settled);
+    if (!en) return S_OFF;
+    if (!settled) return S_SUSP;
+    return S_WAIT;
+  endfunction
+
+  always_comb begin : p_fsm
+    st_d      = st_q;
+    avs_req_d = avs_req_q;
+    unique case (st_q)
+      S_OFF, S_SUSP: st_d = f_rest(en_i, settled_i);
+      S_WAIT: begin
+        if (!run) st_d = f_rest(en_i, settled_i);
+        else if (start) st_d = S_MEASURE;
+      end
+      // A round is abandoned at once when the loop is disabled or the domain leaves the settled
+      // point; its handshakes complete on their own.
+      S_MEASURE: begin
+        if (!run) st_d = f_rest(en_i, settled_i);
+        else if (&done_d) st_d = (rnd_tout_q || (|tmo)) ? S_WAIT : S_DEC_LD;
+      end
+      S_DEC_LD:      st_d = S_DEC_CMP;
+      S_DEC_CMP:     st_d = chg ? S_ADJ_TAB : f_rest(en_i, settled_i);
+      // The register file takes the offset at the first edge and reports the table write in the
+      // cycle after, when the table reloads: the request rises at that same edge.
+      S_ADJ_TAB: begin
+        if (adj_cnt_q) begin
+          avs_req_d = 1'b1;
+          st_d      = S_ADJ_REQ;
+        end
+      end
+      S_ADJ_REQ: begin
+        if (avs_ack_i) begin
+          avs_req_d = 1'b0;
+          st_d      = S_ADJ_REL;
+        end
+      end
+      S_ADJ_REL: begin
+        if (!avs_ack_i) st_d = f_rest(en_i, settled_i);
+      end
+      default:       st_d = S_OFF;
+    endcase
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      st_q      <= S_OFF;
+      avs_req_q <= 1'b0;
+    end else begin
+      st_q      <= st_d;
+      avs_req_q <= avs_req_d;
+    end
+  end
+
+  // Period count: 1 in the first WAIT cycle, so a round starts after per_len WAIT cycles.
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      pcnt_q <= '0;
+    end else if ((st_d == S_WAIT) && (st_q != S_WAIT)) begin
+      pcnt_q <= PCNT_W'(1);
+    end else if ((st_q == S_WAIT) && (pcnt_q != '1)) begin
+      pcnt_q <= pcnt_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      adj_cnt_q <= 1'b0;
+    end else begin
+      adj_cnt_q <= (st_q == S_ADJ_TAB) && !adj_cnt_q;
+    end
+  end
+
+  assign avs_req_o = avs_req_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Decision
+  // ----------------------------------------------------------------------------------------------
+  // S_DEC_LD loads the lowest count and the fields of the round's entry; S_DEC_CMP compares and
+  // writes the offset. The entry is the effective target at the round's start (the domain was
+  // settled there through the whole round).
+  logic         [     OPP_W-1:0] ent_idx_q;
+  logic         [ROSC_CNT_W-1:0] low_d;
+  logic         [ROSC_CNT_W-1:0] low_q;
+  arp_avs_ent_t                  ent_q;
+  logic         [   VCODE_W-1:0] e_q;  // effective code of the entry
+  logic         [   VCODE_W-1:0] base_q;  // OPP_i code of the entry
+
+  always_comb begin
+    low_d = cnt_q[0].cnt;
+    for (int unsigned m = 1; m < NUM_ROSC; m++) begin
+      if (cnt_q[m].cnt < low_d) low_d = cnt_q[m].cnt;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      ent_idx_q <= '0;
+    end else if (start) begin
+      ent_idx_q <= tgt_i;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      low_q  <= '0;
+      ent_q  <= '0;
+      e_q    <= '0;
+      base_q <= '0;
+    end else if (st_q == S_DEC_LD) begin
+      low_q  <= low_d;
+      ent_q  <= ent_i[0];
+      e_q    <= eff_q[0];
+      base_q <= base_i[0];
+      for (int unsigned i = 1; i < NUM_OPP; i++) begin
+        if (32'(ent_idx_q) == i) begin
+          ent_q  <= ent_i[i];
+          e_q    <= eff_q[i];
+          base_q <= base_i[i];
+        end
+      end
+    end
+  end
+
+  logic                 below;  // lowest count below the target
+  logic                 above;  // lowest count above target plus band
+  logic                 up_ok;  // room for a step up
+  logic                 dn_ok;  // room for a step down
+  logic [  VCODE_W-1:0] e_new;
+  logic [AVS_OFS_W-1:0] ofs_new;  // e_new - base, 9-bit two's complement
+  logic                 ev_limit;
+  logic                 ev_bound;
+
+  assign below    = (low_q < ent_q.target);
+  assign above    = ({1'b0, low_q} > ({1'b0, ent_q.target} + {1'b0, ent_q.band}));
+  assign up_ok    = (e_q < ent_q.vmax);
+  assign dn_ok    = (e_q > ent_q.vmin);
+  assign chg      = (st_q == S_DEC_CMP) && ((below && up_ok) || (!below && above && dn_ok));
+  assign e_new    = below ? (e_q + 1'b1) : (e_q - 1'b1);
+  assign ofs_new  = {1'b0, e_new} - {1'b0, base_q};
+  assign ev_limit = (st_q == S_DEC_CMP) && below && !up_ok;
+  assign ev_bound = chg && (e_new == (below ? ent_q.vmax : ent_q.vmin));
+
+  arp_avs_ofs_wr_t ofs_wr_q;
+  arp_avs_evt_t    evt_q;
+  arp_avs_sts_t    dec_q;  // fields of the last decision (state field unused)
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      ofs_wr_q <= '0;
+      evt_q    <= '0;
+    end else begin
+      ofs_wr_q.valid <= chg;
+      evt_q.limit    <= ev_limit;
+      evt_q.bound    <= ev_bound;
+      evt_q.timeout  <= |tmo;
+      if (chg) begin
+        ofs_wr_q.idx <= ent_idx_q;
+        ofs_wr_q.ofs <= ofs_new;
+      end
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      dec_q <= '0;
+    end else if (st_q == S_DEC_CMP) begin
+      dec_q.low_cnt <= low_q;
+      dec_q.entry   <= ent_idx_q;
+      dec_q.code    <= chg ? e_new : e_q;
+    end
+  end
+
+  assign ofs_wr_o = ofs_wr_q;
+  assign evt_o    = evt_q;
+
+  // ----------------------------------------------------------------------------------------------
+  // Status
+  // ----------------------------------------------------------------------------------------------
+  arp_avs_st_e st_pub;  // AVS_STATUS state
+
+  always_comb begin
+    unique case (st_q)
+      S_OFF:                           st_pub = AVS_ST_OFF;
+      S_SUSP:                          st_pub = AVS_ST_SUSP;
+      S_WAIT:                          st_pub = AVS_ST_WAIT;
+      S_MEASURE:                       st_pub = AVS_ST_MEASURE;
+      S_DEC_LD, S_DEC_CMP:             st_pub = AVS_ST_DECIDE;
+      S_ADJ_TAB, S_ADJ_REQ, S_ADJ_REL: st_pub = AVS_ST_ADJUST;
+      default:                         st_pub = AVS_ST_OFF;
+    endcase
+  end
+
+  always_comb begin
+    sts_o       = dec_q;
+    sts_o.rsvd  = 1'b0;
+    sts_o.state = st_pub;
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions and cover points
+  // ----------------------------------------------------------------------------------------------
+  // Monitor handshakes: a request rises only with its synchronized acknowledge low and every
+  // other handshake ended; it falls only on its acknowledge.
+  for (genvar m = 0; m < NUM_ROSC; m++) begin : g_chk_rosc
+    `ARP_ASSERT(a_rosc_rise, $rose(req_q[m]) |-> !$past(ack_s[m]) && $past(all_idle), aon_clk_i,
+                aon_rst_ni)
+    `ARP_ASSERT(a_rosc_fall, $fell(req_q[m]) |-> $past(ack_s[m]), aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT_EXPR(a_late_req, !late_q[m] || req_q[m], aon_clk_i, aon_rst_ni)
+  end
+  // AVS step request: rises with the acknowledge low, in the edge the table reloads with the
+  // new offset; falls only after the acknowledge; one in flight.
+  `ARP_ASSERT(a_avs_rise, $rose(avs_req_q) |-> !$past(avs_ack_i) && $past(tab_wr_i), aon_clk_i,
+              aon_rst_ni)
+  `ARP_ASSERT(a_avs_fall, $fell(avs_req_q) |-> $past(avs_ack_i), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_avs_st, !avs_req_q || (st_q == S_ADJ_REQ), aon_clk_i, aon_rst_ni)
+  // A step moves the effective code by one, inside vmin..vmax, and only from a settled round.
+  `ARP_ASSERT_EXPR(a_step_range, !chg || ((e_new >= ent_q.vmin) && (e_new <= ent_q.vmax)),
+                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_ofs_wr_once, ofs_wr_q.valid |=> !ofs_wr_q.valid, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_start_settled, start |-> settled_i && en_i && all_idle, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_st_valid, st_q <= S_ADJ_REL, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_out, {rosc_req_o, avs_req_o, ofs_wr_o, evt_o, vcode_eff_o}, aon_clk_i,
+                    aon_rst_ni)
+
+  // Decisions and events.
+  `ARP_COVER(c_step_up, chg && below, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_step_down, chg && !below, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_in_band, (st_q == S_DEC_CMP) && !below && !above, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_at_vmin, (st_q == S_DEC_CMP) && !below && above && !dn_ok, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_limit, ev_limit, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_bound_up, ev_bound && below, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_bound_down, ev_bound && !below, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_timeout, |tmo, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_late_ack, |(capture & late_q), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_abandon, (st_q == S_MEASURE) && !run, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_adjust_done, (st_q == S_ADJ_REL) && !avs_ack_i, aon_clk_i, aon_rst_ni)
+
+endmodule
