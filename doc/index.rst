@@ -18,6 +18,7 @@ port.
    uarch_thermal
    uarch_pll
    uarch_dvfs
+   uarch_avs
    units_energy
    common
    registers

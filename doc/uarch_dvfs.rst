@@ -28,13 +28,19 @@ Ports
 ===================  ===  =======================  ============================================
 Port                 Dir  Type                     Connection
 ===================  ===  =======================  ============================================
-``opp_i``            in   ``arp_opp_t [NUM_OPP]``  ``arp_dvfs_regs.opp_o[k]`` (OPP_i)
+``opp_i``            in   ``arp_opp_t [NUM_OPP]``  ``arp_dvfs_regs.opp_o[k]`` (OPP_i) with the
+                                                   voltage code ``arp_avs.vcode_eff_o`` of k
 ``timing_i``         in   ``arp_dvfs_timing_t``    ``arp_dvfs_regs.timing_o[k]`` (DVFS_TIMING)
-``req_valid_i``      in   1                        ``arp_dvfs_regs.req_valid_o[k]``: DVFS_REQ
-``req_opp_i``        in   ``OPP_W``                ``arp_dvfs_regs.req_opp_o[k]``
+``req_valid_i``      in   1                        ``arp_dvfs_gov.req_valid_o`` of k: DVFS_REQ
+                                                   or the governor's request
+``req_opp_i``        in   ``OPP_W``                ``arp_dvfs_gov.req_opp_o`` of k
 ``fault_clr_i``      in   1                        ``arp_dvfs_regs.fault_clr_o[k]``: DVFS_CMD[0]
 ``sts_o``            out  ``arp_dvfs_sts_t``       ``arp_dvfs_regs.sts_i[k]`` (DVFS_STATUS)
 ``evt_o``            out  ``arp_dvfs_evt_t``       ``arp_dvfs_regs.evt_i[k]``: one-cycle pulses
+``avs_req_i``        in   1                        ``arp_avs.avs_req_o`` of k
+``avs_ack_o``        out  1 (flop)                 ``arp_avs.avs_ack_i`` of k
+``settled_o``        out  1                        ``arp_avs.settled_i`` of k: IDLE at the target,
+                                                   no emergency
 ``cap_i``            in   ``OPP_W``                ``arp_energy`` cap of k: the lower of
                                                      the thermal and throttle caps
 ``emerg_i``          in   1                        ``arp_thermal`` emergency
@@ -51,7 +57,9 @@ Port                 Dir  Type                     Connection
 ===================  ===  =======================  ============================================
 
 ``arp_dvfs_regs``: ``sub_req_i`` / ``sub_rsp_o`` to the register block (``evt[0]`` sets IRQ_DVFS,
-``evt[3:1]`` are zero) and, per domain, the mirror of the first seven rows above.
+``evt[3:1]`` are zero) and, per domain, the mirror of the first seven rows above (the table and
+the request before the AVS unit and the governor) and ``opp_wr_o[k]``, a flop: an OPP_i of k was
+written in the cycle before (the AVS unit reloads its effective codes).
 
 State
 -----
@@ -59,7 +67,8 @@ State
 Requested index ``req_q`` (reset 0; a DVFS_REQ index at or above NUM_OPP is refused in apb_clk and
 ignored here), ``volt_q`` (``volt_opp``), ``freq_q`` (``freq_opp``), the state (``arp_dvfs_st_e``)
 and the regulator phase (SET, HI, LO) inside VREG, the step's target point, the frequency step's
-plan (relock needed, divider first, divider done), the re-apply flag, the flops of every output
+plan (relock needed, divider first, divider done), the re-apply flag, the AVS step flag and the
+AVS acknowledge flop, the flops of every output
 (``vreg_req_o``, ``vreg_code_o``, ``div_req_o``, ``div_m1_o``, the relock request and setting),
 a flag "a code has been acknowledged since reset", a 16-bit phase counter (1 in the first cycle of
 a phase, saturating), the "a step was made" flag of the done event, the event flops and the
@@ -153,6 +162,14 @@ Readings of the specification
   the PLL manager again; while the PLL stays in ERROR that request answers ok low and the domain
   returns to FAULT. Software recovers the PLL through PLL_CTRL first.
 - ``settle`` = 0 gives one settle cycle.
+- AVS step: in IDLE with the points at ``(T, T)`` and an AVS request pending (``avs_req_i`` high,
+  the acknowledge flop low), the controller acknowledges at once when the emergency is high or a
+  code has been acknowledged and equals the effective code of T; otherwise it starts a voltage
+  step to T (``go_volt``) with the AVS flag set, so that the end of SETTLE raises the acknowledge
+  flop and clears the flag. The step does not raise ``step_start``: no ``done`` event follows.
+  In FAULT a pending request is acknowledged and the flag cleared (a regulator timeout in the AVS
+  step clears it at the edge into FAULT). A due DVFS step always goes before the AVS request.
+  DVFS_STATUS [23] is the flag.
 - ``emg_done_o`` is a flop: ``emerg`` and (next state FAULT, or next state IDLE at points 0 and 0),
   so it rises in the edge the domain reaches point 0 and falls one cycle after ``emerg`` falls or
   the domain leaves that condition.
@@ -190,7 +207,9 @@ and is stable while either is high; the request rises only with the acknowledge 
 only after it was seen, or on a fault clear. Divider hook and relock request: data stable while
 the request is high; the request rises only with the acknowledge low and falls only after it.
 Requested index in range; the points stay inside the table; state encoding valid; known values on
-every output. Register file: no read and write in one cycle, writes only to writable registers,
+every output. AVS request: the acknowledge rises only with the request high and falls only after
+it fell, the request is held until acknowledged, the AVS flag only in VREG or SETTLE at the points
+in use (see :doc:`uarch_avs`). Register file: no read and write in one cycle, writes only to writable registers,
 reads only of mapped registers, DVFS_REQ index in range, known outputs.
 
 What was run

@@ -14,6 +14,10 @@ rtl/pll/arp_pll_mgr.sv
 rtl/pll/arp_pll_regs.sv
 rtl/dvfs/arp_dvfs.sv
 rtl/dvfs/arp_dvfs_regs.sv
+rtl/dvfs/arp_avs.sv
+rtl/dvfs/arp_avs_regs.sv
+rtl/dvfs/arp_dvfs_gov.sv
+rtl/dvfs/arp_dvfs_gov_regs.sv
 rtl/thermal/arp_ts_sampler.sv
 rtl/thermal/arp_ts_filter.sv
 rtl/thermal/arp_emg_seq.sv

@@ -343,6 +343,7 @@
 #define ARP_DVFS_ST_EMERGENCY  (1u << 19)
 #define ARP_DVFS_ST_STEP_SHIFT 20u /* [22:20] step in progress */
 #define ARP_DVFS_ST_STEP_MASK  0x00700000u
+#define ARP_DVFS_ST_AVS        (1u << 23) /* the step in flight is an AVS step */
 
 #define ARP_DVFS_EVT_DONE  (1u << 0)
 #define ARP_DVFS_EVT_FAULT (1u << 1)
@@ -425,6 +426,83 @@
 #define ARP_EMG_DVFS    1u
 #define ARP_EMG_PD_OFF  2u
 #define ARP_EMG_TRIPPED 3u
+
+/* AVS range: DVFS domain k at ARP_AVS_BASE + k * ARP_AVS_K_STRIDE + offset */
+#define ARP_AVS_BASE     0x3000u
+#define ARP_AVS_K_STRIDE 0x100u
+#define ARP_AVS_CTRL     0x00u /* RW: [0] enable */
+#define ARP_AVS_TIMING   0x04u /* RW: [15:0] period x16 cycles (0 as 1), [31:16] timeout */
+#define ARP_AVS_STATUS   0x08u /* RO */
+#define ARP_AVS_EVT      0x0Cu /* W1C: [0] limit, [1] timeout, [2] bound */
+#define ARP_AVS_CNT0     0x10u /* RO: monitor m at 0x10 + 4 m */
+#define ARP_AVS_TGT0     0x40u /* RW: point i at 0x40 + 4 i: [15:0] target, [31:16] band */
+#define ARP_AVS_VLIM0    0x80u /* RW: point i: [7:0] vmin, [15:8] vmax */
+#define ARP_AVS_OFS0     0xC0u /* RW: point i: [8:0] offset, two's complement */
+
+#define ARP_AVS_ADDR(k, off) \
+  (ARP_AVS_BASE + (unsigned)(k) * ARP_AVS_K_STRIDE + (unsigned)(off))
+
+#define ARP_AVS_TIMING_RESET 0x01000040u
+#define ARP_AVS_TGT_RESET    0xFFFF0000u
+#define ARP_AVS_VLIM_RESET   0x0000FF00u
+
+#define ARP_AVS_ST_STATE_MASK 0x00000007u /* [2:0] loop state, ARP_AVS_ST_* */
+#define ARP_AVS_ST_ENTRY_SHIFT 4u         /* [7:4] entry of the last decision */
+#define ARP_AVS_ST_ENTRY_MASK 0x000000F0u
+#define ARP_AVS_ST_CODE_SHIFT 8u          /* [15:8] its effective code after the decision */
+#define ARP_AVS_ST_CODE_MASK  0x0000FF00u
+#define ARP_AVS_ST_LOW_SHIFT  16u         /* [31:16] lowest count of the last decision */
+#define ARP_AVS_ST_LOW_MASK   0xFFFF0000u
+
+#define ARP_AVS_ST_OFF     0u
+#define ARP_AVS_ST_SUSP    1u
+#define ARP_AVS_ST_WAIT    2u
+#define ARP_AVS_ST_MEASURE 3u
+#define ARP_AVS_ST_DECIDE  4u
+#define ARP_AVS_ST_ADJUST  5u
+
+#define ARP_AVS_EVT_LIMIT   (1u << 0)
+#define ARP_AVS_EVT_TIMEOUT (1u << 1)
+#define ARP_AVS_EVT_BOUND   (1u << 2)
+
+#define ARP_AVS_CNT_MASK  0x0000FFFFu /* [15:0] last count */
+#define ARP_AVS_CNT_VALID (1u << 16)
+#define ARP_AVS_CNT_TOUT  (1u << 17)
+#define ARP_AVS_OFS_MASK  0x000001FFu
+
+/* Governor range: DVFS domain k at ARP_GOV_BASE + k * ARP_GOV_K_STRIDE + offset */
+#define ARP_GOV_BASE     0x3400u
+#define ARP_GOV_K_STRIDE 0x100u
+#define ARP_GOV_CTRL     0x00u /* RW: [0] en, [1] sel, [2] jump, [7:4] window exponent */
+#define ARP_GOV_THR      0x04u /* RW: [8:0] up, [24:16] down threshold (256 = all busy) */
+#define ARP_GOV_HYST     0x08u /* RW: [7:0] up windows, [15:8] down windows (0 as 1) */
+#define ARP_GOV_PTS      0x0Cu /* RW: [3:0] minimum, [11:8] maximum, [19:16] up point */
+#define ARP_GOV_STATUS   0x10u /* RO */
+#define ARP_GOV_BUSY     0x14u /* RO: [26:0] busy count of the window in progress */
+#define ARP_GOV_DECS     0x18u /* RO: [15:0] up, [31:16] down decisions */
+#define ARP_GOV_EVT      0x1Cu /* W1C: [0] request */
+#define ARP_GOV_CMD      0x20u /* CMD: [0] 1 clears GOV_DECS */
+
+#define ARP_GOV_ADDR(k, off) \
+  (ARP_GOV_BASE + (unsigned)(k) * ARP_GOV_K_STRIDE + (unsigned)(off))
+
+#define ARP_GOV_CTRL_EN         (1u << 0)
+#define ARP_GOV_CTRL_SEL        (1u << 1)
+#define ARP_GOV_CTRL_JUMP       (1u << 2)
+#define ARP_GOV_CTRL_WEXP_SHIFT 4u /* window of 2^(8 + value) cycles */
+#define ARP_GOV_CTRL_WEXP_MASK  0x000000F0u
+#define ARP_GOV_THR_RESET       0x004000C0u
+#define ARP_GOV_HYST_RESET      0x00000401u
+
+#define ARP_GOV_ST_UTIL_MASK   0x000001FFu /* [8:0] utilization of the last window */
+#define ARP_GOV_ST_VALID       (1u << 9)
+#define ARP_GOV_ST_HOLD        (1u << 10)
+#define ARP_GOV_ST_LAST_SHIFT  12u /* [15:12] point of the last request */
+#define ARP_GOV_ST_LAST_MASK   0x0000F000u
+#define ARP_GOV_ST_UPRUN_SHIFT 16u /* [23:16] up run */
+#define ARP_GOV_ST_DNRUN_SHIFT 24u /* [31:24] down run */
+
+#define ARP_GOV_EVT_REQ (1u << 0)
 
 /* ---------------------------------------------------------------------------------------------
  * Cluster range (0x3800): cluster k at ARP_CLUSTER_BASE + k * ARP_CL_K_STRIDE + offset

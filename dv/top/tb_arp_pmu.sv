@@ -22,6 +22,31 @@ module tb_arp_pmu;
   arp_apb_intf apb_if (.clk(apb_clk));
   arp_pmu_intf pmu_if (.aon_clk(aon_clk));
 
+  // TIE-OFF of the ring-oscillator monitor and busy-input pins (AVS and governor disabled at
+  // reset): no monitor answers and no core is busy. Sizes from the specification's architecture
+  // section. To be replaced by the monitor and busy-input models.
+`ifdef ARP_CFG_PHONE
+  localparam int unsigned TieNumRosc = 2;
+  localparam int unsigned TieNumBusy = 4;
+`else
+  localparam int unsigned TieNumRosc = 1;
+  localparam int unsigned TieNumBusy = 2;
+`endif
+  localparam int unsigned TieRoscCntW = 16;
+  logic [NUM_DVFS-1:0][TieNumRosc-1:0]                  tie_rosc_req;
+  logic [NUM_DVFS-1:0][TieNumRosc-1:0]                  tie_rosc_ack;
+  logic [NUM_DVFS-1:0][TieNumRosc-1:0][TieRoscCntW-1:0] tie_rosc_cnt;
+  logic [NUM_DVFS-1:0][TieNumBusy-1:0]                  tie_busy;
+
+  assign tie_rosc_ack = '0;
+  assign tie_rosc_cnt = '0;
+  assign tie_busy     = '0;
+
+  // A tied-off monitor never answers: no test that keeps the tie-off may start a measurement.
+  a_tie_rosc_idle :
+  assert property (@(posedge aon_clk) disable iff (!pmu_if.por_n) tie_rosc_req == '0)
+  else $error("ring-oscillator monitor request with the monitors tied off");
+
   // Clocks
   initial begin
     aon_clk = 1'b0;
@@ -149,7 +174,11 @@ module tb_arp_pmu;
       .ts_req_o      (pmu_if.ts_req),
       .ts_ack_i      (pmu_if.ts_ack),
       .ts_data_i     (pmu_if.ts_data),
-      .thermtrip_o   (pmu_if.thermtrip)
+      .thermtrip_o   (pmu_if.thermtrip),
+      .rosc_req_o    (tie_rosc_req),
+      .rosc_ack_i    (tie_rosc_ack),
+      .rosc_cnt_i    (tie_rosc_cnt),
+      .busy_i        (tie_busy)
   );
 
   // Protocol assertions at every interface, clock monitors on every gated clock

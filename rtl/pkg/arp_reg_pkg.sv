@@ -288,6 +288,7 @@ package arp_reg_pkg;
   localparam int unsigned CL_EVT_DOWN = 0;
   localparam int unsigned CL_EVT_ABORT = 1;
   localparam int unsigned CL_EVT_CFG_ERR = 2;
+
   // AVS range: DVFS domain k at AVS_K_STRIDE * k (as the DVFS range). Monitor m at
   // AVS_CNT0 + 4 m, point i at AVS_TGT0 / AVS_VLIM0 / AVS_OFS0 + 4 i.
   localparam logic [SUB_ADDR_W-1:0] AVS_K_STRIDE = 10'h100;

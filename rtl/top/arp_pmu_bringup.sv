@@ -1,7 +1,8 @@
 // Arroyo-PMU, Bring-up configuration.
 // Function : parameter-only wrapper of arp_pmu_top: three domains of two device slots, eight
-//            clocks, two PLLs, one DVFS domain of four points, two sensors, four reset domains,
-//            one cluster of up to two members.
+//            clocks, two PLLs, one DVFS domain of four points (one ring-oscillator monitor and
+//            two busy inputs), two sensors, four reset domains, one cluster of up to two
+//            members.
 //            Static topology tables are built here (shared tables from arp_topo_pkg).
 // Latency  : as arp_pmu_top.
 // Handshake: as arp_pmu_top.
@@ -23,7 +24,9 @@ module arp_pmu_bringup
     parameter int unsigned NUM_BRIDGE  = 2,
     parameter int unsigned NUM_WAKE    = 4,
     parameter int unsigned NUM_CLUSTER = 1,
-    parameter int unsigned NUM_MEMBER  = 2
+    parameter int unsigned NUM_MEMBER  = 2,
+    parameter int unsigned NUM_ROSC    = 1,
+    parameter int unsigned NUM_BUSY    = 2
 ) (
     // Always-on clock and power-on reset
     input logic               aon_clk_i,
@@ -110,7 +113,16 @@ module arp_pmu_bringup
     output logic [NUM_SENSOR-1:0]             ts_req_o,
     input  logic [NUM_SENSOR-1:0]             ts_ack_i,
     input  logic [NUM_SENSOR-1:0][TEMP_W-1:0] ts_data_i,
-    output logic                              thermtrip_o
+    output logic                              thermtrip_o,
+
+    // Ring-oscillator monitors per DVFS domain (acknowledge asynchronous, count stable while
+    // the acknowledge is high)
+    output logic [NUM_DVFS-1:0][NUM_ROSC-1:0]                 rosc_req_o,
+    input  logic [NUM_DVFS-1:0][NUM_ROSC-1:0]                 rosc_ack_i,
+    input  logic [NUM_DVFS-1:0][NUM_ROSC-1:0][ROSC_CNT_W-1:0] rosc_cnt_i,
+
+    // Busy levels of the cores of each DVFS domain (asynchronous)
+    input logic [NUM_DVFS-1:0][NUM_BUSY-1:0] busy_i
 );
 
   // Topology: the shared tables of arp_topo_pkg, and this configuration's bridges.
@@ -152,6 +164,8 @@ module arp_pmu_bringup
       .NUM_WAKE     (NUM_WAKE),
       .NUM_CLUSTER  (NUM_CLUSTER),
       .NUM_MEMBER   (NUM_MEMBER),
+      .NUM_ROSC     (NUM_ROSC),
+      .NUM_BUSY     (NUM_BUSY),
       .CLK_PD       (CLK_PD),
       .CLK_DVFS     (CLK_DVFS),
       .DVFS_PLL     (DVFS_PLL),
@@ -220,7 +234,11 @@ module arp_pmu_bringup
       .ts_req_o      (ts_req_o),
       .ts_ack_i      (ts_ack_i),
       .ts_data_i     (ts_data_i),
-      .thermtrip_o   (thermtrip_o)
+      .thermtrip_o   (thermtrip_o),
+      .rosc_req_o    (rosc_req_o),
+      .rosc_ack_i    (rosc_ack_i),
+      .rosc_cnt_i    (rosc_cnt_i),
+      .busy_i        (busy_i)
   );
 
 endmodule

@@ -2,7 +2,8 @@
 // Function : connects the APB4 slave, register and interrupt block, per-domain policy units,
 //            device channel controllers, Q-Channel combiners, dependency matrix, switch
 //            sequencers, inrush arbiter, clock controller and generators, reset controller,
-//            PLL manager, DVFS controllers, thermal manager and the three units' register files.
+//            PLL manager, DVFS controllers with their AVS units and governors, thermal manager
+//            and the units' register files.
 //            Sizes and static topology come from parameters; arp_pmu_phone and arp_pmu_bringup
 //            set them. Every control output is driven from a flop.
 // Clocks   : apb_clk_i (APB side), aon_clk_i (everything else), and one output clock domain per
@@ -29,6 +30,8 @@ module arp_pmu_top
     parameter int unsigned NUM_WAKE = 4,
     parameter int unsigned NUM_CLUSTER = 1,  // cluster idle units
     parameter int unsigned NUM_MEMBER = 2,  // most member domains per cluster
+    parameter int unsigned NUM_ROSC = 1,  // ring-oscillator monitors per DVFS domain
+    parameter int unsigned NUM_BUSY = 2,  // busy inputs per DVFS domain (1, 2, 4 or 8)
     // Static topology (entries past the configured count are ignored)
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = '1,  // DVFS domain or DVFS_NONE
@@ -119,6 +122,15 @@ module arp_pmu_top
     output logic [NUM_DVFS-1:0][VCODE_W-1:0] vreg_code_o,
     input  logic [NUM_DVFS-1:0]              vreg_ack_i,
 
+    // Ring-oscillator monitors per DVFS domain (acknowledge asynchronous, count stable while
+    // the acknowledge is high)
+    output logic [NUM_DVFS-1:0][NUM_ROSC-1:0]                 rosc_req_o,
+    input  logic [NUM_DVFS-1:0][NUM_ROSC-1:0]                 rosc_ack_i,
+    input  logic [NUM_DVFS-1:0][NUM_ROSC-1:0][ROSC_CNT_W-1:0] rosc_cnt_i,
+
+    // Busy levels of the cores of each DVFS domain (asynchronous)
+    input logic [NUM_DVFS-1:0][NUM_BUSY-1:0] busy_i,
+
     // Thermal sensors (acknowledge asynchronous, data stable while acknowledge high)
     output logic [NUM_SENSOR-1:0]             ts_req_o,
     input  logic [NUM_SENSOR-1:0]             ts_ack_i,
@@ -179,6 +191,12 @@ module arp_pmu_top
   end
   if (NUM_MEMBER < 1 || NUM_MEMBER > NUM_PD - 1) begin : g_err_24
     $error("NUM_MEMBER out of range");
+  end
+  if (NUM_ROSC < 1 || NUM_ROSC > MAX_ROSC) begin : g_err_25
+    $error("NUM_ROSC out of range");
+  end
+  if (NUM_BUSY != 1 && NUM_BUSY != 2 && NUM_BUSY != 4 && NUM_BUSY != MAX_BUSY) begin : g_err_26
+    $error("NUM_BUSY must be 1, 2, 4 or 8");
   end
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_chk_clk
     if (32'(CLK_PD[c]) >= NUM_PD) begin : g_err_14
@@ -367,6 +385,34 @@ module arp_pmu_top
   arp_dvfs_evt_t    [  NUM_DVFS-1:0]                               dvfs_evt;
   arp_pll_cfg_req_t [  NUM_DVFS-1:0]                               dvfs_pll_req;
   logic             [  NUM_DVFS-1:0]                               dvfs_emg_done;
+  logic             [  NUM_DVFS-1:0]                               dvfs_opp_wr;
+  logic             [  NUM_DVFS-1:0]                               dvfs_req_v_gov;
+  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_req_opp_gov;
+
+  // AVS units
+  arp_sub_req_t                                                    avs_sub_req;
+  arp_sub_rsp_t                                                    avs_sub_rsp;
+  logic             [  NUM_DVFS-1:0]                               avs_en;
+  arp_avs_timing_t  [  NUM_DVFS-1:0]                               avs_timing;
+  arp_avs_ent_t     [  NUM_DVFS-1:0][            NUM_OPP-1:0]      avs_ent;
+  arp_avs_ofs_t     [  NUM_DVFS-1:0][            NUM_OPP-1:0]      avs_ofs;
+  logic             [  NUM_DVFS-1:0]                               avs_tab_wr;
+  arp_avs_ofs_wr_t  [  NUM_DVFS-1:0]                               avs_ofs_wr;
+  arp_avs_sts_t     [  NUM_DVFS-1:0]                               avs_sts;
+  arp_avs_cnt_t     [  NUM_DVFS-1:0][           NUM_ROSC-1:0]      avs_cnt;
+  arp_avs_evt_t     [  NUM_DVFS-1:0]                               avs_evt;
+
+  // DVFS governors
+  arp_sub_req_t                                                    gov_sub_req;
+  arp_sub_rsp_t                                                    gov_sub_rsp;
+  arp_gov_cfg_t     [  NUM_DVFS-1:0]                               gov_cfg;
+  logic             [  NUM_DVFS-1:0]                               gov_restart;
+  logic             [  NUM_DVFS-1:0]                               gov_dec_clr;
+  arp_gov_sts_t     [  NUM_DVFS-1:0]                               gov_sts;
+  logic             [  NUM_DVFS-1:0][         GOV_BUSY_W-1:0]      gov_busy_cnt;
+  logic             [  NUM_DVFS-1:0][          GOV_DEC_W-1:0]      gov_up_decs;
+  logic             [  NUM_DVFS-1:0][          GOV_DEC_W-1:0]      gov_down_decs;
+  logic             [  NUM_DVFS-1:0]                               gov_evt_req;
 
   // Thermal manager
   logic             [NUM_SENSOR-1:0]                               ts_en;
@@ -812,6 +858,7 @@ module arp_pmu_top
       .sub_req_i  (sub_req[RANGE_DVFS]),
       .sub_rsp_o  (sub_rsp[RANGE_DVFS]),
       .opp_o      (dvfs_opp),
+      .opp_wr_o   (dvfs_opp_wr),
       .timing_o   (dvfs_timing),
       .req_valid_o(dvfs_req_valid),
       .req_opp_o  (dvfs_req_opp),
@@ -823,18 +870,38 @@ module arp_pmu_top
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_dvfs
     localparam int unsigned PLL_OF_K = 32'(DVFS_PLL[k]);
 
+    logic     [NUM_OPP-1:0][VCODE_W-1:0] opp_vcode;  // OPP_i voltage codes (AVS base codes)
+    logic     [NUM_OPP-1:0][VCODE_W-1:0] vcode_eff;  // the AVS unit's effective codes
+    arp_opp_t [NUM_OPP-1:0]              opp_eff;  // the controller's table
+    logic                                avs_req;
+    logic                                avs_ack;
+    logic                                settled;
+
+    // The controller's table: PLL setting and ratio of OPP_i, voltage code the AVS unit's
+    // effective code (the OPP_i code while the AVS registers keep their reset values).
+    always_comb begin : p_opp_eff
+      for (int unsigned i = 0; i < NUM_OPP; i++) begin
+        opp_vcode[i]     = dvfs_opp[k][i].vcode;
+        opp_eff[i]       = dvfs_opp[k][i];
+        opp_eff[i].vcode = vcode_eff[i];
+      end
+    end
+
     arp_dvfs #(
         .NUM_OPP(NUM_OPP)
     ) u_dvfs (
         .aon_clk_i    (aon_clk_i),
         .aon_rst_ni   (aon_rst_n),
-        .opp_i        (dvfs_opp[k]),
+        .opp_i        (opp_eff),
         .timing_i     (dvfs_timing[k]),
-        .req_valid_i  (dvfs_req_valid[k]),
-        .req_opp_i    (dvfs_req_opp[k]),
+        .req_valid_i  (dvfs_req_v_gov[k]),
+        .req_opp_i    (dvfs_req_opp_gov[k]),
         .fault_clr_i  (dvfs_fault_clr[k]),
         .sts_o        (dvfs_sts[k]),
         .evt_o        (dvfs_evt[k]),
+        .avs_req_i    (avs_req),
+        .avs_ack_o    (avs_ack),
+        .settled_o    (settled),
         .cap_i        (dvfs_cap[k]),
         .emerg_i      (emerg),
         .emg_done_o   (dvfs_emg_done[k]),
@@ -848,7 +915,98 @@ module arp_pmu_top
         .vreg_code_o  (vreg_code_o[k]),
         .vreg_ack_i   (vreg_ack_i[k])
     );
+
+    arp_avs #(
+        .NUM_OPP (NUM_OPP),
+        .NUM_ROSC(NUM_ROSC)
+    ) u_avs (
+        .aon_clk_i  (aon_clk_i),
+        .aon_rst_ni (aon_rst_n),
+        .en_i       (avs_en[k]),
+        .timing_i   (avs_timing[k]),
+        .ent_i      (avs_ent[k]),
+        .ofs_i      (avs_ofs[k]),
+        .tab_wr_i   (avs_tab_wr[k]),
+        .ofs_wr_o   (avs_ofs_wr[k]),
+        .sts_o      (avs_sts[k]),
+        .cnt_o      (avs_cnt[k]),
+        .evt_o      (avs_evt[k]),
+        .base_i     (opp_vcode),
+        .base_wr_i  (dvfs_opp_wr[k]),
+        .vcode_eff_o(vcode_eff),
+        .avs_req_o  (avs_req),
+        .avs_ack_i  (avs_ack),
+        .settled_i  (settled),
+        .tgt_i      (dvfs_sts[k].tgt_opp),
+        .rosc_req_o (rosc_req_o[k]),
+        .rosc_ack_i (rosc_ack_i[k]),
+        .rosc_cnt_i (rosc_cnt_i[k])
+    );
+
+    arp_dvfs_gov #(
+        .NUM_OPP (NUM_OPP),
+        .NUM_BUSY(NUM_BUSY)
+    ) u_gov (
+        .aon_clk_i     (aon_clk_i),
+        .aon_rst_ni    (aon_rst_n),
+        .cfg_i         (gov_cfg[k]),
+        .restart_i     (gov_restart[k]),
+        .dec_clr_i     (gov_dec_clr[k]),
+        .sts_o         (gov_sts[k]),
+        .busy_cnt_o    (gov_busy_cnt[k]),
+        .up_decs_o     (gov_up_decs[k]),
+        .down_decs_o   (gov_down_decs[k]),
+        .evt_req_o     (gov_evt_req[k]),
+        .sw_req_valid_i(dvfs_req_valid[k]),
+        .sw_req_opp_i  (dvfs_req_opp[k]),
+        .req_valid_o   (dvfs_req_v_gov[k]),
+        .req_opp_o     (dvfs_req_opp_gov[k]),
+        .cur_opp_i     (dvfs_sts[k].req_opp),
+        .fault_i       (dvfs_sts[k].fault),
+        .busy_i        (busy_i[k])
+    );
   end
+
+  // ----------------------------------------------------------------------------------------------
+  // Register files of the AVS units and the governors
+  // ----------------------------------------------------------------------------------------------
+  arp_avs_regs #(
+      .NUM_DVFS(NUM_DVFS),
+      .NUM_OPP (NUM_OPP),
+      .NUM_ROSC(NUM_ROSC)
+  ) u_avs_regs (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_n),
+      .sub_req_i (avs_sub_req),
+      .sub_rsp_o (avs_sub_rsp),
+      .en_o      (avs_en),
+      .timing_o  (avs_timing),
+      .ent_o     (avs_ent),
+      .ofs_o     (avs_ofs),
+      .tab_wr_o  (avs_tab_wr),
+      .ofs_wr_i  (avs_ofs_wr),
+      .sts_i     (avs_sts),
+      .cnt_i     (avs_cnt),
+      .evt_i     (avs_evt)
+  );
+
+  arp_dvfs_gov_regs #(
+      .NUM_DVFS(NUM_DVFS),
+      .NUM_OPP (NUM_OPP)
+  ) u_gov_regs (
+      .aon_clk_i  (aon_clk_i),
+      .aon_rst_ni (aon_rst_n),
+      .sub_req_i  (gov_sub_req),
+      .sub_rsp_o  (gov_sub_rsp),
+      .cfg_o      (gov_cfg),
+      .restart_o  (gov_restart),
+      .dec_clr_o  (gov_dec_clr),
+      .sts_i      (gov_sts),
+      .busy_cnt_i (gov_busy_cnt),
+      .up_decs_i  (gov_up_decs),
+      .down_decs_i(gov_down_decs),
+      .evt_req_i  (gov_evt_req)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Thermal manager and its register file
@@ -994,6 +1152,11 @@ module arp_pmu_top
     end
     `ARP_ASSERT_EXPR(a_one_holder, `ARP_ONEHOT0(holders), aon_clk_i, aon_rst_n)
   end
+  // The register block does not serve the AVS and governor ranges yet (their REG_RANGES_MAPPED
+  // bits are clear): no access reaches their register files, which keep their reset values, so
+  // AVS and the governor stay disabled and the request path carries DVFS_REQ.
+  assign avs_sub_req = '0;
+  assign gov_sub_req = '0;
 
   // ----------------------------------------------------------------------------------------------
   // Energy unit: counters, budget throttling, and the cap of each DVFS controller (the lower of
@@ -1020,6 +1183,6 @@ module arp_pmu_top
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
   logic unused_sigs;
-  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off};
+  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, avs_sub_rsp, gov_sub_rsp};
 
 endmodule

@@ -1,0 +1,230 @@
+AVS unit and DVFS governor: microarchitecture
+=============================================
+
+Behaviour at the ports, the registers and the timing: :doc:`units_pll_dvfs_thermal` ("Adaptive
+voltage scaling", "DVFS governor"); the monitor and busy pins: :doc:`integration`. Everything runs
+in aon_clk and is reset by the block's power-on reset only.
+
+Modules (``rtl/dvfs/``):
+
+=======================  ======================================================================
+Module                   Function
+=======================  ======================================================================
+``arp_avs``              one DVFS domain's AVS: effective code table, monitor handshakes
+                         (``arp_sync2`` on the acknowledges), loop state machine, decision,
+                         offset write, AVS step request, status and events
+``arp_avs_regs``         register file of the AVS range (every domain) behind
+                         ``arp_sub_req_t`` / ``arp_sub_rsp_t``; holds AVS_TGT_i, AVS_VLIM_i and
+                         the offsets AVS_OFS_i with the loop's write port
+``arp_dvfs_gov``         one DVFS domain's governor: ``arp_sync2`` on the busy inputs, window
+                         and busy counters, utilization shift, run counts, decision, bounded
+                         point, request mux on the controller's request path, decision counts
+``arp_dvfs_gov_regs``    register file of the governor range (every domain)
+=======================  ======================================================================
+
+Parameters: ``arp_avs`` ``NUM_OPP`` (2 to 16) and ``NUM_ROSC`` (1 to 4; Phone 2, Bring-up 1);
+``arp_avs_regs`` ``NUM_DVFS``, ``NUM_OPP``, ``NUM_ROSC``; ``arp_dvfs_gov`` ``NUM_OPP`` and
+``NUM_BUSY`` (1, 2, 4 or 8; Phone 4, Bring-up 2); ``arp_dvfs_gov_regs`` ``NUM_DVFS``,
+``NUM_OPP``; each checked at elaboration. The top level (``arp_pmu_top``) has ``NUM_ROSC`` and
+``NUM_BUSY`` with the same checks.
+
+Ports
+-----
+
+``arp_avs`` (one per DVFS domain k):
+
+=================  ===  ==============================  =======================================
+Port               Dir  Type                            Connection
+=================  ===  ==============================  =======================================
+``en_i``           in   1                               ``arp_avs_regs.en_o[k]`` (AVS_CTRL)
+``timing_i``       in   ``arp_avs_timing_t``            AVS_TIMING
+``ent_i``          in   ``arp_avs_ent_t [NUM_OPP]``     AVS_TGT_i and AVS_VLIM_i
+``ofs_i``          in   ``[NUM_OPP][AVS_OFS_W]``        AVS_OFS_i
+``tab_wr_i``       in   1                               an AVS_VLIM_i or AVS_OFS_i changed at
+                                                        the last edge
+``ofs_wr_o``       out  ``arp_avs_ofs_wr_t`` (flop)     the loop's offset write, one cycle
+``sts_o``          out  ``arp_avs_sts_t``               AVS_STATUS
+``cnt_o``          out  ``arp_avs_cnt_t [NUM_ROSC]``    AVS_CNT_m
+``evt_o``          out  ``arp_avs_evt_t`` (flop)        AVS_EVT set pulses
+``base_i``         in   ``[NUM_OPP][VCODE_W]``          OPP_i voltage codes (``arp_dvfs_regs``)
+``base_wr_i``      in   1                               ``arp_dvfs_regs.opp_wr_o[k]``
+``vcode_eff_o``    out  ``[NUM_OPP][VCODE_W]`` (flops)  the controller's table codes
+``avs_req_o``      out  1 (flop)                        ``arp_dvfs.avs_req_i``
+``avs_ack_i``      in   1                               ``arp_dvfs.avs_ack_o``
+``settled_i``      in   1                               ``arp_dvfs.settled_o``
+``tgt_i``          in   ``OPP_W``                       ``arp_dvfs.sts_o.tgt_opp``
+``rosc_req_o``     out  ``NUM_ROSC`` (flops)            pins ``rosc_req_o[k]``
+``rosc_ack_i``     in   ``NUM_ROSC``                    pins, asynchronous
+``rosc_cnt_i``     in   ``[NUM_ROSC][ROSC_CNT_W]``      pins, stable while the acknowledge is
+                                                        high
+=================  ===  ==============================  =======================================
+
+``arp_dvfs_gov`` (one per DVFS domain k):
+
+==================  ===  ======================  ============================================
+Port                Dir  Type                    Connection
+==================  ===  ======================  ============================================
+``cfg_i``           in   ``arp_gov_cfg_t``       GOV_CTRL, GOV_THR, GOV_HYST, GOV_PTS
+``restart_i``       in   1                       a GOV_CTRL write (one cycle)
+``dec_clr_i``       in   1                       GOV_CMD bit 0 (one cycle)
+``sts_o``           out  ``arp_gov_sts_t``       GOV_STATUS
+``busy_cnt_o``      out  ``GOV_BUSY_W``          GOV_BUSY
+``up_decs_o``       out  ``GOV_DEC_W``           GOV_DECS [15:0]
+``down_decs_o``     out  ``GOV_DEC_W``           GOV_DECS [31:16]
+``evt_req_o``       out  1 (flop)                GOV_EVT set pulse
+``sw_req_valid_i``  in   1                       ``arp_dvfs_regs.req_valid_o[k]`` (DVFS_REQ)
+``sw_req_opp_i``    in   ``OPP_W``               ``arp_dvfs_regs.req_opp_o[k]``
+``req_valid_o``     out  1                       ``arp_dvfs.req_valid_i``
+``req_opp_o``       out  ``OPP_W``               ``arp_dvfs.req_opp_i``
+``cur_opp_i``       in   ``OPP_W``               ``arp_dvfs.sts_o.req_opp``
+``fault_i``         in   1                       ``arp_dvfs.sts_o.fault``
+``busy_i``          in   ``NUM_BUSY``            pins ``busy_i[k]``, asynchronous
+==================  ===  ======================  ============================================
+
+Effective code table (``arp_avs``)
+----------------------------------
+
+One register of ``VCODE_W`` bits per operating point, reset to the OPP_i reset code
+(``0x40 + 8 i``, the effective code of the reset values). Every entry loads
+``max(vmin, min(vmax, base + offset))`` (10-bit signed sum and compares) in the cycle in which
+``base_wr_i`` or ``tab_wr_i`` is high, that is one cycle after any of the entry's inputs changed.
+The arithmetic of all entries is evaluated in parallel; the path is an 8-bit plus 9-bit add, two
+10-bit compares and two muxes, into the table. The controller's path is unchanged: its 16-entry
+mux reads these flops as it read the OPP_i flops.
+
+Monitor handshakes (``arp_avs``)
+--------------------------------
+
+Per monitor m: the request flop, ``done`` (captured or timed out in the current round) and
+``late`` (timed out: the count of this handshake is dropped). A round's start sets every
+request and clears ``done`` and ``late``; it is allowed only with every request and every
+synchronized acknowledge low. Capture: request and synchronized acknowledge high; the count
+register loads ``rosc_cnt_i[m]`` (unless ``late``) and the request falls at the same edge. The
+round's cycle count is 1 in the round's first cycle and saturates; with a non-zero timeout, in
+the cycle the count reaches the timeout every monitor not yet done and not captured in that cycle
+times out (``tmo``): ``done`` and ``late`` set, AVS_CNT_m timed out. The handshakes do not depend
+on the loop state, so an abandoned round's handshakes complete and their counts are recorded.
+
+Loop state machine (``arp_avs``)
+--------------------------------
+
+============  ========================================  =========================================
+State         Does                                      Leaves when (next edge)
+============  ========================================  =========================================
+OFF / SUSP    nothing                                   enable and settled: WAIT; enable low:
+                                                        OFF; else SUSP
+WAIT          period count (1 in the first cycle)       not enabled or not settled: OFF / SUSP;
+                                                        count at ``16 x max(period, 1)`` and
+                                                        every handshake ended: MEASURE (start:
+                                                        requests rise, entry = ``tgt_i``)
+MEASURE       handshakes, timeout                       not enabled or not settled: OFF / SUSP
+                                                        (abandoned); every monitor done: WAIT if
+                                                        one timed out, else DEC_LD
+DEC_LD        lowest count (a compare tree) and the     DEC_CMP
+              entry's fields, effective and OPP_i
+              codes into registers
+DEC_CMP       below / above, room up / down, the new    a step: ADJ_TAB; else OFF / SUSP / WAIT
+              effective code and the offset
+              ``e' - base`` (9-bit difference); the
+              offset write, events and the status
+              fields are loaded
+ADJ_TAB       two cycles: the register file takes the   the second cycle (``tab_wr_i`` high, the
+              offset, then reports the table write      table loads): ADJ_REQ with ``avs_req_o``
+                                                        rising
+ADJ_REQ       ``avs_req_o`` high                        ``avs_ack_i``: request low, ADJ_REL
+ADJ_REL       request low                               ``avs_ack_i`` low: OFF / SUSP / WAIT
+============  ========================================  =========================================
+
+AVS_STATUS shows DEC_LD and DEC_CMP as DECIDE, the three ADJ states as ADJUST.
+
+DVFS controller side
+--------------------
+
+``arp_dvfs`` takes the request in IDLE at its target (see :doc:`uarch_dvfs`): ``avs_pend`` is
+the request high with the acknowledge flop low. Acknowledged at once (no step): emergency, or the
+code at the pins equal to the target's effective code; in FAULT. Otherwise ``go_volt`` with the
+AVS flag set: the regulator handshake and settle as a voltage step, ``volt_opp`` unchanged, no
+``step_start`` (so no ``done`` event), and the acknowledge flop rises at the edge that ends the
+settle time. The acknowledge flop stays high until the request falls. ``settled_o`` is
+``IDLE && volt_opp == T && freq_opp == T && !emerg``, combinational from flops.
+
+Governor datapath (``arp_dvfs_gov``)
+------------------------------------
+
+- Busy count: a population count of the synchronized inputs (up to 8) added each cycle into a
+  27-bit accumulator (``GOV_BUSY_W``: 8 inputs times 2^23 cycles); the window counter is 23 bits
+  and the window's last cycle is ``wcnt == 2^w - 1`` (mask from the exponent, a thermometer
+  decode). At the last cycle the accumulator plus this cycle's count loads the last-window
+  register and the accumulator and window counter restart from zero. A restart (GOV_CTRL write)
+  or enable low clears both and the decision pipeline.
+- Decision cycle (the cycle after the window's last): utilization
+  ``last >> (wexp + log2 NUM_BUSY)`` (a barrel shift of 27 bits by 0 to 18), two 9-bit compares,
+  the run counts (8 bits; a run ends before it passes 255, the largest programmable length),
+  the up point (jump or ``R + 1``, 5 bits), the down point, the bounds (each field limited to
+  ``NUM_OPP - 1``) and the compare with R. The request pulse, its point, GOV_STATUS and the
+  decision counts are registered at the end of this cycle.
+- Request mux: ``req_valid_o = sel ? request flop : sw_req_valid_i`` (and the index alike), a
+  2-to-1 mux on the software path from the register file's flops into the controller.
+
+Register files
+--------------
+
+``arp_avs_regs``: per domain AVS_CTRL ([0] stored), AVS_TIMING (32 bits, byte enables),
+AVS_EVT (3 bits, W1C per byte lane, set over clear), and per point AVS_TGT_i (32 bits), AVS_VLIM_i
+(16 bits) and AVS_OFS_i (9 bits; software's write, under byte enables, wins over the loop's write
+in the same cycle). ``tab_wr_o[k]`` is a flop: a software write of AVS_VLIM_i or AVS_OFS_i, or a
+loop write, of domain k in the cycle before. Reads: per domain a select by offset group (globals
+and counts, AVS_TGT, AVS_VLIM, AVS_OFS) and index, then the domain, into one register loaded on
+``rd``. Storage at Phone: 4 x 16 x (32 + 16 + 9) = 3648 flops, below the RAM wrapper's threshold;
+the effective code tables are 4 x 16 x 8 = 512 flops in the AVS units.
+
+``arp_dvfs_gov_regs``: per domain GOV_CTRL (implemented bits 0xF7), GOV_THR (0x01FF01FF),
+GOV_HYST (0xFFFF), GOV_PTS (0x000F0F0F, reset from NUM_OPP), GOV_EVT ([0], W1C, set over clear);
+``restart_o`` (any GOV_CTRL write) and ``dec_clr_o`` (GOV_CMD bit 0) are registered one-cycle
+pulses. A decision in the cycle of a count clear is not counted (the clear wins).
+
+Assertions and cover points
+---------------------------
+
+``arp_avs``: each monitor request rises only with its synchronized acknowledge low and every
+handshake ended, and falls only after its acknowledge; a timed-out handshake keeps its request;
+``avs_req_o`` rises with ``avs_ack_i`` low in the cycle the table reloads, falls only after the
+acknowledge, and is high only in ADJ_REQ; a step's new code is inside vmin..vmax; the offset
+write is one cycle; a round starts only enabled, settled and with every handshake ended; state
+encoding valid; known outputs. Cover points: step up, step down, inside the band, at vmin, limit,
+bound up, bound down, timeout, late acknowledge, abandoned round, AVS step done.
+
+``arp_dvfs`` (added): the AVS acknowledge rises only with the request high and falls only after
+the request fell; the request is held until acknowledged; the AVS step flag only in VREG or
+SETTLE, with the step's point equal to both points. Cover points: AVS step, acknowledge with the
+code already at the pins, in an emergency, in FAULT, a request waiting behind a DVFS step.
+
+``arp_dvfs_gov``: the utilization is at most 256; the request is a one-cycle pulse following a
+decision, inside the table and the bounds; no up and down decision together; no decision in
+FAULT or deselected; with the governor deselected the request path equals DVFS_REQ; the index
+on the path is inside the table; known outputs. Cover points: up by step, up by jump, down, a
+decision at the maximum and at the minimum (no request), an up and a down run growing, a window
+end in FAULT, a DVFS_REQ dropped while the governor is selected.
+
+The register files: no read and write in one cycle, writes only to writable registers, reads
+only of mapped registers, the loop's offset index inside the table, known outputs.
+
+Timing
+------
+
+The longest new paths: the governor's decision cycle (27-bit barrel shift, 9-bit compare, the
+point arithmetic and bounds, about 30 gate levels) and the AVS decision (a 17-bit add and
+compares, an 8-bit increment or decrement and a 9-bit difference). Each ends in registers;
+neither feeds the DVFS controller's decision path except through flops. Not yet measured by
+synthesis.
+
+What was run
+------------
+
+Verilator ``--lint-only -Wall`` (with ``lint/verilator.vlt``) of ``arp_avs`` at (NUM_OPP,
+NUM_ROSC) (16, 2), (4, 1), (16, 4), ``arp_avs_regs`` at (4, 16, 2) and (1, 4, 1),
+``arp_dvfs_gov`` at (16, 4), (4, 2), (4, 1), (16, 8), ``arp_dvfs_gov_regs`` at (4, 16) and
+(1, 4); ``make lint`` and ``make elab`` of both configurations; the existing PLL, DVFS and thermal
+top-level tests with AVS and the governor disabled (their reset state). No test of the AVS unit
+or the governor themselves has been run: their models and tests are written from the
+specification separately.
