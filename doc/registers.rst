@@ -199,8 +199,8 @@ Index  Base      Constant        Unit
 1      0x2400    RANGE_DVFS      DVFS controllers
 2      0x2800    RANGE_THERM     thermal manager
 3      0x2C00    RANGE_SEC       security attributes and violation status ("Security split")
-4      0x3000    RANGE_AVS       adaptive voltage scaling (next release)
-5      0x3400    RANGE_GOV       DVFS governors (next release)
+4      0x3000    RANGE_AVS       adaptive voltage scaling
+5      0x3400    RANGE_GOV       DVFS governors
 6      0x3800    RANGE_CLUSTER   cluster idle units (next release)
 7      0x3C00    RANGE_ENERGY    energy counters, per power domain (next release)
 8      0x4000    RANGE_ENERGY2   energy budget throttling, per DVFS domain (next release)
@@ -217,10 +217,11 @@ decided in apb_clk by the range's class function (``arp_pll_class``, ``arp_dvfs_
 reads of mapped addresses. A write drives the range's write strobe for one aon_clk cycle in the
 register block's execute stage; a read drives its read strobe and takes the unit's registered read
 data in the next cycle. The package constant ``REG_RANGES_MAPPED`` has a bit per range and names
-the ranges served (this release: 0, 1, 2 and 6); a range whose bit is clear decodes UNMAPPED as a
+the ranges served (this release: 0, 1, 2, 4, 5 and 6); a range whose bit is clear decodes UNMAPPED as a
 whole (PSLVERR on any access), its element of the register block's range ports is tied off and
 its response is not used. Until a unit's register file is wired at the top level, its range bit
-is clear.
+is clear. The AVS and governor ranges (4 and 5) are served, and the test bench's register model
+decodes them (its ``has_avs`` and ``has_gov`` set).
 
 A unit joins the map by setting its range's ``REG_RANGES_MAPPED`` bit, adding its class function
 to ``arp_unit_class`` (with any configuration size it needs added to ``arp_reg_cfg_t``, which the

@@ -175,13 +175,16 @@ AVS_EVT (3 bits, W1C per byte lane, set over clear), and per point AVS_TGT_i (32
 in the same cycle). ``tab_wr_o[k]`` is a flop: a software write of AVS_VLIM_i or AVS_OFS_i, or a
 loop write, of domain k in the cycle before. Reads: per domain a select by offset group (globals
 and counts, AVS_TGT, AVS_VLIM, AVS_OFS) and index, then the domain, into one register loaded on
-``rd``. Storage at Phone: 4 x 16 x (32 + 16 + 9) = 3648 flops, below the RAM wrapper's threshold;
+``rd``. ``sub_rsp_o.evt[k]`` is a flop: any event of domain k's loop in the cycle before (the
+register block's interrupt source AVS, instance k). Storage at Phone: 4 x 16 x (32 + 16 + 9) = 3648 flops, below the RAM wrapper's threshold;
 the effective code tables are 4 x 16 x 8 = 512 flops in the AVS units.
 
 ``arp_dvfs_gov_regs``: per domain GOV_CTRL (implemented bits 0xF7), GOV_THR (0x01FF01FF),
 GOV_HYST (0xFFFF), GOV_PTS (0x000F0F0F, reset from NUM_OPP), GOV_EVT ([0], W1C, set over clear);
 ``restart_o`` (any GOV_CTRL write) and ``dec_clr_o`` (GOV_CMD bit 0) are registered one-cycle
-pulses. A decision in the cycle of a count clear is not counted (the clear wins).
+pulses; ``sub_rsp_o.evt[k]`` is a flop, a request of domain k's governor in the cycle before
+(source GOV, instance k). A decision in the cycle of a count clear is not counted (the clear
+wins).
 
 Assertions and cover points
 ---------------------------

@@ -61,8 +61,8 @@ write strobe for RW, W1C and CMD registers and a read strobe, both one cycle, wi
 the 1 KiB range; read data is registered and valid in the cycle after the read strobe; ``evt`` bits
 are one-cycle pulses that set IRQ_RAW bits (PLL: bit 0 sets IRQ_PLL; DVFS: bit 0 sets IRQ_DVFS;
 thermal: bits 0 to 3 set IRQ_THERM_WARN, IRQ_THERM_HOT, IRQ_THERM_CRIT and IRQ_SENSOR_FAIL; AVS:
-bit 0 sets IRQ_AVS; governor: bit 0 sets IRQ_GOV; each is the OR of every DVFS domain's events,
-as for DVFS). The access class of
+bit k is DVFS domain k's instance of IRQ_AVS; governor: bit k is DVFS domain k's instance of
+IRQ_GOV). The access class of
 every address is decided in apb_clk (``arp_pll_class``, ``arp_dvfs_class``, ``arp_therm_class``,
 ``arp_avs_class``, ``arp_gov_class``), so a register file never sees a write to a read-only or
 unmapped address. A

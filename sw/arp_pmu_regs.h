@@ -96,6 +96,8 @@
 #define ARP_IRQ_DEVCH_TO_BIT    12u /* a device channel handshake passed DEVCH_TIMEOUT */
 #define ARP_IRQ_FCLR_DONE_BIT   13u /* a fault clear reached OFF (PD_FCLR_DONE) */
 #define ARP_IRQ_FCLR_FAIL_BIT   14u /* a fault clear was abandoned (PD_FCLR_FAIL) */
+#define ARP_IRQ_AVS_BIT         16u /* an AVS_EVT bit set */
+#define ARP_IRQ_GOV_BIT         17u /* a GOV_EVT bit set */
 #define ARP_IRQ_CLUSTER_BIT     18u /* a CL_EVT bit set */
 #define ARP_IRQ_ENERGY_BIT      19u /* a budget decision set an EB_EVT bit */
 #define ARP_NUM_IRQ             20u
@@ -115,6 +117,8 @@
 #define ARP_IRQ_DEVCH_TO   (1u << ARP_IRQ_DEVCH_TO_BIT)
 #define ARP_IRQ_FCLR_DONE  (1u << ARP_IRQ_FCLR_DONE_BIT)
 #define ARP_IRQ_FCLR_FAIL  (1u << ARP_IRQ_FCLR_FAIL_BIT)
+#define ARP_IRQ_AVS        (1u << ARP_IRQ_AVS_BIT)
+#define ARP_IRQ_GOV        (1u << ARP_IRQ_GOV_BIT)
 #define ARP_IRQ_CLUSTER    (1u << ARP_IRQ_CLUSTER_BIT)
 #define ARP_IRQ_ENERGY     (1u << ARP_IRQ_ENERGY_BIT)
 /* Sources built in this release (bits 15 to 17 belong to units not yet built) */

@@ -8,8 +8,8 @@
 // Latency  : a write is seen by the loop in the cycle after its strobe, together with tab_wr_o
 //            for AVS_VLIM_i and AVS_OFS_i; a loop's offset write is applied at the edge after its
 //            pulse, tab_wr_o high in the cycle after; read data is registered, valid in the cycle
-//            after rd and held until the next rd; sub_rsp_o.evt[0] pulses in the cycle after any
-//            event pulse of a loop.
+//            after rd and held until the next rd; sub_rsp_o.evt[k] pulses in the cycle after any
+//            event pulse of domain k's loop.
 // Handshake: sub_req_i.wr and sub_req_i.rd are one-cycle strobes; the access class was checked in
 //            apb_clk. ofs_wr_i and evt_i are one-cycle pulses.
 module arp_avs_regs
@@ -189,19 +189,20 @@ module arp_avs_regs
   assign ofs_o = ofs_q;
 
   // ----------------------------------------------------------------------------------------------
-  // Interrupt event: any loop event
+  // Interrupt events: bit k, any event of domain k's loop (each DVFS domain is its own instance
+  // of the interrupt source)
   // ----------------------------------------------------------------------------------------------
-  logic irq_q;
+  logic [NUM_DVFS-1:0] irq_q;
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      irq_q <= 1'b0;
+      irq_q <= '0;
     end else begin
-      irq_q <= |evt_i;
+      for (int unsigned k = 0; k < NUM_DVFS; k++) irq_q[k] <= |evt_i[k];
     end
   end
 
-  assign sub_rsp_o.evt = {{(SUB_EVT_W - 1) {1'b0}}, irq_q};
+  assign sub_rsp_o.evt = SUB_EVT_W'(irq_q);
 
   // ----------------------------------------------------------------------------------------------
   // Read data: per domain a select by group and index, then the domain, into one register

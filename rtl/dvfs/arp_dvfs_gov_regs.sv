@@ -6,8 +6,8 @@
 //            set) and serves reads.
 // Latency  : a configuration write, the restart and the clear are seen by the governor in the
 //            cycle after the write strobe; read data is registered, valid in the cycle after rd
-//            and held until the next rd; sub_rsp_o.evt[0] pulses in the cycle after any request
-//            event of a governor.
+//            and held until the next rd; sub_rsp_o.evt[k] pulses in the cycle after a request
+//            event of domain k's governor.
 // Handshake: sub_req_i.wr and sub_req_i.rd are one-cycle strobes; the access class was checked in
 //            apb_clk. evt_req_i is a one-cycle pulse.
 module arp_dvfs_gov_regs
@@ -138,19 +138,20 @@ module arp_dvfs_gov_regs
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Interrupt event: any governor request
+  // Interrupt events: bit k, a request of domain k's governor (each DVFS domain is its own
+  // instance of the interrupt source)
   // ----------------------------------------------------------------------------------------------
-  logic irq_q;
+  logic [NUM_DVFS-1:0] irq_q;
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      irq_q <= 1'b0;
+      irq_q <= '0;
     end else begin
-      irq_q <= |evt_req_i;
+      irq_q <= evt_req_i;
     end
   end
 
-  assign sub_rsp_o.evt = {{(SUB_EVT_W - 1) {1'b0}}, irq_q};
+  assign sub_rsp_o.evt = SUB_EVT_W'(irq_q);
 
   // ----------------------------------------------------------------------------------------------
   // Read data: per-domain select by offset, then the domain, into one register

@@ -94,11 +94,13 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_DEVCH_TO = 12;  // a device channel handshake passed its timeout
   localparam int unsigned IRQ_FCLR_DONE = 13;  // any PD_FCLR_DONE bit set
   localparam int unsigned IRQ_FCLR_FAIL = 14;  // any PD_FCLR_FAIL bit set
+  localparam int unsigned IRQ_AVS = 16;  // any AVS_EVT bit set (event bit k: DVFS domain k)
+  localparam int unsigned IRQ_GOV = 17;  // any GOV_EVT bit set (event bit k: DVFS domain k)
   localparam int unsigned IRQ_CLUSTER = 18;  // a CL_EVT bit set (cluster range event bit 0)
   localparam int unsigned IRQ_ENERGY = 19;  // a budget decision set an EB_EVT bit
   localparam int unsigned NUM_IRQ = 20;
   // Sources built in this release; the other bits are never set and IRQ_EN does not store them
-  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 20'hC_7FFF;
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 20'hF_7FFF;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -197,7 +199,7 @@ package arp_reg_pkg;
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
   // whole; a unit of the next release sets its bit and adds its class function to
   // arp_unit_class.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b1_1100_0111;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b1_1111_0111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -215,6 +217,7 @@ package arp_reg_pkg;
     int unsigned num_opp;
     int unsigned num_sensor;
     int unsigned num_cluster;
+    int unsigned num_rosc;     // ring-oscillator monitors per DVFS domain (AVS range)
   } arp_reg_cfg_t;
 
   // PLL range. Globals, then PLL p at PLL_P_BASE + p * PLL_P_STRIDE.
@@ -493,6 +496,8 @@ package arp_reg_pkg;
       RANGE_PLL:     return arp_pll_class(a, cfg.num_pll);
       RANGE_DVFS:    return arp_dvfs_class(a, cfg.num_dvfs, cfg.num_opp);
       RANGE_THERM:   return arp_therm_class(a, cfg.num_sensor);
+      RANGE_AVS:     return arp_avs_class(a, cfg.num_dvfs, cfg.num_opp, cfg.num_rosc);
+      RANGE_GOV:     return arp_gov_class(a, cfg.num_dvfs);
       RANGE_CLUSTER: return arp_cluster_class(a, cfg.num_cluster);
       RANGE_ENERGY:  return arp_energy_class(a, cfg.num_pd);
       RANGE_ENERGY2: return arp_energy2_class(a, cfg.num_dvfs, cfg.num_opp);

@@ -275,6 +275,8 @@ module arp_regs
       .dvfs_evt_i      (sub_rsp[RANGE_DVFS].evt),
       .therm_evt_i     (sub_rsp[RANGE_THERM].evt),
       .cluster_evt_i   (sub_rsp[RANGE_CLUSTER].evt),
+      .avs_evt_i       (sub_rsp[RANGE_AVS].evt),
+      .gov_evt_i       (sub_rsp[RANGE_GOV].evt),
       .energy_evt_i    (sub_rsp[RANGE_ENERGY2].evt),
       .dep_busy_i      (dep_busy_i),
       .inrush_in_use_i (inrush_in_use_i),

@@ -42,6 +42,8 @@ module arp_regs_glb
     input  logic           [SUB_EVT_W-1:0]             dvfs_evt_i,
     input  logic           [SUB_EVT_W-1:0]             therm_evt_i,
     input  logic           [SUB_EVT_W-1:0]             cluster_evt_i,
+    input  logic           [SUB_EVT_W-1:0]             avs_evt_i,         // bit k: DVFS domain k
+    input  logic           [SUB_EVT_W-1:0]             gov_evt_i,         // bit k: DVFS domain k
     input  logic           [SUB_EVT_W-1:0]             energy_evt_i,      // bit k: DVFS domain k
     // Status inputs
     input  logic                                       dep_busy_i,
@@ -154,8 +156,8 @@ module arp_regs_glb
   end
 
   // Unit range events: PLL evt[0], DVFS evt[0], thermal evt[3:0] (warm, hot, critical, sensor
-  // failure), cluster evt[k] (cluster k); the other event bits of a range are not defined and
-  // have no interrupt
+  // failure), AVS and governor evt[k] (DVFS domain k), cluster evt[k] (cluster k); the other
+  // event bits of a range are not defined and have no interrupt
   always_comb begin : p_irq_sources
     irq_evt                  = '0;
     irq_evt[IRQ_DONE]        = |evt_done;
@@ -174,6 +176,8 @@ module arp_regs_glb
     irq_evt[IRQ_DEVCH_TO]    = |devch_to_i;
     irq_evt[IRQ_FCLR_DONE]   = |evt_fclr_done;
     irq_evt[IRQ_FCLR_FAIL]   = |evt_fclr_fail;
+    irq_evt[IRQ_AVS]         = |avs_evt_i;
+    irq_evt[IRQ_GOV]         = |gov_evt_i;
     irq_evt[IRQ_ENERGY]      = |energy_evt_i;
   end
 

@@ -390,8 +390,6 @@ module arp_pmu_top
   logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_req_opp_gov;
 
   // AVS units
-  arp_sub_req_t                                                    avs_sub_req;
-  arp_sub_rsp_t                                                    avs_sub_rsp;
   logic             [  NUM_DVFS-1:0]                               avs_en;
   arp_avs_timing_t  [  NUM_DVFS-1:0]                               avs_timing;
   arp_avs_ent_t     [  NUM_DVFS-1:0][            NUM_OPP-1:0]      avs_ent;
@@ -403,8 +401,6 @@ module arp_pmu_top
   arp_avs_evt_t     [  NUM_DVFS-1:0]                               avs_evt;
 
   // DVFS governors
-  arp_sub_req_t                                                    gov_sub_req;
-  arp_sub_rsp_t                                                    gov_sub_rsp;
   arp_gov_cfg_t     [  NUM_DVFS-1:0]                               gov_cfg;
   logic             [  NUM_DVFS-1:0]                               gov_restart;
   logic             [  NUM_DVFS-1:0]                               gov_dec_clr;
@@ -449,7 +445,8 @@ module arp_pmu_top
       num_dvfs: NUM_DVFS,
       num_opp: NUM_OPP,
       num_sensor: NUM_SENSOR,
-      num_cluster: NUM_CLUSTER
+      num_cluster: NUM_CLUSTER,
+      num_rosc: NUM_ROSC
   };
 
   arp_apb_if #(
@@ -977,8 +974,8 @@ module arp_pmu_top
   ) u_avs_regs (
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_n),
-      .sub_req_i (avs_sub_req),
-      .sub_rsp_o (avs_sub_rsp),
+      .sub_req_i (sub_req[RANGE_AVS]),
+      .sub_rsp_o (sub_rsp[RANGE_AVS]),
       .en_o      (avs_en),
       .timing_o  (avs_timing),
       .ent_o     (avs_ent),
@@ -996,8 +993,8 @@ module arp_pmu_top
   ) u_gov_regs (
       .aon_clk_i  (aon_clk_i),
       .aon_rst_ni (aon_rst_n),
-      .sub_req_i  (gov_sub_req),
-      .sub_rsp_o  (gov_sub_rsp),
+      .sub_req_i  (sub_req[RANGE_GOV]),
+      .sub_rsp_o  (sub_rsp[RANGE_GOV]),
       .cfg_o      (gov_cfg),
       .restart_o  (gov_restart),
       .dec_clr_o  (gov_dec_clr),
@@ -1152,11 +1149,6 @@ module arp_pmu_top
     end
     `ARP_ASSERT_EXPR(a_one_holder, `ARP_ONEHOT0(holders), aon_clk_i, aon_rst_n)
   end
-  // The register block does not serve the AVS and governor ranges yet (their REG_RANGES_MAPPED
-  // bits are clear): no access reaches their register files, which keep their reset values, so
-  // AVS and the governor stay disabled and the request path carries DVFS_REQ.
-  assign avs_sub_req = '0;
-  assign gov_sub_req = '0;
 
   // ----------------------------------------------------------------------------------------------
   // Energy unit: counters, budget throttling, and the cap of each DVFS controller (the lower of
@@ -1183,6 +1175,6 @@ module arp_pmu_top
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
   logic unused_sigs;
-  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, avs_sub_rsp, gov_sub_rsp};
+  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off};
 
 endmodule
