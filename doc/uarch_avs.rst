@@ -228,6 +228,23 @@ Verilator ``--lint-only -Wall`` (with ``lint/verilator.vlt``) of ``arp_avs`` at 
 NUM_ROSC) (16, 2), (4, 1), (16, 4), ``arp_avs_regs`` at (4, 16, 2) and (1, 4, 1),
 ``arp_dvfs_gov`` at (16, 4), (4, 2), (4, 1), (16, 8), ``arp_dvfs_gov_regs`` at (4, 16) and
 (1, 4); ``make lint`` and ``make elab`` of both configurations; the existing PLL, DVFS and thermal
-top-level tests with AVS and the governor disabled (their reset state). No test of the AVS unit
-or the governor themselves has been run: their models and tests are written from the
-specification separately.
+top-level tests (``dv/tests/pdt/tests.txt``) and the reset, APB, wake and deny tests on both
+configurations, with AVS and the governor disabled (their reset state) and the monitor and busy
+pins tied off in the test bench. The DVFS frequency-change figure, measured by
+``pdt_dvfs_meas_phone`` under ``make test`` with the units in place (AVS and the governor at
+reset): worst 14.72 aon_clk cycles (ratio 16 to 15) over the 240 ordered pairs, limit 16, the
+same as before them. With AVS and the governor enabled it has not been measured: that test is
+the verification's.
+
+A designer's smoke simulation outside the repository (Bring-up sizes: one DVFS domain of four
+points with ``arp_dvfs``, its register file, an AVS unit with one monitor, a governor with two busy
+inputs and their register files, a divider model answering in 3 cycles, a regulator model in 10,
+and a monitor model whose count grows with the code at the regulator pins): the loop stepped the
+code down from 0x58 to the band (offset -7, no ``done`` event from the AVS steps), then up to
+vmax with the ``bound`` event once and ``limit`` in every round after; a point change applied the
+other point's code and the way back the learned code; a monitor that stops answering gave the
+timeout event and flag; the governor stepped up one point per full-busy window to the maximum
+(five decisions, three requests), held at 50 % between the thresholds, went down one point after
+four idle windows, and jumped to the up point; DVFS_REQ writes were ignored while it was
+selected; no assertion failed. These are not tests of the specification; the units' tests are
+written separately from it.

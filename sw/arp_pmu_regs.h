@@ -121,9 +121,10 @@
 #define ARP_IRQ_GOV        (1u << ARP_IRQ_GOV_BIT)
 #define ARP_IRQ_CLUSTER    (1u << ARP_IRQ_CLUSTER_BIT)
 #define ARP_IRQ_ENERGY     (1u << ARP_IRQ_ENERGY_BIT)
-/* Sources built in this release (bits 15 to 17 belong to units not yet built) */
-#define ARP_IRQ_ALL \
-  ((((1u << ARP_IRQ_FCLR_FAIL_BIT) << 1) - 1u) | ARP_IRQ_CLUSTER | ARP_IRQ_ENERGY)
+/* Sources built in this release (bit 15 belongs to a unit not yet built) */
+#define ARP_IRQ_ALL                                                                         \
+  ((((1u << ARP_IRQ_FCLR_FAIL_BIT) << 1) - 1u) | ARP_IRQ_AVS | ARP_IRQ_GOV | ARP_IRQ_CLUSTER | \
+   ARP_IRQ_ENERGY)
 
 /* INRUSH_STATUS fields */
 #define ARP_INRUSH_STATUS_IN_USE_MASK 0x000003FFu /* weight in use */
