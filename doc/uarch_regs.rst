@@ -23,14 +23,21 @@ Module                Clock        Content
 ``arp_regs_glb``      aon_clk      global registers, per-domain event bits, wake synchronizers,
                                    delay tick, system-reset pulse, device channel timeout; holds
                                    ``arp_irq``
-``arp_irq``           aon_clk      IRQ_RAW, IRQ_EN, IRQ_STATUS and the ``irq_o`` flop
+``arp_irq``           aon_clk      pending bits per source and instance, the secure and
+                                   non-secure banks of IRQ_RAW, IRQ_EN and IRQ_STATUS, the
+                                   ``irq_s_o`` and ``irq_ns_o`` flops
+``arp_reg_access``    aon_clk      attribute check of the command in the execute stage
+                                   (combinational): drop, masks, violation, PSLVERR
+``arp_regs_sec``      aon_clk      security range: SEC_CTRL, SEC_LOCK, the attribute registers,
+                                   the violation record and its interrupt event
 ``arp_regs_pd``       aon_clk      one per power domain: PD_CTRL, PD_SLOT, PD_WAKE_MASK,
                                    PD_WEIGHT, delays, PD_TO_SLOT, wake level, fault-clear pulse
 ``arp_regs_clkrst``   aon_clk      CLK_CFG of every clock and RST_CFG of every reset domain
 ====================  ===========  ==============================================================
 
 File order in the file list: ``arp_apb_if.sv``, ``arp_reg_dispatch.sv``, ``arp_reg_rdmux.sv``,
-``arp_irq.sv``, ``arp_regs_glb.sv``, ``arp_regs_pd.sv``, ``arp_regs_clkrst.sv``, ``arp_regs.sv``.
+``arp_irq.sv``, ``arp_reg_access.sv``, ``arp_regs_sec.sv``, ``arp_regs_glb.sv``,
+``arp_regs_pd.sv``, ``arp_regs_clkrst.sv``, ``arp_regs.sv``.
 The split follows the address blocks, which are also the read mux's stage-1 blocks: each register
 file receives the execute stage's write strobe already selected for its block (and index) and
 presents its read words; the byte-enable merge is the package function ``arp_wmerge``.
@@ -67,7 +74,10 @@ The slave has four states: IDLE, WAIT_ROOM, PUSH and RSP.
 - Read or checked write: the command is pushed (PUSH, PREADY low) and the slave waits in RSP for
   the response at the head of the response FIFO; it pops it, loads PRDATA (zero for a checked
   write) and PSLVERR, and sets PREADY for one cycle.
-- PREADY, PRDATA and PSLVERR are flops; PSLVERR is high only with PREADY. PPROT is not used.
+- PREADY, PRDATA and PSLVERR are flops; PSLVERR is high only with PREADY. PPROT[1] is loaded
+  into the command (field ``ns``) with the rest of it; nothing in apb_clk depends on it, so both
+  worlds have the same decode, the same decode errors and the same wait states (a posted write
+  that aon_clk will ignore completes like any other). PPROT[0] and PPROT[2] are not used.
 
 The response FIFO is always read (``rready`` high). A response is taken as the transfer's own
 only in RSP and only when it carries the slave's current epoch (next section); any other
@@ -95,8 +105,8 @@ About 27.5 ns, during which at most six more writes arrive: the write side sees 
 entries. Eight entries would be just enough at exactly the nominal frequencies; sixteen leave nine
 entries of margin, which absorbs a frequency mismatch (apb_clk more than twice aon_clk by a
 fraction *f* adds one entry every 1 / *f* back-to-back writes: about 900 writes at 1 %) and a
-few stall cycles. The FIFO is 57 bits x 16 = 912 bits of flops, inside the common FIFO's
-4,096-bit limit. A simulation outside the test suite (ideal synchronizers, ten phase offsets
+few stall cycles. The FIFO is 58 bits x 16 = 928 bits of flops (with the ``ns`` bit of the
+security split), inside the common FIFO's 4,096-bit limit. A simulation outside the test suite (ideal synchronizers, ten phase offsets
 between the clocks) saw at most four entries from the write side during 64 back-to-back writes,
 with no wait state.
 
@@ -144,6 +154,43 @@ matrix answers with a ``done`` pulse, in the cycle it takes the row or later; ``
 ``done`` means refused. In the ``done`` cycle the execute stage completes, the response register
 loads ``err = error`` and DEP_STATUS[1] (last write refused) and IRQ_RAW[DEP_ERR] are updated, so
 a read issued after the write's completion sees them.
+
+Attribute check (arp_reg_access) and the security range (arp_regs_sec)
+----------------------------------------------------------------------
+
+The check runs on the execute register in the execute cycle, against the attribute flops of
+``arp_regs_sec``; an attribute write loads them at the end of its own execute cycle, so every
+later command is checked against the new value and no earlier one is. The package function
+``arp_reg_res`` gives the resource of the address (a comparator decode like the class decode:
+``RES_PUBLIC``, ``RES_SECURE``, a power domain, DVFS domain, PLL, clock or reset domain with its
+index, an instance of a unit range, a split kind, or the banked interrupt registers); the clock
+and reset domain attributes are the power domain bits selected by the ``CLK_PD`` and ``RST_PD``
+tables (constant wiring). For a non-secure command:
+
+- a register of one resource: ``null`` when the resource is secure (and, for a register whose own
+  field names its power domain, when the domain the write names is secure); the dispatcher then
+  selects no block (no write enable, no unit strobe, no policy push, no dependency write), and a
+  read or checked write is executed as a read with no block selected, so the read mux returns zero
+  and the response comes with a read's latency; ``err`` (PSLVERR) is ``null`` AND SEC_CTRL.ERR_EN;
+- a split register: the write data is ANDed with the mask of the non-secure fields before it
+  reaches the register files (a W1C write then clears only those), the read data is ANDed with the
+  same mask when it loads the response register (the mask is registered with the read, with the
+  attributes of the read's execute cycle), and a W1C write with a one outside the mask is a
+  violation;
+- the banked interrupt registers: the global register file selects the non-secure bank from the
+  command's ``ns`` bit; a one written to IRQ_RAW outside ``IRQ_NS_SOURCES`` is a violation.
+
+The violation pulse (``viol``, in the execute cycle; every violating command executes in one
+cycle) updates SEC_VIOL_INFO (first address and direction, while not valid) and SEC_VIOL_COUNT
+(saturating) at the end of that cycle, and the security range's ``evt[0]`` one cycle later sets
+the pending bit of SEC_VIOL. The lock register is set by a write of one and reset only by the
+block's power-on reset; while it is set the attribute registers ignore writes. ``arp_regs_sec``
+gives the attributes in effect (``attr_o``, also the block's ``sec_attr_o``) and their next-state
+values (``attr_next_o``) for the interrupt lines.
+
+Cost: the decode, one 32:1 (Phone: 24 domains) or 64:1 (clocks) select of an attribute bit and a
+few gates, in front of the write enables and the selects, inside the execute cycle; no cycle is
+added to any access, so the latency figures below hold for both worlds.
 
 Read mux (arp_reg_rdmux)
 ------------------------
@@ -201,19 +248,34 @@ A PD_DEP write that follows an accepted one waits in addition for the matrix's c
 Interrupts (arp_irq)
 --------------------
 
-IRQ_RAW bit k is set by a one-cycle event of source k and cleared by a write of one to bit k
-(byte enables honoured); an event in the same cycle as the clear wins, so no event is lost.
-Sources: 0 any domain's done pulse, 1 any denied pulse, 2 any fault pulse, 3 a refused dependency
-write, 4 the inrush arbiter's configuration-error pulse, 5 any domain's wake event, 6 the PLL
-range's ``evt[0]``, 7 the DVFS range's ``evt[0]``, 8 to 11 the thermal range's ``evt[0]`` to
-``evt[3]``, 12 any device channel timeout pulse of any domain (the range event bits not named have
-no interrupt).
-IRQ_EN is a plain register. ``irq_o`` is a flop loaded with OR(next IRQ_RAW AND next IRQ_EN), so
-it rises in the same cycle as the IRQ_RAW bit that causes it and always equals OR(IRQ_STATUS).
-The per-domain registers PD_DONE, PD_DENY, PD_FAULT, PD_WAKE and PD_DEVCH_TO, and each domain's
-PD_TO_SLOT bits, are set by the same pulses, per domain (and slot), with the same set-over-clear
-priority; clearing them does not clear IRQ_RAW. The sticky
-configuration-error bit INRUSH_STATUS[16] is IRQ_RAW bit 4 read at another address.
+Each source has instances (its resource class, ``arp_irq_res``): every power domain for DONE,
+DENIED, FAULT, WAKE, DEVCH_TO, FCLR_DONE and FCLR_FAIL; every PLL for PLL (the PLL range's
+``evt[p]``); every DVFS domain for DVFS (the DVFS range's ``evt[k]``); a single secure instance for
+DEP_ERR, INRUSH_CFG, the four thermal sources (the thermal range's ``evt[0]`` to ``evt[3]``) and
+SEC_VIOL (the security range's ``evt[0]``). The block keeps a pending bit per source and instance
+(Phone: 7 x 24 + 8 + 4 + 7 = 187 flops; instances that do not exist are constant zero). An event
+sets its pending bit; a write of one to IRQ_RAW bit k clears source k's pending bits whose instance
+attribute is the writer's world (the attributes in effect); an event in the same cycle as the clear
+wins, so no event is lost. Bank w's IRQ_RAW bit k is the OR of source k's pending bits of
+attribute w; IRQ_EN is a register per bank (the non-secure bank's bits outside ``IRQ_NS_SOURCES``
+are constant zero); IRQ_STATUS = IRQ_RAW AND IRQ_EN per bank. ``irq_s_o`` and ``irq_ns_o`` are
+flops loaded with OR(next IRQ_RAW AND next IRQ_EN) of their bank, where the next IRQ_RAW is
+formed from the next pending bits and the next attributes (``attr_next_o`` of the security range),
+so each line rises in the same cycle as the IRQ_RAW bit that causes it and always equals
+OR(IRQ_STATUS) of its bank, also in the cycle an attribute changes: the pending bit is then
+counted on the new line and not on the old one (assertions check both equalities every cycle).
+The per-domain registers PD_DONE, PD_DENY, PD_FAULT, PD_WAKE, PD_DEVCH_TO, PD_FCLR_DONE and
+PD_FCLR_FAIL, and each domain's PD_TO_SLOT bits, are set by the same pulses, per domain (and slot),
+with the same set-over-clear priority; clearing them does not clear a pending bit. The sticky
+configuration-error bit INRUSH_STATUS[16] is the secure bank's IRQ_RAW bit 4 read at another
+address.
+
+A source of the next release joins by its number in ``arp_reg_pkg`` (and ``NUM_IRQ``), its
+resource class in ``arp_irq_res`` (DVFS for AVS, GOV and ENERGY, each with its range's ``evt[k]``
+for DVFS domain k), its bit in ``IRQ_NS_SOURCES``, and one line in ``arp_regs_glb``'s source map
+(``irq_evt[k] = sub_evt_i[range][n-1:0]``). A source whose instance takes its attribute from a
+register of its unit (CLUSTER: the cluster domain) needs the instance attributes of
+``range_ns_i`` in the source's attribute map as well; that class is not built yet.
 
 Other functions
 ---------------
@@ -307,10 +369,17 @@ Assertions
   for PD_REQ and PD_DEP); commands arrive with a writable class and need_rsp exactly for reads
   and checked writes; ``pol_push_o[d]``, ``dep_wr_o`` and the response held stable while not
   taken; pop only when valid; one response in flight, loaded only for the command in flight and
-  never over an unpushed one; a ``done`` pulse only for an issued row write.
+  never over an unpushed one; a ``done`` pulse only for an issued row write; only a non-secure
+  command is dropped, a dropped command completes in its first cycle, and only a dropped command
+  answers PSLVERR from the attribute check.
+- Attribute check: a secure command is never dropped or recorded; a dropped command is a
+  violation; a split register is never dropped. Security range: a violation never reaches the
+  range's strobes; the lock never falls and the attributes hold while it is set; a non-zero count
+  has a valid record.
 - Read mux: at most one block and one index selected per read. Register block: at most one
-  fault-clear pulse per cycle, one block per write. Interrupts: ``irq_o`` equals
-  OR(IRQ_RAW AND IRQ_EN); an event sets its bit.
+  fault-clear pulse per cycle, one block per write, a violation only for a non-secure command.
+  Interrupts: each line equals OR(IRQ_RAW AND IRQ_EN) of its bank in every cycle; an event sets
+  its pending bit; a secure-only source never has a non-secure instance.
 
 Timing
 ------
@@ -325,6 +394,13 @@ the same read mux) found no failing path: worst setup slack +2796 ps in aon_clk 
 apb_clk. So no register stage was added and the latency figures above stand. The run with the
 unit ranges' register files wired in has not been made.
 
+Security split: apb_clk gains only the flop of PPROT[1] in the command register. In aon_clk the
+attribute check lies between the execute register and the write enables, the selects and the pop:
+address decode of the resource, the selection of one attribute bit (the clock's by its power
+domain: a 64:1 select at Phone) and the drop decision, which also decides whether the execute
+stage completes and so the FIFO pop. No synthesis of the block with the split has been run yet;
+make synth on Phone measures it.
+
 What was run
 ------------
 
@@ -333,3 +409,13 @@ Bring-up and Phone sizes; the Yosys elaboration check (``read_slang -D SYNTHESIS
 proc, no latch, ``check -assert``) of both at both sizes; the Verible format check; the smoke
 simulation named above, which is not part of the test suite. The unit's tests are written
 separately, from the specification.
+
+For the security split: ``make lint`` and ``make elab`` on both configurations, and the existing
+top-level tests named in the landing's record (secure accesses only: they check that a secure
+master sees the first release's map). A directed smoke simulation of the Bring-up configuration,
+not part of the test suite, made non-secure and secure accesses (a public read, secure register
+reads and writes with and without ERR_EN, a non-secure PD_DEP write, the violation record and its
+interrupt, a non-secure power domain's request with its DONE interrupt on ``irq_ns_o``, the move
+of that pending bit to ``irq_s_o`` when the domain becomes secure, with exactly one line high in
+every cycle, a violating W1C write of a split register, the lock). The security tests of the
+test plan are written separately, from the specification.

@@ -27,6 +27,8 @@ rtl/regs/arp_apb_if.sv
 rtl/regs/arp_reg_dispatch.sv
 rtl/regs/arp_reg_rdmux.sv
 rtl/regs/arp_irq.sv
+rtl/regs/arp_reg_access.sv
+rtl/regs/arp_regs_sec.sv
 rtl/regs/arp_regs_glb.sv
 rtl/regs/arp_regs_pd.sv
 rtl/regs/arp_regs_clkrst.sv

@@ -22,11 +22,22 @@ static int pd_ok(const arp_pmu_t *pmu, unsigned pd) {
   return (pmu != NULL) && (pmu->read32 != NULL) && (pmu->write32 != NULL) && (pd < pmu->num_pd);
 }
 
+/* The calls that reach only secure-only registers need the secure view */
+static int secure_view(const arp_pmu_t *pmu) {
+  return pmu->world == ARP_PMU_SECURE;
+}
+
+/* Interrupt bits of the instance's bank */
+static uint32_t irq_bank_mask(const arp_pmu_t *pmu) {
+  return secure_view(pmu) ? ARP_IRQ_ALL : ARP_IRQ_NS_SOURCES;
+}
+
 int arp_pmu_init(arp_pmu_t *pmu) {
   uint32_t v;
   int rc;
 
-  if ((pmu == NULL) || (pmu->read32 == NULL) || (pmu->write32 == NULL)) {
+  if ((pmu == NULL) || (pmu->read32 == NULL) || (pmu->write32 == NULL) ||
+      ((pmu->world != ARP_PMU_SECURE) && (pmu->world != ARP_PMU_NONSECURE))) {
     return ARP_PMU_ERR_ARG;
   }
   pmu->num_pd = 0u;
@@ -163,6 +174,9 @@ int arp_pmu_set_parents(arp_pmu_t *pmu, unsigned pd, uint32_t parents) {
   if (!pd_ok(pmu, pd)) {
     return ARP_PMU_ERR_ARG;
   }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD; /* the dependency matrix is secure only */
+  }
   valid_mask = (pmu->num_pd >= 32u) ? 0xFFFFFFFFu : ((1u << pmu->num_pd) - 1u);
   if ((parents & ~valid_mask) != 0u) {
     return ARP_PMU_ERR_ARG;
@@ -238,7 +252,7 @@ static int pmu_ok(const arp_pmu_t *pmu) {
 }
 
 int arp_pmu_irq_enable(arp_pmu_t *pmu, uint32_t mask) {
-  if (!pmu_ok(pmu) || ((mask & ~ARP_IRQ_ALL) != 0u)) {
+  if (!pmu_ok(pmu) || ((mask & ~irq_bank_mask(pmu)) != 0u)) {
     return ARP_PMU_ERR_ARG;
   }
   return wr(pmu, ARP_REG_IRQ_EN, mask);
@@ -252,7 +266,7 @@ int arp_pmu_irq_pending(arp_pmu_t *pmu, uint32_t *mask) {
 }
 
 int arp_pmu_irq_clear(arp_pmu_t *pmu, uint32_t mask) {
-  if (!pmu_ok(pmu) || ((mask & ~ARP_IRQ_ALL) != 0u)) {
+  if (!pmu_ok(pmu) || ((mask & ~irq_bank_mask(pmu)) != 0u)) {
     return ARP_PMU_ERR_ARG;
   }
   return wr(pmu, ARP_REG_IRQ_RAW, mask);
@@ -261,6 +275,9 @@ int arp_pmu_irq_clear(arp_pmu_t *pmu, uint32_t mask) {
 int arp_pmu_set_devch_timeout(arp_pmu_t *pmu, uint32_t cycles) {
   if (!pmu_ok(pmu) || ((cycles & ~ARP_DEVCH_TIMEOUT_MASK) != 0u)) {
     return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
   }
   return wr(pmu, ARP_REG_DEVCH_TIMEOUT, cycles);
 }
@@ -379,6 +396,9 @@ int arp_pmu_thermal_enable(arp_pmu_t *pmu, uint32_t sensor_mask, unsigned k) {
   if (!pmu_ok(pmu) || (k > 7u)) {
     return ARP_PMU_ERR_ARG;
   }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD; /* the thermal manager is secure only */
+  }
   valid_mask = (1u << pmu->num_sensor) - 1u;
   if ((sensor_mask & ~valid_mask) != 0u) {
     return ARP_PMU_ERR_ARG;
@@ -390,6 +410,9 @@ int arp_pmu_sensor_status(arp_pmu_t *pmu, unsigned s, uint32_t *status) {
   if (!pmu_ok(pmu) || (s >= pmu->num_sensor) || (status == NULL)) {
     return ARP_PMU_ERR_ARG;
   }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
   return rd(pmu, ARP_TS_ADDR(s, ARP_TS_STATUS), status);
 }
 
@@ -397,5 +420,95 @@ int arp_pmu_thermal_trip(arp_pmu_t *pmu) {
   if (!pmu_ok(pmu)) {
     return ARP_PMU_ERR_ARG;
   }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
   return wr(pmu, ARP_TH_ADDR(ARP_TH_TRIG), ARP_TH_TRIG_KEY);
+}
+
+static uint32_t count_mask(unsigned n) {
+  return (n >= 32u) ? 0xFFFFFFFFu : ((1u << n) - 1u);
+}
+
+int arp_pmu_sec_set_attr(arp_pmu_t *pmu, uint32_t pd_ns, uint32_t dvfs_ns, uint32_t pll_ns) {
+  uint32_t v;
+  int rc;
+
+  if (!pmu_ok(pmu) || ((pd_ns & ~count_mask(pmu->num_pd)) != 0u) ||
+      ((dvfs_ns & ~count_mask(pmu->num_dvfs)) != 0u) ||
+      ((pll_ns & ~count_mask(pmu->num_pll)) != 0u)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  rc = wr(pmu, ARP_SEC_ADDR(ARP_SEC_PD_NS), pd_ns);
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_SEC_ADDR(ARP_SEC_DVFS_NS), dvfs_ns);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_SEC_ADDR(ARP_SEC_PLL_NS), pll_ns);
+  }
+  if (rc != ARP_PMU_OK) {
+    return rc;
+  }
+  /* The writes are posted and ignored while the lock is set: read back behind them */
+  rc = rd(pmu, ARP_SEC_ADDR(ARP_SEC_PD_NS), &v);
+  if ((rc == ARP_PMU_OK) && (v != pd_ns)) {
+    return ARP_PMU_ERR_LOCKED;
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_SEC_ADDR(ARP_SEC_DVFS_NS), &v);
+  }
+  if ((rc == ARP_PMU_OK) && (v != dvfs_ns)) {
+    return ARP_PMU_ERR_LOCKED;
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_SEC_ADDR(ARP_SEC_PLL_NS), &v);
+  }
+  if ((rc == ARP_PMU_OK) && (v != pll_ns)) {
+    return ARP_PMU_ERR_LOCKED;
+  }
+  return rc;
+}
+
+int arp_pmu_sec_lock(arp_pmu_t *pmu) {
+  if (!pmu_ok(pmu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  return wr(pmu, ARP_SEC_ADDR(ARP_SEC_LOCK), ARP_SEC_LOCK_LOCKED);
+}
+
+int arp_pmu_sec_set_err(arp_pmu_t *pmu, int on) {
+  if (!pmu_ok(pmu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  return wr(pmu, ARP_SEC_ADDR(ARP_SEC_CTRL), (on != 0) ? ARP_SEC_CTRL_ERR_EN : 0u);
+}
+
+int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count) {
+  int rc;
+
+  if (!pmu_ok(pmu) || (info == NULL) || (count == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  rc = rd(pmu, ARP_SEC_ADDR(ARP_SEC_VIOL_INFO), info);
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_SEC_ADDR(ARP_SEC_VIOL_COUNT), count);
+  }
+  /* A violation between the reads and the clear is counted after the clear only if it comes
+   * behind the clear in the block's command order; one ahead of it is lost with the record. */
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_SEC_ADDR(ARP_SEC_VIOL_CLR), 1u);
+  }
+  return rc;
 }

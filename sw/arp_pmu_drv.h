@@ -12,6 +12,14 @@
  * Requests are posted writes: a call returns when the write has been accepted, not when the
  * transition is done. arp_pmu_wait() polls a bounded number of times for the completion.
  * The calls are not reentrant for one domain: one caller drives a domain's requests.
+ *
+ * Security split: one arp_pmu_t serves one world, the one whose PPROT[1] its accessors drive
+ * (arp_pmu_t.world, set before arp_pmu_init()). The secure view has every call. The non-secure
+ * view refuses, with ARP_PMU_ERR_WORLD and before any access, the calls that reach only
+ * secure-only registers (dependencies, device channel timeout, thermal, security); its
+ * interrupt calls work on the non-secure bank (ARP_IRQ_NS_SOURCES). A non-secure call on a
+ * resource that secure software left secure reads zero and has no effect (a bus error on reads
+ * while SEC_CTRL.ERR_EN is set); the driver cannot see the attributes from that world.
  */
 #ifndef ARP_PMU_DRV_H
 #define ARP_PMU_DRV_H
@@ -31,15 +39,23 @@
 #define ARP_PMU_ERR_ID      (-7) /* identification register does not match */
 #define ARP_PMU_ERR_PLL     (-8) /* the PLL ended in its lock-error state */
 #define ARP_PMU_ERR_ABANDONED (-9) /* a fault clear was abandoned: clocks did not stop */
+#define ARP_PMU_ERR_WORLD   (-10) /* the call needs the secure view */
+#define ARP_PMU_ERR_LOCKED  (-11) /* the attributes are locked: the write had no effect */
+
+/* World of an instance's accessors (PPROT[1]) */
+#define ARP_PMU_SECURE    0u
+#define ARP_PMU_NONSECURE 1u
 
 typedef int (*arp_pmu_read32_fn)(void *ctx, uint32_t offset, uint32_t *value);
 typedef int (*arp_pmu_write32_fn)(void *ctx, uint32_t offset, uint32_t value);
 
-/* One instance of the block. Fill read32, write32 and ctx, then call arp_pmu_init(). */
+/* One instance of the block in one world. Fill read32, write32, ctx and world, then call
+ * arp_pmu_init(). */
 typedef struct {
   arp_pmu_read32_fn  read32;
   arp_pmu_write32_fn write32;
   void              *ctx;     /* passed to the accessors unchanged */
+  unsigned           world;   /* ARP_PMU_SECURE or ARP_PMU_NONSECURE */
   /* Filled by arp_pmu_init() from CONFIG0 and CONFIG1 */
   unsigned num_pd;
   unsigned num_slot;
@@ -95,7 +111,9 @@ int arp_pmu_set_parents(arp_pmu_t *pmu, unsigned pd, uint32_t parents);
  * cleared. */
 int arp_pmu_clear_fault(arp_pmu_t *pmu, unsigned pd, uint32_t max_polls);
 
-/* Interrupts: sets IRQ_EN to mask (ARP_IRQ_* bits); reads IRQ_STATUS; clears IRQ_RAW bits. */
+/* Interrupts of the instance's world (its bank of IRQ_RAW, IRQ_EN, IRQ_STATUS and its line): sets
+ * IRQ_EN to mask (ARP_IRQ_* bits; in the non-secure view only ARP_IRQ_NS_SOURCES); reads
+ * IRQ_STATUS; clears IRQ_RAW bits. */
 int arp_pmu_irq_enable(arp_pmu_t *pmu, uint32_t mask);
 int arp_pmu_irq_pending(arp_pmu_t *pmu, uint32_t *mask);
 int arp_pmu_irq_clear(arp_pmu_t *pmu, uint32_t mask);
@@ -134,5 +152,21 @@ int arp_pmu_sensor_status(arp_pmu_t *pmu, unsigned s, uint32_t *status);
 
 /* Starts the thermal emergency sequence (cannot be cancelled: ends in the thermal trip). */
 int arp_pmu_thermal_trip(arp_pmu_t *pmu);
+
+/* Security (secure view only). Sets the attributes: bit d of pd_ns makes power domain d
+ * non-secure (with its clocks and reset domains), bit k of dvfs_ns DVFS domain k, bit p of pll_ns
+ * PLL p; bits past the configuration are refused (ARP_PMU_ERR_ARG). Ignored by the block once
+ * locked: the call then reads the attributes back and returns ARP_PMU_ERR_LOCKED if they differ. */
+int arp_pmu_sec_set_attr(arp_pmu_t *pmu, uint32_t pd_ns, uint32_t dvfs_ns, uint32_t pll_ns);
+
+/* Sets the write-once lock of the attributes (only a power-on reset clears it). */
+int arp_pmu_sec_lock(arp_pmu_t *pmu);
+
+/* Bus errors for non-secure reads and checked writes of secure registers: on (nonzero) or off. */
+int arp_pmu_sec_set_err(arp_pmu_t *pmu, int on);
+
+/* Reads the violation record (SEC_VIOL_INFO into *info, SEC_VIOL_COUNT into *count) and clears
+ * it. */
+int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count);
 
 #endif /* ARP_PMU_DRV_H */

@@ -9,6 +9,15 @@
  * write is refused with a bus error), W1C (write one to clear), CMD (posted command, full 32-bit
  * writes only; reads return zero), CHECKED (the write waits for its result; a refused write ends
  * with a bus error).
+ *
+ * Security split: the world of an access is the bus's PPROT[1] (0 secure, 1 non-secure); both
+ * worlds use these offsets. The comment of each offset gives its attribute: "secure" (secure only),
+ * "public" (both worlds), "PD d" / "DVFS k" / "PLL p" (the attribute of that resource, set in
+ * the security range), "split" (a field per resource: a non-secure access sees and clears only
+ * the fields of non-secure resources) or "banked" (the interrupt registers: each world has its
+ * own). A non-secure access to a secure register reads zero and has no effect; it is recorded in
+ * SEC_VIOL_INFO / SEC_VIOL_COUNT and, while SEC_CTRL.ERR_EN is set, a read or checked write of
+ * it ends with a bus error (a posted write never does).
  */
 #ifndef ARP_PMU_REGS_H
 #define ARP_PMU_REGS_H
@@ -21,30 +30,30 @@
 /* ---------------------------------------------------------------------------------------------
  * Global registers (byte offsets)
  * ------------------------------------------------------------------------------------------- */
-#define ARP_REG_ID            0x0000u /* RO */
-#define ARP_REG_CONFIG0       0x0004u /* RO */
-#define ARP_REG_CONFIG1       0x0008u /* RO */
-#define ARP_REG_IRQ_RAW       0x0010u /* W1C */
-#define ARP_REG_IRQ_EN        0x0014u /* RW */
-#define ARP_REG_IRQ_STATUS    0x0018u /* RO: IRQ_RAW & IRQ_EN */
-#define ARP_REG_PD_DONE       0x0020u /* W1C, bit per domain */
-#define ARP_REG_PD_DENY       0x0024u /* W1C, bit per domain */
-#define ARP_REG_PD_FAULT      0x0028u /* W1C, bit per domain */
-#define ARP_REG_PD_WAKE       0x002Cu /* W1C, bit per domain */
-#define ARP_REG_WAKE_IN       0x0030u /* RO, synchronized wake inputs */
-#define ARP_REG_INRUSH_BUDGET 0x0040u /* RW [9:0] */
-#define ARP_REG_INRUSH_AGE    0x0044u /* RW [7:0] */
-#define ARP_REG_INRUSH_STATUS 0x0048u /* RO */
-#define ARP_REG_ACK_TIMEOUT   0x004Cu /* RW [15:0] */
-#define ARP_REG_DLY_PRESCALE  0x0050u /* RW [7:0] */
-#define ARP_REG_DEP_STATUS    0x0054u /* RO */
-#define ARP_REG_RST_REASON    0x0058u /* RO, reset by power-on only */
-#define ARP_REG_SYS_RST       0x005Cu /* CMD, write ARP_SYS_RST_KEY */
-#define ARP_REG_RST_STATUS    0x0060u /* RO, bit per reset domain */
-#define ARP_REG_DEVCH_TIMEOUT 0x0064u /* RW [15:0] device channel handshake timeout, 0 off */
-#define ARP_REG_PD_DEVCH_TO   0x0068u /* W1C, bit per domain: a slot timed out (PD_TO_SLOT) */
-#define ARP_REG_PD_FCLR_DONE  0x0070u /* W1C, bit per domain: a fault clear reached OFF */
-#define ARP_REG_PD_FCLR_FAIL  0x0074u /* W1C, bit per domain: a fault clear was abandoned */
+#define ARP_REG_ID            0x0000u /* RO, public */
+#define ARP_REG_CONFIG0       0x0004u /* RO, public */
+#define ARP_REG_CONFIG1       0x0008u /* RO, public */
+#define ARP_REG_IRQ_RAW       0x0010u /* W1C, banked */
+#define ARP_REG_IRQ_EN        0x0014u /* RW, banked */
+#define ARP_REG_IRQ_STATUS    0x0018u /* RO, banked: IRQ_RAW & IRQ_EN */
+#define ARP_REG_PD_DONE       0x0020u /* W1C, split: bit d is PD d */
+#define ARP_REG_PD_DENY       0x0024u /* W1C, split: bit d is PD d */
+#define ARP_REG_PD_FAULT      0x0028u /* W1C, split: bit d is PD d */
+#define ARP_REG_PD_WAKE       0x002Cu /* W1C, split: bit d is PD d */
+#define ARP_REG_WAKE_IN       0x0030u /* RO, secure: synchronized wake inputs */
+#define ARP_REG_INRUSH_BUDGET 0x0040u /* RW, secure: [9:0] */
+#define ARP_REG_INRUSH_AGE    0x0044u /* RW, secure: [7:0] */
+#define ARP_REG_INRUSH_STATUS 0x0048u /* RO, secure */
+#define ARP_REG_ACK_TIMEOUT   0x004Cu /* RW, secure: [15:0] */
+#define ARP_REG_DLY_PRESCALE  0x0050u /* RW, secure: [7:0] */
+#define ARP_REG_DEP_STATUS    0x0054u /* RO, secure */
+#define ARP_REG_RST_REASON    0x0058u /* RO, secure: reset by power-on only */
+#define ARP_REG_SYS_RST       0x005Cu /* CMD, secure: write ARP_SYS_RST_KEY */
+#define ARP_REG_RST_STATUS    0x0060u /* RO, split: bit r is the PD of reset domain r */
+#define ARP_REG_DEVCH_TIMEOUT 0x0064u /* RW, secure: [15:0] device channel timeout, 0 off */
+#define ARP_REG_PD_DEVCH_TO   0x0068u /* W1C, split: bit d, a slot timed out (PD_TO_SLOT) */
+#define ARP_REG_PD_FCLR_DONE  0x0070u /* W1C, split: bit d, a fault clear reached OFF */
+#define ARP_REG_PD_FCLR_FAIL  0x0074u /* W1C, split: bit d, a fault clear was abandoned */
 
 #define ARP_SYS_RST_KEY 0x5AFE0001u
 
@@ -101,6 +110,7 @@
 #define ARP_IRQ_CLUSTER_BIT     18u /* a CL_EVT bit set */
 #define ARP_IRQ_ENERGY_BIT      19u /* a budget decision set an EB_EVT bit */
 #define ARP_NUM_IRQ             20u
+#define ARP_IRQ_SEC_VIOL_BIT    15u /* a violation of the security split (secure only) */
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
 #define ARP_IRQ_DENIED     (1u << ARP_IRQ_DENIED_BIT)
@@ -121,9 +131,17 @@
 #define ARP_IRQ_GOV        (1u << ARP_IRQ_GOV_BIT)
 #define ARP_IRQ_CLUSTER    (1u << ARP_IRQ_CLUSTER_BIT)
 #define ARP_IRQ_ENERGY     (1u << ARP_IRQ_ENERGY_BIT)
-/* Sources built in this release (bit 15 belongs to a unit not yet built) */
-#define ARP_IRQ_ALL                                                                         \
-  ((((1u << ARP_IRQ_FCLR_FAIL_BIT) << 1) - 1u) | ARP_IRQ_AVS | ARP_IRQ_GOV | ARP_IRQ_CLUSTER | \
+#define ARP_IRQ_SEC_VIOL   (1u << ARP_IRQ_SEC_VIOL_BIT)
+/* Sources built in this release */
+#define ARP_IRQ_ALL ((1u << ARP_NUM_IRQ) - 1u)
+
+/* The sources whose events name a power domain, PLL or DVFS domain: the only bits of the
+ * non-secure bank. The others (DEP_ERR, INRUSH_CFG, the thermal sources, SEC_VIOL, and CLUSTER
+ * until its instances carry their cluster domain's attribute) are secure only: they read zero in
+ * the non-secure bank. */
+#define ARP_IRQ_NS_SOURCES                                                                         \
+  (ARP_IRQ_DONE | ARP_IRQ_DENIED | ARP_IRQ_FAULT | ARP_IRQ_WAKE | ARP_IRQ_PLL | ARP_IRQ_DVFS |     \
+   ARP_IRQ_DEVCH_TO | ARP_IRQ_FCLR_DONE | ARP_IRQ_FCLR_FAIL | ARP_IRQ_AVS | ARP_IRQ_GOV |         \
    ARP_IRQ_ENERGY)
 
 /* INRUSH_STATUS fields */
@@ -147,14 +165,15 @@
 #define ARP_PD_BASE   0x0800u
 #define ARP_PD_STRIDE 0x0040u
 
+/* Attribute: PD d, except PD_WEIGHT and PD_DEP (secure: inrush weights, dependency matrix) */
 #define ARP_PD_REQ       0x00u /* CMD: [2:0] requested mode; 4 to 7 refused */
 #define ARP_PD_CTRL      0x04u /* RW */
 #define ARP_PD_STATUS    0x08u /* RO */
 #define ARP_PD_FAULT_CLR 0x0Cu /* CMD: [0] 1 clears FAULT and drives the domain to OFF */
 #define ARP_PD_SLOT      0x10u /* RW: [2s+1:2s] slot type of slot s */
 #define ARP_PD_WAKE_MASK 0x14u /* RW: bit per wake input */
-#define ARP_PD_WEIGHT    0x18u /* RW: [7:0] logic, [15:8] RAM segment weight */
-#define ARP_PD_DEP       0x1Cu /* CHECKED: bit per parent domain */
+#define ARP_PD_WEIGHT    0x18u /* RW, secure: [7:0] logic, [15:8] RAM segment weight */
+#define ARP_PD_DEP       0x1Cu /* CHECKED, secure: bit per parent domain */
 #define ARP_PD_DLY0      0x20u /* RW: delays of steps 0 to 3, a byte each */
 #define ARP_PD_DLY1      0x24u /* RW: steps 4 to 7 */
 #define ARP_PD_DLY2      0x28u /* RW: steps 8 to 11 */
@@ -219,8 +238,8 @@
 #define ARP_CLK_BASE   0x1000u
 #define ARP_CLK_STRIDE 0x0008u
 
-#define ARP_CLK_CFG    0x0u /* RW */
-#define ARP_CLK_STATUS 0x4u /* RO */
+#define ARP_CLK_CFG    0x0u /* RW, PD of the clock (topology table) */
+#define ARP_CLK_STATUS 0x4u /* RO, PD of the clock */
 
 #define ARP_CLK_ADDR(c, off) (ARP_CLK_BASE + (unsigned)(c) * ARP_CLK_STRIDE + (unsigned)(off))
 
@@ -245,7 +264,8 @@
 #define ARP_CLK_ST_DIV_MASK  0x00000F00u
 
 /* ---------------------------------------------------------------------------------------------
- * Per reset domain registers: ARP_RST_BASE + r * ARP_RST_STRIDE (RST_CFG)
+ * Per reset domain registers: ARP_RST_BASE + r * ARP_RST_STRIDE (RST_CFG; attribute: the PD of
+ * the reset domain, topology table)
  * ------------------------------------------------------------------------------------------- */
 #define ARP_RST_BASE   0x1400u
 #define ARP_RST_STRIDE 0x0004u
@@ -266,10 +286,11 @@
 #define ARP_THERMAL_BASE 0x2800u
 
 /* PLL range: globals, then PLL p at ARP_PLL_P_BASE + p * ARP_PLL_P_STRIDE */
-#define ARP_PLL_TIMING   0x000u /* RW */
-#define ARP_PLL_EVT      0x004u /* W1C: [p] locked, [8+p] lock loss, [16+p] lock error */
+#define ARP_PLL_TIMING   0x000u /* RW, secure */
+#define ARP_PLL_EVT      0x004u /* W1C, split (PLL p): [p] locked, [8+p] loss, [16+p] error */
 #define ARP_PLL_P_BASE   0x080u
 #define ARP_PLL_P_STRIDE 0x010u
+/* Attribute of the per-PLL registers: PLL p */
 #define ARP_PLL_CTRL     0x0u   /* RW: [0] enable, [15:8] setting; each write is a request */
 #define ARP_PLL_STATUS   0x4u   /* RO */
 #define ARP_PLL_CMD      0x8u   /* CMD: [0] 1 clears the lock-loss count */
@@ -315,7 +336,8 @@
 #define ARP_PLL_ST_LOCKED_S 5u
 #define ARP_PLL_ST_ERROR_S  6u
 
-/* DVFS range: DVFS domain k at ARP_DVFS_BASE + k * ARP_DVFS_K_STRIDE + offset */
+/* DVFS range: DVFS domain k at ARP_DVFS_BASE + k * ARP_DVFS_K_STRIDE + offset (attribute:
+ * DVFS k) */
 #define ARP_DVFS_K_STRIDE 0x100u
 #define ARP_DVFS_REQ      0x00u /* CMD: [3:0] requested point; NUM_OPP or above refused */
 #define ARP_DVFS_TIMING   0x04u /* RW */
@@ -360,7 +382,8 @@
 #define ARP_OPP_DIV_SHIFT   16u /* [19:16] ratio minus one */
 #define ARP_OPP_DIV_MASK    0x000F0000u
 
-/* Thermal range: globals, then sensor s at ARP_TS_S_BASE + s * ARP_TS_S_STRIDE */
+/* Thermal range: globals, then sensor s at ARP_TS_S_BASE + s * ARP_TS_S_STRIDE (every register
+ * secure) */
 #define ARP_TH_CTRL       0x000u /* RW: [7:0] sensor enable, [10:8] averaging k */
 #define ARP_TH_PERIOD     0x004u /* RW: [15:0] period, [31:16] sample timeout */
 #define ARP_TH_EMG_MASK   0x008u /* RW: bit per power domain */
@@ -690,5 +713,29 @@
 #define ARP_MAX_SENSOR 8u
 #define ARP_MAX_BRIDGE 8u
 #define ARP_MAX_CLUSTER 8u
+
+/* ---------------------------------------------------------------------------------------------
+ * Security range (every register secure)
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_SEC_BASE 0x2C00u
+
+#define ARP_SEC_CTRL       0x000u /* RW: [0] ERR_EN, bus error on violating reads/checked writes */
+#define ARP_SEC_LOCK       0x004u /* RW: [0] write-once lock of the attributes (power-on reset) */
+#define ARP_SEC_PD_NS      0x008u /* RW: bit d, power domain d non-secure */
+#define ARP_SEC_DVFS_NS    0x00Cu /* RW: bit k, DVFS domain k non-secure */
+#define ARP_SEC_PLL_NS     0x010u /* RW: bit p, PLL p non-secure */
+#define ARP_SEC_VIOL_INFO  0x020u /* RO: first violation since the last clear */
+#define ARP_SEC_VIOL_COUNT 0x024u /* RO: [7:0] violations, saturating at 255 */
+#define ARP_SEC_VIOL_CLR   0x028u /* CMD: [0] 1 clears SEC_VIOL_INFO and SEC_VIOL_COUNT */
+
+#define ARP_SEC_ADDR(off) (ARP_SEC_BASE + (unsigned)(off))
+
+#define ARP_SEC_CTRL_ERR_EN         (1u << 0)
+#define ARP_SEC_LOCK_LOCKED         (1u << 0)
+#define ARP_SEC_VIOL_INFO_ADDR_MASK 0x0000FFFFu /* word address of the first violation */
+#define ARP_SEC_VIOL_INFO_WRITE     (1u << 16)  /* the first violation was a write */
+#define ARP_SEC_VIOL_INFO_VALID     (1u << 31)  /* a violation was recorded */
+#define ARP_SEC_VIOL_COUNT_MASK     0x000000FFu
+#define ARP_SEC_VIOL_COUNT_MAX      255u
 
 #endif /* ARP_PMU_REGS_H */

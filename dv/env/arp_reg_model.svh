@@ -188,7 +188,7 @@ class arp_reg_model;
     has_pll         = 1'b1;
     has_dvfs        = 1'b1;
     has_thermal     = 1'b1;
-    has_sec         = 1'b0;
+    has_sec         = 1'b1;
     has_avs         = 1'b1;
     has_gov         = 1'b1;
     has_cluster     = 1'b1;

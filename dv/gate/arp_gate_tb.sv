@@ -106,6 +106,7 @@ module arp_gate_tb;
   wire  [                  31:0] prdata;
   wire                           pslverr;
   wire                           irq;
+  wire                           irq_ns;
   logic [          NUM_WAKE-1:0] wake;
   wire  [              NDEV-1:0] dev_preq;
   wire  [            4*NDEV-1:0] dev_pstate;
@@ -165,8 +166,9 @@ module arp_gate_tb;
       .pready_o      (pready),
       .prdata_o      (prdata),
       .pslverr_o     (pslverr),
-      // Interrupt and wake
-      .irq_o         (irq),
+      // Interrupts and wake
+      .irq_s_o       (irq),
+      .irq_ns_o      (irq_ns),
       .wake_i        (wake),
       // Device slots
       .dev_preq_o    (dev_preq),
@@ -291,6 +293,7 @@ module arp_gate_tb;
       prdata,
       pslverr,
       irq,
+      irq_ns,
       dev_preq,
       dev_pstate,
       dev_qreqn,
@@ -321,7 +324,8 @@ module arp_gate_tb;
       1'b0,  // pready
       32'h0,  // prdata
       1'b0,  // pslverr
-      1'b0,  // irq
+      1'b0,  // irq (secure)
+      1'b0,  // irq_ns
       {NDEV{1'b0}},  // dev_preq
       {NDEV{PSTATE_OFF}},  // dev_pstate
       {NDEV{1'b0}},  // dev_qreqn
@@ -433,8 +437,8 @@ module arp_gate_tb;
     expect32(name, v, exp);
   endtask
 
-  // Waits for irq_o (IRQ_EN holds the DONE source), then checks the domain's status, clears the
-  // event bits and checks that irq_o falls.
+  // Waits for irq_s_o (IRQ_EN holds the DONE source), then checks the domain's status, clears the
+  // event bits and checks that irq_s_o falls.
   task automatic request_pd0(input logic [2:0] mode);
     int          n;
     logic [31:0] v;
@@ -461,7 +465,7 @@ module arp_gate_tb;
     apb_write(A_IRQ_RAW, 32'h1);
     check_reg("IRQ_RAW after clear", A_IRQ_RAW, 32'h0);
     repeat (4) @(posedge aon_clk);
-    if (irq !== 1'b0) error("irq_o still high after IRQ_RAW clear");
+    if (irq !== 1'b0) error("irq_s_o still high after IRQ_RAW clear");
   endtask
 
   // Domain 0 pins after it settled in mode ON or OFF; domains 1 and 2 stay OFF.

@@ -9,7 +9,8 @@
 //            timing write is seen in the cycle after it, with opp_wr_o high for a table write
 //            (the AVS unit reloads its effective codes then); read data is
 //            registered, valid in the cycle after rd and held until the next rd;
-//            sub_rsp_o.evt[0] pulses in the cycle after any event pulse of a controller.
+//            sub_rsp_o.evt[k] pulses in the cycle after any event pulse of controller k (the
+//            interrupt source's instance k).
 // Handshake: sub_req_i.wr and sub_req_i.rd are one-cycle strobes; the access class and the
 //            DVFS_REQ index were checked in apb_clk.
 module arp_dvfs_regs
@@ -168,19 +169,19 @@ module arp_dvfs_regs
   assign opp_o = opp_q;
 
   // ----------------------------------------------------------------------------------------------
-  // Interrupt event: any controller event
+  // Interrupt events: any event of controller k, as instance k
   // ----------------------------------------------------------------------------------------------
-  logic irq_q;
+  logic [NUM_DVFS-1:0] irq_q;
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      irq_q <= 1'b0;
+      irq_q <= '0;
     end else begin
-      irq_q <= |evt_i;
+      for (int unsigned k = 0; k < NUM_DVFS; k++) irq_q[k] <= |evt_i[k];
     end
   end
 
-  assign sub_rsp_o.evt = {{(SUB_EVT_W - 1) {1'b0}}, irq_q};
+  assign sub_rsp_o.evt = SUB_EVT_W'(irq_q);
 
   // ----------------------------------------------------------------------------------------------
   // Read data: per-domain select, then the domain, into one register (CMD registers read zero)

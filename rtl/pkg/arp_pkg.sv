@@ -759,8 +759,10 @@ package arp_pkg;
   } arp_sub_req_t;
 
   // rdata: registered, valid in the cycle after rd and held until the next rd. evt: one-cycle
-  // pulses that set IRQ_RAW bits (meaning per range: the register section lists them).
-  localparam int unsigned SUB_EVT_W = 4;
+  // pulses of the range's interrupt sources: bit i the event of instance i for a range whose
+  // source has instances (PLL p, DVFS domain k), else one bit per secure-only source (the
+  // register section lists them).
+  localparam int unsigned SUB_EVT_W = 8;
 
   typedef struct packed {
     logic [DATA_W-1:0]    rdata;

@@ -31,6 +31,7 @@ package arp_reg_pkg;
   // Command from the APB4 slave to the aon register block, through the asynchronous FIFO.
   typedef struct packed {
     logic [REG_EPOCH_W-1:0] epoch;
+    logic                   ns;        // PPROT[1] of the transfer: non-secure access
     logic                   write;
     logic                   need_rsp;  // reads and checked writes wait for a response
     arp_reg_class_e         rclass;
@@ -94,13 +95,14 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_DEVCH_TO = 12;  // a device channel handshake passed its timeout
   localparam int unsigned IRQ_FCLR_DONE = 13;  // any PD_FCLR_DONE bit set
   localparam int unsigned IRQ_FCLR_FAIL = 14;  // any PD_FCLR_FAIL bit set
+  localparam int unsigned IRQ_SEC_VIOL = 15;  // a violation of the security split
   localparam int unsigned IRQ_AVS = 16;  // any AVS_EVT bit set (event bit k: DVFS domain k)
   localparam int unsigned IRQ_GOV = 17;  // any GOV_EVT bit set (event bit k: DVFS domain k)
-  localparam int unsigned IRQ_CLUSTER = 18;  // a CL_EVT bit set (cluster range event bit 0)
+  localparam int unsigned IRQ_CLUSTER = 18;  // a CL_EVT bit set (cluster range event bit k)
   localparam int unsigned IRQ_ENERGY = 19;  // a budget decision set an EB_EVT bit
   localparam int unsigned NUM_IRQ = 20;
   // Sources built in this release; the other bits are never set and IRQ_EN does not store them
-  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 20'hF_7FFF;
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 20'hF_FFFF;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -199,7 +201,7 @@ package arp_reg_pkg;
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
   // whole; a unit of the next release sets its bit and adds its class function to
   // arp_unit_class.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b1_1111_0111;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b1_1111_1111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -381,6 +383,108 @@ package arp_reg_pkg;
   localparam int unsigned EB_EVT_FLOOR = 1;
   localparam int unsigned EB_EVT_RAISED = 2;
 
+  // Security range (every register secure only)
+  localparam logic [SUB_ADDR_W-1:0] SEC_CTRL = 10'h000;  // RW  [0] PSLVERR on violations
+  localparam logic [SUB_ADDR_W-1:0] SEC_LOCK = 10'h004;  // RW  [0] write-once attribute lock
+  localparam logic [SUB_ADDR_W-1:0] SEC_PD_NS = 10'h008;  // RW  bit per power domain
+  localparam logic [SUB_ADDR_W-1:0] SEC_DVFS_NS = 10'h00C;  // RW  bit per DVFS domain
+  localparam logic [SUB_ADDR_W-1:0] SEC_PLL_NS = 10'h010;  // RW  bit per PLL
+  localparam logic [SUB_ADDR_W-1:0] SEC_VIOL_INFO = 10'h020;  // RO  first violation
+  localparam logic [SUB_ADDR_W-1:0] SEC_VIOL_COUNT = 10'h024;  // RO  saturating count
+  localparam logic [SUB_ADDR_W-1:0] SEC_VIOL_CLR = 10'h028;  // CMD [0] clear info and count
+  localparam int unsigned SEC_CTRL_ERR_EN = 0;
+  localparam int unsigned SEC_LOCK_BIT = 0;
+  localparam int unsigned SEC_VIOL_INFO_WRITE = 16;  // the first violation was a write
+  localparam int unsigned SEC_VIOL_INFO_VALID = 31;  // a violation was recorded
+  localparam int unsigned SEC_VIOL_CNT_W = 8;
+  localparam int unsigned SEC_EVT_VIOL = 0;  // sub_rsp evt bit of the security range
+
+  // Attribute of every power domain, DVFS domain and PLL: bit set, the resource is non-secure
+  typedef struct packed {
+    logic [MAX_PD-1:0]   pd_ns;
+    logic [MAX_DVFS-1:0] dvfs_ns;
+    logic [MAX_PLL-1:0]  pll_ns;
+  } arp_sec_attr_t;
+
+  // Instances per unit range whose attribute the unit reports (range_ns_i of arp_regs)
+  localparam int unsigned INST_W = 8;
+  localparam int unsigned INST_IDX_W = 3;
+
+  // Resource of a register (security split). The decode is from the address alone; the
+  // attribute is looked up in aon_clk when the command executes.
+  typedef enum logic [3:0] {
+    RES_SECURE    = 4'd0,   // secure only
+    RES_PUBLIC    = 4'd1,   // read by both worlds
+    RES_PD        = 4'd2,   // power domain idx
+    RES_DVFS      = 4'd3,   // DVFS domain idx
+    RES_PLL       = 4'd4,   // PLL idx
+    RES_CLK       = 4'd5,   // clock idx: the power domain CLK_PD[idx]
+    RES_RST       = 4'd6,   // reset domain idx: the power domain RST_PD[idx]
+    RES_INST      = 4'd7,   // instance idx of unit range rng: attribute reported by the unit
+    RES_SPLIT_PD  = 4'd8,   // bit d: power domain d
+    RES_SPLIT_RST = 4'd9,   // bit r: reset domain r
+    RES_SPLIT_PLL = 4'd10,  // bits p, 8 + p, 16 + p: PLL p
+    RES_BANKED    = 4'd11   // interrupt register, banked by world
+  } arp_res_kind_e;
+
+  typedef struct packed {
+    arp_res_kind_e kind;
+    logic [3:0]    rng;      // RES_INST: unit range
+    logic [5:0]    idx;      // RES_PD, RES_DVFS, RES_PLL, RES_CLK, RES_RST, RES_INST
+    logic          sel_pd;   // RES_INST: a non-secure write must also name a non-secure
+    logic [4:0]    sel_lsb;  // power domain in its field [sel_lsb +: PD_IDX_W]
+  } arp_res_t;
+
+  // Interrupt sources that have instances of a resource, so exist in the non-secure bank
+  localparam logic [31:0] IRQ_NS_SOURCES = (32'd1 << IRQ_DONE) | (32'd1 << IRQ_DENIED) |
+      (32'd1 << IRQ_FAULT) | (32'd1 << IRQ_WAKE) | (32'd1 << IRQ_PLL) | (32'd1 << IRQ_DVFS) |
+      (32'd1 << IRQ_DEVCH_TO) | (32'd1 << IRQ_FCLR_DONE) | (32'd1 << IRQ_FCLR_FAIL) |
+      (32'd1 << IRQ_AVS) | (32'd1 << IRQ_GOV) | (32'd1 << IRQ_ENERGY);
+
+  // Interrupt sources that are secure only: a non-secure write of one to their IRQ_RAW bit is a
+  // violation (the bits of sources not built, or past NUM_IRQ, are not)
+  localparam logic [31:0] IRQ_SECURE_SOURCES = (32'd1 << IRQ_DEP_ERR) | (32'd1 << IRQ_INRUSH_CFG) |
+      (32'd1 << IRQ_THERM_WARN) | (32'd1 << IRQ_THERM_HOT) | (32'd1 << IRQ_THERM_CRIT) |
+      (32'd1 << IRQ_SENSOR_FAIL) | (32'd1 << IRQ_SEC_VIOL);
+
+  // Resource class of each interrupt source: the instances its events name
+  typedef enum logic [2:0] {
+    IRQ_RES_GLOBAL = 3'd0,  // secure only: one instance
+    IRQ_RES_PD     = 3'd1,  // instance d: power domain d
+    IRQ_RES_PLL    = 3'd2,  // instance p: PLL p
+    IRQ_RES_DVFS   = 3'd3   // instance k: DVFS domain k
+  } arp_irq_res_e;
+
+  localparam int unsigned IRQ_INST_W = MAX_PD;  // instances of one source, at most
+
+  function automatic arp_irq_res_e arp_irq_res(int unsigned k);
+    unique case (k)
+      IRQ_DONE, IRQ_DENIED, IRQ_FAULT, IRQ_WAKE, IRQ_DEVCH_TO, IRQ_FCLR_DONE, IRQ_FCLR_FAIL:
+      return IRQ_RES_PD;
+      IRQ_PLL: return IRQ_RES_PLL;
+      IRQ_DVFS, IRQ_AVS, IRQ_GOV, IRQ_ENERGY: return IRQ_RES_DVFS;
+      default: return IRQ_RES_GLOBAL;
+    endcase
+  endfunction
+
+  // Instances that exist, per source, for a configuration
+  function automatic logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] arp_irq_inst_mask(
+      int unsigned num_pd, int unsigned num_pll, int unsigned num_dvfs);
+    logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] m;
+    m = '0;
+    for (int unsigned k = 0; k < NUM_IRQ; k++) begin
+      unique case (arp_irq_res(
+          k
+      ))
+        IRQ_RES_PD:   for (int unsigned i = 0; i < num_pd; i++) m[k][i] = 1'b1;
+        IRQ_RES_PLL:  for (int unsigned i = 0; i < num_pll; i++) m[k][i] = 1'b1;
+        IRQ_RES_DVFS: for (int unsigned i = 0; i < num_dvfs; i++) m[k][i] = 1'b1;
+        default:      m[k][0] = 1'b1;
+      endcase
+    end
+    return m;
+  endfunction
+
   // Access class inside a unit range (offset a of the range, bits [1:0] zero).
   function automatic arp_reg_class_e arp_pll_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_pll);
     if (a == PLL_TIMING) return RC_RW;
@@ -489,6 +593,15 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  function automatic arp_reg_class_e arp_sec_class(logic [SUB_ADDR_W-1:0] a);
+    unique case (a)
+      SEC_CTRL, SEC_LOCK, SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS: return RC_RW;
+      SEC_VIOL_INFO, SEC_VIOL_COUNT:                          return RC_RO;
+      SEC_VIOL_CLR:                                           return RC_CMD;
+      default:                                                return RC_UNMAPPED;
+    endcase
+  endfunction
+
   // Access class at offset a of unit range r (the range's REG_RANGES_MAPPED bit is set).
   function automatic arp_reg_class_e arp_unit_class(int unsigned r, logic [SUB_ADDR_W-1:0] a,
                                                     arp_reg_cfg_t cfg);
@@ -498,6 +611,7 @@ package arp_reg_pkg;
       RANGE_THERM:   return arp_therm_class(a, cfg.num_sensor);
       RANGE_AVS:     return arp_avs_class(a, cfg.num_dvfs, cfg.num_opp, cfg.num_rosc);
       RANGE_GOV:     return arp_gov_class(a, cfg.num_dvfs);
+      RANGE_SEC:     return arp_sec_class(a);
       RANGE_CLUSTER: return arp_cluster_class(a, cfg.num_cluster);
       RANGE_ENERGY:  return arp_energy_class(a, cfg.num_pd);
       RANGE_ENERGY2: return arp_energy2_class(a, cfg.num_dvfs, cfg.num_opp);
@@ -585,6 +699,63 @@ package arp_reg_pkg;
       end
     end
     return RC_UNMAPPED;
+  endfunction
+
+  // ----------------------------------------------------------------------------------------------
+  // Security split: resource of a mapped address (the specification's attribute table)
+  // ----------------------------------------------------------------------------------------------
+  function automatic arp_res_t arp_res(arp_res_kind_e kind, int unsigned idx);
+    arp_res_t res;
+    res      = '0;
+    res.kind = kind;
+    res.idx  = 6'(idx);
+    return res;
+  endfunction
+
+  // Resource at offset a of unit range r. A unit of the next release adds its range here.
+  function automatic arp_res_t arp_unit_res(int unsigned r, logic [SUB_ADDR_W-1:0] a);
+    unique case (r)
+      RANGE_PLL: begin
+        if (a == PLL_EVT) return arp_res(RES_SPLIT_PLL, 0);
+        if (a[9:7] == PLL_P_BASE[9:7]) return arp_res(RES_PLL, 32'(a[6:4]));
+        return arp_res(RES_SECURE, 0);  // PLL_TIMING, shared by every PLL
+      end
+      RANGE_DVFS:    return arp_res(RES_DVFS, 32'(a[9:8]));
+      // Energy counters: power domain d's block; budget throttling: DVFS domain k's block
+      RANGE_ENERGY:  return arp_res(RES_PD, 32'(a[9:5]));
+      RANGE_ENERGY2: return arp_res(RES_DVFS, 32'(a[8:7]));
+      default:       return arp_res(RES_SECURE, 0);  // thermal and security ranges
+    endcase
+  endfunction
+
+  // Resource of a mapped byte address (bits [1:0] ignored). Addresses that decode UNMAPPED never
+  // reach the execute stage; they return RES_SECURE.
+  function automatic arp_res_t arp_reg_res(logic [APB_ADDR_W-1:0] addr);
+    logic [APB_ADDR_W-1:0] a;
+    a = {addr[APB_ADDR_W-1:2], 2'b00};
+    if (a[APB_ADDR_W-1:8] == 8'h00) begin
+      unique case (a[7:0])
+        REG_ID[7:0], REG_CONFIG0[7:0], REG_CONFIG1[7:0]: return arp_res(RES_PUBLIC, 0);
+        REG_IRQ_RAW[7:0], REG_IRQ_EN[7:0], REG_IRQ_STATUS[7:0]: return arp_res(RES_BANKED, 0);
+        REG_PD_DONE[7:0], REG_PD_DENY[7:0], REG_PD_FAULT[7:0], REG_PD_WAKE[7:0],
+        REG_PD_DEVCH_TO[7:0], REG_PD_FCLR_DONE[7:0], REG_PD_FCLR_FAIL[7:0]:
+        return arp_res(RES_SPLIT_PD, 0);
+        REG_RST_STATUS[7:0]: return arp_res(RES_SPLIT_RST, 0);
+        default: return arp_res(RES_SECURE, 0);
+      endcase
+    end else if (a[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]) begin
+      // Inrush weights and the dependency matrix are secure only in every domain's block
+      if (a[5:0] == PD_WEIGHT || a[5:0] == PD_DEP) return arp_res(RES_SECURE, 0);
+      return arp_res(RES_PD, 32'(a[10:6]));
+    end else if (a[APB_ADDR_W-1:9] == CLK_BASE[APB_ADDR_W-1:9]) begin
+      return arp_res(RES_CLK, 32'(a[8:3]));
+    end else if (a[APB_ADDR_W-1:7] == RST_BASE[APB_ADDR_W-1:7]) begin
+      return arp_res(RES_RST, 32'(a[6:2]));
+    end
+    for (int unsigned r = 0; r < NUM_RANGE; r++) begin
+      if (a[APB_ADDR_W-1:SUB_ADDR_W] == arp_range_hi(r)) return arp_unit_res(r, a[SUB_ADDR_W-1:0]);
+    end
+    return arp_res(RES_SECURE, 0);
   endfunction
 
 endpackage

@@ -5,8 +5,8 @@
 //            hardware in the cycle of a clear stays set), and serves reads.
 // Latency  : sw_req_o and loss_clr_o pulse in the cycle after the write strobe (sw_req_o carries
 //            the register value after the write); read data is registered, valid in the cycle
-//            after rd and held until the next rd; sub_rsp_o.evt[0] pulses in the cycle after any
-//            event pulse of the PLL manager.
+//            after rd and held until the next rd; sub_rsp_o.evt[p] pulses in the cycle after any
+//            event pulse of PLL p (the interrupt source's instance p).
 // Handshake: sub_req_i.wr and sub_req_i.rd are one-cycle strobes; the access class was checked
 //            in apb_clk, so only RW, W1C and CMD registers are written.
 module arp_pll_regs
@@ -120,10 +120,10 @@ module arp_pll_regs
   // ----------------------------------------------------------------------------------------------
   // PLL_EVT: [p] locked, [8+p] lock loss, [16+p] lock error; set over clear
   // ----------------------------------------------------------------------------------------------
-  logic [DATA_W-1:0] evt_q;
-  logic [DATA_W-1:0] evt_set;
-  logic [DATA_W-1:0] evt_clr;
-  logic              irq_q;
+  logic [ DATA_W-1:0] evt_q;
+  logic [ DATA_W-1:0] evt_set;
+  logic [ DATA_W-1:0] evt_clr;
+  logic [NUM_PLL-1:0] irq_q;
 
   always_comb begin
     evt_set = '0;
@@ -139,14 +139,16 @@ module arp_pll_regs
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       evt_q <= '0;
-      irq_q <= 1'b0;
+      irq_q <= '0;
     end else begin
       evt_q <= (evt_q & ~evt_clr) | evt_set;
-      irq_q <= |evt_set;
+      for (int unsigned p = 0; p < NUM_PLL; p++) begin
+        irq_q[p] <= evt_i[p].locked || evt_i[p].loss || evt_i[p].lock_err;
+      end
     end
   end
 
-  assign sub_rsp_o.evt = {{(SUB_EVT_W - 1) {1'b0}}, irq_q};
+  assign sub_rsp_o.evt = SUB_EVT_W'(irq_q);
 
   // ----------------------------------------------------------------------------------------------
   // Read data: one registered mux stage (reads of CMD registers return zero)

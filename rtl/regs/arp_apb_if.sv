@@ -2,7 +2,9 @@
 // Function : decodes the access class (arp_reg_class) and checks PSTRB and command values in the
 //            setup phase; decode errors complete with PSLVERR; posted writes (RW, W1C, CMD) are
 //            pushed into the command FIFO and complete at once; reads and checked writes push a
-//            command with need_rsp and complete when their response returns. PPROT is ignored.
+//            command with need_rsp and complete when their response returns. PPROT[1] (0 secure,
+//            1 non-secure) is carried in every command; the attribute check is made in aon_clk,
+//            so the world changes nothing here (class, decode errors, wait states).
 // Latency  : apb_clk cycles from the setup cycle (from the access cycle, one more wait state, if
 //            the setup fell in an APB reset flush). Decode error, or posted write with FIFO room:
 //            PREADY in the first access cycle, command pushed at its end. Read or checked write:
@@ -191,6 +193,7 @@ module arp_apb_if
 
   always_comb begin : p_cmd_next
     cmd_d.epoch    = epoch_q;
+    cmd_d.ns       = pprot_i[1];
     cmd_d.write    = pwrite_i;
     cmd_d.need_rsp = dec_need_rsp;
     cmd_d.rclass   = acc_class;
@@ -343,8 +346,9 @@ module arp_apb_if
   assign pslverr_o = pslverr_q;
   assign prdata_o  = prdata_q;
 
+  // PPROT[0] (privileged) and PPROT[2] (instruction) are not used
   logic unused_pprot;
-  assign unused_pprot = ^pprot_i;
+  assign unused_pprot = ^{pprot_i[2], pprot_i[0]};
 
   // ----------------------------------------------------------------------------------------------
   // Clock-domain crossings
@@ -410,7 +414,8 @@ module arp_apb_if
               apb_clk_i, bus_live)
   `ARP_ASSERT(a_apb_stable_in_wait,
               (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable(paddr_i)
-              && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i)), apb_clk_i, bus_live)
+              && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i) && $stable(pprot_i)),
+              apb_clk_i, bus_live)
   // One transfer at a time: no setup phase is seen while a transfer is in progress
   `ARP_ASSERT_EXPR(a_one_transfer, !(psel_i && !penable_i) || (state_q == ST_IDLE), apb_clk_i,
                    bus_live)

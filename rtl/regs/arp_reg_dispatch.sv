@@ -3,8 +3,11 @@
 //            its block and index into one-hot selects, and executes it: register writes and reads
 //            complete in the execute cycle; a PD_REQ is offered to its domain's policy queue
 //            (valid/ready, stall while not ready); a PD_DEP write is offered to the dependency
-//            matrix and completes when the matrix answers. Responses of reads and checked writes
-//            go out through the response register in command order.
+//            matrix and completes when the matrix answers. A command the attribute check drops
+//            (acc_null_i: a non-secure access to a secure register) selects no register and, if
+//            it is owed a response, takes a read's path with no block selected, so its response
+//            (zero, PSLVERR from acc_err_i) comes after a read's latency. Responses of reads and
+//            checked writes go out through the response register in command order.
 // Latency  : aon_clk cycles. Pop to execute: 1 (the command is in the execute register in the
 //            cycle after the pop). Read: response register valid 2 cycles after the execute cycle
 //            (read mux stage, then response register). Checked write: response register valid
@@ -40,7 +43,14 @@ module arp_reg_dispatch
     output arp_dep_wr_t                    dep_wr_o,
     input  logic                           dep_wr_ready_i,
     input  arp_dep_rsp_t                   dep_rsp_i,
+    // Attribute check of the command in the execute register (arp_reg_access)
+    input  logic                           acc_null_i,        // execute with no register access
+    input  logic                           acc_err_i,         // its response carries PSLVERR
+    input  logic          [    DATA_W-1:0] acc_wmask_i,       // write data bits kept
+    input  logic          [    DATA_W-1:0] acc_rmask_i,       // read data bits returned
     // Execute stage to the register file and read mux
+    output logic                           ex_valid_o,        // a command is in the execute stage
+    output arp_reg_cmd_t                   ex_cmd_o,          // the execute register
     output logic                           reg_we_o,          // register write executes
     output logic                           rd_o,              // read executes
     output logic          [APB_ADDR_W-1:0] ex_addr_o,         // byte address of the command
@@ -69,11 +79,12 @@ module arp_reg_dispatch
   end
 
   // What the command in the execute register does
-  typedef enum logic [1:0] {
-    K_REG    = 2'd0,  // register write (RW, W1C, PD_FAULT_CLR, SYS_RST): one cycle
-    K_READ   = 2'd1,  // read: one cycle, response from the read mux
-    K_PD_REQ = 2'd2,  // policy request: waits for the domain's queue
-    K_DEP    = 2'd3   // dependency row write: waits for the matrix's answer
+  typedef enum logic [2:0] {
+    K_REG    = 3'd0,  // register write (RW, W1C, PD_FAULT_CLR, SYS_RST): one cycle
+    K_READ   = 3'd1,  // read: one cycle, response from the read mux
+    K_PD_REQ = 3'd2,  // policy request: waits for the domain's queue
+    K_DEP    = 3'd3,  // dependency row write: waits for the matrix's answer
+    K_NULL   = 3'd4   // dropped by the attribute check: one cycle, a read's response if owed
   } ex_kind_e;
 
   // Execute stage
@@ -100,6 +111,8 @@ module arp_reg_dispatch
   logic                           rsp_epoch_en;
   logic                           rsp_load;
   logic                           rsp_push;
+  logic         [     DATA_W-1:0] rd_mask_q;  // read data bits the read in flight returns
+  logic                           rd_err_q;  // the read in flight answers PSLVERR
 
   // ----------------------------------------------------------------------------------------------
   // Decode of the execute register (address ranges as arp_reg_class)
@@ -111,13 +124,14 @@ module arp_reg_dispatch
   logic         [  NUM_RANGE-1:0] sub_blk;
   logic         [   PD_IDX_W-1:0] pd_idx;
 
+  // A dropped command selects no block, so no register, strobe or push sees it
   always_comb begin : p_block_decode
-    glb_blk = (ex_cmd_q.addr[APB_ADDR_W-1:7] == '0);
-    pd_blk  = (ex_cmd_q.addr[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]);
-    clk_blk = (ex_cmd_q.addr[APB_ADDR_W-1:9] == CLK_BASE[APB_ADDR_W-1:9]);
-    rst_blk = (ex_cmd_q.addr[APB_ADDR_W-1:7] == RST_BASE[APB_ADDR_W-1:7]);
+    glb_blk = !acc_null_i && (ex_cmd_q.addr[APB_ADDR_W-1:7] == '0);
+    pd_blk  = !acc_null_i && (ex_cmd_q.addr[APB_ADDR_W-1:11] == PD_BASE[APB_ADDR_W-1:11]);
+    clk_blk = !acc_null_i && (ex_cmd_q.addr[APB_ADDR_W-1:9] == CLK_BASE[APB_ADDR_W-1:9]);
+    rst_blk = !acc_null_i && (ex_cmd_q.addr[APB_ADDR_W-1:7] == RST_BASE[APB_ADDR_W-1:7]);
     for (int unsigned r = 0; r < NUM_RANGE; r++) begin
-      sub_blk[r] = (ex_cmd_q.addr[APB_ADDR_W-1:SUB_ADDR_W] == arp_range_hi(r));
+      sub_blk[r] = !acc_null_i && (ex_cmd_q.addr[APB_ADDR_W-1:SUB_ADDR_W] == arp_range_hi(r));
     end
     pd_idx = ex_cmd_q.addr[10:6];
   end
@@ -135,7 +149,9 @@ module arp_reg_dispatch
   end
 
   always_comb begin : p_kind_decode
-    if (!ex_cmd_q.write) begin
+    if (acc_null_i) begin
+      ex_kind = K_NULL;
+    end else if (!ex_cmd_q.write) begin
       ex_kind = K_READ;
     end else if (ex_cmd_q.rclass == RC_CHECKED) begin
       ex_kind = K_DEP;
@@ -146,13 +162,17 @@ module arp_reg_dispatch
     end
   end
 
-  assign glb_sel_o  = glb_blk;
-  assign sub_sel_o  = sub_blk;
-  assign ex_addr_o  = ex_cmd_q.addr;
-  assign ex_wdata_o = ex_cmd_q.wdata;
-  assign ex_strb_o  = ex_cmd_q.strb;
-  assign reg_we_o   = ex_valid_q && (ex_kind == K_REG);
-  assign rd_o       = ex_valid_q && (ex_kind == K_READ);
+  assign glb_sel_o = glb_blk;
+  assign sub_sel_o = sub_blk;
+  assign ex_addr_o = ex_cmd_q.addr;
+  assign ex_wdata_o = ex_cmd_q.wdata & acc_wmask_i;
+  assign ex_strb_o = ex_cmd_q.strb;
+  assign ex_valid_o = ex_valid_q;
+  assign ex_cmd_o = ex_cmd_q;
+  assign reg_we_o = ex_valid_q && (ex_kind == K_REG);
+  // A dropped read or checked write reads nothing (no block is selected), so the read mux
+  // returns zero with a read's latency
+  assign rd_o = ex_valid_q && ((ex_kind == K_READ) || ((ex_kind == K_NULL) && ex_cmd_q.need_rsp));
 
   // ----------------------------------------------------------------------------------------------
   // Policy request and dependency write interfaces (held by the execute register until taken)
@@ -209,8 +229,8 @@ module arp_reg_dispatch
     rsp_push    = rsp_valid_q && rsp_ready_i;
     rsp_load    = rd_valid_i || (ex_fire && (ex_kind == K_DEP));
     rsp_d.epoch = rsp_epoch_q;
-    rsp_d.err   = !rd_valid_i && dep_rsp_i.error;
-    rsp_d.rdata = rd_valid_i ? rd_data_i : '0;
+    rsp_d.err   = rd_valid_i ? rd_err_q : dep_rsp_i.error;
+    rsp_d.rdata = rd_valid_i ? (rd_data_i & rd_mask_q) : '0;
     rsp_valid_d = rsp_load || (rsp_valid_q && !rsp_push);
     rsp_busy_d  = rsp_busy_q;
     if (pop && cmd_i.need_rsp) begin
@@ -270,9 +290,21 @@ module arp_reg_dispatch
     end
   end
 
-  // need_rsp and the epoch were used at the pop; the execute stage decodes from the class
+  // Read mask and error of the read in flight (datapath): taken in its execute cycle with the
+  // attributes of that cycle, applied when the read mux's result loads the response register
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      rd_mask_q <= '0;
+      rd_err_q  <= 1'b0;
+    end else if (rd_o) begin
+      rd_mask_q <= acc_rmask_i;
+      rd_err_q  <= acc_err_i;
+    end
+  end
+
+  // The epoch was used at the pop; the execute stage decodes from the class
   logic unused_ex_bits;
-  assign unused_ex_bits = ^{ex_cmd_q.need_rsp, ex_cmd_q.epoch};
+  assign unused_ex_bits = ^{ex_cmd_q.epoch};
 
   // ----------------------------------------------------------------------------------------------
   // Assertions
@@ -328,6 +360,12 @@ module arp_reg_dispatch
   `ARP_ASSERT_EXPR(a_rsp_valid_in_flight, !rsp_valid_q || rsp_busy_q, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_dep_done_expected, !dep_rsp_i.done || dep_issued_q || dep_hs, aon_clk_i,
                    aon_rst_ni)
+  // Only a non-secure command is dropped, a dropped command completes in its first cycle, and
+  // only a dropped command answers PSLVERR from the attribute check
+  `ARP_ASSERT_EXPR(a_null_ns, !(ex_valid_q && acc_null_i) || ex_cmd_q.ns, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_null_fires, !(ex_valid_q && (ex_kind == K_NULL)) || ex_fire, aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_err_only_null, !(ex_valid_q && acc_err_i) || acc_null_i, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_cmd_ready_known, cmd_ready_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_o, aon_clk_i, aon_rst_ni)
 

@@ -3,7 +3,9 @@
 //            interrupt block: arp_regs_glb; one per power domain: arp_regs_pd; per clock and per
 //            reset domain: arp_regs_clkrst), the pipelined read mux (arp_reg_rdmux) and the
 //            access ports of the unit ranges (an array indexed by RANGE_*: PLL, DVFS, thermal
-//            and the ranges of the next release; REG_RANGES_MAPPED names those served).
+//            and the ranges of the next release; REG_RANGES_MAPPED names those served), and the
+//            security split: the attribute check of each command (arp_reg_access) and the
+//            security range's register file (arp_regs_sec, range RANGE_SEC, served here).
 // Latency  : aon_clk cycles. A command enters the execute stage in the cycle after its pop. A
 //            register write loads the register at the end of the execute cycle; a unit range
 //            write drives its wr strobe in the execute cycle. A read's response is in the
@@ -29,7 +31,9 @@ module arp_regs
     parameter int unsigned NUM_BRIDGE = 2,
     parameter int unsigned NUM_WAKE = 4,
     parameter int unsigned QDEPTH = 2,
-    parameter logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = '0  // arp_slot_e reset value
+    parameter logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = '0,  // arp_slot_e reset value
+    parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
+    parameter logic [MAX_RST-1:0][PD_IDX_W-1:0] RST_PD = '0  // power domain of a reset domain
 ) (
     // Always-on clock and reset
     input  logic                                                         aon_clk_i,
@@ -83,8 +87,13 @@ module arp_regs
     // and its response is not used.
     output arp_sub_req_t   [NUM_RANGE-1:0]                               sub_req_o,
     input  arp_sub_rsp_t   [NUM_RANGE-1:0]                               sub_rsp_i,
-    // Interrupt line (level)
-    output logic                                                         irq_o
+    // Security split: the attributes to the units, and the attribute of each instance of a unit
+    // range whose instances take their resource from one of its registers (zero otherwise)
+    output arp_sec_attr_t                                                sec_attr_o,
+    input  logic           [NUM_RANGE-1:0][             INST_W-1:0]      range_ns_i,
+    // Interrupt lines (level): secure and non-secure bank
+    output logic                                                         irq_s_o,
+    output logic                                                         irq_ns_o
 );
 
   `include "arp_assert.svh"
@@ -131,29 +140,40 @@ module arp_regs
   // ----------------------------------------------------------------------------------------------
   // Dispatcher and execute stage
   // ----------------------------------------------------------------------------------------------
-  logic                                                     reg_we;
-  logic                                                     rd;
-  logic         [APB_ADDR_W-1:0]                            ex_addr;
-  logic         [    DATA_W-1:0]                            ex_wdata;
-  logic         [           3:0]                            ex_strb;
-  logic                                                     glb_sel;
-  logic         [    NUM_PD-1:0]                            pd_sel;
-  logic         [   NUM_CLK-1:0]                            clk_sel;
-  logic         [   NUM_RST-1:0]                            rst_sel;
-  logic         [ NUM_RANGE-1:0]                            sub_sel;
-  logic                                                     rd_valid;
-  logic         [    DATA_W-1:0]                            rd_data;
+  logic                                                      reg_we;
+  logic                                                      rd;
+  logic          [APB_ADDR_W-1:0]                            ex_addr;
+  logic          [    DATA_W-1:0]                            ex_wdata;
+  logic          [           3:0]                            ex_strb;
+  logic                                                      glb_sel;
+  logic          [    NUM_PD-1:0]                            pd_sel;
+  logic          [   NUM_CLK-1:0]                            clk_sel;
+  logic          [   NUM_RST-1:0]                            rst_sel;
+  logic          [ NUM_RANGE-1:0]                            sub_sel;
+  logic                                                      rd_valid;
+  logic          [    DATA_W-1:0]                            rd_data;
+  logic                                                      ex_valid;
+  arp_reg_cmd_t                                              ex_cmd;
+  // Attribute check of the command in the execute stage
+  logic                                                      acc_null;
+  logic                                                      acc_viol;
+  logic                                                      acc_err;
+  logic          [    DATA_W-1:0]                            acc_wmask;
+  logic          [    DATA_W-1:0]                            acc_rmask;
+  arp_sec_attr_t                                             sec_attr;
+  arp_sec_attr_t                                             sec_attr_next;
+  logic                                                      sec_err_en;
 
   // Read words (zero where no register is mapped)
-  logic         [ GLB_WORDS-1:0][   DATA_W-1:0]             glb_word;
-  logic         [    NUM_PD-1:0][ PD_WORDS-1:0][DATA_W-1:0] pd_word;
-  logic         [   NUM_CLK-1:0][CLK_WORDS-1:0][DATA_W-1:0] clk_word;
-  logic         [   NUM_RST-1:0][   DATA_W-1:0]             rst_word;
-  logic         [ NUM_RANGE-1:0][   DATA_W-1:0]             sub_rdata;
+  logic          [ GLB_WORDS-1:0][   DATA_W-1:0]             glb_word;
+  logic          [    NUM_PD-1:0][ PD_WORDS-1:0][DATA_W-1:0] pd_word;
+  logic          [   NUM_CLK-1:0][CLK_WORDS-1:0][DATA_W-1:0] clk_word;
+  logic          [   NUM_RST-1:0][   DATA_W-1:0]             rst_word;
+  logic          [ NUM_RANGE-1:0][   DATA_W-1:0]             sub_rdata;
 
   // Unit range access and events, indexed by range (RANGE_*)
-  arp_sub_req_t [ NUM_RANGE-1:0]                            sub_req;
-  arp_sub_rsp_t [ NUM_RANGE-1:0]                            sub_rsp;
+  arp_sub_req_t  [ NUM_RANGE-1:0]                            sub_req;
+  arp_sub_rsp_t  [ NUM_RANGE-1:0]                            sub_rsp;
 
   arp_reg_dispatch #(
       .NUM_PD (NUM_PD),
@@ -173,6 +193,12 @@ module arp_regs
       .dep_wr_o        (dep_wr_o),
       .dep_wr_ready_i  (dep_wr_ready_i),
       .dep_rsp_i       (dep_rsp_i),
+      .acc_null_i      (acc_null),
+      .acc_err_i       (acc_err),
+      .acc_wmask_i     (acc_wmask),
+      .acc_rmask_i     (acc_rmask),
+      .ex_valid_o      (ex_valid),
+      .ex_cmd_o        (ex_cmd),
       .reg_we_o        (reg_we),
       .rd_o            (rd),
       .ex_addr_o       (ex_addr),
@@ -227,20 +253,74 @@ module arp_regs
     end
   end
 
-  // A range not served has no unit behind it: its request is tied off and its response ignored
+  // A range not served has no unit behind it: its request is tied off and its response ignored.
+  // The security range is served here: its port element is tied off and its response is that of
+  // the security register file.
+  arp_sub_rsp_t sec_rsp;
+
   always_comb begin : p_sub_ports
     for (int unsigned u = 0; u < NUM_RANGE; u++) begin
-      sub_req_o[u] = REG_RANGES_MAPPED[u] ? sub_req[u] : '0;
+      sub_req_o[u] = (REG_RANGES_MAPPED[u] && (u != RANGE_SEC)) ? sub_req[u] : '0;
       sub_rsp[u]   = REG_RANGES_MAPPED[u] ? sub_rsp_i[u] : '0;
+    end
+    sub_rsp[RANGE_SEC] = sec_rsp;
+    for (int unsigned u = 0; u < NUM_RANGE; u++) begin
       sub_rdata[u] = sub_rsp[u].rdata;
     end
   end
 
   // ----------------------------------------------------------------------------------------------
+  // Security split: attribute check in the execute stage, security range register file
+  // ----------------------------------------------------------------------------------------------
+  arp_reg_access #(
+      .NUM_CLK(NUM_CLK),
+      .NUM_RST(NUM_RST),
+      .CLK_PD (CLK_PD),
+      .RST_PD (RST_PD)
+  ) u_access (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .valid_i   (ex_valid),
+      .cmd_i     (ex_cmd),
+      .attr_i    (sec_attr),
+      .range_ns_i(range_ns_i),
+      .err_en_i  (sec_err_en),
+      .null_o    (acc_null),
+      .viol_o    (acc_viol),
+      .err_o     (acc_err),
+      .wmask_o   (acc_wmask),
+      .rmask_o   (acc_rmask)
+  );
+
+  arp_regs_sec #(
+      .NUM_PD  (NUM_PD),
+      .NUM_DVFS(NUM_DVFS),
+      .NUM_PLL (NUM_PLL)
+  ) u_sec (
+      .aon_clk_i   (aon_clk_i),
+      .aon_rst_ni  (aon_rst_ni),
+      .sub_req_i   (sub_req[RANGE_SEC]),
+      .sub_rsp_o   (sec_rsp),
+      .viol_i      (ex_valid && acc_viol),
+      .viol_addr_i (ex_cmd.addr),
+      .viol_write_i(ex_cmd.write),
+      .attr_o      (sec_attr),
+      .attr_next_o (sec_attr_next),
+      .err_en_o    (sec_err_en)
+  );
+
+  assign sec_attr_o = sec_attr;
+
+  // ----------------------------------------------------------------------------------------------
   // Global registers and interrupts
   // ----------------------------------------------------------------------------------------------
-  logic [NUM_WAKE-1:0] wake_sync;
-  logic [  NUM_PD-1:0] devch_to_any;
+  logic [ NUM_WAKE-1:0]                wake_sync;
+  logic [   NUM_PD-1:0]                devch_to_any;
+  logic [NUM_RANGE-1:0][SUB_EVT_W-1:0] sub_evt;
+
+  always_comb begin : p_sub_evt
+    for (int unsigned u = 0; u < NUM_RANGE; u++) sub_evt[u] = sub_rsp[u].evt;
+  end
 
   always_comb begin : p_devch_to_any
     for (int unsigned d = 0; d < NUM_PD; d++) begin
@@ -264,6 +344,7 @@ module arp_regs
       .aon_clk_i       (aon_clk_i),
       .aon_rst_ni      (aon_rst_ni),
       .wr_i            (reg_we && glb_sel),
+      .ns_i            (ex_cmd.ns),
       .word_i          (ex_addr[6:2]),
       .wdata_i         (ex_wdata),
       .strb_i          (ex_strb),
@@ -271,13 +352,9 @@ module arp_regs
       .dep_rsp_i       (dep_rsp_i),
       .inrush_cfg_err_i(inrush_cfg_err_i),
       .devch_to_i      (devch_to_any),
-      .pll_evt_i       (sub_rsp[RANGE_PLL].evt),
-      .dvfs_evt_i      (sub_rsp[RANGE_DVFS].evt),
-      .therm_evt_i     (sub_rsp[RANGE_THERM].evt),
-      .cluster_evt_i   (sub_rsp[RANGE_CLUSTER].evt),
-      .avs_evt_i       (sub_rsp[RANGE_AVS].evt),
-      .gov_evt_i       (sub_rsp[RANGE_GOV].evt),
-      .energy_evt_i    (sub_rsp[RANGE_ENERGY2].evt),
+      .sub_evt_i       (sub_evt),
+      .attr_i          (sec_attr),
+      .attr_next_i     (sec_attr_next),
       .dep_busy_i      (dep_busy_i),
       .inrush_in_use_i (inrush_in_use_i),
       .rst_released_i  (rst_released_i),
@@ -291,7 +368,8 @@ module arp_regs
       .dly_tick_o      (dly_tick_o),
       .sys_rst_req_o   (sys_rst_req_o),
       .word_o          (glb_word),
-      .irq_o           (irq_o)
+      .irq_s_o         (irq_s_o),
+      .irq_ns_o        (irq_ns_o)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -367,7 +445,9 @@ module arp_regs
   logic [NUM_RANGE-1:0] sub_acc;
   assign sub_acc = (reg_we || rd) ? sub_sel : '0;
   `ARP_ASSERT_EXPR(a_sub_mapped, (sub_acc & ~REG_RANGES_MAPPED) == '0, aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_KNOWN(a_irq_known, irq_o, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_irq_known, {irq_s_o, irq_ns_o}, aon_clk_i, aon_rst_ni)
+  // A violation is always a non-secure command
+  `ARP_ASSERT_EXPR(a_viol_ns, !(ex_valid && acc_viol) || ex_cmd.ns, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_pd_wake_known, pd_wake_o, aon_clk_i, aon_rst_ni)
 
   // Address bits above the word offsets are decoded by the dispatcher; the unit ranges' event

@@ -2,7 +2,9 @@
 // Function : the global registers of the register map (identification, configuration, interrupt
 //            raw/enable/status through arp_irq, per-domain event bits, inrush, timeouts, delay
 //            prescaler, dependency and reset status, system reset, device channel timeout),
-//            the wake input synchronizers, the delay tick and the system-reset pulse.
+//            the wake input synchronizers, the delay tick and the system-reset pulse. The
+//            interrupt registers are banked: a command reaches the bank of its world (ns_i), and
+//            each source's events are mapped to its instances and their attributes.
 // Latency  : aon_clk cycles. A write (wr_i with word_i) loads its register at the end of the
 //            cycle; an event pulse sets its bit at the end of its cycle. word_o is combinational
 //            from the registers and status inputs (the read mux registers it).
@@ -26,43 +28,43 @@ module arp_regs_glb
     parameter int unsigned GLB_WORDS  = 32
 ) (
     // Always-on clock and reset
-    input  logic                                       aon_clk_i,
-    input  logic                                       aon_rst_ni,
-    // Write from the execute stage (global block addressed)
-    input  logic                                       wr_i,
-    input  logic           [          4:0]             word_i,
-    input  logic           [   DATA_W-1:0]             wdata_i,
-    input  logic           [          3:0]             strb_i,
+    input  logic                                          aon_clk_i,
+    input  logic                                          aon_rst_ni,
+    // Write from the execute stage (global block addressed) and the world of its command
+    input  logic                                          wr_i,
+    input  logic                                          ns_i,
+    input  logic           [          4:0]                word_i,
+    input  logic           [   DATA_W-1:0]                wdata_i,
+    input  logic           [          3:0]                strb_i,
     // Events
-    input  arp_pd_evt_t    [   NUM_PD-1:0]             pd_evt_i,
-    input  arp_dep_rsp_t                               dep_rsp_i,
-    input  logic                                       inrush_cfg_err_i,
-    input  logic           [   NUM_PD-1:0]             devch_to_i,        // any slot of domain d
-    input  logic           [SUB_EVT_W-1:0]             pll_evt_i,
-    input  logic           [SUB_EVT_W-1:0]             dvfs_evt_i,
-    input  logic           [SUB_EVT_W-1:0]             therm_evt_i,
-    input  logic           [SUB_EVT_W-1:0]             cluster_evt_i,
-    input  logic           [SUB_EVT_W-1:0]             avs_evt_i,         // bit k: DVFS domain k
-    input  logic           [SUB_EVT_W-1:0]             gov_evt_i,         // bit k: DVFS domain k
-    input  logic           [SUB_EVT_W-1:0]             energy_evt_i,      // bit k: DVFS domain k
+    input  arp_pd_evt_t    [   NUM_PD-1:0]                pd_evt_i,
+    input  arp_dep_rsp_t                                  dep_rsp_i,
+    input  logic                                          inrush_cfg_err_i,
+    input  logic           [   NUM_PD-1:0]                devch_to_i,        // any slot of domain d
+    input  logic           [NUM_RANGE-1:0][SUB_EVT_W-1:0] sub_evt_i,         // unit range events
+    // Security attributes in effect and at the end of this cycle (interrupt banks and lines)
+    input  arp_sec_attr_t                                 attr_i,
+    input  arp_sec_attr_t                                 attr_next_i,
     // Status inputs
-    input  logic                                       dep_busy_i,
-    input  logic           [ BUDGET_W-1:0]             inrush_in_use_i,
-    input  logic           [  NUM_RST-1:0]             rst_released_i,
-    input  arp_rst_cause_t                             rst_reason_i,
+    input  logic                                          dep_busy_i,
+    input  logic           [ BUDGET_W-1:0]                inrush_in_use_i,
+    input  logic           [  NUM_RST-1:0]                rst_released_i,
+    input  arp_rst_cause_t                                rst_reason_i,
     // Wake inputs (asynchronous) and their synchronized levels
-    input  logic           [ NUM_WAKE-1:0]             wake_i,
-    output logic           [ NUM_WAKE-1:0]             wake_sync_o,
+    input  logic           [ NUM_WAKE-1:0]                wake_i,
+    output logic           [ NUM_WAKE-1:0]                wake_sync_o,
     // Configuration and pulses
-    output logic           [ BUDGET_W-1:0]             inrush_budget_o,
-    output logic           [    AGE_W-1:0]             inrush_age_o,
-    output logic           [TIMEOUT_W-1:0]             ack_timeout_o,
-    output logic           [TIMEOUT_W-1:0]             devch_timeout_o,
-    output logic                                       dly_tick_o,
-    output logic                                       sys_rst_req_o,
-    // Read words (zero where no register is mapped) and the interrupt line
-    output logic           [GLB_WORDS-1:0][DATA_W-1:0] word_o,
-    output logic                                       irq_o
+    output logic           [ BUDGET_W-1:0]                inrush_budget_o,
+    output logic           [    AGE_W-1:0]                inrush_age_o,
+    output logic           [TIMEOUT_W-1:0]                ack_timeout_o,
+    output logic           [TIMEOUT_W-1:0]                devch_timeout_o,
+    output logic                                          dly_tick_o,
+    output logic                                          sys_rst_req_o,
+    // Read words (zero where no register is mapped; the interrupt registers of the bank of ns_i)
+    // and the interrupt lines
+    output logic           [GLB_WORDS-1:0][   DATA_W-1:0] word_o,
+    output logic                                          irq_s_o,
+    output logic                                          irq_ns_o
 );
 
   `include "arp_assert.svh"
@@ -123,21 +125,36 @@ module arp_regs_glb
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Interrupts
+  // Interrupts: one pending bit per source and instance (arp_irq), two banks and two lines
   // ----------------------------------------------------------------------------------------------
-  logic [NUM_IRQ-1:0] irq_evt;
-  logic [NUM_IRQ-1:0] irq_raw_clr;
-  logic               irq_en_we;
-  logic [NUM_IRQ-1:0] irq_en_new;
-  logic [NUM_IRQ-1:0] irq_raw;
-  logic [NUM_IRQ-1:0] irq_en;
-  logic [NUM_IRQ-1:0] irq_status;
-  logic [ NUM_PD-1:0] evt_done;
-  logic [ NUM_PD-1:0] evt_denied;
-  logic [ NUM_PD-1:0] evt_fault;
-  logic [ NUM_PD-1:0] evt_wake;
-  logic [ NUM_PD-1:0] evt_fclr_done;
-  logic [ NUM_PD-1:0] evt_fclr_fail;
+  localparam int unsigned IW = IRQ_INST_W;
+  localparam logic [NUM_IRQ-1:0][IW-1:0] IRQ_INST_MASK = arp_irq_inst_mask(
+      NUM_PD, NUM_PLL, NUM_DVFS
+  );
+
+  logic [NUM_IRQ-1:0][IW-1:0] irq_evt;  // event pulses, by source and instance
+  logic [NUM_IRQ-1:0][IW-1:0] irq_ns;  // attribute of each instance, in effect
+  logic [NUM_IRQ-1:0][IW-1:0] irq_ns_next;  // and at the end of this cycle
+  logic [NUM_IRQ-1:0]         irq_clr_s;
+  logic [NUM_IRQ-1:0]         irq_clr_ns;
+  logic                       irq_en_s_we;
+  logic                       irq_en_ns_we;
+  logic [NUM_IRQ-1:0]         irq_en_new;
+  logic [NUM_IRQ-1:0]         irq_raw_s;
+  logic [NUM_IRQ-1:0]         irq_raw_ns;
+  logic [NUM_IRQ-1:0]         irq_en_s;
+  logic [NUM_IRQ-1:0]         irq_en_ns;
+  logic [NUM_IRQ-1:0]         irq_status_s;
+  logic [NUM_IRQ-1:0]         irq_status_ns;
+  logic [NUM_IRQ-1:0]         irq_raw_bank;  // the bank of the command in the execute stage
+  logic [NUM_IRQ-1:0]         irq_en_bank;
+  logic [NUM_IRQ-1:0]         irq_status_bank;
+  logic [ NUM_PD-1:0]         evt_done;
+  logic [ NUM_PD-1:0]         evt_denied;
+  logic [ NUM_PD-1:0]         evt_fault;
+  logic [ NUM_PD-1:0]         evt_wake;
+  logic [ NUM_PD-1:0]         evt_fclr_done;
+  logic [ NUM_PD-1:0]         evt_fclr_fail;
 
   always_comb begin : p_evt_split
     for (int unsigned d = 0; d < NUM_PD; d++) begin
@@ -155,52 +172,111 @@ module arp_regs_glb
     end
   end
 
-  // Unit range events: PLL evt[0], DVFS evt[0], thermal evt[3:0] (warm, hot, critical, sensor
-  // failure), AVS and governor evt[k] (DVFS domain k), cluster evt[k] (cluster k); the other
-  // event bits of a range are not defined and have no interrupt
+  // Events by instance: per power domain; PLL range evt[p] for PLL p, DVFS range evt[k] for DVFS
+  // domain k; the secure-only sources have one instance (bit 0): thermal range evt[3:0] (warm,
+  // hot, critical, sensor failure), the security range's violation event and the clusters' events
   always_comb begin : p_irq_sources
-    irq_evt                  = '0;
-    irq_evt[IRQ_DONE]        = |evt_done;
-    irq_evt[IRQ_DENIED]      = |evt_denied;
-    irq_evt[IRQ_FAULT]       = |evt_fault;
-    irq_evt[IRQ_DEP_ERR]     = dep_rsp_i.done && dep_rsp_i.error;
-    irq_evt[IRQ_INRUSH_CFG]  = inrush_cfg_err_i;
-    irq_evt[IRQ_WAKE]        = |evt_wake;
-    irq_evt[IRQ_PLL]         = pll_evt_i[0];
-    irq_evt[IRQ_DVFS]        = dvfs_evt_i[0];
-    irq_evt[IRQ_THERM_WARN]  = therm_evt_i[0];
-    irq_evt[IRQ_THERM_HOT]   = therm_evt_i[1];
-    irq_evt[IRQ_THERM_CRIT]  = therm_evt_i[2];
-    irq_evt[IRQ_SENSOR_FAIL] = therm_evt_i[3];
-    irq_evt[IRQ_CLUSTER]     = |cluster_evt_i;
-    irq_evt[IRQ_DEVCH_TO]    = |devch_to_i;
-    irq_evt[IRQ_FCLR_DONE]   = |evt_fclr_done;
-    irq_evt[IRQ_FCLR_FAIL]   = |evt_fclr_fail;
-    irq_evt[IRQ_AVS]         = |avs_evt_i;
-    irq_evt[IRQ_GOV]         = |gov_evt_i;
-    irq_evt[IRQ_ENERGY]      = |energy_evt_i;
+    irq_evt                     = '0;
+    irq_evt[IRQ_DONE]           = IW'(evt_done);
+    irq_evt[IRQ_DENIED]         = IW'(evt_denied);
+    irq_evt[IRQ_FAULT]          = IW'(evt_fault);
+    irq_evt[IRQ_DEP_ERR][0]     = dep_rsp_i.done && dep_rsp_i.error;
+    irq_evt[IRQ_INRUSH_CFG][0]  = inrush_cfg_err_i;
+    irq_evt[IRQ_WAKE]           = IW'(evt_wake);
+    irq_evt[IRQ_PLL]            = IW'(sub_evt_i[RANGE_PLL][NUM_PLL-1:0]);
+    irq_evt[IRQ_DVFS]           = IW'(sub_evt_i[RANGE_DVFS][NUM_DVFS-1:0]);
+    irq_evt[IRQ_THERM_WARN][0]  = sub_evt_i[RANGE_THERM][0];
+    irq_evt[IRQ_THERM_HOT][0]   = sub_evt_i[RANGE_THERM][1];
+    irq_evt[IRQ_THERM_CRIT][0]  = sub_evt_i[RANGE_THERM][2];
+    irq_evt[IRQ_SENSOR_FAIL][0] = sub_evt_i[RANGE_THERM][3];
+    irq_evt[IRQ_DEVCH_TO]       = IW'(devch_to_i);
+    irq_evt[IRQ_FCLR_DONE]      = IW'(evt_fclr_done);
+    irq_evt[IRQ_FCLR_FAIL]      = IW'(evt_fclr_fail);
+    irq_evt[IRQ_SEC_VIOL][0]    = sub_evt_i[RANGE_SEC][SEC_EVT_VIOL];
+    // Cluster range evt[k] for cluster k: one secure instance until the cluster unit reports
+    // the attribute of each cluster's domain
+    irq_evt[IRQ_CLUSTER][0]     = |sub_evt_i[RANGE_CLUSTER];
+    // AVS and governor ranges evt[k] for DVFS domain k
+    irq_evt[IRQ_AVS]            = IW'(sub_evt_i[RANGE_AVS][NUM_DVFS-1:0]);
+    irq_evt[IRQ_GOV]            = IW'(sub_evt_i[RANGE_GOV][NUM_DVFS-1:0]);
+    // Second energy range evt[k] for DVFS domain k
+    irq_evt[IRQ_ENERGY]         = IW'(sub_evt_i[RANGE_ENERGY2][NUM_DVFS-1:0]);
   end
 
+  // Attribute of each instance: the power domain, PLL or DVFS domain it is; secure-only sources
+  // stay secure (zero)
+  always_comb begin : p_irq_attr
+    irq_ns      = '0;
+    irq_ns_next = '0;
+    for (int unsigned k = 0; k < NUM_IRQ; k++) begin
+      unique case (arp_irq_res(
+          k
+      ))
+        IRQ_RES_PD: begin
+          irq_ns[k]      = IW'(attr_i.pd_ns[NUM_PD-1:0]);
+          irq_ns_next[k] = IW'(attr_next_i.pd_ns[NUM_PD-1:0]);
+        end
+        IRQ_RES_PLL: begin
+          irq_ns[k]      = IW'(attr_i.pll_ns[NUM_PLL-1:0]);
+          irq_ns_next[k] = IW'(attr_next_i.pll_ns[NUM_PLL-1:0]);
+        end
+        IRQ_RES_DVFS: begin
+          irq_ns[k]      = IW'(attr_i.dvfs_ns[NUM_DVFS-1:0]);
+          irq_ns_next[k] = IW'(attr_next_i.dvfs_ns[NUM_DVFS-1:0]);
+        end
+        default: begin
+          irq_ns[k]      = '0;
+          irq_ns_next[k] = '0;
+        end
+      endcase
+    end
+  end
+
+  // Writes reach the bank of the command's world; the non-secure bank holds only the sources
+  // that have instances (IRQ_NS_SOURCES)
   always_comb begin : p_irq_writes
-    irq_raw_clr = (wr_i && (word_i == GW_IRQ_RAW)) ? w1c_mask[NUM_IRQ-1:0] : '0;
-    irq_en_we   = wr_i && (word_i == GW_IRQ_EN);
-    irq_en_new  = NUM_IRQ'(arp_wmerge(word_o[GW_IRQ_EN], wdata_i, strb_i)) & IRQ_IMPL;
+    irq_clr_s  = '0;
+    irq_clr_ns = '0;
+    if (wr_i && (word_i == GW_IRQ_RAW)) begin
+      if (ns_i) irq_clr_ns = w1c_mask[NUM_IRQ-1:0] & IRQ_NS_SOURCES[NUM_IRQ-1:0];
+      else irq_clr_s = w1c_mask[NUM_IRQ-1:0];
+    end
+    irq_en_s_we  = wr_i && (word_i == GW_IRQ_EN) && !ns_i;
+    irq_en_ns_we = wr_i && (word_i == GW_IRQ_EN) && ns_i;
+    irq_en_new   = NUM_IRQ'(arp_wmerge(DATA_W'(irq_en_bank), wdata_i, strb_i)) & IRQ_IMPL;
   end
 
   arp_irq #(
-      .NUM_SRC(NUM_IRQ)
+      .NUM_SRC  (NUM_IRQ),
+      .INST_W   (IW),
+      .INST_MASK(IRQ_INST_MASK),
+      .NS_SRC   (IRQ_NS_SOURCES[NUM_IRQ-1:0])
   ) u_irq (
-      .aon_clk_i (aon_clk_i),
-      .aon_rst_ni(aon_rst_ni),
-      .evt_i     (irq_evt),
-      .raw_clr_i (irq_raw_clr),
-      .en_we_i   (irq_en_we),
-      .en_i      (irq_en_new),
-      .raw_o     (irq_raw),
-      .en_o      (irq_en),
-      .status_o  (irq_status),
-      .irq_o     (irq_o)
+      .aon_clk_i  (aon_clk_i),
+      .aon_rst_ni (aon_rst_ni),
+      .evt_i      (irq_evt),
+      .ns_i       (irq_ns),
+      .ns_next_i  (irq_ns_next),
+      .clr_s_i    (irq_clr_s),
+      .clr_ns_i   (irq_clr_ns),
+      .en_s_we_i  (irq_en_s_we),
+      .en_ns_we_i (irq_en_ns_we),
+      .en_i       (irq_en_new),
+      .raw_s_o    (irq_raw_s),
+      .raw_ns_o   (irq_raw_ns),
+      .en_s_o     (irq_en_s),
+      .en_ns_o    (irq_en_ns),
+      .status_s_o (irq_status_s),
+      .status_ns_o(irq_status_ns),
+      .irq_s_o    (irq_s_o),
+      .irq_ns_o   (irq_ns_o)
   );
+
+  always_comb begin : p_irq_bank
+    irq_raw_bank    = ns_i ? irq_raw_ns : irq_raw_s;
+    irq_en_bank     = ns_i ? irq_en_ns : irq_en_s;
+    irq_status_bank = ns_i ? irq_status_ns : irq_status_s;
+  end
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain event registers: W1C, a hardware set wins over a same-cycle clear
@@ -398,9 +474,9 @@ module arp_regs_glb
     word_o[GW_CONFIG1] = {
       4'h0, 4'(QDEPTH), 8'(NUM_WAKE), 4'(NUM_BRIDGE), 4'(NUM_SENSOR), 4'(NUM_DVFS), 4'(NUM_PLL)
     };
-    word_o[GW_IRQ_RAW] = DATA_W'(irq_raw);
-    word_o[GW_IRQ_EN] = DATA_W'(irq_en);
-    word_o[GW_IRQ_STATUS] = DATA_W'(irq_status);
+    word_o[GW_IRQ_RAW] = DATA_W'(irq_raw_bank);
+    word_o[GW_IRQ_EN] = DATA_W'(irq_en_bank);
+    word_o[GW_IRQ_STATUS] = DATA_W'(irq_status_bank);
     word_o[GW_PD_DONE] = DATA_W'(pd_done_q);
     word_o[GW_PD_DENY] = DATA_W'(pd_deny_q);
     word_o[GW_PD_FAULT] = DATA_W'(pd_fault_q);
@@ -411,7 +487,7 @@ module arp_regs_glb
     // The sticky configuration-error flag is IRQ_RAW's INRUSH_CFG bit: set by the same pulse and
     // cleared by the same IRQ_RAW write
     word_o[GW_INRUSH_STATUS][BUDGET_W-1:0] = inrush_in_use_i;
-    word_o[GW_INRUSH_STATUS][INRUSH_ST_CFG_ERR] = irq_raw[IRQ_INRUSH_CFG];
+    word_o[GW_INRUSH_STATUS][INRUSH_ST_CFG_ERR] = irq_raw_s[IRQ_INRUSH_CFG];
     word_o[GW_ACK_TIMEOUT] = DATA_W'(ack_timeout_q);
     word_o[GW_DLY_PRESCALE] = DATA_W'(dly_prescale_q);
     word_o[GW_DEP_STATUS][DEP_ST_BUSY] = dep_busy_i;
@@ -428,12 +504,13 @@ module arp_regs_glb
   // ----------------------------------------------------------------------------------------------
   // Assertions
   // ----------------------------------------------------------------------------------------------
-  `ARP_ASSERT_KNOWN(a_irq_known, irq_o, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_irq_known, {irq_s_o, irq_ns_o}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_dly_tick_known, dly_tick_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_sys_rst_known, sys_rst_req_o, aon_clk_i, aon_rst_ni)
   // A device channel timeout pulse of a domain sets its PD_DEVCH_TO bit and IRQ_DEVCH_TO
-  `ARP_ASSERT(a_devch_to_sets, |devch_to_i |=> ((pd_devch_to_q & $past(devch_to_i)) == $past
-                               (devch_to_i)) && irq_raw[IRQ_DEVCH_TO], aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_devch_to_sets,
+              |devch_to_i |=> ((pd_devch_to_q & $past(devch_to_i)) == $past(devch_to_i)
+              ) && (irq_raw_s[IRQ_DEVCH_TO] || irq_raw_ns[IRQ_DEVCH_TO]), aon_clk_i, aon_rst_ni)
 
   // A fault clear outcome of a domain sets its per-domain bit and its interrupt source
   `ARP_ASSERT(a_fclr_sets, |{evt_fclr_done, evt_fclr_fail} |=> ((fclr_done_q & $past(evt_fclr_done)
@@ -441,8 +518,9 @@ module arp_regs_glb
                            ) == $past(evt_fclr_fail)), aon_clk_i, aon_rst_ni)
 
   // W1C registers are at most 32 bits wide, so the upper mask bits are unused in the smaller
-  // configurations; the range event bits past those named have no interrupt
+  // configurations; the range event bits past those named have no interrupt (the ranges of the
+  // next release connect theirs when they are served)
   logic unused_bits;
-  assign unused_bits = ^{w1c_mask, pll_evt_i[SUB_EVT_W-1:1], dvfs_evt_i[SUB_EVT_W-1:1]};
+  assign unused_bits = ^{w1c_mask, sub_evt_i, attr_i, attr_next_i};
 
 endmodule

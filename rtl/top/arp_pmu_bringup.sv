@@ -51,8 +51,10 @@ module arp_pmu_bringup
     output logic [    DATA_W-1:0] prdata_o,
     output logic                  pslverr_o,
 
-    // Interrupt (level, aon_clk_i) and wake inputs (asynchronous)
-    output logic                irq_o,
+    // Interrupts of the secure and non-secure banks (level, aon_clk_i) and wake inputs
+    // (asynchronous)
+    output logic                irq_s_o,
+    output logic                irq_ns_o,
     input  logic [NUM_WAKE-1:0] wake_i,
 
     // Device slots: P-Channel signals (asynchronous inputs)
@@ -191,7 +193,8 @@ module arp_pmu_bringup
       .pready_o      (pready_o),
       .prdata_o      (prdata_o),
       .pslverr_o     (pslverr_o),
-      .irq_o         (irq_o),
+      .irq_s_o       (irq_s_o),
+      .irq_ns_o      (irq_ns_o),
       .wake_i        (wake_i),
       .dev_preq_o    (dev_preq_o),
       .dev_pstate_o  (dev_pstate_o),

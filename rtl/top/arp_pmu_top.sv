@@ -64,8 +64,10 @@ module arp_pmu_top
     output logic [    DATA_W-1:0] prdata_o,
     output logic                  pslverr_o,
 
-    // Interrupt (level, aon_clk_i) and wake inputs (asynchronous)
-    output logic                irq_o,
+    // Interrupts of the secure and non-secure banks (level, aon_clk_i) and wake inputs
+    // (asynchronous)
+    output logic                irq_s_o,
+    output logic                irq_ns_o,
     input  logic [NUM_WAKE-1:0] wake_i,
 
     // Device slots: P-Channel signals (asynchronous inputs)
@@ -308,6 +310,9 @@ module arp_pmu_top
   // a range with no unit answers zero)
   arp_sub_req_t     [ NUM_RANGE-1:0]                               sub_req;
   arp_sub_rsp_t     [ NUM_RANGE-1:0]                               sub_rsp;
+  // Security attributes to the units, and the instance attributes the unit ranges report
+  arp_sec_attr_t                                                   sec_attr;
+  logic             [ NUM_RANGE-1:0][             INST_W-1:0]      range_ns;
 
   // Dependency matrix
   arp_dep_wr_t                                                     dep_wr;
@@ -486,7 +491,9 @@ module arp_pmu_top
       .NUM_BRIDGE   (NUM_BRIDGE),
       .NUM_WAKE     (NUM_WAKE),
       .QDEPTH       (QDEPTH),
-      .SLOT_TYPE_RST(SLOT_TYPE_RST)
+      .SLOT_TYPE_RST(SLOT_TYPE_RST),
+      .CLK_PD       (CLK_PD),
+      .RST_PD       (RST_PD)
   ) u_regs (
       .aon_clk_i       (aon_clk_i),
       .aon_rst_ni      (aon_rst_n),
@@ -526,16 +533,22 @@ module arp_pmu_top
       .sys_rst_req_o   (sys_rst_req),
       .sub_req_o       (sub_req),
       .sub_rsp_i       (sub_rsp),
-      .irq_o           (irq_o)
+      .sec_attr_o      (sec_attr),
+      .range_ns_i      (range_ns),
+      .irq_s_o         (irq_s_o),
+      .irq_ns_o        (irq_ns_o)
   );
 
-  // Unit ranges this release does not serve: no unit answers (a unit that sets its
-  // REG_RANGES_MAPPED bit connects its element instead)
+  // Unit ranges no unit serves at the top level: no unit answers (a unit that sets its
+  // REG_RANGES_MAPPED bit connects its element instead; the register block serves the
+  // security range itself). No unit reports instance attributes yet.
   for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_tie
-    if (!REG_RANGES_MAPPED[r]) begin : g_unmapped
+    if (!REG_RANGES_MAPPED[r] || (r == RANGE_SEC)) begin : g_unmapped
       assign sub_rsp[r] = '0;
     end
   end
+
+  assign range_ns = '0;
 
   // ----------------------------------------------------------------------------------------------
   // Dependency matrix
@@ -1175,6 +1188,6 @@ module arp_pmu_top
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
   logic unused_sigs;
-  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off};
+  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, sec_attr};
 
 endmodule
