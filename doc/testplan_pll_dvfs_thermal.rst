@@ -313,3 +313,52 @@ freeze: a denied domain retried after the trip, seen at the pins, by the power m
 scoreboard), and the clock check fails with a planted bug in a scratch copy (the DVFS ratio
 applied to the first clock of a domain only: every other clock at the old ratio; the PLL
 fallback applied to some clocks only).
+
+The tests ``pll_stuck``, ``dvfs_vcode``, ``dvfs_pll_idle``, ``dvfs_pll_loss``, ``emerg_fault``
+(and ``emerg_fault_timeout``), ``emerg_dvfs_timeout``, ``emerg_vraise_sensor`` and
+``emerg_freeze`` were run with ``dv/run_tests.py`` on both configurations, with every other test
+of this plan (their reference models and the freeze check changed with them): all passed on the
+main line with the fault-clear interrupts and the register-block range array (``pll_stuck`` also
+after the checker's register check began clearing the interrupt sources it compares; it now reads
+the PLL source before that check). In ``emerg_fault`` the domain in FAULT reads PD_STATUS mode OFF,
+not busy, so only the fault keeps it from counting as settled OFF. Each test was also run on
+Bring-up against a copy of the RTL outside the repository with a planted fault, and failed through
+its own checks and the reference models (the RTL assertions that would also have caught the fault
+were removed from the copy where there were any):
+
+=====================  =======================================================  ===============================================
+Test                   Fault in the copy                                        Caught by
+=====================  =======================================================  ===============================================
+pll_stuck              OFF_WAIT raises the enable without waiting for the       PLL model (enable with the old lock high); no
+                       synchronized lock of the previous enable to fall         ERROR (status and timing checks), enables
+                                                                                counted, clock check
+dvfs_vcode             voltage up decided against the table's code of the       DVFS model (unexpected frequency step), the
+                       voltage point, not the acknowledged code (and the        divider watcher (point 2 with the rail at
+                       unit's own assertion of that rule removed)               0x48), the step order 'F2 V2'
+emerg_fault            settled OFF without the "not in FAULT" term              checker (trip before every masked domain was
+(both variants)                                                                 OFF), no wait in step 2, TH_STATUS; the timeout
+                                                                                variant: trip 51 cycles after the start, not by
+                                                                                timeout
+emerg_dvfs_timeout     no trip timeout in emergency step 1                      checker (trip condition without thermtrip_o),
+                                                                                trip time, TH_STATUS, TH_EVT1
+dvfs_pll_idle          a DVFS relock in ERROR answered with ok high (as in      DVFS model (a step after the expected FAULT),
+                       OFF)                                                     DVFS_STATUS and DVFS_EVT, the test's FAULT check
+dvfs_pll_loss          no held loss from FB_EXIT (a filter run ending while     one enable where the specification gives two
+                       the clocks move back is dropped; the unit's own          (loss 0 cycles after the relock's lock), PLL
+                       assertion of the rule removed)                           not settled, clock check
+emerg_vraise_sensor    a critical average does not start the emergency (only    thermal and DVFS models (the emergency the
+                       TH_TRIG does)                                            average starts), no trip
+emerg_freeze           the policy units without the freeze (no queue flush and  the freeze check: the domain that only shares
+                       no start guard once frozen; the unit's own assertion     the bridge (not in progress at the trip) starts
+                       removed)                                                 OFF, a bridge request with no domain of it in
+                                                                                progress, the domain with auto-gated clocks and
+                                                                                no slot requests its clock stop with QACTIVE
+                                                                                high (seen only by the watch of auto-gated
+                                                                                clocks); the queue-write check; the power model
+=====================  =======================================================  ===============================================
+
+With only the start guard removed (the queue still flushed while frozen) ``emerg_freeze`` passes:
+its stimuli after the trip are queue writes, which the flush drops before any target changes. A
+start after the trip without a queue write (the emergency's retry of a denied domain) is what
+``emerg_timeout`` provokes.
+

@@ -117,7 +117,11 @@ fclr                 Interrupts of the fault clear's outcomes (the register sect
                      (exactly that bit) with it enabled; a write of ones clears the per-domain
                      register and leaves the IRQ_RAW bit (and irq_o) set; clearing the IRQ_RAW
                      bit drops irq_o. Both domains then go ON and OFF. The two registers are
-                     accessed with the specification's expected responses directly.
+                     accessed with the specification's expected responses directly. Passed on
+                     both configurations; on Bring-up against a copy of the RTL outside the
+                     repository with source 14 raised by the clear-done pulse instead of the
+                     abandon pulse it fails (IRQ_RAW 0x6000 after a clear that reached OFF,
+                     irq_o high with only source 13 disabled, no source 14 after the abandon).
 ===================  ==========================================================================
 
 Wake latency
