@@ -302,8 +302,14 @@ module arp_energy_thr
   // Between decisions the cap holds; a decision drops it by at most one point and raises it by at
   // most one point or to the floor.
   `ARP_ASSERT(a_cap_hold, en && !dec |=> $stable(cap_q), aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT(a_cap_step, dec |=> ((cap_q + 1'b1 >= $past(cap_q)) && ((cap_q <= $past(cap_q)
+`ifdef ARP_CHECKERS
+  logic [OPP_W:0] cap_w;  // the cap with a bit more, so that the cap plus one fits at 16 points
+
+  assign cap_w = {1'b0, cap_q};
+
+  `ARP_ASSERT(a_cap_step, dec |=> ((cap_w + 1'b1 >= $past(cap_w)) && ((cap_w <= $past(cap_w)
                           + 1'b1) || (cap_q == $past(floor_eff)))), aon_clk_i, aon_rst_ni)
+`endif
   `ARP_ASSERT_EXPR(a_evt_onehot, `ARP_ONEHOT0({evt_o.lowered, evt_o.at_floor, evt_o.raised}),
                    aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_window_len, !run_q || (32'(rem_q) < (1 << w_win_q)), aon_clk_i, aon_rst_ni)
