@@ -366,7 +366,11 @@ simulation outside the repository (random status changes of every domain and ope
 random weight, power-factor, clear, budget and window writes, reads of every read-only register)
 against a cycle model written from the rules above, comparing every present weight, counter,
 saturation flag, throttle cap, release count, window energy, event register, cap output and read
-value in every cycle: 3,000 cycles at 5 domains and 2 DVFS domains with no mismatch. These are
+value in every cycle: three seeds of 200,000 cycles at 5 domains, 2 DVFS domains and 4 points
+(some 36,000 reads, 2,100 cap drops, 26,800 decisions over the budget at the floor and 520 rises)
+and two seeds of 100,000 cycles at 24 domains, 4 DVFS domains and 16 points, with no mismatch and
+no assertion failure. The Phone-size run found the cap-step assertion wrapping at point 15 (a
+checker error, not a design error), since corrected. These are
 not tests of the specification; the unit's tests are written separately, from the specification.
 The top-level tests run before landing are named in the landing's report. Synthesis of the unit
 has not been run: the timing figures of the microarchitecture section are estimates.
