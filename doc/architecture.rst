@@ -18,7 +18,7 @@ Block diagram
 ::
 
                       apb_clk                         aon_clk
-   APB4 ---> arp_apb_if ==cmd FIFO==> arp_regs (+arp_irq) ---------------------------> irq_o
+   APB4 ---> arp_apb_if ==cmd FIFO==> arp_regs (+arp_irq) ------------------> irq_s_o, irq_ns_o
                ^  decode   <==rsp FIFO==  |  config, status, events, wake routing  <--- wake_i
                |                          v
                |           +-------- arp_pd_policy[d] <---> arp_dep_matrix

@@ -147,3 +147,12 @@ its first check (the security range answers PSLVERR).
 The cover points of the section are collected by every top-level test but are not yet checked by
 ``dv/cov_check.py``: with the security tests failing they are holes, and the check is added once
 the tests pass.
+
+Run on the main line with the split's RTL (the test command by ``.ci/run`` on a fresh clone,
+both configurations, default seeds): ``sec_lock`` and ``sec_attr`` passed and are no longer
+listed as known failures; ``sec_map``, ``sec_viol``, ``sec_posted``, ``sec_irq`` and
+``sec_random`` (seeds 1 and 2) failed and stay listed, each with the reason its log gave on the
+earlier run (the cluster's attribute, the violation count, the AVS and governor register
+mismatches and the ``sec_irq`` scoreboard failure); the IRQ_EN bits 16 and 17 of unserved
+ranges no longer apply, since the AVS and governor ranges are served. The failures of this run
+were not analysed further.

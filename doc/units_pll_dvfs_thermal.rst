@@ -479,9 +479,10 @@ Offset   Name         Class  Reset        Fields
 0x004    PLL_EVT      W1C    0            [p] locked, [8+p] lock loss, [16+p] lock error
 0x080+   PLL_CTRL     RW     0            PLL p at 0x080 + 0x10 p: [0] enable, [15:8] setting.
 0x10p                                     Each write is a software request
-0x084+   PLL_STATUS   RO     0            [2:0] state, [3] locked, [4] clocks on the reference
-0x10p                                     clock, [5] error, [6] request pending, [14:7] setting in
-                                          use, [22:15] lock-loss count (``arp_pll_sts_t``)
+0x084+   PLL_STATUS   RO     0x10         [2:0] state, [3] locked, [4] clocks on the reference
+0x10p                                     clock (1 from reset: the fallback is held), [5] error,
+                                          [6] request pending, [14:7] setting in use, [22:15]
+                                          lock-loss count (``arp_pll_sts_t``)
 0x088+   PLL_CMD      CMD    -            [0] 1: clear the lock-loss count
 0x10p
 =======  ===========  =====  ===========  ============================================================
