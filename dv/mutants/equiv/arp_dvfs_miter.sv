@@ -15,6 +15,8 @@ module arp_dvfs_miter
     input logic                             req_valid_i,
     input logic             [    OPP_W-1:0] req_opp_i,
     input logic                             fault_clr_i,
+    // AVS unit side
+    input logic                             avs_req_i,
     // Thermal manager side
     input logic             [    OPP_W-1:0] cap_i,
     input logic                             emerg_i,
@@ -29,6 +31,8 @@ module arp_dvfs_miter
   typedef struct packed {
     arp_dvfs_sts_t      sts;
     arp_dvfs_evt_t      evt;
+    logic               avs_ack;
+    logic               settled;
     logic               emg_done;
     arp_pll_cfg_req_t   pll_req;
     logic               div_req;
@@ -52,6 +56,9 @@ module arp_dvfs_miter
       .fault_clr_i  (fault_clr_i),
       .sts_o        (gold.sts),
       .evt_o        (gold.evt),
+      .avs_req_i    (avs_req_i),
+      .avs_ack_o    (gold.avs_ack),
+      .settled_o    (gold.settled),
       .cap_i        (cap_i),
       .emerg_i      (emerg_i),
       .emg_done_o   (gold.emg_done),
@@ -78,6 +85,9 @@ module arp_dvfs_miter
       .fault_clr_i  (fault_clr_i),
       .sts_o        (gate.sts),
       .evt_o        (gate.evt),
+      .avs_req_i    (avs_req_i),
+      .avs_ack_o    (gate.avs_ack),
+      .settled_o    (gate.settled),
       .cap_i        (cap_i),
       .emerg_i      (emerg_i),
       .emg_done_o   (gate.emg_done),
@@ -126,6 +136,8 @@ module arp_dvfs_miter
     if (started) i_stepped_q : assert (u_gold.stepped_q == u_gate.stepped_q);
     if (started) i_evt_q : assert (u_gold.evt_q == u_gate.evt_q);
     if (started) i_emg_done_q : assert (u_gold.emg_done_q == u_gate.emg_done_q);
+    if (started) i_avs_q : assert (u_gold.avs_q == u_gate.avs_q);
+    if (started) i_avs_ack_q : assert (u_gold.avs_ack_q == u_gate.avs_ack_q);
     if (started && u_gold.st_q == DVFS_ST_VREG) i_vph : assert (u_gold.vph_q == u_gate.vph_q);
   end
 
