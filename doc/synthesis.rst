@@ -102,6 +102,13 @@ depending on its load. The Bring-up cell count decides how the layout is run (wh
 What was not run: hold timing and the fast corner before placement (the layout's timing covers
 both on Bring-up, below), timing with propagated clocks of the Phone netlist.
 
+``make synth`` (Phone, ``SYN_CORES=2``) on commit f7e3b77 of the main line, with the next
+release's units (security split, AVS, governor, cluster idle, energy counters) wired in: 344,263
+cells, 47,768.0 um^2; worst setup slack at the slow corner before placement aon_clk +2765.1 ps,
+apb_clk +1191.4 ps, each of the eight PLL sources +670.8 ps, ``ref_clk`` +637.2 ps; TNS 0 in
+every group; the 64 ``gclk_o`` ports are the only unconstrained endpoints, as the constraints
+name them. It took about 45 minutes while the test command ran beside it.
+
 Cells per unit
 --------------
 

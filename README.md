@@ -5,6 +5,11 @@ SystemVerilog. It sits in the always-on domain under a system control processor,
 it through APB4, and drives the digital controls of the chip's power switches, isolation,
 retention, clock gates, dividers, PLLs, voltage regulator requests and resets.
 
+Release 1.0 is the block of the first release (features below), identification register version
+1.0. The main line also carries the next release's units in RTL (security split, adaptive voltage
+scaling, DVFS governor, cluster idle, energy counters); their state is in "Next release units"
+and "Known issues": they are not part of release 1.0's sign-off.
+
 Test command: `make lint test elab coverage formal mutants`
 
 The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
@@ -13,9 +18,14 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
 ```
                  apb_clk                          aon_clk
- APB4 --> arp_apb_if ==cmd FIFO==> arp_regs (+arp_irq) --------------------------------> irq_o
-            decode   <==rsp FIFO==   |  configuration, status, events, wake masks  <---- wake_i
-                                     |  unit ranges: arp_pll_regs, arp_dvfs_regs, arp_therm_regs
+ APB4 --> arp_apb_if ==cmd FIFO==> arp_regs (+arp_irq, arp_reg_access) --> irq_s_o, irq_ns_o
+  PPROT     decode   <==rsp FIFO==   |  configuration, status, events, wake masks  <---- wake_i
+                                     |  unit ranges: arp_pll_regs, arp_dvfs_regs, arp_therm_regs,
+                                     |  arp_regs_sec, arp_avs_regs, arp_dvfs_gov_regs,
+                                     |  arp_cluster_regs, arp_energy_regs
+                      arp_cluster[c] --> hold of each cluster domain's target (policy units)
+                      arp_energy --> energy counters, throttle cap (with the thermal cap) --> dvfs
+ ring oscillators <--> arp_avs[k], busy_i --> arp_dvfs_gov[k] --> arp_dvfs[k] (step, request)
                                      v
                       +------ arp_pd_policy[d] <---> arp_dep_matrix
                       |          |  ^       |   raise / parents-ready / children-clear
@@ -39,14 +49,16 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
   FIFOs to aon_clk, posted writes with no wait state, reads and checked writes in order,
   pipelined register read mux; an APB-only reset (`presetn_i`) is a synchronized flush of the
   slave and commands carry an epoch, so no late response is ever taken by a later read;
-  interrupts (13 sources: raw, enable, status, level `irq_o`); synchronized wake inputs with
+  interrupts (raw, enable, status; 15 sources in release 1.0, every outcome of a request or a
+  fault clear that software must act on among them); synchronized wake inputs with
   per-domain masks. C register header and a small driver in `sw/`.
 - Per power domain: request queue, software and dynamic mode (activity, wake masks, idle
   hysteresis, floor), ON / OFF / MEM_RET / FULL_RET with the step sequences of the reference
   paper "Low Power Design Using Arm Low Power IP Components" (Section 6.2, Tables 1 to 3),
   rollback on a device or bridge deny, FAULT on an acknowledge timeout with a software clear to
   OFF that quiesces the devices first (a deny refuses the clear) and never removes power under
-  clocks that did not stop (the clear is then abandoned, FAULT kept), emergency OFF from the
+  clocks that did not stop (the clear is then abandoned, FAULT kept); a clear's outcome is
+  reported by PD_FCLR_DONE or PD_FCLR_FAIL and its interrupt source; emergency OFF from the
   thermal manager above every other target, and no new transition after the thermal trip.
 - Device channel controller: P-Channel, Q-Channel or absent slots by register (type 3 is written
   as absent), bridge slots, expander and sequencer distributor modes, back-out of exactly the
@@ -92,6 +104,26 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
   synchronizer, handshake CDC, asynchronous FIFO with Gray pointers, clock gate wrapper,
   glitch-free clock mux.
 
+## Next release units (in RTL, wired at the top level)
+
+Each is disabled at reset, so every release 1.0 test runs with it idle; none has the full set of
+tests its specification section asks for yet (see "Known issues").
+
+- Secure and non-secure register split: PPROT[1] carried with every command, attributes per
+  power domain, DVFS domain and PLL with a write-once lock, masking of split registers, violation
+  record with its secure interrupt, banked interrupt registers and the lines `irq_s_o` and
+  `irq_ns_o` (which replace the first release's `irq_o`). Tested by `top_sec_*` on both
+  configurations: `top_sec_lock` and `top_sec_attr` pass, the other twelve fail against the
+  register section and are listed known failures.
+- Adaptive voltage scaling (`arp_avs`, per DVFS domain) and the hardware DVFS governor
+  (`arp_dvfs_gov`, per DVFS domain) through the DVFS controller: RTL, registers and assertions;
+  the ring-oscillator and busy-input models and the features' tests are not written.
+- Last-man-down cluster idle (`arp_cluster`, per cluster) with the policy unit's ABORTED result:
+  RTL, registers and assertions; the reference model's cluster prediction and the tests are
+  not written.
+- Energy counters and budget throttling (`arp_energy`): RTL, registers and assertions; the
+  cycle-exact reference model and the tests are not written.
+
 ## Configurations
 
 | | Phone (`arp_pmu_phone`) | Bring-up (`arp_pmu_bringup`) |
@@ -102,6 +134,8 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 | thermal sensors / reset domains | 8 / 32 | 2 / 4 |
 | logic / RAM switch segments | 4 / 2 | 2 / 1 |
 | queue depth / bridges / wake inputs | 4 / 8 / 32 | 2 / 2 / 4 |
+| next release: ring oscillators / busy inputs per DVFS domain | 2 / 4 | 1 / 2 |
+| next release: clusters / members each, up to | 4 / 8 | 1 / 2 |
 
 Topology tables (clock to power domain, clock to DVFS domain, DVFS domain to PLL, reset domain to
 power domain and clock, bridge to domains) are parameters set in each wrapper.
@@ -129,40 +163,65 @@ both configurations.
 
 Verification targets (in the test command):
 
-- `make coverage`: line and branch coverage of `rtl/` over the 243 passing tests (unit benches
-  and Bring-up top level; the Phone top-level build is not instrumented): lines 729 of 736
-  points, 99.0 %; branches 908 of 932, 97.4 % (limit 90 %); 16 points excluded in 8 entries, each
-  with its reason (`dv/coverage/exclusions.txt`); lowest unit: PLL branches 88.5 %.
+- `make coverage`: line and branch coverage of `rtl/` over the 267 passing tests (unit benches
+  and Bring-up top level; the Phone top-level build is not instrumented): lines 1074 of 1109
+  points, 96.8 %; branches 1211 of 1314, 92.2 % (limit 90 %); 16 points excluded in 8 entries,
+  each with its reason (`dv/coverage/exclusions.txt`). Lowest units: the next release's cluster
+  (lines 80.4 %, branches 72.9 %), DVFS with the AVS and governor units (branches 79.3 %) and
+  energy (branches 82.2 %), whose own tests are not written; every release 1.0 unit is at 94.9 %
+  of branches or above.
 - `make formal`: SymbiYosys proofs, each with a cover task and each property also simulated in a
   unit bench: Q-Channel combiner, asynchronous FIFO, handshake crossing, sequencer timers and
   inrush arbiter (3, 2 and 1 domains). All five passed in the last run (the three-domain
   arbiter induction in 171 s).
 - `make mutants`: 30 one-line RTL faults drawn with `shuf` (15 control, 15 datapath;
   deliberate test bugs applied to copies, `dv/mutants/mutants.tsv`): 28 killed by their named
-  tests, 2 proved equivalent (a SymbiYosys miter and eqy), none waived.
-  Each named test first passes unmutated; the last run took 56 minutes (four at a time).
+  tests, 2 proved equivalent (a SymbiYosys miter and eqy), none waived, in the last complete
+  run, before this landing; M27's statement has since left the RTL and the next line of the
+  original draw replaced it (M31). Each named test first passes unmutated; the runner now reuses
+  make test's models and runs eight mutants at a time. This landing's run is incomplete (below).
 
-Synthesis (`make synth`, Phone, and `make synth CONFIG=bringup`; OpenROAD flow for ASAP7, timed
-at the slow corner before placement, data pins only; see `doc/synthesis.rst`): Phone
-225,972 cells, 31,932 um^2, worst setup slack aon_clk +2717 ps, apb_clk +1233 ps, clock
-sources and output clock logic +637 ps, no negative slack; Bring-up 34,247 cells, 4,812.9 um^2,
-aon_clk +3691 ps, apb_clk +1137 ps, sources +633 ps, no negative slack. Both on the version the
-last full test run used.
+Synthesis (`make synth`, Phone; OpenROAD flow for ASAP7, timed at the slow corner before
+placement, data pins only; see `doc/synthesis.rst`): on f7e3b77, the main line with the next
+release's units, 344,263 cells, 47,768.0 um^2, worst setup slack aon_clk +2765.1 ps, apb_clk
++1191.4 ps, every PLL source +670.8 ps, ref_clk +637.2 ps, TNS 0 in every group, no
+unconstrained endpoint but the 64 `gclk_o` ports the constraints name. The release 1.0 logic
+alone was last synthesized on Phone before this landing (225,972 cells, no negative slack, in
+`doc/synthesis.rst`); Bring-up's synthesis is part of `make pnr` above.
 
-Layout (`make pnr`, Bring-up, the whole block): not passed yet. A run of an earlier version (before
-the fault clear, clock generator, PLL manager and DVFS changes) completed placement, clock tree
-synthesis (39,223 cells, no setup violation, two hold endpoints repaired, worst hold +22 ps) and
-global routing (39,111 nets, no overflow; no setup or hold violation with global-route
-parasitics); its detailed routing did not finish, so there is no router DRC count and no routed
-timing per corner. `make gate` (the synthesized Bring-up netlist in Icarus from X: every output
-at its reset value in reset and known after it, and a directed OFF/ON/OFF sequence of domain 0
-at the pins) passed on the version the last full test run used.
+Layout (`make pnr`, Bring-up, the whole block, stock OpenROAD flow for ASAP7, `PNR_CORES=4`):
+passed on commit 7bb4ae9, the release 1.0 RTL (before the next release's units), in about two
+hours on the shared 8-core machine. After synthesis 34,088 cells, 4,805.0 um^2; routed 39,450
+cells (and 57,774 tap and filler cells), 5,302.0 um^2 in a core of 11,981.0 um^2, utilization
+44.3 %; 39,343 signal nets, none unrouted; 0 router DRC violations. Timing of the routed design
+with propagated clocks and extracted parasitics (`syn/sta_final.tcl`), worst slack per check and
+corner, TNS 0 ps in every group:
+
+| Check | Corner | aon_clk | apb_clk | pll_clk_0 | pll_clk_1 | ref_clk |
+|---|---|---|---|---|---|---|
+| setup | WC (slow) | +3074.0 ps | +1187.9 ps | +415.5 ps | +694.9 ps | +681.2 ps |
+| setup | BC (fast) | +3580.3 ps | +1644.9 ps | +601.7 ps | +752.9 ps | +757.7 ps |
+| hold | WC (slow) | +59.5 ps | +66.9 ps | +66.3 ps | +66.3 ps | +66.3 ps |
+| hold | BC (fast) | +22.3 ps | +28.6 ps | +30.2 ps | +30.2 ps | +30.2 ps |
+
+Unconstrained endpoints: the 8 `gclk_o` ports only (each names its reason in the constraints).
+`make gate`, run by `make pnr` on the same commit: the synthesized Bring-up netlist in Icarus from
+X leaves reset with every control output known and at its reset value, and a directed OFF/ON/OFF
+sequence of domain 0 passes at the pins. The layout documentation (`doc/synthesis.rst`) gives the
+cells per unit after synthesis (`make synth-units CONFIG=bringup`).
 
 `make lint test elab coverage formal mutants` from a fresh clone with an empty HOME (`.ci/run`)
-passed in 78 minutes on this 8-core machine, with a layout and two synthesis runs sharing it:
-lint clean, 243 tests passed with no known failure listed, the functional and line/branch
-coverage checks passed, elab clean, 5 proofs passed, 30 mutants resolved (28 killed, 2
-equivalent).
+on f7e3b77, started 15:46 with `make synth` on Phone beside it on this 8-core machine: lint
+clean; 279 tests, 267 passed and the 12 listed known failures (security tests) failed; the
+functional coverage check passed on both configurations (Phone 288/288 mode pairs, 10/10 deny
+positions; Bring-up 36/36, 6/6; the six corner cases); elab clean; line and branch coverage
+passed (figures above); 5 proofs passed. Lint to the end of formal took 41 minutes. `make
+mutants` then failed on M17: its equivalence miter did not connect the DVFS controller's new AVS
+ports, so the two instances saw different inputs; the miter is fixed on the main line (the proof
+and its covers pass when run alone), but the test command has not been run again since, and the
+mutant figures of this run (24 killed and M28 proved equivalent by eqy when this was written,
+M01, M04, M30 and M31 still building) are not a complete result. So the CI run is not within
+the half hour aimed at, and this landing's test command has not passed end to end.
 
 `make lint` (Verilator -Wall and slang on both wrappers, Verible format check, the C driver with
 -Werror) and `make elab` (Yosys: no latch, combinational loop, undriven or multiply driven net in
@@ -170,42 +229,65 @@ either wrapper) are clean.
 
 ## Known issues
 
-- `make pnr` has not passed: detailed routing of Bring-up (about 39,000 cells after clock tree
-  synthesis) did not finish on this shared machine (pin access alone took 47 minutes at a load
-  of 40 to 95); the routed design's DRC count and per-corner setup and hold slack are unknown.
+Release 1.0 (none is a data corruption or a hang):
+
 - The three-domain induction of the inrush arbiter's proof takes 200 s to over 15 minutes
   depending on the machine's load (limit 900 s per task); a time-out fails `make formal`.
-- The CI run takes longer than the half hour the verification plan aims at (`make mutants`
-  builds one Bring-up or unit bench per mutant; `make test` builds both top levels).
 - The Phone top-level build is not instrumented for line coverage (its build and run time);
-  the figures cover the unit benches and the Bring-up top level.
-- Waits with no bound, by the software's choice: a PLL lock wait with lock timeout 0, and the
-  PLL fallback and a forced clock switch when ACK_TIMEOUT is 0; with a trip timeout of 0 a masked
-  domain in FAULT holds the thermal OFF step until software clears it.
-- An abandoned fault clear (clocks that do not stop) raises no new interrupt; only the status
-  shows it.
-- Not tested: a PLL lock stuck high after a disable (the attempt fails by design), software
-  raising the voltage code of the operating point in use (voltage-before-frequency against the
-  acknowledged code), a masked domain in FAULT at the thermal OFF step, DVFS requests while the
-  domain's PLL is OFF or in ERROR, a lock loss of a DVFS domain's PLL during a DVFS relock; the
-  trip timeout expiring in emergency step 1.
-- The thermal freeze check does not watch auto-gated clocks, and a domain sharing a bridge with a
-  domain in progress at the trip counts as in progress.
-- The top-level reference model has no dynamic mode (dynamic-mode tests give it a predicted
-  target; the idle hysteresis is checked at the pins only), does not predict IRQ_RAW bits 6 to 11
-  (a hook exists, unused) and predicts bit 12 and the device channel timeout registers only while
-  no timeout was programmed; after a record closes it allows 16 cycles plus the last step's delay.
-- Coverage counts a denied pair through ON in a domain whose clocks all auto-gate as a pair to ON.
+  the line and branch figures cover the unit benches and the Bring-up top level.
+- Waits with no bound, by the software's choice: a PLL lock wait with lock timeout 0 (also a lock
+  held high after a disable, which then holds OFF_WAIT), and the PLL fallback and a forced clock
+  switch when ACK_TIMEOUT is 0; with a trip timeout of 0 a masked domain in FAULT holds the
+  thermal OFF step until software clears it.
+- The reference model's dynamic-mode timing allowances: it accepts a fall below ON up to about
+  3 cycles early and a start up to 12 cycles late (exact counts are checked at the pins by
+  `top_dyn_act` only); a PD_SLOT write changes the slot types it uses for activity at once.
+- The model does not compare bridge-slot timeout bits once a bridge handshake at the pins is
+  long, and would predict no FCLR_DONE for a fault clear that changes nothing at the pins (no
+  test makes one).
+- The thermal freeze check cannot tell a domain's clock stop from idle gating while QACTIVE has
+  been low for the hysteresis; `pdt_emerg_freeze` does not catch a fault that removes only the
+  freeze's start guard (its stimuli after the trip are queue writes, which the flush drops;
+  `pdt_emerg_timeout` covers that path through its retry).
+- Not tested: a lock drop while a relock enters the fallback (the PLL model cannot see that
+  state), a stuck lock on a DVFS domain's PLL, a lock loss during a DVFS relock on a DVFS domain
+  other than 0.
 - The synthesis constraints depend on instance names of the clock generator and reset controller
   (they stop with an error when one is not found); the output clock domains are timed by
   propagating the source clocks through the generators (the layout's clock tree synthesis refuses
   a generated clock per source on one net), at ratio 1.
 - Simulation relies on Verilator's `--x-initial-edge` so that random initial values reach every
   asynchronous reset; the assertion macros skip the initialization time step.
-- The reference model class (`dv/env/arp_ref_model.svh`) is one class of about 1,100 lines, and
-  the switch sequencer (`arp_pd_seq`) is at about 600 lines of logic.
+- The switch sequencer (`arp_pd_seq`) is at about 600 lines of logic.
 - Gate-level simulation covers the synthesized netlist without cell delays; the routed netlist is
   not simulated.
+- Mutant M27's statement left the RTL when the register block's unit ranges became an array (its
+  one-line fault has no equivalent in the loop that replaced it); the row is kept as removed and
+  the next line of the original draw takes its place (`dv/mutants/mutants.tsv`).
+
+Next release units (not part of release 1.0):
+
+- Security split: twelve of the sixteen `top_sec_*` tests fail and are listed known failures
+  (`dv/known_failures.txt`): the cluster registers and the CLUSTER interrupt source are treated
+  as secure only, where the register section gives them the cluster domain's attribute;
+  SEC_VIOL_COUNT counts more violations than the register section in bursts with non-secure
+  IRQ_EN writes; register mismatches of the AVS and governor ranges after non-secure writes and a
+  scoreboard failure in `top_sec_irq` during its DVFS step are not analysed. The security cover
+  points are sampled but not checked by `dv/cov_check.py` while those tests fail. The driver's
+  violation read clears the record after reading it, so a violation between the two is lost.
+- AVS and governor: no ring-oscillator or busy-input model and no test of either unit; the DVFS
+  figure with them enabled is not measured; a monitor that times out blocks later measurement
+  rounds until it answers (its request may not be withdrawn).
+- Cluster idle: the point of no return of an abort is the sequencer request (the device entry
+  answered), earlier than the specification's "has not begun its switch steps" (cancelling the
+  sequencer's clock stop, isolation, save and reset stages needs a sequencer change); a probe
+  outside the test suite measured the member wake latency at 79 of 80 cycles worst (both domains
+  from FULL_RET, P-Channel devices in the cluster domain), not yet a test; no reference model or
+  test.
+- Energy counters: no cycle-exact reference model and no test; the throttle cap starts at the
+  top point and drops one point per window above the budget, so it takes up to NUM_OPP - 1
+  windows to reach a domain running at a low point; a budget group's window energy shows the
+  energy of secure domains in it to the owner of its DVFS domain (the register section's rule).
 
 ## Layout
 
