@@ -141,6 +141,15 @@ thermal manager, is M31 (the caps output tied to its reset value), named test
 line with the energy unit: the named test passed unmutated and killed the mutant (the DVFS
 reference model's check: a cap that should start a step down started none).
 
+The test command's run from a fresh clone (``.ci/run``) on commit f7e3b77, with ``make synth``
+of Phone sharing the machine: every named test passed unmutated; 30 mutants run in 781 s (13
+minutes), 28 killed (M31 included), M28 survived with its eqy proof passing, and M17 an error:
+its SymbiYosys miter did not yet connect the DVFS controller's new AVS request input, so the two
+instances saw different inputs and the prove task failed in its base case (the cover task
+passed). The miter was brought up to date after that run. The four mutants that change the
+model's variable set (M01, M04, M30, M31) each rebuilt the whole Bring-up model (543 to 690 s)
+and set the length of the run; the others took 8 to 167 s each.
+
 Kills by a design assertion (M05, M10, M15, M21) count: the design's assertions run in every test
 (``--assert``) and are part of its checks; each of these tests also has checks of its own.
 
