@@ -192,7 +192,7 @@ alone was last synthesized on Phone before this landing (225,972 cells, no negat
 Layout (`make pnr`, Bring-up, the whole block, stock OpenROAD flow for ASAP7, `PNR_CORES=4`):
 passed on commit 7bb4ae9, the release 1.0 RTL (before the next release's units), in about two
 hours on the shared 8-core machine. After synthesis 34,088 cells, 4,805.0 um^2; routed 39,450
-cells (and 57,774 tap and filler cells), 5,302.0 um^2 in a core of 11,981.0 um^2, utilization
+cells (and 57,774 tap, end cap and filler cells), 5,302.0 um^2 in a core of 11,981.0 um^2, utilization
 44.3 %; 39,343 signal nets, none unrouted; 0 router DRC violations. Timing of the routed design
 with propagated clocks and extracted parasitics (`syn/sta_final.tcl`), worst slack per check and
 corner, TNS 0 ps in every group:
@@ -216,12 +216,13 @@ clean; 279 tests, 267 passed and the 12 listed known failures (security tests) f
 functional coverage check passed on both configurations (Phone 288/288 mode pairs, 10/10 deny
 positions; Bring-up 36/36, 6/6; the six corner cases); elab clean; line and branch coverage
 passed (figures above); 5 proofs passed. Lint to the end of formal took 41 minutes. `make
-mutants` then failed on M17: its equivalence miter did not connect the DVFS controller's new AVS
-ports, so the two instances saw different inputs; the miter is fixed on the main line (the proof
-and its covers pass when run alone), but the test command has not been run again since, and the
-mutant figures of this run (24 killed and M28 proved equivalent by eqy when this was written,
-M01, M04, M30 and M31 still building) are not a complete result. So the CI run is not within
-the half hour aimed at, and this landing's test command has not passed end to end.
+mutants` then failed on M17 alone: its equivalence miter did not connect the DVFS controller's new
+AVS ports, so the two instances saw different inputs; every other named test passed unmutated, 28
+mutants were killed (M31 among them) and M28 was proved equivalent by eqy (13 minutes). The whole
+run took 52 minutes 17 seconds (about 15 of them one listed known failure, `top_sec_map_phone`,
+running to its 900 s time-out) and failed. The miter is fixed on the main line (the proof and its
+covers pass when run alone), but the test command has not been run again since. So the CI run
+is not within the half hour aimed at, and this landing's test command has not passed end to end.
 
 `make lint` (Verilator -Wall and slang on both wrappers, Verible format check, the C driver with
 -Werror) and `make elab` (Yosys: no latch, combinational loop, undriven or multiply driven net in
@@ -301,6 +302,6 @@ of `make synth` and `make pnr`), `lint/` (format flags and Verilator waivers, ea
 reason), `sw/`.
 
 Tools: Verilator 5.052 with verilator_coverage, slang 11, Yosys 0.69 with read_slang, SymbiYosys
-with yices, bitwuzla and abc, eqy, Verible, gcc, coreutils `shuf`; for `make synth`, `make pnr`
-and `make gate` the OpenROAD flow scripts in `FLOW_HOME` with the ASAP7 platform (whose Liberty
+with yices, bitwuzla and abc, eqy, Verible, gcc, coreutils `shuf` (only to repeat the mutant
+draw); for `make synth`, `make pnr` and `make gate` the OpenROAD flow scripts in `FLOW_HOME` with the ASAP7 platform (whose Liberty
 file `make elab` also reads for the clock-gate cell) and Icarus Verilog.
