@@ -74,6 +74,12 @@ rosc_cnt_i             in   NUM_DVFS x NUM_ROSC x    async         -       monit
                             16                                             the acknowledge is high
 busy_i                 in   NUM_DVFS x NUM_BUSY      async         -       utilization (busy) level per
                                                                            core of a DVFS domain
+sys_sleep_req_i        in   1                        async         -       system sleep request (release
+                                                                           after the next), four-phase
+sys_sleep_ack_o        out  1                        aon           0       system sleep acknowledge
+dbg_pwrup_req_i        in   NUM_PD                   async         -       debug power-up request per
+                                                                           domain (release after the next)
+dbg_pwrup_ack_o        out  NUM_PD                   aon           0       debug power-up acknowledge
 =====================  ===  =======================  ============  ======  ================================
 
 Multi-dimensional ports are packed, outer index first (``dev_qreqn_o[d][s]``).

@@ -125,7 +125,9 @@ Offset   Name             Class     Reset        Fields
                                                  bits 1:0), [11:8] queue level, [12] clock-gated
                                                  idle, [13] raised by a child, [14] parents
                                                  ready, [15] last result bit 2, [19:16] fault
-                                                 step, [22:20] fault code
+                                                 step, [22:20] fault code, [26:24] abort stage
+                                                 of the last ABORTED result (0 none, 1 DEVCH,
+                                                 2 CLK_STOP, 3 ISO, 4 SAVE, 5 RST)
 0x0C     PD_FAULT_CLR     CMD       -            [0] 1: clear FAULT and drive the domain to OFF
                                                  (a denied device entry refuses the clear, a
                                                  clock stop timeout abandons it: FAULT stays;
@@ -150,7 +152,7 @@ Offset   Name             Class     Reset        Fields
 
 Last result (``arp_result_e``, {PD_STATUS [15], [7:6]}): 0 NONE (no request completed since
 reset), 1 DONE, 2 DENIED, 3 FAULT, 4 ABORTED (a transition leaving ON cancelled before its
-sequencer request: see :doc:`uarch_policy`, "Abort"). Only a cluster hold or PD_CTRL abort
+first switch step: see :doc:`uarch_policy`, "Abort"). Only a cluster hold or PD_CTRL abort
 enable in dynamic mode can give ABORTED, so [15] stays 0 otherwise.
 
 Configuration writes (PD_CTRL, PD_SLOT, PD_WEIGHT, delays) take effect at the next decision point
@@ -204,7 +206,22 @@ Index  Base      Constant        Unit
 6      0x3800    RANGE_CLUSTER   cluster idle units (next release)
 7      0x3C00    RANGE_ENERGY    energy counters, per power domain (next release)
 8      0x4000    RANGE_ENERGY2   energy budget throttling, per DVFS domain (next release)
+9      0x4400    RANGE_SYS       system power-state controller: control, status, state table
+                                 (release after the next)
+10     0x4800    RANGE_WKUP      wake-up timer: timestamp and comparators (release after the
+                                 next)
+11     0x4C00    RANGE_DBG       debug power requests: status and events per power domain
+                                 (release after the next)
 =====  ========  ==============  ===========================================================
+
+Ranges 9 to 11 decode UNMAPPED as a whole until their units are wired at the top level. Their
+interrupt sources are 20 SYS (a system state entry, exit or partial outcome), 21 WKUP (a
+comparator match, event bit j of the timer range for comparator j, each comparator's pending bit
+following its own attribute) and 22 DBG (a debug request's sticky event, event bit d of the debug
+range for power domain d, following PD d). The resources: the system state range is secure only;
+comparator j of the timer range belongs to its own attribute bit (SEC_WKUP_NS bit j, at 0x014 of
+the security range, reset secure, frozen by the lock), the timestamp words are public; the debug
+range's registers are split, field d (or the block of domain d) belonging to PD d.
 
 The maps, reset values and access classes of the PLL, DVFS, thermal, AVS and governor ranges are
 in :doc:`units_pll_dvfs_thermal` ("Registers"), those of the energy ranges in :doc:`units_energy`
@@ -469,7 +486,18 @@ Offset   Name            Class  Reset  Fields
                                        [31] valid (a violation was recorded)
 0x024    SEC_VIOL_COUNT  RO     0      [7:0] violations since the last clear, saturating at 255
 0x028    SEC_VIOL_CLR    CMD    -      [0] 1: clear SEC_VIOL_INFO and SEC_VIOL_COUNT
+0x02C    SEC_VIOL_POP    RO     0      read and clear: returns [15:0] and [16] of SEC_VIOL_INFO,
+                                       [27:20] SEC_VIOL_COUNT and [31] valid, and clears both
+                                       in the aon_clk cycle in which the read is executed
 =======  ==============  =====  =====  ========================================================
+
+SEC_VIOL_POP is the record's lossless read: the value returned and the clear are taken in one
+aon_clk cycle, so a violation is either in the value returned or in the record after it (a
+violation recorded in the cycle of the read belongs to the new record: count 1, its address in
+SEC_VIOL_INFO). A non-secure read of SEC_VIOL_POP is a violation like any other and clears
+nothing. Reads of SEC_VIOL_INFO and SEC_VIOL_COUNT have no side effect; a read of both followed by
+SEC_VIOL_CLR may lose a violation that lands between them, which is why the driver uses
+SEC_VIOL_POP.
 
 Bits of SEC_PD_NS, SEC_DVFS_NS and SEC_PLL_NS past the configured count read zero and ignore
 writes; the attribute registers ignore writes while the lock is set. Any other offset of the

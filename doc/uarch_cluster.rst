@@ -176,24 +176,29 @@ deny would back out), and the transition completes with result ABORTED: the doma
 cluster counts an abort (CL_COUNT, CL_EVT ABORT, interrupt). If the device channel answers
 denied, the result is DENIED as for any deny.
 
-**The point of no return is the sequencer request**: the cycle in which the device channel's
-entry acknowledge is taken without an abort, after which ``seq_req`` rises. From then on the
-transition runs to its end (clock stop, isolation, retention save, reset, switch steps) and
-completes DONE (or DENIED on a clock deny, or FAULT); with the effective target ON the next
-transition, towards ON, starts as soon as the handshakes have returned to zero (three cycles):
-the domain comes straight back up. The status shows the difference:
+**The point of no return is the first switch step**: the cycle in which the sequencer starts the
+first switch step of the down leg (the first logic or RAM switch enable or control change at the
+pins). Before it the transition is cancelled wherever it is:
+
+- in the device channel entry (before the sequencer request): the devices that accepted exit, as
+  above; abort stage DEVCH;
+- in the sequencer's ordering stages before the switch steps (clock stop, isolation on, retention
+  save, reset assertion): the policy unit raises the sequencer's cancel; the sequencer undoes the
+  stages it completed, in reverse order (reset released, isolation off, clocks opened to RUN),
+  answers its request ABORTED with mode ON, and the devices then exit as after a deny; abort stage
+  CLK_STOP, ISO, SAVE or RST, the stage the sequencer was in when it took the cancel (see
+  :doc:`uarch_seq`, "Cancel").
+
+From the first switch step on the transition runs to its end and completes DONE (or FAULT); with
+the effective target ON the next transition, towards ON, starts as soon as the handshakes have
+returned to zero: the domain comes straight back up. The status shows the difference:
 
 - cancelled: ``PD_STATUS`` busy until the device exit is answered, settled mode ON throughout,
-  last result ABORTED; no ``PD_DONE`` or ``PD_DENY`` bit; CL_COUNT aborts + 1;
+  last result ABORTED, abort stage (``PD_STATUS`` [26:24]) the stage the cancel was taken in; no
+  ``PD_DONE`` or ``PD_DENY`` bit; CL_COUNT aborts + 1;
 - past the point: busy, last result DONE of the down transition (``PD_DONE`` bit, DONE
   interrupt, settled mode the idle mode, CL_COUNT cluster-down entries + 1, CL_EVT DOWN), then
   busy again and DONE of the transition to ON.
-
-The architecture places the point of no return at the start of the switch steps. The sequencer's
-ordering stages before them (clock stop, isolation on, retention save, reset assertion) are not
-cancelled in this release: the sequencer has no path back from a reset assertion or a retention
-save other than a full up sequence, and it takes no new request before its acknowledge. A member
-wanting up during those stages therefore waits for the down transition and the way back up.
 
 Status, counts and events
 -------------------------

@@ -197,11 +197,20 @@ completion. Software-mode transitions outside a cluster hold are never aborted.
   reverse chain order in sequencer mode: the slots a deny would back out. The sequencer is never
   asked; its hardware mode still reads ON, so EXIT completes with the exit's answer: settled mode
   ON, result ABORTED.
-- Point of no return: the acknowledge taken without an abort. ``seq_req`` rises in the next cycle
-  and the transition completes as any other (DONE, DENIED on a clock deny, FAULT); with the
-  effective target ON, the next transition starts towards ON once both acknowledges are low. The
-  sequencer's ordering stages before its switch steps are not cancelled (:doc:`uarch_cluster`,
-  "Abort and point of no return", gives the reason).
+- Sequencer stages. With the acknowledge taken without an abort, ``seq_req`` rises in the next
+  cycle. While the sequencer request of a down leg is high, ``abortable_q`` is set and the abort
+  condition holds, the policy unit drives ``seq_req_o.cancel`` high (kept until the sequencer's
+  acknowledge). The sequencer takes the cancel in its ordering stages before the first switch
+  step and answers ABORTED with mode ON after undoing them; the policy unit then runs the device
+  exit (EXIT with ``abort_exit_q`` set, as above) and completes with result ABORTED. A cancel the
+  sequencer no longer takes (its first switch step has started) is ignored: the sequencer answers
+  DONE (or DENIED on a clock deny, or FAULT) and the transition completes as any other; with the
+  effective target ON, the next transition starts towards ON once both acknowledges are low.
+- Point of no return: the start of the sequencer's first switch step (:doc:`uarch_seq`,
+  "Cancel"). ``PD_STATUS`` [26:24] (``arp_abort_stage_e``) shows where the last ABORTED
+  transition was cancelled: 1 DEVCH (at the device channel entry), 2 CLK_STOP, 3 ISO, 4 SAVE,
+  5 RST (in that sequencer stage); 0 until a transition is aborted, and kept until the next
+  ABORTED result.
 - ABORTED (``RES_ABORTED``, ``arp_result_e`` value 4): sets ``last_result``, pulses
   ``evt_o.aborted`` (neither ``done`` nor ``denied``), pops the head if the transition served it
   (a queued request can be aborted only under a cluster hold), sets the software target register

@@ -125,6 +125,22 @@ differs from the state the previous wait ended in (RUN -> STOP, STOP -> OPEN, OP
 reset acknowledge is a flop of the reset controller that follows the request a cycle later at the
 earliest.
 
+Cancel
+------
+
+``req_i.cancel`` (level, from the policy unit, only with ``req_i.req`` high in a down leg) is
+taken in a cycle in which ``ph_q`` is ``PH_CLK_STOP``, ``PH_ISO``, ``PH_ISO_DLY``, ``PH_SAVE`` or
+``PH_RST_ON``, before the first switch step (in ``PH_RST_ON`` a cancel in the cycle the reset
+acknowledge arrives is taken: the switch step has not started). Taken, it undoes what the leg did,
+in reverse order: from ``PH_RST_ON`` the reset request falls and its acknowledge is awaited low;
+isolation (if it was raised) falls after the STEP_ISO delay; the clocks are requested CLKD_RUN
+(a clock stop in flight is turned back as after a clock deny, ``PH_CLK_BACK``); then the request is
+answered ABORTED with mode ON and ``abort_stage`` the stage the cancel was taken in (CLK_STOP for
+``PH_CLK_STOP``, ISO for ``PH_ISO`` and ``PH_ISO_DLY``, SAVE, RST). A retention save needs no undo:
+the logic stayed powered, and the retained copy is overwritten by the next save. A cancel seen in
+``PH_STEP`` or later is ignored. Each undo wait has the acknowledge timeout of its stage (a
+timeout is FAULT, as on the way up).
+
 Step engine (arp_seq_steps)
 ---------------------------
 

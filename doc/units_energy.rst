@@ -147,8 +147,10 @@ The throttle cap ``T[k]`` and the release count ``N[k]`` are the throttle's stat
    - ``f = min(FLOOR, NUM_OPP - 1)``, ``n = max(NREL, 1)``;
    - over: ``EW > B x 2^w``; under: ``EW < L x 2^w`` (compared exactly, 56 bits; B and L are
      average weights per cycle, so they do not depend on w);
-   - over: ``T' = max(f, T - 1)`` (``T - 1`` is 0 when T is 0); ``N' = 0``; event LOWERED when
-     ``T' < T``, otherwise event FLOOR (over the budget and not lowered);
+   - over: ``T' = max(f, min(T, R) - 1)``, with ``R`` the DVFS controller's requested index in
+     cycle U + 3 (the point software or the governor asked for, before any cap; ``min(T, R) - 1``
+     is 0 when ``min(T, R)`` is 0); ``N' = 0``; event LOWERED when ``T' < T``, otherwise event
+     FLOOR (over the budget and not lowered);
    - else under and ``N + 1 >= n``: ``T' = max(f, min(NUM_OPP - 1, T + 1))``, ``N' = 0``; event
      RAISED when ``T' > T``;
    - else under: ``T' = max(f, T)``, ``N' = N + 1``;
@@ -165,9 +167,11 @@ The throttle cap ``T[k]`` and the release count ``N[k]`` are the throttle's stat
    The DVFS controller's effective target stays ``emerg ? 0 : min(requested, cap)``, so the
    emergency wins over both caps, and DVFS_STATUS's capped bit shows either cap.
 
-The throttle cap starts at NUM_OPP - 1 and moves one point per decision, so from an unthrottled
-start it reaches a domain running at point i after NUM_OPP - 1 - i windows over the budget (the
-first that lowers the target below i is the one that bites).
+The throttle cap starts at NUM_OPP - 1. A lowering takes it one point below the lower of the cap
+and the requested index, so a domain requesting point i while the cap is above it is capped at
+``max(f, i - 1)`` by the decision of the first window over the budget, and slowed in the window
+after that one. Each further window over the budget lowers the cap one point more; a raise moves
+it one point per release, as before.
 
 Registers
 ---------

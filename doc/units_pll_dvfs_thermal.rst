@@ -265,11 +265,16 @@ are not settled.
 Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
 
 - OFF (0): AVS_CTRL enable low. No round starts; the period count is zero.
+- STOPPED (6): enabled, and no monitor takes part (below: every monitor disabled or failed). No
+  round starts; the period count is zero. Entering STOPPED pulses event ``none``; the loop leaves
+  it (to SUSPENDED or WAIT, the period counted from zero) once a monitor takes part again.
 - SUSPENDED (1): enabled, the domain not settled. The period count is zero.
 - WAIT (2): enabled and settled: the period count advances by one each cycle. When it has counted
-  ``16 x max(period, 1)`` cycles (AVS_TIMING period) and every monitor's request and synchronized
-  acknowledge are low, a round starts at the next edge: every monitor's request rises together and
-  the round's entry is T. A round never starts before an earlier handshake has ended.
+  ``16 x max(period, 1)`` cycles (AVS_TIMING period) and the request and synchronized acknowledge
+  of every monitor taking part are low, a round starts at the next edge: the request of every
+  monitor taking part rises together and the round's entry is T. A monitor's round never starts
+  before its earlier handshake has ended; a failed monitor's pending handshake does not hold the
+  others.
 - MEASURE (3): the round's handshakes. Monitor m is captured in the first cycle in which its
   request and its synchronized acknowledge are high: AVS_CNT_m takes the count at the pins (valid
   set, timed out clear) and the request falls at that edge. If AVS_TIMING's timeout is non-zero and
@@ -277,8 +282,16 @@ Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
   the requests are high at the pins), m has timed out at the end of that cycle: event ``timeout``,
   AVS_CNT_m timed out set and valid clear, its count unchanged. A four-phase request is never
   withdrawn: the request of a timed-out monitor stays high until its late acknowledge, whose count
-  is discarded, and the next round waits for that handshake to end. The round ends when every
-  monitor is captured or has timed out.
+  is discarded (AVS_CNT_m unchanged), and then falls; the handshake ends when that acknowledge
+  falls. A monitor that times out is *failed* from the end of that cycle (AVS_CNT_m failed set,
+  with the ``timeout`` event). The round ends when every monitor of the round is captured or has
+  timed out.
+
+  Monitor m *takes part* in a round when AVS_CTRL monitor enable m is 1 and m is not failed. A
+  software write of AVS_CTRL with monitor enable m written 1 clears m's failed bit (a write of the
+  bit as 0 leaves failed set and disables m); m then takes part from the first round that starts
+  after its own handshake has ended. At the end of a round in which a monitor failed, and whenever
+  no monitor takes part while the loop is enabled, the loop enters STOPPED if no monitor is left.
 - DECIDE (4): the decision (two cycles) of a round that ended with every monitor captured in
   time. A round with a timed-out monitor makes no decision and returns to WAIT (period count from
   zero). If the domain stops being settled, or AVS is disabled, in any cycle from the round's
@@ -290,7 +303,8 @@ Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
 Decision, on the round's entry i = T, with ``c`` the lowest count of the round (AVS_STATUS[31:16])
 and ``e = vcode_eff[i]``, the entry's fields read in the decision's first cycle:
 
-- ``c < target_i``: if ``e < vmax_i``, step up: the effective code becomes ``e + 1``; if ``e + 1``
+- ``c < target_i``: if ``e < vmax_i``, step up: the effective code becomes
+  ``e' = min(vmax_i, e + s)`` with the up step ``s`` of AVS_CTRL (1, 2 or 4 codes); if ``e'``
   equals ``vmax_i``, event ``bound``. Else (``e`` at or above ``vmax_i``: the silicon cannot reach
   the point at the highest code allowed) event ``limit``, no change; it fires in every such round.
 - else ``c > target_i + band_i`` (17-bit sum): if ``e > vmin_i``, step down: the effective code
@@ -299,7 +313,8 @@ and ``e = vcode_eff[i]``, the entry's fields read in the decision's first cycle:
 - else (inside the band): no change.
 
 A step writes ``offset_i = e' - vcode_i`` for the new effective code ``e'`` (it always fits the
-9-bit field), so the effective code moves by exactly one code. A software write of AVS_OFS_i in
+9-bit field), so the effective code moves by exactly ``e' - e`` codes: at most the up step going
+up, exactly one code going down. A software write of AVS_OFS_i in
 the same cycle as the loop's write wins. With no change the loop returns to WAIT; the period is
 counted again from zero (the period is the time between rounds, from a round's end or from the
 domain settling to the next round's start).
@@ -323,7 +338,8 @@ effective codes).
 
 Events (one-cycle pulses into AVS_EVT, each domain's bits set IRQ_AVS): ``limit`` (bit 0), a
 round below target at ``vmax_i``; ``timeout`` (bit 1), a monitor timed out; ``bound`` (bit 2), a
-step brought the effective code onto ``vmin_i`` or ``vmax_i``. Status: AVS_STATUS (loop state;
+step brought the effective code onto ``vmin_i`` or ``vmax_i``; ``none`` (bit 3), the loop entered
+STOPPED. Status: AVS_STATUS (loop state;
 the entry, the effective code after it and the lowest count of the last decision), AVS_CNT_m (last
 count, valid, timed out), AVS_OFS_i (the learned offsets).
 
@@ -555,17 +571,23 @@ unmapped.
 =======  ===========  =====  ==========  =============================================================
 Offset   Name         Class  Reset       Fields
 =======  ===========  =====  ==========  =============================================================
-0x00     AVS_CTRL     RW     0           [0] enable
+0x00     AVS_CTRL     RW     see text    [0] enable, [5:4] up step (0: 1 code, 1: 2 codes, 2 and
+                                         3: 4 codes), [15:8] monitor enable, bit 8 + m for monitor
+                                         m < NUM_ROSC (reset 1; bits past NUM_ROSC read 0).
+                                         Reset: Phone 0x00000300, Bring-up 0x00000100
 0x04     AVS_TIMING   RW     0x01000040  [15:0] period between rounds, units of 16 cycles (0 as 1),
                                          [31:16] monitor timeout, cycles (0 none)
 0x08     AVS_STATUS   RO     0           [2:0] loop state (``arp_avs_st_e``: 0 OFF, 1 SUSPENDED,
-                                         2 WAIT, 3 MEASURE, 4 DECIDE, 5 ADJUST), [7:4] entry of the
+                                         2 WAIT, 3 MEASURE, 4 DECIDE, 5 ADJUST, 6 STOPPED), [7:4]
+                                         entry of the
                                          last decision, [15:8] its effective code after the
                                          decision, [31:16] lowest count of the last complete round
 0x0C     AVS_EVT      W1C    0           [0] limit (below target at vmax), [1] monitor timeout,
-                                         [2] bound (a step reached vmin or vmax)
+                                         [2] bound (a step reached vmin or vmax), [3] none (the
+                                         loop entered STOPPED: no monitor takes part)
 0x10+4m  AVS_CNT_m    RO     0           monitor m < NUM_ROSC: [15:0] last count, [16] valid (the
-                                         last measurement of m was captured), [17] timed out
+                                         last measurement of m was captured), [17] timed out,
+                                         [18] failed (left out of rounds until re-enabled)
 0x40+4i  AVS_TGT_i    RW     0xFFFF0000  point i < NUM_OPP: [15:0] target count, [31:16] band
 0x80+4i  AVS_VLIM_i   RW     0x0000FF00  [7:0] vmin code, [15:8] vmax code
 0xC0+4i  AVS_OFS_i    RW     0           [8:0] learned offset, two's complement (-256 to 255),
