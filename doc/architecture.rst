@@ -191,15 +191,16 @@ regs -> policy etc: ``arp_pd_cfg_t``  dynamic enable, floor, idle hysteresis, di
                                      latency-critical bit, abort enable, weights, step delays
 policy -> regs: ``arp_pd_sts_t``     settled mode, effective target, busy, fault, last result,
                                      queue level, clock-idle, fault step and code, raise,
-                                     parents-ready
+                                     parents-ready, abort stage
 policy -> regs: ``arp_pd_evt_t``     pulses: done, denied, fault, wake, aborted
 cluster <-> policy                   ``need_on``, status and events of every domain in; hold and
                                      idle mode to the cluster domain (``clu_hold_i``,
                                      ``clu_mode_i``), level
 policy <-> devch                     ``arp_devch_req_t`` {req, mode} / ``arp_devch_rsp_t`` {ack,
                                      denied}
-policy <-> seq                       ``arp_seq_req_t`` {req, mode} / ``arp_seq_rsp_t`` {ack, result,
-                                     mode, fault, fault step, fault code}
+policy <-> seq                       ``arp_seq_req_t`` {req, mode, cancel} / ``arp_seq_rsp_t``
+                                     {ack, result, mode, fault, fault step, fault code, clear
+                                     failed, abort stage}
 policy <-> dep                       need_on, is_on -> raise, parents_ready, children_clear
 seq <-> inrush arbiter               ``arp_arb_req_t`` {req, ram} / gnt, four-phase per domain
 seq <-> clock controller             ``arp_clk_dom_req_t`` {state} / ``arp_clk_dom_rsp_t`` {state,

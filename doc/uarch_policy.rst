@@ -114,9 +114,9 @@ IDLE        settled in mode A; no request outstanding
 ENTRY       device channel entry into B (``devch_req`` high, mode B)
 SEQ         sequencer request to B (``seq_req`` high, mode B)
 EXIT        device channel exit (``devch_req`` high, mode ON): after DONE to ON, after the
-            sequencer's DENIED (then the result is DENIED), or after an aborted entry (then
-            the result is ABORTED); completes when the exit is answered and the sequencer's
-            hardware mode reads ON
+            sequencer's DENIED (then the result is DENIED), or after an aborted entry or the
+            sequencer's ABORTED (then the result is ABORTED); completes when the exit is
+            answered and the sequencer's hardware mode reads ON
 FAULT       waiting for ``seq_rsp_i.fault`` and ``seq_rsp_i.ack`` low
 FCLR        fault clear of a domain whose devices were exited: device channel entry
             (``devch_req`` high, mode OFF) before the clear reaches the sequencer
@@ -134,12 +134,13 @@ ENTRY      ack, not denied, otherwise                             SEQ       seq_
 SEQ        ack, result DONE, B == ON                              EXIT      devch_req (ON)
 SEQ        ack, result DONE, B != ON                              IDLE      A <= B; result DONE
 SEQ        ack, result DENIED                                     EXIT      devch_req (ON)
+SEQ        ack, result ABORTED (a cancel taken)                   EXIT      devch_req (ON)
 SEQ        ack, result FAULT                                      FAULT     result FAULT,
                                                                             ``evt.fault``
 EXIT       exit answered (now or before) and ``seq_rsp_i.mode``   IDLE      A <= ON; result DONE
            ON, after DONE
 EXIT       the same, after DENIED                                 IDLE      A <= ON; result DENIED
-EXIT       the same, after an aborted entry                       IDLE      A <= ON; result
+EXIT       the same, after an aborted entry or ABORTED            IDLE      A <= ON; result
                                                                             ABORTED
 EXIT       exit answered and ``seq_rsp_i.fault``                  FAULT     result FAULT,
                                                                             ``evt.fault``
@@ -199,18 +200,25 @@ completion. Software-mode transitions outside a cluster hold are never aborted.
   ON, result ABORTED.
 - Sequencer stages. With the acknowledge taken without an abort, ``seq_req`` rises in the next
   cycle. While the sequencer request of a down leg is high, ``abortable_q`` is set and the abort
-  condition holds, the policy unit drives ``seq_req_o.cancel`` high (kept until the sequencer's
-  acknowledge). The sequencer takes the cancel in its ordering stages before the first switch
-  step and answers ABORTED with mode ON after undoing them; the policy unit then runs the device
-  exit (EXIT with ``abort_exit_q`` set, as above) and completes with result ABORTED. A cancel the
-  sequencer no longer takes (its first switch step has started) is ignored: the sequencer answers
-  DONE (or DENIED on a clock deny, or FAULT) and the transition completes as any other; with the
-  effective target ON, the next transition starts towards ON once both acknowledges are low.
+  condition holds (``cancel_cond``: state SEQ, ``seq_req`` high, the effective target ON), the
+  policy unit drives ``seq_req_o.cancel`` high: a flop (``seq_cancel_q``), high from the cycle
+  after the condition is first seen and kept until the sequencer's acknowledge (it falls with
+  ``seq_req``), whatever the effective target does meanwhile. The sequencer takes the cancel in
+  its ordering stages before the first switch step and answers ABORTED with mode ON after undoing
+  them; the policy unit then runs the device exit (EXIT with ``abort_exit_q`` set, as above; the
+  exit request rises in the cycle after the acknowledge) and completes with result ABORTED. A
+  cancel the sequencer no longer takes (its first switch step has started) is ignored: the
+  sequencer answers DONE (or DENIED on a clock deny, or FAULT) and the transition completes as any
+  other; with the effective target ON, the next transition starts towards ON once both
+  acknowledges are low. A condition first seen in cycle c reaches the sequencer in c + 1, so a
+  condition in the cycle before the first switch step starts is too late.
 - Point of no return: the start of the sequencer's first switch step (:doc:`uarch_seq`,
   "Cancel"). ``PD_STATUS`` [26:24] (``arp_abort_stage_e``) shows where the last ABORTED
   transition was cancelled: 1 DEVCH (at the device channel entry), 2 CLK_STOP, 3 ISO, 4 SAVE,
   5 RST (in that sequencer stage); 0 until a transition is aborted, and kept until the next
-  ABORTED result.
+  ABORTED result. Two registers: ``abort_stg_q``, the stage of the transition in EXIT (DEVCH at
+  the entry's acknowledge, the sequencer's ``rsp.abort_stage`` at its ABORTED acknowledge), and
+  ``last_abort_q``, loaded from it at the ABORTED completion (``sts_o.abort_stage``).
 - ABORTED (``RES_ABORTED``, ``arp_result_e`` value 4): sets ``last_result``, pulses
   ``evt_o.aborted`` (neither ``done`` nor ``denied``), pops the head if the transition served it
   (a queued request can be aborted only under a cluster hold), sets the software target register
@@ -244,6 +252,9 @@ completion to the next transition's request                  3 (request falls, a
                                                              decision)
 entry acknowledge with an abort to the device exit request   3 (request falls, acknowledge falls,
                                                              exit request)
+abort condition during the sequencer request to              1 (``seq_cancel_q``)
+``seq_req_o.cancel``
+sequencer ABORTED acknowledge to the device exit request     1
 dynamic fall: last cycle of activity at the higher level      ``idle_hyst`` (at least 1) + 1 to the
 to request                                                   request
 ===========================================================  =====================================
@@ -293,7 +304,8 @@ Status
 hold); ``busy`` state ENTRY, SEQ, EXIT or FCLR; ``fault`` state FAULT or ``seq_rsp_i.fault``;
 ``last_result`` (3 bits: PD_STATUS [7:6] its low bits, [15] its high bit); ``q_level`` fill
 count; ``clk_idle`` = ``clk_idle_i`` while the settled mode is ON; ``fault_step`` and
-``fault_code`` from the sequencer; ``raise`` and ``parents_ready`` from the dependency matrix.
+``fault_code`` from the sequencer; ``raise`` and ``parents_ready`` from the dependency matrix;
+``abort_stage`` (``arp_abort_stage_e``, PD_STATUS [26:24]) the stage of the last ABORTED result.
 ``evt_o`` is a register: each field a one-cycle pulse.
 
 Errors
@@ -321,11 +333,14 @@ expressions (simulation and formal): queue level at most ``QDEPTH``; a sequencer
 carries a result; never both requests high; a start towards ON only with ``parents_ready_i``; a
 start leaving ON only with ``children_clear_i``; ``need_on_o`` high during every transition that
 uses ON; an abort only for an abortable transition, only from ENTRY and only without a deny;
+the sequencer's cancel only during the sequencer request of an abortable transition from ON to a
+lower mode (``a_cancel_down``); ABORTED from the sequencer only to a cancel and with a sequencer
+stage (``a_abort_seq``); an abort exit always has its stage (``a_abort_stg``);
 ``clu_mode_i`` below ON while ``clu_hold_i``; an ABORTED completion with the settled mode ON;
 ``is_on_o`` only while idle; DONE, DENIED and ABORTED events never together; during an
 emergency, a start only towards OFF, the queue empty and a start only with the retry counter at
 zero. Known-value checks on the requests, the dependency outputs, status and events. Cover points
-of the abort: :doc:`uarch_cluster`.
+of the abort (``ARP_COVER``): :doc:`uarch_cluster`.
 
 What was run
 ------------

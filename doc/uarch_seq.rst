@@ -12,8 +12,14 @@ Structure
 =====================  ===========================================================================
 Module                 Function
 =====================  ===========================================================================
-``arp_pd_seq``         ordering-stage state machine, clock, reset, isolation and retention strobe
-                       controls, response, FAULT, the shared timers
+``arp_pd_seq``         ordering-stage state machine (``arp_seq_ph_e`` of ``arp_pkg``), the cancel
+                       and its undo, response, FAULT; the shared timers, the step engine, the
+                       controls and the waits as instances
+``arp_seq_ctrl``       the control flops: clock request, reset request, isolation, retention
+                       strobes, each changed at the stage boundary the table below gives
+``arp_seq_wait``       the acknowledge waits: what each stage awaits, the wait and restart of the
+                       shared timeout counter, the step and code a timeout reports, the fault
+                       report registers
 ``arp_seq_steps``      step engine: the leg's step list, step start and kind, step delays (through
                        the shared delay counter), retention controls, the two chain walkers
 ``arp_seq_chain``      one per switch chain (logic: ``NUM_LGC_SEG``, RAM: ``NUM_RAM_SEG``): segment
@@ -23,7 +29,13 @@ Module                 Function
 =====================  ===========================================================================
 
 File list order: ``rtl/seq/arp_seq_timer.sv``, ``rtl/seq/arp_seq_chain.sv``,
-``rtl/seq/arp_seq_steps.sv``, ``rtl/seq/arp_pd_seq.sv`` (after ``rtl/common/arp_sync2.sv``).
+``rtl/seq/arp_seq_steps.sv``, ``rtl/seq/arp_seq_ctrl.sv``, ``rtl/seq/arp_seq_wait.sv``,
+``rtl/seq/arp_pd_seq.sv`` (after ``rtl/common/arp_sync2.sv``).
+
+``arp_seq_ctrl`` and ``arp_seq_wait`` see the present stage ``ph_q`` and the next one ``ph_d``
+(the stage boundary), with ``undo`` (a cancel taken, below); their outputs are flops
+(``arp_seq_ctrl``) or decodes of ``ph_q`` and inputs (``arp_seq_wait``'s wait), so no loop runs
+through the ordering-stage machine.
 
 The boundary between ``arp_pd_seq`` and ``arp_seq_steps``: the ordering stages load a leg's step
 list (``load_i``) and start it (``start_i``); the engine reports ``busy_o`` while a step or its
@@ -109,6 +121,12 @@ State              Action (at entry, visible in its first cycle)        Leaves w
 =================  ===================================================  =========================
 
 "next" after the isolation stage is ``PH_SAVE`` for a leg to FULL_RET, ``PH_RST_ON`` otherwise.
+With a cancel taken (below) the stages are left differently: ``PH_CLK_STOP`` on state STOP ->
+``PH_CLK_BACK``; ``PH_ISO``, ``PH_ISO_DLY`` and ``PH_SAVE`` at once -> ``PH_EXIT`` (STEP_ISO delay
+loaded) or, with a zero delay, ``PH_CLK_BACK``; ``PH_RST_ON`` on ``rst_ack_i`` high ->
+``PH_RST_OFF``; ``PH_RST_OFF`` on ``rst_ack_i`` low -> ``PH_EXIT`` (delay loaded) or
+``PH_CLK_BACK``; ``PH_EXIT`` at the end of the delay -> ``PH_CLK_BACK``; ``PH_CLK_BACK`` answers
+ABORTED instead of DENIED.
 The reset release waits for ``rst_ack_i`` high before it drops ``rst_req_o`` (four-phase rule);
 in practice the acknowledge has long been high. Any state with an acknowledge wait goes to
 ``PH_FAULT`` on a timeout (below).
@@ -128,18 +146,63 @@ earliest.
 Cancel
 ------
 
-``req_i.cancel`` (level, from the policy unit, only with ``req_i.req`` high in a down leg) is
-taken in a cycle in which ``ph_q`` is ``PH_CLK_STOP``, ``PH_ISO``, ``PH_ISO_DLY``, ``PH_SAVE`` or
-``PH_RST_ON``, before the first switch step (in ``PH_RST_ON`` a cancel in the cycle the reset
-acknowledge arrives is taken: the switch step has not started). Taken, it undoes what the leg did,
-in reverse order: from ``PH_RST_ON`` the reset request falls and its acknowledge is awaited low;
-isolation (if it was raised) falls after the STEP_ISO delay; the clocks are requested CLKD_RUN
-(a clock stop in flight is turned back as after a clock deny, ``PH_CLK_BACK``); then the request is
-answered ABORTED with mode ON and ``abort_stage`` the stage the cancel was taken in (CLK_STOP for
-``PH_CLK_STOP``, ISO for ``PH_ISO`` and ``PH_ISO_DLY``, SAVE, RST). A retention save needs no undo:
-the logic stayed powered, and the retained copy is overwritten by the next save. A cancel seen in
-``PH_STEP`` or later is ignored. Each undo wait has the acknowledge timeout of its stage (a
-timeout is FAULT, as on the way up).
+``req_i.cancel`` (level, from the policy unit, only with ``req_i.req`` high in a down leg from ON)
+is taken in a cycle in which the request is pending (``rsp_o.ack`` low) and ``ph_q`` is
+``PH_CLK_STOP``, ``PH_ISO``, ``PH_ISO_DLY``, ``PH_SAVE`` or ``PH_RST_ON``, before the first switch
+step (in ``PH_RST_ON`` a cancel in the cycle the reset acknowledge arrives is taken: the switch
+step would start in the next cycle). The register ``cncl_q`` (``arp_abort_stage_e``) keeps the
+stage it was taken in until the answer: CLK_STOP for ``PH_CLK_STOP``, ISO for ``PH_ISO`` and
+``PH_ISO_DLY``, SAVE, RST. Taken, it undoes what the leg did, in reverse order, through the stages
+of the way up (``undo`` is high from the cycle of the cancel to the answer):
+
+- Reset (a cancel in ``PH_RST_ON``): the reset request falls once its acknowledge is high (at the
+  end of the cycle of the cancel if it is high then; four-phase), and ``PH_RST_OFF`` waits for the
+  acknowledge low. The reset controller releases in the reset domains' free-running target
+  clocks, so the release completes with the domain's clocks stopped.
+- Isolation (raised in ``PH_ISO``; so after a cancel in ``PH_ISO``, ``PH_ISO_DLY``, ``PH_SAVE``
+  and after the reset's undo): it falls after the STEP_ISO delay of n ticks, counted in
+  ``PH_EXIT`` from the cycle after the cancel (or after the reset acknowledge is seen low); a
+  delay counting in ``PH_ISO_DLY`` is abandoned and the delay starts again. With n = 0 isolation
+  falls at the end of that cycle. The clocks stay requested CLKD_STOP until it falls.
+- A retention save needs no undo (the logic stayed powered, and the retained copy is overwritten
+  by the next save): a cancel in ``PH_SAVE`` ends the save strobe at the end of its cycle.
+- Clocks: ``PH_CLK_BACK`` requests CLKD_RUN from the cycle isolation is off (both change at the end
+  of the same cycle; after a cancel in ``PH_CLK_STOP`` isolation was never raised). When the
+  clocks report RUN (not denied) the request is answered in the next cycle with result ABORTED,
+  ``rsp_o.mode`` ON (the hardware mode never left ON) and ``rsp_o.abort_stage`` the stage of
+  ``cncl_q``.
+- A clock stop in flight (a cancel in ``PH_CLK_STOP``) is not withdrawn: a clock Q-Channel
+  handshake cannot be taken back before the device answers, and the clock controller reports no
+  state between RUN and STOP, so a CLKD_RUN request before STOP is reached would find RUN
+  reported at once while the clocks are still stopping. ``PH_CLK_STOP`` waits for STOP as without
+  a cancel and then turns the clocks back as after a clock deny (``PH_CLK_BACK``). If the clock
+  controller denies the stop instead, the answer is DENIED, as for any clock deny (a deny takes
+  precedence over the cancel, as at the device channel entry).
+
+A cancel seen in ``PH_STEP`` or later, or in ``PH_CLK_BACK`` after a deny, is ignored: the leg
+runs on and is answered DONE (or DENIED, or FAULT). No switch step of a cancelled leg starts, so
+the switches and retention controls never change in it. Each undo wait has the acknowledge
+timeout of its stage (reset acknowledge high and low: ``STEP_ISO``, ``FLT_RST``; clocks STOP and
+RUN: ``STEP_ISO``, ``FLT_CLK``); a timeout is FAULT as on the way up (answered FAULT, abort stage
+NONE, isolation forced on). The delay in ``PH_EXIT`` of an undo awaits nothing.
+``rsp_o.abort_stage`` is set with the ABORTED answer and held with the result; with every other
+result it is ABORT_NONE.
+
+Cycle counts of the undo (aon_clk cycles, ``DLY_PRESCALE`` = 0, STEP_ISO delay n; the cancel
+taken in cycle t):
+
+=====================================================  ==========================================
+Event                                                  Cycles
+=====================================================  ==========================================
+cancel in ``PH_ISO``, ``PH_ISO_DLY`` or ``PH_SAVE``     t + 1 + n (save strobe low in t + 1)
+-> isolation off and CLKD_RUN visible
+cancel in ``PH_RST_ON``, acknowledge high in a >= t     ``rst_req_o`` low in a + 1
+reset acknowledge seen low in b -> isolation off and   b + 1 + n
+CLKD_RUN visible
+cancel in ``PH_CLK_STOP``, STOP seen in s >= t ->      s + 1
+CLKD_RUN visible
+clocks' RUN seen in r -> acknowledge ABORTED visible   r + 1
+=====================================================  ==========================================
 
 Step engine (arp_seq_steps)
 ---------------------------
@@ -301,16 +364,33 @@ Assertions
 In ``arp_pd_seq``: the policy request is held (with its mode) until acknowledged; the acknowledge
 rises only for a pending request; isolation and reset stay on unless all four controls are at their
 ON values; the clocks leave STOP only with the logic controls at ON; reset is released only with
-every control at ON and the clocks reported OPEN; save and restore never together, save only with
-clocks stopped and isolation on, restore only with clocks open, reset held and isolation on; only
-one chain requests at a time; a grant answers a request of the previous cycle; isolation on in
-FAULT; a segment enable falls only with the clocks requested and reported STOP in the previous
-cycle; ``PH_CLR_CLK`` is left only for ``PH_CLR`` with STOP seen or back to ``PH_FAULT``; reset released only after it was acknowledged; a step starts only with a step to run; known
-values on every output. In ``arp_seq_chain``: one command at a time, walk and drop only from idle,
-enables form a thermometer code, ``pwrn`` low exactly when an enable is high, a grant finds the
-chain requesting, the request falls in the cycle after the grant, an early grant is held only while
-a segment with a successor waits, at most two release pulses are owed after a fault.
+every control at ON and the clocks reported OPEN, or in a cancel's undo; only one chain requests
+at a time; a grant answers a request of the previous cycle; isolation on in FAULT; a segment
+enable falls only with the clocks requested and reported STOP in the previous cycle;
+``PH_CLR_CLK`` is left only for ``PH_CLR`` with STOP seen or back to ``PH_FAULT``; reset released
+only after it was acknowledged; a step starts only with a step to run; known values on every
+output. The cancel: only with a request (``a_cancel_req``), and while the request is pending only
+in a down leg from ON (requested mode below ON, hardware mode ON; ``a_cancel_down``); no step
+starts during an undo (``a_cancel_no_step``); no undo in ``PH_STEP`` or a later stage
+(``a_cancel_late``); an undo only in a leg from ON to a lower mode (``a_cancel_leg``); the abort
+stage is one of CLK_STOP, ISO, SAVE, RST with result ABORTED and NONE with any other result
+(``a_abort_stage``); an ABORTED answer carries mode ON (``a_abort_mode_on``). In
+``arp_seq_ctrl``: save and restore never together, save only with clocks stopped and isolation
+on, restore only with clocks open, reset held and isolation on; an undo keeps the clocks
+requested STOP until ``PH_CLK_BACK``; known values. In ``arp_seq_wait``: a timeout expires only
+during a wait, and its report carries a fault code; known values. In ``arp_seq_chain``: one
+command at a time, walk and drop only from idle, enables form a thermometer code, ``pwrn`` low
+exactly when an enable is high, a grant finds the chain requesting, the request falls in the cycle
+after the grant, an early grant is held only while a segment with a successor waits, at most two
+release pulses are owed after a fault.
 ``ARP_ASSERT_EXPR`` is used for the single-expression ones.
+
+Cover points (``ARP_COVER``, in ``arp_pd_seq``): a cancel taken in ``PH_CLK_STOP``
+(``c_cancel_clk_stop``), ``PH_ISO`` (``c_cancel_iso``), ``PH_ISO_DLY`` (``c_cancel_iso_dly``),
+``PH_SAVE`` (``c_cancel_save``), ``PH_RST_ON`` before the acknowledge (``c_cancel_rst_wait``) and
+in its cycle (``c_cancel_rst_ack``); a clock deny after a cancel (``c_cancel_denied``); a cancel
+ignored in ``PH_STEP``, past the point of no return (``c_cancel_ignored``); an ABORTED answer
+(``c_aborted``).
 
 What was run
 ------------

@@ -113,11 +113,15 @@ Domain policy unit (arp_pd_policy)
 
   A request whose mode equals the settled mode completes DONE at once, without any handshake.
 - Abort: a transition leaving ON that started under the cluster hold, or in dynamic mode with
-  PD_CTRL abort enable set, is cancelled when the effective target is ON before the device
-  channel's entry acknowledge has been taken (the point of no return: the sequencer request that
-  follows it). The devices exit (device channel exit to ON) and the request completes ABORTED
-  (``evt.aborted``; no DONE or DENIED event); a deny of the entry still completes DENIED. Past
-  the point of no return the transition completes and the domain comes back up at once.
+  PD_CTRL abort enable set, is cancelled when the effective target is ON before the point of no
+  return, the start of the sequencer's first switch step: during the device channel entry (taken
+  at its acknowledge), or during the sequencer request through the sequencer's cancel
+  (``seq_req.cancel``), which the sequencer takes in its clock stop, isolation, retention save
+  and reset stages and answers ABORTED with mode ON once it has undone them. The devices exit
+  (device channel exit to ON) and the request completes ABORTED (``evt.aborted``; no DONE or
+  DENIED event; PD_STATUS [26:24] the stage); a deny of the entry, or of the clock stop, still
+  completes DENIED. Past the point of no return the transition completes and the domain comes
+  back up at once.
 - Status: the fields of ``arp_pd_sts_t``; ``last_result`` holds the result of the last completed
   request; ``clk_idle`` is ``clk_idle_i`` while the settled mode is ON.
 

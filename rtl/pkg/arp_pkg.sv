@@ -108,8 +108,8 @@ package arp_pkg;
     SLOT_QCH    = 2'd2
   } arp_slot_e;
 
-  // Outcome of a policy request. ABORTED: a transition leaving ON cancelled before its
-  // sequencer request (the devices exited again); only the policy unit reports it.
+  // Outcome of a policy request. ABORTED: a transition leaving ON cancelled before its first
+  // switch step (the devices exited again); the sequencer answers it to a cancel it took.
   localparam int unsigned RESULT_W = 3;
 
   typedef enum logic [RESULT_W-1:0] {
@@ -119,6 +119,19 @@ package arp_pkg;
     RES_FAULT   = 3'd3,
     RES_ABORTED = 3'd4
   } arp_result_e;
+
+  // Where an ABORTED transition was cancelled: at the device channel entry, or in the
+  // sequencer's ordering stage before the first switch step (PD_STATUS [26:24]).
+  localparam int unsigned ABORT_STAGE_W = 3;
+
+  typedef enum logic [ABORT_STAGE_W-1:0] {
+    ABORT_NONE     = 3'd0,
+    ABORT_DEVCH    = 3'd1,
+    ABORT_CLK_STOP = 3'd2,
+    ABORT_ISO      = 3'd3,
+    ABORT_SAVE     = 3'd4,
+    ABORT_RST      = 3'd5
+  } arp_abort_stage_e;
 
   // Cause of a domain fault.
   typedef enum logic [2:0] {
@@ -188,6 +201,7 @@ package arp_pkg;
     arp_fault_e          fault_code;
     logic                raise;          // held ON by the dependency matrix
     logic                parents_ready;
+    arp_abort_stage_e    abort_stage;    // stage of the last ABORTED result (kept until the next)
   } arp_pd_sts_t;
 
   // Policy unit -> register/interrupt block: single-cycle event pulses.
@@ -213,21 +227,47 @@ package arp_pkg;
     logic denied;  // valid with ack: a slot denied, every accepted slot has been backed out
   } arp_devch_rsp_t;
 
-  // Policy unit <-> switch sequencer. The sequencer keeps the domain's hardware mode.
+  // Policy unit <-> switch sequencer. The sequencer keeps the domain's hardware mode. cancel:
+  // level, only with req in a down leg; taken in the ordering stages before the first switch
+  // step (answered ABORTED with mode ON), ignored from the first switch step on.
   typedef struct packed {
     logic      req;
-    arp_mode_e mode;  // requested mode
+    arp_mode_e mode;    // requested mode
+    logic      cancel;  // cancel the down leg before its first switch step
   } arp_seq_req_t;
 
   typedef struct packed {
-    logic        ack;
-    arp_result_e result;      // valid with ack: DONE, DENIED (a clock device denied) or FAULT
-    arp_mode_e   mode;        // hardware mode (updated when a sequence completes)
-    logic        fault;       // level: domain in FAULT until cleared
-    arp_step_e   fault_step;
-    arp_fault_e  fault_code;
-    logic        clr_fail;    // one-cycle pulse: a fault clear was abandoned (clocks not stopped)
+    logic             ack;
+    arp_result_e      result;       // valid with ack: DONE, DENIED (clock deny), FAULT, ABORTED
+    arp_mode_e        mode;         // hardware mode (updated when a sequence completes)
+    logic             fault;        // level: domain in FAULT until cleared
+    arp_step_e        fault_step;
+    arp_fault_e       fault_code;
+    logic             clr_fail;     // pulse: a fault clear was abandoned (clocks not stopped)
+    arp_abort_stage_e abort_stage;  // with ABORTED: the stage the cancel was taken in
   } arp_seq_rsp_t;
+
+  // Ordering stages of the switch sequencer (arp_pd_seq and its control and wait modules).
+  typedef enum logic [3:0] {
+    PH_IDLE,      // no transition; answers requests
+    PH_CLK_STOP,  // down: clocks to CLKD_STOP (or a deny)
+    PH_CLK_BACK,  // down, denied or cancelled: clocks back to CLKD_RUN
+    PH_ISO,       // down: isolation on (one cycle)
+    PH_ISO_DLY,   // down: STEP_ISO delay
+    PH_SAVE,      // down to FULL_RET: retention save strobe
+    PH_RST_ON,    // down: reset asserted, waiting for the acknowledge
+    PH_STEP,      // the step engine runs the leg's steps and their delays
+    PH_CLK_OPEN,  // up: clocks to CLKD_OPEN
+    PH_RESTORE,   // up from FULL_RET: retention restore strobe
+    PH_RST_OFF,   // up, or a cancel's undo: reset released, waiting for the acknowledge low
+    PH_EXIT,      // up: clocks to CLKD_RUN; STEP_ISO delay, then isolation off (and the answer);
+                  // a cancel's undo: STEP_ISO delay, then isolation off
+    PH_RUN_WAIT,  // up, answered: waiting for the clocks to reach CLKD_RUN (then mode ON)
+    PH_FAULT,     // acknowledge timeout: outputs held until fault clear
+    PH_CLR_CLK,   // fault clear with the clocks not stopped: CLKD_STOP first, switches held;
+                  // a timeout returns to PH_FAULT (the switches are never dropped under clocks)
+    PH_CLR        // fault clear: driving to OFF, waiting for every segment acknowledge low
+  } arp_seq_ph_e;
 
   // Switch sequencer -> inrush arbiter, per domain. req: level, high while the domain waits for
   // a grant of one segment's weight (kind by ram). The arbiter answers with gnt_o, a registered

@@ -144,6 +144,7 @@ package arp_reg_pkg;
   localparam int unsigned PD_ST_RESULT_HI = 15;  // arp_result_e bit 2 (ABORTED)
   localparam int unsigned PD_ST_FSTEP_LSB = 16;  // [19:16] arp_step_e that timed out
   localparam int unsigned PD_ST_FCODE_LSB = 20;  // [22:20] arp_fault_e
+  localparam int unsigned PD_ST_ABORT_LSB = 24;  // [26:24] arp_abort_stage_e of the last ABORTED
 
   // ----------------------------------------------------------------------------------------------
   // Per-clock registers: CLK_BASE + c * CLK_STRIDE + offset

@@ -3,9 +3,10 @@
 //            else ON while raise_i, else the own target: queue head or activity-driven target,
 //            lowered to the idle mode while a cluster holds the domain): device entry when leaving
 //            ON, sequencer, device exit when reaching ON. A deny rolls back (in an emergency,
-//            retried emerg_retry_i cycles later); an abortable entry (cluster hold, or dynamic
-//            mode with abort_en) whose target is ON again before its acknowledge exits the devices
-//            (ABORTED). FAULT lasts until the sequencer reports it cleared; a software clear goes
+//            retried emerg_retry_i cycles later); an abortable transition (cluster hold, or
+//            dynamic mode with abort_en) whose target is ON again before the sequencer's first
+//            switch step is cancelled (at the entry, or by the sequencer's cancel) and exits the
+//            devices (ABORTED). FAULT lasts until the sequencer reports it cleared; a clear goes
 //            to the sequencer at once or, after a device exit, once a device entry to OFF was
 //            accepted. Once frozen_i (thermal trip) is high nothing new starts.
 // Latency  : a change of the effective target raises seq_req_o (or devch_req_o) one cycle
@@ -320,6 +321,15 @@ module arp_pd_policy
   assign is_on_o = (cur_mode_q == MODE_ON) && (state_q == ST_IDLE) && (eff_tgt == MODE_ON) &&
       !fault_lvl;
 
+  // Abort stages and the sequencer's cancel
+  arp_abort_stage_e abort_stg_q;  // where the transition in EXIT was cancelled
+  arp_abort_stage_e abort_stg_d;
+  arp_abort_stage_e last_abort_q;  // stage of the last ABORTED result (status)
+  arp_abort_stage_e last_abort_d;
+  logic             seq_cancel_q;  // cancel of the sequencer's down leg
+  logic             seq_cancel_d;
+  logic             cancel_cond;  // the abort condition during the sequencer request
+
   // ----------------------------------------------------------------------------------------------
   // Transition state machine
   // ----------------------------------------------------------------------------------------------
@@ -331,6 +341,7 @@ module arp_pd_policy
     deny_exit_d  = deny_exit_q;
     abortable_d  = abortable_q;
     abort_exit_d = abort_exit_q;
+    abort_stg_d  = abort_stg_q;
     exit_ack_d   = exit_ack_q;
     dev_out_d    = dev_out_q;
     clr_fwd_d    = 1'b0;
@@ -360,9 +371,10 @@ module arp_pd_policy
             cmpl_res = RES_DENIED;
             state_d  = ST_IDLE;
           end else if (abort_pend_q || abort_cond) begin
-            // Cancelled before the sequencer request (the point of no return): the devices,
-            // all of which accepted, exit again
+            // Cancelled before the sequencer request: the devices, all of which accepted, exit
+            // again
             abort_exit_d = 1'b1;
+            abort_stg_d  = ABORT_DEVCH;
             state_d      = ST_EXIT;
           end else begin
             state_d = ST_SEQ;
@@ -381,6 +393,13 @@ module arp_pd_policy
               cmpl_res    = RES_FAULT;
               fault_enter = 1'b1;
               state_d     = ST_FAULT;
+            end
+            RES_ABORTED: begin
+              // The cancel was taken before the first switch step and the sequencer has undone
+              // its stages (mode ON): the devices, all of which accepted, exit again
+              abort_exit_d = 1'b1;
+              abort_stg_d  = seq_rsp_i.abort_stage;
+              state_d      = ST_EXIT;
             end
             default: begin
               if (tgt_q == MODE_ON) begin
@@ -467,6 +486,25 @@ module arp_pd_policy
     end
   end
 
+  // Past the entry, up to the sequencer's first switch step: the same condition while the
+  // sequencer request of the down leg is high raises the sequencer's cancel (a flop, so the
+  // sequencer sees it one cycle after the condition), kept until the sequencer's acknowledge.
+  // The sequencer ignores it once its first switch step has started.
+  assign cancel_cond = (state_q == ST_SEQ) && seq_req_q && abortable_q && (eff_tgt == MODE_ON);
+
+  always_comb begin : p_seq_cancel
+    seq_cancel_d = 1'b0;
+    if (state_q == ST_SEQ && state_d == ST_SEQ && seq_req_q) begin
+      seq_cancel_d = seq_cancel_q || cancel_cond;
+    end
+  end
+
+  // Abort stage of the status: set by an ABORTED result, kept until the next one
+  always_comb begin : p_last_abort
+    last_abort_d = last_abort_q;
+    if (abort_cmpl) last_abort_d = abort_stg_q;
+  end
+
   // ----------------------------------------------------------------------------------------------
   // Fault clear. Without an entry owed the pulse goes to the sequencer in its own cycle (the
   // sequencer ignores it outside FAULT). A clear written while the device exit of a faulted
@@ -549,6 +587,9 @@ module arp_pd_policy
       abortable_q   <= 1'b0;
       abort_pend_q  <= 1'b0;
       abort_exit_q  <= 1'b0;
+      abort_stg_q   <= ABORT_NONE;
+      last_abort_q  <= ABORT_NONE;
+      seq_cancel_q  <= 1'b0;
       exit_ack_q    <= 1'b0;
       devch_req_q   <= 1'b0;
       devch_mode_q  <= MODE_OFF;
@@ -576,6 +617,9 @@ module arp_pd_policy
       abortable_q   <= abortable_d;
       abort_pend_q  <= abort_pend_d;
       abort_exit_q  <= abort_exit_d;
+      abort_stg_q   <= abort_stg_d;
+      last_abort_q  <= last_abort_d;
+      seq_cancel_q  <= seq_cancel_d;
       exit_ack_q    <= exit_ack_d;
       devch_req_q   <= devch_req_d;
       devch_mode_q  <= devch_mode_d;
@@ -604,6 +648,7 @@ module arp_pd_policy
   assign devch_req_o.mode = devch_mode_q;
   assign seq_req_o.req    = seq_req_q;
   assign seq_req_o.mode   = tgt_q;
+  assign seq_req_o.cancel = seq_cancel_q;
   assign evt_o            = evt_q;
 
   always_comb begin : p_sts
@@ -618,6 +663,7 @@ module arp_pd_policy
     sts_o.fault_code    = seq_rsp_i.fault_code;
     sts_o.raise         = raise_i;
     sts_o.parents_ready = parents_ready_i;
+    sts_o.abort_stage   = last_abort_q;
   end
 
   // ----------------------------------------------------------------------------------------------
@@ -670,7 +716,8 @@ module arp_pd_policy
   `ARP_ASSERT_EXPR(a_fclr_mode, !(devch_req_q && state_q == ST_FCLR) || (devch_mode_q == MODE_OFF),
                    aon_clk_i, aon_rst_ni)
   // Cluster hold and abort: the hold never asks for ON; an abort only for an abortable entry
-  // that was not denied, before any sequencer request, and it ends with the domain ON
+  // that was not denied, or for a cancel the sequencer took; the abort exit never overlaps a
+  // sequencer request, and it ends with the domain ON
   `ARP_ASSERT_EXPR(a_clu_mode, !clu_hold_i || (clu_mode_i != MODE_ON), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(
       a_abort_entry,
@@ -681,6 +728,17 @@ module arp_pd_policy
   `ARP_ASSERT_EXPR(a_abort_on, !abort_cmpl || (cur_mode_d == MODE_ON), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_abort_pend, !abort_pend_q || (state_q == ST_ENTRY && abortable_q), aon_clk_i,
                    aon_rst_ni)
+  // The sequencer's cancel: only with the sequencer request of an abortable down leg from ON;
+  // ABORTED from the sequencer only to a cancel, with a sequencer stage
+  `ARP_ASSERT_EXPR(
+      a_cancel_down,
+      !seq_cancel_q || (state_q == ST_SEQ && seq_req_q && abortable_q && cur_mode_q == MODE_ON && tgt_q != MODE_ON),
+      aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(
+      a_abort_seq,
+      !(state_q == ST_SEQ && seq_req_q && seq_rsp_i.ack && seq_rsp_i.result == RES_ABORTED) || (seq_cancel_q && seq_rsp_i.abort_stage inside {ABORT_CLK_STOP, ABORT_ISO, ABORT_SAVE, ABORT_RST}),
+      aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_abort_stg, !abort_exit_q || (abort_stg_q != ABORT_NONE), aon_clk_i, aon_rst_ni)
   // Events
   `ARP_ASSERT_EXPR(a_evt_excl, !(evt_q.done && evt_q.denied), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_evt_abort_excl, !(evt_q.aborted && (evt_q.done || evt_q.denied)), aon_clk_i,
@@ -693,25 +751,25 @@ module arp_pd_policy
 
   // ----------------------------------------------------------------------------------------------
   // Cover points of the abort: where the abort condition is first seen, a deny winning over a
-  // pending abort, an emergency cancelling it, a target back at ON past the point of no return
+  // pending abort, an emergency cancelling it, the sequencer's cancel raised, answered ABORTED
+  // and ignored past the point of no return (the down leg completed DONE), an ABORTED completion
   // ----------------------------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  c_abort_wait :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      abort_cond && !abort_pend_q && devch_req_q && !devch_rsp_i.ack);
-  c_abort_at_ack :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      abort_cond && !abort_pend_q && devch_req_q && devch_rsp_i.ack && !devch_rsp_i.denied);
-  c_abort_denied :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      (abort_pend_q || abort_cond) && devch_req_q && devch_rsp_i.ack && devch_rsp_i.denied);
-  c_abort_emerg :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) abort_pend_q && emerg_off_i);
-  c_past_point :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      (state_q == ST_SEQ) && abortable_q && (eff_tgt == MODE_ON));
-  c_aborted :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) abort_cmpl);
-`endif
+  `ARP_COVER(c_abort_wait, abort_cond && !abort_pend_q && devch_req_q && !devch_rsp_i.ack,
+             aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_abort_at_ack,
+             abort_cond && !abort_pend_q && devch_req_q && devch_rsp_i.ack && !devch_rsp_i.denied,
+             aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_abort_denied,
+             (abort_pend_q || abort_cond) && devch_req_q && devch_rsp_i.ack && devch_rsp_i.denied,
+             aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_abort_emerg, abort_pend_q && emerg_off_i, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_seq_cancel, cancel_cond && !seq_cancel_q, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_seq_aborted, (state_q == ST_SEQ) && state_d == ST_EXIT && abort_exit_d, aon_clk_i,
+             aon_rst_ni)
+  `ARP_COVER(
+      c_past_point,
+      (state_q == ST_SEQ) && seq_cancel_q && seq_req_q && seq_rsp_i.ack && seq_rsp_i.result == RES_DONE,
+      aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_aborted, abort_cmpl, aon_clk_i, aon_rst_ni)
 
 endmodule

@@ -234,6 +234,7 @@ module arp_regs_pd
     word_o[PW_STATUS][PD_ST_PARENTS_RDY]          = sts_i.parents_ready;
     word_o[PW_STATUS][PD_ST_FSTEP_LSB+:STEP_W]    = sts_i.fault_step;
     word_o[PW_STATUS][PD_ST_FCODE_LSB+:3]         = sts_i.fault_code;
+    word_o[PW_STATUS][PD_ST_ABORT_LSB+:3]         = sts_i.abort_stage;
     word_o[PW_SLOT][2*NUM_SLOT-1:0]               = slot_q;
     word_o[PW_WAKE_MASK][NUM_WAKE-1:0]            = wake_mask_q;
     word_o[PW_WEIGHT][0+:WEIGHT_W]                = cfg_q.lgc_weight;

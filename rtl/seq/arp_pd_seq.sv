@@ -4,14 +4,15 @@
 //            going up, the switch steps with the clocks opened from the first RAM step, then
 //            retention restore, reset release, isolation off and the answer, the clock exit
 //            running on until RUN (hardware mode ON then); between lower modes the steps only;
-//            the pairs that need ON run up to ON and then down. The step engine (arp_seq_steps)
-//            runs each leg's steps. Acknowledge timeout -> FAULT (outputs held, isolation on,
-//            weights released); fault clear drives the domain to OFF.
+//            the pairs that need ON run up to ON and then down. A cancel taken before a down
+//            leg's first switch step undoes its stages (reset, isolation, clocks) and answers
+//            ABORTED with mode ON. The step engine (arp_seq_steps) runs each leg's steps, the
+//            control flops are in arp_seq_ctrl, the waits in arp_seq_wait. Acknowledge timeout
+//            -> FAULT (outputs held, isolation on, weights released); a clear drives to OFF.
 // Latency  : request seen in cycle 0: an up or lower leg's first step (and inrush request) in
 //            cycle 0, a down leg's clock stop in cycle 1; power-on segments 4 cycles for the
 //            first of a step, 3 for each further one, with an immediate switch; one cycle per
-//            other ordering-stage hand-off; a delay of n ticks adds n ticks. The specification's
-//            microarchitecture section gives every count.
+//            other ordering-stage hand-off; a delay of n ticks adds n ticks.
 // Handshake: req_i / rsp_o four-phase (result valid with ack); clock controller state match;
 //            reset controller rst_req / rst_ack four-phase; arbiter per arp_arb_req_t; segment
 //            en / ack four-phase (acknowledges synchronized in arp_seq_chain).
@@ -69,32 +70,13 @@ module arp_pd_seq
     $error("arp_pd_seq: NUM_RAM_SEG out of range");
   end
 
-  // Ordering stages of a transition
-  typedef enum logic [3:0] {
-    PH_IDLE,      // no transition; answers requests
-    PH_CLK_STOP,  // down: clocks to CLKD_STOP (or a deny)
-    PH_CLK_BACK,  // down, denied: clocks back to CLKD_RUN
-    PH_ISO,       // down: isolation on (one cycle)
-    PH_ISO_DLY,   // down: STEP_ISO delay
-    PH_SAVE,      // down to FULL_RET: retention save strobe
-    PH_RST_ON,    // down: reset asserted, waiting for the acknowledge
-    PH_STEP,      // the step engine runs the leg's steps and their delays
-    PH_CLK_OPEN,  // up: clocks to CLKD_OPEN
-    PH_RESTORE,   // up from FULL_RET: retention restore strobe
-    PH_RST_OFF,   // up: reset released, waiting for the acknowledge
-    PH_EXIT,      // up: clocks to CLKD_RUN; STEP_ISO delay, then isolation off (and the answer)
-    PH_RUN_WAIT,  // up, answered: waiting for the clocks to reach CLKD_RUN (then mode ON)
-    PH_FAULT,     // acknowledge timeout: outputs held until fault clear
-    PH_CLR_CLK,   // fault clear with the clocks not stopped: CLKD_STOP first, switches held;
-                  // a timeout returns to PH_FAULT (the switches are never dropped under clocks)
-    PH_CLR        // fault clear: driving to OFF, waiting for every segment acknowledge low
-  } phase_e;
+  // Ordering stages of a transition: arp_seq_ph_e (arp_pkg)
 
   // ----------------------------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------------------------
-  phase_e ph_q;
-  phase_e ph_d;
+  arp_seq_ph_e ph_q;
+  arp_seq_ph_e ph_d;
   arp_mode_e mode_q;  // hardware mode: changes when a leg of a transition completes
   arp_mode_e mode_d;
   arp_mode_e tgt_q;  // target of the request
@@ -108,17 +90,19 @@ module arp_pd_seq
   logic go_q;  // start the first step of a down leg in this cycle
   logic go_d;
 
-  // Controls (every output is a flop)
+  // Cancel: the stage a cancel was taken in while its undo runs (ABORT_NONE otherwise), and the
+  // stage reported with an ABORTED answer
+  arp_abort_stage_e cncl_q;
+  arp_abort_stage_e cncl_d;
+  arp_abort_stage_e ab_stage_q;
+  arp_abort_stage_e ab_stage_d;
+
+  // Controls (every output is a flop, in arp_seq_ctrl)
   logic iso_q;
-  logic iso_d;
   logic save_q;
-  logic save_d;
   logic restore_q;
-  logic restore_d;
   logic rst_req_q;
-  logic rst_req_d;
   arp_clk_dom_e clk_req_q;
-  arp_clk_dom_e clk_req_d;
 
   // Response
   logic ack_q;
@@ -127,10 +111,8 @@ module arp_pd_seq
   arp_result_e result_d;
   logic fault_q;
   logic fault_d;
-  arp_step_e fault_step_q;
-  arp_step_e fault_step_d;
-  arp_fault_e fault_code_q;
-  arp_fault_e fault_code_d;
+  arp_step_e fault_step;
+  arp_fault_e fault_code;
   logic clr_fail_q;  // a fault clear was abandoned in the previous cycle
   logic clr_fail_d;
 
@@ -274,53 +256,52 @@ module arp_pd_seq
   assign dly_val  = steps_dly_load ? steps_dly_val : ph_dly_val;
 
   // ----------------------------------------------------------------------------------------------
-  // Acknowledge waits: what each stage waits for, and the fault it reports on a timeout
+  // Cancel: taken in the ordering stages before a down leg's first switch step (in PH_RST_ON
+  // also in the cycle the reset acknowledge arrives); ignored from PH_STEP on. undo: a cancel
+  // taken now or before, whose undo runs until the answer.
   // ----------------------------------------------------------------------------------------------
-  arp_step_e  to_step;
-  arp_fault_e to_code;
+  arp_abort_stage_e cncl_at;  // the stage a cancel would be taken in now
+  logic             cncl_take;
+  logic             undo;
 
-  always_comb begin
-    to_wait = 1'b0;
-    to_step = STEP_ISO;
-    to_code = FLT_CLK;
+  always_comb begin : p_cncl_at
+    cncl_at = ABORT_NONE;
     unique case (ph_q)
-      PH_CLK_STOP:          to_wait = !clk_stopped && !clk_denied;
-      PH_CLK_BACK:          to_wait = !(clk_run && !clk_denied);
-      PH_CLK_OPEN: begin
-        // Reset release waits for the reset acknowledge high first (four-phase)
-        to_wait = !(clk_open && rst_ack_i);
-        to_code = clk_open ? FLT_RST : FLT_CLK;
-      end
-      PH_EXIT, PH_RUN_WAIT: to_wait = !clk_run;
-      PH_RST_ON: begin
-        to_wait = !rst_ack_i;
-        to_code = FLT_RST;
-      end
-      PH_RST_OFF: begin
-        to_wait = rst_ack_i;
-        to_code = FLT_RST;
-      end
-      PH_STEP: begin
-        to_wait = steps_wait;
-        to_step = steps_wait_step;
-        to_code = steps_wait_code;
-      end
-      PH_CLR_CLK: begin
-        // The clear's switch-off waits for the clocks: reported as that step with a clock code
-        to_wait = !clk_stopped;
-        to_step = STEP_LGC_OFF;
-      end
-      PH_CLR: begin
-        to_wait = !(lgc_idle && ram_idle);
-        to_step = lgc_idle ? STEP_RAM_OFF : STEP_LGC_OFF;
-        to_code = lgc_idle ? FLT_SW_RAM : FLT_SW_LGC;
-      end
-      default:              ;
+      PH_CLK_STOP:        cncl_at = ABORT_CLK_STOP;
+      PH_ISO, PH_ISO_DLY: cncl_at = ABORT_ISO;
+      PH_SAVE:            cncl_at = ABORT_SAVE;
+      PH_RST_ON:          cncl_at = ABORT_RST;
+      default:            ;
     endcase
   end
 
-  // Each wait counts from its own start: a stage change, a segment grant or a switch-off
-  assign to_restart = (ph_d != ph_q) || steps_restart;
+  assign cncl_take = req_i.cancel && new_req && (cncl_q == ABORT_NONE) && (cncl_at != ABORT_NONE);
+  assign undo      = cncl_take || (cncl_q != ABORT_NONE);
+
+  // ----------------------------------------------------------------------------------------------
+  // Acknowledge waits and the fault report
+  // ----------------------------------------------------------------------------------------------
+  arp_seq_wait u_wait (
+      .aon_clk_i      (aon_clk_i),
+      .aon_rst_ni     (aon_rst_ni),
+      .ph_i           (ph_q),
+      .ph_next_i      (ph_d),
+      .undo_i         (undo),
+      .clk_state_i    (clk_rsp_i.state),
+      .clk_denied_i   (clk_denied),
+      .rst_ack_i      (rst_ack_i),
+      .steps_wait_i   (steps_wait),
+      .steps_restart_i(steps_restart),
+      .steps_step_i   (steps_wait_step),
+      .steps_code_i   (steps_wait_code),
+      .lgc_idle_i     (lgc_idle),
+      .ram_idle_i     (ram_idle),
+      .to_wait_o      (to_wait),
+      .to_restart_o   (to_restart),
+      .to_expired_i   (to_expired),
+      .fault_step_o   (fault_step),
+      .fault_code_o   (fault_code)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Ordering stages
@@ -348,7 +329,7 @@ module arp_pd_seq
   end
 
   // Leg start: from the settled hardware mode (or ON after the first leg of a pair through ON)
-  function automatic phase_e leg_first_phase(arp_mode_e from_mode, arp_mode_e to_mode);
+  function automatic arp_seq_ph_e leg_first_phase(arp_mode_e from_mode, arp_mode_e to_mode);
     return (from_mode == MODE_ON && to_mode != MODE_ON) ? PH_CLK_STOP : PH_STEP;
   endfunction
 
@@ -381,10 +362,13 @@ module arp_pd_seq
         end
       end
       PH_CLK_STOP: begin
+        // A cancel lets the stop in flight complete (its Q-Channel handshakes cannot be
+        // withdrawn, and the clock controller reports no state between RUN and STOP), then the
+        // clocks go back as after a deny; a deny is answered DENIED, cancel or not.
         if (clk_denied) begin
           ph_d = PH_CLK_BACK;
         end else if (clk_stopped) begin
-          ph_d = PH_ISO;
+          ph_d = undo ? PH_CLK_BACK : PH_ISO;
         end
       end
       PH_CLK_BACK: begin
@@ -392,11 +376,15 @@ module arp_pd_seq
           ph_d     = PH_IDLE;
           via_d    = 1'b0;
           ack_d    = 1'b1;
-          result_d = RES_DENIED;
+          result_d = (cncl_q != ABORT_NONE) ? RES_ABORTED : RES_DENIED;
         end
       end
       PH_ISO: begin
-        if (dly_iso != '0) begin
+        if (cncl_take) begin
+          // Undo: isolation off after the STEP_ISO delay (PH_EXIT), then the clocks
+          ph_d        = (dly_iso != '0) ? PH_EXIT : PH_CLK_BACK;
+          ph_dly_load = (dly_iso != '0);
+        end else if (dly_iso != '0) begin
           ph_d        = PH_ISO_DLY;
           ph_dly_load = 1'b1;
         end else if (to_full_ret) begin
@@ -408,7 +396,11 @@ module arp_pd_seq
         end
       end
       PH_ISO_DLY: begin
-        if (dly_done) begin
+        if (cncl_take) begin
+          // Undo: the STEP_ISO delay starts again, then isolation off
+          ph_d        = (dly_iso != '0) ? PH_EXIT : PH_CLK_BACK;
+          ph_dly_load = (dly_iso != '0);
+        end else if (dly_done) begin
           if (to_full_ret) begin
             ph_d        = PH_SAVE;
             ph_dly_load = 1'b1;
@@ -419,14 +411,24 @@ module arp_pd_seq
         end
       end
       PH_SAVE: begin
-        if (dly_done) begin
+        if (cncl_take) begin
+          // Undo: the save strobe ends now (the logic stayed powered), then isolation off
+          ph_d        = (dly_iso != '0) ? PH_EXIT : PH_CLK_BACK;
+          ph_dly_load = (dly_iso != '0);
+        end else if (dly_done) begin
           ph_d = PH_RST_ON;
         end
       end
       PH_RST_ON: begin
+        // With a cancel the reset is released once its assertion is acknowledged (four-phase),
+        // instead of the first switch step
         if (rst_ack_i) begin
-          ph_d = PH_STEP;
-          go_d = 1'b1;
+          if (undo) begin
+            ph_d = PH_RST_OFF;
+          end else begin
+            ph_d = PH_STEP;
+            go_d = 1'b1;
+          end
         end
       end
       PH_STEP: begin
@@ -474,7 +476,11 @@ module arp_pd_seq
         // isolation goes off and the request is answered in this cycle, so the policy unit exits
         // the devices while the clock Q-Channels exit.
         if (!rst_ack_i) begin
-          if (dly_iso != '0) begin
+          if (undo) begin
+            // A cancel's undo: isolation off after the STEP_ISO delay, the clocks still stopped
+            ph_d        = (dly_iso != '0) ? PH_EXIT : PH_CLK_BACK;
+            ph_dly_load = (dly_iso != '0);
+          end else if (dly_iso != '0) begin
             ph_d        = PH_EXIT;
             ph_dly_load = 1'b1;
           end else if (via_q) begin
@@ -487,7 +493,12 @@ module arp_pd_seq
         end
       end
       PH_EXIT: begin
-        if (iso_q && dly_done && !via_q) begin
+        if (undo) begin
+          // A cancel's undo: isolation off at the end of the delay, then the clocks
+          if (dly_done) begin
+            ph_d = PH_CLK_BACK;
+          end
+        end else if (iso_q && dly_done && !via_q) begin
           // End of the isolation delay: isolation off and the answer; the hardware mode becomes
           // ON once the clocks run
           ph_d     = clk_run ? PH_IDLE : PH_RUN_WAIT;
@@ -563,130 +574,79 @@ module arp_pd_seq
     end
   end
 
-  // Fault report
-  always_comb begin
-    fault_step_d = fault_step_q;
-    fault_code_d = fault_code_q;
-    if (flt_now) begin
-      fault_step_d = to_step;
-      fault_code_d = to_code;
-    end else if (ph_q == PH_CLR && ph_d == PH_IDLE) begin
-      fault_step_d = STEP_NONE;
-      fault_code_d = FLT_NONE;
+  // Cancel: the stage is kept from the take until the answer; a deny of the clock stop, FAULT
+  // or the answer ends it. The stage goes out with an ABORTED answer and is held with it.
+  always_comb begin : p_cncl
+    cncl_d = cncl_take ? cncl_at : cncl_q;
+    if ((ph_q == PH_CLK_STOP && clk_denied) || ph_d == PH_IDLE || flt_now) begin
+      cncl_d = ABORT_NONE;
+    end
+  end
+
+  always_comb begin : p_ab_stage
+    ab_stage_d = ab_stage_q;
+    if (result_d != RES_ABORTED) begin
+      ab_stage_d = ABORT_NONE;
+    end else if (ph_q == PH_CLK_BACK && ph_d == PH_IDLE) begin
+      ab_stage_d = cncl_q;
     end
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Controls. Each changes at the stage boundary where the specification orders it; in FAULT
-  // everything holds except isolation, which is forced on.
+  // Controls (flops): clock and reset requests, isolation, retention strobes
   // ----------------------------------------------------------------------------------------------
-  always_comb begin
-    iso_d     = iso_q;
-    save_d    = save_q;
-    restore_d = restore_q;
-    rst_req_d = rst_req_q;
-    clk_req_d = clk_req_q;
-    // Clocks
-    if (ph_q != PH_CLK_STOP && ph_d == PH_CLK_STOP) begin
-      clk_req_d = CLKD_STOP;
-    end
-    if (ph_d == PH_CLK_BACK) begin
-      clk_req_d = CLKD_RUN;
-    end
-    // Up leg: the clocks open once the logic is powered, at the start of the first RAM step
-    // (reset held, isolation on), or at the end of the steps at the latest
-    if (leg_up && ph_q != PH_IDLE && clk_req_q == CLKD_STOP &&
-        (steps_ram_go || (ph_q != PH_CLK_OPEN && ph_d == PH_CLK_OPEN))) begin
-      clk_req_d = CLKD_OPEN;
-    end
-    if (ph_q == PH_RST_OFF && ph_d != PH_RST_OFF) begin
-      clk_req_d = CLKD_RUN;
-    end
-    // Isolation: on entering PH_ISO; off when the reset release is seen (zero STEP_ISO delay) or
-    // at the end of the STEP_ISO delay that starts then
-    if (ph_d == PH_ISO) begin
-      iso_d = 1'b1;
-    end
-    if (ph_q == PH_RST_OFF && !rst_ack_i && dly_iso == '0) begin
-      iso_d = 1'b0;
-    end
-    if (ph_q == PH_EXIT && iso_q && dly_done) begin
-      iso_d = 1'b0;
-    end
-    // Retention strobes: high for the whole stage
-    save_d    = (ph_d == PH_SAVE);
-    restore_d = (ph_d == PH_RESTORE);
-    // Reset: asserted on entering PH_RST_ON, released on entering PH_RST_OFF
-    if (ph_d == PH_RST_ON) begin
-      rst_req_d = 1'b1;
-    end
-    if (ph_d == PH_RST_OFF) begin
-      rst_req_d = 1'b0;
-    end
-    // Fault: hold, isolation on
-    if (flt_now) begin
-      iso_d     = 1'b1;
-      save_d    = save_q;
-      restore_d = restore_q;
-      rst_req_d = rst_req_q;
-      clk_req_d = clk_req_q;
-    end else if (ph_q == PH_FAULT) begin
-      save_d    = save_q;
-      restore_d = restore_q;
-    end
-    // Fault clear: drive to the OFF state of the controls (the switches follow once the clocks
-    // are stopped)
-    if (clr_start) begin
-      iso_d     = 1'b1;
-      save_d    = 1'b0;
-      restore_d = 1'b0;
-      rst_req_d = 1'b1;
-      clk_req_d = CLKD_STOP;
-    end
-  end
+  arp_seq_ctrl u_ctrl (
+      .aon_clk_i     (aon_clk_i),
+      .aon_rst_ni    (aon_rst_ni),
+      .ph_i          (ph_q),
+      .ph_next_i     (ph_d),
+      .leg_up_i      (leg_up),
+      .undo_i        (undo),
+      .ram_go_i      (steps_ram_go),
+      .flt_i         (flt_now),
+      .clr_i         (clr_start),
+      .dly_iso_zero_i(dly_iso == '0),
+      .dly_done_i    (dly_done),
+      .rst_ack_i     (rst_ack_i),
+      .iso_o         (iso_q),
+      .save_o        (save_q),
+      .restore_o     (restore_q),
+      .rst_req_o     (rst_req_q),
+      .clk_req_o     (clk_req_q)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Registers
   // ----------------------------------------------------------------------------------------------
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      ph_q         <= PH_IDLE;
-      mode_q       <= MODE_OFF;
-      tgt_q        <= MODE_OFF;
-      leg_from_q   <= MODE_OFF;
-      leg_to_q     <= MODE_OFF;
-      via_q        <= 1'b0;
-      go_q         <= 1'b0;
-      iso_q        <= 1'b1;
-      save_q       <= 1'b0;
-      restore_q    <= 1'b0;
-      rst_req_q    <= 1'b1;
-      clk_req_q    <= CLKD_STOP;
-      ack_q        <= 1'b0;
-      result_q     <= RES_NONE;
-      fault_q      <= 1'b0;
-      fault_step_q <= STEP_NONE;
-      fault_code_q <= FLT_NONE;
-      clr_fail_q   <= 1'b0;
+      ph_q       <= PH_IDLE;
+      mode_q     <= MODE_OFF;
+      tgt_q      <= MODE_OFF;
+      leg_from_q <= MODE_OFF;
+      leg_to_q   <= MODE_OFF;
+      via_q      <= 1'b0;
+      go_q       <= 1'b0;
+      cncl_q     <= ABORT_NONE;
+      ab_stage_q <= ABORT_NONE;
+      ack_q      <= 1'b0;
+      result_q   <= RES_NONE;
+      fault_q    <= 1'b0;
+      clr_fail_q <= 1'b0;
     end else begin
-      ph_q         <= ph_d;
-      mode_q       <= mode_d;
-      tgt_q        <= tgt_d;
-      leg_from_q   <= leg_from_d;
-      leg_to_q     <= leg_to_d;
-      via_q        <= via_d;
-      go_q         <= go_d;
-      iso_q        <= iso_d;
-      save_q       <= save_d;
-      restore_q    <= restore_d;
-      rst_req_q    <= rst_req_d;
-      clk_req_q    <= clk_req_d;
-      ack_q        <= ack_d;
-      result_q     <= result_d;
-      fault_q      <= fault_d;
-      fault_step_q <= fault_step_d;
-      fault_code_q <= fault_code_d;
-      clr_fail_q   <= clr_fail_d;
+      ph_q       <= ph_d;
+      mode_q     <= mode_d;
+      tgt_q      <= tgt_d;
+      leg_from_q <= leg_from_d;
+      leg_to_q   <= leg_to_d;
+      via_q      <= via_d;
+      go_q       <= go_d;
+      cncl_q     <= cncl_d;
+      ab_stage_q <= ab_stage_d;
+      ack_q      <= ack_d;
+      result_q   <= result_d;
+      fault_q    <= fault_d;
+      clr_fail_q <= clr_fail_d;
     end
   end
 
@@ -694,14 +654,15 @@ module arp_pd_seq
   // Outputs
   // ----------------------------------------------------------------------------------------------
   always_comb begin
-    rsp_o            = '0;
-    rsp_o.ack        = ack_q;
-    rsp_o.result     = result_q;
-    rsp_o.mode       = mode_q;
-    rsp_o.fault      = fault_q;
-    rsp_o.fault_step = fault_step_q;
-    rsp_o.fault_code = fault_code_q;
-    rsp_o.clr_fail   = clr_fail_q;
+    rsp_o             = '0;
+    rsp_o.ack         = ack_q;
+    rsp_o.result      = result_q;
+    rsp_o.mode        = mode_q;
+    rsp_o.fault       = fault_q;
+    rsp_o.fault_step  = fault_step;
+    rsp_o.fault_code  = fault_code;
+    rsp_o.clr_fail    = clr_fail_q;
+    rsp_o.abort_stage = ab_stage_q;
   end
 
   // The clock-idle report goes to the policy unit directly; the sequencer does not use it.
@@ -738,13 +699,6 @@ module arp_pd_seq
   // Isolation and reset stay on unless the domain's controls are all at ON
   `ARP_ASSERT_EXPR(a_iso_unless_on, iso_q || ctrl_on, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_rst_unless_on, rst_req_q || ctrl_on, aon_clk_i, aon_rst_ni)
-  // Retention strobes: never both; save with clocks stopped and isolation on; restore with
-  // clocks open and reset held
-  `ARP_ASSERT_EXPR(a_strobe_excl, !(save_q && restore_q), aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_EXPR(a_save_stopped, !save_q || (clk_req_q == CLKD_STOP && iso_q), aon_clk_i,
-                   aon_rst_ni)
-  `ARP_ASSERT_EXPR(a_restore_open, !restore_q || (clk_req_q == CLKD_OPEN && rst_req_q && iso_q),
-                   aon_clk_i, aon_rst_ni)
   // Isolation is on in FAULT
   `ARP_ASSERT_EXPR(a_fault_iso, !fault_q || iso_q, aon_clk_i, aon_rst_ni)
   // Reset is released only after it was acknowledged asserted (four-phase)
@@ -766,9 +720,45 @@ module arp_pd_seq
                               && (ph_q != PH_CLR_CLK) |-> (ph_q == PH_CLR && $past(clk_stopped)
                               ) || (ph_q == PH_FAULT), aon_clk_i, aon_rst_ni)
   // Reset is released only with every control at ON and the clocks open (reset held until the
-  // clocks run)
-  `ARP_ASSERT(a_rst_rel_open, $fell(rst_req_q) |-> $past(clk_open) && ctrl_on, aon_clk_i,
-              aon_rst_ni)
+  // clocks run), or in a cancel's undo (the clocks stopped, the switches never touched)
+  `ARP_ASSERT(a_rst_rel_open, $fell(rst_req_q) |-> ($past(clk_open) || $past(undo)) && ctrl_on,
+              aon_clk_i, aon_rst_ni)
+
+  // Cancel: only with a pending request of a down leg from ON (the hardware mode is ON until the
+  // leg's steps complete); taken only before the first switch step, so no step of a cancelled
+  // leg ever starts and no undo runs from PH_STEP on; the abort stage goes out only with
+  // ABORTED, and ABORTED only with a stage of the sequencer's
+  `ARP_ASSERT_EXPR(a_cancel_req, !req_i.cancel || req_i.req, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_cancel_down,
+                   !(req_i.cancel && !ack_q) || (req_i.mode != MODE_ON && mode_q == MODE_ON),
+                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_cancel_no_step, !(undo && steps_start), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(
+      a_cancel_late,
+      (cncl_q == ABORT_NONE) || !(ph_q inside {PH_STEP, PH_CLK_OPEN, PH_RESTORE, PH_RUN_WAIT, PH_FAULT, PH_CLR_CLK, PH_CLR}),
+      aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_cancel_leg, (cncl_q == ABORT_NONE) || (leg_from_q == MODE_ON && !leg_up),
+                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(
+      a_abort_stage,
+      (rsp_o.result == RES_ABORTED) ? (rsp_o.abort_stage inside {ABORT_CLK_STOP, ABORT_ISO, ABORT_SAVE, ABORT_RST}) : (rsp_o.abort_stage == ABORT_NONE),
+      aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_abort_mode_on,
+                   !(rsp_o.ack && rsp_o.result == RES_ABORTED) || (rsp_o.mode == MODE_ON),
+                   aon_clk_i, aon_rst_ni)
+
+  // Cover points: a cancel taken in each stage (PH_RST_ON while the acknowledge is awaited and
+  // in its cycle), a deny after a cancel, and a cancel ignored past the point of no return
+  `ARP_COVER(c_cancel_clk_stop, cncl_take && ph_q == PH_CLK_STOP, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_cancel_iso, cncl_take && ph_q == PH_ISO, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_cancel_iso_dly, cncl_take && ph_q == PH_ISO_DLY, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_cancel_save, cncl_take && ph_q == PH_SAVE, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_cancel_rst_wait, cncl_take && ph_q == PH_RST_ON && !rst_ack_i, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_cancel_rst_ack, cncl_take && ph_q == PH_RST_ON && rst_ack_i, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_cancel_denied, undo && ph_q == PH_CLK_STOP && clk_denied, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_cancel_ignored, req_i.cancel && new_req && ph_q == PH_STEP, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_aborted, ph_q == PH_CLK_BACK && ph_d == PH_IDLE && cncl_q != ABORT_NONE, aon_clk_i,
+             aon_rst_ni)
 
   `ARP_ASSERT_KNOWN(a_rsp_known, rsp_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_ctrl_known, {lgcpwrn_o, lgcretn_o, rampwrn_o, ramretn_o, iso_en_o,

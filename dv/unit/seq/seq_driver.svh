@@ -10,8 +10,10 @@ class seq_driver;
 
   task idle();
     arp_pkg::arp_seq_req_t r;
-    r.req  = 0;
-    r.mode = arp_pkg::MODE_OFF;
+    r        = '0;
+    r.req    = 0;
+    r.mode   = arp_pkg::MODE_OFF;
+    r.cancel = 0;
     vif.cb.req       <= r;
     vif.cb.fault_clr <= 0;
   endtask
@@ -20,8 +22,10 @@ class seq_driver;
   task request(int to, output int result, output int mode);
     arp_pkg::arp_seq_req_t r;
     int unsigned           n = 0;
-    r.req  = 1;
-    r.mode = arp_pkg::arp_mode_e'(to);
+    r        = '0;
+    r.req    = 1;
+    r.mode   = arp_pkg::arp_mode_e'(to);
+    r.cancel = 0;
     vif.cb.req <= r;
     do begin
       @(vif.cb);
