@@ -264,6 +264,10 @@ cluster domain's result event or settled-mode change (seen in    the unit's even
 s) to the count and CL_EVT                                       CL_COUNT and CL_EVT in s + 3
 abort condition in cycle t during the entry, entry acknowledge   exit request in a + 3;
 taken in cycle a >= t                                            ABORTED with the exit answer
+abort condition first in cycle t during the sequencer request    sequencer's cancel in t + 1
+(the sequencer then before its first switch step), ABORTED       (taken then); exit request in
+acknowledge seen in cycle a                                      a + 1; ABORTED with the exit
+                                                                 answer
 ===============================================================  ==============================
 
 Wake latency target
@@ -328,14 +332,18 @@ output. In ``arp_pmu_top``: at most one cluster holds a domain.
 In ``arp_cluster_regs``: a count at its maximum stays there (no wrap), an event sets its CL_EVT
 bit whatever a same-cycle clear, never a write and a read strobe in one cycle.
 
-Cover points (``cover property``, simulation): every transition of the state table (IDLE to
-RUN, RUN to COUNT, RUN to HOLD, COUNT to RUN, COUNT to HOLD, HOLD to RUN by a member, HOLD to RUN
-by a deny or fault, COUNT or HOLD to RUN by a change of the cluster domain or member set, any
-state to IDLE by the enable and by an error), a cluster-down entry, an abort, a count
-saturating; in ``arp_pd_policy``: an abort condition first seen while the entry request waits
-for its acknowledge, an abort condition first seen in the acknowledge's cycle, a deny taking
-precedence over a pending abort, a pending abort cancelled by an emergency, an abortable
-transition whose target rose past the point of no return (in SEQ), and an ABORTED completion.
+Cover points (``ARP_COVER`` in ``arp_cluster`` and ``arp_pd_policy``; a ``cover property`` in
+``arp_cluster_regs``; simulation): every transition of the state table (IDLE to RUN, RUN to
+COUNT, RUN to HOLD, COUNT to RUN, COUNT to HOLD, HOLD to RUN by a member, HOLD to RUN by a deny or
+fault, COUNT or HOLD to RUN by a change of the cluster domain or member set, any state to IDLE by
+the enable and by an error), a cluster-down entry, an abort, a count saturating; in
+``arp_pd_policy``: an abort condition first seen while the entry request waits for its
+acknowledge, an abort condition first seen in the acknowledge's cycle, a deny taking precedence
+over a pending abort, a pending abort cancelled by an emergency, the sequencer's cancel raised
+(``c_seq_cancel``), the sequencer's ABORTED answer (``c_seq_aborted``), a cancel the sequencer
+ignored past the point of no return (the down leg answered DONE, ``c_past_point``), and an
+ABORTED completion; in ``arp_pd_seq``: a cancel taken in each of its stages and one ignored in
+``PH_STEP`` (:doc:`uarch_seq`).
 
 What was run
 ------------

@@ -355,41 +355,21 @@ module arp_cluster
   // ----------------------------------------------------------------------------------------------
   // Cover points: every state transition, a cluster-down entry, an abort
   // ----------------------------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  c_idle_run :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q == CL_ST_IDLE && st_d == CL_ST_RUN);
-  c_run_count :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q == CL_ST_RUN && st_d == CL_ST_COUNT);
-  c_run_hold :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q == CL_ST_RUN && st_d == CL_ST_HOLD);
-  c_count_run :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q == CL_ST_COUNT && st_d == CL_ST_RUN);
-  c_count_hold :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q == CL_ST_COUNT && st_d == CL_ST_HOLD);
-  c_hold_run_up :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q == CL_ST_HOLD && st_d == CL_ST_RUN && any_up_q);
-  c_hold_run_deny :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q == CL_ST_HOLD && st_d == CL_ST_RUN && cd_left && !any_up_q);
-  c_chg_run :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q != CL_ST_IDLE && st_q != CL_ST_RUN && st_d == CL_ST_RUN && chg_q);
-  c_to_idle_off :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q != CL_ST_IDLE && st_d == CL_ST_IDLE && !cfg_i.enable);
-  c_to_idle_err :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      st_q != CL_ST_IDLE && st_d == CL_ST_IDLE && err);
-  c_down_entry :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) evt_d.down);
-  c_abort :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) evt_d.aborted);
-`endif
+  `ARP_COVER(c_idle_run, st_q == CL_ST_IDLE && st_d == CL_ST_RUN, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_run_count, st_q == CL_ST_RUN && st_d == CL_ST_COUNT, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_run_hold, st_q == CL_ST_RUN && st_d == CL_ST_HOLD, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_count_run, st_q == CL_ST_COUNT && st_d == CL_ST_RUN, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_count_hold, st_q == CL_ST_COUNT && st_d == CL_ST_HOLD, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_hold_run_up, st_q == CL_ST_HOLD && st_d == CL_ST_RUN && any_up_q, aon_clk_i,
+             aon_rst_ni)
+  `ARP_COVER(c_hold_run_deny, st_q == CL_ST_HOLD && st_d == CL_ST_RUN && cd_left && !any_up_q,
+             aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_chg_run, st_q != CL_ST_IDLE && st_q != CL_ST_RUN && st_d == CL_ST_RUN && chg_q,
+             aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_to_idle_off, st_q != CL_ST_IDLE && st_d == CL_ST_IDLE && !cfg_i.enable, aon_clk_i,
+             aon_rst_ni)
+  `ARP_COVER(c_to_idle_err, st_q != CL_ST_IDLE && st_d == CL_ST_IDLE && err, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_down_entry, evt_d.down, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_abort, evt_d.aborted, aon_clk_i, aon_rst_ni)
 
 endmodule
