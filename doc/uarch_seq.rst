@@ -12,9 +12,12 @@ Structure
 =====================  ===========================================================================
 Module                 Function
 =====================  ===========================================================================
-``arp_pd_seq``         ordering-stage state machine (``arp_seq_ph_e`` of ``arp_pkg``), the cancel
-                       and its undo, response, FAULT; the shared timers, the step engine, the
-                       controls and the waits as instances
+``arp_pd_seq``         the sequencer's ports: one instance of each module below, the delay
+                       counter's load shared by the stages and the steps, the assertions at the
+                       pins
+``arp_seq_order``      ordering-stage state machine (``arp_seq_ph_e`` of ``arp_pkg``): hardware
+                       mode, legs, the cancel and its undo, response, FAULT and its clear, the
+                       step engine's load and start
 ``arp_seq_ctrl``       the control flops: clock request, reset request, isolation, retention
                        strobes, each changed at the stage boundary the table below gives
 ``arp_seq_wait``       the acknowledge waits: what each stage awaits, the wait and restart of the
@@ -30,14 +33,15 @@ Module                 Function
 
 File list order: ``rtl/seq/arp_seq_timer.sv``, ``rtl/seq/arp_seq_chain.sv``,
 ``rtl/seq/arp_seq_steps.sv``, ``rtl/seq/arp_seq_ctrl.sv``, ``rtl/seq/arp_seq_wait.sv``,
-``rtl/seq/arp_pd_seq.sv`` (after ``rtl/common/arp_sync2.sv``).
+``rtl/seq/arp_seq_order.sv``, ``rtl/seq/arp_pd_seq.sv`` (after ``rtl/common/arp_sync2.sv``).
 
 ``arp_seq_ctrl`` and ``arp_seq_wait`` see the present stage ``ph_q`` and the next one ``ph_d``
 (the stage boundary), with ``undo`` (a cancel taken, below); their outputs are flops
 (``arp_seq_ctrl``) or decodes of ``ph_q`` and inputs (``arp_seq_wait``'s wait), so no loop runs
-through the ordering-stage machine.
+through the ordering-stage machine (``arp_seq_order`` reads the controls' flops and the
+wait's timeout expiry, which is the timer's count compared with the limit, gated by the wait).
 
-The boundary between ``arp_pd_seq`` and ``arp_seq_steps``: the ordering stages load a leg's step
+The boundary between ``arp_seq_order`` and ``arp_seq_steps``: the ordering stages load a leg's step
 list (``load_i``) and start it (``start_i``); the engine reports ``busy_o`` while a step or its
 delay runs, ``end_o`` in the cycle the last step and its delay complete, ``ram_go_o`` when a RAM
 step starts (the clocks-open point of an up leg), and its acknowledge wait (``wait_o``,
@@ -210,7 +214,7 @@ Step engine (arp_seq_steps)
 Registers (in ``arp_seq_steps``): the leg's step list ``steps_q`` (``arp_step_list_t``), the index
 of the next step ``nxt_q``, the running step ``run_step_q`` with its kind and switch, ``run_q`` (a
 step runs) and ``in_dly_q`` (its delay counts); ``go_q`` (first step of a down leg) is in
-``arp_pd_seq``. A step starts (``go``) in the cycle ``PH_IDLE`` takes the request of an up or lower
+``arp_seq_order``. A step starts (``go``) in the cycle ``PH_IDLE`` takes the request of an up or lower
 leg (the step list then comes from the request and the hardware mode, ``idle_go``), in the first
 cycle of ``PH_STEP`` after a down leg's reset (``go_q``), in the cycle the previous step completes
 when that step's delay is zero, or in the last cycle of the previous step's delay.
@@ -361,7 +365,8 @@ controller's release; the clock Q-Channel exit is no longer on the path to the a
 Assertions
 ----------
 
-In ``arp_pd_seq``: the policy request is held (with its mode) until acknowledged; the acknowledge
+In ``arp_pd_seq`` (at the pins) and ``arp_seq_order`` (the handshake, the stages and the
+cancel): the policy request is held (with its mode) until acknowledged; the acknowledge
 rises only for a pending request; isolation and reset stay on unless all four controls are at their
 ON values; the clocks leave STOP only with the logic controls at ON; reset is released only with
 every control at ON and the clocks reported OPEN, or in a cancel's undo; only one chain requests
@@ -385,7 +390,7 @@ after the grant, an early grant is held only while a segment with a successor wa
 release pulses are owed after a fault.
 ``ARP_ASSERT_EXPR`` is used for the single-expression ones.
 
-Cover points (``ARP_COVER``, in ``arp_pd_seq``): a cancel taken in ``PH_CLK_STOP``
+Cover points (``ARP_COVER``, in ``arp_seq_order``): a cancel taken in ``PH_CLK_STOP``
 (``c_cancel_clk_stop``), ``PH_ISO`` (``c_cancel_iso``), ``PH_ISO_DLY`` (``c_cancel_iso_dly``),
 ``PH_SAVE`` (``c_cancel_save``), ``PH_RST_ON`` before the acknowledge (``c_cancel_rst_wait``) and
 in its cycle (``c_cancel_rst_ack``); a clock deny after a cancel (``c_cancel_denied``); a cancel

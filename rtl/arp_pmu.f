@@ -43,6 +43,7 @@ rtl/seq/arp_seq_chain.sv
 rtl/seq/arp_seq_steps.sv
 rtl/seq/arp_seq_ctrl.sv
 rtl/seq/arp_seq_wait.sv
+rtl/seq/arp_seq_order.sv
 rtl/seq/arp_pd_seq.sv
 rtl/inrush/arp_inrush_arb.sv
 rtl/clk/arp_clk_chan.sv

@@ -7,6 +7,7 @@ rtl/seq/arp_seq_chain.sv
 rtl/seq/arp_seq_steps.sv
 rtl/seq/arp_seq_ctrl.sv
 rtl/seq/arp_seq_wait.sv
+rtl/seq/arp_seq_order.sv
 rtl/seq/arp_pd_seq.sv
 dv/unit/seq/seq_if.sv
 dv/unit/seq/seq_tb_pkg.sv
