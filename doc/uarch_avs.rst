@@ -37,6 +37,10 @@ Ports
 Port               Dir  Type                            Connection
 =================  ===  ==============================  =======================================
 ``en_i``           in   1                               ``arp_avs_regs.en_o[k]`` (AVS_CTRL)
+``up_step_i``      in   ``AVS_STEP_W``                  AVS_CTRL [5:4]
+``mon_en_i``       in   ``NUM_ROSC``                    AVS_CTRL [15:8], monitor enables
+``fail_clr_i``     in   ``NUM_ROSC`` (pulse)            monitor enable m written 1: clears m's
+                                                        failed flag (``fail_clr_o[k]``)
 ``timing_i``       in   ``arp_avs_timing_t``            AVS_TIMING
 ``ent_i``          in   ``arp_avs_ent_t [NUM_OPP]``     AVS_TGT_i and AVS_VLIM_i
 ``ofs_i``          in   ``[NUM_OPP][AVS_OFS_W]``        AVS_OFS_i
@@ -95,15 +99,23 @@ mux reads these flops as it read the OPP_i flops.
 Monitor handshakes (``arp_avs``)
 --------------------------------
 
-Per monitor m: the request flop, ``done`` (captured or timed out in the current round) and
-``late`` (timed out: the count of this handshake is dropped). A round's start sets every
-request and clears ``done`` and ``late``; it is allowed only with every request and every
-synchronized acknowledge low. Capture: request and synchronized acknowledge high; the count
-register loads ``rosc_cnt_i[m]`` (unless ``late``) and the request falls at the same edge. The
-round's cycle count is 1 in the round's first cycle and saturates; with a non-zero timeout, in
-the cycle the count reaches the timeout every monitor not yet done and not captured in that cycle
-times out (``tmo``): ``done`` and ``late`` set, AVS_CNT_m timed out. The handshakes do not depend
-on the loop state, so an abandoned round's handshakes complete and their counts are recorded.
+Per monitor m: the request flop, ``done`` (captured or timed out in the current round),
+``late`` (timed out: the count of this handshake is dropped), ``failed`` (AVS_CNT_m [18]) and
+``rnd`` (in the current round). ``part = mon_en_i & ~failed`` are the monitors taking part. A
+round's start raises the request of every monitor in ``part``, loads ``rnd`` with ``part`` and
+sets ``done`` to ``~part`` (a monitor outside the round counts as done); it is allowed only with
+``part`` not empty and the request and synchronized acknowledge of every monitor in ``part``
+low. A failed monitor's request, still high for its late acknowledge, is left alone. Capture:
+request and synchronized acknowledge high; the count register loads ``rosc_cnt_i[m]`` (unless
+``late``) and the request falls at the same edge. The round's cycle count is 1 in the round's
+first cycle and saturates; with a non-zero timeout, in the cycle the count reaches the timeout
+every monitor not yet done and not captured in that cycle times out (``tmo``): ``done``,
+``late`` and ``failed`` set, AVS_CNT_m timed out. ``failed_d = tmo | (failed & ~fail_clr_i)``
+(the timeout wins over a clear in the same cycle), and the loop's next state is taken from
+``part_d = mon_en_i & ~failed_d``, so a round whose last monitor fails goes to STOPPED at the
+edge that ends the timeout cycle. The handshakes do not depend on the loop state, so an
+abandoned round's handshakes complete and their counts are recorded; a failed monitor's late
+handshake completes during later rounds (its count dropped).
 
 Loop state machine (``arp_avs``)
 --------------------------------
@@ -111,20 +123,26 @@ Loop state machine (``arp_avs``)
 ============  ========================================  =========================================
 State         Does                                      Leaves when (next edge)
 ============  ========================================  =========================================
-OFF / SUSP    nothing                                   enable and settled: WAIT; enable low:
-                                                        OFF; else SUSP
-WAIT          period count (1 in the first cycle)       not enabled or not settled: OFF / SUSP;
-                                                        count at ``16 x max(period, 1)`` and
-                                                        every handshake ended: MEASURE (start:
-                                                        requests rise, entry = ``tgt_i``)
-MEASURE       handshakes, timeout                       not enabled or not settled: OFF / SUSP
-                                                        (abandoned); every monitor done: WAIT if
-                                                        one timed out, else DEC_LD
-DEC_LD        lowest count (a compare tree) and the     DEC_CMP
-              entry's fields, effective and OPP_i
-              codes into registers
-DEC_CMP       below / above, room up / down, the new    a step: ADJ_TAB; else OFF / SUSP / WAIT
-              effective code and the offset
+OFF / SUSP /  nothing                                   the rest state ``rest``: enable low:
+STOP                                                    OFF; else no monitor in ``part_d``:
+                                                        STOP; else not settled: SUSP; else
+                                                        WAIT
+WAIT          period count (1 in the first cycle)       count at ``16 x max(period, 1)``,
+                                                        enabled, settled and the handshakes of
+                                                        ``part`` ended: MEASURE (start: requests
+                                                        rise, entry = ``tgt_i``); else ``rest``
+MEASURE       handshakes, timeout                       not enabled or not settled: ``rest``
+                                                        (abandoned); every monitor done:
+                                                        ``rest`` if one timed out (WAIT, or
+                                                        STOP with none left), else DEC_LD
+DEC_LD        lowest count of the ``rnd`` monitors (a   DEC_CMP
+              compare tree) and the entry's fields,
+              effective and OPP_i codes and the up
+              step (1, 2 or 4) into registers
+DEC_CMP       below / above, room up / down, the new    a step: ADJ_TAB; else ``rest``
+              effective code (up: ``min(vmax, e + s)``,
+              a 9-bit sum and compare; down:
+              ``e - 1``) and the offset
               ``e' - base`` (9-bit difference); the
               offset write, events and the status
               fields are loaded
@@ -132,10 +150,12 @@ ADJ_TAB       two cycles: the register file takes the   the second cycle (``tab_
               offset, then reports the table write      table loads): ADJ_REQ with ``avs_req_o``
                                                         rising
 ADJ_REQ       ``avs_req_o`` high                        ``avs_ack_i``: request low, ADJ_REL
-ADJ_REL       request low                               ``avs_ack_i`` low: OFF / SUSP / WAIT
+ADJ_REL       request low                               ``avs_ack_i`` low: ``rest``
 ============  ========================================  =========================================
 
-AVS_STATUS shows DEC_LD and DEC_CMP as DECIDE, the three ADJ states as ADJUST.
+AVS_STATUS shows DEC_LD and DEC_CMP as DECIDE, the three ADJ states as ADJUST and STOP as
+STOPPED. Event ``none`` is a flop loaded with "the next state is STOP and this one is not", so it
+pulses in the first STOPPED cycle.
 
 DVFS controller side
 --------------------
@@ -169,8 +189,11 @@ Governor datapath (``arp_dvfs_gov``)
 Register files
 --------------
 
-``arp_avs_regs``: per domain AVS_CTRL ([0] stored), AVS_TIMING (32 bits, byte enables),
-AVS_EVT (3 bits, W1C per byte lane, set over clear), and per point AVS_TGT_i (32 bits), AVS_VLIM_i
+``arp_avs_regs``: per domain AVS_CTRL ([0] enable and [5:4] up step under byte lane 0, the
+``NUM_ROSC`` monitor enables from bit 8 under byte lane 1, reset 1; ``fail_clr_o[k]`` is a flop
+loaded with the written enables on a write of byte lane 1, zero otherwise, so the loop sees the
+new enables and the clear in the same cycle), AVS_TIMING (32 bits, byte enables),
+AVS_EVT (4 bits, W1C per byte lane, set over clear), and per point AVS_TGT_i (32 bits), AVS_VLIM_i
 (16 bits) and AVS_OFS_i (9 bits; software's write, under byte enables, wins over the loop's write
 in the same cycle). ``tab_wr_o[k]`` is a flop: a software write of AVS_VLIM_i or AVS_OFS_i, or a
 loop write, of domain k in the cycle before. Reads: per domain a select by offset group (globals
@@ -189,13 +212,19 @@ wins).
 Assertions and cover points
 ---------------------------
 
-``arp_avs``: each monitor request rises only with its synchronized acknowledge low and every
-handshake ended, and falls only after its acknowledge; a timed-out handshake keeps its request;
+``arp_avs``: each monitor request rises only for a monitor taking part, with its synchronized
+acknowledge low and every handshake of the monitors taking part ended, and falls only after its
+acknowledge; a timed-out handshake keeps its request; a timeout makes the monitor failed and a
+failed monitor is in no round; STOPPED only while enabled with no monitor taking part; a step up
+moves the code by 1 to the up step, a step down by exactly one;
 ``avs_req_o`` rises with ``avs_ack_i`` low in the cycle the table reloads, falls only after the
 acknowledge, and is high only in ADJ_REQ; a step's new code is inside vmin..vmax; the offset
-write is one cycle; a round starts only enabled, settled and with every handshake ended; state
+write is one cycle; a round starts only enabled, settled and with every handshake of the monitors
+taking part ended; state
 encoding valid; known outputs. Cover points: step up, step down, inside the band, at vmin, limit,
-bound up, bound down, timeout, late acknowledge, abandoned round, AVS step done.
+bound up, bound down, timeout, late acknowledge, abandoned round, AVS step done, step up by 2 and
+by 4, a step up clamped at vmax, STOPPED entered, a failed flag cleared, a failed monitor's late
+acknowledge during a later round, a round started without a failed monitor.
 
 ``arp_dvfs`` (added): the AVS acknowledge rises only with the request high and falls only after
 the request fell; the request is held until acknowledged; the AVS step flag only in VREG or
@@ -217,7 +246,8 @@ Timing
 
 The longest new paths: the governor's decision cycle (27-bit barrel shift, 9-bit compare, the
 point arithmetic and bounds, about 30 gate levels) and the AVS decision (a 17-bit add and
-compares, an 8-bit increment or decrement and a 9-bit difference). Each ends in registers;
+compares, a 9-bit add of the up step with its compare against vmax and the clamp mux, or an
+8-bit decrement, then a 9-bit difference). Each ends in registers;
 neither feeds the DVFS controller's decision path except through flops. Not yet measured by
 synthesis.
 
@@ -248,3 +278,17 @@ timeout event and flag; the governor stepped up one point per full-busy window t
 four idle windows, and jumped to the up point; DVFS_REQ writes were ignored while it was
 selected; no assertion failed. These are not tests of the specification; the units' tests are
 written separately from it.
+
+Failed monitors and the up step: ``make lint`` of both configurations, and a smoke simulation of
+``arp_avs`` alone outside the repository (4 points, 2 monitors, timeout 30 cycles, period 16
+cycles, monitor models answering in about 8 cycles with a count that grows with the code, a
+register-file and controller stand-in): a monitor that never answered timed out in the first
+round and was failed, and the later rounds ran with the other monitor alone, stepping up 2 codes
+a round; the second monitor's timeout gave ``timeout`` and ``none`` in the same cycle and
+STOPPED; enabling it again (its late acknowledge dropped) resumed the loop in WAIT, which stepped
+down one code a round; with an up step of 4 the step was clamped at vmax with ``bound``, then
+``limit`` in every round. No assertion failed. This is not a test of the specification.
+
+Left as it was: a round abandoned while a monitor does not answer counts no timeout, so that
+monitor is not failed, and its pending handshake holds the next round's start (as a monitor
+enabled again while its late handshake is pending does) until it answers or software disables it.

@@ -268,13 +268,16 @@ Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
 - STOPPED (6): enabled, and no monitor takes part (below: every monitor disabled or failed). No
   round starts; the period count is zero. Entering STOPPED pulses event ``none``; the loop leaves
   it (to SUSPENDED or WAIT, the period counted from zero) once a monitor takes part again.
+  STOPPED comes before SUSPENDED: an enabled loop with no monitor taking part shows STOPPED
+  whether the domain is settled or not.
 - SUSPENDED (1): enabled, the domain not settled. The period count is zero.
 - WAIT (2): enabled and settled: the period count advances by one each cycle. When it has counted
   ``16 x max(period, 1)`` cycles (AVS_TIMING period) and the request and synchronized acknowledge
   of every monitor taking part are low, a round starts at the next edge: the request of every
   monitor taking part rises together and the round's entry is T. A monitor's round never starts
   before its earlier handshake has ended; a failed monitor's pending handshake does not hold the
-  others.
+  others. The monitors of a round are those taking part at its start; a change of the monitor
+  enables during a round applies from the next round.
 - MEASURE (3): the round's handshakes. Monitor m is captured in the first cycle in which its
   request and its synchronized acknowledge are high: AVS_CNT_m takes the count at the pins (valid
   set, timed out clear) and the request falls at that edge. If AVS_TIMING's timeout is non-zero and
@@ -290,8 +293,16 @@ Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
   Monitor m *takes part* in a round when AVS_CTRL monitor enable m is 1 and m is not failed. A
   software write of AVS_CTRL with monitor enable m written 1 clears m's failed bit (a write of the
   bit as 0 leaves failed set and disables m); m then takes part from the first round that starts
-  after its own handshake has ended. At the end of a round in which a monitor failed, and whenever
-  no monitor takes part while the loop is enabled, the loop enters STOPPED if no monitor is left.
+  after its own handshake has ended (a monitor enabled again while its late handshake is still
+  pending takes part, so it holds the next round's start until that handshake ends). The clear
+  needs the byte lane of bits [15:8] written; a timeout of m in the cycle the write's clear
+  reaches the loop leaves m failed. At the end of a round in which a monitor failed, and whenever
+  no monitor takes part while the loop is enabled, the loop enters STOPPED if no monitor is left:
+  from OFF, SUSPENDED or WAIT at the edge after the cycle in which no monitor takes part, and
+  otherwise at the end of the round (captured, timed out or abandoned), the decision or the
+  adjustment in progress, where it would have gone to WAIT or SUSPENDED. The last monitor of a
+  round failing takes the loop from MEASURE to STOPPED at the edge that ends its timeout cycle,
+  with events ``timeout`` and ``none`` in the same cycle.
 - DECIDE (4): the decision (two cycles) of a round that ended with every monitor captured in
   time. A round with a timed-out monitor makes no decision and returns to WAIT (period count from
   zero). If the domain stops being settled, or AVS is disabled, in any cycle from the round's
@@ -300,8 +311,9 @@ Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
   still recorded in AVS_CNT_m.
 - ADJUST (5): the code change through the DVFS controller (below).
 
-Decision, on the round's entry i = T, with ``c`` the lowest count of the round (AVS_STATUS[31:16])
-and ``e = vcode_eff[i]``, the entry's fields read in the decision's first cycle:
+Decision, on the round's entry i = T, with ``c`` the lowest count of the round's monitors
+(AVS_STATUS[31:16]; a monitor outside the round, disabled or failed, is not counted) and
+``e = vcode_eff[i]``, the entry's fields and the up step read in the decision's first cycle:
 
 - ``c < target_i``: if ``e < vmax_i``, step up: the effective code becomes
   ``e' = min(vmax_i, e + s)`` with the up step ``s`` of AVS_CTRL (1, 2 or 4 codes); if ``e'``
@@ -321,7 +333,8 @@ domain settling to the next round's start).
 
 ADJUST: after the offset write, once the table register holds the new effective code, the unit
 raises ``avs_req`` to the DVFS controller, keeps it high until ``avs_ack`` rises, drops it, and
-waits for ``avs_ack`` to fall; then WAIT with the period count at zero (or SUSPENDED or OFF). One
+waits for ``avs_ack`` to fall; then WAIT with the period count at zero (or SUSPENDED, STOPPED or
+OFF). One
 request is in flight at a time. The controller serves it by the rules of its section: a DVFS step
 that is due goes first; at the target, the AVS step (a regulator handshake to the new effective
 code) unless the rail already carries that code or the emergency is high; in FAULT it acknowledges
@@ -341,7 +354,9 @@ round below target at ``vmax_i``; ``timeout`` (bit 1), a monitor timed out; ``bo
 step brought the effective code onto ``vmin_i`` or ``vmax_i``; ``none`` (bit 3), the loop entered
 STOPPED. Status: AVS_STATUS (loop state;
 the entry, the effective code after it and the lowest count of the last decision), AVS_CNT_m (last
-count, valid, timed out), AVS_OFS_i (the learned offsets).
+count, valid, timed out, failed), AVS_OFS_i (the learned offsets). Each event is the cycle after
+its cause: ``timeout`` in the cycle after the timeout cycle (with AVS_CNT_m showing timed out and
+failed), ``none`` in the first STOPPED cycle.
 
 Timing (aon_clk cycles). The requests rise at the edge after the period's last WAIT cycle. The
 acknowledge takes 2 to 3 cycles of synchronizer after the pin. Counting from the edge at which
@@ -352,7 +367,8 @@ effective code from edge 4, and ``avs_req`` rises at edge 4. A decision with no 
 WAIT at edge 2. The controller's AVS step then takes the regulator's time, the synchronizers and
 the settle cycles (DVFS_TIMING), and a round with a step lasts the measurement plus that step.
 
-Errors: a monitor timeout (event, status, no decision in that round); a regulator timeout in an AVS
+Errors: a monitor timeout (event, status, the monitor failed, no decision in that round; with no
+monitor left, STOPPED and event ``none``); a regulator timeout in an AVS
 step (the DVFS controller's FAULT and event). A below-target measurement at ``vmax_i`` is reported
 (``limit``), not an error state: the loop keeps running.
 

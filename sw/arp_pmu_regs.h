@@ -474,6 +474,18 @@
 #define ARP_AVS_TGT_RESET    0xFFFF0000u
 #define ARP_AVS_VLIM_RESET   0x0000FF00u
 
+/* AVS_CTRL fields besides [0] enable: [5:4] up step, [15:8] monitor enables (reset 1 for each
+   monitor: Phone 0x00000300, Bring-up 0x00000100). Writing enable m as 1 clears m's failed flag. */
+#define ARP_AVS_CTRL_EN         (1u << 0)
+#define ARP_AVS_CTRL_STEP_SHIFT 4u
+#define ARP_AVS_CTRL_STEP_MASK  0x00000030u
+#define ARP_AVS_CTRL_STEP_1     0u /* up step 1 code */
+#define ARP_AVS_CTRL_STEP_2     1u /* 2 codes */
+#define ARP_AVS_CTRL_STEP_4     2u /* 4 codes (3 also) */
+#define ARP_AVS_CTRL_MEN_SHIFT  8u
+#define ARP_AVS_CTRL_MEN_MASK   0x0000FF00u
+#define ARP_AVS_CTRL_MEN(m)     (1u << (ARP_AVS_CTRL_MEN_SHIFT + (unsigned)(m)))
+
 #define ARP_AVS_ST_STATE_MASK 0x00000007u /* [2:0] loop state, ARP_AVS_ST_* */
 #define ARP_AVS_ST_ENTRY_SHIFT 4u         /* [7:4] entry of the last decision */
 #define ARP_AVS_ST_ENTRY_MASK 0x000000F0u
@@ -488,14 +500,17 @@
 #define ARP_AVS_ST_MEASURE 3u
 #define ARP_AVS_ST_DECIDE  4u
 #define ARP_AVS_ST_ADJUST  5u
+#define ARP_AVS_ST_STOPPED 6u /* enabled, no monitor takes part (each disabled or failed) */
 
 #define ARP_AVS_EVT_LIMIT   (1u << 0)
 #define ARP_AVS_EVT_TIMEOUT (1u << 1)
 #define ARP_AVS_EVT_BOUND   (1u << 2)
+#define ARP_AVS_EVT_NONE    (1u << 3) /* the loop entered STOPPED */
 
 #define ARP_AVS_CNT_MASK  0x0000FFFFu /* [15:0] last count */
 #define ARP_AVS_CNT_VALID (1u << 16)
 #define ARP_AVS_CNT_TOUT  (1u << 17)
+#define ARP_AVS_CNT_FAILED (1u << 18) /* left out of rounds until its enable is written 1 */
 #define ARP_AVS_OFS_MASK  0x000001FFu
 
 /* Governor range: DVFS domain k at ARP_GOV_BASE + k * ARP_GOV_K_STRIDE + offset */

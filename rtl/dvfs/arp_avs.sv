@@ -1,17 +1,19 @@
 // Adaptive voltage scaling of one DVFS domain.
 // Function : holds the effective voltage code of every operating point (OPP_i code plus the
 //            learned offset, clamped to vmin..vmax) for the DVFS controller; while the domain is
-//            settled and the loop enabled, every period measures every ring-oscillator monitor,
-//            takes the lowest count and moves the effective code of the point in use one code up
-//            (below target) or down (above target plus band) by writing the point's offset, then
-//            asks the DVFS controller for the AVS step. Events: limit (below target at vmax),
-//            monitor timeout, bound (a step reached vmin or vmax).
+//            settled and the loop enabled, every period measures the monitors that take part
+//            (enabled and not failed), takes their lowest count and moves the effective code of
+//            the point in use up by the up step (below target, never past vmax) or one code down
+//            (above target plus band) by writing the point's offset, then asks the DVFS
+//            controller for the AVS step. A monitor that times out is failed until software
+//            enables it again; with no monitor taking part the loop is STOPPED. Events: limit,
+//            monitor timeout, bound (a step reached vmin or vmax), none (STOPPED entered).
 // Latency  : the effective codes load one cycle after a table write is seen (base_wr_i,
 //            tab_wr_i); rosc_ack_i enters through arp_sync2 (2 to 3 edges); from the edge that
 //            captures the last count: lowest count at edge 1, decision and offset write at edge 2,
 //            avs_req_o at edge 4 (with the reloaded table).
-// Handshake: rosc_req_o / rosc_ack_i four-phase per monitor (count held while the acknowledge is
-//            high, taken only while the synchronized acknowledge is high); avs_req_o / avs_ack_i
+// Handshake: rosc_req_o / rosc_ack_i four-phase per monitor, never withdrawn (a timed-out
+//            monitor's late acknowledge is taken and its count dropped); avs_req_o / avs_ack_i
 //            four-phase, one in flight. ofs_wr_o and evt_o are one-cycle pulses (flops).
 module arp_avs
   import arp_pkg::*;
@@ -20,31 +22,34 @@ module arp_avs
     parameter int unsigned NUM_ROSC = 1
 ) (
     // Always-on clock and reset
-    input  logic                                           aon_clk_i,
-    input  logic                                           aon_rst_ni,   // also for assertions
+    input logic aon_clk_i,
+    input logic aon_rst_ni,  // also for assertions
     // Register file: enable, timing, per-point fields and offsets, status, events
-    input  logic                                           en_i,
-    input  arp_avs_timing_t                                timing_i,
-    input  arp_avs_ent_t    [ NUM_OPP-1:0]                 ent_i,
-    input  logic            [ NUM_OPP-1:0][ AVS_OFS_W-1:0] ofs_i,
-    input  logic                                           tab_wr_i,     // VLIM or OFS written
-    output arp_avs_ofs_wr_t                                ofs_wr_o,
-    output arp_avs_sts_t                                   sts_o,
-    output arp_avs_cnt_t    [NUM_ROSC-1:0]                 cnt_o,
-    output arp_avs_evt_t                                   evt_o,
+    input logic en_i,
+    input logic [AVS_STEP_W-1:0] up_step_i,  // AVS_CTRL [5:4]
+    input logic [NUM_ROSC-1:0] mon_en_i,  // AVS_CTRL monitor enables
+    input logic [NUM_ROSC-1:0] fail_clr_i,  // enable written 1 (pulse)
+    input arp_avs_timing_t timing_i,
+    input arp_avs_ent_t [NUM_OPP-1:0] ent_i,
+    input logic [NUM_OPP-1:0][AVS_OFS_W-1:0] ofs_i,
+    input logic tab_wr_i,  // VLIM or OFS written
+    output arp_avs_ofs_wr_t ofs_wr_o,
+    output arp_avs_sts_t sts_o,
+    output arp_avs_cnt_t [NUM_ROSC-1:0] cnt_o,
+    output arp_avs_evt_t evt_o,
     // DVFS register file: OPP_i voltage codes and their write strobe
-    input  logic            [ NUM_OPP-1:0][   VCODE_W-1:0] base_i,
-    input  logic                                           base_wr_i,    // OPP_i written
+    input logic [NUM_OPP-1:0][VCODE_W-1:0] base_i,
+    input logic base_wr_i,  // OPP_i written
     // DVFS controller: effective codes, AVS step request, settled, effective target
-    output logic            [ NUM_OPP-1:0][   VCODE_W-1:0] vcode_eff_o,
-    output logic                                           avs_req_o,
-    input  logic                                           avs_ack_i,
-    input  logic                                           settled_i,
-    input  logic            [   OPP_W-1:0]                 tgt_i,
+    output logic [NUM_OPP-1:0][VCODE_W-1:0] vcode_eff_o,
+    output logic avs_req_o,
+    input logic avs_ack_i,
+    input logic settled_i,
+    input logic [OPP_W-1:0] tgt_i,
     // Ring-oscillator monitor pins (acknowledge and count asynchronous)
-    output logic            [NUM_ROSC-1:0]                 rosc_req_o,
-    input  logic            [NUM_ROSC-1:0]                 rosc_ack_i,
-    input  logic            [NUM_ROSC-1:0][ROSC_CNT_W-1:0] rosc_cnt_i
+    output logic [NUM_ROSC-1:0] rosc_req_o,
+    input logic [NUM_ROSC-1:0] rosc_ack_i,
+    input logic [NUM_ROSC-1:0][ROSC_CNT_W-1:0] rosc_cnt_i
 );
 
   `include "arp_assert.svh"
@@ -71,7 +76,8 @@ module arp_avs
     S_DEC_CMP = 4'd5,  // compare, offset write, events
     S_ADJ_TAB = 4'd6,  // offset in flight to the register file and the table
     S_ADJ_REQ = 4'd7,  // avs_req_o high until the acknowledge
-    S_ADJ_REL = 4'd8   // request low, waiting for the acknowledge to fall
+    S_ADJ_REL = 4'd8,  // request low, waiting for the acknowledge to fall
+    S_STOP    = 4'd9   // no monitor takes part
   } st_e;
 
   // ----------------------------------------------------------------------------------------------
@@ -136,6 +142,11 @@ module arp_avs
   st_e                          st_q;
   st_e                          st_d;
   logic                         start;  // a round starts at this edge
+  logic         [ NUM_ROSC-1:0] part;  // takes part: enabled and not failed
+  logic         [ NUM_ROSC-1:0] part_d;  // ... after this cycle's timeouts and clears
+  logic         [ NUM_ROSC-1:0] failed_q;  // timed out, not enabled again since
+  logic         [ NUM_ROSC-1:0] failed_d;
+  logic         [ NUM_ROSC-1:0] rnd_q;  // the monitors of the current round
   logic         [ NUM_ROSC-1:0] req_q;  // rosc_req_o
   logic         [ NUM_ROSC-1:0] late_q;  // timed out: the count of this handshake is dropped
   logic         [ NUM_ROSC-1:0] done_q;  // captured or timed out in the current round
@@ -145,27 +156,48 @@ module arp_avs
   logic                         rnd_tout_q;  // a monitor of this round timed out
   logic         [TIMEOUT_W-1:0] rcnt_q;  // cycles of the round, from 1
   logic                         tmo_cyc;  // the round's timeout cycle has come
-  logic                         all_idle;  // every request and acknowledge low
+  logic                         part_idle;  // every handshake of a monitor taking part ended
   arp_avs_cnt_t [ NUM_ROSC-1:0] cnt_q;
 
-  assign capture  = req_q & ack_s;
-  assign all_idle = !(|req_q) && !(|ack_s);
-  assign tmo_cyc  = (st_q == S_MEASURE) && (timing_i.timeout != '0) && (rcnt_q >= timing_i.timeout);
-  assign tmo      = tmo_cyc ? (~done_q & ~capture) : '0;
-  assign done_d   = done_q | capture | tmo;
+  assign capture = req_q & ack_s;
+  assign part = mon_en_i & ~failed_q;
+  assign part_idle = !(|(part & (req_q | ack_s)));
+  assign tmo_cyc = (st_q == S_MEASURE) && (timing_i.timeout != '0) && (rcnt_q >= timing_i.timeout);
+  assign tmo = tmo_cyc ? (~done_q & ~capture) : '0;
+  assign done_d = done_q | capture | tmo;
 
-  // A request rises only at a round's start, when every handshake has ended, and falls at the
-  // capture; a timed-out request stays high until the late acknowledge.
+  // Failed from the end of the timeout cycle; a software write of the monitor's enable as 1
+  // clears it (a timeout in the same cycle wins). The loop's next state looks at part_d, so that
+  // a round whose last monitor failed goes straight to STOPPED.
+  assign failed_d = tmo | (failed_q & ~fail_clr_i);
+  assign part_d = mon_en_i & ~failed_d;
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      failed_q <= '0;
+    end else begin
+      failed_q <= failed_d;
+    end
+  end
+
+  // A request rises only at a round's start, for the monitors taking part, whose handshakes have
+  // all ended; it falls at the capture. A timed-out request stays high until the late
+  // acknowledge, which may come during later rounds that the monitor, failed, is not part of.
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       req_q  <= '0;
       late_q <= '0;
-    end else if (start) begin
-      req_q  <= '1;
-      late_q <= '0;
     end else begin
-      req_q  <= req_q & ~capture;
+      req_q  <= (req_q & ~capture) | (start ? part : '0);
       late_q <= (late_q | tmo) & ~capture;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      rnd_q <= '0;
+    end else if (start) begin
+      rnd_q <= part;
     end
   end
 
@@ -174,7 +206,7 @@ module arp_avs
       done_q     <= '0;
       rnd_tout_q <= 1'b0;
     end else if (start) begin
-      done_q     <= '0;
+      done_q     <= ~part;  // monitors outside the round count as done
       rnd_tout_q <= 1'b0;
     end else if (st_q == S_MEASURE) begin
       done_q     <= done_d;
@@ -198,13 +230,16 @@ module arp_avs
     always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
       if (!aon_rst_ni) begin
         cnt_q[m] <= '0;
-      end else if (capture[m] && !late_q[m]) begin
-        cnt_q[m].cnt   <= rosc_cnt_i[m];
-        cnt_q[m].valid <= 1'b1;
-        cnt_q[m].tout  <= 1'b0;
-      end else if (tmo[m]) begin
-        cnt_q[m].valid <= 1'b0;
-        cnt_q[m].tout  <= 1'b1;
+      end else begin
+        if (capture[m] && !late_q[m]) begin
+          cnt_q[m].cnt   <= rosc_cnt_i[m];
+          cnt_q[m].valid <= 1'b1;
+          cnt_q[m].tout  <= 1'b0;
+        end else if (tmo[m]) begin
+          cnt_q[m].valid <= 1'b0;
+          cnt_q[m].tout  <= 1'b1;
+        end
+        cnt_q[m].failed <= failed_d[m];
       end
     end
   end
@@ -229,32 +264,36 @@ module arp_avs
   };
   assign per_done = (st_q == S_WAIT) && (pcnt_q >= per_len);
   assign run = en_i && settled_i;
-  assign start = per_done && all_idle && run;
+  assign start = per_done && part_idle && run && (|part);
 
-  // Where the loop rests when no round is in flight.
-  function automatic st_e f_rest(logic en, logic settled);
+  // Where the loop rests when no round is in flight: STOPPED before SUSPENDED, so that a loop
+  // with no monitor left shows it whatever the domain does.
+  function automatic st_e f_rest(logic en, logic any_part, logic settled);
     if (!en) return S_OFF;
+    if (!any_part) return S_STOP;
     if (!settled) return S_SUSP;
     return S_WAIT;
   endfunction
+
+  st_e rest;  // f_rest of this cycle's inputs
+
+  assign rest = f_rest(en_i, |part_d, settled_i);
 
   always_comb begin : p_fsm
     st_d      = st_q;
     avs_req_d = avs_req_q;
     unique case (st_q)
-      S_OFF, S_SUSP: st_d = f_rest(en_i, settled_i);
-      S_WAIT: begin
-        if (!run) st_d = f_rest(en_i, settled_i);
-        else if (start) st_d = S_MEASURE;
-      end
+      S_OFF, S_SUSP, S_STOP: st_d = rest;
+      S_WAIT:                st_d = start ? S_MEASURE : rest;
       // A round is abandoned at once when the loop is disabled or the domain leaves the settled
-      // point; its handshakes complete on their own.
+      // point; its handshakes complete on their own. A round with a timeout makes no decision;
+      // its last monitor failing leaves no monitor to take part (STOPPED).
       S_MEASURE: begin
-        if (!run) st_d = f_rest(en_i, settled_i);
-        else if (&done_d) st_d = (rnd_tout_q || (|tmo)) ? S_WAIT : S_DEC_LD;
+        if (!run) st_d = rest;
+        else if (&done_d) st_d = (rnd_tout_q || (|tmo)) ? rest : S_DEC_LD;
       end
-      S_DEC_LD:      st_d = S_DEC_CMP;
-      S_DEC_CMP:     st_d = chg ? S_ADJ_TAB : f_rest(en_i, settled_i);
+      S_DEC_LD:              st_d = S_DEC_CMP;
+      S_DEC_CMP:             st_d = chg ? S_ADJ_TAB : rest;
       // The register file takes the offset at the first edge and reports the table write in the
       // cycle after, when the table reloads: the request rises at that same edge.
       S_ADJ_TAB: begin
@@ -270,9 +309,9 @@ module arp_avs
         end
       end
       S_ADJ_REL: begin
-        if (!avs_ack_i) st_d = f_rest(en_i, settled_i);
+        if (!avs_ack_i) st_d = rest;
       end
-      default:       st_d = S_OFF;
+      default:               st_d = S_OFF;
     endcase
   end
 
@@ -319,13 +358,25 @@ module arp_avs
   arp_avs_ent_t                  ent_q;
   logic         [   VCODE_W-1:0] e_q;  // effective code of the entry
   logic         [   VCODE_W-1:0] base_q;  // OPP_i code of the entry
+  logic         [   VCODE_W-1:0] step_q;  // up step of the decision, codes (1, 2 or 4)
 
+  // Lowest count of the round's monitors (a failed or disabled monitor's stale count is left
+  // out; a decision is made only when every monitor of the round was captured in it).
   always_comb begin
-    low_d = cnt_q[0].cnt;
-    for (int unsigned m = 1; m < NUM_ROSC; m++) begin
-      if (cnt_q[m].cnt < low_d) low_d = cnt_q[m].cnt;
+    low_d = '1;
+    for (int unsigned m = 0; m < NUM_ROSC; m++) begin
+      if (rnd_q[m] && (cnt_q[m].cnt < low_d)) low_d = cnt_q[m].cnt;
     end
   end
+
+  // Up step field: 0 one code, 1 two codes, 2 and 3 four codes.
+  function automatic logic [VCODE_W-1:0] f_step(logic [AVS_STEP_W-1:0] f);
+    unique case (f)
+      2'd0:    return VCODE_W'(1);
+      2'd1:    return VCODE_W'(2);
+      default: return VCODE_W'(4);
+    endcase
+  endfunction
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
@@ -341,8 +392,10 @@ module arp_avs
       ent_q  <= '0;
       e_q    <= '0;
       base_q <= '0;
+      step_q <= VCODE_W'(1);
     end else if (st_q == S_DEC_LD) begin
       low_q  <= low_d;
+      step_q <= f_step(up_step_i);
       ent_q  <= ent_i[0];
       e_q    <= eff_q[0];
       base_q <= base_i[0];
@@ -360,6 +413,8 @@ module arp_avs
   logic                 above;  // lowest count above target plus band
   logic                 up_ok;  // room for a step up
   logic                 dn_ok;  // room for a step down
+  logic [    VCODE_W:0] e_sum;  // e + up step, one bit wider
+  logic [  VCODE_W-1:0] e_up;  // min(vmax, e + up step)
   logic [  VCODE_W-1:0] e_new;
   logic [AVS_OFS_W-1:0] ofs_new;  // e_new - base, 9-bit two's complement
   logic                 ev_limit;
@@ -370,7 +425,9 @@ module arp_avs
   assign up_ok    = (e_q < ent_q.vmax);
   assign dn_ok    = (e_q > ent_q.vmin);
   assign chg      = (st_q == S_DEC_CMP) && ((below && up_ok) || (!below && above && dn_ok));
-  assign e_new    = below ? (e_q + 1'b1) : (e_q - 1'b1);
+  assign e_sum    = {1'b0, e_q} + {1'b0, step_q};
+  assign e_up     = (e_sum > {1'b0, ent_q.vmax}) ? ent_q.vmax : e_sum[VCODE_W-1:0];
+  assign e_new    = below ? e_up : (e_q - 1'b1);
   assign ofs_new  = {1'b0, e_new} - {1'b0, base_q};
   assign ev_limit = (st_q == S_DEC_CMP) && below && !up_ok;
   assign ev_bound = chg && (e_new == (below ? ent_q.vmax : ent_q.vmin));
@@ -388,6 +445,7 @@ module arp_avs
       evt_q.limit    <= ev_limit;
       evt_q.bound    <= ev_bound;
       evt_q.timeout  <= |tmo;
+      evt_q.none     <= (st_d == S_STOP) && (st_q != S_STOP);
       if (chg) begin
         ofs_wr_q.idx <= ent_idx_q;
         ofs_wr_q.ofs <= ofs_new;
@@ -421,6 +479,7 @@ module arp_avs
       S_MEASURE:                       st_pub = AVS_ST_MEASURE;
       S_DEC_LD, S_DEC_CMP:             st_pub = AVS_ST_DECIDE;
       S_ADJ_TAB, S_ADJ_REQ, S_ADJ_REL: st_pub = AVS_ST_ADJUST;
+      S_STOP:                          st_pub = AVS_ST_STOPPED;
       default:                         st_pub = AVS_ST_OFF;
     endcase
   end
@@ -434,13 +493,17 @@ module arp_avs
   // ----------------------------------------------------------------------------------------------
   // Assertions and cover points
   // ----------------------------------------------------------------------------------------------
-  // Monitor handshakes: a request rises only with its synchronized acknowledge low and every
-  // other handshake ended; it falls only on its acknowledge.
+  // Monitor handshakes: a request rises only for a monitor taking part, with its synchronized
+  // acknowledge low and every handshake of the monitors taking part ended; it falls only on its
+  // acknowledge. A timed-out monitor is failed until re-enabled and is in no round meanwhile.
   for (genvar m = 0; m < NUM_ROSC; m++) begin : g_chk_rosc
-    `ARP_ASSERT(a_rosc_rise, $rose(req_q[m]) |-> !$past(ack_s[m]) && $past(all_idle), aon_clk_i,
-                aon_rst_ni)
+    `ARP_ASSERT(a_rosc_rise,
+                $rose(req_q[m]) |-> !$past(ack_s[m]) && $past(part_idle) && $past(part[m]),
+                aon_clk_i, aon_rst_ni)
     `ARP_ASSERT(a_rosc_fall, $fell(req_q[m]) |-> $past(ack_s[m]), aon_clk_i, aon_rst_ni)
     `ARP_ASSERT_EXPR(a_late_req, !late_q[m] || req_q[m], aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT(a_tmo_failed, tmo[m] |=> failed_q[m], aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT(a_failed_out, start && failed_q[m] |=> !rnd_q[m], aon_clk_i, aon_rst_ni)
   end
   // AVS step request: rises with the acknowledge low, in the edge the table reloads with the
   // new offset; falls only after the acknowledge; one in flight.
@@ -448,12 +511,20 @@ module arp_avs
               aon_rst_ni)
   `ARP_ASSERT(a_avs_fall, $fell(avs_req_q) |-> $past(avs_ack_i), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_avs_st, !avs_req_q || (st_q == S_ADJ_REQ), aon_clk_i, aon_rst_ni)
-  // A step moves the effective code by one, inside vmin..vmax, and only from a settled round.
+  // A step keeps the effective code inside vmin..vmax, going up by 1 to the up step and down by
+  // exactly one, and only from a settled round.
   `ARP_ASSERT_EXPR(a_step_range, !chg || ((e_new >= ent_q.vmin) && (e_new <= ent_q.vmax)),
                    aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_step_up, !(chg && below) || ((e_new > e_q) && ({1'b0, e_new} <= e_sum)),
+                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_step_down, !(chg && !below) || ({1'b0, e_new} + 1'b1 == {1'b0, e_q}),
+                   aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_ofs_wr_once, ofs_wr_q.valid |=> !ofs_wr_q.valid, aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT(a_start_settled, start |-> settled_i && en_i && all_idle, aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_EXPR(a_st_valid, st_q <= S_ADJ_REL, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_start_settled, start |-> settled_i && en_i && part_idle && (|part), aon_clk_i,
+              aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_st_valid, st_q <= S_STOP, aon_clk_i, aon_rst_ni)
+  // STOPPED only while enabled with no monitor taking part (as seen in the cycle before).
+  `ARP_ASSERT(a_stop_none, (st_q == S_STOP) |-> $past(en_i && !(|part_d)), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_out, {rosc_req_o, avs_req_o, ofs_wr_o, evt_o, vcode_eff_o}, aon_clk_i,
                     aon_rst_ni)
 
@@ -469,5 +540,13 @@ module arp_avs
   `ARP_COVER(c_late_ack, |(capture & late_q), aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_abandon, (st_q == S_MEASURE) && !run, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_adjust_done, (st_q == S_ADJ_REL) && !avs_ack_i, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_step_up2, chg && below && (step_q == VCODE_W'(2)), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_step_up4, chg && below && (step_q == VCODE_W'(4)), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_step_up_clamp, chg && below && (e_sum > {1'b0, ent_q.vmax}), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_stopped, evt_q.none, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_fail_clr, |(failed_q & fail_clr_i), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_failed_late, (st_q == S_MEASURE) && (|(capture & late_q & ~rnd_q)), aon_clk_i,
+             aon_rst_ni)
+  `ARP_COVER(c_round_without, start && (|(mon_en_i & failed_q)), aon_clk_i, aon_rst_ni)
 
 endmodule

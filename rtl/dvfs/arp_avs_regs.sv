@@ -1,6 +1,8 @@
 // AVS range register file: per DVFS domain AVS_CTRL, AVS_TIMING, AVS_STATUS, AVS_EVT, AVS_CNT_m
 // and, per operating point, AVS_TGT_i, AVS_VLIM_i and AVS_OFS_i.
-// Function : holds the loop configuration and the per-point fields of each domain; the learned
+// Function : holds the loop configuration (enable, up step, monitor enables; a write of a
+//            monitor enable as 1 pulses fail_clr_o, which clears that monitor's failed flag in the
+//            loop) and the per-point fields of each domain; the learned
 //            offsets take the loop's writes (ofs_wr_i) and software's (which win in the same
 //            cycle); reports a table write (tab_wr_o) so that the loop reloads its effective
 //            codes; collects the loops' events in AVS_EVT (write one to clear, a bit set by
@@ -21,21 +23,24 @@ module arp_avs_regs
     parameter int unsigned NUM_ROSC = 1
 ) (
     // Always-on clock and reset
-    input  logic                                         aon_clk_i,
-    input  logic                                         aon_rst_ni,
+    input  logic                                           aon_clk_i,
+    input  logic                                           aon_rst_ni,
     // Register block: accesses of the AVS range, read data and interrupt events
-    input  arp_sub_req_t                                 sub_req_i,
-    output arp_sub_rsp_t                                 sub_rsp_o,
+    input  arp_sub_req_t                                   sub_req_i,
+    output arp_sub_rsp_t                                   sub_rsp_o,
     // AVS loops, one per domain
-    output logic            [NUM_DVFS-1:0]               en_o,
-    output arp_avs_timing_t [NUM_DVFS-1:0]               timing_o,
-    output arp_avs_ent_t    [NUM_DVFS-1:0][ NUM_OPP-1:0] ent_o,
-    output arp_avs_ofs_t    [NUM_DVFS-1:0][ NUM_OPP-1:0] ofs_o,
-    output logic            [NUM_DVFS-1:0]               tab_wr_o,
-    input  arp_avs_ofs_wr_t [NUM_DVFS-1:0]               ofs_wr_i,
-    input  arp_avs_sts_t    [NUM_DVFS-1:0]               sts_i,
-    input  arp_avs_cnt_t    [NUM_DVFS-1:0][NUM_ROSC-1:0] cnt_i,
-    input  arp_avs_evt_t    [NUM_DVFS-1:0]               evt_i
+    output logic            [NUM_DVFS-1:0]                 en_o,
+    output logic            [NUM_DVFS-1:0][AVS_STEP_W-1:0] up_step_o,   // AVS_CTRL [5:4]
+    output logic            [NUM_DVFS-1:0][  NUM_ROSC-1:0] mon_en_o,    // AVS_CTRL monitor enables
+    output logic            [NUM_DVFS-1:0][  NUM_ROSC-1:0] fail_clr_o,  // monitor enable written 1
+    output arp_avs_timing_t [NUM_DVFS-1:0]                 timing_o,
+    output arp_avs_ent_t    [NUM_DVFS-1:0][   NUM_OPP-1:0] ent_o,
+    output arp_avs_ofs_t    [NUM_DVFS-1:0][   NUM_OPP-1:0] ofs_o,
+    output logic            [NUM_DVFS-1:0]                 tab_wr_o,
+    input  arp_avs_ofs_wr_t [NUM_DVFS-1:0]                 ofs_wr_i,
+    input  arp_avs_sts_t    [NUM_DVFS-1:0]                 sts_i,
+    input  arp_avs_cnt_t    [NUM_DVFS-1:0][  NUM_ROSC-1:0] cnt_i,
+    input  arp_avs_evt_t    [NUM_DVFS-1:0]                 evt_i
 );
 
   `include "arp_assert.svh"
@@ -85,13 +90,16 @@ module arp_avs_regs
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers
   // ----------------------------------------------------------------------------------------------
-  logic [NUM_DVFS-1:0]                             en_q;
-  logic [NUM_DVFS-1:0][ DATA_W-1:0]                timing_q;
-  logic [NUM_DVFS-1:0][  EVT_W-1:0]                evt_q;
-  logic [NUM_DVFS-1:0][NUM_OPP-1:0][   DATA_W-1:0] tgt_q;
-  logic [NUM_DVFS-1:0][NUM_OPP-1:0][   VLIM_W-1:0] vlim_q;
-  logic [NUM_DVFS-1:0][NUM_OPP-1:0][AVS_OFS_W-1:0] ofs_q;
-  logic [NUM_DVFS-1:0]                             tab_wr_q;
+  logic [NUM_DVFS-1:0]                                en_q;
+  logic [NUM_DVFS-1:0][AVS_STEP_W-1:0]                step_q;
+  logic [NUM_DVFS-1:0][  NUM_ROSC-1:0]                men_q;
+  logic [NUM_DVFS-1:0][  NUM_ROSC-1:0]                fclr_q;
+  logic [NUM_DVFS-1:0][    DATA_W-1:0]                timing_q;
+  logic [NUM_DVFS-1:0][     EVT_W-1:0]                evt_q;
+  logic [NUM_DVFS-1:0][   NUM_OPP-1:0][   DATA_W-1:0] tgt_q;
+  logic [NUM_DVFS-1:0][   NUM_OPP-1:0][   VLIM_W-1:0] vlim_q;
+  logic [NUM_DVFS-1:0][   NUM_OPP-1:0][AVS_OFS_W-1:0] ofs_q;
+  logic [NUM_DVFS-1:0]                                tab_wr_q;
 
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_dom
     logic             wr_dom;
@@ -103,9 +111,28 @@ module arp_avs_regs
 
     always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
       if (!aon_rst_ni) begin
-        en_q[k] <= 1'b0;
+        en_q[k]   <= 1'b0;
+        step_q[k] <= '0;
       end else if (wr_dom && (off == AVS_CTRL) && sub_req_i.strb[0]) begin
-        en_q[k] <= sub_req_i.wdata[0];
+        en_q[k]   <= sub_req_i.wdata[0];
+        step_q[k] <= sub_req_i.wdata[AVS_CTRL_STEP_LSB+:AVS_STEP_W];
+      end
+    end
+
+    // Monitor enables reset to 1. A write of enable m as 1 (its byte lane written) clears
+    // monitor m's failed flag in the loop: the pulse is registered with the new enables, so the
+    // loop sees both in the same cycle.
+    logic wr_men;
+
+    assign wr_men = wr_dom && (off == AVS_CTRL) && sub_req_i.strb[AVS_CTRL_MEN_LSB/8];
+
+    always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+      if (!aon_rst_ni) begin
+        men_q[k]  <= '1;
+        fclr_q[k] <= '0;
+      end else begin
+        fclr_q[k] <= wr_men ? sub_req_i.wdata[AVS_CTRL_MEN_LSB+:NUM_ROSC] : '0;
+        if (wr_men) men_q[k] <= sub_req_i.wdata[AVS_CTRL_MEN_LSB+:NUM_ROSC];
       end
     end
 
@@ -181,9 +208,12 @@ module arp_avs_regs
       assign ent_o[k][i].vmax   = vlim_q[k][i][VLIM_W-1:VCODE_W];
     end
 
-    assign en_o[k]     = en_q[k];
-    assign timing_o[k] = arp_avs_timing_t'(timing_q[k]);
-    assign tab_wr_o[k] = tab_wr_q[k];
+    assign en_o[k]       = en_q[k];
+    assign up_step_o[k]  = step_q[k];
+    assign mon_en_o[k]   = men_q[k];
+    assign fail_clr_o[k] = fclr_q[k];
+    assign timing_o[k]   = arp_avs_timing_t'(timing_q[k]);
+    assign tab_wr_o[k]   = tab_wr_q[k];
   end
 
   assign ofs_o = ofs_q;
@@ -237,7 +267,11 @@ module arp_avs_regs
             end
           end else begin
             unique case (off)
-              AVS_CTRL:   dom_rd[k] = DATA_W'(en_q[k]);
+              AVS_CTRL: begin
+                dom_rd[k]                                = DATA_W'(en_q[k]);
+                dom_rd[k][AVS_CTRL_STEP_LSB+:AVS_STEP_W] = step_q[k];
+                dom_rd[k][AVS_CTRL_MEN_LSB+:NUM_ROSC]    = men_q[k];
+              end
               AVS_TIMING: dom_rd[k] = timing_q[k];
               AVS_STATUS: dom_rd[k] = DATA_W'(sts_i[k]);
               AVS_EVT:    dom_rd[k] = DATA_W'(evt_q[k]);
@@ -286,6 +320,7 @@ module arp_avs_regs
     `ARP_ASSERT_EXPR(a_ofs_wr_idx, !ofs_wr_i[k].valid || (32'(ofs_wr_i[k].idx) < NUM_OPP),
                      aon_clk_i, aon_rst_ni)
   end
-  `ARP_ASSERT_KNOWN(a_known_out, {sub_rsp_o, en_o, tab_wr_o}, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_out, {sub_rsp_o, en_o, up_step_o, mon_en_o, fail_clr_o, tab_wr_o},
+                    aon_clk_i, aon_rst_ni)
 
 endmodule

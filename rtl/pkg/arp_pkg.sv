@@ -471,6 +471,7 @@ package arp_pkg;
   localparam int unsigned AVS_OFS_W = 9;  // learned offset, two's complement (-256 to 255)
   localparam int unsigned AVS_PERIOD_W = 16;  // period between rounds, units of 16 cycles
   localparam int unsigned AVS_PERIOD_UNIT_W = 4;  // log2 of the period unit
+  localparam int unsigned AVS_STEP_W = 2;  // up step field of AVS_CTRL (1, 2 or 4 codes)
 
   typedef logic [AVS_OFS_W-1:0] arp_avs_ofs_t;  // learned offset of one operating point
 
@@ -495,7 +496,8 @@ package arp_pkg;
     AVS_ST_WAIT    = 3'd2,  // period count running
     AVS_ST_MEASURE = 3'd3,  // monitor handshakes of a round
     AVS_ST_DECIDE  = 3'd4,  // lowest count against the entry's target and band
-    AVS_ST_ADJUST  = 3'd5   // code change through the DVFS controller
+    AVS_ST_ADJUST  = 3'd5,  // code change through the DVFS controller
+    AVS_ST_STOPPED = 3'd6   // enabled, no monitor takes part (each disabled or failed)
   } arp_avs_st_e;
 
   // Status (AVS_STATUS).
@@ -509,13 +511,15 @@ package arp_pkg;
 
   // Last measurement of one monitor (AVS_CNT_m).
   typedef struct packed {
-    logic                  tout;   // the last measurement timed out
-    logic                  valid;  // the last measurement was captured
+    logic                  failed;  // timed out: left out of rounds until software enables it
+    logic                  tout;    // the last measurement timed out
+    logic                  valid;   // the last measurement was captured
     logic [ROSC_CNT_W-1:0] cnt;
   } arp_avs_cnt_t;
 
   // One-cycle events (AVS_EVT).
   typedef struct packed {
+    logic none;     // the loop entered STOPPED: no monitor takes part
     logic bound;    // a step brought the effective code onto vmin or vmax
     logic timeout;  // a monitor did not acknowledge within the timeout
     logic limit;    // a round below target at vmax

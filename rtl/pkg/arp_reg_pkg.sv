@@ -297,10 +297,10 @@ package arp_reg_pkg;
   // AVS range: DVFS domain k at AVS_K_STRIDE * k (as the DVFS range). Monitor m at
   // AVS_CNT0 + 4 m, point i at AVS_TGT0 / AVS_VLIM0 / AVS_OFS0 + 4 i.
   localparam logic [SUB_ADDR_W-1:0] AVS_K_STRIDE = 10'h100;
-  localparam logic [7:0] AVS_CTRL = 8'h00;  // RW  [0] enable
+  localparam logic [7:0] AVS_CTRL = 8'h00;  // RW  [0] enable, [5:4] up step, [15:8] monitors
   localparam logic [7:0] AVS_TIMING = 8'h04;  // RW  arp_avs_timing_t
   localparam logic [7:0] AVS_STATUS = 8'h08;  // RO  arp_avs_sts_t
-  localparam logic [7:0] AVS_EVT = 8'h0C;  // W1C [0] limit, [1] timeout, [2] bound
+  localparam logic [7:0] AVS_EVT = 8'h0C;  // W1C [0] limit, [1] timeout, [2] bound, [3] none
   localparam logic [7:0] AVS_CNT0 = 8'h10;  // RO  arp_avs_cnt_t of monitor m (m < 4)
   localparam logic [7:0] AVS_TGT0 = 8'h40;  // RW  [15:0] target count, [31:16] band
   localparam logic [7:0] AVS_VLIM0 = 8'h80;  // RW  [7:0] vmin, [15:8] vmax
@@ -311,6 +311,10 @@ package arp_reg_pkg;
   localparam int unsigned AVS_EVT_LIMIT = 0;
   localparam int unsigned AVS_EVT_TIMEOUT = 1;
   localparam int unsigned AVS_EVT_BOUND = 2;
+  localparam int unsigned AVS_EVT_NONE = 3;
+  localparam int unsigned AVS_CTRL_STEP_LSB = 4;  // AVS_CTRL [5:4] up step
+  localparam int unsigned AVS_CTRL_MEN_LSB = 8;  // AVS_CTRL [15:8] monitor enable, bit 8 + m
+  localparam int unsigned AVS_CNT_FAILED = 18;  // AVS_CNT_m [18] failed
 
   // Governor range: DVFS domain k at GOV_K_STRIDE * k.
   localparam logic [SUB_ADDR_W-1:0] GOV_K_STRIDE = 10'h100;

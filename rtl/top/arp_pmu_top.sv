@@ -396,6 +396,9 @@ module arp_pmu_top
 
   // AVS units
   logic             [  NUM_DVFS-1:0]                               avs_en;
+  logic             [  NUM_DVFS-1:0][         AVS_STEP_W-1:0]      avs_up_step;
+  logic             [  NUM_DVFS-1:0][           NUM_ROSC-1:0]      avs_mon_en;
+  logic             [  NUM_DVFS-1:0][           NUM_ROSC-1:0]      avs_fail_clr;
   arp_avs_timing_t  [  NUM_DVFS-1:0]                               avs_timing;
   arp_avs_ent_t     [  NUM_DVFS-1:0][            NUM_OPP-1:0]      avs_ent;
   arp_avs_ofs_t     [  NUM_DVFS-1:0][            NUM_OPP-1:0]      avs_ofs;
@@ -933,6 +936,9 @@ module arp_pmu_top
         .aon_clk_i  (aon_clk_i),
         .aon_rst_ni (aon_rst_n),
         .en_i       (avs_en[k]),
+        .up_step_i  (avs_up_step[k]),
+        .mon_en_i   (avs_mon_en[k]),
+        .fail_clr_i (avs_fail_clr[k]),
         .timing_i   (avs_timing[k]),
         .ent_i      (avs_ent[k]),
         .ofs_i      (avs_ofs[k]),
@@ -990,6 +996,9 @@ module arp_pmu_top
       .sub_req_i (sub_req[RANGE_AVS]),
       .sub_rsp_o (sub_rsp[RANGE_AVS]),
       .en_o      (avs_en),
+      .up_step_o (avs_up_step),
+      .mon_en_o  (avs_mon_en),
+      .fail_clr_o(avs_fail_clr),
       .timing_o  (avs_timing),
       .ent_o     (avs_ent),
       .ofs_o     (avs_ofs),
