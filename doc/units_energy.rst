@@ -26,8 +26,9 @@ Overview
   previous present weight goes on being added. The latency is bounded and stated below.
 - Per DVFS domain k: when enabled, windows of 2^w cycles follow one another; the energy of the
   budget group (a register of power domains) over each window is compared with the budget. Above
-  the budget, the throttle cap drops one point (never below a floor) and an event is raised; below
-  the release level for the programmed number of consecutive windows, it rises one point. The DVFS
+  the budget, the throttle cap drops to one point below the lower of the cap and the DVFS
+  controller's requested index (never below a floor) and an event is raised; below the release
+  level for the programmed number of consecutive windows, it rises one point. The DVFS
   controller's cap input is the lower of the thermal manager's cap and the throttle cap; the
   thermal emergency still forces point 0 (the DVFS controller applies it above every cap).
 
@@ -269,6 +270,10 @@ Port               Dir  Type                                        Connection
                                                                     (``cur_mode``, ``clk_idle``)
 ``dvfs_sts_i``     in   ``arp_dvfs_sts_t [NUM_DVFS]``               DVFS controllers' ``sts_o``
                                                                     (``volt_opp``, ``freq_opp``)
+``req_opp_i``      in   ``[NUM_DVFS][OPP_W]``                       DVFS controllers' requested
+                                                                    index ``sts_o.req_opp`` (a
+                                                                    flop of the controller), R
+                                                                    of the throttle's decision
 ``th_cap_i``       in   ``[NUM_DVFS][OPP_W]``                       thermal manager's caps
 ``cap_o``          out  ``[NUM_DVFS][OPP_W]``                       DVFS controllers' ``cap_i``: the
                                                                     lower of the two caps
@@ -330,7 +335,10 @@ first and last flags travel with the sums through the two registers, so that the
 window's last cycle reaches the window energy adder in cycle U + 2: EB_LAST is loaded at the end
 of U + 2, the compare with ``B x 2^w`` and ``L x 2^w`` (a shift by w of 4 to 24 and two 56-bit
 compares) is made in U + 3 from EB_LAST, and the throttle cap, release count, status flags and
-events are loaded at the end of U + 3.
+events are loaded at the end of U + 3. The lowering's base ``min(T, R)`` is a 4-bit compare and
+mux of the cap flop and the controller's requested-index flop (``req_opp_i``, read in U + 3),
+followed by the decrement and the floor compare: a few gate levels beside the 56-bit compare,
+which it does not follow.
 
 Flops at Phone (24 domains, 4 DVFS domains, 16 points), about: counters 1,250, snapshots 410,
 present weights and classes 650, weights 1,920, power factors 1,020, throttles 4 x 420, budget
@@ -347,18 +355,20 @@ read path (a 24-way mux of the counter parts, a 24-bit increment and the word se
 Assertions and cover points
 ---------------------------
 
-Assertions: at most one issue per cycle, only of a pending domain; a pending domain is issued
-within NUM_PD cycles; the pipeline's valid flags and domain indices follow the issue (a
-write-back only for the domain issued three cycles before); a present weight changes only at a
-write-back; the counter never decreases except at a clear and holds at 2^48 - 1 once saturated;
-the throttle cap stays within ``f`` to NUM_OPP - 1 after a decision and at NUM_OPP - 1 while
-disabled; a decision lowers it by at most one point and raises it by at most one point or to the
-floor, and it holds between decisions; the cap output is at or below both caps;
-no register access is a read and a write at once; only writable registers are written and only
-mapped ones read; known values on every output. Cover points: each decision kind (lowered, over
-at the floor, raised, under at the top, under counting, neither), a window abandoned by a
-disable, a recompute that makes a domain pending while its issue is in the pipeline, every
-domain pending at once, a counter saturation.
+Assertions: at most one issue per cycle, only of a pending domain; a pending domain is issued within
+NUM_PD cycles; the pipeline's valid flags and domain indices follow the issue (a write-back only for
+the domain issued three cycles before); a present weight changes only at a write-back; the counter
+never decreases except at a clear and holds at 2^48 - 1 once saturated; the throttle cap stays
+within ``f`` to NUM_OPP - 1 after a decision and at NUM_OPP - 1 while disabled; a decision lowers it
+to no lower than ``min(T, R) - 1``, an over decision leaves it at or below ``min(T, R)`` unless the
+floor holds it there, a decision raises it by at most one point or to the floor, and it holds
+between decisions; the cap output is at or below both caps; no register access is a read and a write
+at once; only writable registers are written and only mapped ones read; known values on every
+output. Cover points: each decision kind (lowered, over at the floor, raised, under at the top,
+under counting, neither), a lowering by more than one point (from a requested index below the cap),
+an over decision with the requested index at 0, a window abandoned by a disable, a recompute that
+makes a domain pending while its issue is in the pipeline, every domain pending at once, a counter
+saturation.
 
 What was run
 ------------
@@ -378,3 +388,11 @@ checker error, not a design error), since corrected. These are
 not tests of the specification; the unit's tests are written separately, from the specification.
 The top-level tests run before landing are named in the landing's report. Synthesis of the unit
 has not been run: the timing figures of the microarchitecture section are estimates.
+
+The lowering from the requested index (rule 5's ``min(T, R)``): ``make lint`` and ``make elab`` of
+both configurations and the top-level tests named in the landing's report, with the throttle
+disabled (its reset state), and a smoke simulation of ``arp_energy_thr`` alone outside the
+repository (a constant group weight above the budget, the requested index and floor moved by the
+bench, 8 points): from NUM_OPP - 1 with the requested index at 1 the first decision over the budget
+took the cap to 0, and with the floor at 2 to 2; a requested index at the cap lowered it one point
+as before. This is not a test of the specification.

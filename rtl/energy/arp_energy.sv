@@ -5,7 +5,8 @@
 //            recomputed, and holds the scaled-weight update (one shared multiplier), the
 //            counters, one budget throttle per DVFS domain and the register file of the two
 //            energy ranges. Drives each DVFS controller's cap: the lower of the thermal cap and
-//            the throttle cap.
+//            the throttle cap; a lowering goes one point below the lower of the cap and the
+//            DVFS controller's requested index (req_opp_i).
 // Latency  : the class and point registered in the cycle after the status ports show them; a
 //            change is taken into the present weight 4 to NUM_PD + 3 cycles after it shows at the
 //            ports (see arp_energy_wupd); a throttle decision's cap shows 4 cycles after the
@@ -33,6 +34,8 @@ module arp_energy
     input  arp_pd_sts_t   [  NUM_PD-1:0]            pd_sts_i,
     // DVFS controllers' status (voltage and frequency points)
     input  arp_dvfs_sts_t [NUM_DVFS-1:0]            dvfs_sts_i,
+    // DVFS controllers' requested indices (before any cap), for the throttle's lowering
+    input  logic          [NUM_DVFS-1:0][OPP_W-1:0] req_opp_i,
     // Thermal manager's caps in, combined caps out to the DVFS controllers
     input  logic          [NUM_DVFS-1:0][OPP_W-1:0] th_cap_i,
     output logic          [NUM_DVFS-1:0][OPP_W-1:0] cap_o
@@ -184,6 +187,7 @@ module arp_energy
         .aon_clk_i (aon_clk_i),
         .aon_rst_ni(aon_rst_ni),
         .pw_i      (pw),
+        .req_opp_i (req_opp_i[k]),
         .cfg_i     (bud_cfg[k]),
         .sts_o     (bud_sts[k]),
         .evt_o     (bud_evt[k])

@@ -114,15 +114,14 @@ module arp_energy_acc
   end
 `endif
 
-`ifndef SYNTHESIS
+`ifdef ARP_CHECKERS
   logic [NUM_PD-1:0] c_sat_any;
 
   for (genvar d = 0; d < NUM_PD; d++) begin : g_cov
     assign c_sat_any[d] = cnt_q[d].sat;
   end
 
-  c_saturated :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) (|c_sat_any));
+  `ARP_COVER(c_saturated, |c_sat_any, aon_clk_i, aon_rst_ni)
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 //            24, sampled at each window's first cycle). The energy of the budget group over a
 //            window (the present weights of the group's domains, summed over the window's cycles)
 //            is compared with budget * 2^w and release * 2^w: above the budget the throttle cap
-//            drops one point, never below the floor (event lowered, or at_floor when it cannot);
+//            becomes one point below the lower of the cap and the requested index, never below
+//            the floor (event lowered, or at_floor when that does not lower it);
 //            below the release level for the programmed number of consecutive windows it rises
 //            one point (event raised). Disabled: cap NUM_OPP - 1, release count 0, no window.
 // Latency  : the group sum is registered after its first two adder levels and at its output,
@@ -23,6 +24,8 @@ module arp_energy_thr
     input  logic                                      aon_rst_ni,
     // Present weights of every power domain
     input  logic            [NUM_PD-1:0][EN_PW_W-1:0] pw_i,
+    // DVFS controller's requested index, before any cap (a flop of the controller)
+    input  logic            [ OPP_W-1:0]              req_opp_i,
     // Configuration, status and decision events
     input  arp_en_bud_cfg_t                           cfg_i,
     output arp_en_bud_sts_t                           sts_o,
@@ -226,6 +229,7 @@ module arp_energy_thr
   logic [    OPP_W-1:0] cap_q;
   logic [    OPP_W-1:0] cap_d;
   logic [    OPP_W-1:0] cap_x;  // decided cap before the floor
+  logic [    OPP_W-1:0] cap_lo;  // min(cap, requested index): the base of a lowering
   logic [    OPP_W-1:0] cap_new;
   logic [EN_NREL_W-1:0] rcnt_q;
   logic [EN_NREL_W-1:0] rcnt_d;
@@ -242,11 +246,16 @@ module arp_energy_thr
   assign under     = EN_CMP_W'(last_q) < rel_sh;
   assign rise      = !over && under && ((rcnt_q + 1'b1) >= nrel_eff);
 
+  // A lowering starts from the point the domain runs at or asks for, so a domain over budget at
+  // a low point is slowed by the first decision (from NUM_OPP - 1 it would take one window per
+  // point to reach it).
+  assign cap_lo    = (req_opp_i < cap_q) ? req_opp_i : cap_q;
+
   always_comb begin : p_decide
     cap_x    = cap_q;
     rcnt_new = '0;
     if (over) begin
-      cap_x = (cap_q == '0) ? '0 : cap_q - 1'b1;
+      cap_x = (cap_lo == '0) ? '0 : cap_lo - 1'b1;
     end else if (rise) begin
       cap_x = (cap_q == TOP_OPP) ? TOP_OPP : cap_q + 1'b1;
     end else if (under) begin
@@ -299,16 +308,21 @@ module arp_energy_thr
   `ARP_ASSERT_EXPR(a_cap_range, 32'(cap_q) < NUM_OPP, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_cap_off, !en |=> (cap_q == TOP_OPP && rcnt_q == '0), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_cap_floor, dec |=> (cap_q >= $past(floor_eff)), aon_clk_i, aon_rst_ni)
-  // Between decisions the cap holds; a decision drops it by at most one point and raises it by at
-  // most one point or to the floor.
+  // Between decisions the cap holds; a decision drops it to no lower than one point below the
+  // lower of the cap and the requested index, and raises it by at most one point or to the floor.
   `ARP_ASSERT(a_cap_hold, en && !dec |=> $stable(cap_q), aon_clk_i, aon_rst_ni)
 `ifdef ARP_CHECKERS
   logic [OPP_W:0] cap_w;  // the cap with a bit more, so that the cap plus one fits at 16 points
+  logic [OPP_W:0] lo_w;  // min(cap, requested index), as wide
 
   assign cap_w = {1'b0, cap_q};
+  assign lo_w  = {1'b0, cap_lo};
 
-  `ARP_ASSERT(a_cap_step, dec |=> ((cap_w + 1'b1 >= $past(cap_w)) && ((cap_w <= $past(cap_w)
+  `ARP_ASSERT(a_cap_step, dec |=> ((cap_w + 1'b1 >= $past(lo_w)) && ((cap_w <= $past(cap_w)
                           + 1'b1) || (cap_q == $past(floor_eff)))), aon_clk_i, aon_rst_ni)
+  // An over decision leaves the cap at or below the requested index unless the floor holds it.
+  `ARP_ASSERT(a_cap_req, dec && over |=> (cap_w <= $past(lo_w)) || (cap_q == $past(floor_eff)),
+              aon_clk_i, aon_rst_ni)
 `endif
   `ARP_ASSERT_EXPR(a_evt_onehot, `ARP_ONEHOT0({evt_o.lowered, evt_o.at_floor, evt_o.raised}),
                    aon_clk_i, aon_rst_ni)
@@ -316,21 +330,15 @@ module arp_energy_thr
   `ARP_ASSERT_EXPR(a_first_not_last, !(first && last), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_out, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
 
-`ifndef SYNTHESIS
-  c_lowered :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) evt_o.lowered);
-  c_at_floor :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) evt_o.at_floor);
-  c_raised :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) evt_o.raised);
-  c_rise_at_top :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) dec && rise && cap_q == TOP_OPP);
-  c_under_count :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) dec && under && !over && !rise);
-  c_neither :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) dec && !over && !under);
-  c_abandon :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) run_q && !en);
-`endif
+  `ARP_COVER(c_lowered, evt_o.lowered, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_at_floor, evt_o.at_floor, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_raised, evt_o.raised, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_rise_at_top, dec && rise && (cap_q == TOP_OPP), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_under_count, dec && under && !over && !rise, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_neither, dec && !over && !under, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_abandon, run_q && !en, aon_clk_i, aon_rst_ni)
+  // Lowerings from the requested index: below the cap by more than one point, and at point 0.
+  `ARP_COVER(c_lower_req, evt_o.lowered && ((32'(cap_q) - 32'(cap_new)) > 1), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_over_req0, dec && over && (req_opp_i == '0), aon_clk_i, aon_rst_ni)
 
 endmodule

@@ -265,7 +265,7 @@ module arp_energy_wupd
   end
 `endif
 
-`ifndef SYNTHESIS
+`ifdef ARP_CHECKERS
   logic [NUM_PD-1:0] c_inflight;  // a change while the domain's issue is in the pipeline
 
   for (genvar d = 0; d < NUM_PD; d++) begin : g_cov
@@ -273,10 +273,8 @@ module arp_energy_wupd
         ((m1_v_q && (m1_id_q == IDX_W'(d))) || (m2_v_q && (m2_id_q == IDX_W'(d))));
   end
 
-  c_all_pending :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) (&pend_q));
-  c_pend_inflight :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) (|c_inflight));
+  `ARP_COVER(c_all_pending, &pend_q, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_pend_inflight, |c_inflight, aon_clk_i, aon_rst_ni)
 `endif
 
 endmodule

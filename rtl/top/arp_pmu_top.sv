@@ -387,6 +387,7 @@ module arp_pmu_top
   logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_req_opp;
   logic             [  NUM_DVFS-1:0]                               dvfs_fault_clr;
   arp_dvfs_sts_t    [  NUM_DVFS-1:0]                               dvfs_sts;
+  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_req_cur;  // requested index
   arp_dvfs_evt_t    [  NUM_DVFS-1:0]                               dvfs_evt;
   arp_pll_cfg_req_t [  NUM_DVFS-1:0]                               dvfs_pll_req;
   logic             [  NUM_DVFS-1:0]                               dvfs_emg_done;
@@ -1190,9 +1191,15 @@ module arp_pmu_top
       .sub_rsp_o (sub_rsp[RANGE_ENERGY2:RANGE_ENERGY]),
       .pd_sts_i  (pd_sts),
       .dvfs_sts_i(dvfs_sts),
+      .req_opp_i (dvfs_req_cur),
       .th_cap_i  (th_cap),
       .cap_o     (dvfs_cap)
   );
+
+  // Each DVFS controller's requested index (before any cap) for the throttle's lowering.
+  for (genvar k = 0; k < NUM_DVFS; k++) begin : g_req_cur
+    assign dvfs_req_cur[k] = dvfs_sts[k].req_opp;
+  end
 
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
