@@ -222,6 +222,8 @@ range for power domain d, following PD d). The resources: the system state range
 comparator j of the timer range belongs to its own attribute bit (SEC_WKUP_NS bit j, at 0x014 of
 the security range, reset secure, frozen by the lock), the timestamp words are public; the debug
 range's registers are split, field d (or the block of domain d) belonging to PD d.
+Range 10 is served (the wake-up timer's map, reset values, classes and attributes are in
+:doc:`units_wkup`, "Registers"; its class function is ``arp_wkup_class``).
 
 The maps, reset values and access classes of the PLL, DVFS, thermal, AVS and governor ranges are
 in :doc:`units_pll_dvfs_thermal` ("Registers"), those of the energy ranges in :doc:`units_energy`
@@ -376,6 +378,8 @@ Bit    Source       Instance and resource
 17     GOV          DVFS domain k (next release)
 18     CLUSTER      cluster c: the power domain that is its cluster domain (next release)
 19     ENERGY       DVFS domain k of the budget group (next release)
+21     WKUP         comparator j of the wake-up timer: SEC_WKUP_NS bit j (release after the
+                    next; :doc:`units_wkup`)
 =====  ===========  ==========================================================================
 
 IRQ_RAW, IRQ_EN and IRQ_STATUS are banked: a secure access reaches the secure bank, a non-secure
