@@ -29,10 +29,10 @@ Port               Dir  Type                                  Meaning
                                                               or value advance (periodic match)
 ``ts_lo_o``        out  32                                    timestamp bits 31:0 in this cycle
 ``ts_hi_o``        out  32                                    timestamp bits 63:32 in this cycle
-``match_o``        out  ``[NUM_WKUP_CMP]`` (flops)            one-cycle match pulse of comparator j
-                                                              (``wkup_match_o`` of the top level)
-``late_o``         out  ``[NUM_WKUP_CMP]`` (flops)            with ``match_o[j]``: the timestamp had
-                                                              passed the value
+``wkup_match_o``   out  ``[NUM_WKUP_CMP]`` (flops)            one-cycle match pulse of comparator j
+                                                              (to the register file's events)
+``late_o``         out  ``[NUM_WKUP_CMP]`` (flops)            with the match pulse: the timestamp
+                                                              had passed the value
 ``wake_o``         out  ``[NUM_PD]`` (flops)                  one-cycle wake pulse per power domain
 =================  ===  ====================================  ========================================
 
@@ -42,7 +42,7 @@ one-cycle write strobe for RW and W1C registers and a one-cycle read strobe in t
 block's execute stage, the offset inside the 1 KiB range, read data registered and valid in the
 cycle after the read strobe; the class of every address is decided in apb_clk
 (``arp_wkup_class``), so the register file never sees a write to a read-only or unmapped
-address. ``sub_rsp_o.evt[j]`` is comparator j's match pulse (the cycle of ``match_o[j]``). Its
+address. ``sub_rsp_o.evt[j]`` is comparator j's match pulse (the cycle of ``wkup_match_o[j]``). Its
 other ports: ``cfg_o`` (to ``cfg_i``), ``upd_i``, ``ts_lo_i``, ``ts_hi_i``, ``match_i``,
 ``late_i`` and ``cmp_ns_i`` (bit j: comparator j is non-secure, SEC_WKUP_NS bit j of the security
 range, passed into ``cfg_o[j].ns``).
@@ -51,8 +51,9 @@ At the top level ``wake_o[d]`` is ORed into policy unit d's wake input, after th
 mask: the policy unit sees ``pd_wake[d] | wake_o[d]`` exactly as it sees a masked wake input
 (dynamic mode: a wake level high for one cycle, so the target is ON from that cycle and held for
 the idle hysteresis; software mode: a wake event, PD_WAKE bit d and IRQ_WAKE at its rising edge).
-``match_o`` leaves the timer as the vector ``wkup_match_o`` for the system power-state controller;
-until that unit is at the top level the vector is not connected there.
+``wkup_match_o`` leaves the timer as the vector of match pulses for the system power-state
+controller (an unmasked wake source of hardware sleep); until that unit is at the top level the
+vector's only load there is the timer's register file.
 
 Timestamp
 ---------
@@ -87,9 +88,10 @@ cycle w + 1):
 
 1. Compare. The compare in cycle t uses ``TP(t) = T(t-1)`` (``TP`` = 0 in the first cycle after
    reset): comparator j *hits* in cycle t when ``E(t)`` = 1 and ``TP(t) >= V(t)`` (unsigned).
-2. Outputs. A hit in cycle t gives, in cycle t + 1 only: ``match_o[j]`` and the range's event bit
-   j; ``late_o[j]`` when ``TP(t) > V(t)`` (the timestamp had passed the value); and ``wake_o[d]``
-   for every power domain d < NUM_PD with ``M[d]`` = 1 and (``ns`` = 0 or domain d non-secure):
+2. Outputs. A hit in cycle t gives, in cycle t + 1 only: ``wkup_match_o[j]`` and the range's
+   event bit j; ``late_o[j]`` when ``TP(t) > V(t)`` (the timestamp had passed the value); and
+   ``wake_o[d]`` for every power domain d < NUM_PD with ``M[d]`` = 1 and (``ns`` = 0 or domain d
+   non-secure):
    a non-secure comparator's mask has no effect on a secure domain. ``wake_o[d]`` is the OR over
    the comparators that hit.
 3. One-shot (``P`` = 0). A hit in cycle t clears ``E``: ``E(t+1)`` = 0 (WK_CTRL_j [0] reads 0).
@@ -105,7 +107,7 @@ cycle w + 1):
    may see a hit on a value made of one new and one old word: it writes the value with the
    comparator disabled, then enables it.
 6. Past values. A comparator enabled (or given a value) at or below the timestamp hits in the
-   first cycle it compares: a write strobe in cycle w gives ``match_o[j]`` in cycle w + 2, with
+   first cycle it compares: a write strobe in cycle w gives ``wkup_match_o[j]`` in cycle w + 2, with
    ``late`` unless the value equals ``T(w)``.
 
 Events and interrupt. A match sets WK_EVT_j [0] and, with ``late``, WK_EVT_j [1] in cycle t + 2
@@ -171,10 +173,10 @@ Timing
 ------
 
 In aon_clk cycles, with ``t_V`` the cycle in which ``T = V`` for a value written ahead of time:
-the compare hits in ``t_V + 1`` (it compares ``T(t_V)``), ``match_o``, ``wake_o`` and the event
+the compare hits in ``t_V + 1`` (it compares ``T(t_V)``), ``wkup_match_o``, ``wake_o`` and the event
 bit pulse in ``t_V + 2``, the policy unit's wake input is high in ``t_V + 2``, WK_EVT_j and the
 WKUP pending bit are set and the interrupt line rises in ``t_V + 3``. A value in the past: the
-write strobe in cycle w, ``match_o`` in w + 2, the pending bit in w + 3. A periodic comparator
+write strobe in cycle w, ``wkup_match_o`` in w + 2, the pending bit in w + 3. A periodic comparator
 matches every ``max(I, 1)`` cycles (every cycle with an interval of 1). The timestamp read: the
 LO word is the cycle of the read strobe in the register block's execute stage.
 
@@ -227,7 +229,52 @@ matches in consecutive cycles), two comparators matching in one cycle, a wake ma
 attribute, a software write in the cycle of a hardware update, a timestamp read in the cycle of a
 carry.
 
-What was run
-------------
+Unit bench and what was run
+---------------------------
 
-Written before the RTL; the run results are in the unit bench's test plan (``dv/unit/wkup/``).
+``dv/unit/wkup/`` (tests in its ``tests.txt``): ``arp_wkup_timer`` and ``arp_wkup_regs`` connected
+as at the top level, at 2 comparators and 3 power domains (``tb_wkup_c2``) and 4 comparators and
+24 power domains (``tb_wkup_c4``), driven through the range port with strobes as the register
+block's execute stage gives them (only mapped addresses, only RW and W1C writes), the comparator
+and power-domain attributes driven directly. A reference model written from the rules of this
+section (``wkup_model``) follows every cycle; in every cycle the bench compares the timestamp
+pair, every match, late and wake output, the range's event bits, the read data and every
+comparator's registers at the register file's outputs with it. Three cycles after reset the
+counter flops are forced to a random high half and a low half 200 to 4,000 cycles below its carry
+(2^32 cycles cannot be simulated; the timer's own step assertions are off for that edge), so every
+test crosses a carry; a low-word read of a timestamp pair is placed in the cycle after the carry
+(the high half lagging by the registered carry) and its high word read next.
+
+Stimulus (30,000 cycles a test, random): comparators programmed with values in the past, near and
+far ahead, one-shot and periodic with intervals 0 to 900, writes of any comparator register with
+random byte enables also while it is enabled (so in the cycle of a hardware update), event clears
+also in the cycle of their event, reads of every register and of both timestamp pairs with other
+reads between the two words, attribute changes. ``+test=periodic`` keeps comparators periodic
+with intervals 0 to 3 (catch-up runs, two comparators matching in one cycle); ``+test=past`` gives
+mostly values in the past. Each test fails if a case it is meant to reach was not reached (a
+one-shot, a periodic and a late match, a wake pulse, a mask bit dropped by the attribute, a read
+at the carry, an event clear in its event's cycle; for ``periodic`` also a catch-up run, two
+matches in one cycle and a software write over a hardware update), and its only wait (the
+bench's service of the jump) has a watchdog.
+
+Faults planted in copies of the RTL outside the repository, each run with ``rand``, ``periodic``
+and ``past`` on ``tb_wkup_c4`` (every one failed all three, then the copy was removed):
+
+====  ==========================================================  ====================================
+No.   Fault (one line)                                            Failed by
+====  ==========================================================  ====================================
+W1    the snapshot and ``ts_hi_o`` take ``hi`` instead of         timestamp compare (in the cycle
+      ``hi + c``                                                  after the carry)
+W2    compare ``TP > V`` instead of ``TP >= V``                   match compare
+W3    the wake OR takes the mask without the attribute gating     wake compare
+W4    the periodic step takes the interval as written (0 not as   the timer's assertion
+      1)                                                          ``a_adv_step``
+W5    a one-shot match does not clear the enable                  comparator register compare
+W6    an event clear wins over the event in the same cycle        read data compare (WK_EVT_j read
+                                                                  the cycle after)
+====  ==========================================================  ====================================
+
+Run: the six tests of ``tests.txt``, and ``make lint`` and ``make elab`` with the timer at the top
+level; the results are in the landing's report. The top-level tests of the timer (through APB,
+the policy units' wake path and the interrupt lines) are not written yet; the test bench's
+register model does not know range 10 or source 21.

@@ -512,3 +512,90 @@ int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count) {
   }
   return rc;
 }
+
+int arp_pmu_wkup_now(arp_pmu_t *pmu, uint64_t *ts) {
+  uint32_t lo = 0u;
+  uint32_t hi = 0u;
+  int      ns;
+  int      rc;
+
+  if (!pmu_ok(pmu) || (ts == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  ns = !secure_view(pmu);
+  rc = rd(pmu, ARP_WKUP_ADDR(ns ? ARP_WK_TS_NS_LO : ARP_WK_TS_LO), &lo);
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_WKUP_ADDR(ns ? ARP_WK_TS_NS_HI : ARP_WK_TS_HI), &hi);
+  }
+  if (rc == ARP_PMU_OK) {
+    *ts = ((uint64_t)hi << 32) | (uint64_t)lo;
+  }
+  return rc;
+}
+
+int arp_pmu_wkup_set(arp_pmu_t *pmu, unsigned j, uint64_t value, uint32_t interval,
+                     uint32_t pd_mask, int periodic) {
+  uint32_t ctrl;
+  int      rc;
+
+  if (!pmu_ok(pmu) || (j >= ARP_WKUP_MAX_CMP)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if ((pmu->num_pd < 32u) && ((pd_mask >> pmu->num_pd) != 0u)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  /* Disabled while the two value words change, so that no match sees half a new value */
+  rc = wr(pmu, ARP_WK_ADDR(j, ARP_WK_CTRL), 0u);
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_WK_ADDR(j, ARP_WK_VAL_LO), (uint32_t)value);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_WK_ADDR(j, ARP_WK_VAL_HI), (uint32_t)(value >> 32));
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_WK_ADDR(j, ARP_WK_IVAL), interval);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_WK_ADDR(j, ARP_WK_MASK), pd_mask);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_WK_ADDR(j, ARP_WK_EVT), ARP_WK_EVT_MATCH | ARP_WK_EVT_LATE);
+  }
+  ctrl = ARP_WK_CTRL_EN | ((periodic != 0) ? ARP_WK_CTRL_PERIODIC : 0u);
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_WK_ADDR(j, ARP_WK_CTRL), ctrl);
+  }
+  return rc;
+}
+
+int arp_pmu_wkup_after(arp_pmu_t *pmu, unsigned j, uint64_t cycles, uint32_t interval,
+                       uint32_t pd_mask, int periodic) {
+  uint64_t now = 0u;
+  int      rc;
+
+  rc = arp_pmu_wkup_now(pmu, &now);
+  if (rc == ARP_PMU_OK) {
+    rc = arp_pmu_wkup_set(pmu, j, now + cycles, interval, pd_mask, periodic);
+  }
+  return rc;
+}
+
+int arp_pmu_wkup_disable(arp_pmu_t *pmu, unsigned j) {
+  if (!pmu_ok(pmu) || (j >= ARP_WKUP_MAX_CMP)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return wr(pmu, ARP_WK_ADDR(j, ARP_WK_CTRL), 0u);
+}
+
+int arp_pmu_wkup_events(arp_pmu_t *pmu, unsigned j, uint32_t *evt) {
+  int rc;
+
+  if (!pmu_ok(pmu) || (j >= ARP_WKUP_MAX_CMP) || (evt == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  rc = rd(pmu, ARP_WK_ADDR(j, ARP_WK_EVT), evt);
+  if ((rc == ARP_PMU_OK) && (*evt != 0u)) {
+    rc = wr(pmu, ARP_WK_ADDR(j, ARP_WK_EVT), *evt);
+  }
+  return rc;
+}

@@ -169,4 +169,24 @@ int arp_pmu_sec_set_err(arp_pmu_t *pmu, int on);
  * it. */
 int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count);
 
+/* Wake-up timer. Reads the 64-bit timestamp (aon_clk cycles since reset) through the pair of the
+ * view's world (the low word first: its read takes the snapshot of the high word). */
+int arp_pmu_wkup_now(arp_pmu_t *pmu, uint64_t *ts);
+
+/* Programs comparator j: disabled first, then the value, the interval (periodic only; 0 acts as
+ * 1), the power-domain wake mask, and enabled one-shot (periodic 0) or periodic. A value at or
+ * below the timestamp matches at once. Comparators past the configuration give a bus error. */
+int arp_pmu_wkup_set(arp_pmu_t *pmu, unsigned j, uint64_t value, uint32_t interval,
+                     uint32_t pd_mask, int periodic);
+
+/* As arp_pmu_wkup_set() with the value `cycles` after the timestamp read now. */
+int arp_pmu_wkup_after(arp_pmu_t *pmu, unsigned j, uint64_t cycles, uint32_t interval,
+                       uint32_t pd_mask, int periodic);
+
+/* Disables comparator j. */
+int arp_pmu_wkup_disable(arp_pmu_t *pmu, unsigned j);
+
+/* Reads comparator j's events (ARP_WK_EVT_*) into *evt and clears those read. */
+int arp_pmu_wkup_events(arp_pmu_t *pmu, unsigned j, uint32_t *evt);
+
 #endif /* ARP_PMU_DRV_H */

@@ -111,6 +111,7 @@
 #define ARP_IRQ_ENERGY_BIT      19u /* a budget decision set an EB_EVT bit */
 #define ARP_NUM_IRQ             20u
 #define ARP_IRQ_SEC_VIOL_BIT    15u /* a violation of the security split (secure only) */
+#define ARP_IRQ_WKUP_BIT        21u /* a wake-up timer match (comparator j: its own attribute) */
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
 #define ARP_IRQ_DENIED     (1u << ARP_IRQ_DENIED_BIT)
@@ -132,6 +133,7 @@
 #define ARP_IRQ_CLUSTER    (1u << ARP_IRQ_CLUSTER_BIT)
 #define ARP_IRQ_ENERGY     (1u << ARP_IRQ_ENERGY_BIT)
 #define ARP_IRQ_SEC_VIOL   (1u << ARP_IRQ_SEC_VIOL_BIT)
+#define ARP_IRQ_WKUP       (1u << ARP_IRQ_WKUP_BIT) /* in both banks, by comparator */
 /* Sources built in this release */
 #define ARP_IRQ_ALL ((1u << ARP_NUM_IRQ) - 1u)
 
@@ -752,5 +754,37 @@
 #define ARP_SEC_VIOL_INFO_VALID     (1u << 31)  /* a violation was recorded */
 #define ARP_SEC_VIOL_COUNT_MASK     0x000000FFu
 #define ARP_SEC_VIOL_COUNT_MAX      255u
+
+/* Wake-up timer range (release after the next). Timestamp words are public: secure software reads
+ * WK_TS_LO then WK_TS_HI, non-secure software WK_TS_NS_LO then WK_TS_NS_HI; each low-word read
+ * takes its pair's snapshot of the high word, so the two reads give one 64-bit value. Comparator
+ * j (j < NUM_WKUP_CMP: Phone 4, Bring-up 2) at ARP_WK_J_BASE + j * ARP_WK_J_STRIDE, with the
+ * attribute of SEC_WKUP_NS bit j. */
+#define ARP_WKUP_BASE      0x4800u
+#define ARP_WK_TS_LO       0x000u /* RO: timestamp [31:0]; takes the secure snapshot */
+#define ARP_WK_TS_HI       0x004u /* RO: the secure snapshot of [63:32] */
+#define ARP_WK_TS_NS_LO    0x008u /* RO: timestamp [31:0]; takes the non-secure snapshot */
+#define ARP_WK_TS_NS_HI    0x00Cu /* RO: the non-secure snapshot of [63:32] */
+#define ARP_WK_J_BASE      0x040u
+#define ARP_WK_J_STRIDE    0x020u
+#define ARP_WK_CTRL        0x00u /* RW: [0] enable (a one-shot match clears it), [1] periodic */
+#define ARP_WK_VAL_LO      0x04u /* RW: value [31:0] (a periodic match advances it) */
+#define ARP_WK_VAL_HI      0x08u /* RW: value [63:32] */
+#define ARP_WK_IVAL        0x0Cu /* RW: interval of a periodic comparator, cycles (0 as 1) */
+#define ARP_WK_MASK        0x10u /* RW: bit d: wake power domain d at a match */
+#define ARP_WK_EVT         0x14u /* W1C: [0] match, [1] late */
+#define ARP_WKUP_MAX_CMP   8u
+
+#define ARP_WKUP_ADDR(off) (ARP_WKUP_BASE + (unsigned)(off))
+#define ARP_WK_ADDR(j, off)                                                                      \
+  (ARP_WKUP_BASE + ARP_WK_J_BASE + (unsigned)(j) * ARP_WK_J_STRIDE + (unsigned)(off))
+
+#define ARP_WK_CTRL_EN       (1u << 0)
+#define ARP_WK_CTRL_PERIODIC (1u << 1)
+#define ARP_WK_EVT_MATCH     (1u << 0)
+#define ARP_WK_EVT_LATE      (1u << 1) /* the timestamp had passed the value at the match */
+
+/* Security range: SEC_WKUP_NS, bit j: comparator j non-secure (reset secure, frozen by the lock) */
+#define ARP_SEC_WKUP_NS 0x014u
 
 #endif /* ARP_PMU_REGS_H */

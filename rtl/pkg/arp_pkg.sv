@@ -27,6 +27,7 @@ package arp_pkg;
   localparam int unsigned MAX_CLUSTER = 4;  // clusters (one event bit of the range each)
   localparam int unsigned MAX_ROSC = 4;  // ring-oscillator monitors per DVFS domain
   localparam int unsigned MAX_BUSY = 8;  // utilization (busy) inputs per DVFS domain
+  localparam int unsigned MAX_WKUP_CMP = 8;  // wake-up timer comparators
 
   // ----------------------------------------------------------------------------------------------
   // Named widths
@@ -772,6 +773,31 @@ package arp_pkg;
     logic [DATA_W-1:0]    rdata;
     logic [SUB_EVT_W-1:0] evt;
   } arp_sub_rsp_t;
+
+  // ----------------------------------------------------------------------------------------------
+  // Wake-up timer
+  // ----------------------------------------------------------------------------------------------
+  localparam int unsigned WKUP_TS_W = 64;  // timestamp and comparator value
+  localparam int unsigned WKUP_HALF_W = 32;  // each half of the split timestamp
+  localparam int unsigned WKUP_IVAL_W = 32;  // interval of a periodic comparator
+
+  // Registers of one comparator (WK_CTRL_j, WK_VAL_LO_j / HI_j, WK_IVAL_j, WK_MASK_j) and its
+  // attribute (SEC_WKUP_NS bit j).
+  typedef struct packed {
+    logic                   ns;        // non-secure: its mask wakes non-secure domains only
+    logic [MAX_PD-1:0]      mask;      // power domains woken at a match
+    logic [WKUP_IVAL_W-1:0] ival;      // interval (0 acts as 1)
+    logic [WKUP_TS_W-1:0]   val;       // value compared with the timestamp
+    logic                   periodic;
+    logic                   en;
+  } arp_wkup_cfg_t;
+
+  // Hardware update of one comparator's registers in this cycle (a hit).
+  typedef struct packed {
+    logic                 en_clr;  // one-shot match: the enable clears
+    logic                 adv;     // periodic match: the value becomes val
+    logic [WKUP_TS_W-1:0] val;     // the advanced value
+  } arp_wkup_upd_t;
 
   // ----------------------------------------------------------------------------------------------
   // Constant tables

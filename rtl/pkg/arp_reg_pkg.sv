@@ -100,9 +100,10 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_GOV = 17;  // any GOV_EVT bit set (event bit k: DVFS domain k)
   localparam int unsigned IRQ_CLUSTER = 18;  // a CL_EVT bit set (cluster range event bit k)
   localparam int unsigned IRQ_ENERGY = 19;  // a budget decision set an EB_EVT bit
-  localparam int unsigned NUM_IRQ = 20;
+  localparam int unsigned IRQ_WKUP = 21;  // a wake-up timer match (event bit j: comparator j)
+  localparam int unsigned NUM_IRQ = 22;
   // Sources built in this release; the other bits are never set and IRQ_EN does not store them
-  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 20'hF_FFFF;
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 22'h2F_FFFF;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -183,7 +184,8 @@ package arp_reg_pkg;
   localparam int unsigned RANGE_CLUSTER = 6;  // cluster idle units
   localparam int unsigned RANGE_ENERGY = 7;  // energy counters and budget throttling
   localparam int unsigned RANGE_ENERGY2 = 8;  // second energy range
-  localparam int unsigned NUM_RANGE = 9;
+  localparam int unsigned RANGE_WKUP = 10;  // wake-up timer
+  localparam int unsigned NUM_RANGE = 11;
   localparam int unsigned RANGE_IDX_W = APB_ADDR_W - SUB_ADDR_W;
 
   localparam logic [APB_ADDR_W-1:0] UNIT_BASE = 16'h2000;
@@ -197,11 +199,12 @@ package arp_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] CLUSTER_BASE = 16'h3800;
   localparam logic [APB_ADDR_W-1:0] ENERGY_BASE = 16'h3C00;
   localparam logic [APB_ADDR_W-1:0] ENERGY2_BASE = 16'h4000;
+  localparam logic [APB_ADDR_W-1:0] WKUP_BASE = 16'h4800;
 
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
   // whole; a unit of the next release sets its bit and adds its class function to
   // arp_unit_class.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b1_1111_1111;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 11'b101_1111_1111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -220,6 +223,7 @@ package arp_reg_pkg;
     int unsigned num_sensor;
     int unsigned num_cluster;
     int unsigned num_rosc;     // ring-oscillator monitors per DVFS domain (AVS range)
+    int unsigned num_wkup;     // wake-up timer comparators (timer range)
   } arp_reg_cfg_t;
 
   // PLL range. Globals, then PLL p at PLL_P_BASE + p * PLL_P_STRIDE.
@@ -387,6 +391,24 @@ package arp_reg_pkg;
   localparam int unsigned EB_EVT_FLOOR = 1;
   localparam int unsigned EB_EVT_RAISED = 2;
 
+  // Wake-up timer range: timestamp words, then comparator j at WK_J_BASE + WK_J_STRIDE * j.
+  localparam logic [SUB_ADDR_W-1:0] WK_TS_LO = 10'h000;  // RO  timestamp [31:0], secure snapshot
+  localparam logic [SUB_ADDR_W-1:0] WK_TS_HI = 10'h004;  // RO  secure snapshot of [63:32]
+  localparam logic [SUB_ADDR_W-1:0] WK_TS_NS_LO = 10'h008;  // RO  [31:0], non-secure snapshot
+  localparam logic [SUB_ADDR_W-1:0] WK_TS_NS_HI = 10'h00C;  // RO  non-secure snapshot
+  localparam logic [SUB_ADDR_W-1:0] WK_J_BASE = 10'h040;
+  localparam logic [SUB_ADDR_W-1:0] WK_J_STRIDE = 10'h020;
+  localparam logic [4:0] WK_CTRL = 5'h00;  // RW  [0] enable, [1] periodic
+  localparam logic [4:0] WK_VAL_LO = 5'h04;  // RW  value [31:0]
+  localparam logic [4:0] WK_VAL_HI = 5'h08;  // RW  value [63:32]
+  localparam logic [4:0] WK_IVAL = 5'h0C;  // RW  interval (0 as 1)
+  localparam logic [4:0] WK_MASK = 5'h10;  // RW  bit per power domain
+  localparam logic [4:0] WK_EVT = 5'h14;  // W1C [0] match, [1] late
+  localparam int unsigned WK_CTRL_EN = 0;
+  localparam int unsigned WK_CTRL_PERIODIC = 1;
+  localparam int unsigned WK_EVT_MATCH = 0;
+  localparam int unsigned WK_EVT_LATE = 1;
+
   // Security range (every register secure only)
   localparam logic [SUB_ADDR_W-1:0] SEC_CTRL = 10'h000;  // RW  [0] PSLVERR on violations
   localparam logic [SUB_ADDR_W-1:0] SEC_LOCK = 10'h004;  // RW  [0] write-once attribute lock
@@ -443,7 +465,7 @@ package arp_reg_pkg;
   localparam logic [31:0] IRQ_NS_SOURCES = (32'd1 << IRQ_DONE) | (32'd1 << IRQ_DENIED) |
       (32'd1 << IRQ_FAULT) | (32'd1 << IRQ_WAKE) | (32'd1 << IRQ_PLL) | (32'd1 << IRQ_DVFS) |
       (32'd1 << IRQ_DEVCH_TO) | (32'd1 << IRQ_FCLR_DONE) | (32'd1 << IRQ_FCLR_FAIL) |
-      (32'd1 << IRQ_AVS) | (32'd1 << IRQ_GOV) | (32'd1 << IRQ_ENERGY);
+      (32'd1 << IRQ_AVS) | (32'd1 << IRQ_GOV) | (32'd1 << IRQ_ENERGY) | (32'd1 << IRQ_WKUP);
 
   // Interrupt sources that are secure only: a non-secure write of one to their IRQ_RAW bit is a
   // violation (the bits of sources not built, or past NUM_IRQ, are not)
@@ -456,7 +478,8 @@ package arp_reg_pkg;
     IRQ_RES_GLOBAL = 3'd0,  // secure only: one instance
     IRQ_RES_PD     = 3'd1,  // instance d: power domain d
     IRQ_RES_PLL    = 3'd2,  // instance p: PLL p
-    IRQ_RES_DVFS   = 3'd3   // instance k: DVFS domain k
+    IRQ_RES_DVFS   = 3'd3,  // instance k: DVFS domain k
+    IRQ_RES_WKUP   = 3'd4   // instance j: wake-up timer comparator j (its own attribute)
   } arp_irq_res_e;
 
   localparam int unsigned IRQ_INST_W = MAX_PD;  // instances of one source, at most
@@ -467,13 +490,14 @@ package arp_reg_pkg;
       return IRQ_RES_PD;
       IRQ_PLL: return IRQ_RES_PLL;
       IRQ_DVFS, IRQ_AVS, IRQ_GOV, IRQ_ENERGY: return IRQ_RES_DVFS;
+      IRQ_WKUP: return IRQ_RES_WKUP;
       default: return IRQ_RES_GLOBAL;
     endcase
   endfunction
 
   // Instances that exist, per source, for a configuration
   function automatic logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] arp_irq_inst_mask(
-      int unsigned num_pd, int unsigned num_pll, int unsigned num_dvfs);
+      int unsigned num_pd, int unsigned num_pll, int unsigned num_dvfs, int unsigned num_wkup = 1);
     logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] m;
     m = '0;
     for (int unsigned k = 0; k < NUM_IRQ; k++) begin
@@ -483,6 +507,7 @@ package arp_reg_pkg;
         IRQ_RES_PD:   for (int unsigned i = 0; i < num_pd; i++) m[k][i] = 1'b1;
         IRQ_RES_PLL:  for (int unsigned i = 0; i < num_pll; i++) m[k][i] = 1'b1;
         IRQ_RES_DVFS: for (int unsigned i = 0; i < num_dvfs; i++) m[k][i] = 1'b1;
+        IRQ_RES_WKUP: for (int unsigned i = 0; i < num_wkup; i++) m[k][i] = 1'b1;
         default:      m[k][0] = 1'b1;
       endcase
     end
@@ -597,6 +622,27 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  // Comparator block index of a timer-range offset at or above WK_J_BASE (j < MAX_WKUP_CMP).
+  function automatic int unsigned arp_wkup_idx(logic [SUB_ADDR_W-1:0] a);
+    return 32'(a[8:5]) - 32'(WK_J_BASE[8:5]);
+  endfunction
+
+  function automatic arp_reg_class_e arp_wkup_class(logic [SUB_ADDR_W-1:0] a,
+                                                    int unsigned num_wkup);
+    if (a[9:6] == 4'h0) begin
+      unique case (a[5:0])
+        WK_TS_LO[5:0], WK_TS_HI[5:0], WK_TS_NS_LO[5:0], WK_TS_NS_HI[5:0]: return RC_RO;
+        default:                                                          return RC_UNMAPPED;
+      endcase
+    end
+    if (a[9] || (arp_wkup_idx(a) >= num_wkup)) return RC_UNMAPPED;
+    unique case (a[4:0])
+      WK_CTRL, WK_VAL_LO, WK_VAL_HI, WK_IVAL, WK_MASK: return RC_RW;
+      WK_EVT:                                          return RC_W1C;
+      default:                                         return RC_UNMAPPED;
+    endcase
+  endfunction
+
   function automatic arp_reg_class_e arp_sec_class(logic [SUB_ADDR_W-1:0] a);
     unique case (a)
       SEC_CTRL, SEC_LOCK, SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS: return RC_RW;
@@ -619,6 +665,7 @@ package arp_reg_pkg;
       RANGE_CLUSTER: return arp_cluster_class(a, cfg.num_cluster);
       RANGE_ENERGY:  return arp_energy_class(a, cfg.num_pd);
       RANGE_ENERGY2: return arp_energy2_class(a, cfg.num_dvfs, cfg.num_opp);
+      RANGE_WKUP:    return arp_wkup_class(a, cfg.num_wkup);
       default:       return RC_UNMAPPED;
     endcase
   endfunction
@@ -728,6 +775,14 @@ package arp_reg_pkg;
       // Energy counters: power domain d's block; budget throttling: DVFS domain k's block
       RANGE_ENERGY:  return arp_res(RES_PD, 32'(a[9:5]));
       RANGE_ENERGY2: return arp_res(RES_DVFS, 32'(a[8:7]));
+      // Wake-up timer: the timestamp words are public, comparator j's block has its attribute
+      RANGE_WKUP: begin
+        arp_res_t res;
+        if (a[9:6] == 4'h0) return arp_res(RES_PUBLIC, 0);
+        res     = arp_res(RES_INST, arp_wkup_idx(a));
+        res.rng = 4'(RANGE_WKUP);
+        return res;
+      end
       default:       return arp_res(RES_SECURE, 0);  // thermal and security ranges
     endcase
   endfunction

@@ -31,6 +31,7 @@ module arp_regs
     parameter int unsigned NUM_BRIDGE = 2,
     parameter int unsigned NUM_WAKE = 4,
     parameter int unsigned QDEPTH = 2,
+    parameter int unsigned NUM_WKUP_CMP = 1,  // wake-up timer comparators (interrupt instances)
     parameter logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = '0,  // arp_slot_e reset value
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_RST-1:0][PD_IDX_W-1:0] RST_PD = '0  // power domain of a reset domain
@@ -127,6 +128,9 @@ module arp_regs
   end
   if (NUM_WAKE < 1 || NUM_WAKE > MAX_WAKE) begin : g_chk_num_wake
     $error("arp_regs: NUM_WAKE out of range");
+  end
+  if (NUM_WKUP_CMP < 1 || NUM_WKUP_CMP > MAX_WKUP_CMP) begin : g_chk_num_wkup
+    $error("arp_regs: NUM_WKUP_CMP out of range");
   end
   if (QDEPTH < 1 || QDEPTH > MAX_QDEPTH) begin : g_chk_qdepth
     $error("arp_regs: QDEPTH out of range");
@@ -329,17 +333,18 @@ module arp_regs
   end
 
   arp_regs_glb #(
-      .NUM_PD    (NUM_PD),
-      .NUM_SLOT  (NUM_SLOT),
-      .NUM_CLK   (NUM_CLK),
-      .NUM_PLL   (NUM_PLL),
-      .NUM_DVFS  (NUM_DVFS),
-      .NUM_SENSOR(NUM_SENSOR),
-      .NUM_RST   (NUM_RST),
-      .NUM_BRIDGE(NUM_BRIDGE),
-      .NUM_WAKE  (NUM_WAKE),
-      .QDEPTH    (QDEPTH),
-      .GLB_WORDS (GLB_WORDS)
+      .NUM_PD      (NUM_PD),
+      .NUM_SLOT    (NUM_SLOT),
+      .NUM_CLK     (NUM_CLK),
+      .NUM_PLL     (NUM_PLL),
+      .NUM_DVFS    (NUM_DVFS),
+      .NUM_SENSOR  (NUM_SENSOR),
+      .NUM_RST     (NUM_RST),
+      .NUM_BRIDGE  (NUM_BRIDGE),
+      .NUM_WAKE    (NUM_WAKE),
+      .QDEPTH      (QDEPTH),
+      .GLB_WORDS   (GLB_WORDS),
+      .NUM_WKUP_CMP(NUM_WKUP_CMP)
   ) u_glb (
       .aon_clk_i       (aon_clk_i),
       .aon_rst_ni      (aon_rst_ni),
@@ -355,6 +360,11 @@ module arp_regs
       .sub_evt_i       (sub_evt),
       .attr_i          (sec_attr),
       .attr_next_i     (sec_attr_next),
+      // The comparators' attribute comes in with the unit range's instance attributes; it is
+      // used as its own next-state value (a constant until its register exists in the security
+      // range, which then gives the value at the end of the cycle)
+      .wkup_ns_i       (range_ns_i[RANGE_WKUP][NUM_WKUP_CMP-1:0]),
+      .wkup_ns_next_i  (range_ns_i[RANGE_WKUP][NUM_WKUP_CMP-1:0]),
       .dep_busy_i      (dep_busy_i),
       .inrush_in_use_i (inrush_in_use_i),
       .rst_released_i  (rst_released_i),

@@ -15,56 +15,60 @@ module arp_regs_glb
   import arp_pkg::*;
   import arp_reg_pkg::*;
 #(
-    parameter int unsigned NUM_PD     = 3,
-    parameter int unsigned NUM_SLOT   = 2,
-    parameter int unsigned NUM_CLK    = 8,
-    parameter int unsigned NUM_PLL    = 2,
-    parameter int unsigned NUM_DVFS   = 1,
-    parameter int unsigned NUM_SENSOR = 2,
-    parameter int unsigned NUM_RST    = 4,
-    parameter int unsigned NUM_BRIDGE = 2,
-    parameter int unsigned NUM_WAKE   = 4,
-    parameter int unsigned QDEPTH     = 2,
-    parameter int unsigned GLB_WORDS  = 32
+    parameter int unsigned NUM_PD       = 3,
+    parameter int unsigned NUM_SLOT     = 2,
+    parameter int unsigned NUM_CLK      = 8,
+    parameter int unsigned NUM_PLL      = 2,
+    parameter int unsigned NUM_DVFS     = 1,
+    parameter int unsigned NUM_SENSOR   = 2,
+    parameter int unsigned NUM_RST      = 4,
+    parameter int unsigned NUM_BRIDGE   = 2,
+    parameter int unsigned NUM_WAKE     = 4,
+    parameter int unsigned QDEPTH       = 2,
+    parameter int unsigned GLB_WORDS    = 32,
+    parameter int unsigned NUM_WKUP_CMP = 1
 ) (
     // Always-on clock and reset
-    input  logic                                          aon_clk_i,
-    input  logic                                          aon_rst_ni,
+    input logic aon_clk_i,
+    input logic aon_rst_ni,
     // Write from the execute stage (global block addressed) and the world of its command
-    input  logic                                          wr_i,
-    input  logic                                          ns_i,
-    input  logic           [          4:0]                word_i,
-    input  logic           [   DATA_W-1:0]                wdata_i,
-    input  logic           [          3:0]                strb_i,
+    input logic wr_i,
+    input logic ns_i,
+    input logic [4:0] word_i,
+    input logic [DATA_W-1:0] wdata_i,
+    input logic [3:0] strb_i,
     // Events
-    input  arp_pd_evt_t    [   NUM_PD-1:0]                pd_evt_i,
-    input  arp_dep_rsp_t                                  dep_rsp_i,
-    input  logic                                          inrush_cfg_err_i,
-    input  logic           [   NUM_PD-1:0]                devch_to_i,        // any slot of domain d
-    input  logic           [NUM_RANGE-1:0][SUB_EVT_W-1:0] sub_evt_i,         // unit range events
+    input arp_pd_evt_t [NUM_PD-1:0] pd_evt_i,
+    input arp_dep_rsp_t dep_rsp_i,
+    input logic inrush_cfg_err_i,
+    input logic [NUM_PD-1:0] devch_to_i,  // any slot of domain d
+    input logic [NUM_RANGE-1:0][SUB_EVT_W-1:0] sub_evt_i,  // unit range events
     // Security attributes in effect and at the end of this cycle (interrupt banks and lines)
-    input  arp_sec_attr_t                                 attr_i,
-    input  arp_sec_attr_t                                 attr_next_i,
+    input arp_sec_attr_t attr_i,
+    input arp_sec_attr_t attr_next_i,
+    // Attribute of each wake-up timer comparator, in effect and at the end of this cycle
+    input logic [NUM_WKUP_CMP-1:0] wkup_ns_i,
+    input logic [NUM_WKUP_CMP-1:0] wkup_ns_next_i,
     // Status inputs
-    input  logic                                          dep_busy_i,
-    input  logic           [ BUDGET_W-1:0]                inrush_in_use_i,
-    input  logic           [  NUM_RST-1:0]                rst_released_i,
-    input  arp_rst_cause_t                                rst_reason_i,
+    input logic dep_busy_i,
+    input logic [BUDGET_W-1:0] inrush_in_use_i,
+    input logic [NUM_RST-1:0] rst_released_i,
+    input arp_rst_cause_t rst_reason_i,
     // Wake inputs (asynchronous) and their synchronized levels
-    input  logic           [ NUM_WAKE-1:0]                wake_i,
-    output logic           [ NUM_WAKE-1:0]                wake_sync_o,
+    input logic [NUM_WAKE-1:0] wake_i,
+    output logic [NUM_WAKE-1:0] wake_sync_o,
     // Configuration and pulses
-    output logic           [ BUDGET_W-1:0]                inrush_budget_o,
-    output logic           [    AGE_W-1:0]                inrush_age_o,
-    output logic           [TIMEOUT_W-1:0]                ack_timeout_o,
-    output logic           [TIMEOUT_W-1:0]                devch_timeout_o,
-    output logic                                          dly_tick_o,
-    output logic                                          sys_rst_req_o,
+    output logic [BUDGET_W-1:0] inrush_budget_o,
+    output logic [AGE_W-1:0] inrush_age_o,
+    output logic [TIMEOUT_W-1:0] ack_timeout_o,
+    output logic [TIMEOUT_W-1:0] devch_timeout_o,
+    output logic dly_tick_o,
+    output logic sys_rst_req_o,
     // Read words (zero where no register is mapped; the interrupt registers of the bank of ns_i)
     // and the interrupt lines
-    output logic           [GLB_WORDS-1:0][   DATA_W-1:0] word_o,
-    output logic                                          irq_s_o,
-    output logic                                          irq_ns_o
+    output logic [GLB_WORDS-1:0][DATA_W-1:0] word_o,
+    output logic irq_s_o,
+    output logic irq_ns_o
 );
 
   `include "arp_assert.svh"
@@ -129,7 +133,7 @@ module arp_regs_glb
   // ----------------------------------------------------------------------------------------------
   localparam int unsigned IW = IRQ_INST_W;
   localparam logic [NUM_IRQ-1:0][IW-1:0] IRQ_INST_MASK = arp_irq_inst_mask(
-      NUM_PD, NUM_PLL, NUM_DVFS
+      NUM_PD, NUM_PLL, NUM_DVFS, NUM_WKUP_CMP
   );
 
   logic [NUM_IRQ-1:0][IW-1:0] irq_evt;  // event pulses, by source and instance
@@ -201,6 +205,8 @@ module arp_regs_glb
     irq_evt[IRQ_GOV]            = IW'(sub_evt_i[RANGE_GOV][NUM_DVFS-1:0]);
     // Second energy range evt[k] for DVFS domain k
     irq_evt[IRQ_ENERGY]         = IW'(sub_evt_i[RANGE_ENERGY2][NUM_DVFS-1:0]);
+    // Wake-up timer: event bit j, comparator j
+    irq_evt[IRQ_WKUP]           = IW'(sub_evt_i[RANGE_WKUP][NUM_WKUP_CMP-1:0]);
   end
 
   // Attribute of each instance: the power domain, PLL or DVFS domain it is; secure-only sources
@@ -223,6 +229,10 @@ module arp_regs_glb
         IRQ_RES_DVFS: begin
           irq_ns[k]      = IW'(attr_i.dvfs_ns[NUM_DVFS-1:0]);
           irq_ns_next[k] = IW'(attr_next_i.dvfs_ns[NUM_DVFS-1:0]);
+        end
+        IRQ_RES_WKUP: begin
+          irq_ns[k]      = IW'(wkup_ns_i);
+          irq_ns_next[k] = IW'(wkup_ns_next_i);
         end
         default: begin
           irq_ns[k]      = '0;

@@ -10,23 +10,25 @@ module arp_pmu_bringup
   import arp_pkg::*;
   import arp_topo_pkg::*;
 #(
-    parameter int unsigned NUM_PD      = 3,
-    parameter int unsigned NUM_SLOT    = 2,
-    parameter int unsigned NUM_CLK     = 8,
-    parameter int unsigned NUM_PLL     = 2,
-    parameter int unsigned NUM_DVFS    = 1,
-    parameter int unsigned NUM_OPP     = 4,
-    parameter int unsigned NUM_SENSOR  = 2,
-    parameter int unsigned NUM_RST     = 4,
-    parameter int unsigned NUM_LGC_SEG = 2,
-    parameter int unsigned NUM_RAM_SEG = 1,
-    parameter int unsigned QDEPTH      = 2,
-    parameter int unsigned NUM_BRIDGE  = 2,
-    parameter int unsigned NUM_WAKE    = 4,
-    parameter int unsigned NUM_CLUSTER = 1,
-    parameter int unsigned NUM_MEMBER  = 2,
-    parameter int unsigned NUM_ROSC    = 1,
-    parameter int unsigned NUM_BUSY    = 2
+    parameter int unsigned NUM_PD       = 3,
+    parameter int unsigned NUM_SLOT     = 2,
+    parameter int unsigned NUM_CLK      = 8,
+    parameter int unsigned NUM_PLL      = 2,
+    parameter int unsigned NUM_DVFS     = 1,
+    parameter int unsigned NUM_OPP      = 4,
+    parameter int unsigned NUM_SENSOR   = 2,
+    parameter int unsigned NUM_RST      = 4,
+    parameter int unsigned NUM_LGC_SEG  = 2,
+    parameter int unsigned NUM_RAM_SEG  = 1,
+    parameter int unsigned QDEPTH       = 2,
+    parameter int unsigned NUM_BRIDGE   = 2,
+    parameter int unsigned NUM_WAKE     = 4,
+    parameter int unsigned NUM_CLUSTER  = 1,
+    parameter int unsigned NUM_MEMBER   = 2,
+    parameter int unsigned NUM_ROSC     = 1,
+    parameter int unsigned NUM_BUSY     = 2,
+    // Release after the next: wake-up timer comparators
+    parameter int unsigned NUM_WKUP_CMP = 2
 ) (
     // Always-on clock and power-on reset
     input logic               aon_clk_i,
@@ -168,6 +170,7 @@ module arp_pmu_bringup
       .NUM_MEMBER   (NUM_MEMBER),
       .NUM_ROSC     (NUM_ROSC),
       .NUM_BUSY     (NUM_BUSY),
+      .NUM_WKUP_CMP (NUM_WKUP_CMP),
       .CLK_PD       (CLK_PD),
       .CLK_DVFS     (CLK_DVFS),
       .DVFS_PLL     (DVFS_PLL),

@@ -10,23 +10,25 @@ module arp_pmu_phone
   import arp_pkg::*;
   import arp_topo_pkg::*;
 #(
-    parameter int unsigned NUM_PD      = 24,
-    parameter int unsigned NUM_SLOT    = 4,
-    parameter int unsigned NUM_CLK     = 64,
-    parameter int unsigned NUM_PLL     = 8,
-    parameter int unsigned NUM_DVFS    = 4,
-    parameter int unsigned NUM_OPP     = 16,
-    parameter int unsigned NUM_SENSOR  = 8,
-    parameter int unsigned NUM_RST     = 32,
-    parameter int unsigned NUM_LGC_SEG = 4,
-    parameter int unsigned NUM_RAM_SEG = 2,
-    parameter int unsigned QDEPTH      = 4,
-    parameter int unsigned NUM_BRIDGE  = 8,
-    parameter int unsigned NUM_WAKE    = 32,
-    parameter int unsigned NUM_CLUSTER = 4,
-    parameter int unsigned NUM_MEMBER  = 8,
-    parameter int unsigned NUM_ROSC    = 2,
-    parameter int unsigned NUM_BUSY    = 4
+    parameter int unsigned NUM_PD       = 24,
+    parameter int unsigned NUM_SLOT     = 4,
+    parameter int unsigned NUM_CLK      = 64,
+    parameter int unsigned NUM_PLL      = 8,
+    parameter int unsigned NUM_DVFS     = 4,
+    parameter int unsigned NUM_OPP      = 16,
+    parameter int unsigned NUM_SENSOR   = 8,
+    parameter int unsigned NUM_RST      = 32,
+    parameter int unsigned NUM_LGC_SEG  = 4,
+    parameter int unsigned NUM_RAM_SEG  = 2,
+    parameter int unsigned QDEPTH       = 4,
+    parameter int unsigned NUM_BRIDGE   = 8,
+    parameter int unsigned NUM_WAKE     = 32,
+    parameter int unsigned NUM_CLUSTER  = 4,
+    parameter int unsigned NUM_MEMBER   = 8,
+    parameter int unsigned NUM_ROSC     = 2,
+    parameter int unsigned NUM_BUSY     = 4,
+    // Release after the next: wake-up timer comparators
+    parameter int unsigned NUM_WKUP_CMP = 4
 ) (
     // Always-on clock and power-on reset
     input logic               aon_clk_i,
@@ -169,6 +171,7 @@ module arp_pmu_phone
       .NUM_MEMBER   (NUM_MEMBER),
       .NUM_ROSC     (NUM_ROSC),
       .NUM_BUSY     (NUM_BUSY),
+      .NUM_WKUP_CMP (NUM_WKUP_CMP),
       .CLK_PD       (CLK_PD),
       .CLK_DVFS     (CLK_DVFS),
       .DVFS_PLL     (DVFS_PLL),

@@ -32,6 +32,7 @@ module arp_pmu_top
     parameter int unsigned NUM_MEMBER = 2,  // most member domains per cluster
     parameter int unsigned NUM_ROSC = 1,  // ring-oscillator monitors per DVFS domain
     parameter int unsigned NUM_BUSY = 2,  // busy inputs per DVFS domain (1, 2, 4 or 8)
+    parameter int unsigned NUM_WKUP_CMP = 2,  // wake-up timer comparators
     // Static topology (entries past the configured count are ignored)
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = '1,  // DVFS domain or DVFS_NONE
@@ -288,6 +289,7 @@ module arp_pmu_top
   arp_pd_cfg_t      [    NUM_PD-1:0]                               pd_cfg;
   logic             [    NUM_PD-1:0][           NUM_SLOT-1:0][1:0] slot_type;
   logic             [    NUM_PD-1:0]                               pd_wake;
+  logic             [    NUM_PD-1:0]                               wkup_wake;
   logic             [    NUM_PD-1:0]                               fault_clr;
   logic             [    NUM_PD-1:0]                               seq_clr;  // via the policy unit
   arp_pd_sts_t      [    NUM_PD-1:0]                               pd_sts;
@@ -455,7 +457,8 @@ module arp_pmu_top
       num_opp: NUM_OPP,
       num_sensor: NUM_SENSOR,
       num_cluster: NUM_CLUSTER,
-      num_rosc: NUM_ROSC
+      num_rosc: NUM_ROSC,
+      num_wkup: NUM_WKUP_CMP
   };
 
   arp_apb_if #(
@@ -495,6 +498,7 @@ module arp_pmu_top
       .NUM_BRIDGE   (NUM_BRIDGE),
       .NUM_WAKE     (NUM_WAKE),
       .QDEPTH       (QDEPTH),
+      .NUM_WKUP_CMP (NUM_WKUP_CMP),
       .SLOT_TYPE_RST(SLOT_TYPE_RST),
       .CLK_PD       (CLK_PD),
       .RST_PD       (RST_PD)
@@ -545,14 +549,12 @@ module arp_pmu_top
 
   // Unit ranges no unit serves at the top level: no unit answers (a unit that sets its
   // REG_RANGES_MAPPED bit connects its element instead; the register block serves the
-  // security range itself). No unit reports instance attributes yet.
+  // security range itself). Only the wake-up timer reports instance attributes (below).
   for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_tie
     if (!REG_RANGES_MAPPED[r] || (r == RANGE_SEC)) begin : g_unmapped
       assign sub_rsp[r] = '0;
     end
   end
-
-  assign range_ns = '0;
 
   // ----------------------------------------------------------------------------------------------
   // Dependency matrix
@@ -597,7 +599,7 @@ module arp_pmu_top
         .push_i          (pol_push[d]),
         .push_ready_o    (pol_push_ready[d]),
         .cfg_i           (pd_cfg[d]),
-        .wake_i          (pd_wake[d]),
+        .wake_i          (pd_wake[d] | wkup_wake[d]),  // wake inputs and the wake-up timer
         .dev_act_i       (dev_act[d]),
         .raise_i         (raise[d]),
         .parents_ready_i (parents_ready[d]),
@@ -1199,6 +1201,66 @@ module arp_pmu_top
   // Each DVFS controller's requested index (before any cap) for the throttle's lowering.
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_req_cur
     assign dvfs_req_cur[k] = dvfs_sts[k].req_opp;
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Wake-up timer: timestamp, comparators, wake pulses into each policy unit's wake input
+  // ----------------------------------------------------------------------------------------------
+  arp_wkup_cfg_t [NUM_WKUP_CMP-1:0] wkup_cfg;
+  arp_wkup_upd_t [NUM_WKUP_CMP-1:0] wkup_upd;
+  logic          [ WKUP_HALF_W-1:0] wkup_ts_lo;
+  logic          [ WKUP_HALF_W-1:0] wkup_ts_hi;
+  logic          [NUM_WKUP_CMP-1:0] wkup_match;
+  logic          [NUM_WKUP_CMP-1:0] wkup_late;
+  logic          [NUM_WKUP_CMP-1:0] wkup_ns;  // attribute of each comparator (1: non-secure)
+
+  arp_wkup_timer #(
+      .NUM_WKUP_CMP(NUM_WKUP_CMP),
+      .NUM_PD      (NUM_PD)
+  ) u_wkup (
+      .aon_clk_i   (aon_clk_i),
+      .aon_rst_ni  (aon_rst_n),
+      .cfg_i       (wkup_cfg),
+      .upd_o       (wkup_upd),
+      .ts_lo_o     (wkup_ts_lo),
+      .ts_hi_o     (wkup_ts_hi),
+      .pd_ns_i     (sec_attr.pd_ns[NUM_PD-1:0]),
+      // The match pulses are also the system power-state controller's wake source, once that
+      // unit is at the top level; here the timer's register file takes them as its events.
+      .wkup_match_o(wkup_match),
+      .late_o      (wkup_late),
+      .wake_o      (wkup_wake)
+  );
+
+  arp_wkup_regs #(
+      .NUM_WKUP_CMP(NUM_WKUP_CMP),
+      .NUM_PD      (NUM_PD)
+  ) u_wkup_regs (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_n),
+      .sub_req_i (sub_req[RANGE_WKUP]),
+      .sub_rsp_o (sub_rsp[RANGE_WKUP]),
+      .cmp_ns_i  (wkup_ns),
+      .cfg_o     (wkup_cfg),
+      .upd_i     (wkup_upd),
+      .ts_lo_i   (wkup_ts_lo),
+      .ts_hi_i   (wkup_ts_hi),
+      .match_i   (wkup_match),
+      .late_i    (wkup_late)
+  );
+
+  // Each comparator's attribute is SEC_WKUP_NS bit j of the security range: every comparator is
+  // secure (that register's reset value) until the register is served there. It is the timer
+  // range's instance attribute for the access check and the WKUP interrupt's bank; no other
+  // unit range reports instance attributes yet.
+  assign wkup_ns = '0;
+
+  for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_ns
+    if (r == RANGE_WKUP) begin : g_wkup
+      assign range_ns[r] = INST_W'(wkup_ns);
+    end else begin : g_none
+      assign range_ns[r] = '0;
+    end
   end
 
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
