@@ -109,7 +109,9 @@ low. A failed monitor's request, still high for its late acknowledge, is left al
 request and synchronized acknowledge high; the count register loads ``rosc_cnt_i[m]`` (unless
 ``late``) and the request falls at the same edge. The round's cycle count is 1 in the round's
 first cycle and saturates; with a non-zero timeout, in the cycle the count reaches the timeout
-every monitor not yet done and not captured in that cycle times out (``tmo``): ``done``,
+(with the loop enabled and the domain settled in that cycle: an abandoned round counts no
+timeout, also in the cycle it is abandoned) every monitor not yet done and not captured in that
+cycle times out (``tmo``): ``done``,
 ``late`` and ``failed`` set, AVS_CNT_m timed out. ``failed_d = tmo | (failed & ~fail_clr_i)``
 (the timeout wins over a clear in the same cycle), and the loop's next state is taken from
 ``part_d = mon_en_i & ~failed_d``, so a round whose last monitor fails goes to STOPPED at the

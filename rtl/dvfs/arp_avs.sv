@@ -162,7 +162,10 @@ module arp_avs
   assign capture = req_q & ack_s;
   assign part = mon_en_i & ~failed_q;
   assign part_idle = !(|(part & (req_q | ack_s)));
-  assign tmo_cyc = (st_q == S_MEASURE) && (timing_i.timeout != '0) && (rcnt_q >= timing_i.timeout);
+  // No timeout in the cycle a round is abandoned (the domain left the settled point or the loop
+  // was disabled): an abandoned round counts none.
+  assign tmo_cyc = (st_q == S_MEASURE) && en_i && settled_i && (timing_i.timeout != '0) &&
+      (rcnt_q >= timing_i.timeout);
   assign tmo = tmo_cyc ? (~done_q & ~capture) : '0;
   assign done_d = done_q | capture | tmo;
 
@@ -172,12 +175,9 @@ module arp_avs
   assign failed_d = tmo | (failed_q & ~fail_clr_i);
   assign part_d = mon_en_i & ~failed_d;
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      failed_q <= '0;
-    end else begin
-      failed_q <= failed_d;
-    end
+  // The failed flags are the AVS_CNT_m failed bits (below).
+  for (genvar m = 0; m < NUM_ROSC; m++) begin : g_failed
+    assign failed_q[m] = cnt_q[m].failed;
   end
 
   // A request rises only at a round's start, for the monitors taking part, whose handshakes have
