@@ -111,6 +111,7 @@
 #define ARP_IRQ_ENERGY_BIT      19u /* a budget decision set an EB_EVT bit */
 #define ARP_NUM_IRQ             20u
 #define ARP_IRQ_SEC_VIOL_BIT    15u /* a violation of the security split (secure only) */
+#define ARP_IRQ_WKUP_BIT        21u /* a wake-up timer match (comparator j: its own attribute) */
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
 #define ARP_IRQ_DENIED     (1u << ARP_IRQ_DENIED_BIT)
@@ -132,6 +133,7 @@
 #define ARP_IRQ_CLUSTER    (1u << ARP_IRQ_CLUSTER_BIT)
 #define ARP_IRQ_ENERGY     (1u << ARP_IRQ_ENERGY_BIT)
 #define ARP_IRQ_SEC_VIOL   (1u << ARP_IRQ_SEC_VIOL_BIT)
+#define ARP_IRQ_WKUP       (1u << ARP_IRQ_WKUP_BIT) /* in both banks, by comparator */
 /* Sources built in this release */
 #define ARP_IRQ_ALL ((1u << ARP_NUM_IRQ) - 1u)
 
@@ -474,6 +476,18 @@
 #define ARP_AVS_TGT_RESET    0xFFFF0000u
 #define ARP_AVS_VLIM_RESET   0x0000FF00u
 
+/* AVS_CTRL fields besides [0] enable: [5:4] up step, [15:8] monitor enables (reset 1 for each
+   monitor: Phone 0x00000300, Bring-up 0x00000100). Writing enable m as 1 clears m's failed flag. */
+#define ARP_AVS_CTRL_EN         (1u << 0)
+#define ARP_AVS_CTRL_STEP_SHIFT 4u
+#define ARP_AVS_CTRL_STEP_MASK  0x00000030u
+#define ARP_AVS_CTRL_STEP_1     0u /* up step 1 code */
+#define ARP_AVS_CTRL_STEP_2     1u /* 2 codes */
+#define ARP_AVS_CTRL_STEP_4     2u /* 4 codes (3 also) */
+#define ARP_AVS_CTRL_MEN_SHIFT  8u
+#define ARP_AVS_CTRL_MEN_MASK   0x0000FF00u
+#define ARP_AVS_CTRL_MEN(m)     (1u << (ARP_AVS_CTRL_MEN_SHIFT + (unsigned)(m)))
+
 #define ARP_AVS_ST_STATE_MASK 0x00000007u /* [2:0] loop state, ARP_AVS_ST_* */
 #define ARP_AVS_ST_ENTRY_SHIFT 4u         /* [7:4] entry of the last decision */
 #define ARP_AVS_ST_ENTRY_MASK 0x000000F0u
@@ -488,14 +502,17 @@
 #define ARP_AVS_ST_MEASURE 3u
 #define ARP_AVS_ST_DECIDE  4u
 #define ARP_AVS_ST_ADJUST  5u
+#define ARP_AVS_ST_STOPPED 6u /* enabled, no monitor takes part (each disabled or failed) */
 
 #define ARP_AVS_EVT_LIMIT   (1u << 0)
 #define ARP_AVS_EVT_TIMEOUT (1u << 1)
 #define ARP_AVS_EVT_BOUND   (1u << 2)
+#define ARP_AVS_EVT_NONE    (1u << 3) /* the loop entered STOPPED */
 
 #define ARP_AVS_CNT_MASK  0x0000FFFFu /* [15:0] last count */
 #define ARP_AVS_CNT_VALID (1u << 16)
 #define ARP_AVS_CNT_TOUT  (1u << 17)
+#define ARP_AVS_CNT_FAILED (1u << 18) /* left out of rounds until its enable is written 1 */
 #define ARP_AVS_OFS_MASK  0x000001FFu
 
 /* Governor range: DVFS domain k at ARP_GOV_BASE + k * ARP_GOV_K_STRIDE + offset */
@@ -737,5 +754,37 @@
 #define ARP_SEC_VIOL_INFO_VALID     (1u << 31)  /* a violation was recorded */
 #define ARP_SEC_VIOL_COUNT_MASK     0x000000FFu
 #define ARP_SEC_VIOL_COUNT_MAX      255u
+
+/* Wake-up timer range (release after the next). Timestamp words are public: secure software reads
+ * WK_TS_LO then WK_TS_HI, non-secure software WK_TS_NS_LO then WK_TS_NS_HI; each low-word read
+ * takes its pair's snapshot of the high word, so the two reads give one 64-bit value. Comparator
+ * j (j < NUM_WKUP_CMP: Phone 4, Bring-up 2) at ARP_WK_J_BASE + j * ARP_WK_J_STRIDE, with the
+ * attribute of SEC_WKUP_NS bit j. */
+#define ARP_WKUP_BASE      0x4800u
+#define ARP_WK_TS_LO       0x000u /* RO: timestamp [31:0]; takes the secure snapshot */
+#define ARP_WK_TS_HI       0x004u /* RO: the secure snapshot of [63:32] */
+#define ARP_WK_TS_NS_LO    0x008u /* RO: timestamp [31:0]; takes the non-secure snapshot */
+#define ARP_WK_TS_NS_HI    0x00Cu /* RO: the non-secure snapshot of [63:32] */
+#define ARP_WK_J_BASE      0x040u
+#define ARP_WK_J_STRIDE    0x020u
+#define ARP_WK_CTRL        0x00u /* RW: [0] enable (a one-shot match clears it), [1] periodic */
+#define ARP_WK_VAL_LO      0x04u /* RW: value [31:0] (a periodic match advances it) */
+#define ARP_WK_VAL_HI      0x08u /* RW: value [63:32] */
+#define ARP_WK_IVAL        0x0Cu /* RW: interval of a periodic comparator, cycles (0 as 1) */
+#define ARP_WK_MASK        0x10u /* RW: bit d: wake power domain d at a match */
+#define ARP_WK_EVT         0x14u /* W1C: [0] match, [1] late */
+#define ARP_WKUP_MAX_CMP   8u
+
+#define ARP_WKUP_ADDR(off) (ARP_WKUP_BASE + (unsigned)(off))
+#define ARP_WK_ADDR(j, off)                                                                      \
+  (ARP_WKUP_BASE + ARP_WK_J_BASE + (unsigned)(j) * ARP_WK_J_STRIDE + (unsigned)(off))
+
+#define ARP_WK_CTRL_EN       (1u << 0)
+#define ARP_WK_CTRL_PERIODIC (1u << 1)
+#define ARP_WK_EVT_MATCH     (1u << 0)
+#define ARP_WK_EVT_LATE      (1u << 1) /* the timestamp had passed the value at the match */
+
+/* Security range: SEC_WKUP_NS, bit j: comparator j non-secure (reset secure, frozen by the lock) */
+#define ARP_SEC_WKUP_NS 0x014u
 
 #endif /* ARP_PMU_REGS_H */

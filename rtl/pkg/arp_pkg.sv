@@ -27,6 +27,7 @@ package arp_pkg;
   localparam int unsigned MAX_CLUSTER = 4;  // clusters (one event bit of the range each)
   localparam int unsigned MAX_ROSC = 4;  // ring-oscillator monitors per DVFS domain
   localparam int unsigned MAX_BUSY = 8;  // utilization (busy) inputs per DVFS domain
+  localparam int unsigned MAX_WKUP_CMP = 8;  // wake-up timer comparators
 
   // ----------------------------------------------------------------------------------------------
   // Named widths
@@ -511,6 +512,7 @@ package arp_pkg;
   localparam int unsigned AVS_OFS_W = 9;  // learned offset, two's complement (-256 to 255)
   localparam int unsigned AVS_PERIOD_W = 16;  // period between rounds, units of 16 cycles
   localparam int unsigned AVS_PERIOD_UNIT_W = 4;  // log2 of the period unit
+  localparam int unsigned AVS_STEP_W = 2;  // up step field of AVS_CTRL (1, 2 or 4 codes)
 
   typedef logic [AVS_OFS_W-1:0] arp_avs_ofs_t;  // learned offset of one operating point
 
@@ -535,7 +537,8 @@ package arp_pkg;
     AVS_ST_WAIT    = 3'd2,  // period count running
     AVS_ST_MEASURE = 3'd3,  // monitor handshakes of a round
     AVS_ST_DECIDE  = 3'd4,  // lowest count against the entry's target and band
-    AVS_ST_ADJUST  = 3'd5   // code change through the DVFS controller
+    AVS_ST_ADJUST  = 3'd5,  // code change through the DVFS controller
+    AVS_ST_STOPPED = 3'd6   // enabled, no monitor takes part (each disabled or failed)
   } arp_avs_st_e;
 
   // Status (AVS_STATUS).
@@ -549,13 +552,15 @@ package arp_pkg;
 
   // Last measurement of one monitor (AVS_CNT_m).
   typedef struct packed {
-    logic                  tout;   // the last measurement timed out
-    logic                  valid;  // the last measurement was captured
+    logic                  failed;  // timed out: left out of rounds until software enables it
+    logic                  tout;    // the last measurement timed out
+    logic                  valid;   // the last measurement was captured
     logic [ROSC_CNT_W-1:0] cnt;
   } arp_avs_cnt_t;
 
   // One-cycle events (AVS_EVT).
   typedef struct packed {
+    logic none;     // the loop entered STOPPED: no monitor takes part
     logic bound;    // a step brought the effective code onto vmin or vmax
     logic timeout;  // a monitor did not acknowledge within the timeout
     logic limit;    // a round below target at vmax
@@ -808,6 +813,31 @@ package arp_pkg;
     logic [DATA_W-1:0]    rdata;
     logic [SUB_EVT_W-1:0] evt;
   } arp_sub_rsp_t;
+
+  // ----------------------------------------------------------------------------------------------
+  // Wake-up timer
+  // ----------------------------------------------------------------------------------------------
+  localparam int unsigned WKUP_TS_W = 64;  // timestamp and comparator value
+  localparam int unsigned WKUP_HALF_W = 32;  // each half of the split timestamp
+  localparam int unsigned WKUP_IVAL_W = 32;  // interval of a periodic comparator
+
+  // Registers of one comparator (WK_CTRL_j, WK_VAL_LO_j / HI_j, WK_IVAL_j, WK_MASK_j) and its
+  // attribute (SEC_WKUP_NS bit j).
+  typedef struct packed {
+    logic                   ns;        // non-secure: its mask wakes non-secure domains only
+    logic [MAX_PD-1:0]      mask;      // power domains woken at a match
+    logic [WKUP_IVAL_W-1:0] ival;      // interval (0 acts as 1)
+    logic [WKUP_TS_W-1:0]   val;       // value compared with the timestamp
+    logic                   periodic;
+    logic                   en;
+  } arp_wkup_cfg_t;
+
+  // Hardware update of one comparator's registers in this cycle (a hit).
+  typedef struct packed {
+    logic                 en_clr;  // one-shot match: the enable clears
+    logic                 adv;     // periodic match: the value becomes val
+    logic [WKUP_TS_W-1:0] val;     // the advanced value
+  } arp_wkup_upd_t;
 
   // ----------------------------------------------------------------------------------------------
   // Constant tables
