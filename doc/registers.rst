@@ -481,6 +481,8 @@ Offset   Name            Class  Reset  Fields
 0x008    SEC_PD_NS       RW     0      bit d: power domain d is non-secure (d < NUM_PD)
 0x00C    SEC_DVFS_NS     RW     0      bit k: DVFS domain k is non-secure (k < NUM_DVFS)
 0x010    SEC_PLL_NS      RW     0      bit p: PLL p is non-secure (p < NUM_PLL)
+0x014    SEC_WKUP_NS     RW     0      bit j: wake-up timer comparator j is non-secure
+                                       (j < NUM_WKUP_CMP)
 0x020    SEC_VIOL_INFO   RO     0      [15:0] word address (bits [1:0] zero) of the first
                                        violation since the last clear, [16] it was a write,
                                        [31] valid (a violation was recorded)
@@ -499,8 +501,10 @@ nothing. Reads of SEC_VIOL_INFO and SEC_VIOL_COUNT have no side effect; a read o
 SEC_VIOL_CLR may lose a violation that lands between them, which is why the driver uses
 SEC_VIOL_POP.
 
-Bits of SEC_PD_NS, SEC_DVFS_NS and SEC_PLL_NS past the configured count read zero and ignore
-writes; the attribute registers ignore writes while the lock is set. Any other offset of the
+Bits of SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS and SEC_WKUP_NS past the configured count read zero
+and ignore writes; the attribute registers ignore writes while the lock is set. NUM_WKUP_CMP, the
+wake-up timer's comparators, is a parameter of the top level (Phone 4, Bring-up 2); the register
+block gives SEC_WKUP_NS to the timer's register file as ``wkup_ns_o``. Any other offset of the
 range is UNMAPPED.
 
 Software view

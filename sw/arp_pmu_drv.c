@@ -494,6 +494,7 @@ int arp_pmu_sec_set_err(arp_pmu_t *pmu, int on) {
 
 int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count) {
   int rc;
+  uint32_t pop = 0u;
 
   if (!pmu_ok(pmu) || (info == NULL) || (count == NULL)) {
     return ARP_PMU_ERR_ARG;
@@ -501,14 +502,13 @@ int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count) {
   if (!secure_view(pmu)) {
     return ARP_PMU_ERR_WORLD;
   }
-  rc = rd(pmu, ARP_SEC_ADDR(ARP_SEC_VIOL_INFO), info);
+  /* One read returns the record and clears it in the same cycle: a violation is either in the
+   * value returned or in the record after it. */
+  rc = rd(pmu, ARP_SEC_ADDR(ARP_SEC_VIOL_POP), &pop);
   if (rc == ARP_PMU_OK) {
-    rc = rd(pmu, ARP_SEC_ADDR(ARP_SEC_VIOL_COUNT), count);
-  }
-  /* A violation between the reads and the clear is counted after the clear only if it comes
-   * behind the clear in the block's command order; one ahead of it is lost with the record. */
-  if (rc == ARP_PMU_OK) {
-    rc = wr(pmu, ARP_SEC_ADDR(ARP_SEC_VIOL_CLR), 1u);
+    *info = pop & (ARP_SEC_VIOL_INFO_ADDR_MASK | ARP_SEC_VIOL_INFO_WRITE |
+                   ARP_SEC_VIOL_INFO_VALID);
+    *count = (pop & ARP_SEC_VIOL_POP_CNT_MASK) >> ARP_SEC_VIOL_POP_CNT_SHIFT;
   }
   return rc;
 }

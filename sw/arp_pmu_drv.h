@@ -165,8 +165,8 @@ int arp_pmu_sec_lock(arp_pmu_t *pmu);
 /* Bus errors for non-secure reads and checked writes of secure registers: on (nonzero) or off. */
 int arp_pmu_sec_set_err(arp_pmu_t *pmu, int on);
 
-/* Reads the violation record (SEC_VIOL_INFO into *info, SEC_VIOL_COUNT into *count) and clears
- * it. */
+/* Reads and clears the violation record in one read of SEC_VIOL_POP (lossless): *info gets the
+ * SEC_VIOL_INFO fields (address, write, valid), *count the SEC_VIOL_COUNT value. */
 int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count);
 
 #endif /* ARP_PMU_DRV_H */

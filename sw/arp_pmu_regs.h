@@ -724,9 +724,11 @@
 #define ARP_SEC_PD_NS      0x008u /* RW: bit d, power domain d non-secure */
 #define ARP_SEC_DVFS_NS    0x00Cu /* RW: bit k, DVFS domain k non-secure */
 #define ARP_SEC_PLL_NS     0x010u /* RW: bit p, PLL p non-secure */
+#define ARP_SEC_WKUP_NS    0x014u /* RW: bit j, wake-up timer comparator j non-secure */
 #define ARP_SEC_VIOL_INFO  0x020u /* RO: first violation since the last clear */
 #define ARP_SEC_VIOL_COUNT 0x024u /* RO: [7:0] violations, saturating at 255 */
 #define ARP_SEC_VIOL_CLR   0x028u /* CMD: [0] 1 clears SEC_VIOL_INFO and SEC_VIOL_COUNT */
+#define ARP_SEC_VIOL_POP   0x02Cu /* RO: read and clear of the record (fields below) */
 
 #define ARP_SEC_ADDR(off) (ARP_SEC_BASE + (unsigned)(off))
 
@@ -737,5 +739,9 @@
 #define ARP_SEC_VIOL_INFO_VALID     (1u << 31)  /* a violation was recorded */
 #define ARP_SEC_VIOL_COUNT_MASK     0x000000FFu
 #define ARP_SEC_VIOL_COUNT_MAX      255u
+/* SEC_VIOL_POP: [15:0] and [16] as SEC_VIOL_INFO, [27:20] the count, [31] valid; the read
+ * clears the record in the cycle it executes, so no violation is lost between read and clear */
+#define ARP_SEC_VIOL_POP_CNT_SHIFT  20u
+#define ARP_SEC_VIOL_POP_CNT_MASK   0x0FF00000u
 
 #endif /* ARP_PMU_REGS_H */

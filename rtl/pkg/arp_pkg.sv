@@ -27,6 +27,7 @@ package arp_pkg;
   localparam int unsigned MAX_CLUSTER = 4;  // clusters (one event bit of the range each)
   localparam int unsigned MAX_ROSC = 4;  // ring-oscillator monitors per DVFS domain
   localparam int unsigned MAX_BUSY = 8;  // utilization (busy) inputs per DVFS domain
+  localparam int unsigned MAX_WKUP_CMP = 8;  // wake-up timer comparators
 
   // ----------------------------------------------------------------------------------------------
   // Named widths

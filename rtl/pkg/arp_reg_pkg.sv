@@ -389,14 +389,17 @@ package arp_reg_pkg;
   localparam logic [SUB_ADDR_W-1:0] SEC_PD_NS = 10'h008;  // RW  bit per power domain
   localparam logic [SUB_ADDR_W-1:0] SEC_DVFS_NS = 10'h00C;  // RW  bit per DVFS domain
   localparam logic [SUB_ADDR_W-1:0] SEC_PLL_NS = 10'h010;  // RW  bit per PLL
+  localparam logic [SUB_ADDR_W-1:0] SEC_WKUP_NS = 10'h014;  // RW  bit per wake-up comparator
   localparam logic [SUB_ADDR_W-1:0] SEC_VIOL_INFO = 10'h020;  // RO  first violation
   localparam logic [SUB_ADDR_W-1:0] SEC_VIOL_COUNT = 10'h024;  // RO  saturating count
   localparam logic [SUB_ADDR_W-1:0] SEC_VIOL_CLR = 10'h028;  // CMD [0] clear info and count
+  localparam logic [SUB_ADDR_W-1:0] SEC_VIOL_POP = 10'h02C;  // RO  read and clear the record
   localparam int unsigned SEC_CTRL_ERR_EN = 0;
   localparam int unsigned SEC_LOCK_BIT = 0;
   localparam int unsigned SEC_VIOL_INFO_WRITE = 16;  // the first violation was a write
   localparam int unsigned SEC_VIOL_INFO_VALID = 31;  // a violation was recorded
   localparam int unsigned SEC_VIOL_CNT_W = 8;
+  localparam int unsigned SEC_VIOL_POP_CNT_LSB = 20;  // SEC_VIOL_POP [27:20]: the count
   localparam int unsigned SEC_EVT_VIOL = 0;  // sub_rsp evt bit of the security range
 
   // Attribute of every power domain, DVFS domain and PLL: bit set, the resource is non-secure
@@ -595,10 +598,10 @@ package arp_reg_pkg;
 
   function automatic arp_reg_class_e arp_sec_class(logic [SUB_ADDR_W-1:0] a);
     unique case (a)
-      SEC_CTRL, SEC_LOCK, SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS: return RC_RW;
-      SEC_VIOL_INFO, SEC_VIOL_COUNT:                          return RC_RO;
-      SEC_VIOL_CLR:                                           return RC_CMD;
-      default:                                                return RC_UNMAPPED;
+      SEC_CTRL, SEC_LOCK, SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS, SEC_WKUP_NS: return RC_RW;
+      SEC_VIOL_INFO, SEC_VIOL_COUNT, SEC_VIOL_POP:                         return RC_RO;
+      SEC_VIOL_CLR:                                                        return RC_CMD;
+      default:                                                             return RC_UNMAPPED;
     endcase
   endfunction
 

@@ -31,6 +31,7 @@ module arp_regs
     parameter int unsigned NUM_BRIDGE = 2,
     parameter int unsigned NUM_WAKE = 4,
     parameter int unsigned QDEPTH = 2,
+    parameter int unsigned NUM_WKUP_CMP = 2,  // wake-up timer comparators
     parameter logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = '0,  // arp_slot_e reset value
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_RST-1:0][PD_IDX_W-1:0] RST_PD = '0  // power domain of a reset domain
@@ -93,7 +94,10 @@ module arp_regs
     input  logic           [NUM_RANGE-1:0][             INST_W-1:0]      range_ns_i,
     // Interrupt lines (level): secure and non-secure bank
     output logic                                                         irq_s_o,
-    output logic                                                         irq_ns_o
+    output logic                                                         irq_ns_o,
+
+    // Attribute of each wake-up timer comparator (SEC_WKUP_NS), for the timer's register file
+    output logic [NUM_WKUP_CMP-1:0] wkup_ns_o
 );
 
   `include "arp_assert.svh"
@@ -293,9 +297,10 @@ module arp_regs
   );
 
   arp_regs_sec #(
-      .NUM_PD  (NUM_PD),
-      .NUM_DVFS(NUM_DVFS),
-      .NUM_PLL (NUM_PLL)
+      .NUM_PD      (NUM_PD),
+      .NUM_DVFS    (NUM_DVFS),
+      .NUM_PLL     (NUM_PLL),
+      .NUM_WKUP_CMP(NUM_WKUP_CMP)
   ) u_sec (
       .aon_clk_i   (aon_clk_i),
       .aon_rst_ni  (aon_rst_ni),
@@ -306,7 +311,8 @@ module arp_regs
       .viol_write_i(ex_cmd.write),
       .attr_o      (sec_attr),
       .attr_next_o (sec_attr_next),
-      .err_en_o    (sec_err_en)
+      .err_en_o    (sec_err_en),
+      .wkup_ns_o   (wkup_ns_o)
   );
 
   assign sec_attr_o = sec_attr;

@@ -26,7 +26,10 @@ module arp_pmu_bringup
     parameter int unsigned NUM_CLUSTER = 1,
     parameter int unsigned NUM_MEMBER  = 2,
     parameter int unsigned NUM_ROSC    = 1,
-    parameter int unsigned NUM_BUSY    = 2
+    parameter int unsigned NUM_BUSY    = 2,
+
+    // Release after the next
+    parameter int unsigned NUM_WKUP_CMP = 2
 ) (
     // Always-on clock and power-on reset
     input logic               aon_clk_i,
@@ -168,6 +171,7 @@ module arp_pmu_bringup
       .NUM_MEMBER   (NUM_MEMBER),
       .NUM_ROSC     (NUM_ROSC),
       .NUM_BUSY     (NUM_BUSY),
+      .NUM_WKUP_CMP (NUM_WKUP_CMP),
       .CLK_PD       (CLK_PD),
       .CLK_DVFS     (CLK_DVFS),
       .DVFS_PLL     (DVFS_PLL),

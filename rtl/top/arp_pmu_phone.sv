@@ -26,7 +26,10 @@ module arp_pmu_phone
     parameter int unsigned NUM_CLUSTER = 4,
     parameter int unsigned NUM_MEMBER  = 8,
     parameter int unsigned NUM_ROSC    = 2,
-    parameter int unsigned NUM_BUSY    = 4
+    parameter int unsigned NUM_BUSY    = 4,
+
+    // Release after the next
+    parameter int unsigned NUM_WKUP_CMP = 4
 ) (
     // Always-on clock and power-on reset
     input logic               aon_clk_i,
@@ -169,6 +172,7 @@ module arp_pmu_phone
       .NUM_MEMBER   (NUM_MEMBER),
       .NUM_ROSC     (NUM_ROSC),
       .NUM_BUSY     (NUM_BUSY),
+      .NUM_WKUP_CMP (NUM_WKUP_CMP),
       .CLK_PD       (CLK_PD),
       .CLK_DVFS     (CLK_DVFS),
       .DVFS_PLL     (DVFS_PLL),

@@ -32,6 +32,7 @@ module arp_pmu_top
     parameter int unsigned NUM_MEMBER = 2,  // most member domains per cluster
     parameter int unsigned NUM_ROSC = 1,  // ring-oscillator monitors per DVFS domain
     parameter int unsigned NUM_BUSY = 2,  // busy inputs per DVFS domain (1, 2, 4 or 8)
+    parameter int unsigned NUM_WKUP_CMP = 2,  // wake-up timer comparators
     // Static topology (entries past the configured count are ignored)
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = '1,  // DVFS domain or DVFS_NONE
@@ -199,6 +200,9 @@ module arp_pmu_top
   end
   if (NUM_BUSY != 1 && NUM_BUSY != 2 && NUM_BUSY != 4 && NUM_BUSY != MAX_BUSY) begin : g_err_26
     $error("NUM_BUSY must be 1, 2, 4 or 8");
+  end
+  if (NUM_WKUP_CMP < 1 || NUM_WKUP_CMP > MAX_WKUP_CMP) begin : g_err_27
+    $error("NUM_WKUP_CMP out of range");
   end
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_chk_clk
     if (32'(CLK_PD[c]) >= NUM_PD) begin : g_err_14
@@ -491,6 +495,7 @@ module arp_pmu_top
       .NUM_BRIDGE   (NUM_BRIDGE),
       .NUM_WAKE     (NUM_WAKE),
       .QDEPTH       (QDEPTH),
+      .NUM_WKUP_CMP (NUM_WKUP_CMP),
       .SLOT_TYPE_RST(SLOT_TYPE_RST),
       .CLK_PD       (CLK_PD),
       .RST_PD       (RST_PD)
@@ -535,6 +540,9 @@ module arp_pmu_top
       .sub_rsp_i       (sub_rsp),
       .sec_attr_o      (sec_attr),
       .range_ns_i      (range_ns),
+      // The wake-up timer's register file takes the comparator attributes; the timer is not in
+      // this block yet, so the output has no load
+      .wkup_ns_o       (),
       .irq_s_o         (irq_s_o),
       .irq_ns_o        (irq_ns_o)
   );
