@@ -20,6 +20,7 @@ port.
    uarch_dvfs
    uarch_avs
    units_energy
+   units_sys_state
    common
    registers
    integration
