@@ -175,6 +175,19 @@ governor counts each input's synchronized level once per aon_clk cycle, so a bus
 than a few aon_clk cycles may be missed or counted in part; that is the measurement's resolution.
 An unused input is tied low (never busy).
 
+System sleep handshake
+----------------------
+
+``sys_sleep_req_i`` from the system control processor (or the always-on logic beside it),
+asynchronous, through a two-flop synchronizer (``arp_sync2``); ``sys_sleep_ack_o`` is an aon_clk
+flop. Four-phase: the request rises once the processor has stopped and stays high until the
+acknowledge has risen and fallen; the acknowledge rises when the block has entered the sleep row
+(or reversed the entry on a wake) and falls when the system is back at the wake row; the request
+then falls, and a new request is taken only after it was seen low. A request that falls early is
+served as a wake. The processor's own domain may be in the sleep row: the block alone brings it
+back (:doc:`units_sys_state`). Tie the request low when the feature is not used; the acknowledge
+then stays low.
+
 Thermal sensor
 --------------
 

@@ -327,9 +327,49 @@ SYS source's pulse), holds the table and SYS_CTRL, SYS_WAKE_EN, SYS_WAKE_SRC, an
 Verification
 ------------
 
-The unit bench ``dv/unit/sys`` drives ``arp_sys_state`` with behavioural policy units (settling
-to the system target after a programmable delay, with deny, abort and FAULT on command) and
-checks the transitions above against a model written from this section. The top-level tests of
-the feature (the wake latency and whole-wake targets through the real policy units, sequencers
-and arbiter) are not written; the test bench's register model does not decode range 9 yet, so
-the register tests that walk the whole map read it as a hole.
+The unit bench ``dv/unit/sys`` (``tests.txt`` there) drives ``arp_sys_state`` with one
+behavioural policy unit per power domain, written from "System target of a policy unit": it
+settles to its effective target after a programmable number of cycles, and on command completes
+a transition denied (the mode kept) or in FAULT (left at OFF by a clear), either of which drops
+the system target until its valid falls; a raise holds it ON. A reference model written from
+"Controller states" and "Wake condition" predicts, after every rising edge, every flop the section
+names (the system target of every domain, the acknowledge, SYS_STATUS, SYS_PARTIAL, SYS_COUNT, the
+event pulses and the DVFS requests), and the bench compares them in every cycle. Both sizes run:
+``tb_sys_pd3`` (Bring-up: 3 domains, 1 DVFS domain of 4 points, 4 wake inputs, 2 comparators, 4
+rows) and ``tb_sys_pd24`` (Phone: 24, 4 of 16, 32, 4, 8).
+
+===========  =====================================================================================
+Test         What it drives and checks besides the model
+===========  =====================================================================================
+rand         30,000 cycles: commands (rows, HOLD, RELEASE, rows past the table), a requester that
+             follows the handshake and now and then withdraws early, short wake, timer and
+             interrupt pulses, denies, FAULTs and clears, raises, emergencies, configuration and
+             table rewrites, the trip in the last 300 cycles. Fails unless the run reached sleep
+             entries, wakes, reversals, partial moves, returns, completed software moves, refused
+             commands and releases.
+sleep        A move to an all-ON row (MOVE_DONE, its DVFS point requested, domains released);
+             a sleep request to an all-OFF row: the acknowledge only once every domain is OFF,
+             domains held while asleep; a wake input changes the system targets one cycle after it
+             is sampled, the acknowledge falls only once every domain is ON, cause wake input; a
+             sleep request with the wake input still high is reversed (acknowledge, no sleep
+             counted).
+partial      A row past the table refused (Bring-up); a deny during the sleep entry: holding
+             (acknowledge, SYS_PARTIAL names the domain alone, PARTIAL event and count, the
+             denied domain released and still ON, a command during the handshake refused) and
+             returning (acknowledge, exit at once with cause [20], every domain ON at its end).
+===========  =====================================================================================
+
+Faults planted one at a time in a scratch copy of ``arp_sys_state`` (never in the product), each
+seen to fail the named tests:
+
+- partial entries not counted at the end of a sleep entry: ``partial`` and ``rand`` fail;
+- the early withdrawal of the sleep request not a wake cause: ``rand`` fails (``sleep`` passes:
+  it never withdraws early);
+- a domain's drop (``sys_drop_i``) not taken as leaving the move: ``partial`` and ``rand`` fail;
+- the exit from SLEEP loading the current row instead of its wake row: ``sleep`` and ``rand``
+  fail.
+
+Not run: the top-level tests of the feature (the wake latency and whole-wake targets through the
+real policy units, sequencers and arbiter, the registers through APB); they are not written. The
+test bench's register model does not decode range 9 yet, so the register tests that walk the
+whole map read it as a hole and fail there.

@@ -55,4 +55,6 @@ rtl/energy/arp_energy_acc.sv
 rtl/energy/arp_energy_thr.sv
 rtl/energy/arp_energy_regs.sv
 rtl/energy/arp_energy.sv
+rtl/sys/arp_sys_regs.sv
+rtl/sys/arp_sys_state.sv
 rtl/top/arp_pmu_top.sv

@@ -512,3 +512,88 @@ int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count) {
   }
   return rc;
 }
+
+int arp_pmu_sys_set_row(arp_pmu_t *pmu, unsigned r, uint32_t mask, const uint8_t *modes,
+                        unsigned wake_row) {
+  uint32_t mode_w[2] = {0u, 0u};
+  unsigned d;
+  int rc;
+
+  if (!pmu_ok(pmu) || (modes == NULL) || (r >= ARP_MAX_SYS_ROW) ||
+      (wake_row >= ARP_MAX_SYS_ROW)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  for (d = 0u; d < pmu->num_pd; d++) {
+    if (modes[d] > ARP_MODE_ON) {
+      return ARP_PMU_ERR_ARG;
+    }
+    mode_w[d / 16u] |= (uint32_t)modes[d] << (2u * (d % 16u));
+  }
+  rc = wr(pmu, ARP_SYS_ROW_ADDR(r, ARP_SYS_ROW_MODE0), mode_w[0]);
+  if ((rc == ARP_PMU_OK) && (pmu->num_pd > 16u)) {
+    rc = wr(pmu, ARP_SYS_ROW_ADDR(r, ARP_SYS_ROW_MODE1), mode_w[1]);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_SYS_ROW_ADDR(r, ARP_SYS_ROW_MASK), mask);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_SYS_ROW_ADDR(r, ARP_SYS_ROW_CFG), (uint32_t)wake_row);
+  }
+  return rc;
+}
+
+int arp_pmu_sys_move(arp_pmu_t *pmu, unsigned r, int hold) {
+  if (!pmu_ok(pmu) || (r >= ARP_MAX_SYS_ROW)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  /* Clear the completion events first: the block applies the writes in order */
+  if (wr(pmu, ARP_SYS_ADDR(ARP_SYS_EVT), ARP_SYS_EVT_MOVE_DONE | ARP_SYS_EVT_PARTIAL |
+                                             ARP_SYS_EVT_CMD_ERR) != ARP_PMU_OK) {
+    return ARP_PMU_ERR_BUS;
+  }
+  return wr(pmu, ARP_SYS_ADDR(ARP_SYS_CMD), (uint32_t)r | ((hold != 0) ? ARP_SYS_CMD_HOLD : 0u));
+}
+
+int arp_pmu_sys_sleep_config(arp_pmu_t *pmu, unsigned sleep_row, uint32_t wake_en,
+                             uint32_t wake_src, int partial_back) {
+  int rc;
+
+  if (!pmu_ok(pmu) || (sleep_row >= ARP_MAX_SYS_ROW)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  rc = wr(pmu, ARP_SYS_ADDR(ARP_SYS_WAKE_EN), wake_en);
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_SYS_ADDR(ARP_SYS_WAKE_SRC), wake_src);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_SYS_ADDR(ARP_SYS_CTRL),
+            ARP_SYS_CTRL_SLEEP_EN | ((partial_back != 0) ? ARP_SYS_CTRL_PARTIAL_BACK : 0u) |
+                ((uint32_t)sleep_row << ARP_SYS_CTRL_ROW_SHIFT));
+  }
+  return rc;
+}
+
+int arp_pmu_sys_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *partial) {
+  int rc;
+
+  if (!pmu_ok(pmu) || (status == NULL) || (partial == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  rc = rd(pmu, ARP_SYS_ADDR(ARP_SYS_STATUS), status);
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_SYS_ADDR(ARP_SYS_PARTIAL), partial);
+  }
+  return rc;
+}

@@ -169,4 +169,22 @@ int arp_pmu_sec_set_err(arp_pmu_t *pmu, int on);
  * SEC_VIOL_INFO fields (address, write, valid), *count the SEC_VIOL_COUNT value. */
 int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count);
 
+/* System power-state controller (secure view only). Writes row r of the state table: the
+ * domains of mask take part, domain d with modes[d] (ARP_MODE_*, one entry per domain up to
+ * num_pd), and the row wakes to wake_row. A row past the configuration's table is a bus error. */
+int arp_pmu_sys_set_row(arp_pmu_t *pmu, unsigned r, uint32_t mask, const uint8_t *modes,
+                        unsigned wake_row);
+
+/* Moves the system to row r (every domain of the row at once); hold nonzero keeps the domains at
+ * the row's modes afterwards. Completion: SYS_EVT MOVE_DONE (and PARTIAL), SYS interrupt. */
+int arp_pmu_sys_move(arp_pmu_t *pmu, unsigned r, int hold);
+
+/* Serves the sleep handshake: the sleep row, the wake inputs (SYS_WAKE_EN) and other wake
+ * sources (SYS_WAKE_SRC), and whether a partial entry returns to the wake row at once. */
+int arp_pmu_sys_sleep_config(arp_pmu_t *pmu, unsigned sleep_row, uint32_t wake_en,
+                             uint32_t wake_src, int partial_back);
+
+/* Reads SYS_STATUS into *status and SYS_PARTIAL into *partial. */
+int arp_pmu_sys_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *partial);
+
 #endif /* ARP_PMU_DRV_H */

@@ -109,7 +109,8 @@
 #define ARP_IRQ_GOV_BIT         17u /* a GOV_EVT bit set */
 #define ARP_IRQ_CLUSTER_BIT     18u /* a CL_EVT bit set */
 #define ARP_IRQ_ENERGY_BIT      19u /* a budget decision set an EB_EVT bit */
-#define ARP_NUM_IRQ             20u
+#define ARP_IRQ_SYS_BIT         20u /* a SYS_EVT bit set (secure only) */
+#define ARP_NUM_IRQ             21u
 #define ARP_IRQ_SEC_VIOL_BIT    15u /* a violation of the security split (secure only) */
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
@@ -132,6 +133,7 @@
 #define ARP_IRQ_CLUSTER    (1u << ARP_IRQ_CLUSTER_BIT)
 #define ARP_IRQ_ENERGY     (1u << ARP_IRQ_ENERGY_BIT)
 #define ARP_IRQ_SEC_VIOL   (1u << ARP_IRQ_SEC_VIOL_BIT)
+#define ARP_IRQ_SYS        (1u << ARP_IRQ_SYS_BIT)
 /* Sources built in this release */
 #define ARP_IRQ_ALL ((1u << ARP_NUM_IRQ) - 1u)
 
@@ -743,5 +745,58 @@
  * clears the record in the cycle it executes, so no violation is lost between read and clear */
 #define ARP_SEC_VIOL_POP_CNT_SHIFT  20u
 #define ARP_SEC_VIOL_POP_CNT_MASK   0x0FF00000u
+
+/* ---------------------------------------------------------------------------------------------
+ * System power-state range (every register secure): globals, then row r at
+ * ARP_SYS_BASE + ARP_SYS_ROW_BASE + r * ARP_SYS_ROW_STRIDE + offset
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_SYS_BASE 0x4400u
+
+#define ARP_SYS_CTRL     0x000u /* RW: [0] SLEEP_EN, [1] PARTIAL_BACK, [10:8] SLEEP_ROW */
+#define ARP_SYS_CMD      0x004u /* CMD: [2:0] row, [8] HOLD, [31] RELEASE */
+#define ARP_SYS_WAKE_EN  0x008u /* RW: bit i, wake input i wakes the system */
+#define ARP_SYS_WAKE_SRC 0x00Cu /* RW: [7:0] timer comparators, [16] secure, [17] non-secure line */
+#define ARP_SYS_STATUS   0x010u /* RO: fields below */
+#define ARP_SYS_PARTIAL  0x014u /* RO: bit d, domain d left a move */
+#define ARP_SYS_COUNT    0x018u /* RO: [15:0] sleep entries, [31:16] partial entries */
+#define ARP_SYS_EVT      0x01Cu /* W1C: fields below */
+
+#define ARP_MAX_SYS_ROW    8u /* rows of the table, at most (Phone 8, Bring-up 4) */
+#define ARP_SYS_ROW_BASE   0x100u
+#define ARP_SYS_ROW_STRIDE 0x020u
+#define ARP_SYS_ROW_MASK   0x00u /* RW: bit d, power domain d takes part */
+#define ARP_SYS_ROW_CFG    0x04u /* RW: [2:0] wake row, [11:8] bit k, DVFS domain k takes part */
+#define ARP_SYS_ROW_OPP    0x08u /* RW: [4k+3:4k] point of DVFS domain k */
+#define ARP_SYS_ROW_MODE0  0x10u /* RW: [2d+1:2d] mode of domain d < 16 (ARP_MODE_*) */
+#define ARP_SYS_ROW_MODE1  0x14u /* RW: domains 16 to 31 */
+
+#define ARP_SYS_ADDR(off) (ARP_SYS_BASE + (unsigned)(off))
+#define ARP_SYS_ROW_ADDR(r, off)                                                                  \
+  (ARP_SYS_BASE + ARP_SYS_ROW_BASE + (unsigned)(r) * ARP_SYS_ROW_STRIDE + (unsigned)(off))
+
+#define ARP_SYS_CTRL_SLEEP_EN     (1u << 0)
+#define ARP_SYS_CTRL_PARTIAL_BACK (1u << 1)
+#define ARP_SYS_CTRL_ROW_SHIFT    8u
+#define ARP_SYS_CMD_HOLD          (1u << 8)
+#define ARP_SYS_CMD_RELEASE       (1u << 31)
+#define ARP_SYS_SRC_IRQ_S         (1u << 16)
+#define ARP_SYS_SRC_IRQ_NS        (1u << 17)
+#define ARP_SYS_ST_CUR_ROW_MASK   0x00000007u
+#define ARP_SYS_ST_TGT_ROW_SHIFT  4u
+#define ARP_SYS_ST_ENTRY          (1u << 8)
+#define ARP_SYS_ST_EXIT           (1u << 9)
+#define ARP_SYS_ST_PARTIAL        (1u << 10)
+#define ARP_SYS_ST_SLEEP          (1u << 11)
+#define ARP_SYS_ST_HOLD           (1u << 12)
+#define ARP_SYS_ST_REQ            (1u << 13)
+#define ARP_SYS_ST_CAUSE_WAKE     (1u << 16) /* an enabled wake input */
+#define ARP_SYS_ST_CAUSE_TIMER    (1u << 17) /* an enabled timer comparator match */
+#define ARP_SYS_ST_CAUSE_IRQ      (1u << 18) /* an enabled interrupt line */
+#define ARP_SYS_ST_CAUSE_REQ      (1u << 19) /* the sleep request fell early */
+#define ARP_SYS_ST_CAUSE_PARTIAL  (1u << 20) /* the return after a partial entry */
+#define ARP_SYS_EVT_MOVE_DONE     (1u << 0)
+#define ARP_SYS_EVT_WAKE_DONE     (1u << 1)
+#define ARP_SYS_EVT_PARTIAL       (1u << 2)
+#define ARP_SYS_EVT_CMD_ERR       (1u << 3)
 
 #endif /* ARP_PMU_REGS_H */

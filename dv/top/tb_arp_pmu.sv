@@ -41,6 +41,8 @@ module tb_arp_pmu;
   assign tie_rosc_ack = '0;
   assign tie_rosc_cnt = '0;
   assign tie_busy     = '0;
+  // The system sleep acknowledge: no requester, so nothing reads it
+  logic tie_sys_sleep_ack;
 
   // A tied-off monitor never answers: no test that keeps the tie-off may start a measurement.
   a_tie_rosc_idle :
@@ -179,7 +181,11 @@ module tb_arp_pmu;
       .rosc_req_o    (tie_rosc_req),
       .rosc_ack_i    (tie_rosc_ack),
       .rosc_cnt_i    (tie_rosc_cnt),
-      .busy_i        (tie_busy)
+      .busy_i        (tie_busy),
+
+      // System sleep handshake: no requester in these tests
+      .sys_sleep_req_i(1'b0),
+      .sys_sleep_ack_o(tie_sys_sleep_ack)
   );
 
   // Protocol assertions at every interface, clock monitors on every gated clock

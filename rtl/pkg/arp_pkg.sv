@@ -743,6 +743,78 @@ package arp_pkg;
   endfunction
 
   // ----------------------------------------------------------------------------------------------
+  // System power-state controller (release after the next)
+  // ----------------------------------------------------------------------------------------------
+  localparam int unsigned MAX_SYS_ROW = 8;  // rows of the system state table
+  localparam int unsigned SYS_ROW_W = 3;  // index of a row
+  localparam int unsigned SYS_CNT_W = 16;  // sleep and partial entry counts (saturating)
+
+  // System target of one policy unit: while valid, the domain's own target is mode.
+  typedef struct packed {
+    logic      valid;
+    arp_mode_e mode;
+  } arp_sys_tgt_t;
+
+  // Wake causes (SYS_STATUS [20:16]), a bit each
+  localparam int unsigned SYS_CAUSE_WAKE = 0;  // an enabled wake input
+  localparam int unsigned SYS_CAUSE_TMR = 1;  // an enabled wake-up timer comparator match
+  localparam int unsigned SYS_CAUSE_IRQ = 2;  // an enabled interrupt line
+  localparam int unsigned SYS_CAUSE_REQ = 3;  // the sleep request fell early
+  localparam int unsigned SYS_CAUSE_PART = 4;  // the return after a partial entry
+  localparam int unsigned SYS_CAUSE_W = 5;
+
+  // Configuration (SYS_CTRL, SYS_WAKE_EN, SYS_WAKE_SRC).
+  typedef struct packed {
+    logic                    sleep_en;      // the sleep handshake is served
+    logic                    partial_back;  // a partial entry returns to the wake row at once
+    logic [SYS_ROW_W-1:0]    sleep_row;     // row entered on a sleep request
+    logic [MAX_WAKE-1:0]     wake_en;       // wake inputs that wake the system
+    logic [MAX_WKUP_CMP-1:0] tmr_en;        // timer comparators that wake the system
+    logic                    irq_s_en;      // the secure interrupt line wakes the system
+    logic                    irq_ns_en;     // the non-secure interrupt line wakes the system
+  } arp_sys_cfg_t;
+
+  // One row of the table (SYS_ROW_MASK, SYS_ROW_CFG, SYS_ROW_OPP, SYS_ROW_MODE0/1).
+  typedef struct packed {
+    logic [MAX_PD-1:0]              mask;       // power domains that take part
+    arp_mode_e [MAX_PD-1:0]         mode;       // their target modes
+    logic [SYS_ROW_W-1:0]           wake_row;   // row to wake to
+    logic [MAX_DVFS-1:0]            dvfs_mask;  // DVFS domains that take part
+    logic [MAX_DVFS-1:0][OPP_W-1:0] opp;        // their operating points
+  } arp_sys_row_t;
+
+  // SYS_CMD, one-cycle valid.
+  typedef struct packed {
+    logic                 valid;
+    logic [SYS_ROW_W-1:0] row;
+    logic                 hold;   // keep the domains at the row's modes after the move
+    logic                 rel;    // release every held domain (row and hold ignored)
+  } arp_sys_cmd_t;
+
+  // Status (SYS_STATUS, SYS_PARTIAL, SYS_COUNT).
+  typedef struct packed {
+    logic [SYS_ROW_W-1:0]   cur_row;    // row of the last completed move
+    logic [SYS_ROW_W-1:0]   tgt_row;    // row of the move in progress or the last move
+    logic                   entry;      // software move or sleep entry in progress
+    logic                   exit;       // sleep exit or return in progress
+    logic                   sleep;      // the sleep acknowledge
+    logic                   hold;       // a domain has the system target
+    logic                   req;        // synchronized sleep request
+    logic [SYS_CAUSE_W-1:0] cause;      // wake cause
+    logic [MAX_PD-1:0]      partial;    // domains that left a move
+    logic [SYS_CNT_W-1:0]   sleep_cnt;  // sleep entries
+    logic [SYS_CNT_W-1:0]   part_cnt;   // partial entries
+  } arp_sys_sts_t;
+
+  // One-cycle events (SYS_EVT bits).
+  typedef struct packed {
+    logic cmd_err;    // a command was refused
+    logic partial;    // a move ended with a domain that left it
+    logic wake_done;  // a sleep exit completed
+    logic move_done;  // a software move completed
+  } arp_sys_evt_t;
+
+  // ----------------------------------------------------------------------------------------------
   // Unit register files behind the register block (PLL, DVFS and thermal ranges)
   // ----------------------------------------------------------------------------------------------
   // Access of one unit range, from the register block's execute stage: wr and rd are one-cycle

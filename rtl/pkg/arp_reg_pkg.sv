@@ -100,9 +100,10 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_GOV = 17;  // any GOV_EVT bit set (event bit k: DVFS domain k)
   localparam int unsigned IRQ_CLUSTER = 18;  // a CL_EVT bit set (cluster range event bit k)
   localparam int unsigned IRQ_ENERGY = 19;  // a budget decision set an EB_EVT bit
-  localparam int unsigned NUM_IRQ = 20;
+  localparam int unsigned IRQ_SYS = 20;  // a SYS_EVT bit set (system power-state controller)
+  localparam int unsigned NUM_IRQ = 21;
   // Sources built in this release; the other bits are never set and IRQ_EN does not store them
-  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 20'hF_FFFF;
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 21'h1F_FFFF;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -183,7 +184,9 @@ package arp_reg_pkg;
   localparam int unsigned RANGE_CLUSTER = 6;  // cluster idle units
   localparam int unsigned RANGE_ENERGY = 7;  // energy counters and budget throttling
   localparam int unsigned RANGE_ENERGY2 = 8;  // second energy range
-  localparam int unsigned NUM_RANGE = 9;
+  localparam int unsigned RANGE_SYS = 9;  // system power-state controller
+  localparam int unsigned RANGE_DBG = 11;  // debug power requests
+  localparam int unsigned NUM_RANGE = 12;
   localparam int unsigned RANGE_IDX_W = APB_ADDR_W - SUB_ADDR_W;
 
   localparam logic [APB_ADDR_W-1:0] UNIT_BASE = 16'h2000;
@@ -197,11 +200,13 @@ package arp_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] CLUSTER_BASE = 16'h3800;
   localparam logic [APB_ADDR_W-1:0] ENERGY_BASE = 16'h3C00;
   localparam logic [APB_ADDR_W-1:0] ENERGY2_BASE = 16'h4000;
+  localparam logic [APB_ADDR_W-1:0] SYS_BASE = 16'h4400;
+  localparam logic [APB_ADDR_W-1:0] DBG_BASE = 16'h4C00;
 
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
   // whole; a unit of the next release sets its bit and adds its class function to
   // arp_unit_class.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 9'b1_1111_1111;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 12'b0011_1111_1111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -220,6 +225,7 @@ package arp_reg_pkg;
     int unsigned num_sensor;
     int unsigned num_cluster;
     int unsigned num_rosc;     // ring-oscillator monitors per DVFS domain (AVS range)
+    int unsigned num_sys_row;  // rows of the system state table (system range)
   } arp_reg_cfg_t;
 
   // PLL range. Globals, then PLL p at PLL_P_BASE + p * PLL_P_STRIDE.
@@ -402,6 +408,43 @@ package arp_reg_pkg;
   localparam int unsigned SEC_VIOL_POP_CNT_LSB = 20;  // SEC_VIOL_POP [27:20]: the count
   localparam int unsigned SEC_EVT_VIOL = 0;  // sub_rsp evt bit of the security range
 
+  // System power-state range (secure only). Globals, then row r at SYS_ROW_BASE + r *
+  // SYS_ROW_STRIDE.
+  localparam logic [SUB_ADDR_W-1:0] SYS_CTRL = 10'h000;  // RW  [0] sleep en, [1] partial back,
+                                                         //     [10:8] sleep row
+  localparam logic [SUB_ADDR_W-1:0] SYS_CMD = 10'h004;  // CMD [2:0] row, [8] hold, [31] release
+  localparam logic [SUB_ADDR_W-1:0] SYS_WAKE_EN = 10'h008;  // RW  bit per wake input
+  localparam logic [SUB_ADDR_W-1:0] SYS_WAKE_SRC = 10'h00C;  // RW  [7:0] timers, [16] S, [17] NS
+  localparam logic [SUB_ADDR_W-1:0] SYS_STATUS = 10'h010;  // RO  arp_sys_sts_t fields
+  localparam logic [SUB_ADDR_W-1:0] SYS_PARTIAL = 10'h014;  // RO  bit per power domain
+  localparam logic [SUB_ADDR_W-1:0] SYS_COUNT = 10'h018;  // RO  [15:0] sleeps, [31:16] partial
+  localparam logic [SUB_ADDR_W-1:0] SYS_EVT = 10'h01C;  // W1C arp_sys_evt_t bits
+  localparam logic [SUB_ADDR_W-1:0] SYS_ROW_BASE = 10'h100;
+  localparam logic [SUB_ADDR_W-1:0] SYS_ROW_STRIDE = 10'h020;
+  localparam logic [4:0] SYS_ROW_MASK = 5'h00;  // RW  bit per power domain
+  localparam logic [4:0] SYS_ROW_CFG = 5'h04;  // RW  [2:0] wake row, [11:8] DVFS domains
+  localparam logic [4:0] SYS_ROW_OPP = 5'h08;  // RW  [4k+3:4k] point of DVFS domain k
+  localparam logic [4:0] SYS_ROW_MODE0 = 5'h10;  // RW  [2d+1:2d] mode of domain d < 16
+  localparam logic [4:0] SYS_ROW_MODE1 = 5'h14;  // RW  domains 16 to 31
+  localparam int unsigned SYS_CTRL_SLEEP_EN = 0;
+  localparam int unsigned SYS_CTRL_PART_BACK = 1;
+  localparam int unsigned SYS_CTRL_ROW_LSB = 8;
+  localparam int unsigned SYS_CMD_HOLD = 8;
+  localparam int unsigned SYS_CMD_REL = 31;
+  localparam int unsigned SYS_SRC_IRQ_S = 16;
+  localparam int unsigned SYS_SRC_IRQ_NS = 17;
+  localparam int unsigned SYS_ST_TGT_LSB = 4;
+  localparam int unsigned SYS_ST_ENTRY = 8;
+  localparam int unsigned SYS_ST_EXIT = 9;
+  localparam int unsigned SYS_ST_PARTIAL = 10;
+  localparam int unsigned SYS_ST_SLEEP = 11;
+  localparam int unsigned SYS_ST_HOLD = 12;
+  localparam int unsigned SYS_ST_REQ = 13;
+  localparam int unsigned SYS_ST_CAUSE_LSB = 16;
+  localparam int unsigned SYS_ROW_DVFS_LSB = 8;
+  localparam int unsigned SYS_MODES_PER_WORD = 16;
+  localparam int unsigned SYS_EVT_SRC = 0;  // sub_rsp evt bit of the system range
+
   // Attribute of every power domain, DVFS domain and PLL: bit set, the resource is non-secure
   typedef struct packed {
     logic [MAX_PD-1:0]   pd_ns;
@@ -448,7 +491,7 @@ package arp_reg_pkg;
   // violation (the bits of sources not built, or past NUM_IRQ, are not)
   localparam logic [31:0] IRQ_SECURE_SOURCES = (32'd1 << IRQ_DEP_ERR) | (32'd1 << IRQ_INRUSH_CFG) |
       (32'd1 << IRQ_THERM_WARN) | (32'd1 << IRQ_THERM_HOT) | (32'd1 << IRQ_THERM_CRIT) |
-      (32'd1 << IRQ_SENSOR_FAIL) | (32'd1 << IRQ_SEC_VIOL);
+      (32'd1 << IRQ_SENSOR_FAIL) | (32'd1 << IRQ_SEC_VIOL) | (32'd1 << IRQ_SYS);
 
   // Resource class of each interrupt source: the instances its events name
   typedef enum logic [2:0] {
@@ -596,6 +639,27 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  function automatic arp_reg_class_e arp_sys_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_pd,
+                                                   int unsigned num_sys_row);
+    logic [4:0] off;
+    off = a[4:0];
+    if (a[9:8] == SYS_ROW_BASE[9:8]) begin
+      if (32'(a[7:5]) >= num_sys_row) return RC_UNMAPPED;
+      unique case (off)
+        SYS_ROW_MASK, SYS_ROW_CFG, SYS_ROW_OPP, SYS_ROW_MODE0: return RC_RW;
+        SYS_ROW_MODE1: return (num_pd > SYS_MODES_PER_WORD) ? RC_RW : RC_UNMAPPED;
+        default: return RC_UNMAPPED;
+      endcase
+    end
+    unique case (a)
+      SYS_CTRL, SYS_WAKE_EN, SYS_WAKE_SRC: return RC_RW;
+      SYS_CMD:                             return RC_CMD;
+      SYS_STATUS, SYS_PARTIAL, SYS_COUNT:  return RC_RO;
+      SYS_EVT:                             return RC_W1C;
+      default:                             return RC_UNMAPPED;
+    endcase
+  endfunction
+
   function automatic arp_reg_class_e arp_sec_class(logic [SUB_ADDR_W-1:0] a);
     unique case (a)
       SEC_CTRL, SEC_LOCK, SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS, SEC_WKUP_NS: return RC_RW;
@@ -618,6 +682,7 @@ package arp_reg_pkg;
       RANGE_CLUSTER: return arp_cluster_class(a, cfg.num_cluster);
       RANGE_ENERGY:  return arp_energy_class(a, cfg.num_pd);
       RANGE_ENERGY2: return arp_energy2_class(a, cfg.num_dvfs, cfg.num_opp);
+      RANGE_SYS:     return arp_sys_class(a, cfg.num_pd, cfg.num_sys_row);
       default:       return RC_UNMAPPED;
     endcase
   endfunction

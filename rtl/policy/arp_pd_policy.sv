@@ -1,7 +1,8 @@
 // Domain policy unit: request queue, software and dynamic target, transition orchestration.
 // Function : runs one transition at a time towards the effective target (OFF while emerg_off_i,
-//            else ON while raise_i, else the own target: queue head or activity-driven target,
-//            lowered to the idle mode while a cluster holds the domain): device entry when leaving
+//            else ON while raise_i, else the system target while valid, else the own target: queue
+//            head or activity-driven target, lowered to the idle mode while a cluster holds the
+//            domain): device entry when leaving
 //            ON, sequencer, device exit when reaching ON. A deny rolls back (in an emergency,
 //            retried emerg_retry_i cycles later); an abortable entry (cluster hold, or dynamic
 //            mode with abort_en) whose target is ON again before its acknowledge exits the devices
@@ -46,6 +47,10 @@ module arp_pd_policy
     // Cluster unit: the own target is held at most at the cluster's idle mode (level)
     input  logic                           clu_hold_i,
     input  arp_mode_e                      clu_mode_i,
+    // System power-state controller: the system target (level) and its drop after a deny,
+    // abort or FAULT (level, until the target's valid falls)
+    input  arp_sys_tgt_t                   sys_tgt_i,
+    output logic                           sys_drop_o,
     // Device channel controller (four-phase)
     output arp_devch_req_t                 devch_req_o,
     input  arp_devch_rsp_t                 devch_rsp_i,
@@ -172,6 +177,9 @@ module arp_pd_policy
   logic                        owe_entry;  // a clear needs the device entry first
   logic                        clr_req;  // a clear to serve in FAULT (now or pending)
   logic                        clr_denied;  // the clear's entry was denied
+  logic                        sys_use;  // the system target sets the own target
+  logic                        sys_drop_q;  // system target dropped until its valid falls
+  logic                        sys_drop_d;
 
   assign fault_lvl = seq_rsp_i.fault;
 
@@ -194,7 +202,7 @@ module arp_pd_policy
   assign q_head       = q_mem_q[q_rd_ptr_q];
   // Pushes in dynamic mode and during an emergency are accepted and discarded, so the register
   // block never stalls there.
-  assign q_flush      = cfg_i.dyn_en || emerg_off_i || frozen_i;
+  assign q_flush      = cfg_i.dyn_en || emerg_off_i || frozen_i || sys_tgt_i.valid;
   assign push_ready_o = !q_full || q_flush;
   assign q_push       = push_i.valid && push_ready_o && !q_flush;
   assign q_pop        = q_nonempty && (pop_now || (cmpl && for_head_q));
@@ -238,8 +246,10 @@ module arp_pd_policy
   assign own_dyn = arp_mode_max(act_lvl, dyn_hold_q);
   assign own_sw = q_nonempty ? q_head : sw_tgt_q;
   assign own_base = cfg_i.dyn_en ? own_dyn : own_sw;
-  // Cluster hold: the lower of the own target and the cluster's idle mode
-  assign own_tgt = (clu_hold_i && (clu_mode_i < own_base)) ? clu_mode_i : own_base;
+  // System target while valid (and not dropped), above the cluster hold: the lower of the own
+  // target and the cluster's idle mode
+  assign own_tgt = sys_use ? sys_tgt_i.mode :
+      ((clu_hold_i && (clu_mode_i < own_base)) ? clu_mode_i : own_base);
   // The emergency OFF is above everything: queue, dynamic target, wake and raise.
   assign eff_tgt = emerg_off_i ? MODE_OFF : (raise_i ? MODE_ON : own_tgt);
   assign hyst_expired = ({1'b0, hyst_cnt_q} + (HYST_W + 1)'(1)) >= {1'b0, cfg_i.idle_hyst};
@@ -259,7 +269,7 @@ module arp_pd_policy
   always_comb begin : p_dyn_target
     dyn_hold_d = dyn_hold_q;
     hyst_cnt_d = hyst_cnt_q;
-    if (!cfg_i.dyn_en || deny_cmpl || abort_cmpl || emerg_off_i) begin
+    if (!cfg_i.dyn_en || deny_cmpl || abort_cmpl || emerg_off_i || sys_tgt_i.valid) begin
       dyn_hold_d = cur_mode_d;
       hyst_cnt_d = '0;
     end else if (act_lvl >= dyn_hold_q) begin
@@ -270,6 +280,23 @@ module arp_pd_policy
       hyst_cnt_d = '0;
     end else begin
       hyst_cnt_d = hyst_cnt_q + HYST_W'(1);
+    end
+  end
+
+  // System target. While valid the queue is held empty and both own targets follow the settled
+  // mode (above), so when valid falls a software-mode domain keeps the mode reached and a
+  // dynamic-mode domain starts its hysteresis from it. A deny, abort or FAULT while valid drops
+  // the system target until valid falls, so that a refused move is not retried by itself (the
+  // deny or abort has set the own target to the settled mode); the controller sees the drop.
+  assign sys_use    = sys_tgt_i.valid && !sys_drop_q;
+  assign sys_drop_d = sys_tgt_i.valid && (sys_drop_q || deny_cmpl || abort_cmpl || fault_enter);
+  assign sys_drop_o = sys_drop_q;
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      sys_drop_q <= 1'b0;
+    end else begin
+      sys_drop_q <= sys_drop_d;
     end
   end
 
@@ -689,6 +716,10 @@ module arp_pd_policy
   `ARP_ASSERT_KNOWN(a_known_dep, {need_on_o, is_on_o, push_ready_o}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_emerg, {emerg_off_i, frozen_i}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_clu, {clu_hold_i, clu_mode_i}, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_sys, {sys_tgt_i, sys_drop_o}, aon_clk_i, aon_rst_ni)
+  // System target: the queue stays empty while it is valid, and a drop lasts only while valid
+  `ARP_ASSERT_EXPR(a_sys_flush, !sys_tgt_i.valid || (q_cnt_d == '0), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_sys_drop, sys_drop_q |-> $past(sys_tgt_i.valid), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
 
   // ----------------------------------------------------------------------------------------------

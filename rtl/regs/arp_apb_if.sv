@@ -31,7 +31,8 @@ module arp_apb_if
         num_opp: 4,
         num_sensor: 2,
         num_cluster: 1,
-        num_rosc: 1
+        num_rosc: 1,
+        num_sys_row: 4
     },
     parameter int unsigned CMD_DEPTH = 16,  // command FIFO entries (see the microarchitecture)
     parameter int unsigned RSP_DEPTH = 2  // response FIFO entries (one response outstanding)

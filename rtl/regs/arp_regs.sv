@@ -97,7 +97,9 @@ module arp_regs
     output logic                                                         irq_ns_o,
 
     // Attribute of each wake-up timer comparator (SEC_WKUP_NS), for the timer's register file
-    output logic [NUM_WKUP_CMP-1:0] wkup_ns_o
+    output logic [NUM_WKUP_CMP-1:0] wkup_ns_o,
+    // Synchronized wake inputs (the levels the wake masks use), for the system controller
+    output logic [    NUM_WAKE-1:0] wake_sync_o
 );
 
   `include "arp_assert.svh"
@@ -323,6 +325,8 @@ module arp_regs
   logic [ NUM_WAKE-1:0]                wake_sync;
   logic [   NUM_PD-1:0]                devch_to_any;
   logic [NUM_RANGE-1:0][SUB_EVT_W-1:0] sub_evt;
+
+  assign wake_sync_o = wake_sync;
 
   always_comb begin : p_sub_evt
     for (int unsigned u = 0; u < NUM_RANGE; u++) sub_evt[u] = sub_rsp[u].evt;

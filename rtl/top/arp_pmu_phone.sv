@@ -29,7 +29,8 @@ module arp_pmu_phone
     parameter int unsigned NUM_BUSY    = 4,
 
     // Release after the next
-    parameter int unsigned NUM_WKUP_CMP = 4
+    parameter int unsigned NUM_WKUP_CMP = 4,
+    parameter int unsigned NUM_SYS_ROW  = 8
 ) (
     // Always-on clock and power-on reset
     input logic               aon_clk_i,
@@ -127,7 +128,11 @@ module arp_pmu_phone
     input  logic [NUM_DVFS-1:0][NUM_ROSC-1:0][ROSC_CNT_W-1:0] rosc_cnt_i,
 
     // Busy levels of the cores of each DVFS domain (asynchronous)
-    input logic [NUM_DVFS-1:0][NUM_BUSY-1:0] busy_i
+    input logic [NUM_DVFS-1:0][NUM_BUSY-1:0] busy_i,
+
+    // System sleep handshake with the system control processor (request asynchronous)
+    input  logic sys_sleep_req_i,
+    output logic sys_sleep_ack_o
 );
 
   // Topology: the shared tables of arp_topo_pkg, and this configuration's bridges.
@@ -173,6 +178,7 @@ module arp_pmu_phone
       .NUM_ROSC     (NUM_ROSC),
       .NUM_BUSY     (NUM_BUSY),
       .NUM_WKUP_CMP (NUM_WKUP_CMP),
+      .NUM_SYS_ROW  (NUM_SYS_ROW),
       .CLK_PD       (CLK_PD),
       .CLK_DVFS     (CLK_DVFS),
       .DVFS_PLL     (DVFS_PLL),
@@ -246,7 +252,11 @@ module arp_pmu_phone
       .rosc_req_o    (rosc_req_o),
       .rosc_ack_i    (rosc_ack_i),
       .rosc_cnt_i    (rosc_cnt_i),
-      .busy_i        (busy_i)
+      .busy_i        (busy_i),
+
+      // System sleep handshake
+      .sys_sleep_req_i(sys_sleep_req_i),
+      .sys_sleep_ack_o(sys_sleep_ack_o)
   );
 
 endmodule

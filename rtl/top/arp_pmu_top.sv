@@ -33,6 +33,7 @@ module arp_pmu_top
     parameter int unsigned NUM_ROSC = 1,  // ring-oscillator monitors per DVFS domain
     parameter int unsigned NUM_BUSY = 2,  // busy inputs per DVFS domain (1, 2, 4 or 8)
     parameter int unsigned NUM_WKUP_CMP = 2,  // wake-up timer comparators
+    parameter int unsigned NUM_SYS_ROW = 4,  // rows of the system state table
     // Static topology (entries past the configured count are ignored)
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = '1,  // DVFS domain or DVFS_NONE
@@ -138,7 +139,12 @@ module arp_pmu_top
     output logic [NUM_SENSOR-1:0]             ts_req_o,
     input  logic [NUM_SENSOR-1:0]             ts_ack_i,
     input  logic [NUM_SENSOR-1:0][TEMP_W-1:0] ts_data_i,
-    output logic                              thermtrip_o
+    output logic                              thermtrip_o,
+
+    // System sleep handshake with the system control processor (request asynchronous,
+    // four-phase; acknowledge a flop)
+    input  logic sys_sleep_req_i,
+    output logic sys_sleep_ack_o
 );
 
   import arp_reg_pkg::*;
@@ -203,6 +209,9 @@ module arp_pmu_top
   end
   if (NUM_WKUP_CMP < 1 || NUM_WKUP_CMP > MAX_WKUP_CMP) begin : g_err_27
     $error("NUM_WKUP_CMP out of range");
+  end
+  if (NUM_SYS_ROW < 2 || NUM_SYS_ROW > MAX_SYS_ROW) begin : g_err_28
+    $error("NUM_SYS_ROW out of range");
   end
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_chk_clk
     if (32'(CLK_PD[c]) >= NUM_PD) begin : g_err_14
@@ -440,6 +449,14 @@ module arp_pmu_top
   arp_emg_pd_t                                                     emg_pd;
   logic             [    NUM_PD-1:0]                               pd_off;
 
+  // System power-state controller: synchronized wake inputs, the system target of each policy
+  // unit and its drop, and the row's DVFS requests
+  logic             [  NUM_WAKE-1:0]                               wake_sync;
+  arp_sys_tgt_t     [    NUM_PD-1:0]                               sys_tgt;
+  logic             [    NUM_PD-1:0]                               sys_drop;
+  logic             [  NUM_DVFS-1:0]                               sys_dvfs_v;
+  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      sys_dvfs_opp;
+
   assign src_clk = {pll_clk_i, ref_clk_i};
 
   // ----------------------------------------------------------------------------------------------
@@ -455,7 +472,8 @@ module arp_pmu_top
       num_opp: NUM_OPP,
       num_sensor: NUM_SENSOR,
       num_cluster: NUM_CLUSTER,
-      num_rosc: NUM_ROSC
+      num_rosc: NUM_ROSC,
+      num_sys_row: NUM_SYS_ROW
   };
 
   arp_apb_if #(
@@ -543,6 +561,7 @@ module arp_pmu_top
       // The wake-up timer's register file takes the comparator attributes; the timer is not in
       // this block yet, so the output has no load
       .wkup_ns_o       (),
+      .wake_sync_o     (wake_sync),
       .irq_s_o         (irq_s_o),
       .irq_ns_o        (irq_ns_o)
   );
@@ -611,6 +630,8 @@ module arp_pmu_top
         .frozen_i        (emg_pd.frozen),
         .clu_hold_i      (clu_hold[d]),
         .clu_mode_i      (clu_mode[d]),
+        .sys_tgt_i       (sys_tgt[d]),
+        .sys_drop_o      (sys_drop[d]),
         .need_on_o       (need_on[d]),
         .is_on_o         (is_on[d]),
         .devch_req_o     (devch_req[d]),
@@ -894,6 +915,13 @@ module arp_pmu_top
     logic                                avs_req;
     logic                                avs_ack;
     logic                                settled;
+    logic                                sw_req_v;  // software or system state table request
+    logic     [  OPP_W-1:0]              sw_req_opp;
+
+    // The system controller's request of a row's point enters by the software request's path;
+    // in a cycle with both, the row's point is taken (a later software request replaces it)
+    assign sw_req_v   = dvfs_req_valid[k] || sys_dvfs_v[k];
+    assign sw_req_opp = sys_dvfs_v[k] ? sys_dvfs_opp[k] : dvfs_req_opp[k];
 
     // The controller's table: PLL setting and ratio of OPP_i, voltage code the AVS unit's
     // effective code (the OPP_i code while the AVS registers keep their reset values).
@@ -975,8 +1003,8 @@ module arp_pmu_top
         .up_decs_o     (gov_up_decs[k]),
         .down_decs_o   (gov_down_decs[k]),
         .evt_req_o     (gov_evt_req[k]),
-        .sw_req_valid_i(dvfs_req_valid[k]),
-        .sw_req_opp_i  (dvfs_req_opp[k]),
+        .sw_req_valid_i(sw_req_v),
+        .sw_req_opp_i  (sw_req_opp),
         .req_valid_o   (dvfs_req_v_gov[k]),
         .req_opp_o     (dvfs_req_opp_gov[k]),
         .cur_opp_i     (dvfs_sts[k].req_opp),
@@ -1191,6 +1219,67 @@ module arp_pmu_top
       .dvfs_sts_i(dvfs_sts),
       .th_cap_i  (th_cap),
       .cap_o     (dvfs_cap)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // System power-state controller and its register file
+  // ----------------------------------------------------------------------------------------------
+  arp_sys_cfg_t                    sys_cfg;
+  arp_sys_row_t [ NUM_SYS_ROW-1:0] sys_row;
+  arp_sys_cmd_t                    sys_cmd;
+  arp_sys_sts_t                    sys_sts;
+  arp_sys_evt_t                    sys_evt;
+  // Wake-up timer matches: the timer is not in the block yet, so no comparator matches
+  logic         [NUM_WKUP_CMP-1:0] wkup_match;
+
+  assign wkup_match = '0;
+
+  arp_sys_regs #(
+      .NUM_PD      (NUM_PD),
+      .NUM_DVFS    (NUM_DVFS),
+      .NUM_WAKE    (NUM_WAKE),
+      .NUM_WKUP_CMP(NUM_WKUP_CMP),
+      .NUM_SYS_ROW (NUM_SYS_ROW)
+  ) u_sys_regs (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_n),
+      .sub_req_i (sub_req[RANGE_SYS]),
+      .sub_rsp_o (sub_rsp[RANGE_SYS]),
+      .cfg_o     (sys_cfg),
+      .row_o     (sys_row),
+      .cmd_o     (sys_cmd),
+      .sts_i     (sys_sts),
+      .evt_i     (sys_evt)
+  );
+
+  arp_sys_state #(
+      .NUM_PD      (NUM_PD),
+      .NUM_DVFS    (NUM_DVFS),
+      .NUM_OPP     (NUM_OPP),
+      .NUM_WAKE    (NUM_WAKE),
+      .NUM_WKUP_CMP(NUM_WKUP_CMP),
+      .NUM_SYS_ROW (NUM_SYS_ROW)
+  ) u_sys_state (
+      .aon_clk_i       (aon_clk_i),
+      .aon_rst_ni      (aon_rst_n),
+      .cfg_i           (sys_cfg),
+      .row_i           (sys_row),
+      .cmd_i           (sys_cmd),
+      .sts_o           (sys_sts),
+      .evt_o           (sys_evt),
+      .sleep_req_i     (sys_sleep_req_i),
+      .sleep_ack_o     (sys_sleep_ack_o),
+      .wake_sync_i     (wake_sync),
+      .wkup_match_i    (wkup_match),
+      .irq_s_i         (irq_s_o),
+      .irq_ns_i        (irq_ns_o),
+      .pd_sts_i        (pd_sts),
+      .sys_drop_i      (sys_drop),
+      .sys_tgt_o       (sys_tgt),
+      .emerg_off_i     (emg_pd.off[NUM_PD-1:0]),
+      .frozen_i        (emg_pd.frozen),
+      .dvfs_req_valid_o(sys_dvfs_v),
+      .dvfs_req_opp_o  (sys_dvfs_opp)
   );
 
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
