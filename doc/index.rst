@@ -21,6 +21,7 @@ port.
    uarch_avs
    units_energy
    units_sys_state
+   units_dbg
    common
    registers
    integration

@@ -93,7 +93,8 @@ abandoned), 15 SEC_VIOL (a violation of the security split), 16 AVS (an AVS_EVT 
 bit k of the AVS range for DVFS domain k), 17 GOV (a GOV_EVT bit set; event bit k of the governor
 range), 18 CLUSTER (a CL_EVT bit set; event bit c of the cluster range for cluster c), 19 ENERGY
 (an EB_EVT bit set by a budget decision; event bit k of the second energy range for DVFS domain
-k), 20 SYS (a SYS_EVT bit set; event bit 0 of the system range). Each event names its instance (the domain, DVFS domain, PLL or cluster; "Security split",
+k), 20 SYS (a SYS_EVT bit set; event bit 0 of the system range), 22 DBG (a DBG_EVT bit set;
+event bit d of the debug range for power domain d); bit 21 is not built. Each event names its instance (the domain, DVFS domain, PLL or cluster; "Security split",
 "Interrupt lines and banks"), and the block keeps a pending bit per source and instance; IRQ_RAW
 bit k shows the OR of source k's pending bits of the bank's world. A bit whose unit range is not
 served stays zero. Every outcome of a request or a fault clear that software must act on has a
@@ -214,8 +215,9 @@ Index  Base      Constant        Unit
                                  (release after the next)
 =====  ========  ==============  ===========================================================
 
-Range 9 is served (the system power-state controller, :doc:`units_sys_state`); ranges 10 and 11
-decode UNMAPPED as a whole until their units are wired at the top level. Their
+Ranges 9 (the system power-state controller, :doc:`units_sys_state`) and 11 (the debug power
+requests, :doc:`units_dbg`) are served; range 10 decodes UNMAPPED as a whole until its unit is
+wired at the top level. Their
 interrupt sources are 20 SYS (a system state entry, exit or partial outcome), 21 WKUP (a
 comparator match, event bit j of the timer range for comparator j, each comparator's pending bit
 following its own attribute) and 22 DBG (a debug request's sticky event, event bit d of the debug
@@ -230,13 +232,13 @@ and that of the cluster range in :doc:`uarch_cluster` ("Registers"). The AVS and
 are laid out as the DVFS range, DVFS domain k at offset 0x100 k. The class of each address is
 decided in apb_clk by the range's class function (``arp_pll_class``, ``arp_dvfs_class``,
 ``arp_therm_class``, ``arp_avs_class``, ``arp_gov_class``, ``arp_cluster_class``,
-``arp_energy_class``, ``arp_energy2_class``, ``arp_sys_class``), called for range r by ``arp_unit_class``, which
+``arp_energy_class``, ``arp_energy2_class``, ``arp_sys_class``, ``arp_dbg_class``), called for range r by ``arp_unit_class``, which
 ``arp_reg_class`` calls; so the unit's register file sees only writes of class RW, W1C or CMD and
 reads of mapped addresses. A write drives the range's write strobe for one aon_clk cycle in the
 register block's execute stage; a read drives its read strobe and takes the unit's registered read
 data in the next cycle. The package constant ``REG_RANGES_MAPPED`` has a bit per range and names
-the ranges served (ranges 0 to 9, the security range served by the register block itself); a
-range whose bit is clear decodes UNMAPPED as a
+the ranges served (ranges 0 to 9 and 11, the security range served by the register block
+itself); a range whose bit is clear decodes UNMAPPED as a
 whole (PSLVERR on any access), its element of the register block's range ports is tied off and
 its response is not used. Until a unit's register file is wired at the top level, its range bit
 is clear. The AVS and governor ranges (4 and 5) are served, and the test bench's register model
@@ -378,6 +380,7 @@ Bit    Source       Instance and resource
 18     CLUSTER      cluster c: the power domain that is its cluster domain (next release)
 19     ENERGY       DVFS domain k of the budget group (next release)
 20     SYS          secure only (release after the next)
+22     DBG          power domain d (release after the next)
 =====  ===========  ==========================================================================
 
 IRQ_RAW, IRQ_EN and IRQ_STATUS are banked: a secure access reaches the secure bank, a non-secure

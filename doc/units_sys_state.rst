@@ -47,7 +47,7 @@ policy mode (software or dynamic), and the cluster hold does not apply. The prec
 effective target, highest first:
 
 1. emergency OFF (thermal manager);
-2. the debug hold (at least ON; debug power requests, a later section);
+2. the debug hold (ON while the domain's debug power request is high, :doc:`units_dbg`);
 3. the dependency raise (ON while a child needs the domain);
 4. the system target, while ``valid``;
 5. the cluster hold (the lower of the own target and the cluster's idle mode) and the own

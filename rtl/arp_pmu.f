@@ -57,4 +57,5 @@ rtl/energy/arp_energy_regs.sv
 rtl/energy/arp_energy.sv
 rtl/sys/arp_sys_regs.sv
 rtl/sys/arp_sys_state.sv
+rtl/dbg/arp_dbg.sv
 rtl/top/arp_pmu_top.sv

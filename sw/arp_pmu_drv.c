@@ -597,3 +597,22 @@ int arp_pmu_sys_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *partial) {
   }
   return rc;
 }
+
+int arp_pmu_dbg_status(arp_pmu_t *pmu, uint32_t *req, uint32_t *ack, uint32_t *evt) {
+  int rc;
+
+  if (!pmu_ok(pmu) || (req == NULL) || (ack == NULL) || (evt == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  rc = rd(pmu, ARP_DBG_ADDR(ARP_DBG_REQ), req);
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_DBG_ADDR(ARP_DBG_ACK), ack);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_DBG_ADDR(ARP_DBG_EVT), evt);
+  }
+  if ((rc == ARP_PMU_OK) && (*evt != 0u)) {
+    rc = wr(pmu, ARP_DBG_ADDR(ARP_DBG_EVT), *evt);
+  }
+  return rc;
+}

@@ -187,4 +187,8 @@ int arp_pmu_sys_sleep_config(arp_pmu_t *pmu, unsigned sleep_row, uint32_t wake_e
 /* Reads SYS_STATUS into *status and SYS_PARTIAL into *partial. */
 int arp_pmu_sys_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *partial);
 
+/* Debug power requests: reads DBG_REQ, DBG_ACK and DBG_EVT (bit d: domain d; a non-secure view
+ * sees only its own domains' bits) and clears the DBG_EVT bits it returns. */
+int arp_pmu_dbg_status(arp_pmu_t *pmu, uint32_t *req, uint32_t *ack, uint32_t *evt);
+
 #endif /* ARP_PMU_DRV_H */

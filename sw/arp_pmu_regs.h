@@ -110,7 +110,8 @@
 #define ARP_IRQ_CLUSTER_BIT     18u /* a CL_EVT bit set */
 #define ARP_IRQ_ENERGY_BIT      19u /* a budget decision set an EB_EVT bit */
 #define ARP_IRQ_SYS_BIT         20u /* a SYS_EVT bit set (secure only) */
-#define ARP_NUM_IRQ             21u
+#define ARP_IRQ_DBG_BIT         22u /* a DBG_EVT bit set */
+#define ARP_NUM_IRQ             23u /* bit 21 is not built in this release */
 #define ARP_IRQ_SEC_VIOL_BIT    15u /* a violation of the security split (secure only) */
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
@@ -134,8 +135,9 @@
 #define ARP_IRQ_ENERGY     (1u << ARP_IRQ_ENERGY_BIT)
 #define ARP_IRQ_SEC_VIOL   (1u << ARP_IRQ_SEC_VIOL_BIT)
 #define ARP_IRQ_SYS        (1u << ARP_IRQ_SYS_BIT)
+#define ARP_IRQ_DBG        (1u << ARP_IRQ_DBG_BIT)
 /* Sources built in this release */
-#define ARP_IRQ_ALL ((1u << ARP_NUM_IRQ) - 1u)
+#define ARP_IRQ_ALL (((1u << ARP_NUM_IRQ) - 1u) & ~(1u << 21))
 
 /* The sources whose events name a power domain, PLL or DVFS domain: the only bits of the
  * non-secure bank. The others (DEP_ERR, INRUSH_CFG, the thermal sources, SEC_VIOL, and CLUSTER
@@ -144,7 +146,7 @@
 #define ARP_IRQ_NS_SOURCES                                                                         \
   (ARP_IRQ_DONE | ARP_IRQ_DENIED | ARP_IRQ_FAULT | ARP_IRQ_WAKE | ARP_IRQ_PLL | ARP_IRQ_DVFS |     \
    ARP_IRQ_DEVCH_TO | ARP_IRQ_FCLR_DONE | ARP_IRQ_FCLR_FAIL | ARP_IRQ_AVS | ARP_IRQ_GOV |         \
-   ARP_IRQ_ENERGY)
+   ARP_IRQ_ENERGY | ARP_IRQ_DBG)
 
 /* INRUSH_STATUS fields */
 #define ARP_INRUSH_STATUS_IN_USE_MASK 0x000003FFu /* weight in use */
@@ -798,5 +800,16 @@
 #define ARP_SYS_EVT_WAKE_DONE     (1u << 1)
 #define ARP_SYS_EVT_PARTIAL       (1u << 2)
 #define ARP_SYS_EVT_CMD_ERR       (1u << 3)
+
+/* ---------------------------------------------------------------------------------------------
+ * Debug power request range: bit d of each register belongs to power domain d (split)
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_DBG_BASE 0x4C00u
+
+#define ARP_DBG_REQ 0x000u /* RO: bit d, synchronized debug power-up request of domain d */
+#define ARP_DBG_ACK 0x004u /* RO: bit d, its acknowledge */
+#define ARP_DBG_EVT 0x008u /* W1C: bit d, request rose or acknowledge fell to the emergency */
+
+#define ARP_DBG_ADDR(off) (ARP_DBG_BASE + (unsigned)(off))
 
 #endif /* ARP_PMU_REGS_H */

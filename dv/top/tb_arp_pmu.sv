@@ -42,7 +42,9 @@ module tb_arp_pmu;
   assign tie_rosc_cnt = '0;
   assign tie_busy     = '0;
   // The system sleep acknowledge: no requester, so nothing reads it
-  logic tie_sys_sleep_ack;
+  logic              tie_sys_sleep_ack;
+  // Debug power requests: none in these tests
+  logic [NUM_PD-1:0] tie_dbg_pwrup_ack;
 
   // A tied-off monitor never answers: no test that keeps the tie-off may start a measurement.
   a_tie_rosc_idle :
@@ -185,7 +187,9 @@ module tb_arp_pmu;
 
       // System sleep handshake: no requester in these tests
       .sys_sleep_req_i(1'b0),
-      .sys_sleep_ack_o(tie_sys_sleep_ack)
+      .sys_sleep_ack_o(tie_sys_sleep_ack),
+      .dbg_pwrup_req_i('0),
+      .dbg_pwrup_ack_o(tie_dbg_pwrup_ack)
   );
 
   // Protocol assertions at every interface, clock monitors on every gated clock

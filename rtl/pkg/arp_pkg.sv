@@ -835,7 +835,7 @@ package arp_pkg;
   // pulses of the range's interrupt sources: bit i the event of instance i for a range whose
   // source has instances (PLL p, DVFS domain k), else one bit per secure-only source (the
   // register section lists them).
-  localparam int unsigned SUB_EVT_W = 8;
+  localparam int unsigned SUB_EVT_W = MAX_PD;  // the debug range has an instance per domain
 
   typedef struct packed {
     logic [DATA_W-1:0]    rdata;

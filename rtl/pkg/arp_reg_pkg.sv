@@ -101,9 +101,10 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_CLUSTER = 18;  // a CL_EVT bit set (cluster range event bit k)
   localparam int unsigned IRQ_ENERGY = 19;  // a budget decision set an EB_EVT bit
   localparam int unsigned IRQ_SYS = 20;  // a SYS_EVT bit set (system power-state controller)
-  localparam int unsigned NUM_IRQ = 21;
+  localparam int unsigned IRQ_DBG = 22;  // a DBG_EVT bit set (event bit d: power domain d)
+  localparam int unsigned NUM_IRQ = 23;
   // Sources built in this release; the other bits are never set and IRQ_EN does not store them
-  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 21'h1F_FFFF;
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 23'h5F_FFFF;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -206,7 +207,7 @@ package arp_reg_pkg;
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
   // whole; a unit of the next release sets its bit and adds its class function to
   // arp_unit_class.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 12'b0011_1111_1111;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 12'b1011_1111_1111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -445,6 +446,11 @@ package arp_reg_pkg;
   localparam int unsigned SYS_MODES_PER_WORD = 16;
   localparam int unsigned SYS_EVT_SRC = 0;  // sub_rsp evt bit of the system range
 
+  // Debug power request range: split, bit d belonging to power domain d.
+  localparam logic [SUB_ADDR_W-1:0] DBG_REQ = 10'h000;  // RO  bit per domain: request
+  localparam logic [SUB_ADDR_W-1:0] DBG_ACK = 10'h004;  // RO  bit per domain: acknowledge
+  localparam logic [SUB_ADDR_W-1:0] DBG_EVT = 10'h008;  // W1C bit per domain: rise, emergency fall
+
   // Attribute of every power domain, DVFS domain and PLL: bit set, the resource is non-secure
   typedef struct packed {
     logic [MAX_PD-1:0]   pd_ns;
@@ -485,7 +491,7 @@ package arp_reg_pkg;
   localparam logic [31:0] IRQ_NS_SOURCES = (32'd1 << IRQ_DONE) | (32'd1 << IRQ_DENIED) |
       (32'd1 << IRQ_FAULT) | (32'd1 << IRQ_WAKE) | (32'd1 << IRQ_PLL) | (32'd1 << IRQ_DVFS) |
       (32'd1 << IRQ_DEVCH_TO) | (32'd1 << IRQ_FCLR_DONE) | (32'd1 << IRQ_FCLR_FAIL) |
-      (32'd1 << IRQ_AVS) | (32'd1 << IRQ_GOV) | (32'd1 << IRQ_ENERGY);
+      (32'd1 << IRQ_AVS) | (32'd1 << IRQ_GOV) | (32'd1 << IRQ_ENERGY) | (32'd1 << IRQ_DBG);
 
   // Interrupt sources that are secure only: a non-secure write of one to their IRQ_RAW bit is a
   // violation (the bits of sources not built, or past NUM_IRQ, are not)
@@ -505,7 +511,7 @@ package arp_reg_pkg;
 
   function automatic arp_irq_res_e arp_irq_res(int unsigned k);
     unique case (k)
-      IRQ_DONE, IRQ_DENIED, IRQ_FAULT, IRQ_WAKE, IRQ_DEVCH_TO, IRQ_FCLR_DONE, IRQ_FCLR_FAIL:
+      IRQ_DONE, IRQ_DENIED, IRQ_FAULT, IRQ_WAKE, IRQ_DEVCH_TO, IRQ_FCLR_DONE, IRQ_FCLR_FAIL, IRQ_DBG:
       return IRQ_RES_PD;
       IRQ_PLL: return IRQ_RES_PLL;
       IRQ_DVFS, IRQ_AVS, IRQ_GOV, IRQ_ENERGY: return IRQ_RES_DVFS;
@@ -660,6 +666,14 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  function automatic arp_reg_class_e arp_dbg_class(logic [SUB_ADDR_W-1:0] a);
+    unique case (a)
+      DBG_REQ, DBG_ACK: return RC_RO;
+      DBG_EVT:          return RC_W1C;
+      default:          return RC_UNMAPPED;
+    endcase
+  endfunction
+
   function automatic arp_reg_class_e arp_sec_class(logic [SUB_ADDR_W-1:0] a);
     unique case (a)
       SEC_CTRL, SEC_LOCK, SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS, SEC_WKUP_NS: return RC_RW;
@@ -683,6 +697,7 @@ package arp_reg_pkg;
       RANGE_ENERGY:  return arp_energy_class(a, cfg.num_pd);
       RANGE_ENERGY2: return arp_energy2_class(a, cfg.num_dvfs, cfg.num_opp);
       RANGE_SYS:     return arp_sys_class(a, cfg.num_pd, cfg.num_sys_row);
+      RANGE_DBG:     return arp_dbg_class(a);
       default:       return RC_UNMAPPED;
     endcase
   endfunction
@@ -792,7 +807,9 @@ package arp_reg_pkg;
       // Energy counters: power domain d's block; budget throttling: DVFS domain k's block
       RANGE_ENERGY:  return arp_res(RES_PD, 32'(a[9:5]));
       RANGE_ENERGY2: return arp_res(RES_DVFS, 32'(a[8:7]));
-      default:       return arp_res(RES_SECURE, 0);  // thermal and security ranges
+      // Debug requests: bit d of every register belongs to power domain d
+      RANGE_DBG:     return arp_res(RES_SPLIT_PD, 0);
+      default:       return arp_res(RES_SECURE, 0);  // thermal, security and system ranges
     endcase
   endfunction
 

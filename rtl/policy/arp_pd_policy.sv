@@ -1,9 +1,9 @@
 // Domain policy unit: request queue, software and dynamic target, transition orchestration.
 // Function : runs one transition at a time towards the effective target (OFF while emerg_off_i,
-//            else ON while raise_i, else the system target while valid, else the own target: queue
-//            head or activity-driven target, lowered to the idle mode while a cluster holds the
-//            domain): device entry when leaving
-//            ON, sequencer, device exit when reaching ON. A deny rolls back (in an emergency,
+//            else ON while dbg_hold_i or raise_i, else the system target while valid, else the own
+//            target: queue head or activity-driven target, lowered to the idle mode while a
+//            cluster holds the domain): device entry when leaving ON, sequencer, device exit when
+//            reaching ON. A deny rolls back (in an emergency,
 //            retried emerg_retry_i cycles later); an abortable entry (cluster hold, or dynamic
 //            mode with abort_en) whose target is ON again before its acknowledge exits the devices
 //            (ABORTED). FAULT lasts until the sequencer reports it cleared; a software clear goes
@@ -51,6 +51,8 @@ module arp_pd_policy
     // abort or FAULT (level, until the target's valid falls)
     input  arp_sys_tgt_t                   sys_tgt_i,
     output logic                           sys_drop_o,
+    // Debug power request: the effective target is ON while high, below the emergency (level)
+    input  logic                           dbg_hold_i,
     // Device channel controller (four-phase)
     output arp_devch_req_t                 devch_req_o,
     input  arp_devch_rsp_t                 devch_rsp_i,
@@ -250,8 +252,8 @@ module arp_pd_policy
   // target and the cluster's idle mode
   assign own_tgt = sys_use ? sys_tgt_i.mode :
       ((clu_hold_i && (clu_mode_i < own_base)) ? clu_mode_i : own_base);
-  // The emergency OFF is above everything: queue, dynamic target, wake and raise.
-  assign eff_tgt = emerg_off_i ? MODE_OFF : (raise_i ? MODE_ON : own_tgt);
+  // The emergency OFF is above everything: debug hold, queue, dynamic target, wake and raise.
+  assign eff_tgt = emerg_off_i ? MODE_OFF : ((dbg_hold_i || raise_i) ? MODE_ON : own_tgt);
   assign hyst_expired = ({1'b0, hyst_cnt_q} + (HYST_W + 1)'(1)) >= {1'b0, cfg_i.idle_hyst};
 
   // A deny leaves the domain where it is and a fault ends at OFF: either cancels the software
@@ -716,7 +718,7 @@ module arp_pd_policy
   `ARP_ASSERT_KNOWN(a_known_dep, {need_on_o, is_on_o, push_ready_o}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_emerg, {emerg_off_i, frozen_i}, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_clu, {clu_hold_i, clu_mode_i}, aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_KNOWN(a_known_sys, {sys_tgt_i, sys_drop_o}, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_sys, {sys_tgt_i, sys_drop_o, dbg_hold_i}, aon_clk_i, aon_rst_ni)
   // System target: the queue stays empty while it is valid, and a drop lasts only while valid
   `ARP_ASSERT_EXPR(a_sys_flush, !sys_tgt_i.valid || (q_cnt_d == '0), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_sys_drop, sys_drop_q |-> $past(sys_tgt_i.valid), aon_clk_i, aon_rst_ni)

@@ -203,6 +203,8 @@ module arp_regs_glb
     irq_evt[IRQ_ENERGY]         = IW'(sub_evt_i[RANGE_ENERGY2][NUM_DVFS-1:0]);
     // System power-state range: one secure instance
     irq_evt[IRQ_SYS][0]         = sub_evt_i[RANGE_SYS][SYS_EVT_SRC];
+    // Debug range evt[d] for power domain d
+    irq_evt[IRQ_DBG]            = IW'(sub_evt_i[RANGE_DBG][NUM_PD-1:0]);
   end
 
   // Attribute of each instance: the power domain, PLL or DVFS domain it is; secure-only sources

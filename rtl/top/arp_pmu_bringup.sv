@@ -132,7 +132,11 @@ module arp_pmu_bringup
 
     // System sleep handshake with the system control processor (request asynchronous)
     input  logic sys_sleep_req_i,
-    output logic sys_sleep_ack_o
+    output logic sys_sleep_ack_o,
+
+    // Debug power-up requests per power domain (asynchronous)
+    input  logic [NUM_PD-1:0] dbg_pwrup_req_i,
+    output logic [NUM_PD-1:0] dbg_pwrup_ack_o
 );
 
   // Topology: the shared tables of arp_topo_pkg, and this configuration's bridges.
@@ -255,7 +259,9 @@ module arp_pmu_bringup
 
       // System sleep handshake
       .sys_sleep_req_i(sys_sleep_req_i),
-      .sys_sleep_ack_o(sys_sleep_ack_o)
+      .sys_sleep_ack_o(sys_sleep_ack_o),
+      .dbg_pwrup_req_i(dbg_pwrup_req_i),
+      .dbg_pwrup_ack_o(dbg_pwrup_ack_o)
   );
 
 endmodule

@@ -144,7 +144,11 @@ module arp_pmu_top
     // System sleep handshake with the system control processor (request asynchronous,
     // four-phase; acknowledge a flop)
     input  logic sys_sleep_req_i,
-    output logic sys_sleep_ack_o
+    output logic sys_sleep_ack_o,
+
+    // Debug power-up requests per power domain (asynchronous, four-phase; acknowledges flops)
+    input  logic [NUM_PD-1:0] dbg_pwrup_req_i,
+    output logic [NUM_PD-1:0] dbg_pwrup_ack_o
 );
 
   import arp_reg_pkg::*;
@@ -456,6 +460,8 @@ module arp_pmu_top
   logic             [    NUM_PD-1:0]                               sys_drop;
   logic             [  NUM_DVFS-1:0]                               sys_dvfs_v;
   logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      sys_dvfs_opp;
+  // Debug power requests: the hold of each domain's target at ON
+  logic             [    NUM_PD-1:0]                               dbg_hold;
 
   assign src_clk = {pll_clk_i, ref_clk_i};
 
@@ -632,6 +638,7 @@ module arp_pmu_top
         .clu_mode_i      (clu_mode[d]),
         .sys_tgt_i       (sys_tgt[d]),
         .sys_drop_o      (sys_drop[d]),
+        .dbg_hold_i      (dbg_hold[d]),
         .need_on_o       (need_on[d]),
         .is_on_o         (is_on[d]),
         .devch_req_o     (devch_req[d]),
@@ -1280,6 +1287,23 @@ module arp_pmu_top
       .frozen_i        (emg_pd.frozen),
       .dvfs_req_valid_o(sys_dvfs_v),
       .dvfs_req_opp_o  (sys_dvfs_opp)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Debug power requests and their register file
+  // ----------------------------------------------------------------------------------------------
+  arp_dbg #(
+      .NUM_PD(NUM_PD)
+  ) u_dbg (
+      .aon_clk_i  (aon_clk_i),
+      .aon_rst_ni (aon_rst_n),
+      .sub_req_i  (sub_req[RANGE_DBG]),
+      .sub_rsp_o  (sub_rsp[RANGE_DBG]),
+      .req_i      (dbg_pwrup_req_i),
+      .ack_o      (dbg_pwrup_ack_o),
+      .pd_sts_i   (pd_sts),
+      .hold_o     (dbg_hold),
+      .emerg_off_i(emg_pd.off[NUM_PD-1:0])
   );
 
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The

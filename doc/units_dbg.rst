@@ -1,0 +1,72 @@
+Debug power requests (arp_dbg)
+==============================
+
+This section specifies the debug power requests of the release after the next: per power domain,
+a request from the debugger's power controller that keeps the domain powered and an acknowledge
+that tells it the domain is usable. Everything runs in aon_clk and is reset by the block's
+power-on reset only. Types are in ``arp_pkg``, addresses in ``arp_reg_pkg``. One module,
+``arp_dbg`` (the synchronizers, the acknowledges, status and events, and the range's register
+file), and an input of each policy unit, ``dbg_hold_i``.
+
+Ports
+-----
+
+``dbg_pwrup_req_i[d]`` (input, asynchronous) and ``dbg_pwrup_ack_o[d]`` (output, an aon_clk
+flop), one pair per power domain. Four-phase: the request rises, the acknowledge rises once the
+domain is ON; the request stays high while the debugger needs the domain and falls when it no
+longer does; the acknowledge falls after the request has fallen. The acknowledge also falls while
+the request is high when the thermal emergency takes the domain (the emergency wins); it does not
+rise again until the request has fallen and risen again. Tie an unused request low.
+
+Behaviour
+---------
+
+Per domain d, with ``req_s[d]`` the request after the two-flop synchronizer (``arp_sync2``):
+
+- Hold: ``dbg_hold_i`` of the domain's policy unit is ``req_s[d]``. While it is high the domain's
+  effective target is ON, below the emergency OFF and above everything else (the dependency raise,
+  the system target, the cluster hold, the queue and dynamic mode: see "System target of a policy
+  unit" in :doc:`units_sys_state` for the whole order). So software requests, dynamic-mode
+  decisions, a cluster going idle and a system sleep row do not remove the domain's power while the
+  request is high; the domain's need for ON raises its parents through the dependency matrix, as
+  any ON target does. The clock controller's idle auto-gating is not affected: the domain's clocks
+  may still be gated while idle, and are opened by the usual Q-Channel exit on activity.
+- Acknowledge: rises in the cycle after ``req_s[d]`` is high and the domain's status shows ON,
+  settled (no transition in progress, no FAULT), which the policy unit reports only once the
+  domain's clocks run (the sequencer's hardware mode reads ON) and its devices have exited; falls
+  in the cycle after ``req_s[d]`` is low, or after the emergency requests the domain OFF. After an
+  emergency fall it rises again only for a new request (``req_s[d]`` low, then high).
+- Event: a sticky bit per domain (DBG_EVT bit d) set in the cycle after the request's
+  synchronized rise or the acknowledge's fall by the emergency; a pulse of interrupt source 22
+  (DBG), instance d, following PD d's attribute.
+
+A domain in FAULT keeps its FAULT: the hold does not clear it, and the acknowledge stays low until
+software has cleared the fault and the domain has come up.
+
+Timing: from the request's edge, two to three cycles in the synchronizer, then the policy unit
+starts its transition as for any target change (a domain in OFF starts its sequence in the cycle
+after ``dbg_hold_i`` rises). The acknowledge follows the settled ON by one cycle.
+
+Registers (range 11, 0x4C00)
+----------------------------
+
+Split, field d belonging to PD d (a non-secure access sees and changes only the fields of
+non-secure domains; :doc:`registers`, "Security split"). Any other offset is UNMAPPED.
+
+=======  ===========  =====  =====  ======================================================
+Offset   Name         Class  Reset  Fields
+=======  ===========  =====  =====  ======================================================
+0x000    DBG_REQ      RO     0      bit d: synchronized request of domain d
+0x004    DBG_ACK      RO     0      bit d: acknowledge of domain d
+0x008    DBG_EVT      W1C    0      bit d: the request of domain d rose, or its
+                                    acknowledge fell to the emergency
+=======  ===========  =====  =====  ======================================================
+
+Bits past NUM_PD read zero.
+
+Verification
+------------
+
+Not run: no test of the feature is written yet (the top-level tests are to follow). The test bench
+ties every request low, so every existing test runs with the feature idle. The test bench's
+register model does not decode range 11.
