@@ -21,6 +21,8 @@ port.
    uarch_avs
    units_energy
    units_wkup
+   units_sys_state
+   units_dbg
    common
    registers
    integration

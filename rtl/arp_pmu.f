@@ -60,4 +60,7 @@ rtl/energy/arp_energy_regs.sv
 rtl/energy/arp_energy.sv
 rtl/wkup/arp_wkup_timer.sv
 rtl/wkup/arp_wkup_regs.sv
+rtl/sys/arp_sys_regs.sv
+rtl/sys/arp_sys_state.sv
+rtl/dbg/arp_dbg.sv
 rtl/top/arp_pmu_top.sv

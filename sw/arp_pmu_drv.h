@@ -165,8 +165,8 @@ int arp_pmu_sec_lock(arp_pmu_t *pmu);
 /* Bus errors for non-secure reads and checked writes of secure registers: on (nonzero) or off. */
 int arp_pmu_sec_set_err(arp_pmu_t *pmu, int on);
 
-/* Reads the violation record (SEC_VIOL_INFO into *info, SEC_VIOL_COUNT into *count) and clears
- * it. */
+/* Reads and clears the violation record in one read of SEC_VIOL_POP (lossless): *info gets the
+ * SEC_VIOL_INFO fields (address, write, valid), *count the SEC_VIOL_COUNT value. */
 int arp_pmu_sec_violations(arp_pmu_t *pmu, uint32_t *info, uint32_t *count);
 
 /* Wake-up timer. Reads the 64-bit timestamp (aon_clk cycles since reset) through the pair of the
@@ -188,5 +188,26 @@ int arp_pmu_wkup_disable(arp_pmu_t *pmu, unsigned j);
 
 /* Reads comparator j's events (ARP_WK_EVT_*) into *evt and clears those read. */
 int arp_pmu_wkup_events(arp_pmu_t *pmu, unsigned j, uint32_t *evt);
+/* System power-state controller (secure view only). Writes row r of the state table: the
+ * domains of mask take part, domain d with modes[d] (ARP_MODE_*, one entry per domain up to
+ * num_pd), and the row wakes to wake_row. A row past the configuration's table is a bus error. */
+int arp_pmu_sys_set_row(arp_pmu_t *pmu, unsigned r, uint32_t mask, const uint8_t *modes,
+                        unsigned wake_row);
+
+/* Moves the system to row r (every domain of the row at once); hold nonzero keeps the domains at
+ * the row's modes afterwards. Completion: SYS_EVT MOVE_DONE (and PARTIAL), SYS interrupt. */
+int arp_pmu_sys_move(arp_pmu_t *pmu, unsigned r, int hold);
+
+/* Serves the sleep handshake: the sleep row, the wake inputs (SYS_WAKE_EN) and other wake
+ * sources (SYS_WAKE_SRC), and whether a partial entry returns to the wake row at once. */
+int arp_pmu_sys_sleep_config(arp_pmu_t *pmu, unsigned sleep_row, uint32_t wake_en,
+                             uint32_t wake_src, int partial_back);
+
+/* Reads SYS_STATUS into *status and SYS_PARTIAL into *partial. */
+int arp_pmu_sys_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *partial);
+
+/* Debug power requests: reads DBG_REQ, DBG_ACK and DBG_EVT (bit d: domain d; a non-secure view
+ * sees only its own domains' bits) and clears the DBG_EVT bits it returns. */
+int arp_pmu_dbg_status(arp_pmu_t *pmu, uint32_t *req, uint32_t *ack, uint32_t *evt);
 
 #endif /* ARP_PMU_DRV_H */

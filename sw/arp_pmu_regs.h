@@ -109,7 +109,9 @@
 #define ARP_IRQ_GOV_BIT         17u /* a GOV_EVT bit set */
 #define ARP_IRQ_CLUSTER_BIT     18u /* a CL_EVT bit set */
 #define ARP_IRQ_ENERGY_BIT      19u /* a budget decision set an EB_EVT bit */
-#define ARP_NUM_IRQ             20u
+#define ARP_IRQ_SYS_BIT         20u /* a SYS_EVT bit set (secure only) */
+#define ARP_IRQ_DBG_BIT         22u /* a DBG_EVT bit set */
+#define ARP_NUM_IRQ             23u /* bit 21 is not built in this release */
 #define ARP_IRQ_SEC_VIOL_BIT    15u /* a violation of the security split (secure only) */
 #define ARP_IRQ_WKUP_BIT        21u /* a wake-up timer match (comparator j: its own attribute) */
 
@@ -134,8 +136,10 @@
 #define ARP_IRQ_ENERGY     (1u << ARP_IRQ_ENERGY_BIT)
 #define ARP_IRQ_SEC_VIOL   (1u << ARP_IRQ_SEC_VIOL_BIT)
 #define ARP_IRQ_WKUP       (1u << ARP_IRQ_WKUP_BIT) /* in both banks, by comparator */
+#define ARP_IRQ_SYS        (1u << ARP_IRQ_SYS_BIT)
+#define ARP_IRQ_DBG        (1u << ARP_IRQ_DBG_BIT)
 /* Sources built in this release */
-#define ARP_IRQ_ALL ((1u << ARP_NUM_IRQ) - 1u)
+#define ARP_IRQ_ALL (((1u << ARP_NUM_IRQ) - 1u) & ~(1u << 21))
 
 /* The sources whose events name a power domain, PLL or DVFS domain: the only bits of the
  * non-secure bank. The others (DEP_ERR, INRUSH_CFG, the thermal sources, SEC_VIOL, and CLUSTER
@@ -144,7 +148,7 @@
 #define ARP_IRQ_NS_SOURCES                                                                         \
   (ARP_IRQ_DONE | ARP_IRQ_DENIED | ARP_IRQ_FAULT | ARP_IRQ_WAKE | ARP_IRQ_PLL | ARP_IRQ_DVFS |     \
    ARP_IRQ_DEVCH_TO | ARP_IRQ_FCLR_DONE | ARP_IRQ_FCLR_FAIL | ARP_IRQ_AVS | ARP_IRQ_GOV |         \
-   ARP_IRQ_ENERGY)
+   ARP_IRQ_ENERGY | ARP_IRQ_DBG)
 
 /* INRUSH_STATUS fields */
 #define ARP_INRUSH_STATUS_IN_USE_MASK 0x000003FFu /* weight in use */
@@ -741,9 +745,11 @@
 #define ARP_SEC_PD_NS      0x008u /* RW: bit d, power domain d non-secure */
 #define ARP_SEC_DVFS_NS    0x00Cu /* RW: bit k, DVFS domain k non-secure */
 #define ARP_SEC_PLL_NS     0x010u /* RW: bit p, PLL p non-secure */
+#define ARP_SEC_WKUP_NS    0x014u /* RW: bit j, wake-up timer comparator j non-secure */
 #define ARP_SEC_VIOL_INFO  0x020u /* RO: first violation since the last clear */
 #define ARP_SEC_VIOL_COUNT 0x024u /* RO: [7:0] violations, saturating at 255 */
 #define ARP_SEC_VIOL_CLR   0x028u /* CMD: [0] 1 clears SEC_VIOL_INFO and SEC_VIOL_COUNT */
+#define ARP_SEC_VIOL_POP   0x02Cu /* RO: read and clear of the record (fields below) */
 
 #define ARP_SEC_ADDR(off) (ARP_SEC_BASE + (unsigned)(off))
 
@@ -754,6 +760,74 @@
 #define ARP_SEC_VIOL_INFO_VALID     (1u << 31)  /* a violation was recorded */
 #define ARP_SEC_VIOL_COUNT_MASK     0x000000FFu
 #define ARP_SEC_VIOL_COUNT_MAX      255u
+/* SEC_VIOL_POP: [15:0] and [16] as SEC_VIOL_INFO, [27:20] the count, [31] valid; the read
+ * clears the record in the cycle it executes, so no violation is lost between read and clear */
+#define ARP_SEC_VIOL_POP_CNT_SHIFT  20u
+#define ARP_SEC_VIOL_POP_CNT_MASK   0x0FF00000u
+
+/* ---------------------------------------------------------------------------------------------
+ * System power-state range (every register secure): globals, then row r at
+ * ARP_SYS_BASE + ARP_SYS_ROW_BASE + r * ARP_SYS_ROW_STRIDE + offset
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_SYS_BASE 0x4400u
+
+#define ARP_SYS_CTRL     0x000u /* RW: [0] SLEEP_EN, [1] PARTIAL_BACK, [10:8] SLEEP_ROW */
+#define ARP_SYS_CMD      0x004u /* CMD: [2:0] row, [8] HOLD, [31] RELEASE */
+#define ARP_SYS_WAKE_EN  0x008u /* RW: bit i, wake input i wakes the system */
+#define ARP_SYS_WAKE_SRC 0x00Cu /* RW: [7:0] timer comparators, [16] secure, [17] non-secure line */
+#define ARP_SYS_STATUS   0x010u /* RO: fields below */
+#define ARP_SYS_PARTIAL  0x014u /* RO: bit d, domain d left a move */
+#define ARP_SYS_COUNT    0x018u /* RO: [15:0] sleep entries, [31:16] partial entries */
+#define ARP_SYS_EVT      0x01Cu /* W1C: fields below */
+
+#define ARP_MAX_SYS_ROW    8u /* rows of the table, at most (Phone 8, Bring-up 4) */
+#define ARP_SYS_ROW_BASE   0x100u
+#define ARP_SYS_ROW_STRIDE 0x020u
+#define ARP_SYS_ROW_MASK   0x00u /* RW: bit d, power domain d takes part */
+#define ARP_SYS_ROW_CFG    0x04u /* RW: [2:0] wake row, [11:8] bit k, DVFS domain k takes part */
+#define ARP_SYS_ROW_OPP    0x08u /* RW: [4k+3:4k] point of DVFS domain k */
+#define ARP_SYS_ROW_MODE0  0x10u /* RW: [2d+1:2d] mode of domain d < 16 (ARP_MODE_*) */
+#define ARP_SYS_ROW_MODE1  0x14u /* RW: domains 16 to 31 */
+
+#define ARP_SYS_ADDR(off) (ARP_SYS_BASE + (unsigned)(off))
+#define ARP_SYS_ROW_ADDR(r, off)                                                                  \
+  (ARP_SYS_BASE + ARP_SYS_ROW_BASE + (unsigned)(r) * ARP_SYS_ROW_STRIDE + (unsigned)(off))
+
+#define ARP_SYS_CTRL_SLEEP_EN     (1u << 0)
+#define ARP_SYS_CTRL_PARTIAL_BACK (1u << 1)
+#define ARP_SYS_CTRL_ROW_SHIFT    8u
+#define ARP_SYS_CMD_HOLD          (1u << 8)
+#define ARP_SYS_CMD_RELEASE       (1u << 31)
+#define ARP_SYS_SRC_IRQ_S         (1u << 16)
+#define ARP_SYS_SRC_IRQ_NS        (1u << 17)
+#define ARP_SYS_ST_CUR_ROW_MASK   0x00000007u
+#define ARP_SYS_ST_TGT_ROW_SHIFT  4u
+#define ARP_SYS_ST_ENTRY          (1u << 8)
+#define ARP_SYS_ST_EXIT           (1u << 9)
+#define ARP_SYS_ST_PARTIAL        (1u << 10)
+#define ARP_SYS_ST_SLEEP          (1u << 11)
+#define ARP_SYS_ST_HOLD           (1u << 12)
+#define ARP_SYS_ST_REQ            (1u << 13)
+#define ARP_SYS_ST_CAUSE_WAKE     (1u << 16) /* an enabled wake input */
+#define ARP_SYS_ST_CAUSE_TIMER    (1u << 17) /* an enabled timer comparator match */
+#define ARP_SYS_ST_CAUSE_IRQ      (1u << 18) /* an enabled interrupt line */
+#define ARP_SYS_ST_CAUSE_REQ      (1u << 19) /* the sleep request fell early */
+#define ARP_SYS_ST_CAUSE_PARTIAL  (1u << 20) /* the return after a partial entry */
+#define ARP_SYS_EVT_MOVE_DONE     (1u << 0)
+#define ARP_SYS_EVT_WAKE_DONE     (1u << 1)
+#define ARP_SYS_EVT_PARTIAL       (1u << 2)
+#define ARP_SYS_EVT_CMD_ERR       (1u << 3)
+
+/* ---------------------------------------------------------------------------------------------
+ * Debug power request range: bit d of each register belongs to power domain d (split)
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_DBG_BASE 0x4C00u
+
+#define ARP_DBG_REQ 0x000u /* RO: bit d, synchronized debug power-up request of domain d */
+#define ARP_DBG_ACK 0x004u /* RO: bit d, its acknowledge */
+#define ARP_DBG_EVT 0x008u /* W1C: bit d, request rose or acknowledge fell to the emergency */
+
+#define ARP_DBG_ADDR(off) (ARP_DBG_BASE + (unsigned)(off))
 
 /* Wake-up timer range (release after the next). Timestamp words are public: secure software reads
  * WK_TS_LO then WK_TS_HI, non-secure software WK_TS_NS_LO then WK_TS_NS_HI; each low-word read

@@ -33,6 +33,7 @@ module arp_pmu_top
     parameter int unsigned NUM_ROSC = 1,  // ring-oscillator monitors per DVFS domain
     parameter int unsigned NUM_BUSY = 2,  // busy inputs per DVFS domain (1, 2, 4 or 8)
     parameter int unsigned NUM_WKUP_CMP = 2,  // wake-up timer comparators
+    parameter int unsigned NUM_SYS_ROW = 4,  // rows of the system state table
     // Static topology (entries past the configured count are ignored)
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = '1,  // DVFS domain or DVFS_NONE
@@ -138,7 +139,16 @@ module arp_pmu_top
     output logic [NUM_SENSOR-1:0]             ts_req_o,
     input  logic [NUM_SENSOR-1:0]             ts_ack_i,
     input  logic [NUM_SENSOR-1:0][TEMP_W-1:0] ts_data_i,
-    output logic                              thermtrip_o
+    output logic                              thermtrip_o,
+
+    // System sleep handshake with the system control processor (request asynchronous,
+    // four-phase; acknowledge a flop)
+    input  logic sys_sleep_req_i,
+    output logic sys_sleep_ack_o,
+
+    // Debug power-up requests per power domain (asynchronous, four-phase; acknowledges flops)
+    input  logic [NUM_PD-1:0] dbg_pwrup_req_i,
+    output logic [NUM_PD-1:0] dbg_pwrup_ack_o
 );
 
   import arp_reg_pkg::*;
@@ -200,6 +210,12 @@ module arp_pmu_top
   end
   if (NUM_BUSY != 1 && NUM_BUSY != 2 && NUM_BUSY != 4 && NUM_BUSY != MAX_BUSY) begin : g_err_26
     $error("NUM_BUSY must be 1, 2, 4 or 8");
+  end
+  if (NUM_WKUP_CMP < 1 || NUM_WKUP_CMP > MAX_WKUP_CMP) begin : g_err_27
+    $error("NUM_WKUP_CMP out of range");
+  end
+  if (NUM_SYS_ROW < 2 || NUM_SYS_ROW > MAX_SYS_ROW) begin : g_err_28
+    $error("NUM_SYS_ROW out of range");
   end
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_chk_clk
     if (32'(CLK_PD[c]) >= NUM_PD) begin : g_err_14
@@ -442,6 +458,16 @@ module arp_pmu_top
   arp_emg_pd_t                                                     emg_pd;
   logic             [    NUM_PD-1:0]                               pd_off;
 
+  // System power-state controller: synchronized wake inputs, the system target of each policy
+  // unit and its drop, and the row's DVFS requests
+  logic             [  NUM_WAKE-1:0]                               wake_sync;
+  arp_sys_tgt_t     [    NUM_PD-1:0]                               sys_tgt;
+  logic             [    NUM_PD-1:0]                               sys_drop;
+  logic             [  NUM_DVFS-1:0]                               sys_dvfs_v;
+  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      sys_dvfs_opp;
+  // Debug power requests: the hold of each domain's target at ON
+  logic             [    NUM_PD-1:0]                               dbg_hold;
+
   assign src_clk = {pll_clk_i, ref_clk_i};
 
   // ----------------------------------------------------------------------------------------------
@@ -458,7 +484,8 @@ module arp_pmu_top
       num_sensor: NUM_SENSOR,
       num_cluster: NUM_CLUSTER,
       num_rosc: NUM_ROSC,
-      num_wkup: NUM_WKUP_CMP
+      num_wkup: NUM_WKUP_CMP,
+      num_sys_row: NUM_SYS_ROW
   };
 
   arp_apb_if #(
@@ -543,6 +570,10 @@ module arp_pmu_top
       .sub_rsp_i       (sub_rsp),
       .sec_attr_o      (sec_attr),
       .range_ns_i      (range_ns),
+      // The wake-up timer's register file takes the comparator attributes; the timer is not in
+      // this block yet, so the output has no load
+      .wkup_ns_o       (wkup_ns),
+      .wake_sync_o     (wake_sync),
       .irq_s_o         (irq_s_o),
       .irq_ns_o        (irq_ns_o)
   );
@@ -609,6 +640,9 @@ module arp_pmu_top
         .frozen_i        (emg_pd.frozen),
         .clu_hold_i      (clu_hold[d]),
         .clu_mode_i      (clu_mode[d]),
+        .sys_tgt_i       (sys_tgt[d]),
+        .sys_drop_o      (sys_drop[d]),
+        .dbg_hold_i      (dbg_hold[d]),
         .need_on_o       (need_on[d]),
         .is_on_o         (is_on[d]),
         .devch_req_o     (devch_req[d]),
@@ -892,6 +926,13 @@ module arp_pmu_top
     logic                                avs_req;
     logic                                avs_ack;
     logic                                settled;
+    logic                                sw_req_v;  // software or system state table request
+    logic     [  OPP_W-1:0]              sw_req_opp;
+
+    // The system controller's request of a row's point enters by the software request's path;
+    // in a cycle with both, the row's point is taken (a later software request replaces it)
+    assign sw_req_v   = dvfs_req_valid[k] || sys_dvfs_v[k];
+    assign sw_req_opp = sys_dvfs_v[k] ? sys_dvfs_opp[k] : dvfs_req_opp[k];
 
     // The controller's table: PLL setting and ratio of OPP_i, voltage code the AVS unit's
     // effective code (the OPP_i code while the AVS registers keep their reset values).
@@ -976,8 +1017,8 @@ module arp_pmu_top
         .up_decs_o     (gov_up_decs[k]),
         .down_decs_o   (gov_down_decs[k]),
         .evt_req_o     (gov_evt_req[k]),
-        .sw_req_valid_i(dvfs_req_valid[k]),
-        .sw_req_opp_i  (dvfs_req_opp[k]),
+        .sw_req_valid_i(sw_req_v),
+        .sw_req_opp_i  (sw_req_opp),
         .req_valid_o   (dvfs_req_v_gov[k]),
         .req_opp_o     (dvfs_req_opp_gov[k]),
         .cur_opp_i     (dvfs_sts[k].req_opp),
@@ -1225,8 +1266,8 @@ module arp_pmu_top
       .ts_lo_o     (wkup_ts_lo),
       .ts_hi_o     (wkup_ts_hi),
       .pd_ns_i     (sec_attr.pd_ns[NUM_PD-1:0]),
-      // The match pulses are also the system power-state controller's wake source, once that
-      // unit is at the top level; here the timer's register file takes them as its events.
+      // The match pulses are the timer range's events and a wake source of the system
+      // power-state controller.
       .wkup_match_o(wkup_match),
       .late_o      (wkup_late),
       .wake_o      (wkup_wake)
@@ -1249,12 +1290,9 @@ module arp_pmu_top
       .late_i    (wkup_late)
   );
 
-  // Each comparator's attribute is SEC_WKUP_NS bit j of the security range: every comparator is
-  // secure (that register's reset value) until the register is served there. It is the timer
-  // range's instance attribute for the access check and the WKUP interrupt's bank; no other
-  // unit range reports instance attributes yet.
-  assign wkup_ns = '0;
-
+  // Each comparator's attribute is SEC_WKUP_NS bit j of the security range (wkup_ns, from the
+  // register block). It is the timer range's instance attribute for the access check and the
+  // WKUP interrupt's bank.
   for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_ns
     if (r == RANGE_WKUP) begin : g_wkup
       assign range_ns[r] = INST_W'(wkup_ns);
@@ -1262,6 +1300,80 @@ module arp_pmu_top
       assign range_ns[r] = '0;
     end
   end
+
+  // ----------------------------------------------------------------------------------------------
+  // System power-state controller and its register file
+  // ----------------------------------------------------------------------------------------------
+  arp_sys_cfg_t                    sys_cfg;
+  arp_sys_row_t [ NUM_SYS_ROW-1:0] sys_row;
+  arp_sys_cmd_t                    sys_cmd;
+  arp_sys_sts_t                    sys_sts;
+  arp_sys_evt_t                    sys_evt;
+
+  arp_sys_regs #(
+      .NUM_PD      (NUM_PD),
+      .NUM_DVFS    (NUM_DVFS),
+      .NUM_WAKE    (NUM_WAKE),
+      .NUM_WKUP_CMP(NUM_WKUP_CMP),
+      .NUM_SYS_ROW (NUM_SYS_ROW)
+  ) u_sys_regs (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_n),
+      .sub_req_i (sub_req[RANGE_SYS]),
+      .sub_rsp_o (sub_rsp[RANGE_SYS]),
+      .cfg_o     (sys_cfg),
+      .row_o     (sys_row),
+      .cmd_o     (sys_cmd),
+      .sts_i     (sys_sts),
+      .evt_i     (sys_evt)
+  );
+
+  arp_sys_state #(
+      .NUM_PD      (NUM_PD),
+      .NUM_DVFS    (NUM_DVFS),
+      .NUM_OPP     (NUM_OPP),
+      .NUM_WAKE    (NUM_WAKE),
+      .NUM_WKUP_CMP(NUM_WKUP_CMP),
+      .NUM_SYS_ROW (NUM_SYS_ROW)
+  ) u_sys_state (
+      .aon_clk_i       (aon_clk_i),
+      .aon_rst_ni      (aon_rst_n),
+      .cfg_i           (sys_cfg),
+      .row_i           (sys_row),
+      .cmd_i           (sys_cmd),
+      .sts_o           (sys_sts),
+      .evt_o           (sys_evt),
+      .sleep_req_i     (sys_sleep_req_i),
+      .sleep_ack_o     (sys_sleep_ack_o),
+      .wake_sync_i     (wake_sync),
+      .wkup_match_i    (wkup_match),
+      .irq_s_i         (irq_s_o),
+      .irq_ns_i        (irq_ns_o),
+      .pd_sts_i        (pd_sts),
+      .sys_drop_i      (sys_drop),
+      .sys_tgt_o       (sys_tgt),
+      .emerg_off_i     (emg_pd.off[NUM_PD-1:0]),
+      .frozen_i        (emg_pd.frozen),
+      .dvfs_req_valid_o(sys_dvfs_v),
+      .dvfs_req_opp_o  (sys_dvfs_opp)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Debug power requests and their register file
+  // ----------------------------------------------------------------------------------------------
+  arp_dbg #(
+      .NUM_PD(NUM_PD)
+  ) u_dbg (
+      .aon_clk_i  (aon_clk_i),
+      .aon_rst_ni (aon_rst_n),
+      .sub_req_i  (sub_req[RANGE_DBG]),
+      .sub_rsp_o  (sub_rsp[RANGE_DBG]),
+      .req_i      (dbg_pwrup_req_i),
+      .ack_o      (dbg_pwrup_ack_o),
+      .pd_sts_i   (pd_sts),
+      .hold_o     (dbg_hold),
+      .emerg_off_i(emg_pd.off[NUM_PD-1:0])
+  );
 
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
