@@ -51,8 +51,13 @@ lint-sw:
 # ---------------------------------------------------------------------------------------------
 # test: every self-checking test in dv/**/tests.txt, fixed seeds; then the merged functional
 # coverage of the top-level tests (every mode pair on every domain, a deny at every chain
-# position in both distributor modes), which fails naming every hole
+# position in both distributor modes), which fails naming every hole. When formal is among the
+# goals, the test runner also runs the proofs in its pool (ARP_FORMAL_RUN names this make run)
+# and formal reports their results: a proof's failure still fails formal, not test.
 # ---------------------------------------------------------------------------------------------
+ifneq ($(filter formal,$(MAKECMDGOALS)),)
+export ARP_FORMAL_RUN := $(shell date +%s.%N)-$(shell echo $$PPID)
+endif
 test: tools
 	@command -v verilator_coverage >/dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
 	@python3 dv/run_tests.py; rc=$$?; python3 dv/cov_check.py || exit 1; exit $$rc

@@ -12,6 +12,10 @@ top-level builds (dv/top/*.f) also carry the functional coverage of the covergro
 dv/cov_check.py checks the cover points and dv/coverage/cov_report.py the line and branch
 coverage of rtl/. A build re-verilates every time and recompiles only the generated files whose
 contents changed (build/test/<top>__<file list>/ keeps the model between runs).
+Builds and simulations share one pool: a bench's tests start as soon as it is built, longest
+first by the wall times of dv/test_times.txt (a copy of the build/test/times.txt that every run
+writes; scheduling only). With ARP_FORMAL_RUN set (make sets it when formal is among its goals)
+a full run also runs the formal proofs in the pool, for dv/formal/run_formal.py to report.
 """
 import concurrent.futures as cf
 import filecmp
@@ -20,13 +24,17 @@ import pathlib
 import re
 import shutil
 import subprocess
+import statistics
 import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 COV = BUILD / "cov"
+TIMES = [ROOT / "dv" / "test_times.txt", BUILD / "times.txt"]  # the later file wins
 TEST_TIMEOUT_S = 900
+# Verilator's -j, which also fixes how the generated files are grouped; ARP_MAKE_JOBS sets the
+# compiler processes of a build (default the same)
 BUILD_JOBS = "4"
 # --binary without its --build: build() runs make itself, after copying in only the generated
 # files that changed
@@ -34,8 +42,11 @@ VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge",
-    "-j", BUILD_JOBS, "-CFLAGS", "-O1",
+    "-j", BUILD_JOBS,
 ]
+# -O1, but the code that runs once (constructors, the coverage points' set-up: one function of
+# thousands of lines in the Bring-up build, ten minutes of the compiler at -O1) unoptimized
+MAKE_OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
 
 def read_tests():
@@ -104,7 +115,8 @@ def build(key, top, flist):
                 old.unlink(missing_ok=True)
         for f in changed:
             shutil.copyfile(f, mdir / f.name)
-        make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", BUILD_JOBS]
+        make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", *MAKE_OPT,
+                "-j", os.environ.get("ARP_MAKE_JOBS", BUILD_JOBS)]
         res = subprocess.run(make, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                              text=True, check=False)
         out += f"{len(changed)} generated files changed\n" + " ".join(make) + "\n" + res.stdout
@@ -145,6 +157,38 @@ def run(test, exe):
     return test["name"], passed, time.time() - t0
 
 
+def read_times():
+    times = {}
+    for path in TIMES:
+        if path.is_file():
+            for line in path.read_text().splitlines():
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 2:
+                    times[fields[0]] = float(fields[1])
+    return times
+
+
+def pool(tasks, slots, done_cb):
+    """Runs every task (name, weight in slots, cost, the task it waits for or None, function)
+    once that task is done, while the weights of the running tasks fit in slots; the ready task
+    of the largest cost first. done_cb(task, result) as each ends."""
+    pending = sorted(tasks, key=lambda t: -t[2])
+    running, done = {}, set()
+    with cf.ThreadPoolExecutor(max_workers=max(1, len(tasks))) as ex:
+        while pending or running:
+            free = slots - sum(t[1] for t in running.values())
+            for t in list(pending):
+                if (t[3] is None or t[3] in done) and (min(t[1], slots) <= free):
+                    pending.remove(t)
+                    free -= t[1]
+                    running[ex.submit(t[4])] = t
+            fin, _ = cf.wait(running, return_when=cf.FIRST_COMPLETED)
+            for fut in fin:
+                t = running.pop(fut)
+                done.add(t[0])
+                done_cb(t, fut.result())
+
+
 def main():
     if shutil.which("verilator") is None:
         sys.exit("verilator not found")
@@ -163,43 +207,74 @@ def main():
     if not only and COV.exists():
         # A full run rewrites the coverage of every test; nothing of an earlier run may count
         shutil.rmtree(COV)
-    # ARP_JOBS: parallel builds (each Verilator -j 4) and twice as many simulations; default
-    # half the cores
+    # ARP_JOBS: parallel builds (each Verilator -j 4) and twice as many simulations (a build
+    # takes two of the 2 * ARP_JOBS slots, a simulation or proof one); default half the cores
     jobs = int(os.environ.get("ARP_JOBS", "0")) or max(1, (os.cpu_count() or 2) // 2)
-
-    builds = {}
+    times = read_times()
+    est = {}
     for t in tests:
-        builds.setdefault(build_key(t), (t["top"], t["flist"]))
-    built = {}
-    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futs = [pool.submit(build, k, top, fl) for k, (top, fl) in builds.items()]
-        for fut in cf.as_completed(futs):
-            key, ok, secs = fut.result()
-            built[key] = ok
-            print(f"build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+        est.setdefault(build_key(t), []).append(times.get(t["name"]))
+    # A test without a recorded time costs the median of its bench's recorded tests
+    guess = {k: statistics.median([v for v in vs if v is not None] or [60.0])
+             for k, vs in est.items()}
+    cost = {t["name"]: times.get(t["name"], guess[build_key(t)]) for t in tests}
 
-    results = {}
-    with cf.ThreadPoolExecutor(max_workers=jobs * 2) as pool:
-        futs = {}
-        for t in tests:
-            key = build_key(t)
-            if not built[key]:
-                results[t["name"]] = False
-                print(f"FAIL {t['name']} (build {key} failed)", flush=True)
-                continue
-            exe = BUILD / key / f"V{t['top']}"
-            futs[pool.submit(run, t, exe)] = t
-        for fut in cf.as_completed(futs):
-            name, ok, secs = fut.result()
-            results[name] = ok
+    built, results, took = {}, {}, {}
+    tasks = []
+    for t in tests:
+        key = build_key(t)
+        if key not in built:
+            built[key] = None
+            # A build's cost: its own time and its longest test's
+            span = max(cost[u["name"]] for u in tests if build_key(u) == key)
+            tasks.append((key, 2, times.get(key, 300.0) + span, None,
+                          lambda k=key, t=t: build(k, t["top"], t["flist"])))
+        tasks.append((t["name"], 1, cost[t["name"]], key,
+                      lambda t=t: run(t, BUILD / build_key(t) / f"V{t['top']}")
+                      if built[build_key(t)] else (t["name"], None, build_key(t))))
+    formal_run = os.environ.get("ARP_FORMAL_RUN") if not only else None
+    formal = []
+    if formal_run:
+        sys.path.insert(0, str(ROOT / "dv" / "formal"))
+        import run_formal  # noqa: E402  (the proofs of make formal, reported by it)
+        for proof, sby, task in run_formal.proof_tasks():
+            name = f"formal:{proof}_{task}"
+            tasks.append((name, 1, times.get(name, 300.0), None,
+                          lambda a=(proof, sby, task): run_formal.run_task(*a)))
+
+    def done(task, res):
+        if task[0] in built:
+            key, ok, secs = res
+            built[key], took[key] = ok, secs
+            print(f"build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+        elif task[0].startswith("formal:"):
+            formal.append(res)
+            took[task[0]] = res[3]
+            print(f"formal {res[0]} {res[1]}: {res[2]} ({res[3]:.0f} s)", flush=True)
+        elif res[1] is None:
+            results[res[0]] = False
+            print(f"FAIL {res[0]} (build {res[2]} failed)", flush=True)
+        else:
+            name, ok, secs = res
+            results[name], took[name] = ok, secs
             tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
             print(f"{tag} {name} ({secs:.0f} s)", flush=True)
 
+    t0 = time.time()
+    pool(tasks, 2 * jobs, done)
+    if formal_run:
+        run_formal.save(formal_run, formal)
+    times.update(took)
+    (BUILD / "times.txt").write_text(
+        "# Wall seconds of each build, test and proof in the last run of dv/run_tests.py\n"
+        + "".join(f"{k} {v:.0f}\n" for k, v in sorted(times.items())))
     passed = sum(1 for ok in results.values() if ok)
     failed = [n for n, ok in results.items() if not ok]
     known_failed = [n for n in failed if n in known]
     for name in sorted(known & {n for n, ok in results.items() if ok}):
         print(f"note: {name} is listed as a known failure but passed")
+    print(f"run: {len(built)} builds, {len(results)} tests{', the proofs' if formal else ''} "
+          f"in {time.time() - t0:.0f} s on {2 * jobs} slots")
     print(f"{passed} passed, {len(failed)} failed "
           f"({len(known_failed)} of the failures are listed known issues)")
     return 1 if len(failed) > len(known_failed) else 0

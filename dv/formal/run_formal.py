@@ -8,6 +8,9 @@ failure. A task listed in dv/formal/known_failures.txt (<proof>_<task> and its r
 not pass is reported KNOWN-FAIL and does not fail the run; a listed task that passes is noted.
 Exit status 1 when any proof has a task that does not pass and is not listed.
 Usage: run_formal.py [proof names...]   (default: every .sby)
+A task that dv/run_tests.py ran in its pool in the same make run (make's ARP_FORMAL_RUN, the
+same in both, recorded with each result in build/formal/results.txt) is reported from its
+result; every other task is run here.
 """
 import concurrent.futures as cf
 import os
@@ -22,6 +25,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 FV = ROOT / "dv" / "formal"
 BUILD = ROOT / "build" / "formal"
+RESULTS = BUILD / "results.txt"
 TASK_TIMEOUT_S = 900
 JOBS = 4
 
@@ -37,6 +41,26 @@ def tasks_of(sby):
         if in_tasks and line:
             tasks.append(line.split()[0])
     return tasks or [""]
+
+
+def proof_tasks(only=()):
+    return [(p.stem, p, t) for p in sorted(FV.glob("*.sby")) if not only or p.stem in only
+            for t in tasks_of(p)]
+
+
+def save(run_id, results):
+    """Results of run_task, for the make formal of the same make run."""
+    BUILD.mkdir(parents=True, exist_ok=True)
+    RESULTS.write_text("".join(f"{run_id}\t{p}\t{t}\t{st}\t{secs:.0f}\t{d.replace(chr(9), ' ')}\n"
+                               for p, t, st, secs, d in results))
+
+
+def load(run_id):
+    if not run_id or not RESULTS.is_file():
+        return {}
+    rows = [line.split("\t") for line in RESULTS.read_text().splitlines()]
+    return {(r[1], r[2]): (r[1], r[2], r[3], float(r[4]), r[5]) for r in rows
+            if len(r) == 6 and r[0] == run_id}
 
 
 def run_task(proof, sby, task):
@@ -78,11 +102,11 @@ def main():
     if shutil.which("sby") is None or shutil.which("yosys") is None:
         print("missing tool: sby or yosys")
         return 1
-    only = set(sys.argv[1:])
-    proofs = [p for p in sorted(FV.glob("*.sby")) if not only or p.stem in only]
-    if not proofs:
+    todo = proof_tasks(set(sys.argv[1:]))
+    if not todo:
         print("no proofs found")
         return 1
+    recorded = load(os.environ.get("ARP_FORMAL_RUN"))
     known = set()
     known_path = FV / "known_failures.txt"
     if known_path.exists():
@@ -92,11 +116,14 @@ def main():
                 known.add(line.split()[0])
     BUILD.mkdir(parents=True, exist_ok=True)
     results = {}
+    runs = [recorded[(p, t)] for p, _, t in todo if (p, t) in recorded]
+    if runs:
+        print(f"{len(runs)} of {len(todo)} proof tasks ran in this make run's make test")
     with cf.ThreadPoolExecutor(max_workers=JOBS) as pool:
-        futs = [pool.submit(run_task, p.stem, p, t) for p in proofs for t in tasks_of(p)]
-        for fut in cf.as_completed(futs):
-            proof, task, status, secs, detail = fut.result()
-            results.setdefault(proof, []).append((task, status, secs, detail))
+        futs = [pool.submit(run_task, *a) for a in todo if (a[0], a[2]) not in recorded]
+        runs += [fut.result() for fut in cf.as_completed(futs)]
+    for proof, task, status, secs, detail in runs:
+        results.setdefault(proof, []).append((task, status, secs, detail))
     failed = 0
     notes = []
     for proof in sorted(results):
