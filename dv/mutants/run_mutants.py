@@ -10,10 +10,13 @@
    else on exactly one line of the file (a row whose text is absent, or on several lines none of
    which is the row's, is stale and fails).
 2. Every named test runs unmutated in the working tree (dv/run_tests.py, which reuses the model
-   that make test built when the sources are unchanged) and must pass.
+   that make test built when the sources are unchanged) and must pass; the mutants on a test that
+   does not pass are not counted. It runs beside the mutants.
 3. Each mutant is applied to a copy (build/mutants/<id>/: rtl/, dv/, lint/, sw/ and the named
-   test's model folder), never to the working files, and the named test runs there; the copied
-   model recompiles only the generated files that the fault changes. Eight at a time.
+   test's model folder, from a snapshot taken before anything runs), never to the working files,
+   and the named test runs there; the copied model recompiles only the generated files that the
+   fault changes. Eight at a time, the costliest first (the recorded times of the named test and
+   its bench), each compiling two files at a time.
 Verdicts: killed (the test fails by its own checks: an assertion, a checker or scoreboard error,
 TEST FAILED, the cycle watchdog), survived (it passes), error (the copy does not build, the test
 crashes without a check, or the wall-clock time-out: never a kill). The run fails on a stale or
@@ -38,6 +41,7 @@ import run_tests  # noqa: E402  (test list and model folder names)
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
 OUT = ROOT / "build" / "mutants"
+MODELS = OUT / "models"  # snapshot of make test's models, which the unmutated run may rebuild
 COLUMNS = ("id", "file", "line", "class", "test", "status", "old", "new", "note")
 PARALLEL = 8
 MUTANT_TIMEOUT_S = 3600  # wall clock per mutant (build and run); expiry is an error
@@ -155,14 +159,14 @@ def run_mutant(row, key):
     for d in ("rtl", "dv", "lint", "sw"):
         shutil.copytree(ROOT / d, dest / d, ignore=shutil.ignore_patterns("__pycache__"))
     # The unmutated model with its file times, so that make rebuilds only what the fault changes
-    shutil.copytree(run_tests.BUILD / key, dest / "build" / "test" / key)
+    shutil.copytree(MODELS / key, dest / "build" / "test" / key)
     path = dest / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     old = lines[row["at"] - 1]
     lines[row["at"] - 1] = old[:len(old) - len(old.lstrip())] + row["new"] + "\n"
     path.write_text("".join(lines))
     verdict, detail = run_tests_in(dest, [row["test"]], dest / "run.log",
-                                   dict(os.environ, ARP_JOBS="1"),
+                                   dict(os.environ, ARP_JOBS="1", ARP_MAKE_JOBS="2"),
                                    MUTANT_TIMEOUT_S)[row["test"]]
     verdict = {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
     if row["status"] == "equivalent":
@@ -201,20 +205,31 @@ def main(argv):
             runnable.append(r)
     t0 = time.time()
     tests = sorted({r["test"] for r in runnable})
-    base = run_tests_in(ROOT, tests, OUT / "unmutated.log") if tests else {}
-    for t, (verdict, detail) in sorted(base.items()):
-        print(f"unmutated {t}: {verdict}{': ' + detail if detail else ''}", flush=True)
-        if verdict != "pass":
-            fails.append(f"unmutated test {t} does not pass: the mutants on it are not run")
-    runnable = [r for r in runnable if base[r["test"]][0] == "pass"]
+    models = sorted({keys[r["test"]] for r in runnable})
+    base, env = None, dict(os.environ, ARP_JOBS="2")
+    if not all((run_tests.BUILD / k / f"V{k.split('__')[0]}").exists() for k in models):
+        base = run_tests_in(ROOT, tests, OUT / "unmutated.log", env)  # builds the models first
+    shutil.rmtree(MODELS, ignore_errors=True)
+    for key in models:
+        shutil.copytree(run_tests.BUILD / key, MODELS / key)
+    times = run_tests.read_times()
+    runnable.sort(key=lambda r: -(times.get(keys[r["test"]], 300.0) + times.get(r["test"], 60.0)))
     results = {}
     with cf.ThreadPoolExecutor(max_workers=PARALLEL) as pool:
+        unmutated = None if base is not None or not tests else \
+            pool.submit(run_tests_in, ROOT, tests, OUT / "unmutated.log", env)
         futs = {pool.submit(run_mutant, r, keys[r["test"]]): r for r in runnable}
         for fut in cf.as_completed(futs):
             r = futs[fut]
             verdict, detail, secs = results[r["id"]] = fut.result()
             print(f"{r['id']}: {verdict} ({secs:.0f} s){': ' + detail if detail else ''}",
                   flush=True)
+        base = unmutated.result() if unmutated else (base or {})
+    for t, (verdict, detail) in sorted(base.items()):
+        print(f"unmutated {t}: {verdict}{': ' + detail if detail else ''}", flush=True)
+        if verdict != "pass":
+            fails.append(f"unmutated test {t} does not pass: the mutants on it are not counted")
+    runnable = [r for r in runnable if base[r["test"]][0] == "pass"]
     lines = ["id\tfile\tline\ttest\tstatus\tverdict\tdetail"]
     for r in runnable:
         verdict, detail, _ = results[r["id"]]
