@@ -11,6 +11,17 @@ ASAP7_SEQ_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nl
 
 all: lint test elab
 
+# The test command (make lint test elab coverage formal mutants): lint and elab run beside test
+# (two goals at a time); coverage, formal (which reports the proofs that test ran) and mutants
+# (after coverage, whose data its unmutated runs rewrite) wait for test. Alone, each goal runs as
+# before. The runners' own make calls get no share of this make's job slots.
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+MAKEFLAGS += -j2
+formal: test
+mutants: test $(filter coverage,$(MAKECMDGOALS))
+endif
+NO_JOBSERVER := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
+
 tools:
 	@for t in verilator slang verible-verilog-format yosys gcc python3; do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
@@ -60,7 +71,7 @@ export ARP_FORMAL_RUN := $(shell date +%s.%N)-$(shell echo $$PPID)
 endif
 test: tools
 	@command -v verilator_coverage >/dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
-	@python3 dv/run_tests.py; rc=$$?; python3 dv/cov_check.py || exit 1; exit $$rc
+	@$(NO_JOBSERVER) python3 dv/run_tests.py; rc=$$?; python3 dv/cov_check.py || exit 1; exit $$rc
 
 # ---------------------------------------------------------------------------------------------
 # elab: Yosys reads each configuration through slang; fails on any latch, combinational loop,
@@ -208,7 +219,7 @@ gate:
 # ---------------------------------------------------------------------------------------------
 mutants: tools
 	@command -v sby >/dev/null && command -v eqy >/dev/null || { echo "missing tool: sby or eqy"; exit 1; }
-	python3 dv/mutants/run_mutants.py $(MUTANTS_ARGS)
+	$(NO_JOBSERVER) python3 dv/mutants/run_mutants.py $(MUTANTS_ARGS)
 
 clean:
 	rm -rf $(BUILD)
