@@ -71,15 +71,17 @@ class arp_env;
       @(posedge pmu_vif.aon_clk);
       n++;
       if (n > watchdog_cycles) begin
-        $error("WATCHDOG: test %s still running after %0d aon_clk cycles", test_name,
-               watchdog_cycles);
+        $error("WATCHDOG: test %s still running after %0d aon_clk cycles, %s", test_name,
+               watchdog_cycles, drv.wait_text());
         $fatal(1, "watchdog expired");
       end
     end
   endtask
 
   task wait_cycles(int unsigned n);
+    drv.wait_begin();
     repeat (n) @(negedge pmu_vif.aon_clk);
+    drv.wait_end();
   endtask
 
   // Power-on reset: random input values and random model state during reset, then every model

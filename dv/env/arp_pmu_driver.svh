@@ -5,18 +5,24 @@
 class arp_pmu_driver;
 
   virtual arp_pmu_intf vif;
-  arp_pch_dev          pdev[    NUM_PD] [   NUM_SLOT];
-  arp_qch_dev          qdev[    NUM_PD] [   NUM_SLOT];
-  arp_qch_dev          brg [NUM_BRIDGE];
-  arp_qch_dev          cdev[   NUM_CLK];
-  arp_sw_seg           lseg[    NUM_PD] [NUM_LGC_SEG];
-  arp_sw_seg           rseg[    NUM_PD] [NUM_RAM_SEG];
-  arp_pll_model        pll [   NUM_PLL];
-  arp_vreg_model       vreg[  NUM_DVFS];
-  arp_ts_model         ts  [NUM_SENSOR];
+  arp_pch_dev pdev[NUM_PD][NUM_SLOT];
+  arp_qch_dev qdev[NUM_PD][NUM_SLOT];
+  arp_qch_dev brg[NUM_BRIDGE];
+  arp_qch_dev cdev[NUM_CLK];
+  arp_sw_seg lseg[NUM_PD][NUM_LGC_SEG];
+  arp_sw_seg rseg[NUM_PD][NUM_RAM_SEG];
+  arp_pll_model pll[NUM_PLL];
+  arp_vreg_model vreg[NUM_DVFS];
+  arp_ts_model ts[NUM_SENSOR];
+  // Bounded waits of the test (wait_begin, wait_end), for the cycle watchdogs' messages
+  int unsigned n_waiting;  // bounded waits in progress, each ended by its own count
+  string waiting_for[$];  // what the named waits in progress wait for, innermost last
+  string last_wait;  // the last named wait that ended
 
   function new(virtual arp_pmu_intf vif);
-    this.vif = vif;
+    this.vif  = vif;
+    n_waiting = 0;
+    last_wait = "";
     for (int d = 0; d < NUM_PD; d++) begin
       for (int s = 0; s < NUM_SLOT; s++) begin
         pdev[d][s] = new($sformatf("pd%0d.p%0d", d, s));
@@ -129,6 +135,28 @@ class arp_pmu_driver;
     for (int k = 0; k < NUM_DVFS; k++) vreg[k].tick(vif.vreg_req[k]);
     for (int k = 0; k < NUM_SENSOR; k++) ts[k].tick(vif.ts_req[k]);
     drive();
+  endfunction
+
+  // ---- Bounded waits ------------------------------------------------------------------------
+  // A wait of at most a known number of aon_clk cycles (env.wait_cycles, the tests' wait_until
+  // and the helpers on them) is begun and ended here: while one is in progress the test makes
+  // progress by that wait's own bound, and what it waits for names the test's hang in the
+  // watchdogs' messages. what: "" for a wait that names nothing (a plain delay).
+  function void wait_begin(string what = "");
+    n_waiting++;
+    if (what != "") waiting_for.push_back(what);
+  endfunction
+
+  function void wait_end(string what = "");
+    if (n_waiting > 0) n_waiting--;
+    if (what != "" && waiting_for.size() > 0) last_wait = waiting_for.pop_back();
+  endfunction
+
+  // What the test waits for now, for a watchdog's message
+  function string wait_text();
+    if (waiting_for.size() > 0) return {"waiting for ", waiting_for[$]};
+    if (last_wait != "") return {"in the test's own code after ", last_wait};
+    return "in the test's own code (no named wait ended yet)";
   endfunction
 
   // ---- Behaviour knobs for tests ------------------------------------------------------------

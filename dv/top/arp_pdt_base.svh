@@ -94,22 +94,9 @@ class arp_pdt_base extends arp_test_base;
 
   // Waits until the model has PLL p settled in state s (P_OFF, P_LOCKED or P_ERROR)
   task wait_pll(int unsigned p, arp_pll_ref::st_e s, int unsigned timeout, string what);
-    int unsigned n;
-    n = 0;
-    while (!(chk.pll.st[p] == s && chk.pll.settled(
-        p
-    )) && n < timeout) begin
-      env.wait_cycles(1);
-      n++;
-    end
-    check(chk.pll.st[p] == s && chk.pll.settled(p), $sformatf(
-          "%s: PLL %0d not settled in %s after %0d cycles (model state %s)",
-          what,
-          p,
-          s.name(),
-          timeout,
-          chk.pll.st[p].name()
-          ));
+    string w;
+    w = $sformatf("%s: PLL %0d settled in %s", what, p, s.name());
+    `ARP_WAIT_UNTIL(chk.pll.st[p] == s && chk.pll.settled(p), timeout, w)
   endtask
 
   task pll_start(int unsigned p, logic [7:0] cfg, string what);
@@ -143,26 +130,22 @@ class arp_pdt_base extends arp_test_base;
   endtask
 
   task wait_dvfs(int unsigned k, int unsigned timeout, string what);
-    int unsigned n;
-    n = 0;
-    while (!chk.dvfs.settled(
-        k
-    ) && n < timeout) begin
-      env.wait_cycles(1);
-      n++;
+    string w;
+    w = $sformatf("%s: DVFS %0d settled", what, k);
+    env.drv.wait_begin(w);
+    for (int unsigned n = 0; n < timeout && !chk.dvfs.settled(k); n++) env.wait_cycles(1);
+    env.drv.wait_end(w);
+    if (!chk.dvfs.settled(k)) begin
+      wait_expired(w, timeout, $sformatf(
+                   "model volt %0d freq %0d target %0d, %s",
+                   chk.dvfs.volt[k],
+                   chk.dvfs.freq[k],
+                   chk.dvfs.eff(
+                       k
+                   ),
+                   chk.dvfs.st[k].name()
+                   ));
     end
-    check(chk.dvfs.settled(k), $sformatf(
-          "%s: DVFS %0d not settled after %0d cycles (model volt %0d freq %0d target %0d, %s)",
-          what,
-          k,
-          timeout,
-          chk.dvfs.volt[k],
-          chk.dvfs.freq[k],
-          chk.dvfs.eff(
-              k
-          ),
-          chk.dvfs.st[k].name()
-          ));
   endtask
 
   // The power domains of DVFS domain k ON, its clocks on the domain's PLL at ratio div_m1, and
@@ -234,20 +217,15 @@ class arp_pdt_base extends arp_test_base;
   task wait_avgs(int unsigned s, int unsigned n, int unsigned timeout, string what);
     int unsigned n0;
     int unsigned i;
+    string       w;
     n0 = chk.therm.n_avg[s];
-    i  = 0;
-    while (chk.therm.n_avg[s] < n0 + n && i < timeout) begin
-      env.wait_cycles(1);
-      i++;
+    w  = $sformatf("%s: %0d averages of sensor %0d", what, n, s);
+    env.drv.wait_begin(w);
+    for (i = 0; i < timeout && chk.therm.n_avg[s] < n0 + n; i++) env.wait_cycles(1);
+    env.drv.wait_end(w);
+    if (chk.therm.n_avg[s] < n0 + n) begin
+      wait_expired(w, timeout, $sformatf("%0d averages", chk.therm.n_avg[s] - n0));
     end
-    check(chk.therm.n_avg[s] >= n0 + n, $sformatf(
-          "%s: sensor %0d gave %0d averages in %0d cycles, expected %0d",
-          what,
-          s,
-          chk.therm.n_avg[s] - n0,
-          timeout,
-          n
-          ));
   endtask
 
   // Compares TS_STATUS of sensor s with the model's value in effect at the read (the checker's
@@ -288,7 +266,10 @@ class arp_pdt_base extends arp_test_base;
     realtime t0;
     realtime t1;
     bit      to;
+    string   w;
+    w  = $sformatf("%s: %0d periods of clock %0d", what, n, c);
     to = 1'b0;
+    env.drv.wait_begin(w);
     fork
       begin : isolate
         fork
@@ -311,6 +292,7 @@ class arp_pdt_base extends arp_test_base;
         disable fork;
       end
     join
+    env.drv.wait_end(w);
     check(!to, $sformatf("%s: clock %0d does not toggle (expected period %.3f ns)", what, c, exp_ns
           ));
   endtask
@@ -320,9 +302,12 @@ class arp_pdt_base extends arp_test_base;
     bit      found;
     realtime last;
     realtime per;
+    string   w;
+    w     = $sformatf("%s: clock %0d at period %.3f ns", what, c, exp_ns);
     found = 1'b0;
     last  = -1.0;
     per   = 0.0;
+    env.drv.wait_begin(w);
     fork
       begin : isolate
         fork
@@ -344,6 +329,7 @@ class arp_pdt_base extends arp_test_base;
         disable fork;
       end
     join
+    env.drv.wait_end(w);
     check(found, $sformatf(
           "%s: clock %0d not at period %.3f ns after %0d cycles (last %.3f)",
           what,
@@ -419,23 +405,23 @@ class arp_pdt_base extends arp_test_base;
   task wait_clk_checked(int unsigned c, realtime exp_ns, int unsigned n, int unsigned timeout,
                         string what);
     int unsigned i;
-    i = 0;
-    while (!(chk.clk.exp_ns[c] > exp_ns - TOL_NS && chk.clk.exp_ns[c] < exp_ns + TOL_NS &&
-             chk.clk.n_ok[c] >= n) && i < timeout) begin
+    string       w;
+    w = $sformatf("%s: clock %0d checked %0d times at period %.3f ns", what, c, n, exp_ns);
+    env.drv.wait_begin(w);
+    for (
+        i = 0;
+        i < timeout && !(chk.clk.exp_ns[c] > exp_ns - TOL_NS &&
+         chk.clk.exp_ns[c] < exp_ns + TOL_NS && chk.clk.n_ok[c] >= n);
+        i++
+    ) begin
       env.wait_cycles(1);
-      i++;
     end
-    check(i < timeout, $sformatf(
-          "%s: clock %0d not checked %0d times at period %.3f ns in %0d cycles (%s %.3f, %0d)",
-          what,
-          c,
-          n,
-          exp_ns,
-          timeout,
-          "the check's expectation and count",
-          chk.clk.exp_ns[c],
-          chk.clk.n_ok[c]
-          ));
+    env.drv.wait_end(w);
+    if (i >= timeout) begin
+      wait_expired(
+          w, timeout, $sformatf(
+          "the check's expectation %.3f ns and count %0d", chk.clk.exp_ns[c], chk.clk.n_ok[c]));
+    end
   endtask
 
   // Every clock of DVFS domain k whose power domain is ON: checked at the point's ratio on the
