@@ -214,9 +214,10 @@ def main():
     est = {}
     for t in tests:
         est.setdefault(build_key(t), []).append(times.get(t["name"]))
-    # A test without a recorded time costs the median of its bench's recorded tests
-    guess = {k: statistics.median([v for v in vs if v is not None] or [60.0])
-             for k, vs in est.items()}
+    # A test without a recorded time costs the median of its bench's recorded tests (60 s while
+    # fewer than five are recorded)
+    known_t = {k: [v for v in vs if v is not None] for k, vs in est.items()}
+    guess = {k: statistics.median(vs) if len(vs) >= 5 else 60.0 for k, vs in known_t.items()}
     cost = {t["name"]: times.get(t["name"], guess[build_key(t)]) for t in tests}
 
     built, results, took = {}, {}, {}
