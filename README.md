@@ -224,6 +224,25 @@ running to its 900 s time-out) and failed. The miter is fixed on the main line (
 covers pass when run alone), but the test command has not been run again since. So the CI run
 is not within the half hour aimed at, and this landing's test command has not passed end to end.
 
+Run time of the test command, measured under shared load (this 8-core machine was shared with
+seven other sessions; load average 17 rising to 55). `ARP_JOBS=2 make test` with the earlier test
+runner, which built every bench before running any test: the formal benches took 18 to 25 s,
+the unit benches 45 to 132 s, the Phone bench 1,932 s, and the Bring-up bench had not finished
+when the run was stopped after 59 minutes, with no test started. The Bring-up bench waited on one
+generated file, the set-up of its line coverage points (one function of 13,530 lines, run once):
+the compiler had not finished it at -O1 after 12 CPU minutes, and compiles it in 15 CPU seconds at
+-O0. The runners now: Verilator's run-once code at -O0 (the rest at -O1 as before); builds,
+simulations and, when formal is among make's goals, the proofs in one pool, the costliest first
+by the recorded times of `dv/test_times.txt`, each bench's tests as soon as it is built; lint
+and elab beside test; the unmutated runs of the mutants' named tests beside the mutants. No full
+run of the test command with these changes was completed under this load: the common-cell and
+Q-Channel unit tests (31 passed) with the 12 proof tasks in one pool took 827 s (the three-domain
+inrush induction 310 s of it), `make formal` then reported all 5 proofs PASS from that pool, and
+the mutant runner killed M05 and M08 in 14 s. The top-level tests' bounded waits and stall
+watchdog (20,000 aon_clk cycles of a test's own code with no bounded wait and no APB transfer)
+were elaborated by Verilator but no top-level test has run with them yet. The CI run time of this
+landing is the one `.ci/run` prints; it is not measured here.
+
 `make lint` (Verilator -Wall and slang on both wrappers, Verible format check, the C driver with
 -Werror) and `make elab` (Yosys: no latch, combinational loop, undriven or multiply driven net in
 either wrapper) are clean.
