@@ -19,6 +19,7 @@ package arp_tb_cfg_pkg;
   localparam int unsigned NUM_BRIDGE = 8;
   localparam int unsigned NUM_WAKE = 32;
   localparam int unsigned NUM_ROSC = 2;  // ring-oscillator monitors per DVFS domain
+  localparam int unsigned NUM_BUSY = 4;  // busy inputs per DVFS domain
   localparam int unsigned NUM_CLUSTER = 4;
 `else
   localparam string CFG_NAME = "bringup";
@@ -36,6 +37,7 @@ package arp_tb_cfg_pkg;
   localparam int unsigned NUM_BRIDGE = 2;
   localparam int unsigned NUM_WAKE = 4;
   localparam int unsigned NUM_ROSC = 1;
+  localparam int unsigned NUM_BUSY = 2;
   localparam int unsigned NUM_CLUSTER = 1;
 `endif
 

@@ -22,30 +22,33 @@ module tb_arp_pmu;
   arp_apb_intf apb_if (.clk(apb_clk));
   arp_pmu_intf pmu_if (.aon_clk(aon_clk));
 
-  // TIE-OFF of the ring-oscillator monitor and busy-input pins (AVS and governor disabled at
-  // reset): no monitor answers and no core is busy. Sizes from the specification's architecture
-  // section. To be replaced by the monitor and busy-input models.
-`ifdef ARP_CFG_PHONE
-  localparam int unsigned TieNumRosc = 2;
-  localparam int unsigned TieNumBusy = 4;
-`else
-  localparam int unsigned TieNumRosc = 1;
-  localparam int unsigned TieNumBusy = 2;
-`endif
-  localparam int unsigned TieRoscCntW = 16;
-  logic [NUM_DVFS-1:0][TieNumRosc-1:0]                  tie_rosc_req;
-  logic [NUM_DVFS-1:0][TieNumRosc-1:0]                  tie_rosc_ack;
-  logic [NUM_DVFS-1:0][TieNumRosc-1:0][TieRoscCntW-1:0] tie_rosc_cnt;
-  logic [NUM_DVFS-1:0][TieNumBusy-1:0]                  tie_busy;
+  // Ring-oscillator monitor and busy-input pins, driven by their models (arp_avs_env), and the
+  // observation points of the AVS units and governors on the interfaces between units
+  arp_avs_intf avs_if (.aon_clk(aon_clk));
 
-  assign tie_rosc_ack = '0;
-  assign tie_rosc_cnt = '0;
-  assign tie_busy     = '0;
-
-  // A tied-off monitor never answers: no test that keeps the tie-off may start a measurement.
-  a_tie_rosc_idle :
-  assert property (@(posedge aon_clk) disable iff (!pmu_if.por_n) tie_rosc_req == '0)
-  else $error("ring-oscillator monitor request with the monitors tied off");
+  for (genvar k = 0; k < NUM_DVFS; k++) begin : g_avs_obs
+    assign avs_if.settled[k]     = u_dut.u_top.g_dvfs[k].settled;
+    assign avs_if.avs_req[k]     = u_dut.u_top.g_dvfs[k].avs_req;
+    assign avs_if.avs_ack[k]     = u_dut.u_top.g_dvfs[k].avs_ack;
+    assign avs_if.req_valid[k]   = u_dut.u_top.dvfs_req_v_gov[k];
+    assign avs_if.req_opp[k]     = u_dut.u_top.dvfs_req_opp_gov[k];
+    assign avs_if.tgt_opp[k]     = u_dut.u_top.dvfs_sts[k].tgt_opp;
+    assign avs_if.cur_opp[k]     = u_dut.u_top.dvfs_sts[k].req_opp;
+    assign avs_if.dv_fault[k]    = u_dut.u_top.dvfs_sts[k].fault;
+    assign avs_if.gov_restart[k] = u_dut.u_top.gov_restart[k];
+    assign avs_if.avs_en[k]      = u_dut.u_top.avs_en[k];
+    // In every test: a monitor request rises only with the loop enabled (a round starts only
+    // enabled); the reference model checks the rest where a test starts it
+    for (genvar m = 0; m < NUM_ROSC; m++) begin : g_mon_req
+      a_rosc_req_en :
+      assert property (@(posedge aon_clk) disable iff (!pmu_if.por_n) $rose(
+          avs_if.rosc_req[k][m]
+      ) |-> $past(
+          avs_if.avs_en[k]
+      ))
+      else $error("monitor %0d of DVFS domain %0d requested with AVS disabled", m, k);
+    end
+  end
 
   // Clocks
   initial begin
@@ -176,10 +179,10 @@ module tb_arp_pmu;
       .ts_ack_i      (pmu_if.ts_ack),
       .ts_data_i     (pmu_if.ts_data),
       .thermtrip_o   (pmu_if.thermtrip),
-      .rosc_req_o    (tie_rosc_req),
-      .rosc_ack_i    (tie_rosc_ack),
-      .rosc_cnt_i    (tie_rosc_cnt),
-      .busy_i        (tie_busy)
+      .rosc_req_o    (avs_if.rosc_req),
+      .rosc_ack_i    (avs_if.rosc_ack),
+      .rosc_cnt_i    (avs_if.rosc_cnt),
+      .busy_i        (avs_if.busy)
   );
 
   // Protocol assertions at every interface, clock monitors on every gated clock
@@ -222,7 +225,8 @@ module tb_arp_pmu;
       $error("no +TEST=<name> given");
       $fatal(1, "no test");
     end
-    env  = new(apb_if, pmu_if, name);
+    env = new(apb_if, pmu_if, name);
+    env.attach_avs(avs_if);
     test = create_test(name, env);
     if (test == null) begin
       $error("unknown test %s", name);

@@ -9,6 +9,7 @@ dv/env/arp_tb_reg_pkg.sv
 dv/env/arp_pdt_probe_pkg.sv
 dv/env/arp_apb_intf.sv
 dv/env/arp_pmu_intf.sv
+dv/env/arp_avs_intf.sv
 dv/env/arp_env_pkg.sv
 dv/top/arp_test_pkg.sv
 dv/env/arp_apb_sva.sv
