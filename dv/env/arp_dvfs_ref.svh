@@ -29,7 +29,8 @@ class arp_dvfs_ref;
     K_NONE,
     K_VUP,
     K_FREQ,
-    K_VDOWN
+    K_VDOWN,
+    K_AVS     // an AVS step: a voltage step at the target, volt_opp unchanged, no done event
   } kind_e;
 
   localparam int unsigned WIN = 16;  // cycles a superseded target stays a candidate
@@ -83,10 +84,16 @@ class arp_dvfs_ref;
   int unsigned n_irq;  // events that set IRQ_DVFS since reset
   longint now;
   int unsigned n_errors;
+  // AVS reference model (specification: DVFS controller, voltage codes and AVS step): when
+  // attached, the codes are the points' effective codes and a regulator step at the target
+  // with an AVS request pending is the AVS step
+  arp_avs_ref avs;
+  int unsigned n_avs_steps[NUM_DVFS];
 
   function new(arp_pdt_regs regs, arp_pll_ref pll);
     this.regs = regs;
     this.pll  = pll;
+    avs       = null;
     tag       = "DVFS REF";
     reset();
   endfunction
@@ -132,8 +139,9 @@ class arp_dvfs_ref;
       n_done[k]     = 0;
       n_fault[k]    = 0;
       log[k].delete();
-      t_skip[k]    = -1000;
-      skip_code[k] = 8'h00;
+      t_skip[k]      = -1000;
+      skip_code[k]   = 8'h00;
+      n_avs_steps[k] = 0;
     end
     irq      = 1'b0;
     n_irq    = 0;
@@ -149,7 +157,23 @@ class arp_dvfs_ref;
 
   // ---- Table and timing (register model) ----------------------------------------------------
   function logic [7:0] vcode(int unsigned k, int i);
+    if (avs != null) return avs.eff_code(k, i, regs.get_rw(regs.opp_addr(k, i)) [7:0]);
     return regs.get_rw(regs.opp_addr(k, i)) [7:0];
+  endfunction
+
+  // Lowest rail code at which point i's frequency is allowed: its code; with AVS, its vmin
+  // below its effective code (specification: DVFS controller, AVS step)
+  function logic [7:0] vfloor(int unsigned k, int i);
+    logic [7:0] v;
+    v = vcode(k, i);
+    if (avs != null && avs.vmin(k, i) < int'(v)) v = 8'(avs.vmin(k, i));
+    return v;
+  endfunction
+
+  // A regulator step to code at the target with the AVS step request pending: the AVS step
+  function bit avs_step_now(int unsigned k, logic [7:0] code);
+    if (avs == null || !at_target(k) || emerg) return 1'b0;
+    return avs.vif.avs_req[k] === 1'b1 && avs.vif.avs_ack[k] !== 1'b1 && code == vcode(k, eff(k));
   endfunction
 
   function logic [7:0] pcfg(int unsigned k, int i);
@@ -459,6 +483,14 @@ class arp_dvfs_ref;
             step_tgt[k]   = volt[k];
             st[k]         = S_VREG;
             t_state[k]    = now;
+          end else if (vrise && avs_step_now(k, vcode_pin[k])) begin
+            vcode_step[k] = vcode_pin[k];
+            step_tgt[k]   = eff(k);
+            kind[k]       = K_AVS;
+            st[k]         = S_VREG;
+            t_state[k]    = now;
+            n_avs_steps[k]++;
+            log[k].push_back($sformatf("A%0d", eff(k)));
           end else if (vrise) volt_start(k, vcode_pin[k]);
           else if (drise) freq_start(k, 1'b1, arp_pdt_probe_pkg::div_m1[k]);
           else if (fbrise && relock_cause(p)) freq_start(k, 1'b0, 0);

@@ -14,6 +14,7 @@ class arp_env;
   arp_scoreboard       sb;
   arp_coverage         cov;
   arp_sec_access       sec;  // accesses of either world (security split)
+  arp_avs_env          avs;  // monitor and busy-input models, AVS and governor references
   longint              watchdog_cycles;  // the test fails after this many aon_clk cycles
   string               test_name;
   int unsigned         n_read_mismatch;
@@ -37,6 +38,16 @@ class arp_env;
     n_read_mismatch = 0;
     post_por_cycles = 64;
   endfunction
+
+  // The ring-oscillator monitor and busy-input models on their pins (the test bench calls it
+  // once, before the test): they run from then on; the AVS and governor reference models start
+  // when a test calls avs.start()
+  task attach_avs(virtual arp_avs_intf vif);
+    avs = new(vif, pmu_vif, drv);
+    fork
+      avs.run_models();
+    join_none
+  endtask
 
   function bit [NUM_PD-1:0] mon_needs_on();
     bit [NUM_PD-1:0] v;

@@ -146,7 +146,7 @@ class arp_pdt_checker;
     best = 0.0;
     for (int i = 0; i < NUM_OPP; i++) begin
       realtime per;
-      if (dvfs.vcode(k, i) > v) continue;
+      if (dvfs.vfloor(k, i) > v) continue;
       per = src_period_ps(1 + dvfs_pll(k)) * (dvfs.div_m1(k, i) + 1) / 1000.0;
       if (best == 0.0 || per < best) best = per;
     end
