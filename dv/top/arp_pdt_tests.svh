@@ -11,6 +11,8 @@
 `include "arp_pdt_clk_check.svh"
 `include "arp_pdt_checker.svh"
 `include "arp_pdt_base.svh"
+`include "arp_avs_opp_src.svh"
+`include "arp_avs_ctl.svh"
 `include "arp_test_pll_lock.svh"
 `include "arp_test_pll_timeout.svh"
 `include "arp_test_pll_loss.svh"

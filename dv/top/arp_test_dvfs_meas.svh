@@ -6,16 +6,64 @@
 // which the DVFS controller raises its divider command to the later of the first edge at which
 // its status shows the target point with busy low and, for every clock of the domain, the end of
 // its first full period at the new ratio. Fails on any pair above 16 cycles and prints the worst.
+// +AVS_GOV: the same figure with AVS and the governor enabled (the specification's figure holds
+// with both): the AVS loop runs its rounds (every monitor inside the band of every point, so no
+// AVS step is due), and every request of the measurement is the governor's (selected, every busy
+// input high, one-window hysteresis, GOV_PTS minimum, maximum and up point all the target), on
+// the path DVFS_REQ takes; the AVS and governor reference models check both units throughout.
 class arp_test_dvfs_meas extends arp_pdt_base;
   localparam real LIMIT_CYCLES = 16.0;
 
-  realtime rises  [NUM_CLK][$];
-  bit      rec_on;
+  realtime    rises               [NUM_CLK][$];
+  bit         rec_on;
+  arp_avs_ctl avsgov;  // +AVS_GOV
 
   function new(arp_env env, string name);
     super.new(env, name);
     rec_on = 1'b0;
+    avsgov = null;
   endfunction
+
+  // AVS on domain k (every point at code 0x60: target 16 x 0x60, band 24, monitors counting 16
+  // per code, period 4 x 16 cycles) and the governor selected with 256-cycle windows
+  task avs_gov_on(int unsigned k);
+    avsgov = new(env, chk);
+    avsgov.start();
+    for (int m = 0; m < NUM_ROSC; m++) begin
+      env.avs.rosc[k][m].gain = 16;
+      env.avs.rosc[k][m].skew = 4 * m;
+    end
+    for (int i = 0; i < NUM_OPP; i++) begin
+      avsgov.avs_wr(k, 8'(arp_avs_ref::AVS_TGT0 + 4 * i), {16'd24, 16'(16 * 8'h60)});
+      avsgov.avs_wr(k, 8'(arp_avs_ref::AVS_VLIM0 + 4 * i), {16'd0, 8'h70, 8'h50});
+    end
+    avsgov.avs_wr(k, arp_avs_ref::AVS_TIMING, {16'd300, 16'd4});
+    avsgov.avs_wr(k, arp_avs_ref::AVS_CTRL, 32'h0000_FF01);
+    env.avs.busy[k].set_all(100);
+    avsgov.gov_wr(k, arp_gov_ref::GOV_HYST, 32'h0000_0101);
+    avsgov.gov_wr(k, arp_gov_ref::GOV_PTS, {
+                  12'd0, 4'(chk.dvfs.req[k]), 4'd0, 4'(chk.dvfs.req[k]), 4'd0, 4'(chk.dvfs.req[k])
+                  });
+    avsgov.gov_wr(k, arp_gov_ref::GOV_CTRL, 32'h0000_0003);
+  endtask
+
+  // Request point i of domain k: a DVFS_REQ write, or with +AVS_GOV the governor's request
+  task meas_req(int unsigned k, int unsigned i);
+    int unsigned n;
+    if (avsgov == null) begin
+      dvfs_req(k, i);
+      return;
+    end
+    avsgov.gov_wr(k, arp_gov_ref::GOV_PTS, {12'd0, 4'(i), 4'd0, 4'(i), 4'd0, 4'(i)});
+    // The request comes at the end of the next window (256 cycles)
+    n = 0;
+    while (chk.dvfs.req[k] != int'(i) && n < 3 * 256 + 50) begin
+      env.wait_cycles(1);
+      n++;
+    end
+    check(chk.dvfs.req[k] == int'(i), $sformatf(
+          "no governor request of point %0d within %0d cycles", i, n));
+  endtask
 
   task watch(int unsigned c);
     forever begin
@@ -64,6 +112,7 @@ class arp_test_dvfs_meas extends arp_pdt_base;
     end
     // A first step takes the ratio of the domain's clocks from CLK_CFG
     dvfs_go(k, 1, "first point");
+    if ($test$plusargs("AVS_GOV")) avs_gov_on(k);
     id = probe_id(k);
     check(id >= 0, "no DVFS controller probe matches the divider command of domain 0");
     if (id < 0) return;
@@ -75,13 +124,13 @@ class arp_test_dvfs_meas extends arp_pdt_base;
         real     cyc;
         realtime per_b;
         if (a == b) continue;
-        dvfs_req(k, a);
+        meas_req(k, a);
         wait_dvfs(k, 4000, $sformatf("to point %0d", a));
         env.wait_cycles(20);
         foreach (cs[i]) rises[cs[i]].delete();
         rec_on = 1'b1;
         t_req  = $realtime;
-        dvfs_req(k, b);
+        meas_req(k, b);
         wait_dvfs(k, 4000, $sformatf("pair %0d -> %0d", a, b));
         env.wait_cycles(40);
         rec_on = 1'b0;
@@ -118,6 +167,15 @@ class arp_test_dvfs_meas extends arp_pdt_base;
           worst_b = b;
         end
       end
+    end
+    if (avsgov != null) begin
+      $display("DVFS FREQUENCY CHANGE %s with AVS and the governor: %0d AVS rounds, %0d %s", name,
+               env.avs.avs.n_rounds[k], env.avs.gov.n_req[k], "governor requests");
+      check(env.avs.gov.n_req[k] >= n_pairs, $sformatf(
+            "%0d governor requests for %0d pairs", env.avs.gov.n_req[k], n_pairs));
+      check(env.avs.avs.n_rounds[k] > 0, "no AVS round during the measurement");
+      check(env.avs.avs.n_steps[k] == 0, "an AVS step during the measurement (none is due)");
+      n_local_errors += env.avs.total_errors();
     end
     $display("DVFS FREQUENCY CHANGE %s: worst %.2f aon_clk cycles (ratio %0d -> %0d), %s",
              CFG_NAME, worst, NUM_OPP - worst_a, NUM_OPP - worst_b,
