@@ -5,8 +5,9 @@ other cover points the test plans list as covered.
 Per configuration: every domain makes each of the twelve mode pairs, and a deny is seen at every
 chain position (each device slot and a bridge slot) in both distributor modes.
 Over the passing top-level tests of both configurations: each of the requirements' six corner
-cases, dependency rows with 0, 1, 2 and 3 or more parents, every inrush contention level
-(covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
+cases, dependency rows with 0, 1, 2 and 3 or more parents, every inrush contention level, every
+decision and event of the AVS and governor reference models but those of features not yet in the
+RTL, which are reported only (covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
 distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, a dependency row refused as a
 self dependency and one refused as a cycle.
 
@@ -41,6 +42,26 @@ GLOBAL_BINS = {
     "inrush level (charging weight of the budget)": (re.compile(r"\.cp_lvl\.l\[(\d+)\]$"),
                                                      ["0", "up to 25 %", "up to 50 %",
                                                       "up to 75 %", "up to 100 %"]),
+    # AVS and governor reference models (arp_avs_cov): each decision of the AVS loop and of the
+    # governor, each AVS event (the event none is below: a feature not yet in the RTL)
+    "AVS decision": (re.compile(r"\.cp_avs_dec\.a\[(\d+)\]$"), [
+        "step up", "step down", "inside the band", "limit (below target at vmax)",
+        "above the band at vmin", "round with a monitor timeout", "round abandoned",
+        "step up onto vmax", "step down onto vmin"]),
+    "AVS event": (re.compile(r"\.cp_avs_evt\.e\[(\d+)\]$"), ["limit", "timeout", "bound"]),
+    "governor decision": (re.compile(r"\.cp_gov_dec\.g\[(\d+)\]$"), [
+        "up by step", "up by jump", "down", "up at the maximum (no request)",
+        "down at the minimum (no request)", "window end in FAULT", "up run growing",
+        "down run growing", "DVFS_REQ dropped while selected"]),
+}
+# Cover points of features the specification added that the RTL does not have yet: their tests
+# are listed known failures, so no passing test can reach them; they are reported, not checked,
+# until the RTL lands (then they move into GLOBAL_BINS)
+PENDING_BINS = {
+    "AVS event (not yet in the RTL)": (re.compile(r"\.cp_avs_evt\.e\[(\d+)\]$"),
+                                       {3: "none (the loop entered STOPPED)"}),
+    "AVS up step taken (not yet in the RTL)": (re.compile(r"\.cp_avs_up\.u\[(\d)\]$"),
+                                               {2: "2 codes", 4: "4 codes"}),
 }
 # COVERAGE lines of arp_coverage::report (counters without a covergroup)
 LOG_DENY_RE = re.compile(r"^COVERAGE (\S+) deny +(expander|sequencer) positions:[ \d]* "
@@ -129,6 +150,18 @@ def check_global(bins):
     return holes
 
 
+def report_pending(bins):
+    """Cover points of features not yet in the RTL: reported, not checked."""
+    for what, (regex, names) in PENDING_BINS.items():
+        hits = {i: 0 for i in names}
+        for name, count in bins.items():
+            m = regex.search(name)
+            if m and int(m.group(1)) in hits:
+                hits[int(m.group(1))] += count
+        print(f"coverage {what}, not checked: " +
+              ", ".join(f"{names[i]} {hits[i]}" for i in sorted(names)))
+
+
 def check_logs(tests):
     """The COVERAGE lines each passing top-level test printed (its log, build/test/logs)."""
     holes = []
@@ -178,6 +211,7 @@ def main():
     for cfg, key in CONFIGS.items():
         holes += check(cfg, key, all_bins, tests)
     holes += check_global(all_bins)
+    report_pending(all_bins)
     holes += check_logs(tests)
     for h in holes:
         print(f"COVERAGE HOLE {h}")

@@ -1,0 +1,196 @@
+Test plan: adaptive voltage scaling and the DVFS governor at the top level
+=========================================================================
+
+Top-level tests of the AVS units (``arp_avs``) and the hardware DVFS governors
+(``arp_dvfs_gov``), seen at the pins of ``arp_pmu_phone`` and ``arp_pmu_bringup``. They are
+written from the specification (:doc:`units_pll_dvfs_thermal`, sections "Adaptive voltage
+scaling", "DVFS governor" and the AVS and governor ranges; :doc:`integration`, the
+ring-oscillator monitor and busy-input pins; :doc:`uarch_avs`, ports and timing;
+:doc:`uarch_dvfs`, the AVS step and effective codes; :doc:`registers`, interrupt sources 16 and
+17); expected values come from reference models written from the specification and from the
+tests' own calculations, never from the design. Each test runs in the top-level environment of
+the PLL, DVFS and thermal tests (see :doc:`testplan_pll_dvfs_thermal`) with the models below, and
+ends with ``TEST PASSED`` or ``$fatal``. Tests are listed in ``dv/tests/avs/tests.txt`` as
+``avs_<test>_<configuration>`` and ``gov_<test>_<configuration>`` with fixed seeds.
+
+Environment
+-----------
+
+Pin models (``dv/env``), which replace the test bench's former tie-offs of the monitor and busy
+pins in every top-level test (the units are disabled at reset, so no other test starts a
+measurement; the test bench asserts in every test that no monitor request rises with AVS
+disabled):
+
+- ``arp_rosc_model``, one per monitor (Phone 2, Bring-up 1 per DVFS domain): the four-phase
+  request / acknowledge with a count on the model's own clock (3.1 ns and up, a different period
+  and phase per monitor, asynchronous to aon_clk). A request seen high starts a measurement;
+  after a latency drawn from a programmable range the count is driven, one model cycle later the
+  acknowledge rises; the count holds while the acknowledge is high and takes a random value after
+  it falls. The count is ``gain x rail + skew`` (saturated to 16 bits), where ``rail`` is the code
+  the regulator model of the monitor's DVFS domain last acknowledged, so raising the code raises
+  the count, and ``skew`` is the test's slow (negative) or fast (positive) silicon. Fault knobs:
+  never answer (while set) and answer a programmable time after the request (past the AVS
+  timeout).
+- ``arp_busy_model``, one per DVFS domain (Phone 4, Bring-up 2 inputs): asynchronous levels on
+  the model's own clock (7.3 ns and up), each high for a programmable duty of every 20 model
+  cycles, inputs staggered by a quarter period; the tests change the duty just after a window's
+  end, so that a window sees one duty (up to the synchronizer's cycles).
+- The test bench also drives, from the design's hierarchy, the signals of the interface table
+  between units that the AVS units and governors take as inputs: ``settled``, the AVS step
+  request and acknowledge, the request path into each DVFS controller, the controller's
+  effective target, requested index and FAULT, the AVS_CTRL enable and the GOV_CTRL restart as
+  they reach the units. The reference models take them as stimulus (the time a register write
+  reaches a unit is not known to the cycle at the APB side), compare the enable with the value
+  software wrote, and predict and check everything else.
+
+Reference models (``dv/env``), advanced once per aon_clk cycle 1 ns after the rising edge, and
+from the register writes of the tests:
+
+- ``arp_avs_ref`` (AVS units): the registers software wrote (AVS_CTRL, AVS_TIMING, AVS_TGT_i,
+  AVS_VLIM_i, AVS_OFS_i), the effective codes ``max(vmin, min(vmax, OPP code + offset))``, and
+  the loop state cycle by cycle (OFF, STOPPED, SUSPENDED, WAIT, MEASURE, the two DECIDE cycles,
+  the table write and the AVS step request). Checks at the pins: a round starts with the request
+  of every monitor taking part (AVS_CTRL monitor enable set, not failed) in the cycle after the
+  period's 16 x max(period, 1) WAIT cycles once every handshake has ended (the acknowledge
+  synchronizer makes that one of two cycles), and at no other time; each capture (the request's
+  fall) 1 or 2 cycles after the acknowledge was first seen high at the pin; a request never
+  withdrawn (a timed-out request held until its late acknowledge); the AVS step request high in
+  exactly the cycles the specification gives (from edge 4 after the last capture to the edge
+  after the acknowledge). Predicts the timeouts (in the round's timeout cycle), the failed
+  monitors, STOPPED and the event none, the abandoned rounds (the domain not settled or AVS
+  disabled before the last capture), and each decision: the lowest count, below the target (step
+  up by the up step, 1, 2 or 4 codes, never past vmax; event bound onto vmax; event limit at
+  vmax), above target plus band (step down one code, event bound onto vmin, nothing at vmin),
+  inside the band; the offset written; AVS_STATUS, AVS_EVT, AVS_CNT_m, AVS_OFS_i and IRQ_AVS.
+- ``arp_gov_ref`` (governors): the registers software wrote, the windows of 2^w cycles from the
+  cycle after each GOV_CTRL restart, the busy count of each window as bounds (each cycle counts
+  one of the pin's two previous samples, the synchronizer's 2 or 3 cycles), the utilization
+  shift, the up and down runs with their hysteresis counts (0 counting as 1), the point (R + 1,
+  the up point in jump mode when above R, R - 1, bounded by the minimum and maximum with fields
+  at or above NUM_OPP counting as NUM_OPP - 1, the maximum winning over a higher minimum), the
+  hold in FAULT and with select low. Checks on the request path into the controller: each
+  request of the predicted point in the second cycle after its window's last cycle, one cycle
+  long, and no other request while the governor is selected (so an ignored DVFS_REQ write that
+  leaks is caught). A window whose count bounds straddle a threshold is an error (the stimulus is
+  too close). Predicts GOV_STATUS (utilization, valid, hold, last point, both runs), GOV_DECS
+  (saturating, cleared by GOV_CMD), GOV_EVT and IRQ_GOV.
+- ``arp_dvfs_ref`` (the DVFS controllers, :doc:`testplan_pll_dvfs_thermal`), with the AVS model
+  attached by these tests: every voltage code is the point's effective code (voltage before
+  frequency, the unchanged-code rule, the code of each regulator handshake), and a regulator
+  handshake at the target with the AVS step request pending is the AVS step (the target's
+  effective code, the voltage point unchanged, no done event). Each governor request seen on the
+  path is a request of the domain for it. The clock checker compares every clock of a DVFS domain
+  with the rail, a point's frequency allowed from the lower of its effective code and its vmin (a
+  point's frequency is allowed at every code from its vmin). Without the AVS model (every other
+  test) both are as before.
+
+Register reads are made only while the model predicts no change from before the transfer to its
+end (repeated otherwise), so every compared bit is exact.
+
+Cover points (``arp_avs_cov``, sampled by the reference models, checked by ``dv/cov_check.py``
+over the passing top-level tests): each AVS decision (step up, step down, inside the band,
+limit, at vmin, a round with a timeout, an abandoned round, a step up onto vmax, a step down onto
+vmin), the AVS events limit, timeout and bound, and each governor decision (up by step, up by
+jump, down, an up decision at the maximum and a down decision at the minimum with no request, a
+window end in FAULT, an up run and a down run growing, a DVFS_REQ write dropped while selected).
+The event none and the up steps of 2 and 4 codes are sampled and reported by the check but not
+checked while their tests fail (the feature is not in the RTL yet).
+
+Tests
+-----
+
+Every test runs on both configurations (DVFS domain 0, points at the table's reset codes
+``0x40 + 8 i`` with the PLL setting 0x10), monitors at 16 counts per code, every point's target
+16 times its OPP code and band 24 counts (1.5 codes), vmin and vmax 16 codes from the OPP code
+unless stated, AVS period 4 x 16 cycles. The planted fault is the one-line RTL change, made in a
+scratch copy of the worktree outside the repository, on which the test was seen to fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Stimulus and checks
+     - Planted fault (fails)
+   * - ``avs_conv_slow``
+     - Slow silicon (4.7 codes below nominal): the loop steps up one code per round; the band is
+       reached after exactly the number of stepping rounds the test calculates (5) plus the
+       in-band round, the rail carries the final code, the offset is the difference, no event,
+       no DVFS done event; registers and IRQ_RAW.
+     - PENDING
+   * - ``avs_conv_fast``
+     - Fast silicon (5 codes above): 4 steps down, as above.
+     - PENDING
+   * - ``avs_bound``
+     - vmax 3 codes above: three steps, bound once, then limit in every round; vmin 2 codes
+       below: two steps down, bound, then rounds at vmin with no event.
+     - PENDING
+   * - ``avs_timeout``
+     - A monitor answers twice the timeout late: event timeout, AVS_CNT_m timed out with its
+       count kept, the request held until the late acknowledge whose count is dropped, no
+       decision; Phone: the next round one period later decides with both monitors.
+     - PENDING
+   * - ``avs_fail``
+     - Monitor enables, failed monitors left out (Phone: the loop goes on with monitor 0),
+       STOPPED with the event none when none is left, re-enable clears failed and the loop runs
+       again.
+     - Fails on the RTL (the feature is not in it); fault to plant once it is.
+   * - ``avs_upstep``
+     - Up steps of 2 and 4 codes (fields 1, 2 and 3) clamped onto vmax with bound, the down step
+       staying one code.
+     - Fails on the RTL (the feature is not in it); fault to plant once it is.
+   * - ``avs_susp``
+     - A DVFS request during a round: the round abandoned, SUSPENDED during the step, the step
+       applies the new point's effective code, the first round one period after settling;
+       convergence at both points, each keeping its offset.
+     - PENDING
+   * - ``avs_opp``
+     - A learned offset at point t, then point t + 1 seeded above, equal to and below the rail:
+       the step order and each handshake's code from the effective codes (no handshake when equal),
+       the rail check of the clock checker throughout; then the loop at t + 1.
+     - PENDING
+   * - ``gov_up``
+     - Step mode one point per full-busy window to the top (no request at the top); jump mode to
+       the up point, then R + 1.
+     - PENDING
+   * - ``gov_hyst``
+     - Down hysteresis 2, up 3: runs counted in GOV_STATUS, decisions only when the run reaches
+       its count, a run broken by a window between the thresholds, a utilization equal to the down
+       threshold not below it, GOV_DECS counted and cleared.
+     - PENDING
+   * - ``gov_minmax``
+     - Bounds 1 and 2: requests up to 2, no request above, down to 1, none below; fields at 15
+       and 0: the maximum (0) wins.
+     - PENDING
+   * - ``gov_sw``
+     - DVFS_REQ ignored while selected, measured but no decision while deselected, DVFS_REQ
+       working again, select leaving the requested index; hold in FAULT (no decision, runs
+       cleared, GOV_STATUS hold), recovery after the fault clear.
+     - PENDING
+   * - ``gov_therm``
+     - Requests above the warm cap (requested index to the top, target at the cap), down below
+       it; the emergency by TH_TRIG: point 0 while the governor's requests go on, the trip.
+     - PENDING
+   * - ``avs_random_s1``, ``_s2``
+     - 14 random phases: DVFS_REQ writes, governor select and jump, busy duty, monitor skews, warm
+       caps, AVS enabled throughout.
+     - PENDING
+   * - ``pdt_dvfs_meas_avs_gov_phone``
+     - The DVFS frequency-change figure (:doc:`testplan_pll_dvfs_thermal`) with AVS running
+       rounds inside the band and every request the governor's (GOV_PTS minimum, maximum and up
+       point the target, every input busy).
+     - PENDING
+
+Known failures
+--------------
+
+``avs_fail`` and ``avs_upstep`` on both configurations test features the specification added
+last (monitor enables, failed monitors, STOPPED and the event none, the programmable up step);
+the RTL does not have them yet, so they fail and are listed in ``dv/known_failures.txt``. The
+other tests leave those bits out of their compares (AVS_CTRL [15:8] and [5:4], AVS_CNT_m [18],
+AVS_EVT [3], the STOPPED state) and do not depend on them.
+
+What was run
+------------
+
+PENDING
