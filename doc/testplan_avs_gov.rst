@@ -80,9 +80,10 @@ from the register writes of the tests:
   handshake at the target with the AVS step request pending is the AVS step (the target's
   effective code, the voltage point unchanged, no done event). Each governor request seen on the
   path is a request of the domain for it. The clock checker compares every clock of a DVFS domain
-  with the rail, a point's frequency allowed from the lower of its effective code and its vmin (a
-  point's frequency is allowed at every code from its vmin). Without the AVS model (every other
-  test) both are as before.
+  with the rail, a point's frequency allowed from the lower of its effective code and its vmin
+  when software programmed one (a point's frequency is allowed at every code from its vmin; a
+  vmin of 0, the reset value, keeps the effective code as the floor). Without the AVS model
+  (every other test) both are as before.
 
 Register reads are made only while the model predicts no change from before the transfer to its
 end (repeated otherwise), so every compared bit is exact.
@@ -102,8 +103,11 @@ Tests
 Every test runs on both configurations (DVFS domain 0, points at the table's reset codes
 ``0x40 + 8 i`` with the PLL setting 0x10), monitors at 16 counts per code, every point's target
 16 times its OPP code and band 24 counts (1.5 codes), vmin and vmax 16 codes from the OPP code
-unless stated, AVS period 4 x 16 cycles. The planted fault is the one-line RTL change, made in a
-scratch copy of the worktree outside the repository, on which the test was seen to fail.
+unless stated, AVS period 4 x 16 cycles. The last column is to give the one-line RTL change, made in a
+scratch copy of the worktree outside the repository, on which the test was seen to fail. No
+planted fault has been run yet (the machine's build times did not allow it in this change): the
+column names the fault prepared for each test, and no test counts as checked against a fault until
+its run is recorded here.
 
 .. list-table::
    :header-rows: 1
@@ -117,19 +121,19 @@ scratch copy of the worktree outside the repository, on which the test was seen 
        reached after exactly the number of stepping rounds the test calculates (5) plus the
        in-band round, the rail carries the final code, the offset is the difference, no event,
        no DVFS done event; registers and IRQ_RAW.
-     - PENDING
+     - Not run yet; planned: the AVS up step of 2 codes (``e_q + 1`` as ``e_q + 2``).
    * - ``avs_conv_fast``
      - Fast silicon (5 codes above): 4 steps down, as above.
-     - PENDING
+     - Not run yet; planned: the AVS down step of 2 codes.
    * - ``avs_bound``
      - vmax 3 codes above: three steps, bound once, then limit in every round; vmin 2 codes
        below: two steps down, bound, then rounds at vmin with no event.
-     - PENDING
+     - Not run yet; planned: the AVS up step of 2 codes (past vmax).
    * - ``avs_timeout``
      - A monitor answers twice the timeout late: event timeout, AVS_CNT_m timed out with its
        count kept, the request held until the late acknowledge whose count is dropped, no
        decision; Phone: the next round one period later decides with both monitors.
-     - PENDING
+     - Not run yet; planned: the late count kept (capture without the late check); the timeout one cycle late (Phone).
    * - ``avs_fail``
      - Monitor enables, failed monitors left out (Phone: the loop goes on with monitor 0),
        STOPPED with the event none when none is left, re-enable clears failed and the loop runs
@@ -143,43 +147,43 @@ scratch copy of the worktree outside the repository, on which the test was seen 
      - A DVFS request during a round: the round abandoned, SUSPENDED during the step, the step
        applies the new point's effective code, the first round one period after settling;
        convergence at both points, each keeping its offset.
-     - PENDING
+     - Not run yet; planned: no abandon when the domain stops being settled (only on disable).
    * - ``avs_opp``
      - A learned offset at point t, then point t + 1 seeded above, equal to and below the rail:
        the step order and each handshake's code from the effective codes (no handshake when equal),
        the rail check of the clock checker throughout; then the loop at t + 1.
-     - PENDING
+     - Not run yet; planned: the controller's table taking the OPP_i codes in place of the effective codes.
    * - ``gov_up``
      - Step mode one point per full-busy window to the top (no request at the top); jump mode to
        the up point, then R + 1.
-     - PENDING
+     - Not run yet; planned: jump taken when the up point equals R (``>`` as ``>=``).
    * - ``gov_hyst``
      - Down hysteresis 2, up 3: runs counted in GOV_STATUS, decisions only when the run reaches
        its count, a run broken by a window between the thresholds, a utilization equal to the down
        threshold not below it, GOV_DECS counted and cleared.
-     - PENDING
+     - Not run yet; planned: the up hysteresis one window late (``up_run + 1 >=`` as ``up_run >=``).
    * - ``gov_minmax``
      - Bounds 1 and 2: requests up to 2, no request above, down to 1, none below; fields at 15
        and 0: the maximum (0) wins.
-     - PENDING
+     - Not run yet; planned: the maximum bound one point too high.
    * - ``gov_sw``
      - DVFS_REQ ignored while selected, measured but no decision while deselected, DVFS_REQ
        working again, select leaving the requested index; hold in FAULT (no decision, runs
        cleared, GOV_STATUS hold), recovery after the fault clear.
-     - PENDING
+     - Not run yet; planned: DVFS_REQ passing the mux while selected.
    * - ``gov_therm``
      - Requests above the warm cap (requested index to the top, target at the cap), down below
        it; the emergency by TH_TRIG: point 0 while the governor's requests go on, the trip.
-     - PENDING
+     - Not run yet; planned: the up hysteresis one window late.
    * - ``avs_random_s1``, ``_s2``
      - 14 random phases: DVFS_REQ writes, governor select and jump, busy duty, monitor skews, warm
        caps, AVS enabled throughout.
-     - PENDING
+     - Not run yet; planned: the AVS down step of 2 codes, the up hysteresis one window late.
    * - ``pdt_dvfs_meas_avs_gov_phone``
      - The DVFS frequency-change figure (:doc:`testplan_pll_dvfs_thermal`) with AVS running
        rounds inside the band and every request the governor's (GOV_PTS minimum, maximum and up
        point the target, every input busy).
-     - PENDING
+     - Not run yet; planned: the up hysteresis one window late (the request of each pair late).
 
 Known failures
 --------------
@@ -193,4 +197,18 @@ AVS_EVT [3], the STOPPED state) and do not depend on them.
 What was run
 ------------
 
-PENDING
+On the Bring-up top level, at the commit that added the tests (before the last fixes below):
+``avs_conv_slow_bringup``, ``avs_conv_fast_bringup``, ``avs_bound_bringup`` and
+``avs_timeout_bringup`` passed (slow silicon: 5 steps up to 0x55 from 0x50 and the band in the
+6th round; fast: 4 steps down to 0x4C and the band in the 5th round, as calculated);
+``gov_up_bringup`` and ``gov_hyst_bringup`` failed on two errors of the test side, not of the
+design: the governor model took a GOV_CTRL write's select when the APB write completed, before an
+earlier DVFS_REQ pulse had passed the request path (now taken at the write's restart pulse at the
+unit), and a check of the request count ran in the cycle of the window's decision, before the
+request (the window wait now ends after the request). Those fixes, the rail floor's vmin rule and
+the select used for an ignored DVFS_REQ have been linted (Verilator, Verible format) but not
+simulated. Not run: every other test of the list on either configuration, every Phone test, the
+DVFS figure with AVS and the governor (``pdt_dvfs_meas_avs_gov_phone``, no figure yet), the
+planted faults, ``dv/cov_check.py`` with these cover points, and the regression tests of the
+brief (``pdt_dvfs_meas_phone``, ``pdt_dvfs_updown_bringup``, ``pdt_therm_caps_phone``,
+``top_reset_bringup``, ``top_random_bringup_s1``) on the changed test bench.

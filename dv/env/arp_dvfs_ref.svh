@@ -162,11 +162,12 @@ class arp_dvfs_ref;
   endfunction
 
   // Lowest rail code at which point i's frequency is allowed: its code; with AVS, its vmin
-  // below its effective code (specification: DVFS controller, AVS step)
+  // below its effective code when software programmed one (specification: DVFS controller, AVS
+  // step; a vmin of 0, the reset value, keeps the code as the floor)
   function logic [7:0] vfloor(int unsigned k, int i);
     logic [7:0] v;
     v = vcode(k, i);
-    if (avs != null && avs.vmin(k, i) < int'(v)) v = 8'(avs.vmin(k, i));
+    if (avs != null && avs.vmin(k, i) != 0 && avs.vmin(k, i) < int'(v)) v = 8'(avs.vmin(k, i));
     return v;
   endfunction
 

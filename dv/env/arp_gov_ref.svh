@@ -46,6 +46,7 @@ class arp_gov_ref;
   int unsigned n_errors;
 
   logic [31:0] ctrl[NUM_DVFS];
+  logic [31:0] ctrl_wr[NUM_DVFS];  // GOV_CTRL written, in effect from its restart at the unit
   logic [31:0] thr[NUM_DVFS];
   logic [31:0] hyst[NUM_DVFS];
   logic [31:0] pts[NUM_DVFS];
@@ -93,6 +94,7 @@ class arp_gov_ref;
     n_errors = 0;
     for (int k = 0; k < NUM_DVFS; k++) begin
       ctrl[k]       = '0;
+      ctrl_wr[k]    = '0;
       thr[k]        = 32'h0040_00C0;
       hyst[k]       = 32'h0000_0401;
       pts[k]        = {12'd0, 4'(NUM_OPP - 1), 4'd0, 4'(NUM_OPP - 1), 8'd0};
@@ -211,7 +213,9 @@ class arp_gov_ref;
   function void sw_write(int unsigned k, logic [7:0] off, logic [31:0] data);
     t_reg_chg[k] = now;
     case (off)
-      GOV_CTRL: ctrl[k] = data & 32'hF7;
+      // Applied when the write reaches the unit (its restart pulse): select must not change
+      // before a DVFS_REQ pulse written earlier has passed the path
+      GOV_CTRL: ctrl_wr[k] = data & 32'hF7;
       GOV_THR:  thr[k] = data & 32'h01FF_01FF;
       GOV_HYST: hyst[k] = data & 32'hFFFF;
       GOV_PTS:  pts[k] = data & 32'h000F_0F0F;
@@ -384,6 +388,7 @@ class arp_gov_ref;
     end
     if (t_req_exp[k] <= now) t_req_exp[k] = -1;
     // Windows: a restart in this cycle (GOV_CTRL written) clears; the window starts next cycle
+    if (vif.gov_restart[k] === 1'b1) ctrl[k] = ctrl_wr[k];
     if (vif.gov_restart[k] === 1'b1 || !enabled(k)) begin
       win_on[k] = enabled(k) && vif.gov_restart[k] === 1'b1;
       t_win0[k] = now + 1;

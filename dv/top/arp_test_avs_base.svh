@@ -146,7 +146,7 @@ class arp_test_avs_base extends arp_pdt_base;
 
   // A DVFS_REQ write: with the governor selected it is accepted and ignored
   task sw_req(int unsigned k, int unsigned i);
-    if (gov.sel(k)) begin
+    if (gov.ctrl_wr[k][1]) begin
       chk.uwr(chk.regs.dvfs_addr(k, arp_pdt_regs::DVFS_REQ), 32'(i));
       gov.sw_req_dropped(k);
     end else dvfs_req(k, i);
@@ -195,7 +195,7 @@ class arp_test_avs_base extends arp_pdt_base;
           ));
   endtask
 
-  // Until the governor model counts n more windows of domain k
+  // Until the governor model counts n more windows of domain k (and their requests are seen)
   task wait_windows(int unsigned k, int unsigned n, string what);
     int unsigned n0;
     longint      i;
@@ -215,6 +215,8 @@ class arp_test_avs_base extends arp_pdt_base;
           k,
           gov.n_windows[k] - n0
           ));
+    // The window's request reaches the path two cycles after its last cycle
+    env.wait_cycles(4);
   endtask
 
   // Until the requested index of domain k is i (DVFS model), at most n windows
@@ -395,8 +397,8 @@ class arp_test_avs_base extends arp_pdt_base;
             ));
     end
     chk.urd(gov.addr(k, arp_gov_ref::GOV_CTRL), r);
-    check(r == gov.ctrl[k], $sformatf(
-          "%s: GOV_CTRL[%0d] 0x%08h, expected 0x%08h", what, k, r, gov.ctrl[k]));
+    check(r == gov.ctrl_wr[k], $sformatf(
+          "%s: GOV_CTRL[%0d] 0x%08h, expected 0x%08h", what, k, r, gov.ctrl_wr[k]));
     chk.urd(gov.addr(k, arp_gov_ref::GOV_THR), r);
     check(r == gov.thr[k], $sformatf(
           "%s: GOV_THR[%0d] 0x%08h, expected 0x%08h", what, k, r, gov.thr[k]));
