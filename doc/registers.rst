@@ -215,18 +215,19 @@ Index  Base      Constant        Unit
                                  (release after the next)
 =====  ========  ==============  ===========================================================
 
-Ranges 9 (the system power-state controller, :doc:`units_sys_state`) and 11 (the debug power
-requests, :doc:`units_dbg`) are served; range 10 decodes UNMAPPED as a whole until its unit is
-wired at the top level. Their
-interrupt sources are 20 SYS (a system state entry, exit or partial outcome), 21 WKUP (a
-comparator match, event bit j of the timer range for comparator j, each comparator's pending bit
-following its own attribute) and 22 DBG (a debug request's sticky event, event bit d of the debug
-range for power domain d, following PD d). The resources: the system state range is secure only;
-comparator j of the timer range belongs to its own attribute bit (SEC_WKUP_NS bit j, at 0x014 of
-the security range, reset secure, frozen by the lock), the timestamp words are public; the debug
-range's registers are split, field d (or the block of domain d) belonging to PD d.
-Range 10 is served (the wake-up timer's map, reset values, classes and attributes are in
-:doc:`units_wkup`, "Registers"; its class function is ``arp_wkup_class``).
+Ranges 9 (the system power-state controller, :doc:`units_sys_state`), 10 (the wake-up timer,
+:doc:`units_wkup`, class function ``arp_wkup_class``) and 11 (the debug power requests,
+:doc:`units_dbg`) are specified, and their units are built and wired at the top level, but in
+this release the ranges decode UNMAPPED as a whole (their ``REG_RANGES_MAPPED`` bits are clear)
+and sources 20 to 22 are not stored in IRQ_EN: they are served once the test bench's register
+model decodes them and the units' top-level tests exist. Their interrupt sources are 20 SYS (a
+system state entry, exit or partial outcome), 21 WKUP (a comparator match, event bit j of the
+timer range for comparator j, each comparator's pending bit following its own attribute) and 22
+DBG (a debug request's sticky event, event bit d of the debug range for power domain d,
+following PD d). The resources: the system state range is secure only; comparator j of the timer
+range belongs to its own attribute bit (SEC_WKUP_NS bit j, at 0x014 of the security range, reset
+secure, frozen by the lock), the timestamp words are public; the debug range's registers are
+split, field d (or the block of domain d) belonging to PD d.
 
 The maps, reset values and access classes of the PLL, DVFS, thermal, AVS and governor ranges are
 in :doc:`units_pll_dvfs_thermal` ("Registers"), those of the energy ranges in :doc:`units_energy`

@@ -139,7 +139,8 @@
 #define ARP_IRQ_SYS        (1u << ARP_IRQ_SYS_BIT)
 #define ARP_IRQ_DBG        (1u << ARP_IRQ_DBG_BIT)
 /* Sources built in this release */
-#define ARP_IRQ_ALL (((1u << ARP_NUM_IRQ) - 1u) & ~(1u << 21))
+/* Sources 20 to 22 (SYS, WKUP, DBG) follow ranges 9 to 11, which are not served yet. */
+#define ARP_IRQ_ALL ((1u << 20) - 1u)
 
 /* The sources whose events name a power domain, PLL or DVFS domain: the only bits of the
  * non-secure bank. The others (DEP_ERR, INRUSH_CFG, the thermal sources, SEC_VIOL, and CLUSTER
