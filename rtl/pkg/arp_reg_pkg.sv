@@ -213,7 +213,7 @@ package arp_reg_pkg;
   // whole; a unit sets its bit and adds its class function to arp_unit_class. The system state,
   // wake-up timer and debug ranges (9 to 11) are built and wired but not served until the test
   // bench's register model decodes them.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 12'b0000_1111_1111;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 12'b0001_1111_1111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);

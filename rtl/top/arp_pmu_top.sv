@@ -328,6 +328,8 @@ module arp_pmu_top
   // a range with no unit answers zero)
   arp_sub_req_t     [ NUM_RANGE-1:0]                               sub_req;
   arp_sub_rsp_t     [ NUM_RANGE-1:0]                               sub_rsp;
+  // Responses of the units of ranges 9 to 11, which reach sub_rsp only while served
+  arp_sub_rsp_t     [ NUM_RANGE-1:0]                               unit_rsp;
   // Security attributes to the units, and the instance attributes the unit ranges report
   arp_sec_attr_t                                                   sec_attr;
   logic             [ NUM_RANGE-1:0][             INST_W-1:0]      range_ns;
@@ -581,9 +583,15 @@ module arp_pmu_top
   // Unit ranges no unit serves at the top level: no unit answers (a unit that sets its
   // REG_RANGES_MAPPED bit connects its element instead; the register block serves the
   // security range itself). Only the wake-up timer reports instance attributes (below).
+  // The units of ranges 9 to 11 answer into unit_rsp, passed on only while their range is served.
   for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_tie
-    if (!REG_RANGES_MAPPED[r] || (r == RANGE_SEC)) begin : g_unmapped
+    if (r >= RANGE_SYS) begin : g_late
+      assign sub_rsp[r] = REG_RANGES_MAPPED[r] ? unit_rsp[r] : '0;
+    end else if (!REG_RANGES_MAPPED[r] || (r == RANGE_SEC)) begin : g_unmapped
       assign sub_rsp[r] = '0;
+      assign unit_rsp[r] = '0;
+    end else begin : g_unit
+      assign unit_rsp[r] = '0;
     end
   end
 
@@ -1280,7 +1288,7 @@ module arp_pmu_top
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_n),
       .sub_req_i (sub_req[RANGE_WKUP]),
-      .sub_rsp_o (sub_rsp[RANGE_WKUP]),
+      .sub_rsp_o (unit_rsp[RANGE_WKUP]),
       .cmp_ns_i  (wkup_ns),
       .cfg_o     (wkup_cfg),
       .upd_i     (wkup_upd),
@@ -1320,7 +1328,7 @@ module arp_pmu_top
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_n),
       .sub_req_i (sub_req[RANGE_SYS]),
-      .sub_rsp_o (sub_rsp[RANGE_SYS]),
+      .sub_rsp_o (unit_rsp[RANGE_SYS]),
       .cfg_o     (sys_cfg),
       .row_o     (sys_row),
       .cmd_o     (sys_cmd),
@@ -1367,7 +1375,7 @@ module arp_pmu_top
       .aon_clk_i  (aon_clk_i),
       .aon_rst_ni (aon_rst_n),
       .sub_req_i  (sub_req[RANGE_DBG]),
-      .sub_rsp_o  (sub_rsp[RANGE_DBG]),
+      .sub_rsp_o  (unit_rsp[RANGE_DBG]),
       .req_i      (dbg_pwrup_req_i),
       .ack_o      (dbg_pwrup_ack_o),
       .pd_sts_i   (pd_sts),
@@ -1378,6 +1386,6 @@ module arp_pmu_top
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
   logic unused_sigs;
-  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, sec_attr};
+  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, sec_attr, unit_rsp};
 
 endmodule
