@@ -363,8 +363,8 @@ module arp_regs
       // The comparators' attribute comes in with the unit range's instance attributes; it is
       // used as its own next-state value (a constant until its register exists in the security
       // range, which then gives the value at the end of the cycle)
-      .wkup_ns_i       (range_ns_i[RANGE_WKUP][NUM_WKUP_CMP-1:0]),
-      .wkup_ns_next_i  (range_ns_i[RANGE_WKUP][NUM_WKUP_CMP-1:0]),
+      .wkup_ns_i       (range_ns_i[RANGE_WKUP]),
+      .wkup_ns_next_i  (range_ns_i[RANGE_WKUP]),
       .dep_busy_i      (dep_busy_i),
       .inrush_in_use_i (inrush_in_use_i),
       .rst_released_i  (rst_released_i),

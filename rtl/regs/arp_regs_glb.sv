@@ -26,49 +26,50 @@ module arp_regs_glb
     parameter int unsigned NUM_WAKE     = 4,
     parameter int unsigned QDEPTH       = 2,
     parameter int unsigned GLB_WORDS    = 32,
+    // Wake-up timer comparators (instances of the WKUP source)
     parameter int unsigned NUM_WKUP_CMP = 1
 ) (
     // Always-on clock and reset
-    input logic aon_clk_i,
-    input logic aon_rst_ni,
+    input  logic                                          aon_clk_i,
+    input  logic                                          aon_rst_ni,
     // Write from the execute stage (global block addressed) and the world of its command
-    input logic wr_i,
-    input logic ns_i,
-    input logic [4:0] word_i,
-    input logic [DATA_W-1:0] wdata_i,
-    input logic [3:0] strb_i,
+    input  logic                                          wr_i,
+    input  logic                                          ns_i,
+    input  logic           [          4:0]                word_i,
+    input  logic           [   DATA_W-1:0]                wdata_i,
+    input  logic           [          3:0]                strb_i,
     // Events
-    input arp_pd_evt_t [NUM_PD-1:0] pd_evt_i,
-    input arp_dep_rsp_t dep_rsp_i,
-    input logic inrush_cfg_err_i,
-    input logic [NUM_PD-1:0] devch_to_i,  // any slot of domain d
-    input logic [NUM_RANGE-1:0][SUB_EVT_W-1:0] sub_evt_i,  // unit range events
+    input  arp_pd_evt_t    [   NUM_PD-1:0]                pd_evt_i,
+    input  arp_dep_rsp_t                                  dep_rsp_i,
+    input  logic                                          inrush_cfg_err_i,
+    input  logic           [   NUM_PD-1:0]                devch_to_i,        // any slot of domain d
+    input  logic           [NUM_RANGE-1:0][SUB_EVT_W-1:0] sub_evt_i,         // unit range events
     // Security attributes in effect and at the end of this cycle (interrupt banks and lines)
-    input arp_sec_attr_t attr_i,
-    input arp_sec_attr_t attr_next_i,
+    input  arp_sec_attr_t                                 attr_i,
+    input  arp_sec_attr_t                                 attr_next_i,
     // Attribute of each wake-up timer comparator, in effect and at the end of this cycle
-    input logic [NUM_WKUP_CMP-1:0] wkup_ns_i,
-    input logic [NUM_WKUP_CMP-1:0] wkup_ns_next_i,
+    input  logic           [   INST_W-1:0]                wkup_ns_i,
+    input  logic           [   INST_W-1:0]                wkup_ns_next_i,
     // Status inputs
-    input logic dep_busy_i,
-    input logic [BUDGET_W-1:0] inrush_in_use_i,
-    input logic [NUM_RST-1:0] rst_released_i,
-    input arp_rst_cause_t rst_reason_i,
+    input  logic                                          dep_busy_i,
+    input  logic           [ BUDGET_W-1:0]                inrush_in_use_i,
+    input  logic           [  NUM_RST-1:0]                rst_released_i,
+    input  arp_rst_cause_t                                rst_reason_i,
     // Wake inputs (asynchronous) and their synchronized levels
-    input logic [NUM_WAKE-1:0] wake_i,
-    output logic [NUM_WAKE-1:0] wake_sync_o,
+    input  logic           [ NUM_WAKE-1:0]                wake_i,
+    output logic           [ NUM_WAKE-1:0]                wake_sync_o,
     // Configuration and pulses
-    output logic [BUDGET_W-1:0] inrush_budget_o,
-    output logic [AGE_W-1:0] inrush_age_o,
-    output logic [TIMEOUT_W-1:0] ack_timeout_o,
-    output logic [TIMEOUT_W-1:0] devch_timeout_o,
-    output logic dly_tick_o,
-    output logic sys_rst_req_o,
+    output logic           [ BUDGET_W-1:0]                inrush_budget_o,
+    output logic           [    AGE_W-1:0]                inrush_age_o,
+    output logic           [TIMEOUT_W-1:0]                ack_timeout_o,
+    output logic           [TIMEOUT_W-1:0]                devch_timeout_o,
+    output logic                                          dly_tick_o,
+    output logic                                          sys_rst_req_o,
     // Read words (zero where no register is mapped; the interrupt registers of the bank of ns_i)
     // and the interrupt lines
-    output logic [GLB_WORDS-1:0][DATA_W-1:0] word_o,
-    output logic irq_s_o,
-    output logic irq_ns_o
+    output logic           [GLB_WORDS-1:0][   DATA_W-1:0] word_o,
+    output logic                                          irq_s_o,
+    output logic                                          irq_ns_o
 );
 
   `include "arp_assert.svh"
@@ -231,8 +232,8 @@ module arp_regs_glb
           irq_ns_next[k] = IW'(attr_next_i.dvfs_ns[NUM_DVFS-1:0]);
         end
         IRQ_RES_WKUP: begin
-          irq_ns[k]      = IW'(wkup_ns_i);
-          irq_ns_next[k] = IW'(wkup_ns_next_i);
+          irq_ns[k]      = IW'(wkup_ns_i[NUM_WKUP_CMP-1:0]);
+          irq_ns_next[k] = IW'(wkup_ns_next_i[NUM_WKUP_CMP-1:0]);
         end
         default: begin
           irq_ns[k]      = '0;
@@ -532,5 +533,9 @@ module arp_regs_glb
   // next release connect theirs when they are served)
   logic unused_bits;
   assign unused_bits = ^{w1c_mask, sub_evt_i, attr_i, attr_next_i};
+
+  // Attribute bits past the configured comparators belong to no instance.
+  logic unused_wkup_ns;
+  assign unused_wkup_ns = ^{wkup_ns_i, wkup_ns_next_i};
 
 endmodule
