@@ -292,183 +292,185 @@ module arp_pmu_top
   // Internal nets
   // ----------------------------------------------------------------------------------------------
   // Register port crossing
-  logic                                                            cmd_valid;
-  logic                                                            cmd_ready;
-  arp_reg_cmd_t                                                    cmd;
-  logic                                                            rsp_valid;
-  logic                                                            rsp_ready;
-  arp_reg_rsp_t                                                    rsp;
+  logic cmd_valid;
+  logic cmd_ready;
+  arp_reg_cmd_t cmd;
+  logic rsp_valid;
+  logic rsp_ready;
+  arp_reg_rsp_t rsp;
 
   // Register block outputs
-  arp_pol_push_t    [    NUM_PD-1:0]                               pol_push;
-  logic             [    NUM_PD-1:0]                               pol_push_ready;
-  arp_pd_cfg_t      [    NUM_PD-1:0]                               pd_cfg;
-  logic             [    NUM_PD-1:0][           NUM_SLOT-1:0][1:0] slot_type;
-  logic             [    NUM_PD-1:0]                               pd_wake;
-  logic             [    NUM_PD-1:0]                               wkup_wake;
-  logic             [    NUM_PD-1:0]                               fault_clr;
-  logic             [    NUM_PD-1:0]                               seq_clr;  // via the policy unit
-  arp_pd_sts_t      [    NUM_PD-1:0]                               pd_sts;
-  arp_pd_evt_t      [    NUM_PD-1:0]                               pd_evt;
-  logic             [  BUDGET_W-1:0]                               inrush_budget;
-  logic             [     AGE_W-1:0]                               inrush_age;
-  logic             [  BUDGET_W-1:0]                               inrush_in_use;
-  logic                                                            inrush_cfg_err;
-  logic             [ TIMEOUT_W-1:0]                               ack_timeout;
-  logic                                                            dly_tick;
-  arp_clk_cfg_t     [   NUM_CLK-1:0]                               clk_cfg;
-  arp_clk_sts_t     [   NUM_CLK-1:0]                               clk_sts;
-  arp_rst_cfg_t     [   NUM_RST-1:0]                               rst_cfg;
-  logic             [   NUM_RST-1:0]                               rst_released;
-  arp_rst_cause_t                                                  rst_reason;
-  logic                                                            sys_rst_req;
-  logic             [ TIMEOUT_W-1:0]                               devch_timeout;
-  logic             [    NUM_PD-1:0][NUM_SLOT+NUM_BRIDGE-1:0]      devch_to_evt;
+  arp_pol_push_t [NUM_PD-1:0] pol_push;
+  logic [NUM_PD-1:0] pol_push_ready;
+  arp_pd_cfg_t [NUM_PD-1:0] pd_cfg;
+  logic [NUM_PD-1:0][NUM_SLOT-1:0][1:0] slot_type;
+  logic [NUM_PD-1:0] pd_wake;
+  logic [NUM_PD-1:0] wkup_wake;
+  logic [NUM_PD-1:0] fault_clr;
+  logic [NUM_PD-1:0] seq_clr;  // via the policy unit
+  arp_pd_sts_t [NUM_PD-1:0] pd_sts;
+  arp_pd_evt_t [NUM_PD-1:0] pd_evt;
+  logic [BUDGET_W-1:0] inrush_budget;
+  logic [AGE_W-1:0] inrush_age;
+  logic [BUDGET_W-1:0] inrush_in_use;
+  logic inrush_cfg_err;
+  logic [TIMEOUT_W-1:0] ack_timeout;
+  logic dly_tick;
+  arp_clk_cfg_t [NUM_CLK-1:0] clk_cfg;
+  arp_clk_sts_t [NUM_CLK-1:0] clk_sts;
+  arp_rst_cfg_t [NUM_RST-1:0] rst_cfg;
+  logic [NUM_RST-1:0] rst_released;
+  arp_rst_cause_t rst_reason;
+  logic sys_rst_req;
+  logic [TIMEOUT_W-1:0] devch_timeout;
+  logic [NUM_PD-1:0][NUM_SLOT+NUM_BRIDGE-1:0] devch_to_evt;
   // Unit range register ports, indexed by RANGE_* (a unit connects its element; the element of
   // a range with no unit answers zero)
-  arp_sub_req_t     [ NUM_RANGE-1:0]                               sub_req;
-  arp_sub_rsp_t     [ NUM_RANGE-1:0]                               sub_rsp;
+  arp_sub_req_t [NUM_RANGE-1:0] sub_req;
+  arp_sub_rsp_t [NUM_RANGE-1:0] sub_rsp;
   // Responses of the units of ranges 9 to 11, which reach sub_rsp only while served
-  arp_sub_rsp_t     [ NUM_RANGE-1:0]                               unit_rsp;
+  arp_sub_rsp_t [NUM_RANGE-1:0] unit_rsp;
+  // Attribute of each wake-up timer comparator (1: non-secure), SEC_WKUP_NS of the security range
+  logic [NUM_WKUP_CMP-1:0] wkup_ns;
   // Security attributes to the units, and the instance attributes the unit ranges report
-  arp_sec_attr_t                                                   sec_attr;
-  logic             [ NUM_RANGE-1:0][             INST_W-1:0]      range_ns;
+  arp_sec_attr_t sec_attr;
+  logic [NUM_RANGE-1:0][INST_W-1:0] range_ns;
 
   // Dependency matrix
-  arp_dep_wr_t                                                     dep_wr;
-  logic                                                            dep_wr_ready;
-  arp_dep_rsp_t                                                    dep_rsp;
-  logic             [    NUM_PD-1:0][             NUM_PD-1:0]      dep_row;
-  logic                                                            dep_busy;
-  logic             [    NUM_PD-1:0]                               need_on;
-  logic             [    NUM_PD-1:0]                               is_on;
-  logic             [    NUM_PD-1:0]                               raise;
-  logic             [    NUM_PD-1:0]                               parents_ready;
-  logic             [    NUM_PD-1:0]                               children_clear;
+  arp_dep_wr_t dep_wr;
+  logic dep_wr_ready;
+  arp_dep_rsp_t dep_rsp;
+  logic [NUM_PD-1:0][NUM_PD-1:0] dep_row;
+  logic dep_busy;
+  logic [NUM_PD-1:0] need_on;
+  logic [NUM_PD-1:0] is_on;
+  logic [NUM_PD-1:0] raise;
+  logic [NUM_PD-1:0] parents_ready;
+  logic [NUM_PD-1:0] children_clear;
 
   // Policy <-> device channels, sequencers
-  arp_devch_req_t   [    NUM_PD-1:0]                               devch_req;
-  arp_devch_rsp_t   [    NUM_PD-1:0]                               devch_rsp;
-  arp_mode_e        [    NUM_PD-1:0]                               dev_act;
-  arp_seq_req_t     [    NUM_PD-1:0]                               seq_req;
-  arp_seq_rsp_t     [    NUM_PD-1:0]                               seq_rsp;
+  arp_devch_req_t [NUM_PD-1:0] devch_req;
+  arp_devch_rsp_t [NUM_PD-1:0] devch_rsp;
+  arp_mode_e [NUM_PD-1:0] dev_act;
+  arp_seq_req_t [NUM_PD-1:0] seq_req;
+  arp_seq_rsp_t [NUM_PD-1:0] seq_rsp;
 
   // Bridge slots: [domain][bridge] on the device channel side, [bridge][domain] on the
   // combiner side
-  logic             [    NUM_PD-1:0][         NUM_BRIDGE-1:0]      dch_brg_qreqn;
-  logic             [    NUM_PD-1:0][         NUM_BRIDGE-1:0]      dch_brg_qacceptn;
-  logic             [    NUM_PD-1:0][         NUM_BRIDGE-1:0]      dch_brg_qdeny;
-  logic             [    NUM_PD-1:0][         NUM_BRIDGE-1:0]      dch_brg_qactive;
-  logic             [NUM_BRIDGE-1:0][             NUM_PD-1:0]      cmb_qreqn;
-  logic             [NUM_BRIDGE-1:0][             NUM_PD-1:0]      cmb_qacceptn;
-  logic             [NUM_BRIDGE-1:0][             NUM_PD-1:0]      cmb_qdeny;
-  logic             [NUM_BRIDGE-1:0][             NUM_PD-1:0]      cmb_qactive;
+  logic [NUM_PD-1:0][NUM_BRIDGE-1:0] dch_brg_qreqn;
+  logic [NUM_PD-1:0][NUM_BRIDGE-1:0] dch_brg_qacceptn;
+  logic [NUM_PD-1:0][NUM_BRIDGE-1:0] dch_brg_qdeny;
+  logic [NUM_PD-1:0][NUM_BRIDGE-1:0] dch_brg_qactive;
+  logic [NUM_BRIDGE-1:0][NUM_PD-1:0] cmb_qreqn;
+  logic [NUM_BRIDGE-1:0][NUM_PD-1:0] cmb_qacceptn;
+  logic [NUM_BRIDGE-1:0][NUM_PD-1:0] cmb_qdeny;
+  logic [NUM_BRIDGE-1:0][NUM_PD-1:0] cmb_qactive;
 
   // Sequencers <-> arbiter, clock and reset control
-  arp_arb_req_t     [    NUM_PD-1:0]                               arb_req;
-  logic             [    NUM_PD-1:0]                               arb_gnt;
-  logic             [    NUM_PD-1:0][           WEIGHT_W-1:0]      lgc_weight;
-  logic             [    NUM_PD-1:0][           WEIGHT_W-1:0]      ram_weight;
-  logic             [    NUM_PD-1:0]                               lat_crit;
-  arp_clk_dom_req_t [    NUM_PD-1:0]                               clk_dom_req;
-  arp_clk_dom_rsp_t [    NUM_PD-1:0]                               clk_dom_rsp;
-  logic             [    NUM_PD-1:0]                               pd_rst_req;
-  logic             [    NUM_PD-1:0]                               pd_rst_ack;
+  arp_arb_req_t [NUM_PD-1:0] arb_req;
+  logic [NUM_PD-1:0] arb_gnt;
+  logic [NUM_PD-1:0][WEIGHT_W-1:0] lgc_weight;
+  logic [NUM_PD-1:0][WEIGHT_W-1:0] ram_weight;
+  logic [NUM_PD-1:0] lat_crit;
+  arp_clk_dom_req_t [NUM_PD-1:0] clk_dom_req;
+  arp_clk_dom_rsp_t [NUM_PD-1:0] clk_dom_rsp;
+  logic [NUM_PD-1:0] pd_rst_req;
+  logic [NUM_PD-1:0] pd_rst_ack;
 
   // Clock controller <-> generators
-  arp_clkgen_ctl_t  [   NUM_CLK-1:0]                               gen_ctl;
-  arp_clkgen_sts_t  [   NUM_CLK-1:0]                               gen_sts;
-  logic             [   NUM_CLK-1:0]                               clk_free;
-  logic             [   NUM_SRC-1:0]                               src_clk;
-  logic             [   NUM_RST-1:0]                               rst_tgt_clk;
+  arp_clkgen_ctl_t [NUM_CLK-1:0] gen_ctl;
+  arp_clkgen_sts_t [NUM_CLK-1:0] gen_sts;
+  logic [NUM_CLK-1:0] clk_free;
+  logic [NUM_SRC-1:0] src_clk;
+  logic [NUM_RST-1:0] rst_tgt_clk;
 
   // Hooks of the PLL manager and DVFS controller into the clock controller
-  logic             [  NUM_DVFS-1:0]                               dvfs_div_req;
-  logic             [  NUM_DVFS-1:0][              DIV_W-1:0]      dvfs_div_m1;
-  logic             [  NUM_DVFS-1:0]                               dvfs_div_ack;
-  logic             [   NUM_PLL-1:0]                               pll_fallback_req;
-  logic             [   NUM_PLL-1:0]                               pll_fallback_ack;
-  logic                                                            thermal_trip;
+  logic [NUM_DVFS-1:0] dvfs_div_req;
+  logic [NUM_DVFS-1:0][DIV_W-1:0] dvfs_div_m1;
+  logic [NUM_DVFS-1:0] dvfs_div_ack;
+  logic [NUM_PLL-1:0] pll_fallback_req;
+  logic [NUM_PLL-1:0] pll_fallback_ack;
+  logic thermal_trip;
 
   // PLL manager
-  arp_pll_timing_t                                                 pll_timing;
-  arp_pll_sw_req_t  [   NUM_PLL-1:0]                               pll_sw_req;
-  logic             [   NUM_PLL-1:0]                               pll_loss_clr;
-  arp_pll_sts_t     [   NUM_PLL-1:0]                               pll_sts;
-  arp_pll_evt_t     [   NUM_PLL-1:0]                               pll_evt;
-  arp_pll_cfg_req_t [   NUM_PLL-1:0]                               pll_cfg_req;
-  arp_pll_cfg_rsp_t [   NUM_PLL-1:0]                               pll_cfg_rsp;
-  logic             [   NUM_PLL-1:0][          PLL_CFG_W-1:0]      pll_cfg_cur;
+  arp_pll_timing_t pll_timing;
+  arp_pll_sw_req_t [NUM_PLL-1:0] pll_sw_req;
+  logic [NUM_PLL-1:0] pll_loss_clr;
+  arp_pll_sts_t [NUM_PLL-1:0] pll_sts;
+  arp_pll_evt_t [NUM_PLL-1:0] pll_evt;
+  arp_pll_cfg_req_t [NUM_PLL-1:0] pll_cfg_req;
+  arp_pll_cfg_rsp_t [NUM_PLL-1:0] pll_cfg_rsp;
+  logic [NUM_PLL-1:0][PLL_CFG_W-1:0] pll_cfg_cur;
 
   // DVFS controllers
-  arp_opp_t         [  NUM_DVFS-1:0][            NUM_OPP-1:0]      dvfs_opp;
-  arp_dvfs_timing_t [  NUM_DVFS-1:0]                               dvfs_timing;
-  logic             [  NUM_DVFS-1:0]                               dvfs_req_valid;
-  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_req_opp;
-  logic             [  NUM_DVFS-1:0]                               dvfs_fault_clr;
-  arp_dvfs_sts_t    [  NUM_DVFS-1:0]                               dvfs_sts;
-  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_req_cur;  // requested index
-  arp_dvfs_evt_t    [  NUM_DVFS-1:0]                               dvfs_evt;
-  arp_pll_cfg_req_t [  NUM_DVFS-1:0]                               dvfs_pll_req;
-  logic             [  NUM_DVFS-1:0]                               dvfs_emg_done;
-  logic             [  NUM_DVFS-1:0]                               dvfs_opp_wr;
-  logic             [  NUM_DVFS-1:0]                               dvfs_req_v_gov;
-  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_req_opp_gov;
+  arp_opp_t [NUM_DVFS-1:0][NUM_OPP-1:0] dvfs_opp;
+  arp_dvfs_timing_t [NUM_DVFS-1:0] dvfs_timing;
+  logic [NUM_DVFS-1:0] dvfs_req_valid;
+  logic [NUM_DVFS-1:0][OPP_W-1:0] dvfs_req_opp;
+  logic [NUM_DVFS-1:0] dvfs_fault_clr;
+  arp_dvfs_sts_t [NUM_DVFS-1:0] dvfs_sts;
+  logic [NUM_DVFS-1:0][OPP_W-1:0] dvfs_req_cur;  // requested index
+  arp_dvfs_evt_t [NUM_DVFS-1:0] dvfs_evt;
+  arp_pll_cfg_req_t [NUM_DVFS-1:0] dvfs_pll_req;
+  logic [NUM_DVFS-1:0] dvfs_emg_done;
+  logic [NUM_DVFS-1:0] dvfs_opp_wr;
+  logic [NUM_DVFS-1:0] dvfs_req_v_gov;
+  logic [NUM_DVFS-1:0][OPP_W-1:0] dvfs_req_opp_gov;
 
   // AVS units
-  logic             [  NUM_DVFS-1:0]                               avs_en;
-  logic             [  NUM_DVFS-1:0][         AVS_STEP_W-1:0]      avs_up_step;
-  logic             [  NUM_DVFS-1:0][           NUM_ROSC-1:0]      avs_mon_en;
-  logic             [  NUM_DVFS-1:0][           NUM_ROSC-1:0]      avs_fail_clr;
-  arp_avs_timing_t  [  NUM_DVFS-1:0]                               avs_timing;
-  arp_avs_ent_t     [  NUM_DVFS-1:0][            NUM_OPP-1:0]      avs_ent;
-  arp_avs_ofs_t     [  NUM_DVFS-1:0][            NUM_OPP-1:0]      avs_ofs;
-  logic             [  NUM_DVFS-1:0]                               avs_tab_wr;
-  arp_avs_ofs_wr_t  [  NUM_DVFS-1:0]                               avs_ofs_wr;
-  arp_avs_sts_t     [  NUM_DVFS-1:0]                               avs_sts;
-  arp_avs_cnt_t     [  NUM_DVFS-1:0][           NUM_ROSC-1:0]      avs_cnt;
-  arp_avs_evt_t     [  NUM_DVFS-1:0]                               avs_evt;
+  logic [NUM_DVFS-1:0] avs_en;
+  logic [NUM_DVFS-1:0][AVS_STEP_W-1:0] avs_up_step;
+  logic [NUM_DVFS-1:0][NUM_ROSC-1:0] avs_mon_en;
+  logic [NUM_DVFS-1:0][NUM_ROSC-1:0] avs_fail_clr;
+  arp_avs_timing_t [NUM_DVFS-1:0] avs_timing;
+  arp_avs_ent_t [NUM_DVFS-1:0][NUM_OPP-1:0] avs_ent;
+  arp_avs_ofs_t [NUM_DVFS-1:0][NUM_OPP-1:0] avs_ofs;
+  logic [NUM_DVFS-1:0] avs_tab_wr;
+  arp_avs_ofs_wr_t [NUM_DVFS-1:0] avs_ofs_wr;
+  arp_avs_sts_t [NUM_DVFS-1:0] avs_sts;
+  arp_avs_cnt_t [NUM_DVFS-1:0][NUM_ROSC-1:0] avs_cnt;
+  arp_avs_evt_t [NUM_DVFS-1:0] avs_evt;
 
   // DVFS governors
-  arp_gov_cfg_t     [  NUM_DVFS-1:0]                               gov_cfg;
-  logic             [  NUM_DVFS-1:0]                               gov_restart;
-  logic             [  NUM_DVFS-1:0]                               gov_dec_clr;
-  arp_gov_sts_t     [  NUM_DVFS-1:0]                               gov_sts;
-  logic             [  NUM_DVFS-1:0][         GOV_BUSY_W-1:0]      gov_busy_cnt;
-  logic             [  NUM_DVFS-1:0][          GOV_DEC_W-1:0]      gov_up_decs;
-  logic             [  NUM_DVFS-1:0][          GOV_DEC_W-1:0]      gov_down_decs;
-  logic             [  NUM_DVFS-1:0]                               gov_evt_req;
+  arp_gov_cfg_t [NUM_DVFS-1:0] gov_cfg;
+  logic [NUM_DVFS-1:0] gov_restart;
+  logic [NUM_DVFS-1:0] gov_dec_clr;
+  arp_gov_sts_t [NUM_DVFS-1:0] gov_sts;
+  logic [NUM_DVFS-1:0][GOV_BUSY_W-1:0] gov_busy_cnt;
+  logic [NUM_DVFS-1:0][GOV_DEC_W-1:0] gov_up_decs;
+  logic [NUM_DVFS-1:0][GOV_DEC_W-1:0] gov_down_decs;
+  logic [NUM_DVFS-1:0] gov_evt_req;
 
   // Thermal manager
-  logic             [NUM_SENSOR-1:0]                               ts_en;
-  logic             [   AVG_K_W-1:0]                               ts_avg_k;
-  arp_ts_timing_t                                                  ts_timing;
-  arp_ts_thr_t      [NUM_SENSOR-1:0]                               ts_thr;
-  logic             [NUM_SENSOR-1:0][           NUM_DVFS-1:0]      th_cap_map;
-  arp_th_cap_t      [  NUM_DVFS-1:0]                               th_cap_cfg;
-  logic             [    NUM_PD-1:0]                               emg_mask;
-  arp_emg_timing_t                                                 emg_timing;
-  logic                                                            emg_trig;
-  arp_ts_sts_t      [NUM_SENSOR-1:0]                               ts_sts;
-  arp_ts_evt_t      [NUM_SENSOR-1:0]                               ts_evt;
-  logic             [NUM_SENSOR-1:0]                               ts_crit_seen;
-  arp_emg_sts_t                                                    emg_sts;
-  arp_emg_evt_t                                                    emg_evt;
-  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      th_cap;
-  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      dvfs_cap;
-  logic                                                            emerg;
-  arp_emg_pd_t                                                     emg_pd;
-  logic             [    NUM_PD-1:0]                               pd_off;
+  logic [NUM_SENSOR-1:0] ts_en;
+  logic [AVG_K_W-1:0] ts_avg_k;
+  arp_ts_timing_t ts_timing;
+  arp_ts_thr_t [NUM_SENSOR-1:0] ts_thr;
+  logic [NUM_SENSOR-1:0][NUM_DVFS-1:0] th_cap_map;
+  arp_th_cap_t [NUM_DVFS-1:0] th_cap_cfg;
+  logic [NUM_PD-1:0] emg_mask;
+  arp_emg_timing_t emg_timing;
+  logic emg_trig;
+  arp_ts_sts_t [NUM_SENSOR-1:0] ts_sts;
+  arp_ts_evt_t [NUM_SENSOR-1:0] ts_evt;
+  logic [NUM_SENSOR-1:0] ts_crit_seen;
+  arp_emg_sts_t emg_sts;
+  arp_emg_evt_t emg_evt;
+  logic [NUM_DVFS-1:0][OPP_W-1:0] th_cap;
+  logic [NUM_DVFS-1:0][OPP_W-1:0] dvfs_cap;
+  logic emerg;
+  arp_emg_pd_t emg_pd;
+  logic [NUM_PD-1:0] pd_off;
 
   // System power-state controller: synchronized wake inputs, the system target of each policy
   // unit and its drop, and the row's DVFS requests
-  logic             [  NUM_WAKE-1:0]                               wake_sync;
-  arp_sys_tgt_t     [    NUM_PD-1:0]                               sys_tgt;
-  logic             [    NUM_PD-1:0]                               sys_drop;
-  logic             [  NUM_DVFS-1:0]                               sys_dvfs_v;
-  logic             [  NUM_DVFS-1:0][              OPP_W-1:0]      sys_dvfs_opp;
+  logic [NUM_WAKE-1:0] wake_sync;
+  arp_sys_tgt_t [NUM_PD-1:0] sys_tgt;
+  logic [NUM_PD-1:0] sys_drop;
+  logic [NUM_DVFS-1:0] sys_dvfs_v;
+  logic [NUM_DVFS-1:0][OPP_W-1:0] sys_dvfs_opp;
   // Debug power requests: the hold of each domain's target at ON
-  logic             [    NUM_PD-1:0]                               dbg_hold;
+  logic [NUM_PD-1:0] dbg_hold;
 
   assign src_clk = {pll_clk_i, ref_clk_i};
 
@@ -588,7 +590,7 @@ module arp_pmu_top
     if (r >= RANGE_SYS) begin : g_late
       assign sub_rsp[r] = REG_RANGES_MAPPED[r] ? unit_rsp[r] : '0;
     end else if (!REG_RANGES_MAPPED[r] || (r == RANGE_SEC)) begin : g_unmapped
-      assign sub_rsp[r] = '0;
+      assign sub_rsp[r]  = '0;
       assign unit_rsp[r] = '0;
     end else begin : g_unit
       assign unit_rsp[r] = '0;
@@ -1261,7 +1263,6 @@ module arp_pmu_top
   logic          [ WKUP_HALF_W-1:0] wkup_ts_hi;
   logic          [NUM_WKUP_CMP-1:0] wkup_match;
   logic          [NUM_WKUP_CMP-1:0] wkup_late;
-  logic          [NUM_WKUP_CMP-1:0] wkup_ns;  // attribute of each comparator (1: non-secure)
 
   arp_wkup_timer #(
       .NUM_WKUP_CMP(NUM_WKUP_CMP),
@@ -1312,11 +1313,11 @@ module arp_pmu_top
   // ----------------------------------------------------------------------------------------------
   // System power-state controller and its register file
   // ----------------------------------------------------------------------------------------------
-  arp_sys_cfg_t                    sys_cfg;
-  arp_sys_row_t [ NUM_SYS_ROW-1:0] sys_row;
-  arp_sys_cmd_t                    sys_cmd;
-  arp_sys_sts_t                    sys_sts;
-  arp_sys_evt_t                    sys_evt;
+  arp_sys_cfg_t                   sys_cfg;
+  arp_sys_row_t [NUM_SYS_ROW-1:0] sys_row;
+  arp_sys_cmd_t                   sys_cmd;
+  arp_sys_sts_t                   sys_sts;
+  arp_sys_evt_t                   sys_evt;
 
   arp_sys_regs #(
       .NUM_PD      (NUM_PD),
