@@ -40,6 +40,7 @@ class arp_dvfs_ref;
   string tag;
   int req[NUM_DVFS];
   int cap[NUM_DVFS];
+  int thr_cap[NUM_DVFS];  // energy budget throttle cap (the controller takes the lower cap)
   bit emerg;
   int volt[NUM_DVFS];
   int freq[NUM_DVFS];
@@ -96,6 +97,7 @@ class arp_dvfs_ref;
     for (int k = 0; k < NUM_DVFS; k++) begin
       req[k]          = 0;
       cap[k]          = NUM_OPP - 1;
+      thr_cap[k]      = NUM_OPP - 1;
       volt[k]         = 0;
       freq[k]         = 0;
       st[k]           = S_IDLE;
@@ -170,8 +172,10 @@ class arp_dvfs_ref;
 
   // ---- Targets ------------------------------------------------------------------------------
   function int eff(int unsigned k);
+    int c;
     if (emerg) return 0;
-    return (req[k] < cap[k]) ? req[k] : cap[k];
+    c = (thr_cap[k] < cap[k]) ? thr_cap[k] : cap[k];
+    return (req[k] < c) ? req[k] : c;
   endfunction
 
   function void note_target(int unsigned k, int old_t);
@@ -193,6 +197,13 @@ class arp_dvfs_ref;
     int o;
     o      = eff(k);
     cap[k] = c;
+    note_target(k, o);
+  endfunction
+
+  function void set_thr_cap(int unsigned k, int c);
+    int o;
+    o          = eff(k);
+    thr_cap[k] = c;
     note_target(k, o);
   endfunction
 

@@ -14,6 +14,7 @@ class arp_env;
   arp_scoreboard       sb;
   arp_coverage         cov;
   arp_sec_access       sec;  // accesses of either world (security split)
+  arp_en_model         en;  // energy unit: cycle-exact model, checks every cycle and every read
   longint              watchdog_cycles;  // the test fails after this many aon_clk cycles
   string               test_name;
   int unsigned         n_read_mismatch;
@@ -33,6 +34,8 @@ class arp_env;
     mon.sb          = sb;
     model.mon       = mon;
     sec             = new(this);
+    en              = new();
+    en.vif          = pmu_vif;
     watchdog_cycles = 200000;
     n_read_mismatch = 0;
     post_por_cycles = 64;
@@ -61,6 +64,7 @@ class arp_env;
       @(negedge pmu_vif.aon_clk);
       if (pmu_vif.por_n === 1'b1) drv.tick();
       mon.tick();
+      en.tick();
     end
   endtask
 
@@ -263,6 +267,7 @@ class arp_env;
     apb.xfer(t, 1'b0);
     model.cmd_completed(t.waits, 1'b0, 1'b1);
     data = t.rdata;
+    if (!eerr && !t.err && en.owns(addr)) en.check_read(addr, t.rdata, check);
     // With every attribute secure the secure bank is the first release's view: the sources read
     // pending are on the secure line
     if (regs.has_sec && !t.nonsec && !eerr && (addr[15:2] == REG_IRQ_RAW[15:2] ||
@@ -337,6 +342,6 @@ class arp_env;
   endtask
 
   function int unsigned total_errors();
-    return sb.n_errors + model.n_errors + apb.n_err_mismatch + n_read_mismatch;
+    return sb.n_errors + model.n_errors + apb.n_err_mismatch + n_read_mismatch + en.n_errors;
   endfunction
 endclass

@@ -22,6 +22,7 @@ package arp_env_pkg;
   typedef class arp_ref_devch_to;
   typedef class arp_ref_unit_irq;
   typedef class arp_ref_fclr;
+  typedef class arp_en_model;
   typedef class arp_env;
 
   `include "arp_apb_txn.svh"
@@ -58,5 +59,8 @@ package arp_env_pkg;
   `include "arp_scoreboard.svh"
   `include "arp_sec_irq.svh"
   `include "arp_sec_access.svh"
+  `include "arp_en_cov.svh"
+  `include "arp_en_thr.svh"
+  `include "arp_en_model.svh"
   `include "arp_env.svh"
 endpackage

@@ -6,6 +6,7 @@ rtl/top/arp_pmu_bringup.sv
 dv/env/arp_tb_cfg_pkg.sv
 dv/env/arp_tb_reg_pkg.sv
 dv/env/arp_pdt_probe_pkg.sv
+dv/env/arp_en_probe_pkg.sv
 dv/env/arp_apb_intf.sv
 dv/env/arp_pmu_intf.sv
 dv/env/arp_env_pkg.sv
@@ -18,4 +19,5 @@ dv/env/arp_pdt_sva.sv
 dv/env/arp_pdt_hook_probe.sv
 dv/env/arp_pdt_dvfs_probe.sv
 dv/env/arp_pdt_clk_probe.sv
+dv/env/arp_en_probe.sv
 dv/top/tb_arp_pmu.sv
