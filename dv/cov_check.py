@@ -5,8 +5,8 @@ other cover points the test plans list as covered.
 Per configuration: every domain makes each of the twelve mode pairs, and a deny is seen at every
 chain position (each device slot and a bridge slot) in both distributor modes.
 Over the passing top-level tests of both configurations: each of the requirements' six corner
-cases, dependency rows with 0, 1, 2 and 3 or more parents, every inrush contention level
-(covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
+cases, dependency rows with 0, 1, 2 and 3 or more parents, every inrush contention level, each
+energy budget decision kind and each energy state class (covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
 distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, a dependency row refused as a
 self dependency and one refused as a cycle.
 
@@ -41,6 +41,12 @@ GLOBAL_BINS = {
     "inrush level (charging weight of the budget)": (re.compile(r"\.cp_lvl\.l\[(\d+)\]$"),
                                                      ["0", "up to 25 %", "up to 50 %",
                                                       "up to 75 %", "up to 100 %"]),
+    # Energy unit (arp_en_cov): each budget decision kind and each state class entered
+    "energy budget decision": (re.compile(r"\.cp_en_dec\.d\[(\d+)\]$"),
+                               ["lowered", "over at the floor", "raised", "hold",
+                                "under counting", "under at the top"]),
+    "energy state class": (re.compile(r"\.cp_en_cls\.c\[(\d+)\]$"),
+                           ["OFF", "MEM_RET", "FULL_RET", "ON_RUN", "ON_IDLE"]),
 }
 # COVERAGE lines of arp_coverage::report (counters without a covergroup)
 LOG_DENY_RE = re.compile(r"^COVERAGE (\S+) deny +(expander|sequencer) positions:[ \d]* "
