@@ -233,6 +233,7 @@ class arp_en_model;
     end
   endfunction
 
+  bit seen_rst;  // the unit's reset has been seen asserted
   bit live;  // the cycle being processed is the one before the cycle in progress on the pins
 
   function void step(arp_en_probe_pkg::smp_t s);
@@ -245,6 +246,10 @@ class arp_en_model;
     bit          snap_cnt [  NUM_PD];
     bit          snap_last[NUM_DVFS];
     int unsigned npend;
+    // Cycles before the first reset assertion (flops at their random initial values) are not
+    // the unit's
+    if (s.rst_n === 1'b0) seen_rst = 1'b1;
+    if (!seen_rst) return;
     if (s.rst_n !== 1'b1) begin
       reset();
       return;

@@ -118,15 +118,29 @@ class arp_test_energy_base extends arp_pdt_base;
     env.wr(eb_addr(k, EB_CTRL), {4'd0, 4'(nrel), 4'd0, 4'(floor_pt), 3'd0, 5'(win), 7'd0, en_b});
   endtask
 
-  // Domain d ON with every clock of it idle-gated (idle true) or running
+  // Domain d's clocks idle-gated (idle true: QACTIVE low with idle auto-gating on) or running
+  // (QACTIVE high; idle auto-gating is turned off once every clock of the domain is back in RUN,
+  // or the domain is not ON, within 200 cycles)
   task dom_idle(int unsigned d, bit idle);
+    for (int c = 0; c < NUM_CLK; c++) if (clk_pd(c) == d) env.drv.cdev[c].active_val = !idle;
+    if (!idle) begin
+      for (int n = 0; n < 200; n++) begin
+        bit run;
+        run = 1'b1;
+        for (int c = 0; c < NUM_CLK; c++) begin
+          if (clk_pd(c) == d && !(env.mon.c_cqreqn[c] && env.mon.c_cqacc[c])) run = 1'b0;
+        end
+        if (run || env.mon.settled[d] != 3) break;
+        env.wait_cycles(1);
+      end
+      env.wait_cycles(4);
+    end
     for (int c = 0; c < NUM_CLK; c++) begin
       logic [31:0] v;
       if (clk_pd(c) != d) continue;
-      env.drv.cdev[c].active_val = !idle;
-      v                          = env.regs.get_rw(env.regs.clk_addr(c, CLK_CFG));
-      v[CLK_CFG_AUTOGATE]        = idle;
-      v[CLK_CFG_HYST_LSB+:8]     = 8'd4;
+      v                      = env.regs.get_rw(env.regs.clk_addr(c, CLK_CFG));
+      v[CLK_CFG_AUTOGATE]    = idle;
+      v[CLK_CFG_HYST_LSB+:8] = 8'd4;
       env.wr(env.regs.clk_addr(c, CLK_CFG), v);
     end
   endtask

@@ -5,15 +5,19 @@
 // 2^10, floor, release windows 0 to 3) with a budget and a release level drawn around the group's
 // present energy per cycle, EB_EVT and IRQ_RAW clears, and random reads of every energy register;
 // the rounds overlap transitions, DVFS steps and windows. Everything is compared by the model in
-// every cycle and at every read. +seed=<n> selects the draw; +EN_ROUNDS=<n> the rounds (40).
+// every cycle and at every read. +seed=<n> selects the draw; +EN_ROUNDS=<n> the rounds (40);
+// +EN_REQ_TOP keeps every DVFS request at the top point (the requested index then never limits a
+// lowering).
 class arp_test_energy_random extends arp_test_energy_base;
   int unsigned seed;
   int unsigned rounds;
+  bit          req_top;  // +EN_REQ_TOP: every DVFS request is the top point
 
   function new(arp_env env, string name);
     super.new(env, name);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("EN_ROUNDS=%d", rounds)) rounds = 40;
+    req_top = $test$plusargs("EN_REQ_TOP");
   endfunction
 
   function int unsigned rnd(int unsigned n);
@@ -61,7 +65,9 @@ class arp_test_energy_random extends arp_test_energy_base;
         if (rnd(3) == 0) req(d, rnd(4));
       end
       if (rnd(3) == 0) dom_idle(rnd(NUM_PD), rnd(2));
-      for (int k = 0; k < NUM_DVFS; k++) if (rnd(2) == 0) dvfs_req(k, rnd(NUM_OPP));
+      for (int k = 0; k < NUM_DVFS; k++) begin
+        if (rnd(2) == 0) dvfs_req(k, req_top ? NUM_OPP - 1 : rnd(NUM_OPP));
+      end
       n_ops = 6 + rnd(10);
       for (int i = 0; i < int'(n_ops); i++) begin
         int unsigned d;

@@ -46,7 +46,7 @@ class arp_test_energy_throttle extends arp_test_energy_base;
     expect_all(exp, "top point requested");
     // Only ENERGY enabled: irq_s_o follows its pending bit
     env.wr(REG_IRQ_EN, 32'h1 << IRQ_ENERGY);
-    env.wr(REG_IRQ_RAW, 32'hFFFF_FFFF);
+    env.wr(REG_IRQ_RAW, 32'h1 << IRQ_ENERGY);
     env.wait_cycles(20);
     en.irq_line_chk = 1'b1;
     check_irq_raw(1'b0, "before the throttle");
@@ -87,6 +87,10 @@ class arp_test_energy_throttle extends arp_test_energy_base;
     for (int k = 0; k < NUM_DVFS; k++) begin
       wait_decisions(k, 2 * (NUM_OPP - 1 - f) + 1, $sformatf("DVFS %0d back to the top", k));
       rd_eb(k);
+      check(en.thr[k].T == NUM_OPP - 1, $sformatf(
+            "DVFS %0d: cap %0d after the raises, expected %0d", k, en.thr[k].T, NUM_OPP - 1));
+      // One release window: every window under the release level is a release, at the top
+      eb_ctrl(k, 1'b1, WIN, f, 1);
       wait_decisions(k, 2, "under at the top");
       check_last_dec(k, arp_en_thr::DEC_UNDER_TOP, NUM_OPP - 1,
                      "under the release level at the top");

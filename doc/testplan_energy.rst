@@ -1,0 +1,107 @@
+Test plan: energy counters and budget throttling
+================================================
+
+Top-level tests of the energy unit (:doc:`units_energy`): the per-domain energy counters with
+their present weights, the shared multiplier's recompute, snapshots, clears and saturation, and the
+per-DVFS-domain budget throttle with its windows, decisions, caps, events and interrupt. They run
+on the top-level environment of the main test plan (:doc:`testplan`) with the PLL, DVFS and
+thermal checker of :doc:`testplan_pll_dvfs_thermal`, in both configurations, with assertions on.
+Expected values come from a cycle-exact reference model written from the energy section's rules,
+not from the design.
+
+The reference model
+-------------------
+
+``arp_en_model`` (with ``arp_en_thr``, one per DVFS domain, and the cover points of
+``arp_en_cov``) follows the unit's rules cycle by cycle: rule 1 (input registers of the class and
+operating point), rule 2 (change detection, including a write strobe to a weight register of the
+domain or a power-factor register of its DVFS domain whatever its data), rules 3 and 4 (pending
+flags, round-robin issue from the pointer), rules 5 and 6 (operands of the issue cycle, present
+weight written three cycles after the issue), rule 7 (48-bit counter, saturation, clear), rule 8
+(reads and snapshots, the EN_PW pending flag), and the throttle's rules 1 to 7 (windows,
+window energy, EB_LAST from U + 3, the decision in U + 3 with R the requested index of that cycle,
+events and interrupt pulse in U + 4, the cap output). Register writes take effect in the cycle
+after their strobe, with byte enables.
+
+Its inputs are the ones the rules are written on: the register strobes of both ranges (the
+register block's execute stage), each policy unit's settled mode and clock-gated idle bit, each
+DVFS controller's voltage, frequency and requested points and the thermal caps. None of them is
+visible at the block's pins with its cycle (a strobe follows its APB transfer by a varying number
+of cycles, and the clock-gated idle bit has no pin), so a probe (``arp_en_probe``, bound into
+``arp_energy``) records them at every aon_clk edge into ``arp_en_probe_pkg``; the same probe
+records the unit's outputs (read data, interrupt event bits, cap output), which the model only
+compares, never uses.
+
+Checked in every cycle of every top-level test (the model runs in all of them): the read data of
+each read strobe of either range in the cycle after it, exactly; the interrupt event bits of both
+ranges (bit k of the second range in cycle U + 4 of a decision with an event, nothing else); the
+cap output of each DVFS domain against min(thermal cap, throttle cap). Every read of an energy
+register completed on APB (``arp_env::read``) is compared with the value of its strobe. A test may
+also check ``irq_s_o`` in the cycle after each event pulse (IRQ_EN with ENERGY only). The DVFS
+reference model takes the model's throttle cap, so that it expects the lower of the two caps.
+
+Tests
+-----
+
+Every test is listed in ``dv/tests/energy/tests.txt`` as ``energy_<test>_phone`` and
+``energy_<test>_bringup``.
+
+==============  =====================================================================================
+Test            What it covers
+==============  =====================================================================================
+energy_count    Distinct weights of every class on every domain and power factors below, at and
+                above 1.0 on every point; every DVFS domain walked over every point with its domains
+                ON (EN_PW and both counter words read at each); every domain through ON_IDLE (every
+                clock idle-gated), ON_RUN, MEM_RET, FULL_RET and OFF, with weight and factor writes
+                and a DVFS request while the transitions run; 60 snapshot reads of two domains at a
+                present weight of 0xFFFE01 (a carry of the low word every 256 cycles), with the high
+                word read again without a new low-word read; clears, two in a row and of every
+                domain; every register read after each phase. An independent sum (weight times the
+                cycles between two read strobes) checks the model's rate for a domain outside every
+                DVFS domain and a scaled one.
+energy_throttle Every DVFS domain at its top point (the requested index never limits a lowering):
+                budget 1, floor 1 (0 on two points): one lowering per 256-cycle window to the floor,
+                then FLOOR decisions; EB_EVT LOWERED and FLOOR, IRQ_RAW bit 19 and ``irq_s_o`` in
+                the cycle after each pulse; a clear of EB_EVT while decisions go on; release level
+                above the energy with two release windows: one raise every two windows to the top,
+                then under at the top; hold; the interrupt cleared with the throttle disabled; a
+                disable in the middle of a window (abandoned, cap back to the top); with a thermal
+                warm cap: the throttle floor at the warm cap, then one point lower, each domain
+                settled at min(requested, thermal cap, throttle cap); both caps released.
+energy_first    DVFS domain 0 at point 2 (of 16 on Phone, of 4 on Bring-up), the cap at the top:
+                the first window over the budget takes the cap to max(floor, min(T, R) - 1) = 1 and
+                the domain steps to point 1; on Phone domains 1 to 3 at points 0, 5 and 15. A
+                second window over, then a release back to the requested points.
+energy_gov      GOV_CTRL select with the busy inputs tied low (every governor window below the down
+                threshold: requests R - 1 bounded by GOV_PTS's minimum; each change of the
+                requested index is checked against that rule): the governor takes each domain from
+                the top to the middle point; the first window over the budget gives the cap the
+                requested index minus one, the second one point lower; the governor's minimum at
+                the top puts the requested index above the cap, and lowerings go on to the floor;
+                the release brings the cap and the point back to the top.
+energy_random   40 rounds: random power requests, DVFS requests, idle gating, weight and factor
+                writes with random byte enables, clears, group writes, throttle settings (window
+                2^4 to 2^10, floor, release windows 0 to 3, enable) with budget and release level
+                drawn around the group's present energy, EB_EVT and IRQ_RAW clears, random reads of
+                every register; every register read every ten rounds (seed 1).
+==============  =====================================================================================
+
+Cover points (``arp_en_cov``, checked by ``dv/cov_check.py`` over the passing top-level tests of
+both configurations): each decision kind (lowered, over at the floor, raised, hold, under
+counting, under at the top) and each state class a domain entered (OFF, MEM_RET, FULL_RET, ON_RUN,
+ON_IDLE). Each test also prints them in a ``COVERAGE <test> energy`` line.
+
+``energy_random_reqtop`` is the random test with every DVFS request at the top point (seed 2),
+so that the requested index never limits a lowering.
+
+Not covered by a test: a counter saturation. The fastest a counter can grow is 0xFFFE01 per cycle
+(weight and factor 0xFFFF), so a saturation needs about 2^24 cycles (16.8 million) from a clear;
+the model predicts it (rule 7) but no test runs that long.
+
+Planted faults
+--------------
+
+Each test was run on a scratch copy of the worktree (outside the repository) with one RTL line
+changed, and failed; the copy was then removed.
+
+(Filled in below with the runs.)
