@@ -60,7 +60,7 @@ energy_count    Distinct weights of every class on every domain and power factor
                 cycles between two read strobes) checks the model's rate for a domain outside every
                 DVFS domain and a scaled one.
 energy_throttle Every DVFS domain at its top point (the requested index never limits a lowering):
-                budget 1, floor 1 (0 on two points): one lowering per 256-cycle window to the floor,
+                budget 1, floor 1: one lowering per 256-cycle window to the floor,
                 then FLOOR decisions; EB_EVT LOWERED and FLOOR, IRQ_RAW bit 19 and ``irq_s_o`` in
                 the cycle after each pulse; a clear of EB_EVT while decisions go on; release level
                 above the energy with two release windows: one raise every two windows to the top,
@@ -101,7 +101,58 @@ the model predicts it (rule 7) but no test runs that long.
 Planted faults
 --------------
 
-Each test was run on a scratch copy of the worktree (outside the repository) with one RTL line
-changed, and failed; the copy was then removed.
+Each fault is one RTL line changed in a scratch copy of the worktree outside the repository (the
+copy's line selects the faulty expression while a plusarg ``+EN_F<n>`` is given, so that one
+build serves every fault; without the plusarg the copy behaves as the product), run on Bring-up.
 
-(Filled in below with the runs.)
+====  =====================================================================  ======================
+#     Fault (one line)                                                       Test that must fail
+====  =====================================================================  ======================
+F1    ``arp_energy_wupd``: the FULL_RET class selects the MEM_RET weight     energy_count
+F2    ``arp_energy_wupd``: the round-robin pointer stays at the issued       energy_count,
+      domain instead of moving past it                                       energy_random_reqtop
+F3    ``arp_energy_regs``: the counter snapshot is loaded at the EN_CNT_HI   energy_count
+      read instead of the EN_CNT_LO read
+F4    ``arp_energy_thr``: NREL ignored (a raise after every window under     energy_throttle
+      the release level)
+F5    ``arp_energy_thr``: every window one cycle longer than 2^w             energy_first,
+                                                                             energy_throttle,
+                                                                             energy_gov
+F6    ``arp_energy_thr``: EB_GROUP ignored (every domain's present weight    energy_random,
+      in the window energy)                                                  energy_random_reqtop
+====  =====================================================================  ======================
+
+What was run
+------------
+
+Bring-up only, with Verilator 5.052. The Phone top-level bench was not built: its build did
+not complete on the shared machine in the time available, so none of the ``_phone`` tests has been
+run yet.
+
+- On a build of this line's test bench and RTL (the scratch copy above, run without any ``+EN_F``
+  plusarg): ``energy_count_bringup`` passed (5,991 cycles, 542 energy reads compared at the unit
+  and on APB, every class entered), ``energy_throttle_bringup`` passed (24 windows, decisions
+  lowered 6, over at the floor 4, raised 4, hold 3, under counting 3, under at the top 4; two
+  windows abandoned), ``energy_random_reqtop_bringup_s2`` passed (15,733 cycles, 642 reads, 377
+  windows, every decision kind); ``top_reset_bringup``, ``top_random_bringup_s1`` and
+  ``pdt_dvfs_updown_bringup`` passed.
+- ``energy_first_bringup``, ``energy_gov_bringup`` and ``energy_random_bringup_s1`` fail, listed
+  in ``dv/known_failures.txt``: the RTL lowers the cap to max(floor, T - 1), not to
+  max(floor, min(T, R) - 1). First mismatch of ``energy_first_bringup``: cycle 556 after the
+  unit's reset release (2,855 ns), DVFS 0 requesting point 2 with the throttle cap at 3, the
+  first window's decision: cap output 2, expected 1. ``energy_gov_bringup``: cycle 1,291, the
+  governor's requested index 2, cap output 2, expected 1. ``energy_random_bringup_s1``: cycle
+  4,489, cap output 2, expected 1 (16 cycles, until the next decision). Every other comparison of
+  these runs (740 reads of the random test among them) agreed with the model.
+- Planted faults, each run failed: F1 ``energy_count`` (cycle 2,061: EN_CNT_LO of domain 0
+  0x00051b41, expected 0x00051289); F2 ``energy_count`` (cycle 721: EN_CNT_LO of domain 1, and
+  the unit's own issue-bound assertion) and ``energy_random_reqtop`` (cycle 666: EB_LAST_LO);
+  F3 ``energy_count`` (cycle 2,838: EN_CNT_HI 0, expected 1); F4 ``energy_throttle`` (cycle
+  1,745: a LOWERED event pulse where none was expected); F5 ``energy_throttle`` (cycle 721),
+  ``energy_first`` (cycle 556) and ``energy_gov`` (cycle 1,291): the event pulse one cycle late;
+  F6 ``energy_random`` (cycle 1,426: EB_LAST_LO 0x00006580, expected 0x000048f4) and
+  ``energy_random_reqtop``; on ``energy_gov`` F6 is hidden behind the listed failure (the first
+  100 messages are the cap mismatch), so that test's planted fault is F5.
+- Not run: the ``_phone`` tests, ``pdt_therm_caps_phone``, the coverage check over the whole
+  suite (``dv/cov_check.py``'s energy bins were checked on one test's data file: they are read
+  and reported as holes while not hit).
