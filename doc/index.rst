@@ -35,6 +35,7 @@ port.
    testplan_pll_dvfs_thermal
    testplan_security
    testplan_avs_gov
+   testplan_energy
    testplan_formal
    testplan_coverage
    testplan_mutants

@@ -7,7 +7,8 @@ chain position (each device slot and a bridge slot) in both distributor modes.
 Over the passing top-level tests of both configurations: each of the requirements' six corner
 cases, dependency rows with 0, 1, 2 and 3 or more parents, every inrush contention level, every
 decision and event of the AVS and governor reference models but those of features not yet in the
-RTL, which are reported only (covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
+RTL, which are reported only, each energy budget decision kind and each energy state class
+(covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
 distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, a dependency row refused as a
 self dependency and one refused as a cycle.
 
@@ -53,6 +54,12 @@ GLOBAL_BINS = {
         "up by step", "up by jump", "down", "up at the maximum (no request)",
         "down at the minimum (no request)", "window end in FAULT", "up run growing",
         "down run growing", "DVFS_REQ dropped while selected"]),
+    # Energy unit (arp_en_cov): each budget decision kind and each state class entered
+    "energy budget decision": (re.compile(r"\.cp_en_dec\.d\[(\d+)\]$"),
+                               ["lowered", "over at the floor", "raised", "hold",
+                                "under counting", "under at the top"]),
+    "energy state class": (re.compile(r"\.cp_en_cls\.c\[(\d+)\]$"),
+                           ["OFF", "MEM_RET", "FULL_RET", "ON_RUN", "ON_IDLE"]),
 }
 # Cover points of features the specification added that the RTL does not have yet: their tests
 # are listed known failures, so no passing test can reach them; they are reported, not checked,
