@@ -158,6 +158,7 @@ class arp_env;
       apb.xfer(t, is_posted(addr) && !t.exp_err);
       model.cmd_completed(t.waits, is_posted(addr) && !t.exp_err, !is_posted(addr));
       if (k == arp_reg_model::K_CLK_CFG && !t.exp_err) clk_cfg_written(i);
+      if (k == arp_reg_model::K_DVFS_REQ && !t.exp_err) dvfs_req_written(i);
     end
   endtask
 
@@ -224,6 +225,45 @@ class arp_env;
     else ph = src_period_ps(src) * (n - 1) / 2.0;
     ph = ph / 1000.0;
     if (ph < pmu_vif.gclk_min_phase[c]) pmu_vif.gclk_min_phase[c] = ph;
+  endfunction
+
+  // A DVFS request of domain k: from its first divider command the DVFS controller owns the
+  // ratio of k's clocks (specification: clock controller, source and divider), which then runs
+  // at the ratio of an operating point, not CLK_CFG's. The target may be any point at or below
+  // the request (caps, emergency), and a relock runs the clocks on the reference clock meanwhile,
+  // so the run window covers the largest ratio of k's table on the slower of the clock's source
+  // and the reference clock, and the shortest phase allowed the smallest ratio on the faster.
+  function void dvfs_req_written(int unsigned k);
+    int unsigned m1_max;
+    int unsigned m1_min;
+    for (int unsigned i = 0; i < NUM_OPP; i++) begin
+      logic [31:0] v;
+      v = regs.get_rw(regs.opp_addr(k, i));
+      if (i == 0 || v[19:16] > m1_max) m1_max = v[19:16];
+      if (i == 0 || v[19:16] < m1_min) m1_min = v[19:16];
+    end
+    for (int unsigned c = 0; c < NUM_CLK; c++) begin
+      logic        [31:0] v;
+      int unsigned        p_src;
+      int unsigned        p_slow;
+      int unsigned        p_fast;
+      int unsigned        n;
+      real                ph;
+      if (clk_dvfs(c) != int'(k)) continue;
+      v      = regs.get_rw(regs.clk_addr(c, CLK_CFG));
+      p_src  = src_period_ps(v[3:0]);
+      p_slow = (p_src > REF_PERIOD_PS) ? p_src : REF_PERIOD_PS;
+      p_fast = (p_src < REF_PERIOD_PS) ? p_src : REF_PERIOD_PS;
+      if ((2.0 * p_slow * (m1_max + 1) + AON_PERIOD_PS) / 1000.0 > mon.run_win[c]) begin
+        mon.set_clk_period(c, p_slow * (m1_max + 1));
+      end
+      n = m1_min + 1;
+      if (n == 1) ph = p_fast / 2.0;
+      else if (n % 2 == 0) ph = p_fast * n / 2.0;
+      else ph = p_fast * (n - 1) / 2.0;
+      ph = ph / 1000.0;
+      if (ph < pmu_vif.gclk_min_phase[c]) pmu_vif.gclk_min_phase[c] = ph;
+    end
   endfunction
 
   // Read from the secure world, or from the non-secure world (nonsec), compare with the model
