@@ -3,12 +3,49 @@
 // against the register model, the violation record and the two interrupt lines. A test fails at
 // once if the design does not serve the security range (it answers PSLVERR there).
 class arp_test_sec_base extends arp_test_base;
-  logic [15:0] map_addr[$];  // every mapped register, and the first unmapped word of each block
-  bit          sec_ok;
+  logic        [15:0] map_addr [$];  // every mapped register, and each block's first hole
+  int unsigned        blk_start[$];  // the map's blocks: first index in map_addr, length
+  int unsigned        blk_len  [$];
+  bit                 sec_ok;
+  // Cycle watchdog of the test's phases: what the test waits for now and the aon_clk cycles it
+  // may take, sized from the phase's stimulus
+  string              wd_what;
+  longint             wd_left;
 
   function new(arp_env env, string name);
     super.new(env, name);
-    sec_ok = 1'b0;
+    sec_ok  = 1'b0;
+    wd_what = "the test's start";
+    wd_left = 0;
+  endfunction
+
+  // The phase starting now waits for what, and must end within cycles aon_clk cycles.
+  function void phase(string what, longint cycles);
+    wd_what = what;
+    wd_left = cycles;
+  endfunction
+
+  // Ends a hang at the phase's bound, naming what the test waited for.
+  task phase_watchdog();
+    fork
+      forever begin
+        env.wait_cycles(1);
+        if (wd_left > 0) begin
+          wd_left--;
+          if (wd_left == 0) begin
+            $error("WATCHDOG: %s: no progress within the bound of the phase waiting for %s", name,
+                   wd_what);
+            $fatal(1, "watchdog expired");
+          end
+        end
+      end
+    join_none
+  endtask
+
+  // Cycles allowed for n register accesses: a read takes about 10 aon_clk cycles of APB and
+  // execution, a posted write one; four times a read each
+  function longint acc_cycles(int unsigned n);
+    return 40 * longint'(n) + 1000;
   endfunction
 
   virtual task sec_body();
@@ -26,7 +63,9 @@ class arp_test_sec_base extends arp_test_base;
     env.regs.has_sec    = 1'b1;
     env.watchdog_cycles = 2000000;
     build_map();
+    phase_watchdog();
     sec_body();
+    phase("the end of the test", acc_cycles(16));
     env.wait_cycles(20);
     lines("end of test");
     $display("SEC %s: %0d secure and %0d non-secure accesses, %0d violations predicted", name,
@@ -37,6 +76,7 @@ class arp_test_sec_base extends arp_test_base;
   function void add_block(logic [15:0] base, int unsigned n);
     bit hole_added;
     hole_added = 1'b0;
+    blk_start.push_back(map_addr.size());
     for (int unsigned i = 0; i < n; i++) begin
       logic                 [15:0] a;
       arp_reg_model::cls_e         c;
@@ -50,10 +90,30 @@ class arp_test_sec_base extends arp_test_base;
         hole_added = 1'b1;
       end
     end
+    blk_len.push_back(map_addr.size() - blk_start[$]);
+  endfunction
+
+  // A random sample of the map: from each block a quarter of its words, at least three (every
+  // word of a smaller block), in map order.
+  function void sample_map(ref logic [15:0] q[$]);
+    q.delete();
+    foreach (blk_start[b]) begin
+      int unsigned idx[$];
+      int unsigned k;
+      for (int unsigned i = 0; i < blk_len[b]; i++) idx.push_back(blk_start[b] + i);
+      k = blk_len[b] / 4;
+      if (k < 3) k = 3;
+      idx.shuffle();
+      while (idx.size() > k) void'(idx.pop_back());
+      idx.sort();
+      foreach (idx[i]) q.push_back(map_addr[idx[i]]);
+    end
   endfunction
 
   function void build_map();
     map_addr.delete();
+    blk_start.delete();
+    blk_len.delete();
     add_block(16'h0000, 64);
     for (int d = 0; d < NUM_PD + 1 && d < 32; d++) add_block(env.regs.pd_addr(d, 6'h00), 16);
     for (int c = 0; c < NUM_CLK + 1 && c < 64; c++) add_block(env.regs.clk_addr(c, 3'h0), 2);
@@ -89,6 +149,19 @@ class arp_test_sec_base extends arp_test_base;
     return c;
   endfunction
 
+  // The default setup: CLK_CFG writes and the PLL bring-up's status polls (at most 200 a PLL)
+  task setup_default();
+    phase("the default setup and the PLL bring-up", acc_cycles(NUM_CLK + NUM_PLL * 201 + 8));
+    super.setup_default();
+  endtask
+
+  // A settled state (the environment's own bound, timeout, fails first with the domains that
+  // did not get there)
+  task settle(string what, int unsigned timeout = 20000);
+    phase({"a settled state: ", what}, longint'(timeout) + 2000);
+    super.settle(what, timeout);
+  endtask
+
   // ---- Attributes and control ---------------------------------------------------------------
   task set_attrs(logic [31:0] pd, logic [31:0] dvfs, logic [31:0] pll);
     env.wr(sec_reg(SEC_PD_NS), pd);
@@ -110,6 +183,7 @@ class arp_test_sec_base extends arp_test_base;
   // The violation record as the model holds it: SEC_VIOL_INFO and SEC_VIOL_COUNT read from the
   // secure world.
   task check_viol(string when);
+    phase({"the violation record's reads: ", when}, acc_cycles(2));
     env.rd(sec_reg(SEC_VIOL_INFO));
     env.rd(sec_reg(SEC_VIOL_COUNT));
   endtask
@@ -121,6 +195,7 @@ class arp_test_sec_base extends arp_test_base;
   // Both interrupt lines against the banks, after the commands issued so far have executed.
   task lines(string when);
     logic [31:0] v;
+    phase({"the interrupt lines: ", when}, acc_cycles(1));
     env.read(REG_ID, v);
     env.wait_cycles(4);
     n_local_errors += env.sec.check_lines(when);
@@ -128,6 +203,7 @@ class arp_test_sec_base extends arp_test_base;
 
   // Every interrupt register of both banks.
   task irq_regs();
+    phase("the interrupt registers of both banks", acc_cycles(6));
     for (int w = 0; w < 2; w++) begin
       env.rd(REG_IRQ_RAW, w[0]);
       env.rd(REG_IRQ_EN, w[0]);
@@ -185,12 +261,18 @@ class arp_test_sec_base extends arp_test_base;
   // Every register of the map (or a random pct percent of them) read from both worlds, each read
   // checked against the model.
   task read_map(string when, int unsigned pct = 100);
+    read_list(map_addr, when, pct);
+  endtask
+
+  task read_list(ref logic [15:0] q[$], input string when, input int unsigned pct = 100);
     int unsigned n;
     n = 0;
-    foreach (map_addr[i]) begin
+    phase($sformatf("%s: reads of %0d addresses from both worlds", when, q.size()), acc_cycles(
+          2 * q.size()));
+    foreach (q[i]) begin
       if ($urandom_range(99, 0) >= pct) continue;
-      env.rd(map_addr[i], 1'b0);
-      env.rd(map_addr[i], 1'b1);
+      env.rd(q[i], 1'b0);
+      env.rd(q[i], 1'b1);
       n++;
     end
     $display("%t %s: %0d addresses read from both worlds", $realtime, when, n);
@@ -199,19 +281,27 @@ class arp_test_sec_base extends arp_test_base;
   // Every register of the map (or a random pct percent) written from the world given (value:
   // probe_value), then read back from both worlds.
   task write_map(bit nonsec, string when, int unsigned pct = 100);
-    foreach (map_addr[i]) begin
+    write_list(map_addr, nonsec, when, pct);
+  endtask
+
+  task write_list(ref logic [15:0] q[$], input bit nonsec, input string when,
+                  input int unsigned pct = 100);
+    logic [15:0] done[$];
+    phase($sformatf("%s: writes of %0d addresses", when, q.size()), acc_cycles(q.size()));
+    foreach (q[i]) begin
       arp_reg_model::kind_e k;
       int unsigned          x;
       if ($urandom_range(99, 0) >= pct) continue;
-      k = kind_of(map_addr[i], x);
+      k = kind_of(q[i], x);
       // The secure world keeps its own control: no lock, no attribute change here
       if (!nonsec && k inside {arp_reg_model::K_SEC_LOCK, arp_reg_model::K_SEC_PD_NS,
                                arp_reg_model::K_SEC_DVFS_NS, arp_reg_model::K_SEC_PLL_NS,
                                arp_reg_model::K_SEC_CTRL}) begin
         continue;
       end
-      env.wr(map_addr[i], probe_value(map_addr[i], nonsec), 4'hF, nonsec);
+      env.wr(q[i], probe_value(q[i], nonsec), 4'hF, nonsec);
+      done.push_back(q[i]);
     end
-    read_map(when, pct);
+    read_list(done, when);
   endtask
 endclass

@@ -45,6 +45,8 @@ class arp_test_sec_irq extends arp_test_sec_base;
     logic        [31:0] v;
     int unsigned        n;
     n = 0;
+    phase($sformatf("PD%0d in FAULT (the clocks' RUN timeout)", d), acc_cycles(TIMEOUT + 10
+          ) + 20 * TIMEOUT);
     do begin
       env.wait_cycles(20);
       env.read(env.regs.pd_addr(d, PD_STATUS), v, 1'b0);
@@ -120,6 +122,7 @@ class arp_test_sec_irq extends arp_test_sec_base;
     env.model.enter_fault(d, int'(arp_pkg::STEP_ISO), int'(arp_pkg::FLT_CLK));
     env.wait_cycles(40);
     env.wr(env.regs.pd_addr(d, PD_FAULT_CLR), 32'h1, 4'hF, env.regs.pd_ns(d));
+    phase("the fault clear abandoned (the clocks do not stop)", acc_cycles(2) + TIMEOUT + 200);
     env.wait_cycles(TIMEOUT + 200);
     env.read(env.regs.pd_addr(d, PD_STATUS), v, 1'b0);
     check(v[PD_ST_FAULT], "FAULT left by a clear whose clocks did not stop");
@@ -173,6 +176,7 @@ class arp_test_sec_irq extends arp_test_sec_base;
     logic        [31:0] v;
     int unsigned        n;
     n = 0;
+    phase($sformatf("DVFS domain 0 settled at point %0d", i), acc_cycles(200) + 200 * 50);
     do begin
       env.wait_cycles(50);
       env.read(env.regs.dvfs_addr(0, DVFS_STATUS), v, 1'b0);

@@ -33,6 +33,7 @@ class arp_test_sec_random extends arp_test_sec_base;
       end
     end
     n = 20 + $urandom_range(40, 0);
+    phase($sformatf("round %0d: %0d random accesses", r, n), acc_cycles(n));
     for (int i = 0; i < n; i++) begin
       logic                 [15:0] a;
       arp_reg_model::kind_e        k;
@@ -145,6 +146,7 @@ class arp_test_sec_random extends arp_test_sec_base;
     join_none
     env.wr(env.regs.th_addr(TH_TRIG), TH_TRIG_KEY);
     env.model.emergency_off(m);
+    phase("thermtrip_o after the secure TH_TRIG", 42000);
     begin
       int unsigned n;
       n = 0;
