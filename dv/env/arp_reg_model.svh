@@ -86,6 +86,7 @@ class arp_reg_model;
     K_SEC_VIOL_INFO,
     K_SEC_VIOL_COUNT,
     K_SEC_VIOL_CLR,
+    K_SEC_VIOL_POP,
     K_AVS_CTRL,
     K_AVS_TIMING,
     K_AVS_STATUS,
@@ -166,6 +167,7 @@ class arp_reg_model;
   bit has_thermal;  // thermal range
   bit slot3_as_absent;  // a PD_SLOT field written 3 stores 0 (absent)
   bit has_sec;  // security split: security range, PPROT[1] checked, interrupt banks
+  bit has_sec_pop;  // SEC_VIOL_POP, the violation record's read and clear
   // Next-release unit ranges, each decoded while its register file is wired
   bit has_avs;
   bit has_gov;
@@ -189,6 +191,9 @@ class arp_reg_model;
     has_dvfs        = 1'b1;
     has_thermal     = 1'b1;
     has_sec         = 1'b1;
+    // Off until the design serves it (its test sets it): with it clear the register decodes as
+    // unmapped, as every other address of the range past SEC_VIOL_CLR
+    has_sec_pop     = 1'b0;
     has_avs         = 1'b1;
     has_gov         = 1'b1;
     has_cluster     = 1'b1;
@@ -394,6 +399,7 @@ class arp_reg_model;
         SEC_VIOL_INFO:  kind = K_SEC_VIOL_INFO;
         SEC_VIOL_COUNT: kind = K_SEC_VIOL_COUNT;
         SEC_VIOL_CLR:   kind = K_SEC_VIOL_CLR;
+        SEC_VIOL_POP:   if (has_sec_pop) kind = K_SEC_VIOL_POP;
         default:        kind = K_NONE;
       endcase
     end else if (a >= THERMAL_BASE && a < THERMAL_BASE + UNIT_RANGE && has_thermal) begin
@@ -427,7 +433,8 @@ class arp_reg_model;
       K_NONE: cls = C_UNMAPPED;
       K_ID, K_CONFIG0, K_CONFIG1, K_IRQ_STATUS, K_WAKE_IN, K_INRUSH_STATUS, K_DEP_STATUS,
       K_RST_REASON, K_RST_STATUS, K_PD_STATUS, K_CLK_STATUS, K_PLL_STATUS, K_DVFS_STATUS,
-      K_TH_STATUS, K_TS_STATUS, K_SEC_VIOL_INFO, K_SEC_VIOL_COUNT, K_AVS_STATUS, K_AVS_CNT,
+      K_TH_STATUS, K_TS_STATUS, K_SEC_VIOL_INFO, K_SEC_VIOL_COUNT, K_SEC_VIOL_POP, K_AVS_STATUS,
+      K_AVS_CNT,
       K_GOV_STATUS, K_GOV_BUSY, K_GOV_DECS, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_EN_CNT_LO,
       K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_LAST_LO, K_EB_LAST_HI:
       cls = C_RO;
@@ -682,6 +689,7 @@ class arp_reg_model;
     if (has_dvfs) n += arp_tb_cfg_pkg::NUM_DVFS * (5 + arp_tb_cfg_pkg::NUM_OPP);
     if (has_thermal) n += 10 + 4 * arp_tb_cfg_pkg::NUM_SENSOR;
     if (has_sec) n += 8;
+    if (has_sec && has_sec_pop) n += 1;
     if (has_avs)
       n += arp_tb_cfg_pkg::NUM_DVFS * (4 + arp_tb_cfg_pkg::NUM_ROSC + 3 * arp_tb_cfg_pkg::NUM_OPP);
     if (has_gov) n += arp_tb_cfg_pkg::NUM_DVFS * 9;
@@ -971,6 +979,25 @@ class arp_reg_model;
     viol_pend = 1'b1;
     n_viol++;
     version++;
+  endfunction
+
+  // A secure read of SEC_VIOL_POP executed: returns the record as it stands after every
+  // violation executed before the read ([15:0] address, [16] write, [27:20] count, [31] valid)
+  // and clears it in the same cycle, so a violation of any later command starts the new record
+  // (count 1, its address). A non-secure read is a violation and never comes here.
+  function logic [31:0] violation_pop();
+    logic [31:0] info;
+    logic [31:0] cnt;
+    logic [31:0] v;
+    info                  = get_rw(sec_reg(SEC_VIOL_INFO));
+    cnt                   = get_rw(sec_reg(SEC_VIOL_COUNT));
+    v                     = '0;
+    v[15:0]               = info[15:0];
+    v[SEC_VIOL_WRITE]     = info[SEC_VIOL_WRITE];
+    v[SEC_POP_CNT_LSB+:8] = cnt[7:0];
+    v[SEC_VIOL_VALID]     = info[SEC_VIOL_VALID];
+    violation_clear();
+    return v;
   endfunction
 
   // SEC_VIOL_CLR with bit 0 set: the record and the count clear.

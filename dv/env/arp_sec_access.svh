@@ -36,7 +36,8 @@ class arp_sec_access;
     if (k inside {arp_reg_model::K_SEC_CTRL, arp_reg_model::K_SEC_LOCK,
                   arp_reg_model::K_SEC_PD_NS, arp_reg_model::K_SEC_DVFS_NS,
                   arp_reg_model::K_SEC_PLL_NS, arp_reg_model::K_SEC_VIOL_INFO,
-                  arp_reg_model::K_SEC_VIOL_COUNT, arp_reg_model::K_SEC_VIOL_CLR}) begin
+                  arp_reg_model::K_SEC_VIOL_COUNT, arp_reg_model::K_SEC_VIOL_CLR,
+                  arp_reg_model::K_SEC_VIOL_POP}) begin
       return 1'b1;
     end
     return regs.ns_seen && k inside {arp_reg_model::K_IRQ_RAW, arp_reg_model::K_IRQ_EN,
@@ -191,6 +192,20 @@ class arp_sec_access;
                nonsec ? "NS" : "S", addr, t.rdata, ev, em);
       end
       if (p.banked && k != arp_reg_model::K_IRQ_EN) sample_lines(t.rdata & em, nonsec);
+      return;
+    end
+    if (k == arp_reg_model::K_SEC_VIOL_POP) begin
+      // The record's read and clear (secure; a non-secure read is a violation, above): the value
+      // of every violation before it, and the clear, in the read's execute cycle
+      n  = model.new_cmd(-1);
+      ev = regs.violation_pop();
+      env.apb.xfer(t, 1'b0);
+      model.cmd_completed(t.waits, 1'b0, 1'b1);
+      data = t.rdata;
+      if (check && t.rdata !== ev) begin
+        env.n_read_mismatch++;
+        $error("READ S 0x%04h (SEC_VIOL_POP): 0x%08h, expected 0x%08h", addr, t.rdata, ev);
+      end
       return;
     end
     if (!nonsec || p.vis == 32'hFFFF_FFFF) begin

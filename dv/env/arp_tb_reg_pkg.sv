@@ -260,6 +260,9 @@ package arp_tb_reg_pkg;
   localparam logic [9:0] SEC_VIOL_INFO = 10'h020;  // RO [15:0] address, [16] write, [31] valid
   localparam logic [9:0] SEC_VIOL_COUNT = 10'h024;  // RO [7:0] saturating count
   localparam logic [9:0] SEC_VIOL_CLR = 10'h028;  // CMD [0] 1: clear the record and the count
+  // RO read and clear: [15:0] address, [16] write, [27:20] count, [31] valid
+  localparam logic [9:0] SEC_VIOL_POP = 10'h02C;
+  localparam int unsigned SEC_POP_CNT_LSB = 20;
   localparam int unsigned SEC_CTRL_ERR_EN = 0;
   localparam int unsigned SEC_VIOL_WRITE = 16;
   localparam int unsigned SEC_VIOL_VALID = 31;

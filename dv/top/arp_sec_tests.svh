@@ -8,6 +8,7 @@
 `include "arp_test_sec_attr.svh"
 `include "arp_test_sec_irq.svh"
 `include "arp_test_sec_random.svh"
+`include "arp_test_sec_pop.svh"
 
 // The security test named name; null for any other name.
 function automatic arp_test_base create_sec_test(string name, arp_env env);
@@ -18,6 +19,7 @@ function automatic arp_test_base create_sec_test(string name, arp_env env);
   arp_test_sec_attr   t_attr;
   arp_test_sec_irq    t_irq;
   arp_test_sec_random t_random;
+  arp_test_sec_pop    t_pop;
   case (name)
     "sec_map": begin
       t_map = new(env);
@@ -46,6 +48,10 @@ function automatic arp_test_base create_sec_test(string name, arp_env env);
     "sec_random": begin
       t_random = new(env);
       return t_random;
+    end
+    "sec_pop": begin
+      t_pop = new(env);
+      return t_pop;
     end
     default: return null;
   endcase
