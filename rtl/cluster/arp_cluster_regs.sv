@@ -8,7 +8,9 @@
 // Latency  : a configuration write is seen by the cluster unit in the cycle after the write
 //            strobe; shared_o one cycle later; counts and CL_EVT follow an event pulse by one
 //            cycle, sub_rsp_o.evt[k] (an event of cluster k) as well; read data is registered,
-//            valid in the cycle after rd and held until the next rd.
+//            valid in the cycle after rd and held until the next rd. Reports the security
+//            attribute of each cluster, that of its cluster domain, in effect (ns_o) and at the
+//            end of this cycle (ns_next_o, with a CL_CTRL write or an attribute change).
 // Handshake: sub_req_i.wr and sub_req_i.rd are one-cycle strobes; the access class was checked in
 //            apb_clk, so only RW, W1C and CMD registers of configured clusters are written.
 module arp_cluster_regs
@@ -28,7 +30,13 @@ module arp_cluster_regs
     output arp_cl_cfg_t  [NUM_CLUSTER-1:0] cfg_o,
     output logic         [NUM_CLUSTER-1:0] shared_o,
     input  arp_cl_sts_t  [NUM_CLUSTER-1:0] sts_i,
-    input  arp_cl_evt_t  [NUM_CLUSTER-1:0] evt_i
+    input  arp_cl_evt_t  [NUM_CLUSTER-1:0] evt_i,
+    // Power domain attributes (1: non-secure) in effect and at the end of this cycle, and the
+    // attribute of each cluster: its cluster domain's
+    input  logic         [     MAX_PD-1:0] pd_ns_i,
+    input  logic         [     MAX_PD-1:0] pd_ns_next_i,
+    output logic         [NUM_CLUSTER-1:0] ns_o,
+    output logic         [NUM_CLUSTER-1:0] ns_next_o
 );
 
   `include "arp_assert.svh"
@@ -170,6 +178,14 @@ module arp_cluster_regs
       evt_word[k][EVT_W-1:0]                    = evt_q[k];
     end
 
+    // Attribute of the cluster: that of the domain its CL_CTRL names, now and after this cycle
+    // (a domain index past NUM_PD has a zero attribute bit: secure)
+    logic [PD_IDX_W-1:0] dom_d;
+
+    assign dom_d        = ctrl_we ? ctrl_m[CL_CTRL_DOM_LSB+:PD_IDX_W] : dom_q[k];
+    assign ns_o[k]      = pd_ns_i[dom_q[k]];
+    assign ns_next_o[k] = pd_ns_next_i[dom_d];
+
     // Configuration to the cluster unit
     always_comb begin : p_cfg
       cfg_o[k]                     = '0;
@@ -256,6 +272,9 @@ module arp_cluster_regs
         cnt_down_q[k] == CNT_MAX && evt_i[k].down);
 `endif
   end
-  `ARP_ASSERT_KNOWN(a_known_out, {sub_rsp_o, cfg_o, shared_o}, aon_clk_i, aon_rst_ni)
+  // The attribute reported for the next cycle is the one in effect then
+  `ARP_ASSERT(a_ns_next, 1'b1 |=> (ns_o == $past(ns_next_o)), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_out, {sub_rsp_o, cfg_o, shared_o, ns_o, ns_next_o}, aon_clk_i,
+                    aon_rst_ni)
 
 endmodule

@@ -439,7 +439,7 @@ package arp_reg_pkg;
   localparam logic [31:0] IRQ_NS_SOURCES = (32'd1 << IRQ_DONE) | (32'd1 << IRQ_DENIED) |
       (32'd1 << IRQ_FAULT) | (32'd1 << IRQ_WAKE) | (32'd1 << IRQ_PLL) | (32'd1 << IRQ_DVFS) |
       (32'd1 << IRQ_DEVCH_TO) | (32'd1 << IRQ_FCLR_DONE) | (32'd1 << IRQ_FCLR_FAIL) |
-      (32'd1 << IRQ_AVS) | (32'd1 << IRQ_GOV) | (32'd1 << IRQ_ENERGY);
+      (32'd1 << IRQ_AVS) | (32'd1 << IRQ_GOV) | (32'd1 << IRQ_CLUSTER) | (32'd1 << IRQ_ENERGY);
 
   // Interrupt sources that are secure only: a non-secure write of one to their IRQ_RAW bit is a
   // violation (the bits of sources not built, or past NUM_IRQ, are not)
@@ -452,7 +452,8 @@ package arp_reg_pkg;
     IRQ_RES_GLOBAL = 3'd0,  // secure only: one instance
     IRQ_RES_PD     = 3'd1,  // instance d: power domain d
     IRQ_RES_PLL    = 3'd2,  // instance p: PLL p
-    IRQ_RES_DVFS   = 3'd3   // instance k: DVFS domain k
+    IRQ_RES_DVFS   = 3'd3,  // instance k: DVFS domain k
+    IRQ_RES_INST   = 3'd4   // instance i of a unit range: the attribute the unit reports
   } arp_irq_res_e;
 
   localparam int unsigned IRQ_INST_W = MAX_PD;  // instances of one source, at most
@@ -463,13 +464,14 @@ package arp_reg_pkg;
       return IRQ_RES_PD;
       IRQ_PLL: return IRQ_RES_PLL;
       IRQ_DVFS, IRQ_AVS, IRQ_GOV, IRQ_ENERGY: return IRQ_RES_DVFS;
+      IRQ_CLUSTER: return IRQ_RES_INST;  // cluster c: its cluster domain's attribute
       default: return IRQ_RES_GLOBAL;
     endcase
   endfunction
 
   // Instances that exist, per source, for a configuration
   function automatic logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] arp_irq_inst_mask(
-      int unsigned num_pd, int unsigned num_pll, int unsigned num_dvfs);
+      int unsigned num_pd, int unsigned num_pll, int unsigned num_dvfs, int unsigned num_cluster);
     logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] m;
     m = '0;
     for (int unsigned k = 0; k < NUM_IRQ; k++) begin
@@ -479,6 +481,7 @@ package arp_reg_pkg;
         IRQ_RES_PD:   for (int unsigned i = 0; i < num_pd; i++) m[k][i] = 1'b1;
         IRQ_RES_PLL:  for (int unsigned i = 0; i < num_pll; i++) m[k][i] = 1'b1;
         IRQ_RES_DVFS: for (int unsigned i = 0; i < num_dvfs; i++) m[k][i] = 1'b1;
+        IRQ_RES_INST: for (int unsigned i = 0; i < num_cluster; i++) m[k][i] = 1'b1;
         default:      m[k][0] = 1'b1;
       endcase
     end
@@ -712,6 +715,17 @@ package arp_reg_pkg;
     return res;
   endfunction
 
+  // Resource of offset a of the cluster range: instance a[9:5]; a write of CL_CTRL must also
+  // name a non-secure cluster domain in its field.
+  function automatic arp_res_t arp_cluster_res(logic [SUB_ADDR_W-1:0] a);
+    arp_res_t res;
+    res         = arp_res(RES_INST, 32'(a[9:5]));
+    res.rng     = 4'(RANGE_CLUSTER);
+    res.sel_pd  = (a[4:0] == CL_CTRL);
+    res.sel_lsb = 5'(CL_CTRL_DOM_LSB);
+    return res;
+  endfunction
+
   // Resource at offset a of unit range r. A unit of the next release adds its range here.
   function automatic arp_res_t arp_unit_res(int unsigned r, logic [SUB_ADDR_W-1:0] a);
     unique case (r)
@@ -721,6 +735,12 @@ package arp_reg_pkg;
         return arp_res(RES_SECURE, 0);  // PLL_TIMING, shared by every PLL
       end
       RANGE_DVFS:    return arp_res(RES_DVFS, 32'(a[9:8]));
+      // AVS and governor ranges: DVFS domain k's block at 0x100 k
+      RANGE_AVS:     return arp_res(RES_DVFS, 32'(a[9:8]));
+      RANGE_GOV:     return arp_res(RES_DVFS, 32'(a[9:8]));
+      // Cluster c's block at 0x20 c: the attribute of its cluster domain, which the unit
+      // reports; CL_CTRL names that domain in its own field
+      RANGE_CLUSTER: return arp_cluster_res(a);
       // Energy counters: power domain d's block; budget throttling: DVFS domain k's block
       RANGE_ENERGY:  return arp_res(RES_PD, 32'(a[9:5]));
       RANGE_ENERGY2: return arp_res(RES_DVFS, 32'(a[8:7]));

@@ -14,8 +14,10 @@ module arp_reg_access
   import arp_pkg::*;
   import arp_reg_pkg::*;
 #(
+    parameter int unsigned                             NUM_PD  = 3,
     parameter int unsigned                             NUM_CLK = 8,
     parameter int unsigned                             NUM_RST = 4,
+    parameter int unsigned                             NUM_PLL = 2,
     parameter logic        [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD  = '0,  // power domain of a clock
     parameter logic        [MAX_RST-1:0][PD_IDX_W-1:0] RST_PD  = '0   // power domain of a reset
 ) (
@@ -39,6 +41,12 @@ module arp_reg_access
 
   `include "arp_assert.svh"
 
+  if (NUM_PD < 1 || NUM_PD > MAX_PD) begin : g_chk_num_pd
+    $error("arp_reg_access: NUM_PD out of range");
+  end
+  if (NUM_PLL < 1 || NUM_PLL > MAX_PLL) begin : g_chk_num_pll
+    $error("arp_reg_access: NUM_PLL out of range");
+  end
   if (NUM_CLK < 1 || NUM_CLK > MAX_CLK) begin : g_chk_num_clk
     $error("arp_reg_access: NUM_CLK out of range");
   end
@@ -59,6 +67,14 @@ module arp_reg_access
     for (int unsigned r = 0; r < NUM_RST; r++) rst_ns[r] = attr_i.pd_ns[RST_PD[r]];
   end
 
+  // Bits of the split registers that are fields of a resource (a bit per power domain, per reset
+  // domain, per PLL in each byte of PLL_EVT); the other bits belong to no resource, so a one
+  // written there is no violation
+  localparam logic [MAX_PLL-1:0] PLL_FIELDS = MAX_PLL'((64'd1 << NUM_PLL) - 1);
+  localparam logic [DATA_W-1:0] PD_FIELDS = DATA_W'((64'd1 << NUM_PD) - 1);
+  localparam logic [DATA_W-1:0] RST_FIELDS = DATA_W'((64'd1 << NUM_RST) - 1);
+  localparam logic [DATA_W-1:0] PLLEVT_FIELDS = DATA_W'({PLL_FIELDS, PLL_FIELDS, PLL_FIELDS});
+
   // ----------------------------------------------------------------------------------------------
   // Resource of the address, and the bits a non-secure access may see and change
   // ----------------------------------------------------------------------------------------------
@@ -68,13 +84,15 @@ module arp_reg_access
   logic                    sel_ok;  // a write that names a power domain names a non-secure one
   logic     [PD_IDX_W-1:0] sel_pd;
   logic     [  DATA_W-1:0] ns_bits;  // split or banked register: fields of non-secure resources
+  logic     [  DATA_W-1:0] sec_bits;  // and the fields of secure ones (a one there: a violation)
   logic     [  DATA_W-1:0] wbits;  // bits the write sets to one, in its enabled byte lanes
 
   always_comb begin : p_resource
-    res     = arp_reg_res(cmd_i.addr);
-    whole   = 1'b1;
-    res_ns  = 1'b0;
-    ns_bits = '0;
+    res      = arp_reg_res(cmd_i.addr);
+    whole    = 1'b1;
+    res_ns   = 1'b0;
+    ns_bits  = '0;
+    sec_bits = '0;
     unique case (res.kind)
       RES_PUBLIC: res_ns = 1'b1;
       RES_PD:     res_ns = attr_i.pd_ns[res.idx[PD_IDX_W-1:0]];
@@ -84,27 +102,31 @@ module arp_reg_access
       RES_RST:    res_ns = rst_ns[res.idx[RST_IDX_W-1:0]];
       RES_INST:   res_ns = range_ns_i[res.rng][res.idx[INST_IDX_W-1:0]];
       RES_SPLIT_PD: begin
-        whole   = 1'b0;
-        ns_bits = DATA_W'(attr_i.pd_ns);
+        whole    = 1'b0;
+        ns_bits  = DATA_W'(attr_i.pd_ns);
+        sec_bits = PD_FIELDS & ~ns_bits;
       end
       RES_SPLIT_RST: begin
-        whole   = 1'b0;
-        ns_bits = DATA_W'(rst_ns);
+        whole    = 1'b0;
+        ns_bits  = DATA_W'(rst_ns);
+        sec_bits = RST_FIELDS & ~ns_bits;
       end
       RES_SPLIT_PLL: begin
-        whole   = 1'b0;
-        ns_bits = {8'h00, attr_i.pll_ns, attr_i.pll_ns, attr_i.pll_ns};
+        whole    = 1'b0;
+        ns_bits  = {8'h00, attr_i.pll_ns, attr_i.pll_ns, attr_i.pll_ns};
+        sec_bits = PLLEVT_FIELDS & ~ns_bits;
       end
       RES_BANKED: begin
-        whole   = 1'b0;
-        ns_bits = IRQ_NS_SOURCES;
+        whole    = 1'b0;
+        ns_bits  = IRQ_NS_SOURCES;
+        sec_bits = IRQ_SECURE_SOURCES;
       end
       default:    res_ns = 1'b0;  // RES_SECURE
     endcase
     // A register whose own field names its power domain: the domain a write names must be
-    // non-secure too
+    // non-secure too (a write whose byte lane leaves the field names no new domain)
     sel_pd = cmd_i.wdata[res.sel_lsb+:PD_IDX_W];
-    sel_ok = !res.sel_pd || !cmd_i.write || attr_i.pd_ns[sel_pd];
+    sel_ok = !res.sel_pd || !cmd_i.write || !cmd_i.strb[res.sel_lsb[4:3]] || attr_i.pd_ns[sel_pd];
     wbits  = cmd_i.wdata & arp_strb_mask(cmd_i.strb);
   end
 
@@ -127,8 +149,7 @@ module arp_reg_access
         wmask_o = ns_bits;
         // A one in a field of a secure resource (for the interrupt registers: in the bit of a
         // secure-only source) is a violation
-        viol_o = cmd_i.write && (cmd_i.rclass == RC_W1C) &&
-                 ((wbits & ((res.kind == RES_BANKED) ? IRQ_SECURE_SOURCES : ~ns_bits)) != '0);
+        viol_o  = cmd_i.write && (cmd_i.rclass == RC_W1C) && ((wbits & sec_bits) != '0);
       end
     end
     err_o = null_o && err_en_i;

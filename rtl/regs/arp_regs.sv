@@ -31,6 +31,7 @@ module arp_regs
     parameter int unsigned NUM_BRIDGE = 2,
     parameter int unsigned NUM_WAKE = 4,
     parameter int unsigned QDEPTH = 2,
+    parameter int unsigned NUM_CLUSTER = 1,
     parameter logic [MAX_PD-1:0][MAX_SLOT-1:0][1:0] SLOT_TYPE_RST = '0,  // arp_slot_e reset value
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_RST-1:0][PD_IDX_W-1:0] RST_PD = '0  // power domain of a reset domain
@@ -87,10 +88,13 @@ module arp_regs
     // and its response is not used.
     output arp_sub_req_t   [NUM_RANGE-1:0]                               sub_req_o,
     input  arp_sub_rsp_t   [NUM_RANGE-1:0]                               sub_rsp_i,
-    // Security split: the attributes to the units, and the attribute of each instance of a unit
-    // range whose instances take their resource from one of its registers (zero otherwise)
+    // Security split: the attributes to the units (in effect and at the end of this cycle), and
+    // the attribute of each instance of a unit range whose instances take their resource from
+    // one of its registers (zero otherwise), in effect and at the end of this cycle
     output arp_sec_attr_t                                                sec_attr_o,
+    output arp_sec_attr_t                                                sec_attr_next_o,
     input  logic           [NUM_RANGE-1:0][             INST_W-1:0]      range_ns_i,
+    input  logic           [NUM_RANGE-1:0][             INST_W-1:0]      range_ns_next_i,
     // Interrupt lines (level): secure and non-secure bank
     output logic                                                         irq_s_o,
     output logic                                                         irq_ns_o
@@ -273,8 +277,10 @@ module arp_regs
   // Security split: attribute check in the execute stage, security range register file
   // ----------------------------------------------------------------------------------------------
   arp_reg_access #(
+      .NUM_PD (NUM_PD),
       .NUM_CLK(NUM_CLK),
       .NUM_RST(NUM_RST),
+      .NUM_PLL(NUM_PLL),
       .CLK_PD (CLK_PD),
       .RST_PD (RST_PD)
   ) u_access (
@@ -309,7 +315,8 @@ module arp_regs
       .err_en_o    (sec_err_en)
   );
 
-  assign sec_attr_o = sec_attr;
+  assign sec_attr_o      = sec_attr;
+  assign sec_attr_next_o = sec_attr_next;
 
   // ----------------------------------------------------------------------------------------------
   // Global registers and interrupts
@@ -329,17 +336,18 @@ module arp_regs
   end
 
   arp_regs_glb #(
-      .NUM_PD    (NUM_PD),
-      .NUM_SLOT  (NUM_SLOT),
-      .NUM_CLK   (NUM_CLK),
-      .NUM_PLL   (NUM_PLL),
-      .NUM_DVFS  (NUM_DVFS),
-      .NUM_SENSOR(NUM_SENSOR),
-      .NUM_RST   (NUM_RST),
-      .NUM_BRIDGE(NUM_BRIDGE),
-      .NUM_WAKE  (NUM_WAKE),
-      .QDEPTH    (QDEPTH),
-      .GLB_WORDS (GLB_WORDS)
+      .NUM_PD     (NUM_PD),
+      .NUM_SLOT   (NUM_SLOT),
+      .NUM_CLK    (NUM_CLK),
+      .NUM_PLL    (NUM_PLL),
+      .NUM_DVFS   (NUM_DVFS),
+      .NUM_SENSOR (NUM_SENSOR),
+      .NUM_RST    (NUM_RST),
+      .NUM_BRIDGE (NUM_BRIDGE),
+      .NUM_WAKE   (NUM_WAKE),
+      .QDEPTH     (QDEPTH),
+      .NUM_CLUSTER(NUM_CLUSTER),
+      .GLB_WORDS  (GLB_WORDS)
   ) u_glb (
       .aon_clk_i       (aon_clk_i),
       .aon_rst_ni      (aon_rst_ni),
@@ -355,6 +363,8 @@ module arp_regs
       .sub_evt_i       (sub_evt),
       .attr_i          (sec_attr),
       .attr_next_i     (sec_attr_next),
+      .range_ns_i      (range_ns_i),
+      .range_ns_next_i (range_ns_next_i),
       .dep_busy_i      (dep_busy_i),
       .inrush_in_use_i (inrush_in_use_i),
       .rst_released_i  (rst_released_i),

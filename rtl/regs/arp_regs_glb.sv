@@ -15,17 +15,18 @@ module arp_regs_glb
   import arp_pkg::*;
   import arp_reg_pkg::*;
 #(
-    parameter int unsigned NUM_PD     = 3,
-    parameter int unsigned NUM_SLOT   = 2,
-    parameter int unsigned NUM_CLK    = 8,
-    parameter int unsigned NUM_PLL    = 2,
-    parameter int unsigned NUM_DVFS   = 1,
-    parameter int unsigned NUM_SENSOR = 2,
-    parameter int unsigned NUM_RST    = 4,
-    parameter int unsigned NUM_BRIDGE = 2,
-    parameter int unsigned NUM_WAKE   = 4,
-    parameter int unsigned QDEPTH     = 2,
-    parameter int unsigned GLB_WORDS  = 32
+    parameter int unsigned NUM_PD      = 3,
+    parameter int unsigned NUM_SLOT    = 2,
+    parameter int unsigned NUM_CLK     = 8,
+    parameter int unsigned NUM_PLL     = 2,
+    parameter int unsigned NUM_DVFS    = 1,
+    parameter int unsigned NUM_SENSOR  = 2,
+    parameter int unsigned NUM_RST     = 4,
+    parameter int unsigned NUM_BRIDGE  = 2,
+    parameter int unsigned NUM_WAKE    = 4,
+    parameter int unsigned QDEPTH      = 2,
+    parameter int unsigned NUM_CLUSTER = 1,
+    parameter int unsigned GLB_WORDS   = 32
 ) (
     // Always-on clock and reset
     input  logic                                          aon_clk_i,
@@ -45,6 +46,9 @@ module arp_regs_glb
     // Security attributes in effect and at the end of this cycle (interrupt banks and lines)
     input  arp_sec_attr_t                                 attr_i,
     input  arp_sec_attr_t                                 attr_next_i,
+    // Instance attributes the unit ranges report, in effect and at the end of this cycle
+    input  logic           [NUM_RANGE-1:0][   INST_W-1:0] range_ns_i,
+    input  logic           [NUM_RANGE-1:0][   INST_W-1:0] range_ns_next_i,
     // Status inputs
     input  logic                                          dep_busy_i,
     input  logic           [ BUDGET_W-1:0]                inrush_in_use_i,
@@ -77,6 +81,9 @@ module arp_regs_glb
   end
   if (NUM_WAKE < 1 || NUM_WAKE > MAX_WAKE) begin : g_chk_num_wake
     $error("arp_regs_glb: NUM_WAKE out of range");
+  end
+  if (NUM_CLUSTER < 1 || NUM_CLUSTER > MAX_CLUSTER || NUM_CLUSTER > INST_W) begin : g_chk_num_cl
+    $error("arp_regs_glb: NUM_CLUSTER out of range");
   end
   if (GLB_WORDS != 32) begin : g_chk_glb_words
     $error("arp_regs_glb: GLB_WORDS must match the register map's address decode");
@@ -129,7 +136,7 @@ module arp_regs_glb
   // ----------------------------------------------------------------------------------------------
   localparam int unsigned IW = IRQ_INST_W;
   localparam logic [NUM_IRQ-1:0][IW-1:0] IRQ_INST_MASK = arp_irq_inst_mask(
-      NUM_PD, NUM_PLL, NUM_DVFS
+      NUM_PD, NUM_PLL, NUM_DVFS, NUM_CLUSTER
   );
 
   logic [NUM_IRQ-1:0][IW-1:0] irq_evt;  // event pulses, by source and instance
@@ -173,8 +180,9 @@ module arp_regs_glb
   end
 
   // Events by instance: per power domain; PLL range evt[p] for PLL p, DVFS range evt[k] for DVFS
-  // domain k; the secure-only sources have one instance (bit 0): thermal range evt[3:0] (warm,
-  // hot, critical, sensor failure), the security range's violation event and the clusters' events
+  // domain k, cluster range evt[c] for cluster c; the secure-only sources have one instance
+  // (bit 0): thermal range evt[3:0] (warm, hot, critical, sensor failure) and the security
+  // range's violation event
   always_comb begin : p_irq_sources
     irq_evt                     = '0;
     irq_evt[IRQ_DONE]           = IW'(evt_done);
@@ -193,9 +201,8 @@ module arp_regs_glb
     irq_evt[IRQ_FCLR_DONE]      = IW'(evt_fclr_done);
     irq_evt[IRQ_FCLR_FAIL]      = IW'(evt_fclr_fail);
     irq_evt[IRQ_SEC_VIOL][0]    = sub_evt_i[RANGE_SEC][SEC_EVT_VIOL];
-    // Cluster range evt[k] for cluster k: one secure instance until the cluster unit reports
-    // the attribute of each cluster's domain
-    irq_evt[IRQ_CLUSTER][0]     = |sub_evt_i[RANGE_CLUSTER];
+    // Cluster range evt[c] for cluster c
+    irq_evt[IRQ_CLUSTER]        = IW'(sub_evt_i[RANGE_CLUSTER][NUM_CLUSTER-1:0]);
     // AVS and governor ranges evt[k] for DVFS domain k
     irq_evt[IRQ_AVS]            = IW'(sub_evt_i[RANGE_AVS][NUM_DVFS-1:0]);
     irq_evt[IRQ_GOV]            = IW'(sub_evt_i[RANGE_GOV][NUM_DVFS-1:0]);
@@ -203,8 +210,8 @@ module arp_regs_glb
     irq_evt[IRQ_ENERGY]         = IW'(sub_evt_i[RANGE_ENERGY2][NUM_DVFS-1:0]);
   end
 
-  // Attribute of each instance: the power domain, PLL or DVFS domain it is; secure-only sources
-  // stay secure (zero)
+  // Attribute of each instance: the power domain, PLL or DVFS domain it is, or the attribute its
+  // unit range reports (a cluster: its cluster domain's); secure-only sources stay secure (zero)
   always_comb begin : p_irq_attr
     irq_ns      = '0;
     irq_ns_next = '0;
@@ -223,6 +230,10 @@ module arp_regs_glb
         IRQ_RES_DVFS: begin
           irq_ns[k]      = IW'(attr_i.dvfs_ns[NUM_DVFS-1:0]);
           irq_ns_next[k] = IW'(attr_next_i.dvfs_ns[NUM_DVFS-1:0]);
+        end
+        IRQ_RES_INST: begin
+          irq_ns[k]      = IW'(range_ns_i[RANGE_CLUSTER][NUM_CLUSTER-1:0]);
+          irq_ns_next[k] = IW'(range_ns_next_i[RANGE_CLUSTER][NUM_CLUSTER-1:0]);
         end
         default: begin
           irq_ns[k]      = '0;

@@ -312,7 +312,9 @@ module arp_pmu_top
   arp_sub_rsp_t     [ NUM_RANGE-1:0]                               sub_rsp;
   // Security attributes to the units, and the instance attributes the unit ranges report
   arp_sec_attr_t                                                   sec_attr;
+  arp_sec_attr_t                                                   sec_attr_next;
   logic             [ NUM_RANGE-1:0][             INST_W-1:0]      range_ns;
+  logic             [ NUM_RANGE-1:0][             INST_W-1:0]      range_ns_next;
 
   // Dependency matrix
   arp_dep_wr_t                                                     dep_wr;
@@ -491,6 +493,7 @@ module arp_pmu_top
       .NUM_BRIDGE   (NUM_BRIDGE),
       .NUM_WAKE     (NUM_WAKE),
       .QDEPTH       (QDEPTH),
+      .NUM_CLUSTER  (NUM_CLUSTER),
       .SLOT_TYPE_RST(SLOT_TYPE_RST),
       .CLK_PD       (CLK_PD),
       .RST_PD       (RST_PD)
@@ -534,21 +537,21 @@ module arp_pmu_top
       .sub_req_o       (sub_req),
       .sub_rsp_i       (sub_rsp),
       .sec_attr_o      (sec_attr),
+      .sec_attr_next_o (sec_attr_next),
       .range_ns_i      (range_ns),
+      .range_ns_next_i (range_ns_next),
       .irq_s_o         (irq_s_o),
       .irq_ns_o        (irq_ns_o)
   );
 
   // Unit ranges no unit serves at the top level: no unit answers (a unit that sets its
   // REG_RANGES_MAPPED bit connects its element instead; the register block serves the
-  // security range itself). No unit reports instance attributes yet.
+  // security range itself). Only the cluster range reports instance attributes (below).
   for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_tie
     if (!REG_RANGES_MAPPED[r] || (r == RANGE_SEC)) begin : g_unmapped
       assign sub_rsp[r] = '0;
     end
   end
-
-  assign range_ns = '0;
 
   // ----------------------------------------------------------------------------------------------
   // Dependency matrix
@@ -1101,6 +1104,8 @@ module arp_pmu_top
   logic        [NUM_CLUSTER-1:0]             cl_shared;
   arp_cl_sts_t [NUM_CLUSTER-1:0]             cl_sts;
   arp_cl_evt_t [NUM_CLUSTER-1:0]             cl_evt;
+  logic        [NUM_CLUSTER-1:0]             cl_ns;  // attribute of each cluster
+  logic        [NUM_CLUSTER-1:0]             cl_ns_next;
   logic        [NUM_CLUSTER-1:0]             cl_hold;
   arp_mode_e   [NUM_CLUSTER-1:0]             cl_hold_mode;
   logic        [NUM_CLUSTER-1:0][NUM_PD-1:0] cl_hold_dom;
@@ -1109,15 +1114,31 @@ module arp_pmu_top
       .NUM_PD     (NUM_PD),
       .NUM_CLUSTER(NUM_CLUSTER)
   ) u_cluster_regs (
-      .aon_clk_i (aon_clk_i),
-      .aon_rst_ni(aon_rst_n),
-      .sub_req_i (sub_req[RANGE_CLUSTER]),
-      .sub_rsp_o (sub_rsp[RANGE_CLUSTER]),
-      .cfg_o     (cl_cfg),
-      .shared_o  (cl_shared),
-      .sts_i     (cl_sts),
-      .evt_i     (cl_evt)
+      .aon_clk_i   (aon_clk_i),
+      .aon_rst_ni  (aon_rst_n),
+      .sub_req_i   (sub_req[RANGE_CLUSTER]),
+      .sub_rsp_o   (sub_rsp[RANGE_CLUSTER]),
+      .cfg_o       (cl_cfg),
+      .shared_o    (cl_shared),
+      .sts_i       (cl_sts),
+      .evt_i       (cl_evt),
+      .pd_ns_i     (sec_attr.pd_ns),
+      .pd_ns_next_i(sec_attr_next.pd_ns),
+      .ns_o        (cl_ns),
+      .ns_next_o   (cl_ns_next)
   );
+
+  // Instance attributes of the unit ranges: each cluster takes its cluster domain's; no other
+  // range has instances with an attribute of their own
+  for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_ns
+    if (r == RANGE_CLUSTER) begin : g_cluster
+      assign range_ns[r]      = INST_W'(cl_ns);
+      assign range_ns_next[r] = INST_W'(cl_ns_next);
+    end else begin : g_none
+      assign range_ns[r]      = '0;
+      assign range_ns_next[r] = '0;
+    end
+  end
 
   for (genvar k = 0; k < NUM_CLUSTER; k++) begin : g_cluster
     arp_cluster #(
@@ -1188,6 +1209,6 @@ module arp_pmu_top
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
   logic unused_sigs;
-  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, sec_attr};
+  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, sec_attr, sec_attr_next};
 
 endmodule
