@@ -84,7 +84,17 @@ class arp_ref_reads;
       end
       arp_reg_model::K_PD_WAKE: mask = '0;  // predicted after the read completes (read_post)
       arp_reg_model::K_WAKE_IN: mask = '0;
-      arp_reg_model::K_INRUSH_STATUS: v = '0;
+      arp_reg_model::K_INRUSH_STATUS: begin
+        // [9:0] is the weight charging at the read: zero only with no transition at the pins
+        // and none requested; a read under power traffic compares only [31:10]
+        v = '0;
+        for (int d = 0; d < NUM_PD; d++) begin
+          bit busy;
+          busy = (m.mon.settled[d] < 0) || m.dyn.maybe_on(d);
+          foreach (m.doms.hyp[d][j]) if (m.doms.hyp[d][j].q.size() > 0) busy = 1'b1;
+          if (busy) mask[9:0] = '0;
+        end
+      end
       arp_reg_model::K_DEP_STATUS: v = {30'd0, m.deps.dep_refused, 1'b0};
       arp_reg_model::K_RST_REASON: v = 32'h1;
       arp_reg_model::K_RST_STATUS: begin
