@@ -8,7 +8,15 @@ Over the passing top-level tests of both configurations: each of the requirement
 cases, dependency rows with 0, 1, 2 and 3 or more parents, every inrush contention level
 (covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
 distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, a dependency row refused as a
-self dependency and one refused as a cycle.
+self dependency and one refused as a cycle; the security split's cover points (the security test
+plan): each access class (RW, RO, W1C, CMD, CHECKED) and each resource class (public, secure only,
+a secure resource's register, a non-secure resource's register, split, banked) by each world, each
+violation kind, and each interrupt source seen pending on each line it can reach. The sources
+counted on the lines are those the security test plan covers: DONE, DENIED, FAULT, WAKE, PLL,
+DVFS, DEVCH_TO, FCLR_DONE, FCLR_FAIL and CLUSTER on both lines, DEP_ERR, INRUSH_CFG and SEC_VIOL
+on irq_s_o; the thermal sources (secure only) are read by the thermal tests, which do not go
+through the security access path, and AVS, GOV and ENERGY have no test yet (both listed in that
+plan's "Not covered").
 
 Merges the coverage data files of the passing tests of each configuration's top-level build
 (build/test/cov/<build>/*.dat, written by dv/run_tests.py) with verilator_coverage, reads the
@@ -48,7 +56,91 @@ LOG_DENY_RE = re.compile(r"^COVERAGE (\S+) deny +(expander|sequencer) positions:
 LOG_DEP_RE = re.compile(r"^COVERAGE (\S+) dependency rows by parents 0/1/2/3\+: [\d ]+; "
                         r"depth 1/2/3/4\+: (\d+) (\d+) (\d+) (\d+); "
                         r"refused self (\d+) cycle (\d+)$")
+LOG_SEC_ACC_RE = re.compile(r"^COVERAGE (\S+) security accesses by class secure/non-secure: "
+                            r"([\d/ ]+); by resource: ([\d/ ]+); violations by kind: ([\d ]+)$")
+LOG_SEC_IRQ_RE = re.compile(r"^COVERAGE (\S+) interrupt sources on irq_s_o/irq_ns_o: ([\d/ ]+)$")
+SEC_CLASSES = ["RW", "RO", "W1C", "CMD", "CHECKED"]
+SEC_RESOURCES = ["public", "secure only", "a secure resource's register",
+                 "a non-secure resource's register", "split", "banked"]
+SEC_VIOL_KINDS = ["read", "read with PSLVERR", "posted write of a secure register",
+                  "checked write", "checked write with PSLVERR",
+                  "a one in a secure field of a split register",
+                  "a one in a secure-only source bit of IRQ_RAW"]
+SEC_WORLDS = ["secure", "non-secure"]
+SEC_SOURCES = ["DONE", "DENIED", "FAULT", "DEP_ERR", "INRUSH_CFG", "WAKE", "PLL", "DVFS",
+               "THERM_WARN", "THERM_HOT", "THERM_CRIT", "SENSOR_FAIL", "DEVCH_TO", "FCLR_DONE",
+               "FCLR_FAIL", "SEC_VIOL", "AVS", "GOV", "CLUSTER", "ENERGY"]
+# (source, line): line 0 irq_s_o, 1 irq_ns_o
+SEC_LINE_POINTS = ([(k, 0) for k in (0, 1, 2, 3, 4, 5, 6, 7, 12, 13, 14, 15, 18)] +
+                   [(k, 1) for k in (0, 1, 2, 5, 6, 7, 12, 13, 14, 18)])
 LOGS = ROOT / "build" / "test" / "logs"
+
+
+def pairs(text):
+    """'a/b c/d' -> [(a, b), (c, d)]"""
+    return [tuple(int(x) for x in p.split("/")) for p in text.split()]
+
+
+def check_sec(tests):
+    """The security split's cover points, from each passing top-level test's COVERAGE lines."""
+    holes = []
+    cls = [[0, 0] for _ in SEC_CLASSES]
+    res = [[0, 0] for _ in SEC_RESOURCES]
+    viol = [0] * len(SEC_VIOL_KINDS)
+    src = [[0, 0] for _ in SEC_SOURCES]
+    for test in sorted(tests):
+        log = LOGS / f"{test}.log"
+        text = log.read_text(errors="replace").splitlines() if log.exists() else []
+        n_acc = n_irq = 0
+        for line in text:
+            m = LOG_SEC_ACC_RE.match(line)
+            if m:
+                c, r, v = pairs(m.group(2)), pairs(m.group(3)), m.group(4).split()
+                if len(c) != len(SEC_CLASSES) or len(r) != len(SEC_RESOURCES) or \
+                        len(v) != len(SEC_VIOL_KINDS):
+                    holes.append(f"{test}: security access COVERAGE line unparsed in {log}")
+                    continue
+                for i, (a, b) in enumerate(c):
+                    cls[i][0] += a
+                    cls[i][1] += b
+                for i, (a, b) in enumerate(r):
+                    res[i][0] += a
+                    res[i][1] += b
+                viol = [x + int(y) for x, y in zip(viol, v)]
+                n_acc += 1
+            m = LOG_SEC_IRQ_RE.match(line)
+            if m:
+                q = pairs(m.group(2))
+                if len(q) != len(SEC_SOURCES):
+                    holes.append(f"{test}: interrupt source COVERAGE line unparsed in {log}")
+                    continue
+                for i, (a, b) in enumerate(q):
+                    src[i][0] += a
+                    src[i][1] += b
+                n_irq += 1
+        if n_acc != 1 or n_irq != 1:
+            holes.append(f"{test}: security COVERAGE lines missing or unparsed in {log}")
+    for i, name in enumerate(SEC_CLASSES):
+        for w, world in enumerate(SEC_WORLDS):
+            if cls[i][w] == 0:
+                holes.append(f"security: no {world} access of class {name}")
+    for i, name in enumerate(SEC_RESOURCES):
+        for w, world in enumerate(SEC_WORLDS):
+            if res[i][w] == 0:
+                holes.append(f"security: no {world} access of {name}")
+    for i, name in enumerate(SEC_VIOL_KINDS):
+        if viol[i] == 0:
+            holes.append(f"security: no violation of kind \"{name}\"")
+    for k, line in SEC_LINE_POINTS:
+        if src[k][line] == 0:
+            holes.append(f"security: source {SEC_SOURCES[k]} never seen pending on "
+                         f"{'irq_ns_o' if line else 'irq_s_o'}")
+    print("coverage security: classes by world " +
+          " ".join(f"{n} {a}/{b}" for n, (a, b) in zip(SEC_CLASSES, cls)) +
+          "; violation kinds " + " ".join(map(str, viol)) + "; sources on the lines " +
+          " ".join(f"{SEC_SOURCES[k]}:{'ns' if line else 's'} {src[k][line]}"
+                   for k, line in SEC_LINE_POINTS))
+    return holes
 
 
 def read_bins(path):
@@ -179,6 +271,7 @@ def main():
         holes += check(cfg, key, all_bins, tests)
     holes += check_global(all_bins)
     holes += check_logs(tests)
+    holes += check_sec(tests)
     for h in holes:
         print(f"COVERAGE HOLE {h}")
     print("coverage check: " + ("FAILED" if holes else "passed"))
