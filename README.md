@@ -268,14 +268,19 @@ Release 1.0 (none is a data corruption or a hang):
 
 Next release units (not part of release 1.0):
 
-- Security split: twelve of the sixteen `top_sec_*` tests fail and are listed known failures
-  (`dv/known_failures.txt`): the cluster registers and the CLUSTER interrupt source are treated
-  as secure only, where the register section gives them the cluster domain's attribute;
-  SEC_VIOL_COUNT counts more violations than the register section in bursts with non-secure
-  IRQ_EN writes; register mismatches of the AVS and governor ranges after non-secure writes and a
-  scoreboard failure in `top_sec_irq` during its DVFS step are not analysed. The security cover
-  points are sampled but not checked by `dv/cov_check.py` while those tests fail. The driver's
-  violation read clears the record after reading it, so a violation between the two is lost.
+- Security split: the cluster registers and the CLUSTER source follow the cluster domain's
+  attribute, the AVS and governor ranges their DVFS domain's, and a split W1C write is a
+  violation only for ones in fields of secure resources (RTL fixes against the register section);
+  the `top_sec_irq` scoreboard failure was the check's (the run window of a DVFS domain's clocks,
+  now following the DVFS ratio), not a clock gated under a device with work. `top_sec_map`,
+  `_viol`, `_posted` and `_irq` pass on Bring-up; their Phone runs and `top_sec_random` (both
+  configurations, after a reference model change for INRUSH_STATUS under traffic) have not been
+  run on this landing and stay listed known failures. `top_sec_pop` (SEC_VIOL_POP, the record's
+  lossless read) fails until the register is in the RTL and is listed. The security cover points
+  are checked by `dv/cov_check.py` (the thermal, AVS, GOV and ENERGY sources not counted: see the
+  security test plan). The C header's `ARP_IRQ_NS_SOURCES` does not yet include CLUSTER, which
+  the non-secure bank now holds. The driver's violation read clears the record after reading it,
+  so a violation between the two is lost.
 - AVS and governor: no ring-oscillator or busy-input model and no test of either unit; the DVFS
   figure with them enabled is not measured; a monitor that times out blocks later measurement
   rounds until it answers (its request may not be withdrawn).
