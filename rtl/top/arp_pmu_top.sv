@@ -334,7 +334,9 @@ module arp_pmu_top
   logic [NUM_WKUP_CMP-1:0] wkup_ns;
   // Security attributes to the units, and the instance attributes the unit ranges report
   arp_sec_attr_t sec_attr;
+  arp_sec_attr_t sec_attr_next;
   logic [NUM_RANGE-1:0][INST_W-1:0] range_ns;
+  logic [NUM_RANGE-1:0][INST_W-1:0] range_ns_next;
 
   // Dependency matrix
   arp_dep_wr_t dep_wr;
@@ -530,6 +532,7 @@ module arp_pmu_top
       .NUM_WAKE     (NUM_WAKE),
       .QDEPTH       (QDEPTH),
       .NUM_WKUP_CMP (NUM_WKUP_CMP),
+      .NUM_CLUSTER  (NUM_CLUSTER),
       .SLOT_TYPE_RST(SLOT_TYPE_RST),
       .CLK_PD       (CLK_PD),
       .RST_PD       (RST_PD)
@@ -573,9 +576,10 @@ module arp_pmu_top
       .sub_req_o       (sub_req),
       .sub_rsp_i       (sub_rsp),
       .sec_attr_o      (sec_attr),
+      .sec_attr_next_o (sec_attr_next),
       .range_ns_i      (range_ns),
-      // The wake-up timer's register file takes the comparator attributes; the timer is not in
-      // this block yet, so the output has no load
+      .range_ns_next_i (range_ns_next),
+      // The wake-up timer's register file takes the comparator attributes (SEC_WKUP_NS)
       .wkup_ns_o       (wkup_ns),
       .wake_sync_o     (wake_sync),
       .irq_s_o         (irq_s_o),
@@ -584,8 +588,9 @@ module arp_pmu_top
 
   // Unit ranges no unit serves at the top level: no unit answers (a unit that sets its
   // REG_RANGES_MAPPED bit connects its element instead; the register block serves the
-  // security range itself). Only the wake-up timer reports instance attributes (below).
-  // The units of ranges 9 to 11 answer into unit_rsp, passed on only while their range is served.
+  // security range itself). The cluster range and the wake-up timer report instance attributes
+  // (below). The units of ranges 9 to 11 answer into unit_rsp, passed on only while their range
+  // is served.
   for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_tie
     if (r >= RANGE_SYS) begin : g_late
       assign sub_rsp[r] = REG_RANGES_MAPPED[r] ? unit_rsp[r] : '0;
@@ -1164,6 +1169,8 @@ module arp_pmu_top
   logic        [NUM_CLUSTER-1:0]             cl_shared;
   arp_cl_sts_t [NUM_CLUSTER-1:0]             cl_sts;
   arp_cl_evt_t [NUM_CLUSTER-1:0]             cl_evt;
+  logic        [NUM_CLUSTER-1:0]             cl_ns;  // attribute of each cluster
+  logic        [NUM_CLUSTER-1:0]             cl_ns_next;
   logic        [NUM_CLUSTER-1:0]             cl_hold;
   arp_mode_e   [NUM_CLUSTER-1:0]             cl_hold_mode;
   logic        [NUM_CLUSTER-1:0][NUM_PD-1:0] cl_hold_dom;
@@ -1172,15 +1179,35 @@ module arp_pmu_top
       .NUM_PD     (NUM_PD),
       .NUM_CLUSTER(NUM_CLUSTER)
   ) u_cluster_regs (
-      .aon_clk_i (aon_clk_i),
-      .aon_rst_ni(aon_rst_n),
-      .sub_req_i (sub_req[RANGE_CLUSTER]),
-      .sub_rsp_o (sub_rsp[RANGE_CLUSTER]),
-      .cfg_o     (cl_cfg),
-      .shared_o  (cl_shared),
-      .sts_i     (cl_sts),
-      .evt_i     (cl_evt)
+      .aon_clk_i   (aon_clk_i),
+      .aon_rst_ni  (aon_rst_n),
+      .sub_req_i   (sub_req[RANGE_CLUSTER]),
+      .sub_rsp_o   (sub_rsp[RANGE_CLUSTER]),
+      .cfg_o       (cl_cfg),
+      .shared_o    (cl_shared),
+      .sts_i       (cl_sts),
+      .evt_i       (cl_evt),
+      .pd_ns_i     (sec_attr.pd_ns),
+      .pd_ns_next_i(sec_attr_next.pd_ns),
+      .ns_o        (cl_ns),
+      .ns_next_o   (cl_ns_next)
   );
+
+  // Instance attributes of the unit ranges: each cluster takes its cluster domain's, each
+  // wake-up timer comparator its SEC_WKUP_NS bit (current value for both: a change of it moves
+  // a pending WKUP bit one cycle late); no other range has instances with an attribute of its own
+  for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_ns
+    if (r == RANGE_CLUSTER) begin : g_cluster
+      assign range_ns[r]      = INST_W'(cl_ns);
+      assign range_ns_next[r] = INST_W'(cl_ns_next);
+    end else if (r == RANGE_WKUP) begin : g_wkup
+      assign range_ns[r]      = INST_W'(wkup_ns);
+      assign range_ns_next[r] = INST_W'(wkup_ns);
+    end else begin : g_none
+      assign range_ns[r]      = '0;
+      assign range_ns_next[r] = '0;
+    end
+  end
 
   for (genvar k = 0; k < NUM_CLUSTER; k++) begin : g_cluster
     arp_cluster #(
@@ -1300,15 +1327,8 @@ module arp_pmu_top
   );
 
   // Each comparator's attribute is SEC_WKUP_NS bit j of the security range (wkup_ns, from the
-  // register block). It is the timer range's instance attribute for the access check and the
-  // WKUP interrupt's bank.
-  for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_ns
-    if (r == RANGE_WKUP) begin : g_wkup
-      assign range_ns[r] = INST_W'(wkup_ns);
-    end else begin : g_none
-      assign range_ns[r] = '0;
-    end
-  end
+  // register block): the timer range's instance attribute (g_range_ns above) for the access check
+  // and the WKUP interrupt's bank.
 
   // ----------------------------------------------------------------------------------------------
   // System power-state controller and its register file
@@ -1387,6 +1407,6 @@ module arp_pmu_top
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
   // emergency request's bits past NUM_PD belong to no domain.
   logic unused_sigs;
-  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, sec_attr, unit_rsp};
+  assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, sec_attr, sec_attr_next, unit_rsp};
 
 endmodule
