@@ -83,6 +83,7 @@ class arp_reg_model;
     K_SEC_PD_NS,
     K_SEC_DVFS_NS,
     K_SEC_PLL_NS,
+    K_SEC_WKUP_NS,
     K_SEC_VIOL_INFO,
     K_SEC_VIOL_COUNT,
     K_SEC_VIOL_CLR,
@@ -193,7 +194,7 @@ class arp_reg_model;
     has_sec         = 1'b1;
     // Off until the design serves it (its test sets it): with it clear the register decodes as
     // unmapped, as every other address of the range past SEC_VIOL_CLR
-    has_sec_pop     = 1'b0;
+    has_sec_pop     = 1'b1;
     has_avs         = 1'b1;
     has_gov         = 1'b1;
     has_cluster     = 1'b1;
@@ -396,6 +397,7 @@ class arp_reg_model;
         SEC_PD_NS:      kind = K_SEC_PD_NS;
         SEC_DVFS_NS:    kind = K_SEC_DVFS_NS;
         SEC_PLL_NS:     kind = K_SEC_PLL_NS;
+        SEC_WKUP_NS:    kind = K_SEC_WKUP_NS;
         SEC_VIOL_INFO:  kind = K_SEC_VIOL_INFO;
         SEC_VIOL_COUNT: kind = K_SEC_VIOL_COUNT;
         SEC_VIOL_CLR:   kind = K_SEC_VIOL_CLR;
@@ -520,7 +522,9 @@ class arp_reg_model;
       K_SEC_PD_NS:     return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
       K_SEC_DVFS_NS:   return 32'((64'd1 << arp_tb_cfg_pkg::NUM_DVFS) - 1);
       K_SEC_PLL_NS:    return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PLL) - 1);
-      K_AVS_CTRL:      return 32'h0000_0001;
+      K_SEC_WKUP_NS:   return 32'((64'd1 << arp_tb_cfg_pkg::NUM_WKUP_CMP) - 1);
+      // [0] enable, [5:4] up step, [15:8] monitor enable per monitor
+      K_AVS_CTRL:      return 32'h0000_0031 | (32'((64'd1 << arp_tb_cfg_pkg::NUM_ROSC) - 1) << 8);
       K_AVS_TIMING:    return 32'hFFFF_FFFF;
       K_AVS_TGT:       return 32'hFFFF_FFFF;
       K_AVS_VLIM:      return 32'h0000_FFFF;
@@ -549,10 +553,10 @@ class arp_reg_model;
     logic [31:0] v;
     case (kind)
       K_INRUSH_BUDGET: return 32'h3FF;
-      K_INRUSH_AGE:    return 32'h40;
-      K_ACK_TIMEOUT:   return 32'h1000;
-      K_PD_WEIGHT:     return 32'h0101;
-      K_CLK_CFG:       return 32'h100;
+      K_INRUSH_AGE: return 32'h40;
+      K_ACK_TIMEOUT: return 32'h1000;
+      K_PD_WEIGHT: return 32'h0101;
+      K_CLK_CFG: return 32'h100;
       K_PD_SLOT: begin
         v = '0;
         for (int s = 0; s < arp_tb_cfg_pkg::NUM_SLOT; s++) begin
@@ -560,8 +564,8 @@ class arp_reg_model;
         end
         return v;
       end
-      K_PLL_TIMING:    return PLL_TIMING_RST;
-      K_DVFS_TIMING:   return DVFS_TIMING_RST;
+      K_PLL_TIMING: return PLL_TIMING_RST;
+      K_DVFS_TIMING: return DVFS_TIMING_RST;
       K_DVFS_OPP: begin
         // Voltage code 0x40 + 8 i, PLL setting 0, ratio minus one NUM_OPP - 1 - i
         v        = '0;
@@ -569,11 +573,11 @@ class arp_reg_model;
         v[19:16] = 4'(arp_tb_cfg_pkg::NUM_OPP - 1 - (idx % 16));
         return v;
       end
-      K_TH_CTRL:       return 32'h200;
-      K_TH_PERIOD:     return TH_PERIOD_RST;
-      K_TH_EMG_MASK:   return rw_mask(K_TH_EMG_MASK);
+      K_TH_CTRL: return 32'h200;
+      K_TH_PERIOD: return TH_PERIOD_RST;
+      K_TH_EMG_MASK: return rw_mask(K_TH_EMG_MASK);
       K_TH_EMG_TIMING: return TH_EMG_TIMING_RST;
-      K_TH_MAP:        return rw_mask(K_TH_MAP);
+      K_TH_MAP: return rw_mask(K_TH_MAP);
       K_TH_CAP: begin
         v = '0;
         for (int k = 0; k < arp_tb_cfg_pkg::NUM_DVFS; k++) begin
@@ -582,24 +586,25 @@ class arp_reg_model;
         end
         return v;
       end
-      K_TS_THR:        return TS_THR_RST;
-      K_TS_CRIT:       return TS_CRIT_RST;
-      K_TS_HYST:       return TS_HYST_RST;
-      K_AVS_TIMING:    return AVS_TIMING_RST;
-      K_AVS_TGT:       return AVS_TGT_RST;
-      K_AVS_VLIM:      return AVS_VLIM_RST;
-      K_GOV_THR:       return GOV_THR_RST;
-      K_GOV_HYST:      return GOV_HYST_RST;
+      K_TS_THR: return TS_THR_RST;
+      K_TS_CRIT: return TS_CRIT_RST;
+      K_TS_HYST: return TS_HYST_RST;
+      K_AVS_CTRL: return 32'((64'd1 << arp_tb_cfg_pkg::NUM_ROSC) - 1) << 8;  // monitors enabled
+      K_AVS_TIMING: return AVS_TIMING_RST;
+      K_AVS_TGT: return AVS_TGT_RST;
+      K_AVS_VLIM: return AVS_VLIM_RST;
+      K_GOV_THR: return GOV_THR_RST;
+      K_GOV_HYST: return GOV_HYST_RST;
       K_GOV_PTS: begin
         v        = '0;
         v[11:8]  = 4'(arp_tb_cfg_pkg::NUM_OPP - 1);
         v[19:16] = 4'(arp_tb_cfg_pkg::NUM_OPP - 1);
         return v;
       end
-      K_EN_W_ON:       return EN_W_ON_RST;
-      K_EN_W_RET:      return EN_W_RET_RST;
-      K_EB_CTRL:       return EB_CTRL_RST;
-      K_EB_BUDGET:     return 32'hFFFF_FFFF;
+      K_EN_W_ON: return EN_W_ON_RST;
+      K_EN_W_RET: return EN_W_RET_RST;
+      K_EB_CTRL: return EB_CTRL_RST;
+      K_EB_BUDGET: return 32'hFFFF_FFFF;
       K_EB_GROUP: begin
         // The power domains whose clocks belong to DVFS domain idx
         v = '0;
@@ -608,8 +613,8 @@ class arp_reg_model;
         end
         return v;
       end
-      K_EB_PF:         return EB_PF_RST & eb_pf_mask(idx);
-      default:         return 32'h0;
+      K_EB_PF: return EB_PF_RST & eb_pf_mask(idx);
+      default: return 32'h0;
     endcase
   endfunction
 
@@ -688,7 +693,7 @@ class arp_reg_model;
     if (has_pll) n += 2 + 3 * arp_tb_cfg_pkg::NUM_PLL;
     if (has_dvfs) n += arp_tb_cfg_pkg::NUM_DVFS * (5 + arp_tb_cfg_pkg::NUM_OPP);
     if (has_thermal) n += 10 + 4 * arp_tb_cfg_pkg::NUM_SENSOR;
-    if (has_sec) n += 8;
+    if (has_sec) n += 9;  // with SEC_WKUP_NS
     if (has_sec && has_sec_pop) n += 1;
     if (has_avs)
       n += arp_tb_cfg_pkg::NUM_DVFS * (4 + arp_tb_cfg_pkg::NUM_ROSC + 3 * arp_tb_cfg_pkg::NUM_OPP);
@@ -932,7 +937,8 @@ class arp_reg_model;
     if (p.derr || !has_sec) return p;
     if (!nonsec) begin
       // Secure: every register; the attributes ignore writes while the lock is set
-      if (write && locked() && k inside {K_SEC_PD_NS, K_SEC_DVFS_NS, K_SEC_PLL_NS}) p.ignore = 1'b1;
+      if (write && locked() && k inside {K_SEC_PD_NS, K_SEC_DVFS_NS, K_SEC_PLL_NS, K_SEC_WKUP_NS})
+        p.ignore = 1'b1;
       return p;
     end
     case (r)

@@ -35,7 +35,8 @@ class arp_sec_access;
     regs.decode(addr, c, k, i);
     if (k inside {arp_reg_model::K_SEC_CTRL, arp_reg_model::K_SEC_LOCK,
                   arp_reg_model::K_SEC_PD_NS, arp_reg_model::K_SEC_DVFS_NS,
-                  arp_reg_model::K_SEC_PLL_NS, arp_reg_model::K_SEC_VIOL_INFO,
+                  arp_reg_model::K_SEC_PLL_NS, arp_reg_model::K_SEC_WKUP_NS,
+                  arp_reg_model::K_SEC_VIOL_INFO,
                   arp_reg_model::K_SEC_VIOL_COUNT, arp_reg_model::K_SEC_VIOL_CLR,
                   arp_reg_model::K_SEC_VIOL_POP}) begin
       return 1'b1;

@@ -21,6 +21,7 @@ package arp_tb_cfg_pkg;
   localparam int unsigned NUM_ROSC = 2;  // ring-oscillator monitors per DVFS domain
   localparam int unsigned NUM_BUSY = 4;  // busy inputs per DVFS domain
   localparam int unsigned NUM_CLUSTER = 4;
+  localparam int unsigned NUM_WKUP_CMP = 4;  // wake-up timer comparators
 `else
   localparam string CFG_NAME = "bringup";
   localparam int unsigned NUM_PD = 3;
@@ -39,6 +40,7 @@ package arp_tb_cfg_pkg;
   localparam int unsigned NUM_ROSC = 1;
   localparam int unsigned NUM_BUSY = 2;
   localparam int unsigned NUM_CLUSTER = 1;
+  localparam int unsigned NUM_WKUP_CMP = 2;
 `endif
 
   localparam int unsigned NUM_SEG = NUM_LGC_SEG + NUM_RAM_SEG;

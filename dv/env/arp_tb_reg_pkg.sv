@@ -257,6 +257,7 @@ package arp_tb_reg_pkg;
   localparam logic [9:0] SEC_PD_NS = 10'h008;  // RW bit per power domain: 1 non-secure
   localparam logic [9:0] SEC_DVFS_NS = 10'h00C;  // RW bit per DVFS domain
   localparam logic [9:0] SEC_PLL_NS = 10'h010;  // RW bit per PLL
+  localparam logic [9:0] SEC_WKUP_NS = 10'h014;  // RW bit per wake-up timer comparator
   localparam logic [9:0] SEC_VIOL_INFO = 10'h020;  // RO [15:0] address, [16] write, [31] valid
   localparam logic [9:0] SEC_VIOL_COUNT = 10'h024;  // RO [7:0] saturating count
   localparam logic [9:0] SEC_VIOL_CLR = 10'h028;  // CMD [0] 1: clear the record and the count
