@@ -366,3 +366,19 @@ then up) and a wake past the point of no return (during a 200-tick isolation del
 down: the transition completed DONE and the domain came straight back up). The unit tests, the
 reference model's cluster prediction and the top-level tests of the feature are not written by
 the designer and were not run.
+
+For the sequencer's cancel (the point of no return at the first switch step) and the
+``ARP_COVER`` cover points of this unit: ``make lint`` and ``make elab`` on both configurations;
+the sequencer's unit tests and a scratch simulation of the cancel (:doc:`uarch_seq`, "What was
+run"); on Bring-up, with every cluster disabled, top_pairs, top_deny, top_corner, top_timeout,
+top_fclr, top_dyn_act, top_dyn_deny, top_dyn_dep, top_dyn_switch, top_dyn_wake,
+top_random_bringup_s1 and the eight pdt_emerg tests: 19 of 19 pass, run on the RTL before the
+ordering stages moved to ``arp_seq_order`` (that move leaves every cycle unchanged in the scratch
+simulation and the unit tests). The Phone runs of the same list with top_wakelat_phone and
+top_inrush_phone, and the Bring-up runs on the final RTL, had not completed their build when
+this was written (the shared machine's load stretched a top-level build beyond an hour), and the
+member wake latency has not been measured again for this change: the figure above is the earlier
+probe's. The change leaves the path of a member's wake with its cluster down as it was (the
+cancel acts only in a down leg of the cluster domain, and the ordering stages of an up leg keep
+their cycle counts), so no increase is expected; it is not a measurement.
+

@@ -364,3 +364,11 @@ abort under a cluster hold and of a wake past the point of no return on both con
 and on Phone of a dynamic-mode domain whose wake rose again during its entry (devices answering
 after 40 cycles): ABORTED with PD_CTRL abort enable set, the entry completed and the domain came
 back up (DONE) with it clear.
+
+The sequencer's cancel (``seq_req_o.cancel``, the ABORTED answer, ``abort_stage`` and PD_STATUS
+[26:24]): ``make lint`` and ``make elab`` on both configurations; the Bring-up top-level tests
+listed in :doc:`uarch_cluster` ("What was run"), with clusters disabled and abort enable off, so
+that the cancel is never raised there. The cancel path of this unit has not been simulated at
+the top level with a cluster or abort enable (a scratch probe was prepared, not run); its
+tests are not written by this change.
+

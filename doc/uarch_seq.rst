@@ -429,3 +429,22 @@ domain to OFF. With the devices denying, the clear was refused (last result DENI
 running, switches on), and a later clear with the devices accepting went to OFF. No design
 assertion fired; the reference model of the test bench does not yet know these sequences.
 
+For the cancel (``req_i.cancel``, ABORTED with ``abort_stage``) and the split into
+``arp_seq_order``, ``arp_seq_ctrl`` and ``arp_seq_wait``: ``make lint`` and ``make elab`` on both
+configurations; the sequencer's unit tests of ``dv/unit/seq`` (29 tests, all pass; their driver
+holds the cancel low, so they check that nothing changed without it); the four sequencer mutants
+of the mutant table on the moved lines (M03, M11, M15, M26: all killed by their named tests). A
+designer's scratch simulation (outside the repository, not a unit test) of one sequencer with
+two logic and one RAM segment, immediate switches, a registered grant, and clock and reset
+models answering five and four cycles after a request change: requests from ON to OFF, MEM_RET
+and FULL_RET with STEP_ISO and STEP_SAVE delays of 0, 2 and 3 ticks, each with the cancel raised
+in one of the 1st to 39th cycles after the request (351 cases): ABORTED with the stage of the
+cycle the cancel was taken in (CLK_STOP, ISO, SAVE, RST), the domain back at ON (isolation off,
+reset released, clocks RUN, every enable high, retention controls unchanged) up to the cycle the
+reset acknowledge arrives, DONE from the first switch step on; the cycle counts of the undo above
+read from its traces; a clock deny after a cancel (DENIED) and a reset acknowledge withheld in
+the undo (FAULT, ``STEP_ISO``, ``FLT_RST``). No design assertion fired, and the traces were
+identical before and after the ordering stages moved to ``arp_seq_order``. The top-level runs of
+this change are listed in :doc:`uarch_cluster` ("What was run"). The cancel's unit and top-level
+tests are not written by this change.
+
