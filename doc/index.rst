@@ -31,6 +31,7 @@ port.
    testplan_clkrst
    testplan_pll_dvfs_thermal
    testplan_security
+   testplan_cluster
    testplan_formal
    testplan_coverage
    testplan_mutants

@@ -8,7 +8,8 @@ Over the passing top-level tests of both configurations: each of the requirement
 cases, dependency rows with 0, 1, 2 and 3 or more parents, every inrush contention level
 (covergroups); and from the tests' COVERAGE lines, a deny after partial acceptance in each
 distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, a dependency row refused as a
-self dependency and one refused as a cycle.
+self dependency and one refused as a cycle; and of last-man-down cluster idle, every transition of
+the cluster state table, each abort stage and a wake past the point of no return.
 
 Merges the coverage data files of the passing tests of each configuration's top-level build
 (build/test/cov/<build>/*.dat, written by dv/run_tests.py) with verilator_coverage, reads the
@@ -49,6 +50,15 @@ LOG_DEP_RE = re.compile(r"^COVERAGE (\S+) dependency rows by parents 0/1/2/3\+: 
                         r"depth 1/2/3/4\+: (\d+) (\d+) (\d+) (\d+); "
                         r"refused self (\d+) cycle (\d+)$")
 LOGS = ROOT / "build" / "test" / "logs"
+# Last-man-down cluster idle (arp_cluster_cov::line): transitions of the cluster state table, the
+# abort stages, a wake past the point of no return
+LOG_CLUSTER_RE = re.compile(r"^COVERAGE (\S+) cluster transitions:((?: \d+){10}); "
+                            r"abort stages 1-5:((?: \d+){5}); past the point of no return (\d+)$")
+CLUSTER_TR = ["IDLE to RUN", "RUN to COUNT", "RUN to HOLD", "COUNT to RUN", "COUNT to HOLD",
+              "HOLD to RUN by a member", "HOLD to RUN by a deny or fault",
+              "COUNT or HOLD to RUN by a change of the cluster domain or member set",
+              "to IDLE by the enable", "to IDLE by an error"]
+CLUSTER_STAGES = ["DEVCH", "CLK_STOP", "ISO", "SAVE", "RST"]
 
 
 def read_bins(path):
@@ -132,14 +142,23 @@ def check_global(bins):
 def check_logs(tests):
     """The COVERAGE lines each passing top-level test printed (its log, build/test/logs)."""
     holes = []
+    cl_tr = [0] * len(CLUSTER_TR)
+    cl_stage = [0] * len(CLUSTER_STAGES)
+    cl_past = 0
     partial = {"expander": 0, "sequencer": 0}
     depth = [0, 0, 0, 0]
     refused = [0, 0]
     for test in sorted(tests):
         log = LOGS / f"{test}.log"
         text = log.read_text(errors="replace").splitlines() if log.exists() else []
-        n_deny = n_dep = 0
+        n_deny = n_dep = n_cl = 0
         for line in text:
+            m = LOG_CLUSTER_RE.match(line)
+            if m:
+                cl_tr = [a + int(b) for a, b in zip(cl_tr, m.group(2).split())]
+                cl_stage = [a + int(b) for a, b in zip(cl_stage, m.group(3).split())]
+                cl_past += int(m.group(4))
+                n_cl += 1
             m = LOG_DENY_RE.match(line)
             if m:
                 partial[m.group(2)] += int(m.group(3))
@@ -149,7 +168,7 @@ def check_logs(tests):
                 depth = [a + int(b) for a, b in zip(depth, m.groups()[1:5])]
                 refused = [refused[0] + int(m.group(6)), refused[1] + int(m.group(7))]
                 n_dep += 1
-        if n_deny != 2 or n_dep != 1:
+        if n_deny != 2 or n_dep != 1 or n_cl != 1:
             holes.append(f"{test}: COVERAGE lines missing or unparsed in {log}")
     for mode, n in partial.items():
         if n == 0:
@@ -163,6 +182,18 @@ def check_logs(tests):
         holes.append("no dependency row refused as a self dependency")
     if refused[1] == 0:
         holes.append("no dependency row refused as a cycle")
+    for name, n in zip(CLUSTER_TR, cl_tr):
+        if n == 0:
+            holes.append(f"cluster state transition {name}: never seen")
+    for name, n in zip(CLUSTER_STAGES, cl_stage):
+        if n == 0:
+            holes.append(f"cluster abort stage {name}: never seen")
+    if cl_past == 0:
+        holes.append("cluster wake past the point of no return: never seen")
+    print("coverage cluster transitions: " +
+          ", ".join(f"{n} {h}" for n, h in zip(CLUSTER_TR, cl_tr)) +
+          "; abort stages: " + ", ".join(f"{n} {h}" for n, h in zip(CLUSTER_STAGES, cl_stage)) +
+          f"; past the point of no return {cl_past}")
     print(f"coverage over {len(tests)} tests: deny after partial acceptance expander "
           f"{partial['expander']} sequencer {partial['sequencer']}; dependency depth 1/2/3/4+ "
           f"{' '.join(map(str, depth))}; refused self {refused[0]} cycle {refused[1]}")

@@ -50,6 +50,8 @@ class arp_coverage;
   int          cg_lvl;
   int          cg_npar;
   int          cg_corner_i;
+  // Cluster idle cover points (their own COVERAGE line)
+  arp_cl_cov   clu_cov;
 
   covergroup cg_pair;
     cp_dom: coverpoint cg_dom {bins d[] = {[0 : NUM_PD - 1]};}
@@ -296,6 +298,11 @@ class arp_coverage;
     end
     $display("%s", s);
     if (fd != 0) $fdisplay(fd, "%s", s);
+    if (clu_cov != null) begin
+      s = clu_cov.line(test);
+      $display("%s", s);
+      if (fd != 0) $fdisplay(fd, "%s", s);
+    end
     if (fd != 0) $fclose(fd);
   endfunction
 endclass

@@ -9,6 +9,7 @@ class arp_dom_hyp;
   localparam int R_DONE = 1;
   localparam int R_DENIED = 2;
   localparam int R_FAULT = 3;
+  localparam int R_ABORTED = 4;
 
   int mode;  // settled mode; -1 in FAULT
   int q                                   [$];  // requested modes, oldest first
@@ -26,6 +27,8 @@ class arp_dom_hyp;
   bit irq_done;
   bit irq_deny;
   bit irq_fault;
+  // PD_STATUS abort stage of the last ABORTED result (0 none)
+  int abort_stage;
 
   function new();
     mode        = 0;
@@ -34,6 +37,7 @@ class arp_dom_hyp;
     fault       = 1'b0;
     fault_step  = 0;
     fault_code  = 0;
+    abort_stage = 0;
     ev_done     = 1'b0;
     ev_deny     = 1'b0;
     ev_fault    = 1'b0;
@@ -53,6 +57,7 @@ class arp_dom_hyp;
     h.fault       = fault;
     h.fault_step  = fault_step;
     h.fault_code  = fault_code;
+    h.abort_stage = abort_stage;
     h.ev_done     = ev_done;
     h.ev_deny     = ev_deny;
     h.ev_fault    = ev_fault;
@@ -65,6 +70,7 @@ class arp_dom_hyp;
   function bit same(arp_dom_hyp o);
     return mode == o.mode && qn == o.qn && sw_tgt == o.sw_tgt && last_result == o.last_result &&
         fault == o.fault && fault_step == o.fault_step && fault_code == o.fault_code &&
+        abort_stage == o.abort_stage &&
         ev_done == o.ev_done && ev_deny == o.ev_deny && ev_fault == o.ev_fault &&
         irq_done == o.irq_done && irq_deny == o.irq_deny && irq_fault == o.irq_fault;
   endfunction
@@ -85,6 +91,8 @@ class arp_dom_hyp;
         ev_fault  = 1'b1;
         irq_fault = 1'b1;
       end
+      // ABORTED sets no per-domain event bit and no interrupt of the domain (the cluster unit
+      // counts it)
       default: ;
     endcase
   endfunction

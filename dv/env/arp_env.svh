@@ -27,6 +27,7 @@ class arp_env;
     model           = new(regs);
     cov             = new();
     sb              = new(model, cov);
+    cov.clu_cov     = new(model);
     apb             = new(apb_vif);
     drv             = new(pmu_vif);
     mon             = new(pmu_vif, regs);
@@ -263,6 +264,25 @@ class arp_env;
     apb.xfer(t, 1'b0);
     model.cmd_completed(t.waits, 1'b0, 1'b1);
     data = t.rdata;
+    // The cluster model decides a cycle only some cycles after the pins showed it: a read of the
+    // cluster range, or of the interrupt bits while a cluster is in use, waits for it
+    begin
+      arp_reg_model::cls_e  c;
+      arp_reg_model::kind_e k;
+      int unsigned          i;
+      regs.decode(addr, c, k, i);
+      if (model.clu.read_wait() > 0 && (k inside {arp_reg_model::K_CL_STATUS,
+                                                  arp_reg_model::K_CL_MDOWN,
+                                                  arp_reg_model::K_CL_COUNT,
+                                                  arp_reg_model::K_CL_EVT,
+                                                  arp_reg_model::K_IRQ_RAW,
+                                                  arp_reg_model::K_IRQ_STATUS} ||
+                                       (k == arp_reg_model::K_PD_STATUS && model.clu.named(
+              i
+          )))) begin
+        wait_cycles(model.clu.read_wait());
+      end
+    end
     // With every attribute secure the secure bank is the first release's view: the sources read
     // pending are on the secure line
     if (regs.has_sec && !t.nonsec && !eerr && (addr[15:2] == REG_IRQ_RAW[15:2] ||

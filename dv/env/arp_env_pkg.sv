@@ -22,6 +22,8 @@ package arp_env_pkg;
   typedef class arp_ref_devch_to;
   typedef class arp_ref_unit_irq;
   typedef class arp_ref_fclr;
+  typedef class arp_ref_cluster;
+  typedef class arp_cl_cov;
   typedef class arp_env;
 
   `include "arp_apb_txn.svh"
@@ -53,7 +55,9 @@ package arp_env_pkg;
   `include "arp_ref_devch_to.svh"
   `include "arp_ref_unit_irq.svh"
   `include "arp_ref_fclr.svh"
+  `include "arp_ref_cluster.svh"
   `include "arp_ref_model.svh"
+  `include "arp_cl_cov.svh"
   `include "arp_pin_monitor.svh"
   `include "arp_scoreboard.svh"
   `include "arp_sec_irq.svh"

@@ -467,7 +467,11 @@ class arp_pin_monitor;
       if (r.t_iso_on < 0) r.t_iso_on = t;
       down_phase[d] = 1'b1;
     end
-    if (!c_iso[d] && p_iso[d]) r.t_iso_off = t;
+    if (!c_iso[d] && p_iso[d]) begin
+      r.t_iso_off = t;
+      // A down leg cancelled before its switch steps: the clocks run again after isolation off
+      if (r.from_mode == 3 && r.tuples.size() == 0) down_phase[d] = 1'b0;
+    end
     if (c_save[d] && !p_save[d]) begin
       r.n_save++;
       r.t_save_rise = t;

@@ -423,7 +423,8 @@ class arp_ref_dyn_target;
   function void closed(arp_dom_record r);
     int unsigned d;
     d = r.d;
-    if (used[d] && r.denied && r.to_mode == 3) begin
+    // A deny, or an abort (back at ON with nothing switched and no deny), restarts it
+    if (used[d] && (r.denied || (r.from_mode == 3 && r.tuples.size() == 0)) && r.to_mode == 3) begin
       foreach (st_pend[d][i]) st_pend[d][i] = 1'b1;
       deny_until[d] = m.now + m.timing.lag(d);
       deny_mode[d]  = 3;
@@ -453,6 +454,16 @@ class arp_ref_dyn_target;
   // Dynamic mode of d may be on (now, or a write in flight turns it on).
   function bit maybe_on(int unsigned d);
     return used[d] && (in_flux(d) || dyn_en(ctrl_old[d]));
+  endfunction
+
+  // PD_CTRL abort enable (bit 3) of d may be set with dynamic mode on.
+  function bit abort_maybe(int unsigned d);
+    if (!used[d]) return 1'b0;
+    return (dyn_en(
+        ctrl_old[d]
+    ) && ctrl_old[d][3]) || (ctrl_cmd[d] >= 0 && dyn_en(
+        ctrl_new[d]
+    ) && ctrl_new[d][3]);
   endfunction
 
   // Own target of d over a read's window: the mode, or -1 when it may have differed (or when

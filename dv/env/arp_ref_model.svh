@@ -41,6 +41,7 @@ class arp_ref_model;
   arp_ref_unit_irq    unit_irq;  // IRQ_RAW bits 6 to 11 from the PLL, DVFS and thermal models
   arp_ref_fclr        fclr;  // fault clear outcomes (PD_FCLR_DONE, PD_FCLR_FAIL, IRQ 13, 14)
   arp_wake_model      wake;  // wake events (PD_WAKE, IRQ_RAW bit 5)
+  arp_ref_cluster     clu;  // cluster idle units (cluster range, IRQ_RAW bit 18, the hold)
 
   function new(arp_reg_model regs);
     this.regs = regs;
@@ -58,6 +59,7 @@ class arp_ref_model;
     unit_irq  = new(this);
     fclr      = new(this);
     wake      = new(this);
+    clu       = new(this);
     reset();
   endfunction
 
@@ -78,6 +80,7 @@ class arp_ref_model;
     fclr.reset();
     n_errors = 0;
     wake.reset();
+    clu.reset();
   endfunction
 
   function void err(string msg);
@@ -128,12 +131,17 @@ class arp_ref_model;
           timing.dly_written(k, i, addr, old_v, n);
         end
         if (k == arp_reg_model::K_DEVCH_TIMEOUT) devto.timeout_written(old_v, regs.get_rw(addr), n);
+        if (k == arp_reg_model::K_CL_CTRL) clu.cfg_written(i, 0, regs.get_rw(addr), n);
+        if (k == arp_reg_model::K_CL_MEMBERS) clu.cfg_written(i, 1, regs.get_rw(addr), n);
+        if (k == arp_reg_model::K_CL_HYST) clu.cfg_written(i, 2, regs.get_rw(addr), n);
         return 1'b0;
       end
       arp_reg_model::C_W1C: begin
         int n;
         n = cmds.new_cmd(-1);
         evts.w1c_written(k, i, data, strb, bm, n);
+        if (k == arp_reg_model::K_CL_EVT) clu.evt_cleared(i, data & bm, n);
+        if (k == arp_reg_model::K_IRQ_RAW && ((data & bm) >> IRQ_CLUSTER & 1)) clu.irq_cleared(n);
         return 1'b0;
       end
       arp_reg_model::C_CMD: begin
@@ -160,19 +168,26 @@ class arp_ref_model;
             n = cmds.new_cmd(-1);
             if (data[0]) fclr.clear_written(i, n);
           end
+          arp_reg_model::K_CL_CMD: begin
+            int n;
+            n = cmds.new_cmd(-1);
+            if (data[0]) clu.count_cleared(i, n);
+          end
           default: void'(cmds.new_cmd(-1));
         endcase
         return 1'b0;
       end
       arp_reg_model::C_CHECKED: begin
+        int n;
         if (strb != 4'hF) return 1'b1;
-        void'(cmds.new_cmd(-1));
+        n = cmds.new_cmd(-1);
         if (deps.dep_row_refused(i, data)) begin
           deps.dep_refused  = 1'b1;
           evts.irq_other[3] = 1'b1;
           return 1'b1;
         end
         deps.row_written(i, data);
+        clu.dep_written(n);
         return 1'b0;
       end
       default:                                        return 1'b1;
@@ -208,6 +223,7 @@ class arp_ref_model;
   function void tick();
     wake.tick(now, 32'(mon.vif.wake));
     dyn.tick();
+    clu.tick();
     devto.tick();
     unit_irq.tick();
     fclr.tick();
@@ -247,6 +263,17 @@ class arp_ref_model;
 
   function int queued(int unsigned d);
     return doms.queued(d);
+  endfunction
+
+  // A record of d that came back to ON with nothing switched and no deny may be a transition
+  // cancelled before its point of no return: one that started under a cluster hold, or in
+  // dynamic mode with PD_CTRL abort enable.
+  function bit may_abort(arp_dom_record r);
+    bit         mb;
+    bit         sr;
+    logic [3:0] md;
+    clu.hold_window(r.d, doms.last_close_t[r.d], r.t_open, mb, sr, md);
+    return mb || dyn.abort_maybe(r.d);
   endfunction
 
   function bit may_be_held_on(int unsigned d);

@@ -38,6 +38,16 @@ class arp_ref_reads;
       v[PD_ST_FCODE_LSB+:3] = 3'(h.fault_code);
       mask                  = 32'h007F_0FE0;
     end
+    // Last result bit 2 (ABORTED) and the abort stage of the last ABORTED result
+    if (m.regs.has_pd_abort) begin
+      v[15]       = h.last_result[2];
+      v[26:24]    = 3'(h.abort_stage);
+      mask[15]    = 1'b1;
+      mask[26:24] = 3'b111;
+    end
+    // The cluster domain of a cluster: the effective target depends on the hold when the read
+    // sampled (read_post)
+    if (m.clu.named(d)) mask[PD_ST_TGT_LSB+:2] = 2'b00;
     // Frozen after the thermal trip: the effective target of a domain is not specified (only the
     // flushed queue is): not compared
     if (m.doms.frozen) mask[PD_ST_TGT_LSB+:2] = 2'b00;
@@ -172,8 +182,9 @@ class arp_ref_reads;
         w = (k == arp_reg_model::K_PD_DONE) ? 0 : ((k == arp_reg_model::K_PD_DENY) ? 1 : 2);
         for (int d = 0; d < NUM_PD; d++) m.evts.keep_bit(d, w, data[d], ok);
       end
-      arp_reg_model::K_IRQ_RAW: m.evts.irq_raw_read(data, ok);
-      default:                  ;
+      arp_reg_model::K_IRQ_RAW:  m.evts.irq_raw_read(data, ok);
+      arp_reg_model::K_CL_COUNT: if (!m.clu.read_done(k, data)) ok = 1'b0;
+      default:                   ;
     endcase
     return ok;
   endfunction
@@ -220,6 +231,11 @@ class arp_ref_reads;
         m.fclr.irq_read(x_lo, x_hi, uv, um);
         v    = v | (uv & um);
         mask = mask | um;
+        if (m.regs.has_cluster && m.clu.used) begin
+          m.clu.irq_bit(x_lo, x_hi, b, known);
+          v[IRQ_CLUSTER]    = b;
+          mask[IRQ_CLUSTER] = known;
+        end
         if (k == arp_reg_model::K_IRQ_STATUS) v = v & m.regs.get_rw(REG_IRQ_EN);
       end
       arp_reg_model::K_PD_DEVCH_TO: begin
@@ -227,19 +243,48 @@ class arp_ref_reads;
         for (int d = NUM_PD; d < 32; d++) mask[d] = 1'b1;
       end
       arp_reg_model::K_PD_TO_SLOT: m.devto.slot_read(i, x_lo, x_hi, v, mask);
+      arp_reg_model::K_CL_STATUS, arp_reg_model::K_CL_MDOWN, arp_reg_model::K_CL_COUNT,
+      arp_reg_model::K_CL_EVT:
+      m.clu.read_post(k, i, x_lo, x_hi, v, mask);
       arp_reg_model::K_PD_FCLR_DONE, arp_reg_model::K_PD_FCLR_FAIL: begin
         m.fclr.dom_read(k == arp_reg_model::K_PD_FCLR_FAIL, x_lo, x_hi, v, mask);
         for (int d = NUM_PD; d < 32; d++) mask[d] = 1'b1;
       end
       arp_reg_model::K_PD_STATUS: begin
         int t;
-        t = m.dyn.maybe_on(i) ? m.dyn.read_target(i, x_lo, x_hi) : -1;
+        // A cluster domain in software mode: the own target (every state agreeing) lowered by a
+        // hold that was certainly high, or certainly low, over the read's window
+        if (m.clu.named(
+                i
+            ) && !m.dyn.maybe_on(
+                i
+            ) && !m.doms.emg[i] && !m.doms.frozen && m.mon.rec[i] == null) begin
+          bit         hmb;
+          bit         hsr;
+          logic [3:0] hmd;
+          int         own;
+          own = -1;
+          foreach (m.doms.hyp[i][j]) begin
+            int o;
+            o = (m.doms.hyp[i][j].q.size() > 0) ? m.doms.hyp[i][j].q[0] : m.doms.hyp[i][j].sw_tgt;
+            if (m.doms.hyp[i][j].fault) o = -2;
+            if (own == -1) own = o;
+            else if (own != o) own = -2;
+          end
+          m.clu.hold_window(i, x_lo, x_hi, hmb, hsr, hmd);
+          if (own >= 0 && (!hmb || (hsr && $countones(hmd) == 1))) begin
+            if (hsr) for (int q = 0; q < 3; q++) if (hmd[q] && own > q) own = q;
+            v[PD_ST_TGT_LSB+:2]    = 2'(m.dep_raise.raised_at_pins(i) ? 3 : own);
+            mask[PD_ST_TGT_LSB+:2] = 2'b11;
+          end
+        end
+        t = (m.dyn.maybe_on(i) && !m.clu.named(i)) ? m.dyn.read_target(i, x_lo, x_hi) : -1;
         if (t >= 0 && !m.doms.emg[i] && !m.doms.frozen && m.mon.rec[i] == null) begin
           v[PD_ST_TGT_LSB+:2]    = 2'(m.dep_raise.raised_at_pins(i) ? 3 : t);
           mask[PD_ST_TGT_LSB+:2] = 2'b11;
         end
       end
-      default:                     ;
+      default: ;
     endcase
   endfunction
 endclass

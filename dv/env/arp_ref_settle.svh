@@ -27,6 +27,13 @@ class arp_ref_settle;
       f = m.dyn.settled_target(d);
       if (f < 0) return 1'b0;
     end
+    // A cluster hold lowers the own target to the idle mode; not settled while it may change
+    begin
+      int hn;
+      hn = m.clu.hold_now(d);
+      if (hn == -2) return 1'b0;
+      if (hn >= 0 && f > hn) f = hn;
+    end
     if (m.doms.emg[d]) f = 0;
     if (m.mon.rec[d] != null) return 1'b0;
     // Frozen after the thermal trip: the domain stays in the mode it is in
@@ -42,6 +49,7 @@ class arp_ref_settle;
     for (int d = 0; d < NUM_PD; d++) begin
       fm[d] = arp_ref_dom_states::final_own(m.doms.hyp[d][0]);
       if (m.dyn.settled_target(d) != -2) fm[d] = m.dyn.settled_target(d);
+      if (m.clu.hold_now(d) >= 0 && fm[d] > m.clu.hold_now(d)) fm[d] = m.clu.hold_now(d);
     end
     do begin
       changed = 1'b0;

@@ -8,11 +8,44 @@ class arp_ref_transitions;
 
   localparam int R_DONE = arp_dom_hyp::R_DONE;
   localparam int R_DENIED = arp_dom_hyp::R_DENIED;
+  localparam int R_ABORTED = arp_dom_hyp::R_ABORTED;
+  // Abort stages (PD_STATUS [26:24], arp_abort_stage_e)
+  localparam int AB_DEVCH = 1;
+  localparam int AB_CLK_STOP = 2;
+  localparam int AB_ISO = 3;
+  localparam int AB_SAVE = 4;
+  localparam int AB_RST = 5;
+
+  localparam longint HOLD_WIN = 16;
+
+  // Cover points: ABORTED results by the stage every explaining state agrees on (index 1 to 5)
+  int unsigned  cov_abort[6];
 
   arp_ref_model m;
 
   function new(arp_ref_model m);
     this.m = m;
+    foreach (cov_abort[i]) cov_abort[i] = 0;
+  endfunction
+
+  // Stages in which the cancel of an aborted record r (back at ON, nothing switched) may have been
+  // taken, from what its pins show (a stage's first output may not have reached the pins before
+  // the cancel); to_full: the transition was towards FULL_RET (a retention save stage).
+  static function void abort_stages(arp_dom_record r, bit to_full, ref int o[$]);
+    o.delete();
+    if (r.t_rst_assert >= 0) o.push_back(AB_RST);
+    else if (r.n_save > 0) begin
+      o.push_back(AB_SAVE);
+      o.push_back(AB_RST);
+    end else if (r.t_iso_on >= 0) begin
+      o.push_back(AB_ISO);
+      if (!to_full) o.push_back(AB_RST);
+    end else if (r.t_clk_stop_req >= 0) begin
+      o.push_back(AB_CLK_STOP);
+    end else begin
+      o.push_back(AB_DEVCH);
+      o.push_back(AB_CLK_STOP);
+    end
   endfunction
 
   // A clock of the domain has idle auto-gating: a deny of the domain's stop in the down half of a
@@ -29,8 +62,11 @@ class arp_ref_transitions;
   // empty; a request the model still holds was written after dynamic mode went off, or is one
   // the flush at the arrival of the write that turned it on drops) and the software target
   // follows the settled mode, unless keep_sw (fixed when dynamic mode went off).
+  // hold: the idle mode of a cluster hold in force at the start (-1 none), which lowers the own
+  // target; abortable: the transition may be cancelled before its point of no return (ABORTED).
   function void successors(arp_dom_hyp h, arp_dom_record r, int k, bit raise,
-                           ref arp_dom_hyp out[$], input int dyn_tgt = -1, input bit keep_sw = 0);
+                           ref arp_dom_hyp out[$], input int dyn_tgt = -1, input bit keep_sw = 0,
+                           input int hold = -1, input bit abortable = 0);
     arp_dom_hyp s;
     int         a;
     int         j;
@@ -50,6 +86,7 @@ class arp_ref_transitions;
     head = (j < k && s.q.size() > 0) ? s.q[0] : -1;
     eff  = raise ? 3 : ((head >= 0) ? head : s.sw_tgt);
     if (dyn_tgt >= 0) eff = raise ? 3 : dyn_tgt;
+    if (!raise && hold >= 0 && eff > hold) eff = hold;
     if (m.doms.emg[r.d]) begin
       // Emergency OFF, above the queue and any raise; the software target follows the settled
       // mode; a denied attempt completes as usual (DENIED) and is retried
@@ -71,9 +108,25 @@ class arp_ref_transitions;
     if (eff == a) return;
     served = (head >= 0 && head == eff);
     if (a == 3) begin
-      if (r.to_mode == 3) begin
+      if (r.to_mode == 3 && !r.denied) begin
+        // Cancelled before the first switch step: ABORTED, settled ON, software target ON, the
+        // abort stage one of those the pins allow (one state each)
+        int stg[$];
+        if (!abortable || r.tuples.size() != 0 || eff == 3) return;
+        abort_stages(r, eff == 2, stg);
+        if (served) s.complete(R_ABORTED);
+        else s.result_event(R_ABORTED);
+        s.sw_tgt = 3;
+        s.mode   = 3;
+        foreach (stg[i]) begin
+          arp_dom_hyp x;
+          x             = s.copy();
+          x.abort_stage = stg[i];
+          m.doms.add_state(out, x);
+        end
+        return;
+      end else if (r.to_mode == 3) begin
         // Leaving ON, denied (a device, bridge or clock deny): back at ON, own target ON
-        if (!r.denied) return;
         if (served) s.complete(R_DENIED);
         else s.result_event(R_DENIED);
         s.sw_tgt = 3;
@@ -118,6 +171,12 @@ class arp_ref_transitions;
     bit                dyn_on;
     bit                dyn_off;
     bit                keep_sw;
+    bit                h_may;
+    bit                h_sure;
+    logic        [3:0] h_modes;
+    int                holds    [     $];
+    bit                ab_dyn;
+    int                n_ab;
     d    = r.d;
     t_es = m.doms.last_close_t[d];
     if (fault_clr) begin
@@ -156,6 +215,16 @@ class arp_ref_transitions;
     // record's first activity, and whether the transition may have started in software mode
     m.dyn.window(d, t_es, r.t_open, dyn_outs, dyn_on, dyn_off);
     keep_sw = m.dyn.keep_sw(d, t_es);
+    // Cluster hold at the start: the idle modes it may have lowered the own target to (-1: no
+    // hold), and whether the transition may be abortable
+    // (a held domain starts within a few cycles of the hold's rise or of the end of what it waits
+    // for, and the hold stays high until a member wants up: the last cycles before the record
+    // opened decide)
+    m.clu.hold_window(d, (r.t_open - HOLD_WIN > t_es) ? r.t_open - HOLD_WIN : t_es, r.t_open, h_may,
+                      h_sure, h_modes);
+    if (!h_sure) holds.push_back(-1);
+    if (h_may) for (int hm = 0; hm < 3; hm++) if (h_modes[hm]) holds.push_back(hm);
+    ab_dyn = m.dyn.abort_maybe(d);
     foreach (m.doms.hyp[d][j]) begin
       arp_dom_hyp h;
       int         kmin;
@@ -167,15 +236,19 @@ class arp_ref_transitions;
         kmax = m.doms.n_arrived_maybe(h, r.t_open);
         if (kmax < kmin) kmax = kmin;
         for (int k = kmin; k <= kmax; k++) begin
-          if (!rs) successors(h, r, k, 1'b0, nxt);
-          if (rm) successors(h, r, k, 1'b1, nxt);
+          foreach (holds[x]) begin
+            if (!rs) successors(h, r, k, 1'b0, nxt, -1, 1'b0, holds[x], holds[x] >= 0);
+            if (rm) successors(h, r, k, 1'b1, nxt, -1, 1'b0, holds[x], holds[x] >= 0);
+          end
         end
       end
       if (dyn_on) begin
         for (int t = 0; t < 4; t++) begin
           if (!dyn_outs[t]) continue;
-          if (!rs) successors(h, r, 0, 1'b0, nxt, t, keep_sw);
-          if (rm) successors(h, r, 0, 1'b1, nxt, t, keep_sw);
+          foreach (holds[x]) begin
+            if (!rs) successors(h, r, 0, 1'b0, nxt, t, keep_sw, holds[x], holds[x] >= 0 || ab_dyn);
+            if (rm) successors(h, r, 0, 1'b1, nxt, t, keep_sw, holds[x], holds[x] >= 0 || ab_dyn);
+          end
         end
       end
     end
@@ -201,11 +274,32 @@ class arp_ref_transitions;
       m.doms.hyp[d][0].mode = r.to_mode;
       nxt.push_back(m.doms.hyp[d][0]);
     end
+    // An abort explained in every state (2) or in some (1): the cluster counts it; the stage
+    // cover point when every state agrees on it
+    n_ab = 0;
+    foreach (nxt[j]) if (nxt[j].last_result == R_ABORTED) n_ab++;
+    if (n_ab > 0 && r.from_mode == 3 && r.to_mode == 3 && !r.denied) begin
+      bool_stage_cov(nxt, n_ab == nxt.size());
+    end
+    m.clu.record_closed(
+        r,
+        (n_ab == 0 || !(r.from_mode == 3 && r.to_mode == 3)) ? 0 : ((n_ab == nxt.size()) ? 2 : 1));
     m.doms.hyp[d] = nxt;
     if (m.doms.hyp[d].size() > m.max_hyp) m.max_hyp = m.doms.hyp[d].size();
     // Frozen: what was queued behind the transition in progress at the trip is dropped
     if (m.doms.frozen) m.doms.freeze_domain(d);
     closed(r);
+  endfunction
+
+  function void bool_stage_cov(const ref arp_dom_hyp nxt[$], input bit all_ab);
+    int st;
+    st = -1;
+    if (!all_ab) return;
+    foreach (nxt[j]) begin
+      if (st < 0) st = nxt[j].abort_stage;
+      else if (st != nxt[j].abort_stage) st = 0;
+    end
+    if (st > 0 && st < 6) cov_abort[st]++;
   endfunction
 
   function void closed(arp_dom_record r);

@@ -26,6 +26,7 @@ class arp_scoreboard;
   bit must_stop_prev[NUM_PD];
   // Statistics for the log
   int unsigned n_deny_records;
+  int unsigned n_abort_records;  // records back at ON that may be aborted transitions
   int unsigned max_charging;
   bit trace;  // +SB_TRACE: print every closed record
   // The PLL, regulator, sensor and thermal-trip outputs stay at their reset values (while the
@@ -65,8 +66,9 @@ class arp_scoreboard;
       pair_pend[d] = -1;
       pair_done_states[d].delete();
     end
-    n_deny_records = 0;
-    max_charging   = 0;
+    n_deny_records  = 0;
+    n_abort_records = 0;
+    max_charging    = 0;
   endfunction
 
   int unsigned msg_count[string];
@@ -247,9 +249,11 @@ class arp_scoreboard;
 
   function void check_domain(arp_pin_monitor m, int unsigned d);
     bit step_ev;
+    bit undo;  // a transition from ON that has switched nothing (its stages may be undone)
     bit must_stop;
     bit fx;
     fx = fault_expect[d];
+    undo = m.rec[d] != null && m.rec[d].from_mode == 3 && m.rec[d].tuples.size() == 0;
     step_ev = (m.c_tup[d] != m.p_tup[d]) || (m.c_lgc_en[d] != m.p_lgc_en[d]) ||
         (m.c_ram_en[d] != m.p_ram_en[d]);
     // Segment chains: in index order, pwrn with the first enable, off all together
@@ -337,7 +341,7 @@ class arp_scoreboard;
                r
                ));
         end
-        if (m.c_rst[r] && !m.p_rst[r] && !(m.c_tup[d] == TUP_ON && m.segs_on(
+        if (m.c_rst[r] && !m.p_rst[r] && !undo && !(m.c_tup[d] == TUP_ON && m.segs_on(
                 d
             ) && m.c_iso[d] && !m.c_rest[d] && m.clk_all_running(
                 d
@@ -363,7 +367,16 @@ class arp_scoreboard;
         end
       end
     end
-    if (!m.c_iso[d] && m.p_iso[d] && !(m.c_tup[d] == TUP_ON && m.segs_on(
+    // A down leg cancelled before its switch steps undoes its stages in reverse order: reset
+    // released, then isolation off, then the clocks back to RUN
+    if (undo && !m.c_iso[d] && m.p_iso[d] && !(m.c_tup[d] == TUP_ON && m.segs_on(
+            d
+        ) && m.rst_all_high(
+            d
+        ))) begin
+      fail($sformatf("PD%0d: cancelled down leg: isolation off before its reset was released", d));
+    end
+    if (!m.c_iso[d] && m.p_iso[d] && !undo && !(m.c_tup[d] == TUP_ON && m.segs_on(
             d
         ) && m.rst_all_high(
             d
@@ -507,12 +520,14 @@ class arp_scoreboard;
 
   // ---- Closed records -----------------------------------------------------------------------
   function void record_closed(arp_pin_monitor m, arp_dom_record r);
-    logic [       3:0] exp_t   [$];
-    int                pres    [$];
+    logic [       3:0] exp_t      [$];
+    int                pres       [$];
     bit                seqm;
     bit   [NUM_PD-1:0] open_on;
     bit                fclr;
+    bit                abort_cand;
     n_records++;
+    abort_cand = 1'b0;
     if (trace) begin
       string x;
       x = "";
@@ -538,13 +553,28 @@ class arp_scoreboard;
     end
     // Back at ON with nothing switched: only a deny explains it. A clock with idle auto-gating
     // that denies during the domain's stop counts (its deny cannot be told from an idle one).
+    // A transition that may have been cancelled before its point of no return (a cluster hold
+    // or the abort enable at its start) may come back without a deny: every slot that entered
+    // exits, nothing is switched, no restore; the model decides whether ABORTED explains it.
     if (r.to_mode == 3 && r.from_mode == 3 && r.tuples.size() == 0 && !r.denied) begin
       if (r.clk_deny) r.denied = 1'b1;
-      else
+      else if (model.may_abort(r)) begin
+        n_abort_records++;
+        abort_cand = 1'b1;
+        if (r.n_restore != 0 || r.n_save > 1) begin
+          fail($sformatf("%s: retention strobes in a cancelled transition", r.sprint()));
+        end
+        if (pres.size() > 0) begin
+          check_entry_order(r, pres, seqm);
+          check_exit_order(r, pres, seqm);
+        end
+      end else
         fail($sformatf("%s: returned to ON without a deny at any slot, bridge or clock", r.sprint()
              ));
     end
-    if (r.denied && r.to_mode == r.from_mode) begin
+    if (abort_cand) begin
+      // Checked above
+    end else if (r.denied && r.to_mode == r.from_mode) begin
       n_deny_records++;
       check_denied(r, pres, seqm);
     end else if (r.denied && r.to_mode == 3 && r.from_mode != 3) begin

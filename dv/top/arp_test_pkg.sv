@@ -24,6 +24,7 @@ package arp_test_pkg;
   `include "arp_pdt_tests.svh"
   `include "arp_mut_tests.svh"
   `include "arp_sec_tests.svh"
+  `include "arp_test_cluster_tests.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
   function automatic arp_test_base create_test(string name, arp_env env);
@@ -107,6 +108,8 @@ package arp_test_pkg;
         t = create_mut_test(name, env);
         if (t != null) return t;
         t = create_sec_test(name, env);
+        if (t != null) return t;
+        t = create_cluster_test(name, env);
         if (t != null) return t;
         return create_clkrst_test(name, env);
       end
