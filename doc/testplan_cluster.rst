@@ -134,13 +134,67 @@ change; each abort stage (DEVCH, CLK_STOP, ISO, SAVE, RST), counted by the model
 that explains an ABORTED record agrees on it; and a wake past the point of no return, counted by
 the test that saw the transition complete and the domain come straight back up.
 
+Findings on the main line's RTL
+-------------------------------
+
+- Sequencer cancel (the new point of no return) not yet in the RTL: a wake during the cluster
+  domain's clock stop, isolation, save or reset stage completes the transition and the domain
+  comes back up (``cluster_stage`` fails its point-of-no-return and stage checks), and PD_STATUS
+  [26:24] reads 0 after an abort in the device entry (``cluster_devch``; the abort itself ends
+  ABORTED with PD_STATUS [15] set).
+- A denied entry of the cluster domain is retried about 8 cycles after the deny instead of after
+  the residency hysteresis (``cluster_idle``): the policy unit starts the next attempt before the
+  hold falls, and that attempt ends ABORTED once the hold falls (so CL_COUNT counts an abort).
+- ``cluster_random``: the scoreboard's bridge check fails when two domains joined by a bridge come
+  up together with clock Q-Channel latencies up to 4 cycles (the bridge runs before the other
+  domain's clocks report RUN). Not analysed: the check may be stricter than the parallel device
+  and clock exit of the sequences section, or the combiner may exit early.
+
+The failing tests are listed in ``dv/known_failures.txt`` with these reasons.
+
 Planted faults
 --------------
 
-Each test was run on a scratch copy of the worktree with one line of the RTL changed (the copy
-removed afterwards); the test failed as listed. The faults and results are in the table below.
+Each fault is one RTL line changed in a scratch copy of the worktree (outside it, removed
+afterwards), on Bring-up; the test must fail on a check the unchanged RTL passes.
+
+====  ===============================================  =======================  =================
+Id    Fault                                            Test                     Result
+====  ===============================================  =======================  =================
+F1    hysteresis off by one: ``arp_cluster`` count     cluster_idle_bringup     see below
+      done with ``>`` instead of ``>=``
+F6    abort reported DONE: ``arp_pd_policy``           cluster_devch_bringup    see below
+      completion after an aborted entry gives
+      ``RES_DONE``
+====  ===============================================  =======================  =================
+
+Not run (no build time left in the session): hold not released (``arp_cluster`` HOLD leaves only
+on a deny), configuration cause [11] never raised, the down event counted only in HOLD (a wake
+past the point of no return), the hold above the dependency raise in ``arp_pd_policy`` (the
+cluster wake latency), CL_MDOWN from the wants-up bits, and faults for ``cluster_two``,
+``cluster_random`` and ``cluster_stage`` (the last fails on the main line's RTL already).
 
 What was run
 ------------
 
-See the table of results below.
+On Bring-up only, with the main line's RTL: ``verilator --lint-only`` of both test benches with
+the new environment and tests; one build of the Bring-up bench and every Bring-up test of the
+list run on it, then the fixes below and a second build. The Phone bench was not built: on the
+shared machine (load average 50 to 67) one Bring-up build took 71 minutes and the Phone build did
+not finish in the time left, so no Phone test of this plan has been run.
+
+First build, Bring-up: ``cluster_past``, ``cluster_two`` and ``cluster_lat`` passed (cluster wake
+latency 67 aon_clk cycles worst over every idle mode, member low mode and wake phase, limit 80;
+the LGC_ON delays of 12 and 8 added exactly 20), and ``top_random_bringup_s1``,
+``top_reset_bringup`` and ``top_dyn_act_bringup`` passed with the new environment.
+``cluster_idle`` measured the hysteresis exactly (entry 10 cycles after the member's record
+closed at CL_HYST 0 and 1, 11, 12 and 26 at 2, 3 and 17, 69 at 60, 249 at 240) and failed on the
+deny retry above, on an expectation of the test (the count after a member set change starts at
+the change, not when the domain is ON: fixed) and on CL_COUNT (11 entries where the test counted
+12; not analysed, a read was added to place it). ``cluster_cfg`` passed its own checks and failed
+on the model's CFG_ERR event prediction (fixed). ``cluster_devch`` and ``cluster_stage`` failed as
+listed above; ``cluster_devch`` also read PD_STATUS while the member was still coming up, where
+the model predicts the raise bit from the settled pins (the read now waits for the member).
+``cluster_random`` failed on the bridge check above.
+
+Second build (the fixes): see the report of this change; the planted faults above were run on it.

@@ -80,6 +80,8 @@ class arp_ref_cluster;
   logic [31:0] md_m[NUM_CLUSTER][HIST];
   bit e_may_prev[NUM_CLUSTER];
   bit e_sure_prev[NUM_CLUSTER];
+  bit e_low[NUM_CLUSTER];  // the error was certainly low since it was last certainly raised
+  longint e_rise0[NUM_CLUSTER];  // first cycle since then it may have risen (-1 none)
   // Counted events (0 entries, 1 aborts): windows, certain or possible
   longint ev_lo[NUM_CLUSTER][2][$];
   longint ev_hi[NUM_CLUSTER][2][$];
@@ -134,6 +136,8 @@ class arp_ref_cluster;
       end
       e_may_prev[k]  = 1'b0;
       e_sure_prev[k] = 1'b0;
+      e_low[k]       = 1'b1;
+      e_rise0[k]     = -1;
       for (int x = 0; x < 2; x++) begin
         ev_lo[k][x].delete();
         ev_hi[k][x].delete();
@@ -636,12 +640,22 @@ class arp_ref_cluster;
     s_m[k][sl]  = smk;
     md_v[k][sl] = mv;
     md_m[k][sl] = mmk;
-    // CFG_ERR event: CL_STATUS [4] rises
-    if (e_may && !e_sure_prev[k]) begin
-      bit sure;
-      sure = e_sure && !e_may_prev[k];
-      void'(evt.add(3 * k + 2, t + 1, t + 3, sure));
-      void'(irq.add(k, t + 1, t + 3, sure));
+    // CFG_ERR event: CL_STATUS [4] rises. Certain once the error is certainly raised after it
+    // was certainly low (placed from the first cycle it may have risen); possible in every cycle
+    // it may rise before that
+    if (!e_may) begin
+      e_low[k]   = 1'b1;
+      e_rise0[k] = -1;
+    end
+    if (e_may && e_low[k] && e_rise0[k] < 0) e_rise0[k] = t;
+    if (e_sure && e_low[k]) begin
+      void'(evt.add(3 * k + 2, e_rise0[k] + 1, t + 3, 1'b1));
+      void'(irq.add(k, e_rise0[k] + 1, t + 3, 1'b1));
+      e_low[k]   = 1'b0;
+      e_rise0[k] = -1;
+    end else if (e_may && !e_sure_prev[k]) begin
+      void'(evt.add(3 * k + 2, t + 1, t + 3, 1'b0));
+      void'(irq.add(k, t + 1, t + 3, 1'b0));
     end
     e_may_prev[k]  = e_may;
     e_sure_prev[k] = e_sure;

@@ -84,7 +84,9 @@ class arp_test_cluster_abort_base extends arp_test_cluster_base;
     if (r.from_mode == ModeOn && r.to_mode == ModeOn && !r.denied && r.tuples.size() == 0) begin
       outcome = OutAborted;
       n_aborted++;
-      env.wait_cycles(10);
+      // Read once the member is ON (the raise bit then has its settled value)
+      wait_mode(mb0, ModeOn, {what, ": member ON after the abort"}, 20000);
+      env.wait_cycles(20);
       pd_status(cd, cur, tgt, res, stage);
       check(cur == ModeOn && res == ResAborted, $sformatf(
             "%s: cancelled at the pins, PD_STATUS mode %0d result %0d (expected ON, ABORTED)",

@@ -200,6 +200,7 @@ class arp_test_cluster_idle extends arp_test_cluster_base;
       bit                   e;
       arp_dom_record        r;
       longint               t_c;
+      longint               t_up;
       layout(k, cd, mball);
       m1 = mb0 + 1;
       while (!mball[m1]) m1++;
@@ -208,14 +209,24 @@ class arp_test_cluster_idle extends arp_test_cluster_base;
       set_ctrl(m1, 1'b1, ModeOff, 8);
       settle("second member down");
       expect_status(k, StHold, "held before the member set changes", 1, 1, 0);
+      read_count(k, ent, abt);
+      check(ent == n_entries && abt == 0, $sformatf(
+            "before the member set changes: CL_COUNT entries %0d aborts %0d, expected %0d and 0",
+            ent,
+            abt,
+            n_entries
+            ));
       cl_wr(k, ClMembers, (32'h1 << mb0) | (32'h1 << m1));
       wait_open(cd, 200, "member set changed: the hold falls", r);
+      t_up = (r != null) ? r.t_open : -1;
       wait_close(r, 4000, "member set changed", t_c);
       check(r != null && r.to_mode == ModeOn, "member set changed: the domain did not return ON");
+      // The count starts again when the unit sees the change, a few cycles before the domain's
+      // transition up opens at the pins
       wait_open(cd, 20000, "held again after the hysteresis", r);
-      check(r == null || r.t_open - t_c >= HystLong, $sformatf(
-            "member set changed: the domain went down again %0d cycles after it came ON",
-            (r != null) ? r.t_open - t_c : -1
+      check(r == null || r.t_open - t_up >= HystLong - 4, $sformatf(
+            "member set changed: the domain went down again %0d cycles after it was raised",
+            (r != null) ? r.t_open - t_up : -1
             ));
       wait_close(r, 4000, "held again", t_c);
       n_entries++;
