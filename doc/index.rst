@@ -36,6 +36,7 @@ port.
    testplan_security
    testplan_avs_gov
    testplan_energy
+   testplan_cluster
    testplan_formal
    testplan_coverage
    testplan_mutants

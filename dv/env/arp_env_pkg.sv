@@ -23,6 +23,8 @@ package arp_env_pkg;
   typedef class arp_ref_unit_irq;
   typedef class arp_ref_fclr;
   typedef class arp_en_model;
+  typedef class arp_ref_cluster;
+  typedef class arp_cl_cov;
   typedef class arp_env;
 
   `include "arp_apb_txn.svh"
@@ -56,7 +58,9 @@ package arp_env_pkg;
   `include "arp_ref_devch_to.svh"
   `include "arp_ref_unit_irq.svh"
   `include "arp_ref_fclr.svh"
+  `include "arp_ref_cluster.svh"
   `include "arp_ref_model.svh"
+  `include "arp_cl_cov.svh"
   `include "arp_pin_monitor.svh"
   `include "arp_scoreboard.svh"
   `include "arp_sec_irq.svh"
