@@ -266,11 +266,7 @@ module arp_cluster_regs
     // An event sets its bit in the next cycle, whatever the same-cycle clear
     `ARP_ASSERT(a_evt_sets, |evt_i[k] |=> ((evt_q[k] & $past(evt_i[k])) == $past(evt_i[k])),
                 aon_clk_i, aon_rst_ni)
-`ifndef SYNTHESIS
-    c_down_sat :
-    cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-        cnt_down_q[k] == CNT_MAX && evt_i[k].down);
-`endif
+    `ARP_COVER(c_down_sat, cnt_down_q[k] == CNT_MAX && evt_i[k].down, aon_clk_i, aon_rst_ni)
   end
   // The attribute reported for the next cycle is the one in effect then
   `ARP_ASSERT(a_ns_next, 1'b1 |=> (ns_o == $past(ns_next_o)), aon_clk_i, aon_rst_ni)

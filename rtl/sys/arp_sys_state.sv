@@ -444,14 +444,9 @@ module arp_sys_state
   `ARP_ASSERT_KNOWN(a_known_out, {sys_tgt_o, sleep_ack_o, evt_o, dvfs_req_valid_o}, aon_clk_i,
                     aon_rst_ni)
 
-`ifndef SYNTHESIS
-  c_reverse :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) (st_q == ST_ENTER) && wake_cond);
-  c_partial_back :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni)
-      (st_q == ST_ENTER) && complete && move_drop && cfg_i.partial_back);
-  c_wake :
-  cover property (@(posedge aon_clk_i) disable iff (!aon_rst_ni) (st_q == ST_SLEEP) && wake_cond);
-`endif
+  `ARP_COVER(c_reverse, (st_q == ST_ENTER) && wake_cond, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_partial_back, (st_q == ST_ENTER) && complete && move_drop && cfg_i.partial_back,
+             aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_wake, (st_q == ST_SLEEP) && wake_cond, aon_clk_i, aon_rst_ni)
 
 endmodule
