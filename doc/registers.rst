@@ -240,7 +240,7 @@ decided in apb_clk by the range's class function (``arp_pll_class``, ``arp_dvfs_
 reads of mapped addresses. A write drives the range's write strobe for one aon_clk cycle in the
 register block's execute stage; a read drives its read strobe and takes the unit's registered read
 data in the next cycle. The package constant ``REG_RANGES_MAPPED`` has a bit per range and names
-the ranges served (ranges 0 to 9 and 11, the security range served by the register block
+the ranges served (ranges 0 to 8, the security range served by the register block
 itself); a range whose bit is clear decodes UNMAPPED as a
 whole (PSLVERR on any access), its element of the register block's range ports is tied off and
 its response is not used. Until a unit's register file is wired at the top level, its range bit
