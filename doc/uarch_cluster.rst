@@ -320,6 +320,24 @@ with both in FULL_RET and the cluster domain's devices all Q-Channel; 79 with bo
 and the cluster domain's slots at their reset types (two of them P-Channel). The margin to 80
 is small in that last case; the figure is the top-level test's.
 
+With the sequencer's cancel (the point of no return at the first switch step) the figure is
+unchanged: **79 cycles worst** (limit 80), measured by a designer's scratch probe at the Phone
+top level on the RTL of this change (outside the repository, not a test of the suite; module
+code in a copy of the top-level bench driving the environment's register and model tasks).
+Cluster 0 with cluster domain 22 and member 23 (member's dependency row naming 22, CL_HYST 4,
+the member in dynamic mode with wake input 31 in its mask and its floor at the low mode, wake
+raised 1 ps after an aon_clk edge at each of the four phases of the 20 ns alignment with the
+reference clock, every device, bridge, clock and switch model answering at once, every delay
+zero, DLY_PRESCALE 0), counted from the wake pin's edge to the aon_clk edge at which the last
+QREQn of the member's Q-Channel devices is high; each of the nine pairs of cluster idle mode and
+member low mode, with the cluster domain's slots at their reset types and with all of them
+Q-Channel: reset types 73 to 77 with the cluster domain from OFF or MEM_RET, 75 to 77 from
+FULL_RET with the member below it, 78 to 79 with both in FULL_RET; all Q-Channel 70 to 74, and
+75 to 76 with both in FULL_RET. The earlier probe's figures (70 to 72 from OFF with Q-Channel
+devices, 76 and 79 with both in FULL_RET) are met again: the cancel acts only in a down leg of
+the cluster domain and leaves every up-leg stage with its cycle count, so the change costs this
+path no cycle and none was won back; the margin stays 1 cycle in the worst case.
+
 Assertions and cover points
 ---------------------------
 
@@ -368,17 +386,26 @@ reference model's cluster prediction and the top-level tests of the feature are 
 the designer and were not run.
 
 For the sequencer's cancel (the point of no return at the first switch step) and the
-``ARP_COVER`` cover points of this unit: ``make lint`` and ``make elab`` on both configurations;
-the sequencer's unit tests and a scratch simulation of the cancel (:doc:`uarch_seq`, "What was
-run"); on Bring-up, with every cluster disabled, top_pairs, top_deny, top_corner, top_timeout,
-top_fclr, top_dyn_act, top_dyn_deny, top_dyn_dep, top_dyn_switch, top_dyn_wake,
-top_random_bringup_s1 and the eight pdt_emerg tests: 19 of 19 pass, run on the RTL before the
-ordering stages moved to ``arp_seq_order`` (that move leaves every cycle unchanged in the scratch
-simulation and the unit tests). The Phone runs of the same list with top_wakelat_phone and
-top_inrush_phone, and the Bring-up runs on the final RTL, had not completed their build when
-this was written (the shared machine's load stretched a top-level build beyond an hour), and the
-member wake latency has not been measured again for this change: the figure above is the earlier
-probe's. The change leaves the path of a member's wake with its cluster down as it was (the
-cancel acts only in a down leg of the cluster domain, and the ordering stages of an up leg keep
-their cycle counts), so no increase is expected; it is not a measurement.
-
+``ARP_COVER`` cover points of this unit: ``make lint`` and ``make elab`` on both configurations
+(clean); the sequencer's unit tests and a scratch simulation of the cancel (:doc:`uarch_seq`,
+"What was run"). With every cluster disabled: on the RTL before the ordering stages moved to
+``arp_seq_order``, top_pairs, top_deny, top_corner, top_timeout, top_fclr, top_dyn_act,
+top_dyn_deny, top_dyn_dep, top_dyn_switch, top_dyn_wake, top_random_*_s1 and the eight pdt_emerg
+tests on both configurations, with top_wakelat_phone and top_inrush_phone: 40 of 40 pass
+(top_wakelat_phone 34 cycles, as before); on the final RTL, the Bring-up half of that list with
+top_wakelat_bringup: 20 of 20 pass (the Phone half was not run again on the final RTL: the move
+leaves every cycle unchanged in the scratch simulation and the unit tests). The member wake
+latency (figures above) by the scratch probe on the final RTL. A second scratch probe (outside
+the repository; the reference model does not know clusters, so its mismatch reports were
+expected and ignored; no design assertion fired) on Bring-up with the final RTL: cluster domain 1
+ON, member 2 in dynamic mode at FULL_RET, cluster 0 enabled towards OFF (towards FULL_RET for the
+save case), the member's wake raised 10 cycles after the cluster domain's transition reached
+the stage under test: devices answering after 60 cycles (PD_STATUS of domain 1: settled ON, last
+result ABORTED, abort stage 1 DEVCH), clock devices answering after 80 cycles (stage 2
+CLK_STOP), a STEP_ISO delay of 120 (stage 3 ISO), a STEP_SAVE delay of 120 (stage 4 SAVE); each
+time CL_COUNT aborts + 1 and the member then ON; and with a LGC_OFF delay of 150, a wake during
+the switch steps: last result DONE, CL_COUNT cluster-down entries + 1, the domain back ON, abort
+stage still 4 (kept until the next ABORTED). The reset stage (RST) was not reached at the top
+level (the reset controller acknowledges an assertion within a few cycles); it is in the
+sequencer's scratch simulation. The feature's unit and top-level tests are not written by this
+change.

@@ -369,6 +369,8 @@ The sequencer's cancel (``seq_req_o.cancel``, the ABORTED answer, ``abort_stage`
 [26:24]): ``make lint`` and ``make elab`` on both configurations; the Bring-up top-level tests
 listed in :doc:`uarch_cluster` ("What was run"), with clusters disabled and abort enable off, so
 that the cancel is never raised there. The cancel path of this unit has not been simulated at
-the top level with a cluster or abort enable (a scratch probe was prepared, not run); its
-tests are not written by this change.
+the top level in the suite; a designer's scratch probe on Bring-up (:doc:`uarch_cluster`,
+"What was run") took an abort under a cluster hold in each of the stages DEVCH, CLK_STOP, ISO
+and SAVE (last result ABORTED, PD_STATUS [26:24] the stage, settled ON) and a wake past the
+point of no return (DONE, then back up). Its tests are not written by this change.
 
