@@ -56,6 +56,9 @@ class arp_ref_cluster;
   logic [31:0] c_old[NUM_CLUSTER][3];
   logic [31:0] c_new[NUM_CLUSTER][3];
   int c_cmd[NUM_CLUSTER][3];
+  // Writes not yet certainly in force, oldest first (value, command number)
+  logic [31:0] p_val[NUM_CLUSTER][3][$];
+  int p_cmd[NUM_CLUSTER][3][$];
   int dep_cmd;  // last accepted dependency row write, -1 none
   // Pin history of every domain and the want-up evidence of each cycle
   byte ph[NUM_PD][HIST];
@@ -117,6 +120,8 @@ class arp_ref_cluster;
         c_old[k][r] = '0;
         c_new[k][r] = '0;
         c_cmd[k][r] = -1;
+        p_val[k][r].delete();
+        p_cmd[k][r].delete();
       end
       st[k].delete();
       cn[k].delete();
@@ -166,9 +171,10 @@ class arp_ref_cluster;
   // ---- Register writes ----------------------------------------------------------------------
   // A write of CL_CTRL (r 0), CL_MEMBERS (1) or CL_HYST (2) of cluster k, command n.
   function void cfg_written(int unsigned k, int r, logic [31:0] new_v, int n);
-    if (c_cmd[k][r] < 0) c_old[k][r] = c_new[k][r];
     c_new[k][r] = new_v;
     c_cmd[k][r] = n;
+    p_val[k][r].push_back(new_v);
+    p_cmd[k][r].push_back(n);
     if (r == 0 && new_v[0]) used = 1'b1;
   endfunction
 
@@ -195,23 +201,19 @@ class arp_ref_cluster;
   // Values of register r of cluster k possible at design cycle t; commits a write once it is
   // certainly in force.
   function void cfg_opts(int unsigned k, int r, longint t, ref logic [31:0] o[$]);
-    o.delete();
-    if (c_cmd[k][r] >= 0) begin
-      longint lo;
-      longint hi;
-      lo = m.cmds.cmd_lo(c_cmd[k][r]);
-      hi = m.cmds.cmd_hi[c_cmd[k][r]];
-      // A configuration write takes effect in the cycle after it arrives
-      if (hi != INF && t > hi + 1) begin
-        c_old[k][r] = c_new[k][r];
-        c_cmd[k][r] = -1;
-      end else begin
-        o.push_back(c_old[k][r]);
-        if (t >= lo) o.push_back(c_new[k][r]);
-        return;
-      end
+    // A configuration write takes effect in the cycle after it arrives; writes arrive in order
+    while (p_cmd[k][r].size() > 0 && m.cmds.cmd_hi[p_cmd[k][r][0]] != INF &&
+           t > m.cmds.cmd_hi[p_cmd[k][r][0]] + 1) begin
+      c_old[k][r] = p_val[k][r].pop_front();
+      void'(p_cmd[k][r].pop_front());
     end
+    if (p_cmd[k][r].size() == 0) c_cmd[k][r] = -1;
+    o.delete();
     o.push_back(c_old[k][r]);
+    foreach (p_cmd[k][r][i]) begin
+      if (t < m.cmds.cmd_lo(p_cmd[k][r][i])) break;
+      o.push_back(p_val[k][r][i]);
+    end
   endfunction
 
   // The configuration of cluster k is certainly in force (no write in its window).

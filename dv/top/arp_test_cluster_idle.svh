@@ -232,6 +232,7 @@ class arp_test_cluster_idle extends arp_test_cluster_base;
       n_entries++;
     end
     // ---- Counts cleared, the cluster disabled ----
+    env.wait_cycles(30);
     read_count(k, ent, abt);
     check(ent == n_entries && abt == 0, $sformatf(
           "CL_COUNT entries %0d aborts %0d, expected %0d and 0", ent, abt, n_entries));
