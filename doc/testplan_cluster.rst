@@ -161,11 +161,17 @@ afterwards), on Bring-up; the test must fail on a check the unchanged RTL passes
 ====  ===============================================  =======================  =================
 Id    Fault                                            Test                     Result
 ====  ===============================================  =======================  =================
-F1    hysteresis off by one: ``arp_cluster`` count     cluster_idle_bringup     see below
-      done with ``>`` instead of ``>=``
-F6    abort reported DONE: ``arp_pd_policy``           cluster_devch_bringup    see below
-      completion after an aborted entry gives
-      ``RES_DONE``
+F1    hysteresis off by one: ``arp_cluster`` count     cluster_idle_bringup     fails: the entry
+      done with ``>`` instead of ``>=``                                         one cycle late at
+                                                                                every CL_HYST
+                                                                                above 1 (12, 13,
+                                                                                27, 70, 250
+                                                                                cycles)
+F6    abort reported DONE: ``arp_pd_policy``           cluster_devch_bringup    fails: PD_DONE
+      completion after an aborted entry gives                                   bit after the
+      ``RES_DONE``                                                              abort, result 1
+                                                                                instead of
+                                                                                ABORTED
 ====  ===============================================  =======================  =================
 
 Not run (no build time left in the session): hold not released (``arp_cluster`` HOLD leaves only
@@ -197,4 +203,15 @@ listed above; ``cluster_devch`` also read PD_STATUS while the member was still c
 the model predicts the raise bit from the settled pins (the read now waits for the member).
 ``cluster_random`` failed on the bridge check above.
 
-Second build (the fixes): see the report of this change; the planted faults above were run on it.
+Second build (those fixes), Bring-up: ``cluster_past``, ``cluster_two``, ``cluster_lat`` (67
+cycles again), ``top_random_bringup_s1``, ``top_reset_bringup`` and ``top_dyn_act_bringup``
+passed; ``cluster_idle``, ``cluster_devch``, ``cluster_stage`` and ``cluster_random`` failed as
+listed in ``dv/known_failures.txt``; ``cluster_cfg`` failed on the model again (a disable followed
+at once by a new enable was lost in the model, so the error's rise was not predicted) and
+``cluster_idle`` read CL_COUNT before the last entry had been counted: both fixed in the model and
+the test afterwards. The planted faults F1 and F6 were run on this build. Cover points seen over
+these runs: every transition of the state table but HOLD to RUN by a deny and COUNT or HOLD to RUN
+by a change (the model's views are uncertain around them, so it does not count them), no abort
+stage (DEVCH is not decided at the pins, where a cancel in the first cycle of the clock stop
+stage looks the same, and the RTL reports no stage yet), and the wake past the point of no return
+(44); ``dv/cov_check.py`` was not run.
