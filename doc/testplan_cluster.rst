@@ -215,3 +215,10 @@ by a change (the model's views are uncertain around them, so it does not count t
 stage (DEVCH is not decided at the pins, where a cancel in the first cycle of the clock stop
 stage looks the same, and the RTL reports no stage yet), and the wake past the point of no return
 (44); ``dv/cov_check.py`` was not run.
+
+Third build (the model's configuration writes in order, the count read after the last entry),
+Bring-up: 7 passed (``cluster_past``, ``cluster_two``, ``cluster_cfg``, ``cluster_lat``,
+``top_random_bringup_s1``, ``top_reset_bringup``, ``top_dyn_act_bringup``), 4 failed, all listed
+(``cluster_idle`` now only on the deny retry and what follows from it: an abort counted and its
+stage read 0; ``cluster_devch``, ``cluster_stage``, ``cluster_random`` as before). No Phone test
+was run on any build.
