@@ -142,14 +142,14 @@
 /* Sources 20 to 22 (SYS, WKUP, DBG) follow ranges 9 to 11, which are not served yet. */
 #define ARP_IRQ_ALL ((1u << 20) - 1u)
 
-/* The sources whose events name a power domain, PLL or DVFS domain: the only bits of the
- * non-secure bank. The others (DEP_ERR, INRUSH_CFG, the thermal sources, SEC_VIOL, and CLUSTER
- * until its instances carry their cluster domain's attribute) are secure only: they read zero in
- * the non-secure bank. */
+/* The sources whose events name a power domain, PLL, DVFS domain or cluster (by its cluster
+ * domain's attribute): the only bits of the non-secure bank. The others (DEP_ERR, INRUSH_CFG, the
+ * thermal sources, SEC_VIOL) are secure only: they read zero in the non-secure bank. Sources 20
+ * to 22 are not served in this release (ARP_IRQ_ALL). */
 #define ARP_IRQ_NS_SOURCES                                                                         \
   (ARP_IRQ_DONE | ARP_IRQ_DENIED | ARP_IRQ_FAULT | ARP_IRQ_WAKE | ARP_IRQ_PLL | ARP_IRQ_DVFS |     \
    ARP_IRQ_DEVCH_TO | ARP_IRQ_FCLR_DONE | ARP_IRQ_FCLR_FAIL | ARP_IRQ_AVS | ARP_IRQ_GOV |         \
-   ARP_IRQ_ENERGY | ARP_IRQ_DBG)
+   ARP_IRQ_CLUSTER | ARP_IRQ_ENERGY)
 
 /* INRUSH_STATUS fields */
 #define ARP_INRUSH_STATUS_IN_USE_MASK 0x000003FFu /* weight in use */
