@@ -151,6 +151,36 @@ DVFS, thermal and cluster ranges count in their units. clk is the clock controll
 clock generators; top is the wrapper and the top-level glue. Not run: the same table for Phone,
 for lack of machine time (its flat synthesis alone takes 20 to 65 minutes here).
 
+Result of ``make synth-units CONFIG=bringup`` on commit 0c3c413 (the main line with every unit of
+the next release, before the security split's decided fixes, the sequencer's cancel and the
+units of the release after the next), 322 module instances:
+
+==========  =======  =========  =====
+Unit        Cells    um^2       Share
+==========  =======  =========  =====
+regs        22,085   2,644.7    32.8%
+energy      10,682   1,335.8    15.9%
+dvfs        8,276    1,073.2    12.3%
+clk         7,090    1,020.3    10.5%
+thermal     4,730    613.6      7.0%
+seq         4,455    535.3      6.6%
+devch       2,812    379.8      4.2%
+policy      2,029    267.0      3.0%
+pll         2,008    276.1      3.0%
+cluster     1,215    164.1      1.8%
+inrush      1,175    155.2      1.7%
+rst         272      36.7       0.4%
+dep         230      31.0       0.3%
+qch         156      22.8       0.2%
+top         42       5.9        0.1%
+total       67,257   8,561.4
+==========  =======  =========  =====
+
+The register block is the largest unit; its rework for area (a registered read-mux tree by range,
+decode from address fields, storage only for implemented fields) is not done, so there is no
+"after" table. The same run on Phone was started after this one and stopped unfinished (the
+machine was needed for simulation); it has no result.
+
 Layout and gate-level check
 ---------------------------
 

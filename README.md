@@ -6,9 +6,10 @@ it through APB4, and drives the digital controls of the chip's power switches, i
 retention, clock gates, dividers, PLLs, voltage regulator requests and resets.
 
 Release 1.0 is the block of the first release (features below), identification register version
-1.0. The main line also carries the next release's units in RTL (security split, adaptive voltage
-scaling, DVFS governor, cluster idle, energy counters); their state is in "Next release units"
-and "Known issues": they are not part of release 1.0's sign-off.
+1.0. The main line also carries the next release's units in RTL with their tests (security split,
+adaptive voltage scaling, DVFS governor, cluster idle, energy counters) and the release after
+the next's system sleep and wake units in RTL, not yet served; their state is in "Next release
+units" and "Known issues": they are not part of release 1.0's sign-off.
 
 Test command: `make lint test elab coverage formal mutants`
 
@@ -106,23 +107,43 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
 ## Next release units (in RTL, wired at the top level)
 
-Each is disabled at reset, so every release 1.0 test runs with it idle; none has the full set of
-tests its specification section asks for yet (see "Known issues").
+Each is disabled at reset, so every release 1.0 test runs with it idle. Their top-level tests are
+in `dv/tests/sec`, `dv/tests/avs`, `dv/tests/cluster` and `dv/tests/energy` beside the security
+tests of `dv/top/tests.txt`; the failing ones are listed known failures (`dv/known_failures.txt`,
+"Known issues").
 
 - Secure and non-secure register split: PPROT[1] carried with every command, attributes per
   power domain, DVFS domain and PLL with a write-once lock, masking of split registers, violation
-  record with its secure interrupt, banked interrupt registers and the lines `irq_s_o` and
-  `irq_ns_o` (which replace the first release's `irq_o`). Tested by `top_sec_*` on both
-  configurations: `top_sec_lock` and `top_sec_attr` pass, the other twelve fail against the
-  register section and are listed known failures.
-- Adaptive voltage scaling (`arp_avs`, per DVFS domain) and the hardware DVFS governor
-  (`arp_dvfs_gov`, per DVFS domain) through the DVFS controller: RTL, registers and assertions;
-  the ring-oscillator and busy-input models and the features' tests are not written.
-- Last-man-down cluster idle (`arp_cluster`, per cluster) with the policy unit's ABORTED result:
-  RTL, registers and assertions; the reference model's cluster prediction and the tests are
-  not written.
-- Energy counters and budget throttling (`arp_energy`): RTL, registers and assertions; the
-  cycle-exact reference model and the tests are not written.
+  record with its secure interrupt and its lossless read-and-clear (SEC_VIOL_POP, which the
+  driver uses), banked interrupt registers and the lines `irq_s_o` and `irq_ns_o`. The cluster
+  range and the CLUSTER source follow the cluster domain's attribute, the AVS and governor ranges
+  their DVFS domain's. `top_sec_*` pass on Bring-up but `top_sec_random_bringup_s2` and
+  `top_sec_pop_bringup`; on Phone the results are in "Known issues".
+- Adaptive voltage scaling (`arp_avs`) with per-monitor enables, failed monitors left out of
+  later rounds, the STOPPED state and an up step of 1, 2 or 4 codes, and the hardware DVFS
+  governor (`arp_dvfs_gov`), both through the DVFS controller; ring-oscillator monitor and
+  busy-input models in the test bench, reference models of both units, and 30 top-level tests on
+  both configurations (convergence, bounds, timeout, failed monitors, up step, suspension, OPP
+  change with a learned offset, governor up, down, hysteresis, limits, software override, thermal
+  cap, random) and the DVFS figure's test with both enabled.
+- Last-man-down cluster idle (`arp_cluster`) with the policy unit's ABORTED result: a transition
+  down is cancelled up to the first switch step (the sequencer undoes its clock stop, isolation,
+  retention save and reset stages), the stage in PD_STATUS [26:24]; a cluster reference model and
+  16 top-level tests, among them an abort at every stage and past the point of no return, and
+  the member wake latency (`top_cluster_lat_phone`: 79 aon_clk cycles worst, limit 80).
+- Energy counters and budget throttling (`arp_energy`), the throttle's lowering to one point below
+  the lower of the cap and the requested index: a cycle-exact reference model through a probe on
+  the unit's ports, checking the unit's read data, events and cap every cycle, and 12 top-level
+  tests on both configurations.
+
+The release after the next (system sleep and wake) is in RTL too, but not served: the system
+power-state controller (`arp_sys_state`, the sleep handshake `sys_sleep_req_i` /
+`sys_sleep_ack_o`), the wake-up timer (`arp_wkup_timer`, its wake pulses into the policy units)
+and the debug power requests (`arp_dbg`, `dbg_pwrup_req_i` / `dbg_pwrup_ack_o`, the policy units'
+debug hold) are specified, built, wired at the top level and covered by unit benches written from
+their sections (`dv/unit/sys`, `dv/unit/wkup`), but their register ranges (9 to 11) decode
+UNMAPPED and their interrupt sources are not stored until the test bench's register model decodes
+them; no top-level test of them is written.
 
 ## Configurations
 
@@ -152,6 +173,12 @@ noted, in aon_clk cycles. Each is checked by the named test, which fails on a mi
 | 24 domains request ON at once: last finish against the inrush bound | 1.10 x bound | 1.050 x bound | `top_inrush_phone` |
 | Back-to-back APB4 policy writes, queues with room | 0 wait states | 0 wait states | `top_apb_phone` (and a check in every test) |
 | Frequency change at fixed voltage after the divider switch | 16 | 14.72 (worst of 240 ordered ratio pairs, ratio 16 -> 15); Bring-up 10.00 | `pdt_dvfs_meas_phone` |
+
+Next release target, measured the same way: a member's wake with its cluster down deasserts the
+member's QREQn within 80 aon_clk cycles plus both domains' step delays; measured 79 worst (75 to
+79 over wake-edge phases and idle modes, with and without step delays), `top_cluster_lat_phone`
+(Bring-up 67, `top_cluster_lat_bringup`). The DVFS figure with AVS and the governor enabled is
+not measured (its test runs past the run script's wall-clock limit).
 
 Also measured by `make test`: no runt pulse on any gated clock in any top-level test (clock
 monitor on every `gclk_o`); every running clock against its expected source and ratio, and every
@@ -278,7 +305,6 @@ Release 1.0 (none is a data corruption or a hang):
   a generated clock per source on one net), at ratio 1.
 - Simulation relies on Verilator's `--x-initial-edge` so that random initial values reach every
   asynchronous reset; the assertion macros skip the initialization time step.
-- The switch sequencer (`arp_pd_seq`) is at about 600 lines of logic.
 - Gate-level simulation covers the synthesized netlist without cell delays; the routed netlist is
   not simulated.
 - Mutant M27's statement left the RTL when the register block's unit ranges became an array (its
@@ -287,32 +313,46 @@ Release 1.0 (none is a data corruption or a hang):
 
 Next release units (not part of release 1.0):
 
-- Security split: the cluster registers and the CLUSTER source follow the cluster domain's
-  attribute, the AVS and governor ranges their DVFS domain's, and a split W1C write is a
-  violation only for ones in fields of secure resources (RTL fixes against the register section);
-  the `top_sec_irq` scoreboard failure was the check's (the run window of a DVFS domain's clocks,
-  now following the DVFS ratio), not a clock gated under a device with work. `top_sec_map`,
-  `_viol`, `_posted` and `_irq` pass on Bring-up; their Phone runs and `top_sec_random` (both
-  configurations, after a reference model change for INRUSH_STATUS under traffic) have not been
-  run on this landing and stay listed known failures. `top_sec_pop` (SEC_VIOL_POP, the record's
-  lossless read) fails until the register is in the RTL and is listed. The security cover points
-  are checked by `dv/cov_check.py` (the thermal, AVS, GOV and ENERGY sources not counted: see the
-  security test plan). The C header's `ARP_IRQ_NS_SOURCES` does not yet include CLUSTER, which
-  the non-secure bank now holds. The driver's violation read clears the record after reading it,
-  so a violation between the two is lost.
-- AVS and governor: no ring-oscillator or busy-input model and no test of either unit; the DVFS
-  figure with them enabled is not measured; a monitor that times out blocks later measurement
-  rounds until it answers (its request may not be withdrawn).
-- Cluster idle: the point of no return of an abort is the sequencer request (the device entry
-  answered), earlier than the specification's "has not begun its switch steps" (cancelling the
-  sequencer's clock stop, isolation, save and reset stages needs a sequencer change); a probe
-  outside the test suite measured the member wake latency at 79 of 80 cycles worst (both domains
-  from FULL_RET, P-Channel devices in the cluster domain), not yet a test; no reference model or
-  test.
-- Energy counters: no cycle-exact reference model and no test; the throttle cap starts at the
-  top point and drops one point per window above the budget, so it takes up to NUM_OPP - 1
-  windows to reach a domain running at a low point; a budget group's window energy shows the
-  energy of secure domains in it to the owner of its DVFS domain (the register section's rule).
+- Safety checks fired in two Phone energy tests whose analysis is not finished:
+  `energy_count_phone` (the clocks of each power domain reported raising QREQn with the gate
+  closed and gated with the Q-Channel in RUN, at the domain's power-up under DVFS points) and
+  `energy_random_reqtop_phone_s2` (a retention restore with the domain's clocks reported stopped).
+  Both checks judge a clock stopped by the clock monitor's run window, which these tests do not
+  widen for the operating points' ratios; that was the cause of the same report in `top_sec_irq`
+  (the check's, analysed and fixed), but here it is not yet confirmed, so they are listed known
+  failures until it is. Their Bring-up runs pass.
+- Security split: `top_sec_map_phone` runs past the run script's 900 s wall-clock limit with no
+  failed check (its samples per attribute setting are not sized for the Phone map);
+  `top_sec_random_bringup_s2` (a non-secure IRQ_RAW read shows WAKE pending against the model)
+  and `top_sec_pop_bringup` (IRQ_RAW bit 6 against the model; the SEC_VIOL_POP reads match) are
+  not analysed. The security cover points are checked by `dv/cov_check.py` without the thermal,
+  AVS, GOV and ENERGY sources (see the security test plan).
+- AVS: the designer's reading of the failed-monitor rule (a monitor re-enabled while its late
+  handshake is pending holds the next round's start) and the model's (the round starts without
+  it) differ, so `avs_fail_*` fail, on Phone by the run script's time-out; a monitor that never
+  answers during an abandoned round is not marked failed and holds later rounds until software
+  disables it. The DVFS figure with AVS and the governor enabled
+  (`pdt_dvfs_meas_avs_gov_phone`) runs past the 900 s wall-clock limit: no figure.
+- Cluster idle: a denied entry of the cluster domain is retried about 8 cycles later instead of
+  after the residency hysteresis, and that retry ends ABORTED when the hold falls
+  (`top_cluster_idle_*`, an RTL issue); `top_cluster_devch_*` (PD_STATUS [13] after an abort at
+  the device entry) and `top_cluster_cfg_*` (CL_STATUS [2] and IRQ_RAW bit 18 in a configuration
+  error) differ from the model, not analysed. The member wake latency is 79 of 80 cycles worst,
+  a margin of one cycle.
+- Energy counters: on Phone the throttle decisions of DVFS domains 1 to 3 lower the cap further
+  than the model (`energy_first_phone`, `energy_throttle_phone`, `energy_random_phone_s1`; DVFS
+  domain 0 and Bring-up match), not analysed; counter saturation (about 16.8 million cycles) is
+  not tested; a budget group's window energy shows the energy of secure domains in it to the
+  owner of its DVFS domain (the register section's rule).
+- Register block area: not reworked; `make synth-units CONFIG=bringup` before this landing gave
+  the register block 22,085 of 67,257 cells (32.8 %), the energy unit 10,682.
+- The domain policy unit (`arp_pd_policy`) is at about 600 lines of logic.
+
+Release after the next (not part of either release): the system power-state controller, the
+wake-up timer and the debug power requests are built and wired but their ranges are not served
+and their interrupt sources not stored (no register model of them, no top-level test); a change
+of SEC_WKUP_NS would move a comparator's pending WKUP bit one cycle late (the attribute's current
+value stands for its next one). The targets of the system wake are designed for, not measured.
 
 ## Layout
 
