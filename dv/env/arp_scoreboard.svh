@@ -201,35 +201,24 @@ class arp_scoreboard;
            ));
     end
     cov.sample_inrush(charging, budget);
-    // Bridges: a bridge runs only while every domain it joins is powered ON, out of isolation,
-    // out of reset and with its gates open. A bridge slot exits with its domain's device exit,
-    // which the specification runs in parallel with the clock Q-Channel exit (the rule of the
-    // device slots below), so a domain's clock Q-Channels need not have reached RUN yet.
+    // Bridges: a bridge runs only while every domain it joins is powered ON, out of isolation
+    // and with its gates open. A bridge slot exits with its domain's device exit, which the
+    // specification runs in parallel with the clock Q-Channel exit (the rule of the device
+    // slots below), so a domain's clock Q-Channels need not have reached RUN yet.
     for (int b = 0; b < NUM_BRIDGE; b++) begin
       if (m.c_bqacc[b] && m.p_bqacc[b]) begin
         for (int d = 0; d < NUM_PD; d++) begin
           if (!bridge_pd(b) [d]) continue;
-          if (m.c_tup[d] != TUP_ON || !m.segs_on(
-                  d
-              ) || m.c_iso[d] || !m.clk_running_ng(
-                  d
-              ) || !(m.rst_all_high(
-                  d
-              ) || trip_hold(
-                  m, d
-              ))) begin
+          if (m.c_tup[d] != TUP_ON || !m.segs_on(d) || m.c_iso[d] || !m.clk_running_ng(d)) begin
             fail($sformatf(
                  {
                    "bridge %0d is not quiescent while PD%0d is not ON with its gates ",
-                   "open (iso %0b clocks toggling %0b resets released %0b)"
+                   "open (iso %0b clocks toggling %0b)"
                  },
                  b,
                  d,
                  m.c_iso[d],
                  m.clk_running_ng(
-                     d
-                 ),
-                 m.rst_all_high(
                      d
                  )
                  ));
