@@ -313,14 +313,15 @@ Release 1.0 (none is a data corruption or a hang):
 
 Next release units (not part of release 1.0):
 
-- Safety checks fired in two Phone energy tests whose analysis is not finished:
-  `energy_count_phone` (the clocks of each power domain reported raising QREQn with the gate
-  closed and gated with the Q-Channel in RUN, at the domain's power-up under DVFS points) and
-  `energy_random_reqtop_phone_s2` (a retention restore with the domain's clocks reported stopped).
-  Both checks judge a clock stopped by the clock monitor's run window, which these tests do not
-  widen for the operating points' ratios; that was the cause of the same report in `top_sec_irq`
-  (the check's, analysed and fixed), but here it is not yet confirmed, so they are listed known
-  failures until it is. Their Bring-up runs pass.
+- Safety checks fired in two Phone energy tests; the checks are not yet changed, so both are
+  listed known failures. `energy_count_phone`, analysed with a probe: at each domain's power-up
+  the clock generator opens the gate 15.8 ns before it raises the clock's QREQn, and the first edge
+  of the slow point's clock (25.6 ns period) comes through 9.8 ns after QREQn; the clock then runs
+  steadily. The scoreboard infers the gate from the last edge within its run window, so it reports
+  "QREQn raised while its gate is closed" and "gated while its Q-Channel is in RUN". The RTL is
+  right; the check must allow one clock period for the first edge after QREQn rises.
+  `energy_random_reqtop_phone_s2` (a retention restore reported with the domain's clocks stopped)
+  looks like the same inference but has not been probed. Their Bring-up runs pass.
 - Security split: `top_sec_map_phone` runs past the run script's 900 s wall-clock limit with no
   failed check (its samples per attribute setting are not sized for the Phone map);
   `top_sec_random_bringup_s2` (a non-secure IRQ_RAW read shows WAKE pending against the model)
