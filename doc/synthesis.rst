@@ -93,6 +93,16 @@ PLL source WNS         670.8         670.8
 TNS, every group       0             0
 =====================  ============  ============
 
+``make synth`` on Phone of commit 8febde2 (the main line with the next release's units, the
+security split's decided fixes, the sequencer's cancel, the throttle's and AVS changes, and the
+system state, wake-up timer and debug units built but their ranges not served) passed: 348,968
+cells, 48,416.3 um^2, setup WNS aon_clk +2725.0, apb_clk +1113.5, every PLL source +670.8,
+``ref_clk`` +640.3 ps, TNS 0 in every group, only the 64 named ``gclk_o`` endpoints
+unconstrained. On f7e3b77, before this landing's changes: 344,263 cells, 47,768.0 um^2, aon_clk
++2765.1, apb_clk +1191.4, PLL sources +670.8, ``ref_clk`` +637.2 ps. The units of ranges 9 to 11
+see no register write while their ranges are not served, so the flow removes most of their logic:
+the figure does not measure them.
+
 Earlier runs of earlier versions (before the PLL manager, DVFS controller and thermal manager,
 and with per-source generated clocks on the generator roots) had no negative slack either; their
 figures are superseded by the table. The Phone run takes 20 to 65 minutes on this machine,

@@ -209,12 +209,14 @@ Verification targets (in the test command):
   make test's models and runs eight mutants at a time. This landing's run is incomplete (below).
 
 Synthesis (`make synth`, Phone; OpenROAD flow for ASAP7, timed at the slow corner before
-placement, data pins only; see `doc/synthesis.rst`): on f7e3b77, the main line with the next
-release's units, 344,263 cells, 47,768.0 um^2, worst setup slack aon_clk +2765.1 ps, apb_clk
-+1191.4 ps, every PLL source +670.8 ps, ref_clk +637.2 ps, TNS 0 in every group, no
-unconstrained endpoint but the 64 `gclk_o` ports the constraints name. The release 1.0 logic
-alone was last synthesized on Phone before this landing (225,972 cells, no negative slack, in
-`doc/synthesis.rst`); Bring-up's synthesis is part of `make pnr` above.
+placement, data pins only; see `doc/synthesis.rst`): on 8febde2, the main line with the next
+release's units and the merged fixes of this landing (the units of ranges 9 to 11 built but
+their ranges not served), 348,968 cells, 48,416.3 um^2, worst setup slack aon_clk +2725.0 ps,
+apb_clk +1113.5 ps, every PLL source +670.8 ps, ref_clk +640.3 ps, TNS 0 in every group, no
+unconstrained endpoint but the 64 `gclk_o` ports the constraints name (f7e3b77 before this
+landing: 344,263 cells, 47,768.0 um^2). The release 1.0 logic alone was last synthesized on Phone
+before the next release's units (225,972 cells, no negative slack, in `doc/synthesis.rst`);
+Bring-up's synthesis is part of `make pnr` above.
 
 Layout (`make pnr`, Bring-up, the whole block, stock OpenROAD flow for ASAP7, `PNR_CORES=4`):
 passed on commit 7bb4ae9, the release 1.0 RTL (before the next release's units), in about two
