@@ -174,7 +174,7 @@ F6    abort reported DONE: ``arp_pd_policy``           cluster_devch_bringup    
                                                                                 ABORTED
 ====  ===============================================  =======================  =================
 
-Not run (no build time left in the session): hold not released (``arp_cluster`` HOLD leaves only
+Not run (no build time was left): hold not released (``arp_cluster`` HOLD leaves only
 on a deny), configuration cause [11] never raised, the down event counted only in HOLD (a wake
 past the point of no return), the hold above the dependency raise in ``arp_pd_policy`` (the
 cluster wake latency), CL_MDOWN from the wants-up bits, and faults for ``cluster_two``,
