@@ -192,24 +192,25 @@ both configurations.
 
 Verification targets (in the test command):
 
-- `make coverage` (last complete run, before this landing; not run on it: see below): line and
-  branch coverage of `rtl/` over the 267 passing tests (unit benches
-  and Bring-up top level; the Phone top-level build is not instrumented): lines 1074 of 1109
-  points, 96.8 %; branches 1211 of 1314, 92.2 % (limit 90 %); 16 points excluded in 8 entries,
-  each with its reason (`dv/coverage/exclusions.txt`). Lowest units: the next release's cluster
-  (lines 80.4 %, branches 72.9 %), DVFS with the AVS and governor units (branches 79.3 %) and
-  energy (branches 82.2 %), whose own tests are not written; every release 1.0 unit is at 94.9 %
-  of branches or above.
+- Line and branch coverage of `rtl/` (`dv/coverage/cov_report.py`, the report of `make coverage`,
+  run on the coverage data of this landing's `.ci/run` test run below, with the corrected
+  known-failure list): over the 336 passing tests (unit benches and Bring-up top level; the Phone
+  top-level build is not instrumented), lines 1221 of 1259 points, 97.0 %; branches 1440 of 1494,
+  96.4 % (limit 90 %); 16 points excluded in 8 entries, each with its reason
+  (`dv/coverage/exclusions.txt`). Lowest units: the unserved debug requests (`dbg`, branches
+  66.7 %) and system state controller (`sys`, 75.8 %), covered by unit benches only, and `top`
+  (83.3 %); every other unit at 94.0 % of branches or above.
 - `make formal`: SymbiYosys proofs, each with a cover task and each property also simulated in a
   unit bench: Q-Channel combiner, asynchronous FIFO, handshake crossing, sequencer timers and
-  inrush arbiter (3, 2 and 1 domains). All five passed in the last run (the three-domain
-  arbiter induction in 171 s).
+  inrush arbiter (3, 2 and 1 domains). All five passed on this landing (the three-domain
+  arbiter induction in 257 s).
 - `make mutants`: 30 one-line RTL faults drawn with `shuf` (15 control, 15 datapath;
-  deliberate test bugs applied to copies, `dv/mutants/mutants.tsv`): 28 killed by their named
-  tests, 2 proved equivalent (a SymbiYosys miter and eqy), none waived, in the last complete
-  run, before this landing; M27's statement has since left the RTL and the next line of the
-  original draw replaced it (M31). Each named test first passes unmutated; the runner now reuses
-  make test's models and runs eight mutants at a time. Not run on this landing (below).
+  deliberate test bugs applied to copies, `dv/mutants/mutants.tsv`; M27's statement left the RTL
+  and the next line of the original draw replaced it, M31): on this landing (run after the test
+  command, below) 28 killed by their named tests (M22 in a second run after its row was brought
+  up to date), 2 proved equivalent (a SymbiYosys miter and eqy), none waived. Each named test
+  passes unmutated, run beside the mutants from a snapshot of make test's models. The next
+  release's features have no mutants yet: they are drawn at that release's closure.
 
 Synthesis (`make synth`, Phone; OpenROAD flow for ASAP7, timed at the slow corner before
 placement, data pins only; see `doc/synthesis.rst`): on 8febde2, the main line with the next
@@ -250,8 +251,13 @@ failed, 16 of them listed known failures and one, `energy_gov_phone`, a known fa
 been dropped from the list by mistake (listed again since); the functional coverage check passed
 (Phone 288/288 mode pairs, 10/10 deny positions; Bring-up 36/36, 6/6; the corner cases, the AVS,
 governor, energy, cluster and security cover points, six cluster points reported unchecked). So
-`make test` failed, and the run ended there after 28 minutes 10 seconds (exit 2): the line and
-branch coverage report, the proofs' verdicts and the mutants were not run on this landing. Of the
+`make test` failed, and the run ended there after 28 minutes 10 seconds (exit 2). Run afterwards
+in the same clone with the corrected list, outside `.ci/run`: the coverage report passed (figures
+above), `make formal` passed (5 proofs, the three-domain arbiter induction 257 s) and `make
+mutants` killed 27 mutants and found M17 and M28 equivalent by their recorded proofs, then
+failed on one stale row, M22 (the policy unit's lines had moved); with the row's line brought up
+to date, M22 alone was killed by `top_onoff_bringup`. The whole test command in one `.ci/run`
+has not passed on this landing. Of the
 28 minutes, lint and elab ran beside the tests; three tests use most of the 900 s wall-clock limit
 (`top_sec_map_phone` and `avs_fail_phone` reach it, `pdt_dvfs_meas_avs_gov_phone` took 809 s). The
 runners now build, simulate and prove in one pool, the costliest first by `dv/test_times.txt`
