@@ -552,6 +552,12 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  // Unit range whose reported instance attributes (range_ns) give the banks of a source of class
+  // IRQ_RES_INST
+  function automatic int unsigned arp_irq_inst_range(int unsigned k);
+    return (k == IRQ_WKUP) ? RANGE_WKUP : RANGE_CLUSTER;
+  endfunction
+
   // Instances that exist, per source, for a configuration
   function automatic logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] arp_irq_inst_mask(
       int unsigned num_pd, int unsigned num_pll, int unsigned num_dvfs, int unsigned num_cluster,

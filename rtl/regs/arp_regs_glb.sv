@@ -239,14 +239,10 @@ module arp_regs_glb
           irq_ns[k]      = IW'(attr_i.dvfs_ns[NUM_DVFS-1:0]);
           irq_ns_next[k] = IW'(attr_next_i.dvfs_ns[NUM_DVFS-1:0]);
         end
+        // The unit range's reported attributes, of the instances that exist
         IRQ_RES_INST: begin
-          if (k == IRQ_WKUP) begin
-            irq_ns[k]      = IW'(range_ns_i[RANGE_WKUP][NUM_WKUP_CMP-1:0]);
-            irq_ns_next[k] = IW'(range_ns_next_i[RANGE_WKUP][NUM_WKUP_CMP-1:0]);
-          end else begin
-            irq_ns[k]      = IW'(range_ns_i[RANGE_CLUSTER][NUM_CLUSTER-1:0]);
-            irq_ns_next[k] = IW'(range_ns_next_i[RANGE_CLUSTER][NUM_CLUSTER-1:0]);
-          end
+          irq_ns[k]      = IW'(range_ns_i[arp_irq_inst_range(k)]) & IRQ_INST_MASK[k];
+          irq_ns_next[k] = IW'(range_ns_next_i[arp_irq_inst_range(k)]) & IRQ_INST_MASK[k];
         end
         default: begin
           irq_ns[k]      = '0;
