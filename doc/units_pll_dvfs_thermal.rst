@@ -272,12 +272,12 @@ Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
   whether the domain is settled or not.
 - SUSPENDED (1): enabled, the domain not settled. The period count is zero.
 - WAIT (2): enabled and settled: the period count advances by one each cycle. When it has counted
-  ``16 x max(period, 1)`` cycles (AVS_TIMING period) and the request and synchronized acknowledge
-  of every monitor taking part are low, a round starts at the next edge: the request of every
-  monitor taking part rises together and the round's entry is T. A monitor's round never starts
-  before its earlier handshake has ended; a failed monitor's pending handshake does not hold the
-  others. The monitors of a round are those taking part at its start; a change of the monitor
-  enables during a round applies from the next round.
+  ``16 x max(period, 1)`` cycles (AVS_TIMING period) and at least one monitor is ready, a round
+  starts at the next edge: the request of every ready monitor rises together and the round's
+  entry is T. While the period has been counted and no monitor taking part is ready (each has a
+  pending handshake), the loop stays in WAIT with the count held and starts the round at the edge
+  after the first cycle in which one is ready. The monitors of a round are those ready at its
+  start; a change of the monitor enables during a round applies from the next round.
 - MEASURE (3): the round's handshakes. Monitor m is captured in the first cycle in which its
   request and its synchronized acknowledge are high: AVS_CNT_m takes the count at the pins (valid
   set, timed out clear) and the request falls at that edge. If AVS_TIMING's timeout is non-zero and
@@ -290,11 +290,13 @@ Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
   with the ``timeout`` event). The round ends when every monitor of the round is captured or has
   timed out.
 
-  Monitor m *takes part* in a round when AVS_CTRL monitor enable m is 1 and m is not failed. A
-  software write of AVS_CTRL with monitor enable m written 1 clears m's failed bit (a write of the
-  bit as 0 leaves failed set and disables m); m then takes part from the first round that starts
-  after its own handshake has ended (a monitor enabled again while its late handshake is still
-  pending takes part, so it holds the next round's start until that handshake ends). The clear
+  Monitor m *takes part* in the loop when AVS_CTRL monitor enable m is 1 and m is not failed; it
+  is *ready* when it takes part and its handshake has ended (request and synchronized acknowledge
+  low). A software write of AVS_CTRL with monitor enable m written 1 clears m's failed bit (a
+  write of the bit as 0 leaves failed set and disables m); m then joins the first round that
+  starts once it is ready. A monitor whose handshake is still pending (a late acknowledge of a
+  monitor enabled again, or a handshake left by an abandoned round) never holds a round: the
+  round starts with the ready monitors and leaves it out. The clear
   needs the byte lane of bits [15:8] written; a timeout of m in the cycle the write's clear
   reaches the loop leaves m failed. At the end of a round in which a monitor failed, and whenever
   no monitor takes part while the loop is enabled, the loop enters STOPPED if no monitor is left:
@@ -306,9 +308,13 @@ Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
 - DECIDE (4): the decision (two cycles) of a round that ended with every monitor captured in
   time. A round with a timed-out monitor makes no decision and returns to WAIT (period count from
   zero). If the domain stops being settled, or AVS is disabled, in any cycle from the round's
-  start to its last capture, the round is abandoned at once: SUSPENDED (or OFF), no decision, no
-  timeout counted; the monitors' handshakes complete on their own and each count captured is
-  still recorded in AVS_CNT_m.
+  start to its last capture, the round is abandoned at once: SUSPENDED (or OFF), no decision; the
+  monitors' handshakes complete on their own and each count captured is still recorded in
+  AVS_CNT_m. A monitor's timeout runs from its round's start whether or not the round is
+  abandoned: a monitor of an abandoned round not captured within the round's first ``timeout``
+  cycles fails at the end of that cycle (event ``timeout``, AVS_CNT_m timed out and failed set,
+  valid clear) exactly as in MEASURE, and its late count is discarded. So a monitor that stops
+  answering is always failed, and the others never wait for it.
 - ADJUST (5): the code change through the DVFS controller (below).
 
 Decision, on the round's entry i = T, with ``c`` the lowest count of the round's monitors
