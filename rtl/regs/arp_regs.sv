@@ -100,8 +100,10 @@ module arp_regs
     output logic                                                         irq_s_o,
     output logic                                                         irq_ns_o,
 
-    // Attribute of each wake-up timer comparator (SEC_WKUP_NS), for the timer's register file
+    // Attribute of each wake-up timer comparator (SEC_WKUP_NS), for the timer's register file,
+    // and its value at the end of this cycle (the timer range's next instance attributes)
     output logic [NUM_WKUP_CMP-1:0] wkup_ns_o,
+    output logic [NUM_WKUP_CMP-1:0] wkup_ns_next_o,
     // Synchronized wake inputs (the levels the wake masks use), for the system controller
     output logic [    NUM_WAKE-1:0] wake_sync_o
 );
@@ -313,17 +315,18 @@ module arp_regs
       .NUM_PLL     (NUM_PLL),
       .NUM_WKUP_CMP(NUM_WKUP_CMP)
   ) u_sec (
-      .aon_clk_i   (aon_clk_i),
-      .aon_rst_ni  (aon_rst_ni),
-      .sub_req_i   (sub_req[RANGE_SEC]),
-      .sub_rsp_o   (sec_rsp),
-      .viol_i      (ex_valid && acc_viol),
-      .viol_addr_i (ex_cmd.addr),
-      .viol_write_i(ex_cmd.write),
-      .attr_o      (sec_attr),
-      .attr_next_o (sec_attr_next),
-      .err_en_o    (sec_err_en),
-      .wkup_ns_o   (wkup_ns_o)
+      .aon_clk_i     (aon_clk_i),
+      .aon_rst_ni    (aon_rst_ni),
+      .sub_req_i     (sub_req[RANGE_SEC]),
+      .sub_rsp_o     (sec_rsp),
+      .viol_i        (ex_valid && acc_viol),
+      .viol_addr_i   (ex_cmd.addr),
+      .viol_write_i  (ex_cmd.write),
+      .attr_o        (sec_attr),
+      .attr_next_o   (sec_attr_next),
+      .err_en_o      (sec_err_en),
+      .wkup_ns_o     (wkup_ns_o),
+      .wkup_ns_next_o(wkup_ns_next_o)
   );
 
   assign sec_attr_o      = sec_attr;

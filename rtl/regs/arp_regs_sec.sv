@@ -5,7 +5,8 @@
 //            SEC_VIOL_COUNT with its clear command SEC_VIOL_CLR and its read and clear
 //            SEC_VIOL_POP. Serves the range's reads like a unit register file.
 // Latency  : a write loads its register at the end of the strobe cycle, so the attributes apply
-//            to the next command; attr_next_o is the value they take at the end of this cycle.
+//            to the next command; attr_next_o and wkup_ns_next_o are the values they take at the
+//            end of this cycle.
 //            A violation pulse updates the record at the end of its cycle and pulses
 //            sub_rsp_o.evt[0] (the SEC_VIOL interrupt source) in the next cycle. Read data is
 //            registered, valid in the cycle after rd and held until the next rd; a SEC_VIOL_POP
@@ -36,8 +37,10 @@ module arp_regs_sec
     output arp_sec_attr_t                    attr_o,
     output arp_sec_attr_t                    attr_next_o,
     output logic                             err_en_o,
-    // Attribute of each wake-up timer comparator (bit set: non-secure), for its register file
-    output logic          [NUM_WKUP_CMP-1:0] wkup_ns_o
+    // Attribute of each wake-up timer comparator (bit set: non-secure), for its register file,
+    // and its value at the end of this cycle (the WKUP interrupt's banks)
+    output logic          [NUM_WKUP_CMP-1:0] wkup_ns_o,
+    output logic          [NUM_WKUP_CMP-1:0] wkup_ns_next_o
 );
 
   `include "arp_assert.svh"
@@ -153,8 +156,9 @@ module arp_regs_sec
     attr_next_o.pll_ns  = MAX_PLL'(pll_ns_d);
   end
 
-  assign err_en_o  = err_en_q;
-  assign wkup_ns_o = wkup_ns_q;
+  assign err_en_o       = err_en_q;
+  assign wkup_ns_o      = wkup_ns_q;
+  assign wkup_ns_next_o = wkup_ns_d;
 
   // ----------------------------------------------------------------------------------------------
   // Violation record: first address and direction, saturating count, interrupt event. A clear

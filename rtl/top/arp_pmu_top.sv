@@ -332,6 +332,7 @@ module arp_pmu_top
   arp_sub_rsp_t [NUM_RANGE-1:0] unit_rsp;
   // Attribute of each wake-up timer comparator (1: non-secure), SEC_WKUP_NS of the security range
   logic [NUM_WKUP_CMP-1:0] wkup_ns;
+  logic [NUM_WKUP_CMP-1:0] wkup_ns_next;  // its value at the end of this cycle
   // Security attributes to the units, and the instance attributes the unit ranges report
   arp_sec_attr_t sec_attr;
   arp_sec_attr_t sec_attr_next;
@@ -581,6 +582,7 @@ module arp_pmu_top
       .range_ns_next_i (range_ns_next),
       // The wake-up timer's register file takes the comparator attributes (SEC_WKUP_NS)
       .wkup_ns_o       (wkup_ns),
+      .wkup_ns_next_o  (wkup_ns_next),
       .wake_sync_o     (wake_sync),
       .irq_s_o         (irq_s_o),
       .irq_ns_o        (irq_ns_o)
@@ -1193,16 +1195,17 @@ module arp_pmu_top
       .ns_next_o   (cl_ns_next)
   );
 
-  // Instance attributes of the unit ranges: each cluster takes its cluster domain's, each
-  // wake-up timer comparator its SEC_WKUP_NS bit (current value for both: a change of it moves
-  // a pending WKUP bit one cycle late); no other range has instances with an attribute of its own
+  // Instance attributes of the unit ranges, in effect and at the end of this cycle: each cluster
+  // takes its cluster domain's, each wake-up timer comparator its SEC_WKUP_NS bit (so a change
+  // moves a pending WKUP bit in the cycle it takes effect); no other range has instances with an
+  // attribute of its own
   for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_ns
     if (r == RANGE_CLUSTER) begin : g_cluster
       assign range_ns[r]      = INST_W'(cl_ns);
       assign range_ns_next[r] = INST_W'(cl_ns_next);
     end else if (r == RANGE_WKUP) begin : g_wkup
       assign range_ns[r]      = INST_W'(wkup_ns);
-      assign range_ns_next[r] = INST_W'(wkup_ns);
+      assign range_ns_next[r] = INST_W'(wkup_ns_next);
     end else begin : g_none
       assign range_ns[r]      = '0;
       assign range_ns_next[r] = '0;
