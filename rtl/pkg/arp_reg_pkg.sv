@@ -582,6 +582,15 @@ package arp_reg_pkg;
     return m;
   endfunction
 
+  // The instances of mask m of the sources served (IRQ_IMPL): a source not served has no pending
+  // bit stored
+  function automatic logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] arp_irq_impl_mask(
+      logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] m);
+    logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] r;
+    for (int unsigned k = 0; k < NUM_IRQ; k++) r[k] = IRQ_IMPL[k] ? m[k] : '0;
+    return r;
+  endfunction
+
   // Access class inside a unit range (offset a of the range, bits [1:0] zero).
   function automatic arp_reg_class_e arp_pll_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_pll);
     if (a == PLL_TIMING) return RC_RW;

@@ -98,8 +98,35 @@ module arp_apb_if
     $error("arp_apb_if: RSP_DEPTH must be a power of two from 2 to 64");
   end
 
-  localparam int unsigned CMD_W = $bits(arp_reg_cmd_t);
   localparam int unsigned RSP_W = $bits(arp_reg_rsp_t);
+
+  // Command FIFO entry: the command less what the aon side rebuilds from the rest (address bits
+  // [1:0], always zero, and need_rsp, which a pushed command has exactly for a read or a checked
+  // write), so every entry holds only the bits that carry information
+  typedef struct packed {
+    logic [REG_EPOCH_W-1:0] epoch;
+    logic                   ns;
+    logic                   write;
+    arp_reg_class_e         rclass;
+    logic [APB_ADDR_W-1:2]  waddr;   // word address
+    logic [3:0]             strb;
+    logic [DATA_W-1:0]      wdata;
+  } cmd_entry_t;
+
+  localparam int unsigned CMD_W = $bits(cmd_entry_t);
+
+  function automatic arp_reg_cmd_t f_cmd_unpack(cmd_entry_t e);
+    arp_reg_cmd_t c;
+    c.epoch    = e.epoch;
+    c.ns       = e.ns;
+    c.write    = e.write;
+    c.need_rsp = !e.write || (e.rclass == RC_CHECKED);
+    c.rclass   = e.rclass;
+    c.addr     = {e.waddr, 2'b00};
+    c.strb     = e.strb;
+    c.wdata    = e.wdata;
+    return c;
+  endfunction
 
   // Transfer state. IDLE: waiting for a setup phase. WAIT_ROOM: posted write whose setup found the
   // command FIFO full. PUSH: command offered to the FIFO (for a posted write, room is known and
@@ -139,6 +166,7 @@ module arp_apb_if
   // APB-side FIFO ends
   logic cmd_wvalid;
   logic cmd_wready;
+  cmd_entry_t cmd_entry;  // the command register as the FIFO stores it
   logic rsp_rvalid;
   logic rsp_rready;
   arp_reg_rsp_t rsp_head;
@@ -358,6 +386,20 @@ module arp_apb_if
   logic [CMD_W-1:0] cmd_fifo_rdata;
   logic [RSP_W-1:0] rsp_fifo_rdata;
 
+  always_comb begin : p_cmd_entry
+    cmd_entry.epoch  = cmd_q.epoch;
+    cmd_entry.ns     = cmd_q.ns;
+    cmd_entry.write  = cmd_q.write;
+    cmd_entry.rclass = cmd_q.rclass;
+    cmd_entry.waddr  = cmd_q.addr[APB_ADDR_W-1:2];
+    cmd_entry.strb   = cmd_q.strb;
+    cmd_entry.wdata  = cmd_q.wdata;
+  end
+
+  // Address bits [1:0] of the command register are zero (rebuilt on the aon side)
+  logic unused_cmd_bits;
+  assign unused_cmd_bits = ^{cmd_q.addr[1:0]};
+
   arp_async_fifo #(
       .WIDTH(CMD_W),
       .DEPTH(CMD_DEPTH)
@@ -366,7 +408,7 @@ module arp_apb_if
       .wrst_ni (apb_rst_ni),
       .wvalid_i(cmd_wvalid),
       .wready_o(cmd_wready),
-      .wdata_i (cmd_q),
+      .wdata_i (cmd_entry),
       .rclk_i  (aon_clk_i),
       .rrst_ni (aon_rst_ni),
       .rvalid_o(cmd_valid_o),
@@ -374,7 +416,7 @@ module arp_apb_if
       .rdata_o (cmd_fifo_rdata)
   );
 
-  assign cmd_o = arp_reg_cmd_t'(cmd_fifo_rdata);
+  assign cmd_o = f_cmd_unpack(cmd_entry_t'(cmd_fifo_rdata));
 
   arp_async_fifo #(
       .WIDTH(RSP_W),
@@ -404,8 +446,11 @@ module arp_apb_if
   // A posted write commits PREADY before it pushes: the FIFO must take it in that cycle
   `ARP_ASSERT_EXPR(a_posted_push_has_room, !(cmd_wvalid && !cmd_q.need_rsp) || cmd_wready,
                    apb_clk_i, apb_rst_ni)
-  // Command FIFO written only from the command register of a decoded, error-free transfer
+  // Command FIFO written only from the command register of a decoded, error-free transfer, whose
+  // need_rsp and address bits [1:0] the aon side rebuilds
   `ARP_ASSERT_EXPR(a_push_mapped, !cmd_wvalid || (cmd_q.rclass != RC_UNMAPPED), apb_clk_i,
+                   apb_rst_ni)
+  `ARP_ASSERT_EXPR(a_push_rebuilt, !cmd_wvalid || (f_cmd_unpack(cmd_entry) == cmd_q), apb_clk_i,
                    apb_rst_ni)
   // Completion only in an access phase, and PSLVERR only with PREADY
   `ARP_ASSERT_EXPR(a_pready_in_access, !pready_q || (psel_i && penable_i), apb_clk_i, bus_live)

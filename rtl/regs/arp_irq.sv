@@ -6,7 +6,8 @@
 //            in both. IRQ_RAW of a bank, bit k: OR of source k's pending bits of that bank; a
 //            write-one-to-clear of a bank clears only that bank's pending bits of the source (an
 //            event in the same cycle wins). IRQ_EN: one register per bank, written whole (byte
-//            enables already merged); the non-secure bank holds only the sources in NS_SRC.
+//            enables already merged) holding only the sources served (SRC_IMPL); the non-secure
+//            bank holds only the sources in NS_SRC.
 //            IRQ_STATUS of a bank = its IRQ_RAW & its IRQ_EN.
 // Latency  : a pending bit is set one cycle after its event; irq_s_o and irq_ns_o are flops
 //            loaded from the next-state pending bits, enables and attributes (ns_next_i), so each
@@ -17,7 +18,8 @@ module arp_irq #(
     parameter int unsigned                           NUM_SRC   = 16,
     parameter int unsigned                           INST_W    = 32,  // instances per source
     parameter logic        [NUM_SRC-1:0][INST_W-1:0] INST_MASK = '1,  // instances that exist
-    parameter logic        [NUM_SRC-1:0]             NS_SRC    = '1   // sources with an NS bank
+    parameter logic        [NUM_SRC-1:0]             NS_SRC    = '1,  // sources with an NS bank
+    parameter logic        [NUM_SRC-1:0]             SRC_IMPL  = '1   // sources served (stored)
 ) (
     // Always-on clock and reset
     input  logic                           aon_clk_i,
@@ -79,8 +81,8 @@ module arp_irq #(
   end
 
   always_comb begin : p_en_next
-    en_s_d  = en_s_we_i ? en_i : en_s_q;
-    en_ns_d = (en_ns_we_i ? en_i : en_ns_q) & NS_SRC;
+    en_s_d  = (en_s_we_i ? en_i : en_s_q) & SRC_IMPL;
+    en_ns_d = (en_ns_we_i ? en_i : en_ns_q) & NS_SRC & SRC_IMPL;
   end
 
   // ----------------------------------------------------------------------------------------------

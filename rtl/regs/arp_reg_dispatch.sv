@@ -91,6 +91,8 @@ module arp_reg_dispatch
   logic                           ex_valid_q;
   logic                           ex_valid_d;
   arp_reg_cmd_t                   ex_cmd_q;
+  arp_reg_cmd_t                   ex_cmd_d;  // the popped command as the execute register keeps it
+  arp_reg_cmd_t                   ex_cmd;  // the execute register with need_rsp rebuilt
   ex_kind_e                       ex_kind;
   logic                           ex_fire;  // the execute stage completes this cycle
   logic                           pop;
@@ -168,11 +170,11 @@ module arp_reg_dispatch
   assign ex_wdata_o = ex_cmd_q.wdata & acc_wmask_i;
   assign ex_strb_o = ex_cmd_q.strb;
   assign ex_valid_o = ex_valid_q;
-  assign ex_cmd_o = ex_cmd_q;
+  assign ex_cmd_o = ex_cmd;
   assign reg_we_o = ex_valid_q && (ex_kind == K_REG);
   // A dropped read or checked write reads nothing (no block is selected), so the read mux
   // returns zero with a read's latency
-  assign rd_o = ex_valid_q && ((ex_kind == K_READ) || ((ex_kind == K_NULL) && ex_cmd_q.need_rsp));
+  assign rd_o = ex_valid_q && ((ex_kind == K_READ) || ((ex_kind == K_NULL) && ex_cmd.need_rsp));
 
   // ----------------------------------------------------------------------------------------------
   // Policy request and dependency write interfaces (held by the execute register until taken)
@@ -260,13 +262,27 @@ module arp_reg_dispatch
     end
   end
 
-  // Execute register (datapath): loaded on pop
+  // Execute register (datapath): loaded on pop. It keeps only what the execute stage uses: the
+  // epoch is taken apart at the pop (below), address bits [1:0] are zero, and need_rsp is set
+  // exactly for a read or a checked write (checked at the FIFO head), so it is rebuilt
+  always_comb begin : p_ex_load
+    ex_cmd_d           = cmd_i;
+    ex_cmd_d.epoch     = '0;
+    ex_cmd_d.need_rsp  = 1'b0;
+    ex_cmd_d.addr[1:0] = 2'b00;
+  end
+
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       ex_cmd_q <= '0;
     end else if (pop) begin
-      ex_cmd_q <= cmd_i;
+      ex_cmd_q <= ex_cmd_d;
     end
+  end
+
+  always_comb begin : p_ex_cmd
+    ex_cmd          = ex_cmd_q;
+    ex_cmd.need_rsp = !ex_cmd_q.write || (ex_cmd_q.rclass == RC_CHECKED);
   end
 
   // Epoch of the command in flight (datapath): taken at its pop, because posted commands behind
@@ -302,9 +318,9 @@ module arp_reg_dispatch
     end
   end
 
-  // The epoch was used at the pop; the execute stage decodes from the class
+  // The epoch is taken at the pop, need_rsp rebuilt from the class, address bits [1:0] are zero
   logic unused_ex_bits;
-  assign unused_ex_bits = ^{ex_cmd_q.epoch};
+  assign unused_ex_bits = ^{ex_cmd_q.epoch, ex_cmd_q.need_rsp, cmd_i.addr[1:0]};
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

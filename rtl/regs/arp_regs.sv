@@ -155,40 +155,39 @@ module arp_regs
   // ----------------------------------------------------------------------------------------------
   // Dispatcher and execute stage
   // ----------------------------------------------------------------------------------------------
-  logic                                                      reg_we;
-  logic                                                      rd;
-  logic          [APB_ADDR_W-1:0]                            ex_addr;
-  logic          [    DATA_W-1:0]                            ex_wdata;
-  logic          [           3:0]                            ex_strb;
-  logic                                                      glb_sel;
-  logic          [    NUM_PD-1:0]                            pd_sel;
-  logic          [   NUM_CLK-1:0]                            clk_sel;
-  logic          [   NUM_RST-1:0]                            rst_sel;
-  logic          [ NUM_RANGE-1:0]                            sub_sel;
-  logic                                                      rd_valid;
-  logic          [    DATA_W-1:0]                            rd_data;
-  logic                                                      ex_valid;
-  arp_reg_cmd_t                                              ex_cmd;
+  logic                                       reg_we;
+  logic                                       rd;
+  logic          [APB_ADDR_W-1:0]             ex_addr;
+  logic          [    DATA_W-1:0]             ex_wdata;
+  logic          [           3:0]             ex_strb;
+  logic                                       glb_sel;
+  logic          [    NUM_PD-1:0]             pd_sel;
+  logic          [   NUM_CLK-1:0]             clk_sel;
+  logic          [   NUM_RST-1:0]             rst_sel;
+  logic          [ NUM_RANGE-1:0]             sub_sel;
+  logic                                       rd_valid;
+  logic          [    DATA_W-1:0]             rd_data;
+  logic                                       ex_valid;
+  arp_reg_cmd_t                               ex_cmd;
   // Attribute check of the command in the execute stage
-  logic                                                      acc_null;
-  logic                                                      acc_viol;
-  logic                                                      acc_err;
-  logic          [    DATA_W-1:0]                            acc_wmask;
-  logic          [    DATA_W-1:0]                            acc_rmask;
-  arp_sec_attr_t                                             sec_attr;
-  arp_sec_attr_t                                             sec_attr_next;
-  logic                                                      sec_err_en;
+  logic                                       acc_null;
+  logic                                       acc_viol;
+  logic                                       acc_err;
+  logic          [    DATA_W-1:0]             acc_wmask;
+  logic          [    DATA_W-1:0]             acc_rmask;
+  arp_sec_attr_t                              sec_attr;
+  arp_sec_attr_t                              sec_attr_next;
+  logic                                       sec_err_en;
 
-  // Read words (zero where no register is mapped)
-  logic          [ GLB_WORDS-1:0][   DATA_W-1:0]             glb_word;
-  logic          [    NUM_PD-1:0][ PD_WORDS-1:0][DATA_W-1:0] pd_word;
-  logic          [   NUM_CLK-1:0][CLK_WORDS-1:0][DATA_W-1:0] clk_word;
-  logic          [   NUM_RST-1:0][   DATA_W-1:0]             rst_word;
-  logic          [ NUM_RANGE-1:0][   DATA_W-1:0]             sub_rdata;
+  // Read words of the files, each selected inside its file (zero while not addressed)
+  logic          [    DATA_W-1:0]             glb_word;
+  logic          [    NUM_PD-1:0][DATA_W-1:0] pd_word;
+  logic          [    DATA_W-1:0]             clkrst_word;
+  logic          [ NUM_RANGE-1:0][DATA_W-1:0] sub_rdata;
 
   // Unit range access and events, indexed by range (RANGE_*)
-  arp_sub_req_t  [ NUM_RANGE-1:0]                            sub_req;
-  arp_sub_rsp_t  [ NUM_RANGE-1:0]                            sub_rsp;
+  arp_sub_req_t  [ NUM_RANGE-1:0]             sub_req;
+  arp_sub_rsp_t  [ NUM_RANGE-1:0]             sub_rsp;
 
   arp_reg_dispatch #(
       .NUM_PD (NUM_PD),
@@ -229,29 +228,18 @@ module arp_regs
   );
 
   arp_reg_rdmux #(
-      .NUM_PD   (NUM_PD),
-      .NUM_CLK  (NUM_CLK),
-      .NUM_RST  (NUM_RST),
-      .GLB_WORDS(GLB_WORDS),
-      .PD_WORDS (PD_WORDS),
-      .CLK_WORDS(CLK_WORDS)
+      .NUM_PD(NUM_PD)
   ) u_rdmux (
-      .aon_clk_i  (aon_clk_i),
-      .aon_rst_ni (aon_rst_ni),
-      .rd_i       (rd),
-      .word_i     (ex_addr[6:2]),
-      .sub_sel_i  (sub_sel),
-      .glb_sel_i  (glb_sel),
-      .pd_sel_i   (pd_sel),
-      .clk_sel_i  (clk_sel),
-      .rst_sel_i  (rst_sel),
-      .glb_word_i (glb_word),
-      .pd_word_i  (pd_word),
-      .clk_word_i (clk_word),
-      .rst_word_i (rst_word),
-      .sub_rdata_i(sub_rdata),
-      .rd_valid_o (rd_valid),
-      .rd_data_o  (rd_data)
+      .aon_clk_i    (aon_clk_i),
+      .aon_rst_ni   (aon_rst_ni),
+      .rd_i         (rd),
+      .sub_sel_i    (sub_sel),
+      .glb_word_i   (glb_word),
+      .pd_word_i    (pd_word),
+      .clkrst_word_i(clkrst_word),
+      .sub_rdata_i  (sub_rdata),
+      .rd_valid_o   (rd_valid),
+      .rd_data_o    (rd_data)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -288,12 +276,13 @@ module arp_regs
   // Security split: attribute check in the execute stage, security range register file
   // ----------------------------------------------------------------------------------------------
   arp_reg_access #(
-      .NUM_PD (NUM_PD),
-      .NUM_CLK(NUM_CLK),
-      .NUM_RST(NUM_RST),
-      .NUM_PLL(NUM_PLL),
-      .CLK_PD (CLK_PD),
-      .RST_PD (RST_PD)
+      .NUM_PD  (NUM_PD),
+      .NUM_CLK (NUM_CLK),
+      .NUM_RST (NUM_RST),
+      .NUM_PLL (NUM_PLL),
+      .NUM_DVFS(NUM_DVFS),
+      .CLK_PD  (CLK_PD),
+      .RST_PD  (RST_PD)
   ) u_access (
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_ni),
@@ -368,6 +357,7 @@ module arp_regs
   ) u_glb (
       .aon_clk_i       (aon_clk_i),
       .aon_rst_ni      (aon_rst_ni),
+      .sel_i           (glb_sel),
       .wr_i            (reg_we && glb_sel),
       .ns_i            (ex_cmd.ns),
       .word_i          (ex_addr[6:2]),
@@ -394,7 +384,7 @@ module arp_regs
       .devch_timeout_o (devch_timeout_o),
       .dly_tick_o      (dly_tick_o),
       .sys_rst_req_o   (sys_rst_req_o),
-      .word_o          (glb_word),
+      .rd_word_o       (glb_word),
       .irq_s_o         (irq_s_o),
       .irq_ns_o        (irq_ns_o)
   );
@@ -413,6 +403,7 @@ module arp_regs
     ) u_pd (
         .aon_clk_i  (aon_clk_i),
         .aon_rst_ni (aon_rst_ni),
+        .sel_i      (pd_sel[d]),
         .wr_i       (reg_we && pd_sel[d]),
         .word_i     (ex_addr[5:2]),
         .wdata_i    (ex_wdata),
@@ -425,7 +416,7 @@ module arp_regs
         .slot_type_o(slot_type_o[d]),
         .wake_o     (pd_wake_o[d]),
         .fault_clr_o(fault_clr_o[d]),
-        .word_o     (pd_word[d])
+        .rd_word_o  (pd_word[d])
     );
   end
 
@@ -439,6 +430,8 @@ module arp_regs
   ) u_clkrst (
       .aon_clk_i     (aon_clk_i),
       .aon_rst_ni    (aon_rst_ni),
+      .clk_sel_i     (clk_sel),
+      .rst_sel_i     (rst_sel),
       .clk_wr_i      (clk_sel & {NUM_CLK{reg_we}}),
       .clk_word_i    (ex_addr[2]),
       .rst_wr_i      (rst_sel & {NUM_RST{reg_we}}),
@@ -448,8 +441,7 @@ module arp_regs
       .clk_sts_i     (clk_sts_i),
       .rst_cfg_o     (rst_cfg_o),
       .rst_released_i(rst_released_i),
-      .clk_word_o    (clk_word),
-      .rst_word_o    (rst_word)
+      .rd_word_o     (clkrst_word)
   );
 
   // ----------------------------------------------------------------------------------------------

@@ -6,8 +6,9 @@
 //            interrupt registers are banked: a command reaches the bank of its world (ns_i), and
 //            each source's events are mapped to its instances and their attributes.
 // Latency  : aon_clk cycles. A write (wr_i with word_i) loads its register at the end of the
-//            cycle; an event pulse sets its bit at the end of its cycle. word_o is combinational
-//            from the registers and status inputs (the read mux registers it).
+//            cycle; an event pulse sets its bit at the end of its cycle. rd_word_o (the word at
+//            word_i while sel_i) is combinational from the registers and status inputs (the read
+//            mux registers it).
 // Handshake: wr_i, pd_evt_i, dep_rsp_i.done, inrush_cfg_err_i, devch_to_i and sub_evt_i are
 //            one-cycle strobes; dly_tick_o and sys_rst_req_o are one-cycle pulses from flops.
 //            Event bits are set by hardware with priority over a same-cycle clear.
@@ -33,7 +34,8 @@ module arp_regs_glb
     // Always-on clock and reset
     input  logic                                          aon_clk_i,
     input  logic                                          aon_rst_ni,
-    // Write from the execute stage (global block addressed) and the world of its command
+    // Execute stage: global block addressed (read or write), its write, the world of its command
+    input  logic                                          sel_i,
     input  logic                                          wr_i,
     input  logic                                          ns_i,
     input  logic           [          4:0]                word_i,
@@ -66,9 +68,9 @@ module arp_regs_glb
     output logic           [TIMEOUT_W-1:0]                devch_timeout_o,
     output logic                                          dly_tick_o,
     output logic                                          sys_rst_req_o,
-    // Read words (zero where no register is mapped; the interrupt registers of the bank of ns_i)
-    // and the interrupt lines
-    output logic           [GLB_WORDS-1:0][   DATA_W-1:0] word_o,
+    // Read word at word_i while sel_i (zero where no register is mapped and while not selected;
+    // the interrupt registers of the bank of ns_i) and the interrupt lines
+    output logic           [   DATA_W-1:0]                rd_word_o,
     output logic                                          irq_s_o,
     output logic                                          irq_ns_o
 );
@@ -127,7 +129,10 @@ module arp_regs_glb
   localparam logic [AGE_W-1:0] INRUSH_AGE_RST = 8'h40;
   localparam logic [TIMEOUT_W-1:0] ACK_TIMEOUT_RST = 16'h1000;
 
-  logic [DATA_W-1:0] w1c_mask;  // bits a W1C write clears (low bits used)
+  logic [   DATA_W-1:0]             w1c_mask;  // bits a W1C write clears (low bits used)
+  // Words of the block (zero where no register is mapped): the byte-lane merges and the read
+  // select take them inside this file, where their constant bits are seen
+  logic [GLB_WORDS-1:0][DATA_W-1:0] word;
 
   always_comb begin : p_w1c_mask
     w1c_mask = wdata_i & {{8{strb_i[3]}}, {8{strb_i[2]}}, {8{strb_i[1]}}, {8{strb_i[0]}}};
@@ -137,9 +142,12 @@ module arp_regs_glb
   // Interrupts: one pending bit per source and instance (arp_irq), two banks and two lines
   // ----------------------------------------------------------------------------------------------
   localparam int unsigned IW = IRQ_INST_W;
-  localparam logic [NUM_IRQ-1:0][IW-1:0] IRQ_INST_MASK = arp_irq_inst_mask(
+  localparam logic [NUM_IRQ-1:0][IW-1:0] IRQ_INST_ALL = arp_irq_inst_mask(
       NUM_PD, NUM_PLL, NUM_DVFS, NUM_CLUSTER, NUM_WKUP_CMP
   );
+  // Pending bits are stored only for the sources served (IRQ_IMPL): the others' ranges are not
+  // served, so their events are tied off and their bits would stay zero
+  localparam logic [NUM_IRQ-1:0][IW-1:0] IRQ_INST_MASK = arp_irq_impl_mask(IRQ_INST_ALL);
 
   logic [NUM_IRQ-1:0][IW-1:0] irq_evt;  // event pulses, by source and instance
   logic [NUM_IRQ-1:0][IW-1:0] irq_ns;  // attribute of each instance, in effect
@@ -270,7 +278,8 @@ module arp_regs_glb
       .NUM_SRC  (NUM_IRQ),
       .INST_W   (IW),
       .INST_MASK(IRQ_INST_MASK),
-      .NS_SRC   (IRQ_NS_SOURCES[NUM_IRQ-1:0])
+      .NS_SRC   (IRQ_NS_SOURCES[NUM_IRQ-1:0]),
+      .SRC_IMPL (IRQ_IMPL)
   ) u_irq (
       .aon_clk_i  (aon_clk_i),
       .aon_rst_ni (aon_rst_ni),
@@ -359,11 +368,11 @@ module arp_regs_glb
     timeout_we  = wr_i && (word_i == GW_ACK_TIMEOUT);
     devch_to_we = wr_i && (word_i == GW_DEVCH_TIMEOUT);
     prescale_we = wr_i && (word_i == GW_DLY_PRESCALE);
-    budget_m    = BUDGET_W'(arp_wmerge(word_o[GW_INRUSH_BUDGET], wdata_i, strb_i));
-    age_m       = AGE_W'(arp_wmerge(word_o[GW_INRUSH_AGE], wdata_i, strb_i));
-    timeout_m   = TIMEOUT_W'(arp_wmerge(word_o[GW_ACK_TIMEOUT], wdata_i, strb_i));
-    devch_to_m  = TIMEOUT_W'(arp_wmerge(word_o[GW_DEVCH_TIMEOUT], wdata_i, strb_i));
-    prescale_m  = PRESCALE_W'(arp_wmerge(word_o[GW_DLY_PRESCALE], wdata_i, strb_i));
+    budget_m    = BUDGET_W'(arp_wmerge(word[GW_INRUSH_BUDGET], wdata_i, strb_i));
+    age_m       = AGE_W'(arp_wmerge(word[GW_INRUSH_AGE], wdata_i, strb_i));
+    timeout_m   = TIMEOUT_W'(arp_wmerge(word[GW_ACK_TIMEOUT], wdata_i, strb_i));
+    devch_to_m  = TIMEOUT_W'(arp_wmerge(word[GW_DEVCH_TIMEOUT], wdata_i, strb_i));
+    prescale_m  = PRESCALE_W'(arp_wmerge(word[GW_DLY_PRESCALE], wdata_i, strb_i));
   end
 
   // Last dependency write refused: updated by every answer of the matrix
@@ -488,38 +497,41 @@ module arp_regs_glb
   // Read words
   // ----------------------------------------------------------------------------------------------
   always_comb begin : p_glb_words
-    word_o = '0;
-    word_o[GW_ID] = ARP_ID_VALUE;
-    word_o[GW_CONFIG0] = {8'(NUM_RST), 8'(NUM_CLK), 8'(NUM_SLOT), 8'(NUM_PD)};
-    word_o[GW_CONFIG1] = {
+    word = '0;
+    word[GW_ID] = ARP_ID_VALUE;
+    word[GW_CONFIG0] = {8'(NUM_RST), 8'(NUM_CLK), 8'(NUM_SLOT), 8'(NUM_PD)};
+    word[GW_CONFIG1] = {
       4'h0, 4'(QDEPTH), 8'(NUM_WAKE), 4'(NUM_BRIDGE), 4'(NUM_SENSOR), 4'(NUM_DVFS), 4'(NUM_PLL)
     };
-    word_o[GW_IRQ_RAW] = DATA_W'(irq_raw_bank);
-    word_o[GW_IRQ_EN] = DATA_W'(irq_en_bank);
-    word_o[GW_IRQ_STATUS] = DATA_W'(irq_status_bank);
-    word_o[GW_PD_DONE] = DATA_W'(pd_done_q);
-    word_o[GW_PD_DENY] = DATA_W'(pd_deny_q);
-    word_o[GW_PD_FAULT] = DATA_W'(pd_fault_q);
-    word_o[GW_PD_WAKE] = DATA_W'(pd_wake_evt_q);
-    word_o[GW_WAKE_IN] = DATA_W'(wake_sync_o);
-    word_o[GW_INRUSH_BUDGET] = DATA_W'(inrush_budget_q);
-    word_o[GW_INRUSH_AGE] = DATA_W'(inrush_age_q);
+    word[GW_IRQ_RAW] = DATA_W'(irq_raw_bank);
+    word[GW_IRQ_EN] = DATA_W'(irq_en_bank);
+    word[GW_IRQ_STATUS] = DATA_W'(irq_status_bank);
+    word[GW_PD_DONE] = DATA_W'(pd_done_q);
+    word[GW_PD_DENY] = DATA_W'(pd_deny_q);
+    word[GW_PD_FAULT] = DATA_W'(pd_fault_q);
+    word[GW_PD_WAKE] = DATA_W'(pd_wake_evt_q);
+    word[GW_WAKE_IN] = DATA_W'(wake_sync_o);
+    word[GW_INRUSH_BUDGET] = DATA_W'(inrush_budget_q);
+    word[GW_INRUSH_AGE] = DATA_W'(inrush_age_q);
     // The sticky configuration-error flag is IRQ_RAW's INRUSH_CFG bit: set by the same pulse and
     // cleared by the same IRQ_RAW write
-    word_o[GW_INRUSH_STATUS][BUDGET_W-1:0] = inrush_in_use_i;
-    word_o[GW_INRUSH_STATUS][INRUSH_ST_CFG_ERR] = irq_raw_s[IRQ_INRUSH_CFG];
-    word_o[GW_ACK_TIMEOUT] = DATA_W'(ack_timeout_q);
-    word_o[GW_DLY_PRESCALE] = DATA_W'(dly_prescale_q);
-    word_o[GW_DEP_STATUS][DEP_ST_BUSY] = dep_busy_i;
-    word_o[GW_DEP_STATUS][DEP_ST_REFUSED] = dep_refused_q;
-    word_o[GW_RST_REASON] = DATA_W'(rst_reason_i);
-    word_o[GW_SYS_RST] = '0;  // command register: reads zero
-    word_o[GW_RST_STATUS] = DATA_W'(rst_released_i);
-    word_o[GW_DEVCH_TIMEOUT] = DATA_W'(devch_timeout_q);
-    word_o[GW_PD_DEVCH_TO] = DATA_W'(pd_devch_to_q);
-    word_o[GW_PD_FCLR_DONE] = DATA_W'(fclr_done_q);
-    word_o[GW_PD_FCLR_FAIL] = DATA_W'(fclr_fail_q);
+    word[GW_INRUSH_STATUS][BUDGET_W-1:0] = inrush_in_use_i;
+    word[GW_INRUSH_STATUS][INRUSH_ST_CFG_ERR] = irq_raw_s[IRQ_INRUSH_CFG];
+    word[GW_ACK_TIMEOUT] = DATA_W'(ack_timeout_q);
+    word[GW_DLY_PRESCALE] = DATA_W'(dly_prescale_q);
+    word[GW_DEP_STATUS][DEP_ST_BUSY] = dep_busy_i;
+    word[GW_DEP_STATUS][DEP_ST_REFUSED] = dep_refused_q;
+    word[GW_RST_REASON] = DATA_W'(rst_reason_i);
+    word[GW_SYS_RST] = '0;  // command register: reads zero
+    word[GW_RST_STATUS] = DATA_W'(rst_released_i);
+    word[GW_DEVCH_TIMEOUT] = DATA_W'(devch_timeout_q);
+    word[GW_PD_DEVCH_TO] = DATA_W'(pd_devch_to_q);
+    word[GW_PD_FCLR_DONE] = DATA_W'(fclr_done_q);
+    word[GW_PD_FCLR_FAIL] = DATA_W'(fclr_fail_q);
   end
+
+  // Read select from the word offset
+  assign rd_word_o = sel_i ? word[word_i] : '0;
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

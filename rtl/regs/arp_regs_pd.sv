@@ -1,11 +1,13 @@
 // Register file of one power domain (aon_clk).
 // Function : PD_CTRL, PD_SLOT, PD_WAKE_MASK, PD_WEIGHT, PD_DLY0..3 storage, PD_TO_SLOT (device
 //            channel timeouts per slot), the read words of the domain's block (PD_STATUS and
-//            PD_DEP from status inputs), the domain's wake level and its fault-clear pulse.
+//            PD_DEP from status inputs) and the word a read of the block selects, the domain's
+//            wake level and its fault-clear pulse.
 //            A slot type of 3 is written as absent: the field stores 0 and reads back 0.
 // Latency  : aon_clk cycles. A write (wr_i with word_i) loads its register at the end of the
 //            cycle. wake_o is a flop: OR(synchronized wake AND mask), one cycle after its input.
-//            word_o is combinational from the registers and status inputs.
+//            rd_word_o is combinational from the registers and status inputs: the word at
+//            word_i while sel_i is high, else zero.
 // Handshake: wr_i and to_evt_i are one-cycle strobes; fault_clr_o is a one-cycle pulse from a
 //            flop. A timeout pulse sets its PD_TO_SLOT bit with priority over a same-cycle clear.
 module arp_regs_pd
@@ -20,27 +22,28 @@ module arp_regs_pd
     parameter logic        [NUM_SLOT-1:0][1:0] SLOT_RST   = '0   // arp_slot_e reset value per slot
 ) (
     // Always-on clock and reset
-    input  logic                                              aon_clk_i,
-    input  logic                                              aon_rst_ni,
-    // Write from the execute stage (this domain's block addressed)
-    input  logic                                              wr_i,
-    input  logic        [                    3:0]             word_i,
-    input  logic        [             DATA_W-1:0]             wdata_i,
-    input  logic        [                    3:0]             strb_i,
+    input  logic                                       aon_clk_i,
+    input  logic                                       aon_rst_ni,
+    // Execute stage: this domain's block addressed (read or write), and its write
+    input  logic                                       sel_i,
+    input  logic                                       wr_i,
+    input  logic        [                    3:0]      word_i,
+    input  logic        [             DATA_W-1:0]      wdata_i,
+    input  logic        [                    3:0]      strb_i,
     // Status of the domain and its dependency row
-    input  arp_pd_sts_t                                       sts_i,
-    input  logic        [             NUM_PD-1:0]             dep_row_i,
+    input  arp_pd_sts_t                                sts_i,
+    input  logic        [             NUM_PD-1:0]      dep_row_i,
     // Device channel timeouts: bit s slot s, bit NUM_SLOT + b bridge slot b (one-cycle pulses)
-    input  logic        [NUM_SLOT+NUM_BRIDGE-1:0]             to_evt_i,
+    input  logic        [NUM_SLOT+NUM_BRIDGE-1:0]      to_evt_i,
     // Synchronized wake inputs
-    input  logic        [           NUM_WAKE-1:0]             wake_sync_i,
+    input  logic        [           NUM_WAKE-1:0]      wake_sync_i,
     // Configuration, slot types, wake level, fault clear
-    output arp_pd_cfg_t                                       cfg_o,
-    output logic        [           NUM_SLOT-1:0][       1:0] slot_type_o,
-    output logic                                              wake_o,
-    output logic                                              fault_clr_o,
-    // Read words of the domain's block (zero where no register is mapped)
-    output logic        [           PD_WORDS-1:0][DATA_W-1:0] word_o
+    output arp_pd_cfg_t                                cfg_o,
+    output logic        [           NUM_SLOT-1:0][1:0] slot_type_o,
+    output logic                                       wake_o,
+    output logic                                       fault_clr_o,
+    // Read word at word_i while sel_i (zero where no register is mapped, and while not selected)
+    output logic        [             DATA_W-1:0]      rd_word_o
 );
 
   `include "arp_assert.svh"
@@ -121,6 +124,10 @@ module arp_regs_pd
   logic        [                   15:0]             weight_m;
   logic        [                    3:0][DATA_W-1:0] dly_m;
   logic        [             DATA_W-1:0]             w1c_mask;
+  // Words of the block (zero where no register is mapped): the byte-lane merges of the RW
+  // registers and the read select take them inside this file, where their constant bits are
+  // seen, so only the selected word leaves it
+  logic        [           PD_WORDS-1:0][DATA_W-1:0] word;
 
   always_comb begin : p_strobes
     ctrl_we   = wr_i && (word_i == PW_CTRL);
@@ -136,12 +143,12 @@ module arp_regs_pd
   end
 
   always_comb begin : p_merge
-    ctrl_m   = arp_wmerge(word_o[PW_CTRL], wdata_i, strb_i);
-    slot_m   = (2 * NUM_SLOT)'(arp_wmerge(word_o[PW_SLOT], wdata_i, strb_i));
-    mask_m   = NUM_WAKE'(arp_wmerge(word_o[PW_WAKE_MASK], wdata_i, strb_i));
-    weight_m = 16'(arp_wmerge(word_o[PW_WEIGHT], wdata_i, strb_i));
+    ctrl_m   = arp_wmerge(word[PW_CTRL], wdata_i, strb_i);
+    slot_m   = (2 * NUM_SLOT)'(arp_wmerge(word[PW_SLOT], wdata_i, strb_i));
+    mask_m   = NUM_WAKE'(arp_wmerge(word[PW_WAKE_MASK], wdata_i, strb_i));
+    weight_m = 16'(arp_wmerge(word[PW_WEIGHT], wdata_i, strb_i));
     for (int unsigned i = 0; i < 4; i++) begin
-      dly_m[i] = arp_wmerge(word_o[PW_DLY0+4'(i)], wdata_i, strb_i);
+      dly_m[i] = arp_wmerge(word[PW_DLY0+4'(i)], wdata_i, strb_i);
     end
   end
 
@@ -215,41 +222,44 @@ module arp_regs_pd
   end
 
   always_comb begin : p_words
-    word_o                                        = '0;
-    word_o[PW_CTRL][PD_CTRL_DYN_EN]               = cfg_q.dyn_en;
-    word_o[PW_CTRL][PD_CTRL_DIST_MODE]            = cfg_q.dist_mode;
-    word_o[PW_CTRL][PD_CTRL_LAT_CRIT]             = cfg_q.lat_crit;
-    word_o[PW_CTRL][PD_CTRL_ABORT_EN]             = cfg_q.abort_en;
-    word_o[PW_CTRL][PD_CTRL_FLOOR_LSB+:MODE_W]    = cfg_q.floor_mode;
-    word_o[PW_CTRL][PD_CTRL_HYST_LSB+:HYST_W]     = cfg_q.idle_hyst;
-    word_o[PW_STATUS][PD_ST_CUR_LSB+:MODE_W]      = sts_i.cur_mode;
-    word_o[PW_STATUS][PD_ST_TGT_LSB+:MODE_W]      = sts_i.tgt_mode;
-    word_o[PW_STATUS][PD_ST_BUSY]                 = sts_i.busy;
-    word_o[PW_STATUS][PD_ST_FAULT]                = sts_i.fault;
-    word_o[PW_STATUS][PD_ST_RESULT_LSB+:2]        = sts_i.last_result[1:0];
-    word_o[PW_STATUS][PD_ST_RESULT_HI]            = sts_i.last_result[2];
-    word_o[PW_STATUS][PD_ST_QLEVEL_LSB+:QLEVEL_W] = sts_i.q_level;
-    word_o[PW_STATUS][PD_ST_CLK_IDLE]             = sts_i.clk_idle;
-    word_o[PW_STATUS][PD_ST_RAISE]                = sts_i.raise;
-    word_o[PW_STATUS][PD_ST_PARENTS_RDY]          = sts_i.parents_ready;
-    word_o[PW_STATUS][PD_ST_FSTEP_LSB+:STEP_W]    = sts_i.fault_step;
-    word_o[PW_STATUS][PD_ST_FCODE_LSB+:3]         = sts_i.fault_code;
-    word_o[PW_STATUS][PD_ST_ABORT_LSB+:3]         = sts_i.abort_stage;
-    word_o[PW_SLOT][2*NUM_SLOT-1:0]               = slot_q;
-    word_o[PW_WAKE_MASK][NUM_WAKE-1:0]            = wake_mask_q;
-    word_o[PW_WEIGHT][0+:WEIGHT_W]                = cfg_q.lgc_weight;
-    word_o[PW_WEIGHT][8+:WEIGHT_W]                = cfg_q.ram_weight;
-    word_o[PW_DEP][NUM_PD-1:0]                    = dep_row_i;
+    word                                        = '0;
+    word[PW_CTRL][PD_CTRL_DYN_EN]               = cfg_q.dyn_en;
+    word[PW_CTRL][PD_CTRL_DIST_MODE]            = cfg_q.dist_mode;
+    word[PW_CTRL][PD_CTRL_LAT_CRIT]             = cfg_q.lat_crit;
+    word[PW_CTRL][PD_CTRL_ABORT_EN]             = cfg_q.abort_en;
+    word[PW_CTRL][PD_CTRL_FLOOR_LSB+:MODE_W]    = cfg_q.floor_mode;
+    word[PW_CTRL][PD_CTRL_HYST_LSB+:HYST_W]     = cfg_q.idle_hyst;
+    word[PW_STATUS][PD_ST_CUR_LSB+:MODE_W]      = sts_i.cur_mode;
+    word[PW_STATUS][PD_ST_TGT_LSB+:MODE_W]      = sts_i.tgt_mode;
+    word[PW_STATUS][PD_ST_BUSY]                 = sts_i.busy;
+    word[PW_STATUS][PD_ST_FAULT]                = sts_i.fault;
+    word[PW_STATUS][PD_ST_RESULT_LSB+:2]        = sts_i.last_result[1:0];
+    word[PW_STATUS][PD_ST_RESULT_HI]            = sts_i.last_result[2];
+    word[PW_STATUS][PD_ST_QLEVEL_LSB+:QLEVEL_W] = sts_i.q_level;
+    word[PW_STATUS][PD_ST_CLK_IDLE]             = sts_i.clk_idle;
+    word[PW_STATUS][PD_ST_RAISE]                = sts_i.raise;
+    word[PW_STATUS][PD_ST_PARENTS_RDY]          = sts_i.parents_ready;
+    word[PW_STATUS][PD_ST_FSTEP_LSB+:STEP_W]    = sts_i.fault_step;
+    word[PW_STATUS][PD_ST_FCODE_LSB+:3]         = sts_i.fault_code;
+    word[PW_STATUS][PD_ST_ABORT_LSB+:3]         = sts_i.abort_stage;
+    word[PW_SLOT][2*NUM_SLOT-1:0]               = slot_q;
+    word[PW_WAKE_MASK][NUM_WAKE-1:0]            = wake_mask_q;
+    word[PW_WEIGHT][0+:WEIGHT_W]                = cfg_q.lgc_weight;
+    word[PW_WEIGHT][8+:WEIGHT_W]                = cfg_q.ram_weight;
+    word[PW_DEP][NUM_PD-1:0]                    = dep_row_i;
     for (int unsigned i = 0; i < 4; i++) begin
-      word_o[PW_DLY0+4'(i)] = cfg_q.dly[4*i+:4];
+      word[PW_DLY0+4'(i)] = cfg_q.dly[4*i+:4];
     end
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      word_o[PW_TO_SLOT][TO_SLOT_LSB+s] = to_q[s];
+      word[PW_TO_SLOT][TO_SLOT_LSB+s] = to_q[s];
     end
     for (int unsigned b = 0; b < NUM_BRIDGE; b++) begin
-      word_o[PW_TO_SLOT][TO_BRG_LSB+b] = to_q[NUM_SLOT+b];
+      word[PW_TO_SLOT][TO_BRG_LSB+b] = to_q[NUM_SLOT+b];
     end
   end
+
+  // Read select from the word offset (the block stride is a power of two)
+  assign rd_word_o   = sel_i ? word[word_i] : '0;
 
   assign cfg_o       = cfg_q;
   assign slot_type_o = slot_q;
