@@ -9,6 +9,7 @@ rtl/common/arp_hs_cdc.sv
 rtl/common/arp_async_fifo.sv
 rtl/common/arp_clk_gate.sv
 rtl/common/arp_clk_mux.sv
+rtl/common/arp_sub_rsp.sv
 rtl/pll/arp_pll_fsm.sv
 rtl/pll/arp_pll_mgr.sv
 rtl/pll/arp_pll_regs.sv

@@ -216,9 +216,8 @@ module arp_cluster_regs
   // ----------------------------------------------------------------------------------------------
   // Read data (registered at rd, held until the next rd) and the interrupt event
   // ----------------------------------------------------------------------------------------------
-  logic [     DATA_W-1:0] rdata_q;
   logic [     DATA_W-1:0] rdata_d;
-  logic [NUM_CLUSTER-1:0] evt_any_q;  // cluster k: an event this cycle
+  logic [NUM_CLUSTER-1:0] evt_any;  // cluster k: an event this cycle
 
   always_comb begin : p_rdata
     rdata_d = '0;
@@ -238,18 +237,22 @@ module arp_cluster_regs
     end
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata_q   <= '0;
-      evt_any_q <= '0;
-    end else begin
-      if (sub_req_i.rd) rdata_q <= rdata_d;
-      for (int unsigned k = 0; k < NUM_CLUSTER; k++) evt_any_q[k] <= |evt_i[k];
-    end
+  always_comb begin : p_evt_any
+    for (int unsigned k = 0; k < NUM_CLUSTER; k++) evt_any[k] = |evt_i[k];
   end
 
-  assign sub_rsp_o.rdata = rdata_q;
-  assign sub_rsp_o.evt   = SUB_EVT_W'(evt_any_q);  // bit k: cluster k
+  // Event bit k: cluster k
+  arp_sub_rsp #(
+      .EVT_N  (NUM_CLUSTER),
+      .EVT_REG(1'b1)
+  ) u_rsp (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (sub_req_i.rd),
+      .rdata_i   (rdata_d),
+      .evt_i     (evt_any),
+      .sub_rsp_o (sub_rsp_o)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

@@ -218,28 +218,19 @@ module arp_avs_regs
 
   assign ofs_o = ofs_q;
 
-  // ----------------------------------------------------------------------------------------------
   // Interrupt events: bit k, any event of domain k's loop (each DVFS domain is its own instance
   // of the interrupt source)
-  // ----------------------------------------------------------------------------------------------
-  logic [NUM_DVFS-1:0] irq_q;
+  logic [NUM_DVFS-1:0] evt_any;
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      irq_q <= '0;
-    end else begin
-      for (int unsigned k = 0; k < NUM_DVFS; k++) irq_q[k] <= |evt_i[k];
-    end
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_DVFS; k++) evt_any[k] = |evt_i[k];
   end
-
-  assign sub_rsp_o.evt = SUB_EVT_W'(irq_q);
 
   // ----------------------------------------------------------------------------------------------
   // Read data: per domain a select by group and index, then the domain, into one register
   // ----------------------------------------------------------------------------------------------
   logic [NUM_DVFS-1:0][DATA_W-1:0] dom_rd;
   logic [  DATA_W-1:0]             rdata_d;
-  logic [  DATA_W-1:0]             rdata_q;
 
   always_comb begin
     for (int unsigned k = 0; k < NUM_DVFS; k++) begin
@@ -290,15 +281,17 @@ module arp_avs_regs
     end
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata_q <= '0;
-    end else if (sub_req_i.rd) begin
-      rdata_q <= rdata_d;
-    end
-  end
-
-  assign sub_rsp_o.rdata = rdata_q;
+  arp_sub_rsp #(
+      .EVT_N  (NUM_DVFS),
+      .EVT_REG(1'b1)
+  ) u_rsp (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (sub_req_i.rd),
+      .rdata_i   (rdata_d),
+      .evt_i     (evt_any),
+      .sub_rsp_o (sub_rsp_o)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

@@ -138,27 +138,10 @@ module arp_dvfs_gov_regs
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Interrupt events: bit k, a request of domain k's governor (each DVFS domain is its own
-  // instance of the interrupt source)
-  // ----------------------------------------------------------------------------------------------
-  logic [NUM_DVFS-1:0] irq_q;
-
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      irq_q <= '0;
-    end else begin
-      irq_q <= evt_req_i;
-    end
-  end
-
-  assign sub_rsp_o.evt = SUB_EVT_W'(irq_q);
-
-  // ----------------------------------------------------------------------------------------------
   // Read data: per-domain select by offset, then the domain, into one register
   // ----------------------------------------------------------------------------------------------
   logic [NUM_DVFS-1:0][DATA_W-1:0] dom_rd;
   logic [  DATA_W-1:0]             rdata_d;
-  logic [  DATA_W-1:0]             rdata_q;
 
   always_comb begin
     for (int unsigned k = 0; k < NUM_DVFS; k++) begin
@@ -183,15 +166,19 @@ module arp_dvfs_gov_regs
     end
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata_q <= '0;
-    end else if (sub_req_i.rd) begin
-      rdata_q <= rdata_d;
-    end
-  end
-
-  assign sub_rsp_o.rdata = rdata_q;
+  // Read register and interrupt events: bit k, a request of domain k's governor (each DVFS
+  // domain is its own instance of the interrupt source)
+  arp_sub_rsp #(
+      .EVT_N  (NUM_DVFS),
+      .EVT_REG(1'b1)
+  ) u_rsp (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (sub_req_i.rd),
+      .rdata_i   (rdata_d),
+      .evt_i     (evt_req_i),
+      .sub_rsp_o (sub_rsp_o)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

@@ -50,6 +50,7 @@ module arp_dvfs_regs
   localparam int unsigned OPP_BITS = $bits(arp_opp_t);  // implemented bits of OPP_i
   localparam int unsigned EVT_DONE = 0;  // DVFS_EVT bits
   localparam int unsigned EVT_FAULT = 1;
+  localparam int unsigned EVT_W = 2;  // implemented bits of DVFS_EVT
   localparam logic [VCODE_W-1:0] VCODE_RST_BASE = 8'h40;  // OPP_i reset voltage code base
   localparam int unsigned VCODE_RST_STEP = 8;  // ... and step per point
 
@@ -79,14 +80,14 @@ module arp_dvfs_regs
   assign sel_dom = (32'(didx) < NUM_DVFS);
   assign sel_opp = sel_dom && (off[7:6] == DVFS_OPP0[7:6]) && (32'(oidx) < NUM_OPP);
 
-  logic [DATA_W-1:0] wmask;  // byte-lane write mask
-  assign wmask = arp_strb_mask(sub_req_i.strb);
+  logic [OPP_BITS-1:0] wmask;  // byte-lane write mask of the bits of OPP_i
+  assign wmask = OPP_BITS'(arp_strb_mask(sub_req_i.strb));
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers
   // ----------------------------------------------------------------------------------------------
   logic     [NUM_DVFS-1:0][ DATA_W-1:0] timing_q;
-  logic     [NUM_DVFS-1:0][ DATA_W-1:0] evt_q;
+  logic     [NUM_DVFS-1:0][  EVT_W-1:0] evt_q;
   logic     [NUM_DVFS-1:0]              req_v_q;
   logic     [NUM_DVFS-1:0][  OPP_W-1:0] req_opp_q;
   logic     [NUM_DVFS-1:0]              clr_q;
@@ -96,7 +97,6 @@ module arp_dvfs_regs
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_dom
     logic              wr_dom;
     logic [DATA_W-1:0] evt_set;
-    logic [DATA_W-1:0] evt_clr;
 
     assign wr_dom = sub_req_i.wr && (32'(didx) == k);
 
@@ -133,13 +133,12 @@ module arp_dvfs_regs
       evt_set[EVT_DONE]  = evt_i[k].done;
       evt_set[EVT_FAULT] = evt_i[k].fault;
     end
-    assign evt_clr = (wr_dom && (off == DVFS_EVT)) ? (sub_req_i.wdata & wmask) : '0;
-
     always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
       if (!aon_rst_ni) begin
         evt_q[k] <= '0;
       end else begin
-        evt_q[k] <= (evt_q[k] & ~evt_clr) | evt_set;
+        evt_q[k] <= EVT_W'(arp_w1c_next(DATA_W'(evt_q[k]), evt_set, wr_dom && (off == DVFS_EVT),
+                                        sub_req_i.wdata, sub_req_i.strb));
       end
     end
 
@@ -148,7 +147,7 @@ module arp_dvfs_regs
       logic [OPP_BITS-1:0] msk;
 
       assign cur = OPP_BITS'(opp_q[k][i]);
-      assign msk = wmask[OPP_BITS-1:0];
+      assign msk = wmask;
 
       always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
         if (!aon_rst_ni) begin
@@ -168,27 +167,18 @@ module arp_dvfs_regs
 
   assign opp_o = opp_q;
 
-  // ----------------------------------------------------------------------------------------------
   // Interrupt events: any event of controller k, as instance k
-  // ----------------------------------------------------------------------------------------------
-  logic [NUM_DVFS-1:0] irq_q;
+  logic [NUM_DVFS-1:0] evt_any;
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      irq_q <= '0;
-    end else begin
-      for (int unsigned k = 0; k < NUM_DVFS; k++) irq_q[k] <= |evt_i[k];
-    end
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_DVFS; k++) evt_any[k] = |evt_i[k];
   end
-
-  assign sub_rsp_o.evt = SUB_EVT_W'(irq_q);
 
   // ----------------------------------------------------------------------------------------------
   // Read data: per-domain select, then the domain, into one register (CMD registers read zero)
   // ----------------------------------------------------------------------------------------------
   logic [NUM_DVFS-1:0][DATA_W-1:0] dom_rd;
   logic [  DATA_W-1:0]             rdata_d;
-  logic [  DATA_W-1:0]             rdata_q;
 
   always_comb begin
     for (int unsigned k = 0; k < NUM_DVFS; k++) begin
@@ -201,7 +191,7 @@ module arp_dvfs_regs
         unique case (off)
           DVFS_TIMING: dom_rd[k] = timing_q[k];
           DVFS_STATUS: dom_rd[k] = DATA_W'(sts_i[k]);
-          DVFS_EVT:    dom_rd[k] = evt_q[k];
+          DVFS_EVT:    dom_rd[k] = DATA_W'(evt_q[k]);
           default:     dom_rd[k] = '0;
         endcase
       end
@@ -215,15 +205,17 @@ module arp_dvfs_regs
     end
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata_q <= '0;
-    end else if (sub_req_i.rd) begin
-      rdata_q <= rdata_d;
-    end
-  end
-
-  assign sub_rsp_o.rdata = rdata_q;
+  arp_sub_rsp #(
+      .EVT_N  (NUM_DVFS),
+      .EVT_REG(1'b1)
+  ) u_rsp (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (sub_req_i.rd),
+      .rdata_i   (rdata_d),
+      .evt_i     (evt_any),
+      .sub_rsp_o (sub_rsp_o)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

@@ -156,7 +156,6 @@ module arp_energy_regs
   logic        [EN_CLS_W-1:0] cls_m;
   logic                       pend_m;
   logic        [  DATA_W-1:0] rdata0_d;
-  logic        [  DATA_W-1:0] rdata0_q;
 
   always_comb begin : p_rd0_mux
     cnt_m  = '0;
@@ -203,16 +202,18 @@ module arp_energy_regs
     endcase
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata0_q <= '0;
-    end else if (rq0.rd) begin
-      rdata0_q <= rdata0_d;
-    end
-  end
-
-  assign sub_rsp_o[0].rdata = rdata0_q;
-  assign sub_rsp_o[0].evt   = '0;
+  // The energy counter range has no interrupt source
+  arp_sub_rsp #(
+      .EVT_N  (1),
+      .EVT_REG(1'b0)
+  ) u_rsp0 (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (rq0.rd),
+      .rdata_i   (rdata0_d),
+      .evt_i     (1'b0),
+      .sub_rsp_o (sub_rsp_o[0])
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Second energy range: budget registers, events, last-window snapshot, power factors
@@ -222,14 +223,13 @@ module arp_energy_regs
   logic [NUM_DVFS-1:0][ EN_BUD_W-1:0]              bud_q;
   logic [NUM_DVFS-1:0][ EN_BUD_W-1:0]              rel_q;
   logic [NUM_DVFS-1:0][    EVT_W-1:0]              evt_q;
-  logic [NUM_DVFS-1:0]                             irq_q;
+  logic [NUM_DVFS-1:0]                             evt_any;  // a decision's event of domain k
   logic [NUM_DVFS-1:0][LAST_HI_W-1:0]              lsnap_q;
   logic [NUM_DVFS-1:0][  NUM_OPP-1:0][EN_PF_W-1:0] pf_q;
 
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_dv
     logic             wr_k;
     logic [EVT_W-1:0] evt_set;
-    logic [EVT_W-1:0] evt_clr;
 
     assign wr_k = rq1.wr && (32'(kidx) == k);
 
@@ -250,17 +250,16 @@ module arp_energy_regs
     end
 
     assign evt_set[EB_EVT_LOWERED] = bud_evt_i[k].lowered;
-    assign evt_set[EB_EVT_FLOOR] = bud_evt_i[k].at_floor;
-    assign evt_set[EB_EVT_RAISED] = bud_evt_i[k].raised;
-    assign evt_clr = (wr_k && (off1 == EB_EVT)) ? (rq1.wdata[EVT_W-1:0] & wmask1[EVT_W-1:0]) : '0;
+    assign evt_set[EB_EVT_FLOOR]   = bud_evt_i[k].at_floor;
+    assign evt_set[EB_EVT_RAISED]  = bud_evt_i[k].raised;
+    assign evt_any[k]              = |evt_set;
 
     always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
       if (!aon_rst_ni) begin
         evt_q[k] <= '0;
-        irq_q[k] <= 1'b0;
       end else begin
-        evt_q[k] <= (evt_q[k] & ~evt_clr) | evt_set;
-        irq_q[k] <= |evt_set;
+        evt_q[k] <= EVT_W'(arp_w1c_next(DATA_W'(evt_q[k]), DATA_W'(evt_set),
+                                        wr_k && (off1 == EB_EVT), rq1.wdata, rq1.strb));
       end
     end
 
@@ -302,7 +301,6 @@ module arp_energy_regs
   // ----------------------------------------------------------------------------------------------
   logic [NUM_DVFS-1:0][DATA_W-1:0] dv_rd;
   logic [  DATA_W-1:0]             rdata1_d;
-  logic [  DATA_W-1:0]             rdata1_q;
 
   always_comb begin : p_rd1_word
     for (int unsigned k = 0; k < NUM_DVFS; k++) begin
@@ -340,16 +338,18 @@ module arp_energy_regs
     end
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata1_q <= '0;
-    end else if (rq1.rd) begin
-      rdata1_q <= rdata1_d;
-    end
-  end
-
-  assign sub_rsp_o[1].rdata = rdata1_q;
-  assign sub_rsp_o[1].evt   = SUB_EVT_W'(irq_q);
+  // Event bit k: a budget decision of DVFS domain k set an EB_EVT bit
+  arp_sub_rsp #(
+      .EVT_N  (NUM_DVFS),
+      .EVT_REG(1'b1)
+  ) u_rsp1 (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (rq1.rd),
+      .rdata_i   (rdata1_d),
+      .evt_i     (evt_any),
+      .sub_rsp_o (sub_rsp_o[1])
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

@@ -804,6 +804,17 @@ package arp_reg_pkg;
     return (cur & ~bmask) | (wdata & bmask);
   endfunction
 
+  // Next value of a write-one-to-clear register (word q, bits set by hardware this cycle set): a
+  // write (we) clears the ones of wdata in its enabled byte lanes, and a bit set in the same
+  // cycle stays set.
+  function automatic logic [DATA_W-1:0] arp_w1c_next(logic [DATA_W-1:0] q, logic [DATA_W-1:0] set,
+                                                     logic we, logic [DATA_W-1:0] wdata,
+                                                     logic [3:0] strb);
+    logic [DATA_W-1:0] clr;
+    clr = we ? (wdata & arp_strb_mask(strb)) : '0;
+    return (q & ~clr) | set;
+  endfunction
+
   // Access class of a byte address for a configuration. Address bits [1:0] are ignored.
   // The per-block index is taken from the address bits (strides are powers of two), so this
   // decodes with comparators only.

@@ -56,10 +56,6 @@ module arp_pll_regs
   assign preg       = addr[3:0];
   assign sel_pll    = (addr[9:7] == PLL_P_BASE[9:7]) && (32'(pidx) < NUM_PLL);
 
-  // Byte-lane write mask of the write data
-  logic [DATA_W-1:0] wmask;
-  assign wmask = arp_strb_mask(sub_req_i.strb);
-
   // ----------------------------------------------------------------------------------------------
   // PLL_TIMING
   // ----------------------------------------------------------------------------------------------
@@ -120,10 +116,16 @@ module arp_pll_regs
   // ----------------------------------------------------------------------------------------------
   // PLL_EVT: [p] locked, [8+p] lock loss, [16+p] lock error; set over clear
   // ----------------------------------------------------------------------------------------------
+  // Only the bits of the configured PLLs are stored (the others read zero)
+  localparam logic [DATA_W-1:0] EVT_FIELDS = DATA_W'({
+    MAX_PLL'((64'd1 << NUM_PLL) - 1),
+    MAX_PLL'((64'd1 << NUM_PLL) - 1),
+    MAX_PLL'((64'd1 << NUM_PLL) - 1)
+  });
+
   logic [ DATA_W-1:0] evt_q;
   logic [ DATA_W-1:0] evt_set;
-  logic [ DATA_W-1:0] evt_clr;
-  logic [NUM_PLL-1:0] irq_q;
+  logic [NUM_PLL-1:0] evt_any;  // PLL p: an event this cycle (interrupt instance p)
 
   always_comb begin
     evt_set = '0;
@@ -131,29 +133,22 @@ module arp_pll_regs
       evt_set[PLL_EVT_LOCKED_LSB+p] = evt_i[p].locked;
       evt_set[PLL_EVT_LOSS_LSB+p]   = evt_i[p].loss;
       evt_set[PLL_EVT_ERR_LSB+p]    = evt_i[p].lock_err;
+      evt_any[p]                    = evt_i[p].locked || evt_i[p].loss || evt_i[p].lock_err;
     end
   end
-
-  assign evt_clr = (sub_req_i.wr && sel_evt) ? (sub_req_i.wdata & wmask) : '0;
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       evt_q <= '0;
-      irq_q <= '0;
     end else begin
-      evt_q <= (evt_q & ~evt_clr) | evt_set;
-      for (int unsigned p = 0; p < NUM_PLL; p++) begin
-        irq_q[p] <= evt_i[p].locked || evt_i[p].loss || evt_i[p].lock_err;
-      end
+      evt_q <= arp_w1c_next(evt_q, evt_set, sub_req_i.wr && sel_evt, sub_req_i.wdata,
+                            sub_req_i.strb) & EVT_FIELDS;
     end
   end
-
-  assign sub_rsp_o.evt = SUB_EVT_W'(irq_q);
 
   // ----------------------------------------------------------------------------------------------
   // Read data: one registered mux stage (reads of CMD registers return zero)
   // ----------------------------------------------------------------------------------------------
-  logic [DATA_W-1:0] rdata_q;
   logic [DATA_W-1:0] rdata_d;
 
   always_comb begin
@@ -178,15 +173,17 @@ module arp_pll_regs
     end
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata_q <= '0;
-    end else if (sub_req_i.rd) begin
-      rdata_q <= rdata_d;
-    end
-  end
-
-  assign sub_rsp_o.rdata = rdata_q;
+  arp_sub_rsp #(
+      .EVT_N  (NUM_PLL),
+      .EVT_REG(1'b1)
+  ) u_rsp (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (sub_req_i.rd),
+      .rdata_i   (rdata_d),
+      .evt_i     (evt_any),
+      .sub_rsp_o (sub_rsp_o)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

@@ -275,7 +275,6 @@ module arp_sys_regs
   // ----------------------------------------------------------------------------------------------
   // Read data (registered)
   // ----------------------------------------------------------------------------------------------
-  logic [DATA_W-1:0] rdata_q;
   logic [DATA_W-1:0] rdata_d;
   logic [DATA_W-1:0] row_word;
 
@@ -344,19 +343,18 @@ module arp_sys_regs
     end
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata_q <= '0;
-    end else if (sub_req_i.rd) begin
-      rdata_q <= rdata_d;
-    end
-  end
-
-  always_comb begin : p_rsp
-    sub_rsp_o                  = '0;
-    sub_rsp_o.rdata            = rdata_q;
-    sub_rsp_o.evt[SYS_EVT_SRC] = (evt_i != '0);
-  end
+  // Event bit SYS_EVT_SRC (0): any event of the controller, in its own cycle
+  arp_sub_rsp #(
+      .EVT_N  (SYS_EVT_SRC + 1),
+      .EVT_REG(1'b0)
+  ) u_rsp (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (sub_req_i.rd),
+      .rdata_i   (rdata_d),
+      .evt_i     ((SYS_EVT_SRC + 1)'(evt_i != '0) << SYS_EVT_SRC),
+      .sub_rsp_o (sub_rsp_o)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

@@ -291,9 +291,10 @@ module arp_therm_regs
     end
   end
 
-  // Interrupt events: one pulse per cycle with any hardware set of the class
-  logic [SUB_EVT_W-1:0] irq_evt_q;
-  logic [SUB_EVT_W-1:0] irq_evt_d;
+  // Interrupt events: one pulse per cycle with any hardware set of the class (registered by the
+  // range's response below)
+  localparam int unsigned IRQ_EVT_N = EVT_FAIL + 1;  // event bits of the range
+  logic [IRQ_EVT_N-1:0] irq_evt_d;
 
   always_comb begin
     irq_evt_d           = '0;
@@ -303,13 +304,6 @@ module arp_therm_regs
     irq_evt_d[EVT_FAIL] = |evt1_set[15:8];
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      irq_evt_q <= '0;
-    end else begin
-      irq_evt_q <= irq_evt_d;
-    end
-  end
 
   // ----------------------------------------------------------------------------------------------
   // Read data: status images, then one registered mux over the range
@@ -340,7 +334,6 @@ module arp_therm_regs
   end
 
   logic [DATA_W-1:0] rdata_d;
-  logic [DATA_W-1:0] rdata_q;
 
   always_comb begin
     rdata_d = '0;
@@ -362,28 +355,30 @@ module arp_therm_regs
     end
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata_q <= '0;
-    end else if (sub_req_i.rd) begin
-      rdata_q <= rdata_d;
-    end
-  end
+  arp_sub_rsp #(
+      .EVT_N  (IRQ_EVT_N),
+      .EVT_REG(1'b1)
+  ) u_rsp (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (sub_req_i.rd),
+      .rdata_i   (rdata_d),
+      .evt_i     (irq_evt_d),
+      .sub_rsp_o (sub_rsp_o)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Outputs
   // ----------------------------------------------------------------------------------------------
-  assign sub_rsp_o.rdata = rdata_q;
-  assign sub_rsp_o.evt   = irq_evt_q;
-  assign ts_en_o         = ts_en_q;
-  assign avg_k_o         = avg_k_q;
-  assign ts_timing_o     = ts_timing_q;
-  assign ts_thr_o        = thr_q;
-  assign cap_map_o       = cap_map_q;
-  assign cap_cfg_o       = cap_cfg_q;
-  assign emg_mask_o      = emg_mask_q;
-  assign emg_timing_o    = emg_timing_q;
-  assign emg_trig_o      = trig_q;
+  assign ts_en_o      = ts_en_q;
+  assign avg_k_o      = avg_k_q;
+  assign ts_timing_o  = ts_timing_q;
+  assign ts_thr_o     = thr_q;
+  assign cap_map_o    = cap_map_q;
+  assign cap_cfg_o    = cap_cfg_q;
+  assign emg_mask_o   = emg_mask_q;
+  assign emg_timing_o = emg_timing_q;
+  assign emg_trig_o   = trig_q;
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

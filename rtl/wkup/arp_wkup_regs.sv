@@ -184,16 +184,10 @@ module arp_wkup_regs
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Interrupt events: bit j, comparator j's match (its own attribute's bank)
-  // ----------------------------------------------------------------------------------------------
-  assign sub_rsp_o.evt = SUB_EVT_W'(match_i);
-
-  // ----------------------------------------------------------------------------------------------
   // Read data: the comparator block by index and offset, or a timestamp word, into one register
   // ----------------------------------------------------------------------------------------------
   logic [DATA_W-1:0] cmp_rd;
   logic [DATA_W-1:0] rdata_d;
-  logic [DATA_W-1:0] rdata_q;
 
   always_comb begin : p_cmp_rd
     cmp_rd = '0;
@@ -227,15 +221,19 @@ module arp_wkup_regs
     end
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata_q <= '0;
-    end else if (sub_req_i.rd) begin
-      rdata_q <= rdata_d;
-    end
-  end
-
-  assign sub_rsp_o.rdata = rdata_q;
+  // Read register and interrupt events: bit j, comparator j's match (its own attribute's bank),
+  // in the match's cycle
+  arp_sub_rsp #(
+      .EVT_N  (NUM_WKUP_CMP),
+      .EVT_REG(1'b0)
+  ) u_rsp (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .rd_i      (sub_req_i.rd),
+      .rdata_i   (rdata_d),
+      .evt_i     (match_i),
+      .sub_rsp_o (sub_rsp_o)
+  );
 
   // ----------------------------------------------------------------------------------------------
   // Assertions and cover points

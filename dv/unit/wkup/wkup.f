@@ -2,6 +2,7 @@
 +incdir+dv/unit/wkup
 rtl/pkg/arp_pkg.sv
 rtl/pkg/arp_reg_pkg.sv
+rtl/common/arp_sub_rsp.sv
 rtl/wkup/arp_wkup_timer.sv
 rtl/wkup/arp_wkup_regs.sv
 dv/unit/wkup/wkup_if.sv
