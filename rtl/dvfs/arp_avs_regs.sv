@@ -230,7 +230,6 @@ module arp_avs_regs
   // Read data: per domain a select by group and index, then the domain, into one register
   // ----------------------------------------------------------------------------------------------
   logic [NUM_DVFS-1:0][DATA_W-1:0] dom_rd;
-  logic [  DATA_W-1:0]             rdata_d;
 
   always_comb begin
     for (int unsigned k = 0; k < NUM_DVFS; k++) begin
@@ -274,21 +273,18 @@ module arp_avs_regs
     end
   end
 
-  always_comb begin
-    rdata_d = '0;
-    for (int unsigned k = 0; k < NUM_DVFS; k++) begin
-      if (32'(didx) == k) rdata_d = dom_rd[k];
-    end
-  end
-
+  // The domain's word, read register and interrupt events
   arp_sub_rsp #(
-      .EVT_N  (NUM_DVFS),
-      .EVT_REG(1'b1)
+      .NUM_INST(NUM_DVFS),
+      .IDX_W   (DOM_W),
+      .EVT_N   (NUM_DVFS),
+      .EVT_REG (1'b1)
   ) u_rsp (
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_ni),
       .rd_i      (sub_req_i.rd),
-      .rdata_i   (rdata_d),
+      .rdata_i   (dom_rd),
+      .idx_i     (didx),
       .evt_i     (evt_any),
       .sub_rsp_o (sub_rsp_o)
   );

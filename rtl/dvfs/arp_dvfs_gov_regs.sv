@@ -141,7 +141,6 @@ module arp_dvfs_gov_regs
   // Read data: per-domain select by offset, then the domain, into one register
   // ----------------------------------------------------------------------------------------------
   logic [NUM_DVFS-1:0][DATA_W-1:0] dom_rd;
-  logic [  DATA_W-1:0]             rdata_d;
 
   always_comb begin
     for (int unsigned k = 0; k < NUM_DVFS; k++) begin
@@ -159,23 +158,19 @@ module arp_dvfs_gov_regs
     end
   end
 
-  always_comb begin
-    rdata_d = '0;
-    for (int unsigned k = 0; k < NUM_DVFS; k++) begin
-      if (32'(didx) == k) rdata_d = dom_rd[k];
-    end
-  end
-
   // Read register and interrupt events: bit k, a request of domain k's governor (each DVFS
   // domain is its own instance of the interrupt source)
   arp_sub_rsp #(
-      .EVT_N  (NUM_DVFS),
-      .EVT_REG(1'b1)
+      .NUM_INST(NUM_DVFS),
+      .IDX_W   (DOM_W),
+      .EVT_N   (NUM_DVFS),
+      .EVT_REG (1'b1)
   ) u_rsp (
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_ni),
       .rd_i      (sub_req_i.rd),
-      .rdata_i   (rdata_d),
+      .rdata_i   (dom_rd),
+      .idx_i     (didx),
       .evt_i     (evt_req_i),
       .sub_rsp_o (sub_rsp_o)
   );

@@ -211,6 +211,7 @@ module arp_energy_regs
       .aon_rst_ni(aon_rst_ni),
       .rd_i      (rq0.rd),
       .rdata_i   (rdata0_d),
+      .idx_i     (1'b0),
       .evt_i     (1'b0),
       .sub_rsp_o (sub_rsp_o[0])
   );
@@ -300,7 +301,6 @@ module arp_energy_regs
   // Second energy range read data: per DVFS domain a word select, then the domain
   // ----------------------------------------------------------------------------------------------
   logic [NUM_DVFS-1:0][DATA_W-1:0] dv_rd;
-  logic [  DATA_W-1:0]             rdata1_d;
 
   always_comb begin : p_rd1_word
     for (int unsigned k = 0; k < NUM_DVFS; k++) begin
@@ -331,22 +331,18 @@ module arp_energy_regs
     end
   end
 
-  always_comb begin : p_rd1_mux
-    rdata1_d = '0;
-    for (int unsigned k = 0; k < NUM_DVFS; k++) begin
-      if (32'(kidx) == k) rdata1_d = dv_rd[k];
-    end
-  end
-
   // Event bit k: a budget decision of DVFS domain k set an EB_EVT bit
   arp_sub_rsp #(
-      .EVT_N  (NUM_DVFS),
-      .EVT_REG(1'b1)
+      .NUM_INST(NUM_DVFS),
+      .IDX_W   (2),
+      .EVT_N   (NUM_DVFS),
+      .EVT_REG (1'b1)
   ) u_rsp1 (
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_ni),
       .rd_i      (rq1.rd),
-      .rdata_i   (rdata1_d),
+      .rdata_i   (dv_rd),
+      .idx_i     (kidx),
       .evt_i     (evt_any),
       .sub_rsp_o (sub_rsp_o[1])
   );

@@ -352,6 +352,7 @@ module arp_sys_regs
       .aon_rst_ni(aon_rst_ni),
       .rd_i      (sub_req_i.rd),
       .rdata_i   (rdata_d),
+      .idx_i     (1'b0),
       .evt_i     ((SYS_EVT_SRC + 1)'(evt_i != '0) << SYS_EVT_SRC),
       .sub_rsp_o (sub_rsp_o)
   );

@@ -363,6 +363,7 @@ module arp_therm_regs
       .aon_rst_ni(aon_rst_ni),
       .rd_i      (sub_req_i.rd),
       .rdata_i   (rdata_d),
+      .idx_i     (1'b0),
       .evt_i     (irq_evt_d),
       .sub_rsp_o (sub_rsp_o)
   );

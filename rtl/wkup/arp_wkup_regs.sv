@@ -231,6 +231,7 @@ module arp_wkup_regs
       .aon_rst_ni(aon_rst_ni),
       .rd_i      (sub_req_i.rd),
       .rdata_i   (rdata_d),
+      .idx_i     (1'b0),
       .evt_i     (match_i),
       .sub_rsp_o (sub_rsp_o)
   );
