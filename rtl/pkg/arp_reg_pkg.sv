@@ -516,6 +516,17 @@ package arp_reg_pkg;
     logic [4:0]    sel_lsb;  // power domain in its field [sel_lsb +: PD_IDX_W]
   } arp_res_t;
 
+  // Fields a non-secure read of a split register returns (those of its non-secure resources): a
+  // read keeps only this kind from its execute cycle, and its mask is formed from the attributes
+  // when its data loads the response register, one cycle later (no attribute write executes in
+  // a read's cycle, so the attributes are those of the read's cycle)
+  typedef enum logic [1:0] {
+    RMASK_ALL = 2'd0,  // every bit (a secure read, or a register that is not split)
+    RMASK_PD  = 2'd1,  // bit d: power domain d
+    RMASK_RST = 2'd2,  // bit r: reset domain r
+    RMASK_PLL = 2'd3   // bits p, 8 + p, 16 + p: PLL p
+  } arp_rmask_e;
+
   // Interrupt sources that have instances of a resource, so exist in the non-secure bank
   localparam logic [31:0] IRQ_NS_SOURCES = (32'd1 << IRQ_DONE) | (32'd1 << IRQ_DENIED) |
       (32'd1 << IRQ_FAULT) | (32'd1 << IRQ_WAKE) | (32'd1 << IRQ_PLL) | (32'd1 << IRQ_DVFS) |

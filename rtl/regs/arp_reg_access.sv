@@ -4,7 +4,8 @@
 //            a secure register is dropped (null_o: no register access, no strobe, no push; a
 //            response of zero if one is owed, with PSLVERR while err_en_i is set) and is a
 //            violation. A non-secure access to a split register sees and changes only the
-//            fields of non-secure resources (rmask_o, wmask_o); a one written to a field of a
+//            fields of non-secure resources (rkind_o and rmask_o, wmask_o); a one written to a
+//            field of a
 //            secure resource of a write-one-to-clear register is a violation. A secure command
 //            passes with every bit.
 // Latency  : combinational, in the execute cycle. The attributes are flops, and an attribute
@@ -37,7 +38,11 @@ module arp_reg_access
     output logic                                      viol_o,      // the command is a violation
     output logic                                      err_o,       // its response is PSLVERR
     output logic          [   DATA_W-1:0]             wmask_o,     // write data bits kept
-    output logic          [   DATA_W-1:0]             rmask_o      // read data bits returned
+    output arp_rmask_e                                rkind_o,     // fields its read returns
+    // Read in flight (its data loads the response register now): the fields it returns, and
+    // their bits from the attributes in effect (those of its execute cycle)
+    input  arp_rmask_e                                rkind_i,
+    output logic          [   DATA_W-1:0]             rmask_o
 );
 
   `include "arp_assert.svh"
@@ -234,7 +239,7 @@ module arp_reg_access
     null_o  = 1'b0;
     viol_o  = 1'b0;
     wmask_o = '1;
-    rmask_o = '1;
+    rkind_o = RMASK_ALL;
     if (cmd_i.ns) begin
       if (whole) begin
         null_o = !(res_ns && sel_ok);
@@ -242,7 +247,9 @@ module arp_reg_access
       end else begin
         // The non-secure bank of the interrupt registers holds only non-secure sources, so
         // its read needs no mask
-        if (!banked) rmask_o = ns_bits;
+        if (split_pd) rkind_o = RMASK_PD;
+        if (split_rst) rkind_o = RMASK_RST;
+        if (split_pll) rkind_o = RMASK_PLL;
         wmask_o = ns_bits;
         // A one in a field of a secure resource (for the interrupt registers: in the bit of a
         // secure-only source) is a violation
@@ -250,6 +257,16 @@ module arp_reg_access
       end
     end
     err_o = null_o && err_en_i;
+  end
+
+  // Read data bits of the read in flight
+  always_comb begin : p_rmask
+    unique case (rkind_i)
+      RMASK_PD:  rmask_o = DATA_W'(pd_ns);
+      RMASK_RST: rmask_o = DATA_W'(rst_ns);
+      RMASK_PLL: rmask_o = DATA_W'({MAX_PLL'(pll_ns), MAX_PLL'(pll_ns), MAX_PLL'(pll_ns)});
+      default:   rmask_o = '1;
+    endcase
   end
 
   // ----------------------------------------------------------------------------------------------

@@ -47,7 +47,9 @@ module arp_reg_dispatch
     input  logic                           acc_null_i,        // execute with no register access
     input  logic                           acc_err_i,         // its response carries PSLVERR
     input  logic          [    DATA_W-1:0] acc_wmask_i,       // write data bits kept
-    input  logic          [    DATA_W-1:0] acc_rmask_i,       // read data bits returned
+    input  arp_rmask_e                     acc_rkind_i,       // fields the read returns
+    output arp_rmask_e                     rd_kind_o,         // those of the read in flight
+    input  logic          [    DATA_W-1:0] acc_rmask_i,       // and their bits
     // Execute stage to the register file and read mux
     output logic                           ex_valid_o,        // a command is in the execute stage
     output arp_reg_cmd_t                   ex_cmd_o,          // the execute register
@@ -113,7 +115,7 @@ module arp_reg_dispatch
   logic                           rsp_epoch_en;
   logic                           rsp_load;
   logic                           rsp_push;
-  logic         [     DATA_W-1:0] rd_mask_q;  // read data bits the read in flight returns
+  arp_rmask_e                     rd_kind_q;  // fields the read in flight returns
   logic                           rd_err_q;  // the read in flight answers PSLVERR
 
   // ----------------------------------------------------------------------------------------------
@@ -232,7 +234,7 @@ module arp_reg_dispatch
     rsp_load    = rd_valid_i || (ex_fire && (ex_kind == K_DEP));
     rsp_d.epoch = rsp_epoch_q;
     rsp_d.err   = rd_valid_i ? rd_err_q : dep_rsp_i.error;
-    rsp_d.rdata = rd_valid_i ? (rd_data_i & rd_mask_q) : '0;
+    rsp_d.rdata = rd_valid_i ? (rd_data_i & acc_rmask_i) : '0;
     rsp_valid_d = rsp_load || (rsp_valid_q && !rsp_push);
     rsp_busy_d  = rsp_busy_q;
     if (pop && cmd_i.need_rsp) begin
@@ -306,17 +308,20 @@ module arp_reg_dispatch
     end
   end
 
-  // Read mask and error of the read in flight (datapath): taken in its execute cycle with the
-  // attributes of that cycle, applied when the read mux's result loads the response register
+  // Read fields and error of the read in flight (datapath): taken in its execute cycle; the
+  // fields' mask is applied when the read mux's result loads the response register, from the
+  // attributes then, which no command has changed since (the read was that cycle's command)
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      rd_mask_q <= '0;
+      rd_kind_q <= RMASK_ALL;
       rd_err_q  <= 1'b0;
     end else if (rd_o) begin
-      rd_mask_q <= acc_rmask_i;
+      rd_kind_q <= acc_rkind_i;
       rd_err_q  <= acc_err_i;
     end
   end
+
+  assign rd_kind_o = rd_kind_q;
 
   // The epoch is taken at the pop, need_rsp rebuilt from the class, address bits [1:0] are zero
   logic unused_ex_bits;

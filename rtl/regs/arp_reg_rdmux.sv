@@ -2,9 +2,10 @@
 // Function : takes the read word of the register addressed in the execute stage. Each register
 //            file selects its own word by the dispatcher's one-hot select and the word offset
 //            (zero while not selected), so stage 1 is one register loaded with the OR of the
-//            files' words: the global file, each domain's file and the clock and reset file.
-//            The unit register files (one per unit range) register their own read data in the
-//            same cycle; a flag per range registers whether that range was read. Stage 2
+//            files' words: the global file, each domain's file, the clock and reset file and the
+//            security range's file. The unit register files (one per unit range served by a
+//            unit) register their own read data in the same cycle; a flag per range registers
+//            whether that range was read. Stage 2
 //            (combinational, into the dispatcher's response register): the stage-1 register ORed
 //            with each unit's read data masked by its flag.
 // Latency  : rd_valid_o in the cycle after rd_i (one register stage); the values returned are
@@ -22,12 +23,14 @@ module arp_reg_rdmux
     input  logic                             aon_rst_ni,
     // Read request from the execute stage
     input  logic                             rd_i,
-    input  logic [NUM_RANGE-1:0]             sub_sel_i,      // unit range addressed
+    input  logic [NUM_RANGE-1:0]             sub_sel_i,      // unit range addressed (RANGE_*)
     // Read words of the register files, each zero while its file is not addressed
     input  logic [   DATA_W-1:0]             glb_word_i,
     input  logic [   NUM_PD-1:0][DATA_W-1:0] pd_word_i,
     input  logic [   DATA_W-1:0]             clkrst_word_i,
+    input  logic [   DATA_W-1:0]             sec_word_i,     // security range, while read
     // Read data of the unit register files, registered by them, valid in the cycle after rd_i
+    // (the element of the security range, and of a range not served, is not used)
     input  logic [NUM_RANGE-1:0][DATA_W-1:0] sub_rdata_i,
     // Result
     output logic                             rd_valid_o,
@@ -40,6 +43,9 @@ module arp_reg_rdmux
     $error("arp_reg_rdmux: NUM_PD out of range");
   end
 
+  // Ranges whose unit registers its read data: the ranges served but the security range
+  localparam logic [NUM_RANGE-1:0] SUB_UNIT = REG_RANGES_MAPPED & ~(NUM_RANGE'(1) << RANGE_SEC);
+
   logic                 rd1_valid_q;
   logic [NUM_RANGE-1:0] sub_q;  // unit range read in the previous cycle
   logic [NUM_RANGE-1:0] sub_d;
@@ -51,13 +57,13 @@ module arp_reg_rdmux
   // Stage 1: the files not addressed give zero, so the word read is their OR
   // ----------------------------------------------------------------------------------------------
   always_comb begin : p_blk_sel
-    blk_d = glb_word_i | clkrst_word_i;
+    blk_d = glb_word_i | clkrst_word_i | sec_word_i;
     for (int unsigned d = 0; d < NUM_PD; d++) blk_d = blk_d | pd_word_i[d];
   end
 
   // Only a range served is ever read (the APB slave decodes the others UNMAPPED), so the flags
-  // and data terms of the others are constant zero
-  assign sub_d = rd_i ? (sub_sel_i & REG_RANGES_MAPPED) : '0;
+  // and data terms of the others, and of the security range, are constant zero
+  assign sub_d = rd_i ? (sub_sel_i & SUB_UNIT) : '0;
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
@@ -96,8 +102,9 @@ module arp_reg_rdmux
   // ----------------------------------------------------------------------------------------------
   // Assertions
   // ----------------------------------------------------------------------------------------------
-  // A read of a unit range finds every file of the block unselected (its words zero)
-  `ARP_ASSERT_EXPR(a_rd_one_block, !(rd_i && |sub_sel_i) || (blk_d == '0), aon_clk_i, aon_rst_ni)
+  // A read of a unit's range finds every file of the block unselected (its words zero)
+  `ARP_ASSERT_EXPR(a_rd_one_block, !(rd_i && |(sub_sel_i & SUB_UNIT)) || (blk_d == '0), aon_clk_i,
+                   aon_rst_ni)
   `ARP_ASSERT_EXPR(a_rd_sub_onehot0, !rd_i || $onehot0(sub_sel_i), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_rd_sub_mapped, !rd_i || ((sub_sel_i & ~REG_RANGES_MAPPED) == '0), aon_clk_i,
                    aon_rst_ni)

@@ -175,6 +175,8 @@ module arp_regs
   logic                                       acc_err;
   logic          [    DATA_W-1:0]             acc_wmask;
   logic          [    DATA_W-1:0]             acc_rmask;
+  arp_rmask_e                                 acc_rkind;  // fields the command's read returns
+  arp_rmask_e                                 rd_kind;  // those of the read in flight
   arp_sec_attr_t                              sec_attr;
   arp_sec_attr_t                              sec_attr_next;
   logic                                       sec_err_en;
@@ -183,6 +185,8 @@ module arp_regs
   logic          [    DATA_W-1:0]             glb_word;
   logic          [    NUM_PD-1:0][DATA_W-1:0] pd_word;
   logic          [    DATA_W-1:0]             clkrst_word;
+  logic          [    DATA_W-1:0]             sec_word;  // security range's file, while read
+  logic                                       sec_viol_evt;
   logic          [ NUM_RANGE-1:0][DATA_W-1:0] sub_rdata;
 
   // Unit range access and events, indexed by range (RANGE_*)
@@ -210,6 +214,8 @@ module arp_regs
       .acc_null_i      (acc_null),
       .acc_err_i       (acc_err),
       .acc_wmask_i     (acc_wmask),
+      .acc_rkind_i     (acc_rkind),
+      .rd_kind_o       (rd_kind),
       .acc_rmask_i     (acc_rmask),
       .ex_valid_o      (ex_valid),
       .ex_cmd_o        (ex_cmd),
@@ -237,6 +243,7 @@ module arp_regs
       .glb_word_i   (glb_word),
       .pd_word_i    (pd_word),
       .clkrst_word_i(clkrst_word),
+      .sec_word_i   (sec_word),
       .sub_rdata_i  (sub_rdata),
       .rd_valid_o   (rd_valid),
       .rd_data_o    (rd_data)
@@ -257,9 +264,14 @@ module arp_regs
   end
 
   // A range not served has no unit behind it: its request is tied off and its response ignored.
-  // The security range is served here: its port element is tied off and its response is that of
-  // the security register file.
+  // The security range is served here: its port element is tied off, its read word enters the
+  // read mux's stage 1 with the block's other words, and its response carries only its event.
   arp_sub_rsp_t sec_rsp;
+
+  always_comb begin : p_sec_rsp
+    sec_rsp                   = '0;
+    sec_rsp.evt[SEC_EVT_VIOL] = sec_viol_evt;
+  end
 
   always_comb begin : p_sub_ports
     for (int unsigned u = 0; u < NUM_RANGE; u++) begin
@@ -295,6 +307,8 @@ module arp_regs
       .viol_o    (acc_viol),
       .err_o     (acc_err),
       .wmask_o   (acc_wmask),
+      .rkind_o   (acc_rkind),
+      .rkind_i   (rd_kind),
       .rmask_o   (acc_rmask)
   );
 
@@ -307,7 +321,8 @@ module arp_regs
       .aon_clk_i     (aon_clk_i),
       .aon_rst_ni    (aon_rst_ni),
       .sub_req_i     (sub_req[RANGE_SEC]),
-      .sub_rsp_o     (sec_rsp),
+      .rd_word_o     (sec_word),
+      .viol_evt_o    (sec_viol_evt),
       .viol_i        (ex_valid && acc_viol),
       .viol_addr_i   (ex_cmd.addr),
       .viol_write_i  (ex_cmd.write),
@@ -465,6 +480,9 @@ module arp_regs
   assign sub_acc = (reg_we || rd) ? sub_sel : '0;
   `ARP_ASSERT_EXPR(a_sub_mapped, (sub_acc & ~REG_RANGES_MAPPED) == '0, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_irq_known, {irq_s_o, irq_ns_o}, aon_clk_i, aon_rst_ni)
+  // The read in flight's fields are masked from the attributes of the cycle after its execute
+  // cycle: no attribute write can execute in a read's cycle, so they are the same
+  `ARP_ASSERT(a_rd_attr_stable, rd |=> $stable(sec_attr), aon_clk_i, aon_rst_ni)
   // A violation is always a non-secure command
   `ARP_ASSERT_EXPR(a_viol_ns, !(ex_valid && acc_viol) || ex_cmd.ns, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_pd_wake_known, pd_wake_o, aon_clk_i, aon_rst_ni)

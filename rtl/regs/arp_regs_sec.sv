@@ -3,14 +3,15 @@
 //            SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS and SEC_WKUP_NS (bit set: the resource is
 //            non-secure; frozen while the lock is set), and the violation record SEC_VIOL_INFO /
 //            SEC_VIOL_COUNT with its clear command SEC_VIOL_CLR and its read and clear
-//            SEC_VIOL_POP. Serves the range's reads like a unit register file.
+//            SEC_VIOL_POP. Gives the read word of the range's address while it is read, for the
+//            register block's read mux (which registers it like the block's other words).
 // Latency  : a write loads its register at the end of the strobe cycle, so the attributes apply
 //            to the next command; attr_next_o and wkup_ns_next_o are the values they take at the
 //            end of this cycle.
 //            A violation pulse updates the record at the end of its cycle and pulses
-//            sub_rsp_o.evt[0] (the SEC_VIOL interrupt source) in the next cycle. Read data is
-//            registered, valid in the cycle after rd and held until the next rd; a SEC_VIOL_POP
-//            read clears the record at the end of its rd cycle.
+//            viol_evt_o (the SEC_VIOL interrupt source) in the next cycle. rd_word_o is
+//            combinational in the rd cycle (zero otherwise), from the state before that cycle's
+//            updates; a SEC_VIOL_POP read clears the record at the end of its rd cycle.
 // Handshake: sub_req_i.wr, sub_req_i.rd and viol_i are one-cycle strobes; the access class was
 //            checked in apb_clk and the world of the access in the execute stage, so only secure
 //            writes of class RW or CMD arrive here.
@@ -26,9 +27,10 @@ module arp_regs_sec
     // Always-on clock and reset (power-on)
     input  logic                             aon_clk_i,
     input  logic                             aon_rst_ni,
-    // Register block: accesses of the security range, read data and the violation event
+    // Register block: accesses of the security range, the read word and the violation event
     input  arp_sub_req_t                     sub_req_i,
-    output arp_sub_rsp_t                     sub_rsp_o,
+    output logic          [      DATA_W-1:0] rd_word_o,
+    output logic                             viol_evt_o,
     // Violation of the command in the execute stage: its word address and direction
     input  logic                             viol_i,
     input  logic          [  APB_ADDR_W-1:0] viol_addr_i,
@@ -217,9 +219,8 @@ module arp_regs_sec
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Read data (registered)
+  // Read word (the read mux's stage-1 register takes it)
   // ----------------------------------------------------------------------------------------------
-  logic [DATA_W-1:0] rdata_q;
   logic [DATA_W-1:0] rdata_d;
 
   always_comb begin : p_rdata
@@ -252,19 +253,8 @@ module arp_regs_sec
     endcase
   end
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rdata_q <= '0;
-    end else if (sub_req_i.rd) begin
-      rdata_q <= rdata_d;
-    end
-  end
-
-  always_comb begin : p_rsp
-    sub_rsp_o                   = '0;
-    sub_rsp_o.rdata             = rdata_q;
-    sub_rsp_o.evt[SEC_EVT_VIOL] = viol_evt_q;
-  end
+  assign rd_word_o  = sub_req_i.rd ? rdata_d : '0;
+  assign viol_evt_o = viol_evt_q;
 
   // ----------------------------------------------------------------------------------------------
   // Assertions
@@ -281,7 +271,7 @@ module arp_regs_sec
               aon_rst_ni)
   `ARP_ASSERT_EXPR(a_viol_cnt_valid, (viol_cnt_q == '0) || viol_valid_q, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_attr_known, attr_o, aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_KNOWN(a_evt_known, sub_rsp_o.evt, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_evt_known, viol_evt_o, aon_clk_i, aon_rst_ni)
 
   // Address bits [1:0] are always zero
   logic unused_bits;
