@@ -186,10 +186,16 @@ top         42       5.9        0.1%
 total       67,257   8,561.4
 ==========  =======  =========  =====
 
-The register block is the largest unit; its rework for area (a registered read-mux tree by range,
-decode from address fields, storage only for implemented fields) is not done, so there is no
-"after" table. The same run on Phone was started after this one and stopped unfinished (the
-machine was needed for simulation); it has no result.
+The register block is the largest unit. It has since been reworked for area with no change of
+function (the register microarchitecture's "Area" section: each register file selects its own
+read word so the read mux has one stage-1 register fed by single words, the attribute check
+decodes from address bit fields among the configured instances, storage only for what carries
+information); the unit ranges' register files share the common ``arp_sub_rsp``, which counts in
+each unit. ``make synth-units`` has not been run on the reworked block, so there is no "after"
+table from the flow; a quick Yosys run of the block's two top modules (the microarchitecture
+gives the method) counts 15,438 cells before and 11,090 after (28.2 % fewer), on
+the Bring-up configuration. The same flow run on Phone was started after the table above and
+stopped unfinished (the machine was needed for simulation); it has no result.
 
 Layout and gate-level check
 ---------------------------

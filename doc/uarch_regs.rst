@@ -18,8 +18,8 @@ Module                Clock        Content
                                    ports of the unit ranges (an array indexed by ``RANGE_*``)
 ``arp_reg_dispatch``  aon_clk      execute register, one-hot decode, policy pushes, checked
                                    dependency writes, response register
-``arp_reg_rdmux``     aon_clk      pipelined read mux, one register per address block, and the
-                                   unit ranges' registered read data
+``arp_reg_rdmux``     aon_clk      pipelined read mux: one register for the words of the block's
+                                   own register files, and the unit ranges' registered read data
 ``arp_regs_glb``      aon_clk      global registers, per-domain event bits, wake synchronizers,
                                    delay tick, system-reset pulse, device channel timeout; holds
                                    ``arp_irq``
@@ -38,9 +38,12 @@ Module                Clock        Content
 File order in the file list: ``arp_apb_if.sv``, ``arp_reg_dispatch.sv``, ``arp_reg_rdmux.sv``,
 ``arp_irq.sv``, ``arp_reg_access.sv``, ``arp_regs_sec.sv``, ``arp_regs_glb.sv``,
 ``arp_regs_pd.sv``, ``arp_regs_clkrst.sv``, ``arp_regs.sv``.
-The split follows the address blocks, which are also the read mux's stage-1 blocks: each register
-file receives the execute stage's write strobe already selected for its block (and index) and
-presents its read words; the byte-enable merge is the package function ``arp_wmerge``.
+The split follows the address blocks: each register file receives the execute stage's select of
+its block (and index) and its write strobe, and presents the one read word the select and the
+word offset name (zero while it is not selected), so the read select of each block is made where
+the constant bits of its words are seen (see "Area"); the byte-enable merge is the package
+function ``arp_wmerge``. Every unit range's register file ends in the common
+``arp_sub_rsp`` (``rtl/common``): its read register and its interrupt events.
 
 ::
 
@@ -105,10 +108,13 @@ About 27.5 ns, during which at most six more writes arrive: the write side sees 
 entries. Eight entries would be just enough at exactly the nominal frequencies; sixteen leave nine
 entries of margin, which absorbs a frequency mismatch (apb_clk more than twice aon_clk by a
 fraction *f* adds one entry every 1 / *f* back-to-back writes: about 900 writes at 1 %) and a
-few stall cycles. The FIFO is 58 bits x 16 = 928 bits of flops (with the ``ns`` bit of the
-security split), inside the common FIFO's 4,096-bit limit. A simulation outside the test suite (ideal synchronizers, ten phase offsets
-between the clocks) saw at most four entries from the write side during 64 back-to-back writes,
-with no wait state.
+few stall cycles. An entry holds the command less what the aon end rebuilds: epoch (5), ``ns``,
+direction, class (3), word address (14), strobes (4) and data (32), 60 bits; address bits [1:0]
+are zero and ``need_rsp`` is set exactly for a read or a checked write (an assertion checks that
+the rebuilt command equals the command register at every push). The FIFO is 60 bits x 16 = 960
+bits of flops, inside the common FIFO's 4,096-bit limit. A simulation outside the test suite
+(ideal synchronizers, ten phase offsets between the clocks) saw at most four entries from the
+write side during 64 back-to-back writes, with no wait state.
 
 Response FIFO depth: 2
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -160,12 +166,16 @@ Attribute check (arp_reg_access) and the security range (arp_regs_sec)
 
 The check runs on the execute register in the execute cycle, against the attribute flops of
 ``arp_regs_sec``; an attribute write loads them at the end of its own execute cycle, so every
-later command is checked against the new value and no earlier one is. The package function
-``arp_reg_res`` gives the resource of the address (a comparator decode like the class decode:
-``RES_PUBLIC``, ``RES_SECURE``, a power domain, DVFS domain, PLL, clock or reset domain with its
-index, an instance of a unit range, a split kind, or the banked interrupt registers); the clock
-and reset domain attributes are the power domain bits selected by the ``CLK_PD`` and ``RST_PD``
-tables (constant wiring). For a non-secure command:
+later command is checked against the new value and no earlier one is. ``arp_reg_access`` decodes
+the resource of the address from its bit fields, block by block (the specification's attribute
+table; the package function ``arp_reg_res`` is the same table written as one function over the
+map, for reference): public, secure only, a power domain, DVFS domain, PLL, clock or reset domain
+whose index is a fixed field of the block's addresses, an instance of the cluster or timer range,
+a split register, or the banked interrupt registers. Each index selects among the configured
+instances only, so the selects are as wide as the configuration (an index past it reads the
+attribute registers' zero, secure, as the full vectors did); the clock and reset domain
+attributes are the power domain bits selected by the ``CLK_PD`` and ``RST_PD`` tables (constant
+wiring). For a non-secure command:
 
 - a register of one resource: ``null`` when the resource is secure (and, for a register whose own
   field names its power domain, when the domain the write names is secure); the dispatcher then
@@ -174,9 +184,13 @@ tables (constant wiring). For a non-secure command:
   and the response comes with a read's latency; ``err`` (PSLVERR) is ``null`` AND SEC_CTRL.ERR_EN;
 - a split register: the write data is ANDed with the mask of the non-secure fields before it
   reaches the register files (a W1C write then clears only those), the read data is ANDed with the
-  same mask when it loads the response register (the mask is registered with the read, with the
-  attributes of the read's execute cycle), and a W1C write with a one outside the mask is a
-  violation;
+  same mask when it loads the response register (the read keeps the kind of its fields, two bits:
+  every bit, a bit per power domain, per reset domain or per PLL; the mask is formed from the
+  attributes when the data loads, one cycle after the read's execute cycle, and they are still
+  those of the execute cycle, because the read was that cycle's only command and an attribute
+  register changes only at the end of its write's execute cycle; an assertion checks that the
+  attributes hold across the cycle after every read), and a W1C write with a one outside the
+  mask is a violation;
 - the banked interrupt registers: the global register file selects the non-secure bank from the
   command's ``ns`` bit; a one written to IRQ_RAW outside ``IRQ_NS_SOURCES`` is a violation.
 
@@ -188,25 +202,30 @@ block's power-on reset; while it is set the attribute registers ignore writes. `
 gives the attributes in effect (``attr_o``, also the block's ``sec_attr_o``) and their next-state
 values (``attr_next_o``) for the interrupt lines.
 
-Cost: the decode, one 32:1 (Phone: 24 domains) or 64:1 (clocks) select of an attribute bit and a
-few gates, in front of the write enables and the selects, inside the execute cycle; no cycle is
-added to any access, so the latency figures below hold for both worlds.
+Cost: the decode, one select of an attribute bit among the configured domains (Phone: 24) or
+clocks (64) and a few gates, in front of the write enables and the selects, inside the execute
+cycle; no cycle is added to any access, so the latency figures below hold for both worlds.
 
 Read mux (arp_reg_rdmux)
 ------------------------
 
 Every register presents a 32-bit read word (zero in unmapped positions), formed from its flops or
-its status inputs. The mux has two stages:
+its status inputs. Each register file selects the word of its own block: the global file one of
+32 words by address bits [6:2], each domain's file one of its 16 words by [5:2] while its
+one-hot select is high, the clock and reset file the AND-OR of its one-hot selects over its
+clocks (two words each, by [2]) and reset domains, the security range's file the word of its
+offset while it is read; a file not addressed gives zero. The mux then has two stages:
 
-1. Stage 1, one register per block: the global block selects one of 32 words by address bits
-   [6:2]; the domain block ANDs each domain's 16 words with its one-hot select and ORs them
-   (Phone: 24 x 16 words); the clock block likewise over 64 x 2 words; the reset block over 32
-   words. A block not addressed loads zero.
-2. Stage 2: the OR of the four block registers, into the dispatcher's response register. A unit
-   range's read data is registered by the unit's register file in the stage-1 cycle (valid the
-   cycle after ``rd``, held until its next read), so it enters stage 2 ANDed with a flag
-   registered at the read ("this range was read"); each range served adds a 32-bit AND term and
-   a flag flop (a range not served has a constant zero term, removed by synthesis).
+1. Stage 1, one register: the OR of the files' words (the global word, one word per domain, the
+   clock and reset word, the security range's word), loaded by the read. A read of a unit's
+   range, and a dropped read, load zero (no file is selected).
+2. Stage 2: the stage-1 register, into the dispatcher's response register. A unit range's read
+   data is registered by the unit's register file in the stage-1 cycle (valid the cycle after
+   ``rd``, held until its next read), so it enters stage 2 ANDed with a flag registered at the
+   read ("this range was read"); each range a unit serves adds a 32-bit AND term and a flag flop
+   (the ranges not served, which no command reaches, and the security range, whose word takes
+   stage 1, have none). The read's field mask of the security split is applied here, into the
+   response register.
 
 So a read's value is in the response register two cycles after its execute cycle, and the
 response FIFO is written from flops.
@@ -253,14 +272,18 @@ DENIED, FAULT, WAKE, DEVCH_TO, FCLR_DONE and FCLR_FAIL; every PLL for PLL (the P
 ``evt[p]``); every DVFS domain for DVFS (the DVFS range's ``evt[k]``); a single secure instance for
 DEP_ERR, INRUSH_CFG, the four thermal sources (the thermal range's ``evt[0]`` to ``evt[3]``) and
 SEC_VIOL (the security range's ``evt[0]``). The block keeps a pending bit per source and instance
-(Phone: 7 x 24 + 8 + 4 + 7 = 187 flops; instances that do not exist are constant zero). An event
+only for the sources served (``IRQ_IMPL``; a source whose range is not served has its events
+tied off, so its bits would stay zero) and their instances (Phone: 7 x 24 + 8 + 4 x 4 + 4 + 7 =
+203 flops with AVS, GOV, ENERGY and CLUSTER; instances that do not exist are constant zero). An event
 sets its pending bit; a write of one to IRQ_RAW bit k clears source k's pending bits whose instance
 attribute is the writer's world (the attributes in effect); an event in the same cycle as the clear
 wins, so no event is lost. Bank w's IRQ_RAW bit k is the OR of source k's pending bits of
 attribute w; IRQ_EN is a register per bank (the non-secure bank's bits outside ``IRQ_NS_SOURCES``
 are constant zero); IRQ_STATUS = IRQ_RAW AND IRQ_EN per bank. ``irq_s_o`` and ``irq_ns_o`` are
 flops loaded with OR(next IRQ_RAW AND next IRQ_EN) of their bank, where the next IRQ_RAW is
-formed from the next pending bits and the next attributes (``attr_next_o`` of the security range),
+formed from the next pending bits and the next attributes (``attr_next_o`` of the security range;
+for WKUP, ``wkup_ns_next_o``, the next SEC_WKUP_NS, which the top level returns as the timer
+range's next instance attributes),
 so each line rises in the same cycle as the IRQ_RAW bit that causes it and always equals
 OR(IRQ_STATUS) of its bank, also in the cycle an attribute changes: the pending bit is then
 counted on the new line and not on the old one (assertions check both equalities every cycle).
@@ -373,13 +396,83 @@ Assertions
   command is dropped, a dropped command completes in its first cycle, and only a dropped command
   answers PSLVERR from the attribute check.
 - Attribute check: a secure command is never dropped or recorded; a dropped command is a
-  violation; a split register is never dropped. Security range: a violation never reaches the
+  violation; a split register is never dropped; the attributes hold in the cycle after every
+  read (its field mask is formed then). Command FIFO: the command the aon side rebuilds from an
+  entry equals the command register at every push. Security range: a violation never reaches the
   range's strobes; the lock never falls and the attributes hold while it is set; a non-zero count
   has a valid record.
-- Read mux: at most one block and one index selected per read. Register block: at most one
+- Read mux: a read of a unit range finds every file of the block unselected, at most one range
+  per read (the dispatcher checks at most one block and one index per block every cycle);
+  the clock and reset file's selects are one-hot. Register block: at most one
   fault-clear pulse per cycle, one block per write, a violation only for a non-secure command.
   Interrupts: each line equals OR(IRQ_RAW AND IRQ_EN) of its bank in every cycle; an event sets
   its pending bit; a secure-only source never has a non-secure instance.
+
+Area
+----
+
+In ASAP7 the block's cells are mostly its flops (a flop, the inverter of its QN output and, for
+a register with an enable, a 2:1 select) and its read selects. The block was reworked for area
+with no change of function and every latency and wait state above unchanged:
+
+- Read selects where the constants are seen. Each register file presented every word of its
+  block at its ports (32 global words, 16 per domain, 2 per clock, one per reset domain) and the
+  read mux selected among them; with the hierarchy kept (``make synth-units``), the mux saw none
+  of the words' constant bits and selected every bit of every word. Each file now selects its
+  own word by the word offset and its one-hot select, so the words' unmapped bits drop out in
+  the file, the mux receives one word per file, and stage 1 is one register instead of four.
+  The security range's file gives its word to that register too, in place of a read register
+  of its own and a stage-2 term; the stage-2 terms are those of the units' ranges served.
+- Decode from address bit fields. The attribute check decoded the resource with the package's
+  resource function evaluated over the whole map, a generic result (kind, range, index, field
+  position) followed by selects sized for the largest map (32 domains, 12 ranges of 8
+  instances, a field at a variable position); it now decodes block by block from the address
+  fields and selects among the configured instances only.
+- Storage only for what carries information: command FIFO entries of 60 bits (63: address bits
+  [1:0] and ``need_rsp`` are rebuilt), an execute register without the epoch (kept apart from
+  the pop), ``need_rsp`` and address bits [1:0], a read's two-bit field kind in place of its
+  32-bit mask, pending bits and IRQ_EN bits only for the interrupt sources served.
+- Not changed, because they are specified or carry information: the command FIFO's depth (16,
+  "Command FIFO depth" above), the response register and the response FIFO (2, the smallest),
+  the APB flops, and every RW field (all are implemented and read back).
+
+The unit ranges' register files share one ending, ``arp_sub_rsp`` (the instance word select,
+the read register and the events), and PLL_EVT and DVFS_EVT store only their implemented bits;
+those count in their units.
+
+Measured with a quick Yosys run of the Bring-up configuration, not the flow: ``read_slang`` of
+``rtl/arp_pmu_bringup.f`` with the hierarchy kept (``--keep-hierarchy``, as the flow's front end
+does), then for each of ``arp_apb_if`` and ``arp_regs`` as top, ``synth`` with the hierarchy
+kept, ``dfflibmap`` on the ASAP7 sequential library and ``abc`` on its combinational libraries
+(RVT, typical corner), and ``stat``. The flow maps for speed and buffers, so its counts are
+higher (``make synth-units`` gave the block 22,085 cells before this rework, see the synthesis
+section); the ratio is the figure to compare. Cells:
+
+==================================  ==========  ==========
+Module (cells include submodules)   Before      After
+==================================  ==========  ==========
+``arp_apb_if``                      5,240       5,060
+- of it the command FIFO            4,228       4,033
+- of it the response FIFO           375         375
+``arp_regs``                        10,198      6,030
+- ``arp_reg_rdmux``                 4,615       332
+- ``arp_reg_access``                416         165
+- ``arp_reg_dispatch``              649         502
+- ``arp_regs_glb`` with ``arp_irq``  697         760
+- of it ``arp_irq``                 576         500
+- ``arp_regs_pd``, each of three    767         926
+- ``arp_regs_clkrst``               637         742
+- ``arp_regs_sec``                  253         197
+Register block                      15,438      11,090 (-28.2 %)
+==================================  ==========  ==========
+
+Before is the main line this rework started from, after is this branch. The register files grow
+by their read selects, which the read mux loses many times over. A third was not reached: the
+command FIFO is 36 % of the block after the rework (960 flops of storage, each with its enable
+select, and the head's 16:1 select, fixed by its specified depth and the common FIFO), and the
+other flops hold specified fields that are all read back; each is a flop, an inverter and a
+select in ASAP7. Not run for this rework: the flow's own counts (``make synth-units``) and
+its timing.
 
 Timing
 ------
@@ -401,6 +494,12 @@ domain: a 64:1 select at Phone) and the drop decision, which also decides whethe
 stage completes and so the FIFO pop. No synthesis of the block with the split has been run yet;
 make synth on Phone measures it.
 
+Area rework ("Area" above): the paths keep their depth. The read word of a domain is still a
+16:1 select in its file, ORed over the domains into the stage-1 register; the read's field mask
+is now formed in stage 2 from the attribute flops (a 4:1 select of the attribute vectors) in
+front of the AND into the response register, beside the unit ranges' AND-OR. No flow synthesis
+or timing of the reworked block has been run here (the quick Yosys run counts cells only).
+
 What was run
 ------------
 
@@ -419,3 +518,13 @@ interrupt, a non-secure power domain's request with its DONE interrupt on ``irq_
 of that pending bit to ``irq_s_o`` when the domain becomes secure, with exactly one line high in
 every cycle, a violating W1C write of a split register, the lock). The security tests of the
 test plan are written separately, from the specification.
+
+For the area rework ("Area"): ``make lint`` (Verilator ``-Wall``, slang and the C driver; the
+Verible format check of the changed files) and ``make elab`` on both configurations; a Yosys SAT
+proof that the reworked attribute check and the one it replaced give the same drop, violation,
+PSLVERR, write mask and read mask on every input (attributes zero past the configured counts, as
+the security range drives them), at Bring-up and Phone sizes; the Bring-up top-level tests (every
+test of the Bring-up bench, 107, with the wake-up timer's unit tests) and the Phone tests
+``top_reset_phone``, ``top_apb_phone``, ``top_sec_viol_phone``, ``top_sec_irq_phone`` and
+``top_sec_random_phone_s2``, with the results of the main line: every test that passed passes, and
+the listed known failures fail with the same reads at the same times.
