@@ -466,6 +466,11 @@ Module (cells include submodules)   Before      After
 Register block                      15,438      11,090 (-28.2 %)
 ==================================  ==========  ==========
 
+The same run on Phone (``rtl/arp_pmu_phone.f``): ``arp_apb_if`` 5,260 before, 5,042 after;
+``arp_regs`` 58,021 before, 38,741 after (the read mux 25,084 and 507; each domain's file 956
+and 1,136; the clock and reset file 4,470 and 5,821; ``arp_irq`` 2,138 and 1,834); the block
+63,281 before and 43,783 after (-30.8 %).
+
 Before is the main line this rework started from, after is this branch. The register files grow
 by their read selects, which the read mux loses many times over. A third was not reached: the
 command FIFO is 36 % of the block after the rework (960 flops of storage, each with its enable
@@ -527,4 +532,9 @@ the security range drives them), at Bring-up and Phone sizes; the Bring-up top-l
 test of the Bring-up bench, 107, with the wake-up timer's unit tests) and the Phone tests
 ``top_reset_phone``, ``top_apb_phone``, ``top_sec_viol_phone``, ``top_sec_irq_phone`` and
 ``top_sec_random_phone_s2``, with the results of the main line: every test that passed passes, and
-the listed known failures fail with the same reads at the same times.
+the listed known failures fail with the same reads at the same times. A bounded equivalence check
+outside the test suite (SymbiYosys, smtbmc with yices) of the block's aon side, ``arp_regs``
+before and after at Bring-up sizes from the same reset on the same inputs (every command at the
+FIFO head decoded as the APB slave pushes it: a mapped class, need_rsp for reads and checked
+writes, address bits [1:0] zero), found no difference on any output in the first 8 cycles; its
+run to 10 cycles was stopped at its 900-second limit in the ninth.
