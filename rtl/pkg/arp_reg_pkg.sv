@@ -516,6 +516,17 @@ package arp_reg_pkg;
     logic [4:0]    sel_lsb;  // power domain in its field [sel_lsb +: PD_IDX_W]
   } arp_res_t;
 
+  // Fields a non-secure read of a split register returns (those of its non-secure resources): a
+  // read keeps only this kind from its execute cycle, and its mask is formed from the attributes
+  // when its data loads the response register, one cycle later (no attribute write executes in
+  // a read's cycle, so the attributes are those of the read's cycle)
+  typedef enum logic [1:0] {
+    RMASK_ALL = 2'd0,  // every bit (a secure read, or a register that is not split)
+    RMASK_PD  = 2'd1,  // bit d: power domain d
+    RMASK_RST = 2'd2,  // bit r: reset domain r
+    RMASK_PLL = 2'd3   // bits p, 8 + p, 16 + p: PLL p
+  } arp_rmask_e;
+
   // Interrupt sources that have instances of a resource, so exist in the non-secure bank
   localparam logic [31:0] IRQ_NS_SOURCES = (32'd1 << IRQ_DONE) | (32'd1 << IRQ_DENIED) |
       (32'd1 << IRQ_FAULT) | (32'd1 << IRQ_WAKE) | (32'd1 << IRQ_PLL) | (32'd1 << IRQ_DVFS) |
@@ -580,6 +591,15 @@ package arp_reg_pkg;
       endcase
     end
     return m;
+  endfunction
+
+  // The instances of mask m of the sources served (IRQ_IMPL): a source not served has no pending
+  // bit stored
+  function automatic logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] arp_irq_impl_mask(
+      logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] m);
+    logic [NUM_IRQ-1:0][IRQ_INST_W-1:0] r;
+    for (int unsigned k = 0; k < NUM_IRQ; k++) r[k] = IRQ_IMPL[k] ? m[k] : '0;
+    return r;
   endfunction
 
   // Access class inside a unit range (offset a of the range, bits [1:0] zero).
@@ -793,6 +813,17 @@ package arp_reg_pkg;
     logic [DATA_W-1:0] bmask;
     bmask = arp_strb_mask(strb);
     return (cur & ~bmask) | (wdata & bmask);
+  endfunction
+
+  // Next value of a write-one-to-clear register (word q, bits set by hardware this cycle set): a
+  // write (we) clears the ones of wdata in its enabled byte lanes, and a bit set in the same
+  // cycle stays set.
+  function automatic logic [DATA_W-1:0] arp_w1c_next(logic [DATA_W-1:0] q, logic [DATA_W-1:0] set,
+                                                     logic we, logic [DATA_W-1:0] wdata,
+                                                     logic [3:0] strb);
+    logic [DATA_W-1:0] clr;
+    clr = we ? (wdata & arp_strb_mask(strb)) : '0;
+    return (q & ~clr) | set;
   endfunction
 
   // Access class of a byte address for a configuration. Address bits [1:0] are ignored.

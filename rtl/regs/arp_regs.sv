@@ -100,8 +100,10 @@ module arp_regs
     output logic                                                         irq_s_o,
     output logic                                                         irq_ns_o,
 
-    // Attribute of each wake-up timer comparator (SEC_WKUP_NS), for the timer's register file
+    // Attribute of each wake-up timer comparator (SEC_WKUP_NS), for the timer's register file,
+    // and its value at the end of this cycle (the timer range's next instance attributes)
     output logic [NUM_WKUP_CMP-1:0] wkup_ns_o,
+    output logic [NUM_WKUP_CMP-1:0] wkup_ns_next_o,
     // Synchronized wake inputs (the levels the wake masks use), for the system controller
     output logic [    NUM_WAKE-1:0] wake_sync_o
 );
@@ -153,40 +155,43 @@ module arp_regs
   // ----------------------------------------------------------------------------------------------
   // Dispatcher and execute stage
   // ----------------------------------------------------------------------------------------------
-  logic                                                      reg_we;
-  logic                                                      rd;
-  logic          [APB_ADDR_W-1:0]                            ex_addr;
-  logic          [    DATA_W-1:0]                            ex_wdata;
-  logic          [           3:0]                            ex_strb;
-  logic                                                      glb_sel;
-  logic          [    NUM_PD-1:0]                            pd_sel;
-  logic          [   NUM_CLK-1:0]                            clk_sel;
-  logic          [   NUM_RST-1:0]                            rst_sel;
-  logic          [ NUM_RANGE-1:0]                            sub_sel;
-  logic                                                      rd_valid;
-  logic          [    DATA_W-1:0]                            rd_data;
-  logic                                                      ex_valid;
-  arp_reg_cmd_t                                              ex_cmd;
+  logic                                       reg_we;
+  logic                                       rd;
+  logic          [APB_ADDR_W-1:0]             ex_addr;
+  logic          [    DATA_W-1:0]             ex_wdata;
+  logic          [           3:0]             ex_strb;
+  logic                                       glb_sel;
+  logic          [    NUM_PD-1:0]             pd_sel;
+  logic          [   NUM_CLK-1:0]             clk_sel;
+  logic          [   NUM_RST-1:0]             rst_sel;
+  logic          [ NUM_RANGE-1:0]             sub_sel;
+  logic                                       rd_valid;
+  logic          [    DATA_W-1:0]             rd_data;
+  logic                                       ex_valid;
+  arp_reg_cmd_t                               ex_cmd;
   // Attribute check of the command in the execute stage
-  logic                                                      acc_null;
-  logic                                                      acc_viol;
-  logic                                                      acc_err;
-  logic          [    DATA_W-1:0]                            acc_wmask;
-  logic          [    DATA_W-1:0]                            acc_rmask;
-  arp_sec_attr_t                                             sec_attr;
-  arp_sec_attr_t                                             sec_attr_next;
-  logic                                                      sec_err_en;
+  logic                                       acc_null;
+  logic                                       acc_viol;
+  logic                                       acc_err;
+  logic          [    DATA_W-1:0]             acc_wmask;
+  logic          [    DATA_W-1:0]             acc_rmask;
+  arp_rmask_e                                 acc_rkind;  // fields the command's read returns
+  arp_rmask_e                                 rd_kind;  // those of the read in flight
+  arp_sec_attr_t                              sec_attr;
+  arp_sec_attr_t                              sec_attr_next;
+  logic                                       sec_err_en;
 
-  // Read words (zero where no register is mapped)
-  logic          [ GLB_WORDS-1:0][   DATA_W-1:0]             glb_word;
-  logic          [    NUM_PD-1:0][ PD_WORDS-1:0][DATA_W-1:0] pd_word;
-  logic          [   NUM_CLK-1:0][CLK_WORDS-1:0][DATA_W-1:0] clk_word;
-  logic          [   NUM_RST-1:0][   DATA_W-1:0]             rst_word;
-  logic          [ NUM_RANGE-1:0][   DATA_W-1:0]             sub_rdata;
+  // Read words of the files, each selected inside its file (zero while not addressed)
+  logic          [    DATA_W-1:0]             glb_word;
+  logic          [    NUM_PD-1:0][DATA_W-1:0] pd_word;
+  logic          [    DATA_W-1:0]             clkrst_word;
+  logic          [    DATA_W-1:0]             sec_word;  // security range's file, while read
+  logic                                       sec_viol_evt;
+  logic          [ NUM_RANGE-1:0][DATA_W-1:0] sub_rdata;
 
   // Unit range access and events, indexed by range (RANGE_*)
-  arp_sub_req_t  [ NUM_RANGE-1:0]                            sub_req;
-  arp_sub_rsp_t  [ NUM_RANGE-1:0]                            sub_rsp;
+  arp_sub_req_t  [ NUM_RANGE-1:0]             sub_req;
+  arp_sub_rsp_t  [ NUM_RANGE-1:0]             sub_rsp;
 
   arp_reg_dispatch #(
       .NUM_PD (NUM_PD),
@@ -209,6 +214,8 @@ module arp_regs
       .acc_null_i      (acc_null),
       .acc_err_i       (acc_err),
       .acc_wmask_i     (acc_wmask),
+      .acc_rkind_i     (acc_rkind),
+      .rd_kind_o       (rd_kind),
       .acc_rmask_i     (acc_rmask),
       .ex_valid_o      (ex_valid),
       .ex_cmd_o        (ex_cmd),
@@ -227,29 +234,19 @@ module arp_regs
   );
 
   arp_reg_rdmux #(
-      .NUM_PD   (NUM_PD),
-      .NUM_CLK  (NUM_CLK),
-      .NUM_RST  (NUM_RST),
-      .GLB_WORDS(GLB_WORDS),
-      .PD_WORDS (PD_WORDS),
-      .CLK_WORDS(CLK_WORDS)
+      .NUM_PD(NUM_PD)
   ) u_rdmux (
-      .aon_clk_i  (aon_clk_i),
-      .aon_rst_ni (aon_rst_ni),
-      .rd_i       (rd),
-      .word_i     (ex_addr[6:2]),
-      .sub_sel_i  (sub_sel),
-      .glb_sel_i  (glb_sel),
-      .pd_sel_i   (pd_sel),
-      .clk_sel_i  (clk_sel),
-      .rst_sel_i  (rst_sel),
-      .glb_word_i (glb_word),
-      .pd_word_i  (pd_word),
-      .clk_word_i (clk_word),
-      .rst_word_i (rst_word),
-      .sub_rdata_i(sub_rdata),
-      .rd_valid_o (rd_valid),
-      .rd_data_o  (rd_data)
+      .aon_clk_i    (aon_clk_i),
+      .aon_rst_ni   (aon_rst_ni),
+      .rd_i         (rd),
+      .sub_sel_i    (sub_sel),
+      .glb_word_i   (glb_word),
+      .pd_word_i    (pd_word),
+      .clkrst_word_i(clkrst_word),
+      .sec_word_i   (sec_word),
+      .sub_rdata_i  (sub_rdata),
+      .rd_valid_o   (rd_valid),
+      .rd_data_o    (rd_data)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -267,9 +264,14 @@ module arp_regs
   end
 
   // A range not served has no unit behind it: its request is tied off and its response ignored.
-  // The security range is served here: its port element is tied off and its response is that of
-  // the security register file.
+  // The security range is served here: its port element is tied off, its read word enters the
+  // read mux's stage 1 with the block's other words, and its response carries only its event.
   arp_sub_rsp_t sec_rsp;
+
+  always_comb begin : p_sec_rsp
+    sec_rsp                   = '0;
+    sec_rsp.evt[SEC_EVT_VIOL] = sec_viol_evt;
+  end
 
   always_comb begin : p_sub_ports
     for (int unsigned u = 0; u < NUM_RANGE; u++) begin
@@ -286,12 +288,13 @@ module arp_regs
   // Security split: attribute check in the execute stage, security range register file
   // ----------------------------------------------------------------------------------------------
   arp_reg_access #(
-      .NUM_PD (NUM_PD),
-      .NUM_CLK(NUM_CLK),
-      .NUM_RST(NUM_RST),
-      .NUM_PLL(NUM_PLL),
-      .CLK_PD (CLK_PD),
-      .RST_PD (RST_PD)
+      .NUM_PD  (NUM_PD),
+      .NUM_CLK (NUM_CLK),
+      .NUM_RST (NUM_RST),
+      .NUM_PLL (NUM_PLL),
+      .NUM_DVFS(NUM_DVFS),
+      .CLK_PD  (CLK_PD),
+      .RST_PD  (RST_PD)
   ) u_access (
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_ni),
@@ -304,6 +307,8 @@ module arp_regs
       .viol_o    (acc_viol),
       .err_o     (acc_err),
       .wmask_o   (acc_wmask),
+      .rkind_o   (acc_rkind),
+      .rkind_i   (rd_kind),
       .rmask_o   (acc_rmask)
   );
 
@@ -313,17 +318,19 @@ module arp_regs
       .NUM_PLL     (NUM_PLL),
       .NUM_WKUP_CMP(NUM_WKUP_CMP)
   ) u_sec (
-      .aon_clk_i   (aon_clk_i),
-      .aon_rst_ni  (aon_rst_ni),
-      .sub_req_i   (sub_req[RANGE_SEC]),
-      .sub_rsp_o   (sec_rsp),
-      .viol_i      (ex_valid && acc_viol),
-      .viol_addr_i (ex_cmd.addr),
-      .viol_write_i(ex_cmd.write),
-      .attr_o      (sec_attr),
-      .attr_next_o (sec_attr_next),
-      .err_en_o    (sec_err_en),
-      .wkup_ns_o   (wkup_ns_o)
+      .aon_clk_i     (aon_clk_i),
+      .aon_rst_ni    (aon_rst_ni),
+      .sub_req_i     (sub_req[RANGE_SEC]),
+      .rd_word_o     (sec_word),
+      .viol_evt_o    (sec_viol_evt),
+      .viol_i        (ex_valid && acc_viol),
+      .viol_addr_i   (ex_cmd.addr),
+      .viol_write_i  (ex_cmd.write),
+      .attr_o        (sec_attr),
+      .attr_next_o   (sec_attr_next),
+      .err_en_o      (sec_err_en),
+      .wkup_ns_o     (wkup_ns_o),
+      .wkup_ns_next_o(wkup_ns_next_o)
   );
 
   assign sec_attr_o      = sec_attr;
@@ -365,6 +372,7 @@ module arp_regs
   ) u_glb (
       .aon_clk_i       (aon_clk_i),
       .aon_rst_ni      (aon_rst_ni),
+      .sel_i           (glb_sel),
       .wr_i            (reg_we && glb_sel),
       .ns_i            (ex_cmd.ns),
       .word_i          (ex_addr[6:2]),
@@ -391,7 +399,7 @@ module arp_regs
       .devch_timeout_o (devch_timeout_o),
       .dly_tick_o      (dly_tick_o),
       .sys_rst_req_o   (sys_rst_req_o),
-      .word_o          (glb_word),
+      .rd_word_o       (glb_word),
       .irq_s_o         (irq_s_o),
       .irq_ns_o        (irq_ns_o)
   );
@@ -410,6 +418,7 @@ module arp_regs
     ) u_pd (
         .aon_clk_i  (aon_clk_i),
         .aon_rst_ni (aon_rst_ni),
+        .sel_i      (pd_sel[d]),
         .wr_i       (reg_we && pd_sel[d]),
         .word_i     (ex_addr[5:2]),
         .wdata_i    (ex_wdata),
@@ -422,7 +431,7 @@ module arp_regs
         .slot_type_o(slot_type_o[d]),
         .wake_o     (pd_wake_o[d]),
         .fault_clr_o(fault_clr_o[d]),
-        .word_o     (pd_word[d])
+        .rd_word_o  (pd_word[d])
     );
   end
 
@@ -436,6 +445,8 @@ module arp_regs
   ) u_clkrst (
       .aon_clk_i     (aon_clk_i),
       .aon_rst_ni    (aon_rst_ni),
+      .clk_sel_i     (clk_sel),
+      .rst_sel_i     (rst_sel),
       .clk_wr_i      (clk_sel & {NUM_CLK{reg_we}}),
       .clk_word_i    (ex_addr[2]),
       .rst_wr_i      (rst_sel & {NUM_RST{reg_we}}),
@@ -445,8 +456,7 @@ module arp_regs
       .clk_sts_i     (clk_sts_i),
       .rst_cfg_o     (rst_cfg_o),
       .rst_released_i(rst_released_i),
-      .clk_word_o    (clk_word),
-      .rst_word_o    (rst_word)
+      .rd_word_o     (clkrst_word)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -470,6 +480,9 @@ module arp_regs
   assign sub_acc = (reg_we || rd) ? sub_sel : '0;
   `ARP_ASSERT_EXPR(a_sub_mapped, (sub_acc & ~REG_RANGES_MAPPED) == '0, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_irq_known, {irq_s_o, irq_ns_o}, aon_clk_i, aon_rst_ni)
+  // The read in flight's fields are masked from the attributes of the cycle after its execute
+  // cycle: no attribute write can execute in a read's cycle, so they are the same
+  `ARP_ASSERT(a_rd_attr_stable, rd |=> $stable(sec_attr), aon_clk_i, aon_rst_ni)
   // A violation is always a non-secure command
   `ARP_ASSERT_EXPR(a_viol_ns, !(ex_valid && acc_viol) || ex_cmd.ns, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_pd_wake_known, pd_wake_o, aon_clk_i, aon_rst_ni)
