@@ -148,7 +148,12 @@ So the hold rises after ``all_down`` has been seen in max(1, CL_HYST) consecutiv
 falls as soon as a member wants up. In HOLD a member that stops being down without wanting up
 (moving from MEM_RET to OFF, or entering FAULT there) keeps the hold. A deny of the cluster's
 entry (a device of the cluster domain denied) restarts the residency count instead of retrying
-at once, as a deny restarts a dynamic-mode domain's idle hysteresis.
+at once, as a deny restarts a dynamic-mode domain's idle hysteresis. The unit sees the deny
+through its pipeline (the result event in stage 1, the state in stage 3) and drops the hold in
+the third cycle after the completion; the cluster domain's policy unit applies no hold from the
+completion until that fall (:doc:`uarch_policy`, "Cluster hold"), so its handshakes' return to
+zero does not start the entry again under the old hold. With every member still down the hold
+rises again max(1, CL_HYST) cycles after it fell, and the next attempt follows it.
 
 Hold
 ----
@@ -264,6 +269,10 @@ cluster domain's result event or settled-mode change (seen in    the unit's even
 s) to the count and CL_EVT                                       CL_COUNT and CL_EVT in s + 3
 abort condition in cycle t during the entry, entry acknowledge   exit request in a + 3;
 taken in cycle a >= t                                            ABORTED with the exit answer
+the cluster domain's transition completes DENIED in cycle c    hold low in c + 3; with every
+(every member still down)                                        member down, high again in
+                                                                 c + 3 + max(1, CL_HYST); no
+                                                                 start under the hold between
 abort condition first in cycle t during the sequencer request    sequencer's cancel in t + 1
 (the sequencer then before its first switch step), ABORTED       (taken then); exit request in
 acknowledge seen in cycle a                                      a + 1; ABORTED with the exit
@@ -346,7 +355,8 @@ configured domain that is not a member; the state leaves IDLE only enabled witho
 error or the enable low puts it in IDLE in the next cycle (hold low); the residency counter is
 non-zero in COUNT and zero in IDLE and RUN; no down or abort event while IDLE; the member-down
 and wants-up views never both set for a domain, and set only for members; known values on every
-output. In ``arp_pmu_top``: at most one cluster holds a domain.
+output; a deny or fault of the cluster domain in HOLD ends the hold in the next cycle
+(``a_left_run``). In ``arp_pmu_top``: at most one cluster holds a domain.
 In ``arp_cluster_regs``: a count at its maximum stays there (no wrap), an event sets its CL_EVT
 bit whatever a same-cycle clear, never a write and a read strobe in one cycle.
 
@@ -359,8 +369,10 @@ the enable and by an error), a cluster-down entry, an abort, a count saturating;
 acknowledge, an abort condition first seen in the acknowledge's cycle, a deny taking precedence
 over a pending abort, a pending abort cancelled by an emergency, the sequencer's cancel raised
 (``c_seq_cancel``), the sequencer's ABORTED answer (``c_seq_aborted``), a cancel the sequencer
-ignored past the point of no return (the down leg answered DONE, ``c_past_point``), and an
-ABORTED completion; in ``arp_pd_seq``: a cancel taken in each of its stages and one ignored in
+ignored past the point of no return (the down leg answered DONE, ``c_past_point``), an
+ABORTED completion, a deny under the hold (``c_clu_deny``), a cycle in which the hold would have
+started the entry again had it been applied after that deny (``c_clu_deny_blocked``) and the
+hold's fall after it (``c_clu_deny_end``); in ``arp_pd_seq``: a cancel taken in each of its stages and one ignored in
 ``PH_STEP`` (:doc:`uarch_seq`).
 
 What was run

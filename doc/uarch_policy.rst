@@ -78,6 +78,18 @@ and the dynamic held target keep their rules (a queued request above the idle mo
 head until the hold falls), and leaving ON follows the start rule below. The minimum is one
 2-bit compare and multiplexer in front of the effective target's multiplexer.
 
+A deny under the hold. A transition that completes DENIED while ``clu_hold_i`` is high sets the
+flag ``clu_deny_q``; while it is set the hold is not applied (the own target is the software or
+dynamic one, which the deny has just set to the settled mode, ON), and it clears in the cycle
+after the first cycle with ``clu_hold_i`` low. The cluster unit sees the deny through its
+pipeline and drops the hold in the third cycle after the completion (:doc:`uarch_cluster`),
+while this unit's handshakes may be back at zero from the second: without the flag the lowered
+target would start the entry again before the hold fell, and the hold's fall would then abort
+that attempt. With it, the next attempt waits for the cluster unit's new residency count and
+hold: a deny restarts the count, as it restarts a dynamic-mode domain's hysteresis. The
+status's effective target reads ON in the cycles between the deny and the hold's fall. One flop
+and an AND gate in front of the minimum.
+
 Start rule and dependency outputs
 ---------------------------------
 
@@ -181,7 +193,7 @@ Abort
 -----
 
 A transition leaving ON (A == ON, so it starts in ENTRY) is *abortable* when, in its start cycle,
-``clu_hold_i`` is high (a cluster's entry) or the domain is in dynamic mode with PD_CTRL abort
+the hold is applied (``clu_hold_i`` high and no deny under it, above: a cluster's entry) or the domain is in dynamic mode with PD_CTRL abort
 enable set (``cfg_i.abort_en``); the flag ``abortable_q`` is latched at the start and cleared at
 completion. Software-mode transitions outside a cluster hold are never aborted.
 
@@ -336,7 +348,9 @@ uses ON; an abort only for an abortable transition, only from ENTRY and only wit
 the sequencer's cancel only during the sequencer request of an abortable transition from ON to a
 lower mode (``a_cancel_down``); ABORTED from the sequencer only to a cancel and with a sequencer
 stage (``a_abort_seq``); an abort exit always has its stage (``a_abort_stg``);
-``clu_mode_i`` below ON while ``clu_hold_i``; an ABORTED completion with the settled mode ON;
+``clu_mode_i`` below ON while ``clu_hold_i``; after a deny under the hold, no transition leaving
+ON while that hold stands but by the own target itself, the system target or an emergency
+(``a_clu_deny_no_retry``); an ABORTED completion with the settled mode ON;
 ``is_on_o`` only while idle; DONE, DENIED and ABORTED events never together; during an
 emergency, a start only towards OFF, the queue empty and a start only with the retry counter at
 zero. Known-value checks on the requests, the dependency outputs, status and events. Cover points

@@ -341,6 +341,10 @@ module arp_cluster
   `ARP_ASSERT(a_leave_idle, (st_q == CL_ST_IDLE) && (st_d != CL_ST_IDLE) |-> cfg_i.enable && !err,
               aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_err_idle, err |=> (st_q == CL_ST_IDLE), aon_clk_i, aon_rst_ni)
+  // A deny or fault of the cluster domain's transition, as this unit sees it, ends the hold in
+  // the next cycle: the next attempt waits for a new residency count
+  `ARP_ASSERT(a_left_run, (st_q == CL_ST_HOLD) && cd_left |=> (st_q != CL_ST_HOLD) && !hold_o,
+              aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_off_idle, !cfg_i.enable |=> (st_q == CL_ST_IDLE) && !hold_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_cnt_range, (st_q != CL_ST_COUNT) || (cnt_q != '0), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_cnt_clear, (st_q == CL_ST_COUNT) || (cnt_q == '0) || (st_q == CL_ST_HOLD),

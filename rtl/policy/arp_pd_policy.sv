@@ -3,7 +3,8 @@
 //            else ON while dbg_hold_i or raise_i, else the system target while valid, else the own
 //            target: queue head or activity-driven target, lowered to the idle mode while a
 //            cluster holds the domain): device entry when leaving ON, sequencer, device exit when
-//            reaching ON. A deny rolls back (in an emergency, retried emerg_retry_i cycles later);
+//            reaching ON. A deny rolls back (in an emergency, retried emerg_retry_i cycles later;
+//            under a cluster hold, the hold is not applied again until it has fallen);
 //            an abortable transition (cluster hold, or dynamic mode with abort_en) whose target is
 //            ON again before the sequencer's first switch step is cancelled (at the entry, or by
 //            the sequencer's cancel) and exits the devices (ABORTED). FAULT lasts until the
@@ -182,6 +183,9 @@ module arp_pd_policy
   logic                        sys_use;  // the system target sets the own target
   logic                        sys_drop_q;  // system target dropped until its valid falls
   logic                        sys_drop_d;
+  logic                        clu_hold;  // the cluster hold as applied to the own target
+  logic                        clu_deny_q;  // a deny under the hold: not applied until it falls
+  logic                        clu_deny_d;
 
   assign fault_lvl = seq_rsp_i.fault;
 
@@ -251,7 +255,7 @@ module arp_pd_policy
   // System target while valid (and not dropped), above the cluster hold: the lower of the own
   // target and the cluster's idle mode
   assign own_tgt = sys_use ? sys_tgt_i.mode :
-      ((clu_hold_i && (clu_mode_i < own_base)) ? clu_mode_i : own_base);
+      ((clu_hold && (clu_mode_i < own_base)) ? clu_mode_i : own_base);
   // The emergency OFF is above everything: debug hold, queue, dynamic target, wake and raise.
   assign eff_tgt = emerg_off_i ? MODE_OFF : ((dbg_hold_i || raise_i) ? MODE_ON : own_tgt);
   assign hyst_expired = ({1'b0, hyst_cnt_q} + (HYST_W + 1)'(1)) >= {1'b0, cfg_i.idle_hyst};
@@ -299,6 +303,29 @@ module arp_pd_policy
       sys_drop_q <= 1'b0;
     end else begin
       sys_drop_q <= sys_drop_d;
+    end
+  end
+
+  // Cluster hold as applied. A deny completed under the hold sets the own target to the settled
+  // mode (ON), but the cluster unit sees the deny only through its pipeline and drops the hold
+  // three cycles after the completion; the handshakes are back at zero before that, so the
+  // lowered target would start the entry again at once. From the completion until the hold
+  // falls the hold is therefore not applied: no attempt starts until the cluster unit has run
+  // its residency count again and raised a new hold.
+  assign clu_hold   = clu_hold_i && !clu_deny_q;
+  assign clu_deny_d = clu_hold_i && (clu_deny_q || deny_cmpl);
+
+  // For the cover point: the hold, had it been applied, would start the entry in this cycle
+  logic held_start;
+  assign held_start = (state_q == ST_IDLE) && !devch_rsp_i.ack && !seq_rsp_i.ack &&
+      (clu_mode_i < own_base) && (cur_mode_q == MODE_ON) && !sys_use && !raise_i &&
+      !dbg_hold_i && !emerg_off_i;
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      clu_deny_q <= 1'b0;
+    end else begin
+      clu_deny_q <= clu_deny_d;
     end
   end
 
@@ -383,13 +410,13 @@ module arp_pd_policy
           state_d     = ST_FAULT;
           fault_enter = 1'b1;
         end else if (start) begin
-          tgt_d = eff_tgt;
-          for_head_d = !q_flush && q_nonempty && (q_head == eff_tgt);
-          deny_exit_d = 1'b0;
+          tgt_d        = eff_tgt;
+          for_head_d   = !q_flush && q_nonempty && (q_head == eff_tgt);
+          deny_exit_d  = 1'b0;
           abort_exit_d = 1'b0;
           // Leaving ON under a cluster hold, or in dynamic mode with the abort enabled
-          abortable_d = (cur_mode_q == MODE_ON) && (clu_hold_i || (cfg_i.dyn_en && cfg_i.abort_en));
-          state_d = (cur_mode_q == MODE_ON) ? ST_ENTRY : ST_SEQ;
+          abortable_d  = (cur_mode_q == MODE_ON) && (clu_hold || (cfg_i.dyn_en && cfg_i.abort_en));
+          state_d      = (cur_mode_q == MODE_ON) ? ST_ENTRY : ST_SEQ;
         end
       end
       ST_ENTRY: begin
@@ -747,6 +774,12 @@ module arp_pd_policy
   // that was not denied, or for a cancel the sequencer took; the abort exit never overlaps a
   // sequencer request, and it ends with the domain ON
   `ARP_ASSERT_EXPR(a_clu_mode, !clu_hold_i || (clu_mode_i != MODE_ON), aon_clk_i, aon_rst_ni)
+  // After a deny under the hold, nothing leaves ON again while that hold stands but by the own
+  // target itself, the system target or an emergency
+  `ARP_ASSERT_EXPR(
+      a_clu_deny_no_retry,
+      !(clu_deny_q && start && pair_down) || sys_use || emerg_off_i || (own_base != MODE_ON),
+      aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(
       a_abort_entry,
       !(state_q == ST_ENTRY && state_d == ST_EXIT) || (abortable_q && !devch_rsp_i.denied),
@@ -803,5 +836,10 @@ module arp_pd_policy
       (state_q == ST_SEQ) && seq_cancel_q && seq_req_q && seq_rsp_i.ack && seq_rsp_i.result == RES_DONE,
       aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_aborted, abort_cmpl, aon_clk_i, aon_rst_ni)
+  // A deny under the cluster hold; the cycle in which the held target would have started the
+  // entry again had the hold been applied; the hold falling after such a deny
+  `ARP_COVER(c_clu_deny, deny_cmpl && clu_hold_i, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_clu_deny_blocked, clu_deny_q && clu_hold_i && held_start, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_clu_deny_end, clu_deny_q && !clu_hold_i, aon_clk_i, aon_rst_ni)
 
 endmodule
