@@ -177,6 +177,15 @@ module arp_seq_order
   assign undo      = cncl_take || (cncl_q != ABORT_NONE);
 
 
+  // Isolation off, on the way up and in a cancel's undo: through the STEP_ISO delay in PH_EXIT
+  // (loaded on the way there), or with a zero delay at once (the undo then goes on to the
+  // clocks in PH_CLK_BACK)
+  arp_seq_ph_e iso_off_ph;
+  logic        iso_off_dly;
+
+  assign iso_off_dly = (dly_iso != '0);
+  assign iso_off_ph  = iso_off_dly ? PH_EXIT : PH_CLK_BACK;
+
   // ----------------------------------------------------------------------------------------------
   // Ordering stages
   // ----------------------------------------------------------------------------------------------
@@ -251,28 +260,17 @@ module arp_seq_order
           result_d = (cncl_q != ABORT_NONE) ? RES_ABORTED : RES_DENIED;
         end
       end
-      PH_ISO: begin
+      PH_ISO, PH_ISO_DLY: begin
+        // Isolation on, then the STEP_ISO delay (PH_ISO_DLY, skipped when zero), then the
+        // retention save of a leg to FULL_RET or the reset. A cancel in either stage undoes
+        // isolation (in PH_ISO_DLY the delay starts again).
         if (cncl_take) begin
-          // Undo: isolation off after the STEP_ISO delay (PH_EXIT), then the clocks
-          ph_d        = (dly_iso != '0) ? PH_EXIT : PH_CLK_BACK;
-          ph_dly_load = (dly_iso != '0);
-        end else if (dly_iso != '0) begin
+          ph_d        = iso_off_ph;
+          ph_dly_load = iso_off_dly;
+        end else if (ph_q == PH_ISO && dly_iso != '0) begin
           ph_d        = PH_ISO_DLY;
           ph_dly_load = 1'b1;
-        end else if (to_full_ret) begin
-          ph_d        = PH_SAVE;
-          ph_dly_load = 1'b1;
-          ph_dly_val  = dly_save;
-        end else begin
-          ph_d = PH_RST_ON;
-        end
-      end
-      PH_ISO_DLY: begin
-        if (cncl_take) begin
-          // Undo: the STEP_ISO delay starts again, then isolation off
-          ph_d        = (dly_iso != '0) ? PH_EXIT : PH_CLK_BACK;
-          ph_dly_load = (dly_iso != '0);
-        end else if (dly_done) begin
+        end else if (ph_q == PH_ISO || dly_done) begin
           if (to_full_ret) begin
             ph_d        = PH_SAVE;
             ph_dly_load = 1'b1;
@@ -285,8 +283,8 @@ module arp_seq_order
       PH_SAVE: begin
         if (cncl_take) begin
           // Undo: the save strobe ends now (the logic stayed powered), then isolation off
-          ph_d        = (dly_iso != '0) ? PH_EXIT : PH_CLK_BACK;
-          ph_dly_load = (dly_iso != '0);
+          ph_d        = iso_off_ph;
+          ph_dly_load = iso_off_dly;
         end else if (dly_done) begin
           ph_d = PH_RST_ON;
         end
@@ -303,38 +301,26 @@ module arp_seq_order
           end
         end
       end
-      PH_STEP: begin
-        if (steps_end_i) begin
-          if (leg_up) begin
-            // The clocks were asked to open at the first RAM step; if they already are, the
-            // restore or the reset release starts now.
-            ph_d = PH_CLK_OPEN;
-            if (clk_open && rst_ack_i) begin
-              if (from_full_ret) begin
-                ph_d        = PH_RESTORE;
-                ph_dly_load = 1'b1;
-                ph_dly_val  = dly_restore;
-              end else begin
-                ph_d = PH_RST_OFF;
-              end
+      PH_STEP, PH_CLK_OPEN: begin
+        if (ph_q == PH_STEP && steps_end_i && !leg_up) begin
+          // Down or between lower modes: the leg (and the request) is complete
+          ph_d     = PH_IDLE;
+          mode_d   = leg_to_q;
+          ack_d    = 1'b1;
+          result_d = RES_DONE;
+        end else if (ph_q == PH_CLK_OPEN || steps_end_i) begin
+          // An up leg's steps have ended: the clocks were asked to open at the first RAM step
+          // (or now); once they are open with the reset held, the restore of a leg from
+          // FULL_RET or the reset release starts, in the steps' last cycle if they already are.
+          ph_d = PH_CLK_OPEN;
+          if (clk_open && rst_ack_i) begin
+            if (from_full_ret) begin
+              ph_d        = PH_RESTORE;
+              ph_dly_load = 1'b1;
+              ph_dly_val  = dly_restore;
+            end else begin
+              ph_d = PH_RST_OFF;
             end
-          end else begin
-            // Down or between lower modes: the leg (and the request) is complete
-            ph_d     = PH_IDLE;
-            mode_d   = leg_to_q;
-            ack_d    = 1'b1;
-            result_d = RES_DONE;
-          end
-        end
-      end
-      PH_CLK_OPEN: begin
-        if (clk_open && rst_ack_i) begin
-          if (from_full_ret) begin
-            ph_d        = PH_RESTORE;
-            ph_dly_load = 1'b1;
-            ph_dly_val  = dly_restore;
-          end else begin
-            ph_d = PH_RST_OFF;
           end
         end
       end
@@ -348,13 +334,11 @@ module arp_seq_order
         // isolation goes off and the request is answered in this cycle, so the policy unit exits
         // the devices while the clock Q-Channels exit.
         if (!rst_ack_i) begin
-          if (undo) begin
-            // A cancel's undo: isolation off after the STEP_ISO delay, the clocks still stopped
-            ph_d        = (dly_iso != '0) ? PH_EXIT : PH_CLK_BACK;
-            ph_dly_load = (dly_iso != '0);
-          end else if (dly_iso != '0) begin
-            ph_d        = PH_EXIT;
-            ph_dly_load = 1'b1;
+          if (undo || iso_off_dly) begin
+            // Isolation off after the STEP_ISO delay; a cancel's undo with a zero delay goes to
+            // the clocks at once (they are still stopped)
+            ph_d        = iso_off_ph;
+            ph_dly_load = iso_off_dly;
           end else if (via_q) begin
             ph_d = PH_EXIT;
           end else begin
