@@ -421,3 +421,23 @@ stage still 4 (kept until the next ABORTED). The reset stage (RST) was not reach
 level (the reset controller acknowledges an assertion within a few cycles); it is in the
 sequencer's scratch simulation. The feature's unit and top-level tests are not written by this
 change.
+
+For the deny under the hold (the policy unit applies no hold from a DENIED completion until the
+hold falls, :doc:`uarch_policy`, "Cluster hold") and the sequencer's code brought together
+(:doc:`uarch_seq`, "What was run"): ``make lint`` and ``make elab`` on both configurations
+(clean). Top-level tests on both configurations: top_cluster_stage, top_cluster_past,
+top_cluster_two, top_cluster_cfg, top_cluster_random_s1, top_cluster_lat, top_onoff, top_deny,
+top_dep, top_dyn_deny and top_corner, with top_random_bringup_s1: 23 of 23 pass
+(top_cluster_lat_phone 79 cycles worst, top_cluster_lat_bringup 67, as before). top_cluster_idle
+and top_cluster_devch still fail, on both configurations (the reasons are in the test list's
+known failures): in top_cluster_idle each denied attempt now comes a residency count after the
+previous deny and no abort is counted; the test then reads CL_STATUS right after the denied
+entry's close at the pins, in a cycle in which this unit is still in HOLD by its pipeline (the
+model accepts the read, the test's own expectation is COUNT). In top_cluster_devch the read of
+PD_STATUS [13] after a deny with an abort pending reads 1, as the register section states for a
+domain raised by a child (the member wants up). On Phone both tests also fail on checks that
+fail the same way on the RTL before this change (run on both). A designer's scratch probe
+(outside the repository) on Bring-up traced the deny in top_cluster_idle: the policy unit's
+DENIED completion in cycle c, the hold low from c + 3 with no start in between, the state COUNT
+from c + 4 and HOLD again from c + 63 at CL_HYST 60. The member wake latency was not probed
+again: the change acts only after a deny under the hold.

@@ -388,3 +388,7 @@ the top level in the suite; a designer's scratch probe on Bring-up (:doc:`uarch_
 and SAVE (last result ABORTED, PD_STATUS [26:24] the stage, settled ON) and a wake past the
 point of no return (DONE, then back up). Its tests are not written by this change.
 
+
+The deny under the cluster hold (``clu_deny_q``): ``make lint`` and ``make elab`` on both
+configurations, and the top-level tests listed in :doc:`uarch_cluster` ("What was run"), with the
+scratch probe's trace of a deny under the hold there.
