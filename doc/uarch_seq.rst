@@ -448,3 +448,11 @@ identical before and after the ordering stages moved to ``arp_seq_order``. The t
 this change are listed in :doc:`uarch_cluster` ("What was run"). The cancel's unit and top-level
 tests are not written by this change.
 
+
+For the ordering stages' code brought together (``PH_ISO`` and ``PH_ISO_DLY`` in one branch, the
+end of an up leg's steps and ``PH_CLK_OPEN`` in one, and one choice of the isolation-off stage for
+the cancel's undo in ``PH_ISO``, ``PH_ISO_DLY``, ``PH_SAVE`` and ``PH_RST_OFF`` and for the up
+leg's reset release; no change of function): ``make lint`` and ``make elab`` on both
+configurations; the sequencer's unit tests of ``dv/unit/seq`` (29 tests, all pass); the top-level
+tests listed in :doc:`uarch_cluster` ("What was run") for the deny under the hold, which ran on
+this RTL; ``make formal`` (five proofs, all pass, the sequencer timer's among them).
