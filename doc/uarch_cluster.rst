@@ -148,7 +148,12 @@ So the hold rises after ``all_down`` has been seen in max(1, CL_HYST) consecutiv
 falls as soon as a member wants up. In HOLD a member that stops being down without wanting up
 (moving from MEM_RET to OFF, or entering FAULT there) keeps the hold. A deny of the cluster's
 entry (a device of the cluster domain denied) restarts the residency count instead of retrying
-at once, as a deny restarts a dynamic-mode domain's idle hysteresis.
+at once, as a deny restarts a dynamic-mode domain's idle hysteresis. The unit sees the deny
+through its pipeline (the result event in stage 1, the state in stage 3) and drops the hold in
+the third cycle after the completion; the cluster domain's policy unit applies no hold from the
+completion until that fall (:doc:`uarch_policy`, "Cluster hold"), so its handshakes' return to
+zero does not start the entry again under the old hold. With every member still down the hold
+rises again max(1, CL_HYST) cycles after it fell, and the next attempt follows it.
 
 Hold
 ----
@@ -264,6 +269,10 @@ cluster domain's result event or settled-mode change (seen in    the unit's even
 s) to the count and CL_EVT                                       CL_COUNT and CL_EVT in s + 3
 abort condition in cycle t during the entry, entry acknowledge   exit request in a + 3;
 taken in cycle a >= t                                            ABORTED with the exit answer
+the cluster domain's transition completes DENIED in cycle c    hold low in c + 3; with every
+(every member still down)                                        member down, high again in
+                                                                 c + 3 + max(1, CL_HYST); no
+                                                                 start under the hold between
 abort condition first in cycle t during the sequencer request    sequencer's cancel in t + 1
 (the sequencer then before its first switch step), ABORTED       (taken then); exit request in
 acknowledge seen in cycle a                                      a + 1; ABORTED with the exit
@@ -346,7 +355,8 @@ configured domain that is not a member; the state leaves IDLE only enabled witho
 error or the enable low puts it in IDLE in the next cycle (hold low); the residency counter is
 non-zero in COUNT and zero in IDLE and RUN; no down or abort event while IDLE; the member-down
 and wants-up views never both set for a domain, and set only for members; known values on every
-output. In ``arp_pmu_top``: at most one cluster holds a domain.
+output; a deny or fault of the cluster domain in HOLD ends the hold in the next cycle
+(``a_left_run``). In ``arp_pmu_top``: at most one cluster holds a domain.
 In ``arp_cluster_regs``: a count at its maximum stays there (no wrap), an event sets its CL_EVT
 bit whatever a same-cycle clear, never a write and a read strobe in one cycle.
 
@@ -359,8 +369,10 @@ the enable and by an error), a cluster-down entry, an abort, a count saturating;
 acknowledge, an abort condition first seen in the acknowledge's cycle, a deny taking precedence
 over a pending abort, a pending abort cancelled by an emergency, the sequencer's cancel raised
 (``c_seq_cancel``), the sequencer's ABORTED answer (``c_seq_aborted``), a cancel the sequencer
-ignored past the point of no return (the down leg answered DONE, ``c_past_point``), and an
-ABORTED completion; in ``arp_pd_seq``: a cancel taken in each of its stages and one ignored in
+ignored past the point of no return (the down leg answered DONE, ``c_past_point``), an
+ABORTED completion, a deny under the hold (``c_clu_deny``), a cycle in which the hold would have
+started the entry again had it been applied after that deny (``c_clu_deny_blocked``) and the
+hold's fall after it (``c_clu_deny_end``); in ``arp_pd_seq``: a cancel taken in each of its stages and one ignored in
 ``PH_STEP`` (:doc:`uarch_seq`).
 
 What was run
@@ -409,3 +421,23 @@ stage still 4 (kept until the next ABORTED). The reset stage (RST) was not reach
 level (the reset controller acknowledges an assertion within a few cycles); it is in the
 sequencer's scratch simulation. The feature's unit and top-level tests are not written by this
 change.
+
+For the deny under the hold (the policy unit applies no hold from a DENIED completion until the
+hold falls, :doc:`uarch_policy`, "Cluster hold") and the sequencer's code brought together
+(:doc:`uarch_seq`, "What was run"): ``make lint`` and ``make elab`` on both configurations
+(clean). Top-level tests on both configurations: top_cluster_stage, top_cluster_past,
+top_cluster_two, top_cluster_cfg, top_cluster_random_s1, top_cluster_lat, top_onoff, top_deny,
+top_dep, top_dyn_deny and top_corner, with top_random_bringup_s1: 23 of 23 pass
+(top_cluster_lat_phone 79 cycles worst, top_cluster_lat_bringup 67, as before). top_cluster_idle
+and top_cluster_devch still fail, on both configurations (the reasons are in the test list's
+known failures): in top_cluster_idle each denied attempt now comes a residency count after the
+previous deny and no abort is counted; the test then reads CL_STATUS right after the denied
+entry's close at the pins, in a cycle in which this unit is still in HOLD by its pipeline (the
+model accepts the read, the test's own expectation is COUNT). In top_cluster_devch the read of
+PD_STATUS [13] after a deny with an abort pending reads 1, as the register section states for a
+domain raised by a child (the member wants up). On Phone both tests also fail on checks that
+fail the same way on the RTL before this change (run on both). A designer's scratch probe
+(outside the repository) on Bring-up traced the deny in top_cluster_idle: the policy unit's
+DENIED completion in cycle c, the hold low from c + 3 with no start in between, the state COUNT
+from c + 4 and HOLD again from c + 63 at CL_HYST 60. The member wake latency was not probed
+again: the change acts only after a deny under the hold.
