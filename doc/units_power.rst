@@ -76,6 +76,9 @@ Domain policy unit (arp_pd_policy)
   emergency left it, while dynamic mode and raises apply again at once.
 - Cluster hold (``clu_hold_i``, ``clu_mode_i``, from the cluster unit whose cluster domain this
   is): while high, the own target is the lower of the own target and the cluster's idle mode.
+  A transition under the hold that ends DENIED leaves the hold unapplied until the hold falls
+  (the cluster unit lowers it after a deny and counts the residency again), so a denied entry
+  is never retried before a new residency count.
 - Effective target: OFF during an emergency, else ON when ``raise_i`` is high, otherwise the own
   target. Every transition
   reports its result (``last_result`` and an event pulse), also one started by ``raise_i`` or by
