@@ -1,10 +1,11 @@
 // Ring-oscillator monitor and busy-input pins of the PMU (specification: integration, ring
 // oscillator monitors and busy inputs), sized for the configuration under test, and the
 // observation points of the AVS units and governors on the interfaces between units (settled,
-// the AVS step request and acknowledge, the request path into each DVFS controller and the
-// governor's restart), which the test bench drives from the design's hierarchy: the AVS and
-// governor reference models time their predictions from them; every expected value comes from
-// the models. The monitor and busy-input models drive the inputs, asynchronously to aon_clk.
+// the AVS step request and acknowledge, the request path into each DVFS controller, the
+// governor's restart, and the AVS_CTRL enables and failed clear as they reach each AVS unit),
+// which the test bench drives from the design's hierarchy: the AVS and governor reference models
+// time their predictions from them; every expected value comes from the models. The monitor and
+// busy-input models drive the inputs, asynchronously to aon_clk.
 interface arp_avs_intf (
     input logic aon_clk
 );
@@ -27,4 +28,6 @@ interface arp_avs_intf (
   logic [NUM_DVFS-1:0]                          dv_fault;  // DVFS[k] in FAULT
   logic [NUM_DVFS-1:0]                          gov_restart;  // GOV_CTRL write reaching GOV[k]
   logic [NUM_DVFS-1:0]                          avs_en;  // AVS_CTRL enable reaching AVS[k]
+  logic [NUM_DVFS-1:0][NUM_ROSC-1:0]            avs_mon_en;  // monitor enables at AVS[k]
+  logic [NUM_DVFS-1:0][NUM_ROSC-1:0]            avs_fclr;  // failed clear pulse at AVS[k]
 endinterface

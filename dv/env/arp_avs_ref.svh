@@ -3,19 +3,25 @@
 // the DVFS controller's settled and target, the AVS acknowledge, and the monitor pins. It models
 // the register contents software wrote (AVS_CTRL, AVS_TIMING, AVS_TGT_i, AVS_VLIM_i, AVS_OFS_i),
 // the effective codes, the loop state, the rounds and the decisions, and checks at the pins:
-// - the round start: every monitor taking part requests together, 16 x max(period, 1) cycles
-//   after WAIT was entered (the domain settling, the enable, a decision or an AVS step's end),
-//   once every handshake has ended (the acknowledge synchronizer makes that 1 of 2 cycles);
+// - the round start: every ready monitor (taking part, its handshake ended) requests together,
+//   16 x max(period, 1) cycles after WAIT was entered (the domain settling, the enable, a
+//   decision or an AVS step's end); a monitor with a pending handshake is left out; with none
+//   ready the loop waits in WAIT (count held) and starts at the edge after the first cycle in
+//   which one is ready (the acknowledge synchronizer makes "ended" 1 of 2 cycles);
 // - each capture 2 or 3 cycles after the acknowledge rose at the pin (the synchronizer), the
 //   request held while it waits, a timed-out request held until its late acknowledge;
 // - no request outside a round, none withdrawn;
+// - each monitor's timeout from its round's start, whether or not the round is abandoned (a
+//   monitor of an abandoned round not captured in time fails as in MEASURE);
 // - the AVS step request 4 edges after the last capture's edge, only after a decision to step,
 //   released after the acknowledge, and the next round one period after its end.
 // Decisions (lowest count, band, up step 1, 2 or 4 codes, down step one, clamps, events limit,
 // timeout, bound and none, failed monitors), AVS_STATUS, AVS_EVT, AVS_CNT_m and AVS_OFS_i are
 // predicted for the register checks. The DVFS reference model takes its voltage codes from
 // eff_code (the effective code of each point). Times are aon_clk cycles, sampled 1 ns after the
-// rising edge: the value of cycle n is the value the flops took at edge n.
+// rising edge: the value of cycle n is the value the flops took at edge n. The monitor enables
+// and the failed clear of an AVS_CTRL write are taken as they reach the unit (a posted write
+// arrives some cycles after its APB transfer), as the loop enable is.
 class arp_avs_ref;
   // Loop states (AVS_STATUS[2:0]), with the unit's DECIDE and ADJUST sub-steps
   typedef enum int {
@@ -103,7 +109,10 @@ class arp_avs_ref;
   bit step_pend[NUM_DVFS];
   logic [7:0] step_code[NUM_DVFS];  // new effective code of a step
   int step_entry[NUM_DVFS];
-  bit reen_pend[NUM_DVFS][NUM_ROSC];  // re-enabled, its own handshake not yet ended
+  // Each monitor's timeout runs from its round's start until its capture or its timeout, also
+  // after the round is abandoned
+  bit tmo_on[NUM_DVFS][NUM_ROSC];
+  int unsigned tmo_cnt[NUM_DVFS][NUM_ROSC];  // cycle of the monitor's round (1 in its first)
   // Handshakes at the pins
   logic req_q[NUM_DVFS][NUM_ROSC];
   logic ack_h[NUM_DVFS][NUM_ROSC][3];  // acknowledge at the pins, cycles n, n-1, n-2
@@ -116,6 +125,8 @@ class arp_avs_ref;
   logic settled_q[NUM_DVFS];
   logic [3:0] tgt_q[NUM_DVFS];
   logic aack_q[NUM_DVFS];
+  logic mon_en_q[NUM_DVFS][NUM_ROSC];  // monitor enable at the unit in the previous cycle
+  logic fclr_q[NUM_DVFS][NUM_ROSC];  // failed clear at the unit in the previous cycle
   logic areq_q[NUM_DVFS];
   longint t_en_mismatch[NUM_DVFS];
   // Counts
@@ -124,6 +135,11 @@ class arp_avs_ref;
   int unsigned n_dec[NUM_DVFS][NUM_DEC];
   int unsigned n_evt[NUM_DVFS][4];
   longint t_round_start[NUM_DVFS];
+  int unsigned hold_run[NUM_DVFS];  // cycles of the hold in progress
+  int unsigned n_hold_cyc[NUM_DVFS];  // WAIT cycles with the period counted and none ready
+  int unsigned n_hold_start[NUM_DVFS];  // rounds that started after such a hold
+  int unsigned n_left_out[NUM_DVFS];  // rounds that left a monitor taking part out (pending)
+  int unsigned n_tout_out[NUM_DVFS];  // timeouts of monitors outside the round in progress
   longint t_round_end[NUM_DVFS];
   string log[NUM_DVFS][$];
 
@@ -173,6 +189,11 @@ class arp_avs_ref;
       n_rounds[k]      = 0;
       n_steps[k]       = 0;
       t_round_start[k] = -1;
+      n_hold_cyc[k]    = 0;
+      hold_run[k]      = 0;
+      n_hold_start[k]  = 0;
+      n_left_out[k]    = 0;
+      n_tout_out[k]    = 0;
       t_round_end[k]   = -1;
       for (int d = 0; d < NUM_DEC; d++) n_dec[k][d] = 0;
       for (int e = 0; e < 4; e++) n_evt[k][e] = 0;
@@ -185,7 +206,10 @@ class arp_avs_ref;
         part[k][m]      = 1'b0;
         done[k][m]      = 1'b0;
         rcnt_val[k][m]  = '0;
-        reen_pend[k][m] = 1'b0;
+        tmo_on[k][m]    = 1'b0;
+        tmo_cnt[k][m]   = 0;
+        mon_en_q[k][m]  = 1'b1;
+        fclr_q[k][m]    = 1'b0;
         req_q[k][m]     = 1'b0;
         for (int j = 0; j < 3; j++) ack_h[k][m][j] = 1'b0;
         cnt_pin_q[k][m] = '0;
@@ -268,9 +292,9 @@ class arp_avs_ref;
     return eff_of(k, i, int'(b));
   endfunction
 
-  // Monitor m takes part in rounds (enabled, not failed)
+  // Monitor m takes part in the loop (enabled at the unit, not failed)
   function bit takes_part(int unsigned k, int unsigned m);
-    return mon_en(k, m) && !failed[k][m];
+    return mon_en_q[k][m] === 1'b1 && !failed[k][m];
   endfunction
 
   function bit none_left(int unsigned k);
@@ -306,12 +330,8 @@ class arp_avs_ref;
       v[5:4] = data[5:4];
       for (int m = 0; m < NUM_ROSC; m++) begin
         v[8+m] = data[8+m];
-        // Enable written 1 clears failed; m takes part from the first round that starts after
-        // its own handshake ended
-        if (data[8+m] && failed[k][m]) begin
-          failed[k][m] = 1'b0;
-          if (hs_open[k][m]) reen_pend[k][m] = 1'b1;
-        end
+        // Enable written 1 clears failed once the write reaches the unit (fclr_q); m joins the
+        // first round that starts once it is ready (its handshake ended)
       end
       ctrl[k] = v;
     end else if (off == AVS_TIMING) begin
@@ -367,10 +387,11 @@ class arp_avs_ref;
 
   // No predicted register value of domain k changed in the last n cycles and none will for at
   // least 30 cycles (a read's transfer): not in a round, a decision or the table write, not
-  // within 30 cycles of a round start
+  // within 30 cycles of a round start, no handshake pending that can still be captured or time
+  // out (a timed-out monitor's late handshake changes no register)
   function bit quiet(int unsigned k, int unsigned n = 4);
     if (st[k] inside {S_MEASURE, S_DEC_LD, S_DEC_CMP, S_ADJ_T1, S_ADJ_T2}) return 1'b0;
-    for (int m = 0; m < NUM_ROSC; m++) if (hs_open[k][m]) return 1'b0;
+    for (int m = 0; m < NUM_ROSC; m++) if (hs_open[k][m] && !late[k][m]) return 1'b0;
     if (st[k] == S_WAIT && pcnt[k] + 30 >= period_cycles(k)) return 1'b0;
     return now - t_reg_chg[k] > n;
   endfunction
@@ -398,18 +419,15 @@ class arp_avs_ref;
     endcase
   endfunction
 
-  // Every handshake that holds a round start had ended in the previous cycle (same encoding)
-  function int all_ended_prev(int unsigned k);
-    int r;
-    r = 1;
-    for (int m = 0; m < NUM_ROSC; m++) begin
-      int e;
-      if (!takes_part(k, m) || reen_pend[k][m]) continue;
-      e = ended_prev(k, m);
-      if (e == 0) return 0;
-      if (e < 0) r = -1;
-    end
-    return r;
+  // Monitor m was ready in the previous cycle (taking part, its handshake ended; same encoding)
+  function int ready_prev(int unsigned k, int unsigned m);
+    if (!takes_part(k, m)) return 0;
+    return ended_prev(k, m);
+  endfunction
+
+
+  function int unsigned n_hold_now(int unsigned k);
+    return hold_run[k];
   endfunction
 
   function void enter_wait(int unsigned k);
@@ -418,12 +436,15 @@ class arp_avs_ref;
     pcnt_exact[k] = 1'b1;
   endfunction
 
-  // OFF / STOPPED / SUSPENDED / WAIT from the previous cycle's enable and settled
-  function void rest_state(int unsigned k, logic en, logic settled);
+  // OFF / STOPPED / SUSPENDED / WAIT from the previous cycle's enable and settled; nl: no
+  // monitor taking part (from the loop's rest states, the previous cycle's; at the end of a
+  // round, a decision or an adjustment, with a failure at this edge counted)
+  function void rest_state(int unsigned k, logic en, logic settled, bit nl);
+    hold_run[k] = 0;
     if (en !== 1'b1) begin
       st[k]   = S_OFF;
       pcnt[k] = 0;
-    end else if (none_left(k)) begin
+    end else if (nl) begin
       if (st[k] != S_STOPPED) begin
         set_evt(k, E_NONE);
         log[k].push_back("STOPPED");
@@ -517,22 +538,36 @@ class arp_avs_ref;
     logic       aack;
     logic       areq;
     bit         started;
-    bit         fell    [NUM_ROSC];
-    bit         rose    [NUM_ROSC];
+    bit         fell      [NUM_ROSC];
+    bit         rose      [NUM_ROSC];
     int         ae;
+    bit         none_prev;
+    int         rdy       [NUM_ROSC];
     st_e        st_prev;
-    en      = vif.avs_en[k];
-    settled = vif.settled[k];
-    tg      = vif.tgt_opp[k];
-    aack    = vif.avs_ack[k];
-    areq    = vif.avs_req[k];
-    st_prev = st[k];
+    en        = vif.avs_en[k];
+    settled   = vif.settled[k];
+    tg        = vif.tgt_opp[k];
+    aack      = vif.avs_ack[k];
+    areq      = vif.avs_req[k];
+    st_prev   = st[k];
+    // No monitor took part in the previous cycle, and which were ready (before this edge's
+    // timeouts and failed clears)
+    none_prev = none_left(k);
+    for (int m = 0; m < NUM_ROSC; m++) rdy[m] = ready_prev(k, m);
     // The enable at the unit against the register software wrote (the write's arrival takes a
     // few cycles)
-    if ((en === 1'b1) != enabled(k)) begin
+    if ((en === 1'b1) != enabled(k) || vif.avs_mon_en[k] !== ctrl[k][8+:NUM_ROSC]) begin
       if (t_en_mismatch[k] < 0) t_en_mismatch[k] = now;
       else if (now - t_en_mismatch[k] > 16) begin
-        err(k, $sformatf("AVS_CTRL enable at the unit %b, written %0b", en, enabled(k)));
+        err(k, $sformatf(
+            "AVS_CTRL enable at the unit %b, monitor enables %b, written %0b, %b",
+            en,
+            vif.avs_mon_en[k],
+            enabled(
+                k
+            ),
+            ctrl[k][8+:NUM_ROSC]
+            ));
         t_en_mismatch[k] = now;
       end
     end else t_en_mismatch[k] = -1;
@@ -556,6 +591,8 @@ class arp_avs_ref;
               ));
         end
         if (!late[k][m]) begin
+          // Captured in time: its timeout stops (also in an abandoned round)
+          tmo_on[k][m] = 1'b0;
           if (cnt_val[k][m] != cnt_pin_q[k][m] || !cnt_valid[k][m] || cnt_tout[k][m])
             reg_changed(k);
           cnt_val[k][m]   = cnt_pin_q[k][m];
@@ -575,44 +612,64 @@ class arp_avs_ref;
       if (fell[m] && vif.rosc_ack[k][m] !== 1'b1 && check_en)
         err(k, $sformatf("monitor %0d acknowledge fell before its request", m));
     end
-    // Timeouts at the end of the previous cycle: a monitor of the round not done and not
-    // captured in it, in the round's cycle equal to the timeout
-    if (st_prev == S_MEASURE && in_round[k] && mon_timeout(
-            k
-        ) != 0 && rcnt[k] == mon_timeout(
-            k
-        )) begin
-      for (int m = 0; m < NUM_ROSC; m++) begin
-        if (!part[k][m] || done[k][m]) continue;
-        done[k][m]      = 1'b1;
+    // Failed clears that reached the unit in the previous cycle (a timeout at this edge wins)
+    for (int m = 0; m < NUM_ROSC; m++) begin
+      if (fclr_q[k][m] === 1'b1 && failed[k][m]) begin
+        failed[k][m] = 1'b0;
+        reg_changed(k);
+        log[k].push_back($sformatf("CLR%0d", m));
+      end
+    end
+    // Timeouts at the end of the previous cycle: a monitor not captured in it, in the cycle of
+    // its round equal to the timeout, whether the round is in progress or was abandoned
+    for (int m = 0; m < NUM_ROSC; m++) begin
+      if (!tmo_on[k][m]) continue;
+      if (mon_timeout(k) != 0 && tmo_cnt[k][m] == mon_timeout(k)) begin
+        tmo_on[k][m]    = 1'b0;
         late[k][m]      = 1'b1;
-        round_tout[k]   = 1'b1;
         cnt_tout[k][m]  = 1'b1;
         cnt_valid[k][m] = 1'b0;
         failed[k][m]    = 1'b1;
+        reg_changed(k);
         set_evt(k, E_TIMEOUT);
-        log[k].push_back($sformatf("T%0d", m));
-      end
+        if (in_round[k] && part[k][m] && !done[k][m]) begin
+          done[k][m]    = 1'b1;
+          round_tout[k] = 1'b1;
+          log[k].push_back($sformatf("T%0d", m));
+        end else begin
+          n_tout_out[k]++;
+          log[k].push_back($sformatf("T%0d(out)", m));
+        end
+      end else tmo_cnt[k][m]++;
     end
     // ---- Loop state: the transition at this cycle's edge from the previous cycle ----
     started = 1'b0;
     case (st_prev)
-      S_OFF, S_SUSP, S_STOPPED: rest_state(k, en_q[k], settled_q[k]);
+      S_OFF, S_SUSP, S_STOPPED: rest_state(k, en_q[k], settled_q[k], none_prev);
       S_WAIT: begin
-        if (en_q[k] !== 1'b1 || none_left(k) || settled_q[k] !== 1'b1) begin
-          rest_state(k, en_q[k], settled_q[k]);
+        if (en_q[k] !== 1'b1 || none_prev || settled_q[k] !== 1'b1) begin
+          rest_state(k, en_q[k], settled_q[k], none_prev);
         end else if (pcnt[k] >= period_cycles(k)) begin
-          ae      = all_ended_prev(k);
-          // The start is seen at the pins in this cycle
+          // The period is counted: a round starts with the monitors ready in the previous cycle
+          // (seen at the pins in this cycle); with none ready the count is held
+          ae = 0;
+          for (int m = 0; m < NUM_ROSC; m++) begin
+            if (rdy[m] == 1) ae = 1;
+            else if (rdy[m] < 0 && ae == 0) ae = -1;
+          end
           started = 1'b0;
-          for (int m = 0; m < NUM_ROSC; m++) if (rose[m]) started = 1'b1;
+          for (int m = 0; m < NUM_ROSC; m++) if (rose[m] && rdy[m] != 0) started = 1'b1;
           if (ae == 1 && !started) begin
             err(k, $sformatf(
-                "no round started after %0d cycles of WAIT (period %0d)", pcnt[k], period_cycles(k)
+                "no round started after %0d cycles of WAIT (period %0d) with a monitor ready",
+                pcnt[k] + n_hold_now(
+                    k
+                ),
+                period_cycles(
+                    k
+                )
                 ));
             started = 1'b1;
-          end else if (ae == 0 && started) begin
-            err(k, "round started before every handshake had ended");
           end
           if (started) begin
             st[k]         = S_MEASURE;
@@ -622,13 +679,32 @@ class arp_avs_ref;
             round_tout[k] = 1'b0;
             n_rounds[k]++;
             t_round_start[k] = now;
-            for (int m = 0; m < NUM_ROSC; m++) begin
-              part[k][m] = takes_part(k, m) && (!reen_pend[k][m] || ended_prev(k, m) == 1);
-              if (part[k][m]) reen_pend[k][m] = 1'b0;
-              done[k][m] = !part[k][m];
-              if (part[k][m]) late[k][m] = 1'b0;
+            if (hold_run[k] > 0) begin
+              n_hold_start[k]++;
+              log[k].push_back($sformatf("HELD%0d", hold_run[k]));
             end
-          end else pcnt[k]++;
+            hold_run[k] = 0;
+            for (int m = 0; m < NUM_ROSC; m++) begin
+              part[k][m] = rdy[m] == 1 || (rdy[m] < 0 && rose[m]);
+              done[k][m] = !part[k][m];
+              if (part[k][m]) begin
+                late[k][m]    = 1'b0;
+                tmo_on[k][m]  = 1'b1;
+                tmo_cnt[k][m] = 1;
+              end
+            end
+            for (int m = 0; m < NUM_ROSC; m++) begin
+              if (rdy[m] != 1 && mon_en_q[k][m] === 1'b1 && !failed[k][m] && !part[k][m]) begin
+                n_left_out[k]++;
+                log[k].push_back($sformatf("OUT%0d", m));
+                break;
+              end
+            end
+          end else begin
+            // No monitor ready: WAIT with the count held
+            n_hold_cyc[k]++;
+            hold_run[k]++;
+          end
         end else pcnt[k]++;
       end
       S_MEASURE: begin
@@ -636,34 +712,35 @@ class arp_avs_ref;
         all_done = 1'b1;
         for (int m = 0; m < NUM_ROSC; m++) if (!done[k][m]) all_done = 1'b0;
         if (en_q[k] !== 1'b1 || settled_q[k] !== 1'b1) begin
-          // Abandoned: no decision, no timeout counted; the handshakes complete on their own
+          // Abandoned: no decision; the handshakes complete on their own and each monitor's
+          // timeout runs on (tmo_on)
           in_round[k] = 1'b0;
           note_dec(k, D_ABANDON);
           log[k].push_back("ABANDON");
-          rest_state(k, en_q[k], settled_q[k]);
+          rest_state(k, en_q[k], settled_q[k], none_left(k));
         end else if (all_done) begin
           in_round[k]    = 1'b0;
           t_round_end[k] = now;
           if (round_tout[k]) begin
             note_dec(k, D_TIMEOUT);
-            rest_state(k, en_q[k], settled_q[k]);
+            rest_state(k, en_q[k], settled_q[k], none_left(k));
           end else st[k] = S_DEC_LD;
         end else rcnt[k]++;
       end
-      S_DEC_LD:                 st[k] = S_DEC_CMP;
+      S_DEC_LD: st[k] = S_DEC_CMP;
       S_DEC_CMP: begin
         decide(k);
         if (step_pend[k]) st[k] = S_ADJ_T1;
-        else rest_state(k, en_q[k], settled_q[k]);
+        else rest_state(k, en_q[k], settled_q[k], none_left(k));
       end
-      S_ADJ_T1:                 st[k] = S_ADJ_T2;
+      S_ADJ_T1: st[k] = S_ADJ_T2;
       S_ADJ_T2: begin
         // The table holds the new effective code from this edge; the request rises with it
         st[k] = S_ADJ_REQ;
       end
-      S_ADJ_REQ:                if (aack_q[k] === 1'b1) st[k] = S_ADJ_REL;
-      S_ADJ_REL:                if (aack_q[k] !== 1'b1) rest_state(k, en_q[k], settled_q[k]);
-      default:                  ;
+      S_ADJ_REQ: if (aack_q[k] === 1'b1) st[k] = S_ADJ_REL;
+      S_ADJ_REL: if (aack_q[k] !== 1'b1) rest_state(k, en_q[k], settled_q[k], none_left(k));
+      default: ;
     endcase
     // ---- Outputs of this cycle against the pins ----
     for (int m = 0; m < NUM_ROSC; m++) begin
@@ -709,6 +786,10 @@ class arp_avs_ref;
         hs_open[k][m] = 1'b0;
         late[k][m]    = 1'b0;
       end
+    end
+    for (int m = 0; m < NUM_ROSC; m++) begin
+      mon_en_q[k][m] = vif.avs_mon_en[k][m];
+      fclr_q[k][m]   = vif.avs_fclr[k][m];
     end
     en_q[k]      = en;
     settled_q[k] = settled;

@@ -7,6 +7,7 @@
 `include "arp_test_avs_bound.svh"
 `include "arp_test_avs_timeout.svh"
 `include "arp_test_avs_fail.svh"
+`include "arp_test_avs_abandon.svh"
 `include "arp_test_avs_upstep.svh"
 `include "arp_test_avs_susp.svh"
 `include "arp_test_avs_opp.svh"
@@ -23,6 +24,7 @@ function automatic arp_test_base create_avs_test(string name, arp_env env);
   arp_test_avs_bound   t_bound;
   arp_test_avs_timeout t_timeout;
   arp_test_avs_fail    t_fail;
+  arp_test_avs_abandon t_abandon;
   arp_test_avs_upstep  t_upstep;
   arp_test_avs_susp    t_susp;
   arp_test_avs_opp     t_opp;
@@ -59,6 +61,10 @@ function automatic arp_test_base create_avs_test(string name, arp_env env);
     "avs_fail": begin
       t_fail = new(env, name);
       return t_fail;
+    end
+    "avs_abandon": begin
+      t_abandon = new(env, name);
+      return t_abandon;
     end
     "avs_upstep": begin
       t_upstep = new(env, name);

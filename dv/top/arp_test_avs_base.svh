@@ -153,47 +153,59 @@ class arp_test_avs_base extends arp_pdt_base;
   endtask
 
   // ---- Waits ----------------------------------------------------------------------------------
+  // Each wait is bounded by the cycles its caller sizes from the stimulus; one that runs out ends
+  // the test (wait_expired), naming what it waited for and what the models showed.
   // Until the AVS model counts n more decisions d of domain k (arp_avs_ref::dec_e)
   task wait_avs_dec(int unsigned k, int d, int unsigned n, int unsigned timeout, string what);
     int unsigned n0;
     int unsigned i;
     n0 = avs.n_dec[k][d];
     i  = 0;
+    env.drv.wait_begin(what);
     while (avs.n_dec[k][d] < n0 + n && i < timeout) begin
       env.wait_cycles(1);
       i++;
     end
-    check(avs.n_dec[k][d] >= n0 + n, $sformatf(
-          "%s: waited %0d cycles for %0d decisions %s of domain %0d, the model counted %0d (%s)",
-          what,
-          timeout,
-          n,
-          arp_avs_ref::dec_e'(d),
-          k,
-          avs.n_dec[k][d] - n0,
-          avs.log_str(
-              k
-          )
-          ));
+    env.drv.wait_end(what);
+    if (avs.n_dec[k][d] < n0 + n) begin
+      wait_expired($sformatf(
+                   "%s (%0d decisions %s of AVS domain %0d)", what, n, arp_avs_ref::dec_e'(d), k),
+                   timeout, $sformatf(
+                   "the model counted %0d, state %s (%s)",
+                   avs.n_dec[k][d] - n0,
+                   avs.st[k].name(),
+                   avs.log_str(
+                       k
+                   )
+                   ));
+    end
   endtask
 
   // Until the AVS model is in state s on domain k
   task wait_avs_state(int unsigned k, arp_avs_ref::st_e s, int unsigned timeout, string what);
     int unsigned i;
     i = 0;
+    env.drv.wait_begin(what);
     while (avs.st[k] != s && i < timeout) begin
       env.wait_cycles(1);
       i++;
     end
-    check(avs.st[k] == s, $sformatf(
-          "%s: waited %0d cycles for AVS state %s of domain %0d, the model is in %s",
-          what,
-          timeout,
-          s.name(),
-          k,
-          avs.st[k].name()
-          ));
+    env.drv.wait_end(what);
+    if (avs.st[k] != s) begin
+      wait_expired($sformatf("%s (AVS state %s of domain %0d)", what, s.name(), k), timeout,
+                   $sformatf("the model is in %s (%s)", avs.st[k].name(), avs.log_str(k)));
+    end
   endtask
+
+  // Cycles in which an AVS register read of domain k can wait for a stretch with no predicted
+  // change: a round (its timeout, or 300 cycles of handshakes with no timeout), the period, and
+  // the decision and table write, four times over
+  function int unsigned avs_quiet_lim(int unsigned k);
+    int unsigned tmo;
+    tmo = avs.mon_timeout(k);
+    if (tmo == 0 || tmo < 300) tmo = 300;
+    return 4 * (avs.period_cycles(k) + tmo + 400);
+  endfunction
 
   // Until the governor model counts n more windows of domain k (and their requests are seen)
   task wait_windows(int unsigned k, int unsigned n, string what);
@@ -203,18 +215,16 @@ class arp_test_avs_base extends arp_pdt_base;
     n0  = gov.n_windows[k];
     lim = (n + 2) * gov.win_len(k) + 200;
     i   = 0;
+    env.drv.wait_begin(what);
     while (gov.n_windows[k] < n0 + n && i < lim) begin
       env.wait_cycles(1);
       i++;
     end
-    check(gov.n_windows[k] >= n0 + n, $sformatf(
-          "%s: waited %0d cycles for %0d windows of domain %0d, the model counted %0d",
-          what,
-          lim,
-          n,
-          k,
-          gov.n_windows[k] - n0
-          ));
+    env.drv.wait_end(what);
+    if (gov.n_windows[k] < n0 + n) begin
+      wait_expired($sformatf("%s (%0d governor windows of domain %0d)", what, n, k), lim, $sformatf(
+                   "the model counted %0d", gov.n_windows[k] - n0));
+    end
     // The window's request reaches the path two cycles after its last cycle
     env.wait_cycles(4);
   endtask
@@ -225,21 +235,16 @@ class arp_test_avs_base extends arp_pdt_base;
     longint lim;
     lim = (n + 2) * gov.win_len(k) + 200;
     j   = 0;
+    env.drv.wait_begin(what);
     while (chk.dvfs.req[k] != i && j < lim) begin
       env.wait_cycles(1);
       j++;
     end
-    check(chk.dvfs.req[k] == i, $sformatf(
-          "%s: requested index of domain %0d is %0d after %0d cycles, expected %0d (%s)",
-          what,
-          k,
-          chk.dvfs.req[k],
-          lim,
-          i,
-          gov.log_str(
-              k
-          )
-          ));
+    env.drv.wait_end(what);
+    if (chk.dvfs.req[k] != i) begin
+      wait_expired($sformatf("%s (requested index %0d of domain %0d)", what, i, k), lim, $sformatf(
+                   "the requested index is %0d (%s)", chk.dvfs.req[k], gov.log_str(k)));
+    end
   endtask
 
   // ---- Register checks ------------------------------------------------------------------------
@@ -249,14 +254,24 @@ class arp_test_avs_base extends arp_pdt_base;
   task avs_rd(int unsigned k, logic [7:0] off, output logic [31:0] r, output bit ok);
     int unsigned n;
     longint      t0;
-    ok = 1'b0;
+    int unsigned lim;
+    ok  = 1'b0;
+    lim = avs_quiet_lim(k);
     for (int tries = 0; tries < 8 && !ok; tries++) begin
       n = 0;
+      env.drv.wait_begin("a stretch with no AVS register change");
       while (!avs.quiet(
           k
-      ) && n < 40000) begin
+      ) && n < lim) begin
         env.wait_cycles(1);
         n++;
+      end
+      env.drv.wait_end("a stretch with no AVS register change");
+      if (!avs.quiet(k)) begin
+        wait_expired(
+            $sformatf(
+            "a stretch with no predicted change to read AVS register 0x%02h of domain %0d", off, k),
+            lim, $sformatf("the model is in %s (%s)", avs.st[k].name(), avs.log_str(k)));
       end
       t0 = avs.now;
       chk.urd(avs.addr(k, off), r);

@@ -42,6 +42,8 @@ module tb_arp_pmu;
     assign avs_if.dv_fault[k]    = u_dut.u_top.dvfs_sts[k].fault;
     assign avs_if.gov_restart[k] = u_dut.u_top.gov_restart[k];
     assign avs_if.avs_en[k]      = u_dut.u_top.avs_en[k];
+    assign avs_if.avs_mon_en[k]  = u_dut.u_top.avs_mon_en[k];
+    assign avs_if.avs_fclr[k]    = u_dut.u_top.avs_fail_clr[k];
     // In every test: a monitor request rises only with the loop enabled (a round starts only
     // enabled); the reference model checks the rest where a test starts it
     for (genvar m = 0; m < NUM_ROSC; m++) begin : g_mon_req
