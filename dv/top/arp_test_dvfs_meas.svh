@@ -11,6 +11,11 @@
 // AVS step is due), and every request of the measurement is the governor's (selected, every busy
 // input high, one-window hysteresis, GOV_PTS minimum, maximum and up point all the target), on
 // the path DVFS_REQ takes; the AVS and governor reference models check both units throughout.
+// Since the governor makes one request per window, the pairs are taken in the order of an
+// Eulerian circuit of the complete directed graph on the points (each pair's target is the
+// next pair's start point), so every one of the NUM_OPP x (NUM_OPP - 1) ordered pairs is
+// measured with one governor request instead of two; before each measured request the domain
+// has been settled at the start point for at least 20 cycles, as in the default order.
 class arp_test_dvfs_meas extends arp_pdt_base;
   localparam real LIMIT_CYCLES = 16.0;
 
@@ -57,13 +62,57 @@ class arp_test_dvfs_meas extends arp_pdt_base;
     avsgov.gov_wr(k, arp_gov_ref::GOV_PTS, {12'd0, 4'(i), 4'd0, 4'(i), 4'd0, 4'(i)});
     // The request comes at the end of the next window (256 cycles)
     n = 0;
+    env.drv.wait_begin("the governor's request");
     while (chk.dvfs.req[k] != int'(i) && n < 3 * 256 + 50) begin
       env.wait_cycles(1);
       n++;
     end
-    check(chk.dvfs.req[k] == int'(i), $sformatf(
-          "no governor request of point %0d within %0d cycles", i, n));
+    env.drv.wait_end("the governor's request");
+    if (chk.dvfs.req[k] != int'(i)) begin
+      wait_expired($sformatf("the governor's request of point %0d", i), 3 * 256 + 50, $sformatf(
+                   "requested index %0d (%s)", chk.dvfs.req[k], env.avs.gov.log_str(k)));
+    end
   endtask
+
+  // Ordered pairs of points: the default order (every a, then every b), or (chain) the steps of
+  // an Eulerian circuit from point 0 of the complete directed graph on the NUM_OPP points
+  // (Hierholzer's construction: each vertex's out-edges taken in increasing order), in which
+  // each pair starts at the previous pair's target
+  function void pair_order(bit chain, ref int pa[$], ref int pb[$]);
+    int nxt [NUM_OPP];
+    int stk [      $];
+    int circ[      $];
+    pa.delete();
+    pb.delete();
+    if (!chain) begin
+      for (int a = 0; a < NUM_OPP; a++) begin
+        for (int b = 0; b < NUM_OPP; b++) begin
+          if (a == b) continue;
+          pa.push_back(a);
+          pb.push_back(b);
+        end
+      end
+      return;
+    end
+    foreach (nxt[v]) nxt[v] = 0;
+    stk.push_back(0);
+    while (stk.size() > 0) begin
+      int v;
+      v = stk[$];
+      if (nxt[v] == v) nxt[v]++;
+      if (nxt[v] < NUM_OPP) begin
+        stk.push_back(nxt[v]);
+        nxt[v]++;
+      end else begin
+        circ.push_front(v);
+        void'(stk.pop_back());
+      end
+    end
+    for (int i = 0; i + 1 < circ.size(); i++) begin
+      pa.push_back(circ[i]);
+      pb.push_back(circ[i+1]);
+    end
+  endfunction
 
   task watch(int unsigned c);
     forever begin
@@ -85,13 +134,17 @@ class arp_test_dvfs_meas extends arp_pdt_base;
 
   task pdt_body();
     int unsigned k;
-    int unsigned cs      [$];
+    int unsigned cs      [      $];
     int          id;
     real         worst;
     int          worst_a;
     int          worst_b;
     int unsigned n_pairs;
     int unsigned n_miss;
+    int          pa      [      $];
+    int          pb      [      $];
+    bit          seen    [NUM_OPP] [NUM_OPP];
+    bit          chain;
     k                   = 0;
     worst               = 0.0;
     worst_a             = -1;
@@ -116,16 +169,34 @@ class arp_test_dvfs_meas extends arp_pdt_base;
     id = probe_id(k);
     check(id >= 0, "no DVFS controller probe matches the divider command of domain 0");
     if (id < 0) return;
-    for (int a = 0; a < NUM_OPP; a++) begin
-      for (int b = 0; b < NUM_OPP; b++) begin
+    chain = avsgov != null;
+    pair_order(chain, pa, pb);
+    foreach (seen[a, b]) seen[a][b] = 1'b0;
+    foreach (pa[i]) begin
+      seen[pa[i]][pb[i]] = 1'b1;
+      check(pa[i] != pb[i] && (i == 0 || !chain || pa[i] == pb[i-1]), $sformatf(
+            "test error: pair %0d (%0d -> %0d) of the order", i, pa[i], pb[i]));
+    end
+    foreach (seen[a, b]) begin
+      if (a != b)
+        check(seen[a][b], $sformatf("test error: pair %0d -> %0d not in the order", a, b));
+    end
+    foreach (pa[p]) begin
+      int a;
+      int b;
+      a = pa[p];
+      b = pb[p];
+      begin
         realtime t_req;
         realtime t0;
         realtime t_end;
         real     cyc;
         realtime per_b;
-        if (a == b) continue;
-        meas_req(k, a);
-        wait_dvfs(k, 4000, $sformatf("to point %0d", a));
+        // In the chain the domain is at a already: settled at the previous pair's end
+        if (!chain || p == 0) begin
+          meas_req(k, a);
+          wait_dvfs(k, 4000, $sformatf("to point %0d", a));
+        end
         env.wait_cycles(20);
         foreach (cs[i]) rises[cs[i]].delete();
         rec_on = 1'b1;
