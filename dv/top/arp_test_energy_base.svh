@@ -7,8 +7,9 @@
 class arp_test_energy_base extends arp_pdt_base;
 
   arp_en_model en;
-  bit          cls_seen [NUM_PD][5];  // classes each domain was seen in by the model
+  bit cls_seen[NUM_PD][5];  // classes each domain was seen in by the model
   int unsigned n_reads0;
+  int unsigned dec0[NUM_DVFS];  // decisions of each DVFS domain at the last dec_mark
 
   function new(arp_env env, string name);
     super.new(env, name);
@@ -188,6 +189,71 @@ class arp_test_energy_base extends arp_pdt_base;
           n
           ));
   endtask
+
+  // Marks every DVFS domain's decision count at once: the throttles run side by side, so a test
+  // that waits for one domain's decisions and then another's must count each domain's from the
+  // same cycle (and check each by its number), not from the end of the previous domain's wait
+  function void dec_mark();
+    for (int k = 0; k < NUM_DVFS; k++) dec0[k] = en.thr[k].dec_log_t.size();
+  endfunction
+
+  // Waits until every DVFS domain has made n decisions since the mark (bounded by n + 2 of the
+  // longest window, from now, and the writes that enable the throttles)
+  task wait_dec_all(int unsigned n, string what);
+    longint lim;
+    longint i;
+    bit     ok;
+    lim = 64 + 100 * NUM_DVFS;
+    for (int k = 0; k < NUM_DVFS; k++) begin
+      longint l;
+      l = longint'(n + 2) * (longint'(1) << en.thr[k].win_exp()) + 64 + 100 * NUM_DVFS;
+      if (l > lim) lim = l;
+    end
+    i = 0;
+    env.drv.wait_begin(what);
+    forever begin
+      ok = 1'b1;
+      for (int k = 0; k < NUM_DVFS; k++) if (en.thr[k].dec_log_t.size() < dec0[k] + n) ok = 1'b0;
+      if (ok || i >= lim) break;
+      env.wait_cycles(1);
+      i++;
+    end
+    env.drv.wait_end(what);
+    if (!ok) begin
+      string s;
+      s = "";
+      for (int k = 0; k < NUM_DVFS; k++)
+      s = {s, $sformatf(" DVFS %0d: %0d", k, en.thr[k].dec_log_t.size() - dec0[k])};
+      wait_expired($sformatf("%s (%0d budget decisions of every DVFS domain)", what, n), lim, {
+                   "decisions since the mark:", s});
+    end
+  endtask
+
+  // Decision number n (1: the first) since the mark of DVFS domain k was of kind dk with cap
+  // cap_exp
+  function void check_dec(int unsigned k, int unsigned n, int dk, int cap_exp, string what);
+    int i;
+    i = int'(dec0[k] + n) - 1;
+    if (n == 0 || i >= en.thr[k].dec_log_t.size()) begin
+      check(1'b0, $sformatf("%s: DVFS %0d made no decision number %0d", what, k, n));
+      return;
+    end
+    check(en.thr[k].dec_log_kind[i] == dk && en.thr[k].dec_log_cap[i] == cap_exp, $sformatf(
+          "%s: DVFS %0d decision %0d (cycle %0d) %s with cap %0d, expected %s with cap %0d",
+          what,
+          k,
+          n,
+          en.thr[k].dec_log_t[i],
+          arp_en_thr::dec_name(
+              en.thr[k].dec_log_kind[i]
+          ),
+          en.thr[k].dec_log_cap[i],
+          arp_en_thr::dec_name(
+              dk
+          ),
+          cap_exp
+          ));
+  endfunction
 
   // The last decision of DVFS domain k was of kind dk with cap cap_exp
   function void check_last_dec(int unsigned k, int dk, int cap_exp, string what);

@@ -98,24 +98,26 @@ class arp_test_energy_gov extends arp_test_energy_base;
     end
     for (int k = 0; k < NUM_DVFS; k++) wait_req(k, mid, "governor down to the middle point");
     for (int k = 0; k < NUM_DVFS; k++) expect_point(k, mid, 8000, "governor at the middle point");
-    // First window over the budget: the cap to the requested index minus one
+    // First window over the budget: the cap to the requested index minus one (the domains'
+    // throttles run side by side: each domain's decisions are counted from one mark and checked
+    // by their number)
+    dec_mark();
     for (int k = 0; k < NUM_DVFS; k++) begin
       env.wr(eb_addr(k, EB_BUDGET), 32'd1);
       eb_ctrl(k, 1'b1, WIN, 0, 1);
     end
+    wait_dec_all(2, "two windows over the budget under the governor");
     for (int k = 0; k < NUM_DVFS; k++) begin
-      wait_decisions(k, 1, "first window over the budget under the governor");
-      check_last_dec(k, arp_en_thr::DEC_LOWERED, mid - 1,
-                     "first lowering below the requested index");
-      wait_decisions(k, 1, "second window over the budget under the governor");
-      check_last_dec(k, arp_en_thr::DEC_LOWERED, mid - 2, "second lowering");
+      check_dec(k, 1, arp_en_thr::DEC_LOWERED, mid - 1, "first lowering below the requested index");
+      check_dec(k, 2, arp_en_thr::DEC_LOWERED, mid - 2, "second lowering");
       rd_eb(k);
     end
     // The governor's minimum at the top: it requests the top point, above the cap
     for (int k = 0; k < NUM_DVFS; k++) gov_pts(k, NUM_OPP - 1);
     for (int k = 0; k < NUM_DVFS; k++) wait_req(k, NUM_OPP - 1, "governor to the top point");
+    dec_mark();
+    wait_dec_all(NUM_OPP, "lowerings with the requested index above the cap");
     for (int k = 0; k < NUM_DVFS; k++) begin
-      wait_decisions(k, NUM_OPP, "lowerings with the requested index above the cap");
       check_last_dec(k, arp_en_thr::DEC_FLOOR, 0, "at the floor with the governor at the top");
       exp[k] = 0;
     end
@@ -126,8 +128,9 @@ class arp_test_energy_gov extends arp_test_energy_base;
       env.wr(eb_addr(k, EB_BUDGET), 32'hFFFF_FFFF);
       env.wr(eb_addr(k, EB_RELEASE), 32'hFFFF_FFFF);
     end
+    dec_mark();
+    wait_dec_all(NUM_OPP, "release under the governor");
     for (int k = 0; k < NUM_DVFS; k++) begin
-      wait_decisions(k, NUM_OPP, "release under the governor");
       check(en.thr[k].T == NUM_OPP - 1, $sformatf(
             "DVFS %0d: cap %0d after the release", k, en.thr[k].T));
       rd_eb(k);

@@ -51,19 +51,22 @@ class arp_test_energy_throttle extends arp_test_energy_base;
     en.irq_line_chk = 1'b1;
     check_irq_raw(1'b0, "before the throttle");
     // Down to the floor: a budget of 1 per cycle is below every window's energy
+    // (the domains' throttles run side by side: each domain's decisions are counted from one
+    // mark and checked by their number)
     f = (NUM_OPP > 2) ? 1 : 0;
+    dec_mark();
     for (int k = 0; k < NUM_DVFS; k++) begin
       env.wr(eb_addr(k, EB_BUDGET), 32'd1);
       eb_ctrl(k, 1'b1, WIN, f, 1);
     end
+    wait_dec_all(NUM_OPP + 1 - f, "every DVFS domain down to the floor and over at the floor");
     for (int k = 0; k < NUM_DVFS; k++) begin
-      wait_decisions(k, NUM_OPP - 1 - f, $sformatf("DVFS %0d down to the floor", k));
-      check_last_dec(k, arp_en_thr::DEC_LOWERED, f, "last lowering");
-      rd_eb(k);
-    end
-    for (int k = 0; k < NUM_DVFS; k++) begin
-      wait_decisions(k, 2, "over at the floor");
-      check_last_dec(k, arp_en_thr::DEC_FLOOR, f, "over the budget at the floor");
+      for (int n = 1; n <= NUM_OPP - 1 - f; n++) begin
+        check_dec(k, n, arp_en_thr::DEC_LOWERED, NUM_OPP - 1 - n, "lowering");
+      end
+      for (int n = NUM_OPP - f; n <= NUM_OPP + 1 - f; n++) begin
+        check_dec(k, n, arp_en_thr::DEC_FLOOR, f, "over the budget at the floor");
+      end
       check(en.thr[k].evt == 3'b011, $sformatf(
             "DVFS %0d: EB_EVT 0x%0h in the model after lowerings and FLOOR, expected 0x3",
             k,
@@ -79,19 +82,23 @@ class arp_test_energy_throttle extends arp_test_energy_base;
     for (int k = 0; k < NUM_DVFS; k++) env.wr(eb_addr(k, EB_EVT), 32'h1);
     for (int k = 0; k < NUM_DVFS; k++) rd_eb(k);
     // Back up: release level above the energy, two release windows per raise
+    dec_mark();
     for (int k = 0; k < NUM_DVFS; k++) begin
       env.wr(eb_addr(k, EB_BUDGET), 32'hFFFF_FFFF);
       env.wr(eb_addr(k, EB_RELEASE), 32'hFFFF_FFFF);
       eb_ctrl(k, 1'b1, WIN, f, 2);
     end
+    wait_dec_all(2 * (NUM_OPP - 1 - f) + 1, "every DVFS domain back to the top");
     for (int k = 0; k < NUM_DVFS; k++) begin
-      wait_decisions(k, 2 * (NUM_OPP - 1 - f) + 1, $sformatf("DVFS %0d back to the top", k));
       rd_eb(k);
       check(en.thr[k].T == NUM_OPP - 1, $sformatf(
             "DVFS %0d: cap %0d after the raises, expected %0d", k, en.thr[k].T, NUM_OPP - 1));
       // One release window: every window under the release level is a release, at the top
       eb_ctrl(k, 1'b1, WIN, f, 1);
-      wait_decisions(k, 2, "under at the top");
+    end
+    dec_mark();
+    wait_dec_all(2, "under at the top");
+    for (int k = 0; k < NUM_DVFS; k++) begin
       check_last_dec(k, arp_en_thr::DEC_UNDER_TOP, NUM_OPP - 1,
                      "under the release level at the top");
       check(en.thr[k].evt[2], $sformatf("DVFS %0d: no RAISED event in the model", k));
