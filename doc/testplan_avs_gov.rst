@@ -38,10 +38,11 @@ disabled):
 - The test bench also drives, from the design's hierarchy, the signals of the interface table
   between units that the AVS units and governors take as inputs: ``settled``, the AVS step
   request and acknowledge, the request path into each DVFS controller, the controller's
-  effective target, requested index and FAULT, the AVS_CTRL enable and the GOV_CTRL restart as
-  they reach the units. The reference models take them as stimulus (the time a register write
-  reaches a unit is not known to the cycle at the APB side), compare the enable with the value
-  software wrote, and predict and check everything else.
+  effective target, requested index and FAULT, the AVS_CTRL enable, monitor enables and failed
+  clear pulse and the GOV_CTRL restart as they reach the units. The reference models take them
+  as stimulus (the time a posted register write reaches a unit is not known to the cycle at the
+  APB side), compare the enables with the values software wrote (16 cycles allowed for the
+  write's arrival), and predict and check everything else.
 
 Reference models (``dv/env``), advanced once per aon_clk cycle 1 ns after the rising edge, and
 from the register writes of the tests:
@@ -50,15 +51,23 @@ from the register writes of the tests:
   AVS_VLIM_i, AVS_OFS_i), the effective codes ``max(vmin, min(vmax, OPP code + offset))``, and
   the loop state cycle by cycle (OFF, STOPPED, SUSPENDED, WAIT, MEASURE, the two DECIDE cycles,
   the table write and the AVS step request). Checks at the pins: a round starts with the request
-  of every monitor taking part (AVS_CTRL monitor enable set, not failed) in the cycle after the
-  period's 16 x max(period, 1) WAIT cycles once every handshake has ended (the acknowledge
-  synchronizer makes that one of two cycles), and at no other time; each capture (the request's
-  fall) 1 or 2 cycles after the acknowledge was first seen high at the pin; a request never
-  withdrawn (a timed-out request held until its late acknowledge); the AVS step request high in
-  exactly the cycles the specification gives (from edge 4 after the last capture to the edge
-  after the acknowledge). Predicts the timeouts (in the round's timeout cycle), the failed
-  monitors, STOPPED and the event none, the abandoned rounds (the domain not settled or AVS
-  disabled before the last capture), and each decision: the lowest count, below the target (step
+  of every ready monitor (taking part: AVS_CTRL monitor enable set at the unit and not failed;
+  ready: its handshake ended, request and synchronized acknowledge low, which the acknowledge
+  synchronizer makes known to one of two cycles) in the cycle after the period's
+  16 x max(period, 1) WAIT cycles, and at no other time; a monitor whose handshake is pending
+  (a late acknowledge, or a handshake left by an abandoned round) is left out and never holds
+  the round; with the period counted and no monitor ready the loop stays in WAIT with the count
+  held and the round starts at the edge after the first cycle in which one is ready; each
+  capture (the request's fall) 1 or 2 cycles after the acknowledge was first seen high at the
+  pin; a request never withdrawn (a timed-out request held until its late acknowledge); the AVS
+  step request high in exactly the cycles the specification gives (from edge 4 after the last
+  capture to the edge after the acknowledge). Predicts each monitor's timeout (in the cycle of its
+  round equal to the timeout, counted from the round's start whether or not the round was
+  abandoned), the failed monitors (cleared by the failed clear as it reaches the unit, a timeout
+  in that cycle winning), STOPPED and the event none (from the rest states at the edge after
+  the first cycle with no monitor taking part, from MEASURE at the edge that ends the last
+  monitor's timeout cycle), the abandoned rounds (the domain not settled or AVS disabled before
+  the last capture), and each decision: the lowest count, below the target (step
   up by the up step, 1, 2 or 4 codes, never past vmax; event bound onto vmax; event limit at
   vmax), above target plus band (step down one code, event bound onto vmin, nothing at vmin),
   inside the band; the offset written; AVS_STATUS, AVS_EVT, AVS_CNT_m, AVS_OFS_i and IRQ_AVS.
@@ -86,7 +95,11 @@ from the register writes of the tests:
   (every other test) both are as before.
 
 Register reads are made only while the model predicts no change from before the transfer to its
-end (repeated otherwise), so every compared bit is exact.
+end (repeated otherwise), so every compared bit is exact; a timed-out monitor's pending late
+handshake changes no register and does not hold a read. Every wait of these tests (decisions,
+states, a stretch to read in, windows, requested indices) is bounded by cycles sized from the
+test's own period, timeout and window and ends the test when it runs out, naming what it waited
+for and what the models showed.
 
 Cover points (``arp_avs_cov``, sampled by the reference models, checked by ``dv/cov_check.py``
 over the passing top-level tests): each AVS decision (step up, step down, inside the band,
@@ -136,9 +149,28 @@ its run is recorded here.
      - Not run yet; planned: the late count kept (capture without the late check); the timeout one cycle late (Phone).
    * - ``avs_fail``
      - Monitor enables, failed monitors left out (Phone: the loop goes on with monitor 0),
-       STOPPED with the event none when none is left, re-enable clears failed and the loop runs
-       again.
-     - Fails on the RTL (the feature is not in it); fault to plant once it is.
+       STOPPED with the event none when none is left; then the re-enable while every monitor's
+       late handshake is still pending: failed cleared, no monitor ready, the loop waits in WAIT
+       with the period counted and starts no round (no request rises); the last monitor answers
+       and the round starts with it alone at the edge after its first ready cycle (the model
+       times it); Phone: monitor 0, still pending, is left out of the rounds (it does not hold
+       them), then answers and joins them; registers and IRQ_RAW.
+     - ``arp_avs``: the failed clear ignored (``failed_d = tmo | failed_q``), Bring-up: see
+       "What was run". Phone fails on the RTL of the earlier text (it holds the round for the
+       pending monitor).
+   * - ``avs_abandon``
+     - The last monitor stops answering in a round that a DVFS request (point t to t + 1) then
+       abandons, the monitor timeout (1,500 cycles) longer than the step and a period: no
+       decision, the monitor not failed before its timeout; it fails at the round's cycle 1,500
+       (event timeout, AVS_CNT_m timed out and failed, valid clear, counted by the model as a
+       timeout outside a round in progress) with its request still high. Phone: the rounds of
+       monitor 0 start without the pending monitor (at least one left it out) and go on after
+       it failed. Bring-up: no monitor is ready after the step, so the loop waits in WAIT with the
+       count held until the failure, then STOPPED with the event none. The monitor then answers
+       (the late count discarded), the enable write clears failed, rounds with every monitor;
+       registers and IRQ_RAW.
+     - Fails on the RTL of the earlier text (no timeout after an abandoned round: the monitor
+       never fails); a one-line fault is to be planted on the RTL of this text.
    * - ``avs_upstep``
      - Up steps of 2 and 4 codes (fields 1, 2 and 3) clamped onto vmax with bound, the down step
        staying one code.
@@ -182,22 +214,64 @@ its run is recorded here.
    * - ``pdt_dvfs_meas_avs_gov_phone``
      - The DVFS frequency-change figure (:doc:`testplan_pll_dvfs_thermal`) with AVS running
        rounds inside the band and every request the governor's (GOV_PTS minimum, maximum and up
-       point the target, every input busy).
+       point the target, every input busy). All 240 ordered pairs are measured, in the order of
+       an Eulerian circuit of the complete directed graph on the 16 points (each pair starts at
+       the previous pair's target), so each pair takes one governor request (one 256-cycle
+       window) instead of two; the domain is settled at the start point for 20 cycles or more
+       before each measured request, as before. The order is checked to hold every pair once.
+       The figure (worst of the pairs, limit 16 cycles) is measured and checked as before.
      - Not run yet; planned: the up hysteresis one window late (the request of each pair late).
 
 Known failures
 --------------
 
-``avs_fail`` and ``avs_upstep`` on both configurations test features the specification added
-last (monitor enables, failed monitors, STOPPED and the event none, the programmable up step);
-the RTL does not have them yet, so they fail and are listed in ``dv/known_failures.txt``. The
-other tests leave those bits out of their compares (AVS_CTRL [15:8] and [5:4], AVS_CNT_m [18],
-AVS_EVT [3], the STOPPED state) and do not depend on them.
+The specification's AVS section now starts a round with the ready monitors (a monitor with a
+pending handshake is left out and never holds a round; with none ready the loop waits in WAIT)
+and runs a monitor's timeout on after its round is abandoned. The reference model and the tests
+follow that text; the RTL on this line is of the earlier text, in which a monitor taking part
+with a pending handshake holds the round's start and an abandoned round counts no timeout. So
+``avs_fail_phone`` (monitor 0 re-enabled with its late handshake pending holds the rounds of the
+ready monitor 1), ``avs_abandon_phone`` (monitor 1 never fails after its abandoned round and
+holds every later round of monitor 0) and ``avs_abandon_bringup`` (the only monitor never fails,
+the loop stays in WAIT instead of STOPPED) fail on it and are listed in
+``dv/known_failures.txt`` until the RTL of this text lands. ``avs_fail_bringup`` passes on it:
+with one monitor, waiting in WAIT for the pending monitor is the specified behaviour of both
+texts.
 
 What was run
 ------------
 
-On the Bring-up top level, at the commit that added the tests (before the last fixes below):
+For the ready-monitor text (Verilator 5.052, the RTL of this line, which is of the earlier text):
+
+- Bring-up, every AVS and governor test of ``dv/tests/avs/tests.txt``: 15 passed, among them
+  ``avs_fail_bringup`` (1,743 cycles: STOPPED with no monitor enabled, the timeout, failed,
+  STOPPED with none; the re-enable with the late handshake pending held WAIT 136 cycles, then the
+  round started at the edge after the monitor's first ready cycle), ``avs_random_s1_bringup`` and
+  ``_s2``; ``avs_abandon_bringup`` failed (the RTL of the earlier text: no timeout after the
+  abandoned round; AVS_STATUS WAIT, AVS_EVT 0 and AVS_CNT_0 valid where the model predicts
+  STOPPED, timeout and none, timed out and failed).
+- Phone: ``avs_conv_slow_phone``, ``avs_conv_fast_phone``, ``avs_bound_phone``,
+  ``avs_timeout_phone``, ``avs_upstep_phone``, ``avs_susp_phone``, ``avs_opp_phone``, every
+  ``gov_*_phone`` and ``avs_random_s1_phone`` and ``_s2`` passed (12 to 140 s each);
+  ``avs_fail_phone`` failed in 36 s (it ran to the run script's 900 s limit before: a register
+  read waited up to 40,000 cycles eight times over for a stretch with no change while the failed
+  monitor's late handshake was pending; such a handshake no longer holds a read, and the wait is
+  bounded from the test's period and timeout), on the RTL of the earlier text: no round started
+  after 201 cycles of WAIT with monitor 1 ready, monitor 0 pending; ``avs_abandon_phone`` failed
+  in 32 s, also on the earlier text: no round started after 64 cycles of WAIT with monitor 0
+  ready, monitor 1 pending from the abandoned round.
+- ``pdt_dvfs_meas_avs_gov_phone`` with the pairs chained: passed, worst 14.40 of 16 cycles (ratio
+  16 to 15), 240 ordered pairs, none above the limit, 724 AVS rounds and 241 governor requests,
+  62,679 aon_clk cycles, 496 s of wall-clock time (809 s before the change).
+- Planted fault, Bring-up, in a scratch copy outside the repository (the faulty expression
+  selected by a plusarg, so that the same build ran the test unmutated, which passed):
+  ``arp_avs`` ``failed_d = tmo | failed_q`` (the failed clear ignored) made ``avs_fail_bringup``
+  fail: after the re-enable the model reports no round started after 201 cycles of WAIT with the
+  monitor ready, and the wait for the rounds ends the test (1,572 cycles).
+- Not run: a planted fault for ``avs_abandon`` (it fails on the RTL of the earlier text; a fault
+  is to be planted in the RTL of this text), ``dv/cov_check.py`` over the suite.
+
+Earlier, on the Bring-up top level, at the commit that added the tests (before the last fixes below):
 ``avs_conv_slow_bringup``, ``avs_conv_fast_bringup``, ``avs_bound_bringup`` and
 ``avs_timeout_bringup`` passed (slow silicon: 5 steps up to 0x55 from 0x50 and the band in the
 6th round; fast: 4 steps down to 0x4C and the band in the 5th round, as calculated);

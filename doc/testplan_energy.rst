@@ -60,8 +60,9 @@ energy_count    Distinct weights of every class on every domain and power factor
                 cycles between two read strobes) checks the model's rate for a domain outside every
                 DVFS domain and a scaled one.
 energy_throttle Every DVFS domain at its top point (the requested index never limits a lowering):
-                budget 1, floor 1: one lowering per 256-cycle window to the floor,
-                then FLOOR decisions; EB_EVT LOWERED and FLOOR, IRQ_RAW bit 19 and ``irq_s_o`` in
+                budget 1, floor 1: one lowering per 256-cycle window to the floor, then FLOOR
+                decisions (each decision of every domain checked by its number: the n-th lowers
+                the cap to NUM_OPP - 1 - n); EB_EVT LOWERED and FLOOR, IRQ_RAW bit 19 and ``irq_s_o`` in
                 the cycle after each pulse; a clear of EB_EVT while decisions go on; release level
                 above the energy with two release windows: one raise every two windows to the top,
                 then under at the top; hold; the interrupt cleared with the throttle disabled; a
@@ -70,8 +71,11 @@ energy_throttle Every DVFS domain at its top point (the requested index never li
                 settled at min(requested, thermal cap, throttle cap); both caps released.
 energy_first    DVFS domain 0 at point 2 (of 16 on Phone, of 4 on Bring-up), the cap at the top:
                 the first window over the budget takes the cap to max(floor, min(T, R) - 1) = 1 and
-                the domain steps to point 1; on Phone domains 1 to 3 at points 0, 5 and 15. A
-                second window over, then a release back to the requested points.
+                the domain steps to point 1; on Phone domains 1 to 3 at points 0, 5 and 15 (caps 0,
+                4 and 14). 512-cycle windows; the first decision of every domain is checked by its
+                number, the budgets raised once every domain has made it, and each domain settles
+                at its first cap. A second window over, then a release back to the requested
+                points.
 energy_gov      GOV_CTRL select with the busy inputs tied low (every governor window below the down
                 threshold: requests R - 1 bounded by GOV_PTS's minimum; each change of the
                 requested index is checked against that rule): the governor takes each domain from
@@ -85,6 +89,17 @@ energy_random   40 rounds: random power requests, DVFS requests, idle gating, we
                 drawn around the group's present energy, EB_EVT and IRQ_RAW clears, random reads of
                 every register; every register read every ten rounds (seed 1).
 ==============  =====================================================================================
+
+The throttles of the DVFS domains run side by side, each on its own windows from its EB_CTRL
+enable. A test that checks a decision of several DVFS domains takes one mark of every domain's
+decision count before the writes that start them (``dec_mark``), waits until every domain has
+made the decisions it checks (``wait_dec_all``, bounded by that many windows plus two of the
+longest window) and checks each domain's decision by its number since the mark (``check_dec``):
+the cap of the first decision over the budget from the cap at the top is
+``max(floor, min(T, R) - 1)``, the n-th of a run of windows over the budget one point lower each,
+and so on. Waiting for one domain and then for the next from the end of the first wait counted
+the later domains' decisions from a later window, so their checks saw a decision one or more
+windows later than the one they named.
 
 Cover points (``arp_en_cov``, checked by ``dv/cov_check.py`` over the passing top-level tests of
 both configurations): each decision kind (lowered, over at the floor, raised, hold, under
@@ -125,9 +140,38 @@ F6    ``arp_energy_thr``: EB_GROUP ignored (every domain's present weight    ene
 What was run
 ------------
 
-Bring-up only, with Verilator 5.052. The Phone top-level bench was not built: its build did
-not complete on the shared machine in the time available, so none of the ``_phone`` tests has been
-run yet.
+The Phone throttle mismatches of DVFS domains 1 to 3 (``energy_first_phone``: requested 5, cap 2
+where the test expected 4; requested 15, cap 11 where it expected 14; ``energy_throttle_phone``
+and ``energy_gov_phone`` alike), analysed on Phone with Verilator 5.052 on the RTL of this line:
+the energy model reported no mismatch with the unit (cap output, event bits and every read in
+every cycle), so the model and the RTL agree with each other and with the rule
+``T' = max(floor, min(T, R) - 1)``; the caps named were the model's later decisions. Each test
+waited for DVFS domain 0's decisions, read its registers, and only then started counting DVFS
+domain 1's, and so on, while every throttle kept deciding on its own windows: DVFS domain 2 had
+made three decisions and DVFS domain 3 four by the time their "first" decisions were checked
+(15, 4, 3, 2 and 15, 14, 13, 12, 11). The per-DVFS-domain view of the model was checked against
+the specification on Phone: group k's reset value is power domains 2k and 2k + 1 (the domains
+whose clocks are in DVFS domain k), each throttle sums its own group's present weights (a domain
+in two groups counts in both), and R is the requested index of DVFS domain k's controller in
+cycle U + 3, from the same status port the unit reads. The tests now count and check every
+domain's decisions from one mark (above). Results of this change's runs:
+
+- Phone: ``energy_first_phone`` passed (42 s), ``energy_throttle_phone`` passed (259 s, 561 s
+  before, its domains now waited for side by side), ``energy_gov_phone`` passed (210 s, 746 s
+  before); ``energy_random_phone_s1`` failed on two scoreboard reports, not on the energy unit
+  (a retention restore of PD6 and of PD2 with the domain's clocks in the Q-Channel's stopped
+  state; the energy model matched every cycle and all 1,549 reads), listed in
+  ``dv/known_failures.txt`` with that reason.
+- Bring-up, in a scratch copy outside the repository with a plusarg-selected fault (the same
+  build ran the tests unmutated): ``arp_energy_thr``'s lowering base taken as the cap alone
+  (``cap_lo = cap_q``, the requested index ignored) made ``energy_first_bringup`` fail (cycle 951:
+  DVFS 0 cap output 2, expected 1) and ``energy_gov_bringup`` fail (cycle 1,281, the same);
+  ``energy_throttle_bringup`` passed with it, as it should (every domain at its top point, so the
+  requested index never limits a lowering); unmutated, ``energy_first_bringup`` passed.
+
+Earlier, at the commit that added the tests: Bring-up only, with Verilator 5.052. The Phone
+top-level bench was not built: its build did not complete on the shared machine in the time
+available, so none of the ``_phone`` tests had been run then.
 
 - On a build of this line's test bench and RTL (the scratch copy above, run without any ``+EN_F``
   plusarg): ``energy_count_bringup`` passed (5,991 cycles, 542 energy reads compared at the unit

@@ -122,10 +122,11 @@ tests of `dv/top/tests.txt`; the failing ones are listed known failures (`dv/kno
 - Adaptive voltage scaling (`arp_avs`) with per-monitor enables, failed monitors left out of
   later rounds, the STOPPED state and an up step of 1, 2 or 4 codes, and the hardware DVFS
   governor (`arp_dvfs_gov`), both through the DVFS controller; ring-oscillator monitor and
-  busy-input models in the test bench, reference models of both units, and 30 top-level tests on
-  both configurations (convergence, bounds, timeout, failed monitors, up step, suspension, OPP
-  change with a learned offset, governor up, down, hysteresis, limits, software override, thermal
-  cap, random) and the DVFS figure's test with both enabled.
+  busy-input models in the test bench, reference models of both units, and 32 top-level tests on
+  both configurations (convergence, bounds, timeout, failed monitors, ready monitors, a timeout
+  after an abandoned round, up step, suspension, OPP change with a learned offset, governor up,
+  down, hysteresis, limits, software override, thermal cap, random) and the DVFS figure's test
+  with both enabled.
 - Last-man-down cluster idle (`arp_cluster`) with the policy unit's ABORTED result: a transition
   down is cancelled up to the first switch step (the sequencer undoes its clock stop, isolation,
   retention save and reset stages), the stage in PD_STATUS [26:24]; a cluster reference model and
@@ -178,9 +179,10 @@ Next release target, measured the same way: a member's wake with its cluster dow
 member's QREQn within 80 aon_clk cycles plus both domains' step delays; measured 79 worst (75 to
 79 over wake-edge phases and idle modes, with and without step delays), `top_cluster_lat_phone`
 (Bring-up 67, `top_cluster_lat_bringup`). The DVFS figure with AVS and the governor enabled
-(1,438 AVS rounds and 479 governor requests during the 240 ordered ratio pairs): 14.40 of 16,
-`pdt_dvfs_meas_avs_gov_phone` (809 s of wall-clock time, close to the run script's 900 s limit,
-so it is listed in `dv/known_failures.txt` until it is shortened; it passed).
+(724 AVS rounds and 241 governor requests during the 240 ordered ratio pairs, taken in the order
+of an Eulerian circuit of the points so that each pair needs one governor window): 14.40 of 16,
+`pdt_dvfs_meas_avs_gov_phone` (62,679 aon_clk cycles, 496 s of wall-clock time on the shared
+machine in a run of that test alone; 809 s before the pairs were chained).
 
 Also measured by `make test`: no runt pulse on any gated clock in any top-level test (clock
 monitor on every `gclk_o`); every running clock against its expected source and ratio, and every
@@ -310,7 +312,7 @@ Release 1.0 (none is a data corruption or a hang):
 
 Next release units (not part of release 1.0):
 
-- Safety checks fired in two Phone energy tests; the checks are not yet changed, so both are
+- Safety checks fired in three Phone energy tests; the checks are not yet changed, so they are
   listed known failures. `energy_count_phone`, analysed with a probe: at each domain's power-up
   the clock generator opens the gate 15.8 ns before it raises the clock's QREQn, and the first edge
   of the slow point's clock (25.6 ns period) comes through 9.8 ns after QREQn; the clock then runs
@@ -318,7 +320,10 @@ Next release units (not part of release 1.0):
   "QREQn raised while its gate is closed" and "gated while its Q-Channel is in RUN". The RTL is
   right; the check must allow one clock period for the first edge after QREQn rises.
   `energy_random_reqtop_phone_s2` (a retention restore reported with the domain's clocks stopped)
-  looks like the same inference but has not been probed. Their Bring-up runs pass.
+  looks like the same inference but has not been probed; `energy_random_phone_s1` gives the same
+  report twice (PD6 and PD2: a retention restore with the domain's clocks in the Q-Channel's
+  stopped state), not analysed either; in it the energy model matched the unit in every cycle.
+  Their Bring-up runs pass.
 - Security split: `top_sec_map_phone` runs past the run script's 900 s wall-clock limit with no
   failed check (its samples per attribute setting are not sized for the Phone map);
   `top_sec_random_bringup_s2` (a non-secure IRQ_RAW read shows WAKE pending against the model)
@@ -326,12 +331,13 @@ Next release units (not part of release 1.0):
   not analysed. The security cover points are checked by `dv/cov_check.py` without the thermal,
   AVS, GOV and ENERGY sources (see the security test plan).
   `top_sec_random_phone_s2` (RST_CFG [16] read set against the model) is not analysed.
-- AVS: the designer's reading of the failed-monitor rule (a monitor re-enabled while its late
-  handshake is pending holds the next round's start) and the model's (the round starts without
-  it) differ, so `avs_fail_*` fail, on Phone by the run script's time-out; a monitor that never
-  answers during an abandoned round is not marked failed and holds later rounds until software
-  disables it. `pdt_dvfs_meas_avs_gov_phone` passes (14.40 of 16) but takes 809 s of the run
-  script's 900 s: listed, so that a time-out on a slower machine does not fail the test command.
+- AVS: the specification now starts a round with the ready monitors (a pending handshake never
+  holds a round) and runs a monitor's timeout on after its round is abandoned; the reference
+  model and tests follow it, the RTL on this line is of the earlier text (it holds a round for a
+  monitor with a pending handshake, and a monitor that stops answering in an abandoned round
+  never fails and holds every later round). So `avs_fail_phone`, `avs_abandon_phone` and
+  `avs_abandon_bringup` fail, listed until the RTL of this text lands (`avs_fail_bringup`, one
+  monitor, passes: there waiting for the pending monitor is the specified behaviour).
 - Cluster idle: a denied entry of the cluster domain is retried about 8 cycles later instead of
   after the residency hysteresis, and that retry ends ABORTED when the hold falls
   (`top_cluster_idle_*`, an RTL issue); `top_cluster_devch_*` (PD_STATUS [13] after an abort at
@@ -340,10 +346,11 @@ Next release units (not part of release 1.0):
   DEVCH and SAVE) are not reached by a passing test: `dv/cov_check.py` reports them without
   failing. The member wake latency is 79 of 80 cycles worst,
   a margin of one cycle.
-- Energy counters: on Phone the throttle decisions of DVFS domains 1 to 3 lower the cap further
-  than the model (`energy_first_phone`, `energy_throttle_phone`, `energy_random_phone_s1`; DVFS
-  domain 0 and Bring-up match), not analysed; counter saturation (about 16.8 million cycles) is
-  not tested; a budget group's window energy shows the energy of secure domains in it to the
+- Energy counters: the Phone throttle mismatches of DVFS domains 1 to 3 reported before were the
+  tests' (each domain's decisions were counted from the end of the previous domain's wait, so the
+  later domains were checked a few windows late); the model and the RTL agree (no model error in
+  `energy_first_phone`, `energy_throttle_phone`, `energy_gov_phone`, which now pass). Counter
+  saturation (about 16.8 million cycles) is not tested; a budget group's window energy shows the energy of secure domains in it to the
   owner of its DVFS domain (the register section's rule).
 - Register block area: not reworked; `make synth-units CONFIG=bringup` before this landing gave
   the register block 22,085 of 67,257 cells (32.8 %), the energy unit 10,682.
