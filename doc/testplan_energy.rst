@@ -162,6 +162,9 @@ domain's decisions from one mark (above). Results of this change's runs:
   (a retention restore of PD6 and of PD2 with the domain's clocks in the Q-Channel's stopped
   state; the energy model matched every cycle and all 1,549 reads), listed in
   ``dv/known_failures.txt`` with that reason.
+- Bring-up, the changed tests and the others: ``energy_count_bringup``,
+  ``energy_throttle_bringup``, ``energy_first_bringup`` (4,512 cycles), ``energy_gov_bringup``,
+  ``energy_random_bringup_s1`` and ``energy_random_reqtop_bringup_s2`` passed.
 - Bring-up, in a scratch copy outside the repository with a plusarg-selected fault (the same
   build ran the tests unmutated): ``arp_energy_thr``'s lowering base taken as the cap alone
   (``cap_lo = cap_q``, the requested index ignored) made ``energy_first_bringup`` fail (cycle 951:
