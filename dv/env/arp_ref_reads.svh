@@ -17,7 +17,9 @@ class arp_ref_reads;
     logic raise;
     logic prdy;
     int   md;
-    raise = m.dep_raise.raised_at_pins(d);
+    int   rr;
+    rr    = m.dep_raise.raise_read(d);
+    raise = (rr == 1);
     prdy  = 1'b1;
     for (int p = 0; p < NUM_PD; p++) if (m.deps.parents[d][p] && m.mon.settled[p] != 3) prdy = 1'b0;
     md                     = (h.mode < 0) ? 0 : h.mode;
@@ -32,6 +34,12 @@ class arp_ref_reads;
     v[PD_ST_RAISE]         = raise;
     v[PD_ST_PARENTS_RDY]   = prdy;
     mask                   = 32'h0000_7FFF;
+    // A child that may need ON without being ON at the pins: the raise, and so the effective
+    // target, not known
+    if (rr < 0) begin
+      mask[PD_ST_RAISE]      = 1'b0;
+      mask[PD_ST_TGT_LSB+:2] = 2'b00;
+    end
     if (h.fault) begin
       // In FAULT the settled mode, target and busy bit are not specified: not compared
       v[PD_ST_FSTEP_LSB+:4] = 4'(h.fault_step);
@@ -282,14 +290,21 @@ class arp_ref_reads;
             else if (own != o) own = -2;
           end
           m.clu.hold_window(i, x_lo, x_hi, hmb, hsr, hmd);
-          if (own >= 0 && (!hmb || (hsr && $countones(hmd) == 1))) begin
+          if (own >= 0 && (!hmb || (hsr && $countones(
+                  hmd
+              ) == 1)) && m.dep_raise.raise_read(
+                  i
+              ) >= 0) begin
             if (hsr) for (int q = 0; q < 3; q++) if (hmd[q] && own > q) own = q;
             v[PD_ST_TGT_LSB+:2]    = 2'(m.dep_raise.raised_at_pins(i) ? 3 : own);
             mask[PD_ST_TGT_LSB+:2] = 2'b11;
           end
         end
         t = (m.dyn.maybe_on(i) && !m.clu.named(i)) ? m.dyn.read_target(i, x_lo, x_hi) : -1;
-        if (t >= 0 && !m.doms.emg[i] && !m.doms.frozen && m.mon.rec[i] == null) begin
+        if (t >= 0 && !m.doms.emg[i] && !m.doms.frozen && m.mon.rec[i] == null &&
+            m.dep_raise.raise_read(
+                i
+            ) >= 0) begin
           v[PD_ST_TGT_LSB+:2]    = 2'(m.dep_raise.raised_at_pins(i) ? 3 : t);
           mask[PD_ST_TGT_LSB+:2] = 2'b11;
         end
