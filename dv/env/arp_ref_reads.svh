@@ -193,7 +193,10 @@ class arp_ref_reads;
           if (((vj ^ data) & mj) == 0) o.push_back(m.doms.hyp[i][j]);
         end
         if (o.size() == 0) ok = 1'b0;
-        else m.doms.hyp[i] = o;
+        else begin
+          m.doms.hyp[i] = o;
+          m.trans.stage_read(i);
+        end
       end
       arp_reg_model::K_PD_DONE, arp_reg_model::K_PD_DENY, arp_reg_model::K_PD_FAULT: begin
         int w;

@@ -19,13 +19,17 @@ class arp_ref_transitions;
   localparam longint HOLD_WIN = 16;
 
   // Cover points: ABORTED results by the stage every explaining state agrees on (index 1 to 5)
-  int unsigned  cov_abort[6];
+  int unsigned  cov_abort [     6];
+  // An ABORTED record whose stage the pins left open (two states): counted once a PD_STATUS read
+  // leaves one stage
+  bit           stage_pend[NUM_PD];
 
   arp_ref_model m;
 
   function new(arp_ref_model m);
     this.m = m;
     foreach (cov_abort[i]) cov_abort[i] = 0;
+    foreach (stage_pend[d]) stage_pend[d] = 1'b0;
   endfunction
 
   // Stages in which the cancel of an aborted record r (back at ON, nothing switched) may have been
@@ -278,8 +282,9 @@ class arp_ref_transitions;
     // cover point when every state agrees on it
     n_ab = 0;
     foreach (nxt[j]) if (nxt[j].last_result == R_ABORTED) n_ab++;
+    stage_pend[d] = 1'b0;
     if (n_ab > 0 && r.from_mode == 3 && r.to_mode == 3 && !r.denied) begin
-      bool_stage_cov(nxt, n_ab == nxt.size());
+      stage_pend[d] = !bool_stage_cov(nxt, n_ab == nxt.size());
     end
     m.clu.record_closed(
         r,
@@ -291,15 +296,31 @@ class arp_ref_transitions;
     closed(r);
   endfunction
 
-  function void bool_stage_cov(const ref arp_dom_hyp nxt[$], input bit all_ab);
+  // Counts the abort stage cover point when every state is ABORTED with one stage; returns
+  // whether it was counted.
+  function bit bool_stage_cov(const ref arp_dom_hyp nxt[$], input bit all_ab);
     int st;
     st = -1;
-    if (!all_ab) return;
+    if (!all_ab) return 1'b0;
     foreach (nxt[j]) begin
       if (st < 0) st = nxt[j].abort_stage;
       else if (st != nxt[j].abort_stage) st = 0;
     end
-    if (st > 0 && st < 6) cov_abort[st]++;
+    if (st > 0 && st < 6) begin
+      cov_abort[st]++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A PD_STATUS read of d dropped the states it contradicts: an ABORTED record whose stage was
+  // left open is counted once the remaining states agree on it (every one still ABORTED).
+  function void stage_read(int unsigned d);
+    bit all_ab;
+    if (!stage_pend[d]) return;
+    all_ab = 1'b1;
+    foreach (m.doms.hyp[d][j]) if (m.doms.hyp[d][j].last_result != R_ABORTED) all_ab = 1'b0;
+    if (bool_stage_cov(m.doms.hyp[d], all_ab)) stage_pend[d] = 1'b0;
   endfunction
 
   function void closed(arp_dom_record r);
