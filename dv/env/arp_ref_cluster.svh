@@ -102,6 +102,9 @@ class arp_ref_cluster;
   bit acc_hit[NUM_CLUSTER][NCV];  // causes seen since the state was last certain
   int last_st[NUM_CLUSTER];
   int unsigned n_st_drop;
+  // A change of the cluster domain or member set in its arrival window: 1 while every state was
+  // COUNT or HOLD at its start and none can have left them by another cause, 2 otherwise
+  int chg_w[NUM_CLUSTER];
 
   function new(arp_ref_model m);
     this.m = m;
@@ -150,6 +153,7 @@ class arp_ref_cluster;
       end
       cnt_clr_cmd[k] = -1;
       last_st[k]     = S_IDLE;
+      chg_w[k]       = 0;
       foreach (acc_hit[k][i]) acc_hit[k][i] = 1'b0;
     end
     for (int d = 0; d < NUM_PD; d++) begin
@@ -303,8 +307,10 @@ class arp_ref_cluster;
     low_all = 1'b1;
     for (longint v = u - lg; v <= u + LOOK; v++) if (ph[d][slot(v)] != P_LOW) low_all = 1'b0;
     if (use_wu) for (longint v = u - 2; v <= u + LOOK; v++) if (wu[d][slot(v)]) low_all = 1'b0;
-    // The cluster domain in a transition: a member may want up and wait for it
-    if (cd >= 0 && cd < NUM_PD) begin
+    // The cluster domain in a transition: a member may want up and wait for it. With the want-up
+    // evidence of the member's targets (use_wu) such a wait shows there, and a member without it
+    // stays down through its cluster domain's transitions (a deny or FAULT under the hold)
+    if (!use_wu && cd >= 0 && cd < NUM_PD) begin
       for (longint v = u; v <= u + LOOK; v++) begin
         if (ph[cd][slot(v)] inside {P_USES, P_LOWLOW, P_FLT}) low_all = 1'b0;
       end
@@ -384,6 +390,10 @@ class arp_ref_cluster;
     restart_p = (oc.size() > 1 && oc[0][12:8] != oc[1][12:8]) ||
         (om.size() > 1 && (om[0] & pd_mask()) != (om[1] & pd_mask()));
     cd_now = oc[oc.size()-1][12:8];
+    if (restart_p && chg_w[k] == 0) begin
+      chg_w[k] = 1;
+      foreach (st[k][i]) if (!(st[k][i] inside {S_COUNT, S_HOLD})) chg_w[k] = 2;
+    end
     // A deny or FAULT of the cluster domain in its window
     dn_win = 1'b0;
     dn_end = 1'b0;
@@ -425,10 +435,15 @@ class arp_ref_cluster;
           logic [31:0] k1;
           logic [31:0] v2;
           logic [31:0] k2;
+          bit          old_cfg;
+          int          lv0;
           causes(k, oc[a], om[b], t, cz, ck);
-          mb   = om[b] & pd_mask();
+          old_cfg = (oc[a][12:8] == oc[0][12:8]) && ((om[b] & pd_mask()) == (om[0] & pd_mask()));
+          lv0 = cv_hit[CV_COUNT_RUN] + cv_hit[CV_HOLD_RUN_MEMBER] + cv_hit[CV_HOLD_RUN_DENY] +
+              cv_hit[CV_IDLE_BY_ENABLE] + cv_hit[CV_IDLE_BY_ERROR];
+          mb = om[b] & pd_mask();
           cdom = oc[a][12:8];
-          hy   = (oh[c][23:0] == 0) ? 1 : int'(oh[c][23:0]);
+          hy = (oh[c][23:0] == 0) ? 1 : int'(oh[c][23:0]);
           // Enabled without error: possible / certain
           ok_p = oc[a][0] && ((cz & ck) == 0);
           ok_s = oc[a][0] && (ck == '1) && (cz == 0);
@@ -559,6 +574,15 @@ class arp_ref_cluster;
               end
             end
           end
+          // The change window: a state that leaves COUNT or HOLD by another cause under the values
+          // before the change, or a new value that may not run without error
+          if (restart_p && chg_w[k] == 1) begin
+            if (old_cfg && cv_hit[CV_COUNT_RUN] + cv_hit[CV_HOLD_RUN_MEMBER] +
+                cv_hit[CV_HOLD_RUN_DENY] + cv_hit[CV_IDLE_BY_ENABLE] + cv_hit[CV_IDLE_BY_ERROR] !=
+                lv0)
+              chg_w[k] = 2;
+            if (!old_cfg && !ok_s) chg_w[k] = 2;
+          end
           // CL_STATUS of these values: the state bits are filled in below
           v1       = '0;
           k1       = '1;
@@ -583,6 +607,11 @@ class arp_ref_cluster;
           first = 1'b0;
         end
       end
+    end
+    // The change window ended: every state restarted from RUN by the change
+    if (!restart_p && chg_w[k] != 0) begin
+      if (chg_w[k] == 1) cov_tr[CV_RUN_BY_CHANGE]++;
+      chg_w[k] = 0;
     end
     // Deny windows that ended
     if (dn_end) foreach (np[i]) np[i] = 1'b0;
@@ -664,9 +693,14 @@ class arp_ref_cluster;
   endfunction
 
   // The state went from f to t (both certain): counts the one cause of the state table, among
-  // those seen since f was certain, that makes that change.
+  // those seen since f was certain, that makes that change. HOLD to COUNT can only have passed
+  // through RUN (the residency count started again): the cause of HOLD to RUN is counted, and RUN
+  // to COUNT. A change of the cluster domain or member set is counted by its arrival window
+  // (step), not here.
   function void cover_change(int unsigned k, int f, int t);
-    int hit[$];
+    int hit     [$];
+    bit via_run;
+    via_run = (f == S_HOLD && t == S_COUNT);
     for (int i = 0; i < NCV; i++) begin
       bit match;
       if (!acc_hit[k][i]) continue;
@@ -676,14 +710,17 @@ class arp_ref_cluster;
         CV_RUN_HOLD:        match = (f == S_RUN && t == S_HOLD);
         CV_COUNT_RUN:       match = (f == S_COUNT && t == S_RUN);
         CV_COUNT_HOLD:      match = (f == S_COUNT && t == S_HOLD);
-        CV_HOLD_RUN_MEMBER: match = (f == S_HOLD && t == S_RUN);
-        CV_HOLD_RUN_DENY:   match = (f == S_HOLD && t == S_RUN);
-        CV_RUN_BY_CHANGE:   match = (f inside {S_COUNT, S_HOLD} && t == S_RUN);
+        CV_HOLD_RUN_MEMBER: match = (f == S_HOLD && t inside {S_RUN, S_COUNT});
+        CV_HOLD_RUN_DENY:   match = (f == S_HOLD && t inside {S_RUN, S_COUNT});
+        CV_RUN_BY_CHANGE:   match = (f == S_HOLD && t == S_COUNT);
         default:            match = (f != S_IDLE && t == S_IDLE);
       endcase
       if (match) hit.push_back(i);
     end
-    if (hit.size() == 1) cov_tr[hit[0]]++;
+    if (hit.size() == 1 && hit[0] != CV_RUN_BY_CHANGE) begin
+      cov_tr[hit[0]]++;
+      if (via_run && acc_hit[k][CV_RUN_COUNT]) cov_tr[CV_RUN_COUNT]++;
+    end
   endfunction
 
   // ---- Cluster domain records ---------------------------------------------------------------
@@ -777,6 +814,17 @@ class arp_ref_cluster;
         dn_hi[r.d].push_back(m.now + m.timing.lag(r.d) + PIPE);
       end
     end
+  endfunction
+
+  // Domain d entered FAULT at some design cycle in lo .. hi (the test's window from the pins and
+  // the acknowledge timeout; called before the model has stepped to lo): a cluster holding it
+  // goes to RUN (the residency count starts again) in the window of the unit's pipeline.
+  function void fault_seen(int unsigned d, longint lo, longint hi);
+    if (lo <= t_step)
+      m.err($sformatf("cluster model: FAULT window of PD%0d at %0d, stepped to %0d", d, lo, t_step
+            ));
+    dn_lo[d].push_back(lo);
+    dn_hi[d].push_back(hi + PIPE + 1);
   endfunction
 
   function void event_add(int unsigned k, int x, longint lo, longint hi, bit sure);
