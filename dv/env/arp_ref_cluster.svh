@@ -17,7 +17,10 @@ class arp_ref_cluster;
 
   localparam longint INF = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int LEAD = 20;  // the state machine runs this many cycles behind the monitor
-  localparam int HIST = 256;  // cycles of pin and state history kept
+  // Cycles of pin and state history kept: longer than a cluster domain's record may last before
+  // its close asks for the hold at its start (a sequencer-mode entry and exit of four slots
+  // answering after 40 cycles take about 525)
+  localparam int HIST = 1024;
   localparam int PIPE = 2;  // policy outputs to the state decision (pipeline stages 1 and 2)
   localparam int LOOK = LEAD - 2;  // pins looked at after a member view's cycle
   localparam int MAX_ST = 64;
@@ -748,9 +751,9 @@ class arp_ref_cluster;
       bit all;
       if (!names(k, d)) continue;
       all = 1'b1;
-      if (t0 < t_step - HIST + 2) t0 = t_step - HIST + 2;
       for (longint t = t0; t <= t1; t++) begin
-        if (t > t_step) begin
+        // Cycles no longer in the history, and cycles not yet stepped, count as possible
+        if (t > t_step || t < t_step - HIST + 2) begin
           maybe = 1'b1;
           all   = 1'b0;
           modes = modes | 4'b0111;
