@@ -103,18 +103,10 @@ SEC_SOURCES = ["DONE", "DENIED", "FAULT", "DEP_ERR", "INRUSH_CFG", "WAKE", "PLL"
 SEC_LINE_POINTS = ([(k, 0) for k in (0, 1, 2, 3, 4, 5, 6, 7, 12, 13, 14, 15, 18)] +
                    [(k, 1) for k in (0, 1, 2, 5, 6, 7, 12, 13, 14, 18)])
 LOGS = ROOT / "build" / "test" / "logs"
-# Cluster cover points no passing test reaches yet: the tests that aim at them fail and are listed
-# known failures (the configuration error's and the device entry abort's), or the cluster model
-# cannot yet count them (a deny or fault under the hold, a change of the cluster's domains, the
-# retention save stage); each is in the README's known issues. Reported, not checked, until then.
-CLUSTER_PENDING = {
-    "HOLD to RUN by a deny or fault",
-    "COUNT or HOLD to RUN by a change of the cluster domain or member set",
-    "to IDLE by the enable",
-    "to IDLE by an error",
-    "DEVCH",
-    "SAVE",
-}
+# Cluster cover points no passing test reaches yet (each with its reason in the README's known
+# issues): reported, not checked, until then. None: every point of the cluster test plan is
+# reached by a passing test of the suite.
+CLUSTER_PENDING = set()
 # Last-man-down cluster idle (arp_cluster_cov::line): transitions of the cluster state table, the
 # abort stages, a wake past the point of no return
 LOG_CLUSTER_RE = re.compile(r"^COVERAGE (\S+) cluster transitions:((?: \d+){10}); "
