@@ -129,8 +129,9 @@ tests of `dv/top/tests.txt`; the failing ones are listed known failures (`dv/kno
 - Last-man-down cluster idle (`arp_cluster`) with the policy unit's ABORTED result: a transition
   down is cancelled up to the first switch step (the sequencer undoes its clock stop, isolation,
   retention save and reset stages), the stage in PD_STATUS [26:24]; a cluster reference model and
-  16 top-level tests, among them an abort at every stage and past the point of no return, and
-  the member wake latency (`top_cluster_lat_phone`: 79 aon_clk cycles worst, limit 80).
+  20 top-level tests, among them an abort at every stage and past the point of no return, a FAULT
+  of the held cluster domain, the restarts and stops of an enabled cluster, and the member wake
+  latency (`top_cluster_lat_phone`: 79 aon_clk cycles worst, limit 80).
 - Energy counters and budget throttling (`arp_energy`), the throttle's lowering to one point below
   the lower of the cap and the requested index: a cycle-exact reference model through a probe on
   the unit's ports, checking the unit's read data, events and cap every cycle, and 12 top-level
@@ -334,12 +335,13 @@ Next release units (not part of release 1.0):
   script's 900 s: listed, so that a time-out on a slower machine does not fail the test command.
 - Cluster idle: a denied entry of the cluster domain is retried about 8 cycles later instead of
   after the residency hysteresis, and that retry ends ABORTED when the hold falls
-  (`top_cluster_idle_*`, an RTL issue); `top_cluster_devch_*` (PD_STATUS [13] after an abort at
-  the device entry) differs from the model, not analysed. Six cluster cover points (a deny or
-  fault under the hold, a change of the cluster's domains, the two ways to IDLE, the abort stages
-  DEVCH and SAVE) are not reached by a passing test: `dv/cov_check.py` reports them without
-  failing. The member wake latency is 79 of 80 cycles worst,
-  a margin of one cycle.
+  (`top_cluster_idle_*`, an RTL issue); on Phone `top_cluster_idle_phone` also reads the CFG_ERR
+  bit of CL_EVT set at its first CL_EVT read with no configuration error written (the model
+  allows it); by a reading of the RTL, not probed, the error takes the register's enable at once
+  but the causes of the domain before the write, so a CL_CTRL write that enables a cluster and
+  names a domain other than 0 pulses it. So the HOLD to RUN cover point is reached by a passing test only
+  through a FAULT of the cluster domain (`top_cluster_fault_*`); `dv/cov_check.py` checks every
+  cluster cover point. The member wake latency is 79 of 80 cycles worst, a margin of one cycle.
 - Energy counters: on Phone the throttle decisions of DVFS domains 1 to 3 lower the cap further
   than the model (`energy_first_phone`, `energy_throttle_phone`, `energy_random_phone_s1`; DVFS
   domain 0 and Bring-up match), not analysed; counter saturation (about 16.8 million cycles) is
