@@ -1,9 +1,11 @@
 // Cover points of last-man-down cluster idle, counted where their cause is decided: every
 // transition of the cluster state table (by the cluster model, when the state before and after
-// is certain and one cause of the table explains the change), each abort stage (by the model,
-// when every state that explains an ABORTED record agrees on the stage) and a wake past the
-// point of no return (by the test that saw the transition complete and the domain come straight
-// back up). Printed as one COVERAGE line per test for dv/cov_check.py.
+// is certain and one cause of the table explains the change, or by the arrival window of a change
+// of the cluster domain or member set), each abort stage (by the model, when every state that
+// explains an ABORTED record agrees on the stage, at its close or after a PD_STATUS read that
+// leaves one stage) and a wake past the point of no return (by the test that saw the transition
+// complete and the domain come straight back up). Printed as one COVERAGE line per test for
+// dv/cov_check.py.
 class arp_cl_cov;
 
   arp_ref_model m;
