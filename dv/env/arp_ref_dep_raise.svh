@@ -75,19 +75,13 @@ class arp_ref_dep_raise;
   endfunction
 
   // The raise of d (PD_STATUS [13]: some child's need_on) as a read predicted now samples it: 1 or
-  // 0 when certain, -1 when not known. A child settled ON, or in a transition to ON at the pins,
-  // needs ON; a child that is neither may still need ON (a target that uses ON before its
-  // transition opens, such as a member waiting for its cluster domain), so the bit is then known
-  // only when no child may need ON.
+  // 0 when certain, -1 when not known. A child settled ON needs ON; a child that is not may still
+  // need ON (a target that uses ON before its transition opens, such as a member waiting for its
+  // cluster domain; a transition that uses ON, unless it has ended in a FAULT the pins do not
+  // show), so the bit is then known only when no child may need ON.
   function int raise_read(int unsigned d);
     bit need[NUM_PD];
     if (raised_at_pins(d)) return 1;
-    for (int c = 0; c < NUM_PD; c++) begin
-      if (m.deps.edge_sure(
-              c, d, m.now
-          ) && m.mon.rec[c] != null && m.mon.rec[c].from_mode != 3 && m.mon.rec[c].uses_on)
-        return 1;
-    end
     need_on_maybe(m.now - 2, need);
     return raise_maybe(d, m.now - 2, need) ? -1 : 0;
   endfunction
