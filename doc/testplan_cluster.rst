@@ -23,11 +23,16 @@ How the reference model predicts the clusters
   up first). The model therefore steps the state machine 20 cycles behind the monitor, so that
   the pins after each cycle are known. Each member's down view is certain when the pins show it
   settled below ON, with no transition, from its completion lag before the cycle to the pins now,
-  no own target that may ask for ON (dynamic-mode activity or wake, a software request) and no
-  transition of the cluster domain in that time; it is impossible when the pins show it ON or in
-  a transition through ON; otherwise either. Every (state, counter) pair the views leave possible
-  is kept (at most 64; more is a model error). A deny or FAULT of the cluster domain puts the
-  HOLD to RUN change in the window of the domain's completion.
+  and no own target that may ask for ON (dynamic-mode activity or wake, a software request) in
+  that time; it is impossible when the pins show it ON or in a transition through ON; otherwise
+  either. A member waiting for its cluster domain to come up shows that wait in its own target,
+  so a transition of the cluster domain does not make a quiet member's view uncertain (a deny or
+  FAULT of the cluster domain under the hold is then decided). Every (state, counter) pair the
+  views leave possible is kept (at most 64; more is a model error). A deny of the cluster domain
+  puts the HOLD to RUN change in the window of the domain's completion; a FAULT (which the pins
+  do not show: the record stays open until the clear) in the window the test gives from the
+  pins, the cycle the withheld step's enables changed plus the acknowledge timeout, plus or minus
+  8 cycles, given before the model steps into it.
 - The hold is recorded per cycle (possible, certain, idle modes). When a cluster domain's record
   closes, the transitions part (``arp_ref_transitions``) tries each start with and without the
   hold that may have been in force in the 16 cycles before the record opened: the own target,
@@ -44,6 +49,13 @@ How the reference model predicts the clusters
 - The settled state and PD_STATUS use the hold: a held domain settles at the lower of its own
   target and the idle mode; the effective target of a cluster domain is compared only when the
   hold was certain (high or low) over the read's window.
+- PD_STATUS [13] (raised by a child) is the dependency matrix's raise: some child's ``need_on``,
+  which is high while the child's target uses ON, before its transition opens at the pins (a
+  member woken while its cluster domain is down, or whose cluster domain's entry is denied or
+  cancelled, waits with its target ON for the parent). The model predicts 1 while a child is
+  settled ON, 0 when no child may need ON, and compares neither the bit nor the effective target
+  otherwise (a child in a transition that uses ON may have ended it in a FAULT the pins do not
+  show).
 - CL_STATUS and CL_MDOWN are predicted per cycle (state, members down and cluster down while not
   IDLE, the causes) and compared over the read's window where every cycle agrees; CL_COUNT is
   checked against the lowest and highest count the entry and abort windows allow (a CL_CMD clear
@@ -113,6 +125,26 @@ cluster_lat     The wake latency target (80 aon_clk cycles plus both domains' pr
                 domain and 8 on the member, which must add exactly their sum. The worst figure is
                 printed; the test fails on a miss. Phone: cluster domain 22, member 23 (the cluster
                 domain's slots at their reset types, two of them P-Channel); Bring-up: 0 and 1.
+cluster_fault   A FAULT of the held cluster domain (idle mode OFF, CL_HYST 600, ACK_TIMEOUT 150): its
+                logic segments withhold the switch-off acknowledge, so the way down under the hold
+                ends in FAULT (PD_STATUS fault, step LGC_OFF, code logic switch, checked against the
+                model). The hold falls and the count starts again: CL_STATUS COUNT with the member
+                down and the cluster not down, and HOLD again only after the whole hysteresis, with
+                the domain still in FAULT (no clear without software). The software clear takes it
+                to OFF under the hold (CL_STATUS HOLD, cluster down); the member's wake raises it
+                (RUN); software asks for ON again (the own target after a FAULT is OFF); the member
+                down again holds it no sooner than the hysteresis after the member's record closed.
+cluster_restart Restarts and stops of an enabled cluster (CL_HYST 300): a member set change while
+                held (member b, down and a dependency child, added): the domain's transition up opens
+                within 40 cycles of the write, CL_STATUS COUNT, and the next entry 300 to 360 cycles
+                after the write; a cluster domain change in the middle of a count (to the first
+                member, now in software mode ON and a parent of member b as well): the new domain's
+                entry 300 to 360 cycles after the write (not the rest of the old count), the old
+                domain never leaves ON; the enable cleared while counting: CL_STATUS IDLE and the
+                domain stays ON for 360 cycles; enabled again and held, idle mode 3 written: the
+                hold falls (the domain's transition up within 40 cycles), CL_STATUS IDLE with cause
+                [9]; the idle mode written back: the error clears and the domain is held again 300
+                to 360 cycles after the write.
 ==============  ====================================================================================
 
 Point of no return (cluster_devch, cluster_stage, cluster_past): a wake reaches the cluster
@@ -131,24 +163,42 @@ HOLD, HOLD to RUN by a member, HOLD to RUN by a deny or fault, COUNT or HOLD to 
 the cluster domain or member set, to IDLE by the enable, to IDLE by an error), counted by the
 model when the states before and after are certain and one cause of the table explains the
 change; each abort stage (DEVCH, CLK_STOP, ISO, SAVE, RST), counted by the model when every state
-that explains an ABORTED record agrees on it; and a wake past the point of no return, counted by
-the test that saw the transition complete and the domain come straight back up.
+that explains an ABORTED record agrees on it (at the record's close, or, when the pins leave two
+stages open, after the PD_STATUS read that leaves one); and a wake past the point of no return,
+counted by the test that saw the transition complete and the domain come straight back up. The
+model counts a change from HOLD to COUNT as HOLD to RUN (by its one cause) and RUN to COUNT, and
+a change of the cluster domain or member set by the write's arrival window: when every state was
+COUNT or HOLD at its start, none could leave them by another cause under the values before the
+write and the new values run without error.
+
+Where each point is reached by a passing test: HOLD to RUN by a deny or fault in
+``cluster_fault`` (the FAULT; the deny only in ``cluster_idle``, a listed known failure); COUNT or
+HOLD to RUN by a change in ``cluster_restart``; to IDLE by the enable and by an error in
+``cluster_restart`` and ``cluster_cfg``; the abort stage DEVCH in ``cluster_devch``; SAVE in
+``cluster_stage`` (idle mode FULL_RET, whose way down has the retention save step, with a
+STEP_SAVE delay of 30 ticks and the member's wake placed in the middle of the save stage from the
+reference run's stage cycles). No point is left unchecked by ``dv/cov_check.py``.
 
 Findings on the main line's RTL
 -------------------------------
 
-- Sequencer cancel (the new point of no return) not yet in the RTL: a wake during the cluster
-  domain's clock stop, isolation, save or reset stage completes the transition and the domain
-  comes back up (``cluster_stage`` fails its point-of-no-return and stage checks), and PD_STATUS
-  [26:24] reads 0 after an abort in the device entry (``cluster_devch``; the abort itself ends
-  ABORTED with PD_STATUS [15] set).
 - A denied entry of the cluster domain is retried about 8 cycles after the deny instead of after
   the residency hysteresis (``cluster_idle``): the policy unit starts the next attempt before the
   hold falls, and that attempt ends ABORTED once the hold falls (so CL_COUNT counts an abort).
-- ``cluster_random``: the scoreboard's bridge check fails when two domains joined by a bridge come
-  up together with clock Q-Channel latencies up to 4 cycles (the bridge runs before the other
-  domain's clocks report RUN). Not analysed: the check may be stricter than the parallel device
-  and clock exit of the sequences section, or the combiner may exit early.
+  An RTL issue; ``cluster_idle`` is a listed known failure on both configurations.
+- ``cluster_devch`` failed on PD_STATUS [13] after the deny with an abort pending (result DENIED,
+  the member's wake raised 5 cycles into the entry): the read, 10 cycles after the deny, found the
+  bit set where the model predicted 0. By the register section ([13] raised by a child) and the
+  dependency matrix (``raise_o[p]`` = OR over the children c of ``A[c][p]`` and ``need_on_i[c]``;
+  ``need_on_o`` high while the effective target is ON), the bit is 1 while the member, woken and
+  waiting for its parent, has its target ON, before its own transition opens at the pins. The
+  model predicted the bit from the children settled ON only: the model was wrong, not the RTL
+  (fixed, see "How the reference model predicts the clusters": that read is now not compared;
+  the abort runs read PD_STATUS once the member is ON, where the bit is compared and reads 1).
+- Earlier findings no longer seen on this RTL: the sequencer's cancel is in the RTL
+  (``cluster_stage`` passes with every stage, and PD_STATUS [26:24] reads DEVCH after an abort in
+  the device entry); ``cluster_random`` passes (the bridge check failure of an earlier run was not
+  analysed and did not recur with seed 1).
 
 The failing tests are listed in ``dv/known_failures.txt`` with these reasons.
 
@@ -156,7 +206,10 @@ Planted faults
 --------------
 
 Each fault is one RTL line changed in a scratch copy of the worktree (outside it, removed
-afterwards), on Bring-up; the test must fail on a check the unchanged RTL passes.
+afterwards), on Bring-up; the test must fail on a check the unchanged RTL passes. F1 and F6 were
+run on an earlier RTL (before the sequencer's cancel); F7 to F13 on the RTL of the runs below,
+one at a time in one scratch copy with this plan's model and tests, which passed the four tests
+unchanged.
 
 ====  ===============================================  =======================  =================
 Id    Fault                                            Test                     Result
@@ -172,53 +225,99 @@ F6    abort reported DONE: ``arp_pd_policy``           cluster_devch_bringup    
       ``RES_DONE``                                                              abort, result 1
                                                                                 instead of
                                                                                 ABORTED
+F7    a FAULT does not release the hold:               cluster_fault_bringup    fails: CL_STATUS
+      ``arp_cluster`` ``cd_left`` without                                       HOLD after the
+      ``cd_flt_evt_q``                                                          FAULT where COUNT
+                                                                                is expected (test
+                                                                                and model)
+F8    no restart on a change: ``arp_cluster`` change   cluster_restart_bringup  fails: HOLD, not
+      branch of the state machine never taken                                   COUNT, after the
+      (``1'b0 &&``)                                                             member set change,
+                                                                                next entry 40
+                                                                                cycles after the
+                                                                                write (300 to 360
+                                                                                expected); the new
+                                                                                cluster domain
+                                                                                down 178 cycles
+                                                                                after its write
+F9    an error does not stop the cluster:              cluster_restart_bringup  fails: CL_STATUS
+      ``arp_cluster`` IDLE condition without ``err``                            HOLD under idle
+                                                                                mode 3 (IDLE
+                                                                                expected), the
+                                                                                domain down 8
+                                                                                cycles after the
+                                                                                mode written back
+                                                                                (test and model;
+                                                                                the RTL's
+                                                                                a_err_idle too)
+F10   the enable does not stop the cluster:            cluster_restart_bringup  fails: the RTL's
+      ``arp_cluster`` IDLE condition ``err`` only                               a_off_idle and
+                                                                                a_leave_idle from
+                                                                                cycle 15 (the
+                                                                                error limit ends
+                                                                                the run before the
+                                                                                test's checks)
+F11   a cancel in the save stage reported as ISO:      cluster_stage_bringup    fails: PD_STATUS
+      ``arp_seq_order`` ``PH_SAVE`` stage                                       abort stage ISO
+      ``ABORT_ISO``                                                             for a cancel in
+                                                                                the save stage
+                                                                                (test and model;
+                                                                                wake offsets 88,
+                                                                                97, 98 among
+                                                                                others)
+F12   aborts not counted: ``arp_cluster``              cluster_devch_bringup    fails: CL_COUNT
+      ``evt_d.aborted`` tied low                                                aborts 0 (6
+                                                                                expected), CL_EVT
+                                                                                without ABORT,
+                                                                                the two-member
+                                                                                abort not counted
+F13   idle mode 3 not a cause: ``arp_cluster``         cluster_restart_bringup  fails: CL_STATUS
+      ``cause_d.mode`` tied low                                                 HOLD with no cause
+                                                                                under idle mode 3
+                                                                                (IDLE, [9]
+                                                                                expected), the
+                                                                                domain down 8
+                                                                                cycles after the
+                                                                                mode written back
+                                                                                (test and model)
 ====  ===============================================  =======================  =================
 
-Not run (no build time was left): hold not released (``arp_cluster`` HOLD leaves only
-on a deny), configuration cause [11] never raised, the down event counted only in HOLD (a wake
-past the point of no return), the hold above the dependency raise in ``arp_pd_policy`` (the
-cluster wake latency), CL_MDOWN from the wants-up bits, and faults for ``cluster_two``,
-``cluster_random`` and ``cluster_stage`` (the last fails on the main line's RTL already).
+Not run: hold not released by a member (``arp_cluster`` HOLD leaves only on a deny), configuration
+cause [11] never raised, the down event counted only in HOLD (a wake past the point of no return),
+the hold above the dependency raise in ``arp_pd_policy`` (the cluster wake latency), CL_MDOWN
+from the wants-up bits, and faults for ``cluster_two``, ``cluster_random``, ``cluster_cfg``,
+``cluster_past`` and ``cluster_lat``. No fault was planted on Phone.
 
 What was run
 ------------
 
-On Bring-up only, with the main line's RTL: ``verilator --lint-only`` of both test benches with
-the new environment and tests; one build of the Bring-up bench and every Bring-up test of the
-list run on it, then the fixes below and a second build. The Phone bench was not built: on the
-shared machine (load average 50 to 67) one Bring-up build took 71 minutes and the Phone build did
-not finish in the time left, so no Phone test of this plan has been run.
+On the main line's RTL of this branch (the sequencer's cancel in, the deny retry of
+``cluster_idle`` not yet fixed), with the model and tests of this plan: ``verilator --lint-only``
+of the Bring-up bench; then every test of ``dv/tests/cluster/tests.txt`` on both configurations,
+with ``top_dep`` on both and ``top_dyn_dep_bringup`` and ``top_random_bringup_s1`` (tests that
+read PD_STATUS of parents, whose raise bit the model now predicts differently), three times:
 
-First build, Bring-up: ``cluster_past``, ``cluster_two`` and ``cluster_lat`` passed (cluster wake
-latency 67 aon_clk cycles worst over every idle mode, member low mode and wake phase, limit 80;
-the LGC_ON delays of 12 and 8 added exactly 20), and ``top_random_bringup_s1``,
-``top_reset_bringup`` and ``top_dyn_act_bringup`` passed with the new environment.
-``cluster_idle`` measured the hysteresis exactly (entry 10 cycles after the member's record
-closed at CL_HYST 0 and 1, 11, 12 and 26 at 2, 3 and 17, 69 at 60, 249 at 240) and failed on the
-deny retry above, on an expectation of the test (the count after a member set change starts at
-the change, not when the domain is ON: fixed) and on CL_COUNT (11 entries where the test counted
-12; not analysed, a read was added to place it). ``cluster_cfg`` passed its own checks and failed
-on the model's CFG_ERR event prediction (fixed). ``cluster_devch`` and ``cluster_stage`` failed as
-listed above; ``cluster_devch`` also read PD_STATUS while the member was still coming up, where
-the model predicts the raise bit from the settled pins (the read now waits for the member).
-``cluster_random`` failed on the bridge check above.
+- First model: Bring-up 12 of 13 passed (``cluster_idle`` failed, listed); Phone 9 of 11
+  (``cluster_idle``, and ``cluster_devch``: on Phone the sequencer-mode aborts of the four slots,
+  devices answering after 40 cycles, keep the cluster domain's record open about 525 cycles,
+  longer than the 256 cycles of history the cluster model kept, so the model could not see the
+  hold at the record's start and left the ABORTED record unexplained; the test's own checks
+  passed).
+- With the history lengthened to 1024 cycles: Bring-up 12 of 13, Phone 10 of 11.
+- Final (the raise bit predicted 1 only for a child settled ON): Phone 10 of 11; Bring-up not
+  yet run.
 
-Second build (those fixes), Bring-up: ``cluster_past``, ``cluster_two``, ``cluster_lat`` (67
-cycles again), ``top_random_bringup_s1``, ``top_reset_bringup`` and ``top_dyn_act_bringup``
-passed; ``cluster_idle``, ``cluster_devch``, ``cluster_stage`` and ``cluster_random`` failed as
-listed in ``dv/known_failures.txt``; ``cluster_cfg`` failed on the model again (a disable followed
-at once by a new enable was lost in the model, so the error's rise was not predicted) and
-``cluster_idle`` read CL_COUNT before the last entry had been counted: both fixed in the model and
-the test afterwards. The planted faults F1 and F6 were run on this build. Cover points seen over
-these runs: every transition of the state table but HOLD to RUN by a deny and COUNT or HOLD to RUN
-by a change (the model's views are uncertain around them, so it does not count them), no abort
-stage (DEVCH is not decided at the pins, where a cancel in the first cycle of the clock stop
-stage looks the same, and the RTL reports no stage yet), and the wake past the point of no return
-(44); ``dv/cov_check.py`` was not run.
+In every run ``cluster_idle`` fails on both configurations, listed (the deny retry; on Phone also
+the CFG_ERR read). ``cluster_lat``: 79 aon_clk cycles worst on Phone (both domains in FULL_RET,
+the cluster domain's slots at their reset types; 73 to 79 over every pair of idle mode and member
+low mode and every wake phase), 67 on Bring-up, limit 80; the LGC_ON delays of 12 and 8 add
+exactly 20 on both. Cover points over the passing tests of both configurations (the cluster lines
+of ``dv/cov_check.py``, second run): IDLE to RUN 1, RUN to COUNT 33, RUN to HOLD 189, COUNT to
+RUN 3, COUNT to HOLD 32, HOLD to RUN by a member 237, by a deny or fault 2 (``cluster_fault``), by
+a change 4 (``cluster_restart``), to IDLE by the enable 6 and by an error 5 (``cluster_restart``,
+``cluster_cfg``); abort stages DEVCH 14, CLK_STOP 4, ISO 16, SAVE 14, RST 12; past the point of no
+return 42. No cluster hole; the check's other holes (mode pairs, corner cases, security points)
+come from running only these tests, not the whole suite.
 
-Third build (the model's configuration writes in order, the count read after the last entry),
-Bring-up: 7 passed (``cluster_past``, ``cluster_two``, ``cluster_cfg``, ``cluster_lat``,
-``top_random_bringup_s1``, ``top_reset_bringup``, ``top_dyn_act_bringup``), 4 failed, all listed
-(``cluster_idle`` now only on the deny retry and what follows from it: an abort counted and its
-stage read 0; ``cluster_devch``, ``cluster_stage``, ``cluster_random`` as before). No Phone test
-was run on any build.
+The planted faults F7 to F13 (above), on Bring-up. ``make lint`` and ``make elab``: clean. The
+whole ``make test`` was not run, nor any Phone test other than those named here.
