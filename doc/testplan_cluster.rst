@@ -308,15 +308,15 @@ read PD_STATUS of parents, whose raise bit the model now predicts differently), 
   hold at the record's start and left the ABORTED record unexplained; the test's own checks
   passed).
 - With the history lengthened to 1024 cycles: Bring-up 12 of 13, Phone 10 of 11.
-- Final (the raise bit predicted 1 only for a child settled ON): Phone 10 of 11; Bring-up not
-  yet run.
+- Final (the raise bit predicted 1 only for a child settled ON): Bring-up 12 of 13, Phone 10 of
+  11.
 
 In every run ``cluster_idle`` fails on both configurations, listed (the deny retry; on Phone also
 the CFG_ERR read). ``cluster_lat``: 79 aon_clk cycles worst on Phone (both domains in FULL_RET,
 the cluster domain's slots at their reset types; 73 to 79 over every pair of idle mode and member
 low mode and every wake phase), 67 on Bring-up, limit 80; the LGC_ON delays of 12 and 8 add
 exactly 20 on both. Cover points over the passing tests of both configurations (the cluster lines
-of ``dv/cov_check.py``, second run): IDLE to RUN 1, RUN to COUNT 33, RUN to HOLD 189, COUNT to
+of ``dv/cov_check.py``, second and final runs alike): IDLE to RUN 1, RUN to COUNT 33, RUN to HOLD 189, COUNT to
 RUN 3, COUNT to HOLD 32, HOLD to RUN by a member 237, by a deny or fault 2 (``cluster_fault``), by
 a change 4 (``cluster_restart``), to IDLE by the enable 6 and by an error 5 (``cluster_restart``,
 ``cluster_cfg``); abort stages DEVCH 14, CLK_STOP 4, ISO 16, SAVE 14, RST 12; past the point of no
