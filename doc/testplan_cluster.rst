@@ -312,16 +312,16 @@ read PD_STATUS of parents, whose raise bit the model now predicts differently), 
   11.
 
 In every run ``cluster_idle`` fails on both configurations, listed (the deny retry; on Phone also
-the CFG_ERR read). ``cluster_lat``: 79 aon_clk cycles worst on Phone (both domains in FULL_RET,
-the cluster domain's slots at their reset types; 73 to 79 over every pair of idle mode and member
-low mode and every wake phase), 67 on Bring-up, limit 80; the LGC_ON delays of 12 and 8 add
-exactly 20 on both. Cover points over the passing tests of both configurations (the cluster lines
-of ``dv/cov_check.py``, second and final runs alike): IDLE to RUN 1, RUN to COUNT 33, RUN to HOLD 189, COUNT to
-RUN 3, COUNT to HOLD 32, HOLD to RUN by a member 237, by a deny or fault 2 (``cluster_fault``), by
-a change 4 (``cluster_restart``), to IDLE by the enable 6 and by an error 5 (``cluster_restart``,
-``cluster_cfg``); abort stages DEVCH 14, CLK_STOP 4, ISO 16, SAVE 14, RST 12; past the point of no
-return 42. No cluster hole; the check's other holes (mode pairs, corner cases, security points)
-come from running only these tests, not the whole suite.
+the CFG_ERR read). ``cluster_lat``: 79 aon_clk cycles worst on Phone (both domains in FULL_RET, the
+cluster domain's slots at their reset types; 73 to 79 over every pair of idle mode and member low
+mode and every wake phase), 67 on Bring-up, limit 80; the LGC_ON delays of 12 and 8 add exactly 20
+on both. Cover points over the passing tests of both configurations (the cluster lines of
+``dv/cov_check.py``, second and final runs alike): IDLE to RUN 1, RUN to COUNT 33, RUN to HOLD 189,
+COUNT to RUN 3, COUNT to HOLD 32, HOLD to RUN by a member 237, by a deny or fault 2
+(``cluster_fault``), by a change 4 (``cluster_restart``), to IDLE by the enable 6 and by an error 5
+(``cluster_restart``, ``cluster_cfg``); abort stages DEVCH 14, CLK_STOP 4, ISO 16, SAVE 14, RST 12;
+past the point of no return 42. No cluster hole; the check's other holes (mode pairs, corner cases,
+security points) come from running only these tests, not the whole suite.
 
 The planted faults F7 to F13 (above), on Bring-up. ``make lint`` and ``make elab``: clean. The
 whole ``make test`` was not run, nor any Phone test other than those named here.
