@@ -130,8 +130,9 @@ tests of `dv/top/tests.txt`; the failing ones are listed known failures (`dv/kno
 - Last-man-down cluster idle (`arp_cluster`) with the policy unit's ABORTED result: a transition
   down is cancelled up to the first switch step (the sequencer undoes its clock stop, isolation,
   retention save and reset stages), the stage in PD_STATUS [26:24]; a cluster reference model and
-  16 top-level tests, among them an abort at every stage and past the point of no return, and
-  the member wake latency (`top_cluster_lat_phone`: 79 aon_clk cycles worst, limit 80).
+  20 top-level tests, among them an abort at every stage and past the point of no return, a FAULT
+  of the held cluster domain, the restarts and stops of an enabled cluster, and the member wake
+  latency (`top_cluster_lat_phone`: 79 aon_clk cycles worst, limit 80).
 - Energy counters and budget throttling (`arp_energy`), the throttle's lowering to one point below
   the lower of the cap and the requested index: a cycle-exact reference model through a probe on
   the unit's ports, checking the unit's read data, events and cap every cycle, and 12 top-level
@@ -340,17 +341,21 @@ Next release units (not part of release 1.0):
   monitor, passes: there waiting for the pending monitor is the specified behaviour).
 - Cluster idle: a denied entry of the cluster domain is retried about 8 cycles later instead of
   after the residency hysteresis, and that retry ends ABORTED when the hold falls
-  (`top_cluster_idle_*`, an RTL issue); `top_cluster_devch_*` (PD_STATUS [13] after an abort at
-  the device entry) differs from the model, not analysed. Six cluster cover points (a deny or
-  fault under the hold, a change of the cluster's domains, the two ways to IDLE, the abort stages
-  DEVCH and SAVE) are not reached by a passing test: `dv/cov_check.py` reports them without
-  failing. The member wake latency is 79 of 80 cycles worst,
-  a margin of one cycle.
+  (fixed in the policy unit: a deny under the hold leaves the hold unapplied until it falls);
+  `top_cluster_idle_*` still fail, by the test's timing (a CL_STATUS read right after the second
+  denied entry executes before the unit leaves HOLD, as the cluster section's pipeline gives),
+  and on Phone by a transient configuration error: a CL_CTRL write that enables a cluster and
+  names a domain other than 0 pulses CFG_ERR from the causes of the domain before the write (a
+  probe confirmed it; an RTL issue). The HOLD to RUN cover point is reached by a passing test
+  only through a FAULT of the cluster domain (`top_cluster_fault_*`); `dv/cov_check.py` checks
+  every cluster cover point. The member wake latency is 79 of 80 cycles worst, a margin of one
+  cycle.
 - Energy counters: the Phone throttle mismatches of DVFS domains 1 to 3 reported before were the
   tests' (each domain's decisions were counted from the end of the previous domain's wait, so the
   later domains were checked a few windows late); the model and the RTL agree (no model error in
   `energy_first_phone`, `energy_throttle_phone`, `energy_gov_phone`, which now pass). Counter
-  saturation (about 16.8 million cycles) is not tested; a budget group's window energy shows the energy of secure domains in it to the
+  saturation (about 16.8 million cycles) is not tested; a budget group's window energy shows the
+  energy of secure domains in it to the
   owner of its DVFS domain (the register section's rule).
 - Register block area: not reworked; `make synth-units CONFIG=bringup` before this landing gave
   the register block 22,085 of 67,257 cells (32.8 %), the energy unit 10,682.
