@@ -1,13 +1,14 @@
 // Adaptive voltage scaling of one DVFS domain.
 // Function : holds the effective voltage code of every operating point (OPP_i code plus the
 //            learned offset, clamped to vmin..vmax) for the DVFS controller; while the domain is
-//            settled and the loop enabled, every period measures the monitors that take part
-//            (enabled and not failed), takes their lowest count and moves the effective code of
+//            settled and the loop enabled, every period measures the ready monitors (taking
+//            part: enabled and not failed, with their handshake ended; a pending handshake never
+//            holds a round), takes their lowest count and moves the effective code of
 //            the point in use up by the up step (below target, never past vmax) or one code down
 //            (above target plus band) by writing the point's offset, then asks the DVFS
-//            controller for the AVS step. A monitor that times out is failed until software
-//            enables it again; with no monitor taking part the loop is STOPPED. Events: limit,
-//            monitor timeout, bound (a step reached vmin or vmax), none (STOPPED entered).
+//            controller for the AVS step. A monitor's timeout runs from its round's start, also
+//            after the round is abandoned; a monitor that times out is failed until software
+//            enables it again; with no monitor taking part the loop is STOPPED.
 // Latency  : the effective codes load one cycle after a table write is seen (base_wr_i,
 //            tab_wr_i); rosc_ack_i enters through arp_sync2 (2 to 3 edges); from the edge that
 //            captures the last count: lowest count at edge 1, decision and offset write at edge 2,
@@ -139,57 +140,78 @@ module arp_avs
       .q_o   (ack_s)
   );
 
-  st_e                          st_q;
-  st_e                          st_d;
-  logic                         start;  // a round starts at this edge
-  logic         [ NUM_ROSC-1:0] part;  // takes part: enabled and not failed
-  logic         [ NUM_ROSC-1:0] part_d;  // ... after this cycle's timeouts and clears
-  logic         [ NUM_ROSC-1:0] failed_q;  // timed out, not enabled again since
-  logic         [ NUM_ROSC-1:0] failed_d;
-  logic         [ NUM_ROSC-1:0] rnd_q;  // the monitors of the current round
-  logic         [ NUM_ROSC-1:0] req_q;  // rosc_req_o
-  logic         [ NUM_ROSC-1:0] late_q;  // timed out: the count of this handshake is dropped
-  logic         [ NUM_ROSC-1:0] done_q;  // captured or timed out in the current round
-  logic         [ NUM_ROSC-1:0] capture;  // request and synchronized acknowledge high
-  logic         [ NUM_ROSC-1:0] tmo;  // timed out in this cycle
-  logic         [ NUM_ROSC-1:0] done_d;
-  logic                         rnd_tout_q;  // a monitor of this round timed out
-  logic         [TIMEOUT_W-1:0] rcnt_q;  // cycles of the round, from 1
-  logic                         tmo_cyc;  // the round's timeout cycle has come
-  logic                         part_idle;  // every handshake of a monitor taking part ended
-  arp_avs_cnt_t [ NUM_ROSC-1:0] cnt_q;
+  st_e st_q;
+  st_e st_d;
+  logic start;  // a round starts at this edge
+  logic [NUM_ROSC-1:0] part;  // takes part: enabled and not failed
+  logic [NUM_ROSC-1:0] part_d;  // ... after this cycle's timeouts and clears
+  logic [NUM_ROSC-1:0] ready;  // takes part, its handshake ended
+  logic [NUM_ROSC-1:0] failed_q;  // timed out, not enabled again since
+  logic [NUM_ROSC-1:0] failed_d;
+  logic [NUM_ROSC-1:0] rnd_q;  // the monitors of the current (or last) round
+  logic [NUM_ROSC-1:0] req_q;  // rosc_req_o
+  logic [NUM_ROSC-1:0] late_q;  // timed out: the count of this handshake is dropped
+  logic [NUM_ROSC-1:0] pend_q;  // in a round, neither captured nor timed out
+  logic [NUM_ROSC-1:0] pend_d;
+  logic [NUM_ROSC-1:0] capture;  // request and synchronized acknowledge high
+  logic [NUM_ROSC-1:0] tmo;  // timed out in this cycle
+  logic rnd_open;  // a monitor of the round is still pending
+  logic rnd_tmo;  // a monitor of the round times out now
+  logic rnd_tout_q;  // a monitor of this round timed out
+  logic [NUM_ROSC-1:0][TIMEOUT_W-1:0] tcnt_q;  // cycles of the monitor's round, from 1
+  arp_avs_cnt_t [NUM_ROSC-1:0] cnt_q;
 
   assign capture = req_q & ack_s;
-  assign part = mon_en_i & ~failed_q;
-  assign part_idle = !(|(part & (req_q | ack_s)));
-  // No timeout in the cycle a round is abandoned (the domain left the settled point or the loop
-  // was disabled): an abandoned round counts none.
-  assign tmo_cyc = (st_q == S_MEASURE) && en_i && settled_i && (timing_i.timeout != '0) &&
-      (rcnt_q >= timing_i.timeout);
-  assign tmo = tmo_cyc ? (~done_q & ~capture) : '0;
-  assign done_d = done_q | capture | tmo;
+  assign part    = mon_en_i & ~failed_q;
+  // A monitor whose handshake is still pending (a late acknowledge, or a handshake left by an
+  // abandoned round) is not ready and is left out of the round that starts; it never holds it.
+  assign ready   = part & ~req_q & ~ack_s;
+
+  // Each monitor's timeout runs from its own round's start, whatever the loop does after it: an
+  // abandoned round's monitor that does not answer still times out, so it is failed and never
+  // stays pending unseen. Its counter runs only while it is pending.
+  for (genvar m = 0; m < NUM_ROSC; m++) begin : g_tmo
+    always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+      if (!aon_rst_ni) begin
+        tcnt_q[m] <= '0;
+      end else if (start && ready[m]) begin
+        tcnt_q[m] <= TIMEOUT_W'(1);
+      end else if (pend_q[m] && (tcnt_q[m] != '1)) begin
+        tcnt_q[m] <= tcnt_q[m] + 1'b1;
+      end
+    end
+
+    assign tmo[m] = pend_q[m] && !capture[m] && (timing_i.timeout != '0) &&
+        (tcnt_q[m] >= timing_i.timeout);
+  end
+
+  assign pend_d   = pend_q & ~capture & ~tmo;
+  assign rnd_open = |(rnd_q & pend_d);
+  assign rnd_tmo  = |(rnd_q & tmo);
 
   // Failed from the end of the timeout cycle; a software write of the monitor's enable as 1
   // clears it (a timeout in the same cycle wins). The loop's next state looks at part_d, so that
-  // a round whose last monitor failed goes straight to STOPPED.
+  // a timeout that leaves no monitor goes straight to STOPPED.
   assign failed_d = tmo | (failed_q & ~fail_clr_i);
-  assign part_d = mon_en_i & ~failed_d;
+  assign part_d   = mon_en_i & ~failed_d;
 
   // The failed flags are the AVS_CNT_m failed bits (below).
   for (genvar m = 0; m < NUM_ROSC; m++) begin : g_failed
     assign failed_q[m] = cnt_q[m].failed;
   end
 
-  // A request rises only at a round's start, for the monitors taking part, whose handshakes have
-  // all ended; it falls at the capture. A timed-out request stays high until the late
-  // acknowledge, which may come during later rounds that the monitor, failed, is not part of.
+  // A request rises only at a round's start, for the ready monitors; it falls at the capture. A
+  // timed-out request stays high until the late acknowledge, which may come during later rounds
+  // that the monitor, failed or still pending, is not part of.
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       req_q  <= '0;
       late_q <= '0;
+      pend_q <= '0;
     end else begin
-      req_q  <= (req_q & ~capture) | (start ? part : '0);
+      req_q  <= (req_q & ~capture) | (start ? ready : '0);
       late_q <= (late_q | tmo) & ~capture;
+      pend_q <= pend_d | (start ? ready : '0);
     end
   end
 
@@ -197,30 +219,17 @@ module arp_avs
     if (!aon_rst_ni) begin
       rnd_q <= '0;
     end else if (start) begin
-      rnd_q <= part;
+      rnd_q <= ready;
     end
   end
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      done_q     <= '0;
       rnd_tout_q <= 1'b0;
     end else if (start) begin
-      done_q     <= ~part;  // monitors outside the round count as done
       rnd_tout_q <= 1'b0;
     end else if (st_q == S_MEASURE) begin
-      done_q     <= done_d;
-      rnd_tout_q <= rnd_tout_q || (|tmo);
-    end
-  end
-
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      rcnt_q <= '0;
-    end else if (start) begin
-      rcnt_q <= TIMEOUT_W'(1);
-    end else if ((st_q == S_MEASURE) && (rcnt_q != '1)) begin
-      rcnt_q <= rcnt_q + 1'b1;
+      rnd_tout_q <= rnd_tout_q || rnd_tmo;
     end
   end
 
@@ -264,7 +273,8 @@ module arp_avs
   };
   assign per_done = (st_q == S_WAIT) && (pcnt_q >= per_len);
   assign run = en_i && settled_i;
-  assign start = per_done && part_idle && run && (|part);
+  // With the period counted and no monitor ready, the loop waits in WAIT with the count held.
+  assign start = per_done && run && (|ready);
 
   // Where the loop rests when no round is in flight: STOPPED before SUSPENDED, so that a loop
   // with no monitor left shows it whatever the domain does.
@@ -286,11 +296,11 @@ module arp_avs
       S_OFF, S_SUSP, S_STOP: st_d = rest;
       S_WAIT:                st_d = start ? S_MEASURE : rest;
       // A round is abandoned at once when the loop is disabled or the domain leaves the settled
-      // point; its handshakes complete on their own. A round with a timeout makes no decision;
+      // point; its handshakes and timeouts run on. A round with a timeout makes no decision;
       // its last monitor failing leaves no monitor to take part (STOPPED).
       S_MEASURE: begin
         if (!run) st_d = rest;
-        else if (&done_d) st_d = (rnd_tout_q || (|tmo)) ? rest : S_DEC_LD;
+        else if (!rnd_open) st_d = (rnd_tout_q || rnd_tmo) ? rest : S_DEC_LD;
       end
       S_DEC_LD:              st_d = S_DEC_CMP;
       S_DEC_CMP:             st_d = chg ? S_ADJ_TAB : rest;
@@ -325,13 +335,14 @@ module arp_avs
     end
   end
 
-  // Period count: 1 in the first WAIT cycle, so a round starts after per_len WAIT cycles.
+  // Period count: 1 in the first WAIT cycle, so a round starts after per_len WAIT cycles; held
+  // once counted while no monitor is ready.
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       pcnt_q <= '0;
     end else if ((st_d == S_WAIT) && (st_q != S_WAIT)) begin
       pcnt_q <= PCNT_W'(1);
-    end else if ((st_q == S_WAIT) && (pcnt_q != '1)) begin
+    end else if ((st_q == S_WAIT) && !per_done) begin
       pcnt_q <= pcnt_q + 1'b1;
     end
   end
@@ -493,14 +504,19 @@ module arp_avs
   // ----------------------------------------------------------------------------------------------
   // Assertions and cover points
   // ----------------------------------------------------------------------------------------------
-  // Monitor handshakes: a request rises only for a monitor taking part, with its synchronized
-  // acknowledge low and every handshake of the monitors taking part ended; it falls only on its
-  // acknowledge. A timed-out monitor is failed until re-enabled and is in no round meanwhile.
+  // Monitor handshakes: a request rises only at a round's start for a ready monitor (taking
+  // part, its request and synchronized acknowledge low); it falls only on its acknowledge. A
+  // monitor with a pending handshake is left out of the round. A pending monitor's request is
+  // high, and only a pending monitor times out. A timed-out monitor is failed until re-enabled
+  // and is in no round meanwhile.
   for (genvar m = 0; m < NUM_ROSC; m++) begin : g_chk_rosc
     `ARP_ASSERT(a_rosc_rise,
-                $rose(req_q[m]) |-> !$past(ack_s[m]) && $past(part_idle) && $past(part[m]),
-                aon_clk_i, aon_rst_ni)
+                $rose(req_q[m]) |-> !$past(ack_s[m]) && $past(start) && $past(ready[m]), aon_clk_i,
+                aon_rst_ni)
     `ARP_ASSERT(a_rosc_fall, $fell(req_q[m]) |-> $past(ack_s[m]), aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT(a_pend_out, start && (req_q[m] || ack_s[m]) |=> !rnd_q[m], aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT_EXPR(a_pend_req, !pend_q[m] || req_q[m], aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT_EXPR(a_tmo_pend, !tmo[m] || (pend_q[m] && !late_q[m]), aon_clk_i, aon_rst_ni)
     `ARP_ASSERT_EXPR(a_late_req, !late_q[m] || req_q[m], aon_clk_i, aon_rst_ni)
     `ARP_ASSERT(a_tmo_failed, tmo[m] |=> failed_q[m], aon_clk_i, aon_rst_ni)
     `ARP_ASSERT(a_failed_out, start && failed_q[m] |=> !rnd_q[m], aon_clk_i, aon_rst_ni)
@@ -520,8 +536,11 @@ module arp_avs
   `ARP_ASSERT_EXPR(a_step_down, !(chg && !below) || ({1'b0, e_new} + 1'b1 == {1'b0, e_q}),
                    aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_ofs_wr_once, ofs_wr_q.valid |=> !ofs_wr_q.valid, aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT(a_start_settled, start |-> settled_i && en_i && part_idle && (|part), aon_clk_i,
-              aon_rst_ni)
+  `ARP_ASSERT(a_start_settled, start |-> settled_i && en_i && (|ready), aon_clk_i, aon_rst_ni)
+  // With the period counted, the loop enabled and settled and a monitor taking part but none
+  // ready, the loop waits in WAIT with the count held.
+  `ARP_ASSERT(a_wait_held, per_done && run && !(|ready) && (|part_d) |=> (st_q == S_WAIT) && $stable
+                           (pcnt_q), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_st_valid, st_q <= S_STOP, aon_clk_i, aon_rst_ni)
   // STOPPED only while enabled with no monitor taking part (as seen in the cycle before).
   `ARP_ASSERT(a_stop_none, (st_q == S_STOP) |-> $past(en_i && !(|part_d)), aon_clk_i, aon_rst_ni)
@@ -548,5 +567,12 @@ module arp_avs
   `ARP_COVER(c_failed_late, (st_q == S_MEASURE) && (|(capture & late_q & ~rnd_q)), aon_clk_i,
              aon_rst_ni)
   `ARP_COVER(c_round_without, start && (|(mon_en_i & failed_q)), aon_clk_i, aon_rst_ni)
+  // A round started with a monitor taking part left out for its pending handshake, the loop
+  // held in WAIT with none ready, a timeout of an abandoned round's monitor (outside MEASURE,
+  // or during a later round it is not part of).
+  `ARP_COVER(c_round_pending, start && (|(part & ~ready)), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_wait_held, per_done && run && !(|ready) && (|part), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_tmo_abandon, (|tmo) && (st_q != S_MEASURE), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_tmo_old_round, (st_q == S_MEASURE) && (|(tmo & ~rnd_q)), aon_clk_i, aon_rst_ni)
 
 endmodule
