@@ -99,25 +99,32 @@ mux reads these flops as it read the OPP_i flops.
 Monitor handshakes (``arp_avs``)
 --------------------------------
 
-Per monitor m: the request flop, ``done`` (captured or timed out in the current round),
-``late`` (timed out: the count of this handshake is dropped), ``failed`` (AVS_CNT_m [18]) and
-``rnd`` (in the current round). ``part = mon_en_i & ~failed`` are the monitors taking part. A
-round's start raises the request of every monitor in ``part``, loads ``rnd`` with ``part`` and
-sets ``done`` to ``~part`` (a monitor outside the round counts as done); it is allowed only with
-``part`` not empty and the request and synchronized acknowledge of every monitor in ``part``
-low. A failed monitor's request, still high for its late acknowledge, is left alone. Capture:
-request and synchronized acknowledge high; the count register loads ``rosc_cnt_i[m]`` (unless
-``late``) and the request falls at the same edge. The round's cycle count is 1 in the round's
-first cycle and saturates; with a non-zero timeout, in the cycle the count reaches the timeout
-(with the loop enabled and the domain settled in that cycle: an abandoned round counts no
-timeout, also in the cycle it is abandoned) every monitor not yet done and not captured in that
-cycle times out (``tmo``): ``done``,
-``late`` and ``failed`` set, AVS_CNT_m timed out. ``failed_d = tmo | (failed & ~fail_clr_i)``
-(the timeout wins over a clear in the same cycle), and the loop's next state is taken from
-``part_d = mon_en_i & ~failed_d``, so a round whose last monitor fails goes to STOPPED at the
-edge that ends the timeout cycle. The handshakes do not depend on the loop state, so an
-abandoned round's handshakes complete and their counts are recorded; a failed monitor's late
-handshake completes during later rounds (its count dropped).
+Per monitor m: the request flop, ``pend`` (in a round, current or abandoned, neither captured
+nor timed out), ``late`` (timed out: the count of this handshake is dropped), ``failed``
+(AVS_CNT_m [18]), ``rnd`` (in the current round) and a round cycle counter ``tcnt``
+(``TIMEOUT_W`` bits). ``part = mon_en_i & ~failed`` are the monitors taking part and
+``ready = part & ~req & ~ack_s`` those of them whose handshake has ended. A round's start raises
+the request of every monitor in ``ready``, loads ``rnd`` and sets ``pend`` with ``ready`` and
+loads ``tcnt`` of those monitors with 1; it is allowed with ``ready`` not empty. A monitor taking
+part whose handshake is still pending (a late acknowledge of a monitor enabled again, or a
+handshake left by an abandoned round) is not in ``ready``: it is left out of the round and never
+holds its start; its request, still high, is left alone. Capture: request and synchronized
+acknowledge high; the count register loads ``rosc_cnt_i[m]`` (unless ``late``), the request
+falls and ``pend`` clears at the same edge. ``tcnt`` counts the cycles of the monitor's round
+while ``pend`` is set (1 in the round's first cycle, saturating), whatever the loop state: with a
+non-zero timeout, in the cycle ``tcnt`` reaches the timeout a pending monitor not captured in
+that cycle times out (``tmo``): ``pend`` clears, ``late`` and ``failed`` set, AVS_CNT_m timed
+out. So a monitor of an abandoned round times out exactly as in MEASURE, also in the cycle the
+round is abandoned and during later rounds it is not part of; one counter per monitor is needed
+because a later round may start before an abandoned round's timeout has run out.
+``failed_d = tmo | (failed & ~fail_clr_i)`` (the timeout wins over a clear in the same cycle),
+and the loop's next state is taken from ``part_d = mon_en_i & ~failed_d``, so a timeout that
+leaves no monitor taking part goes to STOPPED at the edge that ends the timeout cycle (from
+MEASURE at the end of the round; from OFF, SUSP or WAIT at once; from DECIDE and ADJUST at their
+end). The round ends when no monitor of ``rnd`` is pending; a timeout of a monitor outside
+``rnd`` (an abandoned round's) does not make the current round a timed-out one. The handshakes do
+not depend on the loop state, so an abandoned round's handshakes complete and their counts are
+recorded; a failed monitor's late handshake completes during later rounds (its count dropped).
 
 Loop state machine (``arp_avs``)
 --------------------------------
@@ -129,14 +136,17 @@ OFF / SUSP /  nothing                                   the rest state ``rest``:
 STOP                                                    OFF; else no monitor in ``part_d``:
                                                         STOP; else not settled: SUSP; else
                                                         WAIT
-WAIT          period count (1 in the first cycle)       count at ``16 x max(period, 1)``,
-                                                        enabled, settled and the handshakes of
-                                                        ``part`` ended: MEASURE (start: requests
-                                                        rise, entry = ``tgt_i``); else ``rest``
-MEASURE       handshakes, timeout                       not enabled or not settled: ``rest``
-                                                        (abandoned); every monitor done:
-                                                        ``rest`` if one timed out (WAIT, or
-                                                        STOP with none left), else DEC_LD
+WAIT          period count (1 in the first cycle;       count at ``16 x max(period, 1)``,
+              held once it reaches the period while     enabled, settled and ``ready`` not
+              no monitor is ready)                      empty: MEASURE (start: requests of
+                                                        ``ready`` rise, entry = ``tgt_i``); else
+                                                        ``rest`` (WAIT while a monitor takes
+                                                        part but none is ready)
+MEASURE       handshakes, timeouts                      not enabled or not settled: ``rest``
+                                                        (abandoned; timeouts run on); no
+                                                        monitor of ``rnd`` pending: ``rest`` if
+                                                        one timed out (WAIT, or STOP with none
+                                                        left), else DEC_LD
 DEC_LD        lowest count of the ``rnd`` monitors (a   DEC_CMP
               compare tree) and the entry's fields,
               effective and OPP_i codes and the up
@@ -214,19 +224,23 @@ wins).
 Assertions and cover points
 ---------------------------
 
-``arp_avs``: each monitor request rises only for a monitor taking part, with its synchronized
-acknowledge low and every handshake of the monitors taking part ended, and falls only after its
-acknowledge; a timed-out handshake keeps its request; a timeout makes the monitor failed and a
-failed monitor is in no round; STOPPED only while enabled with no monitor taking part; a step up
+``arp_avs``: each monitor request rises only at a round's start for a ready monitor, with its
+synchronized acknowledge low, and falls only after its acknowledge; a monitor with a pending
+handshake is in no round that starts; a pending monitor's request is high and only a pending
+monitor times out; a timed-out handshake keeps its request; a timeout makes the monitor failed
+and a failed monitor is in no round; with the period counted, a monitor taking part and none
+ready, the loop stays in WAIT with the count held; STOPPED only while enabled with no monitor taking part; a step up
 moves the code by 1 to the up step, a step down by exactly one;
 ``avs_req_o`` rises with ``avs_ack_i`` low in the cycle the table reloads, falls only after the
 acknowledge, and is high only in ADJ_REQ; a step's new code is inside vmin..vmax; the offset
-write is one cycle; a round starts only enabled, settled and with every handshake of the monitors
-taking part ended; state
+write is one cycle; a round starts only enabled, settled and with a monitor ready; state
 encoding valid; known outputs. Cover points: step up, step down, inside the band, at vmin, limit,
 bound up, bound down, timeout, late acknowledge, abandoned round, AVS step done, step up by 2 and
 by 4, a step up clamped at vmax, STOPPED entered, a failed flag cleared, a failed monitor's late
-acknowledge during a later round, a round started without a failed monitor.
+acknowledge during a later round, a round started without a failed monitor, a round started
+without a monitor whose handshake is pending, the loop held in WAIT with no monitor ready, a
+timeout outside MEASURE (after its round was abandoned) and a timeout during a later round the
+monitor is not part of.
 
 ``arp_dvfs`` (added): the AVS acknowledge rises only with the request high and falls only after
 the request fell; the request is held until acknowledged; the AVS step flag only in VREG or
@@ -249,7 +263,8 @@ Timing
 The longest new paths: the governor's decision cycle (27-bit barrel shift, 9-bit compare, the
 point arithmetic and bounds, about 30 gate levels) and the AVS decision (a 17-bit add and
 compares, a 9-bit add of the up step with its compare against vmax and the clamp mux, or an
-8-bit decrement, then a 9-bit difference). Each ends in registers;
+8-bit decrement, then a 9-bit difference), and per monitor the round cycle counter (a 16-bit
+increment and a 16-bit compare with the timeout). Each ends in registers;
 neither feeds the DVFS controller's decision path except through flops. Not yet measured by
 synthesis.
 
@@ -291,6 +306,22 @@ STOPPED; enabling it again (its late acknowledge dropped) resumed the loop in WA
 down one code a round; with an up step of 4 the step was clamped at vmax with ``bound``, then
 ``limit`` in every round. No assertion failed. This is not a test of the specification.
 
-Left as it was: a round abandoned while a monitor does not answer counts no timeout, so that
-monitor is not failed, and its pending handshake holds the next round's start (as a monitor
-enabled again while its late handshake is pending does) until it answers or software disables it.
+Ready monitors and the timeout after an abandoned round: the round starts with the ready
+monitors only (a pending handshake never holds it; with the period counted and none ready the
+loop waits in WAIT with the count held), and each monitor's timeout runs from its round's start
+whether or not the round is abandoned, so a monitor that stops answering is always failed.
+Run for this change: ``make lint`` and ``make elab`` (both configurations); Verilator
+``--lint-only -Wall`` of ``arp_avs`` at (NUM_OPP, NUM_ROSC) (16, 2), (4, 1) and (16, 4); the AVS
+and governor top-level tests (``dv/tests/avs/tests.txt``) of both configurations: every test
+passed but ``avs_fail_bringup`` and ``avs_fail_phone`` (listed known failures) and
+``pdt_dvfs_meas_avs_gov_phone`` (stopped by the run script's 900 s wall-clock limit with the
+machine loaded, a listed known failure); a designer's smoke simulation of
+``arp_avs`` alone outside the repository (4 points, 2 monitors, timeout 40 cycles, period 16
+cycles): a round abandoned with a slow monitor pending was followed by a round of the other
+monitor alone (its request left high, the round not held); a monitor that stopped answering in
+an abandoned round timed out in SUSPENDED (event, timed out and failed) while the other went
+on; with timeout 0 and the only monitor pending the loop stayed in
+WAIT past the period and started at the edge after its handshake ended; the last monitor timing
+out after an abandon gave STOPPED with ``none``; no assertion failed. The smoke simulation is not
+a test of the specification, and the existing tests were not written for the new cases: they are
+the verification's.
