@@ -315,7 +315,9 @@ Run for this change: ``make lint`` and ``make elab`` (both configurations); Veri
 and governor top-level tests (``dv/tests/avs/tests.txt``) of both configurations: every test
 passed but ``avs_fail_bringup`` and ``avs_fail_phone`` (listed known failures) and
 ``pdt_dvfs_meas_avs_gov_phone`` (stopped by the run script's 900 s wall-clock limit with the
-machine loaded, a listed known failure); a designer's smoke simulation of
+machine loaded, a listed known failure; run again directly, outside the run script, it passed:
+worst 14.40 aon_clk cycles, ratio 16 to 15, limit 16, over the 240 ordered pairs, with 1438 AVS
+rounds and 479 governor requests); a designer's smoke simulation of
 ``arp_avs`` alone outside the repository (4 points, 2 monitors, timeout 40 cycles, period 16
 cycles): a round abandoned with a slow monitor pending was followed by a round of the other
 monitor alone (its request left high, the round not held); a monitor that stopped answering in
