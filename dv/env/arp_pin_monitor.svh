@@ -28,7 +28,20 @@ class arp_pin_monitor;
   logic [NUM_PD-1:0] c_iso, p_iso, c_save, p_save, c_rest, p_rest;
   logic [NUM_CLK-1:0] c_cqreqn, p_cqreqn, c_cqacc, p_cqacc, c_cqdeny, p_cqdeny, c_cqact;
   logic [NUM_RST-1:0] c_rst, p_rst;
-  logic [NUM_CLK-1:0] c_run;  // gated clock has toggled within its run window
+  // Gated clock running: it has toggled within its run window, or it is in its first-edge wait
+  logic [NUM_CLK-1:0] c_run;
+  // First edge after a QREQn rise (specification: clock controller, exit: QREQn rises only while
+  // the generator reports the gate open; the gate enable is registered on the divider output and
+  // the first edge through the just opened gate follows one output period after it). A rise seen
+  // with no edge in the run window opens a wait, due one period of the clock (clk_per_ps) plus one
+  // aon_clk cycle (the sampling grain) after the rise; the first rising edge after the rise
+  // closes it. While the wait is open the clock counts as running. c_first_wait: the wait is open
+  // and not due; c_first_late: it fell due with no edge, in this cycle (the wait is then closed,
+  // and the clock counts as stopped).
+  logic [NUM_CLK-1:0] c_first_wait;
+  logic [NUM_CLK-1:0] c_first_late;
+  realtime first_rise_t[NUM_CLK];
+  realtime first_due_t[NUM_CLK];
   // P-Channel state last accepted by each slot (the monitor's own view); the cycle of the last
   // PSTATE change and of the last PREQ fall. A P-Channel request is seen when PREQ rises; it was
   // made in the cycle PSTATE was set for it, if that came after the previous handshake.
@@ -41,6 +54,7 @@ class arp_pin_monitor;
   int unsigned dom_rsts[NUM_PD][$];
   int unsigned dom_brgs[NUM_PD][$];
   realtime run_win[NUM_CLK];
+  int unsigned clk_per_ps[NUM_CLK];  // output period of the run window (the slowest setting known)
 
   // Per-domain transition tracking
   arp_dom_record rec[NUM_PD];
@@ -64,7 +78,13 @@ class arp_pin_monitor;
 
   // Run window of a clock: two output periods plus one aon_clk cycle.
   function void set_clk_period(int unsigned c, int unsigned period_ps);
-    run_win[c] = (2.0 * period_ps + AON_PERIOD_PS) / 1000.0;
+    run_win[c]    = (2.0 * period_ps + AON_PERIOD_PS) / 1000.0;
+    clk_per_ps[c] = period_ps;
+  endfunction
+
+  // Longest wait for the first edge after a QREQn rise: one period plus one aon_clk cycle (ns).
+  function realtime first_edge_win(int unsigned c);
+    return (1.0 * clk_per_ps[c] + AON_PERIOD_PS) / 1000.0;
   endfunction
 
   function void reset();
@@ -75,7 +95,9 @@ class arp_pin_monitor;
       settled[d]    = 0;
       down_phase[d] = 1'b0;
     end
-    p_acc_state = '0;
+    p_acc_state  = '0;
+    c_first_wait = '0;
+    c_first_late = '0;
     foreach (p_pchg_t[d, s]) begin
       p_pchg_t[d][s] = -1;
       p_fall_t[d][s] = -1;
@@ -186,6 +208,20 @@ class arp_pin_monitor;
     c_cqact   = vif.clk_qactive;
     c_rst     = vif.rst_n;
     for (int c = 0; c < NUM_CLK; c++) c_run[c] = (t_rt - vif.gclk_rise_t[c]) <= run_win[c];
+    for (int c = 0; c < NUM_CLK; c++) begin
+      c_first_late[c] = 1'b0;
+      if (c_first_wait[c] && vif.gclk_rise_t[c] > first_rise_t[c]) c_first_wait[c] = 1'b0;
+      if (c_first_wait[c] && t_rt > first_due_t[c]) begin
+        c_first_wait[c] = 1'b0;
+        c_first_late[c] = 1'b1;
+      end
+      if (c_cqreqn[c] === 1'b1 && p_cqreqn[c] !== 1'b1 && !c_run[c]) begin
+        c_first_wait[c] = 1'b1;
+        first_rise_t[c] = t_rt;
+        first_due_t[c]  = t_rt + first_edge_win(c);
+      end
+      if (c_first_wait[c]) c_run[c] = 1'b1;
+    end
     for (int d = 0; d < NUM_PD; d++) begin
       for (int s = 0; s < NUM_SLOT; s++) begin
         if (c_paccept[d][s] === 1'b1 && p_paccept[d][s] !== 1'b1)
@@ -378,7 +414,9 @@ class arp_pin_monitor;
     active = 1'b1;
     sample ();
     sample ();
-    p_acc_state = '0;
+    p_acc_state  = '0;
+    c_first_wait = '0;
+    c_first_late = '0;
     foreach (p_pchg_t[d, s]) begin
       p_pchg_t[d][s] = -1;
       p_fall_t[d][s] = -1;

@@ -463,8 +463,19 @@ class arp_scoreboard;
           end
         end
       end
-      if (m.c_cqreqn[c] && !m.p_cqreqn[c] && !m.c_run[c]) begin
-        fail($sformatf("clock %0d: QREQn raised while its gate is closed", c));
+      // QREQn rises only with the gate open: the generator opens the gate before the controller
+      // raises QREQn, and the first edge through the gate follows within one period of the
+      // clock, so a rise with no edge in the run window fails only if no edge comes within one
+      // period plus one aon_clk cycle of it (the pin monitor's first-edge wait, in which the
+      // clock counts as running in every check that reads its run state)
+      if (m.c_first_late[c]) begin
+        fail($sformatf(
+             "clock %0d: QREQn raised while its gate is closed (no edge within %.1f ns of the rise)",
+             c,
+             m.first_edge_win(
+                 c
+             )
+             ));
       end
       if (m.c_cqreqn[c] && m.c_cqacc[c] && m.p_cqreqn[c] && m.p_cqacc[c] && !m.c_run[c]) begin
         fail($sformatf("clock %0d: gated while its Q-Channel is in RUN (QREQn and QACCEPTn high)", c
