@@ -149,10 +149,14 @@ class arp_test_sec_base extends arp_test_base;
     return c;
   endfunction
 
-  // The default setup: CLK_CFG writes and the PLL bring-up's status polls (at most 200 a PLL)
+  // The default setup: CLK_CFG writes and the PLL bring-up's status polls (at most 200 a PLL).
+  // Each PLL's lock sets its PLL_EVT locked bit, an event of source PLL for that PLL (register
+  // section: interrupt sources, PLL; the PLL range's PLL_EVT), so the bring-up leaves the PLL
+  // source pending for every PLL, in the bank of the PLL's attribute.
   task setup_default();
     phase("the default setup and the PLL bring-up", acc_cycles(NUM_CLK + NUM_PLL * 201 + 8));
     super.setup_default();
+    if (!skip_pll_bringup) for (int p = 0; p < NUM_PLL; p++) env.sec.irqm.event_inst(IRQ_PLL, p);
   endtask
 
   // A settled state (the environment's own bound, timeout, fails first with the domains that

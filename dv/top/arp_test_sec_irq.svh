@@ -60,9 +60,8 @@ class arp_test_sec_irq extends arp_test_sec_base;
     bit          err;
     d    = 1;
     clk0 = d;  // clock c belongs to domain c % NUM_PD
+    // The PLL bring-up sets every PLL's locked event (the base's setup marks them)
     setup_default();
-    // The PLL bring-up set every PLL's locked event
-    for (int p = 0; p < NUM_PLL; p++) env.sec.irqm.event_inst(IRQ_PLL, p);
     set_attrs(32'h1 << d, 32'h1, 32'h1);
     env.wr(REG_IRQ_EN, 32'hFFFF_FFFF);
     env.wr(REG_IRQ_EN, 32'hFFFF_FFFF, 4'hF, 1'b1);
