@@ -118,7 +118,16 @@ class arp_test_sec_random extends arp_test_sec_base;
     settle("wake fell");
     env.wr(env.regs.pd_addr(p, PD_CTRL), 32'h0);
     env.wr(REG_PD_WAKE, 32'hFFFF_FFFF);
-    env.sec.irqm.event_inst(IRQ_WAKE, p);
+    // The rise of wake input 0 is a WAKE event of every domain whose PD_WAKE_MASK has bit 0 set
+    // (register section: WAKE, instance the power domain; PD_WAKE, "an enabled wake input of
+    // domain d rose"), not only of p: the rounds' writes left random masks in other domains
+    for (int d = 0; d < NUM_PD; d++) begin
+      bit ns;
+      if (!env.regs.get_rw(env.regs.pd_addr(d, PD_WAKE_MASK)) [0]) continue;
+      ns = env.regs.pd_ns(d);
+      env.sec.irqm.event_inst(IRQ_WAKE, d);
+      $display("%t wake input 0 rose: WAKE event of PD%0d (non-secure %0b)", $realtime, d, ns);
+    end
     env.check_status();
     irq_regs();
     // The emergency turns off the non-secure domains of the mask; a secure one outside it stays
