@@ -57,6 +57,16 @@ class arp_ref_reads;
     if (m.dyn.in_flux(d)) mask[PD_ST_QLEVEL_LSB+:4] = 4'h0;
   endfunction
 
+  // A transition of domain d may be in flight while a read samples: a record is open at the pins
+  // or a request is queued in some state. Its reset domains are then released or held by the
+  // transition's progress (released before the record closes going up, asserted after the clock
+  // stop going down), which the settled mode does not tell.
+  function bit dom_moving(int unsigned d);
+    if (m.mon.settled[d] < 0) return 1'b1;
+    foreach (m.doms.hyp[d][j]) if (m.doms.hyp[d][j].q.size() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Expected read data; mask 0 bits are not compared (values that depend on pins or timing, or on
   // which of several allowed states the design is in). Returns the expected PSLVERR.
   function bit read(logic [15:0] addr, output logic [31:0] v, output logic [31:0] mask);
@@ -112,7 +122,7 @@ class arp_ref_reads;
           v[r] = (m.doms.hyp[rst_pd(r)][0].mode == 3) &&
               !m.regs.get_rw(m.regs.rst_addr(r)) [RST_CFG_SW_ASSERT];
           // In FAULT the reset holds its level at the timeout, which the model does not know
-          if (m.doms.hyp[rst_pd(r)][0].fault) mask[r] = 1'b0;
+          if (m.doms.hyp[rst_pd(r)][0].fault || dom_moving(rst_pd(r))) mask[r] = 1'b0;
         end
       end
       arp_reg_model::K_SYS_RST, arp_reg_model::K_PD_REQ, arp_reg_model::K_PD_FAULT_CLR,
@@ -149,7 +159,7 @@ class arp_ref_reads;
       arp_reg_model::K_RST_CFG: begin
         v                   = m.regs.get_rw(addr);
         v[RST_CFG_RELEASED] = (m.doms.hyp[rst_pd(i)][0].mode == 3) && !v[RST_CFG_SW_ASSERT];
-        if (m.doms.hyp[rst_pd(i)][0].fault) mask[RST_CFG_RELEASED] = 1'b0;
+        if (m.doms.hyp[rst_pd(i)][0].fault || dom_moving(rst_pd(i))) mask[RST_CFG_RELEASED] = 1'b0;
       end
       arp_reg_model::K_PD_DEVCH_TO, arp_reg_model::K_PD_TO_SLOT, arp_reg_model::K_PD_FCLR_DONE,
       arp_reg_model::K_PD_FCLR_FAIL:
