@@ -59,14 +59,18 @@ Test        What it covers
 sec_map     Every register of the map, and the first unmapped word of each block, read from both
             worlds at reset (every resource secure); then, with every other domain ON and requests
             completing, after each attribute setting (all resources secure, three random settings,
-            all non-secure) and each ERR_EN value, a random sample of each block of the map (a
-            quarter of its words, at least three) read from both worlds, written from the
-            non-secure world (values that would act if a secure register took them: the SYS_RST and
-            TH_TRIG keys, a mode change, a dependency row) and read back from both worlds; then
-            another sample written from the secure world; the violation record and both lines
-            after each pass. The whole map is read once (at reset); the samples keep the run time
-            proportionate (Phone ran to the 900 s wall-clock limit with the whole map in every
-            pass).
+            all non-secure) and each ERR_EN value, a random sample of each range of the map
+            (global, per-domain, per-clock, per-reset domain, PLL, DVFS, thermal, security, AVS,
+            governor, energy budget, cluster, energy counters): one word of each access class the
+            range holds (RW, RO, W1C, CMD, CHECKED and an unmapped word), each from any of the
+            range's blocks, and more of its words at random up to five, drawn again for each
+            ERR_EN value and for the secure writes; each sample read from both worlds, written from
+            the non-secure world (values that would act if a secure register took them: the
+            SYS_RST and TH_TRIG keys, a mode change, a dependency row) and read back from both
+            worlds; then another sample written from the secure world; the violation record and
+            both lines after each pass. The whole map is read once (at reset); the samples keep the
+            run time proportionate (Phone ran past the run script's 900 s wall-clock limit with the
+            whole map in every pass, and still with a quarter of every block).
 sec_viol    Each kind of violation, with ERR_EN clear and set: reads of secure-only registers and
             of a secure domain's, DVFS domain's and PLL's registers, posted writes of each, the
             SYS_RST and TH_TRIG keys and a policy request from the non-secure world (no effect),
@@ -149,8 +153,12 @@ Not covered
 - An attribute change's effect on a line is checked cycle by cycle only in ``sec_attr`` (one
   pending bit); elsewhere the lines are compared after the commands issued have executed.
 - The sources kept by the interrupt model (WAKE, PLL, DVFS, DEVCH_TO, FCLR_DONE, FCLR_FAIL,
-  INRUSH_CFG) are predicted only where a test makes them fire for a known instance; in the random
-  test they do not fire.
+  INRUSH_CFG) are predicted only where a test makes them fire for known instances (the PLL
+  bring-up of the default setup: every PLL's locked event; the wake of ``sec_random``: every
+  domain whose PD_WAKE_MASK routes the input); in the random test's rounds they do not fire.
+- After the attribute settings ``sec_map`` reaches each access class of each range in every
+  draw, but not every register: each register is read from both worlds at reset only, with every
+  resource secure.
 - The thermal sources on ``irq_s_o`` are read by the thermal tests through their own path, which
   does not sample these cover points; AVS, GOV and ENERGY fire in no test (their units have no
   test yet), on either line. The coverage check does not count them.

@@ -3,9 +3,15 @@
 // against the register model, the violation record and the two interrupt lines. A test fails at
 // once if the design does not serve the security range (it answers PSLVERR there).
 class arp_test_sec_base extends arp_test_base;
+  typedef int unsigned idx_q_t[$];
   logic        [15:0] map_addr [$];  // every mapped register, and each block's first hole
   int unsigned        blk_start[$];  // the map's blocks: first index in map_addr, length
   int unsigned        blk_len  [$];
+  // The map's ranges (the register section's groups: global, per-domain, per-clock, per-reset
+  // domain, and each unit range with its instances): the indices in map_addr of each range's
+  // words, and its name
+  idx_q_t             rng_idx  [$];
+  string              rng_name [$];
   bit                 sec_ok;
   // Cycle watchdog of the test's phases: what the test waits for now and the aon_clk cycles it
   // may take, sized from the phase's stimulus
@@ -73,9 +79,21 @@ class arp_test_sec_base extends arp_test_base;
   endtask
 
   // ---- The map ------------------------------------------------------------------------------
-  function void add_block(logic [15:0] base, int unsigned n);
-    bit hole_added;
+  // Index of the map's range named name (a new range the first time).
+  function int unsigned range_of(string name);
+    idx_q_t none;
+    foreach (rng_name[r]) if (rng_name[r] == name) return r;
+    rng_idx.push_back(none);
+    rng_name.push_back(name);
+    return rng_name.size() - 1;
+  endfunction
+
+  // Block of n words at base, in the range named rng.
+  function void add_block(logic [15:0] base, int unsigned n, string rng);
+    bit          hole_added;
+    int unsigned r;
     hole_added = 1'b0;
+    r          = range_of(rng);
     blk_start.push_back(map_addr.size());
     for (int unsigned i = 0; i < n; i++) begin
       logic                 [15:0] a;
@@ -91,47 +109,80 @@ class arp_test_sec_base extends arp_test_base;
       end
     end
     blk_len.push_back(map_addr.size() - blk_start[$]);
+    for (int unsigned i = blk_start[$]; i < map_addr.size(); i++) rng_idx[r].push_back(i);
   endfunction
 
-  // A random sample of the map: from each block a quarter of its words, at least three (every
-  // word of a smaller block), in map order.
+  // A random sample of the map: from each range one word of each access class it holds (RW, RO,
+  // W1C, CMD, CHECKED, and an unmapped word where it has one), each drawn from any of its blocks,
+  // then more of its words at random up to RNG_SAMPLE (every word of a smaller range); in map
+  // order. So every draw reaches every class of every range, its instance drawn each time.
+  localparam int unsigned RNG_SAMPLE = 5;
+
   function void sample_map(ref logic [15:0] q[$]);
+    int unsigned pick[$];
     q.delete();
-    foreach (blk_start[b]) begin
-      int unsigned idx[$];
-      int unsigned k;
-      for (int unsigned i = 0; i < blk_len[b]; i++) idx.push_back(blk_start[b] + i);
-      k = blk_len[b] / 4;
-      if (k < 3) k = 3;
+    foreach (rng_idx[r]) begin
+      idx_q_t idx;
+      idx_q_t rest;
+      bit     seen [int];
+      idx = rng_idx[r];
+      rest.delete();
+      seen.delete();
       idx.shuffle();
-      while (idx.size() > k) void'(idx.pop_back());
-      idx.sort();
-      foreach (idx[i]) q.push_back(map_addr[idx[i]]);
+      foreach (idx[i]) begin
+        int c;
+        c = int'(cls_of(map_addr[idx[i]]));
+        if (!seen.exists(c)) begin
+          seen[c] = 1'b1;
+          pick.push_back(idx[i]);
+        end else begin
+          rest.push_back(idx[i]);
+        end
+      end
+      foreach (rest[i]) begin
+        if (seen.num() + i >= RNG_SAMPLE) break;
+        pick.push_back(rest[i]);
+      end
     end
+    pick.sort();
+    foreach (pick[i]) q.push_back(map_addr[pick[i]]);
   endfunction
 
   function void build_map();
     map_addr.delete();
     blk_start.delete();
     blk_len.delete();
-    add_block(16'h0000, 64);
-    for (int d = 0; d < NUM_PD + 1 && d < 32; d++) add_block(env.regs.pd_addr(d, 6'h00), 16);
-    for (int c = 0; c < NUM_CLK + 1 && c < 64; c++) add_block(env.regs.clk_addr(c, 3'h0), 2);
-    for (int r = 0; r < NUM_RST + 1 && r < 32; r++) add_block(env.regs.rst_addr(r), 1);
-    add_block(PLL_BASE, 32);
-    for (int p = 0; p < NUM_PLL + 1 && p < 8; p++) add_block(env.regs.pll_addr(p, 4'h0), 4);
-    for (int k = 0; k < NUM_DVFS + 1 && k < 4; k++) add_block(env.regs.dvfs_addr(k, 8'h00), 64);
-    add_block(THERMAL_BASE, 32);
-    for (int s = 0; s < NUM_SENSOR + 1 && s < 8; s++) add_block(env.regs.ts_addr(s, 4'h0), 4);
-    add_block(SEC_BASE, 16);
-    for (int k = 0; k < NUM_DVFS + 1 && k < 4; k++) begin
-      add_block(16'(AVS_BASE + 16'h100 * k), 64);
-      add_block(16'(GOV_BASE + 16'h100 * k), 16);
-      add_block(16'(ENERGY2_BASE + 16'h80 * k), 32);
+    rng_idx.delete();
+    rng_name.delete();
+    add_block(16'h0000, 64, "global");
+    for (int d = 0; d < NUM_PD + 1 && d < 32; d++) begin
+      add_block(env.regs.pd_addr(d, 6'h00), 16, "per-domain");
     end
-    for (int c = 0; c < NUM_CLUSTER + 1 && c < 32; c++)
-    add_block(16'(CLUSTER_BASE + 16'h20 * c), 8);
-    for (int d = 0; d < NUM_PD + 1 && d < 32; d++) add_block(16'(ENERGY_BASE + 16'h20 * d), 8);
+    for (int c = 0; c < NUM_CLK + 1 && c < 64; c++) begin
+      add_block(env.regs.clk_addr(c, 3'h0), 2, "per-clock");
+    end
+    for (int r = 0; r < NUM_RST + 1 && r < 32; r++) add_block(env.regs.rst_addr(r), 1, "per-reset");
+    add_block(PLL_BASE, 32, "PLL");
+    for (int p = 0; p < NUM_PLL + 1 && p < 8; p++) add_block(env.regs.pll_addr(p, 4'h0), 4, "PLL");
+    for (int k = 0; k < NUM_DVFS + 1 && k < 4; k++) begin
+      add_block(env.regs.dvfs_addr(k, 8'h00), 64, "DVFS");
+    end
+    add_block(THERMAL_BASE, 32, "thermal");
+    for (int s = 0; s < NUM_SENSOR + 1 && s < 8; s++) begin
+      add_block(env.regs.ts_addr(s, 4'h0), 4, "thermal");
+    end
+    add_block(SEC_BASE, 16, "security");
+    for (int k = 0; k < NUM_DVFS + 1 && k < 4; k++) begin
+      add_block(16'(AVS_BASE + 16'h100 * k), 64, "AVS");
+      add_block(16'(GOV_BASE + 16'h100 * k), 16, "governor");
+      add_block(16'(ENERGY2_BASE + 16'h80 * k), 32, "energy budget");
+    end
+    for (int c = 0; c < NUM_CLUSTER + 1 && c < 32; c++) begin
+      add_block(16'(CLUSTER_BASE + 16'h20 * c), 8, "cluster");
+    end
+    for (int d = 0; d < NUM_PD + 1 && d < 32; d++) begin
+      add_block(16'(ENERGY_BASE + 16'h20 * d), 8, "energy");
+    end
   endfunction
 
   function arp_reg_model::kind_e kind_of(logic [15:0] a, output int unsigned idx);

@@ -2,20 +2,23 @@
 // attribute of every register): every register of the map, and the first unmapped word of each
 // block, read from both worlds at reset (every resource secure); then after each attribute setting
 // (every resource secure, three random settings, every resource non-secure) a random sample of
-// each block's words (a quarter of the block, at least three words) read from both worlds, each
-// read checked against the register model and the reference model, written from the non-secure
-// world (values that would act if a secure register took them: keys, mode changes) and read back
-// from both worlds; then another sample written from the secure world. Each pass runs with SEC_CTRL.ERR_EN clear and set (PSLVERR on a violating read or
-// checked write). Some domains are ON with requests completing, so status and event registers
-// hold values of both worlds. The violation record is compared after every pass and the
-// interrupt lines at the end of each.
+// each range of the map (one word of each access class the range holds, an unmapped word among
+// them, up to five words, from any of the range's blocks) read from both worlds, each read
+// checked against the register model and the reference model, written from the non-secure world
+// (values that would act if a secure register took them: keys, mode changes) and read back from
+// both worlds; then another sample written from the secure world. Each pass runs with
+// SEC_CTRL.ERR_EN clear and set (PSLVERR on a violating read or checked write). Some domains are
+// ON with requests completing, so status and event registers hold values of both worlds. The
+// violation record is compared after every pass and the interrupt lines at the end of each. The
+// whole map in every pass took the Phone run past the run script's wall-clock limit; the sample
+// per range keeps it to a few minutes. Each phase ends a hang at its cycle watchdog (the base's).
 class arp_test_sec_map extends arp_test_sec_base;
   function new(arp_env env);
     super.new(env, "sec_map");
   endfunction
 
-  // One pass over the map with the attributes set: a random sample of each block's words (a
-  // quarter, at least three), drawn again for each ERR_EN setting and for the secure writes.
+  // One pass over the map with the attributes set: a random sample of each range (sample_map),
+  // drawn again for each ERR_EN setting and for the secure writes.
   task pass(string when);
     logic [15:0] q[$];
     for (int e = 0; e < 2; e++) begin
