@@ -117,8 +117,7 @@ tests of `dv/top/tests.txt`; the failing ones are listed known failures (`dv/kno
   record with its secure interrupt and its lossless read-and-clear (SEC_VIOL_POP, which the
   driver uses), banked interrupt registers and the lines `irq_s_o` and `irq_ns_o`. The cluster
   range and the CLUSTER source follow the cluster domain's attribute, the AVS and governor ranges
-  their DVFS domain's. `top_sec_*` pass on Bring-up but `top_sec_random_bringup_s2` and
-  `top_sec_pop_bringup`; on Phone the results are in "Known issues".
+  their DVFS domain's. No `top_sec_*` test is a listed known failure.
 - Adaptive voltage scaling (`arp_avs`) with per-monitor enables, failed monitors left out of
   later rounds, the STOPPED state and an up step of 1, 2 or 4 codes, and the hardware DVFS
   governor (`arp_dvfs_gov`), both through the DVFS controller; ring-oscillator monitor and
@@ -310,22 +309,18 @@ Release 1.0 (none is a data corruption or a hang):
 
 Next release units (not part of release 1.0):
 
-- Safety checks fired in two Phone energy tests; the checks are not yet changed, so both are
-  listed known failures. `energy_count_phone`, analysed with a probe: at each domain's power-up
-  the clock generator opens the gate 15.8 ns before it raises the clock's QREQn, and the first edge
-  of the slow point's clock (25.6 ns period) comes through 9.8 ns after QREQn; the clock then runs
-  steadily. The scoreboard infers the gate from the last edge within its run window, so it reports
-  "QREQn raised while its gate is closed" and "gated while its Q-Channel is in RUN". The RTL is
-  right; the check must allow one clock period for the first edge after QREQn rises.
-  `energy_random_reqtop_phone_s2` (a retention restore reported with the domain's clocks stopped)
-  looks like the same inference but has not been probed. Their Bring-up runs pass.
-- Security split: `top_sec_map_phone` runs past the run script's 900 s wall-clock limit with no
-  failed check (its samples per attribute setting are not sized for the Phone map);
-  `top_sec_random_bringup_s2` (a non-secure IRQ_RAW read shows WAKE pending against the model)
-  and `top_sec_pop_bringup` (IRQ_RAW bit 6 against the model; the SEC_VIOL_POP reads match) are
-  not analysed. The security cover points are checked by `dv/cov_check.py` without the thermal,
-  AVS, GOV and ENERGY sources (see the security test plan).
-  `top_sec_random_phone_s2` (RST_CFG [16] read set against the model) is not analysed.
+- `energy_random_reqtop_phone_s2`: the scoreboard's restore check reports "retention restore
+  outside ... clocks open" at PD5's and PD4's FULL_RET to ON. Analysed with a probe, the RTL is
+  right: the gates open (enable 65.4566 us, reported open 65.4625 us) before the restore strobe
+  (65.4775 us), and the first edge of the 30 ns clocks comes one period after the enable
+  (65.4866 us), before QREQn rises (65.5675 us). The check infers open gates from an edge in its
+  run window; its first-edge allowance covers only the time after a QREQn rise. Listed; its
+  Bring-up run passes. (`energy_count_phone`'s "QREQn raised while its gate is closed", the same
+  inference after a QREQn rise, is fixed in the check and passes.)
+- Security split: no `top_sec_*` test is listed any more; `top_sec_map_phone` runs in about
+  290 s with a sample of each range of the map per attribute setting. The security cover points
+  are checked by `dv/cov_check.py` without the thermal, AVS, GOV and ENERGY sources (see the
+  security test plan).
 - AVS: the designer's reading of the failed-monitor rule (a monitor re-enabled while its late
   handshake is pending holds the next round's start) and the model's (the round starts without
   it) differ, so `avs_fail_*` fail, on Phone by the run script's time-out; a monitor that never
