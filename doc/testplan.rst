@@ -85,7 +85,12 @@ Every aon_clk cycle, for every domain (the order of the specification's Power se
   must have its clocks stopped: going down from isolation on until the transition ends, and
   whenever the logic is not powered (lgcpwrn 0, lgcretn 1, every logic segment on); going up the
   clocks may open while the RAM steps run.
-  QREQn of a clock rises only while the clock toggles; a clock in RUN toggles.
+  QREQn of a clock rises only while the clock toggles, or with its first edge through the just
+  opened gate at most one period of the clock (the period of its run window) plus one aon_clk
+  cycle after the rise, the clock counting as running meanwhile; a clock in RUN toggles. (The
+  gate enable is a flop on the divider output, so the first edge follows it by one period; a
+  fault planted in a scratch copy, the gate kept closed after its disarm, failed
+  ``energy_count_bringup`` and ``top_clkgate_bringup`` on this wait.)
 - Segments turn on in index order, one per cycle at most, each after the previous one's
   acknowledge; ``pwrn`` follows the first enable; a chain turns off in one cycle.
 - Inrush: the weights of the segments charging at the pins (enable high, acknowledge low) never
