@@ -206,3 +206,31 @@ and the coverage check over a full test run. The Phone security tests and ``sec_
 listed in ``dv/known_failures.txt`` until they have passed. ``dv/cov_check.py`` now checks the
 cover points above; run on the coverage data of the four Bring-up tests that passed, it found no
 security hole.
+
+Analysed and decided by the register section after this landing, each on the environment's
+side (no RTL change):
+
+- ``sec_pop``'s IRQ_RAW bit 6 (PLL) in the secure bank: the default setup's PLL bring-up sets
+  every PLL's locked event (PLL_EVT, source PLL); the interrupt model now marks those events
+  after the bring-up in every security test.
+- ``sec_random`` seed 2 on Bring-up, WAKE in the non-secure bank: the wake input's rise is an
+  event of every domain whose PD_WAKE_MASK routes it (PD_WAKE, "an enabled wake input of domain
+  d rose"), and the random rounds had left random masks in other domains, among them a
+  non-secure one; the test now marks each such domain.
+- ``sec_random`` seed 2 on Phone, RST_CFG [16] of reset domain 1 read set: the read executed
+  inside PD1's MEM_RET to ON transition, after its reset release (a trace of the run); the
+  reference model predicted the released bit from the settled mode. RST_CFG [16] and the
+  domain's RST_STATUS bits are now compared only while the domain has no open transition and
+  no queued request.
+- ``sec_map`` on Phone: a timed run showed about 150 s for the whole map at reset and about 60 s
+  for each draw of a quarter of every block (482 words); it now draws a sample of each range
+  (66 words), and the Phone run takes 286 s (48,777 aon_clk cycles).
+
+Run with these changes: every security test passes on both configurations (``sec_map``,
+``sec_viol``, ``sec_lock``, ``sec_posted``, ``sec_attr``, ``sec_irq``, ``sec_pop`` and
+``sec_random`` seeds 1 and 2; nine runs each). The three mismatches were in the environment,
+so no fault was planted in the RTL for them; ``sec_map``'s checks are those it had (its sample
+per pass is smaller), and ``sec_pop`` and ``sec_random`` seed 2 failed on the environment
+before the fixes. Not run: the coverage check over a full test run (``sec_map`` alone reaches
+every access class and resource class by each world and every violation kind on both
+configurations).
