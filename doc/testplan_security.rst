@@ -59,14 +59,18 @@ Test        What it covers
 sec_map     Every register of the map, and the first unmapped word of each block, read from both
             worlds at reset (every resource secure); then, with every other domain ON and requests
             completing, after each attribute setting (all resources secure, three random settings,
-            all non-secure) and each ERR_EN value, a random sample of each block of the map (a
-            quarter of its words, at least three) read from both worlds, written from the
-            non-secure world (values that would act if a secure register took them: the SYS_RST and
-            TH_TRIG keys, a mode change, a dependency row) and read back from both worlds; then
-            another sample written from the secure world; the violation record and both lines
-            after each pass. The whole map is read once (at reset); the samples keep the run time
-            proportionate (Phone ran to the 900 s wall-clock limit with the whole map in every
-            pass).
+            all non-secure) and each ERR_EN value, a random sample of each range of the map
+            (global, per-domain, per-clock, per-reset domain, PLL, DVFS, thermal, security, AVS,
+            governor, energy budget, cluster, energy counters): one word of each access class the
+            range holds (RW, RO, W1C, CMD, CHECKED and an unmapped word), each from any of the
+            range's blocks, and more of its words at random up to five, drawn again for each
+            ERR_EN value and for the secure writes; each sample read from both worlds, written from
+            the non-secure world (values that would act if a secure register took them: the
+            SYS_RST and TH_TRIG keys, a mode change, a dependency row) and read back from both
+            worlds; then another sample written from the secure world; the violation record and
+            both lines after each pass. The whole map is read once (at reset); the samples keep the
+            run time proportionate (Phone ran past the run script's 900 s wall-clock limit with the
+            whole map in every pass, and still with a quarter of every block).
 sec_viol    Each kind of violation, with ERR_EN clear and set: reads of secure-only registers and
             of a secure domain's, DVFS domain's and PLL's registers, posted writes of each, the
             SYS_RST and TH_TRIG keys and a policy request from the non-secure world (no effect),
@@ -149,8 +153,12 @@ Not covered
 - An attribute change's effect on a line is checked cycle by cycle only in ``sec_attr`` (one
   pending bit); elsewhere the lines are compared after the commands issued have executed.
 - The sources kept by the interrupt model (WAKE, PLL, DVFS, DEVCH_TO, FCLR_DONE, FCLR_FAIL,
-  INRUSH_CFG) are predicted only where a test makes them fire for a known instance; in the random
-  test they do not fire.
+  INRUSH_CFG) are predicted only where a test makes them fire for known instances (the PLL
+  bring-up of the default setup: every PLL's locked event; the wake of ``sec_random``: every
+  domain whose PD_WAKE_MASK routes the input); in the random test's rounds they do not fire.
+- After the attribute settings ``sec_map`` reaches each access class of each range in every
+  draw, but not every register: each register is read from both worlds at reset only, with every
+  resource secure.
 - The thermal sources on ``irq_s_o`` are read by the thermal tests through their own path, which
   does not sample these cover points; AVS, GOV and ENERGY fire in no test (their units have no
   test yet), on either line. The coverage check does not count them.
@@ -198,3 +206,31 @@ and the coverage check over a full test run. The Phone security tests and ``sec_
 listed in ``dv/known_failures.txt`` until they have passed. ``dv/cov_check.py`` now checks the
 cover points above; run on the coverage data of the four Bring-up tests that passed, it found no
 security hole.
+
+Analysed and decided by the register section after this landing, each on the environment's
+side (no RTL change):
+
+- ``sec_pop``'s IRQ_RAW bit 6 (PLL) in the secure bank: the default setup's PLL bring-up sets
+  every PLL's locked event (PLL_EVT, source PLL); the interrupt model now marks those events
+  after the bring-up in every security test.
+- ``sec_random`` seed 2 on Bring-up, WAKE in the non-secure bank: the wake input's rise is an
+  event of every domain whose PD_WAKE_MASK routes it (PD_WAKE, "an enabled wake input of domain
+  d rose"), and the random rounds had left random masks in other domains, among them a
+  non-secure one; the test now marks each such domain.
+- ``sec_random`` seed 2 on Phone, RST_CFG [16] of reset domain 1 read set: the read executed
+  inside PD1's MEM_RET to ON transition, after its reset release (a trace of the run); the
+  reference model predicted the released bit from the settled mode. RST_CFG [16] and the
+  domain's RST_STATUS bits are now compared only while the domain has no open transition and
+  no queued request.
+- ``sec_map`` on Phone: a timed run showed about 150 s for the whole map at reset and about 60 s
+  for each draw of a quarter of every block (482 words); it now draws a sample of each range
+  (66 words), and the Phone run takes 286 s (48,777 aon_clk cycles).
+
+Run with these changes: every security test passes on both configurations (``sec_map``,
+``sec_viol``, ``sec_lock``, ``sec_posted``, ``sec_attr``, ``sec_irq``, ``sec_pop`` and
+``sec_random`` seeds 1 and 2; nine runs each). The three mismatches were in the environment,
+so no fault was planted in the RTL for them; ``sec_map``'s checks are those it had (its sample
+per pass is smaller), and ``sec_pop`` and ``sec_random`` seed 2 failed on the environment
+before the fixes. Not run: the coverage check over a full test run (``sec_map`` alone reaches
+every access class and resource class by each world and every violation kind on both
+configurations).
