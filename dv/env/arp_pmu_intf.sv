@@ -76,6 +76,40 @@ interface arp_pmu_intf (
   // domain p must be ON while domain c is ON or in a transition that uses ON (the table, except a
   // parent newly added to an ON child and a child whose row write is in flight)
   logic [NUM_PD-1:0][NUM_PD-1:0] dep_rule;
+  // Debug power requests: the request pins (driven by the test bench, asynchronous to aon_clk)
+  // and the acknowledge pins
+  logic [NUM_PD-1:0] dbg_req;
+  logic [NUM_PD-1:0] dbg_ack;
+  // Observation points of the wake-up timer and the debug power requests (assigned by the test
+  // bench from the top level, read only by their reference models): the unit's reset, the
+  // register strobes of ranges 10 and 11 and their read data and event pulses, the timer's
+  // timestamp pair, match, late and wake pulses and attributes, the debug hold of each policy
+  // unit, the emergency OFF request and each policy unit's status
+  logic wk_rst_n;
+  logic [1:0] ur_wr;  // [0] timer range, [1] debug range
+  logic [1:0] ur_rd;
+  logic [1:0][9:0] ur_addr;
+  logic [1:0][3:0] ur_strb;
+  logic [1:0][31:0] ur_wdata;
+  logic [1:0][31:0] ur_rdata;
+  logic [1:0][31:0] ur_evt;
+  logic [31:0] wk_ts_lo;
+  logic [31:0] wk_ts_hi;
+  logic [NUM_WKUP_CMP-1:0] wk_match;
+  logic [NUM_WKUP_CMP-1:0] wk_late;
+  logic [NUM_PD-1:0] wk_wake;
+  logic [NUM_WKUP_CMP-1:0] wk_cmp_ns;
+  logic [NUM_PD-1:0] pd_ns;
+  logic [NUM_PD-1:0] dbg_hold;
+  logic [NUM_PD-1:0] emg_off;
+  logic [NUM_PD-1:0][1:0] pd_cur_mode;
+  logic [NUM_PD-1:0] pd_busy;
+  logic [NUM_PD-1:0] pd_fault;
+  // Test-bench control: a timestamp jump (the counter flops forced to wk_jump_to at the rising
+  // edge after wk_jump_req rises; wk_jump_t is high in the cycle that shows the new value)
+  logic wk_jump_req;
+  logic [63:0] wk_jump_to;
+  logic wk_jump_t;
 
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_rise
     always @(posedge gclk[c]) gclk_rise_t[c] = $realtime;

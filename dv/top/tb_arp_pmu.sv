@@ -28,8 +28,6 @@ module tb_arp_pmu;
 
   // The system sleep acknowledge: no requester, so nothing reads it
   logic              tie_sys_sleep_ack;
-  // Debug power requests: none in these tests
-  logic [NUM_PD-1:0] tie_dbg_pwrup_ack;
 
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_avs_obs
     assign avs_if.settled[k]     = u_dut.u_top.g_dvfs[k].settled;
@@ -107,6 +105,9 @@ module tb_arp_pmu;
     pmu_if.clk_mon_en = 1'b0;
     pmu_if.pll_stop   = '0;
     pmu_if.dep_rule   = '0;
+    pmu_if.dbg_req    = '0;
+    pmu_if.wk_jump_req = 1'b0;
+    pmu_if.wk_jump_to = '0;
     apb_if.psel       = 1'b0;
     apb_if.penable    = 1'b0;
     apb_if.pwrite     = 1'b0;
@@ -192,9 +193,66 @@ module tb_arp_pmu;
       // System sleep handshake: no requester in these tests
       .sys_sleep_req_i(1'b0),
       .sys_sleep_ack_o(tie_sys_sleep_ack),
-      .dbg_pwrup_req_i('0),
-      .dbg_pwrup_ack_o(tie_dbg_pwrup_ack)
+      // Debug power requests: driven by the tests (low unless a test raises one), the
+      // acknowledge checked against the debug model
+      .dbg_pwrup_req_i(pmu_if.dbg_req),
+      .dbg_pwrup_ack_o(pmu_if.dbg_ack)
   );
+
+  // Wake-up timer and debug power requests: observation points for their reference models
+  assign pmu_if.wk_rst_n = u_dut.u_top.aon_rst_n;
+  for (genvar r = 0; r < 2; r++) begin : g_ur_obs
+    localparam int unsigned Range = (r == 0) ? arp_reg_pkg::RANGE_WKUP : arp_reg_pkg::RANGE_DBG;
+    assign pmu_if.ur_wr[r]    = u_dut.u_top.sub_req[Range].wr;
+    assign pmu_if.ur_rd[r]    = u_dut.u_top.sub_req[Range].rd;
+    assign pmu_if.ur_addr[r]  = u_dut.u_top.sub_req[Range].addr;
+    assign pmu_if.ur_strb[r]  = u_dut.u_top.sub_req[Range].strb;
+    assign pmu_if.ur_wdata[r] = u_dut.u_top.sub_req[Range].wdata;
+    assign pmu_if.ur_rdata[r] = u_dut.u_top.unit_rsp[Range].rdata;
+    assign pmu_if.ur_evt[r]   = 32'(u_dut.u_top.unit_rsp[Range].evt);
+  end
+  assign pmu_if.wk_ts_lo    = u_dut.u_top.wkup_ts_lo;
+  assign pmu_if.wk_ts_hi    = u_dut.u_top.wkup_ts_hi;
+  assign pmu_if.wk_match    = u_dut.u_top.wkup_match;
+  assign pmu_if.wk_late     = u_dut.u_top.wkup_late;
+  assign pmu_if.wk_wake     = u_dut.u_top.wkup_wake;
+  assign pmu_if.wk_cmp_ns   = u_dut.u_top.wkup_ns;
+  assign pmu_if.pd_ns       = u_dut.u_top.sec_attr.pd_ns[NUM_PD-1:0];
+  assign pmu_if.dbg_hold    = u_dut.u_top.dbg_hold;
+  assign pmu_if.emg_off     = u_dut.u_top.emg_pd.off[NUM_PD-1:0];
+  for (genvar d = 0; d < NUM_PD; d++) begin : g_pd_obs
+    assign pmu_if.pd_cur_mode[d] = u_dut.u_top.pd_sts[d].cur_mode;
+    assign pmu_if.pd_busy[d]     = u_dut.u_top.pd_sts[d].busy;
+    assign pmu_if.pd_fault[d]    = u_dut.u_top.pd_sts[d].fault;
+  end
+
+  // Timestamp jump of the timer tests (2^32 cycles to a carry of the low half cannot be
+  // simulated): the counter flops are forced just after a rising edge, so the cycle that edge
+  // starts shows the new value, then released; they count on from there. The timer's own checks
+  // that the timestamp moves by one are off across the jump.
+  initial begin
+    pmu_if.wk_jump_t = 1'b0;
+    forever begin
+      @(posedge pmu_if.wk_jump_req);
+      @(posedge aon_clk);
+      #(1ps);
+      $assertoff(0, u_dut.u_top.u_wkup);
+      force u_dut.u_top.u_wkup.lo_q = pmu_if.wk_jump_to[31:0];
+      force u_dut.u_top.u_wkup.hi_q = pmu_if.wk_jump_to[63:32];
+      force u_dut.u_top.u_wkup.c_q = 1'b0;
+      force u_dut.u_top.u_wkup.lo_p_q = pmu_if.wk_jump_to[31:0] - 32'd1;
+      pmu_if.wk_jump_t = 1'b1;
+      #(1ps);
+      release u_dut.u_top.u_wkup.lo_q;
+      release u_dut.u_top.u_wkup.hi_q;
+      release u_dut.u_top.u_wkup.c_q;
+      release u_dut.u_top.u_wkup.lo_p_q;
+      @(posedge aon_clk);
+      #(1ps);
+      pmu_if.wk_jump_t = 1'b0;
+      $asserton(0, u_dut.u_top.u_wkup);
+    end
+  end
 
   // Protocol assertions at every interface, clock monitors on every gated clock
   arp_apb_sva u_apb_sva (.bus(apb_if));
