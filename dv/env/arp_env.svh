@@ -35,6 +35,11 @@ class arp_env;
     mon             = new(pmu_vif, regs);
     mon.sb          = sb;
     model.mon       = mon;
+    model.wk        = new(pmu_vif);
+    model.dbg       = new(pmu_vif, regs);
+    model.dbg.mon   = mon;
+    cov.wk          = model.wk;
+    cov.dbg         = model.dbg;
     sec             = new(this);
     en              = new();
     en.vif          = pmu_vif;
@@ -77,6 +82,8 @@ class arp_env;
       if (pmu_vif.por_n === 1'b1) drv.tick();
       mon.tick();
       en.tick();
+      model.wk.tick();
+      model.dbg.tick(mon.t);
     end
   endtask
 
@@ -292,12 +299,30 @@ class arp_env;
     arp_apb_txn t;
     if (nonsec || sec.handles(addr)) begin
       sec.read(addr, data, check, nonsec);
+      unit_read_done(addr, data, nonsec);
       return;
     end
     if (regs.has_sec) sec.note_access(addr, 1'b0, 1'b0, regs.predict(addr, 1'b0, '0, '0, 1'b0));
     t = new(1'b0, addr);
     read_model(addr, data, check, t);
+    unit_read_done(addr, data, nonsec);
   endtask
+
+  // A read of the timer or debug range: compared with the value of its read strobe at the unit
+  // (the models), as the world of the access sees it (a non-secure read of a secure comparator's
+  // block reads zero, of the debug range the fields of non-secure domains only)
+  function void unit_read_done(logic [15:0] addr, logic [31:0] data, bit nonsec);
+    logic [ 4:0] ro;
+    logic [31:0] vis;
+    int          j;
+    if (addr[15:10] == 6'(16'h4800 >> 10)) begin
+      j = arp_ref_wkup::cmp_of(addr[9:0], ro);
+      model.wk.check_apb(addr[9:0], data, !nonsec || j < 0 || pmu_vif.wk_cmp_ns[j] === 1'b1);
+    end else if (addr[15:10] == 6'(16'h4C00 >> 10)) begin
+      vis = nonsec ? 32'(pmu_vif.pd_ns) : '1;
+      model.dbg.check_apb(addr[9:0], data, vis);
+    end
+  endfunction
 
   // A read that reaches its register, predicted by the reference model (t: the transfer).
   task read_model(logic [15:0] addr, output logic [31:0] data, input bit check, arp_apb_txn t);
@@ -416,6 +441,7 @@ class arp_env;
   endtask
 
   function int unsigned total_errors();
-    return sb.n_errors + model.n_errors + apb.n_err_mismatch + n_read_mismatch + en.n_errors;
+    return sb.n_errors + model.n_errors + apb.n_err_mismatch + n_read_mismatch + en.n_errors +
+        model.wk.n_errors + model.dbg.n_errors;
   endfunction
 endclass

@@ -3,6 +3,7 @@
 // edge held all the time); possible while a child may have needed ON (ON or in a transition at the
 // pins, recently out of one that used ON, or with a request, software target or dynamic-mode own
 // target that uses ON, or itself possibly raised) through an edge that may have been in force.
+// A debug hold (arp_ref_dbg) counts as a raise of its own domain and as a need for ON.
 class arp_ref_dep_raise;
 
   arp_ref_model m;
@@ -20,6 +21,8 @@ class arp_ref_dep_raise;
     bit         off_p;
     for (int c = 0; c < NUM_PD; c++) begin
       need[c] = (m.mon.rec[c] != null || m.mon.settled[c] == 3);
+      // A debug hold is a need for ON of its own
+      if (m.dbg.hold_maybe(c, t0)) need[c] = 1'b1;
       // need_on lasts until the design completes a transition that used ON
       if (m.doms.on_use_t[c] >= 0 && m.doms.on_use_t[c] + m.timing.lag(c) >= t0) need[c] = 1'b1;
       // Dynamic mode: an own target the domain may have had since t0
@@ -53,11 +56,14 @@ class arp_ref_dep_raise;
 
   // Domain d may have been raised at some time since t0, given need_on_maybe().
   function bit raise_maybe(int unsigned d, longint t0, const ref bit need[NUM_PD]);
+    // The debug hold raises the domain itself (above the dependency raise, with the same target)
+    if (m.dbg.hold_maybe(d, t0)) return 1'b1;
     for (int c = 0; c < NUM_PD; c++) if (need[c] && m.deps.edge_maybe(c, d, t0)) return 1'b1;
     return 1'b0;
   endfunction
 
   function bit raise_sure(int unsigned d, longint t0);
+    if (m.dbg.hold_sure(d, t0)) return 1'b1;
     for (int c = 0; c < NUM_PD; c++) begin
       if (m.deps.edge_sure(
               c, d, t0
@@ -82,6 +88,7 @@ class arp_ref_dep_raise;
     // A child may end ON even with a lower request queued: a deny keeps it ON (or brings a pair
     // through ON back to ON), so every child that may need ON now or later counts
     need_on_maybe(m.now, need);
+    if (m.dbg.hold_maybe(d, m.now)) return 1'b1;
     for (int c = 0; c < NUM_PD; c++) if (m.deps.parents[c][d] && need[c]) return 1'b1;
     return 1'b0;
   endfunction

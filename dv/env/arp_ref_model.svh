@@ -43,6 +43,8 @@ class arp_ref_model;
   arp_ref_fclr        fclr;  // fault clear outcomes (PD_FCLR_DONE, PD_FCLR_FAIL, IRQ 13, 14)
   arp_wake_model      wake;  // wake events (PD_WAKE, IRQ_RAW bit 5)
   arp_ref_cluster     clu;  // cluster idle units (cluster range, IRQ_RAW bit 18, the hold)
+  arp_ref_wkup        wk;  // wake-up timer (range 10; its wake pulses into the wake events)
+  arp_ref_dbg         dbg;  // debug power requests (range 11, the acknowledges, the debug hold)
 
   function new(arp_reg_model regs);
     this.regs = regs;
@@ -223,6 +225,8 @@ class arp_ref_model;
   // Every aon_clk cycle, after the monitor sampled the pins.
   function void tick();
     wake.tick(now, 32'(mon.vif.wake));
+    // The timer's wake pulses reach each policy unit's wake input after the wake-input mask
+    if (wk != null) wk.wake_edges(wake, now);
     dyn.tick();
     clu.tick();
     devto.tick();

@@ -58,6 +58,8 @@ class arp_ref_reads;
     // not known while a PD_CTRL write or its flush is in flight
     if (m.dyn.maybe_on(d)) mask[PD_ST_TGT_LSB+:2] = 2'b00;
     if (m.dyn.in_flux(d)) mask[PD_ST_QLEVEL_LSB+:4] = 4'h0;
+    // A debug hold (or one that fell lately): the effective target is ON above the own target
+    if (m.dbg.hold_maybe(d, m.now - 4)) mask[PD_ST_TGT_LSB+:2] = 2'b00;
   endfunction
 
   // Expected read data; mask 0 bits are not compared (values that depend on pins or timing, or on
@@ -311,6 +313,7 @@ class arp_ref_reads;
           end
         end
         t = (m.dyn.maybe_on(i) && !m.clu.named(i)) ? m.dyn.read_target(i, x_lo, x_hi) : -1;
+        if (m.dbg.hold_maybe(i, x_lo - 4)) t = -1;
         if (t >= 0 && !m.doms.emg[i] && !m.doms.frozen && m.mon.rec[i] == null) begin
           v[PD_ST_TGT_LSB+:2]    = 2'(m.dep_raise.raised_at_pins(i) ? 3 : t);
           mask[PD_ST_TGT_LSB+:2] = 2'b11;
