@@ -19,7 +19,13 @@ DVFS, DEVCH_TO, FCLR_DONE, FCLR_FAIL and CLUSTER on both lines, DEP_ERR, INRUSH_
 on irq_s_o; the thermal sources (secure only) are read by the thermal tests, which do not go
 through the security access path, and AVS, GOV and ENERGY have no test yet (both listed in that
 plan's "Not covered"); and of last-man-down cluster idle, every transition of the cluster
-state table, each abort stage and a wake past the point of no return.
+state table, each abort stage and a wake past the point of no return; and on each configuration
+the wake-up timer's and the debug power requests' cover points (their models' counts in the
+COVERAGE line of every test): a one-shot, a periodic and a late match, a catch-up run, a
+timestamp LO read in the cycle after a carry and a pair read across one, a match of a non-secure
+comparator and a mask bit dropped by the attribute; a debug request rising on a domain in OFF,
+during an entry from ON and under dynamic mode, a software request below ON under the hold and an
+acknowledge fall to the thermal emergency.
 
 Merges the coverage data files of the passing tests of each configuration's top-level build
 (build/test/cov/<build>/*.dat, written by dv/run_tests.py) with verilator_coverage, reads the
@@ -124,6 +130,19 @@ CLUSTER_TR = ["IDLE to RUN", "RUN to COUNT", "RUN to HOLD", "COUNT to RUN", "COU
               "COUNT or HOLD to RUN by a change of the cluster domain or member set",
               "to IDLE by the enable", "to IDLE by an error"]
 CLUSTER_STAGES = ["DEVCH", "CLK_STOP", "ISO", "SAVE", "RST"]
+# Wake-up timer and debug power requests (arp_coverage::report): points per configuration
+LOG_WKDV_RE = re.compile(r"^COVERAGE (\S+) wkup oneshot (\d+) periodic (\d+) past (\d+) "
+                         r"catchup (\d+) carry_read (\d+) carry_pair (\d+) ns_match (\d+) "
+                         r"attr_mask (\d+); dbg off (\d+) entry (\d+) swoff (\d+) dyn (\d+) "
+                         r"emerg (\d+)$")
+WKDV_POINTS = ["timer one-shot match", "timer periodic match", "timer late match (value in the "
+               "past)", "timer catch-up run", "timestamp LO read in the cycle after a carry",
+               "timestamp pair read across a carry", "match of a non-secure comparator",
+               "wake mask bit dropped by the attribute", "debug request on a domain in OFF",
+               "debug request during an entry from ON", "software request below ON under the "
+               "debug hold", "debug request under dynamic mode",
+               "debug acknowledge fall to the emergency"]
+LOG_CFG_RE = re.compile(r"^TEST \S+ configuration (\S+)$")
 
 
 def pairs(text):
@@ -350,6 +369,35 @@ def check_logs(tests):
     return holes
 
 
+def check_wkdv(tests):
+    """The timer and debug request cover points, per configuration, from each passing top-level
+    test's COVERAGE line (every top-level test prints one)."""
+    holes = []
+    sums = {cfg: [0] * len(WKDV_POINTS) for cfg in CONFIGS}
+    for test in sorted(tests):
+        log = LOGS / f"{test}.log"
+        text = log.read_text(errors="replace").splitlines() if log.exists() else []
+        cfg = None
+        n = 0
+        for line in text:
+            m = LOG_CFG_RE.match(line)
+            if m:
+                cfg = m.group(1)
+            m = LOG_WKDV_RE.match(line)
+            if m and cfg in sums:
+                sums[cfg] = [a + int(b) for a, b in zip(sums[cfg], m.groups()[1:])]
+                n += 1
+        if n != 1:
+            holes.append(f"{test}: timer and debug COVERAGE line missing or unparsed in {log}")
+    for cfg, counts in sums.items():
+        for name, c in zip(WKDV_POINTS, counts):
+            if c == 0:
+                holes.append(f"{cfg}: {name}: never seen")
+        print(f"coverage {cfg} timer and debug requests: " +
+              ", ".join(f"{name} {c}" for name, c in zip(WKDV_POINTS, counts)))
+    return holes
+
+
 def main():
     if shutil.which("verilator_coverage") is None:
         sys.exit("verilator_coverage not found")
@@ -362,6 +410,7 @@ def main():
     report_pending(all_bins)
     holes += check_logs(tests)
     holes += check_sec(tests)
+    holes += check_wkdv(tests)
     for h in holes:
         print(f"COVERAGE HOLE {h}")
     print("coverage check: " + ("FAILED" if holes else "passed"))

@@ -52,6 +52,13 @@ class arp_coverage;
   int          cg_corner_i;
   // Cluster idle cover points (their own COVERAGE line)
   arp_cl_cov   clu_cov;
+  // Wake-up timer and debug request cover points, counted by their models (their own COVERAGE
+  // line): one-shot, periodic and late matches, a catch-up run, a LO read in the cycle after a
+  // carry and a pair read across one, a match of a non-secure comparator, a mask bit dropped by
+  // the attribute; debug requests rising on a domain in OFF, during an entry from ON, under
+  // dynamic mode, a software request below ON under the hold, an acknowledge fall to the emergency
+  arp_ref_wkup wk;
+  arp_ref_dbg  dbg;
 
   covergroup cg_pair;
     cp_dom: coverpoint cg_dom {bins d[] = {[0 : NUM_PD - 1]};}
@@ -300,6 +307,17 @@ class arp_coverage;
     if (fd != 0) $fdisplay(fd, "%s", s);
     if (clu_cov != null) begin
       s = clu_cov.line(test);
+      $display("%s", s);
+      if (fd != 0) $fdisplay(fd, "%s", s);
+    end
+    if (wk != null && dbg != null) begin
+      s = $sformatf(
+          "COVERAGE %s wkup oneshot %0d periodic %0d past %0d catchup %0d carry_read %0d %s",
+          test, wk.c_oneshot, wk.c_periodic, wk.c_past, wk.c_catchup, wk.c_carry_read,
+          $sformatf("carry_pair %0d ns_match %0d attr_mask %0d; dbg off %0d entry %0d %s",
+                    wk.c_carry_pair, wk.c_ns_match, wk.c_attr_mask, dbg.c_off, dbg.c_entry,
+                    $sformatf("swoff %0d dyn %0d emerg %0d", dbg.c_swoff, dbg.c_dyn,
+                              dbg.c_emerg)));
       $display("%s", s);
       if (fd != 0) $fdisplay(fd, "%s", s);
     end
