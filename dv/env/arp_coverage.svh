@@ -313,11 +313,24 @@ class arp_coverage;
     if (wk != null && dbg != null) begin
       s = $sformatf(
           "COVERAGE %s wkup oneshot %0d periodic %0d past %0d catchup %0d carry_read %0d %s",
-          test, wk.c_oneshot, wk.c_periodic, wk.c_past, wk.c_catchup, wk.c_carry_read,
-          $sformatf("carry_pair %0d ns_match %0d attr_mask %0d; dbg off %0d entry %0d %s",
-                    wk.c_carry_pair, wk.c_ns_match, wk.c_attr_mask, dbg.c_off, dbg.c_entry,
-                    $sformatf("swoff %0d dyn %0d emerg %0d", dbg.c_swoff, dbg.c_dyn,
-                              dbg.c_emerg)));
+          test,
+          wk.c_oneshot,
+          wk.c_periodic,
+          wk.c_past,
+          wk.c_catchup,
+          wk.c_carry_read,
+          $sformatf(
+              "carry_pair %0d ns_match %0d attr_mask %0d; dbg off %0d entry %0d %s",
+              wk.c_carry_pair,
+              wk.c_ns_match,
+              wk.c_attr_mask,
+              dbg.c_off,
+              dbg.c_entry,
+              $sformatf(
+                  "swoff %0d dyn %0d emerg %0d", dbg.c_swoff, dbg.c_dyn, dbg.c_emerg
+              )
+          )
+      );
       $display("%s", s);
       if (fd != 0) $fdisplay(fd, "%s", s);
     end

@@ -27,7 +27,7 @@ class arp_ref_dbg;
     logic [31:0] data;
     longint      t;
     bit          used;
-    logic [31:0] dc;  // bits not compared
+    logic [31:0] dc;    // bits not compared
   } rd_rec_t;
 
   virtual arp_pmu_intf vif;
@@ -176,8 +176,8 @@ class arp_ref_dbg;
       clr = '0;
       if (p_wr && p_addr == OFF_EVT) clr = NUM_PD'(p_wdata & arp_ref_wkup::bmask(p_strb));
       if (p_wr && p_addr != OFF_EVT) begin
-        fail($sformatf("write strobe at offset 0x%03h of range 11: not a writable register",
-                       p_addr));
+        fail($sformatf("write strobe at offset 0x%03h of range 11: not a writable register", p_addr
+             ));
       end
       evt    = (evt & ~clr) | (p_hold & ~pp_hold) | emg_fall;
       evt_dc = '0;
@@ -238,13 +238,22 @@ class arp_ref_dbg;
     for (int d = 0; d < NUM_PD; d++) begin
       // Synchronizer: a level the pin showed in both samples before this cycle
       if (run && t >= 2 && req1[d] == req2[d] && hold[d] !== req1[d]) begin
-        fail($sformatf("PD%0d: debug hold %b while the request pin was %b for two cycles", d,
-                       hold[d], req1[d]));
+        fail($sformatf(
+             "PD%0d: debug hold %b while the request pin was %b for two cycles", d, hold[d], req1[d]
+             ));
       end
       if (vif.dbg_ack[d] !== ack[d]) begin
-        fail($sformatf("PD%0d: dbg_pwrup_ack_o %b, expected %b (hold %b, status ON settled %b, %s)",
-                       d, vif.dbg_ack[d], ack[d], p_hold[d], p_on[d], $sformatf(
-                       "emergency %b, rearmed %b", p_emg[d], armed[d])));
+        fail($sformatf(
+             "PD%0d: dbg_pwrup_ack_o %b, expected %b (hold %b, status ON settled %b, %s)",
+             d,
+             vif.dbg_ack[d],
+             ack[d],
+             p_hold[d],
+             p_on[d],
+             $sformatf(
+                 "emergency %b, rearmed %b", p_emg[d], armed[d]
+             )
+             ));
       end
       if (mon != null && mon.active && vif.dbg_ack[d] === 1'b1 &&
           (mon.c_tup[d] != arp_pin_monitor::TUP_ON || mon.c_iso[d])) begin
@@ -253,8 +262,9 @@ class arp_ref_dbg;
     end
     if (x_rd) begin
       if (((vif.ur_rdata[1] ^ x_rdata) & ~x_rdc) != 0 || $isunknown(vif.ur_rdata[1])) begin
-        fail($sformatf("read data of offset 0x%03h: 0x%08h, expected 0x%08h", x_roff,
-                       vif.ur_rdata[1], x_rdata));
+        fail($sformatf(
+             "read data of offset 0x%03h: 0x%08h, expected 0x%08h", x_roff, vif.ur_rdata[1], x_rdata
+             ));
       end
     end
     // Event pulses of source 22: each within two cycles of a cause
@@ -296,21 +306,31 @@ class arp_ref_dbg;
       if (rds[i].off == off && !rds[i].used) begin
         rds[i].used = 1'b1;
         if (((data ^ (rds[i].data & vis)) & ~rds[i].dc) != 0) begin
-          fail($sformatf("APB read of offset 0x%03h: 0x%08h, expected 0x%08h (visible 0x%08h)", off,
-                         data, rds[i].data & vis, vis));
+          fail($sformatf(
+               "APB read of offset 0x%03h: 0x%08h, expected 0x%08h (visible 0x%08h)",
+               off,
+               data,
+               rds[i].data & vis,
+               vis
+               ));
         end
         return;
       end
     end
-    if (vis != 0) fail($sformatf("APB read of offset 0x%03h: no read strobe reached range 11", off));
+    if (vis != 0)
+      fail($sformatf("APB read of offset 0x%03h: no read strobe reached range 11", off));
   endfunction
 
   // End of test: one event pulse per cause
   function void final_check();
     for (int d = 0; d < NUM_PD; d++) begin
       if (n_pulse[d] != n_cause[d]) begin
-        fail($sformatf("PD%0d: %0d DBG event pulses for %0d request rises and emergency falls", d,
-                       n_pulse[d], n_cause[d]));
+        fail($sformatf(
+             "PD%0d: %0d DBG event pulses for %0d request rises and emergency falls",
+             d,
+             n_pulse[d],
+             n_cause[d]
+             ));
       end
     end
   endfunction

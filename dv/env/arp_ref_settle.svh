@@ -21,10 +21,10 @@ class arp_ref_settle;
     // its record at the pins
     if (m.now < m.doms.last_close_t[d] + m.timing.lag(d)) return 1'b0;
     rz = m.dep_raise.raised_at_pins(d);
+    f  = arp_ref_dom_states::final_own(h);
     // A debug hold keeps the domain ON, as a raise does; not settled while the hold may change
     if (m.dbg.hold_now(d) && !m.doms.emg[d]) rz = 1'b1;
     if (m.now - m.dbg.hold_rise_t[d] < 4 || m.now - m.dbg.hold_fall_t[d] < 4) return 1'b0;
-    f  = arp_ref_dom_states::final_own(h);
     // Dynamic mode: the own target once nothing but a change at the pins can move it
     if (m.dyn.settled_target(d) != -2) begin
       f = m.dyn.settled_target(d);

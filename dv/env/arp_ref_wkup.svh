@@ -140,22 +140,22 @@ class arp_ref_wkup;
       match_t[j].delete();
       match_late[j].delete();
     end
-    p_wr      = 1'b0;
-    p_rd      = 1'b0;
-    p_match   = '0;
-    p_late    = '0;
-    p_ns      = '0;
-    p_pd_ns   = '0;
-    x_match   = '0;
-    x_late    = '0;
-    x_wake    = '0;
-    x_rd      = 1'b0;
-    pend_wk   = '0;
-    pend_dbg  = '0;
-    p_dbg_evt = '0;
+    p_wr       = 1'b0;
+    p_rd       = 1'b0;
+    p_match    = '0;
+    p_late     = '0;
+    p_ns       = '0;
+    p_pd_ns    = '0;
+    x_match    = '0;
+    x_late     = '0;
+    x_wake     = '0;
+    x_rd       = 1'b0;
+    pend_wk    = '0;
+    pend_dbg   = '0;
+    p_dbg_evt  = '0;
     p_wake_lvl = '0;
-    carry_t   = -10;
-    lo_rd_t   = '{-1, -1};
+    carry_t    = -10;
+    lo_rd_t    = '{-1, -1};
     rds.delete();
   endfunction
 
@@ -201,8 +201,8 @@ class arp_ref_wkup;
   // One aon_clk cycle, at its falling edge: the state of this cycle from the last one and its
   // inputs, then the comparison of this cycle's outputs.
   function void tick();
-    logic [NC-1:0] hit;
-    logic [NC-1:0] lt;
+    logic [    NC-1:0] hit;
+    logic [    NC-1:0] lt;
     logic [NUM_PD-1:0] wk;
     if (vif.wk_rst_n !== 1'b1) begin
       reset();
@@ -316,8 +316,13 @@ class arp_ref_wkup;
     logic [31:0] evt;
     n_checked++;
     if (vif.wk_ts_lo !== T[31:0] || vif.wk_ts_hi !== T[63:32]) begin
-      fail($sformatf("timestamp pair 0x%08h_%08h, expected 0x%08h_%08h", vif.wk_ts_hi,
-                     vif.wk_ts_lo, T[63:32], T[31:0]));
+      fail($sformatf(
+           "timestamp pair 0x%08h_%08h, expected 0x%08h_%08h",
+           vif.wk_ts_hi,
+           vif.wk_ts_lo,
+           T[63:32],
+           T[31:0]
+           ));
     end
     if (vif.wk_match !== x_match) begin
       fail($sformatf("match pulses %b, expected %b (TP 0x%016h)", vif.wk_match, x_match, TP));
@@ -333,8 +338,9 @@ class arp_ref_wkup;
       fail($sformatf("range event bits 0x%08h, expected the match pulses %b", evt, x_match));
     end
     if (x_rd && vif.ur_rdata[0] !== x_rdata) begin
-      fail($sformatf("read data of offset 0x%03h: 0x%08h, expected 0x%08h", x_roff,
-                     vif.ur_rdata[0], x_rdata));
+      fail($sformatf(
+           "read data of offset 0x%03h: 0x%08h, expected 0x%08h", x_roff, vif.ur_rdata[0], x_rdata
+           ));
     end
   endfunction
 
@@ -356,7 +362,14 @@ class arp_ref_wkup;
     if (vif.irq !== exp_s || vif.irq_ns !== exp_ns) begin
       fail($sformatf(
            "interrupt lines s %b ns %b, expected %b %b (WKUP pending %b attributes %b, DBG %b)",
-           vif.irq, vif.irq_ns, exp_s, exp_ns, pend_wk, ns_now, pend_dbg));
+           vif.irq,
+           vif.irq_ns,
+           exp_s,
+           exp_ns,
+           pend_wk,
+           ns_now,
+           pend_dbg
+           ));
     end
   endfunction
 
@@ -418,8 +431,15 @@ class arp_ref_wkup;
       if (rds[i].off == off && !rds[i].used) begin
         rds[i].used = 1'b1;
         if (data !== rds[i].data) begin
-          fail($sformatf("APB read of offset 0x%03h: 0x%08h, the read strobe of cycle %0d gave %s",
-                         off, data, rds[i].t - 1, $sformatf("0x%08h", rds[i].data)));
+          fail($sformatf(
+               "APB read of offset 0x%03h: 0x%08h, the read strobe of cycle %0d gave %s",
+               off,
+               data,
+               rds[i].t - 1,
+               $sformatf(
+                   "0x%08h", rds[i].data
+               )
+               ));
         end
         return;
       end

@@ -20,9 +20,9 @@ class arp_test_dbg_emerg extends arp_pdt_base;
   endtask
 
   task pdt_body();
-    int unsigned d;
-    int unsigned s;
-    logic [31:0] r;
+    int unsigned        d;
+    int unsigned        s;
+    logic        [31:0] r;
     d = NUM_PD - 1;
     s = NUM_PD - 2;
     // The DBG pending bits are left to the debug model (unknown to the interrupt model)
@@ -38,9 +38,11 @@ class arp_test_dbg_emerg extends arp_pdt_base;
     chk.uwr(chk.regs.th_addr(arp_pdt_regs::TH_TRIG), arp_pdt_regs::TH_TRIG_KEY);
     chk.therm.start_emergency(1'b1);
     `ARP_WAIT_UNTIL(env.pmu_vif.dbg_ack[d] === 1'b0, 4000, "acknowledge fall to the emergency")
-    check(env.pmu_vif.dbg_req[d] === 1'b1, "request not high at the acknowledge's fall (test error)");
+    check(env.pmu_vif.dbg_req[d] === 1'b1,
+          "request not high at the acknowledge's fall (test error)");
     `ARP_WAIT_UNTIL(env.pmu_vif.thermtrip === 1'b1, 4000, "thermal trip")
-    check(env.mon.settled[d] == 0 && env.mon.rec[d] == null, "debug-held domain not OFF at the trip");
+    check(env.mon.settled[d] == 0 && env.mon.rec[d] == null,
+          "debug-held domain not OFF at the trip");
     env.read(DbgBase + 10'h008, r, 1'b0);
     check(r[d], $sformatf("DBG_EVT 0x%08h: the emergency fall not recorded", r));
     env.wait_cycles(300);

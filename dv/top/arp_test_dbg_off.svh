@@ -14,19 +14,19 @@ class arp_test_dbg_off extends arp_test_wkup_base;
   endfunction
 
   task body();
-    int unsigned c;
-    int unsigned p;
-    int unsigned n;
-    bit          err;
-    logic [31:0] r;
-    longint      t0;
+    int unsigned        c;
+    int unsigned        p;
+    int unsigned        n;
+    bit                 err;
+    logic        [31:0] r;
+    longint             t0;
     wkdv_setup();
     p = 0;
     c = 1;
     n = NUM_PD - 1;
     dep(c, 32'd1 << p, err);
     check(!err, "dependency row refused");
-    irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg));
+    irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg), 1'b1);
     t0 = env.cycle();
     dbg_set(c, 1'b1);
     wait_ack(c, 1'b1, 4000, "acknowledge of a request on a domain in OFF");
@@ -61,13 +61,15 @@ class arp_test_dbg_off extends arp_test_wkup_base;
     wait_ack(n, 1'b1, 4000, "acknowledge of the non-secure domain");
     env.wait_cycles(10);
     check(env.pmu_vif.irq_ns === 1'b1 && env.pmu_vif.irq === 1'b0, $sformatf(
-          "non-secure domain's DBG pending: irq_s_o %b irq_ns_o %b", env.pmu_vif.irq,
-          env.pmu_vif.irq_ns));
+          "non-secure domain's DBG pending: irq_s_o %b irq_ns_o %b",
+          env.pmu_vif.irq,
+          env.pmu_vif.irq_ns
+          ));
     dbg_set(c, 1'b1);
     wait_ack(c, 1'b1, 4000, "acknowledge of the secure domain beside it");
     dbg_read(DbgAck, r, 1'b1);
-    check(r == (32'd1 << n), $sformatf("non-secure read of DBG_ACK 0x%08h: expected PD%0d only", r,
-                                       n));
+    check(r == (32'd1 << n), $sformatf(
+          "non-secure read of DBG_ACK 0x%08h: expected PD%0d only", r, n));
     dbg_read(DbgAck, r);
     check(r == ((32'd1 << n) | (32'd1 << c)), $sformatf("secure read of DBG_ACK 0x%08h", r));
     dbg_read(DbgEvt, r, 1'b1);

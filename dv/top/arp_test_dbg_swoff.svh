@@ -20,7 +20,8 @@ class arp_test_dbg_swoff extends arp_test_wkup_base;
     for (int i = 0; i < 1500; i++) begin
       env.wait_cycles(1);
       if (!env.mon.pin_on(d) || env.pmu_vif.dbg_ack[d] !== 1'b1) begin
-        check(1'b0, $sformatf("PD%0d left ON (or its acknowledge fell) under the debug request", d));
+        check(1'b0, $sformatf("PD%0d left ON (or its acknowledge fell) under the debug request", d
+              ));
         break;
       end
     end

@@ -13,7 +13,7 @@ class arp_test_wkup_attr extends arp_test_wkup_base;
   task body();
     logic [63:0] v;
     wkdv_setup();
-    irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg));
+    irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg), 1'b1);
     v = wk.T + 64'd800;
     program_cmp(0, v, 1'b0, 32'h0, 32'h0);
     wait_matches(0, 1, 1000, "match of comparator 0");
@@ -23,8 +23,8 @@ class arp_test_wkup_attr extends arp_test_wkup_base;
     env.rd(sec_reg(SEC_WKUP_NS));
     env.wait_cycles(10);
     check(env.pmu_vif.irq === 1'b0 && env.pmu_vif.irq_ns === 1'b1, $sformatf(
-          "after the attribute change: irq_s_o %b irq_ns_o %b", env.pmu_vif.irq,
-          env.pmu_vif.irq_ns));
+          "after the attribute change: irq_s_o %b irq_ns_o %b", env.pmu_vif.irq, env.pmu_vif.irq_ns
+          ));
     env.wr(sec_reg(SEC_WKUP_NS), 32'h0);
     env.rd(sec_reg(SEC_WKUP_NS));
     env.wait_cycles(10);

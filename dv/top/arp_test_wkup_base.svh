@@ -24,6 +24,7 @@ class arp_test_wkup_base extends arp_test_dyn_base;
   localparam logic [9:0] DbgEvt = 10'h008;
   localparam int unsigned IrqWkup = 21;
   localparam int unsigned IrqDbg = 22;
+  localparam int unsigned IrqPll = 6;
   localparam int unsigned NC = NUM_WKUP_CMP;
   // The section's timing: a value written ahead of time matches (wkup_match_o) in t_V + 2; a
   // value in the past, written by a strobe in cycle w, in w + 2
@@ -31,11 +32,13 @@ class arp_test_wkup_base extends arp_test_dyn_base;
 
   arp_ref_wkup wk;
   arp_ref_dbg  dbg;
+  bit          ns_used;  // the non-secure bank's IRQ_EN was written
 
   function new(arp_env env, string name);
     super.new(env, name);
-    wk  = env.model.wk;
-    dbg = env.model.dbg;
+    wk      = env.model.wk;
+    dbg     = env.model.dbg;
+    ns_used = 1'b0;
   endfunction
 
   // The common set-up, and the WKUP and DBG pending bits left to the models' line check: the
@@ -63,9 +66,10 @@ class arp_test_wkup_base extends arp_test_dyn_base;
     env.wr(cmp_addr(j, ro), v, 4'hF, nonsec);
   endtask
 
-  // A read of the timer range, compared with the model's value of its read strobe
+  // A read of the timer range, compared by the timer model with the value of its read strobe
+  // (the register model's stored values do not follow the hardware updates)
   task wk_read(logic [15:0] a, output logic [31:0] v, input bit nonsec = 1'b0);
-    env.read(a, v, 1'b1, nonsec);
+    env.read(a, v, 1'b0, nonsec);
   endtask
 
   // Programs comparator j (disabled first: the section's advice for a value of two words) and
@@ -93,8 +97,8 @@ class arp_test_wkup_base extends arp_test_dyn_base;
   // Waits until comparator j has matched n times in all (the model's count, which is compared
   // with the design's pulses every cycle)
   task wait_matches(int unsigned j, int unsigned n, int unsigned timeout, string what);
-    `ARP_WAIT_UNTIL(wk.n_match[j] >= n, timeout, $sformatf(
-                    "%s: %0d matches of comparator %0d", what, n, j))
+    `ARP_WAIT_UNTIL(wk.n_match[j] >= n, timeout, $sformatf("%s: %0d matches of comparator %0d",
+                                                           what, n, j))
   endtask
 
   // The timestamp jump of the test bench: the counter continues from v
@@ -108,24 +112,37 @@ class arp_test_wkup_base extends arp_test_dyn_base;
           "timestamp jump to 0x%016h: the model is at 0x%016h (test bench error)", v, wk.T));
   endtask
 
-  // Interrupt enables of both banks: only the given sources, the line check of the models on
-  task irq_only(logic [31:0] bits);
+  // Interrupt enables: only the given sources in the secure bank, and in the non-secure bank with
+  // ns (a non-secure access: the interrupt model of the security split predicts IRQ_RAW from
+  // then on, and some sources are left unknown to it); the models' line check on
+  task irq_only(logic [31:0] bits, bit ns = 1'b0);
     env.wr(RegIrqEn, bits);
-    env.wr(RegIrqEn, bits, 4'hF, 1'b1);
+    if (ns) begin
+      env.wr(RegIrqEn, bits, 4'hF, 1'b1);
+      // Not predicted in the banks' IRQ_RAW from then on: the wake events of the timer's wake
+      // pulses, and the PLL events of the bring-up (the security split's interrupt model keeps
+      // no PLL pending bits of its own)
+      env.sec.irqm.set_active(IrqWake, 1'b1);
+      env.sec.irqm.set_active(IrqPll, 1'b1);
+      for (int i = 0; i < NUM_PD; i++) env.sec.irqm.pend[IrqWake][i] = arp_sec_irq::P_X;
+      for (int i = 0; i < NUM_PLL; i++) env.sec.irqm.pend[IrqPll][i] = arp_sec_irq::P_X;
+    end
+    ns_used = ns_used || ns;
     env.wait_cycles(20);
     wk.en_s    = bits;
-    wk.en_ns   = bits;
+    wk.en_ns   = ns_used ? bits : 32'h0;
     wk.irq_chk = 1'b1;
   endtask
 
-  // Clears the WKUP and DBG pending bits of both banks (the line check is off around the writes)
+  // Clears the WKUP and DBG pending bits of the banks in use (the line check is off around the
+  // writes)
   task irq_clear();
     wk.irq_chk = 1'b0;
     env.wr(RegIrqRaw, (32'd1 << IrqWkup) | (32'd1 << IrqDbg));
-    env.wr(RegIrqRaw, (32'd1 << IrqWkup) | (32'd1 << IrqDbg), 4'hF, 1'b1);
+    if (ns_used) env.wr(RegIrqRaw, (32'd1 << IrqWkup) | (32'd1 << IrqDbg), 4'hF, 1'b1);
     env.rd(16'h0000);
     env.wait_cycles(4);
-    wk.irq_cleared(1'b1, 1'b1);
+    wk.irq_cleared(1'b1, ns_used);
     wk.irq_chk = 1'b1;
   endtask
 
@@ -139,8 +156,8 @@ class arp_test_wkup_base extends arp_test_dyn_base;
 
   // Waits until the acknowledge of d is at level v (checked against the model every cycle)
   task wait_ack(int unsigned d, bit v, int unsigned timeout, string what);
-    `ARP_WAIT_UNTIL(env.pmu_vif.dbg_ack[d] === v, timeout, $sformatf(
-                    "%s: dbg_pwrup_ack_o[%0d] %s", what, d, v ? "high" : "low"))
+    `ARP_WAIT_UNTIL(env.pmu_vif.dbg_ack[d] === v, timeout, $sformatf("%s: dbg_pwrup_ack_o[%0d] %s",
+                                                                     what, d, v ? "high" : "low"))
   endtask
 
   // A read of the debug range, compared by the debug model with the value of its read strobe

@@ -33,18 +33,25 @@ class arp_test_wkup_carry extends arp_test_wkup_base;
       if (k % 2 == 0) begin
         read_ts(1'b0, ts);
         check(ts[63:32] == ((ts[31:0] < 32'h1000) ? hi + 1 : hi), $sformatf(
-              "jump 0x%016h: pair read 0x%016h, high word not the one of the LO read's cycle", j,
-              ts));
+              "jump 0x%016h: pair read 0x%016h, high word not the one of the LO read's cycle", j, ts
+              ));
       end else begin
         // Interleaved pairs of both worlds, each world reading its own pair
         wk_read(WkBase + WkTsLo, lo_s);
         wk_read(WkBase + WkTsNsLo, lo_ns, 1'b1);
         wk_read(WkBase + WkTsHi, hi_s);
         wk_read(WkBase + WkTsNsHi, hi_ns, 1'b1);
-        check(hi_s == ((lo_s < 32'h1000) ? hi + 1 : hi) &&
-              hi_ns == ((lo_ns < 32'h1000) ? hi + 1 : hi), $sformatf(
-              "jump 0x%016h: secure pair 0x%08h_%08h, non-secure pair 0x%08h_%08h", j, hi_s, lo_s,
-              hi_ns, lo_ns));
+        check(
+            hi_s == ((lo_s < 32'h1000) ? hi + 1 : hi) &&
+              hi_ns == ((lo_ns < 32'h1000) ? hi + 1 : hi),
+            $sformatf(
+            "jump 0x%016h: secure pair 0x%08h_%08h, non-secure pair 0x%08h_%08h",
+            j,
+            hi_s,
+            lo_s,
+            hi_ns,
+            lo_ns
+            ));
       end
     end
     check(wk.c_carry_read > 0, "no LO read fell in the cycle after a carry");
@@ -56,8 +63,10 @@ class arp_test_wkup_carry extends arp_test_wkup_base;
     tv = wk.cycle_of(v);
     wait_matches(0, 1, 1200, "match of a value just past a carry");
     check(wk.first_match_t[0] == tv + MatchLag, $sformatf(
-          "value past the carry: match in cycle %0d, expected t_V + 2 = %0d", wk.first_match_t[0],
-          tv + MatchLag));
+          "value past the carry: match in cycle %0d, expected t_V + 2 = %0d",
+          wk.first_match_t[0],
+          tv + MatchLag
+          ));
     $display("WKUP CARRY %s: %0d LO reads in the cycle after a carry, %0d pairs across one", name,
              wk.c_carry_read, wk.c_carry_pair);
     wkdv_finish();

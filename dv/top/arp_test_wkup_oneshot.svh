@@ -12,15 +12,17 @@ class arp_test_wkup_oneshot extends arp_test_wkup_base;
   endfunction
 
   task body();
-    logic   [63:0] v     [NC];
-    longint        tv    [NC];
-    logic   [31:0] r;
-    int unsigned   far_j;
+    logic        [63:0] v     [NC];
+    longint             tv    [NC];
+    logic        [31:0] r;
+    int unsigned        far_j;
+    logic        [63:0] t0;
     wkdv_setup();
     irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg));
     far_j = NC - 1;
+    t0    = wk.T;
     for (int j = 0; j < NC; j++) begin
-      v[j] = wk.T + 64'(1500 + 200 * ((j == 1) ? 0 : j));
+      v[j] = t0 + 64'(1500 + 200 * ((j == 1) ? 0 : j));
       if (j == far_j && NC > 2) v[j] = wk.T + (64'd1 << 40);
       program_cmp(j, v[j], 1'b0, 32'h0, 32'd1 << (j % NUM_PD));
       tv[j] = wk.cycle_of(v[j]);
@@ -32,11 +34,15 @@ class arp_test_wkup_oneshot extends arp_test_wkup_base;
       if (j == far_j && NC > 2) continue;
       wait_matches(j, 1, 1500 + 200 * NC, "one-shot match");
       check(wk.first_match_t[j] == tv[j] + MatchLag, $sformatf(
-            "comparator %0d: match in cycle %0d, expected t_V + 2 = %0d", j, wk.first_match_t[j],
-            tv[j] + MatchLag));
+            "comparator %0d: match in cycle %0d, expected t_V + 2 = %0d",
+            j,
+            wk.first_match_t[j],
+            tv[j] + MatchLag
+            ));
       check(!wk.match_late[j][0], $sformatf("comparator %0d: a value ahead matched late", j));
     end
-    check(wk.first_match_t[0] == wk.first_match_t[1], "comparators 0 and 1 on one value: not one cycle");
+    check(wk.first_match_t[0] == wk.first_match_t[1],
+          "comparators 0 and 1 on one value: not one cycle");
     env.wait_cycles(200);
     for (int j = 0; j < NC; j++) begin
       wk_read(cmp_addr(j, WkCtrl), r);
@@ -46,8 +52,8 @@ class arp_test_wkup_oneshot extends arp_test_wkup_base;
         continue;
       end
       check(r[0] == 1'b0, $sformatf("comparator %0d: WK_CTRL 0x%08h, enable not cleared", j, r));
-      check(wk.n_match[j] == 1, $sformatf("comparator %0d: %0d matches, one-shot", j,
-                                          wk.n_match[j]));
+      check(wk.n_match[j] == 1, $sformatf("comparator %0d: %0d matches, one-shot", j, wk.n_match[j]
+            ));
       wk_read(cmp_addr(j, WkEvt), r);
       check(r[1:0] == 2'b01, $sformatf("comparator %0d: WK_EVT 0x%08h, expected match only", j, r));
       wk_wr(j, WkEvt, 32'h3);

@@ -12,11 +12,11 @@ class arp_test_wkup_past extends arp_test_wkup_base;
   endfunction
 
   task body();
-    logic   [63:0] v;
-    logic   [31:0] r;
-    longint        w;
-    int unsigned   n0;
-    int unsigned   n1;
+    logic        [63:0] v;
+    logic        [31:0] r;
+    longint             w;
+    int unsigned        n0;
+    int unsigned        n1;
     wkdv_setup();
     irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg));
     // Value 0, enabled last
@@ -25,9 +25,13 @@ class arp_test_wkup_past extends arp_test_wkup_base;
     w = wk.wr_t[0];
     check(wk.first_match_t[0] == w + MatchLag && wk.match_late[0][0], $sformatf(
           "value 0: match in cycle %0d (late %b), the enabling write in %0d: expected w + 2, late",
-          wk.first_match_t[0], wk.match_late[0][0], w));
+          wk.first_match_t[0],
+          wk.match_late[0][0],
+          w
+          ));
     wk_read(cmp_addr(0, WkEvt), r);
-    check(r[1:0] == 2'b11, $sformatf("value in the past: WK_EVT 0x%08h, expected match and late", r));
+    check(r[1:0] == 2'b11, $sformatf("value in the past: WK_EVT 0x%08h, expected match and late", r
+          ));
     wk_read(cmp_addr(0, WkCtrl), r);
     check(r[0] == 1'b0, $sformatf("value in the past: WK_CTRL 0x%08h, enable not cleared", r));
     // Far ahead, then the high word written to 0 while enabled
@@ -40,7 +44,10 @@ class arp_test_wkup_past extends arp_test_wkup_base;
     w = wk.wr_t[1];
     check(wk.first_match_t[1] == w + MatchLag && wk.match_late[1][0], $sformatf(
           "high word rewritten: match in cycle %0d (late %b), the write in %0d: expected w + 2",
-          wk.first_match_t[1], wk.match_late[1][0], w));
+          wk.first_match_t[1],
+          wk.match_late[1][0],
+          w
+          ));
     // Periodic, 100 cycles in the past with an interval of 400: one late match, then every 400
     n0 = wk.n_match[0];
     v  = wk.T - 64'd100;
@@ -48,11 +55,16 @@ class arp_test_wkup_past extends arp_test_wkup_base;
     wait_matches(0, n0 + 3, 1500, "periodic matches after a value in the past");
     n1 = wk.match_t[0].size();
     check(wk.match_late[0][n1-3] && !wk.match_late[0][n1-2] && !wk.match_late[0][n1-1], $sformatf(
-          "periodic from the past: late flags %b %b %b, expected 1 0 0", wk.match_late[0][n1-3],
-          wk.match_late[0][n1-2], wk.match_late[0][n1-1]));
+          "periodic from the past: late flags %b %b %b, expected 1 0 0",
+          wk.match_late[0][n1-3],
+          wk.match_late[0][n1-2],
+          wk.match_late[0][n1-1]
+          ));
     check(wk.match_t[0][n1-3] == wk.wr_t[0] + MatchLag, $sformatf(
-          "periodic from the past: first match in %0d, the enabling write in %0d", wk.match_t[0][n1-3],
-          wk.wr_t[0]));
+          "periodic from the past: first match in %0d, the enabling write in %0d",
+          wk.match_t[0][n1-3],
+          wk.wr_t[0]
+          ));
     check(wk.match_t[0][n1-1] - wk.match_t[0][n1-2] == 400, "periodic from the past: interval");
     wk_wr(0, WkCtrl, 32'h0);
     env.wait_cycles(50);

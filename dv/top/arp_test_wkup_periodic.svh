@@ -13,26 +13,32 @@ class arp_test_wkup_periodic extends arp_test_wkup_base;
   endfunction
 
   task body();
-    logic   [63:0] v;
-    longint        tv;
-    logic   [31:0] r;
-    int unsigned   n0;
-    int unsigned   i0;
-    int unsigned   nlate;
+    logic        [63:0] v;
+    longint             tv;
+    logic        [31:0] r;
+    int unsigned        n0;
+    int unsigned        i0;
+    int unsigned        nlate;
     wkdv_setup();
     irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg));
     // Interval 37
-    v  = wk.T + 64'd1000;
+    v = wk.T + 64'd1000;
     program_cmp(0, v, 1'b1, 32'(Ival), 32'h1);
     tv = wk.cycle_of(v);
     wait_matches(0, 8, 1000 + 10 * Ival, "periodic matches, interval 37");
     check(wk.first_match_t[0] == tv + MatchLag, $sformatf(
-          "periodic: first match in cycle %0d, expected t_V + 2 = %0d", wk.first_match_t[0],
-          tv + MatchLag));
+          "periodic: first match in cycle %0d, expected t_V + 2 = %0d",
+          wk.first_match_t[0],
+          tv + MatchLag
+          ));
     for (int i = 1; i < wk.match_t[0].size(); i++) begin
       check(wk.match_t[0][i] - wk.match_t[0][i-1] == Ival && !wk.match_late[0][i], $sformatf(
-            "periodic: match %0d %0d cycles after the last (late %b), interval %0d", i,
-            wk.match_t[0][i] - wk.match_t[0][i-1], wk.match_late[0][i], Ival));
+            "periodic: match %0d %0d cycles after the last (late %b), interval %0d",
+            i,
+            wk.match_t[0][i] - wk.match_t[0][i-1],
+            wk.match_late[0][i],
+            Ival
+            ));
     end
     wk_read(cmp_addr(0, WkValLo), r);
     check(r == 32'(v + 64'(Ival) * wk.n_match[0]) || r == 32'(v + 64'(Ival) * (wk.n_match[0] + 1)),
@@ -45,9 +51,10 @@ class arp_test_wkup_periodic extends arp_test_wkup_base;
     wait_matches(1, n0 + 20, 600, "periodic matches, interval 0");
     i0 = wk.match_t[1].size() - 20;
     for (int i = i0 + 1; i < wk.match_t[1].size(); i++) begin
-      check(wk.match_t[1][i] - wk.match_t[1][i-1] == 1, $sformatf(
-            "interval 0: matches %0d cycles apart, expected 1", wk.match_t[1][i] -
-            wk.match_t[1][i-1]));
+      check(
+          wk.match_t[1][i] - wk.match_t[1][i-1] == 1, $sformatf(
+          "interval 0: matches %0d cycles apart, expected 1", wk.match_t[1][i] - wk.match_t[1][i-1]
+          ));
     end
     wk_wr(1, WkCtrl, 32'h0);
     env.wait_cycles(20);
@@ -67,12 +74,14 @@ class arp_test_wkup_periodic extends arp_test_wkup_base;
     for (int i = wk.match_t[0].size() - 40; i < wk.match_t[0].size(); i++) begin
       if (wk.match_late[0][i]) begin
         nlate++;
-        if (i > wk.match_t[0].size() - 40) check(wk.match_t[0][i] - wk.match_t[0][i-1] == 1,
-                                                 "catch-up: late matches not in consecutive cycles");
+        if (i > wk.match_t[0].size() - 40)
+          check(wk.match_t[0][i] - wk.match_t[0][i-1] == 1,
+                "catch-up: late matches not in consecutive cycles");
       end else if (i > 0 && !wk.match_late[0][i-1]) begin
         check(wk.match_t[0][i] - wk.match_t[0][i-1] == 3, $sformatf(
               "interval 3 after the catch-up: matches %0d cycles apart",
-              wk.match_t[0][i] - wk.match_t[0][i-1]));
+              wk.match_t[0][i] - wk.match_t[0][i-1]
+              ));
       end
     end
     check(nlate >= 5, $sformatf("catch-up: %0d late matches, expected a run of them", nlate));

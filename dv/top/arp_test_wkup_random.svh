@@ -14,17 +14,17 @@ class arp_test_wkup_random extends arp_test_wkup_base;
   endfunction
 
   task body();
-    int unsigned seed;
-    bit          err;
-    logic [31:0] r;
-    logic [63:0] ts;
-    logic [31:0] all_pd;
+    int unsigned        seed;
+    bit                 err;
+    logic        [31:0] r;
+    logic        [63:0] ts;
+    logic        [31:0] all_pd;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     all_pd = (NUM_PD >= 32) ? 32'hFFFF_FFFF : ((32'd1 << NUM_PD) - 1);
     wkdv_setup();
     dep(1, 32'h1, err);
     check(!err, "dependency row refused");
-    irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg));
+    irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg), 1'b1);
     for (int step = 0; step < 120; step++) begin
       int unsigned a;
       int unsigned j;
@@ -33,8 +33,8 @@ class arp_test_wkup_random extends arp_test_wkup_base;
       d = $urandom_range(0, NUM_PD - 1);
       a = $urandom_range(0, 99);
       if (a < 15) begin
-        logic [63:0] v;
-        int unsigned k;
+        logic        [63:0] v;
+        int unsigned        k;
         k = $urandom_range(0, 9);
         if (k < 3) v = wk.T - 64'($urandom_range(0, 2000));
         else if (k < 8) v = wk.T + 64'($urandom_range(80, 1500));
@@ -55,7 +55,8 @@ class arp_test_wkup_random extends arp_test_wkup_base;
       end else if (a < 63) begin
         env.wr(DbgBase + DbgEvt, $urandom());
       end else if (a < 78) begin
-        sw_req(d, $urandom_range(0, 3));
+        // Never a request to a full queue (a held domain would stall the register port)
+        if (env.model.queued(d) + 1 < QDEPTH) sw_req(d, $urandom_range(0, 3));
       end else if (a < 82) begin
         env.wr(RegPdWake, $urandom());
       end else begin
@@ -67,9 +68,10 @@ class arp_test_wkup_random extends arp_test_wkup_base;
     settle("end of the random steps", 40000);
     irq_clear();
     env.check_status();
-    $display("WKUP RANDOM %s: cover oneshot %0d periodic %0d past %0d catch-up %0d; debug off %0d %s",
-             name, wk.c_oneshot, wk.c_periodic, wk.c_past, wk.c_catchup, dbg.c_off, $sformatf(
-             "entry %0d software below ON %0d", dbg.c_entry, dbg.c_swoff));
+    $display(
+        "WKUP RANDOM %s: cover oneshot %0d periodic %0d past %0d catch-up %0d; debug off %0d %s",
+        name, wk.c_oneshot, wk.c_periodic, wk.c_past, wk.c_catchup, dbg.c_off,
+        $sformatf("entry %0d software below ON %0d", dbg.c_entry, dbg.c_swoff));
     wkdv_finish();
   endtask
 endclass

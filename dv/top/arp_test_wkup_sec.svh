@@ -24,7 +24,7 @@ class arp_test_wkup_sec extends arp_test_wkup_base;
     env.wr(sec_reg(SEC_PD_NS), 32'h1);
     env.wr(sec_reg(SEC_WKUP_NS), 32'h2);
     env.rd(sec_reg(SEC_WKUP_NS));
-    irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg));
+    irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg), 1'b1);
     // Non-secure comparator 1, programmed by the non-secure world
     v1 = wk.T + 64'd1500;
     program_cmp(1, v1, 1'b0, 32'h0, all_pd, 1'b1);
@@ -34,24 +34,25 @@ class arp_test_wkup_sec extends arp_test_wkup_base;
     program_cmp(0, v0, 1'b0, 32'h0, all_pd);
     wk_wr(0, WkValLo, 32'h0000_0010, 1'b1);
     wk_wr(0, WkValHi, 32'h0, 1'b1);
-    check(wk.V[0] == v0, $sformatf("secure comparator 0: value 0x%016h after non-secure writes",
-                                   wk.V[0]));
+    check(wk.V[0] == v0, $sformatf(
+          "secure comparator 0: value 0x%016h after non-secure writes", wk.V[0]));
     wk_read(cmp_addr(0, WkValLo), r, 1'b1);
     check(r == 32'h0, $sformatf("non-secure read of secure WK_VAL_LO_0: 0x%08h, expected 0", r));
     wk_read(cmp_addr(0, WkValLo), r);
-    check(r == v0[31:0], $sformatf("secure read of WK_VAL_LO_0: 0x%08h, expected 0x%08h", r,
-                                   v0[31:0]));
+    check(r == v0[31:0], $sformatf(
+          "secure read of WK_VAL_LO_0: 0x%08h, expected 0x%08h", r, v0[31:0]));
     wk_read(cmp_addr(1, WkValLo), r, 1'b1);
-    check(r == v1[31:0], $sformatf("non-secure read of WK_VAL_LO_1: 0x%08h, expected 0x%08h", r,
-                                   v1[31:0]));
+    check(r == v1[31:0], $sformatf(
+          "non-secure read of WK_VAL_LO_1: 0x%08h, expected 0x%08h", r, v1[31:0]));
     read_ts(1'b1, ts, 1'b1);
     read_ts(1'b0, ts, 1'b1);
     wait_matches(1, 1, 2000, "match of the non-secure comparator");
     check(wk.first_match_t[1] == tv + MatchLag, "non-secure comparator: match not in t_V + 2");
     env.wait_cycles(10);
-    check(env.pmu_vif.irq_ns === 1'b1 && env.pmu_vif.irq === 1'b0, $sformatf(
-          "non-secure comparator pending: irq_s_o %b irq_ns_o %b", env.pmu_vif.irq,
-          env.pmu_vif.irq_ns));
+    check(
+        env.pmu_vif.irq_ns === 1'b1 && env.pmu_vif.irq === 1'b0, $sformatf(
+        "non-secure comparator pending: irq_s_o %b irq_ns_o %b", env.pmu_vif.irq, env.pmu_vif.irq_ns
+        ));
     env.read(RegPdWake, r);
     check(r[NUM_PD-1:0] == NUM_PD'(1), $sformatf(
           "PD_WAKE 0x%08h after the non-secure comparator's match: expected domain 0 only", r));

@@ -27,7 +27,7 @@ module tb_arp_pmu;
   arp_avs_intf avs_if (.aon_clk(aon_clk));
 
   // The system sleep acknowledge: no requester, so nothing reads it
-  logic              tie_sys_sleep_ack;
+  logic tie_sys_sleep_ack;
 
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_avs_obs
     assign avs_if.settled[k]     = u_dut.u_top.g_dvfs[k].settled;
@@ -106,8 +106,6 @@ module tb_arp_pmu;
     pmu_if.pll_stop   = '0;
     pmu_if.dep_rule   = '0;
     pmu_if.dbg_req    = '0;
-    pmu_if.wk_jump_req = 1'b0;
-    pmu_if.wk_jump_to = '0;
     apb_if.psel       = 1'b0;
     apb_if.penable    = 1'b0;
     apb_if.pwrite     = 1'b0;
@@ -211,15 +209,15 @@ module tb_arp_pmu;
     assign pmu_if.ur_rdata[r] = u_dut.u_top.unit_rsp[Range].rdata;
     assign pmu_if.ur_evt[r]   = 32'(u_dut.u_top.unit_rsp[Range].evt);
   end
-  assign pmu_if.wk_ts_lo    = u_dut.u_top.wkup_ts_lo;
-  assign pmu_if.wk_ts_hi    = u_dut.u_top.wkup_ts_hi;
-  assign pmu_if.wk_match    = u_dut.u_top.wkup_match;
-  assign pmu_if.wk_late     = u_dut.u_top.wkup_late;
-  assign pmu_if.wk_wake     = u_dut.u_top.wkup_wake;
-  assign pmu_if.wk_cmp_ns   = u_dut.u_top.wkup_ns;
-  assign pmu_if.pd_ns       = u_dut.u_top.sec_attr.pd_ns[NUM_PD-1:0];
-  assign pmu_if.dbg_hold    = u_dut.u_top.dbg_hold;
-  assign pmu_if.emg_off     = u_dut.u_top.emg_pd.off[NUM_PD-1:0];
+  assign pmu_if.wk_ts_lo  = u_dut.u_top.wkup_ts_lo;
+  assign pmu_if.wk_ts_hi  = u_dut.u_top.wkup_ts_hi;
+  assign pmu_if.wk_match  = u_dut.u_top.wkup_match;
+  assign pmu_if.wk_late   = u_dut.u_top.wkup_late;
+  assign pmu_if.wk_wake   = u_dut.u_top.wkup_wake;
+  assign pmu_if.wk_cmp_ns = u_dut.u_top.wkup_ns;
+  assign pmu_if.pd_ns     = u_dut.u_top.sec_attr.pd_ns[NUM_PD-1:0];
+  assign pmu_if.dbg_hold  = u_dut.u_top.dbg_hold;
+  assign pmu_if.emg_off   = u_dut.u_top.emg_pd.off[NUM_PD-1:0];
   for (genvar d = 0; d < NUM_PD; d++) begin : g_pd_obs
     assign pmu_if.pd_cur_mode[d] = u_dut.u_top.pd_sts[d].cur_mode;
     assign pmu_if.pd_busy[d]     = u_dut.u_top.pd_sts[d].busy;
@@ -231,7 +229,9 @@ module tb_arp_pmu;
   // starts shows the new value, then released; they count on from there. The timer's own checks
   // that the timestamp moves by one are off across the jump.
   initial begin
-    pmu_if.wk_jump_t = 1'b0;
+    pmu_if.wk_jump_t   = 1'b0;
+    pmu_if.wk_jump_req = 1'b0;
+    pmu_if.wk_jump_to  = '0;
     forever begin
       @(posedge pmu_if.wk_jump_req);
       @(posedge aon_clk);

@@ -1,0 +1,142 @@
+Test plan: wake-up timer and debug power requests
+=================================================
+
+Top-level tests of the wake-up timer (:doc:`units_wkup`) and the debug power requests
+(:doc:`units_dbg`), with the registers of ranges 10 and 11 and the interrupt sources 21 WKUP and
+22 DBG (:doc:`registers`) and the ``dbg_pwrup_req_i`` / ``dbg_pwrup_ack_o`` pins
+(:doc:`integration`). They run on the top-level environment of the main test plan
+(:doc:`testplan`: pin monitor, reference model, scoreboard, protocol assertions, clock monitors,
+cycle watchdog) in both configurations, with assertions on. The models and the tests' expected
+values are written from those sections, not from the design.
+
+How the models predict
+----------------------
+
+Wake-up timer (``arp_ref_wkup``), cycle-exact. Its inputs, per aon_clk cycle, are the ones the
+section's rules are written on, observed at the top level: the unit's reset, the register
+strobes of range 10 (they leave the register block's execute stage a variable number of cycles
+after their APB transfer), the comparator attributes (SEC_WKUP_NS) and the power-domain
+attributes, and the test bench's timestamp jump. From them it follows the timestamp (0 in the
+first cycle after the reset release, plus one per cycle), the compare on the previous cycle's
+timestamp, one-shot and periodic comparators with the software write rules (a write in the cycle
+of a hardware update), the two snapshots and the event registers. It compares in every cycle the
+timestamp pair, the match, late and wake pulses, the range's event bits and the read data of each
+read strobe, and each APB read of the range with the value of its strobe as the reading world
+sees it (a non-secure read of a secure comparator's block reads zero). Its wake pulses enter the
+power model's wake events (PD_WAKE, IRQ_RAW bit 5) as a rising edge of the policy unit's wake
+input. With the line check on (a test whose IRQ_EN holds only WKUP and DBG in both banks) it
+compares ``irq_s_o`` and ``irq_ns_o`` in every cycle with the pending bits of both sources, set in
+the cycle after their event pulse and counted in the bank of the instance's attribute of that
+cycle.
+
+Debug power requests (``arp_ref_dbg``). The request pins are driven by the tests, each edge at a
+random point of an aon_clk cycle. Per domain and cycle: the debug hold must show a level the pin
+held in the two samples before; the acknowledge is predicted from the hold, the policy unit's
+status (ON, not busy, no FAULT) and the emergency request of the previous cycle, with the rearm
+after an emergency fall, and compared at the pins; an acknowledge high needs the domain's switches
+ON and isolation off at the pins; DBG_EVT is predicted (a set in the cycle of a clear wins; the
+cycle of an acknowledge fall to the emergency is left uncompared, since the section's sentence
+allows the fall's cycle or the next); each event has one pulse of source 22 within two cycles of
+its cause; the read data of each strobe and each APB read (a non-secure read sees the fields of
+non-secure domains only) are compared. The hold enters the power model as a raise of the domain
+to ON (above the dependency raise, below the emergency): a transition is explained with the hold
+from two cycles after its rise to two cycles after its fall, the hold is a need for ON that raises
+the domain's parents, and a held domain is expected settled ON unless the emergency takes it.
+
+Tests
+-----
+
+Test names in ``dv/tests/wkup/tests.txt``, each on Phone and Bring-up.
+
+=================  ================================================================================
+Test               What it does and checks besides the models
+=================  ================================================================================
+wkup_oneshot       every comparator one-shot ahead of the timestamp, comparators 0 and 1 on one
+                   value; the match in t_V + 2 of the model's timestamp, once, late clear, enable
+                   read 0, WK_EVT_j, PD_WAKE of the masked domain, IRQ_RAW and the line; a
+                   comparator far ahead (Phone) never matches
+wkup_periodic      interval 37: first match in t_V + 2, then every 37 cycles, WK_VAL_LO advanced;
+                   interval 0: a match every cycle until disabled; a value 30 cycles in the past
+                   with interval 3: a run of late matches in consecutive cycles, then every 3
+wkup_past          value 0 enabled: match w + 2 from the enabling strobe, late; a high word
+                   rewritten below the timestamp while enabled: w + 2 from that write; periodic
+                   100 cycles in the past with interval 400: one late match then on time
+wkup_carry         40 timestamp jumps 4 to 43 cycles below a carry, each followed by a LO / HI pair
+                   (or interleaved pairs of both worlds): the high word is that of the LO read's
+                   cycle; fails unless a LO read fell in the cycle after a carry and a pair was
+                   read across one; a one-shot value just past a carry matches in t_V + 2
+wkup_sec           comparator 1 non-secure, programmed by the non-secure world, mask of every
+                   domain: wakes domain 0 (non-secure) only, pending on irq_ns_o; comparator 0
+                   secure, same mask: wakes every domain, irq_s_o; non-secure writes to comparator
+                   0 ignored, its reads zero; public timestamp words read by both worlds
+wkup_attr          a pending WKUP bit moves from irq_s_o to irq_ns_o and back with SEC_WKUP_NS
+                   bit 0, in the cycle the attribute changes
+dbg_off            child and parent OFF: the request raises the parent, then the child, the
+                   acknowledge follows ON; DBG_REQ, DBG_ACK, DBG_EVT, IRQ_RAW and the line; the
+                   fall of the acknowledge within the synchronizer plus one cycle; both back to
+                   OFF; a non-secure domain: its pending bit on irq_ns_o, the split reads
+dbg_entry          the request rises during an entry from ON to OFF (a long isolation delay): the
+                   entry completes, the domain comes back ON, the acknowledge only then; back to
+                   OFF after the request falls
+dbg_swoff          under the hold software requests OFF and MEM_RET: the domain stays ON with its
+                   acknowledge for 1,500 cycles; after the fall it settles at MEM_RET
+dbg_dyn            a dynamic-mode domain with no activity, OFF: the request brings it ON and it stays
+                   ON for 2,000 idle cycles; after the fall its own decision takes it OFF
+dbg_emerg          under the hold, the thermal emergency (TH_TRIG) takes the domain OFF: the
+                   acknowledge falls with the request high, DBG_EVT set, the trip follows; a new
+                   request after the trip brings nothing back
+wkup_random        seeds 1 and 2: 120 random steps of comparator programming (past, near, far,
+                   one-shot and periodic, random masks), clears, reads of either world, debug
+                   requests raised and dropped, software requests, waits; then everything released
+                   and the domains settled where the model expects
+=================  ================================================================================
+
+Cover points (``dv/cov_check.py``, each on both configurations, from the COVERAGE line every
+top-level test prints): a one-shot, a periodic and a late match, a catch-up run, a LO read in the
+cycle after a carry, a pair read across a carry, a match of a non-secure comparator, a wake mask
+bit dropped by the attribute; a debug request on a domain in OFF, during an entry from ON and
+under dynamic mode, a software request below ON under the hold, an acknowledge fall to the
+emergency.
+
+Faults planted
+--------------
+
+One-line faults planted in a scratch copy of ``rtl/wkup`` and ``rtl/dbg`` outside the repository
+(one Bring-up build, each fault's line selected by a plusarg of its run, the copy removed
+afterwards), each run with the test named; every run failed, with the first check named:
+
+====  ==============================================================  ==================================
+No.   Fault (one line)                                                Test: failed by
+====  ==============================================================  ==================================
+W1    the compare ``TP > V`` instead of ``TP >= V``                   wkup_oneshot, wkup_random (seed
+                                                                      1): match, wake and event bits a
+                                                                      cycle late against the model
+W2    the periodic step takes the interval as written (0 not as 1)    wkup_periodic: late flags of the
+                                                                      interval-0 matches (and the
+                                                                      timer's assertion a_adv_step)
+W3    ``ts_hi_o`` (and the snapshot) take ``hi`` instead of           wkup_carry: timestamp pair in the
+      ``hi + c``                                                      cycle after the carry, the pair
+                                                                      reads' high words
+W4    a non-secure comparator's wake mask not gated by the domains'   wkup_sec: the timer's assertion
+      attributes                                                      a_ns_mask, whose 1,000 firings
+                                                                      end the run before the match
+W5    a one-shot match does not clear the enable                      wkup_oneshot: a second match
+                                                                      against the model, WK_CTRL and
+                                                                      WK_EVT reads
+D1    the emergency does not take the acknowledge down                dbg_emerg: the acknowledge
+                                                                      against the model (and the unit's
+                                                                      assertion a_ack_emerg)
+D2    the acknowledge ignores the policy unit's busy bit              dbg_entry: the acknowledge rises
+                                                                      during the entry, with the domain
+                                                                      not ON at the pins
+D3    the request's rise sets no event                                dbg_off: DBG_EVT read data, the
+                                                                      event pulse count, the DBG lines
+D4    the debug hold tied low                                         dbg_off, dbg_swoff, dbg_dyn: the
+                                                                      hold against the request pin;
+                                                                      the acknowledge never rises
+====  ==============================================================  ==================================
+
+What was run
+------------
+
+RUN
