@@ -312,9 +312,15 @@ class arp_env;
   // (the models), as the world of the access sees it (a non-secure read of a secure comparator's
   // block reads zero, of the debug range the fields of non-secure domains only)
   function void unit_read_done(logic [15:0] addr, logic [31:0] data, bit nonsec);
-    logic [ 4:0] ro;
-    logic [31:0] vis;
-    int          j;
+    logic                 [ 4:0] ro;
+    logic                 [31:0] vis;
+    int                          j;
+    arp_reg_model::cls_e         c;
+    arp_reg_model::kind_e        k;
+    int unsigned                 i;
+    // An unmapped address reaches no unit (PSLVERR)
+    regs.decode(addr, c, k, i);
+    if (c == arp_reg_model::C_UNMAPPED) return;
     if (addr[15:10] == 6'(16'h4800 >> 10)) begin
       j = arp_ref_wkup::cmp_of(addr[9:0], ro);
       model.wk.check_apb(addr[9:0], data, !nonsec || j < 0 || pmu_vif.wk_cmp_ns[j] === 1'b1);
