@@ -139,4 +139,33 @@ D4    the debug hold tied low                                         dbg_off, d
 What was run
 ------------
 
-RUN
+Bring-up, the twelve tests of ``dv/tests/wkup/tests.txt`` on the RTL (seed 1 of the random test):
+11 passed, ``top_wkup_attr_bringup`` failed (listed in ``dv/known_failures.txt``: after the
+SEC_WKUP_NS write the lines move one cycle after the attribute register takes its new value, where
+the register section moves the pending bit in that cycle; the register block's own line
+assertions fire in the same cycles). Figures: ``dbg_off``'s acknowledge 94 aon_clk cycles after
+the request pin rose (a child and its parent from OFF, step delays 0); ``wkup_carry`` 2 LO reads
+in the cycle after a carry and 20 pairs across one over its 40 jumps; the random test (seed 1)
+3,737 cycles, 3 matches, 10 acknowledge rises, 12 transitions checked.
+
+Phone, the thirteen tests of the file on the RTL (seeds 1 and 2): 12 passed, ``top_wkup_attr_phone``
+failed with the same cause (listed). Figures: ``dbg_off``'s acknowledge 131 cycles after the
+request pin rose; ``wkup_carry`` 2 LO reads in the cycle after a carry, 20 pairs across one; the
+random test 5,389 cycles, 55 matches, 23 transitions (seed 1) and 4,180 cycles, 5 matches, 30
+transitions (seed 2).
+
+Cover points, counted by ``dv/cov_check.py`` over the passing tests of both runs (its other checks
+need the whole suite and were not run): every one of the thirteen reached on both configurations
+(Phone / Bring-up: one-shot 9 / 6, periodic 90 / 59, late 49 / 25, catch-up 60 / 41, LO read after
+a carry 2 / 2, pair across a carry 20 / 20, non-secure comparator match 1 / 1, mask bit dropped by
+the attribute 23 / 2, request on OFF 21 / 8, during an entry 1 / 3, software request below ON
+under the hold 11 / 5, under dynamic mode 1 / 1, acknowledge fall to the emergency 1 / 1).
+
+The twelve fault runs above (Bring-up, in the scratch copy, with an earlier version of the tests
+whose range reads were also compared with the register model's stored values): all failed as
+listed.
+
+Not run: ``dv/cov_check.py`` over the whole suite and the test command. The system power-state
+controller's interplay (the system target, sleep rows, timer matches as system wake sources) is
+not tested here, and a timer wake pulse into a domain in dynamic mode is not modelled by the power
+model (no test programs a timer mask with a dynamic-mode domain).
