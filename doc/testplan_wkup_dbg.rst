@@ -134,7 +134,16 @@ D3    the request's rise sets no event                                dbg_off: D
 D4    the debug hold tied low                                         dbg_off, dbg_swoff, dbg_dyn: the
                                                                       hold against the request pin;
                                                                       the acknowledge never rises
+W6    the timer register file passes every comparator's attribute     wkup_sec: the wake pulses against
+      as secure to the timer                                          the model (a secure domain
+                                                                      woken by the non-secure
+                                                                      comparator), the PD_WAKE check
 ====  ==============================================================  ==================================
+
+W1 to W5 and D1 to D4 were first run with an earlier version of the tests (range reads also
+compared with the register model's stored values); W1, W4, W6 and D4 (dbg_swoff) were run again
+with the tests as committed, with the same results. W4 is caught only by the timer's own
+assertion in these runs.
 
 What was run
 ------------
@@ -161,9 +170,15 @@ a carry 2 / 2, pair across a carry 20 / 20, non-secure comparator match 1 / 1, m
 the attribute 23 / 2, request on OFF 21 / 8, during an entry 1 / 3, software request below ON
 under the hold 11 / 5, under dynamic mode 1 / 1, acknowledge fall to the emergency 1 / 1).
 
-The twelve fault runs above (Bring-up, in the scratch copy, with an earlier version of the tests
-whose range reads were also compared with the register model's stored values): all failed as
-listed.
+The sixteen fault runs above (Bring-up, in the scratch copy): all failed as listed.
+
+Beside them, on the final environment (Bring-up, one run): the thirteen tests of the file (seeds 1
+and 2 of the random test) with the same results as above, and the existing tests
+``top_reset_bringup``, ``top_apb_bringup``, ``top_onoff_bringup``, ``top_wake_bringup``,
+``top_random_bringup_s1``, ``top_sec_map_bringup``, ``top_sec_irq_bringup`` and
+``top_sec_random_bringup_s1``, all passed (the models check every cycle in every test). ``make
+lint`` and ``make elab`` passed on the tests and models as committed but the last change of the
+environment (a guard for unmapped reads, checked by the format tool alone).
 
 Not run: ``dv/cov_check.py`` over the whole suite and the test command. The system power-state
 controller's interplay (the system target, sleep rows, timer matches as system wake sources) is
