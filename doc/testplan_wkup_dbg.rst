@@ -22,16 +22,18 @@ timestamp, one-shot and periodic comparators with the software write rules (a wr
 of a hardware update), the two snapshots and the event registers. It compares in every cycle the
 timestamp pair, the match, late and wake pulses, the range's event bits and the read data of each
 read strobe, and each APB read of the range with the value of its strobe as the reading world
-sees it (a non-secure read of a secure comparator's block reads zero). Its wake pulses enter the
-power model's wake events (PD_WAKE, IRQ_RAW bit 5) as a rising edge of the policy unit's wake
-input. With the line check on (a test whose IRQ_EN holds only WKUP and DBG in both banks) it
+sees it (a non-secure read of a secure comparator's block reads zero). The timer's wake pulses
+(compared with the model's, as above) enter the power model's wake events (PD_WAKE, IRQ_RAW bit 5)
+as a rising edge of the policy unit's wake input. With the line check on (a test whose IRQ_EN
+holds only WKUP and DBG, in the secure bank and, where the test uses it, the non-secure one) it
 compares ``irq_s_o`` and ``irq_ns_o`` in every cycle with the pending bits of both sources, set in
 the cycle after their event pulse and counted in the bank of the instance's attribute of that
 cycle.
 
 Debug power requests (``arp_ref_dbg``). The request pins are driven by the tests, each edge at a
-random point of an aon_clk cycle. Per domain and cycle: the debug hold must show a level the pin
-held in the two samples before; the acknowledge is predicted from the hold, the policy unit's
+random point of an aon_clk cycle. Per domain and cycle: the debug hold (the policy unit's
+``dbg_hold_i``, observed at the top level) must show a level the pin held in the two samples
+before; the acknowledge is predicted from the hold, the policy unit's
 status (ON, not busy, no FAULT) and the emergency request of the previous cycle, with the rearm
 after an emergency fall, and compared at the pins; an acknowledge high needs the domain's switches
 ON and isolation off at the pins; DBG_EVT is predicted (a set in the cycle of a clear wins; the
@@ -39,9 +41,10 @@ cycle of an acknowledge fall to the emergency is left uncompared, since the sect
 allows the fall's cycle or the next); each event has one pulse of source 22 within two cycles of
 its cause; the read data of each strobe and each APB read (a non-secure read sees the fields of
 non-secure domains only) are compared. The hold enters the power model as a raise of the domain
-to ON (above the dependency raise, below the emergency): a transition is explained with the hold
-from two cycles after its rise to two cycles after its fall, the hold is a need for ON that raises
-the domain's parents, and a held domain is expected settled ON unless the emergency takes it.
+to ON (above the dependency raise, below the emergency): the hold is taken as certain from two
+cycles after its rise and as possible until two cycles after its fall when a transition is
+explained, it is a need for ON that raises the domain's parents, and a held domain is expected
+settled ON unless the emergency takes it.
 
 Tests
 -----
@@ -52,7 +55,7 @@ Test names in ``dv/tests/wkup/tests.txt``, each on Phone and Bring-up.
 Test               What it does and checks besides the models
 =================  ================================================================================
 wkup_oneshot       every comparator one-shot ahead of the timestamp, comparators 0 and 1 on one
-                   value; the match in t_V + 2 of the model's timestamp, once, late clear, enable
+                   value; the match in t_V + 2 of the model's timestamp, once, not late, enable
                    read 0, WK_EVT_j, PD_WAKE of the masked domain, IRQ_RAW and the line; a
                    comparator far ahead (Phone) never matches
 wkup_periodic      interval 37: first match in t_V + 2, then every 37 cycles, WK_VAL_LO advanced;
@@ -102,7 +105,7 @@ Faults planted
 --------------
 
 One-line faults planted in a scratch copy of ``rtl/wkup`` and ``rtl/dbg`` outside the repository
-(one Bring-up build, each fault's line selected by a plusarg of its run, the copy removed
+(two Bring-up builds of it, each fault's line selected by a plusarg of its run, the copy removed
 afterwards), each run with the test named; every run failed, with the first check named:
 
 ====  ==============================================================  ==================================
