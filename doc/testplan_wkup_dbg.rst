@@ -180,8 +180,7 @@ and 2 of the random test) with the same results as above, and the existing tests
 ``top_reset_bringup``, ``top_apb_bringup``, ``top_onoff_bringup``, ``top_wake_bringup``,
 ``top_random_bringup_s1``, ``top_sec_map_bringup``, ``top_sec_irq_bringup`` and
 ``top_sec_random_bringup_s1``, all passed (the models check every cycle in every test). ``make
-lint`` and ``make elab`` passed on the tests and models as committed but the last change of the
-environment (a guard for unmapped reads, checked by the format tool alone).
+lint`` and ``make elab`` passed on the final state.
 
 Not run: ``dv/cov_check.py`` over the whole suite and the test command. The system power-state
 controller's interplay (the system target, sleep rows, timer matches as system wake sources) is
