@@ -183,6 +183,15 @@ class arp_test_sec_base extends arp_test_base;
     for (int d = 0; d < NUM_PD + 1 && d < 32; d++) begin
       add_block(16'(ENERGY_BASE + 16'h20 * d), 8, "energy");
     end
+    add_block(SYS_BASE, 16, "system state");
+    for (int r = 0; r < NUM_SYS_ROW + 1 && r < 8; r++) begin
+      add_block(sys_row_reg(r, 5'h00), 8, "system state");
+    end
+    add_block(WKUP_BASE, 16, "wake-up timer");
+    for (int j = 0; j < NUM_WKUP_CMP + 1 && j < 8; j++) begin
+      add_block(wk_cmp_reg(j, 5'h00), 8, "wake-up timer");
+    end
+    add_block(DBG_BASE, 4, "debug");
   endfunction
 
   function arp_reg_model::kind_e kind_of(logic [15:0] a, output int unsigned idx);
@@ -305,6 +314,8 @@ class arp_test_sec_base extends arp_test_base;
       arp_reg_model::K_PD_DEP: return env.model.deps.parents[i];
       arp_reg_model::K_PD_FAULT_CLR, arp_reg_model::K_DVFS_CMD: return 32'h0;
       arp_reg_model::K_SYS_RST, arp_reg_model::K_TH_TRIG: return 32'h0;
+      // RELEASE: no move and no event (a move would change the domains' targets)
+      arp_reg_model::K_SYS_CMD: return 32'h8000_0000;
       default: begin
         // W1C: every one (clears what the world may clear); RW: the value held
         if (cls_of(a) == arp_reg_model::C_W1C) return 32'hFFFF_FFFF;

@@ -1,0 +1,188 @@
+Test plan: wake-up timer and debug power requests
+=================================================
+
+Top-level tests of the wake-up timer (:doc:`units_wkup`) and the debug power requests
+(:doc:`units_dbg`), with the registers of ranges 10 and 11 and the interrupt sources 21 WKUP and
+22 DBG (:doc:`registers`) and the ``dbg_pwrup_req_i`` / ``dbg_pwrup_ack_o`` pins
+(:doc:`integration`). They run on the top-level environment of the main test plan
+(:doc:`testplan`: pin monitor, reference model, scoreboard, protocol assertions, clock monitors,
+cycle watchdog) in both configurations, with assertions on. The models and the tests' expected
+values are written from those sections, not from the design.
+
+How the models predict
+----------------------
+
+Wake-up timer (``arp_ref_wkup``), cycle-exact. Its inputs, per aon_clk cycle, are the ones the
+section's rules are written on, observed at the top level: the unit's reset, the register
+strobes of range 10 (they leave the register block's execute stage a variable number of cycles
+after their APB transfer), the comparator attributes (SEC_WKUP_NS) and the power-domain
+attributes, and the test bench's timestamp jump. From them it follows the timestamp (0 in the
+first cycle after the reset release, plus one per cycle), the compare on the previous cycle's
+timestamp, one-shot and periodic comparators with the software write rules (a write in the cycle
+of a hardware update), the two snapshots and the event registers. It compares in every cycle the
+timestamp pair, the match, late and wake pulses, the range's event bits and the read data of each
+read strobe, and each APB read of the range with the value of its strobe as the reading world
+sees it (a non-secure read of a secure comparator's block reads zero). The timer's wake pulses
+(compared with the model's, as above) enter the power model's wake events (PD_WAKE, IRQ_RAW bit 5)
+as a rising edge of the policy unit's wake input. With the line check on (a test whose IRQ_EN
+holds only WKUP and DBG, in the secure bank and, where the test uses it, the non-secure one) it
+compares ``irq_s_o`` and ``irq_ns_o`` in every cycle with the pending bits of both sources, set in
+the cycle after their event pulse and counted in the bank of the instance's attribute of that
+cycle.
+
+Debug power requests (``arp_ref_dbg``). The request pins are driven by the tests, each edge at a
+random point of an aon_clk cycle. Per domain and cycle: the debug hold (the policy unit's
+``dbg_hold_i``, observed at the top level) must show a level the pin held in the two samples
+before; the acknowledge is predicted from the hold, the policy unit's
+status (ON, not busy, no FAULT) and the emergency request of the previous cycle, with the rearm
+after an emergency fall, and compared at the pins; an acknowledge high needs the domain's switches
+ON and isolation off at the pins; DBG_EVT is predicted (a set in the cycle of a clear wins; the
+cycle of an acknowledge fall to the emergency is left uncompared, since the section's sentence
+allows the fall's cycle or the next); each event has one pulse of source 22 within two cycles of
+its cause; the read data of each strobe and each APB read (a non-secure read sees the fields of
+non-secure domains only) are compared. The hold enters the power model as a raise of the domain
+to ON (above the dependency raise, below the emergency): the hold is taken as certain from two
+cycles after its rise and as possible until two cycles after its fall when a transition is
+explained, it is a need for ON that raises the domain's parents, and a held domain is expected
+settled ON unless the emergency takes it.
+
+Tests
+-----
+
+Test names in ``dv/tests/wkup/tests.txt``, each on Phone and Bring-up.
+
+=================  ================================================================================
+Test               What it does and checks besides the models
+=================  ================================================================================
+wkup_oneshot       every comparator one-shot ahead of the timestamp, comparators 0 and 1 on one
+                   value; the match in t_V + 2 of the model's timestamp, once, not late, enable
+                   read 0, WK_EVT_j, PD_WAKE of the masked domain, IRQ_RAW and the line; a
+                   comparator far ahead (Phone) never matches
+wkup_periodic      interval 37: first match in t_V + 2, then every 37 cycles, WK_VAL_LO advanced;
+                   interval 0: a match every cycle until disabled; a value 30 cycles in the past
+                   with interval 3: a run of late matches in consecutive cycles, then every 3
+wkup_past          value 0 enabled: match w + 2 from the enabling strobe, late; a high word
+                   rewritten below the timestamp while enabled: w + 2 from that write; periodic
+                   100 cycles in the past with interval 400: one late match then on time
+wkup_carry         40 timestamp jumps 4 to 43 cycles below a carry, each followed by a LO / HI pair
+                   (or interleaved pairs of both worlds): the high word is that of the LO read's
+                   cycle; fails unless a LO read fell in the cycle after a carry and a pair was
+                   read across one; a one-shot value just past a carry matches in t_V + 2
+wkup_sec           comparator 1 non-secure, programmed by the non-secure world, mask of every
+                   domain: wakes domain 0 (non-secure) only, pending on irq_ns_o; comparator 0
+                   secure, same mask: wakes every domain, irq_s_o; non-secure writes to comparator
+                   0 ignored, its reads zero; public timestamp words read by both worlds
+wkup_attr          a pending WKUP bit moves from irq_s_o to irq_ns_o and back with SEC_WKUP_NS
+                   bit 0, in the cycle the attribute changes
+dbg_off            child and parent OFF: the request raises the parent, then the child, the
+                   acknowledge follows ON; DBG_REQ, DBG_ACK, DBG_EVT, IRQ_RAW and the line; the
+                   fall of the acknowledge within the synchronizer plus one cycle; both back to
+                   OFF; a non-secure domain: its pending bit on irq_ns_o, the split reads
+dbg_entry          the request rises during an entry from ON to OFF (a long isolation delay): the
+                   entry completes, the domain comes back ON, the acknowledge only then; back to
+                   OFF after the request falls
+dbg_swoff          under the hold software requests OFF and MEM_RET: the domain stays ON with its
+                   acknowledge for 1,500 cycles; after the fall it settles at MEM_RET
+dbg_dyn            a dynamic-mode domain with no activity, OFF: the request brings it ON and it stays
+                   ON for 2,000 idle cycles; after the fall its own decision takes it OFF
+dbg_emerg          under the hold, the thermal emergency (TH_TRIG) takes the domain OFF: the
+                   acknowledge falls with the request high, DBG_EVT set, the trip follows; a new
+                   request after the trip brings nothing back
+wkup_random        seeds 1 and 2: 120 random steps of comparator programming (past, near, far,
+                   one-shot and periodic, random masks), clears, reads of either world, debug
+                   requests raised and dropped, software requests, waits; then everything released
+                   and the domains settled where the model expects
+=================  ================================================================================
+
+Cover points (``dv/cov_check.py``, each on both configurations, from the COVERAGE line every
+top-level test prints): a one-shot, a periodic and a late match, a catch-up run, a LO read in the
+cycle after a carry, a pair read across a carry, a match of a non-secure comparator, a wake mask
+bit dropped by the attribute; a debug request on a domain in OFF, during an entry from ON and
+under dynamic mode, a software request below ON under the hold, an acknowledge fall to the
+emergency.
+
+Faults planted
+--------------
+
+One-line faults planted in a scratch copy of ``rtl/wkup`` and ``rtl/dbg`` outside the repository
+(two Bring-up builds of it, each fault's line selected by a plusarg of its run, the copy removed
+afterwards), each run with the test named; every run failed, with the first check named:
+
+====  ==============================================================  ==================================
+No.   Fault (one line)                                                Test: failed by
+====  ==============================================================  ==================================
+W1    the compare ``TP > V`` instead of ``TP >= V``                   wkup_oneshot, wkup_random (seed
+                                                                      1): match, wake and event bits a
+                                                                      cycle late against the model
+W2    the periodic step takes the interval as written (0 not as 1)    wkup_periodic: late flags of the
+                                                                      interval-0 matches (and the
+                                                                      timer's assertion a_adv_step)
+W3    ``ts_hi_o`` (and the snapshot) take ``hi`` instead of           wkup_carry: timestamp pair in the
+      ``hi + c``                                                      cycle after the carry, the pair
+                                                                      reads' high words
+W4    a non-secure comparator's wake mask not gated by the domains'   wkup_sec: the timer's assertion
+      attributes                                                      a_ns_mask, whose 1,000 firings
+                                                                      end the run before the match
+W5    a one-shot match does not clear the enable                      wkup_oneshot: a second match
+                                                                      against the model, WK_CTRL and
+                                                                      WK_EVT reads
+D1    the emergency does not take the acknowledge down                dbg_emerg: the acknowledge
+                                                                      against the model (and the unit's
+                                                                      assertion a_ack_emerg)
+D2    the acknowledge ignores the policy unit's busy bit              dbg_entry: the acknowledge rises
+                                                                      during the entry, with the domain
+                                                                      not ON at the pins
+D3    the request's rise sets no event                                dbg_off: DBG_EVT read data, the
+                                                                      event pulse count, the DBG lines
+D4    the debug hold tied low                                         dbg_off, dbg_swoff, dbg_dyn: the
+                                                                      hold against the request pin;
+                                                                      the acknowledge never rises
+W6    the timer register file passes every comparator's attribute     wkup_sec: the wake pulses against
+      as secure to the timer                                          the model (a secure domain
+                                                                      woken by the non-secure
+                                                                      comparator), the PD_WAKE check
+====  ==============================================================  ==================================
+
+W1 to W5 and D1 to D4 were first run with an earlier version of the tests (range reads also
+compared with the register model's stored values); W1, W4, W6 and D4 (dbg_swoff) were run again
+with the tests as committed, with the same results. W4 is caught only by the timer's own
+assertion in these runs.
+
+What was run
+------------
+
+Bring-up, the twelve tests of ``dv/tests/wkup/tests.txt`` on the RTL (seed 1 of the random test):
+11 passed, ``top_wkup_attr_bringup`` failed (listed in ``dv/known_failures.txt``: after the
+SEC_WKUP_NS write the lines move one cycle after the attribute register takes its new value, where
+the register section moves the pending bit in that cycle; the register block's own line
+assertions fire in the same cycles). Figures: ``dbg_off``'s acknowledge 94 aon_clk cycles after
+the request pin rose (a child and its parent from OFF, step delays 0); ``wkup_carry`` 2 LO reads
+in the cycle after a carry and 20 pairs across one over its 40 jumps; the random test (seed 1)
+3,737 cycles, 3 matches, 10 acknowledge rises, 12 transitions checked.
+
+Phone, the thirteen tests of the file on the RTL (seeds 1 and 2): 12 passed, ``top_wkup_attr_phone``
+failed with the same cause (listed). Figures: ``dbg_off``'s acknowledge 131 cycles after the
+request pin rose; ``wkup_carry`` 2 LO reads in the cycle after a carry, 20 pairs across one; the
+random test 5,389 cycles, 55 matches, 23 transitions (seed 1) and 4,180 cycles, 5 matches, 30
+transitions (seed 2).
+
+Cover points, counted by ``dv/cov_check.py`` over the passing tests of both runs (its other checks
+need the whole suite and were not run): every one of the thirteen reached on both configurations
+(Phone / Bring-up: one-shot 9 / 6, periodic 90 / 59, late 49 / 25, catch-up 60 / 41, LO read after
+a carry 2 / 2, pair across a carry 20 / 20, non-secure comparator match 1 / 1, mask bit dropped by
+the attribute 23 / 2, request on OFF 21 / 8, during an entry 1 / 3, software request below ON
+under the hold 11 / 5, under dynamic mode 1 / 1, acknowledge fall to the emergency 1 / 1).
+
+The sixteen fault runs above (Bring-up, in the scratch copy): all failed as listed.
+
+Beside them, on the final environment (Bring-up, one run): the thirteen tests of the file (seeds 1
+and 2 of the random test) with the same results as above, and the existing tests
+``top_reset_bringup``, ``top_apb_bringup``, ``top_onoff_bringup``, ``top_wake_bringup``,
+``top_random_bringup_s1``, ``top_sec_map_bringup``, ``top_sec_irq_bringup`` and
+``top_sec_random_bringup_s1``, all passed (the models check every cycle in every test). ``make
+lint`` and ``make elab`` passed on the final state.
+
+Not run: ``dv/cov_check.py`` over the whole suite and the test command. The system power-state
+controller's interplay (the system target, sleep rows, timer matches as system wake sources) is
+not tested here, and a timer wake pulse into a domain in dynamic mode is not modelled by the power
+model (no test programs a timer mask with a dynamic-mode domain).
