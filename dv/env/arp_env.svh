@@ -122,6 +122,7 @@ class arp_env;
     wait_cycles(2);
     pmu_vif.por_n   = 1'b1;
     apb_vif.presetn = 1'b1;
+    model.por_t     = mon.t;
     wait_cycles(1);
     mon.start();
     sb.sys_rst_active = 1'b0;

@@ -1,9 +1,10 @@
 // A source of IRQ_RAW events for the reference model: the models of the PLL manager, the DVFS
 // controllers and the thermal manager are given to the model through an extension of this class
-// (added with arp_ref_model::add_irq_src()), which names the IRQ_RAW bits (6 to 11) it predicts
-// and counts the events that set each of them. The base predicts nothing.
+// (added with arp_ref_model::add_irq_src()), which names the IRQ_RAW bits (6 to 11, and 20 to 22
+// for the system state controller, the wake-up timer and the debug requests) it predicts and
+// counts the events that set each of them. The base predicts nothing.
 class arp_irq_src;
-  // IRQ_RAW bits this source predicts (bits outside 6 to 11 are ignored)
+  // IRQ_RAW bits this source predicts (bits outside 6 to 11 and 20 to 22 are ignored)
   virtual function logic [31:0] bits();
     return '0;
   endfunction

@@ -22,6 +22,7 @@ class arp_ref_model;
   arp_reg_model       regs;
   arp_pin_monitor     mon;
   longint             now;  // current aon_clk cycle (kept by the scoreboard)
+  longint             por_t;  // cycle of the last power-on reset pin release (kept by the env)
   int unsigned        n_errors;
   int unsigned        n_hyp_drop;  // states dropped at the state limit of a domain
   int unsigned        max_hyp;  // largest number of states of one domain

@@ -6,6 +6,9 @@
 class arp_ref_reads;
 
   arp_ref_model m;
+  // Bounds of the timestamp a WK_TS_LO or WK_TS_NS_LO read may return (from its window)
+  longint       ts_min;
+  longint       ts_max;
 
   function new(arp_ref_model m);
     this.m = m;
@@ -161,6 +164,11 @@ class arp_ref_reads;
       arp_reg_model::K_TH_EVT1, arp_reg_model::K_TS_STATUS:
       // Status and events of the PLL, DVFS and thermal units: predicted by their own tests
       mask = '0;
+      // The timestamp of the read's cycle: checked against the read's window (read_done)
+      arp_reg_model::K_WK_TS_LO, arp_reg_model::K_WK_TS_NS_LO: mask = '0;
+      // The snapshot of the timestamp's bits 63:32 at the last low-word read: a simulation stays
+      // below 2^32 cycles, so it is zero whatever reads came before
+      arp_reg_model::K_WK_TS_HI, arp_reg_model::K_WK_TS_NS_HI: v = '0;
       default: v = m.regs.get_rw(addr);
     endcase
     return 1'b0;
@@ -194,6 +202,13 @@ class arp_ref_reads;
       end
       arp_reg_model::K_IRQ_RAW:  m.evts.irq_raw_read(data, ok);
       arp_reg_model::K_CL_COUNT: if (!m.clu.read_done(k, data)) ok = 1'b0;
+      arp_reg_model::K_WK_TS_LO, arp_reg_model::K_WK_TS_NS_LO: begin
+        if (longint'(data) < ts_min || longint'(data) > ts_max) begin
+          ok = 1'b0;
+          $error("READ 0x%04h: timestamp %0d outside %0d to %0d (the read's window)", addr, data,
+                 ts_min, ts_max);
+        end
+      end
       default:                   ;
     endcase
     return ok;
@@ -253,6 +268,13 @@ class arp_ref_reads;
         for (int d = NUM_PD; d < 32; d++) mask[d] = 1'b1;
       end
       arp_reg_model::K_PD_TO_SLOT: m.devto.slot_read(i, x_lo, x_hi, v, mask);
+      arp_reg_model::K_WK_TS_LO, arp_reg_model::K_WK_TS_NS_LO: begin
+        // T counts from 0 in the first cycle after the power-on reset's synchronized release, which
+        // follows the pin's release (m.por_t) by the reset synchronizer's 2 to 3 cycles; the read
+        // executes within its window: allow one more cycle either side
+        ts_min = x_lo - m.por_t - 4;
+        ts_max = x_hi - m.por_t;
+      end
       arp_reg_model::K_CL_STATUS, arp_reg_model::K_CL_MDOWN, arp_reg_model::K_CL_COUNT,
       arp_reg_model::K_CL_EVT:
       m.clu.read_post(k, i, x_lo, x_hi, v, mask);

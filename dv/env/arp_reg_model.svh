@@ -1,7 +1,7 @@
 // Register-map model, typed in from the specification's register section (names in
-// arp_tb_reg_pkg): the access class of every address, including the PLL, DVFS and thermal ranges
-// and the device channel timeout registers, reset values, read-back masks of the read/write
-// fields and their stored values.
+// arp_tb_reg_pkg): the access class of every address, including the PLL, DVFS and thermal ranges,
+// the device channel timeout registers and the system state, wake-up timer and debug ranges,
+// reset values, read-back masks of the read/write fields and their stored values.
 // Dynamic read-only fields (status, events) are predicted by the reference model, not here.
 class arp_reg_model;
   typedef enum {
@@ -128,18 +128,46 @@ class arp_reg_model;
     K_EB_EVT,
     K_EB_LAST_LO,
     K_EB_LAST_HI,
-    K_EB_PF
+    K_EB_PF,
+    K_SYS_CTRL,
+    K_SYS_CMD,
+    K_SYS_WAKE_EN,
+    K_SYS_WAKE_SRC,
+    K_SYS_STATUS,
+    K_SYS_PARTIAL,
+    K_SYS_COUNT,
+    K_SYS_EVT,
+    K_SYS_ROW_MASK,
+    K_SYS_ROW_CFG,
+    K_SYS_ROW_OPP,
+    K_SYS_ROW_MODE0,
+    K_SYS_ROW_MODE1,
+    K_WK_TS_LO,
+    K_WK_TS_HI,
+    K_WK_TS_NS_LO,
+    K_WK_TS_NS_HI,
+    K_WK_CTRL,
+    K_WK_VAL_LO,
+    K_WK_VAL_HI,
+    K_WK_IVAL,
+    K_WK_MASK,
+    K_WK_EVT,
+    K_DBG_REQ,
+    K_DBG_ACK,
+    K_DBG_EVT
   } kind_e;
 
   // Resource of a register (specification: register section, "Security split"): public, secure
-  // only, a power domain, DVFS domain or PLL (its attribute decides), split by field (a bit per
-  // power domain, per reset domain or per PLL), or banked by world (the interrupt registers)
+  // only, a power domain, DVFS domain, PLL or wake-up timer comparator (its attribute decides),
+  // split by field (a bit per power domain, per reset domain or per PLL), or banked by world (the
+  // interrupt registers)
   typedef enum {
     R_PUBLIC,
     R_SECURE,
     R_PD,
     R_DVFS,
     R_PLL,
+    R_WKUP,
     R_SPLIT_PD,
     R_SPLIT_RST,
     R_SPLIT_PLL,
@@ -175,6 +203,11 @@ class arp_reg_model;
   bit has_cluster;
   bit has_energy;  // both energy ranges
   bit has_pd_abort;  // PD_CTRL [3] abort enable (policy unit abort)
+  // Release-after-the-next unit ranges: system power-state controller (range 9, source 20),
+  // wake-up timer (range 10, source 21), debug power requests (range 11, source 22)
+  bit has_sys;
+  bit has_wkup;
+  bit has_dbg;
   // Security state that is no read/write register value: IRQ_EN of the non-secure bank, the
   // SEC_VIOL pending bit (a secure-only source), violations predicted since reset, and whether a
   // non-secure access or attribute occurred since reset (the interrupt banks then differ from the
@@ -200,6 +233,9 @@ class arp_reg_model;
     has_cluster     = 1'b1;
     has_energy      = 1'b1;
     has_pd_abort    = 1'b1;
+    has_sys         = 1'b1;
+    has_wkup        = 1'b1;
+    has_dbg         = 1'b1;
     reset();
   endfunction
 
@@ -390,6 +426,65 @@ class arp_reg_model;
           endcase
         end
       end
+    end else if (a >= SYS_BASE && a < SYS_BASE + UNIT_RANGE && has_sys) begin
+      // Globals, then row r < NUM_SYS_ROW at 0x100 + 0x20 r; SYS_ROW_MODE1 only with more than 16
+      // power domains
+      if (u < SYS_ROW0) begin
+        case (u)
+          SYS_CTRL:     kind = K_SYS_CTRL;
+          SYS_CMD:      kind = K_SYS_CMD;
+          SYS_WAKE_EN:  kind = K_SYS_WAKE_EN;
+          SYS_WAKE_SRC: kind = K_SYS_WAKE_SRC;
+          SYS_STATUS:   kind = K_SYS_STATUS;
+          SYS_PARTIAL:  kind = K_SYS_PARTIAL;
+          SYS_COUNT:    kind = K_SYS_COUNT;
+          SYS_EVT:      kind = K_SYS_EVT;
+          default:      kind = K_NONE;
+        endcase
+      end else begin
+        idx = (u - SYS_ROW0) / SYS_ROW_STRIDE;
+        if (idx < arp_tb_cfg_pkg::NUM_SYS_ROW) begin
+          case (5'(u - SYS_ROW0))
+            SYS_ROW_MASK:  kind = K_SYS_ROW_MASK;
+            SYS_ROW_CFG:   kind = K_SYS_ROW_CFG;
+            SYS_ROW_OPP:   kind = K_SYS_ROW_OPP;
+            SYS_ROW_MODE0: kind = K_SYS_ROW_MODE0;
+            SYS_ROW_MODE1: if (arp_tb_cfg_pkg::NUM_PD > 16) kind = K_SYS_ROW_MODE1;
+            default:       kind = K_NONE;
+          endcase
+        end
+      end
+    end else if (a >= WKUP_BASE && a < WKUP_BASE + UNIT_RANGE && has_wkup) begin
+      // The timestamp words, then comparator j < NUM_WKUP_CMP at 0x40 + 0x20 j
+      if (u < WK_CMP0) begin
+        case (u)
+          WK_TS_LO:    kind = K_WK_TS_LO;
+          WK_TS_HI:    kind = K_WK_TS_HI;
+          WK_TS_NS_LO: kind = K_WK_TS_NS_LO;
+          WK_TS_NS_HI: kind = K_WK_TS_NS_HI;
+          default:     kind = K_NONE;
+        endcase
+      end else begin
+        idx = (u - WK_CMP0) / WK_CMP_STRIDE;
+        if (idx < arp_tb_cfg_pkg::NUM_WKUP_CMP) begin
+          case (5'(u - WK_CMP0))
+            WK_CTRL:   kind = K_WK_CTRL;
+            WK_VAL_LO: kind = K_WK_VAL_LO;
+            WK_VAL_HI: kind = K_WK_VAL_HI;
+            WK_IVAL:   kind = K_WK_IVAL;
+            WK_MASK:   kind = K_WK_MASK;
+            WK_EVT:    kind = K_WK_EVT;
+            default:   kind = K_NONE;
+          endcase
+        end
+      end
+    end else if (a >= DBG_BASE && a < DBG_BASE + UNIT_RANGE && has_dbg) begin
+      case (u)
+        DBG_REQ: kind = K_DBG_REQ;
+        DBG_ACK: kind = K_DBG_ACK;
+        DBG_EVT: kind = K_DBG_EVT;
+        default: kind = K_NONE;
+      endcase
     end else if (a >= SEC_BASE && a < SEC_BASE + UNIT_RANGE && has_sec) begin
       case (u)
         SEC_CTRL:       kind = K_SEC_CTRL;
@@ -438,14 +533,17 @@ class arp_reg_model;
       K_TH_STATUS, K_TS_STATUS, K_SEC_VIOL_INFO, K_SEC_VIOL_COUNT, K_SEC_VIOL_POP, K_AVS_STATUS,
       K_AVS_CNT,
       K_GOV_STATUS, K_GOV_BUSY, K_GOV_DECS, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_EN_CNT_LO,
-      K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_LAST_LO, K_EB_LAST_HI:
+      K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_LAST_LO, K_EB_LAST_HI, K_SYS_STATUS,
+      K_SYS_PARTIAL, K_SYS_COUNT, K_WK_TS_LO, K_WK_TS_HI, K_WK_TS_NS_LO, K_WK_TS_NS_HI,
+      K_DBG_REQ, K_DBG_ACK:
       cls = C_RO;
       K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_FCLR_DONE,
       K_PD_FCLR_FAIL, K_PD_TO_SLOT,
-      K_PLL_EVT, K_DVFS_EVT, K_TH_EVT0, K_TH_EVT1, K_AVS_EVT, K_GOV_EVT, K_CL_EVT, K_EB_EVT:
+      K_PLL_EVT, K_DVFS_EVT, K_TH_EVT0, K_TH_EVT1, K_AVS_EVT, K_GOV_EVT, K_CL_EVT, K_EB_EVT,
+      K_SYS_EVT, K_WK_EVT, K_DBG_EVT:
       cls = C_W1C;
       K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR, K_PLL_CMD, K_DVFS_REQ, K_DVFS_CMD, K_TH_TRIG,
-      K_SEC_VIOL_CLR, K_GOV_CMD, K_CL_CMD, K_EN_CMD:
+      K_SEC_VIOL_CLR, K_GOV_CMD, K_CL_CMD, K_EN_CMD, K_SYS_CMD:
       cls = C_CMD;
       K_PD_DEP: cls = C_CHECKED;
       default: cls = C_RW;
@@ -462,6 +560,9 @@ class arp_reg_model;
     if (has_gov) m = m | (32'h1 << IRQ_GOV);
     if (has_cluster) m = m | (32'h1 << IRQ_CLUSTER);
     if (has_energy) m = m | (32'h1 << IRQ_ENERGY);
+    if (has_sys) m = m | (32'h1 << IRQ_SYS);
+    if (has_wkup) m = m | (32'h1 << IRQ_WKUP);
+    if (has_dbg) m = m | (32'h1 << IRQ_DBG);
     return m;
   endfunction
 
@@ -544,6 +645,27 @@ class arp_reg_model;
       K_EB_BUDGET:     return 32'hFFFF_FFFF;
       K_EB_RELEASE:    return 32'hFFFF_FFFF;
       K_EB_PF:         return 32'hFFFF_FFFF;
+      // System state range: fields past the configured counts read zero
+      K_SYS_CTRL:      return 32'h0000_0703;
+      K_SYS_WAKE_EN:   return 32'((64'd1 << arp_tb_cfg_pkg::NUM_WAKE) - 1);
+      K_SYS_WAKE_SRC:  return 32'h0003_0000 | 32'((64'd1 << arp_tb_cfg_pkg::NUM_WKUP_CMP) - 1);
+      K_SYS_ROW_MASK:  return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
+      K_SYS_ROW_CFG:   return 32'h0000_0007 | (32'((64'd1 << arp_tb_cfg_pkg::NUM_DVFS) - 1) << 8);
+      K_SYS_ROW_OPP:   return 32'((64'd1 << (4 * arp_tb_cfg_pkg::NUM_DVFS)) - 1);
+      K_SYS_ROW_MODE0: begin
+        if (arp_tb_cfg_pkg::NUM_PD >= 16) return 32'hFFFF_FFFF;
+        return 32'((64'd1 << (2 * arp_tb_cfg_pkg::NUM_PD)) - 1);
+      end
+      K_SYS_ROW_MODE1: begin
+        if (arp_tb_cfg_pkg::NUM_PD <= 16) return 32'h0;
+        return 32'((64'd1 << (2 * (arp_tb_cfg_pkg::NUM_PD - 16))) - 1);
+      end
+      // Wake-up timer comparators
+      K_WK_CTRL:       return 32'h0000_0003;
+      K_WK_VAL_LO:     return 32'hFFFF_FFFF;
+      K_WK_VAL_HI:     return 32'hFFFF_FFFF;
+      K_WK_IVAL:       return 32'hFFFF_FFFF;
+      K_WK_MASK:       return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
       default:         return 32'h0;
     endcase
   endfunction
@@ -671,6 +793,17 @@ class arp_reg_model;
     return 1'b1;
   endfunction
 
+  // A register whose value after reset is no constant: the timestamp words WK_TS_LO and
+  // WK_TS_NS_LO read the timestamp of the read's cycle, which counts from the reset (the
+  // reference model checks them against the read's window).
+  function bit reset_dynamic(logic [15:0] addr);
+    cls_e        c;
+    kind_e       k;
+    int unsigned i;
+    decode(addr, c, k, i);
+    return k inside {K_WK_TS_LO, K_WK_TS_NS_LO};
+  endfunction
+
   // The address decodes to a register.
   function bit mapped(logic [15:0] addr);
     cls_e        c;
@@ -703,6 +836,11 @@ class arp_reg_model;
       n += arp_tb_cfg_pkg::NUM_PD * 7;
       n += arp_tb_cfg_pkg::NUM_DVFS * (8 + (arp_tb_cfg_pkg::NUM_OPP + 1) / 2);
     end
+    // System state: 8 globals and per row MASK, CFG, OPP, MODE0 (and MODE1 past 16 domains)
+    if (has_sys) n += 8 + arp_tb_cfg_pkg::NUM_SYS_ROW * ((arp_tb_cfg_pkg::NUM_PD > 16) ? 5 : 4);
+    // Wake-up timer: the four timestamp words and six registers per comparator
+    if (has_wkup) n += 4 + 6 * arp_tb_cfg_pkg::NUM_WKUP_CMP;
+    if (has_dbg) n += 3;
     return n;
   endfunction
 
@@ -741,7 +879,17 @@ class arp_reg_model;
     if (k == K_EB_PF) rw_val[a] = rw_val[a] & eb_pf_mask(i);
     // SEC_LOCK: a one sets the lock, a zero leaves it
     if (k == K_SEC_LOCK) rw_val[a] = rw_val[a] | old;
-    if (k inside {K_SEC_PD_NS, K_SEC_DVFS_NS, K_SEC_PLL_NS} && rw_val[a] != 0) ns_seen = 1'b1;
+    if (k inside {K_SEC_PD_NS, K_SEC_DVFS_NS, K_SEC_PLL_NS, K_SEC_WKUP_NS} && rw_val[a] != 0) begin
+      ns_seen = 1'b1;
+    end
+    // A row index field (SYS_CTRL's SLEEP_ROW, SYS_ROW_CFG's wake row) written at or above
+    // NUM_SYS_ROW keeps its old value; the write's other fields are taken
+    if (k == K_SYS_CTRL && rw_val[a][SYS_CTRL_ROW_LSB+:3] >= arp_tb_cfg_pkg::NUM_SYS_ROW) begin
+      rw_val[a][SYS_CTRL_ROW_LSB+:3] = old[SYS_CTRL_ROW_LSB+:3];
+    end
+    if (k == K_SYS_ROW_CFG && rw_val[a][2:0] >= arp_tb_cfg_pkg::NUM_SYS_ROW) begin
+      rw_val[a][2:0] = old[2:0];
+    end
     if (k == K_PD_SLOT && slot3_as_absent) begin
       for (int f = 0; f < 16; f++) if (rw_val[a][2*f+:2] == 2'd3) rw_val[a][2*f+:2] = 2'd0;
     end
@@ -764,6 +912,11 @@ class arp_reg_model;
   function bit pll_ns(int unsigned p);
     if (!has_sec || p >= arp_tb_cfg_pkg::NUM_PLL) return 1'b0;
     return get_rw(sec_reg(SEC_PLL_NS)) [p];
+  endfunction
+
+  function bit wkup_ns(int unsigned j);
+    if (!has_sec || j >= arp_tb_cfg_pkg::NUM_WKUP_CMP) return 1'b0;
+    return get_rw(sec_reg(SEC_WKUP_NS)) [j];
   endfunction
 
   function bit locked();
@@ -820,6 +973,15 @@ class arp_reg_model;
         r  = R_PD;
         ri = idx;
       end
+      // Wake-up timer: the timestamp words are public, the block of comparator j belongs to
+      // comparator j (SEC_WKUP_NS bit j); the system state range is secure only (default)
+      K_WK_TS_LO, K_WK_TS_HI, K_WK_TS_NS_LO, K_WK_TS_NS_HI: r = R_PUBLIC;
+      K_WK_CTRL, K_WK_VAL_LO, K_WK_VAL_HI, K_WK_IVAL, K_WK_MASK, K_WK_EVT: begin
+        r  = R_WKUP;
+        ri = idx;
+      end
+      // Debug range: split, bit d is PD d
+      K_DBG_REQ, K_DBG_ACK, K_DBG_EVT: r = R_SPLIT_PD;
       K_CL_CTRL, K_CL_MEMBERS, K_CL_HYST, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_CL_EVT,
       K_CL_CMD: begin
         // The power domain named by the cluster's CL_CTRL cluster-domain field
@@ -840,6 +1002,7 @@ class arp_reg_model;
       R_PD:     return pd_ns(ri);
       R_DVFS:   return dvfs_ns(ri);
       R_PLL:    return pll_ns(ri);
+      R_WKUP:   return wkup_ns(ri);
       default:  return 1'b0;
     endcase
   endfunction
@@ -884,6 +1047,7 @@ class arp_reg_model;
     m[IRQ_THERM_CRIT]  = 1'b1;
     m[IRQ_SENSOR_FAIL] = 1'b1;
     m[IRQ_SEC_VIOL]    = 1'b1;
+    m[IRQ_SYS]         = 1'b1;
     return m & irq_mask();
   endfunction
 

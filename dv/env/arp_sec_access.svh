@@ -69,7 +69,7 @@ class arp_sec_access;
     case (r)
       arp_reg_model::R_PUBLIC: return 0;
       arp_reg_model::R_SECURE: return 1;
-      arp_reg_model::R_PD, arp_reg_model::R_DVFS, arp_reg_model::R_PLL:
+      arp_reg_model::R_PD, arp_reg_model::R_DVFS, arp_reg_model::R_PLL, arp_reg_model::R_WKUP:
       return regs.res_ns(r, ri) ? 3 : 2;
       arp_reg_model::R_BANKED: return 5;
       default: return 4;

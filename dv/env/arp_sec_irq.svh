@@ -48,6 +48,7 @@ class arp_sec_irq;
       IRQ_PLL:                                return NUM_PLL;
       IRQ_DVFS, IRQ_AVS, IRQ_GOV, IRQ_ENERGY: return NUM_DVFS;
       IRQ_CLUSTER:                            return NUM_CLUSTER;
+      IRQ_WKUP:                               return NUM_WKUP_CMP;
       default:                                return NUM_PD;
     endcase
   endfunction
@@ -59,6 +60,9 @@ class arp_sec_irq;
       IRQ_DVFS, IRQ_AVS, IRQ_GOV, IRQ_ENERGY: return regs.dvfs_ns(i);
       // A cluster's source follows the power domain that is its cluster domain
       IRQ_CLUSTER: return regs.pd_ns(regs.get_rw(16'(CLUSTER_BASE + 32 * i + CL_CTRL)) [12:8]);
+      // Comparator j of the wake-up timer follows its own attribute (SEC_WKUP_NS bit j); DBG
+      // instance d follows PD d (default); SYS is secure only (above)
+      IRQ_WKUP: return regs.wkup_ns(i);
       default: return regs.pd_ns(i);
     endcase
   endfunction

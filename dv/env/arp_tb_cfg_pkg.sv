@@ -22,6 +22,7 @@ package arp_tb_cfg_pkg;
   localparam int unsigned NUM_BUSY = 4;  // busy inputs per DVFS domain
   localparam int unsigned NUM_CLUSTER = 4;
   localparam int unsigned NUM_WKUP_CMP = 4;  // wake-up timer comparators
+  localparam int unsigned NUM_SYS_ROW = 8;  // rows of the system state table
 `else
   localparam string CFG_NAME = "bringup";
   localparam int unsigned NUM_PD = 3;
@@ -41,6 +42,7 @@ package arp_tb_cfg_pkg;
   localparam int unsigned NUM_BUSY = 2;
   localparam int unsigned NUM_CLUSTER = 1;
   localparam int unsigned NUM_WKUP_CMP = 2;
+  localparam int unsigned NUM_SYS_ROW = 4;
 `endif
 
   localparam int unsigned NUM_SEG = NUM_LGC_SEG + NUM_RAM_SEG;

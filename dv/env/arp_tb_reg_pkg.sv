@@ -55,6 +55,9 @@ package arp_tb_reg_pkg;
   localparam int unsigned IRQ_GOV = 17;
   localparam int unsigned IRQ_CLUSTER = 18;
   localparam int unsigned IRQ_ENERGY = 19;
+  localparam int unsigned IRQ_SYS = 20;  // a SYS_EVT bit set, secure only
+  localparam int unsigned IRQ_WKUP = 21;  // a wake-up timer match, comparator j
+  localparam int unsigned IRQ_DBG = 22;  // a DBG_EVT bit set, power domain d
   localparam int unsigned NUM_IRQ = 15;
   localparam logic [31:0] IRQ_ALL = 32'((64'd1 << NUM_IRQ) - 1);
 
@@ -250,6 +253,61 @@ package arp_tb_reg_pkg;
   localparam logic [31:0] EB_CTRL_RST = 32'h0100_1000;
   localparam logic [31:0] EB_PF_RST = 32'h0100_0100;
 
+  // Release-after-the-next unit ranges: system power-state controller (row r at SYS_ROW0 +
+  // SYS_ROW_STRIDE * r), wake-up timer (comparator j at WK_CMP0 + WK_CMP_STRIDE * j) and debug
+  // power requests
+  localparam logic [15:0] SYS_BASE = 16'h4400;
+  localparam logic [15:0] WKUP_BASE = 16'h4800;
+  localparam logic [15:0] DBG_BASE = 16'h4C00;
+  localparam logic [9:0] SYS_CTRL = 10'h000;  // RW [0] SLEEP_EN, [1] PARTIAL_BACK, [10:8] row
+  localparam logic [9:0] SYS_CMD = 10'h004;  // CMD [2:0] row, [8] HOLD, [31] RELEASE
+  localparam logic [9:0] SYS_WAKE_EN = 10'h008;  // RW bit per wake input
+  localparam logic [9:0] SYS_WAKE_SRC = 10'h00C;  // RW [7:0] comparators, [16] S, [17] NS line
+  localparam logic [9:0] SYS_STATUS = 10'h010;  // RO
+  localparam logic [9:0] SYS_PARTIAL = 10'h014;  // RO bit per power domain
+  localparam logic [9:0] SYS_COUNT = 10'h018;  // RO [15:0] sleep entries, [31:16] partial
+  localparam logic [9:0] SYS_EVT = 10'h01C;  // W1C [0] MOVE_DONE .. [3] CMD_ERR
+  localparam logic [9:0] SYS_ROW0 = 10'h100;
+  localparam logic [9:0] SYS_ROW_STRIDE = 10'h020;
+  localparam logic [4:0] SYS_ROW_MASK = 5'h00;  // RW bit per power domain
+  localparam logic [4:0] SYS_ROW_CFG = 5'h04;  // RW [2:0] wake row, [11:8] DVFS domains
+  localparam logic [4:0] SYS_ROW_OPP = 5'h08;  // RW [4k+3:4k] point of DVFS domain k
+  localparam logic [4:0] SYS_ROW_MODE0 = 5'h10;  // RW [2d+1:2d] mode of domain d < 16
+  localparam logic [4:0] SYS_ROW_MODE1 = 5'h14;  // RW domains 16 and up
+  localparam int unsigned SYS_CTRL_SLEEP_EN = 0;
+  localparam int unsigned SYS_CTRL_PARTIAL_BACK = 1;
+  localparam int unsigned SYS_CTRL_ROW_LSB = 8;  // [10:8]
+  localparam int unsigned SYS_CMD_HOLD = 8;
+  localparam int unsigned SYS_CMD_RELEASE = 31;
+  localparam int unsigned SYS_SRC_IRQ_S = 16;
+  localparam int unsigned SYS_SRC_IRQ_NS = 17;
+  localparam int unsigned SYS_ST_ENTRY = 8;
+  localparam int unsigned SYS_ST_EXIT = 9;
+  localparam int unsigned SYS_ST_PARTIAL = 10;
+  localparam int unsigned SYS_ST_SLEEP = 11;
+  localparam int unsigned SYS_ST_HOLD = 12;
+  localparam int unsigned SYS_ST_REQ = 13;
+  localparam int unsigned SYS_ST_CAUSE_LSB = 16;  // [20:16]
+  localparam int unsigned SYS_EVT_MOVE_DONE = 0;
+  localparam int unsigned SYS_EVT_WAKE_DONE = 1;
+  localparam int unsigned SYS_EVT_PARTIAL = 2;
+  localparam int unsigned SYS_EVT_CMD_ERR = 3;
+  localparam logic [9:0] WK_TS_LO = 10'h000;  // RO timestamp [31:0], loads the secure snapshot
+  localparam logic [9:0] WK_TS_HI = 10'h004;  // RO the secure snapshot of [63:32]
+  localparam logic [9:0] WK_TS_NS_LO = 10'h008;  // RO as WK_TS_LO, the non-secure snapshot
+  localparam logic [9:0] WK_TS_NS_HI = 10'h00C;  // RO the non-secure snapshot
+  localparam logic [9:0] WK_CMP0 = 10'h040;
+  localparam logic [9:0] WK_CMP_STRIDE = 10'h020;
+  localparam logic [4:0] WK_CTRL = 5'h00;  // RW [0] enable, [1] periodic
+  localparam logic [4:0] WK_VAL_LO = 5'h04;  // RW
+  localparam logic [4:0] WK_VAL_HI = 5'h08;  // RW
+  localparam logic [4:0] WK_IVAL = 5'h0C;  // RW interval (0 as 1)
+  localparam logic [4:0] WK_MASK = 5'h10;  // RW bit per power domain
+  localparam logic [4:0] WK_EVT = 5'h14;  // W1C [0] match, [1] late
+  localparam logic [9:0] DBG_REQ = 10'h000;  // RO bit per domain: synchronized request
+  localparam logic [9:0] DBG_ACK = 10'h004;  // RO bit per domain: acknowledge
+  localparam logic [9:0] DBG_EVT = 10'h008;  // W1C bit per domain
+
   // Security range (every register secure only)
   localparam logic [15:0] SEC_BASE = 16'h2C00;
   localparam logic [9:0] SEC_CTRL = 10'h000;  // RW [0] ERR_EN
@@ -296,6 +354,26 @@ package arp_tb_reg_pkg;
 
   function automatic logic [15:0] sec_reg(logic [9:0] off);
     return 16'(SEC_BASE + off);
+  endfunction
+
+  function automatic logic [15:0] sys_reg(logic [9:0] off);
+    return 16'(SYS_BASE + off);
+  endfunction
+
+  function automatic logic [15:0] sys_row_reg(int unsigned r, logic [4:0] off);
+    return 16'(SYS_BASE + SYS_ROW0 + r * SYS_ROW_STRIDE + off);
+  endfunction
+
+  function automatic logic [15:0] wk_reg(logic [9:0] off);
+    return 16'(WKUP_BASE + off);
+  endfunction
+
+  function automatic logic [15:0] wk_cmp_reg(int unsigned j, logic [4:0] off);
+    return 16'(WKUP_BASE + WK_CMP0 + j * WK_CMP_STRIDE + off);
+  endfunction
+
+  function automatic logic [15:0] dbg_reg(logic [9:0] off);
+    return 16'(DBG_BASE + off);
   endfunction
 
   function automatic logic [15:0] ts_reg(int unsigned s, logic [3:0] off);

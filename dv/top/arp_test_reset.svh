@@ -61,8 +61,10 @@ class arp_test_reset extends arp_test_base;
     env.read(a, v);
     if (mapped) begin
       n_mapped++;
-      check(v === exp, $sformatf(
-            "%s: register 0x%04h reads 0x%08h, reset value 0x%08h", when, a, v, exp));
+      // The timestamp words count from the reset: the environment's read checked them
+      if (!env.regs.reset_dynamic(a))
+        check(v === exp, $sformatf(
+              "%s: register 0x%04h reads 0x%08h, reset value 0x%08h", when, a, v, exp));
     end else begin
       n_unmapped++;
     end
@@ -103,6 +105,17 @@ class arp_test_reset extends arp_test_base;
     for (int d = 0; d < NUM_PD + 1 && d < 32; d++) begin
       if (env.regs.has_energy) sweep(16'(ENERGY_BASE + 16'h20 * d), 8, when);
     end
+    // System state, wake-up timer and debug ranges: globals, then each row or comparator and one
+    // past the count
+    if (env.regs.has_sys) begin
+      sweep(SYS_BASE, 16, when);
+      for (int r = 0; r < NUM_SYS_ROW + 1 && r < 8; r++) sweep(sys_row_reg(r, 5'h00), 8, when);
+    end
+    if (env.regs.has_wkup) begin
+      sweep(WKUP_BASE, 16, when);
+      for (int j = 0; j < NUM_WKUP_CMP + 1 && j < 8; j++) sweep(wk_cmp_reg(j, 5'h00), 8, when);
+    end
+    if (env.regs.has_dbg) sweep(DBG_BASE, 4, when);
     check(n_mapped == env.regs.n_registers(), $sformatf(
           "%s: the sweep met %0d registers, the map has %0d", when, n_mapped, env.regs.n_registers()
           ));

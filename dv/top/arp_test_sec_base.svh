@@ -132,6 +132,11 @@ class arp_test_sec_base extends arp_test_base;
     for (int c = 0; c < NUM_CLUSTER + 1 && c < 32; c++)
     add_block(16'(CLUSTER_BASE + 16'h20 * c), 8);
     for (int d = 0; d < NUM_PD + 1 && d < 32; d++) add_block(16'(ENERGY_BASE + 16'h20 * d), 8);
+    add_block(SYS_BASE, 16);
+    for (int r = 0; r < NUM_SYS_ROW + 1 && r < 8; r++) add_block(sys_row_reg(r, 5'h00), 8);
+    add_block(WKUP_BASE, 16);
+    for (int j = 0; j < NUM_WKUP_CMP + 1 && j < 8; j++) add_block(wk_cmp_reg(j, 5'h00), 8);
+    add_block(DBG_BASE, 4);
   endfunction
 
   function arp_reg_model::kind_e kind_of(logic [15:0] a, output int unsigned idx);
@@ -250,6 +255,8 @@ class arp_test_sec_base extends arp_test_base;
       arp_reg_model::K_PD_DEP: return env.model.deps.parents[i];
       arp_reg_model::K_PD_FAULT_CLR, arp_reg_model::K_DVFS_CMD: return 32'h0;
       arp_reg_model::K_SYS_RST, arp_reg_model::K_TH_TRIG: return 32'h0;
+      // RELEASE: no move and no event (a move would change the domains' targets)
+      arp_reg_model::K_SYS_CMD: return 32'h8000_0000;
       default: begin
         // W1C: every one (clears what the world may clear); RW: the value held
         if (cls_of(a) == arp_reg_model::C_W1C) return 32'hFFFF_FFFF;

@@ -104,9 +104,9 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_WKUP = 21;  // a wake-up timer match (event bit j: comparator j)
   localparam int unsigned IRQ_DBG = 22;  // a DBG_EVT bit set (event bit d: power domain d)
   localparam int unsigned NUM_IRQ = 23;
-  // Sources served in this release; the other bits are never set and IRQ_EN does not store them.
-  // SYS, WKUP and DBG follow their ranges (9 to 11), which are not served yet (below).
-  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 23'h0F_FFFF;
+  // Sources served; the other bits are never set and IRQ_EN does not store them. SYS, WKUP and
+  // DBG follow their ranges (9 to 11, below).
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 23'h7F_FFFF;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -210,10 +210,9 @@ package arp_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] DBG_BASE = 16'h4C00;
 
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
-  // whole; a unit sets its bit and adds its class function to arp_unit_class. The system state,
-  // wake-up timer and debug ranges (9 to 11) are built and wired but not served until the test
-  // bench's register model decodes them.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 12'b0001_1111_1111;
+  // whole; a unit sets its bit and adds its class function to arp_unit_class. Every range is
+  // served, the system state, wake-up timer and debug ranges (9 to 11) among them.
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 12'b1111_1111_1111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
