@@ -115,6 +115,7 @@ class arp_env;
     end
     drv.reset_models();
     pmu_vif.wake = '0;
+    pmu_vif.sys_sleep_req = 1'b0;
     model.reset();
     sec.irqm.reset();
     sb.reset();

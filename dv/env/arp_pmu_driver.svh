@@ -38,6 +38,13 @@ class arp_pmu_driver;
     for (int k = 0; k < NUM_SENSOR; k++) ts[k] = new($sformatf("ts%0d", k));
   endfunction
 
+  // The system sleep request, asynchronous to aon_clk: set to v at a random point of the aon_clk
+  // period after the call (a whole number of ps), so the synchronizer sees it at any phase.
+  task sleep_req(bit v);
+    #(($urandom_range(AON_PERIOD_PS - 1, 1)) * 1ps);
+    vif.sys_sleep_req = v;
+  endtask
+
   // Models back to their reset state (power-on reset of the chip).
   function void reset_models();
     foreach (pdev[d, s]) pdev[d][s].reset();

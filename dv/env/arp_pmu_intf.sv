@@ -65,6 +65,9 @@ interface arp_pmu_intf (
   logic [NUM_SENSOR-1:0] ts_ack;
   logic [NUM_SENSOR-1:0][9:0] ts_data;
   logic thermtrip;
+  // System sleep handshake: the request (driven asynchronously to aon_clk) and the acknowledge
+  logic sys_sleep_req;
+  logic sys_sleep_ack;
 
   // Last rising edge of each gated clock, and the shortest phase its configuration allows
   realtime gclk_rise_t[NUM_CLK];

@@ -26,8 +26,6 @@ module tb_arp_pmu;
   // observation points of the AVS units and governors on the interfaces between units
   arp_avs_intf avs_if (.aon_clk(aon_clk));
 
-  // The system sleep acknowledge: no requester, so nothing reads it
-  logic              tie_sys_sleep_ack;
   // Debug power requests: none in these tests
   logic [NUM_PD-1:0] tie_dbg_pwrup_ack;
 
@@ -104,6 +102,7 @@ module tb_arp_pmu;
     pmu_if.warm_rst_n = 1'b1;
     pmu_if.wdog_rst_n = 1'b1;
     pmu_if.wake       = '0;
+    pmu_if.sys_sleep_req = 1'b0;
     pmu_if.clk_mon_en = 1'b0;
     pmu_if.pll_stop   = '0;
     pmu_if.dep_rule   = '0;
@@ -189,9 +188,9 @@ module tb_arp_pmu;
       .rosc_cnt_i    (avs_if.rosc_cnt),
       .busy_i        (avs_if.busy),
 
-      // System sleep handshake: no requester in these tests
-      .sys_sleep_req_i(1'b0),
-      .sys_sleep_ack_o(tie_sys_sleep_ack),
+      // System sleep handshake: the test bench's requester (arp_pmu_driver::sleep_req)
+      .sys_sleep_req_i(pmu_if.sys_sleep_req),
+      .sys_sleep_ack_o(pmu_if.sys_sleep_ack),
       .dbg_pwrup_req_i('0),
       .dbg_pwrup_ack_o(tie_dbg_pwrup_ack)
   );
