@@ -52,6 +52,8 @@ class arp_coverage;
   int          cg_corner_i;
   // Cluster idle cover points (their own COVERAGE line)
   arp_cl_cov   clu_cov;
+  // System state controller cover points, counted by its model (their own COVERAGE line)
+  arp_ref_sys  sys_m;
 
   covergroup cg_pair;
     cp_dom: coverpoint cg_dom {bins d[] = {[0 : NUM_PD - 1]};}
@@ -300,6 +302,11 @@ class arp_coverage;
     if (fd != 0) $fdisplay(fd, "%s", s);
     if (clu_cov != null) begin
       s = clu_cov.line(test);
+      $display("%s", s);
+      if (fd != 0) $fdisplay(fd, "%s", s);
+    end
+    if (sys_m != null) begin
+      s = $sformatf("COVERAGE %s sys %s", test, sys_m.cov_line());
       $display("%s", s);
       if (fd != 0) $fdisplay(fd, "%s", s);
     end

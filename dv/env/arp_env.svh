@@ -30,6 +30,7 @@ class arp_env;
     cov             = new();
     sb              = new(model, cov);
     cov.clu_cov     = new(model);
+    cov.sys_m       = model.sys;
     apb             = new(apb_vif);
     drv             = new(pmu_vif);
     mon             = new(pmu_vif, regs);

@@ -24,6 +24,7 @@ package arp_env_pkg;
   typedef class arp_ref_fclr;
   typedef class arp_en_model;
   typedef class arp_ref_cluster;
+  typedef class arp_ref_sys;
   typedef class arp_cl_cov;
   typedef class arp_env;
 
@@ -59,6 +60,7 @@ package arp_env_pkg;
   `include "arp_ref_unit_irq.svh"
   `include "arp_ref_fclr.svh"
   `include "arp_ref_cluster.svh"
+  `include "arp_ref_sys.svh"
   `include "arp_ref_model.svh"
   `include "arp_cl_cov.svh"
   `include "arp_pin_monitor.svh"

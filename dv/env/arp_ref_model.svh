@@ -43,6 +43,7 @@ class arp_ref_model;
   arp_ref_fclr        fclr;  // fault clear outcomes (PD_FCLR_DONE, PD_FCLR_FAIL, IRQ 13, 14)
   arp_wake_model      wake;  // wake events (PD_WAKE, IRQ_RAW bit 5)
   arp_ref_cluster     clu;  // cluster idle units (cluster range, IRQ_RAW bit 18, the hold)
+  arp_ref_sys         sys;  // system power-state controller (range 9, IRQ_RAW bit 20, sys_tgt)
 
   function new(arp_reg_model regs);
     this.regs = regs;
@@ -61,6 +62,8 @@ class arp_ref_model;
     fclr      = new(this);
     wake      = new(this);
     clu       = new(this);
+    sys       = new(this);
+    evts.add_irq_src(sys);
     reset();
   endfunction
 
@@ -82,6 +85,7 @@ class arp_ref_model;
     n_errors = 0;
     wake.reset();
     clu.reset();
+    sys.reset();
   endfunction
 
   function void err(string msg);
@@ -135,6 +139,7 @@ class arp_ref_model;
         if (k == arp_reg_model::K_CL_CTRL) clu.cfg_written(i, 0, regs.get_rw(addr), n);
         if (k == arp_reg_model::K_CL_MEMBERS) clu.cfg_written(i, 1, regs.get_rw(addr), n);
         if (k == arp_reg_model::K_CL_HYST) clu.cfg_written(i, 2, regs.get_rw(addr), n);
+        if (k == arp_reg_model::K_WK_CTRL && regs.get_rw(addr) [0]) sys.timer_enabled(i, n);
         return 1'b0;
       end
       arp_reg_model::C_W1C: begin
@@ -142,6 +147,7 @@ class arp_ref_model;
         n = cmds.new_cmd(-1);
         evts.w1c_written(k, i, data, strb, bm, n);
         if (k == arp_reg_model::K_CL_EVT) clu.evt_cleared(i, data & bm, n);
+        if (k == arp_reg_model::K_SYS_EVT) sys.evt_cleared(data & bm, n);
         if (k == arp_reg_model::K_IRQ_RAW && ((data & bm) >> IRQ_CLUSTER & 1)) clu.irq_cleared(n);
         return 1'b0;
       end
@@ -173,6 +179,11 @@ class arp_ref_model;
             int n;
             n = cmds.new_cmd(-1);
             if (data[0]) clu.count_cleared(i, n);
+          end
+          arp_reg_model::K_SYS_CMD: begin
+            int n;
+            n = cmds.new_cmd(-1);
+            sys.cmd_written(data, n);
           end
           default: void'(cmds.new_cmd(-1));
         endcase
@@ -225,6 +236,7 @@ class arp_ref_model;
     wake.tick(now, 32'(mon.vif.wake));
     dyn.tick();
     clu.tick();
+    sys.tick();
     devto.tick();
     unit_irq.tick();
     fclr.tick();

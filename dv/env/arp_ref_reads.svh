@@ -51,6 +51,9 @@ class arp_ref_reads;
     // The cluster domain of a cluster: the effective target depends on the hold when the read
     // sampled (read_post)
     if (m.clu.named(d)) mask[PD_ST_TGT_LSB+:2] = 2'b00;
+    // With a system target (or one that fell recently) the effective target is the system's
+    // mode: not compared here (the system model checks the domains at the pins)
+    if (m.sys.tgt_now(d) != -1) mask[PD_ST_TGT_LSB+:2] = 2'b00;
     // Frozen after the thermal trip: the effective target of a domain is not specified (only the
     // flushed queue is): not compared
     if (m.doms.frozen) mask[PD_ST_TGT_LSB+:2] = 2'b00;
@@ -169,6 +172,10 @@ class arp_ref_reads;
       // The snapshot of the timestamp's bits 63:32 at the last low-word read: a simulation stays
       // below 2^32 cycles, so it is zero whatever reads came before
       arp_reg_model::K_WK_TS_HI, arp_reg_model::K_WK_TS_NS_HI: v = '0;
+      // System state controller: its model
+      arp_reg_model::K_SYS_STATUS, arp_reg_model::K_SYS_PARTIAL, arp_reg_model::K_SYS_COUNT,
+      arp_reg_model::K_SYS_EVT:
+      m.sys.read(k, addr, v, mask);
       default: v = m.regs.get_rw(addr);
     endcase
     return 1'b0;

@@ -34,6 +34,14 @@ class arp_ref_settle;
       if (hn == -2) return 1'b0;
       if (hn >= 0 && f > hn) f = hn;
     end
+    // A system target replaces the own target and the hold (below the raise); not settled while
+    // it may change
+    begin
+      int sn;
+      sn = m.sys.tgt_now(d);
+      if (sn == -2) return 1'b0;
+      if (sn >= 0) f = sn;
+    end
     if (m.doms.emg[d]) f = 0;
     if (m.mon.rec[d] != null) return 1'b0;
     // Frozen after the thermal trip: the domain stays in the mode it is in
@@ -50,6 +58,7 @@ class arp_ref_settle;
       fm[d] = arp_ref_dom_states::final_own(m.doms.hyp[d][0]);
       if (m.dyn.settled_target(d) != -2) fm[d] = m.dyn.settled_target(d);
       if (m.clu.hold_now(d) >= 0 && fm[d] > m.clu.hold_now(d)) fm[d] = m.clu.hold_now(d);
+      if (m.sys.tgt_now(d) >= 0) fm[d] = m.sys.tgt_now(d);
     end
     do begin
       changed = 1'b0;

@@ -162,11 +162,11 @@ class arp_ref_transitions;
   // An observed transition of domain d closed. Keeps the states that explain it.
   function void observe(arp_dom_record r, bit fault_clr);
     int unsigned       d;
-    arp_dom_hyp        nxt      [     $];
+    arp_dom_hyp        nxt       [     $];
     longint            t_es;
     bit                rs;
     bit                rm;
-    bit                need     [NUM_PD];
+    bit                need      [NUM_PD];
     logic        [3:0] dyn_outs;
     bit                dyn_on;
     bit                dyn_off;
@@ -174,8 +174,11 @@ class arp_ref_transitions;
     bit                h_may;
     bit                h_sure;
     logic        [3:0] h_modes;
-    int                holds    [     $];
+    int                holds     [     $];
     bit                ab_dyn;
+    logic        [3:0] sys_modes;
+    bit                sys_may;
+    bit                sys_sure;
     int                n_ab;
     d    = r.d;
     t_es = m.doms.last_close_t[d];
@@ -225,12 +228,23 @@ class arp_ref_transitions;
     if (!h_sure) holds.push_back(-1);
     if (h_may) for (int hm = 0; hm < 3; hm++) if (h_modes[hm]) holds.push_back(hm);
     ab_dyn = m.dyn.abort_maybe(d);
+    // System target at the start: its modes replace the own target and the hold, the queue is
+    // held empty and the software target follows the settled mode (as in dynamic mode)
+    m.sys.window(d, t_es, r.t_open, sys_modes, sys_may, sys_sure);
     foreach (m.doms.hyp[d][j]) begin
       arp_dom_hyp h;
       int         kmin;
       int         kmax;
       h = m.doms.hyp[d][j];
       if (h.mode != r.from_mode || h.fault) continue;
+      if (sys_may) begin
+        for (int t = 0; t < 4; t++) begin
+          if (!sys_modes[t]) continue;
+          if (!rs) successors(h, r, 0, 1'b0, nxt, t, 1'b0, -1, ab_dyn);
+          if (rm) successors(h, r, 0, 1'b1, nxt, t, 1'b0, -1, ab_dyn);
+        end
+      end
+      if (sys_sure) continue;
       if (dyn_off) begin
         kmin = m.doms.n_arrived_sure(h, t_es);
         kmax = m.doms.n_arrived_maybe(h, r.t_open);
@@ -256,7 +270,7 @@ class arp_ref_transitions;
       m.err($sformatf(
             {
               "PD%0d: transition %s->%s%s not explained by the requests, the own target ",
-              "(software or dynamic mode) or a dependency raise; model: %s"
+              "(software or dynamic mode) or a dependency raise; model: %s; system target:%s"
             },
             d,
             arp_dom_record::mode_name(
@@ -267,6 +281,9 @@ class arp_ref_transitions;
             ),
             r.denied ? " (denied)" : "",
             m.doms.hyp_text(
+                d
+            ),
+            m.sys.tl_text(
                 d
             )
             ));
@@ -305,6 +322,7 @@ class arp_ref_transitions;
   function void closed(arp_dom_record r);
     m.doms.last_close_t[r.d] = m.now;
     m.timing.closed(r);
+    m.sys.closed(r);
     m.dyn.closed(r);
     m.cmds.arr_dirty = 1'b1;
     if (r.to_mode == 3 && r.from_mode != 3) m.doms.on_since[r.d] = r.t_open;
