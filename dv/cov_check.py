@@ -124,6 +124,16 @@ CLUSTER_TR = ["IDLE to RUN", "RUN to COUNT", "RUN to HOLD", "COUNT to RUN", "COU
               "COUNT or HOLD to RUN by a change of the cluster domain or member set",
               "to IDLE by the enable", "to IDLE by an error"]
 CLUSTER_STAGES = ["DEVCH", "CLK_STOP", "ISO", "SAVE", "RST"]
+# System power-state controller (arp_ref_sys::cov_line), per configuration: every row reached by
+# a move or an exit, entered as the sleep row and left by a wake; each wake cause; each partial
+# outcome (sleep entry held or returned, software move held or returned); an entry reversed
+LOG_SYS_RE = re.compile(r"^COVERAGE (\S+) sys rows moved:((?: \d+)+); rows slept:((?: \d+)+); "
+                        r"rows left:((?: \d+)+); causes:((?: \d+){5}); partial:((?: \d+){4}); "
+                        r"reversals: (\d+)$")
+SYS_CAUSES = ["wake input", "wake-up timer match", "interrupt line", "request withdrawn",
+              "return after a partial entry"]
+SYS_PARTIAL = ["sleep entry held", "sleep entry returned", "software move held",
+               "software move returned"]
 
 
 def pairs(text):
@@ -350,6 +360,58 @@ def check_logs(tests):
     return holes
 
 
+def check_sys(tests):
+    """The system state controller's cover points, per configuration, from each passing
+    top-level test's COVERAGE sys line."""
+    holes = []
+    for cfg in CONFIGS:
+        moved = slept = left = None
+        causes = [0] * len(SYS_CAUSES)
+        part = [0] * len(SYS_PARTIAL)
+        rev = 0
+        for test in sorted(t for t in tests if cfg in t.split("_")):
+            log = LOGS / f"{test}.log"
+            text = log.read_text(errors="replace").splitlines() if log.exists() else []
+            n = 0
+            for line in text:
+                m = LOG_SYS_RE.match(line)
+                if not m:
+                    continue
+                n += 1
+                v = [[int(x) for x in m.group(i).split()] for i in (2, 3, 4)]
+                if moved is None:
+                    moved, slept, left = [0] * len(v[0]), [0] * len(v[1]), [0] * len(v[2])
+                moved = [a + b for a, b in zip(moved, v[0])]
+                slept = [a + b for a, b in zip(slept, v[1])]
+                left = [a + b for a, b in zip(left, v[2])]
+                causes = [a + int(b) for a, b in zip(causes, m.group(5).split())]
+                part = [a + int(b) for a, b in zip(part, m.group(6).split())]
+                rev += int(m.group(7))
+            if n != 1:
+                holes.append(f"{test}: COVERAGE sys line missing or unparsed in {log}")
+        if moved is None:
+            holes.append(f"{cfg}: no COVERAGE sys line")
+            continue
+        for what, hits in (("reached by a move or an exit", moved),
+                           ("entered as the sleep row", slept), ("left by a wake", left)):
+            for r, n in enumerate(hits):
+                if n == 0:
+                    holes.append(f"{cfg}: system row {r} never {what}")
+        for name, n in zip(SYS_CAUSES, causes):
+            if n == 0:
+                holes.append(f"{cfg}: system wake cause {name}: never seen")
+        for name, n in zip(SYS_PARTIAL, part):
+            if n == 0:
+                holes.append(f"{cfg}: system partial outcome {name}: never seen")
+        if rev == 0:
+            holes.append(f"{cfg}: no sleep entry reversed by a wake")
+        print(f"coverage system state {cfg}: rows moved {moved}, slept {slept}, left {left}; "
+              "causes " + ", ".join(f"{c} {n}" for c, n in zip(SYS_CAUSES, causes)) +
+              "; partial " + ", ".join(f"{c} {n}" for c, n in zip(SYS_PARTIAL, part)) +
+              f"; reversals {rev}")
+    return holes
+
+
 def main():
     if shutil.which("verilator_coverage") is None:
         sys.exit("verilator_coverage not found")
@@ -362,6 +424,7 @@ def main():
     report_pending(all_bins)
     holes += check_logs(tests)
     holes += check_sec(tests)
+    holes += check_sys(tests)
     for h in holes:
         print(f"COVERAGE HOLE {h}")
     print("coverage check: " + ("FAILED" if holes else "passed"))

@@ -27,6 +27,7 @@ package arp_test_pkg;
   `include "arp_avs_gov_tests.svh"
   `include "arp_test_energy_tests.svh"
   `include "arp_test_cluster_tests.svh"
+  `include "arp_test_sys_tests.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
   function automatic arp_test_base create_test(string name, arp_env env);
@@ -116,6 +117,8 @@ package arp_test_pkg;
         t = create_energy_test(name, env);
         if (t != null) return t;
         t = create_cluster_test(name, env);
+        if (t != null) return t;
+        t = create_sys_test(name, env);
         if (t != null) return t;
         return create_clkrst_test(name, env);
       end

@@ -1,0 +1,52 @@
+// Top-level tests of the system power-state controller, one class per included file, and their
+// selection by name.
+`include "arp_test_sys_base.svh"
+`include "arp_test_sys_moves.svh"
+`include "arp_test_sys_sleep.svh"
+`include "arp_test_sys_race.svh"
+`include "arp_test_sys_partial.svh"
+`include "arp_test_sys_wakelat.svh"
+`include "arp_test_sys_inrush.svh"
+`include "arp_test_sys_random.svh"
+
+// The system state test named name; null for any other name.
+function automatic arp_test_base create_sys_test(string name, arp_env env);
+  arp_test_sys_moves   t_moves;
+  arp_test_sys_sleep   t_sleep;
+  arp_test_sys_race    t_race;
+  arp_test_sys_partial t_partial;
+  arp_test_sys_wakelat t_wakelat;
+  arp_test_sys_inrush  t_inrush;
+  arp_test_sys_random  t_random;
+  case (name)
+    "sys_moves": begin
+      t_moves = new(env);
+      return t_moves;
+    end
+    "sys_sleep": begin
+      t_sleep = new(env);
+      return t_sleep;
+    end
+    "sys_race": begin
+      t_race = new(env);
+      return t_race;
+    end
+    "sys_partial": begin
+      t_partial = new(env);
+      return t_partial;
+    end
+    "sys_wakelat": begin
+      t_wakelat = new(env);
+      return t_wakelat;
+    end
+    "sys_inrush": begin
+      t_inrush = new(env);
+      return t_inrush;
+    end
+    "sys_random": begin
+      t_random = new(env);
+      return t_random;
+    end
+    default: return null;
+  endcase
+endfunction
