@@ -114,9 +114,9 @@ class arp_env;
       @(negedge pmu_vif.aon_clk);
       drv.drive_random();
     end
+    pmu_vif.sys_sleep_req = 1'b0;
     drv.reset_models();
     pmu_vif.wake = '0;
-    pmu_vif.sys_sleep_req = 1'b0;
     model.reset();
     sec.irqm.reset();
     sb.reset();

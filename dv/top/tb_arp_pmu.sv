@@ -102,7 +102,6 @@ module tb_arp_pmu;
     pmu_if.warm_rst_n = 1'b1;
     pmu_if.wdog_rst_n = 1'b1;
     pmu_if.wake       = '0;
-    pmu_if.sys_sleep_req = 1'b0;
     pmu_if.clk_mon_en = 1'b0;
     pmu_if.pll_stop   = '0;
     pmu_if.dep_rule   = '0;
@@ -118,6 +117,9 @@ module tb_arp_pmu;
       pmu_if.gclk_min_phase[c] = REF_PERIOD_PS / 2000.0;
     end
   end
+
+  // The system sleep request starts low (the driver's sleep_req task moves it)
+  initial pmu_if.sys_sleep_req = 1'b0;
 
   // Design under test: the configuration's wrapper
   `ARP_TB_DUT u_dut (
