@@ -366,16 +366,21 @@ class arp_ref_sys extends arp_irq_src;
     may  = '0;
     en   = m.regs.get_rw(sys_reg(SYS_WAKE_EN));
     src  = m.regs.get_rw(sys_reg(SYS_WAKE_SRC));
+    // A cause is taken (sure) from the earliest cycle the design can see it, so that the model's
+    // step never follows the design's (a domain's transition may be short); it may be present
+    // (may) until the latest. Wake inputs: the synchronizer's 2 to 3 cycles after the monitor's
+    // sample; a timer match: its window.
     for (int i = 0; i < NUM_WAKE; i++) begin
       if (!en[i]) continue;
-      // Synchronizer: 2 to 3 cycles, then the level
-      if (wake_pin[i] && m.now >= wake_chg_t[i] + 4) sure[C_WAKE] = 1'b1;
+      if (wake_pin[i] && m.now >= wake_chg_t[i] + 2) sure[C_WAKE] = 1'b1;
       if (wake_pin[i] || m.now < wake_chg_t[i] + 4) may[C_WAKE] = 1'b1;
     end
     foreach (tmr_lo[x]) begin
       if (!src[tmr_j[x]]) continue;
-      if (m.now >= tmr_lo[x] && m.now <= tmr_hi[x]) may[C_TIMER] = 1'b1;
-      if (m.now == tmr_hi[x]) sure[C_TIMER] = 1'b1;
+      if (m.now >= tmr_lo[x] && m.now <= tmr_hi[x]) begin
+        may[C_TIMER]  = 1'b1;
+        sure[C_TIMER] = 1'b1;
+      end
     end
     if (src[SYS_SRC_IRQ_S] && m.mon.vif.irq === 1'b1) begin
       sure[C_IRQ] = 1'b1;
@@ -385,17 +390,18 @@ class arp_ref_sys extends arp_irq_src;
       sure[C_IRQ] = 1'b1;
       may[C_IRQ]  = 1'b1;
     end
-    if (!req_pin && m.now >= req_chg_t + 4) sure[C_REQ_LOW] = 1'b1;
+    if (!req_pin && m.now >= req_chg_t + 2) sure[C_REQ_LOW] = 1'b1;
     if (!req_pin || m.now < req_chg_t + 4) may[C_REQ_LOW] = 1'b1;
   endfunction
 
-  // The synchronized sleep request: certainly high / certainly low.
+  // The synchronized sleep request, taken from the earliest cycle the design can see it high /
+  // low (the requester holds each level for longer than the synchronizer).
   function bit req_high_sure();
-    return req_pin && m.now >= req_chg_t + 4;
+    return req_pin && m.now >= req_chg_t + 2;
   endfunction
 
   function bit req_low_sure();
-    return !req_pin && m.now >= req_chg_t + 4;
+    return !req_pin && m.now >= req_chg_t + 2;
   endfunction
 
   // Start of an exit from SLEEP or a reversal of the entry: the wake row of row r.
