@@ -2,8 +2,8 @@
 // controller section): rounds of a random table (random participating domains, modes and wake
 // rows), then one of: a software move to a random row with or without HOLD (a RELEASE after a
 // held one), a sleep through the handshake with a random sleep row and a random wake cause, with
-// now and then a device deny of one domain's next entry (a partial entry) under a random
-// PARTIAL_BACK; between rounds, software requests to random domains while nothing is held, with
+// now and then a device deny of one domain's entry (the domain ON before the round and OFF in the
+// row: a partial entry) under a random PARTIAL_BACK; between rounds, software requests to random domains while nothing is held, with
 // random device latencies. Every domain's transitions, the acknowledge, the registers and the
 // interrupt bit are checked against the models throughout. Fails unless the run reached software
 // moves, sleeps and partial outcomes.
@@ -43,6 +43,12 @@ class arp_test_sys_random extends arp_test_sys_base;
       deny = ($urandom_range(3, 0) == 0);
       dd   = $urandom_range(NUM_PD - 1, 0);
       if (deny) begin
+        // The denied domain ON before the round and OFF in its row, so that its entry is one
+        req(dd, ModeOn);
+        settle($sformatf("round %0d: PD%0d ON before its deny", n, dd));
+        masks[r][dd] = 1'b1;
+        modes[r][dd] = ModeOff;
+        write_row(r);
         env.drv.qdev[dd][0].force_next = 1;
         env.drv.pdev[dd][0].force_next = 1;
       end
