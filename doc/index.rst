@@ -37,6 +37,7 @@ port.
    testplan_avs_gov
    testplan_energy
    testplan_cluster
+   testplan_sys
    testplan_formal
    testplan_coverage
    testplan_mutants

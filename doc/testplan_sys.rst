@@ -1,0 +1,193 @@
+Test plan: system power-state controller
+========================================
+
+Top-level tests of the system power-state controller of the release after the next
+(:doc:`units_sys_state`; :doc:`registers`, ranges 9 to 11 and interrupt sources 20 to 22;
+:doc:`integration`, "System sleep handshake"). They run on the top-level environment of the main
+test plan (:doc:`testplan`: pin monitor, reference model, scoreboard, protocol assertions, clock
+monitors, cycle watchdog) in both configurations, with assertions on. Expected values come from
+the specification: the register model's decode of the three ranges, the controller's reference
+model and the tests' own expectations are written from it, not from the design.
+
+Register model of ranges 9 to 11
+--------------------------------
+
+The test bench's register model decodes the three ranges word by word from their register
+tables: the access class, reset value and writable bits of every register, the fields past the
+configured counts (power domains, DVFS domains, wake inputs, comparators) reading zero, a row
+index field (SLEEP_ROW, a row's wake row) keeping its old value when written at or above
+NUM_SYS_ROW, SYS_ROW_MODE1 only with more than 16 domains, rows past NUM_SYS_ROW and comparators
+past NUM_WKUP_CMP unmapped. Resources: the system range secure only, the timestamp words public,
+comparator j's block belonging to comparator j (SEC_WKUP_NS bit j, frozen by the lock), the debug
+range split by power domain. WK_TS_LO and WK_TS_NS_LO are checked against the read's window
+(the timestamp counts from the power-on reset's synchronized release, two to three cycles after
+the pin); the snapshot words read zero, since no simulation reaches 2^32 cycles. The interrupt
+models know source 20 SYS (secure only), 21 WKUP (instance j, comparator j's attribute) and 22
+DBG (instance d, PD d); the reset sweep and the security map tests cover the three ranges, and
+the map tests write SYS_CMD as RELEASE, which moves nothing and sets no event.
+
+How the reference model predicts the controller
+-----------------------------------------------
+
+``arp_ref_sys`` keeps the controller's state (IDLE, MOVE, ENTER, SLEEP, EXIT), each domain's
+``act`` and ``tgt``, the current and target rows, the drop and partial record, the counts, the
+wake cause, the event bits and the events of source 20 (through the unit interrupt model, which
+places each event within its window). It steps from the pins: a domain is reached when its
+record closed at its system target (the design completes within the completion lag after that),
+it leaves the move when its record closes back where it started short of its target (a deny or
+an abort); a SYS_CMD is taken at its earliest arrival; the sleep request and the wake inputs are
+taken two cycles after the monitor saw their pin change (the synchronizer's earliest) and may be
+unseen by the design until four, the interrupt lines at the pins, a wake-up timer match from the
+start of the window its programming gives (a value in the past: from the enable's arrival to its
+latest arrival plus three cycles; one ahead: the value's timestamp plus two to seven cycles). A
+cause taken later than the design took it let a short transition (MEM_RET to OFF) close before
+the model's load, so every step is taken at the earliest cycle of its window:
+
+- ``sys_sleep_ack_o``: an edge from six cycles before the model's step to the largest completion
+  lag plus eight after; at the pins' rise that ends an entry every domain still in the move is at
+  its sleep-row mode and idle at the pins, at the fall every domain of the wake row that did not
+  leave is at its wake-row mode;
+- SYS_STATUS, SYS_PARTIAL, SYS_COUNT and SYS_EVT are compared whole once the last step's window
+  and eight more cycles are over with no step due (SYS_STATUS [12] only in IDLE and SLEEP, [13]
+  once the request's synchronizer has settled, the cause bits unless two causes overlapped);
+- the domain model: a domain's system target over an interval is given to the transitions part
+  with 30 cycles either side; a record that closes while a system target may have been valid is
+  explained by that mode as the own target, with the queue held empty and the software target
+  following the settled mode (as in dynamic mode); the settled state and the expected final mode
+  take the system target while it is valid; PD_STATUS's effective target is not compared while
+  one may be.
+
+The DVFS requests of a row are not modelled: no test gives a row a DVFS domain.
+
+Tests
+-----
+
+Every test is listed in ``dv/tests/sys/tests.txt`` as ``top_sys_<test>_phone`` and
+``top_sys_<test>_bringup`` (the random test with ``_s1``, Bring-up also ``_s2``).
+
+===========  =====================================================================================
+Test         What it drives and checks
+===========  =====================================================================================
+moves        Every row entered by SYS_CMD and left by the next; row r gives domain d mode
+             (r + d + 1) mod 4, so each move takes every domain one mode up or from ON to OFF; the
+             last row has every other domain; odd rows with HOLD then RELEASE; a move replaced by a
+             second command; a row past the table refused (Bring-up); software requests after.
+sleep        Every row the sleep row twice and the wake row of the row before; the wake causes in
+             turn: a wake input, a comparator with a value in the past, one 300 cycles ahead, the
+             secure interrupt line (DEP_ERR pending and enabled), the request withdrawn early.
+race         A wake input rising in the same cycle as the sleep request, during the entry with
+             slow devices, and a timer match during the entry: each entry reversed.
+partial      A device deny during the sleep entry and during a software move, with PARTIAL_BACK
+             0 (held) and 1 (returned); a command refused during the handshake.
+wakelat      The wake latency target (Phone): from the wake pin to QREQn high of the wake row's
+             first domain, four phases, with and without an LGC_ON delay of 12; limit 40 plus the
+             delays.
+inrush       The whole-wake target (Phone): every domain in the wake row; the last domain's OFF to
+             ON record closed within 1.1 times the bound computed from the budget and weights as
+             the inrush test does it.
+random       Random tables, moves with and without HOLD, sleeps with random causes, denies under
+             a random PARTIAL_BACK, software traffic between rounds; fails unless moves, sleeps and
+             a partial outcome were reached.
+===========  =====================================================================================
+
+Cover points (``COVERAGE <test> sys`` line, checked by ``dv/cov_check.py`` per configuration):
+every row reached by a move or an exit, entered as the sleep row and left by a wake; each wake
+cause (wake input, timer, interrupt line, request withdrawn, return after a partial entry); each
+partial outcome (sleep entry held, returned; software move held, returned); an entry reversed.
+
+Planted faults
+--------------
+
+One-line faults planted one at a time in a scratch copy of ``rtl/sys/arp_sys_state.sv`` outside
+the repository (rtl, dv and the Makefile copied, built there on Bring-up, then removed); each
+named test failed, with the first failure given:
+
+====  ========================================================  ======================================
+No.   Fault (one line)                                          Failed by (first failure)
+====  ========================================================  ======================================
+S1    a completed sleep entry is not counted (``cnt_sleep``     ``sleep``, ``partial``: SYS_COUNT
+      held 0)                                                   reads 0, the model 1
+S2    the sleep request low is no wake cause                    ``sleep``: the acknowledge never falls
+                                                                after the request is withdrawn (its
+                                                                bounded wait)
+S3    the exit from SLEEP loads the current row instead of its  ``sleep`` (domains not at the wake
+      wake row                                                  row at the acknowledge's fall),
+                                                                ``wakelat`` (no QREQn within 2000
+                                                                cycles; the acknowledge against the
+                                                                model), ``inrush`` (domains not ON)
+S4    PARTIAL_BACK ignored at the end of a sleep entry          ``partial``: no return, the
+                                                                acknowledge never falls (bounded
+                                                                wait)
+S5    a domain's drop (``sys_drop_i``) not taken as leaving     ``partial``: the acknowledge still low
+      the move                                                  25 cycles after the model's step,
+                                                                then its bounded wait
+S6    HOLD of SYS_CMD ignored                                   ``moves``: SYS_STATUS [12] (HOLD)
+                                                                reads 0 after a held move, the model
+                                                                1
+S7    no reversal of the entry by a wake condition              ``race``: the acknowledge still low
+                                                                25 cycles after the model's reversal
+====  ========================================================  ======================================
+
+What was run
+------------
+
+Through the test runner, one test bench build per configuration:
+
+- Bring-up, on the model as committed: every test of ``dv/tests/sys`` but the random test's seed 1
+  passed (moves, sleep, race, partial, wakelat, inrush, random seed 2), with the reset, APB,
+  security map, security interrupt, security random (seed 1) and ON/OFF tests; the random test's
+  seed 1 failed its own coverage check (no deny met an entry), after which its deny rounds were
+  changed (the domain ON first and OFF in the row). With that change both Bring-up seeds fail on
+  the RTL (known failures, below).
+- Phone, on the model before its last timing change (a cause taken at its earliest cycle): moves,
+  sleep, race, partial, wakelat, inrush and the reset test passed; the random test's seed 1 failed
+  on the model's timing (a transition of a few cycles closing before the model loaded the row),
+  and passed once the model and its deny rounds were changed (80 s). PHONE_RERUN
+- The planted faults above, each in its own scratch copy on Bring-up.
+- ``dv/cov_check.py`` over the tests run here: every system state cover point reached on both
+  configurations (Phone: every row moved to, slept in and left, causes wake input 16, timer 7,
+  interrupt line 3, request withdrawn 3, return 1, each partial outcome, 3 reversals; Bring-up
+  likewise); the check as a whole reports the holes of the other features' points, whose tests
+  were not run here.
+- ``make lint`` and ``make elab``: clean (run before the last documentation changes; the format
+  check had first found two shared bench files misaligned by a new statement, moved since).
+
+Figures (aon_clk cycles, Phone unless noted):
+
+- System wake latency (``top_sys_wakelat_phone``): 33 to 34 over the four wake-edge phases, with
+  and without the LGC_ON delay of 12 (45 to 46 with it, the figure subtracting the 12); worst 34,
+  limit 40; Bring-up 28 worst.
+- Whole wake against the inrush bound (``top_sys_inrush_phone``): 24 domains woken at once, the
+  last finished 3,971 cycles after the wake pin, bound 3,804.0 (weight x charge / budget; longest
+  alone 678), ratio 1.044, limit 1.10; Bring-up 354 against 352.0 (longest alone), 1.006.
+
+Not run: the whole test command (``make test`` and the rest), the other configurations' full
+suites, the security tests on Phone.
+
+Known failures
+--------------
+
+``top_sys_random_bringup_s1`` and ``_s2`` (``dv/known_failures.txt``): a domain whose entry is
+denied leaves the move, and when the move then returns (PARTIAL_BACK 1) to a row that holds the
+same domain at another mode, its system target is loaded again in the cycle it leaves, so
+``valid`` never falls. "System target of a policy unit" keeps a denied domain's drop "until
+valid falls", and "Controller states" makes a domain leave only "in the cycle its policy unit
+reports a DENIED or ABORTED completion (the event pulse)": by the text the return then waits for
+a domain that no longer follows it, which is what the model does (seed 1: round 0, the return
+loaded at cycle 444, PD0 never moves, the test's bounded wait ends). The RTL instead lets the
+domain leave the return (seed 2: round 6, the exit loaded at cycle 2960, sys_sleep_ack_o falls at
+cycle 2969 with PD1 still ON, its wake-row mode OFF, no second DENIED event). The specification
+must say which.
+
+The random test's own planted fault (S1 in a copy, both Bring-up seeds) failed, but both seeds
+also fail unmutated; the Phone seed, which passes, was not run against a fault.
+
+Not covered
+-----------
+
+- A row's DVFS points (a DVFS point per row under a thermal cap): not written; the DVFS
+  requests of a load are not modelled.
+- An abort short of the target (a dynamic-mode domain with abort enabled, its entry cancelled by
+  a dependency raise), FAULT and the thermal emergency or trip during a move.
+- The non-secure interrupt line as a wake source, a SYS_WAKE_EN bit of a wake input that is not
+  enabled, the dependency raise or debug hold holding a domain above its row.

@@ -350,10 +350,25 @@ Next release units (not part of release 1.0):
 - The domain policy unit (`arp_pd_policy`) is at about 600 lines of logic.
 
 Release after the next (not part of either release): the system power-state controller, the
-wake-up timer and the debug power requests are built and wired but their ranges are not served
-and their interrupt sources not stored (no register model of them, no top-level test); a change
-of SEC_WKUP_NS would move a comparator's pending WKUP bit one cycle late (the attribute's current
-value stands for its next one). The targets of the system wake are designed for, not measured.
+wake-up timer and the debug power requests are built and wired, and their ranges (9 to 11) and
+interrupt sources (20 to 22) are served: the test bench's register model decodes the three
+ranges, and the reset, APB and security map tests sweep them. The system power-state
+controller has a reference model and top-level tests on both configurations
+(`dv/tests/sys`, the system state test plan); the sleep request is driven by the test bench.
+Its two targets, measured on Phone: a wake input during system sleep to QREQn high of the wake
+row's first domain, 34 aon_clk cycles worst of eight runs over four wake-edge phases (limit 40
+plus the step delays; Bring-up 28), `top_sys_wakelat_phone`; with every domain in the wake row,
+the whole wake 1.044 x the inrush bound (limit 1.10; Bring-up 1.006), `top_sys_inrush_phone`.
+`top_sys_random_bringup_s1` and `_s2` fail and are listed known failures: a domain denied in a
+move or sleep entry whose return (PARTIAL_BACK 1) loads it again at another mode keeps its
+system target valid, so by the specification its drop is never cleared and the return waits for
+it (the model), while the RTL lets it leave the return with no new deny (the acknowledge falls
+with the domain short of its wake-row mode); the specification must say which.
+`top_sys_random_phone_s1` passes. Not tested at the top level: a row's DVFS points, an abort or
+FAULT or the thermal emergency during a move, the non-secure interrupt line as a wake source;
+the wake-up timer and the debug requests have no top-level test of their own here. A change of SEC_WKUP_NS would move a
+comparator's pending WKUP bit one cycle late (the attribute's current value stands for its next
+one).
 
 ## Layout
 
