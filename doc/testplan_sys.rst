@@ -142,7 +142,9 @@ Through the test runner, one test bench build per configuration:
 - Phone, on the model before its last timing change (a cause taken at its earliest cycle): moves,
   sleep, race, partial, wakelat, inrush and the reset test passed; the random test's seed 1 failed
   on the model's timing (a transition of a few cycles closing before the model loaded the row),
-  and passed once the model and its deny rounds were changed (80 s). PHONE_RERUN
+  and passed once the model and its deny rounds were changed (80 s, 8 moves, 8 sleeps, partial
+  outcomes 0, 2, 2 and 1). On the final model and tests every Phone test of ``dv/tests/sys``
+  passed again (7 of 7, 772 s with the build).
 - The planted faults above, each in its own scratch copy on Bring-up.
 - ``dv/cov_check.py`` over the tests run here: every system state cover point reached on both
   configurations (Phone: every row moved to, slept in and left, causes wake input 16, timer 7,
@@ -158,7 +160,7 @@ Figures (aon_clk cycles, Phone unless noted):
   and without the LGC_ON delay of 12 (45 to 46 with it, the figure subtracting the 12); worst 34,
   limit 40; Bring-up 28 worst.
 - Whole wake against the inrush bound (``top_sys_inrush_phone``): 24 domains woken at once, the
-  last finished 3,971 cycles after the wake pin, bound 3,804.0 (weight x charge / budget; longest
+  last finished 3,972 cycles after the wake pin (3,971 in the first run), bound 3,804.0 (weight x charge / budget; longest
   alone 678), ratio 1.044, limit 1.10; Bring-up 354 against 352.0 (longest alone), 1.006.
 
 Not run: the whole test command (``make test`` and the rest), the other configurations' full
