@@ -38,6 +38,7 @@ port.
    testplan_energy
    testplan_cluster
    testplan_wkup_dbg
+   testplan_sys
    testplan_formal
    testplan_coverage
    testplan_mutants

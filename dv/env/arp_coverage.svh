@@ -59,6 +59,8 @@ class arp_coverage;
   // dynamic mode, a software request below ON under the hold, an acknowledge fall to the emergency
   arp_ref_wkup wk;
   arp_ref_dbg  dbg;
+  // System state controller cover points, counted by its model (their own COVERAGE line)
+  arp_ref_sys  sys_m;
 
   covergroup cg_pair;
     cp_dom: coverpoint cg_dom {bins d[] = {[0 : NUM_PD - 1]};}
@@ -331,6 +333,11 @@ class arp_coverage;
               )
           )
       );
+      $display("%s", s);
+      if (fd != 0) $fdisplay(fd, "%s", s);
+    end
+    if (sys_m != null) begin
+      s = $sformatf("COVERAGE %s sys %s", test, sys_m.cov_line());
       $display("%s", s);
       if (fd != 0) $fdisplay(fd, "%s", s);
     end

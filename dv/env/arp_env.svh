@@ -30,6 +30,7 @@ class arp_env;
     cov             = new();
     sb              = new(model, cov);
     cov.clu_cov     = new(model);
+    cov.sys_m       = model.sys;
     apb             = new(apb_vif);
     drv             = new(pmu_vif);
     mon             = new(pmu_vif, regs);
@@ -120,6 +121,7 @@ class arp_env;
       @(negedge pmu_vif.aon_clk);
       drv.drive_random();
     end
+    pmu_vif.sys_sleep_req = 1'b0;
     drv.reset_models();
     pmu_vif.wake = '0;
     model.reset();

@@ -45,6 +45,7 @@ class arp_ref_model;
   arp_ref_cluster     clu;  // cluster idle units (cluster range, IRQ_RAW bit 18, the hold)
   arp_ref_wkup        wk;  // wake-up timer (range 10; its wake pulses into the wake events)
   arp_ref_dbg         dbg;  // debug power requests (range 11, the acknowledges, the debug hold)
+  arp_ref_sys         sys;  // system power-state controller (range 9, IRQ_RAW bit 20, sys_tgt)
 
   function new(arp_reg_model regs);
     this.regs = regs;
@@ -63,6 +64,8 @@ class arp_ref_model;
     fclr      = new(this);
     wake      = new(this);
     clu       = new(this);
+    sys       = new(this);
+    evts.add_irq_src(sys);
     reset();
   endfunction
 
@@ -84,6 +87,7 @@ class arp_ref_model;
     n_errors = 0;
     wake.reset();
     clu.reset();
+    sys.reset();
   endfunction
 
   function void err(string msg);
@@ -137,6 +141,7 @@ class arp_ref_model;
         if (k == arp_reg_model::K_CL_CTRL) clu.cfg_written(i, 0, regs.get_rw(addr), n);
         if (k == arp_reg_model::K_CL_MEMBERS) clu.cfg_written(i, 1, regs.get_rw(addr), n);
         if (k == arp_reg_model::K_CL_HYST) clu.cfg_written(i, 2, regs.get_rw(addr), n);
+        if (k == arp_reg_model::K_WK_CTRL && regs.get_rw(addr) [0]) sys.timer_enabled(i, n);
         return 1'b0;
       end
       arp_reg_model::C_W1C: begin
@@ -144,6 +149,7 @@ class arp_ref_model;
         n = cmds.new_cmd(-1);
         evts.w1c_written(k, i, data, strb, bm, n);
         if (k == arp_reg_model::K_CL_EVT) clu.evt_cleared(i, data & bm, n);
+        if (k == arp_reg_model::K_SYS_EVT) sys.evt_cleared(data & bm, n);
         if (k == arp_reg_model::K_IRQ_RAW && ((data & bm) >> IRQ_CLUSTER & 1)) clu.irq_cleared(n);
         return 1'b0;
       end
@@ -175,6 +181,11 @@ class arp_ref_model;
             int n;
             n = cmds.new_cmd(-1);
             if (data[0]) clu.count_cleared(i, n);
+          end
+          arp_reg_model::K_SYS_CMD: begin
+            int n;
+            n = cmds.new_cmd(-1);
+            sys.cmd_written(data, n);
           end
           default: void'(cmds.new_cmd(-1));
         endcase
@@ -229,6 +240,7 @@ class arp_ref_model;
     if (wk != null) wk.wake_edges(wake, now);
     dyn.tick();
     clu.tick();
+    sys.tick();
     devto.tick();
     unit_irq.tick();
     fclr.tick();

@@ -26,8 +26,6 @@ module tb_arp_pmu;
   // observation points of the AVS units and governors on the interfaces between units
   arp_avs_intf avs_if (.aon_clk(aon_clk));
 
-  // The system sleep acknowledge: no requester, so nothing reads it
-  logic tie_sys_sleep_ack;
 
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_avs_obs
     assign avs_if.settled[k]     = u_dut.u_top.g_dvfs[k].settled;
@@ -121,6 +119,9 @@ module tb_arp_pmu;
     end
   end
 
+  // The system sleep request starts low (the driver's sleep_req task moves it)
+  initial pmu_if.sys_sleep_req = 1'b0;
+
   // Design under test: the configuration's wrapper
   `ARP_TB_DUT u_dut (
       .aon_clk_i     (aon_clk),
@@ -190,9 +191,9 @@ module tb_arp_pmu;
       .rosc_cnt_i    (avs_if.rosc_cnt),
       .busy_i        (avs_if.busy),
 
-      // System sleep handshake: no requester in these tests
-      .sys_sleep_req_i(1'b0),
-      .sys_sleep_ack_o(tie_sys_sleep_ack),
+      // System sleep handshake: the test bench's requester (arp_pmu_driver::sleep_req)
+      .sys_sleep_req_i(pmu_if.sys_sleep_req),
+      .sys_sleep_ack_o(pmu_if.sys_sleep_ack),
       // Debug power requests: driven by the tests (low unless a test raises one), the
       // acknowledge checked against the debug model
       .dbg_pwrup_req_i(pmu_if.dbg_req),
