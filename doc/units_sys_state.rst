@@ -41,8 +41,9 @@ Overview
 System target of a policy unit
 ------------------------------
 
-Each policy unit takes ``sys_tgt_i`` (``arp_sys_tgt_t``: ``valid``, ``mode``), a flop of
-``arp_sys_state``. While ``valid`` is high the domain's own target is ``mode``, whatever its
+Each policy unit takes ``sys_tgt_i`` (``arp_sys_tgt_t``: ``valid``, ``mode``, ``load``), a flop
+of ``arp_sys_state``; ``load`` is a one-cycle pulse in the cycle a move gives the domain its
+target (``act[d]`` set by a load, below). While ``valid`` is high the domain's own target is ``mode``, whatever its
 policy mode (software or dynamic), and the cluster hold does not apply. The precedence of the
 effective target, highest first:
 
@@ -60,8 +61,11 @@ While ``valid`` is high:
 - the software target follows the settled mode, and the dynamic target's hold follows the settled
   mode with its hysteresis count at zero, as while dynamic mode is off;
 - a deny, an abort or a FAULT of the domain's transition drops the system target inside the policy
-  unit until ``valid`` falls (so a denied move is not retried by itself); from then on the domain
-  follows its own target, which the deny or abort has set to the settled mode.
+  unit until ``valid`` falls or the next ``load`` (so a denied move is not retried by itself, and
+  a later move, a return loaded in the cycle after the deny among them, is followed); from then
+  on, until that next load, the domain follows its own target, which the deny or abort has set
+  to the settled mode. A drop raised in the cycle of a load (a deny event of the earlier move in
+  that same cycle) is cleared by the load: the load is the later decision.
 
 When ``valid`` falls, a dynamic-mode domain resumes its own decisions from its settled mode (its
 hysteresis starts then); a software-mode domain keeps the mode reached (its software target is the
@@ -163,7 +167,9 @@ no transition in progress, no FAULT, and the effective target equal to ``tgt[d]`
 the move (``act[d]`` falls, and its SYS_PARTIAL bit is set unless it is reached) in the cycle its
 policy unit reports a DENIED or ABORTED completion (the event pulse), while its status shows
 FAULT, while the emergency requests it OFF, and for every domain once the thermal trip has frozen
-the policy units. A move is *complete* in the cycle in which every domain with ``act[d]`` is
+the policy units. A drop that an earlier move left (``sys_drop_i`` still high in the cycle of a
+load, before the load clears it) is not a leave of the new move: a domain leaves a move only by
+an event, a FAULT, the emergency or the freeze seen from the move's load onwards. A move is *complete* in the cycle in which every domain with ``act[d]`` is
 reached or leaves; the move had a *drop* if a domain left it not reached.
 
 A domain held above its row's mode by the dependency raise (a child outside the row that needs it
