@@ -81,7 +81,7 @@ Offset   Name          Class  Reset   Fields
   counted in that cycle). A change of the idle mode or the hysteresis applies at once: a held
   cluster domain's target follows the new idle mode. Program the member set, the hysteresis and the members' dependency rows
   (``PD_DEP``) before setting the enable; a cluster enabled before its members are children of
-  its domain reports the configuration error at once.
+  its domain reports the configuration error within the cycle counts below.
 - CL_STATUS, CL_MDOWN and CL_COUNT are read from registers of the unit; a read returns the value
   of the cycle the register block executes it.
 - CL_EVT: a bit is set by its event and cleared by writing one; an event in the cycle of the
@@ -119,6 +119,25 @@ disabled. The CFG_ERR event pulses when [4] rises. When the cause goes away (a r
 corrected, a dependency row rewritten, the other cluster disabled) the error clears by itself and
 the unit starts again from RUN.
 
+**The error is judged only on causes of the configuration in force.** The causes come out of
+the pipeline (see "Pipeline") two cycles after the registers they are computed from, and the
+shared-domain cause three (the register file registers its flag once more). A write that
+changes the cluster domain, the member set or the idle mode therefore leaves the old
+configuration's causes in the pipeline for a while: after a change of the member set or the
+idle mode the causes are judged again from the second cycle after the change, after a change of
+the cluster domain from the third, each counted from the last such change when writes follow
+each other. Until then the error and its CL_STATUS causes keep the value they had in the cycle
+before the change (0 if the cluster was disabled then) and the state neither leaves IDLE nor
+starts a residency count (COUNT and HOLD meet such a cycle only after a change of the idle mode
+alone, and continue: the hold follows the new idle mode at once). So a write that enables a
+cluster and names a new cluster domain, member set or idle mode raises no error, event or
+interrupt from the causes of the configuration named before; a valid configuration raises none
+at all; an invalid one raises the error and the CFG_ERR event once judged, within the cycle
+counts below; and rewriting a cluster in error neither drops nor raises the error in between.
+Without a change of these fields the causes are judged every cycle: an enable write on an
+unchanged configuration, a dependency row or the other cluster reaches the error with the
+pipeline's latency alone.
+
 State machine
 -------------
 
@@ -130,7 +149,8 @@ inputs are the unit's registered views (see "Pipeline"): ``all_down`` (every mem
 From       Condition                                            To         Action
 =========  ===================================================  =========  ======================
 any        enable low or configuration error                    IDLE       hold low
-IDLE       enabled, no configuration error                      RUN
+IDLE       enabled, no configuration error, causes judged       RUN
+RUN        causes not judged (a change of the configuration)    RUN        counter cleared
 RUN        ``all_down`` and max(1, CL_HYST) = 1                 HOLD       hold high
 RUN        ``all_down`` and max(1, CL_HYST) > 1                 COUNT      counter = 1
 COUNT      not ``all_down``                                     RUN        counter cleared
@@ -264,7 +284,11 @@ domain's ``raise_i``
 the same to the hold low                                         t + 3
 a member down or up to CL_MDOWN / CL_STATUS [2]                  1 / 2
 register or dependency-row change to the configuration error     2 (its status bit, and the
-                                                                 state IDLE one cycle later)
+                                                                 state IDLE one cycle later);
+                                                                 3 for a change of the cluster
+                                                                 domain or a shared domain;
+                                                                 counted from the last change
+                                                                 of CL_CTRL or CL_MEMBERS
 cluster domain's result event or settled-mode change (seen in    the unit's event in s + 2,
 s) to the count and CL_EVT                                       CL_COUNT and CL_EVT in s + 3
 abort condition in cycle t during the entry, entry acknowledge   exit request in a + 3;
@@ -356,7 +380,10 @@ error or the enable low puts it in IDLE in the next cycle (hold low); the reside
 non-zero in COUNT and zero in IDLE and RUN; no down or abort event while IDLE; the member-down
 and wants-up views never both set for a domain, and set only for members; known values on every
 output; a deny or fault of the cluster domain in HOLD ends the hold in the next cycle
-(``a_left_run``). In ``arp_pmu_top``: at most one cluster holds a domain.
+(``a_left_run``); a CFG_ERR event only from causes judged for the configuration in force and
+not all zero (``a_err_evt_judged``); a configuration whose causes, once judged, are all zero
+raised no CFG_ERR event in the cycles since its change nor in the cycle it is judged
+(``a_valid_cfg_no_err``). In ``arp_pmu_top``: at most one cluster holds a domain.
 In ``arp_cluster_regs``: a count at its maximum stays there (no wrap), an event sets its CL_EVT
 bit whatever a same-cycle clear, never a write and a read strobe in one cycle.
 
@@ -364,7 +391,13 @@ Cover points (``ARP_COVER`` in ``arp_cluster`` and ``arp_pd_policy``; a ``cover 
 ``arp_cluster_regs``; simulation): every transition of the state table (IDLE to RUN, RUN to
 COUNT, RUN to HOLD, COUNT to RUN, COUNT to HOLD, HOLD to RUN by a member, HOLD to RUN by a deny or
 fault, COUNT or HOLD to RUN by a change of the cluster domain or member set, any state to IDLE by
-the enable and by an error), a cluster-down entry, an abort, a count saturating; in
+the enable and by an error), a cluster-down entry, an abort, a count saturating; a change of
+the configuration while enabled: of the cluster domain, of the member set and of the idle mode
+(``c_new_dom_en``, ``c_new_mem_en``, ``c_new_mode_en``), from IDLE without error (the enable
+written with a new configuration, ``c_new_cfg_idle``) and outside IDLE (``c_new_cfg_run``), the
+causes judged valid and in error after it (``c_judged_valid``, ``c_judged_err``), RUN waiting
+for the judgement with every member down (``c_judge_wait``), an error held across a rewrite
+(``c_err_held``); in
 ``arp_pd_policy``: an abort condition first seen while the entry request waits for its
 acknowledge, an abort condition first seen in the acknowledge's cycle, a deny taking precedence
 over a pending abort, a pending abort cancelled by an emergency, the sequencer's cancel raised

@@ -9,8 +9,10 @@
 //            aborts as events.
 // Latency  : three register stages from the policy units' outputs to the state (member views,
 //            reductions and error, state): a member's need_on in cycle t drops the hold in t+3;
-//            the last member down in t raises it in t + 2 + max(1, hyst). A configuration change
-//            reaches the error status in 2 cycles. Events follow the decision by one cycle.
+//            the last member down in t raises it in t + 2 + max(1, hyst). The error is judged
+//            only on causes of the configuration in force: 2 cycles after the last change of the
+//            member set or idle mode, 3 after one of the cluster domain (the shared flag lags it
+//            by a cycle); meanwhile it holds. Events follow the decision by one cycle.
 // Handshake: none: hold_o is a level decoded from flops; evt_o fields are one-cycle pulses.
 module arp_cluster
   import arp_pkg::*;
@@ -74,6 +76,10 @@ module arp_cluster
   logic      [PD_IDX_W-1:0] dom_q;  // cluster domain of the stage-1 views
   arp_mode_e                mode_q;  // idle mode of the stage-1 views
   logic                     chg_q;  // the stage-1 views belong to a new domain or member set
+  logic                     cfg_new_d;  // domain, member set or idle mode differs from last cycle's
+  logic                     cfg_new_q;  // ... in the previous cycle
+  logic                     dom_new_q;  // the domain changed in the previous cycle
+  logic                     dom_new2_q;  // ... two cycles ago
   logic                     dom_bad_q;
   logic                     mode_bad_q;
   logic                     cnt_bad_q;
@@ -141,7 +147,8 @@ module arp_cluster
     end
   end
 
-  assign chg_d = (cfg_i.dom != dom_q) || (members != mem_q);
+  assign chg_d     = (cfg_i.dom != dom_q) || (members != mem_q);
+  assign cfg_new_d = chg_d || (cfg_i.idle_mode != mode_q);
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
@@ -152,6 +159,9 @@ module arp_cluster
       dom_q      <= '0;
       mode_q     <= MODE_OFF;
       chg_q      <= 1'b0;
+      cfg_new_q  <= 1'b0;
+      dom_new_q  <= 1'b0;
+      dom_new2_q <= 1'b0;
       dom_bad_q  <= 1'b0;
       mode_bad_q <= 1'b0;
       cnt_bad_q  <= 1'b0;
@@ -164,6 +174,9 @@ module arp_cluster
       dom_q      <= cfg_i.dom;
       mode_q     <= cfg_i.idle_mode;
       chg_q      <= chg_d;
+      cfg_new_q  <= cfg_new_d;
+      dom_new_q  <= (cfg_i.dom != dom_q);
+      dom_new2_q <= dom_new_q;
       dom_bad_q  <= !dom_in || |(members & dom_sel);
       mode_bad_q <= (cfg_i.idle_mode == MODE_ON);
       cnt_bad_q  <= (nmem_d == '0) || (nmem_d > MEMBER_MAX);
@@ -226,6 +239,9 @@ module arp_cluster
   arp_cl_state_e                 st_d;
   logic          [CL_HYST_W-1:0] cnt_q;
   logic          [CL_HYST_W-1:0] cnt_d;
+  logic                          stale;  // cause_q may still be the old configuration's
+  arp_cl_err_t                   cause_pres;  // causes presented: the configuration in force
+  arp_cl_err_t                   cause_pres_q;  // ... in the previous cycle
   logic                          err;  // configuration error of an enabled cluster
   logic                          err_q;  // ... in the previous cycle
   logic          [CL_HYST_W-1:0] hyst;  // max(1, CL_HYST)
@@ -236,7 +252,25 @@ module arp_cluster
   arp_cl_evt_t                   evt_q;
   arp_cl_evt_t                   evt_d;
 
-  assign err      = cfg_i.enable && (cause_q != '0);
+  // cause_q of cycle c is computed from the configuration of c-2 (and the shared flag from that
+  // of c-3, one register in the register file). After a change of the domain, member set or
+  // idle mode the causes are judged only once the pipeline holds the new configuration's; until
+  // then the presented causes keep their previous value (zero if the cluster was disabled), so a
+  // write that enables a cluster and names a new domain raises nothing from the old domain's
+  // causes, and a rewrite of a cluster in error does not drop and raise the error again.
+  assign stale = cfg_new_d || cfg_new_q || dom_new2_q;
+
+  always_comb begin : p_cause_pres
+    if (!cfg_i.enable) begin
+      cause_pres = '0;
+    end else if (stale) begin
+      cause_pres = cause_pres_q;
+    end else begin
+      cause_pres = cause_q;
+    end
+  end
+
+  assign err      = (cause_pres != '0);
   assign hyst     = (cfg_i.hyst == '0) ? HYST_ONE : cfg_i.hyst;
   assign cnt_done = ({1'b0, cnt_q} + (CL_HYST_W + 1)'(1)) >= {1'b0, hyst};
   assign cd_left  = cd_denied_q || cd_flt_evt_q;
@@ -252,6 +286,11 @@ module arp_cluster
     end else if (chg_q && st_q != CL_ST_IDLE) begin
       // A new cluster domain or member set: the views of this cycle are not yet its own
       st_d  = CL_ST_RUN;
+      cnt_d = '0;
+    end else if (stale && (st_q == CL_ST_IDLE || st_q == CL_ST_RUN)) begin
+      // The new configuration is not judged yet: neither leave IDLE nor start the residency
+      // count on it (COUNT and HOLD meet this only after a change of the idle mode alone)
+      st_d  = st_q;
       cnt_d = '0;
     end else begin
       unique case (st_q)
@@ -291,15 +330,17 @@ module arp_cluster
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      st_q  <= CL_ST_IDLE;
-      cnt_q <= '0;
-      err_q <= 1'b0;
-      evt_q <= '0;
+      st_q         <= CL_ST_IDLE;
+      cnt_q        <= '0;
+      err_q        <= 1'b0;
+      cause_pres_q <= '0;
+      evt_q        <= '0;
     end else begin
-      st_q  <= st_d;
-      cnt_q <= cnt_d;
-      err_q <= err;
-      evt_q <= evt_d;
+      st_q         <= st_d;
+      cnt_q        <= cnt_d;
+      err_q        <= err;
+      cause_pres_q <= cause_pres;
+      evt_q        <= evt_d;
     end
   end
 
@@ -324,7 +365,7 @@ module arp_cluster
     sts_o.members_down      = (st_q != CL_ST_IDLE) && all_down_q;
     sts_o.cluster_down      = (st_q != CL_ST_IDLE) && cd_down;
     sts_o.cfg_err           = err;
-    sts_o.cause             = cfg_i.enable ? cause_q : '0;
+    sts_o.cause             = cause_pres;
     sts_o.mdown[NUM_PD-1:0] = mdown_q & mem_q;
   end
 
@@ -353,6 +394,32 @@ module arp_cluster
                    aon_rst_ni)
   `ARP_ASSERT_EXPR(a_views_excl, (mdown_q & mup_q) == '0, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_views_members, ((mdown_q | mup_q) & ~mem_q) == '0, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_err_evt_judged, !evt_d.cfg_err || (!stale && (cause_q != '0)), aon_clk_i,
+                   aon_rst_ni)
+
+`ifdef ARP_CHECKERS
+  logic stale_q;  // stale in the previous cycle
+  logic judged;  // first cycle whose causes are judged after a change of configuration
+  logic chk_win_q;  // a CFG_ERR event decided in the cycles of this window so far
+
+  assign judged = stale_q && !stale;
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      stale_q   <= 1'b0;
+      chk_win_q <= 1'b0;
+    end else begin
+      stale_q   <= stale;
+      chk_win_q <= stale && (chk_win_q || evt_d.cfg_err);
+    end
+  end
+
+  // A configuration whose causes, once judged, are all zero raised no CFG_ERR event while it was
+  // being judged (the cycles since the change) nor raises one now
+  `ARP_ASSERT_EXPR(a_valid_cfg_no_err,
+                   !(judged && (cause_q == '0)) || !(evt_d.cfg_err || chk_win_q), aon_clk_i,
+                   aon_rst_ni)
+`endif
   `ARP_ASSERT_KNOWN(a_known_out, {hold_o, hold_mode_o, hold_dom_o, sts_o, evt_o}, aon_clk_i,
                     aon_rst_ni)
 
@@ -373,6 +440,23 @@ module arp_cluster
   `ARP_COVER(c_to_idle_off, st_q != CL_ST_IDLE && st_d == CL_ST_IDLE && !cfg_i.enable, aon_clk_i,
              aon_rst_ni)
   `ARP_COVER(c_to_idle_err, st_q != CL_ST_IDLE && st_d == CL_ST_IDLE && err, aon_clk_i, aon_rst_ni)
+  // A change of the configuration while enabled: of each field, from IDLE (the enable written
+  // with a new domain), while running, a window ending with a valid and with a bad configuration,
+  // and an error held across a rewrite
+  `ARP_COVER(c_new_dom_en, cfg_i.enable && (cfg_i.dom != dom_q), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_new_mem_en, cfg_i.enable && (members != mem_q), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_new_mode_en, cfg_i.enable && (cfg_i.idle_mode != mode_q), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_new_cfg_idle, cfg_i.enable && cfg_new_d && (st_q == CL_ST_IDLE) && !err_q,
+             aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_new_cfg_run, cfg_i.enable && cfg_new_d && (st_q != CL_ST_IDLE), aon_clk_i,
+             aon_rst_ni)
+`ifdef ARP_CHECKERS
+  `ARP_COVER(c_judged_valid, cfg_i.enable && judged && (cause_q == '0), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_judged_err, cfg_i.enable && judged && (cause_q != '0), aon_clk_i, aon_rst_ni)
+`endif
+  `ARP_COVER(c_judge_wait, cfg_i.enable && !err && stale && (st_q == CL_ST_RUN) && all_down_q,
+             aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_err_held, cfg_i.enable && stale && err_q && err, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_down_entry, evt_d.down, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_abort, evt_d.aborted, aon_clk_i, aon_rst_ni)
 
