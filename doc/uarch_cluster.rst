@@ -259,7 +259,8 @@ Stage    Registers (per cluster)
          flag from the register file
 2        ``all_down``, ``any_up`` (one NUM_PD-input reduction each); the configuration error and
          its causes
-3        ``st_q``, the residency counter; the hold output and events are decoded from flops
+3        ``st_q``, the residency counter; the causes presented in CL_STATUS, kept while a change
+         of the configuration is judged; the hold output and events are decoded from flops
 =======  =======================================================================================
 
 The hold reaches the cluster domain's policy unit through one AND-OR of the clusters in
@@ -293,7 +294,7 @@ cluster domain's result event or settled-mode change (seen in    the unit's even
 s) to the count and CL_EVT                                       CL_COUNT and CL_EVT in s + 3
 abort condition in cycle t during the entry, entry acknowledge   exit request in a + 3;
 taken in cycle a >= t                                            ABORTED with the exit answer
-the cluster domain's transition completes DENIED in cycle c    hold low in c + 3; with every
+the cluster domain's transition completes DENIED in cycle c      hold low in c + 3; with every
 (every member still down)                                        member down, high again in
                                                                  c + 3 + max(1, CL_HYST); no
                                                                  start under the hold between
@@ -474,3 +475,21 @@ fail the same way on the RTL before this change (run on both). A designer's scra
 DENIED completion in cycle c, the hold low from c + 3 with no start in between, the state COUNT
 from c + 4 and HOLD again from c + 63 at CL_HYST 60. The member wake latency was not probed
 again: the change acts only after a deny under the hold.
+
+For the configuration error judged only on causes of the configuration in force (see
+"Configuration error"): ``make lint`` and ``make elab`` on both configurations (clean). The
+cluster top-level tests on both configurations with top_onoff_phone: top_cluster_stage,
+top_cluster_past, top_cluster_two, top_cluster_cfg, top_cluster_random_s1 and top_cluster_lat on
+both, with top_onoff_phone: 13 of 13 pass (top_cluster_lat_phone 79 cycles worst,
+top_cluster_lat_bringup 67, as before). top_cluster_idle and top_cluster_devch still fail on
+both configurations, for the reasons in the test list's known failures; top_cluster_idle_phone
+no longer reads CFG_ERR in CL_EVT (its one remaining error is the CL_STATUS read in HOLD, as on
+Bring-up). A designer's scratch probe (outside the repository) drove the unit alone at NUM_PD 10:
+one write enabling the cluster and naming a new valid domain gives no error, cause or event in
+20 cycles, as does the enable written with a new domain after a disable; a member set with a
+non-child member raises the error in the second cycle after the write with one event, a domain
+whose children the members are not in the third, the idle mode ON in the second; the member set
+corrected while in error keeps the error for those cycles and clears it with no new event. The
+same probe on a scratch copy with the old error (taken from the pipeline's causes at once) stops
+at ``a_err_evt_judged`` and, with that assertion removed, at ``a_valid_cfg_no_err``, in the
+first case. The cover points added here were not counted.
