@@ -793,10 +793,13 @@ package arp_pkg;
   localparam int unsigned SYS_ROW_W = 3;  // index of a row
   localparam int unsigned SYS_CNT_W = 16;  // sleep and partial entry counts (saturating)
 
-  // System target of one policy unit: while valid, the domain's own target is mode.
+  // System target of one policy unit: while valid, the domain's own target is mode. load is a
+  // one-cycle pulse in the cycle a move gives the domain its target (valid set by a load); it
+  // clears the policy unit's drop left by an earlier move.
   typedef struct packed {
     logic      valid;
     arp_mode_e mode;
+    logic      load;
   } arp_sys_tgt_t;
 
   // Wake causes (SYS_STATUS [20:16]), a bit each

@@ -292,10 +292,14 @@ module arp_pd_policy
   // System target. While valid the queue is held empty and both own targets follow the settled
   // mode (above), so when valid falls a software-mode domain keeps the mode reached and a
   // dynamic-mode domain starts its hysteresis from it. A deny, abort or FAULT while valid drops
-  // the system target until valid falls, so that a refused move is not retried by itself (the
-  // deny or abort has set the own target to the settled mode); the controller sees the drop.
-  assign sys_use    = sys_tgt_i.valid && !sys_drop_q;
-  assign sys_drop_d = sys_tgt_i.valid && (sys_drop_q || deny_cmpl || abort_cmpl || fault_enter);
+  // the system target until valid falls or the next load, so that a refused move is not retried
+  // by itself (the deny or abort has set the own target to the settled mode); the controller
+  // sees the drop. The load is the later decision: it clears a drop standing or rising in its
+  // cycle and the target is followed from the load's cycle on; a completion in the load's cycle
+  // (its event one cycle later, after the load) raises the drop again.
+  assign sys_use = sys_tgt_i.valid && (sys_tgt_i.load || !sys_drop_q);
+  assign sys_drop_d = sys_tgt_i.valid &&
+      ((sys_drop_q && !sys_tgt_i.load) || deny_cmpl || abort_cmpl || fault_enter);
   assign sys_drop_o = sys_drop_q;
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
@@ -812,6 +816,12 @@ module arp_pd_policy
   // System target: the queue stays empty while it is valid, and a drop lasts only while valid
   `ARP_ASSERT_EXPR(a_sys_flush, !sys_tgt_i.valid || (q_cnt_d == '0), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_sys_drop, sys_drop_q |-> $past(sys_tgt_i.valid), aon_clk_i, aon_rst_ni)
+  // A load clears the drop: it is high after a load only from a completion in the load's cycle
+  `ARP_ASSERT(a_sys_drop_load,
+              sys_tgt_i.load && !deny_cmpl && !abort_cmpl && !fault_enter |=> !sys_drop_q,
+              aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_sys_load_drop_rise, sys_tgt_i.load && sys_drop_q && !$past(sys_drop_q), aon_clk_i,
+             aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
 
   // ----------------------------------------------------------------------------------------------

@@ -4,14 +4,16 @@
 //            operating points to the DVFS controllers; serves the sleep handshake (entry to the
 //            sleep row, acknowledge, exit to its wake row on an enabled wake input, timer match or
 //            interrupt line); tracks each domain of a move until it is reached or leaves it
-//            (deny, abort, FAULT, emergency), with the partial record, counts and events.
+//            (deny, abort, FAULT, emergency seen from the move's load on), with the partial
+//            record, counts and events.
 // Latency  : a command, a synchronized sleep request or a wake condition changes sys_tgt_o and
 //            the DVFS requests one cycle later; a move completes in the cycle its last domain is
 //            reached or leaves, and the state, acknowledge and events follow one cycle later.
 // Handshake: sleep_req_i / sleep_ack_o four-phase with the requester (asynchronous request,
 //            through arp_sync2; the acknowledge is a flop). cmd_i.valid, evt_o and the DVFS
-//            requests are one-cycle pulses. sys_drop_i is the policy units' level "system target
-//            dropped after a deny, abort or FAULT", high until this unit lowers the target.
+//            requests and sys_tgt_o[d].load are one-cycle pulses. sys_drop_i is the policy units'
+//            level "system target dropped after a deny, abort or FAULT", high until this unit
+//            lowers the target or loads it again; in the load's cycle it is an earlier move's.
 module arp_sys_state
   import arp_pkg::*;
 #(
@@ -108,6 +110,8 @@ module arp_sys_state
   logic         [SYS_CAUSE_W-1:0]            cause_d;
   logic         [     NUM_PD-1:0]            act_q;  // the domain has the system target
   logic         [     NUM_PD-1:0]            act_d;
+  logic         [     NUM_PD-1:0]            ld_q;  // the domain's target loaded last cycle
+  logic         [     NUM_PD-1:0]            ld_d;
   arp_mode_e    [     NUM_PD-1:0]            tgt_q;  // its mode
   arp_mode_e    [     NUM_PD-1:0]            tgt_d;
   logic         [     NUM_PD-1:0]            part_q;  // SYS_PARTIAL
@@ -153,6 +157,7 @@ module arp_sys_state
   // ----------------------------------------------------------------------------------------------
   logic [NUM_PD-1:0] reached;  // settled at its system target, and that is its effective target
   logic [NUM_PD-1:0] leave;  // leaves the move this cycle
+  logic [NUM_PD-1:0] drop_new;  // a drop of this move: not the one standing in its load's cycle
   logic [NUM_PD-1:0] pending;
   logic [NUM_PD-1:0] drop_now;  // leaves it short of its target
   logic              moving;
@@ -162,7 +167,10 @@ module arp_sys_state
     for (int unsigned d = 0; d < NUM_PD; d++) begin
       reached[d] = act_q[d] && (pd_sts_i[d].cur_mode == tgt_q[d]) && !pd_sts_i[d].busy &&
           !pd_sts_i[d].fault && (pd_sts_i[d].tgt_mode == tgt_q[d]);
-      leave[d] = act_q[d] && (sys_drop_i[d] || pd_sts_i[d].fault || emerg_off_i[d] || frozen_i);
+      // In the cycle of its load (ld_q) the policy unit still shows an earlier move's drop,
+      // which the load clears: only a drop seen after that cycle is a leave of this move
+      drop_new[d] = sys_drop_i[d] && !ld_q[d];
+      leave[d] = act_q[d] && (drop_new[d] || pd_sts_i[d].fault || emerg_off_i[d] || frozen_i);
       pending[d] = act_q[d] && !reached[d] && !leave[d];
       drop_now[d] = leave[d] && !reached[d];
     end
@@ -312,11 +320,13 @@ module arp_sys_state
   always_comb begin : p_act
     act_d = act_q & ~leave;
     tgt_d = tgt_q;
+    ld_d  = '0;
     if (rel_all) act_d = '0;
     if (load) begin
       for (int unsigned d = 0; d < NUM_PD; d++) begin
         act_d[d] = row_i[load_row].mask[d];
         tgt_d[d] = row_i[load_row].mode[d];
+        ld_d[d]  = row_i[load_row].mask[d];
       end
     end
   end
@@ -347,6 +357,7 @@ module arp_sys_state
       served_q  <= 1'b0;
       cause_q   <= '0;
       act_q     <= '0;
+      ld_q      <= '0;
       tgt_q     <= {NUM_PD{MODE_OFF}};
       part_q    <= '0;
       evt_q     <= '0;
@@ -362,6 +373,7 @@ module arp_sys_state
       served_q  <= served_d;
       cause_q   <= cause_d;
       act_q     <= act_d;
+      ld_q      <= ld_d;
       tgt_q     <= tgt_d;
       part_q    <= part_d;
       evt_q     <= evt_d;
@@ -396,6 +408,7 @@ module arp_sys_state
     for (int unsigned d = 0; d < NUM_PD; d++) begin
       sys_tgt_o[d].valid = act_q[d];
       sys_tgt_o[d].mode  = tgt_q[d];
+      sys_tgt_o[d].load  = ld_q[d];
     end
   end
 
@@ -443,6 +456,21 @@ module arp_sys_state
   `ARP_ASSERT(a_take_once, sleep_take |=> !sleep_take, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_out, {sys_tgt_o, sleep_ack_o, evt_o, dvfs_req_valid_o}, aon_clk_i,
                     aon_rst_ni)
+
+  for (genvar d = 0; d < NUM_PD; d++) begin : g_dom_sva
+    // A drop standing in the cycle of a domain's load (an earlier move's) is not a leave of the
+    // new move: the domain keeps its target unless a FAULT, the emergency, the trip, a release
+    // or another load takes it
+    `ARP_ASSERT(a_old_drop_stays,
+                ld_q[d] && sys_drop_i[d] && !(pd_sts_i[d].fault || emerg_off_i[d] || frozen_i)
+                && !load && !rel_all |=> act_q[d],
+                aon_clk_i, aon_rst_ni)
+    // A load only where the domain gets the system target
+    `ARP_ASSERT_EXPR(a_load_act, !ld_q[d] || act_q[d], aon_clk_i, aon_rst_ni)
+    // A domain loaded again in the cycle after it left a move; a load meeting a drop's rise
+    `ARP_COVER(c_load_after_leave, ld_q[d] && $past(leave[d]), aon_clk_i, aon_rst_ni)
+    `ARP_COVER(c_load_drop_rise, ld_q[d] && $rose(sys_drop_i[d]), aon_clk_i, aon_rst_ni)
+  end
 
   `ARP_COVER(c_reverse, (st_q == ST_ENTER) && wake_cond, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_partial_back, (st_q == ST_ENTER) && complete && move_drop && cfg_i.partial_back,
