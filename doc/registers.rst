@@ -93,8 +93,10 @@ abandoned), 15 SEC_VIOL (a violation of the security split), 16 AVS (an AVS_EVT 
 bit k of the AVS range for DVFS domain k), 17 GOV (a GOV_EVT bit set; event bit k of the governor
 range), 18 CLUSTER (a CL_EVT bit set; event bit c of the cluster range for cluster c), 19 ENERGY
 (an EB_EVT bit set by a budget decision; event bit k of the second energy range for DVFS domain
-k), 20 SYS (a SYS_EVT bit set; event bit 0 of the system range), 22 DBG (a DBG_EVT bit set;
-event bit d of the debug range for power domain d); bit 21 is not built. Each event names its instance (the domain, DVFS domain, PLL or cluster; "Security split",
+k), 20 SYS (a SYS_EVT bit set; event bit 0 of the system range), 21 WKUP (a comparator match;
+event bit j of the timer range for comparator j), 22 DBG (a DBG_EVT bit set; event bit d of the
+debug range for power domain d). Each event names its instance (the domain, DVFS domain, PLL or
+cluster; "Security split",
 "Interrupt lines and banks"), and the block keeps a pending bit per source and instance; IRQ_RAW
 bit k shows the OR of source k's pending bits of the bank's world. A bit whose unit range is not
 served stays zero. Every outcome of a request or a fault clear that software must act on has a

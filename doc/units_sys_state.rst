@@ -316,13 +316,18 @@ evt_o                   out  ``arp_sys_evt_t``               one-cycle event pul
 sleep_req_i             in   logic                           ``sys_sleep_req_i`` (asynchronous)
 sleep_ack_o             out  logic                           ``sys_sleep_ack_o`` (flop)
 wake_sync_i             in   NUM_WAKE                        synchronized wake inputs
-wkup_match_i            in   NUM_WKUP_CMP                    wake-up timer matches (tied to zero at
-                                                             the top until the timer is in the
-                                                             block)
+wkup_match_i            in   NUM_WKUP_CMP                    wake-up timer matches (the timer's
+                                                             ``wkup_match_o``)
 irq_s_i, irq_ns_i       in   logic                           the interrupt lines
-pd_sts_i, pd_evt_i      in   per power domain                policy units' status and events
+pd_sts_i                in   ``arp_pd_sts_t`` x NUM_PD       policy units' status
+sys_drop_i              in   NUM_PD                          policy units' drop of the system
+                                                             target (a level; it rises in the
+                                                             cycle of the DENIED or ABORTED event
+                                                             pulse or of FAULT's entry)
 emerg_off_i, frozen_i   in   NUM_PD, logic                   the emergency OFF request and the trip
 sys_tgt_o               out  ``arp_sys_tgt_t`` x NUM_PD      system target of each policy unit
+                                                             (``valid``, ``mode`` flops; ``load``
+                                                             a one-cycle pulse)
 dvfs_req_valid_o,       out  NUM_DVFS                        one-cycle request of a point to DVFS
 dvfs_req_opp_o                                               controller k
 ======================  ===  ==============================  ======================================
