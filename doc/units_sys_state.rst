@@ -398,4 +398,8 @@ test of ``dv/tests/sys`` passed (moves, sleep, race, partial, wakelat, inrush, r
 failed as listed for its own timing. Phone: every test of ``dv/tests/sys`` passed (7 of 7).
 The controller's cover of a domain loaded again in the cycle after it left a move was reached by
 both Bring-up random seeds; the covers of a load in the cycle of a drop's rise (controller and
-policy unit) were reached by none of these tests. ``make lint``: clean.
+policy unit) were reached by none of these tests. A fault planted in a scratch copy (the policy
+unit's drop not cleared by a load) failed both Bring-up random seeds: the policy unit's assertion
+of a drop cleared by a load, then seed 1's round 0 not reached in its bounded wait and seed 2's
+acknowledge falling at cycle 2969 with PD1 ON (the model). ``make lint`` and ``make elab``:
+clean.
