@@ -316,13 +316,18 @@ evt_o                   out  ``arp_sys_evt_t``               one-cycle event pul
 sleep_req_i             in   logic                           ``sys_sleep_req_i`` (asynchronous)
 sleep_ack_o             out  logic                           ``sys_sleep_ack_o`` (flop)
 wake_sync_i             in   NUM_WAKE                        synchronized wake inputs
-wkup_match_i            in   NUM_WKUP_CMP                    wake-up timer matches (tied to zero at
-                                                             the top until the timer is in the
-                                                             block)
+wkup_match_i            in   NUM_WKUP_CMP                    wake-up timer matches (the timer's
+                                                             ``wkup_match_o``)
 irq_s_i, irq_ns_i       in   logic                           the interrupt lines
-pd_sts_i, pd_evt_i      in   per power domain                policy units' status and events
+pd_sts_i                in   ``arp_pd_sts_t`` x NUM_PD       policy units' status
+sys_drop_i              in   NUM_PD                          policy units' drop of the system
+                                                             target (a level; it rises in the
+                                                             cycle of the DENIED or ABORTED event
+                                                             pulse or of FAULT's entry)
 emerg_off_i, frozen_i   in   NUM_PD, logic                   the emergency OFF request and the trip
 sys_tgt_o               out  ``arp_sys_tgt_t`` x NUM_PD      system target of each policy unit
+                                                             (``valid``, ``mode`` flops; ``load``
+                                                             a one-cycle pulse)
 dvfs_req_valid_o,       out  NUM_DVFS                        one-cycle request of a point to DVFS
 dvfs_req_opp_o                                               controller k
 ======================  ===  ==============================  ======================================
@@ -375,7 +380,26 @@ seen to fail the named tests:
 - the exit from SLEEP loading the current row instead of its wake row: ``sleep`` and ``rand``
   fail.
 
-Not run: the top-level tests of the feature (the wake latency and whole-wake targets through the
-real policy units, sequencers and arbiter, the registers through APB); they are not written. The
-test bench's register model does not decode range 9 yet, so the register tests that walk the
-whole map read it as a hole and fail there.
+The top-level tests of the feature (the wake latency and whole-wake targets through the real
+policy units, sequencers and arbiter, the registers through APB) are in the system state test
+plan (:doc:`testplan_sys`).
+
+The unit bench's behavioural policy unit and its reference model follow the text before the
+system target's ``load``: the behavioural unit keeps its drop across a load, and the model takes
+a drop standing in a load's cycle as a leave. On the controller with the load (a drop standing
+in the cycle of a domain's load not a leave) the ``rand`` and ``partial`` tests fail on both
+sizes (``partial``, Bring-up: cycle 38, domain 1's system target valid
+where the model has released it); ``sleep`` passes on both. The bench is to follow the current
+text.
+
+Run on the controller and policy unit with the load, through the test runner: Bring-up, every
+test of ``dv/tests/sys`` passed (moves, sleep, race, partial, wakelat, inrush, random seeds 1 and
+2), with the top-level ON/OFF, deny, dynamic deny and debug request tests; the cluster idle test
+failed as listed for its own timing. Phone: every test of ``dv/tests/sys`` passed (7 of 7).
+The controller's cover of a domain loaded again in the cycle after it left a move was reached by
+both Bring-up random seeds; the covers of a load in the cycle of a drop's rise (controller and
+policy unit) were reached by none of these tests. A fault planted in a scratch copy (the policy
+unit's drop not cleared by a load) failed both Bring-up random seeds: the policy unit's assertion
+of a drop cleared by a load, then seed 1's round 0 not reached in its bounded wait and seed 2's
+acknowledge falling at cycle 2969 with PD1 ON (the model). ``make lint`` and ``make elab``:
+clean.
