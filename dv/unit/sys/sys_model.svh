@@ -31,6 +31,9 @@ class sys_model;
   bit                 act                                                      [  MAX_PD];
   arp_mode_e          tgt                                                      [  MAX_PD];
   bit                 part                                                     [  MAX_PD];
+  // The domain was given its target by a load at the last edge: this cycle is its load cycle, in
+  // which a drop left by an earlier move is not a leave (the load clears it)
+  bit                 ldc                                                      [  MAX_PD];
   int unsigned        sleep_cnt;
   int unsigned        part_cnt;
   arp_sys_evt_t       evt;
@@ -77,6 +80,7 @@ class sys_model;
     req_sync  = 0;
     foreach (act[d]) begin
       act[d]  = 0;
+      ldc[d]  = 0;
       tgt[d]  = MODE_OFF;
       part[d] = 0;
     end
@@ -124,7 +128,7 @@ class sys_model;
     for (int d = 0; d < num_pd; d++) begin
       reached[d] = act[d] && (s.pd_sts[d].cur_mode == tgt[d]) && !s.pd_sts[d].busy &&
           !s.pd_sts[d].fault && (s.pd_sts[d].tgt_mode == tgt[d]);
-      leave[d] = act[d] && (s.drop[d] || s.pd_sts[d].fault || s.emerg[d] || s.frozen);
+      leave[d] = act[d] && ((s.drop[d] && !ldc[d]) || s.pd_sts[d].fault || s.emerg[d] || s.frozen);
       drop_now[d] = leave[d] && !reached[d];
       if (act[d] && !reached[d] && !leave[d]) any_pending = 1;
       if (drop_now[d]) any_drop = 1;
@@ -247,6 +251,7 @@ class sys_model;
     for (int d = 0; d < num_pd; d++) begin
       if (leave[d]) act[d] = 0;
       if (rel_all) act[d] = 0;
+      ldc[d] = load && s.row[load_row].mask[d];
       if (load) begin
         act[d] = s.row[load_row].mask[d];
         tgt[d] = s.row[load_row].mode[d];

@@ -3,7 +3,8 @@
 // raise, else the system target while valid and not dropped, else the own target (the settled
 // mode while the system target is valid). A transition towards a new effective target takes
 // dly_i + 1 cycles; at its end deny_i keeps the old mode and fault_i enters FAULT (left at OFF by
-// fclr_i); either, while the system target is valid, drops it until valid falls.
+// fclr_i); either, while the system target is valid, drops it until valid falls or the next
+// load pulse (a load in the cycle of the drop's rise clears it: the load is the later decision).
 module sys_pd_beh
   import arp_pkg::*;
 (
@@ -30,7 +31,7 @@ module sys_pd_beh
   logic      [7:0] cnt_q;
   logic            ending;
 
-  assign eff = raise_i ? MODE_ON : ((tgt_i.valid && !drop_q) ? tgt_i.mode : own_q);
+  assign eff = raise_i ? MODE_ON : ((tgt_i.valid && (tgt_i.load || !drop_q)) ? tgt_i.mode : own_q);
   assign ending = busy_q && (cnt_q == 8'd0);
   assign cur_d  = fault_q ? (fclr_i ? MODE_OFF : cur_q) :
       ((ending && !deny_i && !fault_i) ? tmode_q : cur_q);
@@ -46,7 +47,7 @@ module sys_pd_beh
       cnt_q   <= 8'd0;
     end else begin
       cur_q  <= cur_d;
-      drop_q <= tgt_i.valid && (drop_q || (ending && (deny_i || fault_i)));
+      drop_q <= tgt_i.valid && !tgt_i.load && (drop_q || (ending && (deny_i || fault_i)));
       if (tgt_i.valid || (ending && deny_i)) own_q <= cur_d;
       if (fault_q) begin
         if (fclr_i) fault_q <= 1'b0;

@@ -56,6 +56,10 @@ class sys_test_base;
         err($sformatf(
             "domain %0d system target mode %0d, expected %0d", d, vif.tgt[d].mode, m.tgt[d]));
       end
+      if (vif.tgt[d].load !== m.ldc[d]) begin
+        err($sformatf(
+            "domain %0d system target load %0b, expected %0b", d, vif.tgt[d].load, m.ldc[d]));
+      end
       if (vif.sts.partial[d] !== m.part[d]) begin
         err($sformatf("SYS_PARTIAL bit %0d %0b, expected %0b", d, vif.sts.partial[d], m.part[d]));
       end
