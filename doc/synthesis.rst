@@ -158,8 +158,8 @@ total       48,763   6,220.8
 regs is the APB slave with its command and response FIFOs, the interrupt controller, the
 global, per-domain, clock and reset registers and the read mux; the register blocks of the PLL,
 DVFS, thermal and cluster ranges count in their units. clk is the clock controller and the eight
-clock generators; top is the wrapper and the top-level glue. Not run: the same table for Phone,
-for lack of machine time (its flat synthesis alone takes 20 to 65 minutes here).
+clock generators; top is the wrapper and the top-level glue. The same table for Phone is
+below, before and after the register block's rework (each run about 50 minutes here).
 
 Result of ``make synth-units CONFIG=bringup`` on commit 0c3c413 (the main line with every unit of
 the next release, before the security split's decided fixes, the sequencer's cancel and the
@@ -191,12 +191,81 @@ function (the register microarchitecture's "Area" section: each register file se
 read word so the read mux has one stage-1 register fed by single words, the attribute check
 decodes from address bit fields among the configured instances, storage only for what carries
 information); the unit ranges' register files share the common ``arp_sub_rsp``, which counts in
-each unit. ``make synth-units`` has not been run on the reworked block, so there is no "after"
-table from the flow; a quick Yosys run of the block's two top modules (the microarchitecture
-gives the method) counts 15,438 cells before and 11,090 after (28.2 % fewer) on the Bring-up
-configuration, and 63,281 and 43,783 (30.8 % fewer) on Phone. The same flow run on Phone was
-started after the table above and stopped unfinished (the machine was needed for simulation); it
-has no result.
+each unit (so the unit ranges' owners, energy, thermal, dvfs and wkup among them, gain a few
+cells each). A quick Yosys run of the block's two top modules while reworking it (the
+microarchitecture gives the method) counted 15,438 cells before and 11,090 after on Bring-up.
+
+``make synth-units`` before and after the rework, both configurations (before: commit 2433c0f,
+the main line with the units of the release after the next wired in; after: commit b9953a7, that
+line with the register block's rework and nothing else in RTL):
+
+=========  ===============  ===============  ===============  ===============
+Unit       Bring-up before  Bring-up after   Phone before     Phone after
+=========  ===============  ===============  ===============  ===============
+regs       22,486 (30.3%)   14,167 (21.4%)   94,640 (19.8%)   54,343 (12.4%)
+total      74,286           66,257           477,428          438,659
+=========  ===============  ===============  ===============  ===============
+
+On Bring-up the register block lost 8,319 cells (37.0 %), the design 8,029 (10.8 %), area
+2,670.5 to 1,907.9 um^2 for the block. On Phone it lost 40,297 cells (42.6 %), the design 38,769
+(8.1 %), area 10,432.8 to 7,166.3 um^2 for the block; the register block went from the largest
+unit of Phone to the fourth, after dvfs, energy and clk. The rest of the reworked block is mostly
+storage of specified, read-back fields and the command FIFO (16 entries, specified), which the
+rework left as it was.
+
+Bring-up after the rework, per unit (``make synth-units CONFIG=bringup`` on b9953a7, 348 module
+instances):
+
+==========  =======  =========  =====
+Unit        Cells    um^2       Share
+==========  =======  =========  =====
+regs        14,167   1,907.9    21.4%
+energy      11,228   1,383.0    16.9%
+dvfs        8,252    1,061.1    12.5%
+clk         7,293    1,044.8    11.0%
+thermal     4,963    633.7      7.5%
+seq         4,859    580.7      7.3%
+wkup        3,346    446.3      5.1%
+devch       2,679    364.4      4.0%
+policy      2,150    280.0      3.2%
+pll         1,928    258.6      2.9%
+sys         1,858    215.4      2.8%
+cluster     1,388    175.9      2.1%
+inrush      1,275    166.7      1.9%
+rst         265      36.6       0.4%
+dep         233      31.0       0.4%
+dbg         159      19.6       0.2%
+qch         159      23.0       0.2%
+top         55       7.0        0.1%
+total       66,257   8,635.7
+==========  =======  =========  =====
+
+Phone after the rework, per unit (``make synth-units CONFIG=phone`` on b9953a7, 2,718 module
+instances):
+
+==========  =======  =========  =====
+Unit        Cells    um^2       Share
+==========  =======  =========  =====
+dvfs        75,123   9,385.8    17.1%
+energy      73,520   9,188.3    16.8%
+clk         72,907   10,260.1   16.6%
+regs        54,343   7,166.3    12.4%
+seq         40,179   4,782.4    9.2%
+devch       32,032   4,514.8    7.3%
+policy      18,158   2,377.6    4.1%
+thermal     17,250   2,141.5    3.9%
+inrush      11,897   1,557.4    2.7%
+dep         10,123   1,316.2    2.3%
+cluster     8,943    1,187.8    2.0%
+sys         7,563    964.9      1.7%
+pll         6,550    868.4      1.5%
+wkup        6,078    804.2      1.4%
+rst         1,753    219.2      0.4%
+qch         1,152    134.4      0.3%
+dbg         765      119.9      0.2%
+top         323      40.8       0.1%
+total       438,659  57,029.8
+==========  =======  =========  =====
 
 Layout and gate-level check
 ---------------------------
