@@ -40,6 +40,7 @@ class arp_pin_monitor;
   // and the clock counts as stopped).
   logic [NUM_CLK-1:0] c_first_wait;
   logic [NUM_CLK-1:0] c_first_late;
+  logic [NUM_CLK-1:0] first_rest;  // the open wait was opened by a restore strobe, not by QREQn
   realtime first_rise_t[NUM_CLK];
   realtime first_due_t[NUM_CLK];
   // P-Channel state last accepted by each slot (the monitor's own view); the cycle of the last
@@ -98,6 +99,7 @@ class arp_pin_monitor;
     p_acc_state  = '0;
     c_first_wait = '0;
     c_first_late = '0;
+    first_rest   = '0;
     foreach (p_pchg_t[d, s]) begin
       p_pchg_t[d][s] = -1;
       p_fall_t[d][s] = -1;
@@ -217,6 +219,16 @@ class arp_pin_monitor;
       end
       if (c_cqreqn[c] === 1'b1 && p_cqreqn[c] !== 1'b1 && !c_run[c]) begin
         c_first_wait[c] = 1'b1;
+        first_rest[c]   = 1'b0;
+        first_rise_t[c] = t_rt;
+        first_due_t[c]  = t_rt + first_edge_win(c);
+      end
+      // The retention restore strobe rises with the domain's gates open (sequences section:
+      // clocks open before restore), which may be before the first edge through a just opened
+      // gate, as at a QREQn rise: the same wait, opened by the strobe's rise
+      if (c_rest[clk_pd(c)] && !p_rest[clk_pd(c)] && !c_run[c]) begin
+        c_first_wait[c] = 1'b1;
+        first_rest[c]   = 1'b1;
         first_rise_t[c] = t_rt;
         first_due_t[c]  = t_rt + first_edge_win(c);
       end
@@ -417,6 +429,7 @@ class arp_pin_monitor;
     p_acc_state  = '0;
     c_first_wait = '0;
     c_first_late = '0;
+    first_rest   = '0;
     foreach (p_pchg_t[d, s]) begin
       p_pchg_t[d][s] = -1;
       p_fall_t[d][s] = -1;

@@ -470,8 +470,9 @@ class arp_scoreboard;
       // clock counts as running in every check that reads its run state)
       if (m.c_first_late[c]) begin
         fail($sformatf(
-             "clock %0d: QREQn raised while its gate is closed (no edge within %.1f ns of the rise)",
+             "clock %0d: %s while its gate is closed (no edge within %.1f ns of the rise)",
              c,
+             m.first_rest[c] ? "retention restore raised" : "QREQn raised",
              m.first_edge_win(
                  c
              )
