@@ -182,6 +182,10 @@ class arp_test_cluster_idle extends arp_test_cluster_base;
         check(r != null && r.denied && r.to_mode == ModeOn,
               "the cluster domain's entry not denied");
       end
+      // The cluster section: the unit drops the hold in the third cycle after the deny's
+      // completion and counts from the next; the devices' handshakes close at the pins within
+      // two cycles of the completion, so a read eight cycles on sees COUNT (HystLong is 60).
+      env.wait_cycles(8);
       expect_status(k, StCount, "counting again after the deny", 1, 0, 0);
       pd_status(cd, cur, tgt, res, stg);
       check(res == ResDenied, $sformatf("cluster domain result %0d after the deny", res));
