@@ -16,6 +16,15 @@
 // (no SYS_CMD and no sleep request: every existing test) nothing moves and every domain's system
 // target is absent; the model then predicts the reset values and checks that the acknowledge
 // stays low.
+//
+// Drops ("System target of a policy unit"): a deny, abort or FAULT drops a domain's system
+// target until valid falls or the next load; the load clears a drop, one raised in the load's
+// own cycle among them. So a domain that left a move and is in the next row (a return loaded in
+// the cycle after the deny among them) has that row's mode as its system target from the load,
+// and only an event, a FAULT, the emergency or the freeze seen from the load onwards makes it
+// leave the new move. DVFS: every load queues, per DVFS domain the row names with a point below
+// NUM_OPP, a request of that point (dv_k, dv_opp, dv_t) for the DVFS reference model, which a
+// test that runs it takes as a software request.
 class arp_ref_sys extends arp_irq_src;
   localparam int ST_IDLE = 0;
   localparam int ST_MOVE = 1;
@@ -78,6 +87,11 @@ class arp_ref_sys extends arp_irq_src;
   longint tl_t[NUM_PD][$];
   bit tl_v[NUM_PD][$];
   int tl_m[NUM_PD][$];
+  // DVFS requests of the loads, oldest first: domain, point, cycle estimate (taken by a test)
+  int dv_k[$];
+  int dv_opp[$];
+  longint dv_t[$];
+  int unsigned n_dv_req;  // DVFS requests of loads since reset
   // Software commands in APB order: data and command number, applied once arrived
   logic [31:0] cq_data[$];
   int cq_n[$];
@@ -141,6 +155,10 @@ class arp_ref_sys extends arp_irq_src;
     tmr_n.delete();
     cq_data.delete();
     cq_n.delete();
+    dv_k.delete();
+    dv_opp.delete();
+    dv_t.delete();
+    n_dv_req = 0;
     for (int d = 0; d < NUM_PD; d++) begin
       act[d]    = 1'b0;
       tgt[d]    = 0;
@@ -176,6 +194,15 @@ class arp_ref_sys extends arp_irq_src;
 
   function bit row_has(int r, int d);
     return m.regs.get_rw(sys_row_reg(r, SYS_ROW_MASK)) [d];
+  endfunction
+
+  // DVFS domain k participates in row r, and its point there.
+  function bit row_dvfs(int r, int k);
+    return m.regs.get_rw(sys_row_reg(r, SYS_ROW_CFG)) [8+k];
+  endfunction
+
+  function int row_opp(int r, int k);
+    return int'(m.regs.get_rw(sys_row_reg(r, SYS_ROW_OPP)) [4*k+:4]);
   endfunction
 
   function int row_mode(int r, int d);
@@ -221,7 +248,9 @@ class arp_ref_sys extends arp_irq_src;
   endfunction
 
   // A record of domain d closed at the pins: a deny or an abort of a domain with the system
-  // target (back where it started, short of its target) makes it leave the move.
+  // target (back where it started, short of its target) makes it leave the move in progress,
+  // whichever move's target the transition started for (an event seen from the load onwards).
+  // A domain that already left (act low) is not counted again until a load gives it a target.
   function void closed(arp_dom_record r);
     int d;
     d = r.d;
@@ -289,7 +318,17 @@ class arp_ref_sys extends arp_irq_src;
     return (x == "") ? " none" : x;
   endfunction
 
+  // A domain that left the earlier move (act low, its drop kept in the policy unit) and is in row
+  // r takes the row's mode: the load clears the drop, so its system target is valid again.
   function void load(int r, longint t);
+    for (int k = 0; k < NUM_DVFS; k++) begin
+      // A point at or above NUM_OPP is not requested: the DVFS domain stays where it is
+      if (!row_dvfs(r, k) || row_opp(r, k) >= NUM_OPP) continue;
+      dv_k.push_back(k);
+      dv_opp.push_back(row_opp(r, k));
+      dv_t.push_back(t);
+      n_dv_req++;
+    end
     for (int d = 0; d < NUM_PD; d++) begin
       bit a;
       int md;

@@ -8,6 +8,8 @@
 `include "arp_test_sys_wakelat.svh"
 `include "arp_test_sys_inrush.svh"
 `include "arp_test_sys_random.svh"
+`include "arp_test_sys_redeny.svh"
+`include "arp_test_sys_dvfs.svh"
 
 // The system state test named name; null for any other name.
 function automatic arp_test_base create_sys_test(string name, arp_env env);
@@ -18,6 +20,8 @@ function automatic arp_test_base create_sys_test(string name, arp_env env);
   arp_test_sys_wakelat t_wakelat;
   arp_test_sys_inrush  t_inrush;
   arp_test_sys_random  t_random;
+  arp_test_sys_redeny  t_redeny;
+  arp_test_sys_dvfs    t_dvfs;
   case (name)
     "sys_moves": begin
       t_moves = new(env);
@@ -46,6 +50,14 @@ function automatic arp_test_base create_sys_test(string name, arp_env env);
     "sys_random": begin
       t_random = new(env);
       return t_random;
+    end
+    "sys_redeny": begin
+      t_redeny = new(env);
+      return t_redeny;
+    end
+    "sys_dvfs": begin
+      t_dvfs = new(env);
+      return t_dvfs;
     end
     default: return null;
   endcase
