@@ -57,7 +57,17 @@ the model's load, so every step is taken at the earliest cycle of its window:
   take the system target while it is valid; PD_STATUS's effective target is not compared while
   one may be.
 
-The DVFS requests of a row are not modelled: no test gives a row a DVFS domain.
+- drops (:doc:`units_sys_state`, "System target of a policy unit"): a deny, abort or FAULT
+  drops a domain's system target until ``valid`` falls or the next ``load``, and a drop raised in
+  the load's own cycle is cleared by it. A domain that left a move and is in the next row (a
+  return loaded in the cycle after the deny among them) has that row's mode as its system target
+  from the load; a drop the earlier move left is not a leave of the new move, which the domain
+  leaves only by a deny or abort record closing, a FAULT, the emergency or the freeze from the
+  load onwards.
+- DVFS points: every load queues, per DVFS domain the row names with a point below NUM_OPP, a
+  request of that point; a test that runs the DVFS reference model hands each one to it as a
+  software request, so that model applies the caps, the emergency and the step rule as for a
+  ``DVFS_REQ`` write.
 
 Tests
 -----
@@ -88,6 +98,20 @@ inrush       The whole-wake target (Phone): every domain in the wake row; the la
 random       Random tables, moves with and without HOLD, sleeps with random causes, denies under
              a random PARTIAL_BACK, software traffic between rounds; fails unless moves, sleeps and
              a partial outcome were reached.
+redeny       PARTIAL_BACK 1; a software move to a row of one domain (OFF), whose device denies
+             the entry, so the return is loaded in the cycle after the deny: (a) the return's row
+             gives that domain MEM_RET, which it reaches (the load cleared its drop), SYS_PARTIAL
+             names it, MOVE_DONE and PARTIAL, one partial entry; (b) the same domain's entry is
+             denied again in the return (a second drop): the return ends with it ON, the others at
+             the return's row, no second return, the partial entry of the return not counted.
+dvfs         Sensor 0 capping every DVFS domain (warm cap NUM_OPP-2, hot cap 1); at the hot cap a
+             row (no power domain) moves the even DVFS domains to the top point: they stop at the
+             hot cap, the odd ones (Phone) stay at 0; warm: they rise to the warm cap (the row's
+             request still in force); a row naming no DVFS domain moves none; a point at NUM_OPP
+             (Bring-up) is not requested; a row at point 1 below both caps is followed and stays
+             once the caps are released. Points reached at the pins and DVFS_STATUS (requested,
+             effective, capped) against the DVFS, thermal and system state models, and the count
+             of the rows' DVFS requests against the test's own.
 ===========  =====================================================================================
 
 Cover points (``COVERAGE <test> sys`` line, checked by ``dv/cov_check.py`` per configuration):
@@ -126,10 +150,57 @@ S6    HOLD of SYS_CMD ignored                                   ``moves``: SYS_S
                                                                 1
 S7    no reversal of the entry by a wake condition              ``race``: the acknowledge still low
                                                                 25 cycles after the model's reversal
+S8    a row's DVFS participation bits ignored (every DVFS       ``dvfs``: at the move to the row that
+      domain requested at the row's point)                      names no DVFS domain, domain 0 steps
+                                                                to point 0 ("unexpected frequency
+                                                                step" of the DVFS model, then the
+                                                                clock checks)
+====  ========================================================  ======================================
+
+The ``redeny`` test fails on the RTL of the earlier text (the drop kept until ``valid`` falls),
+which is itself a design broken by the current text: the return waits for the denied domain,
+which never moves (the test's bounded wait of 30,000 cycles for the return ends). To see it pass
+and then fail on a one-line fault, a scratch copy was brought to the current text by hand (the
+``load`` bit in ``arp_sys_tgt_t``, driven for one cycle by the controller for the domains a load
+gives a target; the policy unit's drop not raised or kept while ``load``; the controller not
+taking ``sys_drop_i`` as a leave in the load's cycle), outside the repository and not committed;
+it is not the RTL change itself, which is made separately. On that copy ``redeny``, ``partial``
+and both random Bring-up seeds passed, and each fault below, planted in its ``arp_sys_state``
+alone, failed ``redeny``:
+
+====  ========================================================  ======================================
+No.   Fault (one line)                                          Failed by (first failure)
+====  ========================================================  ======================================
+R1    ``sys_drop_i`` in the load's cycle taken as leaving the   ``redeny`` (a): the return to the
+      new move (a drop of the earlier move)                     wake row never completes in the model
+                                                                (bounded wait of 30,000 cycles)
+R2    the return after a partial software move loads the        ``redeny`` (a): the return to the
+      target row instead of its wake row                        wake row never completes in the model
+                                                                (bounded wait of 30,000 cycles)
 ====  ========================================================  ======================================
 
 What was run
 ------------
+
+With the drop cleared by a load (the current text), the ``redeny`` and ``dvfs`` tests and the
+model's DVFS requests, through the test runner:
+
+- Bring-up, on the RTL as committed: ``dvfs`` passed (1,894 cycles: domain 0 at the hot cap 1
+  under the row's point 3, then at the warm cap 2, unmoved by row 0 and by row 2's point 4, at
+  row 3's point 1), ``moves`` passed, ``redeny`` failed (the RTL of the earlier text, a known
+  failure above); before the model's change (which gives their rows no DVFS request)
+  ``partial`` passed and the random test's two seeds failed (known failures).
+- Phone, on the RTL as committed: ``dvfs`` passed (3,351 cycles: the even DVFS domains at the
+  hot cap 1 under the row's point 15, then at the warm cap 14, every domain at the row's point 1
+  below the caps and after their release), ``partial`` passed; ``redeny`` failed as on Bring-up
+  (the return of its part (a) not done within 30,000 cycles; a known failure). The other Phone
+  tests of ``dv/tests/sys`` were not run again.
+- Bring-up, on the scratch copy brought to the current text: ``redeny`` (967 cycles; the three
+  denies, both returns), ``partial`` and the random test's seeds 1 and 2 passed; then faults R1
+  and R2, each in its own copy, and S8 in a copy of the committed RTL, each failed as listed.
+- ``make lint`` and ``make elab``: clean.
+
+Earlier runs:
 
 Through the test runner, one test bench build per configuration:
 
@@ -169,17 +240,18 @@ suites, the security tests on Phone.
 Known failures
 --------------
 
-``top_sys_random_bringup_s1`` and ``_s2`` (``dv/known_failures.txt``): a domain whose entry is
-denied leaves the move, and when the move then returns (PARTIAL_BACK 1) to a row that holds the
-same domain at another mode, its system target is loaded again in the cycle it leaves, so
-``valid`` never falls. "System target of a policy unit" keeps a denied domain's drop "until
-valid falls", and "Controller states" makes a domain leave only "in the cycle its policy unit
-reports a DENIED or ABORTED completion (the event pulse)": by the text the return then waits for
-a domain that no longer follows it, which is what the model does (seed 1: round 0, the return
-loaded at cycle 444, PD0 never moves, the test's bounded wait ends). The RTL instead lets the
-domain leave the return (seed 2: round 6, the exit loaded at cycle 2960, sys_sleep_ack_o falls at
-cycle 2969 with PD1 still ON, its wake-row mode OFF, no second DENIED event). The specification
-must say which.
+On the RTL of the earlier text, ``top_sys_random_bringup_s1`` and ``_s2``,
+``top_sys_redeny_bringup`` and ``top_sys_redeny_phone`` fail (``dv/known_failures.txt``). A
+domain whose entry is denied leaves the move; when the move then returns (PARTIAL_BACK 1) to a row
+that holds the same domain at another mode, the return is loaded in the cycle after the deny and
+``valid`` never falls, so that RTL keeps the drop: the domain never follows the return, which
+the model (by the current text: the load clears the drop) waits for (seed 1: round 0, the return
+loaded at cycle 444, PD0 never moves; ``redeny``: the return of its part (a) never done within
+its bounded wait). At a sleep entry that RTL also takes the kept drop as the domain leaving the
+exit (seed 2: round 6, sys_sleep_ack_o falls at cycle 2969 with PD1 still ON, its wake-row mode
+OFF, no second DENIED event), which the current text excludes (a drop an earlier move left is not
+a leave of the new move). On a scratch copy brought to the current text (above) all four
+Bring-up runs passed; the Phone runs were not made on it.
 
 The random test's own planted fault (S1 in a copy, both Bring-up seeds) failed, but both seeds
 also fail unmutated; the Phone seed, which passes, was not run against a fault.
@@ -187,8 +259,8 @@ also fail unmutated; the Phone seed, which passes, was not run against a fault.
 Not covered
 -----------
 
-- A row's DVFS points (a DVFS point per row under a thermal cap): not written; the DVFS
-  requests of a load are not modelled.
+- A row's DVFS point in the same cycle as a software ``DVFS_REQ``, and with the DVFS governor
+  enabled; a sleep entry or exit row with DVFS domains (the ``dvfs`` test uses software moves).
 - An abort short of the target (a dynamic-mode domain with abort enabled, its entry cancelled by
   a dependency raise), FAULT and the thermal emergency or trip during a move.
 - The non-secure interrupt line as a wake source, a SYS_WAKE_EN bit of a wake input that is not

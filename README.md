@@ -363,13 +363,15 @@ Its two targets, measured on Phone: a wake input during system sleep to QREQn hi
 row's first domain, 34 aon_clk cycles worst of eight runs over four wake-edge phases (limit 40
 plus the step delays; Bring-up 28), `top_sys_wakelat_phone`; with every domain in the wake row,
 the whole wake 1.044 x the inrush bound (limit 1.10; Bring-up 1.006), `top_sys_inrush_phone`.
-`top_sys_random_bringup_s1` and `_s2` fail and are listed known failures: a domain denied in a
-move or sleep entry whose return (PARTIAL_BACK 1) loads it again at another mode keeps its
-system target valid, so by the specification its drop is never cleared and the return waits for
-it (the model), while the RTL lets it leave the return with no new deny (the acknowledge falls
-with the domain short of its wake-row mode); the specification must say which.
-`top_sys_random_phone_s1` passes. Not tested at the top level: a row's DVFS points, an abort or
-FAULT or the thermal emergency during a move, the non-secure interrupt line as a wake source;
+The specification now has a move's `load` pulse clear a policy unit's drop, so a domain denied
+right before a return follows the return; the model follows that text. On the RTL of the
+earlier text (the drop kept until `valid` falls) `top_sys_random_bringup_s1` and `_s2` and the
+directed `top_sys_redeny_bringup` and `_phone` fail and are listed known failures: the denied
+domain never follows the return (or the RTL lets it leave the return with no new deny).
+`top_sys_random_phone_s1` passes. A row's DVFS points under a thermal cap are tested by
+`top_sys_dvfs_bringup` and `_phone` (the row's point capped as a software request). Not tested
+at the top level: an abort or FAULT or the thermal emergency during a move,
+the non-secure interrupt line as a wake source;
 the wake-up timer and the debug requests have no top-level test of their own here. A change of SEC_WKUP_NS would move a
 comparator's pending WKUP bit one cycle late (the attribute's current value stands for its next
 one).
