@@ -193,8 +193,8 @@ model's DVFS requests, through the test runner:
 - Phone, on the RTL as committed: ``dvfs`` passed (3,351 cycles: the even DVFS domains at the
   hot cap 1 under the row's point 15, then at the warm cap 14, every domain at the row's point 1
   below the caps and after their release), ``partial`` passed; ``redeny`` failed as on Bring-up
-  (the return of its part (a) not done within 30,000 cycles; a known failure). The other Phone
-  tests of ``dv/tests/sys`` were not run again.
+  (the return of its part (a) not done within 30,000 cycles; a known failure); ``moves`` and the
+  random test's seed 1 passed. The other Phone tests of ``dv/tests/sys`` were not run again.
 - Bring-up, on the scratch copy brought to the current text: ``redeny`` (967 cycles; the three
   denies, both returns), ``partial`` and the random test's seeds 1 and 2 passed; then faults R1
   and R2, each in its own copy, and S8 in a copy of the committed RTL, each failed as listed.
