@@ -5,7 +5,10 @@
 // the effective codes, the loop state, the rounds and the decisions, and checks at the pins:
 // - the round start: every ready monitor (taking part, its handshake ended) requests together,
 //   16 x max(period, 1) cycles after WAIT was entered (the domain settling, the enable, a
-//   decision or an AVS step's end); a monitor with a pending handshake is left out; with none
+//   decision or an AVS step's end, or STOPPED left at the edge after the first cycle in which a
+//   monitor takes part again: a failed clear counts from the end of the cycle it reaches the
+//   unit, as STOPPED is entered at the edge after the cycle in which no monitor takes part);
+//   a monitor with a pending handshake is left out; with none
 //   ready the loop waits in WAIT (count held) and starts at the edge after the first cycle in
 //   which one is ready (the acknowledge synchronizer makes "ended" 1 of 2 cycles);
 // - each capture 2 or 3 cycles after the acknowledge rose at the pin (the synchronizer), the
