@@ -156,8 +156,8 @@ its run is recorded here.
        times it); Phone: monitor 0, still pending, is left out of the rounds (it does not hold
        them), then answers and joins them; registers and IRQ_RAW.
      - ``arp_avs``: the failed clear ignored (``failed_d = tmo | failed_q``), Bring-up: see
-       "What was run". Phone fails on the RTL of the earlier text (it holds the round for the
-       pending monitor).
+       "What was run". Phone failed on the RTL of the earlier text (it held the round for the
+       pending monitor) and passes on the RTL of this line.
    * - ``avs_abandon``
      - The last monitor stops answering in a round that a DVFS request (point t to t + 1) then
        abandons, the monitor timeout (1,500 cycles) longer than the step and a period: no
@@ -169,8 +169,10 @@ its run is recorded here.
        count held until the failure, then STOPPED with the event none. The monitor then answers
        (the late count discarded), the enable write clears failed, rounds with every monitor;
        registers and IRQ_RAW.
-     - Fails on the RTL of the earlier text (no timeout after an abandoned round: the monitor
-       never fails); a one-line fault is to be planted on the RTL of this text.
+     - ``arp_avs``: a monitor times out only in MEASURE (``tmo`` and ``st_q == S_MEASURE``),
+       Bring-up: see "What was run"; Phone does not catch it (the failure comes at most a period
+       late, unseen). Bring-up fails on the RTL (STOPPED left one edge early after the failed
+       clear, see "Known failures").
    * - ``avs_upstep``
      - Up steps of 2 and 4 codes (fields 1, 2 and 3) clamped onto vmax with bound, the down step
        staying one code.
@@ -225,23 +227,73 @@ its run is recorded here.
 Known failures
 --------------
 
-The specification's AVS section now starts a round with the ready monitors (a monitor with a
-pending handshake is left out and never holds a round; with none ready the loop waits in WAIT)
-and runs a monitor's timeout on after its round is abandoned. The reference model and the tests
-follow that text; the RTL on this line is of the earlier text, in which a monitor taking part
-with a pending handshake holds the round's start and an abandoned round counts no timeout. So
-``avs_fail_phone`` (monitor 0 re-enabled with its late handshake pending holds the rounds of the
-ready monitor 1), ``avs_abandon_phone`` (monitor 1 never fails after its abandoned round and
-holds every later round of monitor 0) and ``avs_abandon_bringup`` (the only monitor never fails,
-the loop stays in WAIT instead of STOPPED) fail on it and are listed in
-``dv/known_failures.txt`` until the RTL of this text lands. ``avs_fail_bringup`` passes on it:
-with one monitor, waiting in WAIT for the pending monitor is the specified behaviour of both
-texts.
+The AVS RTL on this line follows the ready-monitor text (rounds start with the ready monitors, a
+monitor's timeout runs on after an abandoned round): ``avs_fail_phone`` and ``avs_abandon_phone``
+pass on it and are no longer listed. ``avs_abandon_bringup`` fails, listed in
+``dv/known_failures.txt``, on one cycle of the loop state, found with a probe of the unit's state,
+period count, failed, taking-part and ready flags, request and synchronized acknowledge in a
+scratch copy:
+
+- The monitor times out at the end of cycle 2186 (the abandoned round's cycle 1,500), in WAIT
+  with the count held. The RTL is in STOPPED from cycle 2187; the model, from 2188.
+- The AVS_CTRL write's failed clear is at the unit in cycle 2300. Both sides clear failed from
+  2301. The RTL is in WAIT from 2301 (count 1) and raises the request in 2365; the model is in
+  STOPPED in 2301, in WAIT from 2302, and expects the request in 2366. So the model reports the
+  request outside a round start (2365). The monitor's handshake then keeps it from being ready
+  for 12 cycles, so the model holds WAIT and reports at 2378 the round it expected ("no round
+  started after 76 cycles of WAIT"). The errors after that one follow from it.
+
+Cause: ``arp_avs`` takes the rest state (OFF, STOPPED, SUSPENDED, WAIT) from ``part_d``, the
+taking-part flags of the next cycle with this cycle's timeout and clear in them, so it enters and
+leaves STOPPED at the edge at which the failed bit changes. Its microarchitecture note says so
+("from OFF, SUSP or WAIT at once"). The specification has the loop entering STOPPED "from OFF,
+SUSPENDED or WAIT at the edge after the cycle in which no monitor takes part", and a monitor is
+failed "from the end of that cycle". That makes the RTL's entry one edge early (cycle 2187, not
+2188). The test sees no register at that cycle, so nothing reports it.
+
+On leaving, the specification says only "the loop leaves it ... once a monitor takes part
+again", which can be read two ways. (a) The loop leaves at the edge after the first cycle in which
+a monitor takes part, the same rule as on entry and as for every other rest-state change, each
+following the cycle before the edge: WAIT from 2302. (b) The loop leaves at the edge at which the
+monitor starts to take part: WAIT from 2301, as the RTL does. The model follows (a), the reading
+that matches the entry sentence.
+
+In a scratch copy, only the rest states of OFF, SUSPENDED, STOPPED and WAIT were taken from this
+cycle's taking-part flags (``part``; the ends of a round, a decision and an adjustment kept
+``part_d``, as the specification's MEASURE sentence asks). With that change
+``avs_abandon_bringup`` and ``avs_fail_bringup`` raised no model or test error and printed TEST
+PASSED. The run still counted both as failed, on the RTL's own assertion ``a_stop_none``, which
+is written for ``part_d``.
 
 What was run
 ------------
 
-For the ready-monitor text (Verilator 5.052, the RTL of this line, which is of the earlier text):
+On the RTL of the ready-monitor text (Verilator 5.052):
+
+- ``avs_fail_bringup`` passed (1,743 cycles, WAIT held 136 cycles after the re-enable),
+  ``avs_fail_phone`` passed (4,235 cycles), ``avs_abandon_phone`` passed (4,248 cycles, 19 rounds
+  leaving the pending monitor 1 out, its timeout after the abandoned round, rounds with both
+  after the clear), ``avs_timeout_bringup`` passed (1,621 cycles), ``avs_random_s1_bringup``
+  passed (14,862 cycles). ``avs_abandon_bringup`` failed (2,985 cycles, 4 errors of the AVS
+  reference model, the cause in "Known failures"): 5 passed, 1 failed.
+- Scratch copy outside the repository, Bring-up, with the probe, then with the rest-state change
+  of "Known failures" and a planted fault, each selected by a plusarg in one build. The
+  rest-state change alone: ``avs_abandon_bringup`` and ``avs_fail_bringup`` raised no test or
+  model error (only the RTL's assertion ``a_stop_none`` failed, as expected), and
+  ``avs_timeout_bringup`` passed. Planted fault ``arp_avs`` ``tmo`` only in MEASURE (no timeout
+  after an abandoned round), on top of the rest-state change: ``avs_abandon_bringup`` failed. It
+  reported AVS_STATUS WAIT where the model predicts STOPPED, AVS_EVT 0 where it predicts timeout
+  and none, and AVS_CNT_0 valid where it predicts timed out and failed, with no interrupt.
+  The same fault on Phone (a second scratch build): ``avs_abandon_phone`` passed, so it does
+  not catch it. There the silent monitor still fails, only later: at the first MEASURE cycle of
+  a round of monitor 0 after its timeout cycle, at most a period late. The monitor is pending
+  either way, so no round changes. The test reads AVS_CNT_m and AVS_EVT only after the later
+  rounds, when both sides agree. A check of the failure's cycle (a register read at once, or
+  the interrupt's cycle) is still to be added.
+- Not run: the other AVS and governor tests on this RTL, ``dv/cov_check.py``.
+
+Earlier, for the ready-monitor text (Verilator 5.052, the RTL of this line then still of the
+earlier text):
 
 - Bring-up, every AVS and governor test of ``dv/tests/avs/tests.txt``: 15 passed, among them
   ``avs_fail_bringup`` (1,743 cycles: STOPPED with no monitor enabled, the timeout, failed,
