@@ -118,10 +118,17 @@ out. So a monitor of an abandoned round times out exactly as in MEASURE, also in
 round is abandoned and during later rounds it is not part of; one counter per monitor is needed
 because a later round may start before an abandoned round's timeout has run out.
 ``failed_d = tmo | (failed & ~fail_clr_i)`` (the timeout wins over a clear in the same cycle),
-and the loop's next state is taken from ``part_d = mon_en_i & ~failed_d``, so a timeout that
-leaves no monitor taking part goes to STOPPED at the edge that ends the timeout cycle (from
-MEASURE at the end of the round; from OFF, SUSP or WAIT at once; from DECIDE and ADJUST at their
-end). The round ends when no monitor of ``rnd`` is pending; a timeout of a monitor outside
+and at the end of a round, a decision or an adjustment the loop's next state is taken from
+``part_d = mon_en_i & ~failed_d``, so a timeout that leaves no monitor taking part goes to
+STOPPED at the edge that ends the timeout cycle (from MEASURE at the end of the round, from
+DECIDE and ADJUST at their end). From OFF, SUSP, STOP and WAIT the next state is taken from
+``part = mon_en_i & ~failed`` (``rest_idle``), this cycle's taking part, as the specification
+gives: STOPPED is entered at the edge after the cycle in which no monitor takes part (a timeout
+of an abandoned round's monitor fails it from the end of its cycle, so the loop is in STOPPED
+one cycle later) and left at the edge after the first cycle in which a monitor takes part again
+(a failed clear that reaches the unit in cycle c clears ``failed`` from c + 1, and the loop is
+in WAIT from c + 2). An earlier version took these from ``part_d`` too and so entered and left
+STOPPED one edge early; ``avs_abandon_bringup`` showed it. The round ends when no monitor of ``rnd`` is pending; a timeout of a monitor outside
 ``rnd`` (an abandoned round's) does not make the current round a timed-out one. The handshakes do
 not depend on the loop state, so an abandoned round's handshakes complete and their counts are
 recorded; a failed monitor's late handshake completes during later rounds (its count dropped).
@@ -132,8 +139,8 @@ Loop state machine (``arp_avs``)
 ============  ========================================  =========================================
 State         Does                                      Leaves when (next edge)
 ============  ========================================  =========================================
-OFF / SUSP /  nothing                                   the rest state ``rest``: enable low:
-STOP                                                    OFF; else no monitor in ``part_d``:
+OFF / SUSP /  nothing                                   the rest state ``rest_idle``: enable
+STOP                                                    low: OFF; else no monitor in ``part``:
                                                         STOP; else not settled: SUSP; else
                                                         WAIT
 WAIT          period count (1 in the first cycle;       count at ``16 x max(period, 1)``,

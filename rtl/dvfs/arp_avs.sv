@@ -190,8 +190,11 @@ module arp_avs
   assign rnd_tmo  = |(rnd_q & tmo);
 
   // Failed from the end of the timeout cycle; a software write of the monitor's enable as 1
-  // clears it (a timeout in the same cycle wins). The loop's next state looks at part_d, so that
-  // a timeout that leaves no monitor goes straight to STOPPED.
+  // clears it (a timeout in the same cycle wins). At the end of a round, a decision or an
+  // adjustment the loop's next state looks at part_d, so that a round's last timeout goes
+  // straight to STOPPED; from OFF, SUSPENDED, STOPPED and WAIT it looks at part, this cycle's
+  // taking part, so STOPPED is entered and left at the edge after the cycle in which no monitor
+  // (or again a monitor) takes part.
   assign failed_d = tmo | (failed_q & ~fail_clr_i);
   assign part_d   = mon_en_i & ~failed_d;
 
@@ -285,16 +288,18 @@ module arp_avs
     return S_WAIT;
   endfunction
 
-  st_e rest;  // f_rest of this cycle's inputs
+  st_e rest;  // f_rest at the end of a round, a decision or an adjustment (part_d)
+  st_e rest_idle;  // f_rest from OFF, SUSPENDED, STOPPED and WAIT (part)
 
-  assign rest = f_rest(en_i, |part_d, settled_i);
+  assign rest      = f_rest(en_i, |part_d, settled_i);
+  assign rest_idle = f_rest(en_i, |part, settled_i);
 
   always_comb begin : p_fsm
     st_d      = st_q;
     avs_req_d = avs_req_q;
     unique case (st_q)
-      S_OFF, S_SUSP, S_STOP: st_d = rest;
-      S_WAIT:                st_d = start ? S_MEASURE : rest;
+      S_OFF, S_SUSP, S_STOP: st_d = rest_idle;
+      S_WAIT:                st_d = start ? S_MEASURE : rest_idle;
       // A round is abandoned at once when the loop is disabled or the domain leaves the settled
       // point; its handshakes and timeouts run on. A round with a timeout makes no decision;
       // its last monitor failing leaves no monitor to take part (STOPPED).
@@ -539,11 +544,16 @@ module arp_avs
   `ARP_ASSERT(a_start_settled, start |-> settled_i && en_i && (|ready), aon_clk_i, aon_rst_ni)
   // With the period counted, the loop enabled and settled and a monitor taking part but none
   // ready, the loop waits in WAIT with the count held.
-  `ARP_ASSERT(a_wait_held, per_done && run && !(|ready) && (|part_d) |=> (st_q == S_WAIT) && $stable
+  `ARP_ASSERT(a_wait_held, per_done && run && !(|ready) && (|part) |=> (st_q == S_WAIT) && $stable
                            (pcnt_q), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_st_valid, st_q <= S_STOP, aon_clk_i, aon_rst_ni)
-  // STOPPED only while enabled with no monitor taking part (as seen in the cycle before).
-  `ARP_ASSERT(a_stop_none, (st_q == S_STOP) |-> $past(en_i && !(|part_d)), aon_clk_i, aon_rst_ni)
+  // STOPPED only while enabled with no monitor taking part, as seen in the cycle before: this
+  // cycle's taking part from the rest states, the next cycle's at the end of a round, a decision
+  // or an adjustment.
+  `ARP_ASSERT(a_stop_none,
+              (st_q == S_STOP) |-> $past
+              (en_i && (st_q inside {S_OFF, S_SUSP, S_STOP, S_WAIT} ? !(|part) : !(|part_d))),
+              aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_out, {rosc_req_o, avs_req_o, ofs_wr_o, evt_o, vcode_eff_o}, aon_clk_i,
                     aon_rst_ni)
 
