@@ -267,7 +267,9 @@ Loop states (``arp_avs_st_e``, AVS_STATUS[2:0]):
 - OFF (0): AVS_CTRL enable low. No round starts; the period count is zero.
 - STOPPED (6): enabled, and no monitor takes part (below: every monitor disabled or failed). No
   round starts; the period count is zero. Entering STOPPED pulses event ``none``; the loop leaves
-  it (to SUSPENDED or WAIT, the period counted from zero) once a monitor takes part again.
+  it (to SUSPENDED or WAIT, the period counted from zero) at the edge after the first cycle in
+  which a monitor takes part again (as it enters it at the edge after the cycle in which none
+  does).
   STOPPED comes before SUSPENDED: an enabled loop with no monitor taking part shows STOPPED
   whether the domain is settled or not.
 - SUSPENDED (1): enabled, the domain not settled. The period count is zero.
