@@ -103,6 +103,15 @@ unconstrained. On f7e3b77, before this landing's changes: 344,263 cells, 47,768.
 see no register write while their ranges are not served, so the flow removes most of their logic:
 the figure does not measure them.
 
+``make synth`` on Phone of commit d12e0c4 (the main line with the register block's rework and the
+ranges 9 to 11 served; ``SYN_CORES=2``, about 60 minutes with simulations beside it) passed:
+361,703 cells, 50,060.0 um^2, setup WNS aon_clk +2733.8, apb_clk +1038.6, every PLL source
++670.8, ``ref_clk`` +640.3 ps, TNS 0 in every group, only the 64 named ``gclk_o`` endpoints
+unconstrained. The count is above 8febde2's although the register block is smaller (below):
+with their ranges served, the system state, wake-up timer and debug register files and the
+logic they drive are kept. apb_clk's worst slack went from +1113.5 to +1038.6 ps; its worst path
+was not traced.
+
 Earlier runs of earlier versions (before the PLL manager, DVFS controller and thermal manager,
 and with per-source generated clocks on the generator roots) had no negative slack either; their
 figures are superseded by the table. The Phone run takes 20 to 65 minutes on this machine,

@@ -8,8 +8,9 @@ retention, clock gates, dividers, PLLs, voltage regulator requests and resets.
 Release 1.0 is the block of the first release (features below), identification register version
 1.0. The main line also carries the next release's units in RTL with their tests (security split,
 adaptive voltage scaling, DVFS governor, cluster idle, energy counters) and the release after
-the next's system sleep and wake units in RTL, not yet served; their state is in "Next release
-units" and "Known issues": they are not part of release 1.0's sign-off.
+the next's system sleep and wake units in RTL, served, with their first top-level tests; their
+state is in "Next release units" and "Known issues": they are not part of release 1.0's
+sign-off.
 
 Test command: `make lint test elab coverage formal mutants`
 
@@ -137,14 +138,19 @@ tests of `dv/top/tests.txt`; the failing ones are listed known failures (`dv/kno
   the unit's ports, checking the unit's read data, events and cap every cycle, and 12 top-level
   tests on both configurations.
 
-The release after the next (system sleep and wake) is in RTL too, but not served: the system
-power-state controller (`arp_sys_state`, the sleep handshake `sys_sleep_req_i` /
-`sys_sleep_ack_o`), the wake-up timer (`arp_wkup_timer`, its wake pulses into the policy units)
-and the debug power requests (`arp_dbg`, `dbg_pwrup_req_i` / `dbg_pwrup_ack_o`, the policy units'
-debug hold) are specified, built, wired at the top level and covered by unit benches written from
-their sections (`dv/unit/sys`, `dv/unit/wkup`), but their register ranges (9 to 11) decode
-UNMAPPED and their interrupt sources are not stored until the test bench's register model decodes
-them; no top-level test of them is written.
+The release after the next (system sleep and wake) is in RTL too: the system power-state
+controller (`arp_sys_state`, the sleep handshake `sys_sleep_req_i` / `sys_sleep_ack_o`, a move's
+load pulse that clears a policy unit's drop), the wake-up timer (`arp_wkup_timer`, its wake
+pulses into the policy units) and the debug power requests (`arp_dbg`, `dbg_pwrup_req_i` /
+`dbg_pwrup_ack_o`, the policy units' debug hold), wired at the top level with their ranges (9 to
+11) and interrupt sources (20 to 22) served. The test bench's register model decodes the three
+ranges; reference models of the controller, the timer and the debug requests; 45 top-level tests
+on both configurations (`dv/tests/sys`, `dv/tests/wkup`: moves, sleep and wake by each cause,
+races, partial entries in both settings, a deny right before a return, a row's DVFS points under
+a thermal cap, the two system wake targets, timer matches one-shot and periodic, a value in the
+past, the timestamp read across a carry, comparator attributes, debug requests in OFF, during an
+entry, under software OFF, dynamic mode and the emergency, random tests) and unit benches
+(`dv/unit/sys`, `dv/unit/wkup`).
 
 ## Configurations
 
@@ -176,13 +182,18 @@ noted, in aon_clk cycles. Each is checked by the named test, which fails on a mi
 | Frequency change at fixed voltage after the divider switch | 16 | 14.72 (worst of 240 ordered ratio pairs, ratio 16 -> 15); Bring-up 10.00 | `pdt_dvfs_meas_phone` |
 
 Next release target, measured the same way: a member's wake with its cluster down deasserts the
-member's QREQn within 80 aon_clk cycles plus both domains' step delays; measured 79 worst (75 to
+member's QREQn within 80 aon_clk cycles plus both domains' step delays; measured 79 worst (73 to
 79 over wake-edge phases and idle modes, with and without step delays), `top_cluster_lat_phone`
 (Bring-up 67, `top_cluster_lat_bringup`). The DVFS figure with AVS and the governor enabled
-(724 AVS rounds and 241 governor requests during the 240 ordered ratio pairs, taken in the order
-of an Eulerian circuit of the points so that each pair needs one governor window): 14.40 of 16,
-`pdt_dvfs_meas_avs_gov_phone` (62,679 aon_clk cycles, 496 s of wall-clock time on the shared
-machine in a run of that test alone; 809 s before the pairs were chained).
+(the 240 ordered ratio pairs along one circuit of the points, each pair started by a governor
+request, 724 AVS rounds and 241 governor requests during them): 14.40 of 16,
+`pdt_dvfs_meas_avs_gov_phone`.
+
+Release after the next, targets measured the same way (Phone): a wake input during system sleep
+deasserts QREQn of the wake row's first domain within 40 cycles plus its step delays: 34 worst
+(33 to 34 over four wake-edge phases, with and without a step delay; Bring-up 28),
+`top_sys_wakelat_phone`; with every domain in the wake row the whole wake finishes within 10 % of
+the bound set by the inrush budget: 1.044 x the bound (Bring-up 1.006), `top_sys_inrush_phone`.
 
 Also measured by `make test`: no runt pulse on any gated clock in any top-level test (clock
 monitor on every `gclk_o`); every running clock against its expected source and ratio, and every
@@ -215,14 +226,18 @@ Verification targets (in the test command):
   release's features have no mutants yet: they are drawn at that release's closure.
 
 Synthesis (`make synth`, Phone; OpenROAD flow for ASAP7, timed at the slow corner before
-placement, data pins only; see `doc/synthesis.rst`): on 8febde2, the main line with the next
-release's units and the merged fixes of this landing (the units of ranges 9 to 11 built but
-their ranges not served), 348,968 cells, 48,416.3 um^2, worst setup slack aon_clk +2725.0 ps,
-apb_clk +1113.5 ps, every PLL source +670.8 ps, ref_clk +640.3 ps, TNS 0 in every group, no
-unconstrained endpoint but the 64 `gclk_o` ports the constraints name (f7e3b77 before this
-landing: 344,263 cells, 47,768.0 um^2). The release 1.0 logic alone was last synthesized on Phone
-before the next release's units (225,972 cells, no negative slack, in `doc/synthesis.rst`);
-Bring-up's synthesis is part of `make pnr` above.
+placement, data pins only; see `doc/synthesis.rst`): on d12e0c4, the main line with the register
+block's rework and the ranges 9 to 11 served, 361,703 cells, 50,060.0 um^2, worst setup slack
+aon_clk +2733.8 ps, apb_clk +1038.6 ps, every PLL source +670.8 ps, ref_clk +640.3 ps, TNS 0 in
+every group, no unconstrained endpoint but the 64 `gclk_o` ports the constraints name (8febde2
+before: 348,968 cells, 48,416.3 um^2; the rework's cells are more than offset by the system
+state, wake-up timer and debug register files, which synthesis had removed while their ranges
+were not served). Cells per unit with the hierarchy kept (`make synth-units`, both
+configurations, before and after the rework, in `doc/synthesis.rst`): the register block went
+from 22,486 to 14,167 cells on Bring-up (37.0 % fewer) and from 94,640 to 54,343 on Phone
+(42.6 % fewer). The release 1.0 logic alone was last synthesized on Phone before the next
+release's units (225,972 cells, no negative slack, in `doc/synthesis.rst`); Bring-up's synthesis
+is part of `make pnr` below.
 
 Layout (`make pnr`, Bring-up, the whole block, stock OpenROAD flow for ASAP7, `PNR_CORES=4`):
 passed on commit 7bb4ae9, the release 1.0 RTL (before the next release's units), in about two
@@ -312,69 +327,42 @@ Release 1.0 (none is a data corruption or a hang):
 
 Next release units (not part of release 1.0):
 
-- `energy_random_reqtop_phone_s2`: the scoreboard's restore check reports "retention restore
-  outside ... clocks open" at PD5's and PD4's FULL_RET to ON. Analysed with a probe, the RTL is
-  right: the gates open (enable 65.4566 us, reported open 65.4625 us) before the restore strobe
-  (65.4775 us), and the first edge of the 30 ns clocks comes one period after the enable
-  (65.4866 us), before QREQn rises (65.5675 us). The check infers open gates from an edge in its
-  run window; its first-edge allowance covers only the time after a QREQn rise. Listed; its
-  Bring-up run passes. (`energy_count_phone`'s "QREQn raised while its gate is closed", the same
-  inference after a QREQn rise, is fixed in the check and passes.)
-- Security split: no `top_sec_*` test is listed any more; `top_sec_map_phone` runs in about
-  290 s with a sample of each range of the map per attribute setting. The security cover points
-  are checked by `dv/cov_check.py` without the thermal, AVS, GOV and ENERGY sources (see the
-  security test plan).
-- AVS: the specification now starts a round with the ready monitors (a pending handshake never
-  holds a round) and runs a monitor's timeout on after its round is abandoned; the reference
-  model and tests follow it, the RTL on this line is of the earlier text (it holds a round for a
-  monitor with a pending handshake, and a monitor that stops answering in an abandoned round
-  never fails and holds every later round). So `avs_fail_phone`, `avs_abandon_phone` and
-  `avs_abandon_bringup` fail, listed until the RTL of this text lands (`avs_fail_bringup`, one
-  monitor, passes: there waiting for the pending monitor is the specified behaviour).
-- Cluster idle: a denied entry of the cluster domain is retried about 8 cycles later instead of
-  after the residency hysteresis, and that retry ends ABORTED when the hold falls
-  (fixed in the policy unit: a deny under the hold leaves the hold unapplied until it falls);
-  `top_cluster_idle_*` still fail, by the test's timing (a CL_STATUS read right after the second
-  denied entry executes before the unit leaves HOLD, as the cluster section's pipeline gives),
-  and on Phone by a transient configuration error: a CL_CTRL write that enables a cluster and
-  names a domain other than 0 pulses CFG_ERR from the causes of the domain before the write (a
-  probe confirmed it; an RTL issue). The HOLD to RUN cover point is reached by a passing test
-  only through a FAULT of the cluster domain (`top_cluster_fault_*`); `dv/cov_check.py` checks
-  every cluster cover point. The member wake latency is 79 of 80 cycles worst, a margin of one
-  cycle.
-- Energy counters: the Phone throttle mismatches of DVFS domains 1 to 3 reported before were the
-  tests' (each domain's decisions were counted from the end of the previous domain's wait, so the
-  later domains were checked a few windows late); the model and the RTL agree (no model error in
-  `energy_first_phone`, `energy_throttle_phone`, `energy_gov_phone`, which now pass). Counter
-  saturation (about 16.8 million cycles) is not tested; a budget group's window energy shows the
-  energy of secure domains in it to the
-  owner of its DVFS domain (the register section's rule).
-- Register block area: not reworked; `make synth-units CONFIG=bringup` before this landing gave
-  the register block 22,085 of 67,257 cells (32.8 %), the energy unit 10,682.
+- Two checks of the scoreboard inferred a closed gate from the last edge of a clock within its
+  run window, and fired at a QREQn rise or a retention restore strobe that came before the first
+  edge through a just opened gate (`energy_count_phone`, `energy_random_phone_s1`,
+  `energy_random_reqtop_phone_s2`); probes showed the RTL right (the gate opens first, the first
+  edge follows one output period later). The pin monitor now waits one period of the clock plus
+  one aon_clk cycle for that first edge after either event, and fails when none comes; the three
+  tests pass.
+- Security split: `top_sec_map_phone` reads the whole map from both worlds at reset and then a
+  sample of each range per attribute setting (every access class a range holds, topped up to
+  five words), 286 s on Phone. The security cover points are checked by `dv/cov_check.py`
+  without the thermal, AVS, GOV and ENERGY sources (see the security test plan). The model does
+  not predict PD_STATUS busy and mode or CLK_STATUS bits during a transition from the settled
+  mode alone; no seed run reads one then.
+- AVS: `avs_abandon_phone` misses a planted fault that fails a monitor only in MEASURE (the
+  monitor still fails, one period late, and the test reads the registers after both agree);
+  the Bring-up test catches it.
+- Cluster idle: the member wake latency is 79 of 80 cycles worst, a margin of one cycle. The HOLD
+  to RUN cover point is reached by a passing test through a FAULT of the cluster domain
+  (`top_cluster_fault_*`) and a deny (`top_cluster_idle_*`). No test checks the configuration
+  error's absence after a valid CL_CTRL write that names a new domain on Bring-up (the fix's
+  assertions check it in every test).
+- Energy counters: counter saturation (about 16.8 million cycles) is not tested; a budget group's
+  window energy shows the energy of secure domains in it to the owner of its DVFS domain (the
+  register section's rule).
 - The domain policy unit (`arp_pd_policy`) is at about 600 lines of logic.
 
-Release after the next (not part of either release): the system power-state controller, the
-wake-up timer and the debug power requests are built and wired, and their ranges (9 to 11) and
-interrupt sources (20 to 22) are served: the test bench's register model decodes the three
-ranges, and the reset, APB and security map tests sweep them. The system power-state
-controller has a reference model and top-level tests on both configurations
-(`dv/tests/sys`, the system state test plan); the sleep request is driven by the test bench.
-Its two targets, measured on Phone: a wake input during system sleep to QREQn high of the wake
-row's first domain, 34 aon_clk cycles worst of eight runs over four wake-edge phases (limit 40
-plus the step delays; Bring-up 28), `top_sys_wakelat_phone`; with every domain in the wake row,
-the whole wake 1.044 x the inrush bound (limit 1.10; Bring-up 1.006), `top_sys_inrush_phone`.
-The specification now has a move's `load` pulse clear a policy unit's drop, so a domain denied
-right before a return follows the return; the model follows that text. On the RTL of the
-earlier text (the drop kept until `valid` falls) `top_sys_random_bringup_s1` and `_s2` and the
-directed `top_sys_redeny_bringup` and `_phone` fail and are listed known failures: the denied
-domain never follows the return (or the RTL lets it leave the return with no new deny).
-`top_sys_random_phone_s1` passes. A row's DVFS points under a thermal cap are tested by
-`top_sys_dvfs_bringup` and `_phone` (the row's point capped as a software request). Not tested
-at the top level: an abort or FAULT or the thermal emergency during a move,
-the non-secure interrupt line as a wake source;
-the wake-up timer and the debug requests have no top-level test of their own here. A change of SEC_WKUP_NS would move a
-comparator's pending WKUP bit one cycle late (the attribute's current value stands for its next
-one).
+Release after the next (not part of either release): not tested at the top level: an abort,
+a FAULT or the thermal emergency during a system move, the non-secure interrupt line as a wake
+source, a debug request during system sleep or under a cluster hold or on a domain in FAULT, a
+row's DVFS request in the same cycle as a software DVFS_REQ or with the governor on, and one
+random test of system states, timers, debug requests and power traffic together (the system and
+timer random tests run apart). The timer and debug tests read ranges 10 and 11 against their own
+models, not the register model (which takes WK_CTRL's one-shot enable as written and the
+timestamp's high word as 0); the timestamp carry test forces the counter near its carry from the
+test bench. A software request to a full queue of a domain under the debug hold stalls the APB
+port like any full queue (the random test avoids it).
 
 ## Layout
 
