@@ -59,12 +59,16 @@ GLOBAL_BINS = {
                                                      ["0", "up to 25 %", "up to 50 %",
                                                       "up to 75 %", "up to 100 %"]),
     # AVS and governor reference models (arp_avs_cov): each decision of the AVS loop and of the
-    # governor, each AVS event (the event none is below: a feature not yet in the RTL)
+    # governor, each AVS event, each up step (bins u[0] to u[3] are steps of 1 to 4 codes; a step
+    # of 3 codes happens only when clamped at vmax, so it is not required: None)
     "AVS decision": (re.compile(r"\.cp_avs_dec\.a\[(\d+)\]$"), [
         "step up", "step down", "inside the band", "limit (below target at vmax)",
         "above the band at vmin", "round with a monitor timeout", "round abandoned",
         "step up onto vmax", "step down onto vmin"]),
-    "AVS event": (re.compile(r"\.cp_avs_evt\.e\[(\d+)\]$"), ["limit", "timeout", "bound"]),
+    "AVS event": (re.compile(r"\.cp_avs_evt\.e\[(\d+)\]$"),
+                  ["limit", "timeout", "bound", "none (the loop entered STOPPED)"]),
+    "AVS up step taken": (re.compile(r"\.cp_avs_up\.u\[(\d)\]$"),
+                          ["1 code", "2 codes", None, "4 codes"]),
     "governor decision": (re.compile(r"\.cp_gov_dec\.g\[(\d+)\]$"), [
         "up by step", "up by jump", "down", "up at the maximum (no request)",
         "down at the minimum (no request)", "window end in FAULT", "up run growing",
@@ -75,15 +79,6 @@ GLOBAL_BINS = {
                                 "under counting", "under at the top"]),
     "energy state class": (re.compile(r"\.cp_en_cls\.c\[(\d+)\]$"),
                            ["OFF", "MEM_RET", "FULL_RET", "ON_RUN", "ON_IDLE"]),
-}
-# Cover points of features the specification added that the RTL does not have yet: their tests
-# are listed known failures, so no passing test can reach them; they are reported, not checked,
-# until the RTL lands (then they move into GLOBAL_BINS)
-PENDING_BINS = {
-    "AVS event (not yet in the RTL)": (re.compile(r"\.cp_avs_evt\.e\[(\d+)\]$"),
-                                       {3: "none (the loop entered STOPPED)"}),
-    "AVS up step taken (not yet in the RTL)": (re.compile(r"\.cp_avs_up\.u\[(\d)\]$"),
-                                               {2: "2 codes", 4: "4 codes"}),
 }
 # COVERAGE lines of arp_coverage::report (counters without a covergroup)
 LOG_DENY_RE = re.compile(r"^COVERAGE (\S+) deny +(expander|sequencer) positions:[ \d]* "
@@ -284,24 +279,15 @@ def check_global(bins):
                 seen.add(int(m.group(1)))
                 hits[int(m.group(1))] += count
         for i, n in enumerate(names):
+            if n is None:
+                continue
             if i not in seen:
                 holes.append(f"{what} \"{n}\": no bin in the coverage data")
             elif hits[i] == 0:
                 holes.append(f"{what} \"{n}\": never hit")
-        print(f"coverage {what}: " + ", ".join(f"{n} {h}" for n, h in zip(names, hits)))
+        print(f"coverage {what}: " +
+              ", ".join(f"{n} {h}" for n, h in zip(names, hits) if n is not None))
     return holes
-
-
-def report_pending(bins):
-    """Cover points of features not yet in the RTL: reported, not checked."""
-    for what, (regex, names) in PENDING_BINS.items():
-        hits = {i: 0 for i in names}
-        for name, count in bins.items():
-            m = regex.search(name)
-            if m and int(m.group(1)) in hits:
-                hits[int(m.group(1))] += count
-        print(f"coverage {what}, not checked: " +
-              ", ".join(f"{names[i]} {hits[i]}" for i in sorted(names)))
 
 
 def check_logs(tests):
@@ -397,6 +383,9 @@ def check_wkdv(tests):
                 holes.append(f"{cfg}: {name}: never seen")
         print(f"coverage {cfg} timer and debug requests: " +
               ", ".join(f"{name} {c}" for name, c in zip(WKDV_POINTS, counts)))
+    return holes
+
+
 def check_sys(tests):
     """The system state controller's cover points, per configuration, from each passing
     top-level test's COVERAGE sys line."""
@@ -458,7 +447,6 @@ def main():
     for cfg, key in CONFIGS.items():
         holes += check(cfg, key, all_bins, tests)
     holes += check_global(all_bins)
-    report_pending(all_bins)
     holes += check_logs(tests)
     holes += check_sec(tests)
     holes += check_wkdv(tests)
