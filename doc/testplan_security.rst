@@ -160,8 +160,10 @@ Not covered
   draw, but not every register: each register is read from both worlds at reset only, with every
   resource secure.
 - The thermal sources on ``irq_s_o`` are read by the thermal tests through their own path, which
-  does not sample these cover points; AVS, GOV and ENERGY fire in no test (their units have no
-  test yet), on either line. The coverage check does not count them.
+  does not sample these cover points; AVS, GOV and ENERGY fire in their units' tests, and SYS,
+  WKUP and DBG (sources 20 to 22) in the system state, timer and debug tests, which read them
+  through their own models without sampling these points; no security test makes them fire on
+  either line. The coverage check does not count them.
 - SEC_VIOL_POP: a violation executing in the aon_clk cycle right after the pop's cannot be made
   from the APB (the read holds the bus until its response); the boundary after the read is
   exercised by the first commands after it.

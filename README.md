@@ -337,7 +337,8 @@ Next release units (not part of release 1.0):
 - Security split: `top_sec_map_phone` reads the whole map from both worlds at reset and then a
   sample of each range per attribute setting (every access class a range holds, topped up to
   five words), 286 s on Phone. The security cover points are checked by `dv/cov_check.py`
-  without the thermal, AVS, GOV and ENERGY sources (see the security test plan). The model does
+  without the thermal, AVS, GOV, ENERGY, SYS, WKUP and DBG sources: no security test makes them
+  fire on either line (see the security test plan). The model does
   not predict PD_STATUS busy and mode or CLK_STATUS bits during a transition from the settled
   mode alone; no seed run reads one then.
 - AVS: `avs_abandon_phone` misses a planted fault that fails a monitor only in MEASURE (the
