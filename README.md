@@ -110,15 +110,14 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
 Each is disabled at reset, so every release 1.0 test runs with it idle. Their top-level tests are
 in `dv/tests/sec`, `dv/tests/avs`, `dv/tests/cluster` and `dv/tests/energy` beside the security
-tests of `dv/top/tests.txt`; the failing ones are listed known failures (`dv/known_failures.txt`,
-"Known issues").
+tests of `dv/top/tests.txt`; all pass on this landing (no listed known failure).
 
 - Secure and non-secure register split: PPROT[1] carried with every command, attributes per
   power domain, DVFS domain and PLL with a write-once lock, masking of split registers, violation
   record with its secure interrupt and its lossless read-and-clear (SEC_VIOL_POP, which the
   driver uses), banked interrupt registers and the lines `irq_s_o` and `irq_ns_o`. The cluster
   range and the CLUSTER source follow the cluster domain's attribute, the AVS and governor ranges
-  their DVFS domain's. No `top_sec_*` test is a listed known failure.
+  their DVFS domain's.
 - Adaptive voltage scaling (`arp_avs`) with per-monitor enables, failed monitors left out of
   later rounds, the STOPPED state and an up step of 1, 2 or 4 codes, and the hardware DVFS
   governor (`arp_dvfs_gov`), both through the DVFS controller; ring-oscillator monitor and
@@ -179,7 +178,7 @@ noted, in aon_clk cycles. Each is checked by the named test, which fails on a mi
 | Clock gate closes after the last QACCEPTn falls, output clock at or above aon_clk | 4 | 0.70 to 3.06 (625, 500 and 250 MHz outputs) | `top_clkgate_phone`, `clkrst_gate_phone` |
 | 24 domains request ON at once: last finish against the inrush bound | 1.10 x bound | 1.050 x bound | `top_inrush_phone` |
 | Back-to-back APB4 policy writes, queues with room | 0 wait states | 0 wait states | `top_apb_phone` (and a check in every test) |
-| Frequency change at fixed voltage after the divider switch | 16 | 14.72 (worst of 240 ordered ratio pairs, ratio 16 -> 15); Bring-up 10.00 | `pdt_dvfs_meas_phone` |
+| Frequency change at fixed voltage after the divider switch | 16 | 14.72 (worst of 240 ordered ratio pairs, ratio 16 -> 15); Bring-up 11.00 (ratio 4 -> 3) | `pdt_dvfs_meas_phone` |
 
 Next release target, measured the same way: a member's wake with its cluster down deasserts the
 member's QREQn within 80 aon_clk cycles plus both domains' step delays; measured 79 worst (73 to
@@ -205,25 +204,23 @@ both configurations.
 
 Verification targets (in the test command):
 
-- Line and branch coverage of `rtl/` (`dv/coverage/cov_report.py`, the report of `make coverage`,
-  run on the coverage data of this landing's `.ci/run` test run below, with the corrected
-  known-failure list): over the 336 passing tests (unit benches and Bring-up top level; the Phone
-  top-level build is not instrumented), lines 1221 of 1259 points, 97.0 %; branches 1440 of 1494,
-  96.4 % (limit 90 %); 16 points excluded in 8 entries, each with its reason
-  (`dv/coverage/exclusions.txt`). Lowest units: the unserved debug requests (`dbg`, branches
-  66.7 %) and system state controller (`sys`, 75.8 %), covered by unit benches only, and `top`
-  (83.3 %); every other unit at 94.0 % of branches or above.
+- Line and branch coverage of `rtl/` (`dv/coverage/cov_report.py`, the report of `make coverage`
+  in this landing's `.ci/run` below): over the 404 passing tests' coverage data (unit benches and
+  Bring-up top level; the Phone top-level build is not instrumented), lines 1228 of 1243 points,
+  98.8 %; branches 1447 of 1482, 97.6 % (limit 90 %); 16 points excluded in 8 entries, each with
+  its reason (`dv/coverage/exclusions.txt`). Lowest: `top` (branches 83.3 %); every unit at
+  94.6 % of branches or above.
 - `make formal`: SymbiYosys proofs, each with a cover task and each property also simulated in a
   unit bench: Q-Channel combiner, asynchronous FIFO, handshake crossing, sequencer timers and
-  inrush arbiter (3, 2 and 1 domains). All five passed on this landing (the three-domain
-  arbiter induction in 257 s).
+  inrush arbiter (3, 2 and 1 domains). All five passed in this landing's `.ci/run` (the
+  three-domain arbiter induction in 206 s).
 - `make mutants`: 30 one-line RTL faults drawn with `shuf` (15 control, 15 datapath;
   deliberate test bugs applied to copies, `dv/mutants/mutants.tsv`; M27's statement left the RTL
-  and the next line of the original draw replaced it, M31): on this landing (run after the test
-  command, below) 28 killed by their named tests (M22 in a second run after its row was brought
-  up to date), 2 proved equivalent (a SymbiYosys miter and eqy), none waived. Each named test
-  passes unmutated, run beside the mutants from a snapshot of make test's models. The next
-  release's features have no mutants yet: they are drawn at that release's closure.
+  and the next line of the original draw replaced it, M31): in this landing's `.ci/run`, 28
+  killed by their named tests, 2 proved equivalent (M17 by a SymbiYosys miter, M28 by eqy), none
+  waived, in 753 s. Each named test passes unmutated, run beside the mutants from a snapshot of
+  make test's models. The next release's features have no mutants yet: they are drawn at that
+  release's closure.
 
 Synthesis (`make synth`, Phone; OpenROAD flow for ASAP7, timed at the slow corner before
 placement, data pins only; see `doc/synthesis.rst`): on d12e0c4, the main line with the register
@@ -261,28 +258,18 @@ sequence of domain 0 passes at the pins. The layout documentation (`doc/synthesi
 cells per unit after synthesis (`make synth-units CONFIG=bringup`).
 
 `make lint test elab coverage formal mutants` by `.ci/run` in a fresh clone with an empty HOME
-on 2cddded (this landing but for its last list, README and documentation commits), on this 8-core
-machine with one `make synth` and one scratch simulation beside it: lint clean, elab clean; `make
-test` ran 353 tests (25 builds, the 12 proof tasks in the same pool) in 1,669 s: 336 passed, 17
-failed, 16 of them listed known failures and one, `energy_gov_phone`, a known failure that had
-been dropped from the list by mistake (listed again since); the functional coverage check passed
-(Phone 288/288 mode pairs, 10/10 deny positions; Bring-up 36/36, 6/6; the corner cases, the AVS,
-governor, energy, cluster and security cover points, six cluster points reported unchecked). So
-`make test` failed, and the run ended there after 28 minutes 10 seconds (exit 2). Run afterwards
-in the same clone with the corrected list, outside `.ci/run`: the coverage report passed (figures
-above), `make formal` passed (5 proofs, the three-domain arbiter induction 257 s) and `make
-mutants` killed 27 mutants and found M17 and M28 equivalent by their recorded proofs, then
-failed on one stale row, M22 (the policy unit's lines had moved); with the row's line brought up
-to date, M22 alone was killed by `top_onoff_bringup`. The whole test command in one `.ci/run`
-has not passed on this landing. Of the
-28 minutes, lint and elab ran beside the tests; three tests use most of the 900 s wall-clock limit
-(`top_sec_map_phone` and `avs_fail_phone` reach it, `pdt_dvfs_meas_avs_gov_phone` took 809 s). The
-runners now build, simulate and prove in one pool, the costliest first by `dv/test_times.txt`
-(recorded from a full run of this landing), with Verilator's run-once code at -O0: the Bring-up
-bench's line coverage set-up (one function of 13,530 lines) had not compiled at -O1 in 12 CPU
-minutes and compiles in 15 CPU seconds at -O0. The test command has not passed end to end on
-this landing: the CI time of the whole command (with coverage, formal and mutants) is not
-measured.
+on 20bf899 (this landing but for its last documentation, mutant-table line and README commits),
+on this 8-core machine with nothing else running: passed in 36 minutes 28 seconds (exit 0).
+Lint and elab clean (beside the tests); `make test` ran 404 tests (25 builds, the 12 proof tasks
+in the same pool) in 1,405 s, all passed, with no listed known failure (`dv/known_failures.txt`
+is empty); the functional coverage check passed (Phone 288/288 mode pairs, 10/10 deny positions;
+Bring-up 36/36, 6/6; the corner cases, the AVS, governor, energy, cluster, security, system
+state, timer and debug cover points); coverage, formal and mutants as above. The requirements
+aim at about 30 minutes for the whole command: the previous landing's `.ci/run` took 33.6
+minutes (2,017 s) for 353 tests; this one 36.5 minutes for 404 (45 tests of the release after
+the next added), of which the mutants are 12.5 minutes. The runners build, simulate and prove in
+one pool, the costliest first by `dv/test_times.txt` (recorded from a full run of this landing),
+with Verilator's run-once code at -O0.
 
 `make lint` (Verilator -Wall and slang on both wrappers, Verible format check, the C driver with
 -Werror) and `make elab` (Yosys: no latch, combinational loop, undriven or multiply driven net in
