@@ -279,6 +279,10 @@ either wrapper) are clean.
 
 Release 1.0 (none is a data corruption or a hang):
 
+- The test command's run time misses its aim of about 30 minutes on this 8-core machine: 36.5
+  minutes for this landing's 404 tests (best 33.6 minutes, the previous landing's 353 tests),
+  after two rounds of cuts (one pool of builds, simulations and proofs, costliest first; run-once
+  code at -O0; mutants beside their unmutated tests). The mutants take 12.5 of them.
 - The three-domain induction of the inrush arbiter's proof takes 200 s to over 15 minutes
   depending on the machine's load (limit 900 s per task); a time-out fails `make formal`.
 - The Phone top-level build is not instrumented for line coverage (its build and run time);
