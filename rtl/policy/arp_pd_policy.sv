@@ -302,21 +302,13 @@ module arp_pd_policy
       ((sys_drop_q && !sys_tgt_i.load) || deny_cmpl || abort_cmpl || fault_enter);
   assign sys_drop_o = sys_drop_q;
 
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      sys_drop_q <= 1'b0;
-    end else begin
-      sys_drop_q <= sys_drop_d;
-    end
-  end
-
   // Cluster hold as applied. A deny completed under the hold sets the own target to the settled
   // mode (ON), but the cluster unit sees the deny only through its pipeline and drops the hold
   // three cycles after the completion; the handshakes are back at zero before that, so the
   // lowered target would start the entry again at once. From the completion until the hold
   // falls the hold is therefore not applied: no attempt starts until the cluster unit has run
   // its residency count again and raised a new hold.
-  assign clu_hold   = clu_hold_i && !clu_deny_q;
+  assign clu_hold = clu_hold_i && !clu_deny_q;
   assign clu_deny_d = clu_hold_i && (clu_deny_q || deny_cmpl);
 
   // For the cover point: the hold, had it been applied, would start the entry in this cycle
@@ -325,10 +317,13 @@ module arp_pd_policy
       (clu_mode_i < own_base) && (cur_mode_q == MODE_ON) && !sys_use && !raise_i &&
       !dbg_hold_i && !emerg_off_i;
 
+  // The two drops: of the system target and of the cluster hold
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
+      sys_drop_q <= 1'b0;
       clu_deny_q <= 1'b0;
     end else begin
+      sys_drop_q <= sys_drop_d;
       clu_deny_q <= clu_deny_d;
     end
   end
