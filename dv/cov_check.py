@@ -99,7 +99,7 @@ SEC_VIOL_KINDS = ["read", "read with PSLVERR", "posted write of a secure registe
 SEC_WORLDS = ["secure", "non-secure"]
 SEC_SOURCES = ["DONE", "DENIED", "FAULT", "DEP_ERR", "INRUSH_CFG", "WAKE", "PLL", "DVFS",
                "THERM_WARN", "THERM_HOT", "THERM_CRIT", "SENSOR_FAIL", "DEVCH_TO", "FCLR_DONE",
-               "FCLR_FAIL", "SEC_VIOL", "AVS", "GOV", "CLUSTER", "ENERGY"]
+               "FCLR_FAIL", "SEC_VIOL", "AVS", "GOV", "CLUSTER", "ENERGY", "SYS", "WKUP", "DBG"]
 # (source, line): line 0 irq_s_o, 1 irq_ns_o
 SEC_LINE_POINTS = ([(k, 0) for k in (0, 1, 2, 3, 4, 5, 6, 7, 12, 13, 14, 15, 18)] +
                    [(k, 1) for k in (0, 1, 2, 5, 6, 7, 12, 13, 14, 18)])

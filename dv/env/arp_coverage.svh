@@ -31,7 +31,7 @@ class arp_coverage;
   localparam int NUM_SEC_CLS = 6;
   localparam int NUM_SEC_RES = 6;
   localparam int NUM_SEC_VIOL = 7;
-  localparam int NUM_SEC_SRC = 20;
+  localparam int NUM_SEC_SRC = 23;
   int unsigned sec_cls_hits [ NUM_SEC_CLS] [2];
   int unsigned sec_res_hits [ NUM_SEC_RES] [2];
   int unsigned sec_viol_hits[NUM_SEC_VIOL];
