@@ -67,6 +67,7 @@ Bits past NUM_PD read zero.
 Verification
 ------------
 
-Not run: no test of the feature is written yet (the top-level tests are to follow). The test bench
-ties every request low, so every existing test runs with the feature idle. The test bench's
-register model does not decode range 11.
+The unit has no bench of its own: its tests are top-level tests through the real policy units,
+sequencers and register block, with a reference model of the hold, the acknowledge and the
+events, in the wake-up timer and debug test plan (:doc:`testplan_wkup_dbg`), with what is not
+covered yet.

@@ -380,26 +380,11 @@ seen to fail the named tests:
 - the exit from SLEEP loading the current row instead of its wake row: ``sleep`` and ``rand``
   fail.
 
+The unit bench's behavioural policy unit clears its drop on the system target's ``load`` pulse,
+and its reference model takes a drop standing in a domain's load cycle as no leave and checks the
+load pulse (the text above); the seven tests of ``tests.txt`` run in ``make test``.
+
 The top-level tests of the feature (the wake latency and whole-wake targets through the real
-policy units, sequencers and arbiter, the registers through APB) are in the system state test
-plan (:doc:`testplan_sys`).
-
-The unit bench's behavioural policy unit and its reference model follow the text before the
-system target's ``load``: the behavioural unit keeps its drop across a load, and the model takes
-a drop standing in a load's cycle as a leave. On the controller with the load (a drop standing
-in the cycle of a domain's load not a leave) the ``rand`` and ``partial`` tests fail on both
-sizes (``partial``, Bring-up: cycle 38, domain 1's system target valid
-where the model has released it); ``sleep`` passes on both. The bench is to follow the current
-text.
-
-Run on the controller and policy unit with the load, through the test runner: Bring-up, every
-test of ``dv/tests/sys`` passed (moves, sleep, race, partial, wakelat, inrush, random seeds 1 and
-2), with the top-level ON/OFF, deny, dynamic deny and debug request tests; the cluster idle test
-failed as listed for its own timing. Phone: every test of ``dv/tests/sys`` passed (7 of 7).
-The controller's cover of a domain loaded again in the cycle after it left a move was reached by
-both Bring-up random seeds; the covers of a load in the cycle of a drop's rise (controller and
-policy unit) were reached by none of these tests. A fault planted in a scratch copy (the policy
-unit's drop not cleared by a load) failed both Bring-up random seeds: the policy unit's assertion
-of a drop cleared by a load, then seed 1's round 0 not reached in its bounded wait and seed 2's
-acknowledge falling at cycle 2969 with PD1 ON (the model). ``make lint`` and ``make elab``:
-clean.
+policy units, sequencers and arbiter, the registers through APB, the system state in random
+traffic) are in the system state test plan (:doc:`testplan_sys`), with what each covers and what
+is not covered yet.

@@ -274,7 +274,6 @@ W6    an event clear wins over the event in the same cycle        read data comp
                                                                   the cycle after)
 ====  ==========================================================  ====================================
 
-Run: the six tests of ``tests.txt``, and ``make lint`` and ``make elab`` with the timer at the top
-level; the results are in the landing's report. The top-level tests of the timer (through APB,
-the policy units' wake path and the interrupt lines) are not written yet; the test bench's
-register model does not know range 10 or source 21.
+Run: the six tests of ``tests.txt`` in ``make test``. The top-level tests of the timer (through
+APB, the policy units' wake path, the system state controller and the interrupt lines) are in the
+wake-up timer and debug test plan (:doc:`testplan_wkup_dbg`), with what is not covered yet.
