@@ -220,8 +220,12 @@ clears or masks what it does not want to wake on before raising the sleep reques
 DVFS domains: every load sends, for each DVFS domain k the row names, its point as a one-cycle
 request on the software request path of DVFS controller k (the governor's software input;
 with the governor enabled, the governor's decisions replace it as they replace a software
-request's). A software DVFS_REQ in the same cycle is served after it (the row's request wins
-that cycle; a later software request replaces it, as requests coalesce). The move's completion
+request's). A software DVFS_REQ written in the same aon_clk cycle as a row's request is kept and
+served after it: the row's point takes the request path in that cycle, the software point in the
+next cycle without a row request, so it replaces the row's as a later request replaces an
+earlier one (requests coalesce) and the software's point is the one that stays; a further
+DVFS_REQ before it is served supersedes it. No request is lost (``arp_dvfs_req_merge``, one per
+DVFS domain, between the two sources and the governor's software input). The move's completion
 does not wait for the DVFS domains; their status is in their own range.
 
 Sleep handshake

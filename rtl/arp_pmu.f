@@ -18,6 +18,7 @@ rtl/dvfs/arp_dvfs_regs.sv
 rtl/dvfs/arp_avs.sv
 rtl/dvfs/arp_avs_regs.sv
 rtl/dvfs/arp_dvfs_gov.sv
+rtl/dvfs/arp_dvfs_req_merge.sv
 rtl/dvfs/arp_dvfs_gov_regs.sv
 rtl/thermal/arp_ts_sampler.sv
 rtl/thermal/arp_ts_filter.sv

@@ -947,9 +947,17 @@ module arp_pmu_top
     logic     [  OPP_W-1:0]              sw_req_opp;
 
     // The system controller's request of a row's point enters by the software request's path;
-    // in a cycle with both, the row's point is taken (a later software request replaces it)
-    assign sw_req_v   = dvfs_req_valid[k] || sys_dvfs_v[k];
-    assign sw_req_opp = sys_dvfs_v[k] ? sys_dvfs_opp[k] : dvfs_req_opp[k];
+    // in a cycle with both, the row's point is taken and the software request follows it
+    arp_dvfs_req_merge u_req_merge (
+        .aon_clk_i  (aon_clk_i),
+        .aon_rst_ni (aon_rst_n),
+        .sys_valid_i(sys_dvfs_v[k]),
+        .sys_opp_i  (sys_dvfs_opp[k]),
+        .sw_valid_i (dvfs_req_valid[k]),
+        .sw_opp_i   (dvfs_req_opp[k]),
+        .req_valid_o(sw_req_v),
+        .req_opp_o  (sw_req_opp)
+    );
 
     // The controller's table: PLL setting and ratio of OPP_i, voltage code the AVS unit's
     // effective code (the OPP_i code while the AVS registers keep their reset values).
