@@ -34,6 +34,13 @@ rtl/regs/arp_regs_glb.sv
 rtl/regs/arp_regs_pd.sv
 rtl/regs/arp_regs_clkrst.sv
 rtl/regs/arp_regs.sv
+rtl/policy/arp_pd_policy_pkg.sv
+rtl/policy/arp_pd_queue.sv
+rtl/policy/arp_pd_dyn.sv
+rtl/policy/arp_pd_tgt.sv
+rtl/policy/arp_pd_start.sv
+rtl/policy/arp_pd_fsm.sv
+rtl/policy/arp_pd_sts.sv
 rtl/policy/arp_pd_policy.sv
 rtl/devch/arp_devch_slot.sv
 rtl/devch/arp_devch.sv

@@ -1,0 +1,128 @@
+// Results, events and status of the domain policy unit.
+// Function : the last result (a completion's result, DENIED for a refused fault clear, DONE for
+//            a request equal to the settled mode), the stage of the last ABORTED result, the
+//            event pulses (done, denied, fault, wake edge, fault clear done or abandoned,
+//            aborted) and the status fields to the register block.
+// Latency  : events and the last result follow their cause by one cycle (registers); the status
+//            fields are combinational from registers and inputs.
+// Handshake: evt_o fields are one-cycle pulses.
+module arp_pd_sts
+  import arp_pkg::*;
+  import arp_pd_policy_pkg::*;
+(
+    // Always-on clock and reset
+    input  logic                            aon_clk_i,
+    input  logic                            aon_rst_ni,
+    // Transition state machine: state, settled mode, outcome of the cycle, stage of the
+    // transition in EXIT when cancelled
+    input  arp_pol_st_e                     state_i,
+    input  arp_mode_e                       cur_mode_i,
+    input  arp_pol_res_t                    res_i,
+    input  arp_abort_stage_e                abort_stg_i,
+    // Effective target
+    input  arp_mode_e                       eff_tgt_i,
+    // Request queue: a request equal to the settled mode popped (pulse), and the fill level
+    input  logic                            pop_now_i,
+    input  logic             [QLEVEL_W-1:0] q_level_i,
+    // Masked wake level
+    input  logic                            wake_i,
+    // Switch sequencer response (FAULT level, fault step and code, abandoned clear)
+    input  arp_seq_rsp_t                    seq_rsp_i,
+    // Dependency matrix levels shown in the status
+    input  logic                            raise_i,
+    input  logic                            parents_ready_i,
+    // Clock controller: every clock of the domain idle-gated
+    input  logic                            clk_idle_i,
+    // Status and event pulses to the register block
+    output arp_pd_sts_t                     sts_o,
+    output arp_pd_evt_t                     evt_o
+);
+
+  `include "arp_assert.svh"
+
+  arp_result_e      last_result_q;
+  arp_result_e      last_result_d;
+  arp_abort_stage_e last_abort_q;  // stage of the last ABORTED result (status)
+  arp_abort_stage_e last_abort_d;
+  arp_pd_evt_t      evt_q;
+  arp_pd_evt_t      evt_d;
+  logic             wake_q;  // wake level of the previous cycle
+  logic             cmpl;  // a transition completes this cycle
+  logic             fault_lvl;  // sequencer reports the domain in FAULT
+
+  // Fields used by the state machine, not by the status and events
+  logic             unused_in;
+  assign unused_in = ^{res_i.mode, seq_rsp_i.result, seq_rsp_i.mode, seq_rsp_i.abort_stage};
+
+  assign cmpl      = (res_i.result != RES_NONE);
+  assign fault_lvl = seq_rsp_i.fault;
+
+  always_comb begin : p_result
+    last_result_d = last_result_q;
+    if (cmpl) last_result_d = res_i.result;
+    else if (res_i.clr_denied) last_result_d = RES_DENIED;
+    else if (pop_now_i) last_result_d = RES_DONE;
+  end
+
+  // Abort stage of the status: set by an ABORTED result, kept until the next one
+  always_comb begin : p_last_abort
+    last_abort_d = last_abort_q;
+    if (res_i.result == RES_ABORTED) last_abort_d = abort_stg_i;
+  end
+
+  always_comb begin : p_evt
+    evt_d.done    = (res_i.result == RES_DONE) || pop_now_i;
+    evt_d.denied  = (res_i.result == RES_DENIED) || res_i.clr_denied;
+    evt_d.fault   = res_i.fault;
+    evt_d.wake    = wake_i && !wake_q;
+    evt_d.aborted = (res_i.result == RES_ABORTED);
+  end
+
+  // The fault level falls only through a clear, which leaves FAULT at OFF in that cycle
+  always_comb begin : p_evt_fclr
+    evt_d.fclr_done = (state_i == ST_FAULT) && !fault_lvl && !seq_rsp_i.ack;
+    evt_d.fclr_fail = seq_rsp_i.clr_fail;
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      last_result_q <= RES_NONE;
+      last_abort_q  <= ABORT_NONE;
+      evt_q         <= '0;
+      wake_q        <= 1'b0;
+    end else begin
+      last_result_q <= last_result_d;
+      last_abort_q  <= last_abort_d;
+      evt_q         <= evt_d;
+      wake_q        <= wake_i;
+    end
+  end
+
+  assign evt_o = evt_q;
+
+  always_comb begin : p_sts
+    sts_o.cur_mode      = cur_mode_i;
+    sts_o.tgt_mode      = eff_tgt_i;
+    sts_o.busy          = (state_i != ST_IDLE) && (state_i != ST_FAULT);  // ST_FCLR counts
+    sts_o.fault         = (state_i == ST_FAULT) || fault_lvl;
+    sts_o.last_result   = last_result_q;
+    sts_o.q_level       = q_level_i;
+    sts_o.clk_idle      = clk_idle_i && (cur_mode_i == MODE_ON);
+    sts_o.fault_step    = seq_rsp_i.fault_step;
+    sts_o.fault_code    = seq_rsp_i.fault_code;
+    sts_o.raise         = raise_i;
+    sts_o.parents_ready = parents_ready_i;
+    sts_o.abort_stage   = last_abort_q;
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------------------------
+  // DONE, DENIED and ABORTED never together; a refused clear is not a completion
+  `ARP_ASSERT_EXPR(a_evt_excl, !(evt_q.done && evt_q.denied), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_evt_abort_excl, !(evt_q.aborted && (evt_q.done || evt_q.denied)), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_clr_denied_alone, !(res_i.clr_denied && cmpl), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
+
+endmodule
