@@ -7,24 +7,71 @@ One instance per power domain, in aon_clk. Behaviour at the ports: :doc:`units_p
 Structure
 ---------
 
+``arp_pd_policy`` keeps the unit's ports and instantiates six sub-modules, one per function of
+the sections below, each in its own file of ``rtl/policy/``; the types they share (the state
+machine's states ``arp_pol_st_e`` and the outcome of its cycle ``arp_pol_res_t``) are in the
+package ``arp_pd_policy_pkg``.
+
+=================  ===================================================  ==============
+Module             Function (section)                                   Lines of logic
+=================  ===================================================  ==============
+arp_pd_queue       request queue, immediate pop, software target        112
+                   ("Request queue", "Own target")
+arp_pd_dyn         dynamic target: activity, hysteresis, floor          59
+                   ("Own target")
+arp_pd_tgt         own base target, system target and its drop,         71
+                   cluster hold and its deny flag, debug hold, raise,
+                   emergency ("Cluster hold"; :doc:`units_sys_state`,
+                   "System target of a policy unit"; :doc:`units_dbg`)
+arp_pd_start       start rule, ``need_on_o``, ``is_on_o``, emergency    82
+                   retry count ("Start rule and dependency outputs",
+                   "Emergency OFF")
+arp_pd_fsm         transition state machine, abort (pending abort and   359
+                   the sequencer's cancel), fault clear, request flops
+                   ("Transition state machine", "Abort")
+arp_pd_sts         last result, last abort stage, event pulses, status  90
+                   ("Status")
+arp_pd_policy      ports, the queue flush, the instances, the checks    195
+                   across sub-modules
+arp_pd_policy_pkg  package: ``arp_pol_st_e``, ``arp_pol_res_t``         17
+=================  ===================================================  ==============
+
+Lines of logic: lines that are neither blank nor comments (ports, declarations, logic and
+assertions). The split moved every register and expression unchanged; the old single-module
+``arp_pd_policy`` (626 such lines) and the new hierarchy were proved equivalent (below, "What
+was run").
+
 ::
 
-   push_i --> request queue (QDEPTH x arp_mode_e) --head--+
-                                                          v
-   cfg_i.floor, dev_act_i, wake_i --> act_lvl --> dynamic target (hold + hysteresis counter)
-                                                          |
-                      own target = dyn_en ? dynamic : (queue head, or last popped mode)
-                      clu_hold_i: own target = min(own target, clu_mode_i)
-                      effective target = raise_i ? ON : own target
-                                                          |
-   parents_ready_i, children_clear_i, is_on (last cycle) --> start --> transition FSM
-                                                          |      |        |
-                                      need_on_o, is_on_o   devch_req_o  seq_req_o --> sts_o, evt_o
+   push_i --> arp_pd_queue (QDEPTH x arp_mode_e, software target) --own_sw--+
+                                                                            v
+   cfg_i.floor, dev_act_i, wake_i --> arp_pd_dyn (hold + hysteresis) --own_dyn--> arp_pd_tgt
+                      own base = dyn_en ? dynamic : software
+                      own target = system target (valid, not dropped), else
+                                   min(own base, clu_mode_i) under the applied cluster hold
+                      effective target = emergency ? OFF : (dbg_hold_i or raise_i) ? ON : own
+                                                                            |
+   parents_ready_i, children_clear_i, is_on (last cycle) --> arp_pd_start --start--> arp_pd_fsm
+                                                   |                            |      |
+                                        need_on_o, is_on_o             devch_req_o  seq_req_o
+                                                                                |
+                       outcome (result, FAULT entry, refused clear, next settled mode)
+                       --> arp_pd_queue, arp_pd_dyn, arp_pd_tgt, arp_pd_start, arp_pd_sts
+                                                                                v
+                                                                  arp_pd_sts --> sts_o, evt_o
+
+The state machine's outcome of a cycle (``arp_pol_res_t``: the result of a transition that
+completes, RES_NONE when none does; FAULT entry; a fault clear's refused entry; the settled mode
+of the next cycle) is the one signal that goes back from ``arp_pd_fsm`` to the target
+sub-modules: a DENIED or ABORTED result resets the software target and the dynamic hysteresis
+to the settled mode, a FAULT sets the software target to OFF, all three drop the system target,
+a DENIED result under the cluster hold sets the hold's deny flag, and a DENIED result during an
+emergency loads the retry count.
 
 Every decision is combinational from registers and registered inputs and lands in a flop: the
 request flops, the state, the settled mode, the event pulses. ``need_on_o`` and ``is_on_o`` are
 combinational from this unit's registers and the registered inputs; the dependency matrix
-registers them.
+registers them. The sub-module boundaries add no register and no cycle.
 
 Request queue
 -------------
@@ -289,9 +336,10 @@ thermal manager's emergency sequence (``arp_emg_pd_t``: the domain's bit of ``of
 
 - ``eff_tgt`` = OFF while ``emerg_off_i`` is high, ahead of ``raise_i`` and the own target; so
   ``is_on_o`` is low and no transition starts towards ON.
-- ``q_flush`` = ``dyn_en`` OR ``emerg_off_i``: the queue pointers and count are cleared every
-  cycle, pushes are accepted and dropped, nothing pops; the software target register and the
-  dynamic held target follow the settled mode.
+- ``q_flush`` = ``dyn_en`` OR ``emerg_off_i`` OR ``frozen_i`` OR the system target's ``valid``
+  (formed in ``arp_pd_policy``, taken by ``arp_pd_queue`` and ``arp_pd_fsm``): the queue
+  pointers and count are cleared every cycle, pushes are accepted and dropped, nothing pops;
+  the software target register and the dynamic held target follow the settled mode.
 - The start rule is unchanged apart from the retry wait: a transition in progress completes; a
   domain in FAULT stays in FAULT; leaving ON waits for ``children_clear_i`` and for ``is_on_o``
   low in the previous cycle. ``need_on_o`` keeps its definition: with the target OFF it is high
@@ -356,6 +404,21 @@ emergency, a start only towards OFF, the queue empty and a start only with the r
 zero. Known-value checks on the requests, the dependency outputs, status and events. Cover points
 of the abort (``ARP_COVER``): :doc:`uarch_cluster`.
 
+Each check sits in the sub-module whose signals it reads: the queue's in ``arp_pd_queue``, the
+handshakes, the fault clear and the abort in ``arp_pd_fsm``, the dependency rule, the emergency's
+start and retry checks and the trip in ``arp_pd_start``, the cluster hold's mode and the system
+target's drop in ``arp_pd_tgt``, the events in ``arp_pd_sts``; ``arp_pd_policy`` keeps those that
+span sub-modules (the deny under the hold, and the queue flush during an emergency and while
+the system target is valid). The emergency's and the system target's queue checks now read:
+the flush is on (``arp_pd_policy``) and, while flushed, the queue's next fill level is zero
+(``a_flush_empty`` in ``arp_pd_queue``). Checks added with the split: a completion that pops
+the head finds the queue non-empty (``a_head_done``); the hysteresis count never reaches all
+ones, so it never wraps (``a_hyst_no_wrap``), and is zero in the cycle after dynamic mode is off
+(``a_hyst_off``); a refused fault clear is never a completion in the same cycle
+(``a_clr_denied_alone``). The cover points keep their names, in ``arp_pd_fsm`` (the abort),
+``arp_pd_tgt`` (the system target's drop, the deny under the hold and the hold's fall after it)
+and ``arp_pd_policy`` (``c_clu_deny_blocked``).
+
 What was run
 ------------
 
@@ -392,3 +455,19 @@ point of no return (DONE, then back up). Its tests are not written by this chang
 The deny under the cluster hold (``clu_deny_q``): ``make lint`` and ``make elab`` on both
 configurations, and the top-level tests listed in :doc:`uarch_cluster` ("What was run"), with the
 scratch probe's trace of a deny under the hold there.
+
+The split into sub-modules (no change of function, the same port list): eqy (strategy sat,
+depth 5) of the old single-module ``arp_pd_policy`` against the new hierarchy, both read with
+``SYNTHESIS`` defined (so without the assertions) and flattened, the new sub-modules' registers
+matched to the old ones by name: equivalent for ``QDEPTH`` 2 (Bring-up, 95 partitions) and 4
+(Phone, 97 partitions), every output and register of the unit among the proved partitions; the
+same check fails on a one-line fault planted in a scratch copy of ``arp_pd_sts`` (the last
+result of an immediate pop set to DENIED). The proof's configuration and the old module stayed
+outside the repository. ``make lint`` and ``make elab`` on both configurations; Verilator
+-Wall and slang of ``arp_pd_policy`` alone with ``QDEPTH`` 1 and 8. No unit bench includes the
+policy unit. Top-level tests, all passed: on Bring-up 72 (the power tests of ``dv/top`` and
+``dv/tests/power``, the cluster, system-state, wake-up timer and debug tests and the
+emergency tests of ``dv/tests/pdt``; wake latency 28 cycles, cluster wake latency 67, system
+wake latency 28, system inrush 1.006 x bound, as before); on Phone 10 (top_onoff, top_wakelat
+34 cycles, top_dyn_act, top_deny, top_fclr, top_cluster_lat 79 cycles, top_cluster_stage,
+top_sys_moves, top_dbg_entry, top_dbg_dyn).

@@ -343,7 +343,6 @@ Next release units (not part of release 1.0):
 - Energy counters: counter saturation (about 16.8 million cycles) is not tested; a budget group's
   window energy shows the energy of secure domains in it to the owner of its DVFS domain (the
   register section's rule).
-- The domain policy unit (`arp_pd_policy`) is at about 600 lines of logic.
 
 Release after the next (not part of either release): not tested at the top level: an abort,
 a FAULT or the thermal emergency during a system move, the non-secure interrupt line as a wake
