@@ -456,18 +456,20 @@ The deny under the cluster hold (``clu_deny_q``): ``make lint`` and ``make elab`
 configurations, and the top-level tests listed in :doc:`uarch_cluster` ("What was run"), with the
 scratch probe's trace of a deny under the hold there.
 
-The split into sub-modules (no change of function, the same port list): eqy (strategy sat,
-depth 5) of the old single-module ``arp_pd_policy`` against the new hierarchy, both read with
-``SYNTHESIS`` defined (so without the assertions) and flattened, the new sub-modules' registers
-matched to the old ones by name: equivalent for ``QDEPTH`` 2 (Bring-up, 95 partitions) and 4
-(Phone, 97 partitions), every output and register of the unit among the proved partitions; the
-same check fails on a one-line fault planted in a scratch copy of ``arp_pd_sts`` (the last
-result of an immediate pop set to DENIED). The proof's configuration and the old module stayed
-outside the repository. ``make lint`` and ``make elab`` on both configurations; Verilator
--Wall and slang of ``arp_pd_policy`` alone with ``QDEPTH`` 1 and 8. No unit bench includes the
-policy unit. Top-level tests, all passed: on Bring-up 72 (the power tests of ``dv/top`` and
-``dv/tests/power``, the cluster, system-state, wake-up timer and debug tests and the
-emergency tests of ``dv/tests/pdt``; wake latency 28 cycles, cluster wake latency 67, system
-wake latency 28, system inrush 1.006 x bound, as before); on Phone 10 (top_onoff, top_wakelat
-34 cycles, top_dyn_act, top_deny, top_fclr, top_cluster_lat 79 cycles, top_cluster_stage,
-top_sys_moves, top_dbg_entry, top_dbg_dyn).
+The split into sub-modules (no change of function, the same port list): eqy (strategy sat, depth 5)
+of the old single-module ``arp_pd_policy`` against the new hierarchy, both read with ``SYNTHESIS``
+defined (so without the assertions) and flattened, the new sub-modules' registers matched to the old
+ones by name: equivalent for ``QDEPTH`` 2 (Bring-up, 95 partitions) and 4 (Phone, 97 partitions),
+and also for 1 and 8, every output and register of the unit among the proved partitions; the same
+check fails on a one-line fault planted in a scratch copy of ``arp_pd_sts`` (the last result of an
+immediate pop set to DENIED). The proof's configuration and the old module stayed outside the
+repository. ``make lint`` and ``make elab`` on both configurations; Verilator -Wall and slang of
+``arp_pd_policy`` alone with ``QDEPTH`` 1 and 8. No unit bench includes the policy unit. Top-level
+tests, all passed: on Bring-up 72 (the power tests of ``dv/top`` and ``dv/tests/power``, the
+cluster, system-state, wake-up timer and debug tests and the emergency tests of ``dv/tests/pdt``;
+wake latency 28 cycles, cluster wake latency 67, system wake latency 28, system inrush 1.006 x
+bound, as before); on Phone 10 (top_onoff, top_wakelat 34 cycles, top_dyn_act, top_deny, top_fclr,
+top_cluster_lat 79 cycles, top_cluster_stage, top_sys_moves, top_dbg_entry, top_dbg_dyn). Mutant
+M22, whose statement moved to ``arp_pd_fsm`` (``dv/mutants/run_mutants.py M22``): killed by
+top_onoff_bringup, which passes unmutated; the queue's new ``a_head_done`` fires first, the test's
+register model check after it.
