@@ -103,6 +103,9 @@ SEC_SOURCES = ["DONE", "DENIED", "FAULT", "DEP_ERR", "INRUSH_CFG", "WAKE", "PLL"
 # (source, line): line 0 irq_s_o, 1 irq_ns_o
 SEC_LINE_POINTS = ([(k, 0) for k in (0, 1, 2, 3, 4, 5, 6, 7, 12, 13, 14, 15, 18)] +
                    [(k, 1) for k in (0, 1, 2, 5, 6, 7, 12, 13, 14, 18)])
+# The thermal sources (secure only) and AVS, GOV and ENERGY on both lines: sec_src_dvfs
+SEC_LINE_POINTS += [(8, 0), (9, 0), (10, 0), (11, 0), (16, 0), (16, 1), (17, 0), (17, 1),
+                    (19, 0), (19, 1)]
 LOGS = ROOT / "build" / "test" / "logs"
 # Cluster cover points no passing test reaches yet (each with its reason in the README's known
 # issues): reported, not checked, until then. None: every point of the cluster test plan is
