@@ -46,12 +46,14 @@ Tests
 -----
 
 Every test is listed as ``top_<test>_phone`` and ``top_<test>_bringup``, in ``dv/top/tests.txt``
-(``sec_pop`` in ``dv/tests/sec/tests.txt``). A test fails at once if the security range answers
-PSLVERR (the split is not integrated). Each test bounds every phase of its stimulus with its own
-cycle watchdog, sized from the phase (40 aon_clk cycles per register access plus 1000; a settled
-state: the wait's own timeout plus 2000; the PLL bring-up: 200 status polls per PLL; the DVFS,
-fault and thermal-trip waits: their poll limits), which ends a hang with "WATCHDOG: <test>: no
-progress within the bound of the phase waiting for <what>".
+(``sec_pop`` and ``sec_src_dvfs`` in ``dv/tests/sec/tests.txt``). A test fails at once if the
+security range answers PSLVERR (the split is not integrated). Each test bounds every phase of its
+stimulus with its own cycle watchdog, sized from the phase (40 aon_clk cycles per register access
+plus 1000; a settled state: the wait's own timeout plus 2000; the PLL bring-up: 200 status polls
+per PLL; the DVFS, fault and thermal-trip waits: their poll limits; a wait for a unit's event: the
+cycles its stimulus gives, twice a window or three sample periods with their timeouts, plus
+margin), which ends a hang with "WATCHDOG: <test>: no progress within the bound of the phase
+waiting for <what>".
 
 ==========  ========================================================================================
 Test        What it covers
@@ -125,6 +127,39 @@ sec_pop     SEC_VIOL_POP, the record's read and clear: 40 rounds of non-secure v
             pending. Fails at once if the register is not mapped.
 ==========  ========================================================================================
 
+The interrupt sources of the thermal manager and of the DVFS domains' units:
+
+============  ======================================================================================
+Test          What it covers
+============  ======================================================================================
+sec_src_dvfs  THERM_WARN, THERM_HOT, THERM_CRIT, SENSOR_FAIL, AVS, GOV and ENERGY, each made to fire
+              for a known instance by the event its unit's section gives, with every IRQ_EN bit set
+              in both banks; each time the unit's event register is read against the bits that
+              event sets (and the unit's status where it is cheap), then the event register is
+              cleared (the pending bit stays), both banks' IRQ_RAW and IRQ_STATUS are compared with
+              the interrupt model and the source's bit with the table's rule (the bank of the
+              instance's attribute, the secure bank only for a secure-only source), both lines at
+              the pins; then a clear from the other world (nothing cleared; a non-secure one in a
+              secure-only bit is a violation) and one from the owning world (cleared), each read
+              again. Two rounds: DVFS domain 0 secure, then DVFS domain 1 (Bring-up: domain 0
+              again, its attribute flipped) non-secure, the other DVFS domains of the opposite
+              attribute, every write to the domain's units from its owning world. AVS: the loop
+              enabled with no monitor taking part (STOPPED, event none). GOV: every window a down
+              decision (thresholds 0x1FF) with minimum and maximum point 1, so the first window
+              requests point 1 from 0 (event request, GOV_STATUS last point 1) and no later one
+              does; the DVFS steps to 1 and back fire DVFS. ENERGY: budget 0, a group of one
+              domain in OFF with an OFF weight of 1, windows of 2^8 cycles: the first window is
+              over the budget and lowers the throttle cap (R = 0, event LOWERED only; the throttle
+              disabled before the second window's decision). Thermal, with every resource
+              non-secure: sensor 0 (one sample per average, the reset thresholds) above warm
+              (warm enter), above hot (hot enter, no warm event), the last sensor not answering
+              within the sample timeout (failed, TH_STATUS failed bit; then a late answer and a
+              disable clear the flag with no event), sensor 0 above critical (critical, then the
+              emergency with TH_EMG_MASK zero and every DVFS domain at point 0: started, DVFS at
+              lowest, masked domains OFF and the trip, ``thermtrip_o`` high, TH_STATUS critical
+              sensor 0, neither by timeout nor by TH_TRIG); a power-on reset ends the trip.
+============  ======================================================================================
+
 Cover points
 ------------
 
@@ -136,14 +171,16 @@ secure field of a split register, a one in a secure-only source bit of IRQ_RAW);
 source on each line it can reach: every source of the release on ``irq_s_o``, and every source
 that is not secure only on ``irq_ns_o``. An access counts when it is predicted (decode errors do not
 count); a source counts on a line when a read of that bank's IRQ_RAW or IRQ_STATUS shows it
-pending where the model predicts it. The thermal sources are secure only; the thermal tests of
-:doc:`testplan_pll_dvfs_thermal` read them in the secure bank.
+pending where the model predicts it. The thermal sources are secure only; ``sec_src_dvfs`` reads
+them in both banks (the thermal tests of :doc:`testplan_pll_dvfs_thermal` read them in the secure
+bank through their own path, which does not sample these points).
 
 ``dv/cov_check.py`` checks these points over the passing top-level tests of both configurations,
 from each test's COVERAGE lines, and fails naming every hole: every access class and every
 resource class by each world, every violation kind, and the sources DONE, DENIED, FAULT, WAKE,
 PLL, DVFS, DEVCH_TO, FCLR_DONE, FCLR_FAIL and CLUSTER on both lines and DEP_ERR, INRUSH_CFG and
-SEC_VIOL on ``irq_s_o``. The thermal sources and AVS, GOV and ENERGY are not among them (below).
+SEC_VIOL on ``irq_s_o``, THERM_WARN, THERM_HOT, THERM_CRIT and SENSOR_FAIL on ``irq_s_o`` and AVS,
+GOV and ENERGY on both lines (``sec_src_dvfs``). SYS, WKUP and DBG are not among them (below).
 
 Not covered
 -----------
@@ -152,18 +189,28 @@ Not covered
   read of the same address) is not measured.
 - An attribute change's effect on a line is checked cycle by cycle only in ``sec_attr`` (one
   pending bit); elsewhere the lines are compared after the commands issued have executed.
-- The sources kept by the interrupt model (WAKE, PLL, DVFS, DEVCH_TO, FCLR_DONE, FCLR_FAIL,
-  INRUSH_CFG) are predicted only where a test makes them fire for known instances (the PLL
-  bring-up of the default setup: every PLL's locked event; the wake of ``sec_random``: every
-  domain whose PD_WAKE_MASK routes the input); in the random test's rounds they do not fire.
+- The sources kept by the interrupt model (WAKE, PLL, DVFS, THERM_WARN, THERM_HOT, THERM_CRIT,
+  SENSOR_FAIL, DEVCH_TO, FCLR_DONE, FCLR_FAIL, INRUSH_CFG, AVS, GOV, ENERGY) are predicted only
+  where a test makes them fire for known instances (the PLL bring-up of the default setup: every
+  PLL's locked event; the wake of ``sec_random``: every domain whose PD_WAKE_MASK routes the
+  input; the events of ``sec_src_dvfs``); in the random test's rounds they do not fire, and the
+  emergency of ``sec_random`` (by TH_TRIG) is not followed by a read of the banks.
+- ``sec_src_dvfs`` makes one event of each source: not AVS's limit, timeout and bound, a governor
+  request by an up decision, ENERGY's FLOOR and RAISED, the warm and hot leave events, nor the
+  emergency started by TH_TRIG (each sets the same pending bit, by the interrupt table); two
+  instances of one of these sources are never pending at once, and on Phone DVFS domains 2 and 3
+  make no event.
+- The interrupt model sets SEC_VIOL's pending bit at the violation; the register block sets it in
+  the cycle after the violation's execute cycle (microarchitecture, security range), so a read of
+  IRQ_RAW executing right behind a violating posted write reads it clear. ``sec_src_dvfs`` puts a
+  read between the two (its first Bring-up run, without it, failed on that bit); no test compares
+  that cycle.
 - After the attribute settings ``sec_map`` reaches each access class of each range in every
   draw, but not every register: each register is read from both worlds at reset only, with every
   resource secure.
-- The thermal sources on ``irq_s_o`` are read by the thermal tests through their own path, which
-  does not sample these cover points; AVS, GOV and ENERGY fire in their units' tests, and SYS,
-  WKUP and DBG (sources 20 to 22) in the system state, timer and debug tests, which read them
-  through their own models without sampling these points; no security test makes them fire on
-  either line. The coverage check does not count them.
+- SYS, WKUP and DBG (sources 20 to 22) fire in the system state, timer and debug tests, which
+  read them through their own models without sampling these points; no security test makes them
+  fire on either line. The coverage check does not count them.
 - SEC_VIOL_POP: a violation executing in the aon_clk cycle right after the pop's cannot be made
   from the APB (the read holds the bus until its response); the boundary after the read is
   exercised by the first commands after it.
@@ -236,3 +283,25 @@ per pass is smaller), and ``sec_pop`` and ``sec_random`` seed 2 failed on the en
 before the fixes. Not run: the coverage check over a full test run (``sec_map`` alone reaches
 every access class and resource class by each world and every violation kind on both
 configurations).
+
+``sec_src_dvfs`` (added after those runs), run on the main line's RTL with no RTL change: passes
+on both configurations, Bring-up in 2 s (4,109 aon_clk cycles, 386 APB transfers), Phone in 31 s
+(4,297 cycles, 455 transfers). Each run reaches every pair the coverage check gained: THERM_WARN,
+THERM_HOT, THERM_CRIT and SENSOR_FAIL on ``irq_s_o``, AVS, GOV and ENERGY on both lines (the
+check's security part, run on the two logs alone, names none of them). Its first Bring-up run
+failed on the test's side twice: the governor's down run needed four windows (GOV_HYST's reset
+value), which the test now sets to one, and the SEC_VIOL timing under "Not covered".
+
+Faults planted in a scratch copy of the RTL, one at a time, each caught by ``sec_src_dvfs``:
+
+- ENERGY dropped from the DVFS domains' resource class of the interrupt sources (the package's
+  ``arp_irq_res``; ENERGY then counts as secure only): Bring-up fails with 12 errors (ENERGY of
+  the non-secure DVFS domain 0 read in the secure bank and absent from the non-secure one, on
+  ``irq_s_o`` instead of ``irq_ns_o``), Phone with 8 (ENERGY of the non-secure DVFS domain 1
+  absent from the non-secure bank, ``irq_ns_o`` low).
+- THERM_HOT's pending bit set by the thermal range's failed event in place of its hot event (the
+  global register file's source table): Bring-up fails with 18 errors (THERM_HOT not pending after
+  the hot enter, then pending after the sensor failure). Not run on Phone.
+
+Also run on this branch: ``sec_irq``, ``sec_attr`` and ``sec_pop`` on Bring-up (pass). Not run:
+the coverage check over a full test run, and the other security tests.

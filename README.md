@@ -328,8 +328,9 @@ Next release units (not part of release 1.0):
 - Security split: `top_sec_map_phone` reads the whole map from both worlds at reset and then a
   sample of each range per attribute setting (every access class a range holds, topped up to
   five words), 286 s on Phone. The security cover points are checked by `dv/cov_check.py`
-  without the thermal, AVS, GOV, ENERGY, SYS, WKUP and DBG sources: no security test makes them
-  fire on either line (see the security test plan). The model does
+  without the SYS, WKUP and DBG sources: no security test makes them fire on either line (see the
+  security test plan); `top_sec_src_dvfs_*` makes the thermal sources fire on `irq_s_o` and AVS,
+  GOV and ENERGY on both lines, checked against the interrupt model. The model does
   not predict PD_STATUS busy and mode or CLK_STATUS bits during a transition from the settled
   mode alone; no seed run reads one then.
 - AVS: `avs_abandon_phone` misses a planted fault that fails a monitor only in MEASURE (the
