@@ -121,14 +121,21 @@ CLUSTER_STAGES = ["DEVCH", "CLK_STOP", "ISO", "SAVE", "RST"]
 LOG_WKDV_RE = re.compile(r"^COVERAGE (\S+) wkup oneshot (\d+) periodic (\d+) past (\d+) "
                          r"catchup (\d+) carry_read (\d+) carry_pair (\d+) ns_match (\d+) "
                          r"attr_mask (\d+); dbg off (\d+) entry (\d+) swoff (\d+) dyn (\d+) "
-                         r"emerg (\d+)$")
+                         r"emerg (\d+) sleep (\d+) sysentry (\d+) clu_dom (\d+) "
+                         r"clu_mem (\d+) fault (\d+) fault_in (\d+) fclr (\d+)$")
 WKDV_POINTS = ["timer one-shot match", "timer periodic match", "timer late match (value in the "
                "past)", "timer catch-up run", "timestamp LO read in the cycle after a carry",
                "timestamp pair read across a carry", "match of a non-secure comparator",
                "wake mask bit dropped by the attribute", "debug request on a domain in OFF",
                "debug request during an entry from ON", "software request below ON under the "
                "debug hold", "debug request under dynamic mode",
-               "debug acknowledge fall to the emergency"]
+               "debug acknowledge fall to the emergency",
+               "debug request during system sleep (row mode below ON)",
+               "sleep entry with a debug request on a domain the row takes below ON",
+               "debug request on a cluster domain under its cluster hold",
+               "debug request on a member with its cluster domain held",
+               "debug request on a domain in FAULT", "FAULT entered under the debug hold",
+               "FAULT cleared under the debug hold"]
 LOG_CFG_RE = re.compile(r"^TEST \S+ configuration (\S+)$")
 # System power-state controller (arp_ref_sys::cov_line), per configuration: every row reached by
 # a move or an exit, entered as the sleep row and left by a wake; each wake cause; each partial

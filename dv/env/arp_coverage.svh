@@ -329,7 +329,20 @@ class arp_coverage;
               dbg.c_off,
               dbg.c_entry,
               $sformatf(
-                  "swoff %0d dyn %0d emerg %0d", dbg.c_swoff, dbg.c_dyn, dbg.c_emerg
+                  "swoff %0d dyn %0d emerg %0d %s",
+                  dbg.c_swoff,
+                  dbg.c_dyn,
+                  dbg.c_emerg,
+                  $sformatf(
+                      "sleep %0d sysentry %0d clu_dom %0d clu_mem %0d %s",
+                      dbg.c_sleep,
+                      dbg.c_sysentry,
+                      dbg.c_clu_dom,
+                      dbg.c_clu_mem,
+                      $sformatf(
+                          "fault %0d fault_in %0d fclr %0d", dbg.c_fault, dbg.c_fault_in, dbg.c_fclr
+                      )
+                  )
               )
           )
       );

@@ -39,6 +39,7 @@ class arp_env;
     model.wk        = new(pmu_vif);
     model.dbg       = new(pmu_vif, regs);
     model.dbg.mon   = mon;
+    model.dbg.m     = model;
     cov.wk          = model.wk;
     cov.dbg         = model.dbg;
     sec             = new(this);

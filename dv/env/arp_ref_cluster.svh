@@ -282,6 +282,8 @@ class arp_ref_cluster;
   // The own target of d may ask for ON now (dynamic mode, or a software request or target).
   function bit want_up_now(int unsigned d);
     if (m.dyn.maybe_on(d) && m.dyn.cur_out[d][3]) return 1'b1;
+    // A debug hold is an effective target of ON (debug power requests section)
+    if (m.dbg.hold_maybe(d, m.now)) return 1'b1;
     foreach (m.doms.hyp[d][j]) begin
       arp_dom_hyp h;
       h = m.doms.hyp[d][j];

@@ -16,6 +16,17 @@
 //   APB value of each read (split: a non-secure read sees only the fields of non-secure domains).
 // The hold is also given to the power reference model, as a raise of the domain to ON
 // (hold_sure, hold_maybe), with the times of its edges at the pins' cycle count.
+// Power under the hold (the section's rule that nothing below the emergency removes the domain's
+// power while the request is high): a transition of d whose record opened at the pins with the
+// hold high for four cycles or more (so started under it: a transition in progress at the rise
+// completes first) must not turn off a logic or RAM switch segment of d while the hold stays
+// high, unless the emergency requested d OFF or d was in FAULT (a software fault clear ends at
+// OFF) since the hold rose.
+// Cover points of the composition with the other units, from the system and cluster models: a
+// request rising while the system is asleep on a domain whose row mode is below ON; a sleep entry
+// starting with the hold high on a domain the sleep row takes below ON; a request rising on a
+// domain a cluster may hold, and on a member of a cluster whose domain may be held; a request
+// rising on a domain in FAULT, FAULT entered under the hold, a FAULT cleared under the hold.
 class arp_ref_dbg;
   localparam logic [9:0] OFF_REQ = 10'h000;
   localparam logic [9:0] OFF_ACK = 10'h004;
@@ -32,6 +43,7 @@ class arp_ref_dbg;
 
   virtual arp_pmu_intf vif;
   arp_pin_monitor mon;
+  arp_ref_model m;  // the power model (system and cluster models), for the cover points
   arp_reg_model regs;
   longint t;  // cycles since the unit's reset release
   bit run;
@@ -78,22 +90,47 @@ class arp_ref_dbg;
   int unsigned c_swoff;  // software asked for a mode below ON under the hold
   int unsigned c_dyn;  // a request rose on a domain in dynamic mode
   int unsigned c_emerg;  // the acknowledge fell to the emergency
+  int unsigned c_sleep;  // a request rose with the system asleep, the row's mode below ON
+  int unsigned c_sysentry;  // a sleep entry started with the hold high, the row's mode below ON
+  int unsigned c_clu_dom;  // a request rose on a cluster domain that may be held
+  int unsigned c_clu_mem;  // a request rose on a member whose cluster domain may be held
+  int unsigned c_fault;  // a request rose on a domain in FAULT
+  int unsigned c_fault_in;  // FAULT entered under the hold
+  int unsigned c_fclr;  // FAULT cleared under the hold
+  // Power under the hold
+  arp_dom_record last_rec[NUM_PD];
+  bit rec_held[NUM_PD];  // the open record started under the hold
+  bit excused[NUM_PD];  // emergency or FAULT since the hold rose
+  logic [NUM_PD-1:0] p_fault;
+  int p_sys_st;
 
   function new(virtual arp_pmu_intf vif, arp_reg_model regs);
-    this.vif  = vif;
-    this.regs = regs;
-    n_errors  = 0;
-    max_print = 50;
-    c_off     = 0;
-    c_entry   = 0;
-    c_swoff   = 0;
-    c_dyn     = 0;
-    c_emerg   = 0;
+    this.vif   = vif;
+    this.regs  = regs;
+    n_errors   = 0;
+    max_print  = 50;
+    c_off      = 0;
+    c_entry    = 0;
+    c_swoff    = 0;
+    c_dyn      = 0;
+    c_emerg    = 0;
+    c_sleep    = 0;
+    c_sysentry = 0;
+    c_clu_dom  = 0;
+    c_clu_mem  = 0;
+    c_fault    = 0;
+    c_fault_in = 0;
+    c_fclr     = 0;
     for (int d = 0; d < NUM_PD; d++) begin
       hold_rise_t[d] = NEVER;
       hold_fall_t[d] = NEVER;
+      last_rec[d]    = null;
+      rec_held[d]    = 1'b0;
+      excused[d]     = 1'b0;
     end
-    now = 0;
+    p_fault  = '0;
+    p_sys_st = 0;
+    now      = 0;
     reset();
   endfunction
 
@@ -203,6 +240,8 @@ class arp_ref_dbg;
       ack = ack_n;
     end
     compare(hold);
+    held_power(hold);
+    compose_cover(hold);
     // Inputs of this cycle
     for (int d = 0; d < NUM_PD; d++) begin
       on[d] = vif.pd_cur_mode[d] == 2'd3 && vif.pd_busy[d] === 1'b0 && vif.pd_fault[d] === 1'b0;
@@ -214,6 +253,7 @@ class arp_ref_dbg;
       end
       if (!hold[d] && p_hold[d]) hold_fall_t[d] = now;
     end
+    for (int d = 0; d < NUM_PD; d++) p_fault[d] = vif.pd_fault[d] === 1'b1;
     req2    = req1;
     req1    = vif.dbg_req;
     pp_hold = p_hold;
@@ -225,6 +265,70 @@ class arp_ref_dbg;
     p_addr  = vif.ur_addr[1];
     p_strb  = vif.ur_strb[1];
     p_wdata = vif.ur_wdata[1];
+  endfunction
+
+  // Power under the hold: no switch segment of d turned off by a transition started under it.
+  function void held_power(logic [NUM_PD-1:0] hold);
+    if (mon == null || !mon.active) return;
+    for (int d = 0; d < NUM_PD; d++) begin
+      if (!hold[d]) begin
+        excused[d]  = 1'b0;
+        rec_held[d] = 1'b0;
+        continue;
+      end
+      if (vif.emg_off[d] !== 1'b0 || vif.pd_fault[d] !== 1'b0 || p_emg[d] || p_fault[d]) begin
+        excused[d] = 1'b1;
+      end
+      if (mon.rec[d] != null && mon.rec[d] != last_rec[d]) begin
+        rec_held[d] = p_hold[d] && hold_rise_t[d] + 4 <= mon.rec[d].t_open;
+      end
+      if (rec_held[d] && !excused[d] &&
+          ((mon.p_lgc_en[d] & ~mon.c_lgc_en[d]) != 0 || (mon.p_ram_en[d] & ~mon.c_ram_en[d]) != 0))
+          begin
+        fail($sformatf(
+             {
+               "PD%0d: SAFETY: a switch segment turned off under the debug request ",
+               "(logic %b->%b, RAM %b->%b, hold since cycle %0d)"
+             },
+             d,
+             mon.p_lgc_en[d],
+             mon.c_lgc_en[d],
+             mon.p_ram_en[d],
+             mon.c_ram_en[d],
+             hold_rise_t[d]
+             ));
+      end
+      if (mon.rec[d] == null) rec_held[d] = 1'b0;
+      last_rec[d] = mon.rec[d];
+    end
+  endfunction
+
+  // Cover points of the debug hold with the system state, the cluster hold and FAULT.
+  function void compose_cover(logic [NUM_PD-1:0] hold);
+    int st;
+    if (m == null) return;
+    st = m.sys.st;
+    for (int d = 0; d < NUM_PD; d++) begin
+      if (hold[d] && !p_hold[d]) begin
+        if (st == arp_ref_sys::ST_SLEEP && m.sys.act[d] && m.sys.tgt[d] < 3) c_sleep++;
+        if (vif.pd_fault[d] === 1'b1) c_fault++;
+        if (m.clu.hold_now(d) != -1) c_clu_dom++;
+        for (int k = 0; k < NUM_CLUSTER; k++) begin
+          logic [31:0] ctl;
+          logic [31:0] mem;
+          ctl = m.clu.c_new[k][0];
+          mem = m.clu.c_new[k][1];
+          if (ctl[0] && mem[d] && ctl[12:8] < NUM_PD && m.clu.hold_now(int'(ctl[12:8])) != -1)
+            c_clu_mem++;
+        end
+      end
+      if (hold[d] && p_hold[d] && vif.pd_fault[d] === 1'b1 && !p_fault[d]) c_fault_in++;
+      if (hold[d] && p_hold[d] && vif.pd_fault[d] === 1'b0 && p_fault[d]) c_fclr++;
+      if (st == arp_ref_sys::ST_ENTER && p_sys_st != arp_ref_sys::ST_ENTER && hold[d] &&
+          m.sys.act[d] && m.sys.tgt[d] < 3)
+        c_sysentry++;
+    end
+    p_sys_st = st;
   endfunction
 
   function void add_cause(int unsigned d);

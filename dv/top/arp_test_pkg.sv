@@ -29,6 +29,8 @@ package arp_test_pkg;
   `include "arp_test_cluster_tests.svh"
   `include "arp_test_wkup_tests.svh"
   `include "arp_test_sys_tests.svh"
+  // Debug power requests during system sleep (on the system tests' base)
+  `include "arp_test_dbg_sleep.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
   function automatic arp_test_base create_test(string name, arp_env env);
@@ -102,6 +104,11 @@ package arp_test_pkg;
         arp_test_wake t_wake;
         t_wake = new(env);
         return t_wake;
+      end
+      "dbg_sleep": begin
+        arp_test_dbg_sleep t_dbg_sleep;
+        t_dbg_sleep = new(env, name);
+        return t_dbg_sleep;
       end
       default: begin
         arp_test_base t;

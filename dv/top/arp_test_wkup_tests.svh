@@ -13,6 +13,8 @@
 `include "arp_test_dbg_swoff.svh"
 `include "arp_test_dbg_dyn.svh"
 `include "arp_test_dbg_emerg.svh"
+`include "arp_test_dbg_cluster.svh"
+`include "arp_test_dbg_fault.svh"
 
 // The timer or debug test named name; null for any other name.
 function automatic arp_test_base create_wkup_test(string name, arp_env env);
@@ -28,6 +30,8 @@ function automatic arp_test_base create_wkup_test(string name, arp_env env);
   arp_test_dbg_swoff     t_swoff;
   arp_test_dbg_dyn       t_dyn;
   arp_test_dbg_emerg     t_emerg;
+  arp_test_dbg_cluster   t_cluster;
+  arp_test_dbg_fault     t_fault;
   case (name)
     "wkup_oneshot": begin
       t_oneshot = new(env, name);
@@ -76,6 +80,14 @@ function automatic arp_test_base create_wkup_test(string name, arp_env env);
     "dbg_emerg": begin
       t_emerg = new(env, name);
       return t_emerg;
+    end
+    "dbg_cluster": begin
+      t_cluster = new(env, name);
+      return t_cluster;
+    end
+    "dbg_fault": begin
+      t_fault = new(env, name);
+      return t_fault;
     end
     default: return null;
   endcase
