@@ -46,6 +46,18 @@ cycles after its rise and as possible until two cycles after its fall when a tra
 explained, it is a need for ON that raises the domain's parents, and a held domain is expected
 settled ON unless the emergency takes it.
 
+Power under the hold (the section's rule that software requests, dynamic mode, a cluster going
+idle and a system sleep row do not remove the domain's power while the request is high): a
+transition whose record opened at the pins with the hold high for four cycles or more, so one
+that started under it (a transition in progress at the rise completes first), must not turn off
+a logic or RAM switch segment of the domain while the hold stays high, unless the emergency
+requested the domain OFF or the domain was in FAULT (a software fault clear ends at OFF) since
+the hold rose; a miss is reported as a SAFETY error with the cycle and the segment enables. The
+cluster model takes a debug hold on a member as the member wanting up (its effective target is
+ON, :doc:`uarch_cluster`, "Terms"), as it takes the member's own targets. The system model needs
+nothing more: a domain held above its row's mode is not at that mode at the pins, so it is not
+reached and the move stays in progress.
+
 Tests
 -----
 
@@ -92,6 +104,30 @@ wkup_random        seeds 1 and 2: 120 random steps of comparator programming (pa
                    one-shot and periodic, random masks), clears, reads of either world, debug
                    requests raised and dropped, software requests, waits; then everything released
                    and the domains settled where the model expects
+dbg_sleep          parent P, child C and a third domain O; row 0 all ON, sleep row 1 all OFF.
+                   Asleep: C's request raises P, then C; the acknowledge once C is ON with its
+                   clocks running; the system stays asleep for 500 cycles (sleep acknowledge high,
+                   SYS_STATUS), O stays OFF; the fall: C and P back to the row's OFF, still asleep;
+                   the same with P's request alone (C stays OFF); a wake input. Then C's request
+                   before the sleep request: O goes OFF, C and P stay ON for 1,500 cycles with the
+                   entry in progress (sleep acknowledge low, SYS_STATUS ENTRY); the fall: both OFF,
+                   the entry completes and the acknowledge rises; a wake input
+dbg_cluster        the last cluster, members in dynamic mode without activity, idle mode OFF,
+                   hysteresis 200, the cluster domain CD held OFF. A: CD's request: ON for 400
+                   cycles, the cluster in HOLD (members down, cluster not down), no entry counted;
+                   the fall: OFF under the hold, one entry. B: a member's request: CD first, then
+                   the member; RUN; both ON for 400 cycles. C: CD's request in RUN, the member's
+                   request falls: the count runs, HOLD with CD ON (not down, no entry); CD's fall:
+                   OFF, one entry. D: the held entry of CD with a 120-tick isolation step, CD's
+                   request during that step: cancelled (PD_STATUS ABORTED, stage ISO, CL_COUNT
+                   aborts, CL_EVT ABORT), CD ON in HOLD; the fall: OFF, one entry
+dbg_fault          a withheld logic segment acknowledge (ACK_TIMEOUT 200): 1. software's ON ends in
+                   FAULT; the request: FAULT kept, acknowledge low, isolation and switch controls
+                   held for 600 cycles; DBG_REQ, DBG_ACK, DBG_EVT; the request falls and rises
+                   again in FAULT; the clear under the request: OFF, then ON under the hold, the
+                   acknowledge only then; the fall: OFF. 2. The request's own power-up ends in
+                   FAULT: no acknowledge; the request falls; the clear: OFF, stays OFF; a new
+                   request: ON and acknowledge
 =================  ================================================================================
 
 Cover points (``dv/cov_check.py``, each on both configurations, from the COVERAGE line every
@@ -99,7 +135,11 @@ top-level test prints): a one-shot, a periodic and a late match, a catch-up run,
 cycle after a carry, a pair read across a carry, a match of a non-secure comparator, a wake mask
 bit dropped by the attribute; a debug request on a domain in OFF, during an entry from ON and
 under dynamic mode, a software request below ON under the hold, an acknowledge fall to the
-emergency.
+emergency; a request rising with the system asleep on a domain whose row mode is below ON, a
+sleep entry starting with the hold high on a domain the sleep row takes below ON, a request
+rising on a cluster domain that may be held and on a member whose cluster domain may be held, a
+request rising on a domain in FAULT, FAULT entered under the hold, a FAULT cleared under the
+hold.
 
 Faults planted
 --------------
@@ -148,6 +188,62 @@ compared with the register model's stored values); W1, W4, W6 and D4 (dbg_swoff)
 with the tests as committed, with the same results. W4 is caught only by the timer's own
 assertion in these runs.
 
+For the composition tests (``dbg_sleep``, ``dbg_cluster``, ``dbg_fault``), one-line faults planted
+in a scratch copy of ``rtl/policy`` and ``rtl/sys`` outside the repository (one Bring-up build,
+each fault's line selected by a plusarg of its run, the copy removed afterwards). Each was also
+run with an existing test of the same area, which passed with the fault (the gap these tests
+close); every run of the new tests failed, with the first check named:
+
+====  ==============================================================  ==================================
+No.   Fault (one line)                                                Test: failed by
+====  ==============================================================  ==================================
+D5    policy unit: the debug hold not applied while the system        dbg_sleep: the child's
+      target is in use                                                acknowledge never rises asleep
+                                                                      (bounded wait, 4,000 cycles);
+                                                                      sys_sleep passes
+D6    system controller: a domain whose effective target differs      dbg_sleep: the system model, the
+      from its system target not waited for by the move               sleep acknowledge rising with
+                                                                      the parent (raised by its child)
+                                                                      and, under the request, the
+                                                                      child still ON; sys_partial
+                                                                      passes
+D7    policy unit: the debug hold not applied under the (applied)     dbg_cluster: case A, the cluster
+      cluster hold                                                    domain's acknowledge never rises
+                                                                      (6,000 cycles); cluster_fault
+                                                                      passes
+D8    policy unit: the sequencer's cancel raised only by the          dbg_cluster: case D, the held
+      dependency raise, not by any effective target of ON             entry not cancelled (it runs to
+                                                                      OFF and comes back), PD_STATUS
+                                                                      result DONE and stage 0,
+                                                                      CL_COUNT aborts 0, CL_EVT
+                                                                      without ABORT; cluster_stage
+                                                                      passes
+D9    policy unit: the fault clear not passed to the sequencer        dbg_fault: case 1, the clear
+      while the debug hold is high                                    under the request never reaches
+                                                                      OFF (4,000 cycles); faultexit
+                                                                      passes
+D10   policy unit: the debug hold not applied while the request       dbg_swoff: the domain leaves ON
+      queue is not empty                                              under the request (the test's
+                                                                      check; the request then falls
+                                                                      before the switch steps);
+                                                                      dbg_sleep passes (no software
+                                                                      request in it)
+D11   policy unit: the debug hold not applied to a domain settled     dbg_cluster: case A, the domain
+      ON under the (applied) cluster hold                             leaves ON under the request
+                                                                      (the test's check, cycle 685),
+                                                                      then the debug model: the
+                                                                      acknowledge high with the domain
+                                                                      not ON at the pins, and the
+                                                                      power check (SAFETY: the RAM
+                                                                      segment turned off under the
+                                                                      request, cycle 698);
+                                                                      cluster_fault passes
+====  ==============================================================  ==================================
+
+D10 and D11 were planted to see the power-under-the-hold check fail: it fires in D11, where the
+request stays high through the switch steps; in D10 the test drops the request at its first
+failed check, before them.
+
 What was run
 ------------
 
@@ -182,7 +278,51 @@ and 2 of the random test) with the same results as above, and the existing tests
 ``top_sec_random_bringup_s1``, all passed (the models check every cycle in every test). ``make
 lint`` and ``make elab`` passed on the final state.
 
+Composition tests (``dbg_sleep``, ``dbg_cluster``, ``dbg_fault``), through the test runner on the
+RTL: both configurations, all six passed. Run times and lengths (Phone / Bring-up): dbg_sleep 46 s,
+4,305 cycles / 3 s, 3,869 cycles; dbg_cluster 44 s, 4,140 cycles / 2 s, 3,761 cycles; dbg_fault
+21 s, 3,073 cycles / 3 s, 2,774 cycles. Figures: a request on a child asleep in an all-OFF row,
+parent first: acknowledge 125 / 96 cycles after the request pin rose (its parent alone: 65 / 49);
+the acknowledge after the fault clear's write under the request (OFF, then ON): 72 / 55 cycles.
+The seven new cover points, counted by ``dv/cov_check.py``'s timer and debug check over these six
+logs (its other checks need the whole suite and were not run): each reached on both
+configurations (Phone / Bring-up: during sleep 2 / 2, sleep entry 1 / 1, cluster domain 2 / 2,
+member 1 / 1, on FAULT 2 / 2, FAULT entered 1 / 1, FAULT cleared 1 / 1). The faults D5 to D11
+(one Bring-up build of the scratch copy): every new test's run failed as listed, and the
+existing test named beside each passed; the three new tests passed in the same build without a
+plusarg. With the final environment (the debug
+model's power check and cover points, the cluster model's want-up from the hold), every other
+test of ``dv/tests/wkup``, ``dv/tests/cluster`` and ``dv/tests/sys`` on Bring-up with
+``top_onoff``, ``top_dep``, ``top_random`` (seed 1), ``top_timeout`` and ``top_faultexit``: 41 of
+41 passed (the composition tests among them); on Phone every other test of
+``dv/tests/wkup`` with ``top_cluster_fault``, ``top_cluster_two`` and ``top_sys_partial``: 16 of
+16 passed (``top_wkup_attr`` on both: it passes now, not the failure recorded above). ``make
+lint`` passed.
+
+Specification gaps met while writing them (the tests check only what the text states):
+
+- The debug section names the request's fall and the emergency as the only causes of the
+  acknowledge's fall; it does not say what the acknowledge does when a domain whose acknowledge
+  is high enters FAULT (the policy unit's FAULT from IDLE, a sequencer fault reported while
+  settled). Not tested.
+- A domain in FAULT under a request: the section says the acknowledge stays low until software
+  has cleared the fault and the domain has come up, but not in so many words that the clear
+  under the request first takes the domain to OFF (its power removed while the request is high)
+  before the hold brings it up; the tests take the policy unit's rule (a clear ends at OFF) and
+  the hold's (then ON), and the power check excuses a domain that was in FAULT since the hold
+  rose. A clear under a request with the switch still failing (FAULT again by the hold's own
+  power-up, by those rules) is not tested.
+- The policy unit's abort lists what makes the effective target ON during an abortable entry (a
+  child's raise, the hold falling, dynamic activity or wake) without the debug hold; its
+  condition is the effective target ON, which the debug hold makes so: ``dbg_cluster`` case D
+  expects the cancel.
+- A request held across a sleep entry keeps the entry in progress with no bound (the system
+  section: the move stays in progress until the request lets it go); the text gives no
+  time-out or partial outcome for it, and the test waits 1,500 cycles only.
+- Whether a request on a child in FAULT keeps its parents raised (``need_on_o`` in FAULT follows
+  the latched pair) is not said in the debug section; not tested.
+
 Not run: ``dv/cov_check.py`` over the whole suite and the test command. The system power-state
-controller's interplay (the system target, sleep rows, timer matches as system wake sources) is
-not tested here, and a timer wake pulse into a domain in dynamic mode is not modelled by the power
+controller's interplay with the timer (timer matches as system wake sources) is not tested here
+(the system target and sleep rows are, with the debug requests, in ``dbg_sleep``), and a timer wake pulse into a domain in dynamic mode is not modelled by the power
 model (no test programs a timer mask with a dynamic-mode domain).

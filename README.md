@@ -143,12 +143,14 @@ load pulse that clears a policy unit's drop), the wake-up timer (`arp_wkup_timer
 pulses into the policy units) and the debug power requests (`arp_dbg`, `dbg_pwrup_req_i` /
 `dbg_pwrup_ack_o`, the policy units' debug hold), wired at the top level with their ranges (9 to
 11) and interrupt sources (20 to 22) served. The test bench's register model decodes the three
-ranges; reference models of the controller, the timer and the debug requests; 45 top-level tests
+ranges; reference models of the controller, the timer and the debug requests; 51 top-level tests
 on both configurations (`dv/tests/sys`, `dv/tests/wkup`: moves, sleep and wake by each cause,
 races, partial entries in both settings, a deny right before a return, a row's DVFS points under
 a thermal cap, the two system wake targets, timer matches one-shot and periodic, a value in the
 past, the timestamp read across a carry, comparator attributes, debug requests in OFF, during an
-entry, under software OFF, dynamic mode and the emergency, random tests) and unit benches
+entry, under software OFF, dynamic mode and the emergency, during system sleep and across a sleep
+entry, under a cluster hold (with the held entry cancelled) and on a domain in FAULT, random
+tests) and unit benches
 (`dv/unit/sys`, `dv/unit/wkup`).
 
 ## Configurations
@@ -347,14 +349,19 @@ Next release units (not part of release 1.0):
 
 Release after the next (not part of either release): not tested at the top level: an abort,
 a FAULT or the thermal emergency during a system move, the non-secure interrupt line as a wake
-source, a debug request during system sleep or under a cluster hold or on a domain in FAULT, a
+source, a
 row's DVFS request in the same cycle as a software DVFS_REQ or with the governor on, and one
 random test of system states, timers, debug requests and power traffic together (the system and
 timer random tests run apart). The timer and debug tests read ranges 10 and 11 against their own
 models, not the register model (which takes WK_CTRL's one-shot enable as written and the
 timestamp's high word as 0); the timestamp carry test forces the counter near its carry from the
 test bench. A software request to a full queue of a domain under the debug hold stalls the APB
-port like any full queue (the random test avoids it).
+port like any full queue (the random test avoids it). The debug requests during system sleep,
+under a cluster hold and on a domain in FAULT are tested on both configurations
+(`top_dbg_sleep_*`, `top_dbg_cluster_*`, `top_dbg_fault_*`); not tested: a FAULT entered by a
+domain whose debug acknowledge is high (the debug section names only the request's fall and the
+emergency as causes of the acknowledge's fall), a fault clear under a debug request with the
+switch still failing, and a debug request on a FAULT domain's parent.
 
 ## Layout
 
