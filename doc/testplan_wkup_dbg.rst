@@ -297,7 +297,7 @@ test of ``dv/tests/wkup``, ``dv/tests/cluster`` and ``dv/tests/sys`` on Bring-up
 41 passed (the composition tests among them); on Phone every other test of
 ``dv/tests/wkup`` with ``top_cluster_fault``, ``top_cluster_two`` and ``top_sys_partial``: 16 of
 16 passed (``top_wkup_attr`` on both: it passes now, not the failure recorded above). ``make
-lint`` passed.
+lint`` and ``make elab`` passed.
 
 Specification gaps met while writing them (the tests check only what the text states):
 
