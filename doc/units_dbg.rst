@@ -41,7 +41,19 @@ Per domain d, with ``req_s[d]`` the request after the two-flop synchronizer (``a
   (DBG), instance d, following PD d's attribute.
 
 A domain in FAULT keeps its FAULT: the hold does not clear it, and the acknowledge stays low until
-software has cleared the fault and the domain has come up.
+software has cleared the fault and the domain has come up. A fault clear under the hold is served
+as any clear (the devices quiesced, then OFF: the policy unit's rule); the hold then brings the
+domain up from OFF like any ON target. While in FAULT under the hold the domain's effective target
+is ON, so its parents stay raised through the dependency matrix, as for any ON target.
+
+An acknowledged domain does not enter FAULT: the hold keeps its effective target at ON, so it
+starts no transition of its own or of a system move, cluster hold or dynamic decision; the only
+transition that can take it down is the emergency's, which lowers the acknowledge first. A held
+domain's pending entry (a cluster hold's or dynamic mode's abortable entry) sees its effective
+target ON and is aborted as for any member wanting up (the policy unit's abort rule: the debug
+hold is one of the causes of an ON target). A request held across a system sleep entry keeps the
+entry in progress for as long as it is high (the system state section: the domain is not
+reached); no time-out applies, and software that must bound the entry withdraws the sleep request.
 
 Timing: from the request's edge, two to three cycles in the synchronizer, then the policy unit
 starts its transition as for any target change (a domain in OFF starts its sequence in the cycle
