@@ -27,6 +27,8 @@ package arp_test_pkg;
   `include "arp_avs_gov_tests.svh"
   `include "arp_test_energy_tests.svh"
   `include "arp_test_cluster_tests.svh"
+  `include "arp_test_mix_base.svh"
+  `include "arp_test_mix_random.svh"
   `include "arp_test_wkup_tests.svh"
   `include "arp_test_sys_tests.svh"
 
@@ -102,6 +104,11 @@ package arp_test_pkg;
         arp_test_wake t_wake;
         t_wake = new(env);
         return t_wake;
+      end
+      "mix_random": begin
+        arp_test_mix_random t_mix_random;
+        t_mix_random = new(env, "mix_random");
+        return t_mix_random;
       end
       default: begin
         arp_test_base t;
