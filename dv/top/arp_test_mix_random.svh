@@ -43,6 +43,7 @@ class arp_test_mix_random extends arp_test_mix_base;
   int idles[NUM_CLUSTER];
   bit armed[NUM_CLUSTER];
   int unsigned span[NUM_CLUSTER];  // wake offsets of the cluster's episodes
+  string lat_txt[NUM_CLUSTER];  // the episode's latencies and delays
   int low_m[NUM_PD];  // member's low mode (software) or floor (dynamic)
   longint t_req[NUM_PD];  // last software request
   bit idle_on[NUM_PD];  // idle gating of the domain's clocks
@@ -283,8 +284,8 @@ class arp_test_mix_random extends arp_test_mix_base;
     if (closed_first) res = "entry complete before it";
     else if (r.to_mode == ModeOn) res = "ABORTED";
     else res = "past the point of no return";
-    $display("MIX %s %s: wake of PD%0d %0d cycles after the transition opened: %s", CFG_NAME, w,
-             mw, t_w - r.t_open, res);
+    $display("MIX %s %s (%s): wake of PD%0d %0d cycles after the transition opened: %s", CFG_NAME,
+             w, lat_txt[k], mw, t_w - r.t_open, res);
     wait_mode(mw, ModeOn, EpUpMax, {w, ": the woken member ON"}, 1'b1);
     armed[k] = 1'b0;
   endtask
@@ -311,6 +312,8 @@ class arp_test_mix_random extends arp_test_mix_base;
     set_step_delay(cd, int'(arp_pkg::STEP_RAM_OFF), stp);
     set_step_delay(cd, int'(arp_pkg::STEP_RAM_ON_ONRET), stp);
     span[k] = 2 * dv + cl + iso + sav + 40;
+    lat_txt[k] = $sformatf("devices %0d, clocks %0d, iso %0d, save %0d, first step %0d", dv, cl,
+                           iso, sav, stp);
     for (int d = 0; d < NUM_PD; d++) begin
       if (!members[k][d]) continue;
       if (dyn_m[d]) begin
