@@ -67,7 +67,9 @@ Tests
 -----
 
 Every test is listed in ``dv/tests/cluster/tests.txt`` as ``top_<test>_phone`` and
-``top_<test>_bringup`` (the random test with ``_s1``). Layout: Bring-up has one cluster, domain 0
+``top_<test>_bringup`` (the random test with ``_s1``), but ``mix_random``, which is in
+``dv/tests/mix/tests.txt`` (``top_mix_random_phone_s1``, ``top_mix_random_bringup_s1`` and
+``top_mix_random_bringup_s2``). Layout: Bring-up has one cluster, domain 0
 with members 1 and 2; Phone four, domain 8 with members 9 to 16, domain 17 with 18 and 19, domain
 20 with 21, domain 22 with 23. Members are in dynamic mode, woken by their own wake input; the
 cluster domains ask for ON in software mode.
@@ -149,6 +151,13 @@ cluster_restar    Restarts and stops of an enabled cluster (CL_HYST 300): a memb
                   idle mode 3 written: the hold falls (the domain's transition up within 40 cycles),
                   CL_STATUS IDLE with cause [9]; the idle mode written back: the error clears and
                   the domain is held again 300 to 360 cycles after the write.
+mix_random        Clusters, energy counting and budget throttling under power traffic in one run
+                  (below, "Clusters with the energy unit"): episodes in which every member goes down
+                  and a member's wake follows the cluster domain's transition down by a random
+                  offset (ABORTED in a random stage, past the point of no return, or after the
+                  entry), member wake pulses and software requests, idle mode and hysteresis
+                  rewrites, with every energy counter counting, weights changed, every throttle
+                  down to its floor and back, a thermal cap in some rounds; every model at once.
 ================  ==================================================================================
 
 Point of no return (cluster_devch, cluster_stage, cluster_past): a wake reaches the cluster
@@ -156,6 +165,67 @@ domain's sequencer as a cancel within 10 cycles of the pin's edge (wake synchron
 target, the dependency raise, the policy unit's cancel), so a run whose first switch step starts
 more than 10 cycles after the wake edge must end ABORTED, and an ABORTED run must show no switch
 step.
+
+Clusters with the energy unit
+-----------------------------
+
+``mix_random`` (``arp_test_mix_random`` on ``arp_test_mix_base``, the energy tests' base with the
+PLL, DVFS and thermal checker) runs the cluster model, the energy model with its throttle models
+(cycle-exact, :doc:`testplan_energy`) and the DVFS, PLL and thermal models together. Set-up: every
+DVFS domain's PLL, table and power domains (Phone 0 to 7; Bring-up 0 and 1, so that the cluster
+domain and a member are in DVFS domain 0), weights of every class at or above 0x100 and factors
+at or above 0x40 (so that every present weight is at least 1 and a budget of 0 is below every
+group's window energy), sensor 0 sampled with a warm cap per DVFS domain, IRQ_EN with ENERGY only;
+every cluster of the layout with its members as dependency children, each member at random in
+dynamic mode (the first always; floor and idle hysteresis drawn) or in software mode at ON (a low
+mode drawn), a random idle mode and CL_HYST 1 to 40. Each round, for each cluster not in an
+episode, one of:
+
+- an episode (only from the cluster domain settled ON): the cluster domain's device latency (0 to
+  40 cycles), clock Q-Channel latency (0 to 30), STEP_ISO and STEP_SAVE delays (0 to 30 ticks)
+  and, in one episode of three, a delay of the first switch step of either leg (20 to 79 ticks)
+  drawn; every member down (wakes low, software members requested to their low mode); a forked
+  watcher waits for the cluster domain's transition from ON to open at the pins and raises a
+  dynamic member's wake a random number of cycles later (within the stages' sum, or past it in
+  one episode of five). The outcome at the pins: ABORTED (checked: opened before the wake; then
+  PD_STATUS read once the member is ON: settled ON, last result ABORTED, the abort stage the pins
+  show or the next one), past the point of no return (checked: the first switch step no more
+  than 10 cycles after the wake; the next transition, to ON, opens within 40 cycles of the close;
+  counted as the cover point), or the entry complete before the wake (the domain at the idle
+  mode); anything else fails. The cluster's member and configuration writes wait for the
+  episode's end (the woken member ON);
+- member traffic: wake levels of dynamic members, ON or low-mode requests of software members (at
+  most one outstanding request per member);
+- an idle mode rewrite (CL_CTRL) or a hysteresis rewrite (CL_HYST 0 to 49).
+
+Then in every round: power requests on the domains outside the clusters (Phone 0 to 7) and idle
+gating of their clocks (class ON_IDLE); two to six energy writes (weights and factors with random
+byte enables, counter clears, EB_GROUP, EB_EVT clears, IRQ_RAW bit 19 clears); DVFS requests; the
+sensor's temperature toggled between 300 and 520 (above warm) in one round of three; three to six
+reads at random times (CL_STATUS, CL_MDOWN, CL_COUNT, CL_EVT, PD_STATUS, both counter words with
+the snapshot or the high word alone, EN_PW, EB_CTRL to EB_LAST_HI, DVFS_STATUS, IRQ_RAW). Each
+throttle moves through three phases, followed from the energy model's decision log: budget and
+release level 0 (every window over: lowered to ``max(f, min(T, R) - 1)``, then FLOOR decisions)
+until a decision leaves the cap at the floor, drawn below the top point; then budget and release
+level 0xFFFFFFFF with 1 to 3 release windows (every window under: under counting, raised) until the
+cap is back at the top after a raise; then one to three rounds of budgets and release levels
+drawn around the group's present energy, windows 2^4 to 2^7 and random enables (hold, abandoned
+windows). The rounds go on (at least 12 on Phone, 60 on Bring-up, at most 40 more) until every
+throttle has fallen to its floor and risen back at least once; the end fails otherwise.
+
+Checked besides the models' own checks (every transition at the pins, every read of the cluster
+and energy ranges, CL_STATUS, CL_MDOWN, CL_COUNT and CL_EVT over their windows, the energy unit's
+read data, event bits and cap output in every cycle, the DVFS controllers' steps): IRQ_RAW bit 19
+and ``irq_s_o`` against the energy model's event pulses since the last clear (not compared when a
+pulse falls in the clear's or the read's window); DVFS_STATUS (effective point, requested index,
+capped bit) against the DVFS model when it is settled before and after the read with no change of
+its target in between. At the end: every member down, the caps released and the throttles
+disabled, every cluster HOLD (members down, cluster down, no error) with its domain at the idle
+mode, CL_COUNT equal to the entries and aborts the records at the pins show, every energy register
+read, the PLL, DVFS and thermal status and event registers. A PD_STATUS read is made only while the
+domain cannot start a transition during it (the reference model does not predict the busy bit of
+a transition it cannot see yet, see the findings below). Every wait is bounded and names what it
+waited for; the watchdog is sized from the rounds.
 
 Cover points
 ------------
@@ -204,6 +274,32 @@ Findings on the main line's RTL
   the device entry); ``cluster_random`` passes (the bridge check failure of an earlier run was not
   analysed and did not recur with seed 1).
 
+- ``mix_random_bringup`` seed 1 fails at cycle 20,760 on the scoreboard's dependency check (PD1 in a
+  transition through ON while its parent PD0 is not ON) and its count of device exit requests (PD0's
+  record FULL_RET to ON: 3 exit requests for 2 slots). The cluster domain PD0 had gone to FULL_RET
+  past the point of no return (the member's wake 7 cycles before the record closed) and came
+  straight back up; in that episode its devices answered after 5 cycles, its clock Q-Channels after
+  26, STEP_ISO 1 tick. A scratch trace of the policy unit's device and sequencer requests and of the
+  pins (outside the repository) shows the way up: sequencer answer at cycle 20,724 (isolation off),
+  device exit requested at 20,725 and answered at 20,743, then the device channel request raised a
+  second time at 20,746 while the sequencer's mode did not yet read ON (the clocks still going to
+  RUN), so the P-Channel slot 1 saw a second PREQ with PSTATE ON (20,748 to 20,761); the domain
+  completed ON at 20,756 (the member's parents ready at 20,757) during that second handshake, and
+  the member's transition opened at 20,760, one cycle before PD0's record closed at the pins. No
+  switch, isolation, reset or clock was removed under a device: PD0 was already powered and out of
+  isolation, and the second request asks the P-Channel device for the state it is in. An RTL issue
+  (the device exit asked for again once answered, when the clocks reach RUN later than the devices
+  exit); ``top_mix_random_bringup_s1`` is a listed known failure. Seed 2 and Phone seed 1 do not
+  meet it.
+- The reference model predicts PD_STATUS from the settled state: a read of a cluster domain's
+  PD_STATUS at a random time found the busy bit set (and the effective target at the idle mode,
+  or the raise bit) while the model had the domain settled ON with no transition at the pins: the
+  hold had started the transition down, or a member's wake its abort, a few cycles before the
+  read sampled and before the pins showed it (four reads in the first Bring-up run of
+  ``mix_random``). PD_STATUS [4] is the busy bit of a transition in progress (the register
+  section): the model was wrong, not the RTL;
+  ``mix_random`` reads PD_STATUS only while the domain cannot start a transition during the read.
+
 The failing tests are listed in ``dv/known_failures.txt`` with these reasons.
 
 Planted faults
@@ -213,7 +309,10 @@ Each fault is one RTL line changed in a scratch copy of the worktree (outside it
 afterwards), on Bring-up; the test must fail on a check the unchanged RTL passes. F1 and F6 were
 run on an earlier RTL (before the sequencer's cancel); F7 to F13 on the RTL of the runs below,
 one at a time in one scratch copy with this plan's model and tests, which passed the four tests
-unchanged.
+unchanged. F14 on the RTL of the ``mix_random`` runs, in a scratch copy whose changed line
+selects the faulty expression while a plusarg is given (one build for the fault and the
+unchanged run, which passed seed 2 and failed seed 1 only on the finding above, at cycle
+20,760).
 
 ====  ===============================================  =======================  =================
 Id    Fault                                            Test                     Result
@@ -284,6 +383,19 @@ F13   idle mode 3 not a cause: ``arp_cluster``         cluster_restart_bringup  
                                                                                 cycles after the
                                                                                 mode written back
                                                                                 (test and model)
+F14   a member set bit ignored: ``arp_cluster``        mix_random_bringup       fails: CL_STATUS
+      ``members`` without the lowest member of         (seeds 1 and 2)          HOLD with members
+      CL_MEMBERS                                                                down (0x7) where
+                                                                                the model has RUN,
+                                                                                from cycle 637
+                                                                                (seed 1); seed 2:
+                                                                                the cluster
+                                                                                domain's abort not
+                                                                                explained by the
+                                                                                model (cycle
+                                                                                2,113), CL_COUNT
+                                                                                and PD_STATUS
+                                                                                reads
 ====  ===============================================  =======================  =================
 
 Not run: hold not released by a member (``arp_cluster`` HOLD leaves only on a deny), configuration
@@ -325,3 +437,36 @@ security points) come from running only these tests, not the whole suite.
 
 The planted faults F7 to F13 (above), on Bring-up. ``make lint`` and ``make elab``: clean. The
 whole ``make test`` was not run, nor any Phone test other than those named here.
+
+``mix_random`` ("Clusters with the energy unit"), on the RTL of this line with Verilator 5.052,
+run by ``dv/run_tests.py`` on the shared machine under load (a load average of about 12 on 8
+cores), final code:
+
+- ``top_mix_random_phone_s1`` passed: 105 s, 11,407 cycles, 12 rounds, 12 episodes (4 ABORTED,
+  3 past the point of no return, 5 entries complete before the wake), 120 transitions checked,
+  1,005 APB transfers; CL_COUNT entries and aborts per cluster 7/0, 5/2, 2/2, 3/0, equal to the
+  pins; cluster cover points RUN to COUNT 16, COUNT to HOLD 16, HOLD to RUN by a member 17, abort
+  stages ISO 1, SAVE 2, RST 1, past the point of no return 3.
+- ``top_mix_random_bringup_s2`` passed: 19 s, 26,634 cycles, 60 rounds, 24 episodes (12
+  ABORTED, 7 past, 5 before the wake), 108 transitions; CL_COUNT 14 entries and 12 aborts;
+  IDLE to RUN 1, RUN to COUNT 26, COUNT to RUN 5, COUNT to HOLD 21, HOLD to RUN by a member 20;
+  abort stages DEVCH 9, CLK_STOP 1, ISO 1, SAVE 1; past the point 7.
+- ``top_mix_random_bringup_s1`` fails (16 s, 27,560 cycles; listed): the two scoreboard errors of
+  the finding above at cycle 20,760, nothing else (24 episodes, 15 ABORTED, 7 past; CL_COUNT 11
+  entries and 15 aborts equal to the pins; abort stages DEVCH 10, CLK_STOP 3, ISO 1, SAVE 1).
+- Earlier runs of the test while it was written: the first Bring-up run failed on four PD_STATUS
+  reads of the cluster domain (the model's finding above; the reads are now guarded); a Phone
+  run of that first code passed (71 s, 9,404 cycles).
+- F14 (above) and the energy plan's F7, in one scratch copy (the fault line selected by a
+  plusarg; the copy's unchanged run passed seed 2 and failed seed 1 on the finding only):
+  F14 failed seed 1 (69 errors, the first a CL_STATUS read at cycle 637) and seed 2 (67, the first
+  the model's unexplained ON to ON record of PD0 at cycle 2,113); F7 failed both (energy model:
+  a missing RAISED event pulse and the cap output one point low, at the unit's cycles 851 and
+  907). The trace of the finding came from the same copy with a plusarg-selected print of the
+  policy unit's requests and the pins.
+- No cover point of this plan was reached that the other tests had not reached; compared with
+  ``top_cluster_random_bringup_s1`` (run on this line: no abort, no wake past the point of no
+  return) this test reaches every abort stage but RST on Bring-up and ISO, SAVE and RST on Phone,
+  and wakes past the point of no return, at random offsets. Its Bring-up seed 1 reached the way up
+  of the finding above, which no other test of the suite reports. ``make lint`` and
+  ``make elab``: clean. The rest of the suite and ``dv/cov_check.py`` were not run.

@@ -88,6 +88,24 @@ energy_random   40 rounds: random power requests, DVFS requests, idle gating, we
                 2^4 to 2^10, floor, release windows 0 to 3, enable) with budget and release level
                 drawn around the group's present energy, EB_EVT and IRQ_RAW clears, random reads of
                 every register; every register read every ten rounds (seed 1).
+mix_random      In ``dv/tests/mix/tests.txt`` (``top_mix_random_phone_s1``,
+                ``top_mix_random_bringup_s1``, ``top_mix_random_bringup_s2``): the energy unit under
+                the cluster tests' traffic (last-man-down entries, aborts, wakes past the point of
+                no return, member wakes and software requests; :doc:`testplan_cluster`, "Clusters
+                with the energy unit"), with power requests and idle gating on the other domains:
+                weights of every class at or above 0x100 and factors at or above 0x40 (random byte
+                enables that keep them there), the OFF weight 1 to 255, counter clears, EB_GROUP
+                writes (never empty, often with cluster domains and members), EB_EVT and IRQ_RAW
+                clears, DVFS requests; every throttle moved by the model's decision log through a
+                phase at budget 0 (every window over) until a decision leaves the cap at its floor
+                (drawn below the top point), a phase at budget and release level 0xFFFFFFFF (1 to
+                3 release windows) until the cap is back at the top after a raise, and one to three
+                rounds of budgets drawn around the group's energy; the thermal warm cap in about
+                one round of three. Reads at random times (counter words with the snapshot rule,
+                the high word alone, EN_PW, EB_CTRL to EB_LAST_HI, DVFS_STATUS, IRQ_RAW) and every
+                register at the end. The test fails unless every DVFS domain's cap fell to its
+                floor and rose back at least once; IRQ_RAW bit 19 and ``irq_s_o`` (IRQ_EN with
+                ENERGY only) are compared with the model's event pulses since the last clear.
 ==============  =====================================================================================
 
 The throttles of the DVFS domains run side by side, each on its own windows from its EB_CTRL
@@ -135,10 +153,37 @@ F5    ``arp_energy_thr``: every window one cycle longer than 2^w             ene
                                                                              energy_gov
 F6    ``arp_energy_thr``: EB_GROUP ignored (every domain's present weight    energy_random,
       in the window energy)                                                  energy_random_reqtop
+F7    ``arp_energy_thr``: the raise needs one window under the release       mix_random (Bring-up,
+      level more than NREL (``rcnt_q + 1 > nrel_eff``)                       seeds 1 and 2)
 ====  =====================================================================  ======================
 
 What was run
 ------------
+
+``mix_random`` (this plan's row and :doc:`testplan_cluster`, "Clusters with the energy unit"), on
+the RTL of this line with Verilator 5.052, on the shared machine under load (about 12 on 8 cores):
+
+- ``top_mix_random_phone_s1`` passed (105 s, 11,407 cycles): 220 energy reads compared at the
+  unit and on APB, 387 recomputes, 461 issues (at most 4 domains pending); per DVFS domain 196 to
+  240 windows, 1 or 2 abandoned, 3 floors reached and 2 or 3 rises back to the top; decisions
+  lowered 65, over at the floor 308, raised 109, hold 125, under counting 169, under at the top
+  94; classes entered OFF 13, MEM_RET 23, FULL_RET 30, ON_RUN 52, ON_IDLE 2; 3 rounds under the
+  thermal warm cap, 10 DVFS-domain rounds with both caps below the top; 2 IRQ_RAW ENERGY and 8
+  DVFS_STATUS comparisons (a read in a pulse's window, or with the DVFS model not settled, is not
+  compared).
+- ``top_mix_random_bringup_s2`` passed (19 s, 26,634 cycles): 307 reads, 772 windows (2
+  abandoned), 2 floors reached, 1 rise back to the top; decisions lowered 2, over at the floor
+  42, raised 2, hold 0, under counting 8, under at the top 718; classes OFF 38, FULL_RET 10,
+  ON_RUN 48 (no MEM_RET, no ON_IDLE: Bring-up has no domain outside the cluster for idle gating);
+  26 rounds under the warm cap; 30 IRQ_RAW ENERGY and 23 DVFS_STATUS comparisons.
+- ``top_mix_random_bringup_s1`` fails, listed, on the cluster finding of :doc:`testplan_cluster`
+  (a scoreboard check at cycle 20,760); the energy model matched in every cycle and at all 320
+  reads (790 windows, 3 floors reached, 2 rises).
+- F7 (above), in a scratch copy with a plusarg-selected fault: seed 1 failed at the unit's cycle
+  851 (DVFS 0 cap output 0, expected 1, and no RAISED event pulse), seed 2 at cycle 907 (cap 2,
+  expected 3); the copy unchanged passed seed 2.
+- No energy cover point was reached that the energy tests had not reached.
+
 
 The Phone throttle mismatches of DVFS domains 1 to 3 (``energy_first_phone``: requested 5, cap 2
 where the test expected 4; requested 15, cap 11 where it expected 14; ``energy_throttle_phone``

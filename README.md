@@ -109,8 +109,9 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 ## Next release units (in RTL, wired at the top level)
 
 Each is disabled at reset, so every release 1.0 test runs with it idle. Their top-level tests are
-in `dv/tests/sec`, `dv/tests/avs`, `dv/tests/cluster` and `dv/tests/energy` beside the security
-tests of `dv/top/tests.txt`; all pass on this landing (no listed known failure).
+in `dv/tests/sec`, `dv/tests/avs`, `dv/tests/cluster`, `dv/tests/energy` and `dv/tests/mix` beside
+the security tests of `dv/top/tests.txt`; all pass on this landing (no listed known failure) but
+`top_mix_random_bringup_s1` (a listed known failure, see "Known issues").
 
 - Secure and non-secure register split: PPROT[1] carried with every command, attributes per
   power domain, DVFS domain and PLL with a write-once lock, masking of split registers, violation
@@ -131,11 +132,14 @@ tests of `dv/top/tests.txt`; all pass on this landing (no listed known failure).
   retention save and reset stages), the stage in PD_STATUS [26:24]; a cluster reference model and
   20 top-level tests, among them an abort at every stage and past the point of no return, a FAULT
   of the held cluster domain, the restarts and stops of an enabled cluster, and the member wake
-  latency (`top_cluster_lat_phone`: 79 aon_clk cycles worst, limit 80).
+  latency (`top_cluster_lat_phone`: 79 aon_clk cycles worst, limit 80); with the energy unit,
+  one random test of clusters, energy counting and budget throttling (with thermal caps) under
+  power traffic, every model at once (`dv/tests/mix`, `top_mix_random_*`: Phone seed 1, Bring-up
+  seeds 1 and 2).
 - Energy counters and budget throttling (`arp_energy`), the throttle's lowering to one point below
   the lower of the cap and the requested index: a cycle-exact reference model through a probe on
   the unit's ports, checking the unit's read data, events and cap every cycle, and 12 top-level
-  tests on both configurations.
+  tests on both configurations, with the mixed random test above.
 
 The release after the next (system sleep and wake) is in RTL too: the system power-state
 controller (`arp_sys_state`, the sleep handshake `sys_sleep_req_i` / `sys_sleep_ack_o`, a move's
@@ -339,7 +343,11 @@ Next release units (not part of release 1.0):
   to RUN cover point is reached by a passing test through a FAULT of the cluster domain
   (`top_cluster_fault_*`) and a deny (`top_cluster_idle_*`). No test checks the configuration
   error's absence after a valid CL_CTRL write that names a new domain on Bring-up (the fix's
-  assertions check it in every test).
+  assertions check it in every test). `top_mix_random_bringup_s1` fails (listed): on a cluster
+  domain's way up whose devices exit before its clocks reach RUN, the policy unit asks the device
+  channel for the exit a second time once the first is answered, and completes ON during that
+  second handshake, so a member's transition opened one cycle before the domain's record closed
+  at the pins (no power, isolation or clock removed; see the cluster test plan's findings).
 - Energy counters: counter saturation (about 16.8 million cycles) is not tested; a budget group's
   window energy shows the energy of secure domains in it to the owner of its DVFS domain (the
   register section's rule).
