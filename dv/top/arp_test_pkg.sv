@@ -27,6 +27,8 @@ package arp_test_pkg;
   `include "arp_avs_gov_tests.svh"
   `include "arp_test_energy_tests.svh"
   `include "arp_test_cluster_tests.svh"
+  `include "arp_test_mix_base.svh"
+  `include "arp_test_mix_random.svh"
   `include "arp_test_wkup_tests.svh"
   `include "arp_test_sys_tests.svh"
   // Debug power requests during system sleep (on the system tests' base)
@@ -109,6 +111,11 @@ package arp_test_pkg;
         arp_test_dbg_sleep t_dbg_sleep;
         t_dbg_sleep = new(env, name);
         return t_dbg_sleep;
+      end
+      "mix_random": begin
+        arp_test_mix_random t_mix_random;
+        t_mix_random = new(env, "mix_random");
+        return t_mix_random;
       end
       default: begin
         arp_test_base t;
