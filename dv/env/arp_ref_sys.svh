@@ -25,6 +25,14 @@
 // leave the new move. DVFS: every load queues, per DVFS domain the row names with a point below
 // NUM_OPP, a request of that point (dv_k, dv_opp, dv_t) for the DVFS reference model, which a
 // test that runs it takes as a software request.
+//
+// Leaves without a closed record ("Controller states": while the status shows FAULT, while the
+// emergency requests the domain OFF, every domain once the trip has frozen the policy units):
+// taken from the domain model (a FAULT the test reported, the emergency OFF the thermal model
+// gave at its OFF step, the freeze the scoreboard gave at the trip), in every state and from a
+// load onwards. A domain the pins show reached whose row mode is not OFF, taken by the emergency:
+// whether the controller still saw it reached in that cycle (its status's effective target
+// follows the OFF request) the text leaves open, so its SYS_PARTIAL bit is not compared.
 class arp_ref_sys extends arp_irq_src;
   localparam int ST_IDLE = 0;
   localparam int ST_MOVE = 1;
@@ -55,6 +63,11 @@ class arp_ref_sys extends arp_irq_src;
   bit is_return;  // the move in progress is a return after a partial entry
   bit drop;  // a domain left the move in progress not reached
   logic [31:0] partial;
+  logic [31:0] partial_x;  // SYS_PARTIAL bits not compared (see the header: emergency leaves)
+  // A FAULT the test provoked may come before the model learns it (it is seen at the interrupt
+  // line, up to three cycles after the design's leave): the acknowledge's rise is not checked
+  // against that domain's mode until it leaves
+  bit fault_may[NUM_PD];
   int unsigned n_sleep;
   int unsigned n_part;
   logic [4:0] cause;
@@ -128,6 +141,7 @@ class arp_ref_sys extends arp_irq_src;
     is_return   = 1'b0;
     drop        = 1'b0;
     partial     = '0;
+    partial_x   = '0;
     n_sleep     = 0;
     n_part      = 0;
     cause       = '0;
@@ -160,9 +174,10 @@ class arp_ref_sys extends arp_irq_src;
     dv_t.delete();
     n_dv_req = 0;
     for (int d = 0; d < NUM_PD; d++) begin
-      act[d]    = 1'b0;
-      tgt[d]    = 0;
-      left_d[d] = 1'b0;
+      act[d]       = 1'b0;
+      tgt[d]       = 0;
+      left_d[d]    = 1'b0;
+      fault_may[d] = 1'b0;
       tl_t[d].delete();
       tl_v[d].delete();
       tl_m[d].delete();
@@ -262,10 +277,11 @@ class arp_ref_sys extends arp_irq_src;
 
   // Domain d leaves the move (its system target drops): SYS_PARTIAL bit, the move has a drop.
   function void leave(int d, longint t);
-    act[d]     = 1'b0;
-    left_d[d]  = 1'b1;
-    partial[d] = 1'b1;
-    drop       = 1'b1;
+    act[d]       = 1'b0;
+    left_d[d]    = 1'b1;
+    partial[d]   = 1'b1;
+    partial_x[d] = 1'b0;
+    drop         = 1'b1;
     push_tl(d, t, 1'b0, tgt[d]);
     mark();
   endfunction
@@ -396,6 +412,41 @@ class arp_ref_sys extends arp_irq_src;
     return 1'b1;
   endfunction
 
+  // ---- Leaves without a record (FAULT, emergency, freeze) ------------------------------------------
+  // The test provokes a FAULT of domain d (it reports it to the domain model once seen).
+  function void fault_expected(int d);
+    fault_may[d] = 1'b1;
+  endfunction
+
+  function bit dom_fault(int d);
+    return m.doms.hyp[d].size() > 0 && m.doms.hyp[d][0].fault;
+  endfunction
+
+  // Every domain with the system target that is in FAULT, requested OFF by the emergency, or
+  // frozen by the trip leaves now; reached at its row mode (the emergency's OFF agreeing with
+  // it, or frozen there), it leaves with no SYS_PARTIAL bit and no drop.
+  function void forced_leaves();
+    for (int d = 0; d < NUM_PD; d++) begin
+      bit at_pins;
+      if (!act[d]) continue;
+      if (!(m.doms.frozen || m.doms.emg[d] || dom_fault(d))) continue;
+      at_pins = reached(d);
+      if (at_pins && (!m.doms.emg[d] || tgt[d] == 0)) begin
+        act[d] = 1'b0;
+        push_tl(d, m.now, 1'b0, tgt[d]);
+        mark();
+      end else begin
+        bit was_set;
+        was_set = partial[d] && !partial_x[d];
+        $display("%t SYS: PD%0d leaves the move at cycle %0d (%s)", $realtime, d, m.now, dom_fault(
+                 d) ? "FAULT" : (m.doms.emg[d] ? "emergency OFF" : "frozen"));
+        leave(d, m.now);
+        if (at_pins && !was_set) partial_x[d] = 1'b1;
+        if (dom_fault(d)) fault_may[d] = 1'b0;
+      end
+    end
+  endfunction
+
   // ---- Wake condition ---------------------------------------------------------------------------
   // Each cause: certainly seen by the design now (sure) or possibly (may).
   function void wake_causes(output logic [4:0] sure, output logic [4:0] may);
@@ -473,6 +524,7 @@ class arp_ref_sys extends arp_irq_src;
       void'(tmr_n.pop_front());
     end
     if (req_low_sure()) served = 1'b0;
+    forced_leaves();
     check_ack();
     wake_causes(ws, wm);
     case (st)
@@ -482,6 +534,7 @@ class arp_ref_sys extends arp_irq_src;
           used        = 1'b1;
           served      = 1'b1;
           partial     = '0;
+          partial_x   = '0;
           cause       = '0;
           cause_known = 1'b1;
           load(int'(ctrl() [SYS_CTRL_ROW_LSB+:3]), m.now);
@@ -573,6 +626,7 @@ class arp_ref_sys extends arp_irq_src;
       return;
     end
     partial   = '0;
+    partial_x = '0;
     cmd_hold  = d[SYS_CMD_HOLD];
     is_return = 1'b0;
     load(int'(d[2:0]), t);
@@ -634,7 +688,7 @@ class arp_ref_sys extends arp_irq_src;
       if (ack_pin && st inside {ST_ENTER, ST_SLEEP} && wm == 0 &&
           !(drop && ctrl() [SYS_CTRL_PARTIAL_BACK])) begin
         for (int d = 0; d < NUM_PD; d++) begin
-          if (act[d] && (m.mon.settled[d] != tgt[d] || m.mon.rec[d] != null)) begin
+          if (act[d] && !fault_may[d] && (m.mon.settled[d] != tgt[d] || m.mon.rec[d] != null)) begin
             err($sformatf(
                 "sys_sleep_ack_o rose at cycle %0d with PD%0d at %0d, its sleep-row mode %0d",
                 m.now,
@@ -724,15 +778,19 @@ class arp_ref_sys extends arp_irq_src;
         if (!(st inside {ST_IDLE, ST_SLEEP})) mask[SYS_ST_HOLD] = 1'b0;
         if (m.now < req_chg_t + 4) mask[SYS_ST_REQ] = 1'b0;
         if (!cause_known) mask[SYS_ST_CAUSE_LSB+:5] = 5'h0;
+        if ((partial & ~partial_x) == 0 && partial_x != 0) mask[SYS_ST_PARTIAL] = 1'b0;
         mask[31:21] = 11'h7FF;
         mask[15:14] = 2'b11;
         mask[7]     = 1'b1;
         mask[3]     = 1'b1;
       end
-      arp_reg_model::K_SYS_PARTIAL: v = partial;
-      arp_reg_model::K_SYS_COUNT:   v = {16'(n_part), 16'(n_sleep)};
-      arp_reg_model::K_SYS_EVT:     v = 32'(evt);
-      default:                      ;
+      arp_reg_model::K_SYS_PARTIAL: begin
+        v    = partial;
+        mask = mask & ~partial_x;
+      end
+      arp_reg_model::K_SYS_COUNT: v = {16'(n_part), 16'(n_sleep)};
+      arp_reg_model::K_SYS_EVT:   v = 32'(evt);
+      default:                    ;
     endcase
   endfunction
 

@@ -10,6 +10,10 @@
 `include "arp_test_sys_random.svh"
 `include "arp_test_sys_redeny.svh"
 `include "arp_test_sys_dvfs.svh"
+`include "arp_test_sys_fault.svh"
+`include "arp_test_sys_emerg.svh"
+`include "arp_test_sys_nswake.svh"
+`include "arp_test_sys_dvfsreq.svh"
 
 // The system state test named name; null for any other name.
 function automatic arp_test_base create_sys_test(string name, arp_env env);
@@ -22,6 +26,10 @@ function automatic arp_test_base create_sys_test(string name, arp_env env);
   arp_test_sys_random  t_random;
   arp_test_sys_redeny  t_redeny;
   arp_test_sys_dvfs    t_dvfs;
+  arp_test_sys_fault   t_fault;
+  arp_test_sys_emerg   t_emerg;
+  arp_test_sys_nswake  t_nswake;
+  arp_test_sys_dvfsreq t_dvfsreq;
   case (name)
     "sys_moves": begin
       t_moves = new(env);
@@ -58,6 +66,22 @@ function automatic arp_test_base create_sys_test(string name, arp_env env);
     "sys_dvfs": begin
       t_dvfs = new(env);
       return t_dvfs;
+    end
+    "sys_fault": begin
+      t_fault = new(env);
+      return t_fault;
+    end
+    "sys_emerg": begin
+      t_emerg = new(env);
+      return t_emerg;
+    end
+    "sys_nswake": begin
+      t_nswake = new(env);
+      return t_nswake;
+    end
+    "sys_dvfsreq": begin
+      t_dvfsreq = new(env);
+      return t_dvfsreq;
     end
     default: return null;
   endcase
