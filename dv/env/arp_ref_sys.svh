@@ -412,7 +412,7 @@ class arp_ref_sys extends arp_irq_src;
     return 1'b1;
   endfunction
 
-  // ---- Leaves without a record (FAULT, emergency, freeze) ------------------------------------------
+  // ---- Leaves without a record (FAULT, emergency, freeze) --------------------------------------
   // The test provokes a FAULT of domain d (it reports it to the domain model once seen).
   function void fault_expected(int d);
     fault_may[d] = 1'b1;

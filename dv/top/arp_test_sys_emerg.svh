@@ -85,10 +85,13 @@ class arp_test_sys_emerg extends arp_pdt_base;
                     what)
   endtask
 
+  function bit asleep();
+    return env.model.sys.st == arp_ref_sys::ST_SLEEP && env.pmu_vif.sys_sleep_ack === 1'b1 &&
+        env.model.sys.quiet();
+  endfunction
+
   task wait_sys_sleep(string what);
-    `ARP_WAIT_UNTIL(
-        env.model.sys.st == arp_ref_sys::ST_SLEEP && env.pmu_vif.sys_sleep_ack === 1'b1 && env.model.sys.quiet(),
-        MoveMax, what)
+    `ARP_WAIT_UNTIL(asleep(), MoveMax, what)
   endtask
 
   task wait_ack(bit v, string what);

@@ -15,11 +15,13 @@
 // The FAULT is taken into the models from the secure interrupt line (only IRQ_FAULT enabled),
 // which rises within three cycles of the FAULT. The acknowledge, SYS_STATUS, SYS_PARTIAL,
 // SYS_COUNT, SYS_EVT, PD_STATUS and every transition are checked against the models. Cycle
-// budget: a move of three domains, the timeout of 200 cycles, a clear: MoveMax per wait.
+// budget: a move of three domains, the timeout of 200 cycles, a clear: MoveMax per move, 5,000
+// cycles per settled state.
 class arp_test_sys_fault extends arp_test_sys_base;
   localparam int unsigned Timeout = 200;
   localparam int unsigned IsoTicks = 120;
   localparam int unsigned StayCycles = 200;  // F watched after its clear while asleep
+  localparam int unsigned SettleMax = 5000;  // the three domains' transitions, each a few hundred
   localparam int unsigned StepLgcOn1 = 1;  // arp_step_e: STEP_LGC_ON
   localparam int unsigned FltSwLgc = 1;  // arp_flt_e: logic switch acknowledge timeout
   localparam int unsigned ResBit2 = 15;  // PD_STATUS [15]: last result bit 2 (ABORTED is 4)
@@ -147,7 +149,7 @@ class arp_test_sys_fault extends arp_test_sys_base;
     wait_sys_idle({w, ": idle after"});
     check_partial(32'h1 << pd_f, {w, ": after"});
     if (pb) clear_fault(w);
-    settle({w, ": settled"});
+    settle({w, ": settled"}, SettleMax);
     env.check_status();
     clear_evt();
   endtask
@@ -167,7 +169,7 @@ class arp_test_sys_fault extends arp_test_sys_base;
     else check_row_at_pins(wake_row[r], {w, ": returned to the wake row but F"}, 32'h1 << pd_f);
     check_partial(32'h1 << pd_f, {w, ": after"});
     clear_fault(w);
-    settle({w, ": settled"});
+    settle({w, ": settled"}, SettleMax);
     env.check_status();
     clear_evt();
   endtask
@@ -181,7 +183,7 @@ class arp_test_sys_fault extends arp_test_sys_base;
     sys_cmd(0);
     wait_sys_idle({w, ": every row domain ON"});
     req(pd_c, ModeOff);
-    settle({w, ": C OFF"});
+    settle({w, ": C OFF"}, SettleMax);
     clear_evt();
     env.wr(REG_PD_DONE, 32'hFFFF_FFFF);
     env.wr(REG_IRQ_RAW, 32'hFFFF_FFFF);
@@ -202,7 +204,7 @@ class arp_test_sys_fault extends arp_test_sys_base;
     if (!pb) check(env.mon.settled[pd_f] == ModeOff, {w, ": F not at row 3's OFF"});
     else check_row_at_pins(0, {w, ": returned to the wake row"});
     check_partial(32'h1 << pd_p, {w, ": after"});
-    settle({w, ": settled"});
+    settle({w, ": settled"}, SettleMax);
     env.check_status();
     clear_evt();
   endtask

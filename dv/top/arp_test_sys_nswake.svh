@@ -1,17 +1,17 @@
 // The non-secure interrupt line as a system wake source (specification: system power-state
 // controller section, "Wake condition": irq_ns_o with SYS_WAKE_SRC [17], the registered line, a
-// level; registers, "Interrupt lines and banks"), and a wake input whose SYS_WAKE_EN bit is
-// clear. Domain D (the last) is non-secure (SEC_PD_NS) and outside the rows; its ON request
-// leaves a DONE pending in the non-secure bank. Rows: 0 (wake row) the others ON, 1 (sleep row)
-// the others OFF. (a) Asleep with SYS_WAKE_SRC [16] only (the secure line, low) and SYS_WAKE_EN
-// every bit but wake input J's: the non-secure bank's IRQ_EN written with DONE raises irq_ns_o,
-// and wake input J rises: the system stays asleep (the acknowledge high, SYS_STATUS SLEEP); then
-// SYS_WAKE_SRC [17] written: the pending line wakes at once (cause [18]). (b) SYS_WAKE_SRC [17]
-// from the start, the non-secure IRQ_EN cleared (line low): asleep, then the enable written:
-// the line's rise wakes the system. (c) The line high and enabled when the sleep request comes:
-// the entry is reversed at once. The acknowledge's edges, SYS_STATUS (the cause), SYS_PARTIAL,
-// SYS_COUNT, SYS_EVT and every transition are checked against the models. Cycle budget: a move
-// of the row domains per wait (MoveMax), 200 cycles of no wake per case.
+// level; registers, "Interrupt lines and banks"), and a wake input whose SYS_WAKE_EN bit is clear.
+// Domain D (the last) is non-secure (SEC_PD_NS) and outside the rows; its ON request leaves a DONE
+// pending in the non-secure bank. Rows of up to four other domains: 0 (wake row) ON, 1 (sleep row)
+// OFF. (a) Asleep with SYS_WAKE_SRC [16] only (the secure line, low) and SYS_WAKE_EN every bit but
+// wake input J's: the non-secure bank's IRQ_EN written with DONE raises irq_ns_o, and wake input J
+// rises: the system stays asleep (the acknowledge high, SYS_STATUS SLEEP); then SYS_WAKE_SRC [17]
+// written: the pending line wakes at once (cause [18]). (b) SYS_WAKE_SRC [17] from the start, the
+// non-secure IRQ_EN cleared (line low): asleep, then the enable written: the line's rise wakes the
+// system. (c) The line high and enabled when the sleep request comes: the entry is reversed at
+// once. The acknowledge's edges, SYS_STATUS (the cause), SYS_PARTIAL, SYS_COUNT, SYS_EVT and every
+// transition are checked against the models. Cycle budget: a move of the row domains per wait
+// (MoveMax), 200 cycles of no wake per case.
 class arp_test_sys_nswake extends arp_test_sys_base;
   localparam int unsigned QuietCycles = 200;
 
@@ -73,7 +73,8 @@ class arp_test_sys_nswake extends arp_test_sys_base;
     string        w;
     pd_d   = NUM_PD - 1;
     wj     = 0;
-    others = 32'((64'd1 << NUM_PD) - 1) & ~(32'h1 << pd_d);
+    // Up to four domains below D in the rows (the run short on Phone)
+    others = 32'((64'd1 << ((NUM_PD - 1 < 4) ? NUM_PD - 1 : 4)) - 1);
     setup_default();
     // The interrupt model of the banks: the PLL bring-up's locked events pending (secure), the
     // SYS source's pending bit left to the system state model (not compared in IRQ_RAW here)
