@@ -68,12 +68,26 @@ the model's load, so every step is taken at the earliest cycle of its window:
   request of that point; a test that runs the DVFS reference model hands each one to it as a
   software request, so that model applies the caps, the emergency and the step rule as for a
   ``DVFS_REQ`` write.
+- leaves without a closed record ("Controller states": while the status shows FAULT, while the
+  emergency requests the domain OFF, every domain once the trip has frozen the policy units),
+  in every state and from a load onwards: a FAULT when the domain model has it (the test reports
+  it at the secure interrupt line's rise, IRQ_FAULT alone enabled, up to three cycles after the
+  design's leave; the acknowledge's rise is not compared with the mode of a domain the test
+  announced may fault until it leaves), the emergency OFF when the thermal model reaches its OFF
+  step, the freeze when the scoreboard takes the trip (two cycles after ``thermtrip_o``). A
+  domain so taken that the pins show at its row mode leaves with no SYS_PARTIAL bit and no drop
+  when that mode is OFF (or frozen there); taken by the emergency at another mode, whether the
+  controller still saw it reached in that cycle (the status's effective target follows the OFF
+  request) the text leaves open, so its SYS_PARTIAL bit is not compared until a later leave sets
+  it for certain.
 
 Tests
 -----
 
 Every test is listed in ``dv/tests/sys/tests.txt`` as ``top_sys_<test>_phone`` and
-``top_sys_<test>_bringup`` (the random test with ``_s1``, Bring-up also ``_s2``).
+``top_sys_<test>_bringup`` (the random test with ``_s1``, Bring-up also ``_s2``). ``faultdown``
+is the ``fault`` test with ``+SYS_FAULT_DOWN``, ``dvfsgov`` the ``dvfsreq`` test with
+``+SYS_DVFS_GOV`` (one bench set-up, two runs).
 
 ===========  =====================================================================================
 Test         What it drives and checks
@@ -112,12 +126,67 @@ dvfs         Sensor 0 capping every DVFS domain (warm cap NUM_OPP-2, hot cap 1);
              once the caps are released. Points reached at the pins and DVFS_STATUS (requested,
              effective, capped) against the DVFS, thermal and system state models, and the count
              of the rows' DVFS requests against the test's own.
+fault        P (domain 0, dynamic mode, abort enabled, floor ON), its child C (1), F (the last);
+             ACK_TIMEOUT 200, IRQ_FAULT the only enable (the FAULT taken into the models at the
+             secure line's rise). F's logic switch-on never acknowledged (FAULT at STEP_LGC_ON):
+             (a) in a sleep entry (sleep row: P, C OFF, F ON), PARTIAL_BACK 0: the acknowledge
+             with F in FAULT, asleep partial, SYS_PARTIAL F, PARTIAL, one sleep and one partial
+             entry; F cleared while asleep goes OFF and stays OFF for 200 cycles; the exit to the
+             wake row; (b) PARTIAL_BACK 1: the return at once (cause [20]), F still in FAULT leaves
+             it at its load; (c), (d) a software move taking F up, both settings (held: MOVE_DONE,
+             PARTIAL; returned to the wake row, F leaving the return at once). Abort: P's entry
+             to OFF in a software move (a long isolation step) cancelled by C's dependency raise
+             (C requested ON at P's first pin activity): P ABORTED (PD_STATUS), ON, SYS_PARTIAL P,
+             (e) PARTIAL_BACK 0 and (f) 1. Checks the four FAULTs and two aborts were provoked and
+             the partial outcomes 1, 1, 2, 2.
+faultdown    As ``fault`` (a) and (b) with F's switch-off withheld in the sleep entry (F ON in the
+             wake row, OFF in the sleep row; FAULT at STEP_LGC_OFF): after its clear F must stay
+             OFF (the policy unit's own target after FAULT).
+emerg        P (0, masked, ON) and its child C (1, not masked, ON) hold the emergency's OFF step;
+             X (the last, masked) in the rows. Phase 1, TH_TRIG while asleep (sleep row: X
+             MEM_RET, C ON): X taken OFF above its system target, still asleep 200 cycles later
+             (no wake cause), the emergency in its OFF step; a wake input: the exit's X ON refused,
+             X leaves the exit at its load, the acknowledge falls with the others at the wake row,
+             WAKE_DONE and PARTIAL, SYS_PARTIAL X. Power-on reset. Phase 2, TH_TRIG during a
+             software move taking X down (long steps): X leaves not reached, MOVE_DONE and PARTIAL,
+             SYS_PARTIAL X, no trip (P held ON); then the trip by the trip timeout (16 x 256 cycles
+             from the trigger) during a software move taking C down (long steps), PARTIAL_BACK 1:
+             every domain leaves at the freeze, C's transition runs to OFF, the return is loaded and
+             completes at once (every domain frozen), MOVE_DONE and PARTIAL, SYS_PARTIAL C and X,
+             two partial entries; P does not move after the trip. The unit checker's thermal, DVFS
+             and freeze models against the pins.
+nswake       Domain D (the last) non-secure, outside the rows (up to four other domains); its DONE
+             pending in the non-secure bank. (a) Asleep with SYS_WAKE_SRC [16] only and
+             SYS_WAKE_EN every bit but wake input 0's: the non-secure IRQ_EN written (irq_ns_o
+             high) and wake input 0 high: still asleep 200 cycles each; SYS_WAKE_SRC [17] written:
+             the pending line wakes at once, cause [18]; (b) [17] enabled, the line low while
+             asleep, then raised by the enable: the wake; (c) the line high and enabled at the
+             request: the entry reversed. One reversal and two sleep entries in the model.
+dvfsreq      DVFS domain 0, a step to the top point in flight (settle 200); SYS_CMD of a row at
+             point 1 and a DVFS_REQ of point 2 behind it with 0, 1, ... idle APB cycles, until the
+             two request pulses fell in the same cycle and one in a later cycle; the pulses' aon_clk
+             edges from probes on the controller's ``dvfs_req_valid_o`` and the DVFS register
+             file's ``req_valid_o``. Expected (the "DVFS domains" sentence read as the software
+             request served after the row's): point 2 when the DVFS_REQ pulse came in the row's
+             cycle or later, the requested index showing 1 before 2 in the same cycle (a probe on
+             each controller's requested index), point 1 when earlier; DVFS_STATUS and the DVFS
+             model at the pins.
+dvfsgov      (b) GOV_CTRL enable and select, thresholds that never decide (up 256, down 0): a
+             row's point is not followed (DVFS_STATUS and the pins unchanged); enable without
+             select: it is followed; (c) a sleep entry to a row at point 1 and the wake to its wake
+             row at point 2: each reached while asleep and after the wake. The rows' request pulses
+             at the probe equal the system state model's count.
 ===========  =====================================================================================
 
 Cover points (``COVERAGE <test> sys`` line, checked by ``dv/cov_check.py`` per configuration):
 every row reached by a move or an exit, entered as the sleep row and left by a wake; each wake
 cause (wake input, timer, interrupt line, request withdrawn, return after a partial entry); each
 partial outcome (sleep entry held, returned; software move held, returned); an entry reversed.
+No cover point was added for the FAULT, abort, emergency, trip, non-secure line and DVFS request
+tests: each checks that its cases were provoked (the FAULTs and aborts counted, the emergency's
+OFF step and the trip by its timeout, one reversal, the same-cycle and later pulses, the rows'
+request count) and fails otherwise; their partial outcomes and the interrupt-line cause add to the
+counts of the line above.
 
 Planted faults
 --------------
@@ -179,8 +248,70 @@ R2    the return after a partial software move loads the        ``redeny`` (a): 
                                                                 (bounded wait of 30,000 cycles)
 ====  ========================================================  ======================================
 
+Faults planted one at a time for the FAULT, abort, emergency, trip, non-secure line and DVFS
+tests, each a one-line change in a scratch copy (rtl, dv and the Makefile copied outside the
+repository, built there on Bring-up through the test runner, then removed), in
+``rtl/sys/arp_sys_state.sv`` (S9 to S13) or ``rtl/policy/arp_pd_policy.sv`` (P1); each named
+test failed, with its first failure:
+
+====  ========================================================  ======================================
+No.   Fault (one line)                                          Failed by (first failure)
+====  ========================================================  ======================================
+S9    a domain's FAULT status not taken as leaving the move     ``fault`` (b): the return waits for F
+      (only its drop)                                           in FAULT: the acknowledge still high
+                                                                25 cycles after the model's step, then
+                                                                the wait for its fall (30,000 cycles)
+S10   the emergency OFF request not taken as leaving the move   ``emerg`` phase 1: the exit waits for
+                                                                X: the acknowledge still high 25
+                                                                cycles after the model's step, then
+                                                                the wait for its fall
+S11   the trip's freeze not taken as leaving the move           ``emerg`` phase 2: SYS_STATUS
+                                                                0x00001532 (a move to row 3 in
+                                                                progress) where the model has IDLE
+                                                                with PARTIAL (0x00000400), then
+                                                                SYS_PARTIAL, SYS_COUNT, SYS_EVT
+S12   the non-secure line gated by SYS_WAKE_SRC [16] instead    ``nswake`` (a): transitions of the
+      of [17]                                                   wake row not explained (the system
+                                                                woke), the acknowledge falling at
+                                                                cycle 556 with the model asleep
+S13   a load's DVFS points taken from the previous target row   ``dvfsgov`` (c): the wake row's point
+      instead of the loaded row                                 2 never stepped to ("no step started
+                                                                towards the effective target" of the
+                                                                DVFS model)
+P1    an ABORTED completion does not drop the system target     ``fault`` (e): SYS_STATUS 0x00101130
+                                                                (the move to row 3 in progress) where
+                                                                the model has it done with PARTIAL
+                                                                (0x00100433), SYS_PARTIAL 0 where P
+                                                                left
+====  ========================================================  ======================================
+
+``dvfsreq`` and ``faultdown`` fail on the RTL as committed (known failures, below), so no fault
+was planted for them; the failures they show are their cases' own checks.
+
 What was run
 ------------
+
+The FAULT, abort, emergency, trip, non-secure line and DVFS request tests, through the test
+runner, on the RTL as committed:
+
+- Bring-up: ``fault`` (3,291 cycles), ``emerg`` (6,124), ``nswake`` (1,907) and ``dvfsgov``
+  (1,048) passed, each about 1 to 3 s of simulation; ``dvfsreq`` (1,315 cycles) and
+  ``faultdown`` failed (known failures, below). After the last changes (the FAULT test's
+  settle bound, the model's last edits) the Bring-up run of every test of ``dv/tests/sys`` (moves,
+  sleep, race, partial, wakelat, inrush, random seeds 1 and 2, redeny, dvfs and the six above)
+  with ``top_dbg_emerg_bringup`` and ``pdt_emerg_bringup``: 16 passed, the two known failures
+  failed (204 s with the build).
+- Phone: ``fault`` (4,513 cycles, 70 s; 40 s in the second run), ``emerg`` (6,634, 95 s),
+  ``nswake`` (2,270, 22 s) and ``dvfsgov`` (1,280, 10 s) passed; ``dvfsreq`` (1,542 cycles,
+  17 s) and ``faultdown`` failed as on Bring-up (355 s before its settle waits were bounded at
+  5,000 cycles, then 12,113 cycles, 105 s). With the model's last edits ``partial``, ``redeny``,
+  ``dvfs`` and the random test's seed 1 passed again on Phone. The times are wall times on a loaded
+  machine (the builds 734 s and 534 s).
+- The planted faults S9 to S13 and P1, each in the scratch copy on Bring-up, as listed.
+- ``make lint`` and ``make elab``: clean (after the test and model changes, before the last
+  documentation changes).
+
+Before this work:
 
 With the drop cleared by a load (the current text), the ``redeny`` and ``dvfs`` tests and the
 model's DVFS requests, through the test runner:
@@ -235,13 +366,36 @@ Figures (aon_clk cycles, Phone unless noted):
   alone 678), ratio 1.044, limit 1.10; Bring-up 354 against 352.0 (longest alone), 1.006.
 
 Not run: the whole test command (``make test`` and the rest), the other configurations' full
-suites, the security tests on Phone.
+suites, the security tests on Phone; for the FAULT, emergency, non-secure line and DVFS request
+tests, ``dv/cov_check.py`` and the other Phone tests of ``dv/tests/sys`` (moves, sleep, race,
+wakelat, inrush).
 
 Known failures
 --------------
 
-On the RTL of the earlier text, ``top_sys_random_bringup_s1`` and ``_s2``,
-``top_sys_redeny_bringup`` and ``top_sys_redeny_phone`` fail (``dv/known_failures.txt``). A
+Listed in ``dv/known_failures.txt``:
+
+- ``top_sys_faultdown_bringup`` and ``_phone``: a domain whose way down in a sleep entry ends in
+  FAULT (its switch-off never acknowledged) goes back to ON by itself after its fault clear,
+  released and in software mode (Bring-up: F cleared to OFF while asleep, its record OFF to ON
+  opened at cycle 615, before the exit's load at 651; the same after the return with PARTIAL_BACK
+  1). The policy unit's section has the own target OFF after a FAULT, and the system target
+  section's drop leaves the domain to its own target; the domain model expects OFF ("transition
+  OFF->ON not explained"), and the test's own check that F stays OFF for 200 cycles fails. The
+  same FAULT on the way up (``fault``: the domain OFF before the move) passes. The RTL seems to
+  keep as software target the settled mode from before the failing transition.
+- ``top_sys_dvfsreq_bringup`` and ``_phone``: with the DVFS_REQ pulse in the same cycle as the
+  row's request (no idle APB cycle between the two writes), the requested index goes to the row's
+  point and stays there: the software request is lost. The system state section says "A software
+  DVFS_REQ in the same cycle is served after it (the row's request wins that cycle; a later
+  software request replaces it, as requests coalesce)"; the test reads it as the software request
+  served after the row's (so it wins in the end), the RTL as the row's taken and the software
+  request dropped. The sentence's reading is to be settled; the case with the DVFS_REQ pulse one
+  cycle later passes (point 2). The first mismatch also leaves the DVFS model's steps out of step
+  with the pins, so its later errors follow from it.
+
+Earlier, on the RTL of the earlier text, ``top_sys_random_bringup_s1`` and ``_s2``,
+``top_sys_redeny_bringup`` and ``top_sys_redeny_phone`` failed. A
 domain whose entry is denied leaves the move; when the move then returns (PARTIAL_BACK 1) to a row
 that holds the same domain at another mode, the return is loaded in the cycle after the deny and
 ``valid`` never falls, so that RTL keeps the drop: the domain never follows the return, which
@@ -251,7 +405,8 @@ its bounded wait). At a sleep entry that RTL also takes the kept drop as the dom
 exit (seed 2: round 6, sys_sleep_ack_o falls at cycle 2969 with PD1 still ON, its wake-row mode
 OFF, no second DENIED event), which the current text excludes (a drop an earlier move left is not
 a leave of the new move). On a scratch copy brought to the current text (above) all four
-Bring-up runs passed; the Phone runs were not made on it.
+Bring-up runs passed; the Phone runs were not made on it. They came off the list with the RTL of
+the current text (the README's full run).
 
 The random test's own planted fault (S1 in a copy, both Bring-up seeds) failed, but both seeds
 also fail unmutated; the Phone seed, which passes, was not run against a fault.
@@ -259,9 +414,16 @@ also fail unmutated; the Phone seed, which passes, was not run against a fault.
 Not covered
 -----------
 
-- A row's DVFS point in the same cycle as a software ``DVFS_REQ``, and with the DVFS governor
-  enabled; a sleep entry or exit row with DVFS domains (the ``dvfs`` test uses software moves).
-- An abort short of the target (a dynamic-mode domain with abort enabled, its entry cancelled by
-  a dependency raise), FAULT and the thermal emergency or trip during a move.
-- The non-secure interrupt line as a wake source, a SYS_WAKE_EN bit of a wake input that is not
-  enabled, the dependency raise or debug hold holding a domain above its row.
+- The dependency raise or debug hold holding a domain above its row.
+- The thermal emergency starting during a sleep entry or exit, and the trip during system sleep
+  (the trip is run during a software move only); the thermal events' interrupts as wake causes
+  through an enabled interrupt line; an emergency arriving while a domain of the move is on its
+  way to ON (the domain model takes the emergency OFF as in force from the start of that record,
+  so ``emerg`` takes its domain down instead).
+- A FAULT in a clock or reset step of a system move (only logic switch acknowledge timeouts);
+  an abort under a cluster hold during a move.
+- A row's DVFS point with the governor making decisions (the thresholds never decide), and the
+  DVFS_REQ pulse strictly before the row's in the same sweep (the sweep gives the same cycle and
+  later only: the DVFS_REQ write comes after SYS_CMD).
+- SYS_PARTIAL of a domain taken by the emergency while at a row mode other than OFF, reached: not
+  compared (the text leaves open whether it was still reached in that cycle).
