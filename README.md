@@ -345,12 +345,18 @@ Next release units (not part of release 1.0):
   register section's rule).
 - The domain policy unit (`arp_pd_policy`) is at about 600 lines of logic.
 
-Release after the next (not part of either release): not tested at the top level: an abort,
-a FAULT or the thermal emergency during a system move, the non-secure interrupt line as a wake
-source, a debug request during system sleep or under a cluster hold or on a domain in FAULT, a
-row's DVFS request in the same cycle as a software DVFS_REQ or with the governor on, and one
-random test of system states, timers, debug requests and power traffic together (the system and
-timer random tests run apart). The timer and debug tests read ranges 10 and 11 against their own
+Release after the next (not part of either release): not tested at the top level: a debug
+request during system sleep or under a cluster hold or on a domain in FAULT, and one random test
+of system states, timers, debug requests and power traffic together (the system and timer random
+tests run apart). A FAULT and an abort during a system move, the thermal emergency during a move
+and during sleep and the trip during a move, the non-secure interrupt line as a wake source and a
+row's DVFS request against DVFS_REQ and the governor have top-level tests on both configurations
+(`top_sys_fault_*`, `_faultdown_*`, `_emerg_*`, `_nswake_*`, `_dvfsreq_*`, `_dvfsgov_*`); two
+of them fail on the RTL and are listed known failures: a domain whose way down in a sleep entry
+ends in FAULT goes back to ON by itself after its fault clear, where the policy unit's own target
+after FAULT is OFF (`top_sys_faultdown_*`); a DVFS_REQ pulse in the cycle of a row's DVFS request
+is dropped, where the system state section has it served after the row's (`top_sys_dvfsreq_*`;
+the sentence's reading is to be settled). The timer and debug tests read ranges 10 and 11 against their own
 models, not the register model (which takes WK_CTRL's one-shot enable as written and the
 timestamp's high word as 0); the timestamp carry test forces the counter near its carry from the
 test bench. A software request to a full queue of a domain under the debug hold stalls the APB
