@@ -355,12 +355,13 @@ Next release units (not part of release 1.0):
   window energy shows the energy of secure domains in it to the owner of its DVFS domain (the
   register section's rule).
 
-Release after the next (not part of either release): not tested at the top level: an abort,
-a FAULT or the thermal emergency during a system move, the non-secure interrupt line as a wake
-source, a
-row's DVFS request in the same cycle as a software DVFS_REQ or with the governor on, and one
-random test of system states, timers, debug requests and power traffic together (the system and
-timer random tests run apart). The timer and debug tests read ranges 10 and 11 against their own
+Release after the next (not part of either release): not tested at the top level: one random
+test of system states, timers, debug requests and power traffic together (the system and timer
+random tests run apart). A FAULT and an abort during a system move, the thermal emergency during
+a move and during sleep and the trip during a move, the non-secure interrupt line as a wake
+source and a row's DVFS request against DVFS_REQ and the governor have top-level tests on both
+configurations (`top_sys_fault_*`, `_faultdown_*`, `_emerg_*`, `_nswake_*`, `_dvfsreq_*`,
+`_dvfsgov_*`). The timer and debug tests read ranges 10 and 11 against their own
 models, not the register model (which takes WK_CTRL's one-shot enable as written and the
 timestamp's high word as 0); the timestamp carry test forces the counter near its carry from the
 test bench. A software request to a full queue of a domain under the debug hold stalls the APB
