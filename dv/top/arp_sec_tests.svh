@@ -9,6 +9,7 @@
 `include "arp_test_sec_irq.svh"
 `include "arp_test_sec_random.svh"
 `include "arp_test_sec_pop.svh"
+`include "arp_test_sec_src_sys.svh"
 
 // The security test named name; null for any other name.
 function automatic arp_test_base create_sec_test(string name, arp_env env);
@@ -52,6 +53,11 @@ function automatic arp_test_base create_sec_test(string name, arp_env env);
     "sec_pop": begin
       t_pop = new(env);
       return t_pop;
+    end
+    "sec_src_sys": begin
+      arp_test_sec_src_sys t;
+      t = new(env);
+      return t;
     end
     default: return null;
   endcase
