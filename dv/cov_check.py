@@ -103,6 +103,8 @@ SEC_SOURCES = ["DONE", "DENIED", "FAULT", "DEP_ERR", "INRUSH_CFG", "WAKE", "PLL"
 # (source, line): line 0 irq_s_o, 1 irq_ns_o
 SEC_LINE_POINTS = ([(k, 0) for k in (0, 1, 2, 3, 4, 5, 6, 7, 12, 13, 14, 15, 18)] +
                    [(k, 1) for k in (0, 1, 2, 5, 6, 7, 12, 13, 14, 18)])
+# SYS (secure only) on irq_s_o, WKUP and DBG on both lines: reached by sec_src_sys
+SEC_LINE_POINTS += [(20, 0), (21, 0), (21, 1), (22, 0), (22, 1)]
 LOGS = ROOT / "build" / "test" / "logs"
 # Cluster cover points no passing test reaches yet (each with its reason in the README's known
 # issues): reported, not checked, until then. None: every point of the cluster test plan is
