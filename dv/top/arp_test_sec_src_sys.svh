@@ -165,8 +165,8 @@ class arp_test_sec_src_sys extends arp_test_sec_base;
           n_watched,
           NMoves
           ));
-    $display("SEC %s: %s: %0d attribute changes in %0d cycles, line of the attribute in each",
-             name, what, n_moves, n_watched);
+    $display("SEC %s: %s: %0d attribute changes in %0d cycles, %0d cycles with the wrong line",
+             name, what, n_moves, n_watched, n_bad);
   endtask
 
   // ---- Sources ------------------------------------------------------------------------------
