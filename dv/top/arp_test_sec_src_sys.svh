@@ -158,7 +158,7 @@ class arp_test_sec_src_sys extends arp_test_sec_base;
     watching = 1'b0;
     check(n_bad == 0, $sformatf(
           "%s: %0d of %0d cycles with the wrong line or both or none", what, n_bad, n_watched));
-    check(n_moves >= NMoves - 1, $sformatf(
+    check(n_moves == NMoves, $sformatf(
           "%s: %0d attribute changes seen in %0d cycles (%0d written)",
           what,
           n_moves,
