@@ -1,25 +1,21 @@
 // Interrupt sources SYS, WKUP and DBG on both lines (specification: register section, "Interrupt
-// lines and banks"; system power-state controller, events and interrupt; wake-up timer, events and
-// interrupt; debug power requests, event): each source made to fire for a known instance, IRQ_RAW
-// and IRQ_STATUS of both banks read and compared with the interrupt model and with the section's
-// rule for the instance (the bank and line of its attribute; SYS secure only), both lines compared
-// at the pins, and the unit's own event register read:
-// - SYS: a software move of one domain (MOVE_DONE, SYS_EVT): secure bank only; a non-secure clear
-//   of its bit is a violation and clears nothing; the secure clear removes it;
+// lines and banks"; the system power-state controller's, wake-up timer's and debug requests'
+// events): each made to fire for a known instance; IRQ_RAW and IRQ_STATUS of both banks compared
+// with the interrupt model and with the rule for the instance (the bank and line of its
+// attribute; SYS secure only); both lines at the pins; the unit's own event register read.
+// - SYS: a software move of one domain (MOVE_DONE); a non-secure clear of its bit is a violation
+//   and clears nothing, the secure clear removes it;
 // - WKUP: comparator 0 secure, comparator 1 non-secure (SEC_WKUP_NS), each programmed by its own
-//   world (values in the past and a few hundred cycles ahead, no domain in the mask); each pending
-//   in its own bank only; a clear from the other world clears nothing (no violation: the source
-//   is not secure only); then comparator 1's pending bit moved by back-to-back writes of its
-//   attribute bit;
-// - DBG: a debug power request on a secure and on a non-secure domain (the request's sticky event,
-//   DBG_EVT); the same checks; a non-secure W1C of DBG_EVT with a one in the secure domain's field
-//   is a violation and still clears the non-secure field; then the non-secure domain's pending bit
-//   moved by back-to-back writes of its SEC_PD_NS bit.
-// While a pending bit is moved, only it is pending among the enabled sources (both banks enable
-// SYS, WKUP and DBG only): in every aon_clk cycle exactly one line is high, the one of the
-// attribute in effect in that cycle (never both, never none), and the banks' reads show it in one
-// bank only. Cycle budget: a move of one domain (10,000 cycles), matches within 300 cycles of their
-// value, a debug power-up within 4,000 cycles, and 40 aon_clk cycles per register access.
+//   world, no domain in the mask; a clear from the other world clears nothing (no violation);
+// - DBG: debug power requests on a secure and a non-secure domain (the request's sticky event);
+//   a non-secure DBG_EVT clear with a one in the secure field is a violation and still clears
+//   the non-secure field.
+// Comparator 1's and the non-secure domain's pending bits are moved by back-to-back writes of
+// their attribute bits, alone among the enabled sources (both banks enable SYS, WKUP and DBG
+// only): in every aon_clk cycle exactly one line is high, the one of the attribute in effect in
+// that cycle, and the banks' reads show the bit in one bank only. Cycle budget: a move of one
+// domain 10,000 cycles, a match 300 cycles past its value, a debug power-up 4,000 cycles, 40
+// cycles per register access.
 class arp_test_sec_src_sys extends arp_test_sec_base;
   localparam int unsigned MoveMax = 10000;
   localparam int unsigned MatchMax = 300;
