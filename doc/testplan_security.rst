@@ -125,6 +125,44 @@ sec_pop     SEC_VIOL_POP, the record's read and clear: 40 rounds of non-secure v
             pending. Fails at once if the register is not mapped.
 ==========  ========================================================================================
 
+The interrupt sources of the release after the next's units are made to fire by ``sec_src_sys``
+(``top_sec_src_sys_phone`` and ``top_sec_src_sys_bringup``, in ``dv/tests/sec/tests.txt``), on the
+same environment and with the same phase watchdog (a move of one domain: 10,000 cycles; a
+comparator match: 300 cycles past its value; a debug power-up: 4,000 cycles). Both banks' IRQ_EN
+hold SYS, WKUP and DBG only, so each line is the OR of these three sources' pending bits of its
+bank, and the test makes only one of them pending at each check.
+
+============  ======================================================================================
+Test          What it covers
+============  ======================================================================================
+sec_src_sys   SYS (source 20, secure only), WKUP (21, comparator j by SEC_WKUP_NS bit j) and DBG
+              (22, power domain d by its attribute), each made to fire for a known instance, then
+              IRQ_RAW and IRQ_STATUS of both banks read (each read compared with the interrupt
+              model, and the source's bit with the rule for its instance: the bank of its attribute,
+              SYS in the secure bank only) and both lines compared at the pins. SYS: a software move
+              of one secure domain to ON (MOVE_DONE; a non-secure SYS_CMD before it is a violation
+              with no effect); SYS_EVT read from both worlds; a non-secure clear of bit 20 is a
+              violation (SEC_VIOL_COUNT one more) and clears nothing, the secure clear removes it;
+              SYS_EVT stays set until its own clear (a non-secure one is a violation with no
+              effect). WKUP: comparator 0 secure, programmed by the secure world with a value in the
+              past, comparator 1 non-secure, programmed by the non-secure world 200 cycles ahead, no
+              domain in either mask; WK_EVT_j read from both worlds; a non-secure clear with only
+              comparator 0 pending clears nothing (no violation: the source is not secure only);
+              both pending, one in each bank, both lines high; the secure clear takes comparator 0
+              only. DBG: a debug power request on a secure domain and on a non-secure one (the
+              request's sticky event); DBG_EVT read from both worlds (the split fields); the same
+              clears; a non-secure DBG_EVT write with ones in both domains' fields is a violation
+              and still clears the non-secure field. For WKUP (comparator 1) and DBG (the non-secure
+              domain): the pending bit, alone among the enabled sources, moved by 16 back-to-back
+              writes of its attribute bit, with IRQ_RAW of both banks read every four writes: in
+              every aon_clk cycle exactly one line is high, the one of the attribute in effect in
+              that cycle as the design holds it (never both, never none, and the test fails unless
+              it saw every change); then the bit moved once more each way, a clear from the bank
+              that does not hold it leaving it and one from its own bank removing it. The debug
+              requests released, both domains back at OFF; one DBG event pulse per request (the
+              debug model).
+============  ======================================================================================
+
 Cover points
 ------------
 
@@ -145,6 +183,10 @@ resource class by each world, every violation kind, and the sources DONE, DENIED
 PLL, DVFS, DEVCH_TO, FCLR_DONE, FCLR_FAIL and CLUSTER on both lines and DEP_ERR, INRUSH_CFG and
 SEC_VIOL on ``irq_s_o``. The thermal sources and AVS, GOV and ENERGY are not among them (below).
 
+``sec_src_sys`` reaches SYS on ``irq_s_o`` and WKUP and DBG on both lines, and
+``dv/cov_check.py`` checks these five points too. SYS on ``irq_ns_o`` is no point: the source is
+secure only, and the test checks that it never shows in the non-secure bank.
+
 Not covered
 -----------
 
@@ -164,6 +206,13 @@ Not covered
   WKUP and DBG (sources 20 to 22) in the system state, timer and debug tests, which read them
   through their own models without sampling these points; no security test makes them fire on
   either line. The coverage check does not count them.
+- SYS, WKUP and DBG in the banks: ``sec_src_sys`` makes them fire in the security banks (the item
+  above holds for them in the system state, timer and debug tests). Not covered there: SYS from
+  an event other than MOVE_DONE (WAKE_DONE, PARTIAL, CMD_ERR); comparators past the first two on
+  Phone, periodic matches and a comparator with a wake mask; the DBG event of an
+  acknowledge's fall to the emergency; an event in the same cycle as its bit's clear; the moves
+  of a pending bit by its attribute are checked cycle by cycle for one comparator and one domain,
+  against the attribute register as the design holds it.
 - SEC_VIOL_POP: a violation executing in the aon_clk cycle right after the pop's cannot be made
   from the APB (the read holds the bus until its response); the boundary after the read is
   exercised by the first commands after it.
@@ -236,3 +285,35 @@ per pass is smaller), and ``sec_pop`` and ``sec_random`` seed 2 failed on the en
 before the fixes. Not run: the coverage check over a full test run (``sec_map`` alone reaches
 every access class and resource class by each world and every violation kind on both
 configurations).
+
+``sec_src_sys``, added after these runs, each case written from the register section's interrupt
+rules and the system power-state controller, wake-up timer and debug request sections (no RTL
+change). Run on this branch three times, the last on the final version: ``top_sec_src_sys_bringup``
+passed each time (2,557 aon_clk cycles, 1 to 2 s) and ``top_sec_src_sys_phone`` too (2,877
+cycles, 19 to 27 s); in each, SYS was read pending in the secure bank 4 times, WKUP 9 times in the
+secure and 11 in the non-secure bank, DBG 8 and 10 times, and each moved pending bit followed its
+attribute through 16 changes with no wrong cycle.
+``dv/cov_check.py``, run on this branch's logs of these two tests only, showed the five new
+points reached (the other points' holes there are those of the tests not run). ``make lint`` and
+``make elab``: clean (the test's last two changes were format-checked again). Faults planted one at a
+time in a scratch copy of the register block's interrupt sources and attributes (never in the
+product), each run with ``top_sec_src_sys_bringup``:
+
+- every WKUP pending bit in the bank and line of the other attribute than its comparator's: the
+  test fails (55 errors: comparator 0's bit in the non-secure bank and on ``irq_ns_o``, and
+  removed by a non-secure clear);
+- DBG ignoring the domain's attribute (every DBG pending bit secure): the test fails (35 errors:
+  the non-secure domain's bit missing from the non-secure bank and line and removed by the
+  secure clear, so no line high in any cycle of the attribute writes);
+- the lines loaded from the attributes in effect instead of their next values (so a line follows
+  an attribute change one cycle late): the test fails (16 of 98 watched cycles with the wrong
+  line for each moved bit, one per change; the interrupt block's own line assertions fire too),
+  which only the cycle-by-cycle watch sees: every read matches;
+- the SYS event not setting its pending bit: the test fails (12 errors, from the first read after
+  the move).
+
+The faults were run on the test's first version, whose line watch allowed one written attribute
+change unseen (it now requires every one) and whose summary line did not give the count of
+wrong cycles; the checks that caught them are unchanged.
+
+Not run: the full test command and the coverage check over a full run.
