@@ -288,16 +288,15 @@ configurations).
 
 ``sec_src_sys``, added after these runs, each case written from the register section's interrupt
 rules and the system power-state controller, wake-up timer and debug request sections (no RTL
-change). Run on this branch three times, the last on the final version:
-``top_sec_src_sys_bringup`` passed each time (2,557 aon_clk cycles, 1 to 2 s) and
-``top_sec_src_sys_phone`` too (2,877 cycles, 19 to 27 s); in each, SYS was read pending in the secure bank 4 times, WKUP 9 times in the
-secure and 11 in the non-secure bank, DBG 8 and 10 times, and each moved pending bit followed its
-attribute through 16 changes with no wrong cycle.
-``dv/cov_check.py``, run on this branch's logs of these two tests only, showed the five new
-points reached (the other points' holes there are those of the tests not run). ``make lint`` and
-``make elab``: clean (the test's last two changes were format-checked again). Faults planted one at a
-time in a scratch copy of the register block's interrupt sources and attributes (never in the
-product), each run with ``top_sec_src_sys_bringup``:
+change). Run on this branch three times, the last on the final version: ``top_sec_src_sys_bringup``
+passed each time (2,557 aon_clk cycles, 1 to 2 s) and ``top_sec_src_sys_phone`` too (2,877 cycles,
+19 to 27 s); in each, SYS was read pending in the secure bank 4 times, WKUP 9 times in the secure
+and 11 in the non-secure bank, DBG 8 and 10 times, and each moved pending bit followed its attribute
+through 16 changes with no wrong cycle. ``dv/cov_check.py``, run on this branch's logs of these two
+tests only, showed the five new points reached (the other points' holes there are those of the tests
+not run). ``make lint`` and ``make elab``: clean (the test's last two changes were format-checked
+again). Faults planted one at a time in a scratch copy of the register block's interrupt sources and
+attributes (never in the product), each run with ``top_sec_src_sys_bringup``:
 
 - every WKUP pending bit in the bank and line of the other attribute than its comparator's: the
   test fails (55 errors: comparator 0's bit in the non-secure bank and on ``irq_ns_o``, and
