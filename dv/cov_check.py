@@ -13,12 +13,10 @@ distributor mode, dependency chains of depth 1, 2, 3 and 4 or more, a dependency
 self dependency and one refused as a cycle; the security split's cover points (the security test
 plan): each access class (RW, RO, W1C, CMD, CHECKED) and each resource class (public, secure only,
 a secure resource's register, a non-secure resource's register, split, banked) by each world, each
-violation kind, and each interrupt source seen pending on each line it can reach. The sources
-counted on the lines are those the security test plan covers: DONE, DENIED, FAULT, WAKE, PLL,
-DVFS, DEVCH_TO, FCLR_DONE, FCLR_FAIL and CLUSTER on both lines, DEP_ERR, INRUSH_CFG and SEC_VIOL
-on irq_s_o; the thermal sources (secure only) are read by the thermal tests, which do not go
-through the security access path, and AVS, GOV and ENERGY have no test yet (both listed in that
-plan's "Not covered"); and of last-man-down cluster idle, every transition of the cluster
+violation kind, and each interrupt source seen pending on each line it can reach: every source
+on irq_s_o, and every source that is not secure only on irq_ns_o (the thermal sources, AVS, GOV,
+ENERGY, SYS, WKUP and DBG through the security tests sec_src_dvfs and sec_src_sys); and of
+last-man-down cluster idle, every transition of the cluster
 state table, each abort stage and a wake past the point of no return; and on each configuration
 the wake-up timer's and the debug power requests' cover points (their models' counts in the
 COVERAGE line of every test): a one-shot, a periodic and a late match, a catch-up run, a
@@ -106,6 +104,8 @@ SEC_LINE_POINTS = ([(k, 0) for k in (0, 1, 2, 3, 4, 5, 6, 7, 12, 13, 14, 15, 18)
 # The thermal sources (secure only) and AVS, GOV and ENERGY on both lines: sec_src_dvfs
 SEC_LINE_POINTS += [(8, 0), (9, 0), (10, 0), (11, 0), (16, 0), (16, 1), (17, 0), (17, 1),
                     (19, 0), (19, 1)]
+# SYS (secure only) on irq_s_o, WKUP and DBG on both lines: reached by sec_src_sys
+SEC_LINE_POINTS += [(20, 0), (21, 0), (21, 1), (22, 0), (22, 1)]
 LOGS = ROOT / "build" / "test" / "logs"
 # Cluster cover points no passing test reaches yet (each with its reason in the README's known
 # issues): reported, not checked, until then. None: every point of the cluster test plan is

@@ -10,6 +10,7 @@
 `include "arp_test_sec_random.svh"
 `include "arp_test_sec_pop.svh"
 `include "arp_test_sec_src_dvfs.svh"
+`include "arp_test_sec_src_sys.svh"
 
 // The security test named name; null for any other name.
 function automatic arp_test_base create_sec_test(string name, arp_env env);
@@ -56,6 +57,11 @@ function automatic arp_test_base create_sec_test(string name, arp_env env);
     end
     "sec_src_dvfs": begin
       arp_test_sec_src_dvfs t;
+      t = new(env);
+      return t;
+    end
+    "sec_src_sys": begin
+      arp_test_sec_src_sys t;
       t = new(env);
       return t;
     end
