@@ -37,6 +37,7 @@ class arp_env;
     mon.sb          = sb;
     model.mon       = mon;
     model.wk        = new(pmu_vif);
+    model.wk.regs   = regs;
     model.dbg       = new(pmu_vif, regs);
     model.dbg.mon   = mon;
     cov.wk          = model.wk;
@@ -450,6 +451,6 @@ class arp_env;
 
   function int unsigned total_errors();
     return sb.n_errors + model.n_errors + apb.n_err_mismatch + n_read_mismatch + en.n_errors +
-        model.wk.n_errors + model.dbg.n_errors;
+        model.wk.n_errors + model.dbg.n_errors + regs.n_errors;
   endfunction
 endclass

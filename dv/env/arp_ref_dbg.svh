@@ -165,6 +165,12 @@ class arp_ref_dbg;
         rds.push_back('{p_addr, x_rdata, t, 1'b0, x_rdc});
         if (rds.size() > 64) void'(rds.pop_front());
       end
+      // The facts of the last cycle for the register model's live registers of range 11: hold,
+      // acknowledge, the causes that set DBG_EVT in this cycle, the bits left open, the strobe
+      if (regs != null) begin
+        regs.dbg_cycle(32'(p_hold), 32'(ack), 32'((p_hold & ~pp_hold) | emg_fall), 32'(evt_dc),
+                       p_rd, p_wr, p_addr);
+      end
       // Acknowledge and its rearm
       ack_n = p_hold & ~p_emg & (ack | (p_on & armed));
       for (int d = 0; d < NUM_PD; d++) begin

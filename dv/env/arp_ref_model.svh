@@ -124,6 +124,10 @@ class arp_ref_model;
     logic                 [31:0] bm;
     regs.decode(addr, c, k, i);
     bm = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    // The timer and debug ranges' writes: executed at their strobe by the register model
+    if (c inside {arp_reg_model::C_RW, arp_reg_model::C_W1C}) begin
+      regs.live_write_taken(addr, data, strb);
+    end
     case (c)
       arp_reg_model::C_UNMAPPED, arp_reg_model::C_RO: return 1'b1;
       arp_reg_model::C_RW: begin

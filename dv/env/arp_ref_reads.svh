@@ -187,11 +187,15 @@ class arp_ref_reads;
       arp_reg_model::K_TH_EVT1, arp_reg_model::K_TS_STATUS:
       // Status and events of the PLL, DVFS and thermal units: predicted by their own tests
       mask = '0;
-      // The timestamp of the read's cycle: checked against the read's window (read_done)
-      arp_reg_model::K_WK_TS_LO, arp_reg_model::K_WK_TS_NS_LO: mask = '0;
-      // The snapshot of the timestamp's bits 63:32 at the last low-word read: a simulation stays
-      // below 2^32 cycles, so it is zero whatever reads came before
-      arp_reg_model::K_WK_TS_HI, arp_reg_model::K_WK_TS_NS_HI: v = '0;
+      // The timer and debug ranges: predicted by the register model at the read's execute
+      // cycle, once the read has completed (read_post); the timestamp also against the read's
+      // window (read_done)
+      arp_reg_model::K_WK_TS_LO, arp_reg_model::K_WK_TS_NS_LO, arp_reg_model::K_WK_TS_HI,
+      arp_reg_model::K_WK_TS_NS_HI, arp_reg_model::K_WK_CTRL, arp_reg_model::K_WK_VAL_LO,
+      arp_reg_model::K_WK_VAL_HI, arp_reg_model::K_WK_IVAL, arp_reg_model::K_WK_MASK,
+      arp_reg_model::K_WK_EVT, arp_reg_model::K_DBG_REQ, arp_reg_model::K_DBG_ACK,
+      arp_reg_model::K_DBG_EVT:
+      mask = '0;
       // System state controller: its model
       arp_reg_model::K_SYS_STATUS, arp_reg_model::K_SYS_PARTIAL, arp_reg_model::K_SYS_COUNT,
       arp_reg_model::K_SYS_EVT:
@@ -233,7 +237,8 @@ class arp_ref_reads;
       arp_reg_model::K_IRQ_RAW:  m.evts.irq_raw_read(data, ok);
       arp_reg_model::K_CL_COUNT: if (!m.clu.read_done(k, data)) ok = 1'b0;
       arp_reg_model::K_WK_TS_LO, arp_reg_model::K_WK_TS_NS_LO: begin
-        if (longint'(data) < ts_min || longint'(data) > ts_max) begin
+        // Until the test bench's jump moves the counter away from the count since reset
+        if (!m.regs.wk_jumped && (longint'(data) < ts_min || longint'(data) > ts_max)) begin
           ok = 1'b0;
           $error("READ 0x%04h: timestamp %0d outside %0d to %0d (the read's window)", addr, data,
                  ts_min, ts_max);
@@ -304,7 +309,14 @@ class arp_ref_reads;
         // executes within its window: allow one more cycle either side
         ts_min = x_lo - m.por_t - 4;
         ts_max = x_hi - m.por_t;
+        void'(m.regs.live_read(addr, v, mask));
       end
+      // The other registers of the timer and debug ranges, at the read's execute cycle
+      arp_reg_model::K_WK_TS_HI, arp_reg_model::K_WK_TS_NS_HI, arp_reg_model::K_WK_CTRL,
+      arp_reg_model::K_WK_VAL_LO, arp_reg_model::K_WK_VAL_HI, arp_reg_model::K_WK_IVAL,
+      arp_reg_model::K_WK_MASK, arp_reg_model::K_WK_EVT, arp_reg_model::K_DBG_REQ,
+      arp_reg_model::K_DBG_ACK, arp_reg_model::K_DBG_EVT:
+      void'(m.regs.live_read(addr, v, mask));
       arp_reg_model::K_CL_STATUS, arp_reg_model::K_CL_MDOWN, arp_reg_model::K_CL_COUNT,
       arp_reg_model::K_CL_EVT:
       m.clu.read_post(k, i, x_lo, x_hi, v, mask);

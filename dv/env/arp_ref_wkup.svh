@@ -39,6 +39,7 @@ class arp_ref_wkup;
 
   virtual arp_pmu_intf vif;
   arp_coverage cov;
+  arp_reg_model regs;  // the register model's live registers of range 10 (wk_cycle), if set
   // Timestamp and snapshots (values in the current cycle)
   bit run;  // out of reset: the first cycle taken
   longint t;  // cycles since the first cycle after reset
@@ -237,6 +238,8 @@ class arp_ref_wkup;
         if (rds.size() > 64) void'(rds.pop_front());
         read_cov(p_addr);
       end
+      // The facts of the last cycle for the register model: T, TP, the hits, the strobe
+      if (regs != null) regs.wk_cycle(T, TP, 8'(hit), 8'(lt), p_rd, p_wr, p_addr);
       // Events: the match pulse of the last cycle sets the event bits (a clear in the same
       // cycle leaves them set)
       for (int j = 0; j < NC; j++) begin

@@ -2,7 +2,9 @@
 // arp_tb_reg_pkg): the access class of every address, including the PLL, DVFS and thermal ranges,
 // the device channel timeout registers and the system state, wake-up timer and debug ranges,
 // reset values, read-back masks of the read/write fields and their stored values.
-// Dynamic read-only fields (status, events) are predicted by the reference model, not here.
+// Dynamic read-only fields (status, events) are predicted by the reference model, not here, but
+// for the wake-up timer and debug ranges, whose every register is predicted here at the cycle its
+// read executes (live registers, from the facts the timer and debug reference models give).
 class arp_reg_model;
   typedef enum {
     C_UNMAPPED,
@@ -846,6 +848,7 @@ class arp_reg_model;
 
   function void reset();
     rw_val.delete();
+    live_reset();
     irq_en_ns = '0;
     viol_pend = 1'b0;
     n_viol    = 0;
@@ -1175,6 +1178,370 @@ class arp_reg_model;
     rw_val[sec_reg(SEC_VIOL_INFO)]  = '0;
     rw_val[sec_reg(SEC_VIOL_COUNT)] = '0;
     version++;
+  endfunction
+
+  // ---- Live registers of the wake-up timer and debug ranges (10 and 11) ----------------------
+  // Every register of the two ranges is predicted at the aon_clk cycle its read executes, by the
+  // rules of the wake-up timer and debug power request sections: WK_TS_LO / WK_TS_NS_LO the
+  // timestamp of that cycle, WK_TS_HI / WK_TS_NS_HI the snapshot the last LO read of the pair
+  // loaded (T[63:32] of that read's cycle, both reset 0), WK_CTRL_j with its enable cleared in the
+  // cycle after a one-shot hit, WK_VAL_j advanced by max(I, 1) in the cycle after a periodic hit,
+  // WK_EVT_j set two cycles after the hit (late with it) and cleared by W1C, DBG_REQ and DBG_ACK
+  // the synchronized request and the acknowledge of that cycle, DBG_EVT set by the request's rise
+  // and the acknowledge's fall to the emergency and cleared by W1C. A register written by a strobe
+  // in cycle w shows its new value from w + 1; a hardware update and a software write in one cycle
+  // take the update first, then the write (rule 5: the write wins, the other word advanced).
+  //
+  // The facts of each cycle come from the timer and debug reference models, which call wk_cycle
+  // and dbg_cycle once per aon_clk cycle in order: the timestamp T and the compare's timestamp
+  // TP, the comparators' hits, the debug hold, acknowledge and event causes, and the register
+  // strobe of the cycle at the unit (its offset and whether it is a read or a write), which gives
+  // the execute cycle of every access. The register values are this model's own: every write of
+  // the two ranges that the reference model takes is queued here in APB order (live_write_taken)
+  // with its data and byte enables, and applied in the cycle of its strobe; the timer model's hits
+  // are checked against this model's comparators (enable and value against TP). Each read's value
+  // is kept for its APB transfer (live_read). The stored values (get_rw) of a comparator's
+  // registers follow the hardware updates while no write of the register is queued (software
+  // that writes a register back, such as the map test's write values, writes its current value).
+  localparam int unsigned LV_NC = 8;
+  localparam int unsigned LV_RQ_MAX = 64;
+  typedef struct {
+    logic [9:0]  off;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } lv_wr_t;
+  typedef struct {
+    logic [9:0]  off;
+    logic [31:0] v;
+    logic [31:0] dc;    // bits that may read either value in that cycle
+    longint      n;     // cycle of the strobe, in the range's own count
+    bit          used;
+  } lv_rd_t;
+  lv_wr_t wk_wq[$];  // writes of range 10 taken, not yet executed
+  lv_wr_t dbg_wq[$];  // writes of range 11 taken, not yet executed
+  lv_rd_t wk_rq[$];  // reads of range 10 executed, with their values
+  lv_rd_t dbg_rq[$];
+  bit lv_E[LV_NC];  // comparator j: enable, periodic, value, interval, mask, events
+  bit lv_P[LV_NC];
+  logic [63:0] lv_V[LV_NC];
+  logic [31:0] lv_I[LV_NC];
+  logic [31:0] lv_M[LV_NC];
+  logic [1:0] lv_EVT[LV_NC];
+  logic [31:0] lv_snap[2];  // snapshots of WK_TS_HI (0) and WK_TS_NS_HI (1)
+  logic [LV_NC-1:0] lv_match;  // match pulses of the next cycle stepped (hits of the last)
+  logic [LV_NC-1:0] lv_mlate;
+  logic [31:0] lv_devt;  // DBG_EVT
+  logic [63:0] lv_ts;  // timestamp of the last cycle stepped
+  bit lv_run;
+  longint lv_n[2];  // cycles stepped since reset, per range
+  bit wk_jumped;  // the timestamp left its count from reset (the test bench's jump)
+  int unsigned n_errors;  // disagreements of the facts with this model's registers
+  int unsigned n_live_reads[2];  // reads executed at the unit, per range
+  int unsigned n_live_taken[2];  // APB reads given their prediction, per range
+
+  function void live_reset();
+    wk_wq.delete();
+    dbg_wq.delete();
+    wk_rq.delete();
+    dbg_rq.delete();
+    for (int j = 0; j < LV_NC; j++) begin
+      lv_E[j]   = 1'b0;
+      lv_P[j]   = 1'b0;
+      lv_V[j]   = '0;
+      lv_I[j]   = '0;
+      lv_M[j]   = '0;
+      lv_EVT[j] = 2'b00;
+    end
+    lv_snap   = '{32'h0, 32'h0};
+    lv_match  = '0;
+    lv_mlate  = '0;
+    lv_devt   = '0;
+    lv_ts     = '0;
+    lv_run    = 1'b0;
+    lv_n      = '{0, 0};
+    wk_jumped = 1'b0;
+  endfunction
+
+  function void live_err(string msg);
+    n_errors++;
+    $error("REGISTER MODEL: %s", msg);
+  endfunction
+
+  // Range of an address among the two: 0 the timer range, 1 the debug range, -1 neither.
+  function int live_range(logic [15:0] addr);
+    if (has_wkup && addr >= WKUP_BASE && addr < WKUP_BASE + UNIT_RANGE) return 0;
+    if (has_dbg && addr >= DBG_BASE && addr < DBG_BASE + UNIT_RANGE) return 1;
+    return -1;
+  endfunction
+
+  // The register of range 10 or 11 at addr is predicted here.
+  function bit live_owns(logic [15:0] addr);
+    return live_range(addr) >= 0;
+  endfunction
+
+  // A write of range 10 or 11 taken by the reference model (RW or W1C; a non-secure write of a
+  // split register with its secure fields masked): executed at its strobe, in APB order.
+  function void live_write_taken(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
+    lv_wr_t w;
+    w.off  = {addr[9:2], 2'b00};
+    w.data = data;
+    w.strb = strb;
+    case (live_range(
+        addr
+    ))
+      0:       wk_wq.push_back(w);
+      1:       dbg_wq.push_back(w);
+      default: ;
+    endcase
+  endfunction
+
+  // The write of a strobe at offset off of range r: the oldest write taken for the range.
+  function bit live_pop(int r, logic [9:0] off, output logic [31:0] data, output logic [3:0] strb);
+    lv_wr_t w;
+    data = '0;
+    strb = '0;
+    if ((r == 0 && wk_wq.size() == 0) || (r == 1 && dbg_wq.size() == 0)) begin
+      live_err(
+          $sformatf(
+          "write strobe at offset 0x%03h of range %0d: no write of the range taken", off, 10 + r));
+      return 1'b0;
+    end
+    w = (r == 0) ? wk_wq.pop_front() : dbg_wq.pop_front();
+    if (w.off != {off[9:2], 2'b00}) begin
+      live_err($sformatf(
+               "write strobe at offset 0x%03h of range %0d: the next write taken is 0x%03h",
+               off,
+               10 + r,
+               w.off
+               ));
+      return 1'b0;
+    end
+    data = w.data;
+    strb = w.strb;
+    return 1'b1;
+  endfunction
+
+  // A write of offset off of range r is taken and not yet executed.
+  function bit live_pending(int r, logic [9:0] off);
+    if (r == 0) begin
+      foreach (wk_wq[i]) if (wk_wq[i].off == off) return 1'b1;
+    end else begin
+      foreach (dbg_wq[i]) if (dbg_wq[i].off == off) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void live_push_read(int r, logic [9:0] off, logic [31:0] v, logic [31:0] dc);
+    lv_rd_t x;
+    x.off  = off;
+    x.v    = v;
+    x.dc   = dc;
+    x.n    = lv_n[r];
+    x.used = 1'b0;
+    if (r == 0) begin
+      wk_rq.push_back(x);
+      if (wk_rq.size() > LV_RQ_MAX) void'(wk_rq.pop_front());
+    end else begin
+      dbg_rq.push_back(x);
+      if (dbg_rq.size() > LV_RQ_MAX) void'(dbg_rq.pop_front());
+    end
+  endfunction
+
+  // Comparator of offset off in range 10 (-1 for the timestamp words); ro: offset in its block.
+  static function int wk_cmp_of(logic [9:0] off, output logic [4:0] ro);
+    ro = off[4:0];
+    if (off < WK_CMP0) return -1;
+    return int'((off - WK_CMP0) / WK_CMP_STRIDE);
+  endfunction
+
+  // Value of offset off of range 10 in the current cycle (timestamp ts).
+  function logic [31:0] wk_value(logic [9:0] off, logic [63:0] ts);
+    logic [4:0] ro;
+    int         j;
+    case (off)
+      WK_TS_LO, WK_TS_NS_LO: return ts[31:0];
+      WK_TS_HI:              return lv_snap[0];
+      WK_TS_NS_HI:           return lv_snap[1];
+      default:               ;
+    endcase
+    j = wk_cmp_of(off, ro);
+    if (j < 0 || j >= arp_tb_cfg_pkg::NUM_WKUP_CMP) return '0;
+    case (ro)
+      WK_CTRL:   return {30'd0, lv_P[j], lv_E[j]};
+      WK_VAL_LO: return lv_V[j][31:0];
+      WK_VAL_HI: return lv_V[j][63:32];
+      WK_IVAL:   return lv_I[j];
+      WK_MASK:   return lv_M[j];
+      WK_EVT:    return {30'd0, lv_EVT[j]};
+      default:   return '0;
+    endcase
+  endfunction
+
+  // The stored values of comparator j follow its registers, but for a register with a write
+  // taken and not yet executed (the write's value stands until its strobe). Not counted in
+  // version: no cached value comes from the timer range.
+  function void wk_sync(int unsigned j);
+    logic [4:0] ro[5];
+    ro = '{WK_CTRL, WK_VAL_LO, WK_VAL_HI, WK_IVAL, WK_MASK};
+    foreach (ro[x]) begin
+      logic [15:0] a;
+      a = wk_cmp_reg(j, ro[x]);
+      if (!live_pending(0, a[9:0])) rw_val[a] = wk_value(a[9:0], lv_ts);
+    end
+  endfunction
+
+  // One aon_clk cycle c of the timer unit, from its reference model: ts = T(c), tp = TP(c), hit and
+  // late: the compare of cycle c; rd, wr, off: the register strobe of cycle c. The read of cycle
+  // c sees the registers of cycle c; then the registers of cycle c + 1 are formed.
+  function void wk_cycle(logic [63:0] ts, logic [63:0] tp, logic [LV_NC-1:0] hit,
+                         logic [LV_NC-1:0] late, bit rd, bit wr, logic [9:0] off);
+    logic        [31:0] wd;
+    logic        [ 3:0] ws;
+    bit                 wok;
+    int                 wj;
+    logic        [ 4:0] wro;
+    int unsigned        nc;
+    nc  = arp_tb_cfg_pkg::NUM_WKUP_CMP;
+    off = {off[9:2], 2'b00};
+    if (lv_run && ts != lv_ts + 64'd1) wk_jumped = 1'b1;
+    lv_run = 1'b1;
+    lv_ts  = ts;
+    lv_n[0]++;
+    // Rule 1 on this model's registers: a hit when enabled and TP >= V, late when TP > V
+    for (int j = 0; j < nc; j++) begin
+      bit h;
+      h = lv_E[j] && tp >= lv_V[j];
+      if (h != hit[j] || (h && late[j] != (tp > lv_V[j]))) begin
+        live_err($sformatf(
+                 "comparator %0d: the timer model's hit %b late %b, these registers give %b %b %s",
+                 j,
+                 hit[j],
+                 late[j],
+                 h,
+                 h && tp > lv_V[j],
+                 $sformatf(
+                     "(enable %b value 0x%016h, TP 0x%016h)", lv_E[j], lv_V[j], tp
+                 )
+                 ));
+      end
+    end
+    if (rd) begin
+      live_push_read(0, off, wk_value(off, ts), '0);
+      n_live_reads[0]++;
+    end
+    wok = 1'b0;
+    if (wr) wok = live_pop(0, off, wd, ws);
+    wj = wk_cmp_of(off, wro);
+    // Events of cycle c + 1: the match pulse of cycle c (the hit of c - 1) sets match, and late
+    // with it; a W1C of cycle c clears first (a bit set in the cycle of its clear stays set)
+    for (int j = 0; j < nc; j++) begin
+      logic [1:0] clr;
+      clr = '0;
+      if (wok && wj == j && wro == WK_EVT) clr = wd[1:0] & {2{ws[0]}};
+      lv_EVT[j] = (lv_EVT[j] & ~clr) | {lv_mlate[j] & lv_match[j], lv_match[j]};
+    end
+    // A LO read of cycle c loads its pair's snapshot with T(c)[63:32]
+    if (rd && off == WK_TS_LO) lv_snap[0] = ts[63:32];
+    if (rd && off == WK_TS_NS_LO) lv_snap[1] = ts[63:32];
+    // Hardware updates of the hits of cycle c (rules 3 and 4), then the write of cycle c
+    for (int j = 0; j < nc; j++) begin
+      if (!hit[j]) continue;
+      if (!lv_P[j]) lv_E[j] = 1'b0;
+      else lv_V[j] = lv_V[j] + 64'((lv_I[j] == 0) ? 32'd1 : lv_I[j]);
+    end
+    if (wok && wj >= 0 && wj < nc) begin
+      logic [31:0] bm;
+      bm = {{8{ws[3]}}, {8{ws[2]}}, {8{ws[1]}}, {8{ws[0]}}};
+      case (wro)
+        WK_CTRL: begin
+          if (ws[0]) begin
+            lv_E[wj] = wd[0];
+            lv_P[wj] = wd[1];
+          end
+        end
+        WK_VAL_LO: lv_V[wj][31:0] = (lv_V[wj][31:0] & ~bm) | (wd & bm);
+        WK_VAL_HI: lv_V[wj][63:32] = (lv_V[wj][63:32] & ~bm) | (wd & bm);
+        WK_IVAL:   lv_I[wj] = (lv_I[wj] & ~bm) | (wd & bm);
+        WK_MASK:   lv_M[wj] = ((lv_M[wj] & ~bm) | (wd & bm)) & rw_mask(K_WK_MASK);
+        default:   ;
+      endcase
+    end
+    lv_match = hit & LV_NC'((1 << nc) - 1);
+    lv_mlate = late & lv_match;
+    for (int j = 0; j < nc; j++) if (hit[j] || (wok && wj == j)) wk_sync(j);
+  endfunction
+
+  // One aon_clk cycle c of the debug unit, from its reference model: hold and ack of cycle c,
+  // set: the event causes of cycle c (the hold's rise, the acknowledge's fall to the emergency),
+  // which set DBG_EVT in c + 1; dc: the DBG_EVT bits that may read either value in cycle c (an
+  // emergency fall's own cycle); rd, wr, off: the register strobe of cycle c.
+  function void dbg_cycle(logic [31:0] hold, logic [31:0] ack, logic [31:0] set, logic [31:0] dc,
+                          bit rd, bit wr, logic [9:0] off);
+    logic [31:0] pm;
+    logic [31:0] wd;
+    logic [ 3:0] ws;
+    logic [31:0] clr;
+    pm  = 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
+    off = {off[9:2], 2'b00};
+    lv_n[1]++;
+    if (rd) begin
+      case (off)
+        DBG_REQ: live_push_read(1, off, hold & pm, '0);
+        DBG_ACK: live_push_read(1, off, ack & pm, '0);
+        DBG_EVT: live_push_read(1, off, lv_devt, dc & pm);
+        default: live_push_read(1, off, '0, '0);
+      endcase
+      n_live_reads[1]++;
+    end
+    clr = '0;
+    if (wr && live_pop(1, off, wd, ws) && off == DBG_EVT) begin
+      clr = wd & {{8{ws[3]}}, {8{ws[2]}}, {8{ws[1]}}, {8{ws[0]}}};
+    end
+    lv_devt = ((lv_devt & ~clr) | set) & pm;
+  endfunction
+
+  // The value predicted for an APB read of addr that has completed: the latest read of that
+  // offset executed at the unit and not yet taken (an APB read completes after its strobe, and
+  // reads complete in order); mask: the bits predicted. Returns 0 when no read reached the unit.
+  function string live_text();
+    return $sformatf(
+        "%0d and %0d APB reads of ranges 10 and 11 predicted at their execute cycle",
+        n_live_taken[0],
+        n_live_taken[1]
+    );
+  endfunction
+
+  function bit live_read(logic [15:0] addr, output logic [31:0] v, output logic [31:0] mask);
+    int         r;
+    logic [9:0] off;
+    r    = live_range(addr);
+    off  = {addr[9:2], 2'b00};
+    v    = '0;
+    mask = '0;
+    if (r < 0) return 1'b0;
+    if (r == 0) begin
+      for (int i = wk_rq.size() - 1; i >= 0; i--) begin
+        if (wk_rq[i].off == off && !wk_rq[i].used) begin
+          wk_rq[i].used = 1'b1;
+          v             = wk_rq[i].v;
+          mask          = ~wk_rq[i].dc;
+          n_live_taken[0]++;
+          return 1'b1;
+        end
+      end
+    end else begin
+      for (int i = dbg_rq.size() - 1; i >= 0; i--) begin
+        if (dbg_rq[i].off == off && !dbg_rq[i].used) begin
+          dbg_rq[i].used = 1'b1;
+          v              = dbg_rq[i].v;
+          mask           = ~dbg_rq[i].dc;
+          n_live_taken[1]++;
+          return 1'b1;
+        end
+      end
+    end
+    live_err($sformatf("APB read of 0x%04h completed with no read strobe at its unit", addr));
+    return 1'b0;
   endfunction
 
   function logic [15:0] sec_addr(logic [9:0] off);

@@ -43,7 +43,7 @@ class arp_test_dbg_emerg extends arp_pdt_base;
     `ARP_WAIT_UNTIL(env.pmu_vif.thermtrip === 1'b1, 4000, "thermal trip")
     check(env.mon.settled[d] == 0 && env.mon.rec[d] == null,
           "debug-held domain not OFF at the trip");
-    env.read(DbgBase + 10'h008, r, 1'b0);
+    env.read(DbgBase + 10'h008, r, 1'b1);
     check(r[d], $sformatf("DBG_EVT 0x%08h: the emergency fall not recorded", r));
     env.wait_cycles(300);
     dbg_set(d, 1'b0);

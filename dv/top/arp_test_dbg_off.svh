@@ -7,7 +7,10 @@
 // irq_s_o (line check). The request falls: the acknowledge falls within the synchronizer's delay
 // plus one cycle, and both domains return to OFF (their software target). Then a non-secure
 // domain N: its request's DBG pending bit is on irq_ns_o, a non-secure read of the range sees
-// N's fields only, a secure read every field. Cycle budget: 4,000 cycles per power-up.
+// N's fields only, a secure read every field. Right after C's request rises DBG_REQ and DBG_ACK
+// are read four times each while the domains power up (each read predicted by the register model
+// at its execute cycle; here: DBG_REQ shows C's request in each but the first). Cycle budget:
+// 4,000 cycles per power-up.
 class arp_test_dbg_off extends arp_test_wkup_base;
   function new(arp_env env, string name);
     super.new(env, name);
@@ -29,6 +32,12 @@ class arp_test_dbg_off extends arp_test_wkup_base;
     irq_only((32'd1 << IrqWkup) | (32'd1 << IrqDbg), 1'b1);
     t0 = env.cycle();
     dbg_set(c, 1'b1);
+    for (int k = 0; k < 4; k++) begin
+      dbg_read(DbgReq, r);
+      // The first read may execute within the synchronizer's delay
+      if (k > 0) check(r[c], $sformatf("DBG_REQ 0x%08h while PD%0d's request is high", r, c));
+      dbg_read(DbgAck, r);
+    end
     wait_ack(c, 1'b1, 4000, "acknowledge of a request on a domain in OFF");
     check(env.mon.pin_on(p) && env.mon.pin_on(c), $sformatf(
           "acknowledge high with PD%0d or its parent PD%0d not ON at the pins", c, p));

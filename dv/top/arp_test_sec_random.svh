@@ -12,7 +12,14 @@
 // - the thermal emergency (TH_TRIG from the secure world) turns off the non-secure domains in
 //   TH_EMG_MASK, a secure domain outside the mask stays ON, thermtrip_o rises; a non-secure
 //   TH_TRIG write before it is a violation with no effect.
+// The wake-up timer's registers are among the random accesses after time has passed: at the
+// start the test bench's jump moves the timestamp to a random high word and the last comparator
+// runs a catch-up of five late periodic matches (interval 2^24 cycles, none later in the test);
+// in a third of the rounds a random comparator matches once, one-shot, from a value in the past,
+// and SEC_WKUP_NS is drawn at random. The register model predicts every read of ranges 10 and 11
+// at its execute cycle; the matches' WKUP pending bits are told to the interrupt model.
 class arp_test_sec_random extends arp_test_sec_base;
+  localparam int unsigned WkIval = 32'h0100_0000;
   int unsigned        rounds;
   logic        [31:0] dyn_mask;
 
@@ -21,10 +28,48 @@ class arp_test_sec_random extends arp_test_sec_base;
     rounds = 12;
   endfunction
 
+  // Comparator j programmed from the secure world (disabled first) and enabled; then n matches in
+  // all are waited for (the timer model's count, compared with the design's pulses every cycle)
+  // and its WKUP pending bit is set.
+  task wk_match(int unsigned j, logic [63:0] v, bit periodic, int unsigned n, string what);
+    phase(what, acc_cycles(5) + 200);
+    env.wr(wk_cmp_reg(j, WK_CTRL), 32'h0);
+    env.wr(wk_cmp_reg(j, WK_VAL_LO), v[31:0]);
+    env.wr(wk_cmp_reg(j, WK_VAL_HI), v[63:32]);
+    env.wr(wk_cmp_reg(j, WK_IVAL), WkIval);
+    env.wr(wk_cmp_reg(j, WK_CTRL), {30'd0, periodic, 1'b1});
+    `ARP_WAIT_UNTIL(env.model.wk.n_match[j] >= n, 100, what)
+    env.wait_cycles(4);
+    env.sec.irqm.event_inst(IRQ_WKUP, j);
+  endtask
+
+  // The timestamp jump to a random high word, then the last comparator's catch-up run.
+  task timer_setup();
+    int unsigned j;
+    j = NUM_WKUP_CMP - 1;
+    phase("the timestamp jump", 100);
+    env.pmu_vif.wk_jump_to  = {32'($urandom_range(32'h7FFF_FFFF, 1)), $urandom()};
+    env.pmu_vif.wk_jump_req = 1'b1;
+    env.wait_cycles(3);
+    env.pmu_vif.wk_jump_req = 1'b0;
+    env.wait_cycles(1);
+    check(env.model.wk.T[63:32] != 0, "the timestamp jump did not reach the timer model");
+    wk_match(j, env.model.wk.T - 64'(4 * 64'(WkIval)) - 64'd100, 1'b1, env.model.wk.n_match[j] + 5,
+             "the catch-up run of the last comparator");
+  endtask
+
   task round(int r);
     int unsigned n;
     if ($urandom_range(2, 0) != 0) random_attrs();
     err_en($urandom_range(1, 0));
+    if ($urandom_range(2, 0) == 0) begin
+      int unsigned j;
+      j = $urandom_range(NUM_WKUP_CMP - 1, 0);
+      wk_match(j, env.model.wk.T - 64'($urandom_range(5000, 1)), 1'b0, env.model.wk.n_match[j] + 1,
+               $sformatf("round %0d: a one-shot match of comparator %0d", r, j));
+      env.wr(sec_reg(SEC_WKUP_NS), $urandom());
+      env.rd(sec_reg(SEC_WKUP_NS));
+    end
     for (int d = 0; d < NUM_PD; d++) begin
       int k;
       k = $urandom_range(QDEPTH - 1, 0);
@@ -71,6 +116,7 @@ class arp_test_sec_random extends arp_test_sec_base;
     env.drv.set_dev_behaviour(10, 0, 8);
     env.wr(REG_IRQ_RAW, 32'hFFFF_FFFF);
     env.wr(REG_IRQ_EN, 32'hFFFF_FFFF);
+    timer_setup();
     for (int r = 0; r < rounds; r++) round(r);
     env.drv.set_dev_behaviour(0, 0, 3);
     for (int d = 0; d < NUM_PD; d++) req(d, 0);
@@ -179,5 +225,6 @@ class arp_test_sec_random extends arp_test_sec_base;
     // Power-on reset ends the trip
     env.por(5);
     env.rd(REG_RST_REASON);
+    $display("REGISTER MODEL %s: %s", name, env.regs.live_text());
   endtask
 endclass

@@ -66,10 +66,11 @@ class arp_test_wkup_base extends arp_test_dyn_base;
     env.wr(cmp_addr(j, ro), v, 4'hF, nonsec);
   endtask
 
-  // A read of the timer range, compared by the timer model with the value of its read strobe
-  // (the register model's stored values do not follow the hardware updates)
+  // A read of the timer range, compared by the timer model with the value of its read strobe and
+  // by the register model with its prediction at the read's execute cycle (either failing fails
+  // the test, so the two models must agree)
   task wk_read(logic [15:0] a, output logic [31:0] v, input bit nonsec = 1'b0);
-    env.read(a, v, 1'b0, nonsec);
+    env.read(a, v, 1'b1, nonsec);
   endtask
 
   // Programs comparator j (disabled first: the section's advice for a value of two words) and
@@ -160,9 +161,10 @@ class arp_test_wkup_base extends arp_test_dyn_base;
                                                                      what, d, v ? "high" : "low"))
   endtask
 
-  // A read of the debug range, compared by the debug model with the value of its read strobe
+  // A read of the debug range, compared by the debug model with the value of its read strobe and
+  // by the register model with its prediction at the read's execute cycle
   task dbg_read(logic [9:0] off, output logic [31:0] v, input bit nonsec = 1'b0);
-    env.read(DbgBase + off, v, 1'b0, nonsec);
+    env.read(DbgBase + off, v, 1'b1, nonsec);
   endtask
 
   // A software request of d for mode m, noted for the cover point of a request under the hold
@@ -178,6 +180,7 @@ class arp_test_wkup_base extends arp_test_dyn_base;
     $display("WKUP %s: %0d cycles compared, matches per comparator:%s", name, wk.n_checked,
              match_text());
     $display("DBG %s: acknowledge rises per domain:%s", name, ack_text());
+    $display("REGISTER MODEL %s: %s", name, env.regs.live_text());
   endtask
 
   function string match_text();

@@ -5,7 +5,11 @@
 // of the model's timestamp, once; the enable reads 0 after it, WK_EVT_j reads match without late,
 // the WKUP pending bit and the interrupt line follow (line check), the masked domain's PD_WAKE bit
 // is set. A comparator far ahead never matches, and nothing matches again in the following
-// cycles. Cycle budget: 1,500 + 200 per comparator cycles to the last match.
+// cycles. WK_CTRL_0 and WK_EVT_0 are read over and over from 80 cycles before comparator 0's
+// match to 40 cycles after it, so that reads execute on both sides of the enable's clear and the
+// event's set (each read predicted by the register model at its execute cycle and by the timer
+// model at its strobe; here: the enable reads 1 in some read and 0 in a later one, never 1 after
+// a 0). Cycle budget: 1,500 + 200 per comparator cycles to the last match.
 class arp_test_wkup_oneshot extends arp_test_wkup_base;
   function new(arp_env env, string name);
     super.new(env, name);
@@ -28,6 +32,24 @@ class arp_test_wkup_oneshot extends arp_test_wkup_base;
       tv[j] = wk.cycle_of(v[j]);
       check(tv[j] > wk.t + 10, $sformatf(
             "comparator %0d: value 0x%016h no longer ahead after programming (test error)", j, v[j]
+            ));
+    end
+    // Reads of comparator 0's enable and events across its match
+    `ARP_WAIT_UNTIL(wk.t >= tv[0] - 80, 1500, "80 cycles before comparator 0's value")
+    begin
+      int unsigned n1;
+      int unsigned n0;
+      n1 = 0;
+      n0 = 0;
+      while (wk.t < tv[0] + MatchLag + 40) begin
+        wk_read(cmp_addr(0, WkCtrl), r);
+        if (r[0]) n1++;
+        else n0++;
+        check(!(r[0] && n0 > 0), $sformatf("WK_CTRL_0 0x%08h: enable read 1 after a 0", r));
+        wk_read(cmp_addr(0, WkEvt), r);
+      end
+      check(n1 > 0 && n0 > 0, $sformatf(
+            "WK_CTRL_0 around the match: %0d reads with the enable, %0d without: not both", n1, n0
             ));
     end
     for (int j = 0; j < NC; j++) begin

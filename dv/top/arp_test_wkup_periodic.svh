@@ -1,10 +1,12 @@
 // Wake-up timer, periodic matches (specification: wake-up timer, comparators rules 1, 4 and 5,
 // timing): comparator 0 periodic with interval 37 from a value ahead: the first match in t_V + 2,
 // then one every 37 cycles with no drift, the value advanced by the interval (WK_VAL_LO reads
-// the next value); comparator 1 periodic with interval 0 (acts as 1): a match every cycle, then
-// disabled by a write; comparator 0 reprogrammed with interval 3 and a value 30 cycles in the past:
-// a catch-up run of late matches in consecutive cycles, then one match every 3 cycles, WK_EVT
-// reads match and late. Cycle budget: about 3,000 cycles of matches.
+// the next value); comparator 1 periodic with interval 0 (acts as 1): a match every cycle (its
+// WK_VAL_LO read four times meanwhile, one more at every cycle: predicted by the register model
+// at each read's execute cycle; here: each read above the last), then disabled by a write;
+// comparator 0 reprogrammed with interval 3 and a value 30 cycles in the past: a catch-up run of
+// late matches in consecutive cycles, then one match every 3 cycles, WK_EVT reads match and late.
+// Cycle budget: about 3,000 cycles of matches.
 class arp_test_wkup_periodic extends arp_test_wkup_base;
   localparam int unsigned Ival = 37;
 
@@ -49,6 +51,16 @@ class arp_test_wkup_periodic extends arp_test_wkup_base;
     v  = wk.T + 64'd400;
     program_cmp(1, v, 1'b1, 32'h0, 32'h0);
     wait_matches(1, n0 + 20, 600, "periodic matches, interval 0");
+    begin
+      logic [31:0] last;
+      wk_read(cmp_addr(1, WkValLo), last);
+      for (int k = 0; k < 3; k++) begin
+        wk_read(cmp_addr(1, WkValLo), r);
+        check(r > last, $sformatf(
+              "interval 0: WK_VAL_LO_1 0x%08h after 0x%08h, not advanced", r, last));
+        last = r;
+      end
+    end
     i0 = wk.match_t[1].size() - 20;
     for (int i = i0 + 1; i < wk.match_t[1].size(); i++) begin
       check(
