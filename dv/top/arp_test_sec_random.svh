@@ -12,12 +12,16 @@
 // - the thermal emergency (TH_TRIG from the secure world) turns off the non-secure domains in
 //   TH_EMG_MASK, a secure domain outside the mask stays ON, thermtrip_o rises; a non-secure
 //   TH_TRIG write before it is a violation with no effect.
-// The wake-up timer's registers are among the random accesses after time has passed: at the
-// start the test bench's jump moves the timestamp to a random high word and the last comparator
-// runs a catch-up of five late periodic matches (interval 2^24 cycles, none later in the test);
-// in a third of the rounds a random comparator matches once, one-shot, from a value in the past,
-// and SEC_WKUP_NS is drawn at random. The register model predicts every read of ranges 10 and 11
-// at its execute cycle; the matches' WKUP pending bits are told to the interrupt model.
+// The rounds' random accesses reach ranges 10 and 11 too. After the rounds, the wake-up timer's
+// registers after time has passed: the test bench's jump moves the timestamp to a random high
+// word and the last comparator runs a catch-up of five late periodic matches (interval 2^24
+// cycles, none later in the test); then four timer rounds, each: a random comparator matches
+// once, one-shot, from a value in the past, SEC_WKUP_NS is drawn at random, 24 random reads and
+// writes of the words of ranges 10 and 11 from random worlds (write values as the rounds'), then
+// the interrupt banks, both lines and the violation record. The register model predicts every
+// read of ranges 10 and 11 at its execute cycle; the matches' WKUP pending bits are told to the
+// interrupt model. (The timer rounds come after the power rounds, so that these draw the same
+// values and run at the same cycles as without them.)
 class arp_test_sec_random extends arp_test_sec_base;
   localparam int unsigned WkIval = 32'h0100_0000;
   int unsigned        rounds;
@@ -43,6 +47,36 @@ class arp_test_sec_random extends arp_test_sec_base;
     env.sec.irqm.event_inst(IRQ_WKUP, j);
   endtask
 
+  // The timer rounds (header): the words of ranges 10 and 11 read and written from random worlds
+  // after the comparators' matches.
+  task timer_rounds(int unsigned n);
+    logic [15:0] q[$];
+    foreach (map_addr[i]) begin
+      if (map_addr[i] >= WKUP_BASE && map_addr[i] < DBG_BASE + UNIT_RANGE) q.push_back(map_addr[i]);
+    end
+    timer_setup();
+    for (int r = 0; r < n; r++) begin
+      int unsigned j;
+      j = $urandom_range(NUM_WKUP_CMP - 1, 0);
+      wk_match(j, env.model.wk.T - 64'($urandom_range(5000, 1)), 1'b0, env.model.wk.n_match[j] + 1,
+               $sformatf("timer round %0d: a one-shot match of comparator %0d", r, j));
+      env.wr(sec_reg(SEC_WKUP_NS), $urandom());
+      env.rd(sec_reg(SEC_WKUP_NS));
+      phase($sformatf("timer round %0d: 24 random accesses", r), acc_cycles(24));
+      for (int i = 0; i < 24; i++) begin
+        logic [15:0] a;
+        bit          w;
+        a = q[$urandom_range(q.size()-1, 0)];
+        w = $urandom_range(1, 0);
+        if ($urandom_range(1, 0) == 0) env.rd(a, w);
+        else env.wr(a, probe_value(a, w), 4'hF, w);
+      end
+      irq_regs();
+      lines($sformatf("timer round %0d", r));
+      check_viol($sformatf("timer round %0d", r));
+    end
+  endtask
+
   // The timestamp jump to a random high word, then the last comparator's catch-up run.
   task timer_setup();
     int unsigned j;
@@ -62,14 +96,6 @@ class arp_test_sec_random extends arp_test_sec_base;
     int unsigned n;
     if ($urandom_range(2, 0) != 0) random_attrs();
     err_en($urandom_range(1, 0));
-    if ($urandom_range(2, 0) == 0) begin
-      int unsigned j;
-      j = $urandom_range(NUM_WKUP_CMP - 1, 0);
-      wk_match(j, env.model.wk.T - 64'($urandom_range(5000, 1)), 1'b0, env.model.wk.n_match[j] + 1,
-               $sformatf("round %0d: a one-shot match of comparator %0d", r, j));
-      env.wr(sec_reg(SEC_WKUP_NS), $urandom());
-      env.rd(sec_reg(SEC_WKUP_NS));
-    end
     for (int d = 0; d < NUM_PD; d++) begin
       int k;
       k = $urandom_range(QDEPTH - 1, 0);
@@ -116,8 +142,8 @@ class arp_test_sec_random extends arp_test_sec_base;
     env.drv.set_dev_behaviour(10, 0, 8);
     env.wr(REG_IRQ_RAW, 32'hFFFF_FFFF);
     env.wr(REG_IRQ_EN, 32'hFFFF_FFFF);
-    timer_setup();
     for (int r = 0; r < rounds; r++) round(r);
+    timer_rounds(4);
     env.drv.set_dev_behaviour(0, 0, 3);
     for (int d = 0; d < NUM_PD; d++) req(d, 0);
     settle("every domain OFF");
