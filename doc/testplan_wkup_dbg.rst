@@ -46,6 +46,36 @@ cycles after its rise and as possible until two cycles after its fall when a tra
 explained, it is a need for ON that raises the domain's parents, and a held domain is expected
 settled ON unless the emergency takes it.
 
+Register model (``arp_reg_model``), ranges 10 and 11. Every register of both ranges is predicted
+at the aon_clk cycle its read executes, from the rules of the two sections: WK_TS_LO and
+WK_TS_NS_LO the timestamp of that cycle; WK_TS_HI and WK_TS_NS_HI the snapshot the last LO read of
+the same pair loaded (bits 63:32 of that read's cycle, 0 after reset); WK_CTRL_j with its enable
+cleared in the cycle after a one-shot hit; WK_VAL_LO_j and WK_VAL_HI_j advanced by max(I, 1) in
+the cycle after a periodic hit (a software write in the cycle of an update wins for the word it
+writes); WK_IVAL_j and WK_MASK_j as written; WK_EVT_j set two cycles after the hit (late with it)
+and cleared by W1C (a set in the cycle of the clear wins); DBG_REQ and DBG_ACK the synchronized
+request and the acknowledge of that cycle; DBG_EVT set by the request's rise and the
+acknowledge's fall to the emergency and cleared by W1C, the emergency fall's own cycle left open
+as in the debug model. The facts of each cycle are handed in by the timer and debug models, one
+call per cycle (the timestamp and the compare's timestamp, the comparators' hits, the hold, the
+acknowledge and the event causes, and the register strobe of the cycle at the unit, which gives
+each access's execute cycle); the register values are the register model's own: each write of
+the two ranges that the reference model takes is queued in APB order with its data and byte
+enables and applied at its strobe (a strobe with no write queued, or of another offset, is an
+error), and the timer model's hits are checked against the register model's comparators in
+every cycle. A read's value is compared with the APB data once the read has completed, beside
+the timer or debug model's own comparison, so a disagreement of the two models fails the test
+that reads. The stored values of a comparator's registers follow the hardware updates while no
+write of them is pending (a test that writes a register back, such as the map test's write
+values, writes its current value). The timestamp read's window check (the timestamp counted from
+the reset) is kept until the test bench's jump moves the counter. Every test that reads the two
+ranges through the environment is checked this way: the timer and debug tests, the security
+tests (``top_sec_map``, ``top_sec_random``: before their reads the jump moves the timestamp to a
+random high word, one comparator runs five late periodic matches with an interval of 2^24 cycles
+and one matches once, one-shot, before each pass or in a third of the rounds, with SEC_WKUP_NS
+drawn at random; the interrupt model is told of each WKUP pending bit), the reset test and the
+system tests' timestamp reads.
+
 Tests
 -----
 
@@ -57,10 +87,13 @@ Test               What it does and checks besides the models
 wkup_oneshot       every comparator one-shot ahead of the timestamp, comparators 0 and 1 on one
                    value; the match in t_V + 2 of the model's timestamp, once, not late, enable
                    read 0, WK_EVT_j, PD_WAKE of the masked domain, IRQ_RAW and the line; a
-                   comparator far ahead (Phone) never matches
+                   comparator far ahead (Phone) never matches; WK_CTRL_0 and WK_EVT_0 read over
+                   and over from 80 cycles before comparator 0's match to 40 after it (the enable
+                   read 1, then 0, never 1 after a 0)
 wkup_periodic      interval 37: first match in t_V + 2, then every 37 cycles, WK_VAL_LO advanced;
-                   interval 0: a match every cycle until disabled; a value 30 cycles in the past
-                   with interval 3: a run of late matches in consecutive cycles, then every 3
+                   interval 0: a match every cycle until disabled, WK_VAL_LO_1 read four times
+                   meanwhile (each read above the last); a value 30 cycles in the past with
+                   interval 3: a run of late matches in consecutive cycles, then every 3
 wkup_past          value 0 enabled: match w + 2 from the enabling strobe, late; a high word
                    rewritten below the timestamp while enabled: w + 2 from that write; periodic
                    100 cycles in the past with interval 400: one late match then on time
@@ -75,7 +108,8 @@ wkup_sec           comparator 1 non-secure, programmed by the non-secure world, 
 wkup_attr          a pending WKUP bit moves from irq_s_o to irq_ns_o and back with SEC_WKUP_NS
                    bit 0, in the cycle the attribute changes
 dbg_off            child and parent OFF: the request raises the parent, then the child, the
-                   acknowledge follows ON; DBG_REQ, DBG_ACK, DBG_EVT, IRQ_RAW and the line; the
+                   acknowledge follows ON (DBG_REQ and DBG_ACK read four times each meanwhile);
+                   DBG_REQ, DBG_ACK, DBG_EVT, IRQ_RAW and the line; the
                    fall of the acknowledge within the synchronizer plus one cycle; both back to
                    OFF; a non-secure domain: its pending bit on irq_ns_o, the split reads
 dbg_entry          the request rises during an entry from ON to OFF (a long isolation delay): the
@@ -148,6 +182,32 @@ compared with the register model's stored values); W1, W4, W6 and D4 (dbg_swoff)
 with the tests as committed, with the same results. W4 is caught only by the timer's own
 assertion in these runs.
 
+Faults planted for the register model's prediction of ranges 10 and 11, in a scratch copy of the
+worktree outside the repository (one Bring-up build, each fault's line selected by a plusarg of
+its run, the copy removed afterwards; the copy without a fault selected passed ``sec_map``). Each
+run failed with the register model's read check (``READ 0x48..: ..., expected ... in the bits
+timed by the read``) among its errors, beside the timer model's:
+
+====  ==============================================================  ==================================
+No.   Fault (one line, ``arp_wkup_regs``)                             Test: failed by
+====  ==============================================================  ==================================
+R1    a one-shot match does not clear the enable                      wkup_oneshot, sec_map (seed 1),
+                                                                      sec_random (seed 1): the timer
+                                                                      model's match pulses first, then
+                                                                      the register model's WK_CTRL_0
+                                                                      reads (enable 1, expected 0) and
+                                                                      WK_EVT_0 (late set)
+R2    the secure snapshot loaded by a WK_TS_HI read instead of a      wkup_carry, sec_map (seed 1): the
+      WK_TS_LO read                                                   timer model's read data of
+                                                                      WK_TS_HI and the register
+                                                                      model's WK_TS_HI reads (the high
+                                                                      word of an earlier HI read, 0
+                                                                      before the map test's jump)
+====  ==============================================================  ==================================
+
+R2 was not caught by ``sec_random`` (seed 1, Bring-up): its random reads of range 10 read no
+WK_TS_HI word whose snapshot differed from the high word of the last HI read.
+
 What was run
 ------------
 
@@ -181,6 +241,23 @@ and 2 of the random test) with the same results as above, and the existing tests
 ``top_random_bringup_s1``, ``top_sec_map_bringup``, ``top_sec_irq_bringup`` and
 ``top_sec_random_bringup_s1``, all passed (the models check every cycle in every test). ``make
 lint`` and ``make elab`` passed on the final state.
+
+With the register model predicting ranges 10 and 11 (the tests reading both ranges through it
+as well), on Bring-up: the thirteen tests of ``dv/tests/wkup/tests.txt``, the security tests
+(``top_sec_map``, ``top_sec_viol``, ``top_sec_lock``, ``top_sec_posted``, ``top_sec_attr``,
+``top_sec_irq``, ``top_sec_random`` seeds 1 and 2, ``top_sec_pop``), ``top_reset`` and the ten
+system tests of ``dv/tests/sys/tests.txt`` (which read the timestamp): all passed. On Phone: the
+thirteen tests of ``dv/tests/wkup/tests.txt``, ``top_sec_map``, ``top_sec_random`` seeds 1 and 2 and
+``top_reset``: all passed. Reads predicted by the register model per test (ranges 10 / 11, Phone):
+``wkup_oneshot`` 26 / 0, ``wkup_periodic`` 6 / 0, ``wkup_carry`` 120 / 0, ``dbg_off`` 0 / 15,
+``wkup_random`` 24 / 7 and 26 / 7, ``sec_map`` 184 / 156 (Bring-up 173 / 156), ``sec_random``
+24 / 5 and 33 / 2 (Bring-up 27 / 8 and 37 / 7); ``dbg_off``'s acknowledge 131 cycles after the
+request pin rose (Bring-up 94), as before. On the loaded machine ``top_sec_map_phone`` took 423 s
+(275 us simulated, the timer's set-up adding a few hundred of its about 55,000 aon_clk cycles)
+and ``top_sec_random_phone`` 73 and 72 s. A first version of ``sec_random`` with the matches
+inside its power rounds failed seed 1 on Phone: the rounds then drew other values and read a
+PD_STATUS during a transition, whose busy bit the power model does not predict (a known limit of
+the model); the timer rounds now follow the power rounds, which run as before.
 
 Not run: ``dv/cov_check.py`` over the whole suite and the test command. The system power-state
 controller's interplay (the system target, sleep rows, timer matches as system wake sources) is

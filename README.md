@@ -350,10 +350,13 @@ a FAULT or the thermal emergency during a system move, the non-secure interrupt 
 source, a debug request during system sleep or under a cluster hold or on a domain in FAULT, a
 row's DVFS request in the same cycle as a software DVFS_REQ or with the governor on, and one
 random test of system states, timers, debug requests and power traffic together (the system and
-timer random tests run apart). The timer and debug tests read ranges 10 and 11 against their own
-models, not the register model (which takes WK_CTRL's one-shot enable as written and the
-timestamp's high word as 0); the timestamp carry test forces the counter near its carry from the
-test bench. A software request to a full queue of a domain under the debug hold stalls the APB
+timer random tests run apart). The register model predicts every register of ranges 10 and 11 at the
+cycle its read executes (the one-shot enable cleared at its match, a periodic value's advance, the
+events, the timestamp words with their snapshots, the debug status) from the timer and debug models'
+facts, and every read of the two ranges is checked against it beside those models (the timer, debug,
+map and security random tests among them); the timestamp carry test forces the counter near its
+carry from the test bench, and the map and security random tests to a random high word. A software
+request to a full queue of a domain under the debug hold stalls the APB
 port like any full queue (the random test avoids it).
 
 ## Layout
