@@ -246,9 +246,11 @@ With the register model predicting ranges 10 and 11 (the tests reading both rang
 as well), on Bring-up: the thirteen tests of ``dv/tests/wkup/tests.txt``, the security tests
 (``top_sec_map``, ``top_sec_viol``, ``top_sec_lock``, ``top_sec_posted``, ``top_sec_attr``,
 ``top_sec_irq``, ``top_sec_random`` seeds 1 and 2, ``top_sec_pop``), ``top_reset`` and the ten
-system tests of ``dv/tests/sys/tests.txt`` (which read the timestamp): all passed. On Phone: the
-thirteen tests of ``dv/tests/wkup/tests.txt``, ``top_sec_map``, ``top_sec_random`` seeds 1 and 2 and
-``top_reset``: all passed. Reads predicted by the register model per test (ranges 10 / 11, Phone):
+system tests of ``dv/tests/sys/tests.txt`` (which read the timestamp): all passed; then, on the
+final state, every one of the 133 Bring-up top-level tests of the ``tests.txt`` files: all
+passed. On Phone: the thirteen tests of ``dv/tests/wkup/tests.txt``, the nine security tests
+(``top_sec_random`` seeds 1 and 2), ``top_reset``, ``top_sys_sleep`` and ``top_sys_race``: all
+passed. Reads predicted by the register model per test (ranges 10 / 11, Phone):
 ``wkup_oneshot`` 26 / 0, ``wkup_periodic`` 6 / 0, ``wkup_carry`` 120 / 0, ``dbg_off`` 0 / 15,
 ``wkup_random`` 24 / 7 and 26 / 7, ``sec_map`` 184 / 156 (Bring-up 173 / 156), ``sec_random``
 24 / 5 and 33 / 2 (Bring-up 27 / 8 and 37 / 7); ``dbg_off``'s acknowledge 131 cycles after the
