@@ -361,16 +361,17 @@ random tests run apart). A FAULT and an abort during a system move, the thermal 
 a move and during sleep and the trip during a move, the non-secure interrupt line as a wake
 source and a row's DVFS request against DVFS_REQ and the governor have top-level tests on both
 configurations (`top_sys_fault_*`, `_faultdown_*`, `_emerg_*`, `_nswake_*`, `_dvfsreq_*`,
-`_dvfsgov_*`). The timer and debug tests read ranges 10 and 11 against their own
-models, not the register model (which takes WK_CTRL's one-shot enable as written and the
-timestamp's high word as 0); the timestamp carry test forces the counter near its carry from the
-test bench. A software request to a full queue of a domain under the debug hold stalls the APB
-port like any full queue (the random test avoids it). The debug requests during system sleep,
-under a cluster hold and on a domain in FAULT are tested on both configurations
-(`top_dbg_sleep_*`, `top_dbg_cluster_*`, `top_dbg_fault_*`); not tested: a FAULT entered by a
-domain whose debug acknowledge is high (the debug section names only the request's fall and the
-emergency as causes of the acknowledge's fall), a fault clear under a debug request with the
-switch still failing, and a debug request on a FAULT domain's parent.
+`_dvfsgov_*`). The debug requests during system sleep, under a cluster hold and on a domain in
+FAULT are tested on both configurations (`top_dbg_sleep_*`, `top_dbg_cluster_*`,
+`top_dbg_fault_*`); not tested: a fault clear under a debug request with the switch still
+failing, and a debug request on a FAULT domain's parent. The register model predicts every
+register of ranges 10 and 11 at the cycle its read executes (the one-shot enable cleared at its
+match, a periodic value's advance, the events, the timestamp words with their snapshots, the
+debug status) from the timer and debug models' facts, and every read of the two ranges is
+checked against it beside those models; the timestamp carry test forces the counter near its
+carry from the test bench, and the map and security random tests to a random high word. A
+software request to a full queue of a domain under the debug hold stalls the APB port like any
+full queue (the random test avoids it).
 
 ## Layout
 
