@@ -289,8 +289,13 @@ Findings on the main line's RTL
   switch, isolation, reset or clock was removed under a device: PD0 was already powered and out of
   isolation, and the second request asks the P-Channel device for the state it is in. An RTL issue
   (the device exit asked for again once answered, when the clocks reach RUN later than the devices
-  exit); ``top_mix_random_bringup_s1`` is a listed known failure. Seed 2 and Phone seed 1 do not
-  meet it.
+  exit). Seed 2 and Phone seed 1 do not meet it. Fixed in the policy unit's state machine (the
+  device exit is requested once per EXIT state: no second request once it is answered, with an
+  assertion that none is in flight then); ``top_mix_random_bringup_s1`` passes with the fix
+  (70 s on the loaded machine), with ``top_mix_random_bringup_s2`` and the Bring-up power and
+  cluster tests ``onoff``, ``deny``, ``dyn_deny``, ``bridge``, ``timeout``, ``faultexit``,
+  ``random`` (seed 1), ``cluster_stage``, ``cluster_past`` and ``cluster_random`` (seed 1). The
+  unfixed RTL is the planted fault of this finding: the seed fails on it.
 - The reference model predicts PD_STATUS from the settled state: a read of a cluster domain's
   PD_STATUS at a random time found the busy bit set (and the effective target at the idle mode,
   or the raise bit) while the model had the domain settled ON with no transition at the pins: the
@@ -451,8 +456,8 @@ cores), final code:
   ABORTED, 7 past, 5 before the wake), 108 transitions; CL_COUNT 14 entries and 12 aborts;
   IDLE to RUN 1, RUN to COUNT 26, COUNT to RUN 5, COUNT to HOLD 21, HOLD to RUN by a member 20;
   abort stages DEVCH 9, CLK_STOP 1, ISO 1, SAVE 1; past the point 7.
-- ``top_mix_random_bringup_s1`` fails (16 s, 27,560 cycles; listed): the two scoreboard errors of
-  the finding above at cycle 20,760, nothing else (24 episodes, 15 ABORTED, 7 past; CL_COUNT 11
+- ``top_mix_random_bringup_s1`` failed before the fix (16 s, 27,560 cycles): the two scoreboard
+  errors of the finding above at cycle 20,760, nothing else (24 episodes, 15 ABORTED, 7 past; CL_COUNT 11
   entries and 15 aborts equal to the pins; abort stages DEVCH 10, CLK_STOP 3, ISO 1, SAVE 1).
 - Earlier runs of the test while it was written: the first Bring-up run failed on four PD_STATUS
   reads of the cluster domain (the model's finding above; the reads are now guarded); a Phone

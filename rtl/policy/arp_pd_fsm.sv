@@ -295,15 +295,17 @@ module arp_pd_fsm
 
   // ----------------------------------------------------------------------------------------------
   // Request flops: a request rises when its state is entered and the previous acknowledge has
-  // fallen, stays high until its acknowledge, and falls in the cycle after.
+  // fallen, stays high until its acknowledge, and falls in the cycle after. The device exit is
+  // requested once per ST_EXIT: after its answer the state waits for the hardware mode ON (the
+  // clocks may still be on their way to RUN), with no second request once the acknowledge falls.
   // ----------------------------------------------------------------------------------------------
   always_comb begin : p_devch_req
     devch_req_d  = devch_req_q;
     devch_mode_d = devch_mode_q;
     if (devch_req_q) begin
       if (devch_rsp_i.ack) devch_req_d = 1'b0;
-    end else if ((state_d == ST_ENTRY || state_d == ST_EXIT || state_d == ST_FCLR) &&
-                 !devch_rsp_i.ack) begin
+    end else if ((state_d == ST_ENTRY || (state_d == ST_EXIT && !exit_ack_d) ||
+                  state_d == ST_FCLR) && !devch_rsp_i.ack) begin
       devch_req_d = 1'b1;
       unique case (state_d)
         ST_EXIT: devch_mode_d = MODE_ON;
@@ -410,6 +412,9 @@ module arp_pd_fsm
                    aon_clk_i, aon_rst_ni)
   // One request at a time towards the two units
   `ARP_ASSERT_EXPR(a_one_req, !(devch_req_q && seq_req_q), aon_clk_i, aon_rst_ni)
+  // One device exit per ST_EXIT: none in flight once the exit has been answered
+  `ARP_ASSERT_EXPR(a_exit_once, !(state_q == ST_EXIT && exit_ack_q && devch_req_q), aon_clk_i,
+                   aon_rst_ni)
   // Fault clear: the sequencer gets a clear only with the devices quiesced (no entry owed)
   `ARP_ASSERT_EXPR(a_clr_quiesced, !seq_clr_o || !dev_out_q, aon_clk_i, aon_rst_ni)
   // The clear's device entry runs only in FAULT with the devices exited, towards OFF

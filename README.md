@@ -110,8 +110,7 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
 Each is disabled at reset, so every release 1.0 test runs with it idle. Their top-level tests are
 in `dv/tests/sec`, `dv/tests/avs`, `dv/tests/cluster`, `dv/tests/energy` and `dv/tests/mix` beside
-the security tests of `dv/top/tests.txt`; all pass on this landing (no listed known failure) but
-`top_mix_random_bringup_s1` (a listed known failure, see "Known issues").
+the security tests of `dv/top/tests.txt`; all pass on this landing (no listed known failure).
 
 - Secure and non-secure register split: PPROT[1] carried with every command, attributes per
   power domain, DVFS domain and PLL with a write-once lock, masking of split registers, violation
@@ -346,11 +345,9 @@ Next release units (not part of release 1.0):
   to RUN cover point is reached by a passing test through a FAULT of the cluster domain
   (`top_cluster_fault_*`) and a deny (`top_cluster_idle_*`). No test checks the configuration
   error's absence after a valid CL_CTRL write that names a new domain on Bring-up (the fix's
-  assertions check it in every test). `top_mix_random_bringup_s1` fails (listed): on a cluster
-  domain's way up whose devices exit before its clocks reach RUN, the policy unit asks the device
-  channel for the exit a second time once the first is answered, and completes ON during that
-  second handshake, so a member's transition opened one cycle before the domain's record closed
-  at the pins (no power, isolation or clock removed; see the cluster test plan's findings).
+  assertions check it in every test). The mixed random test found the policy unit asking the device channel for a cluster
+  domain's exit a second time when its devices exit before its clocks reach RUN (fixed; see the
+  cluster test plan's findings).
 - Energy counters: counter saturation (about 16.8 million cycles) is not tested; a budget group's
   window energy shows the energy of secure domains in it to the owner of its DVFS domain (the
   register section's rule).
