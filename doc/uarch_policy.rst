@@ -95,7 +95,9 @@ Own target
 
 Software mode: the queue head; with an empty queue, the software target register, which holds the
 mode of the last popped request. That register becomes the mode the domain stayed in after a
-DENIED result, OFF after a FAULT, and follows the settled mode while dynamic mode is on. So a
+DENIED result, OFF from a FAULT on (while the queue is flushed too: the settled mode still shows
+the mode the failed transition left, and a FAULT ends at OFF), and otherwise follows the settled
+mode while the queue is flushed (dynamic mode, emergency, trip, system target). So a
 parent whose OFF request completed, and which a child's raise then brought back ON, returns to
 OFF when the raise falls, while a denied request is not retried by itself.
 

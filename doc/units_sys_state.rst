@@ -64,8 +64,10 @@ While ``valid`` is high:
   unit until ``valid`` falls or the next ``load`` (so a denied move is not retried by itself, and
   a later move, a return loaded in the cycle after the deny among them, is followed); from then
   on, until that next load, the domain follows its own target, which the deny or abort has set
-  to the settled mode. A drop raised in the cycle of a load (a deny event of the earlier move in
-  that same cycle) is cleared by the load: the load is the later decision.
+  to the settled mode and a FAULT to OFF (a FAULT ends at OFF: after its clear the domain stays
+  OFF, whatever mode the failed transition left). A drop raised in the cycle of a load (a deny
+  event of the earlier move in that same cycle) is cleared by the load: the load is the later
+  decision.
 
 When ``valid`` falls, a dynamic-mode domain resumes its own decisions from its settled mode (its
 hysteresis starts then); a software-mode domain keeps the mode reached (its software target is the
@@ -219,7 +221,7 @@ clears or masks what it does not want to wake on before raising the sleep reques
 
 DVFS domains: every load sends, for each DVFS domain k the row names, its point as a one-cycle
 request on the software request path of DVFS controller k (the governor's software input;
-with the governor enabled, the governor's decisions replace it as they replace a software
+with the governor selected (GOV_CTRL select), its decisions replace it as they replace a software
 request's). A software DVFS_REQ written in the same aon_clk cycle as a row's request is kept and
 served after it: the row's point takes the request path in that cycle, the software point in the
 next cycle without a row request, so it replaces the row's as a later request replaces an

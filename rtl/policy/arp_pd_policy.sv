@@ -100,6 +100,7 @@ module arp_pd_policy
   arp_pol_res_t                    res;  // outcome of the state machine's cycle
   arp_abort_stage_e                abort_stg;  // where the transition in EXIT was cancelled
   logic                            idle;  // state IDLE: no transition in progress
+  logic                            in_fault;  // state FAULT or FCLR: the domain is in FAULT
   logic                            settled;  // idle and the sequencer reports no FAULT
 
   // Fields used by other units of the domain (device channel, sequencer, arbiter). The settled
@@ -113,6 +114,7 @@ module arp_pd_policy
   // valid are accepted and discarded, so the register block never stalls there.
   assign q_flush = cfg_i.dyn_en || emerg_off_i || frozen_i || sys_tgt_i.valid;
   assign idle = (state == ST_IDLE);
+  assign in_fault = (state == ST_FAULT) || (state == ST_FCLR);
   assign settled = idle && !seq_rsp_i.fault;
 
   // ----------------------------------------------------------------------------------------------
@@ -130,6 +132,7 @@ module arp_pd_policy
       .cur_mode_i  (cur_mode),
       .head_done_i (head_done),
       .res_i       (res),
+      .in_fault_i  (in_fault),
       .nonempty_o  (q_nonempty),
       .head_o      (q_head),
       .level_o     (q_level),

@@ -3,7 +3,8 @@
 //            flush_i (dynamic mode, emergency, trip, system target): pointers and count cleared,
 //            pushes accepted and dropped. The software own target is the head, or with an empty
 //            queue the software target register: the mode of the last pop, the settled mode
-//            after a deny or abort and while flushed, OFF after a FAULT.
+//            after a deny or abort and while flushed, OFF from a FAULT on (flushed or not: a
+//            FAULT ends at OFF, so the domain does not come back up by itself after its clear).
 // Latency  : a push is the head from the next cycle; a head equal to the settled mode while the
 //            domain is settled pops in its first cycle (pop_now_o, result DONE); a pop at a
 //            completion takes effect in the next cycle.
@@ -27,6 +28,8 @@ module arp_pd_queue
     input  arp_mode_e                    cur_mode_i,
     input  logic                         head_done_i,
     input  arp_pol_res_t                 res_i,
+    // The domain is in FAULT (waiting for, or serving, its fault clear)
+    input  logic                         in_fault_i,
     // Queue state and the software own target
     output logic                         nonempty_o,
     output arp_mode_e                    head_o,
@@ -99,13 +102,14 @@ module arp_pd_queue
   // A deny leaves the domain where it is and a fault ends at OFF: either cancels the software
   // target, so a denied transition is not retried by itself. While flushed the software target
   // follows the settled mode, so leaving dynamic mode, an emergency or a system target keeps
-  // the domain where it is.
+  // the domain where it is; in FAULT it is OFF even while flushed (the settled mode still shows
+  // the mode the failed transition left, which a system target's drop would otherwise take up).
   assign cancel = (res_i.result == RES_DENIED) || (res_i.result == RES_ABORTED);
 
   always_comb begin : p_sw_target
     sw_tgt_d = sw_tgt_q;
-    if (flush_i) sw_tgt_d = res_i.mode;
-    else if (res_i.fault) sw_tgt_d = MODE_OFF;
+    if (res_i.fault || in_fault_i) sw_tgt_d = MODE_OFF;
+    else if (flush_i) sw_tgt_d = res_i.mode;
     else if (cancel) sw_tgt_d = res_i.mode;
     else if (q_pop) sw_tgt_d = q_head;
   end
