@@ -102,7 +102,8 @@ cycle w + 1):
    it has caught up.
 5. Software writes. A write of WK_CTRL_j in the cycle of a one-shot hit wins (its enable bit is
    taken). A write of WK_VAL_LO_j or WK_VAL_HI_j in the cycle of a periodic hit takes the written
-   word; the other word takes the advanced value. A value written while the comparator is enabled
+   bytes (its byte strobes) onto the advanced value: every byte it does not carry, and the other
+   word, take the advanced value. A value written while the comparator is enabled
    is compared from the next cycle, so software that changes both words of an enabled comparator
    may see a hit on a value made of one new and one old word: it writes the value with the
    comparator disabled, then enables it.

@@ -100,15 +100,21 @@ module arp_wkup_regs
       end
     end
 
-    // A periodic match advances both words; a software write of one word in that cycle wins
-    // for that word, and the other takes the advanced value.
+    // A periodic match advances both words; a software write in that cycle wins for the bytes
+    // it carries, and every other byte takes the advanced value (the write merges onto it).
+    logic [HW-1:0] vlo_base;  // the word a write merges onto: advanced in a periodic hit
+    logic [HW-1:0] vhi_base;
+
+    assign vlo_base = upd_i[j].adv ? upd_i[j].val[HW-1:0] : vlo_q[j];
+    assign vhi_base = upd_i[j].adv ? upd_i[j].val[WKUP_TS_W-1:HW] : vhi_q[j];
+
     always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
       if (!aon_rst_ni) begin
         vlo_q[j] <= '0;
       end else if (wr_j && (off == WK_VAL_LO)) begin
-        vlo_q[j] <= arp_wmerge(vlo_q[j], sub_req_i.wdata, sub_req_i.strb);
+        vlo_q[j] <= arp_wmerge(vlo_base, sub_req_i.wdata, sub_req_i.strb);
       end else if (upd_i[j].adv) begin
-        vlo_q[j] <= upd_i[j].val[HW-1:0];
+        vlo_q[j] <= vlo_base;
       end
     end
 
@@ -116,9 +122,9 @@ module arp_wkup_regs
       if (!aon_rst_ni) begin
         vhi_q[j] <= '0;
       end else if (wr_j && (off == WK_VAL_HI)) begin
-        vhi_q[j] <= arp_wmerge(vhi_q[j], sub_req_i.wdata, sub_req_i.strb);
+        vhi_q[j] <= arp_wmerge(vhi_base, sub_req_i.wdata, sub_req_i.strb);
       end else if (upd_i[j].adv) begin
-        vhi_q[j] <= upd_i[j].val[WKUP_TS_W-1:HW];
+        vhi_q[j] <= vhi_base;
       end
     end
 

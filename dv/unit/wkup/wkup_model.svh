@@ -156,16 +156,17 @@ class wkup_model;
       end else if (hit[j] && !per[j]) begin
         n_en[j] = 0;
       end
-      // Rules 4 and 5: a periodic hit advances the value; a written word wins for that word
-      n_val[j] = val[j];
+      // Rules 4 and 5: a periodic hit advances the value; a write in that cycle takes its bytes
+      // onto the advanced value
+      n_val[j] = adv ? adv_v : val[j];
       if (wj == j && off == 5'h04) begin
-        n_val[j][31:0] = merge(val[j][31:0], wd, strb);
+        n_val[j][31:0] = merge(n_val[j][31:0], wd, strb);
         if (adv) n_sw_hw++;
       end else if (adv) begin
         n_val[j][31:0] = adv_v[31:0];
       end
       if (wj == j && off == 5'h08) begin
-        n_val[j][63:32] = merge(val[j][63:32], wd, strb);
+        n_val[j][63:32] = merge(n_val[j][63:32], wd, strb);
         if (adv) n_sw_hw++;
       end else if (adv) begin
         n_val[j][63:32] = adv_v[63:32];
