@@ -219,10 +219,9 @@ Index  Base      Constant        Unit
 
 Ranges 9 (the system power-state controller, :doc:`units_sys_state`), 10 (the wake-up timer,
 :doc:`units_wkup`, class function ``arp_wkup_class``) and 11 (the debug power requests,
-:doc:`units_dbg`) are specified, and their units are built and wired at the top level, but in
-this release the ranges decode UNMAPPED as a whole (their ``REG_RANGES_MAPPED`` bits are clear)
-and sources 20 to 22 are not stored in IRQ_EN: they are served once the test bench's register
-model decodes them and the units' top-level tests exist. Their interrupt sources are 20 SYS (a
+:doc:`units_dbg`) are served (their ``REG_RANGES_MAPPED`` bits are set, and sources 20 to 22
+are stored in IRQ_EN like every other source); the test bench's register model decodes and
+predicts them. Their interrupt sources are 20 SYS (a
 system state entry, exit or partial outcome), 21 WKUP (a comparator match, event bit j of the
 timer range for comparator j, each comparator's pending bit following its own attribute) and 22
 DBG (a debug request's sticky event, event bit d of the debug range for power domain d,
@@ -242,7 +241,7 @@ decided in apb_clk by the range's class function (``arp_pll_class``, ``arp_dvfs_
 reads of mapped addresses. A write drives the range's write strobe for one aon_clk cycle in the
 register block's execute stage; a read drives its read strobe and takes the unit's registered read
 data in the next cycle. The package constant ``REG_RANGES_MAPPED`` has a bit per range and names
-the ranges served (ranges 0 to 8, the security range served by the register block
+the ranges served (ranges 0 to 11, the security range served by the register block
 itself); a range whose bit is clear decodes UNMAPPED as a
 whole (PSLVERR on any access), its element of the register block's range ports is tied off and
 its response is not used. Until a unit's register file is wired at the top level, its range bit
