@@ -66,6 +66,10 @@ class arp_en_model;
   int unsigned max_print;
   int unsigned n_irq_rise;
   bit trace;
+  // Counter deposits of the test bench (set_cnt) and the last clear of each domain
+  int unsigned n_dep;
+  longint dep_t[NUM_PD];  // cycle of the last deposit of each domain (shows the value)
+  longint clr_t[NUM_PD];  // cycle of the last clear strobe of each domain, -1 none
 
   function new();
     cov = new();
@@ -92,6 +96,8 @@ class arp_en_model;
       E[d]     = 0;
       S[d]     = 1'b0;
       H[d]     = '0;
+      dep_t[d] = -1;
+      clr_t[d] = -1;
     end
     for (int k = 0; k < NUM_DVFS; k++) begin
       P[k]      = 0;
@@ -231,6 +237,24 @@ class arp_en_model;
       live = arp_en_probe_pkg::q.size() == 1;
       step(arp_en_probe_pkg::q.pop_front());
     end
+    // A deposit of the bench, forced just after the edge that ended the last cycle taken: its
+    // values are the counters of the next cycle
+    if (arp_en_probe_pkg::dep_done) begin
+      arp_en_probe_pkg::dep_done = 1'b0;
+      for (int d = 0; d < NUM_PD; d++) begin
+        if (arp_en_probe_pkg::dep_mask[d]) set_cnt(d, longint'(arp_en_probe_pkg::dep_val[d]));
+      end
+    end
+  endfunction
+
+  // Set-counter hook: the test bench forced domain d's counter to v (saturation flag 0) in the
+  // cycle the model takes next (t); the counter adds on from there by rule 7
+  function void set_cnt(int unsigned d, longint v);
+    E[d]     = v & EMAX;
+    S[d]     = 1'b0;
+    dep_t[d] = t;
+    n_dep++;
+    if (trace) $display("%t ENERGY deposit PD%0d = 0x%012h in cycle %0d", $realtime, d, E[d], t);
   endfunction
 
   bit seen_rst;  // the unit's reset has been seen asserted
@@ -333,7 +357,10 @@ class arp_en_model;
       int unsigned d;
       d = s.addr[0][9:5];
       if (s.addr[0][4:0] inside {EN_W_ON, EN_W_RET, EN_W_OFF}) x[d] = 1'b1;
-      if (s.addr[0][4:0] == EN_CMD && s.strb[0][0] && s.wdata[0][0]) clr[d] = 1'b1;
+      if (s.addr[0][4:0] == EN_CMD && s.strb[0][0] && s.wdata[0][0]) begin
+        clr[d]   = 1'b1;
+        clr_t[d] = t;
+      end
     end
     if (s.wr[1] === 1'b1 && s.addr[1][9:7] < NUM_DVFS && s.addr[1][6:5] != 2'd0) begin
       for (int d = 0; d < NUM_PD; d++) if (dvfs_of[d] == int'(s.addr[1][9:7])) x[d] = 1'b1;

@@ -8,6 +8,7 @@
 `include "arp_test_energy_first.svh"
 `include "arp_test_energy_gov.svh"
 `include "arp_test_energy_random.svh"
+`include "arp_test_energy_sat.svh"
 
 // The test named name; null for any other name or for the name of the other configuration.
 function automatic arp_test_base create_energy_test(string name, arp_env env);
@@ -16,6 +17,7 @@ function automatic arp_test_base create_energy_test(string name, arp_env env);
   arp_test_energy_first    t_first;
   arp_test_energy_gov      t_gov;
   arp_test_energy_random   t_random;
+  arp_test_energy_sat      t_sat;
   string                   base;
   string                   sfx;
   sfx = {"_", CFG_NAME};
@@ -47,6 +49,10 @@ function automatic arp_test_base create_energy_test(string name, arp_env env);
     "random": begin
       t_random = new(env, name);
       return t_random;
+    end
+    "sat": begin
+      t_sat = new(env, name);
+      return t_sat;
     end
     default: return null;
   endcase

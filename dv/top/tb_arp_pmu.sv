@@ -257,6 +257,43 @@ module tb_arp_pmu;
     end
   end
 
+  // Energy counter deposit of the saturation test (bench force; arp_en_probe_pkg::dep_req): the
+  // accumulator's state u_dut.u_top.u_energy.u_acc.cnt_q of each requested domain is forced just
+  // after a rising edge to the requested value (high and low halves, carry and saturation flag
+  // 0), so the cycle that edge starts shows it, then released; the counters add on from there.
+  // The accumulator's own checks against the previous cycle are off across the deposit.
+  initial begin
+    arp_pkg::arp_en_cnt_t [NUM_PD-1:0] en_dep_v;
+    arp_en_probe_pkg::dep_req  = 1'b0;
+    arp_en_probe_pkg::dep_done = 1'b0;
+    forever begin
+      @(posedge aon_clk);
+      if (arp_en_probe_pkg::dep_req) begin
+        #(1ps);
+        $assertoff(0, u_dut.u_top.u_energy.u_acc);
+        en_dep_v = u_dut.u_top.u_energy.u_acc.cnt_q;
+        for (int d = 0; d < NUM_PD; d++) begin
+          if (arp_en_probe_pkg::dep_mask[d]) begin
+            en_dep_v[d] = '{
+                sat: 1'b0,
+                carry: 1'b0,
+                hi: arp_en_probe_pkg::dep_val[d][47:24],
+                lo: arp_en_probe_pkg::dep_val[d][23:0]
+            };
+          end
+        end
+        force u_dut.u_top.u_energy.u_acc.cnt_q = en_dep_v;
+        arp_en_probe_pkg::dep_req  = 1'b0;
+        arp_en_probe_pkg::dep_done = 1'b1;
+        #(1ps);
+        release u_dut.u_top.u_energy.u_acc.cnt_q;
+        @(posedge aon_clk);
+        #(1ps);
+        $asserton(0, u_dut.u_top.u_energy.u_acc);
+      end
+    end
+  end
+
   // Protocol assertions at every interface, clock monitors on every gated clock
   arp_apb_sva u_apb_sva (.bus(apb_if));
   arp_pmu_sva u_pmu_sva (
