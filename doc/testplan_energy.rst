@@ -17,8 +17,9 @@ The reference model
 operating point), rule 2 (change detection, including a write strobe to a weight register of the
 domain or a power-factor register of its DVFS domain whatever its data), rules 3 and 4 (pending
 flags, round-robin issue from the pointer), rules 5 and 6 (operands of the issue cycle, present
-weight written three cycles after the issue), rule 7 (48-bit counter, saturation, clear), rule 8
-(reads and snapshots, the EN_PW pending flag), and the throttle's rules 1 to 7 (windows,
+weight written three cycles after the issue), rule 7 (48-bit counter, saturation, clear; a
+set-counter hook takes the saturation test's bench deposit of a counter value), rule 8 (reads and
+snapshots, the EN_PW pending flag), and the throttle's rules 1 to 7 (windows,
 window energy, EB_LAST from U + 3, the decision in U + 3 with R the requested index of that cycle,
 events and interrupt pulse in U + 4, the cap output). Register writes take effect in the cycle
 after their strobe, with byte enables.
@@ -44,7 +45,8 @@ Tests
 -----
 
 Every test is listed in ``dv/tests/energy/tests.txt`` as ``energy_<test>_phone`` and
-``energy_<test>_bringup``.
+``energy_<test>_bringup``, but for the saturation test, listed as ``top_energy_sat_phone`` and
+``top_energy_sat_bringup`` (the test ``energy_sat`` of each configuration).
 
 ==============  =====================================================================================
 Test            What it covers
@@ -88,6 +90,26 @@ energy_random   40 rounds: random power requests, DVFS requests, idle gating, we
                 2^4 to 2^10, floor, release windows 0 to 3, enable) with budget and release level
                 drawn around the group's present energy, EB_EVT and IRQ_RAW clears, random reads of
                 every register; every register read every ten rounds (seed 1).
+energy_sat      Counter saturation from a bench deposit of the counters (below): PD0 and PD1 of DVFS
+                domain 0 (power factor 0xFFFF on every point, present weights 0xFFFF and 0xFFFE00)
+                and the first domain outside every DVFS domain (weight 29), all three in the budget
+                group. A sweep of 24 deposits of PD1 and that domain together, 2 to 25 cycles below
+                the saturation (58 to 753 counts for the domain of weight 29), an exact landing on
+                2^48 - 1 at every third: three LO / HI pairs of each domain right after each
+                deposit, their LO reads before the saturation, in the cycle at 2^48 - 1 before the
+                flag, and after it, and pairs whose LO read is before the flag and HI read after it
+                (the HI word from the snapshot, flag 0); each pair checked against the closed form
+                E(t) = min(V + w (t - t_dep), 2^48 - 1), S(t) = V + w (t - t_dep) > 2^48 - 1 of the
+                LO read's cycle, the test failing unless each kind of pair occurred; the counters
+                held saturated for 300 cycles; a clear of each (the HI word read alone keeps the
+                snapshot, counter and flag 0, the clear's cycle not counted, counting again); a
+                deposit after the clear. Throughout, 256-cycle windows with the budget one below
+                the group's weight per cycle: EB_LAST is 2^8 times that weight before, during and
+                after the saturations and clears, and every decision is over the budget (the first
+                lowering the cap to max(0, min(T, R) - 1) = 0 from requested point 1, the others
+                at the floor). Last, a deposit of 2^48 - 1 - 28 in the cycle in which the present
+                weight's write-back changes it from 29 to 0 (no saturation: the cycle's weight is
+                the new one, rule 7) and from 0 to 29 (saturated in that cycle).
 ==============  =====================================================================================
 
 The throttles of the DVFS domains run side by side, each on its own windows from its EB_CTRL
@@ -109,9 +131,22 @@ ON_IDLE). Each test also prints them in a ``COVERAGE <test> energy`` line.
 ``energy_random_reqtop`` is the random test with every DVFS request at the top point (seed 2),
 so that the requested index never limits a lowering.
 
-Not covered by a test: a counter saturation. The fastest a counter can grow is 0xFFFE01 per cycle
-(weight and factor 0xFFFF), so a saturation needs about 2^24 cycles (16.8 million) from a clear;
-the model predicts it (rule 7) but no test runs that long.
+Counter saturation is tested with a bench force. The fastest a counter can grow is 0xFFFE00 per
+cycle (weight and factor 0xFFFF), so a saturation needs about 2^24 cycles (16.8 million) from a
+clear, beyond a simulation. The test bench (``tb_arp_pmu``) therefore deposits a counter value:
+a test sets the request of ``arp_en_probe_pkg`` (domains and values), and just after the next
+rising aon_clk edge the bench forces the accumulator's state ``u_dut.u_top.u_energy.u_acc.cnt_q``
+of those domains (the high and low halves of the value, carry and saturation flag 0), so that the
+cycle that edge starts shows the value, and releases it; the counters add on from there. This is
+a force of the design's state by the bench, as the timestamp jump of the wake-up timer tests is,
+not a behaviour of the unit: the path and the state's layout (``arp_pkg::arp_en_cnt_t``) are the
+only things taken from the design, the expected values come from the model and the closed form. The accumulator's own checks against the previous cycle
+are off over the edge after the force. The model takes the same values for the same cycle through
+its set-counter hook (``set_cnt``, applied once it has taken the cycle before the force). Not
+tested: a counter reaching 2^48 - 1 by counting from a clear or from reset (every saturation of
+the test starts from a deposit at most about 4.2 x 10^8 counts below it, 25 cycles of PD1), and a
+counter read in the exact cycle of a present-weight write-back that saturates it (the
+weight-change case is checked by the value and flag that follow it).
 
 Planted faults
 --------------
@@ -135,10 +170,34 @@ F5    ``arp_energy_thr``: every window one cycle longer than 2^w             ene
                                                                              energy_gov
 F6    ``arp_energy_thr``: EB_GROUP ignored (every domain's present weight    energy_random,
       in the window energy)                                                  energy_random_reqtop
+F7    ``arp_energy_acc``: the saturation branch of the next value never      energy_sat
+      taken (the counter wraps past 2^48 - 1 instead of holding)
+F8    ``arp_energy_acc``: the saturated next value keeps the flag 0 (the     energy_sat
+      flag not set)
 ====  =====================================================================  ======================
 
 What was run
 ------------
+
+The saturation test (``energy_sat``, the bench deposit, the model's set-counter hook), with
+Verilator 5.052 on the RTL of this line:
+
+- ``top_energy_sat_bringup`` passed (4,881 cycles, 4 s; 9 s in the scratch copy's run) and
+  ``top_energy_sat_phone`` passed (5,158 cycles, 68 s): 51 deposits, 50 saturations, 154 pairs
+  (LO read before the saturation 33, in the cycle at 2^48 - 1 before the flag 1, after the
+  flag 120, a LO read before the flag with its HI read after it 15), 348 energy reads compared at
+  the unit and on APB, 15 budget decisions (one lowering, 14 at the floor) with no mismatch.
+- With the bench's changes (the deposit block of ``tb_arp_pmu`` and the model's hook):
+  ``energy_count_bringup``, ``energy_first_bringup``, ``energy_first_phone``,
+  ``energy_random_bringup_s1``, ``top_wkup_carry_bringup`` and ``top_wkup_carry_phone`` passed;
+  ``make lint`` and ``make elab`` passed.
+- Planted faults F7 and F8 in a scratch copy outside the repository (one Bring-up build, the
+  faulty line selected by ``+EN_F7`` or ``+EN_F8``; without either the copy passed
+  ``top_energy_sat_bringup``): F7 failed (cycle 1,292 of the unit: the domain of weight 29 read
+  0x00000039 where 0xffffffff was expected, its HI word 0 where 0x8000ffff was expected, from the
+  model and the closed form alike) and F8 failed (cycle 1,300: HI word 0x0000ffff, expected
+  0x8000ffff, the flag lost); on both the accumulator's own hold assertion fired too.
+- Not run: the other energy tests on Phone, and the whole suite.
 
 The Phone throttle mismatches of DVFS domains 1 to 3 (``energy_first_phone``: requested 5, cap 2
 where the test expected 4; requested 15, cap 11 where it expected 14; ``energy_throttle_phone``

@@ -343,7 +343,9 @@ Next release units (not part of release 1.0):
   (`top_cluster_fault_*`) and a deny (`top_cluster_idle_*`). No test checks the configuration
   error's absence after a valid CL_CTRL write that names a new domain on Bring-up (the fix's
   assertions check it in every test).
-- Energy counters: counter saturation (about 16.8 million cycles) is not tested; a budget group's
+- Energy counters: counter saturation is tested with a bench force of the counters to values a
+  few counts below 2^48 - 1 (`top_energy_sat_*`); a counter reaching it by counting from a clear
+  or reset (about 16.8 million cycles at the largest weight) is not tested; a budget group's
   window energy shows the energy of secure domains in it to the owner of its DVFS domain (the
   register section's rule).
 
