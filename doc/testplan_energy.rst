@@ -133,20 +133,20 @@ so that the requested index never limits a lowering.
 
 Counter saturation is tested with a bench force. The fastest a counter can grow is 0xFFFE00 per
 cycle (weight and factor 0xFFFF), so a saturation needs about 2^24 cycles (16.8 million) from a
-clear, beyond a simulation. The test bench (``tb_arp_pmu``) therefore deposits a counter value:
-a test sets the request of ``arp_en_probe_pkg`` (domains and values), and just after the next
-rising aon_clk edge the bench forces the accumulator's state ``u_dut.u_top.u_energy.u_acc.cnt_q``
-of those domains (the high and low halves of the value, carry and saturation flag 0), so that the
-cycle that edge starts shows the value, and releases it; the counters add on from there. This is
-a force of the design's state by the bench, as the timestamp jump of the wake-up timer tests is,
-not a behaviour of the unit: the path and the state's layout (``arp_pkg::arp_en_cnt_t``) are the
-only things taken from the design, the expected values come from the model and the closed form. The accumulator's own checks against the previous cycle
-are off over the edge after the force. The model takes the same values for the same cycle through
-its set-counter hook (``set_cnt``, applied once it has taken the cycle before the force). Not
-tested: a counter reaching 2^48 - 1 by counting from a clear or from reset (every saturation of
-the test starts from a deposit at most about 4.2 x 10^8 counts below it, 25 cycles of PD1), and a
-counter read in the exact cycle of a present-weight write-back that saturates it (the
-weight-change case is checked by the value and flag that follow it).
+clear, beyond a simulation. The test bench (``tb_arp_pmu``) therefore deposits a counter value: a
+test sets the request of ``arp_en_probe_pkg`` (domains and values), and just after the next rising
+aon_clk edge the bench forces the accumulator's state ``u_dut.u_top.u_energy.u_acc.cnt_q`` of those
+domains (the high and low halves of the value, carry and saturation flag 0), so that the cycle that
+edge starts shows the value, and releases it; the counters add on from there. This is a force of the
+design's state by the bench, as the timestamp jump of the wake-up timer tests is, not a behaviour of
+the unit: the path and the state's layout (``arp_pkg::arp_en_cnt_t``) are the only things taken from
+the design, the expected values come from the model and the closed form. The accumulator's own
+checks against the previous cycle are off over the edge after the force. The model takes the same
+values for the same cycle through its set-counter hook (``set_cnt``, applied once it has taken the
+cycle before the force). Not tested: a counter reaching 2^48 - 1 by counting from a clear or from
+reset (every saturation of the test starts from a deposit at most about 4.2 x 10^8 counts below it,
+25 cycles of PD1), and a counter read in the exact cycle of a present-weight write-back that
+saturates it (the weight-change case is checked by the value and flag that follow it).
 
 Planted faults
 --------------
