@@ -67,7 +67,7 @@ Power factor: per DVFS domain k and point i < NUM_OPP, a 16-bit unsigned factor 
 8 fraction bits (0x0100 is 1.0), in the EB_PF registers (second energy range, below).
 
 Scaled weight: for weight ``W`` (16 bits) and factor ``F`` (16 bits), ``floor(W x F / 256)``, 24
-bits (at most 0xFFFE01). A factor of 0x0100 gives ``W`` unchanged.
+bits (at most 0xFFFE00). A factor of 0x0100 gives ``W`` unchanged.
 
 Cycle behaviour of the counters
 -------------------------------

@@ -345,10 +345,12 @@ Next release units (not part of release 1.0):
   to RUN cover point is reached by a passing test through a FAULT of the cluster domain
   (`top_cluster_fault_*`) and a deny (`top_cluster_idle_*`). No test checks the configuration
   error's absence after a valid CL_CTRL write that names a new domain on Bring-up (the fix's
-  assertions check it in every test). The mixed random test found the policy unit asking the device channel for a cluster
-  domain's exit a second time when its devices exit before its clocks reach RUN (fixed; see the
-  cluster test plan's findings).
-- Energy counters: counter saturation (about 16.8 million cycles) is not tested; a budget group's
+  assertions check it in every test). The mixed random test found the policy unit asking the
+  device channel for a cluster domain's exit a second time when its devices exit before its
+  clocks reach RUN (fixed; see the cluster test plan's findings).
+- Energy counters: counter saturation is tested with a bench force of the counters to values a
+  few counts below 2^48 - 1 (`top_energy_sat_*`); a counter reaching it by counting from a clear
+  or reset (about 16.8 million cycles at the largest weight) is not tested; a budget group's
   window energy shows the energy of secure domains in it to the owner of its DVFS domain (the
   register section's rule).
 
