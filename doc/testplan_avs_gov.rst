@@ -160,19 +160,24 @@ its run is recorded here.
        pending monitor) and passes on the RTL of this line.
    * - ``avs_abandon``
      - The last monitor stops answering in a round that a DVFS request (point t to t + 1) then
-       abandons, the monitor timeout (1,500 cycles) longer than the step and a period: no
-       decision, the monitor not failed before its timeout; it fails at the round's cycle 1,500
-       (event timeout, AVS_CNT_m timed out and failed, valid clear, counted by the model as a
-       timeout outside a round in progress) with its request still high. Phone: the rounds of
-       monitor 0 start without the pending monitor (at least one left it out) and go on after
-       it failed. Bring-up: no monitor is ready after the step, so the loop waits in WAIT with the
-       count held until the failure, then STOPPED with the event none. The monitor then answers
-       (the late count discarded), the enable write clears failed, rounds with every monitor;
-       registers and IRQ_RAW.
-     - ``arp_avs``: a monitor times out only in MEASURE (``tmo`` and ``st_q == S_MEASURE``),
-       Bring-up: see "What was run"; Phone does not catch it (the failure comes at most a period
-       late, unseen). Bring-up fails on the RTL (STOPPED left one edge early after the failed
-       clear, see "Known failures").
+       abandons, the monitor timeout (1,500 cycles) longer than the step and a period (period
+       1,024 cycles on Phone, 64 on Bring-up): no decision, the monitor not failed before its
+       timeout; it fails at the round's cycle 1,500 (event timeout, AVS_CNT_m timed out and
+       failed, valid clear, counted by the model as a timeout outside a round in progress) with
+       its request still high. The failure's cycle, counted by the test from the round's first
+       cycle (failed from the round's cycle 1,501): the model fails the monitor in that cycle; a
+       read of AVS_CNT_m that ends before it shows it neither timed out nor failed; AVS_CNT_m,
+       AVS_EVT, AVS_STATUS and IRQ_RAW read at once after it show the failure, the loop in WAIT
+       at the failure and no monitor request rising until the reads end (so the values are of
+       the stretch in which the timeout fell, not of a later round). Phone: the round of monitor
+       0 after the step starts without the pending monitor (at least one left it out), the
+       timeout lands in the WAIT after it and the rounds go on after it failed. Bring-up: no
+       monitor is ready after the step, so the loop waits in WAIT with the count held until the
+       failure, then STOPPED with the event none. The monitor then answers (the late count
+       discarded), the enable write clears failed, rounds with every monitor; registers and
+       IRQ_RAW.
+     - ``arp_avs``: a monitor times out only in MEASURE (``tmo`` and ``st_q == S_MEASURE``):
+       fails on Phone and on Bring-up (see "What was run"); the unmutated RTL passes on both.
    * - ``avs_upstep``
      - Up steps of 2 and 4 codes (fields 1, 2 and 3) clamped onto vmax with bound, the down step
        staying one code.
@@ -227,6 +232,11 @@ its run is recorded here.
 Known failures
 --------------
 
+``dv/known_failures.txt`` lists none of these tests on this line: the RTL now takes the rest
+states from this cycle's taking-part flags (:doc:`uarch_avs`, monitor handshakes), and
+``avs_abandon_bringup`` passes on it (run with the failure-cycle checks, "What was run"). The
+record below is of the RTL before that change.
+
 The AVS RTL on this line follows the ready-monitor text (rounds start with the ready monitors, a
 monitor's timeout runs on after an abandoned round): ``avs_fail_phone`` and ``avs_abandon_phone``
 pass on it and are no longer listed. ``avs_abandon_bringup`` fails, listed in
@@ -267,6 +277,30 @@ is written for ``part_d``.
 
 What was run
 ------------
+
+Failure-cycle checks of ``avs_abandon`` (Verilator 5.052, on the RTL of this line, fixed seed
+39):
+
+- ``avs_abandon_bringup`` passed (2,965 cycles): the read of AVS_CNT_0 before the timeout in
+  cycles 2,167 to 2,175 (a read takes 8 cycles), monitor 0 failed from cycle 2,187 (the model's
+  cycle and the test's count agree; WAIT with 64 of 64 period cycles counted, the count held),
+  the four reads at the failure done by cycle 2,246 with no request rising. 1 to 2 s.
+- ``avs_abandon_phone`` passed (9,385 cycles): the read of AVS_CNT_1 in cycles 4,961 to 4,969,
+  monitor 1 failed from cycle 4,981 in WAIT with 405 of 1,024 period cycles counted (619 left),
+  after one round of monitor 0 that left it out, the reads at the failure done by cycle 5,039.
+  76 s with the machine loaded (38 s for the earlier 4,248-cycle version).
+- Planted fault in a scratch copy outside the repository (one build per configuration, deleted
+  after): ``arp_avs`` ``tmo`` taken only in MEASURE (``&& (st_q == S_MEASURE)`` added to the
+  timeout term). ``avs_abandon_bringup`` failed: at the failure AVS_CNT_0 0x00010480 (valid)
+  where the model predicts 0x00060480 (timed out and failed), AVS_EVT 0 where it predicts
+  timeout and none, AVS_STATUS WAIT where it predicts STOPPED, IRQ_RAW[16] 0; the model's pin
+  errors follow. ``avs_abandon_phone`` failed: at the failure AVS_CNT_1 0x00010780 where the
+  model predicts 0x00060780, AVS_EVT 0 where it predicts timeout, IRQ_RAW[16] 0; later
+  IRQ_RAW[16] set with no AVS event predicted since its clear (the fault's late timeout): 4
+  errors, all of the test's checks, none of the model or of the RTL's assertions.
+- ``make lint`` (the Verible format check of the changed test among its files) and ``make elab``:
+  clean.
+- Not run: the other AVS and governor tests (no file they use changed), ``dv/cov_check.py``.
 
 On the RTL of the ready-monitor text (Verilator 5.052):
 

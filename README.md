@@ -335,9 +335,6 @@ Next release units (not part of release 1.0):
   GOV and ENERGY on both lines, checked against the interrupt model. The model does
   not predict PD_STATUS busy and mode or CLK_STATUS bits during a transition from the settled
   mode alone; no seed run reads one then.
-- AVS: `avs_abandon_phone` misses a planted fault that fails a monitor only in MEASURE (the
-  monitor still fails, one period late, and the test reads the registers after both agree);
-  the Bring-up test catches it.
 - Cluster idle: the member wake latency is 79 of 80 cycles worst, a margin of one cycle. The HOLD
   to RUN cover point is reached by a passing test through a FAULT of the cluster domain
   (`top_cluster_fault_*`) and a deny (`top_cluster_idle_*`). No test checks the configuration
