@@ -117,7 +117,10 @@ the security tests of `dv/top/tests.txt`; all pass on this landing (no listed kn
   record with its secure interrupt and its lossless read-and-clear (SEC_VIOL_POP, which the
   driver uses), banked interrupt registers and the lines `irq_s_o` and `irq_ns_o`. The cluster
   range and the CLUSTER source follow the cluster domain's attribute, the AVS and governor ranges
-  their DVFS domain's.
+  their DVFS domain's. Every one of the 23 interrupt sources is seen pending on each line it can
+  reach by the security tests (`top_sec_src_dvfs_*` for the thermal, AVS, governor and energy
+  sources, `top_sec_src_sys_*` for the system, timer and debug sources, with their pending bits
+  moved by attribute changes cycle by cycle).
 - Adaptive voltage scaling (`arp_avs`) with per-monitor enables, failed monitors left out of
   later rounds, the STOPPED state and an up step of 1, 2 or 4 codes, and the hardware DVFS
   governor (`arp_dvfs_gov`), both through the DVFS controller; ring-oscillator monitor and
@@ -137,8 +140,9 @@ the security tests of `dv/top/tests.txt`; all pass on this landing (no listed kn
   seeds 1 and 2).
 - Energy counters and budget throttling (`arp_energy`), the throttle's lowering to one point below
   the lower of the cap and the requested index: a cycle-exact reference model through a probe on
-  the unit's ports, checking the unit's read data, events and cap every cycle, and 12 top-level
-  tests on both configurations, with the mixed random test above.
+  the unit's ports, checking the unit's read data, events and cap every cycle, and 14 top-level
+  tests on both configurations (counter saturation from a bench deposit of the counters among
+  them), with the mixed random test above.
 
 The release after the next (system sleep and wake) is in RTL too: the system power-state
 controller (`arp_sys_state`, the sleep handshake `sys_sleep_req_i` / `sys_sleep_ack_o`, a move's
