@@ -630,8 +630,13 @@ class arp_dvfs_ref;
   endfunction
 
   // ---- Predicted registers ------------------------------------------------------------------
+  // Settled at the target or in FAULT. The model ends a voltage step at the regulator
+  // acknowledge's fall, the controller at the last of the settle cycles that follow it (its
+  // DVFS_STATUS shows the step's point and busy low only from then): so not settled before the
+  // settle time after the last acknowledge fall is over, whatever the settle time is.
   function bit settled(int unsigned k);
-    return (at_target(k) || st[k] == S_FAULT) && now - t_state[k] > 40 && now - t_tgt[k] > 40;
+    return (at_target(k) || st[k] == S_FAULT) && now - t_state[k] > 40 && now - t_tgt[k] > 40 &&
+        (st[k] == S_FAULT || t_vend[k] < 0 || now - t_vend[k] > settle(k) + 4);
   endfunction
 
   // DVFS_STATUS of a settled domain
