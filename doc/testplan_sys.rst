@@ -170,7 +170,8 @@ dvfsreq      DVFS domain 0, a step to the top point in flight (settle 200); SYS_
              request served after the row's): point 2 when the DVFS_REQ pulse came in the row's
              cycle or later, the requested index showing 1 before 2 in the same cycle (a probe on
              each controller's requested index), point 1 when earlier; DVFS_STATUS and the DVFS
-             model at the pins.
+             model at the pins, read once the model is settled, which includes the settle cycles
+             after the last regulator acknowledge's fall.
 dvfsgov      (b) GOV_CTRL enable and select, thresholds that never decide (up 256, down 0): a
              row's point is not followed (DVFS_STATUS and the pins unchanged); enable without
              select: it is followed; (c) a sleep entry to a row at point 1 and the wake to its wake
@@ -285,8 +286,21 @@ P1    an ABORTED completion does not drop the system target     ``fault`` (e): S
                                                                 left
 ====  ========================================================  ======================================
 
-``dvfsreq`` and ``faultdown`` fail on the RTL as committed (known failures, below), so no fault
-was planted for them; the failures they show are their cases' own checks.
+``faultdown`` fails on the RTL as committed (known failures, below), so no fault was planted for
+it; the failure it shows is its case's own check. For ``dvfsreq`` one fault was planted the same
+way, in ``rtl/top/arp_pmu_top.sv`` on Bring-up:
+
+====  ========================================================  ======================================
+No.   Fault (one line)                                          Failed by (first failure)
+====  ========================================================  ======================================
+S14   ``arp_dvfs_req_merge`` replaced by the request valid on   ``dvfsreq`` (a) gap 0 (the pulses in
+      a row's or a software pulse, the row's point winning      one cycle): the DVFS model rejects the
+      (the same-cycle DVFS_REQ dropped)                         controller's divider command (ratio 3,
+                                                                point 1, where it has target 2), then
+                                                                DVFS_STATUS 0x00001111 where point 2
+                                                                is expected and the requested index
+                                                                showing only 1; gap 1 passes
+====  ========================================================  ======================================
 
 What was run
 ------------
@@ -310,6 +324,12 @@ runner, on the RTL as committed:
 - The planted faults S9 to S13 and P1, each in the scratch copy on Bring-up, as listed.
 - ``make lint`` and ``make elab``: clean (after the test and model changes, before the last
   documentation changes).
+- After the DVFS model's settled state took the settle cycles (see "Known failures"): Bring-up
+  ``dvfsreq`` passed (1,508 cycles, 1 s; point 2 in gap 0, the pulses in one cycle, and in gap
+  1, the DVFS_REQ pulse one cycle later), with ``dvfsgov``, ``dvfs``, the eight ``pdt_dvfs_*``
+  tests and ``pdt_emerg_dvfs_timeout``: 12 passed (42 s with the build);
+  Phone ``dvfsreq`` passed (1,731 cycles, 19 s; the build 589 s). Fault S14 in the scratch copy
+  on Bring-up, as listed. ``make lint`` and ``make elab``: clean.
 
 Before this work:
 
@@ -384,15 +404,21 @@ Listed in ``dv/known_failures.txt``:
   OFF->ON not explained"), and the test's own check that F stays OFF for 200 cycles fails. The
   same FAULT on the way up (``fault``: the domain OFF before the move) passes. The RTL seems to
   keep as software target the settled mode from before the failing transition.
-- ``top_sys_dvfsreq_bringup`` and ``_phone``: with the DVFS_REQ pulse in the same cycle as the
-  row's request (no idle APB cycle between the two writes), the requested index goes to the row's
-  point and stays there: the software request is lost. The system state section says "A software
-  DVFS_REQ in the same cycle is served after it (the row's request wins that cycle; a later
-  software request replaces it, as requests coalesce)"; the test reads it as the software request
-  served after the row's (so it wins in the end), the RTL as the row's taken and the software
-  request dropped. The sentence's reading is to be settled; the case with the DVFS_REQ pulse one
-  cycle later passes (point 2). The first mismatch also leaves the DVFS model's steps out of step
-  with the pins, so its later errors follow from it.
+
+Earlier, ``top_sys_dvfsreq_bringup`` and ``_phone`` failed: first, on the RTL before
+``arp_dvfs_req_merge``, because the same-cycle DVFS_REQ was dropped (fault S14 now); then, with
+the merge unit, in (a) gap 0 and gap 1 with DVFS_STATUS 0x00212232 (point 2 requested, frequency
+point 2, voltage point 3, busy, step SETTLE) where point 2 was expected, and the same status at
+the end of the test. The RTL followed the specification: the DVFS_REQ of point 2 reached the
+requested index one cycle after the row's point 1, both during the step to point 3, and after
+that step the controller made the frequency step to 2 and the voltage step down to 2, whose
+status changes at the last of its 200 settle cycles ("DVFS controller", steps and DVFS_STATUS
+timing). The DVFS model ends a voltage step at the regulator acknowledge's fall and reported the
+domain settled 40 cycles later, in the middle of those settle cycles (Bring-up, gap 0:
+acknowledge fall at cycle 496, the status read at about 545, the controller's settle ending at
+about 699). The model's settled state now also waits for the settle cycles after the last
+acknowledge fall (a change only for settle times above 36 cycles, which no other test's DVFS
+steps use).
 
 Earlier, on the RTL of the earlier text, ``top_sys_random_bringup_s1`` and ``_s2``,
 ``top_sys_redeny_bringup`` and ``top_sys_redeny_phone`` failed. A
