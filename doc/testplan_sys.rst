@@ -328,7 +328,8 @@ runner, on the RTL as committed:
   ``dvfsreq`` passed (1,508 cycles, 1 s; point 2 in gap 0, the pulses in one cycle, and in gap
   1, the DVFS_REQ pulse one cycle later), with ``dvfsgov``, ``dvfs``, the eight ``pdt_dvfs_*``
   tests and ``pdt_emerg_dvfs_timeout``: 12 passed (42 s with the build);
-  Phone ``dvfsreq`` passed (1,731 cycles, 19 s; the build 589 s). Fault S14 in the scratch copy
+  Phone ``dvfsreq`` (1,731 cycles, 19 s; the build 589 s), ``dvfsgov`` (16 s) and ``dvfs``
+  (38 s) passed. Fault S14 in the scratch copy
   on Bring-up, as listed. ``make lint`` and ``make elab``: clean.
 
 Before this work:
