@@ -286,8 +286,8 @@ P1    an ABORTED completion does not drop the system target     ``fault`` (e): S
                                                                 left
 ====  ========================================================  ======================================
 
-``faultdown`` fails on the RTL as committed (known failures, below), so no fault was planted for
-it; the failure it shows is its case's own check. For ``dvfsreq`` one fault was planted the same
+``faultdown``'s fault is the RTL before the policy unit's FAULT change (known failures, below:
+the domain back ON after its clear); its case's own check and the domain model fail on it. For ``dvfsreq`` one fault was planted the same
 way, in ``rtl/top/arp_pmu_top.sv`` on Bring-up:
 
 ====  ========================================================  ======================================
@@ -394,17 +394,19 @@ wakelat, inrush).
 Known failures
 --------------
 
-Listed in ``dv/known_failures.txt``:
+None of these tests is listed in ``dv/known_failures.txt``.
 
-- ``top_sys_faultdown_bringup`` and ``_phone``: a domain whose way down in a sleep entry ends in
-  FAULT (its switch-off never acknowledged) goes back to ON by itself after its fault clear,
-  released and in software mode (Bring-up: F cleared to OFF while asleep, its record OFF to ON
-  opened at cycle 615, before the exit's load at 651; the same after the return with PARTIAL_BACK
-  1). The policy unit's section has the own target OFF after a FAULT, and the system target
-  section's drop leaves the domain to its own target; the domain model expects OFF ("transition
-  OFF->ON not explained"), and the test's own check that F stays OFF for 200 cycles fails. The
-  same FAULT on the way up (``fault``: the domain OFF before the move) passes. The RTL seems to
-  keep as software target the settled mode from before the failing transition.
+Earlier, ``top_sys_faultdown_bringup`` and ``_phone`` failed: a domain whose way down in a sleep
+entry ends in FAULT (its switch-off never acknowledged) went back to ON by itself after its fault
+clear, released and in software mode (Bring-up: F cleared to OFF while asleep, its record OFF to
+ON opened at cycle 615, before the exit's load at 651; the same after the return with
+PARTIAL_BACK 1). The policy unit kept as software target the settled mode from before the failing
+transition: while the queue was flushed (the system target valid) the software target followed
+the settled mode, and the FAULT's OFF came after that rule. The policy unit's software target is
+now OFF from a FAULT on, flushed or not (the system target section and the policy unit's "Own
+target" say so); both runs pass with it (Bring-up in the run of every Bring-up top-level test,
+Phone 17 s). The RTL before that change is this test's planted fault: both configurations fail on
+it.
 
 Earlier, ``top_sys_dvfsreq_bringup`` and ``_phone`` failed: first, on the RTL before
 ``arp_dvfs_req_merge``, because the same-cycle DVFS_REQ was dropped (fault S14 now); then, with
