@@ -61,6 +61,8 @@ class arp_ref_dom_states;
     n = m.cmds.new_cmd(d);
     // Frozen after the thermal trip: the push is accepted and dropped (the queue never fills)
     if (frozen) return;
+    // Under the system target: the queue is held empty, the push accepted and dropped
+    if (m.sys.push_dropped(d)) return;
     // Dynamic mode (the last PD_CTRL write, which the design receives first): the same
     if (m.dyn.dyn_written(d)) return;
     m.cmds.cmd_dep[n] = (n_req[d] >= QDEPTH) ? n_req[d] - QDEPTH : -1;

@@ -104,6 +104,10 @@ class arp_ref_sys extends arp_irq_src;
   int unsigned cov_partial[4];
   int unsigned cov_reverse;
   int unsigned n_err;
+  // Timer matches as wake causes from the wake-up timer's cycle-exact model (its match pulses of
+  // each cycle) instead of the windows of timer_enabled(): set by a test that programs periodic
+  // comparators or values at random; kept across resets
+  bit tmr_exact;
 
   function new(arp_ref_model m);
     this.m = m;
@@ -116,6 +120,7 @@ class arp_ref_sys extends arp_irq_src;
     foreach (cov_partial[i]) cov_partial[i] = 0;
     cov_reverse = 0;
     n_err       = 0;
+    tmr_exact   = 1'b0;
     reset();
   endfunction
 
@@ -233,6 +238,7 @@ class arp_ref_sys extends arp_irq_src;
   function void timer_enabled(int j, int n);
     logic   [63:0] v;
     longint        t_v;
+    if (tmr_exact) return;
     v   = {m.regs.get_rw(wk_cmp_reg(j, WK_VAL_HI)), m.regs.get_rw(wk_cmp_reg(j, WK_VAL_LO))};
     // The timestamp counts from the synchronized reset release, 1 to 4 cycles after the pin
     t_v = m.por_t + longint'(v);
@@ -304,6 +310,13 @@ class arp_ref_sys extends arp_irq_src;
     if (n == 0) return -1;
     if (m.now < tl_t[d][n-1] + TL_SLACK) return -2;
     return tl_v[d][n-1] ? tl_m[d][n-1] : -1;
+  endfunction
+
+  // A software request of domain d written now is dropped: the domain has the system target,
+  // whose queue is held empty (pushes accepted and dropped). Decided at the write; a test keeps
+  // such writes away from a load or release of the domain's target.
+  function bit push_dropped(int d);
+    return act[d];
   endfunction
 
   // ---- Moves ------------------------------------------------------------------------------------
@@ -386,6 +399,10 @@ class arp_ref_sys extends arp_irq_src;
   function bit reached(int d);
     if (m.mon.rec[d] != null || m.mon.settled[d] != tgt[d]) return 1'b0;
     if (m.doms.hyp[d][0].fault) return 1'b0;
+    // The debug hold raises the effective target to ON above the system target: a domain whose
+    // row mode is below ON is not reached while its hold (the debug model's, of the last cycle)
+    // is high, unless the emergency takes it
+    if (tgt[d] != 3 && m.dbg != null && m.dbg.hold_now(d) && !m.doms.emg[d]) return 1'b0;
     return m.now >= t_load + 3;
   endfunction
 
@@ -413,6 +430,11 @@ class arp_ref_sys extends arp_irq_src;
       if (!en[i]) continue;
       if (wake_pin[i] && m.now >= wake_chg_t[i] + 2) sure[C_WAKE] = 1'b1;
       if (wake_pin[i] || m.now < wake_chg_t[i] + 4) may[C_WAKE] = 1'b1;
+    end
+    // With tmr_exact, the timer model's match pulses of this cycle (a one-cycle level each)
+    if (tmr_exact && m.wk != null && (m.wk.match_pending() & src[7:0]) != 0) begin
+      sure[C_TIMER] = 1'b1;
+      may[C_TIMER]  = 1'b1;
     end
     foreach (tmr_lo[x]) begin
       if (!src[tmr_j[x]]) continue;
@@ -671,21 +693,23 @@ class arp_ref_sys extends arp_irq_src;
         if (lead_t < 0 || (wm & ~ws) != 0) lead_t = m.now;
         else if (m.now - lead_t > ACK_EARLY) begin
           err($sformatf(
-              "sys_sleep_ack_o changed to %0b at cycle %0d, the model expects %0b (state %0d)",
+              "sys_sleep_ack_o changed to %0b at cycle %0d, the model expects %0b (state %0d);%s",
               ack_pin,
               lead_t,
               ack_exp,
-              st
+              st,
+              act_text()
               ));
           lead_t  = -1;
           ack_exp = ack_pin;
         end
       end else if (m.now > ack_late) begin
         err($sformatf(
-            "sys_sleep_ack_o still %0b %0d cycles after the model's step (state %0d)",
+            "sys_sleep_ack_o still %0b %0d cycles after the model's step (state %0d);%s",
             ack_pin,
             m.now - ack_t,
-            st
+            st,
+            act_text()
             ));
         ack_chk = 1'b1;
         ack_exp = ack_pin;
@@ -694,6 +718,30 @@ class arp_ref_sys extends arp_irq_src;
       lead_t  = -1;
       ack_chk = 1'b1;
     end
+  endfunction
+
+  // The domains of the move for an acknowledge message: mode of the move, at the pins, and the
+  // policy unit's status and debug hold at the top level
+  function string act_text();
+    string x;
+    x = "";
+    for (int d = 0; d < NUM_PD; d++) begin
+      if (!act[d]) continue;
+      x = {
+        x,
+        $sformatf(
+            " PD%0d row mode %0d pins %0d%s status %0d busy %b hold %b",
+            d,
+            tgt[d],
+            m.mon.settled[d],
+            (m.mon.rec[d] != null) ? " (moving)" : "",
+            m.mon.vif.pd_cur_mode[d],
+            m.mon.vif.pd_busy[d],
+            m.mon.vif.dbg_hold[d]
+        )
+      };
+    end
+    return (x == "") ? " no domain in the move" : x;
   endfunction
 
   // ---- Registers --------------------------------------------------------------------------------

@@ -460,6 +460,17 @@ class arp_ref_wkup;
     end
   endfunction
 
+  // The match pulses of the cycle being sampled, before tick() takes it (rule 1: the compare on
+  // the state of the last cycle), for a model that runs earlier in the same cycle (the system
+  // state model's timer wake cause); jumps ignored
+  function logic [NC-1:0] match_pending();
+    logic [NC-1:0] h;
+    h = '0;
+    if (!run || vif.wk_rst_n !== 1'b1) return h;
+    for (int j = 0; j < NC; j++) if (E[j] && TP >= V[j]) h[j] = 1'b1;
+    return h;
+  endfunction
+
   // Address of comparator j's register ro in the block map
   static function logic [15:0] addr(int unsigned j, logic [4:0] ro);
     return 16'(16'h4800 + CMP_BASE + CMP_STRIDE * j + ro);

@@ -10,6 +10,7 @@
 `include "arp_test_sys_random.svh"
 `include "arp_test_sys_redeny.svh"
 `include "arp_test_sys_dvfs.svh"
+`include "arp_test_sys_mix_random.svh"
 
 // The system state test named name; null for any other name.
 function automatic arp_test_base create_sys_test(string name, arp_env env);
@@ -58,6 +59,11 @@ function automatic arp_test_base create_sys_test(string name, arp_env env);
     "sys_dvfs": begin
       t_dvfs = new(env);
       return t_dvfs;
+    end
+    "sys_mix_random": begin
+      arp_test_sys_mix_random t_mix;
+      t_mix = new(env);
+      return t_mix;
     end
     default: return null;
   endcase
