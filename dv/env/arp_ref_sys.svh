@@ -303,6 +303,18 @@ class arp_ref_sys extends arp_irq_src;
     if ($countones(modes) != 1) sure = 1'b0;
   endfunction
 
+  // Domain d's system target may have fallen (valid low after high) during a transition whose
+  // record opened in cycle a and closes now: a fall up to TL_SLACK cycles before a counts (the
+  // policy unit starts before the first step shows at the pins), one after now does not (the
+  // release of a completed move follows the close of its last domain's record).
+  function bit fell_maybe(int d, longint a);
+    for (int i = 1; i < tl_t[d].size(); i++) begin
+      if (!tl_v[d][i] && tl_v[d][i-1] && tl_t[d][i] + TL_SLACK >= a && tl_t[d][i] <= m.now)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The system target of domain d now: -1 absent, the mode, or -2 while it may be changing.
   function int tgt_now(int d);
     int n;

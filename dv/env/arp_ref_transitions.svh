@@ -183,6 +183,7 @@ class arp_ref_transitions;
     logic        [3:0] sys_modes;
     bit                sys_may;
     bit                sys_sure;
+    bit                sys_fell;
     int                n_ab;
     d    = r.d;
     t_es = m.doms.last_close_t[d];
@@ -235,6 +236,7 @@ class arp_ref_transitions;
     // System target at the start: its modes replace the own target and the hold, the queue is
     // held empty and the software target follows the settled mode (as in dynamic mode)
     m.sys.window(d, t_es, r.t_open, sys_modes, sys_may, sys_sure);
+    sys_fell = m.sys.fell_maybe(d, r.t_open);
     foreach (m.doms.hyp[d][j]) begin
       arp_dom_hyp h;
       int         kmin;
@@ -242,10 +244,22 @@ class arp_ref_transitions;
       h = m.doms.hyp[d][j];
       if (h.mode != r.from_mode || h.fault) continue;
       if (sys_may) begin
+        int n0;
+        int n1;
+        n0 = nxt.size();
         for (int t = 0; t < 4; t++) begin
           if (!sys_modes[t]) continue;
           if (!rs) successors(h, r, 0, 1'b0, nxt, t, 1'b0, -1, ab_dyn);
           if (rm) successors(h, r, 0, 1'b1, nxt, t, 1'b0, -1, ab_dyn);
+        end
+        // The system target may have fallen during the transition (a release, a reversed entry):
+        // the software target is then the settled mode of that cycle, the mode the record left
+        n1 = nxt.size();
+        for (int i = n0; i < n1 && sys_fell; i++) begin
+          arp_dom_hyp y;
+          y        = nxt[i].copy();
+          y.sw_tgt = r.from_mode;
+          m.doms.add_state(nxt, y);
         end
       end
       if (sys_sure) continue;

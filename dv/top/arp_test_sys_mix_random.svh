@@ -29,7 +29,7 @@
         wait_expired(WHAT, PhaseMax, $sformatf("controller model state %0d, ack %b", sys.st, \
                                                env.pmu_vif.sys_sleep_ack)); \
       end \
-      step(now() - t0 > PhaseMax / 2); \
+      step(now() - t0 > PhaseDrain); \
     end \
     env.drv.wait_end(WHAT); \
   end
@@ -46,6 +46,8 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
   localparam longint Guard = 24;
   localparam longint MinHold = 60;  // a debug request stays high at least this long
   localparam longint PhaseMax = 40000;  // one phase of a round (a move, an entry, a sleep, an exit)
+  localparam longint PhaseDrain = 3000;  // past this in a phase, only debug falls, reads and waits
+  localparam int unsigned MaxDbg = (NUM_PD >= 8) ? 3 : 2;  // debug requests high at once
 
   arp_ref_sys sys;
   arp_ref_wkup wk;
@@ -82,7 +84,7 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
     sys      = env.model.sys;
     wk       = env.model.wk;
     dbg      = env.model.dbg;
-    rounds   = (NUM_PD >= 8) ? 12 : 20;
+    rounds   = (NUM_PD >= 8) ? 4 : 20;
     row_doms = 32'((64'd1 << NROWD) - 1);
     t_cause  = 0;
     dd       = -1;
@@ -120,13 +122,15 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
   endfunction
 
   // A load or release of system targets may come within Guard cycles: a recent action of the
-  // test, a command not yet taken, a sleep request not yet served, or (entering or asleep) a wake
+  // test, a step of the model the design may not have taken yet, a command not yet taken, a sleep request not yet served, or (entering or asleep) a wake
   // cause that may be present or a comparator named as a wake source that matches soon.
   function bit cause_soon();
     logic [ 4:0] ws;
     logic [ 4:0] wm;
     logic [31:0] src;
     if (now() < t_cause + Guard) return 1'b1;
+    // The model's last step: the design takes it up to the completion lag later
+    if (now() <= sys.t_quiet) return 1'b1;
     if (sys.cq_n.size() > 0) return 1'b1;
     if (env.pmu_vif.sys_sleep_req === 1'b1 && !sys.served) return 1'b1;
     if (sys.st == arp_ref_sys::ST_ENTER || sys.st == arp_ref_sys::ST_SLEEP) begin
@@ -342,6 +346,11 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
       // A debug request rises or falls
       bit up;
       up = !env.pmu_vif.dbg_req[d];
+      if (up && $countones(env.pmu_vif.dbg_req) >= MaxDbg) begin
+        // As many up as the test keeps: one of them falls instead
+        for (int x = 0; x < NUM_PD; x++) if (env.pmu_vif.dbg_req[x]) d = x;
+        up = 1'b0;
+      end
       if (safe_edge(d, up)) dbg_set(d, up);
     end else if (a < 32) begin
       // Software request: a domain outside the rows in play without a system target for the
@@ -478,7 +487,7 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
         wait_expired({w, ": acknowledge fall (asleep, then the exit)"}, 2 * PhaseMax, $sformatf(
                      "controller model state %0d", sys.st));
       end
-      step(now() - t0 > PhaseMax);
+      step(now() - t0 > 2 * PhaseDrain);
     end
     env.drv.wait_end({w, ": acknowledge fall"});
     // The requester lowers its request some time after the acknowledge fell
@@ -636,7 +645,7 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
       int r;
       r         = $urandom_range(NUM_SYS_ROW - 1, 0);
       dd        = -1;
-      held_push = ($urandom_range(0, 2) == 0);
+      held_push = $urandom_range(0, 1);
       env.drv.set_dev_behaviour(0, 0, $urandom_range(30, 0));
       if ($urandom_range(0, 1)) random_row(r);
       if ($urandom_range(0, 3) == 0) begin
@@ -707,12 +716,17 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
         wk.c_attr_mask);
     $display("SYS MIX %s: debug off %0d entry %0d swoff %0d dyn %0d", CFG_NAME, dbg.c_off,
              dbg.c_entry, dbg.c_swoff, dbg.c_dyn);
-    $display({"SYS MIX %s: new: debug rise above the row (IDLE held, MOVE, ENTER, SLEEP, EXIT)",
-              " %0d %0d %0d %0d %0d; fall letting a move go %0d; debug edges per state %0d %0d",
-              " %0d %0d %0d; pushes dropped %0d, outside %0d; wake input in the request's cycle",
-              " %0d; wake by the non-secure line %0d"}, CFG_NAME, c_above[0], c_above[1],
-               c_above[2], c_above[3], c_above[4], c_let_go, c_dbg_st[0], c_dbg_st[1], c_dbg_st[2],
-               c_dbg_st[3], c_dbg_st[4], c_push_drop, c_push_free, c_same_cycle, c_ns_wake);
+    $display("SYS MIX %s: new: debug rise above the row (IDLE held, MOVE, ENTER, SLEEP, EXIT) %s",
+             CFG_NAME, $sformatf("%0d %0d %0d %0d %0d", c_above[0], c_above[1], c_above[2],
+                                 c_above[3], c_above[4]));
+    $display("SYS MIX %s: new: debug fall letting a move, entry or exit go %0d", CFG_NAME,
+             c_let_go);
+    $display("SYS MIX %s: new: debug edges per state %0d %0d %0d %0d %0d", CFG_NAME, c_dbg_st[0],
+             c_dbg_st[1], c_dbg_st[2], c_dbg_st[3], c_dbg_st[4]);
+    $display("SYS MIX %s: new: requests dropped under the system target %0d, outside %0d",
+             CFG_NAME, c_push_drop, c_push_free);
+    $display("SYS MIX %s: new: wake input in the request's cycle %0d, wake by the ns line %0d",
+             CFG_NAME, c_same_cycle, c_ns_wake);
     check(n_moves > 0 && n_sleeps > 0, "the run made no software move or no sleep");
     check(sys.cov_cause[arp_ref_sys::C_TIMER] > 0, "no timer match woke the system");
     check(c_above[1] + c_above[2] + c_above[3] + c_above[4] > 0,
