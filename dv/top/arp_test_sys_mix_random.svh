@@ -122,8 +122,9 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
   endfunction
 
   // A load or release of system targets may come within Guard cycles: a recent action of the
-  // test, a step of the model the design may not have taken yet, a command not yet taken, a sleep request not yet served, or (entering or asleep) a wake
-  // cause that may be present or a comparator named as a wake source that matches soon.
+  // test, a step of the model the design may not have taken yet, a command not yet taken, a
+  // sleep request not yet served, or (entering or asleep) a wake cause that may be present or a
+  // comparator named as a wake source that matches soon.
   function bit cause_soon();
     logic [ 4:0] ws;
     logic [ 4:0] wm;
@@ -351,7 +352,9 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
         for (int x = 0; x < NUM_PD; x++) if (env.pmu_vif.dbg_req[x]) d = x;
         up = 1'b0;
       end
-      if (safe_edge(d, up)) dbg_set(d, up);
+      // No rise over a queued request: a hold keeps a request below ON queued, which a later
+      // load giving the domain a system target flushes (the model keeps it)
+      if (safe_edge(d, up) && !(up && env.model.queued(d) > 0)) dbg_set(d, up);
     end else if (a < 32) begin
       // Software request: a domain outside the rows in play without a system target for the
       // model's margin (a release is seen at the pins before the design takes it), or (held_push
@@ -361,7 +364,9 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
         logic [31:0] nm;
         md = $urandom_range(0, 3);
         nm = next_mask();
-        if (sys.tgt_now(d) == -1 && !nm[d] && free_push) begin
+        if (sys.tgt_now(
+                d
+            ) == -1 && !nm[d] && free_push && !env.pmu_vif.dbg_req[d] && !cause_soon()) begin
           dbg.note_sw_req(d, md);
           $display("%t SYS MIX cycle %0d: request PD%0d %0d (outside)", $realtime, now(), d, md);
           req(d, md);

@@ -348,9 +348,13 @@ Next release units (not part of release 1.0):
 Release after the next (not part of either release): not tested at the top level: an abort,
 a FAULT or the thermal emergency during a system move, the non-secure interrupt line as a wake
 source, a debug request during system sleep or under a cluster hold or on a domain in FAULT, a
-row's DVFS request in the same cycle as a software DVFS_REQ or with the governor on, and one
-random test of system states, timers, debug requests and power traffic together (the system and
-timer random tests run apart). The timer and debug tests read ranges 10 and 11 against their own
+row's DVFS request in the same cycle as a software DVFS_REQ or with the governor on. The random
+test of system states, timers, debug requests and power traffic together (`top_sys_mix_random_*`:
+Phone 4 rounds, Bring-up 20 a seed) makes debug edges, requests to held domains and wake causes
+only where the models fix their order against the controller's steps, and keeps the dynamic-mode
+domains out of the rows and the timer masks. Its Phone seed fails its own requirement of a
+software request to a domain with the system target (listed in `dv/known_failures.txt`).
+The timer and debug tests read ranges 10 and 11 against their own
 models, not the register model (which takes WK_CTRL's one-shot enable as written and the
 timestamp's high word as 0); the timestamp carry test forces the counter near its carry from the
 test bench. A software request to a full queue of a domain under the debug hold stalls the APB
