@@ -72,7 +72,12 @@ While ``valid`` is high:
 When ``valid`` falls, a dynamic-mode domain resumes its own decisions from its settled mode (its
 hysteresis starts then); a software-mode domain keeps the mode reached (its software target is the
 settled mode) until the next software request. A transition in progress when ``valid`` rises or
-falls completes first; the policy unit then starts towards the new effective target.
+falls completes first; the policy unit then starts towards the new effective target. The
+software target is the settled mode of the last cycle in which ``valid`` was high: when ``valid``
+falls during a transition (a RELEASE, or a move that no longer names the domain), that is the
+mode before the transition, so the domain returns to it once the transition completes, as after
+any change of the effective target during a transition (dynamic mode turned off during a
+transition behaves alike).
 
 Whether a domain's entry (its device entry when leaving ON) can be aborted is decided as before:
 in dynamic mode with the abort enabled, or under a cluster hold. A domain whose entry is not

@@ -14,6 +14,7 @@
 `include "arp_test_sys_emerg.svh"
 `include "arp_test_sys_nswake.svh"
 `include "arp_test_sys_dvfsreq.svh"
+`include "arp_test_sys_mix_random.svh"
 
 // The system state test named name; null for any other name.
 function automatic arp_test_base create_sys_test(string name, arp_env env);
@@ -82,6 +83,11 @@ function automatic arp_test_base create_sys_test(string name, arp_env env);
     "sys_dvfsreq": begin
       t_dvfsreq = new(env);
       return t_dvfsreq;
+    end
+    "sys_mix_random": begin
+      arp_test_sys_mix_random t_mix;
+      t_mix = new(env);
+      return t_mix;
     end
     default: return null;
   endcase

@@ -355,22 +355,26 @@ Next release units (not part of release 1.0):
   window energy shows the energy of secure domains in it to the owner of its DVFS domain (the
   register section's rule).
 
-Release after the next (not part of either release): not tested at the top level: one random
-test of system states, timers, debug requests and power traffic together (the system and timer
-random tests run apart). A FAULT and an abort during a system move, the thermal emergency during
-a move and during sleep and the trip during a move, the non-secure interrupt line as a wake
-source and a row's DVFS request against DVFS_REQ and the governor have top-level tests on both
-configurations (`top_sys_fault_*`, `_faultdown_*`, `_emerg_*`, `_nswake_*`, `_dvfsreq_*`,
-`_dvfsgov_*`). The debug requests during system sleep, under a cluster hold and on a domain in
-FAULT are tested on both configurations (`top_dbg_sleep_*`, `top_dbg_cluster_*`,
-`top_dbg_fault_*`); not tested: a fault clear under a debug request with the switch still
-failing, and a debug request on a FAULT domain's parent. The register model predicts every
-register of ranges 10 and 11 at the cycle its read executes (the one-shot enable cleared at its
-match, a periodic value's advance, the events, the timestamp words with their snapshots, the
-debug status) from the timer and debug models' facts, and every read of the two ranges is
-checked against it beside those models; the timestamp carry test forces the counter near its
-carry from the test bench, and the map and security random tests to a random high word. A
-software request to a full queue of a domain under the debug hold stalls the APB port like any
+Release after the next (not part of either release): a FAULT and an abort during a system
+move, the thermal emergency during a move and during sleep and the trip during a move, the
+non-secure interrupt line as a wake source and a row's DVFS request against DVFS_REQ and the
+governor have top-level tests on both configurations (`top_sys_fault_*`, `_faultdown_*`,
+`_emerg_*`, `_nswake_*`, `_dvfsreq_*`, `_dvfsgov_*`). The random test of system states, timers,
+debug requests and power traffic together (`top_sys_mix_random_*`: Phone ROUNDS_PHONE rounds,
+Bring-up 20 a seed) makes debug edges, requests to held domains and wake causes only where the
+models fix their order against the controller's steps, and keeps the dynamic-mode domains out of
+the rows and the timer masks; its domain model accepts either the settled mode before or after a
+transition in progress when the system target falls as the software target afterwards (the
+specification now gives the one before). The debug requests during system sleep, under a cluster
+hold and on a domain in FAULT are tested on both configurations (`top_dbg_sleep_*`,
+`top_dbg_cluster_*`, `top_dbg_fault_*`); not tested: a fault clear under a debug request with the
+switch still failing, and a debug request on a FAULT domain's parent. The register model
+predicts every register of ranges 10 and 11 at the cycle its read executes (the one-shot enable
+cleared at its match, a periodic value's advance, the events, the timestamp words with their
+snapshots, the debug status) from the timer and debug models' facts, and every read of the two
+ranges is checked against it beside those models; the timestamp carry test forces the counter
+near its carry from the test bench, and the map and security random tests to a random high word.
+A software request to a full queue of a domain under the debug hold stalls the APB port like any
 full queue (the random test avoids it).
 
 ## Layout
