@@ -112,6 +112,15 @@ with their ranges served, the system state, wake-up timer and debug register fil
 logic they drive are kept. apb_clk's worst slack went from +1113.5 to +1038.6 ps; its worst path
 was not traced.
 
+``make synth`` on Phone of commit b2e42d1 (the main line with the policy unit split into its
+sub-modules, the DVFS request merge, the policy unit's device-exit and FAULT changes and the
+timer's write merge; about 56 minutes with simulations beside it) passed: 360,289 cells,
+49,927.6 um^2, setup WNS aon_clk +2621.5, apb_clk +965.8, every PLL source +670.8, ``ref_clk``
++637.2 ps, TNS 0 in every group, only the 64 named ``gclk_o`` endpoints unconstrained. No RTL
+changed after that commit in this landing. apb_clk's worst slack is 72.8 ps below d12e0c4's; no
+apb_clk logic changed between the two, and its worst path was not traced (the report kept by
+the flow lists no path).
+
 Earlier runs of earlier versions (before the PLL manager, DVFS controller and thermal manager,
 and with per-source generated clocks on the generator roots) had no negative slack either; their
 figures are superseded by the table. The Phone run takes 20 to 65 minutes on this machine,

@@ -232,13 +232,12 @@ Verification targets (in the test command):
   release's closure.
 
 Synthesis (`make synth`, Phone; OpenROAD flow for ASAP7, timed at the slow corner before
-placement, data pins only; see `doc/synthesis.rst`): on d12e0c4, the main line with the register
-block's rework and the ranges 9 to 11 served, 361,703 cells, 50,060.0 um^2, worst setup slack
-aon_clk +2733.8 ps, apb_clk +1038.6 ps, every PLL source +670.8 ps, ref_clk +640.3 ps, TNS 0 in
-every group, no unconstrained endpoint but the 64 `gclk_o` ports the constraints name (8febde2
-before: 348,968 cells, 48,416.3 um^2; the rework's cells are more than offset by the system
-state, wake-up timer and debug register files, which synthesis had removed while their ranges
-were not served). Cells per unit with the hierarchy kept (`make synth-units`, both
+placement, data pins only; see `doc/synthesis.rst`): on b2e42d1, this landing's RTL (the policy
+unit split, the DVFS request merge, the policy unit's device-exit and FAULT changes, the timer's
+write merge), 360,289 cells, 49,927.6 um^2, worst setup slack aon_clk +2621.5 ps, apb_clk
++965.8 ps, every PLL source +670.8 ps, ref_clk +637.2 ps, TNS 0 in every group, no unconstrained
+endpoint but the 64 `gclk_o` ports the constraints name (d12e0c4 before: 361,703 cells,
+50,060.0 um^2, aon_clk +2733.8 ps, apb_clk +1038.6 ps). Cells per unit with the hierarchy kept (`make synth-units`, both
 configurations, before and after the rework, in `doc/synthesis.rst`): the register block went
 from 22,486 to 14,167 cells on Bring-up (37.0 % fewer) and from 94,640 to 54,343 on Phone
 (42.6 % fewer). The release 1.0 logic alone was last synthesized on Phone before the next
@@ -365,7 +364,13 @@ Bring-up 20 a seed) makes debug edges, requests to held domains and wake causes 
 models fix their order against the controller's steps, and keeps the dynamic-mode domains out of
 the rows and the timer masks; its domain model accepts either the settled mode before or after a
 transition in progress when the system target falls as the software target afterwards (the
-specification now gives the one before). The debug requests during system sleep, under a cluster
+specification now gives the one before). `top_sys_mix_random_phone_s1` is a listed known
+failure: in its 4 rounds (the Phone run's time budget) no software request reaches a domain with
+the system target, a case the test requires (every model check passes). Run by hand with 10
+rounds (`+rounds=10`, 36,313 cycles) the same seed also fails the domain model: PD17 moved from
+MEM_RET to FULL_RET after a sleep entry reversed two cycles after its load (cycle 12,557), which
+the model does not explain; not analysed (the model's reading of the software target when the
+system target falls during a transition, or the RTL). The debug requests during system sleep, under a cluster
 hold and on a domain in FAULT are tested on both configurations (`top_dbg_sleep_*`,
 `top_dbg_cluster_*`, `top_dbg_fault_*`); not tested: a fault clear under a debug request with the
 switch still failing, and a debug request on a FAULT domain's parent. The register model
