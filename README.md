@@ -369,8 +369,13 @@ failure: in its 4 rounds (the Phone run's time budget) no software request reach
 the system target, a case the test requires (every model check passes). Run by hand with 10
 rounds (`+rounds=10`, 36,313 cycles) the same seed also fails the domain model: PD17 moved from
 MEM_RET to FULL_RET after a sleep entry reversed two cycles after its load (cycle 12,557), which
-the model does not explain; not analysed (the model's reading of the software target when the
-system target falls during a transition, or the RTL). The debug requests during system sleep, under a cluster
+the model does not explain. Read from the run's log only (no trace): PD17 was at FULL_RET when
+the sleep row gave it MEM_RET at 12,555 and the reversal released it at 12,557; its transition
+to MEM_RET started inside those two cycles, and by the system target section the software target
+is then the settled mode of the last cycle with the target valid (FULL_RET), to which the domain
+returns; the domain model, which takes a transition as in progress only from its first pin
+activity, did not count the fall as during a transition. So the model's, by this reading; it is
+not fixed and the 10-round run is not in the suite. The debug requests during system sleep, under a cluster
 hold and on a domain in FAULT are tested on both configurations (`top_dbg_sleep_*`,
 `top_dbg_cluster_*`, `top_dbg_fault_*`); not tested: a fault clear under a debug request with the
 switch still failing, and a debug request on a FAULT domain's parent. The register model
