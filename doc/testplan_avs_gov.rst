@@ -369,6 +369,6 @@ request (the window wait now ends after the request). Those fixes, the rail floo
 the select used for an ignored DVFS_REQ have been linted (Verilator, Verible format) but not
 simulated. Not run: every other test of the list on either configuration, every Phone test, the
 DVFS figure with AVS and the governor (``pdt_dvfs_meas_avs_gov_phone``, no figure yet), the
-planted faults, ``dv/cov_check.py`` with these cover points, and the regression tests of the
-brief (``pdt_dvfs_meas_phone``, ``pdt_dvfs_updown_bringup``, ``pdt_therm_caps_phone``,
+planted faults, ``dv/cov_check.py`` with these cover points, and the regression tests
+(``pdt_dvfs_meas_phone``, ``pdt_dvfs_updown_bringup``, ``pdt_therm_caps_phone``,
 ``top_reset_bringup``, ``top_random_bringup_s1``) on the changed test bench.
