@@ -214,20 +214,20 @@ both configurations.
 Verification targets (in the test command):
 
 - Line and branch coverage of `rtl/` (`dv/coverage/cov_report.py`, the report of `make coverage`
-  in this landing's `.ci/run` below): over the 404 passing tests' coverage data (unit benches and
-  Bring-up top level; the Phone top-level build is not instrumented), lines 1228 of 1243 points,
-  98.8 %; branches 1447 of 1482, 97.6 % (limit 90 %); 16 points excluded in 8 entries, each with
-  its reason (`dv/coverage/exclusions.txt`). Lowest: `top` (branches 83.3 %); every unit at
-  94.6 % of branches or above.
+  in this landing's `.ci/run` below): over the passing tests' coverage data (unit benches and
+  Bring-up top level; the Phone top-level build is not instrumented), lines 1235 of 1250 points,
+  98.8 %; branches 1463 of 1498, 97.7 % (limit 90 %); 16 points excluded in 8 entries, each with
+  its reason (`dv/coverage/exclusions.txt`). Lowest: `top` (branches 3 of 4, 75.0 %); every unit
+  at 94.6 % of branches or above.
 - `make formal`: SymbiYosys proofs, each with a cover task and each property also simulated in a
   unit bench: Q-Channel combiner, asynchronous FIFO, handshake crossing, sequencer timers and
   inrush arbiter (3, 2 and 1 domains). All five passed in this landing's `.ci/run` (the
-  three-domain arbiter induction in 206 s).
+  three-domain arbiter induction in 200 s).
 - `make mutants`: 30 one-line RTL faults drawn with `shuf` (15 control, 15 datapath;
   deliberate test bugs applied to copies, `dv/mutants/mutants.tsv`; M27's statement left the RTL
   and the next line of the original draw replaced it, M31): in this landing's `.ci/run`, 28
   killed by their named tests, 2 proved equivalent (M17 by a SymbiYosys miter, M28 by eqy), none
-  waived, in 753 s. Each named test passes unmutated, run beside the mutants from a snapshot of
+  waived, in 857 s. Each named test passes unmutated, run beside the mutants from a snapshot of
   make test's models. The next release's features have no mutants yet: they are drawn at that
   release's closure.
 
@@ -266,18 +266,20 @@ sequence of domain 0 passes at the pins. The layout documentation (`doc/synthesi
 cells per unit after synthesis (`make synth-units CONFIG=bringup`).
 
 `make lint test elab coverage formal mutants` by `.ci/run` in a fresh clone with an empty HOME
-on 20bf899 (this landing but for its last documentation, mutant-table line and README commits),
-on this 8-core machine with nothing else running: passed in 36 minutes 28 seconds (exit 0).
-Lint and elab clean (beside the tests); `make test` ran 404 tests (25 builds, the 12 proof tasks
-in the same pool) in 1,405 s, all passed, with no listed known failure (`dv/known_failures.txt`
-is empty); the functional coverage check passed (Phone 288/288 mode pairs, 10/10 deny positions;
-Bring-up 36/36, 6/6; the corner cases, the AVS, governor, energy, cluster, security, system
-state, timer and debug cover points); coverage, formal and mutants as above. The requirements
-aim at about 30 minutes for the whole command: the previous landing's `.ci/run` took 33.6
-minutes (2,017 s) for 353 tests; this one 36.5 minutes for 404 (45 tests of the release after
-the next added), of which the mutants are 12.5 minutes. The runners build, simulate and prove in
-one pool, the costliest first by `dv/test_times.txt` (recorded from a full run of this landing),
-with Verilator's run-once code at -O0.
+on 3e2d41e (this landing but for its last README and test-plan wording commits), on this 8-core
+machine with nothing else running: passed in 47 minutes 57 seconds (exit 0). Lint and elab
+clean (beside the tests); `make test` ran 434 tests (25 builds, the 12 proof tasks in the same
+pool) in 1,989 s: 433 passed and the one listed known failure failed
+(`top_sys_mix_random_phone_s1`, see "Known issues"); the functional coverage check passed
+(Phone 288/288 mode pairs, 10/10 deny positions; Bring-up 36/36, 6/6; the corner cases, the AVS,
+governor, energy, cluster, security (every interrupt source on each line it can reach), system
+state, timer and debug cover points); coverage, formal and mutants as above. The requirements aim
+at about 30 minutes for the whole command: the best landing took 33.6 minutes (2,017 s, 353
+tests), the previous one 36.5 minutes for 404, this one 48.0 minutes for 434 (the tests of the
+next release's and the release after's features added this landing, among them four random
+tests), of which the mutants are 14.3 minutes. The runners build, simulate and prove in one
+pool, the costliest first by `dv/test_times.txt` (this run scheduled the new tests without a
+recorded time; the file now holds this run's times), with Verilator's run-once code at -O0.
 
 `make lint` (Verilator -Wall and slang on both wrappers, Verible format check, the C driver with
 -Werror) and `make elab` (Yosys: no latch, combinational loop, undriven or multiply driven net in
@@ -287,10 +289,10 @@ either wrapper) are clean.
 
 Release 1.0 (none is a data corruption or a hang):
 
-- The test command's run time misses its aim of about 30 minutes on this 8-core machine: 36.5
-  minutes for this landing's 404 tests (best 33.6 minutes, the previous landing's 353 tests),
-  after two rounds of cuts (one pool of builds, simulations and proofs, costliest first; run-once
-  code at -O0; mutants beside their unmutated tests). The mutants take 12.5 of them.
+- The test command's run time misses its aim of about 30 minutes on this 8-core machine: 48.0
+  minutes for this landing's 434 tests (best 33.6 minutes, 353 tests), after two rounds of cuts
+  (one pool of builds, simulations and proofs, costliest first; run-once code at -O0; mutants
+  beside their unmutated tests). The mutants take 14.3 of them.
 - The three-domain induction of the inrush arbiter's proof takes 200 s to over 15 minutes
   depending on the machine's load (limit 900 s per task); a time-out fails `make formal`.
 - The Phone top-level build is not instrumented for line coverage (its build and run time);
