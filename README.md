@@ -149,15 +149,17 @@ controller (`arp_sys_state`, the sleep handshake `sys_sleep_req_i` / `sys_sleep_
 load pulse that clears a policy unit's drop), the wake-up timer (`arp_wkup_timer`, its wake
 pulses into the policy units) and the debug power requests (`arp_dbg`, `dbg_pwrup_req_i` /
 `dbg_pwrup_ack_o`, the policy units' debug hold), wired at the top level with their ranges (9 to
-11) and interrupt sources (20 to 22) served. The test bench's register model decodes the three
-ranges; reference models of the controller, the timer and the debug requests; 51 top-level tests
-on both configurations (`dv/tests/sys`, `dv/tests/wkup`: moves, sleep and wake by each cause,
-races, partial entries in both settings, a deny right before a return, a row's DVFS points under
-a thermal cap, the two system wake targets, timer matches one-shot and periodic, a value in the
-past, the timestamp read across a carry, comparator attributes, debug requests in OFF, during an
-entry, under software OFF, dynamic mode and the emergency, during system sleep and across a sleep
-entry, under a cluster hold (with the held entry cancelled) and on a domain in FAULT, random
-tests) and unit benches
+11) and interrupt sources (20 to 22) served. The test bench's register model decodes and predicts
+the three ranges; reference models of the controller, the timer and the debug requests; 66
+top-level tests on both configurations (`dv/tests/sys`, `dv/tests/wkup`: moves, sleep and wake by
+each cause, the non-secure interrupt line among them, races, partial entries by a deny, an abort
+and a FAULT in both settings, a deny right before a return, the emergency and the trip during a
+move and during sleep, a row's DVFS points under a thermal cap, against a same-cycle DVFS_REQ and
+with the governor selected, the two system wake targets, timer matches one-shot and periodic, a
+value in the past, the timestamp read across a carry, comparator attributes, debug requests in
+OFF, during an entry, under software OFF, dynamic mode and the emergency, during system sleep
+and across a sleep entry, under a cluster hold (with the held entry cancelled) and on a domain in
+FAULT, random tests, one of the three units together with power traffic) and unit benches
 (`dv/unit/sys`, `dv/unit/wkup`).
 
 ## Configurations
