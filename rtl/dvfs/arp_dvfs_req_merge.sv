@@ -68,10 +68,9 @@ module arp_dvfs_req_merge
   `ARP_ASSERT(a_sw_kept, sys_valid_i && sw_valid_i |=> buf_v_q && (buf_opp_q == $past(sw_opp_i)),
               aon_clk_i, aon_rst_ni)
   // The buffer is passed on in the first cycle without a row request
-  `ARP_ASSERT_EXPR(
-      a_buf_out,
-      !(buf_v_q && !sys_valid_i) || (req_valid_o && (req_opp_o == (sw_valid_i ? sw_opp_i : buf_opp_q))),
-      aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_buf_out,
+                   !(buf_v_q && !sys_valid_i) || (req_valid_o && (req_opp_o == sw_any_opp)),
+                   aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known, {req_valid_o, buf_v_q}, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_both, sys_valid_i && sw_valid_i, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_buf_served, buf_v_q && !sys_valid_i && !sw_valid_i, aon_clk_i, aon_rst_ni)

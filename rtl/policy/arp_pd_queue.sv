@@ -109,8 +109,7 @@ module arp_pd_queue
   always_comb begin : p_sw_target
     sw_tgt_d = sw_tgt_q;
     if (res_i.fault || in_fault_i) sw_tgt_d = MODE_OFF;
-    else if (flush_i) sw_tgt_d = res_i.mode;
-    else if (cancel) sw_tgt_d = res_i.mode;
+    else if (flush_i || cancel) sw_tgt_d = res_i.mode;
     else if (q_pop) sw_tgt_d = q_head;
   end
 
