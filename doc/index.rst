@@ -23,6 +23,7 @@ port.
    units_wkup
    units_sys_state
    units_dbg
+   units_after_2_0
    common
    registers
    integration

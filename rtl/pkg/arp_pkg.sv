@@ -121,6 +121,22 @@ package arp_pkg;
     RES_ABORTED = 3'd4
   } arp_result_e;
 
+  // What asked for a power domain's transition (the effective target's source when it started),
+  // recorded by the trace buffer with the transition's end. Ordered as the effective target's
+  // precedence, the highest first: emergency, debug hold, dependency raise, system state, cluster
+  // hold, dynamic mode, software.
+  localparam int unsigned CAUSE_W = 3;
+
+  typedef enum logic [CAUSE_W-1:0] {
+    CAUSE_SW      = 3'd0,  // software request (queue) or fault clear
+    CAUSE_DYN     = 3'd1,  // dynamic mode: activity, wake or idle hysteresis
+    CAUSE_DEP     = 3'd2,  // raise by the dependency matrix
+    CAUSE_SYS     = 3'd3,  // system power-state controller's target
+    CAUSE_CLUSTER = 3'd4,  // cluster unit's hold
+    CAUSE_DBG     = 3'd5,  // debug power request
+    CAUSE_EMERG   = 3'd6   // thermal emergency
+  } arp_pd_cause_e;
+
   // Where an ABORTED transition was cancelled: at the device channel entry, or in the
   // sequencer's ordering stage before the first switch step (PD_STATUS [26:24]).
   localparam int unsigned ABORT_STAGE_W = 3;

@@ -76,6 +76,8 @@ package arp_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PD_DEVCH_TO = 16'h0068;  // W1C, bit per domain
   localparam logic [APB_ADDR_W-1:0] REG_PD_FCLR_DONE = 16'h0070;  // W1C, bit per domain
   localparam logic [APB_ADDR_W-1:0] REG_PD_FCLR_FAIL = 16'h0074;  // W1C, bit per domain
+  localparam logic [APB_ADDR_W-1:0] REG_QSTALL_LIMIT = 16'h0078;  // RW, full-queue stall bound
+  localparam logic [APB_ADDR_W-1:0] REG_PD_QOVF = 16'h007C;  // W1C, bit per domain
 
   localparam logic [31:0] SYS_RST_KEY = 32'h5AFE_0001;
 
@@ -103,10 +105,13 @@ package arp_reg_pkg;
   localparam int unsigned IRQ_SYS = 20;  // a SYS_EVT bit set (system power-state controller)
   localparam int unsigned IRQ_WKUP = 21;  // a wake-up timer match (event bit j: comparator j)
   localparam int unsigned IRQ_DBG = 22;  // a DBG_EVT bit set (event bit d: power domain d)
-  localparam int unsigned NUM_IRQ = 23;
-  // Sources served; the other bits are never set and IRQ_EN does not store them. SYS, WKUP and
-  // DBG follow their ranges (9 to 11, below).
-  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 23'h7F_FFFF;
+  localparam int unsigned IRQ_QOVF = 23;  // any PD_QOVF bit set (a full-queue request dropped)
+  localparam int unsigned IRQ_CLKMON = 24;  // a clock frequency monitor fault
+  localparam int unsigned IRQ_TRACE = 25;  // trace buffer: trigger stop or stop when full
+  localparam int unsigned NUM_IRQ = 26;
+  // Sources served; the other bits are never set and IRQ_EN does not store them. A source of the
+  // features after release 2.0 (23 to 25) sets its bit when its unit is served.
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 26'h07F_FFFF;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -191,7 +196,10 @@ package arp_reg_pkg;
   localparam int unsigned RANGE_SYS = 9;  // system power-state controller
   localparam int unsigned RANGE_WKUP = 10;  // wake-up timer
   localparam int unsigned RANGE_DBG = 11;  // debug power requests
-  localparam int unsigned NUM_RANGE = 12;
+  localparam int unsigned RANGE_STATS = 12;  // statistics unit
+  localparam int unsigned RANGE_TRACE = 13;  // transition trace buffer
+  localparam int unsigned RANGE_CLKMON = 14;  // clock frequency monitors
+  localparam int unsigned NUM_RANGE = 15;
   localparam int unsigned RANGE_IDX_W = APB_ADDR_W - SUB_ADDR_W;
 
   localparam logic [APB_ADDR_W-1:0] UNIT_BASE = 16'h2000;
@@ -208,11 +216,15 @@ package arp_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] SYS_BASE = 16'h4400;
   localparam logic [APB_ADDR_W-1:0] WKUP_BASE = 16'h4800;
   localparam logic [APB_ADDR_W-1:0] DBG_BASE = 16'h4C00;
+  localparam logic [APB_ADDR_W-1:0] STATS_BASE = 16'h5000;
+  localparam logic [APB_ADDR_W-1:0] TRACE_BASE = 16'h5400;
+  localparam logic [APB_ADDR_W-1:0] CLKMON_BASE = 16'h5800;
 
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
-  // whole; a unit sets its bit and adds its class function to arp_unit_class. Every range is
-  // served, the system state, wake-up timer and debug ranges (9 to 11) among them.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 12'b1111_1111_1111;
+  // whole; a unit sets its bit and adds its class function to arp_unit_class. Ranges 0 to 11 are
+  // served; the statistics, trace and clock monitor ranges (12 to 14) set their bits when their
+  // units are served.
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 15'b000_1111_1111_1111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
