@@ -1,0 +1,34 @@
+# Wake-up timer, 2 comparators and 3 power domains: every input free; the split timestamp against
+# a 64-bit reference counter and the comparators' rules proved unbounded by k-induction (smtbmc,
+# depth below, with the wrapper's lemma); covers reached by bounded search from reset, and from
+# a deposit of the counter flops for the low half's carry (cover_deep).
+[tasks]
+prove
+cover
+cover_deep
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 12
+cover_deep: mode cover
+cover_deep: depth 8
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+cover_deep: smtbmc yices
+
+[script]
+prove: read_slang -D FORMAL arp_pkg.sv arp_wkup_timer.sv fv_wkup_timer.sv --top fv_wkup_timer
+cover: read_slang -D FORMAL arp_pkg.sv arp_wkup_timer.sv fv_wkup_timer.sv --top fv_wkup_timer
+cover_deep: read_slang -D FORMAL -D FV_DEPOSIT arp_pkg.sv arp_wkup_timer.sv fv_wkup_timer.sv --top fv_wkup_timer
+prep -top fv_wkup_timer
+
+[files]
+../../rtl/common/arp_assert.svh
+../../rtl/pkg/arp_pkg.sv
+../../rtl/wkup/arp_wkup_timer.sv
+fv_prop.svh
+fv_wkup_timer.sv
