@@ -21,9 +21,9 @@ cover: smtbmc yices
 cover_deep: smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL arp_pkg.sv arp_wkup_timer.sv fv_wkup_timer.sv --top fv_wkup_timer
-cover: read_slang -D FORMAL arp_pkg.sv arp_wkup_timer.sv fv_wkup_timer.sv --top fv_wkup_timer
-cover_deep: read_slang -D FORMAL -D FV_DEPOSIT arp_pkg.sv arp_wkup_timer.sv fv_wkup_timer.sv --top fv_wkup_timer
+prove: read_slang -D FORMAL arp_pkg.sv arp_wkup_timer.sv fv_wkup_timer.sv
+cover: read_slang -D FORMAL arp_pkg.sv arp_wkup_timer.sv fv_wkup_timer.sv
+cover_deep: read_slang -D FORMAL -D FV_DEPOSIT arp_pkg.sv arp_wkup_timer.sv fv_wkup_timer.sv
 prep -top fv_wkup_timer
 
 [files]
