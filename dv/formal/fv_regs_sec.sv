@@ -207,10 +207,12 @@ module fv_regs_sec
   // ----------------------------------------------------------------------------------------------
   // Proof lemma: the model's record is the unit's (names the unit's registers)
   // ----------------------------------------------------------------------------------------------
-  `FV_ASSERT(
-      l_rec,
-      (u_dut.viol_valid_q == m_valid_q) && (u_dut.viol_cnt_q == m_cnt_q) && (!m_valid_q || ((u_dut.viol_addr_q == m_addr_q) && (u_dut.viol_write_q == m_write_q))),
-      clk_i, rst_ni)
+  logic rec_ok;
+
+  assign rec_ok = (u_dut.viol_valid_q == m_valid_q) && (u_dut.viol_cnt_q == m_cnt_q) &&
+      (!m_valid_q || ((u_dut.viol_addr_q == m_addr_q) && (u_dut.viol_write_q == m_write_q)));
+
+  `FV_ASSERT(l_rec, rec_ok, clk_i, rst_ni)
 
   // ----------------------------------------------------------------------------------------------
   // Covers
