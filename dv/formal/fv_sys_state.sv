@@ -331,17 +331,24 @@ arp_sys_state #(
   logic ack_seen_q;  // the acknowledge of the previous cycle
   logic exit_done_q;  // the previous cycle completed an exit
   logic lvl_acked_q;  // the acknowledge rose during this high level of the synchronized request
+  logic lvl_taken_q;  // an entry started during this high level of the synchronized request
+  logic enter_now;  // an entry starts this cycle
+
+  assign enter_now = (st_q == M_IDLE || st_q == M_MOVE) && (st_n == M_ENTER);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_seen_q  <= 1'b0;
       exit_done_q <= 1'b0;
       lvl_acked_q <= 1'b0;
+      lvl_taken_q <= 1'b0;
     end else begin
       ack_seen_q  <= sleep_ack_o;
       exit_done_q <= (st_q == M_EXIT) && complete;
       if (!sts_o.req) lvl_acked_q <= 1'b0;
       else if (sleep_ack_o && !ack_seen_q) lvl_acked_q <= 1'b1;
+      if (!sts_o.req) lvl_taken_q <= 1'b0;
+      else if (enter_now) lvl_taken_q <= 1'b1;
     end
   end
 
@@ -352,6 +359,8 @@ arp_sys_state #(
   // One taken request per high level: the acknowledge rises at most once while the synchronized
   // request stays high
   `FV_ASSERT(p_ack_once, !(sleep_ack_o && !ack_seen_q && lvl_acked_q && sts_o.req), clk_i, rst_ni)
+  // and an entry starts at most once while it stays high, and only while it is high
+  `FV_ASSERT(p_take_once, !enter_now || (sts_o.req && !lvl_taken_q), clk_i, rst_ni)
   // The synchronized request is the request two edges late
   `FV_ASSERT(p_req_sync, sts_o.req == sync_q[1], clk_i, rst_ni)
 
@@ -389,13 +398,13 @@ arp_sys_state #(
       (u_dut.u_req_sync.meta_q == sync_q[0]);
 
   `FV_ASSERT(l_st, st_ok, clk_i, rst_ni)
-  // A handshake in progress has its request served; an acknowledge of this high level means its
-  // request was taken, and no entry is then open
+  // A handshake in progress has its request served; an entry or an acknowledge in this high
+  // level means its request was taken, and an acknowledged level has no entry open
   logic lvl_ok;
   logic rows_in;
 
-  assign lvl_ok = (!lvl_acked_q || served_q) && !((st_q == M_ENTER) && lvl_acked_q) &&
-      ((st_q == M_IDLE) || (st_q == M_MOVE) || served_q);
+  assign lvl_ok = (!(lvl_acked_q || lvl_taken_q) || served_q) &&
+      !((st_q == M_ENTER) && lvl_acked_q) && ((st_q == M_IDLE) || (st_q == M_MOVE) || served_q);
   assign rows_in = (32'(st_q) <= 32'(M_EXIT)) && (32'(cur_row_q) < NUM_SYS_ROW) &&
       (32'(tgt_row_q) < NUM_SYS_ROW);
 
