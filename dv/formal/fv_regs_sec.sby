@@ -1,10 +1,12 @@
-# Security range register file (default sizes): the register block's rules at the range port
-# assumed; the violation record, its reads and its lossless read and clear (SEC_VIOL_POP)
-# proved unbounded by k-induction (smtbmc, depth below, with the wrapper's lemma), with one
-# command per cycle (prove) and with a violation free to share a read's or a clear's cycle
-# (prove_same); covers reached by bounded search (smtbmc, depth below) in both settings.
+# Security range register file (default sizes, and the Phone sizes as prove_phone): the register
+# block's rules at the range port assumed; the violation record, its reads and its lossless read
+# and clear (SEC_VIOL_POP) proved unbounded by k-induction (smtbmc, depth below, with the
+# wrapper's lemma), with one command per cycle (prove, prove_phone) and with a violation free to
+# share a read's or a clear's cycle (prove_same); covers reached by bounded search (smtbmc, depth
+# below) in both settings.
 [tasks]
 prove
+prove_phone
 prove_same
 cover
 cover_same
@@ -12,6 +14,8 @@ cover_same
 [options]
 prove: mode prove
 prove: depth 2
+prove_phone: mode prove
+prove_phone: depth 2
 prove_same: mode prove
 prove_same: depth 2
 cover: mode cover
@@ -21,12 +25,14 @@ cover_same: depth 16
 
 [engines]
 prove: smtbmc yices
+prove_phone: smtbmc yices
 prove_same: smtbmc yices
 cover: smtbmc yices
 cover_same: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL arp_pkg.sv arp_reg_pkg.sv arp_regs_sec.sv fv_regs_sec.sv
+prove_phone: read_slang -D FORMAL -f fv_regs_sec_phone.f
 cover: read_slang -D FORMAL arp_pkg.sv arp_reg_pkg.sv arp_regs_sec.sv fv_regs_sec.sv
 prove_same: read_slang -D FORMAL -D FV_SAME arp_pkg.sv arp_reg_pkg.sv arp_regs_sec.sv fv_regs_sec.sv
 cover_same: read_slang -D FORMAL -D FV_SAME arp_pkg.sv arp_reg_pkg.sv arp_regs_sec.sv fv_regs_sec.sv
@@ -42,3 +48,4 @@ cover_same: chformal -assert -remove fv_regs_sec/u_dut.a_viol_no_access
 ../../rtl/regs/arp_regs_sec.sv
 fv_prop.svh
 fv_regs_sec.sv
+fv_regs_sec_phone.f

@@ -1,22 +1,35 @@
-# System power-state controller, 2 power domains, 2 rows: every input free but the row index
-# fields; the sleep handshake and the moves behind it proved unbounded by k-induction (smtbmc,
-# depth below, with the wrapper's lemma); covers reached by bounded search (smtbmc, depth below).
+# System power-state controller, 2 power domains and 2 rows, and at the Bring-up (prove_bringup)
+# and Phone (prove_phone) sizes: every input free but the row index fields; the sleep handshake
+# and the moves behind it proved unbounded by k-induction (smtbmc, depth below, with the
+# wrapper's lemmas); covers reached by bounded search (smtbmc, depth below). The unit is read
+# without FORMAL (see the wrapper), so its own assertions are not part of the proof.
 [tasks]
 prove
+prove_bringup
+prove_phone
 cover
 
 [options]
 prove: mode prove
 prove: depth 2
+prove_bringup: mode prove
+prove_bringup: depth 2
+prove_phone: mode prove
+prove_phone: depth 2
 cover: mode cover
 cover: depth 20
 
 [engines]
 prove: smtbmc yices
+prove_bringup: smtbmc yices
+prove_phone: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FV_SYS_STATE arp_pkg.sv arp_sync2.sv arp_sys_state.sv fv_sys_state.sv
+prove: read_slang -D FV_SYS_STATE arp_pkg.sv arp_sync2.sv arp_sys_state.sv fv_sys_state.sv
+cover: read_slang -D FV_SYS_STATE arp_pkg.sv arp_sync2.sv arp_sys_state.sv fv_sys_state.sv
+prove_bringup: read_slang -D FV_SYS_STATE -f fv_sys_state_bringup.f
+prove_phone: read_slang -D FV_SYS_STATE -f fv_sys_state_phone.f
 prep -top fv_sys_state
 
 [files]
@@ -26,3 +39,5 @@ prep -top fv_sys_state
 ../../rtl/sys/arp_sys_state.sv
 fv_prop.svh
 fv_sys_state.sv
+fv_sys_state_bringup.f
+fv_sys_state_phone.f
