@@ -1,7 +1,8 @@
 # Energy counters, 2 power domains, and 24 (the Phone size) as prove_phone: every input free; the
 # split form against a 48-bit saturating reference counter proved unbounded by k-induction
-# (smtbmc, depth below; bitwuzla at 24 domains, where it is three times faster); covers reached by bounded search from reset, and from a deposit of the
-# counter flops for saturation (cover_deep).
+# (smtbmc, depth below; bitwuzla at 24 domains, where it is three times faster than yices);
+# covers reached by bounded search from reset, and from a deposit of the counter flops for
+# saturation (cover_deep).
 [tasks]
 prove
 prove_phone
