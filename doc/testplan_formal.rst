@@ -2,7 +2,11 @@ Test plan: formal proofs
 ========================
 
 SymbiYosys proofs of small control blocks (``make formal``), each property also run as
-concurrent SVA in Verilator by a unit bench of the same wrapper (part of ``make test``).
+concurrent SVA in Verilator by a unit bench of the same wrapper (part of ``make test``): five
+blocks of release 1.0 (the Q-Channel combiner, the asynchronous FIFO, the handshake CDC, the
+switch sequencer's timers, the inrush arbiter) and five of release 2.0 and the release after it
+(the wake-up timer's timestamp and comparators, the energy counters, the security violation
+record, the interrupt block, the system power-state controller's sleep handshake).
 
 Flow
 ----
@@ -26,6 +30,15 @@ Flow
   model's state with the unit's registers (``l_*``, hierarchical references into the unit); they
   are proved like every property and add no assumption, but they name the unit's registers and
   follow a renaming.
+- The properties of the blocks of release 2.0 and after are written from :doc:`units_wkup`,
+  :doc:`units_energy`, :doc:`registers` ("Security split" and the security range) with
+  :doc:`uarch_regs` ("Interrupts"), and :doc:`units_sys_state`.
+- A proof may have more prove tasks at other sizes (``prove_phone``, ``prove_bringup``: the
+  configuration sizes of the shipped tops) and more cover tasks. A counter that needs 2^24 or more
+  cycles from reset to reach its carry or saturation is covered by a ``cover_deep`` task that
+  starts from a deposit of the counter flops instead of a reset (``FV_DEPOSIT``: a state the count
+  reaches, the model's registers equal to it, as the unit benches deposit their counters); the
+  prove task covers those states by induction, which starts from any state.
 - ``dv/formal/run_formal.py`` (``make formal``) runs every task of every ``.sby`` in parallel
   (four at a time) into ``build/formal/<proof>_<task>/``, a time-out of 900 s per task, and prints
   one line per proof: PASS only when every task ends PASS. A failed assertion, an unreached cover,
@@ -180,6 +193,174 @@ found a false alarm of the unit's own budget assertion (with a zero weight held,
 the budget granted as a second grant lost its exception flag on the release of the older grant);
 the unit now keeps one flag per grant held, which lemma ``l_over`` states.
 
+``fv_wkup_timer``: wake-up timer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration: ``NUM_WKUP_CMP`` 2, ``NUM_PD`` 3 (the Bring-up size); ``prove_phone``: 4 and 24.
+Every input free (comparator registers and attributes may change in any cycle). Prove:
+k-induction (``smtbmc bitwuzla``, depth 2) with lemma ``l_tp`` (the compare's previous timestamp
+``{hi, lo delayed}`` equals the model's); yices leaves the induction step at 3 or more
+comparators undecided for minutes, bitwuzla takes seconds. Cover: depth 12 from reset;
+``cover_deep``: depth 8 from a deposit of the counter flops (a nonzero low half, no carry
+pending, the previous low half one below it, the model's counts equal to them).
+
+Model: the reference counter T, 64 bits, 0 in the first cycle after reset and plus one in every
+cycle (modulo 2^64), and TP, the previous cycle's T (0 in the first cycle after reset); per
+comparator the hit of rule 1 (``E`` and ``TP >= V``).
+
+Properties: ``{ts_hi_o, ts_lo_o}`` equals T in every cycle (the split timestamp, the carry of the
+low half taken by the high half a cycle later); the match, late (``TP > V``) and wake pulses of
+rule 2 in the cycle after a hit and only then, the wake of a domain only through a comparator
+whose attribute may wake it; the update port of rules 3 and 4 in the hit's cycle (a one-shot hit
+clears the enable, a periodic hit advances the value by ``max(I, 1)`` modulo 2^64). The unit's
+own single-expression assertions are proved with them.
+
+Covers (from reset): a one-shot hit at its value, a late periodic hit with its match, two matches
+in one cycle, a wake bit dropped by the attribute, the count at 5, and the unit's cover points
+(one-shot, periodic, late, catch-up, two matches, masked wake). From the deposit: the cycle after
+the low half's carry (``c`` set, ``ts_hi_o`` the new high word), a hit compared across the carry,
+the wrap of the 64-bit count.
+
+``fv_energy_acc``: energy counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration: ``NUM_PD`` 2; ``prove_phone``: 24. Every input free (any 24-bit weight, any clear).
+Prove: k-induction (``smtbmc yices``, depth 2; ``prove_phone`` on bitwuzla, three times faster
+there), no lemma. Cover: depth 8 from reset; ``cover_deep``: depth 8 from a deposit of the
+counter flops (any value, no carry pending, not saturated, the unit's checker registers with no
+previous cycle).
+
+Model: rule 7 of the counters per domain, a 48-bit counter E and its flag S: a clear gives 0 and
+clears S; otherwise E becomes ``min(E + pw, 2^48 - 1)`` and S is set when ``E + pw`` exceeds
+2^48 - 1.
+
+Properties: the split form read as the microarchitecture gives it (saturated when ``sat`` is set
+or ``hi`` is all ones with the carry set, the value then 2^48 - 1; otherwise
+``(hi + carry) x 2^24 + lo``) equals ``{S, E}`` in every cycle, for every domain; the package's
+read form ``arp_en_cnt_val`` (the read path's and the snapshot's) equals it; the unit's own
+assertions (the value grows by the weight, a clear gives zero, a saturated counter holds).
+
+Covers (from reset): a carry pending above 2^24, a clear with a carry pending, two carries taken.
+From the deposit: the cycle the pending carry meets an all-ones high half (saturation seen), a
+saturated counter holding under a weight, a clear of a saturated counter, both domains saturated,
+and the unit's saturation cover (removed from the cover task from reset, where it is 2^24 cycles
+away).
+
+``fv_regs_sec``: security violation record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration: the unit's default sizes; ``prove_phone``: 24 domains, 4 DVFS domains, 8 PLLs, 4
+comparators. Prove: k-induction (``smtbmc yices``, depth 2) with lemma ``l_rec`` (the model's
+record equals the unit's valid flag, count, and address and direction while valid). Cover: depth
+16.
+
+Environment (the register block's rules at the range port): one access per cycle; writes only to
+the RW registers and to SEC_VIOL_CLR (its strobes all set, as for every CMD register); reads only
+of mapped registers; a word address with each violation; and, in ``prove``, ``prove_phone`` and
+``cover``, one command per cycle: no violation in the cycle of an access of the range. The tasks
+``prove_same`` and ``cover_same`` drop that rule, so that a violation may share its cycle with a
+SEC_VIOL_POP read or a SEC_VIOL_CLR (the specification gives the outcome: the clear takes the old
+record, the violation starts the new one); the unit's own assertion that the two never meet
+states the rule and is removed from those two tasks' model (``chformal``).
+
+Model: the record kept per the specification (valid, the word address and direction of the first
+violation after a clear, a count saturating at 255), cleared by SEC_VIOL_CLR with bit 0 set or by
+a SEC_VIOL_POP read; an account since the last SEC_VIOL_CLR of the violations seen and of the
+counts the SEC_VIOL_POP reads returned (taken from the read word, modulo 2^10), and whether a
+record reached 255.
+
+Properties: a SEC_VIOL_POP read returns the record as it stood before its cycle (valid, address,
+direction, count in [27:20]; zero when empty); SEC_VIOL_INFO and SEC_VIOL_COUNT reads show the
+record; lossless: while no record saturated since the last SEC_VIOL_CLR, the violations since
+then equal the counts returned by SEC_VIOL_POP plus the record's count, so a violation landing
+between two reads and clears, or in a read's own cycle (``prove_same``), is in exactly one
+returned count or in the record: neither lost nor counted twice; the SEC_VIOL event pulses in the
+cycle after each violation and only then. A saturated record's later violations are not counted,
+as specified; the account then makes no claim.
+
+Covers: a read returning three violations with a nonzero address; a read right after a violation
+returning two or more; a violation right after a read with two or more returned before; a read
+of an empty record after violations; a SEC_VIOL_CLR after reads and violations; with the
+same-cycle tasks a violation in the cycle of a read of a valid record and in the cycle of a
+SEC_VIOL_CLR. In simulation only (255 violations are beyond the cover depth): a read of a
+saturated count.
+
+``fv_irq``: interrupt block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration: 4 sources of 2 instances: source 0 with both instances, source 1 with one
+(instance 1 absent), source 2 secure only, source 3 not served (``SRC_IMPL`` clear, no
+instance). Prove: k-induction (``smtbmc yices``, depth 2) with lemma ``l_pend`` (the model's
+pending bits are the unit's). Cover: depth 10.
+
+Environment: a secure-only source's instances are secure in both attribute inputs; the attribute
+in effect in a cycle is the next-cycle attribute given in the cycle before (the security range's
+registers; secure after reset). Events, clears of both banks and enable writes are free.
+
+Model: a pending bit per source and instance, set by its event, cleared by a write-one-to-clear
+of the bank of its attribute in effect, an event in the cycle of the clear winning; per bank
+IRQ_RAW (the OR of the source's pending bits of that world; the non-secure bank without the
+secure-only sources), IRQ_EN (written whole, only the sources served, the non-secure one only the
+sources with a non-secure bank) and IRQ_STATUS.
+
+Properties: both banks' IRQ_RAW, IRQ_EN and IRQ_STATUS equal the model in every cycle; each line
+equals the OR of its own bank's IRQ_STATUS in every cycle, also in the cycle an attribute changes,
+so a pending bit reaches only the line of its world (``p_irq_s``, ``p_irq_ns``); set priority: an
+event's pending bit is in the bank of its attribute in the next cycle whatever clear of either
+bank shared its cycle; a secure-only source never shows in the non-secure bank, a source not
+served has no bit; the unit's own assertions (each line its bank's OR).
+
+Covers: an event winning over a clear of its bank; a pending bit moving from the secure line to
+the non-secure one in one cycle and back; a secure clear of a source leaving its non-secure bit
+pending; both lines high.
+
+The interrupt block is being changed on another line of work at the time of this proof: the proof
+is of the RTL of this landing.
+
+``fv_sys_state``: system power-state controller, sleep handshake
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration: 2 power domains, 1 DVFS domain of 2 points, 1 wake input, 1 comparator, 2 rows;
+``prove_bringup``: 3, 1 of 4, 4, 2, 4 rows; ``prove_phone``: 24, 4 of 16, 32, 4, 8 rows. Every
+input free (commands, rows, configuration, the request, wake sources, the policy units' status and
+drops, the emergency and the trip), except the row index fields (SLEEP_ROW, each row's wake row),
+which the register file keeps below NUM_SYS_ROW. Prove: k-induction (``smtbmc yices``, depth 2)
+with lemmas ``l_st`` (the model's state against the unit's state register, in the unit's
+encoding, and its served, HOLD, return, drop and first synchronizer flops), ``l_lvl`` (a
+handshake in progress has its request served; an entry or an acknowledge in a high level of the
+request means that request was served) and ``l_rows`` (the model's state and rows are in range).
+Cover: depth 20.
+
+The unit's cover ``c_load_drop_rise`` is written with ``$rose``, which the formal reader does not
+take, so the unit is read without FORMAL (the wrapper defines it for itself, under
+``FV_SYS_STATE``): the unit's own assertions are not part of this proof (its simulation keeps
+them).
+
+Model, from "Controller states", the transitions, "Wake condition" and "Sleep handshake": the
+state (IDLE, MOVE, ENTER, SLEEP, EXIT), the request's two synchronizer flops, the served flag, the
+acknowledge, the current and target rows, HOLD, the return flag, the move's drop, per domain the
+system target (``act``, ``tgt``) and its load pulse, the wake cause and the events. A domain is
+reached, leaves (a drop not standing in its load's cycle, FAULT, the emergency, the trip) and a
+move completes as the section defines. The specification leaves four same-cycle orders open; the
+model takes: a sleep request over a SYS_CMD of its cycle (the command refused with CMD_ERR), a
+SYS_CMD over the completion of the move it replaces, a wake over the completion of the entry it
+reverses, and the request seen low outside a handshake (IDLE or MOVE) as what lets a new request
+be taken (inside a handshake the low is a wake cause). The unit agrees with each.
+
+Properties: the acknowledge is high exactly in SLEEP and EXIT; it falls only in the cycle after an
+exit completed (every domain of the exit reached or left); it rises at most once while the
+synchronized request stays high, and an entry starts at most once in a high level and only while
+the request is high (one taken request per high level); SYS_STATUS.REQ is the request two edges
+late. Behind them, against the model in every cycle: every domain's system target (valid, mode,
+load pulse), the current and target rows, ENTRY, EXIT, SLEEP, HOLD, the wake cause and the event
+pulses (MOVE_DONE, WAKE_DONE, PARTIAL, CMD_ERR). SYS_PARTIAL, the counts and the DVFS requests
+are not compared.
+
+Covers: a sleep ended by a wake input with WAKE_DONE; an entry reversed by a wake other than the
+request's fall; a partial entry returning to the wake row (cause [20]); the request withdrawn
+during a sleep (cause [19]); the request kept high after the acknowledge fell, not taken again;
+a second sleep.
+
 Not proved
 ----------
 
@@ -189,6 +370,22 @@ Not proved
 - No credit counter exists in the design; the counter block proved is the sequencer's timers.
 - The FIFO and handshake CDC proofs do not model metastability or a reset of one end alone
   (outside the cells' contract); they take one configuration each.
+- Wake-up timer: the register file (``arp_wkup_regs``: the timestamp snapshots, the comparator
+  registers' write merge with the hardware update, the event registers) has no proof; the unit
+  bench covers it. The count's carry and wrap are reached from a deposit, not from reset (2^32
+  and 2^64 cycles).
+- Energy unit: only the counters; the weight update (``arp_energy_wupd``) and the budget throttle
+  (``arp_energy_thr``) have no proof. Saturation is reached from a deposit (2^24 cycles at the
+  largest weight from reset).
+- Security range: only the violation record and its event; the attributes, the lock and
+  SEC_CTRL are not properties here (the unit's concurrent assertions on the lock run in
+  simulation). The loss of a violation between a SEC_VIOL_INFO or SEC_VIOL_COUNT read and a
+  later SEC_VIOL_CLR is specified (the reason for SEC_VIOL_POP) and not a property.
+- Interrupt block: one small configuration (4 sources of 2 instances); the top level's 23
+  sources of up to 24 instances are not run formally.
+- System power-state controller: SYS_PARTIAL, the saturating counts and the DVFS requests are not
+  compared with the model; the unit's own assertions are not part of the proof (the unit is read
+  without FORMAL, above).
 
 Fault check
 -----------
@@ -210,7 +407,49 @@ Proof              Fault (one line)                                    Result
                    holder                                              (step 3)
 ``fv_seq_timer``   the timeout compared with the limit, not limit - 1  FAIL, ``p_to_expired``
 ``fv_seq_timer``   the delay done only at a count of zero              FAIL, ``p_dly_done``
+``fv_wkup_timer``  ``ts_hi_o`` from ``hi``, not ``hi + c``             FAIL (induction), ``p_ts``,
+                                                                       ``l_tp``, ``p_upd``
+``fv_wkup_timer``  the compare ``TP > V`` instead of ``TP >= V``       FAIL (induction),
+                                                                       ``p_upd``
+``fv_wkup_timer``  the carry registered from bits 30:0 of ``lo``       FAIL (induction), ``p_ts``
+``fv_energy_acc``  the high half does not add the carry                FAIL (induction),
+                                                                       ``p_cnt``, the unit's
+                                                                       ``a_add``
+``fv_energy_acc``  saturation seen only by the flag, not by the        FAIL (induction),
+                   carry into an all-ones high half                    ``p_cnt``, the unit's
+                                                                       ``a_sat_hold``
+``fv_energy_acc``  the counter held while a carry is pending and the   PASS: an equivalent change
+                   weight is zero                                      (the carry waits in its
+                                                                       flop, the value is the
+                                                                       same)
+``fv_regs_sec``    a clear restarts the count at zero despite a        FAIL (``prove_same``),
+                   violation in its cycle                              ``l_rec``
+``fv_regs_sec``    a SEC_VIOL_POP read does not clear the record       FAIL, ``l_rec``,
+                                                                       ``p_info_word``
+``fv_regs_sec``    a violation in a clear's cycle does not record its  FAIL (``prove_same``),
+                   address                                             ``l_rec``
+``fv_irq``         a clear wins over an event of its cycle             FAIL, ``l_pend``; the bench
+                                                                       too
+``fv_irq``         the non-secure line from the attribute in effect,   FAIL, ``p_irq_ns``, the
+                   not the next one                                    unit's ``a_irq_ns_level``
+``fv_irq``         a clear by the next attribute, not the one in       FAIL, ``l_pend``,
+                   effect                                              ``p_raw_ns``
+``fv_sys_state``   the served flag never set (a request taken again    FAIL, ``l_st``; without the
+                   in its high level)                                  lemma, bounded search from
+                                                                       reset: ``p_cause``,
+                                                                       ``p_evt``, ``p_rows``,
+                                                                       ``p_tgt`` (step 8); the
+                                                                       bench: ``l_st``
+``fv_sys_state``   the acknowledge dropped by a wake during EXIT       FAIL, ``p_ack_fall``
+``fv_sys_state``   a domain reached without its effective target at    FAIL, ``l_st``, ``p_tgt``,
+                   the system target                                   ``p_evt``, ``p_exit``; the
+                                                                       bench: ``p_evt``
 =================  ==================================================  ===========================
+
+"FAIL (induction)": the induction step failed and the task ended UNKNOWN, a failure of ``make
+formal``; the base case of depth 2 does not reach the fault. The energy fault marked PASS changes
+no value at the ports: the counter's value is ``(hi + carry) x 2^24 + lo`` whether the pending
+carry moves into ``hi`` now or with the next weight.
 
 Run times
 ---------
@@ -220,3 +459,13 @@ cover, seconds: ``fv_qch`` 7 / 5 to 8, ``fv_async_fifo`` 9 to 12 / 6, ``fv_hs_cd
 ``fv_inrush`` 198 (``NUM_PD`` 3; earlier runs timed out), 39 to 69 (``NUM_PD`` 2) and 5 to 6
 (``NUM_PD`` 1) / 6 to 7, ``fv_seq_timer`` 2 / 1 to 2. The whole target took about 3.5 minutes,
 nearly all of it the arbiter at three domains; a time-out stops the task's solvers as well.
+
+The proofs of release 2.0 and after, ``python3 dv/formal/run_formal.py fv_wkup_timer
+fv_energy_acc fv_regs_sec fv_irq fv_sys_state`` (18 tasks, four at a time, load average about 22
+on 8 cores), seconds per task: ``fv_wkup_timer`` prove 3, prove_phone 5, cover 3, cover_deep 2;
+``fv_energy_acc`` prove 3, prove_phone 25 (69 with yices in an earlier run), cover 1, cover_deep 2;
+``fv_regs_sec`` prove 2, prove_phone 2, prove_same 2, cover 2, cover_same 2; ``fv_irq`` prove 2,
+cover 2; ``fv_sys_state`` prove 2, prove_bringup 4, prove_phone 10, cover 4. Every task passed.
+The whole ``make formal`` with them has not been run; the target's figure above is the release
+1.0 run's. Their benches (``fv_wkup_timer_s1`` to ``fv_sys_state_s2`` in
+``dv/formal/tests.txt``, two seeds each, 20,000 cycles, 30,000 for the system state) pass.
