@@ -6,7 +6,8 @@ BUILD     := build
 SV_FILES   = $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh' 'dv/*.sv' 'dv/*.svh' 2>/dev/null)
 ASAP7_SEQ_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
 
-.PHONY: all lint test elab synth tools lint-verilator lint-slang lint-format lint-sw clean
+.PHONY: all lint test elab synth tools lint-verilator lint-slang lint-format lint-sw lint-columns
+.PHONY: clean
 .PHONY: mutants
 
 all: lint test elab
@@ -28,9 +29,10 @@ tools:
 
 # ---------------------------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on each configuration (waivers in lint/verilator.vlt, each
-# with its reason), Verible's format check, and the C driver with -Werror
+# with its reason), Verible's format check, the C driver with -Werror, and no source line past
+# 100 columns
 # ---------------------------------------------------------------------------------------------
-lint: tools lint-verilator lint-slang lint-format lint-sw
+lint: tools lint-verilator lint-slang lint-format lint-sw lint-columns
 
 lint-verilator:
 	@for c in $(CONFIGS); do \
@@ -54,6 +56,19 @@ lint-format:
 	@fail=0; for f in $(SV_FILES); do \
 	  verible-verilog-format --flagfile=lint/verible_format.flags --verify $$f >/dev/null 2>&1 \
 	    || { echo "not formatted: $$f"; fail=1; }; done; exit $$fail
+
+# Source files held to 100 columns: the code of rtl/, dv/, sw/ and syn/ (SystemVerilog, file
+# lists, Python, SymbiYosys, Tcl, SDC, C, Verilator waivers). Not checked: the test lists, known
+# failure lists and the coverage exclusion table, tables of one record a line. grep's status 1
+# (no long line) passes; a match or an error fails.
+COL_FILES = $(shell git ls-files 'rtl/*' 'dv/*' 'sw/*' 'syn/*' 2>/dev/null | \
+	  grep -E '\.(sv|svh|v|vh|f|py|sby|tcl|sdc|c|h|vlt)$$')
+
+lint-columns:
+	@echo "line length check (100 columns): $(words $(COL_FILES)) files"
+	@[ -n "$(COL_FILES)" ] || { echo "no source files found"; exit 1; }
+	@out=$$(grep -n '.\{101,\}' $(COL_FILES)); rc=$$?; [ $$rc -eq 1 ] || \
+	  { echo "$$out"; echo "lines past 100 columns (or grep failed: status $$rc)"; exit 1; }
 
 lint-sw:
 	@mkdir -p $(BUILD)/lint

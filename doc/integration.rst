@@ -188,6 +188,24 @@ served as a wake. The processor's own domain may be in the sleep row: the block 
 back (:doc:`units_sys_state`). Tie the request low when the feature is not used; the acknowledge
 then stays low.
 
+The request must come from always-on logic, or through an isolation cell that clamps it to 1,
+because the block takes it in every cycle of the processor's sleep: a request that falls while
+the processor's own domain is off is a fall like any other, served as a wake at once (the sleep
+row is left for the wake row). So a processor whose domain is in the sleep row drives the request
+from an always-on register (set by the processor before it stops, cleared by the processor after
+it is back), or through a clamp-to-1 isolation cell enabled by the domain's ``iso_en_o``; a
+clamp to 0 would wake the system as soon as the domain's isolation turned on.
+
+Debug power requests
+--------------------
+
+``dbg_pwrup_req_i[d]`` must come from logic that stays powered while the request means something:
+the debug port's always-on request register, or through an isolation cell that clamps it to 0.
+A debug domain that powers down therefore withdraws its requests (the acknowledge then falls as
+for any withdrawn request; :doc:`units_dbg`); a clamp to 1 would hold the requested domains ON,
+and their parents raised, for as long as the debug domain is off. The acknowledge is an aon_clk
+flop; a receiver in a domain that may be off isolates it to 0.
+
 Thermal sensor
 --------------
 

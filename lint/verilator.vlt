@@ -18,6 +18,3 @@ lint_off -rule SYNCASYNCNET
 // the class decoder ignores the byte-lane address bits [1:0] by definition.
 lint_off -rule UNUSEDSIGNAL -file "rtl/pkg/arp_reg_pkg.sv"
 
-// The register block's wake-up comparator attributes (wkup_ns_o) go to the wake-up timer's
-// register file, which is not yet part of the block: the top level leaves the output open.
-lint_off -rule PINCONNECTEMPTY -file "rtl/top/arp_pmu_top.sv" -match "*wkup_ns_o*"

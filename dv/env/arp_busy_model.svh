@@ -2,7 +2,8 @@
 // asynchronous levels on the model's own clock. Input b is high for duty[b] percent of each
 // pwm-cycle period of that clock (0: always low, 100: always high), so a window of the governor
 // sees about duty[b] percent of its cycles busy; a test changes the duty per window with
-// set_duty / set_all / set_half. The reference model counts the levels at the pins, not these knobs.
+// set_duty / set_all / set_half. The reference model counts the levels at the pins, not these
+// knobs.
 class arp_busy_model;
   string               name;
   virtual arp_avs_intf vif;

@@ -251,10 +251,10 @@ class arp_ref_reads;
 
   // Expected bits of a read (command n) that depend on when it sampled: the wake event bits of
   // PD_WAKE and IRQ_RAW / IRQ_STATUS bit 5, IRQ_RAW bits 6 to 14, the device channel timeout
-  // registers and the fault clear outcome registers, and the effective target of PD_STATUS in dynamic mode (compared when the own
-  // target had one value over the read's window); every register of the timer and debug ranges
-  // (the register model's value at the read's execute cycle). Called once the read has completed
-  // on APB.
+  // registers and the fault clear outcome registers, and the effective target of PD_STATUS in
+  // dynamic mode (compared when the own target had one value over the read's window); every
+  // register of the timer and debug ranges (the register model's value at the read's execute
+  // cycle). Called once the read has completed on APB.
   function void read_post(logic [15:0] addr, int n, output logic [31:0] v,
                           output logic [31:0] mask);
     arp_reg_model::cls_e  c;

@@ -5,10 +5,10 @@
   python3 dv/mutants/run_mutants.py M07 M12    the named mutants only
 
 1. Every row is checked (a skipped row, a drawn line never mutated, and a removed row, whose
-   statement left the RTL, are not run; each gives its reason): a known status, a proof or reason where one is needed, at most two
-   waivers, a named test of some tests.txt, and its old text found in its file: on the row's line,
-   else on exactly one line of the file (a row whose text is absent, or on several lines none of
-   which is the row's, is stale and fails).
+   statement left the RTL, are not run; each gives its reason): a known status, a proof or
+   reason where one is needed, at most two waivers, a named test of some tests.txt, and its old
+   text found in its file: on the row's line, else on exactly one line of the file (a row whose
+   text is absent, or on several lines none of which is the row's, is stale and fails).
 2. Every named test runs unmutated in the working tree (dv/run_tests.py, which reuses the model
    that make test built when the sources are unchanged) and must pass; the mutants on a test that
    does not pass are not counted. It runs beside the mutants.

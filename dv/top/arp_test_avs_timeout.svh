@@ -5,8 +5,9 @@
 // acknowledge (never withdrawn; the reference model fails on a request that falls without its
 // acknowledge), whose count is dropped; the round makes no decision. Phone: the monitor answers
 // in time again, the next round starts one period after the round with the timeout ended and
-// decides; Bring-up (one monitor): the loop is switched off before its next round. The failed bit, the STOPPED state and the none event that follow a
-// timeout in the specification are tested by avs_fail.
+// decides; Bring-up (one monitor): the loop is switched off before its next round. The failed
+// bit, the STOPPED state and the none event that follow a timeout in the specification are tested
+// by avs_fail.
 class arp_test_avs_timeout extends arp_test_avs_base;
   function new(arp_env env, string name);
     super.new(env, name);

@@ -71,6 +71,7 @@ class arp_test_cluster_abort_base extends arp_test_cluster_base;
     int            tgt;
     int            res;
     arp_dom_record r2;
+    string         outcome_name;
     outcome = OutOther;
     stage   = -1;
     member_down(mb0, ModeOff, {what, ": member down"}, t_m);
@@ -130,11 +131,10 @@ class arp_test_cluster_abort_base extends arp_test_cluster_base;
     if (outcome == OutAborted) begin
       check(r.t_open <= t_w, $sformatf("%s: cancelled before the wake", what));
     end
-    $display(
-        "CLUSTER %s %s: wake %0d cycles after the transition opened: %s, stage %0d", CFG_NAME,
-        what, off,
-        (outcome == OutAborted) ? "ABORTED" : ((outcome == OutPast) ? "past the point of no return" : "?"),
-        stage);
+    outcome_name = (outcome == OutAborted) ? "ABORTED" : "?";
+    if (outcome == OutPast) outcome_name = "past the point of no return";
+    $display("CLUSTER %s %s: wake %0d cycles after the transition opened: %s, stage %0d", CFG_NAME,
+             what, off, outcome_name, stage);
     wait_mode(mb0, ModeOn, {what, ": member ON"}, 20000);
   endtask
 

@@ -151,7 +151,10 @@ class arp_test_cluster_idle extends arp_test_cluster_base;
     end
     down_delay(ModeOff, "after a wake during the count", dh);
     check(dh - d1 == longint'(4 * HystLong - 1), $sformatf(
-          "after a wake during the count: entry %0d cycles after the member's (count not restarted?)",
+          {
+            "after a wake during the count: entry %0d cycles after the member's ",
+            "(count not restarted?)"
+          },
           dh
           ));
     // ---- The cluster domain's entry denied: the count starts again ----

@@ -60,9 +60,9 @@ class arp_test_cluster_stage extends arp_test_cluster_abort_base;
     a_save = (r.n_save > 0) ? int'(r.t_save_rise - r.t_open) : a_iso + 1 + int'(StageDly);
     a_rst  = int'(r.t_rst_assert - r.t_open);
     a_step = int'(r.t_first_step - r.t_open);
-    $display(
-        "CLUSTER %s %s: stages at the pins from the entry: clock stop %0d, isolation %0d, %s%0d, reset %0d, first switch step %0d",
-        CFG_NAME, w, a_clk, a_iso, (r.n_save > 0) ? "save " : "(no save) ", a_save, a_rst, a_step);
+    $display({"CLUSTER %s %s: stages at the pins from the entry: clock stop %0d, isolation %0d, ",
+              "%s%0d, reset %0d, first switch step %0d"}, CFG_NAME, w, a_clk, a_iso,
+               (r.n_save > 0) ? "save " : "(no save) ", a_save, a_rst, a_step);
     member_up(mb0, {w, ": reference, member wakes"});
     // Offsets: the cancel (about CancelMax / 2 cycles after the wake) in the middle of each
     // stage, then every cycle around the reset stage, then past the first switch step

@@ -3,10 +3,10 @@
 // rows), then one of: a software move to a random row with or without HOLD (a RELEASE after a
 // held one), a sleep through the handshake with a random sleep row and a random wake cause, with
 // now and then a device deny of one domain's entry (the domain ON before the round and OFF in the
-// row: a partial entry) under a random PARTIAL_BACK; between rounds, software requests to random domains while nothing is held, with
-// random device latencies. Every domain's transitions, the acknowledge, the registers and the
-// interrupt bit are checked against the models throughout. Fails unless the run reached software
-// moves, sleeps and partial outcomes.
+// row: a partial entry) under a random PARTIAL_BACK; between rounds, software requests to random
+// domains while nothing is held, with random device latencies. Every domain's transitions, the
+// acknowledge, the registers and the interrupt bit are checked against the models throughout.
+// Fails unless the run reached software moves, sleeps and partial outcomes.
 class arp_test_sys_random extends arp_test_sys_base;
   int unsigned rounds;
 

@@ -288,8 +288,8 @@ package arp_pkg;
 
   // Switch sequencer -> inrush arbiter, per domain. req: level, high while the domain waits for
   // a grant of one segment's weight (kind by ram). The arbiter answers with gnt_o, a registered
-  // one-cycle pulse; req falls in the cycle after the pulse. The weight is held from the grant until
-  // rel, a one-cycle pulse when the segment's acknowledge is seen. A domain holds at most one
+  // one-cycle pulse; req falls in the cycle after the pulse. The weight is held from the grant
+  // until rel, a one-cycle pulse when the segment's acknowledge is seen. A domain holds at most one
   // grant; rel of one segment and req of the next may be high in the same cycle.
   typedef struct packed {
     logic req;

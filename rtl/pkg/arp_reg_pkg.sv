@@ -564,8 +564,9 @@ package arp_reg_pkg;
 
   function automatic arp_irq_res_e arp_irq_res(int unsigned k);
     unique case (k)
-      IRQ_DONE, IRQ_DENIED, IRQ_FAULT, IRQ_WAKE, IRQ_DEVCH_TO, IRQ_FCLR_DONE, IRQ_FCLR_FAIL, IRQ_DBG:
+      IRQ_DONE, IRQ_DENIED, IRQ_FAULT, IRQ_WAKE, IRQ_DEVCH_TO, IRQ_FCLR_DONE, IRQ_FCLR_FAIL:
       return IRQ_RES_PD;
+      IRQ_DBG: return IRQ_RES_PD;
       IRQ_PLL: return IRQ_RES_PLL;
       IRQ_DVFS, IRQ_AVS, IRQ_GOV, IRQ_ENERGY: return IRQ_RES_DVFS;
       IRQ_CLUSTER: return IRQ_RES_INST;  // cluster c: its cluster domain's attribute

@@ -536,16 +536,22 @@ module arp_seq_order
   `ARP_ASSERT_EXPR(a_cancel_down,
                    !(req_i.cancel && !ack_q) || (req_i.mode != MODE_ON && mode_q == MODE_ON),
                    aon_clk_i, aon_rst_ni)
+  // Phases from the first switch step on, where no cancel is taken; the stages at which the
+  // sequencer takes a cancel (its ABORTED answers)
+  logic ph_past_first_step;
+  logic abort_stage_seq;
+  assign ph_past_first_step = ph_q inside {PH_STEP, PH_CLK_OPEN, PH_RESTORE, PH_RUN_WAIT, PH_FAULT,
+                                           PH_CLR_CLK, PH_CLR};
+  assign abort_stage_seq = rsp_o.abort_stage inside {ABORT_CLK_STOP, ABORT_ISO, ABORT_SAVE,
+                                                     ABORT_RST};
   `ARP_ASSERT_EXPR(a_cancel_no_step, !(undo && steps_start_o), aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_EXPR(
-      a_cancel_late,
-      (cncl_q == ABORT_NONE) || !(ph_q inside {PH_STEP, PH_CLK_OPEN, PH_RESTORE, PH_RUN_WAIT, PH_FAULT, PH_CLR_CLK, PH_CLR}),
-      aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_cancel_late, (cncl_q == ABORT_NONE) || !ph_past_first_step, aon_clk_i,
+                   aon_rst_ni)
   `ARP_ASSERT_EXPR(a_cancel_leg, (cncl_q == ABORT_NONE) || (leg_from_q == MODE_ON && !leg_up),
                    aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(
       a_abort_stage,
-      (rsp_o.result == RES_ABORTED) ? (rsp_o.abort_stage inside {ABORT_CLK_STOP, ABORT_ISO, ABORT_SAVE, ABORT_RST}) : (rsp_o.abort_stage == ABORT_NONE),
+      (rsp_o.result == RES_ABORTED) ? abort_stage_seq : (rsp_o.abort_stage == ABORT_NONE),
       aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_abort_mode_on,
                    !(rsp_o.ack && rsp_o.result == RES_ABORTED) || (rsp_o.mode == MODE_ON),

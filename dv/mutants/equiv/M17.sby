@@ -2,7 +2,8 @@
 # the miter runs the unit and its mutated copy (module renamed arp_dvfs_mut by the runner) from
 # a reset in the first cycle and proves every output equal in every cycle, with every register
 # equal and the regulator phase equal in the regulator state as strengthening invariants
-# (k-induction); the covers show the regulator request and a FAULT are reached. {root} and {gate} are filled by the runner.
+# (k-induction); the covers show the regulator request and a FAULT are reached. {root} and
+# {gate} are filled by the runner.
 [tasks]
 prove
 cover
@@ -18,5 +19,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I {root}/rtl/common {root}/rtl/pkg/arp_pkg.sv {root}/rtl/common/arp_sync2.sv {root}/rtl/dvfs/arp_dvfs.sv {gate} {root}/dv/mutants/equiv/arp_dvfs_miter.sv --top arp_dvfs_miter
+read_slang -D SYNTHESIS -I {root}/rtl/common {root}/rtl/pkg/arp_pkg.sv \
+  {root}/rtl/common/arp_sync2.sv {root}/rtl/dvfs/arp_dvfs.sv {gate} \
+  {root}/dv/mutants/equiv/arp_dvfs_miter.sv --top arp_dvfs_miter
 prep -top arp_dvfs_miter

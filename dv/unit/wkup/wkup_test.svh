@@ -276,9 +276,11 @@ class wkup_test;
       need("a software write in the cycle of a hardware update", m.n_sw_hw);
     end
     $display(
-        "%s: %0d cycles, %0d writes, %0d reads; matches: %0d one-shot, %0d periodic, %0d late, %0d catch-up, %0d two at once; %0d wake pulses, %0d masked by the attribute, %0d writes over a hardware update, %0d reads at a carry",
-        tname, cycles, n_writes, n_reads, m.n_oneshot, m.n_periodic, m.n_late, m.n_catchup,
-        m.n_two, m.n_wake, m.n_masked, m.n_sw_hw, m.n_rd_carry);
+        {"%s: %0d cycles, %0d writes, %0d reads; matches: %0d one-shot, %0d periodic, %0d late, ",
+         "%0d catch-up, %0d two at once; %0d wake pulses, %0d masked by the attribute, ",
+         "%0d writes over a hardware update, %0d reads at a carry"}, tname, cycles, n_writes,
+          n_reads, m.n_oneshot, m.n_periodic, m.n_late, m.n_catchup, m.n_two, m.n_wake, m.n_masked,
+          m.n_sw_hw, m.n_rd_carry);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;
