@@ -11,11 +11,13 @@ record, the interrupt block, the system power-state controller's sleep handshake
 Flow
 ----
 
-- ``dv/formal/<proof>.sby``: one proof per file, two tasks. ``prove``: mode prove (unbounded,
-  the engine named per proof below). ``cover``: mode cover, ``smtbmc yices`` to the depth named
-  per proof; every cover statement must be reached, so that no proof is vacuous. The design is
-  read by ``read_slang -D FORMAL`` (the reader also defines SYNTHESIS); the files are listed in
-  the ``[files]`` section and read from the proof's folder.
+- ``dv/formal/<proof>.sby``: one proof per file, at least two tasks. ``prove``: mode prove
+  (unbounded, the engine named per proof below). ``cover``: mode cover, ``smtbmc yices`` to the
+  depth named per proof; every cover statement must be reached, so that no proof is vacuous. The
+  design is read by ``read_slang -D FORMAL`` (the reader also defines SYNTHESIS; the system state
+  controller's proof reads its unit without FORMAL, see its section); the files are listed in the
+  ``[files]`` section and read from the proof's folder (a task at another size takes its
+  parameters and files from a ``fv_<block>_<size>.f`` argument file there).
 - ``dv/formal/fv_<block>.sv``: a wrapper around the unchanged unit. It holds the environment
   rules (``FV_ASSUME``: assumptions in the formal flow; in simulation assertions on the bench's
   stimulus, so that the bench is shown to keep them), the properties (``FV_ASSERT``) and the
