@@ -14,10 +14,9 @@ Flow
 - ``dv/formal/<proof>.sby``: one proof per file, at least two tasks. ``prove``: mode prove
   (unbounded, the engine named per proof below). ``cover``: mode cover, ``smtbmc yices`` to the
   depth named per proof; every cover statement must be reached, so that no proof is vacuous. The
-  design is read by ``read_slang -D FORMAL`` (the reader also defines SYNTHESIS; the system state
-  controller's proof reads its unit without FORMAL, see its section); the files are listed in the
-  ``[files]`` section and read from the proof's folder (a task at another size takes its
-  parameters and files from a ``fv_<block>_<size>.f`` argument file there).
+  design is read by ``read_slang -D FORMAL`` (the reader also defines SYNTHESIS); the files are
+  listed in the ``[files]`` section and read from the proof's folder (a task at another size
+  takes its parameters and files from a ``fv_<block>_<size>.f`` argument file there).
 - ``dv/formal/fv_<block>.sv``: a wrapper around the unchanged unit. It holds the environment
   rules (``FV_ASSUME``: assumptions in the formal flow; in simulation assertions on the bench's
   stimulus, so that the bench is shown to keep them), the properties (``FV_ASSERT``) and the
@@ -333,10 +332,11 @@ handshake in progress has its request served; an entry or an acknowledge in a hi
 request means that request was served) and ``l_rows`` (the model's state and rows are in range).
 Cover: depth 20.
 
-The unit's cover ``c_load_drop_rise`` is written with ``$rose``, which the formal reader does not
-take, so the unit is read without FORMAL (the wrapper defines it for itself, under
-``FV_SYS_STATE``): the unit's own assertions are not part of this proof (its simulation keeps
-them).
+The unit is read with FORMAL: its own single-expression assertions (``a_load_act``,
+``a_load_rel`` and the rest) are proved with the wrapper's, and its cover points (among them
+``c_load_after_leave`` and ``c_load_drop_rise``, each one expression over a registered previous
+value) must be reached by the cover task. Its concurrent properties (``a_ack_rise``,
+``a_ack_fall`` and the others written with implications) run in simulation only.
 
 Model, from "Controller states", the transitions, "Wake condition" and "Sleep handshake": the
 state (IDLE, MOVE, ENTER, SLEEP, EXIT), the request's two synchronizer flops, the served flag, the
@@ -386,8 +386,8 @@ Not proved
 - Interrupt block: one small configuration (4 sources of 2 instances); the top level's 23
   sources of up to 24 instances are not run formally.
 - System power-state controller: SYS_PARTIAL, the saturating counts and the DVFS requests are not
-  compared with the model; the unit's own assertions are not part of the proof (the unit is read
-  without FORMAL, above).
+  compared with the model; the unit's concurrent properties written with implications run in
+  simulation only.
 
 Fault check
 -----------

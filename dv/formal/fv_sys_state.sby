@@ -2,7 +2,7 @@
 # and Phone (prove_phone) sizes: every input free but the row index fields; the sleep handshake
 # and the moves behind it proved unbounded by k-induction (smtbmc, depth below, with the
 # wrapper's lemmas); covers reached by bounded search (smtbmc, depth below). The unit is read
-# without FORMAL (see the wrapper), so its own assertions are not part of the proof.
+# with FORMAL, so its own single-expression assertions and covers are part of the proof.
 [tasks]
 prove
 prove_bringup
@@ -26,10 +26,10 @@ prove_phone: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D FV_SYS_STATE arp_pkg.sv arp_sync2.sv arp_sys_state.sv fv_sys_state.sv
-cover: read_slang -D FV_SYS_STATE arp_pkg.sv arp_sync2.sv arp_sys_state.sv fv_sys_state.sv
-prove_bringup: read_slang -D FV_SYS_STATE -f fv_sys_state_bringup.f
-prove_phone: read_slang -D FV_SYS_STATE -f fv_sys_state_phone.f
+prove: read_slang -D FORMAL arp_pkg.sv arp_sync2.sv arp_sys_state.sv fv_sys_state.sv
+cover: read_slang -D FORMAL arp_pkg.sv arp_sync2.sv arp_sys_state.sv fv_sys_state.sv
+prove_bringup: read_slang -D FORMAL -f fv_sys_state_bringup.f
+prove_phone: read_slang -D FORMAL -f fv_sys_state_phone.f
 prep -top fv_sys_state
 
 [files]

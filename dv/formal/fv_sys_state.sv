@@ -54,12 +54,6 @@ module fv_sys_state
     output logic         [    NUM_DVFS-1:0][OPP_W-1:0] dvfs_req_opp_o
 );
 
-  // The formal flow reads the unit without FORMAL (FV_SYS_STATE instead): the unit's own cover
-  // c_load_drop_rise is written with $rose, which the formal reader does not take, so the unit's
-  // own assertions and covers are not part of this proof; the wrapper's are.
-`ifdef FV_SYS_STATE
-  `define FORMAL
-`endif
   `include "fv_prop.svh"
 
 arp_sys_state #(

@@ -457,6 +457,23 @@ module arp_sys_state
   `ARP_ASSERT_KNOWN(a_known_out, {sys_tgt_o, sleep_ack_o, evt_o, dvfs_req_valid_o}, aon_clk_i,
                     aon_rst_ni)
 
+`ifdef ARP_CHECKERS
+  // leave and the drop inputs one cycle late, for the cover points below (each one expression,
+  // as the formal reader takes them)
+  logic [NUM_PD-1:0] leave_prev_q;
+  logic [NUM_PD-1:0] drop_prev_q;
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      leave_prev_q <= '0;
+      drop_prev_q  <= '0;
+    end else begin
+      leave_prev_q <= leave;
+      drop_prev_q  <= sys_drop_i;
+    end
+  end
+`endif
+
   for (genvar d = 0; d < NUM_PD; d++) begin : g_dom_sva
     // A drop standing in the cycle of a domain's load (an earlier move's) is not a leave of the
     // new move: the domain keeps its target unless a FAULT, the emergency, the trip, a release
@@ -468,8 +485,8 @@ module arp_sys_state
     // A load only where the domain gets the system target
     `ARP_ASSERT_EXPR(a_load_act, !ld_q[d] || act_q[d], aon_clk_i, aon_rst_ni)
     // A domain loaded again in the cycle after it left a move; a load meeting a drop's rise
-    `ARP_COVER(c_load_after_leave, ld_q[d] && $past(leave[d]), aon_clk_i, aon_rst_ni)
-    `ARP_COVER(c_load_drop_rise, ld_q[d] && $rose(sys_drop_i[d]), aon_clk_i, aon_rst_ni)
+    `ARP_COVER(c_load_after_leave, ld_q[d] && leave_prev_q[d], aon_clk_i, aon_rst_ni)
+    `ARP_COVER(c_load_drop_rise, ld_q[d] && sys_drop_i[d] && !drop_prev_q[d], aon_clk_i, aon_rst_ni)
   end
 
   `ARP_COVER(c_reverse, (st_q == ST_ENTER) && wake_cond, aon_clk_i, aon_rst_ni)
