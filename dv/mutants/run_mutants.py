@@ -42,9 +42,11 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
 OUT = ROOT / "build" / "mutants"
 MODELS = OUT / "models"  # snapshot of make test's models, which the unmutated run may rebuild
+SNAP = OUT / "src"  # snapshot of the sources the copies are made from
 COLUMNS = ("id", "file", "line", "class", "test", "status", "old", "new", "note")
-PARALLEL = 8
+CPUS = len(os.sched_getaffinity(0))  # the CPUs this process may run on
 MUTANT_TIMEOUT_S = 3600  # wall clock per mutant (build and run); expiry is an error
+SCHEMA_TIMEOUT_S = 7200  # wall clock of one schema copy (its build and every test)
 PROOF_TIMEOUT_S = 900
 MAX_WAIVED = 2
 CHECK = re.compile(r"%Error|TEST FAILED|assertion|watchdog|\bFAIL")
@@ -86,6 +88,127 @@ def locate(row):
                   f"{', '.join(map(str, hits))} of {row['file']}")
 
 
+# ------------------------------------------------------------------------------------------------
+# Mutant schema: every mutant of one bench built into one copy, each selected at run time by
+# +ARP_MUT=<n> (n: the number of its id); with no plusarg (n = 0) the copy is the design.
+# ------------------------------------------------------------------------------------------------
+SEL = "arp_mut_sel"
+SEL_DECL = (f"  int unsigned {SEL};  // mutant schema: the fault selected by +ARP_MUT=<n>, 0 none\n",
+            "  initial begin\n",
+            f"    if (!$value$plusargs(\"ARP_MUT=%d\", {SEL})) {SEL} = 0;\n",
+            "  end\n")
+
+
+def _close(s, i):
+    """Index of the parenthesis closing the one at s[i], or -1."""
+    depth = 0
+    for j in range(i, len(s)):
+        depth += {"(": 1, ")": -1}.get(s[j], 0)
+        if depth == 0:
+            return j
+    return -1
+
+
+def _depth0(s, chars):
+    """Whether any of chars occurs in s outside parentheses, brackets and braces."""
+    depth = 0
+    for ch in s:
+        if ch in "([{":
+            depth += 1
+        elif ch in ")]}":
+            depth -= 1
+        elif depth == 0 and ch in chars:
+            return True
+    return False
+
+
+def _if_parts(text):
+    """(prefix, condition, tail) of a line '[end else ]if (condition)<tail>', else None."""
+    m = re.match(r"((?:end\s+)?(?:else\s+)?)if\s*\(", text)
+    if not m:
+        return None
+    j = _close(text, m.end() - 1)
+    return None if j < 0 else (m.group(1), text[m.end():j], text[j + 1:])
+
+
+def _assign_parts(text):
+    """(lhs, rhs) of 'assign lhs = rhs' (rhs without its ';'), else None."""
+    m = re.match(r"assign\s+([^=]+?)\s*=(?!=)\s*(.*)$", text)
+    return (m.group(1), m.group(2)) if m else None
+
+
+def schema_line(old, new, num):
+    """One line that reads as old with no mutant selected and as new with mutant num selected;
+    None when the line's form has no such rewrite (the mutant then runs in its own copy)."""
+    sel = f"({SEL} == {num})"
+    io, inew = _if_parts(old), _if_parts(new)
+    if io and inew and io[0] == inew[0] and io[2] == inew[2]:
+        return f"{io[0]}if ({sel} ? ({inew[1]}) : ({io[1]})){io[2]}"
+    if io and not inew and new == io[0] + io[2].lstrip():
+        # A dropped condition: 'end else if (c) begin' -> 'end else begin'
+        return f"{io[0]}if ({sel} ? 1'b1 : ({io[1]})){io[2]}"
+    ao, an = _assign_parts(old), _assign_parts(new)
+    if ao and an and ao[0] == an[0]:
+        ro, rn = ao[1], an[1]
+        if ro.endswith(";") and rn.endswith(";"):
+            return f"assign {ao[0]} = {sel} ? ({rn[:-1]}) : ({ro[:-1]});"
+        # A statement continued on the next line after a trailing && or ||: the two operands
+        # before it, selected, are the left operand of that operator (no operator of a lower
+        # precedence outside parentheses in either)
+        for op, lower in (("&&", "|?"), ("||", "?")):
+            if ro.endswith(op) and rn.endswith(op):
+                ro2, rn2 = ro[:-2].rstrip(), rn[:-2].rstrip()
+                if not any(_depth0(x.replace(op, ""), lower) for x in (ro2, rn2)):
+                    return f"assign {ao[0]} = ({sel} ? ({rn2}) : ({ro2})) {op}"
+        return None
+    simple = re.compile(r"(?!(if|else|end|begin|case|unique|assign|return|for)\b)[\w\[\].]")
+    if old.endswith(";") and new.endswith(";") and simple.match(old) and simple.match(new) \
+            and not any(_depth0(x, ":") for x in (old, new)):
+        return f"if {sel} begin {new} end else begin {old} end"
+    if old.endswith(";") and new.endswith(";") and re.match(r"(if|for)\s*\(", old) and \
+            re.match(r"(if|for)\s*\(", new):
+        # a whole one-line if or for statement
+        return f"if {sel} begin {new} end else begin {old} end"
+    return None
+
+
+def schema_form(row):
+    """Why the row's line cannot take a schema form (None when it can)."""
+    path = ROOT / row["file"]
+    text = path.read_text()
+    if re.search(r"^\s*package\b", text, re.M):
+        return "a package (its functions are elaborated constants or shared by every module)"
+    if '`include "arp_assert.svh"' not in text:
+        return "no assertion include to place the selector after"
+    depth = 0
+    for line in text.splitlines()[:row["at"] - 1]:
+        code = line.split("//", 1)[0]
+        depth += len(re.findall(r"\bfunction\b", code)) - len(re.findall(r"\bendfunction\b",
+                                                                       code))
+    if depth > 0:
+        return "inside a function (possibly an elaboration constant)"
+    if schema_line(row["old"], row["new"], 1) is None:
+        return "no schema form of the line"
+    return None
+
+
+def apply_schema(dest, rows):
+    """Writes each row's line in its schema form, and one selector per mutated module."""
+    by_file = {}
+    for r in rows:
+        by_file.setdefault(r["file"], []).append(r)
+    for rel, rs in by_file.items():
+        path = dest / rel
+        lines = path.read_text().splitlines(keepends=True)
+        for r in rs:
+            old = lines[r["at"] - 1]
+            indent = old[:len(old) - len(old.lstrip())]
+            lines[r["at"] - 1] = indent + schema_line(r["old"], r["new"], r["num"]) + "\n"
+        at = next(i for i, ln in enumerate(lines) if '`include "arp_assert.svh"' in ln)
+        lines[at + 1:at + 1] = ["\n", *SEL_DECL]
+        path.write_text("".join(lines))
+
+
 def run_tests_in(root, tests, log, env=None, timeout=None):
     """dv/run_tests.py on tests in the tree at root: {test: (verdict, detail)}, verdict pass,
     fail (by a check of the test) or error."""
@@ -119,23 +242,28 @@ def run_tests_in(root, tests, log, env=None, timeout=None):
     return verdicts
 
 
-def prove(dest, row):
-    """The row's equivalence proof on the mutated copy: (passed, summary)."""
-    work = dest / "equiv"
-    work.mkdir(parents=True, exist_ok=True)
-    gate = dest / row["file"]
+def prove(row):
+    """The row's equivalence proof on its mutated file (build/mutants/<id>/equiv/): (passed,
+    summary). The mutated file is written there alone (a schema copy holds the schema form)."""
+    work = OUT / row["id"] / "equiv"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    old = lines[row["at"] - 1]
+    lines[row["at"] - 1] = old[:len(old) - len(old.lstrip())] + row["new"] + "\n"
+    src = "".join(lines)
+    gate = work / pathlib.Path(row["file"]).name
     eqy, sby = EQUIV / f"{row['id']}.eqy", EQUIV / f"{row['id']}.sby"
     if eqy.is_file():
         tool, tmpl = "eqy", eqy
     elif sby.is_file():
         tool, tmpl = "sby", sby
-        src = gate.read_text()
         mod = re.search(r"^module\s+(\w+)", src, re.M).group(1)
         gate = work / f"{mod}_mut.sv"
-        gate.write_text(re.sub(rf"^module\s+{mod}\b", f"module {mod}_mut", src, count=1,
-                               flags=re.M))
+        src = re.sub(rf"^module\s+{mod}\b", f"module {mod}_mut", src, count=1, flags=re.M)
     else:
         return False, f"no proof {eqy.relative_to(ROOT)} or .sby"
+    gate.write_text(src)
     if shutil.which(tool) is None:
         return False, f"missing tool: {tool}"
     cfg = work / tmpl.name
@@ -152,14 +280,30 @@ def prove(dest, row):
     return ok, f"{tool} {', '.join(done) or 'no result'}"
 
 
-def run_mutant(row, key):
-    t0 = time.time()
-    dest = OUT / row["id"]
+def make_copy(dest, key):
+    """rtl/, dv/, lint/, sw/ and the unmutated model of bench key (with its file times, so that
+    make rebuilds only what the faults change) in dest."""
     shutil.rmtree(dest, ignore_errors=True)
     for d in ("rtl", "dv", "lint", "sw"):
-        shutil.copytree(ROOT / d, dest / d, ignore=shutil.ignore_patterns("__pycache__"))
-    # The unmutated model with its file times, so that make rebuilds only what the fault changes
+        shutil.copytree(SNAP / d, dest / d, ignore=shutil.ignore_patterns("__pycache__"))
     shutil.copytree(MODELS / key, dest / "build" / "test" / key)
+
+
+def finish(row, verdict, detail):
+    verdict = {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
+    if row["status"] == "equivalent":
+        ok, why = prove(row)
+        detail = f"{detail} [proof: {why}]".strip()
+        if not ok and verdict == "survived":
+            verdict = "error"
+    return verdict, detail
+
+
+def run_mutant(row, key):
+    """One mutant in its own copy (build/mutants/<id>/)."""
+    t0 = time.time()
+    dest = OUT / row["id"]
+    make_copy(dest, key)
     path = dest / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     old = lines[row["at"] - 1]
@@ -168,19 +312,46 @@ def run_mutant(row, key):
     verdict, detail = run_tests_in(dest, [row["test"]], dest / "run.log",
                                    dict(os.environ, ARP_JOBS="1", ARP_MAKE_JOBS="2"),
                                    MUTANT_TIMEOUT_S)[row["test"]]
-    verdict = {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
-    if row["status"] == "equivalent":
-        ok, why = prove(dest, row)
-        detail = f"{detail} [proof: {why}]".strip()
-        if not ok and verdict == "survived":
-            verdict = "error"
     shutil.rmtree(dest / "build" / "test" / key, ignore_errors=True)
-    return verdict, detail, time.time() - t0
+    return {row["id"]: (*finish(row, verdict, detail), time.time() - t0, "copy")}, {}
+
+
+def run_schema(rows, key, tests):
+    """Every mutant of bench key in one copy (build/mutants/schema_<bench>/): the named tests
+    with no fault selected, then each mutant's test with +ARP_MUT=<n>, in one dv/run_tests.py
+    run. The unselected runs must pass; a copy that does not build is an error of each row."""
+    t0 = time.time()
+    dest = OUT / f"schema_{key}"
+    make_copy(dest, key)
+    apply_schema(dest, rows)
+    spec = {t["name"]: t for t in run_tests.read_tests()}
+    lst = ["# Mutant schema: each mutant's named test with its fault selected (generated by "
+           "dv/mutants/run_mutants.py in this copy only)"]
+    for r in rows:
+        t = spec[r["test"]]
+        lst.append(" ".join((f"{r['test']}__{r['id']}", t["top"], t["flist"], *t["args"],
+                             f"+ARP_MUT={r['num']}")))
+    (dest / "dv" / "mutants" / "schema").mkdir(parents=True, exist_ok=True)
+    (dest / "dv" / "mutants" / "schema" / "tests.txt").write_text("\n".join(lst) + "\n")
+    names = sorted(tests) + [f"{r['test']}__{r['id']}" for r in rows]
+    jobs = str(max(1, CPUS // 2))
+    res = run_tests_in(dest, names, dest / "run.log",
+                       dict(os.environ, ARP_JOBS=jobs, ARP_MAKE_JOBS=str(CPUS)),
+                       SCHEMA_TIMEOUT_S)
+    secs = time.time() - t0
+    out = {}
+    for r in rows:
+        verdict, detail = res[f"{r['test']}__{r['id']}"]
+        out[r["id"]] = (*finish(r, verdict, detail), secs, "schema")
+    shutil.rmtree(dest / "build" / "test" / key, ignore_errors=True)
+    return out, {t: res[t] for t in tests}
 
 
 def main(argv):
     fails = []
     rows = read_table(fails)
+    no_schema = "--no-schema" in argv
+    argv = [a for a in argv if a != "--no-schema"]
     if argv:
         unknown = set(argv) - {r["id"] for r in rows}
         if unknown:
@@ -194,10 +365,13 @@ def main(argv):
         elif r["status"] != "killed" and not r["note"].strip():
             fails.append(f"{r['id']}: {r['status']} without its proof or reason")
         r["at"], why = locate(r)
+        r["num"] = int(re.sub(r"\D", "", r["id"]) or 0)
         if r["test"] not in keys:
             fails.append(f"{r['id']}: test {r['test']} is in no tests.txt")
         elif why:
             fails.append(f"{r['id']}: stale row: {why}")
+        elif r["num"] == 0 or sum(x.get("num") == r["num"] for x in runnable):
+            fails.append(f"{r['id']}: the id gives no schema number of its own")
         else:
             if r["at"] != r["line"]:
                 print(f"note: {r['id']}: the old text is now on line {r['at']} of {r['file']} "
@@ -206,30 +380,56 @@ def main(argv):
     t0 = time.time()
     tests = sorted({r["test"] for r in runnable})
     models = sorted({keys[r["test"]] for r in runnable})
-    base, env = None, dict(os.environ, ARP_JOBS="2")
+    base, env = None, dict(os.environ, ARP_JOBS=str(max(1, CPUS // 4)))
     if not all((run_tests.BUILD / k / f"V{k.split('__')[0]}").exists() for k in models):
         base = run_tests_in(ROOT, tests, OUT / "unmutated.log", env)  # builds the models first
+    # Snapshot of the sources and models before anything runs (the unmutated run may rebuild)
+    shutil.rmtree(SNAP, ignore_errors=True)
+    for d in ("rtl", "dv", "lint", "sw"):
+        shutil.copytree(ROOT / d, SNAP / d, ignore=shutil.ignore_patterns("__pycache__"))
     shutil.rmtree(MODELS, ignore_errors=True)
     for key in models:
         shutil.copytree(run_tests.BUILD / key, MODELS / key)
+    # Schema groups (one copy per bench) and the mutants whose line has no schema form
+    groups, single = {}, []
+    for r in runnable:
+        why = "schema off (--no-schema)" if no_schema else schema_form(r)
+        if why:
+            print(f"note: {r['id']}: in its own copy: {why}")
+            single.append(r)
+        else:
+            groups.setdefault(keys[r["test"]], []).append(r)
     times = run_tests.read_times()
-    runnable.sort(key=lambda r: -(times.get(keys[r["test"]], 300.0) + times.get(r["test"], 60.0)))
-    results = {}
-    with cf.ThreadPoolExecutor(max_workers=PARALLEL) as pool:
+    cost = {k: times.get(k, 300.0) + sum(times.get(r["test"], 60.0) for r in rs)
+            for k, rs in groups.items()}
+    single.sort(key=lambda r: -(times.get(keys[r["test"]], 300.0) + times.get(r["test"], 60.0)))
+    results, schema_base = {}, {}
+    with cf.ThreadPoolExecutor(max_workers=max(2, CPUS // 2)) as pool:
         unmutated = None if base is not None or not tests else \
             pool.submit(run_tests_in, ROOT, tests, OUT / "unmutated.log", env)
-        futs = {pool.submit(run_mutant, r, keys[r["test"]]): r for r in runnable}
+        futs = [pool.submit(run_schema, rs, k, sorted({r["test"] for r in rs}))
+                for k, rs in sorted(groups.items(), key=lambda kv: -cost[kv[0]])]
+        futs += [pool.submit(run_mutant, r, keys[r["test"]]) for r in single]
         for fut in cf.as_completed(futs):
-            r = futs[fut]
-            verdict, detail, secs = results[r["id"]] = fut.result()
-            print(f"{r['id']}: {verdict} ({secs:.0f} s){': ' + detail if detail else ''}",
-                  flush=True)
+            res, sbase = fut.result()
+            schema_base.update(sbase)
+            for mid, (verdict, detail, secs, how) in sorted(res.items()):
+                results[mid] = (verdict, detail, secs)
+                print(f"{mid}: {verdict} ({how}, {secs:.0f} s){': ' + detail if detail else ''}",
+                      flush=True)
         base = unmutated.result() if unmutated else (base or {})
     for t, (verdict, detail) in sorted(base.items()):
         print(f"unmutated {t}: {verdict}{': ' + detail if detail else ''}", flush=True)
         if verdict != "pass":
             fails.append(f"unmutated test {t} does not pass: the mutants on it are not counted")
-    runnable = [r for r in runnable if base[r["test"]][0] == "pass"]
+    for t, (verdict, detail) in sorted(schema_base.items()):
+        print(f"schema copy, no fault selected, {t}: {verdict}{': ' + detail if detail else ''}",
+              flush=True)
+        if verdict != "pass":
+            fails.append(f"test {t} does not pass in the schema copy with no fault selected: "
+                         "the mutants on it are not counted")
+    runnable = [r for r in runnable if base[r["test"]][0] == "pass" and
+                schema_base.get(r["test"], ("pass",))[0] == "pass"]
     lines = ["id\tfile\tline\ttest\tstatus\tverdict\tdetail"]
     for r in runnable:
         verdict, detail, _ = results[r["id"]]
@@ -244,10 +444,11 @@ def main(argv):
     OUT.mkdir(parents=True, exist_ok=True)
     (OUT / "results.tsv").write_text("\n".join(lines) + "\n")
     counts = {}
-    for verdict, _, _ in results.values():
+    for r in runnable:
+        verdict = results[r["id"]][0]
         counts[verdict] = counts.get(verdict, 0) + 1
     summary = ", ".join(f"{n} {v}" for v, n in sorted(counts.items())) or "none"
-    print(f"mutants: {len(runnable)} run ({summary}) in {time.time() - t0:.0f} s; "
+    print(f"mutants: {len(runnable)} run ({summary}) in {time.time() - t0:.0f} s on {CPUS} CPUs; "
           f"results in build/mutants/results.tsv")
     for f in fails:
         print(f"FAIL {f}")
