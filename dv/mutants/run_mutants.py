@@ -169,6 +169,28 @@ def schema_line(old, new, num):
             re.match(r"(if|for)\s*\(", new):
         # a whole one-line if or for statement
         return f"if {sel} begin {new} end else begin {old} end"
+    return _group_line(old, new, sel)
+
+
+def _group_line(old, new, sel):
+    """The innermost parenthesized group of old that holds every character in which old and new
+    differ, selected between its old and new text (the rest of the line is common to both)."""
+    p = 0
+    while p < min(len(old), len(new)) and old[p] == new[p]:
+        p += 1
+    q = 0
+    while q < min(len(old), len(new)) - p and old[-1 - q] == new[-1 - q]:
+        q += 1
+    for i in range(p - 1, -1, -1):
+        if old[i] != "(" or (i > 0 and re.match(r"[\w$]", old[i - 1])):
+            continue  # not a group, or the argument list of a call
+        j = _close(old, i)
+        if j < 0 or j < len(old) - q:
+            continue
+        jn = len(new) - (len(old) - j)
+        if jn <= i or _close(new, i) != jn:
+            return None
+        return f"{old[:i]}({sel} ? {new[i:jn + 1]} : {old[i:j + 1]}){old[j + 1:]}"
     return None
 
 

@@ -22,7 +22,6 @@ package arp_test_pkg;
   `include "arp_clkrst_tests.svh"
   `include "arp_power_tests.svh"
   `include "arp_pdt_tests.svh"
-  `include "arp_mut_tests.svh"
   `include "arp_sec_tests.svh"
   `include "arp_avs_gov_tests.svh"
   `include "arp_test_energy_tests.svh"
@@ -33,6 +32,8 @@ package arp_test_pkg;
   `include "arp_test_sys_tests.svh"
   // Debug power requests during system sleep (on the system tests' base)
   `include "arp_test_dbg_sleep.svh"
+  // Tests written for mutants of the mutant table (some on the bases above)
+  `include "arp_mut_tests.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
   function automatic arp_test_base create_test(string name, arp_env env);

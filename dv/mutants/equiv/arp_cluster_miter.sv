@@ -36,38 +36,38 @@ module arp_cluster_miter
       .NUM_PD    (NUM_PD),
       .NUM_MEMBER(NUM_MEMBER)
   ) u_gold (
-      .aon_clk_i (aon_clk_i),
-      .aon_rst_ni(aon_rst_ni),
-      .cfg_i     (cfg_i),
-      .shared_i  (shared_i),
-      .need_on_i (need_on_i),
-      .pd_sts_i  (pd_sts_i),
-      .pd_evt_i  (pd_evt_i),
-      .dep_row_i (dep_row_i),
-      .hold_o    (gold.hold),
+      .aon_clk_i  (aon_clk_i),
+      .aon_rst_ni (aon_rst_ni),
+      .cfg_i      (cfg_i),
+      .shared_i   (shared_i),
+      .need_on_i  (need_on_i),
+      .pd_sts_i   (pd_sts_i),
+      .pd_evt_i   (pd_evt_i),
+      .dep_row_i  (dep_row_i),
+      .hold_o     (gold.hold),
       .hold_mode_o(gold.hold_mode),
-      .hold_dom_o(gold.hold_dom),
-      .sts_o     (gold.sts),
-      .evt_o     (gold.evt)
+      .hold_dom_o (gold.hold_dom),
+      .sts_o      (gold.sts),
+      .evt_o      (gold.evt)
   );
 
   arp_cluster_mut #(
       .NUM_PD    (NUM_PD),
       .NUM_MEMBER(NUM_MEMBER)
   ) u_gate (
-      .aon_clk_i (aon_clk_i),
-      .aon_rst_ni(aon_rst_ni),
-      .cfg_i     (cfg_i),
-      .shared_i  (shared_i),
-      .need_on_i (need_on_i),
-      .pd_sts_i  (pd_sts_i),
-      .pd_evt_i  (pd_evt_i),
-      .dep_row_i (dep_row_i),
-      .hold_o    (gate.hold),
+      .aon_clk_i  (aon_clk_i),
+      .aon_rst_ni (aon_rst_ni),
+      .cfg_i      (cfg_i),
+      .shared_i   (shared_i),
+      .need_on_i  (need_on_i),
+      .pd_sts_i   (pd_sts_i),
+      .pd_evt_i   (pd_evt_i),
+      .dep_row_i  (dep_row_i),
+      .hold_o     (gate.hold),
       .hold_mode_o(gate.hold_mode),
-      .hold_dom_o(gate.hold_dom),
-      .sts_o     (gate.sts),
-      .evt_o     (gate.evt)
+      .hold_dom_o (gate.hold_dom),
+      .sts_o      (gate.sts),
+      .evt_o      (gate.evt)
   );
 
   // Reset in the first cycle; afterwards the reset is free (both instances see the same one)
@@ -121,8 +121,8 @@ module arp_cluster_miter
     if (started) i_shared_q : assert (u_gold.shared_q == u_gate.shared_q);
     if (started) i_st_q : assert (u_gold.st_q == u_gate.st_q);
     if (started && !after_rst_q) i_err_q : assert (u_gold.err_q == u_gate.err_q);
-    if (started && after_rst_q) i_first : assert ((u_gold.cause_q == '0) &&
-                                                  (u_gold.cause_pres_q == '0));
+    if (started && after_rst_q)
+      i_first : assert ((u_gold.cause_q == '0) && (u_gold.cause_pres_q == '0));
   end
 
   // Not vacuous: a configuration error event, the hold, and the cycle after a reset with the

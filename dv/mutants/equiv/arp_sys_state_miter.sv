@@ -13,32 +13,32 @@ module arp_sys_state_miter
     parameter int unsigned NUM_SYS_ROW  = 4
 ) (
     // Always-on clock and reset
-    input logic                                aon_clk_i,
-    input logic                                aon_rst_ni,
+    input logic                            aon_clk_i,
+    input logic                            aon_rst_ni,
     // Register file side
-    input arp_sys_cfg_t                        cfg_i,
-    input arp_sys_row_t [ NUM_SYS_ROW-1:0]     row_i,
-    input arp_sys_cmd_t                        cmd_i,
+    input arp_sys_cfg_t                    cfg_i,
+    input arp_sys_row_t [ NUM_SYS_ROW-1:0] row_i,
+    input arp_sys_cmd_t                    cmd_i,
     // Sleep request, wake sources
-    input logic                                sleep_req_i,
-    input logic         [    NUM_WAKE-1:0]     wake_sync_i,
-    input logic         [NUM_WKUP_CMP-1:0]     wkup_match_i,
-    input logic                                irq_s_i,
-    input logic                                irq_ns_i,
+    input logic                            sleep_req_i,
+    input logic         [    NUM_WAKE-1:0] wake_sync_i,
+    input logic         [NUM_WKUP_CMP-1:0] wkup_match_i,
+    input logic                            irq_s_i,
+    input logic                            irq_ns_i,
     // Policy units and the thermal manager
-    input arp_pd_sts_t  [      NUM_PD-1:0]     pd_sts_i,
-    input logic         [      NUM_PD-1:0]     sys_drop_i,
-    input logic         [      NUM_PD-1:0]     emerg_off_i,
-    input logic                                frozen_i
+    input arp_pd_sts_t  [      NUM_PD-1:0] pd_sts_i,
+    input logic         [      NUM_PD-1:0] sys_drop_i,
+    input logic         [      NUM_PD-1:0] emerg_off_i,
+    input logic                            frozen_i
 );
 
   typedef struct packed {
-    arp_sys_sts_t                            sts;
-    arp_sys_evt_t                            evt;
-    logic                                    sleep_ack;
-    arp_sys_tgt_t [NUM_PD-1:0]               sys_tgt;
-    logic         [NUM_DVFS-1:0]             dvfs_v;
-    logic         [NUM_DVFS-1:0][OPP_W-1:0]  dvfs_opp;
+    arp_sys_sts_t                   sts;
+    arp_sys_evt_t                   evt;
+    logic                           sleep_ack;
+    arp_sys_tgt_t [NUM_PD-1:0]      sys_tgt;
+    logic [NUM_DVFS-1:0]            dvfs_v;
+    logic [NUM_DVFS-1:0][OPP_W-1:0] dvfs_opp;
   } outs_t;
 
   outs_t gold;
@@ -147,8 +147,9 @@ module arp_sys_state_miter
     if (started) i_dvfs_opp_q : assert (u_gold.dvfs_opp_q == u_gate.dvfs_opp_q);
     if (started) i_sleep_cnt_q : assert (u_gold.sleep_cnt_q == u_gate.sleep_cnt_q);
     if (started) i_part_cnt_q : assert (u_gold.part_cnt_q == u_gate.part_cnt_q);
-    if (started) i_rows : assert ((32'(u_gold.tgt_row_q) < NUM_SYS_ROW) &&
-                                  (32'(u_gold.cur_row_q) < NUM_SYS_ROW));
+    if (started)
+      i_rows :
+      assert ((32'(u_gold.tgt_row_q) < NUM_SYS_ROW) && (32'(u_gold.cur_row_q) < NUM_SYS_ROW));
     if (started) i_state : assert (u_gold.st_q <= 3'd4);
     if (started && (u_gold.st_q != 3'd0)) i_hold : assert (u_gold.hold_q == u_gate.hold_q);
   end
