@@ -3,20 +3,26 @@
 
   python3 dv/mutants/run_mutants.py            every mutant of dv/mutants/mutants.tsv
   python3 dv/mutants/run_mutants.py M07 M12    the named mutants only
+  ... --no-schema                              every mutant in a copy of its own
 
 1. Every row is checked (a skipped row, a drawn line never mutated, and a removed row, whose
-   statement left the RTL, are not run; each gives its reason): a known status, a proof or reason where one is needed, at most two
-   waivers, a named test of some tests.txt, and its old text found in its file: on the row's line,
-   else on exactly one line of the file (a row whose text is absent, or on several lines none of
-   which is the row's, is stale and fails).
+   statement left the RTL, are not run; each gives its reason): a known status, a proof or
+   reason where one is needed, at most two waivers, a named test of some tests.txt, and its old
+   text found in its file: on the row's line, else on exactly one line of the file (a row whose
+   text is absent, or on several lines none of which is the row's, is stale and fails).
 2. Every named test runs unmutated in the working tree (dv/run_tests.py, which reuses the model
    that make test built when the sources are unchanged) and must pass; the mutants on a test that
    does not pass are not counted. It runs beside the mutants.
-3. Each mutant is applied to a copy (build/mutants/<id>/: rtl/, dv/, lint/, sw/ and the named
-   test's model folder, from a snapshot taken before anything runs), never to the working files,
-   and the named test runs there; the copied model recompiles only the generated files that the
-   fault changes. Eight at a time, the costliest first (the recorded times of the named test and
-   its bench), each compiling two files at a time.
+3. Mutant schema: the mutants whose named tests share a bench are built into one copy of the
+   sources (build/mutants/schema_<bench>/: rtl/, dv/, lint/, sw/ and the bench's model folder,
+   from a snapshot taken before anything runs), never into the working files. Each mutated line
+   holds its old and new text, the new selected when the module's selector (set from the
+   plusarg +ARP_MUT=<n>, 0 without it) is the row's number. One dv/run_tests.py run there builds
+   the bench once, runs every named test with no fault selected (each must pass, else its
+   mutants are not counted) and each mutant's test with its plusarg. A row whose line has no
+   schema form (a package line, a line in a function, a form no rewrite fits) runs in a copy of
+   its own (build/mutants/<id>/) with the line replaced. The copies run in parallel, as many as
+   half the CPUs this process may run on (os.sched_getaffinity), at least two.
 Verdicts: killed (the test fails by its own checks: an assertion, a checker or scoreboard error,
 TEST FAILED, the cycle watchdog), survived (it passes), error (the copy does not build, the test
 crashes without a check, or the wall-clock time-out: never a kill). The run fails on a stale or
@@ -93,7 +99,7 @@ def locate(row):
 # +ARP_MUT=<n> (n: the number of its id); with no plusarg (n = 0) the copy is the design.
 # ------------------------------------------------------------------------------------------------
 SEL = "arp_mut_sel"
-SEL_DECL = (f"  int unsigned {SEL};  // mutant schema: the fault selected by +ARP_MUT=<n>, 0 none\n",
+SEL_DECL = (f"  int unsigned {SEL};  // mutant schema: fault selected by +ARP_MUT=<n>, 0 none\n",
             "  initial begin\n",
             f"    if (!$value$plusargs(\"ARP_MUT=%d\", {SEL})) {SEL} = 0;\n",
             "  end\n")
