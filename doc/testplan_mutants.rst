@@ -27,6 +27,9 @@ wrote them to ``build/mutants/candidates.txt``, wrote a fixed random source (SHA
 ``arroyo-pmu mutants <i>`` for i = 0, 1, ...) and ran
 ``shuf -n 120 --random-source=build/mutants/draw.rnd build/mutants/candidates.txt``. Four rows
 are skipped; a removed row, below, was replaced by the next usable line of the same draw.
+``python3 dv/mutants/draw_mutants.py --draw 1 -n 120``, run on the RTL of that commit
+(b418abd), lists the same 3130 lines and draws, at each of the 35 draw numbers of the first
+draw's rows, the row's old text.
 
 Second draw (rows M32 to M61, S05 to S27), on commit 124a37b: over the units added since
 release 1.0, the files listed in ``dv/mutants/draw_mutants.py`` (the security range
