@@ -233,7 +233,8 @@ gate:
 # never a kill) and on a stale table row. MUTANTS_ARGS=<ids> runs only those mutants.
 # ---------------------------------------------------------------------------------------------
 mutants: tools
-	@command -v sby >/dev/null && command -v eqy >/dev/null || { echo "missing tool: sby or eqy"; exit 1; }
+	@for t in sby eqy yices-smt2 bitwuzla; do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 	$(NO_JOBSERVER) python3 dv/mutants/run_mutants.py $(MUTANTS_ARGS)
 
 clean:

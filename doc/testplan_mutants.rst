@@ -302,7 +302,9 @@ model of their own; the run's length is about one Bring-up build plus its tests.
 
 The new tests pass on both configurations, run by ``dv/run_tests.py`` (Bring-up: 3 to 20 s;
 Phone: ``top_mut2_strb_phone`` 155 s, ``top_mut2_avstmo_phone`` 140 s,
-``top_mut2_opprst_phone`` 155 s, ``top_mut2_avsent_phone`` 720 s, on the loaded machine).
+``top_mut2_opprst_phone`` 155 s, ``top_mut2_avsent_phone`` 720 s, on the loaded machine). The
+suite lists every one but ``top_mut2_avsent_phone``: M50's line is killed by the Bring-up run,
+and the Phone run, passed once by hand, would cost the test command twelve minutes.
 
 Kills by a design assertion (first draw M05, M10, M15, M21, and M22 in the schema runs; second
 draw M36, M40, M41, M58, M59) count: the design's assertions run in every test (``--assert``)

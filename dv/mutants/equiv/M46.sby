@@ -24,5 +24,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D MUT_M46 -I {root}/rtl/common {root}/rtl/pkg/arp_pkg.sv {root}/rtl/energy/arp_energy_thr.sv {gate} {root}/dv/mutants/equiv/arp_energy_thr_miter.sv --top arp_energy_thr_miter
+read_slang -D SYNTHESIS -D MUT_M46 -I {root}/rtl/common {root}/rtl/pkg/arp_pkg.sv \
+  {root}/rtl/energy/arp_energy_thr.sv {gate} {root}/dv/mutants/equiv/arp_energy_thr_miter.sv \
+  --top arp_energy_thr_miter
 prep -top arp_energy_thr_miter

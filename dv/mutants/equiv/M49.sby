@@ -23,5 +23,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I {root}/rtl/common {root}/rtl/pkg/arp_pkg.sv {root}/rtl/cluster/arp_cluster.sv {gate} {root}/dv/mutants/equiv/arp_cluster_miter.sv --top arp_cluster_miter
+read_slang -D SYNTHESIS -I {root}/rtl/common {root}/rtl/pkg/arp_pkg.sv \
+  {root}/rtl/cluster/arp_cluster.sv {gate} {root}/dv/mutants/equiv/arp_cluster_miter.sv --top \
+  arp_cluster_miter
 prep -top arp_cluster_miter

@@ -21,5 +21,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I {root}/rtl/common {root}/rtl/pkg/arp_pkg.sv {root}/rtl/common/arp_sync2.sv {root}/rtl/sys/arp_sys_state.sv {gate} {root}/dv/mutants/equiv/arp_sys_state_miter.sv --top arp_sys_state_miter
+read_slang -D SYNTHESIS -I {root}/rtl/common {root}/rtl/pkg/arp_pkg.sv \
+  {root}/rtl/common/arp_sync2.sv {root}/rtl/sys/arp_sys_state.sv {gate} \
+  {root}/dv/mutants/equiv/arp_sys_state_miter.sv --top arp_sys_state_miter
 prep -top arp_sys_state_miter
