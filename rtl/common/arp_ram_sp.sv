@@ -73,13 +73,17 @@ module arp_ram_sp #(
     logic [           NUM_ROW-1:0][NUM_COL*TILE_WIDTH-1:0] tile_rdata;
     logic [NUM_COL*TILE_WIDTH-1:0]                         wdata_pad;
     logic [             ROW_W-1:0]                         row;
+    logic [           TILE_AW-1:0]                         tile_addr;  // word inside a tile
     logic [             ROW_W-1:0]                         rd_row_q;
 
     assign wdata_pad = (NUM_COL * TILE_WIDTH)'(wdata_i);
     if (NUM_ROW > 1) begin : g_row
-      assign row = addr_i[ADDR_W-1:TILE_AW];
+      assign row       = addr_i[ADDR_W-1:TILE_AW];
+      assign tile_addr = addr_i[TILE_AW-1:0];
     end else begin : g_one_row
-      assign row = '0;
+      // One row of tiles: the address may be narrower than a tile's (a RAM of fewer words)
+      assign row       = '0;
+      assign tile_addr = TILE_AW'(addr_i);
     end
 
     for (genvar r = 0; r < NUM_ROW; r++) begin : g_r
@@ -88,7 +92,7 @@ module arp_ram_sp #(
             .clk    (clk_i),
             .ce_in  (req_i && (row == ROW_W'(r))),
             .we_in  (we_i),
-            .addr_in(addr_i[TILE_AW-1:0]),
+            .addr_in(tile_addr),
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (tile_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
         );
