@@ -34,7 +34,7 @@ COV = BUILD / "cov"
 TIMES = [ROOT / "dv" / "test_times.txt", BUILD / "times.txt"]  # the later file wins
 TEST_TIMEOUT_S = 900
 # Verilator's -j, which also fixes how the generated files are grouped; ARP_MAKE_JOBS sets the
-# compiler processes of a build (default the same)
+# compiler processes of a build (default the same, at most the CPUs the runner may use)
 BUILD_JOBS = "4"
 # --binary without its --build: build() runs make itself, after copying in only the generated
 # files that changed
@@ -47,6 +47,14 @@ VERILATOR_FLAGS = [
 # -O1, but the code that runs once (constructors, the coverage points' set-up: one function of
 # thousands of lines in the Bring-up build, ten minutes of the compiler at -O1) unoptimized
 MAKE_OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
+
+
+def usable_cpus():
+    """The CPUs this process may run on (not the machine's count: taskset, cgroups)."""
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except AttributeError:  # no affinity call on this platform
+        return max(1, os.cpu_count() or 1)
 
 
 def read_tests():
@@ -116,7 +124,7 @@ def build(key, top, flist):
         for f in changed:
             shutil.copyfile(f, mdir / f.name)
         make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", *MAKE_OPT,
-                "-j", os.environ.get("ARP_MAKE_JOBS", BUILD_JOBS)]
+                "-j", os.environ.get("ARP_MAKE_JOBS", str(min(int(BUILD_JOBS), usable_cpus())))]
         res = subprocess.run(make, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                              text=True, check=False)
         out += f"{len(changed)} generated files changed\n" + " ".join(make) + "\n" + res.stdout
@@ -208,8 +216,9 @@ def main():
         # A full run rewrites the coverage of every test; nothing of an earlier run may count
         shutil.rmtree(COV)
     # ARP_JOBS: parallel builds (each Verilator -j 4) and twice as many simulations (a build
-    # takes two of the 2 * ARP_JOBS slots, a simulation or proof one); default half the cores
-    jobs = int(os.environ.get("ARP_JOBS", "0")) or max(1, (os.cpu_count() or 2) // 2)
+    # takes two of the 2 * ARP_JOBS slots, a simulation or proof one); default half the CPUs
+    # this process may run on (its affinity mask, which taskset or a container's CPU set limits)
+    jobs = int(os.environ.get("ARP_JOBS", "0")) or max(1, usable_cpus() // 2)
     times = read_times()
     est = {}
     for t in tests:
