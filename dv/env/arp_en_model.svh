@@ -237,7 +237,7 @@ class arp_en_model;
       live = arp_en_probe_pkg::q.size() == 1;
       step(arp_en_probe_pkg::q.pop_front());
     end
-    // A deposit of the bench, forced just after the edge that ended the last cycle taken: its
+    // A deposit of the bench, written just after the edge that ended the last cycle taken: its
     // values are the counters of the next cycle
     if (arp_en_probe_pkg::dep_done) begin
       arp_en_probe_pkg::dep_done = 1'b0;
@@ -247,7 +247,7 @@ class arp_en_model;
     end
   endfunction
 
-  // Set-counter hook: the test bench forced domain d's counter to v (saturation flag 0) in the
+  // Set-counter hook: the test bench wrote v into domain d's counter (saturation flag 0) in the
   // cycle the model takes next (t); the counter adds on from there by rule 7
   function void set_cnt(int unsigned d, longint v);
     E[d]     = v & EMAX;

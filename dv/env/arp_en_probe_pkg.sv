@@ -30,9 +30,9 @@ package arp_en_probe_pkg;
   bit present;  // the probe is bound and running
   smp_t q[$];  // cycles not yet taken by the model, oldest first
 
-  // Counter deposit of the saturation test (a bench force: 2^48 - 1 is some 2^24 cycles from a
-  // clear at the largest weight). A test sets dep_mask, dep_val and dep_req; the bench forces the
-  // counters of dep_mask to dep_val just after the next rising edge (the cycle that edge starts
+  // Counter deposit of the saturation test (a bench write: 2^48 - 1 is some 2^24 cycles from a
+  // clear at the largest weight). A test sets dep_mask, dep_val and dep_req; the bench writes the
+  // counters of dep_mask with dep_val just after the next rising edge (the cycle that edge starts
   // shows them, saturation flag 0), clears dep_req and sets dep_done; the energy model takes the
   // same values for that cycle once it has taken the cycle before it, and clears dep_done.
   bit dep_req;

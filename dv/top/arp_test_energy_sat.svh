@@ -1,7 +1,7 @@
 // Energy counter saturation (specification: energy counters and budget throttling, cycle
 // behaviour of the counters, rules 6 to 8, and of the budget throttle, rule 3). 2^48 - 1 is some
 // 2^24 cycles from a clear at the largest present weight, beyond a simulation, so the test bench
-// deposits a counter value a few counts below it (a bench force of the accumulator's state,
+// deposits a counter value a few counts below it (a bench write of the accumulator's state,
 // u_dut.u_top.u_energy.u_acc.cnt_q, through arp_en_probe_pkg's deposit request; the energy model
 // takes the same value for the same cycle) and the domains count on at their weights from there.
 // Three domains in DVFS domain 0's budget group: PD0 and PD1 (power factor 0xFFFF on every point:

@@ -1,6 +1,6 @@
 // Wake-up timer, timestamp reads across a carry of the low word (specification: wake-up timer,
 // timestamp, consistent read; the unit bench's method: 2^32 cycles cannot be simulated, so the
-// test bench forces the counter just below a carry and it counts on from there). Over a sweep of
+// test bench writes the counter just below a carry and it counts on from there). Over a sweep of
 // jump points 4 to 43 cycles below the carry, a LO / HI pair of each world is read right after
 // the jump: the LO read's strobe falls before the carry, in the cycle after it (the high half
 // lagging by the registered carry) or after it, and the pair is the timestamp of the LO read's

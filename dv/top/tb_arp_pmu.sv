@@ -228,9 +228,11 @@ module tb_arp_pmu;
   end
 
   // Timestamp jump of the timer tests (2^32 cycles to a carry of the low half cannot be
-  // simulated): the counter flops are forced just after a rising edge, so the cycle that edge
-  // starts shows the new value, then released; they count on from there. The timer's own checks
-  // that the timestamp moves by one are off across the jump.
+  // simulated): the counter flops are deposited (written by the bench) just after a rising edge,
+  // so the cycle that edge starts shows the new value; they count on from there. A deposit, not a
+  // force and release: Verilator routes every read of a forced variable through its force table,
+  // in every evaluation of every test. The timer's own checks that the timestamp moves by one are
+  // off across the jump.
   initial begin
     pmu_if.wk_jump_t   = 1'b0;
     pmu_if.wk_jump_req = 1'b0;
@@ -240,16 +242,12 @@ module tb_arp_pmu;
       @(posedge aon_clk);
       #(1ps);
       $assertoff(0, u_dut.u_top.u_wkup);
-      force u_dut.u_top.u_wkup.lo_q = pmu_if.wk_jump_to[31:0];
-      force u_dut.u_top.u_wkup.hi_q = pmu_if.wk_jump_to[63:32];
-      force u_dut.u_top.u_wkup.c_q = 1'b0;
-      force u_dut.u_top.u_wkup.lo_p_q = pmu_if.wk_jump_to[31:0] - 32'd1;
-      pmu_if.wk_jump_t = 1'b1;
+      u_dut.u_top.u_wkup.lo_q   = pmu_if.wk_jump_to[31:0];
+      u_dut.u_top.u_wkup.hi_q   = pmu_if.wk_jump_to[63:32];
+      u_dut.u_top.u_wkup.c_q    = 1'b0;
+      u_dut.u_top.u_wkup.lo_p_q = pmu_if.wk_jump_to[31:0] - 32'd1;
+      pmu_if.wk_jump_t          = 1'b1;
       #(1ps);
-      release u_dut.u_top.u_wkup.lo_q;
-      release u_dut.u_top.u_wkup.hi_q;
-      release u_dut.u_top.u_wkup.c_q;
-      release u_dut.u_top.u_wkup.lo_p_q;
       @(posedge aon_clk);
       #(1ps);
       pmu_if.wk_jump_t = 1'b0;
@@ -257,11 +255,12 @@ module tb_arp_pmu;
     end
   end
 
-  // Energy counter deposit of the saturation test (bench force; arp_en_probe_pkg::dep_req): the
-  // accumulator's state u_dut.u_top.u_energy.u_acc.cnt_q of each requested domain is forced just
-  // after a rising edge to the requested value (high and low halves, carry and saturation flag
-  // 0), so the cycle that edge starts shows it, then released; the counters add on from there.
-  // The accumulator's own checks against the previous cycle are off across the deposit.
+  // Energy counter deposit of the saturation test (arp_en_probe_pkg::dep_req): the accumulator's
+  // state u_dut.u_top.u_energy.u_acc.cnt_q of each requested domain is written by the bench just
+  // after a rising edge with the requested value (high and low halves, carry and saturation flag
+  // 0), so the cycle that edge starts shows it; the counters add on from there. A deposit, not a
+  // force and release (as for the timestamp jump). The accumulator's own checks against the
+  // previous cycle are off across the deposit.
   initial begin
     arp_pkg::arp_en_cnt_t [NUM_PD-1:0] en_dep_v;
     arp_en_probe_pkg::dep_req  = 1'b0;
@@ -282,11 +281,10 @@ module tb_arp_pmu;
             };
           end
         end
-        force u_dut.u_top.u_energy.u_acc.cnt_q = en_dep_v;
-        arp_en_probe_pkg::dep_req  = 1'b0;
-        arp_en_probe_pkg::dep_done = 1'b1;
+        u_dut.u_top.u_energy.u_acc.cnt_q = en_dep_v;
+        arp_en_probe_pkg::dep_req        = 1'b0;
+        arp_en_probe_pkg::dep_done       = 1'b1;
         #(1ps);
-        release u_dut.u_top.u_energy.u_acc.cnt_q;
         @(posedge aon_clk);
         #(1ps);
         $asserton(0, u_dut.u_top.u_energy.u_acc);
