@@ -47,6 +47,16 @@ VERILATOR_FLAGS = [
 # -O1, but the code that runs once (constructors, the coverage points' set-up: one function of
 # thousands of lines in the Bring-up build, ten minutes of the compiler at -O1) unoptimized
 MAKE_OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
+# The Phone top-level build: the largest model, whose tests are most of the suite's simulation
+# time, and whose build is the run's critical path (every Phone test waits for it). Its
+# per-evaluation code and the Verilator runtime at -O2, where the compiler inlines the runtime's
+# small helpers (wide-word selects, class reference counts, container access), which -O1 leaves
+# as calls; split into more files than the other builds, compiled by up to PHONE_MAKE_JOBS
+# processes, so that its compile spreads over the CPUs while little else can run.
+PHONE_FLIST = "dv/top/tb_phone.f"
+PHONE_GROUPS = "12"
+PHONE_MAKE_JOBS = 8
+PHONE_MAKE_OPT = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2", "OPT_SLOW=-O0"]
 
 
 def usable_cpus():
@@ -104,7 +114,11 @@ def build(key, top, flist):
     log = BUILD / "logs" / f"build_{key}.log"
     cov = [] if flist in NO_LINE_COVERAGE else list(COVERAGE_FLAGS)
     cov += ["--coverage-user"] if covered(flist) else []
-    cmd = ["verilator", *VERILATOR_FLAGS, *cov, "--top-module", top, "-f", flist,
+    phone = flist == PHONE_FLIST
+    groups = ["--output-groups", PHONE_GROUPS] if phone else []
+    make_opt = PHONE_MAKE_OPT if phone else MAKE_OPT
+    jobs = min(PHONE_MAKE_JOBS if phone else int(BUILD_JOBS), usable_cpus())
+    cmd = ["verilator", *VERILATOR_FLAGS, *groups, *cov, "--top-module", top, "-f", flist,
            "-Mdir", str(stage)]
     t0 = time.time()
     shutil.rmtree(stage, ignore_errors=True)
@@ -123,8 +137,15 @@ def build(key, top, flist):
                 old.unlink(missing_ok=True)
         for f in changed:
             shutil.copyfile(f, mdir / f.name)
-        make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", *MAKE_OPT,
-                "-j", os.environ.get("ARP_MAKE_JOBS", str(min(int(BUILD_JOBS), usable_cpus())))]
+        # Objects and precompiled headers of other compiler options are not reused (the
+        # compiler refuses a precompiled header of other options, and make would not see them)
+        stamp = mdir / "make_opt.txt"
+        if not stamp.exists() or stamp.read_text() != " ".join(make_opt):
+            for old in [exe, *mdir.glob("*.o"), *mdir.glob("*.gch"), *mdir.glob("*.a")]:
+                old.unlink(missing_ok=True)
+            stamp.write_text(" ".join(make_opt))
+        make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", *make_opt,
+                "-j", os.environ.get("ARP_MAKE_JOBS", str(jobs))]
         res = subprocess.run(make, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                              text=True, check=False)
         out += f"{len(changed)} generated files changed\n" + " ".join(make) + "\n" + res.stdout
