@@ -100,6 +100,11 @@ class arp_ref_sys extends arp_irq_src;
   longint tl_t[NUM_PD][$];
   bit tl_v[NUM_PD][$];
   int tl_m[NUM_PD][$];
+  // Last record of each domain closed at the pins: its modes and the cycle it closed
+  int lst_from[NUM_PD];
+  int lst_to[NUM_PD];
+  longint lst_close[NUM_PD];
+  int unsigned n_cut_late;  // falls taken as possibly during a transition closed before them
   // DVFS requests of the loads, oldest first: domain, point, cycle estimate (taken by a test)
   int dv_k[$];
   int dv_opp[$];
@@ -134,6 +139,7 @@ class arp_ref_sys extends arp_irq_src;
     cov_reverse = 0;
     n_err       = 0;
     tmr_exact   = 1'b0;
+    n_cut_late  = 0;
     reset();
   endfunction
 
@@ -186,6 +192,9 @@ class arp_ref_sys extends arp_irq_src;
       tl_t[d].delete();
       tl_v[d].delete();
       tl_m[d].delete();
+      lst_from[d]  = 0;
+      lst_to[d]    = 0;
+      lst_close[d] = -INF;
     end
   endfunction
 
@@ -274,7 +283,10 @@ class arp_ref_sys extends arp_irq_src;
   // A domain that already left (act low) is not counted again until a load gives it a target.
   function void closed(arp_dom_record r);
     int d;
-    d = r.d;
+    d            = r.d;
+    lst_from[d]  = r.from_mode;
+    lst_to[d]    = r.to_mode;
+    lst_close[d] = m.mon.t;
     if (!act[d]) return;
     if (r.to_mode == r.from_mode && r.to_mode != tgt[d]) begin
       leave(d, m.now);
@@ -321,14 +333,58 @@ class arp_ref_sys extends arp_irq_src;
 
   // Domain d's system target may have fallen (valid low after high) during a transition whose
   // record opened in cycle a and closes now: a fall up to TL_SLACK cycles before a counts (the
-  // policy unit starts before the first step shows at the pins), one after now does not (the
-  // release of a completed move follows the close of its last domain's record).
+  // policy unit starts before the first step shows at the pins), one dated up to the close's
+  // cycle too (the monitor's cycle: the record closes before the model's step of that cycle, and
+  // the model dates a load it decides for the next cycle), one after it does not (the release
+  // of a completed move follows the close of its last domain's record). A fall that the model
+  // takes after the close is cut_late's.
   function bit fell_maybe(int d, longint a);
     for (int i = 1; i < tl_t[d].size(); i++) begin
-      if (!tl_v[d][i] && tl_v[d][i-1] && tl_t[d][i] + TL_SLACK >= a && tl_t[d][i] <= m.now)
+      if (!tl_v[d][i] && tl_v[d][i-1] && tl_t[d][i] + TL_SLACK >= a && tl_t[d][i] <= m.mon.t) begin
+        if (tl_t[d][i] > m.now) begin
+          n_cut_late++;
+          $display("%t SYS: PD%0d's system target falls at cycle %0d, the cycle its record closes",
+                   $realtime, d, tl_t[d][i]);
+        end
         return 1'b1;
+      end
     end
     return 1'b0;
+  endfunction
+
+  // Domain d's system target falls at cycle t by a load or release that does not wait for the
+  // domain (a reversed entry, a wake, a command replacing a move, a RELEASE). The design's fall
+  // may be up to ACK_EARLY cycles before the model's (synchronizers, and a reversal the model
+  // decides one step after the entry's load), and the design completes a transition up to the
+  // completion lag after its record closed at the pins: a transition towards the falling target
+  // that closed in that span, after the target was given, may still have been in progress at the
+  // fall. Its software target is then the settled mode of the last cycle valid was high, the
+  // mode before the transition ("System target of a policy unit"), to which the domain returns:
+  // the states with that software target are kept beside the others.
+  function void cut_late(int d, longint t);
+    arp_dom_hyp add[$];
+    int         n;
+    n = tl_t[d].size();
+    if (!act[d] || n == 0 || m.mon.rec[d] != null) return;
+    if (lst_from[d] == lst_to[d] || lst_to[d] != tgt[d]) return;
+    if (lst_close[d] + m.timing.lag(d) < t - ACK_EARLY) return;
+    if (lst_close[d] < tl_t[d][n-1] - ACK_EARLY) return;
+    foreach (m.doms.hyp[d][j]) begin
+      arp_dom_hyp y;
+      if (m.doms.hyp[d][j].fault || m.doms.hyp[d][j].mode != lst_to[d]) continue;
+      if (m.doms.hyp[d][j].sw_tgt == lst_from[d]) continue;
+      y        = m.doms.hyp[d][j].copy();
+      y.sw_tgt = lst_from[d];
+      add.push_back(y);
+    end
+    foreach (add[j]) m.doms.add_state(m.doms.hyp[d], add[j]);
+    if (add.size() > 0) begin
+      n_cut_late++;
+      $display("%t SYS: PD%0d's system target falls at cycle %0d, %0d cycles after its %s->%s %s",
+               $realtime, d, t, t - lst_close[d], arp_dom_record::mode_name(lst_from[d]),
+               arp_dom_record::mode_name(lst_to[d]),
+               "closed at the pins: its software target may be the mode before it");
+    end
   endfunction
 
   // The system target of domain d now: -1 absent, the mode, or -2 while it may be changing.
@@ -361,7 +417,8 @@ class arp_ref_sys extends arp_irq_src;
 
   // A domain that left the earlier move (act low, its drop kept in the policy unit) and is in row
   // r takes the row's mode: the load clears the drop, so its system target is valid again.
-  function void load(int r, longint t);
+  // cut: the load does not wait for the domains (see cut_late); 0 for a load at a completion.
+  function void load(int r, longint t, bit cut = 1'b1);
     for (int k = 0; k < NUM_DVFS; k++) begin
       // A point at or above NUM_OPP is not requested: the DVFS domain stays where it is
       if (!row_dvfs(r, k) || row_opp(r, k) >= NUM_OPP) continue;
@@ -375,6 +432,7 @@ class arp_ref_sys extends arp_irq_src;
       int md;
       a  = row_has(r, d);
       md = row_mode(r, d);
+      if (cut && act[d] && !a) cut_late(d, t);
       if (a != act[d] || (a && md != tgt[d])) push_tl(d, t, a, md);
       act[d]    = a;
       tgt[d]    = md;
@@ -387,8 +445,10 @@ class arp_ref_sys extends arp_irq_src;
     mark();
   endfunction
 
-  function void release_all(longint t);
+  // cut: as for load().
+  function void release_all(longint t, bit cut = 1'b1);
     for (int d = 0; d < NUM_PD; d++) begin
+      if (cut) cut_late(d, t);
       if (act[d]) push_tl(d, t, 1'b0, tgt[d]);
       act[d] = 1'b0;
     end
@@ -529,8 +589,10 @@ class arp_ref_sys extends arp_irq_src;
   endfunction
 
   // Start of an exit from SLEEP or a reversal of the entry: the wake row of row r.
-  function void start_exit(int r, logic [4:0] sure, logic [4:0] may, bit record_cause);
-    load(row_wake(r), m.now + 1);
+  // cut: as for load() (0 for the return at the end of a partial entry).
+  function void start_exit(int r, logic [4:0] sure, logic [4:0] may, bit record_cause,
+                           bit cut = 1'b1);
+    load(row_wake(r), m.now + 1, cut);
     st        = ST_EXIT;
     is_return = 1'b0;
     if (record_cause) begin
@@ -597,7 +659,7 @@ class arp_ref_sys extends arp_irq_src;
             event_bit(SYS_EVT_PARTIAL);
             n_part++;
             cov_partial[1]++;
-            start_exit(tgt_row, 5'b10000, 5'b10000, 1'b1);
+            start_exit(tgt_row, 5'b10000, 5'b10000, 1'b1, 1'b0);
             expect_ack(1'b1);
             return;
           end
@@ -627,7 +689,7 @@ class arp_ref_sys extends arp_irq_src;
           st      = ST_IDLE;
           cur_row = tgt_row;
           cov_row_move[cur_row]++;
-          release_all(m.now + 1);
+          release_all(m.now + 1, 1'b0);
           event_bit(SYS_EVT_WAKE_DONE);
           if (drop) event_bit(SYS_EVT_PARTIAL);
           expect_ack(1'b0);
@@ -672,7 +734,7 @@ class arp_ref_sys extends arp_irq_src;
       event_bit(SYS_EVT_PARTIAL);
       if (n_part < 16'hFFFF) n_part++;
       cov_partial[3]++;
-      load(row_wake(tgt_row), m.now + 1);
+      load(row_wake(tgt_row), m.now + 1, 1'b0);
       is_return = 1'b1;
       return;
     end
@@ -687,7 +749,7 @@ class arp_ref_sys extends arp_irq_src;
         cov_partial[2]++;
       end
     end
-    if (!cmd_hold || is_return) release_all(m.now + 1);
+    if (!cmd_hold || is_return) release_all(m.now + 1, 1'b0);
     is_return = 1'b0;
   endfunction
 
