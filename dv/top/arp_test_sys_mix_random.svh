@@ -12,8 +12,11 @@
 // timer, debug and power models check at once, at the pins every cycle and in every read; the
 // timer model's matches are the system model's timer causes, and a debug hold keeps a domain
 // from being reached below ON. A debug edge or a request to a held domain is made only where the
-// models fix its order against the controller's steps (safe_edge). Cycle budget: each phase at
-// most PhaseMax cycles, its wait naming what it waited for; the watchdog sized from the rounds.
+// models fix its order against the controller's steps (safe_edge). When the rounds wrote no
+// request to a domain with the system target (a step draws one only while domains are held), a
+// closing round makes one: a move with HOLD, a request to a held domain, the RELEASE. Cycle
+// budget: each phase at most PhaseMax cycles, its wait naming what it waited for; the watchdog
+// sized from the rounds (one round more for the closing one).
 
 // Random steps until COND; the phase fails after PhaseMax cycles, naming WHAT.
 `define MIX_PHASE(COND, WHAT) \
@@ -57,7 +60,7 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
   longint t_cause;  // last test action that may start a controller step
   longint dbg_t[NUM_PD];  // last edge of each debug request
   int dd;  // the domain whose entry is denied this round (-1 none)
-  bit held_push;  // this round pushes to domains with the system target
+  bit held_push_rnd;  // this round pushes to domains with the system target
   bit free_push;  // this round pushes to domains outside the rows in play
   bit cmp_ns[NC];
   longint wake_t[NUM_WAKE];  // last change of each wake input
@@ -322,6 +325,20 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
     t_cause    = now();
   endtask
 
+  // A software request to domain d with the system target (dropped: the queue is held empty),
+  // a row domain whose target has not changed within the model's margin, asleep or held in
+  // IDLE, with no load or release due. done: it was written.
+  task held_push(int unsigned d, int md, output bit done);
+    done = 1'b0;
+    if (d >= NROWD || d == dd || !sys.act[d] || sys.tgt_now(d) < 0) return;
+    if (env.model.queued(d) + 1 >= QDEPTH || cause_soon()) return;
+    if (!(sys.st == arp_ref_sys::ST_SLEEP || sys.st == arp_ref_sys::ST_IDLE)) return;
+    $display("%t SYS MIX cycle %0d: request PD%0d %0d (held, dropped)", $realtime, now(), d, md);
+    req(d, md);
+    c_push_drop++;
+    done = 1'b1;
+  endtask
+
   task sys_check(string what);
     if (sys.quiet()) n_sys_cmp++;
     check_sys(what);
@@ -371,14 +388,9 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
           $display("%t SYS MIX cycle %0d: request PD%0d %0d (outside)", $realtime, now(), d, md);
           req(d, md);
           c_push_free++;
-        end else if (sys.act[d] && held_push && sys.tgt_now(
-                d
-            ) >= 0 && !cause_soon() &&
-                (sys.st == arp_ref_sys::ST_SLEEP || sys.st == arp_ref_sys::ST_IDLE)) begin
-          $display("%t SYS MIX cycle %0d: request PD%0d %0d (held, dropped)", $realtime, now(), d,
-                   md);
-          req(d, md);
-          c_push_drop++;
+        end else if (held_push_rnd) begin
+          bit done;
+          held_push(d, md, done);
         end
       end
     end else if (a < 40) begin
@@ -563,6 +575,53 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
     end
   endtask
 
+  // The closing round, made when the random rounds wrote no request to a domain with the system
+  // target (they do so only where a step draws one while domains are held: asleep, or IDLE after
+  // a move with HOLD): a software move with HOLD to a row that names a row domain, once it is
+  // done a request to the first held domain that may take one, some random steps, the RELEASE.
+  task round_held(int n);
+    int     r;
+    string  w;
+    bit     done;
+    longint t_w;
+    r  = $urandom_range(NUM_SYS_ROW - 1, 0);
+    dd = -1;
+    if ((masks[r] & row_doms) == 0) begin
+      masks[r][0] = 1'b1;
+      write_row(r);
+    end
+    w = $sformatf("round %0d (closing): move to row %0d, HOLD 1, a request to a held domain", n, r);
+    $display("%t SYS MIX %s", $realtime, w);
+    free_push = 1'b1;
+    sys_ctrl(1'b0, $urandom_range(1, 0), $urandom_range(NUM_SYS_ROW - 1, 0));
+    sys_cmd(r, 1'b1);
+    t_cause = now();
+    `MIX_PHASE(sys.st == arp_ref_sys::ST_IDLE && sys.quiet(), {w, ": move done"})
+    sys_check({w, ": done"});
+    done = 1'b0;
+    t_w  = now();
+    env.drv.wait_begin({w, ": a held domain that may take a request"});
+    while (!done) begin
+      for (int x = 0; x < NROWD && !done; x++) held_push(x, $urandom_range(0, 3), done);
+      if (!done && now() - t_w > PhaseMax) begin
+        env.drv.wait_end({w, ": a held domain that may take a request"});
+        wait_expired({w, ": a held domain that may take a request"}, PhaseMax, $sformatf(
+                     "controller model state %0d", sys.st));
+      end
+      if (!done) env.wait_cycles(1);
+    end
+    env.drv.wait_end({w, ": a held domain that may take a request"});
+    repeat ($urandom_range(2, 8)) step(1'b0);
+    sys_cmd(0, 1'b0, 1'b1);
+    t_cause = now();
+    `MIX_PHASE(sys.st == arp_ref_sys::ST_IDLE && sys.quiet(), {w, ": release"})
+    n_moves++;
+    settle($sformatf("round %0d settled", n));
+    sys_check($sformatf("round %0d", n));
+    env.check_status();
+    clear_evt();
+  endtask
+
   task round_sleep(int n, int r);
     logic        [31:0] en;
     logic        [31:0] src;
@@ -625,7 +684,7 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
     int unsigned nrounds;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if ($value$plusargs("rounds=%d", nrounds)) rounds = nrounds;
-    env.watchdog_cycles = 200000 + longint'(rounds) * 60000;
+    env.watchdog_cycles = 200000 + longint'(rounds + 1) * 60000;
     sys.tmr_exact       = 1'b1;
     fork
       ack_edges();
@@ -648,9 +707,9 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
     for (int r = 0; r < NUM_SYS_ROW; r++) random_row(r);
     for (int n = 0; n < rounds; n++) begin
       int r;
-      r         = $urandom_range(NUM_SYS_ROW - 1, 0);
-      dd        = -1;
-      held_push = $urandom_range(0, 1);
+      r             = $urandom_range(NUM_SYS_ROW - 1, 0);
+      dd            = -1;
+      held_push_rnd = $urandom_range(0, 1);
       env.drv.set_dev_behaviour(0, 0, $urandom_range(30, 0));
       if ($urandom_range(0, 1)) random_row(r);
       if ($urandom_range(0, 3) == 0) begin
@@ -684,6 +743,7 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
       env.check_status();
       clear_evt();
     end
+    if (c_push_drop == 0) round_held(rounds);
     // The end: every request released, every comparator off, the domains settled where the
     // models expect, the three ranges read against the models
     for (int d = 0; d < NUM_PD; d++) begin
@@ -732,6 +792,8 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
              CFG_NAME, c_push_drop, c_push_free);
     $display("SYS MIX %s: new: wake input in the request's cycle %0d, wake by the ns line %0d",
              CFG_NAME, c_same_cycle, c_ns_wake);
+    $display("SYS MIX %s: system target falls at or after the close of its transition %0d",
+             CFG_NAME, sys.n_cut_late);
     check(n_moves > 0 && n_sleeps > 0, "the run made no software move or no sleep");
     check(sys.cov_cause[arp_ref_sys::C_TIMER] > 0, "no timer match woke the system");
     check(c_above[1] + c_above[2] + c_above[3] + c_above[4] > 0,
