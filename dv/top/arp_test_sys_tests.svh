@@ -9,6 +9,7 @@
 `include "arp_test_sys_inrush.svh"
 `include "arp_test_sys_random.svh"
 `include "arp_test_sys_redeny.svh"
+`include "arp_test_sys_cut.svh"
 `include "arp_test_sys_dvfs.svh"
 `include "arp_test_sys_fault.svh"
 `include "arp_test_sys_emerg.svh"
@@ -26,6 +27,7 @@ function automatic arp_test_base create_sys_test(string name, arp_env env);
   arp_test_sys_inrush  t_inrush;
   arp_test_sys_random  t_random;
   arp_test_sys_redeny  t_redeny;
+  arp_test_sys_cut     t_cut;
   arp_test_sys_dvfs    t_dvfs;
   arp_test_sys_fault   t_fault;
   arp_test_sys_emerg   t_emerg;
@@ -63,6 +65,10 @@ function automatic arp_test_base create_sys_test(string name, arp_env env);
     "sys_redeny": begin
       t_redeny = new(env);
       return t_redeny;
+    end
+    "sys_cut": begin
+      t_cut = new(env);
+      return t_cut;
     end
     "sys_dvfs": begin
       t_dvfs = new(env);
