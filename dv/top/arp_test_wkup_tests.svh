@@ -15,6 +15,7 @@
 `include "arp_test_dbg_emerg.svh"
 `include "arp_test_dbg_cluster.svh"
 `include "arp_test_dbg_fault.svh"
+`include "arp_test_dbg_fclr.svh"
 
 // The timer or debug test named name; null for any other name.
 function automatic arp_test_base create_wkup_test(string name, arp_env env);
@@ -32,6 +33,7 @@ function automatic arp_test_base create_wkup_test(string name, arp_env env);
   arp_test_dbg_emerg     t_emerg;
   arp_test_dbg_cluster   t_cluster;
   arp_test_dbg_fault     t_fault;
+  arp_test_dbg_fclr      t_fclr;
   case (name)
     "wkup_oneshot": begin
       t_oneshot = new(env, name);
@@ -88,6 +90,10 @@ function automatic arp_test_base create_wkup_test(string name, arp_env env);
     "dbg_fault": begin
       t_fault = new(env, name);
       return t_fault;
+    end
+    "dbg_fclr": begin
+      t_fclr = new(env, name);
+      return t_fclr;
     end
     default: return null;
   endcase
