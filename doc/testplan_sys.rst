@@ -55,7 +55,16 @@ the model's load, so every step is taken at the earliest cycle of its window:
   explained by that mode as the own target, with the queue held empty and the software target
   following the settled mode (as in dynamic mode); the settled state and the expected final mode
   take the system target while it is valid; PD_STATUS's effective target is not compared while
-  one may be.
+  one may be. A system target that falls during a transition (a RELEASE, a reversed entry, a
+  load that no longer names the domain) leaves the software target at the mode before the
+  transition (the settled mode of the last cycle valid was high), kept beside the mode after it:
+  the model's fall counts as during the transition when it is dated from 30 cycles before the
+  record's first pin activity up to the cycle the record closes (the record closes before the
+  model's step of that cycle, and the model dates a load it decides for the next cycle), or,
+  for a fall the model takes after the close of a transition towards the falling target, when
+  the design's fall (up to six cycles before the model's) may precede the design's completion
+  (up to the completion lag after the close). Falls at a move's completion (every domain
+  reached) are not counted so.
 
 - drops (:doc:`units_sys_state`, "System target of a policy unit"): a deny, abort or FAULT
   drops a domain's system target until ``valid`` falls or the next ``load``, and a drop raised in
@@ -85,7 +94,8 @@ Tests
 -----
 
 Every test is listed in ``dv/tests/sys/tests.txt`` as ``top_sys_<test>_phone`` and
-``top_sys_<test>_bringup`` (the random test with ``_s1``, Bring-up also ``_s2``). ``faultdown``
+``top_sys_<test>_bringup`` (the random test with ``_s1``, Bring-up also ``_s2``; the mixed
+random test also ``top_sys_mix_random_phone_s1_r10``, 10 rounds). ``faultdown``
 is the ``fault`` test with ``+SYS_FAULT_DOWN``, ``dvfsgov`` the ``dvfsreq`` test with
 ``+SYS_DVFS_GOV`` (one bench set-up, two runs).
 
@@ -118,6 +128,13 @@ redeny       PARTIAL_BACK 1; a software move to a row of one domain (OFF), whose
              names it, MOVE_DONE and PARTIAL, one partial entry; (b) the same domain's entry is
              denied again in the return (a second drop): the return ends with it ON, the others at
              the return's row, no second return, the partial entry of the return not counted.
+cut          Domain X (the last, software mode) ON with an isolation step of 200 ticks; row 0 X
+             alone at OFF, row 1 another domain alone at ON. (a) A move to row 0, RELEASE while X's
+             entry is in its isolation step (isolation on, logic switches on, still so 20 cycles
+             after the write): X reaches OFF and comes back to ON by itself (the software target
+             is the settled mode of the last cycle valid was high, the mode before the
+             transition); (b) the same with the move replaced by a move to row 1: X back at ON;
+             (c) a move to row 0 with HOLD, done, then RELEASE: X stays OFF for 600 cycles.
 dvfs         Sensor 0 capping every DVFS domain (warm cap NUM_OPP-2, hot cap 1); at the hot cap a
              row (no power domain) moves the even DVFS domains to the top point: they stop at the
              hot cap, the odd ones (Phone) stay at 0; warm: they rise to the warm cap (the row's
@@ -398,8 +415,9 @@ wakelat, inrush).
 Random test of the three units together
 ---------------------------------------
 
-``mix_random`` (``dv/top/arp_test_sys_mix_random.svh``; ``top_sys_mix_random_phone_s1``,
-``top_sys_mix_random_bringup_s1`` and ``_s2``) runs the system power-state controller, the
+``mix_random`` (``dv/top/arp_test_sys_mix_random.svh``; ``top_sys_mix_random_phone_s1``, its
+10-round run ``top_sys_mix_random_phone_s1_r10`` (``+rounds=10``), ``top_sys_mix_random_bringup_s1``
+and ``_s2``) runs the system power-state controller, the
 wake-up timer, the debug power requests and power traffic in one run. Rows name every domain but
 the last ones (four on Phone, one on Bring-up), which run in dynamic mode with random activity and
 belong to no row and no timer mask (the power model does not follow a timer wake pulse into a
@@ -419,8 +437,13 @@ past or ahead, wake inputs, event clears of ranges 10 and 11, reads of SYS_STATU
 SYS_COUNT, SYS_EVT and IRQ_RAW, of comparator registers, DBG_REQ, DBG_ACK, DBG_EVT (either world)
 and the timestamp pair. Asleep with nothing due, after a few steps the test applies a cause that
 wakes for certain (an enabled wake input, a past value on a comparator the sources name, or the
-request withdrawn). At the end every debug request falls, every comparator is disabled, the
-domains settle where the models expect and the three ranges are read again.
+request withdrawn). A step writes a request to a domain with the system target only while
+domains are held (asleep, or IDLE after a move with HOLD), in the rounds that draw it: when the
+rounds wrote none, a closing round makes one (a software move with HOLD to a random row, given a
+row domain if it names none; once done, a request to the first held domain that may take one
+under the same guards; a few random steps; RELEASE). The rounds' random draws are those of a run
+without it. At the end every debug request falls, every comparator is disabled, the domains
+settle where the models expect and the three ranges are read again.
 
 Checks: the system model (the acknowledge at the pins against its steps, the domains at their
 rows' modes at its edges, the system registers whenever its fields are out of flux), the timer
@@ -448,8 +471,11 @@ matches from the timer model's cycle-exact prediction (``tmr_exact``, ``match_pe
 domain with its debug hold high is not reached below ON (the hold raises the effective target);
 the domain model drops a software request written while the domain has the system target; a
 transition during which the system target fell (a release, a reversed entry) may leave the
-software target at the mode the transition left (the settled mode in the cycle valid fell: the
-design returns there once the transition has completed).
+software target at the mode before the transition (the settled mode of the last cycle valid was
+high: the design returns there once the transition has completed), counted as in "How the
+reference model predicts the controller" (the domain model); the model prints a ``SYS: PDd's
+system target falls ...`` line for each fall it counts only by the close's cycle or after the
+close, and the run's total (``system target falls at or after the close of its transition``).
 
 Cover points printed by the run (``SYS MIX`` lines, beside the ``COVERAGE`` lines): the
 controller's (rows moved to, slept in and left, wake causes, partial outcomes, reversals), the
@@ -498,18 +524,111 @@ letting a move go, 1 and 2 requests, 2 wake inputs in the request's cycle).
 ``top_sys_mix_random_phone_s1`` failed, 47 s, 6,626 cycles: every model check passed (3 moves, 1
 sleep reversed by a timer match, 51 transitions checked, debug rises above the row 1 3 0 0 0, 4
 falls letting a move go, 5 requests outside the rows), but no software request reached a domain
-with the system target, which the test requires: listed in ``dv/known_failures.txt`` with that
-reason (4 rounds on Phone keep it near 50 s; more rounds or another seed were not run on the
-committed test). ``make lint`` and ``make elab`` passed on the revision before the last two guards
-(test file only since; its format checked again). Not run: the rest of the suite, the cover
+with the system target, which the test requires: then listed in ``dv/known_failures.txt`` with
+that reason, no longer (see "Known failures"); 4 rounds on Phone keep it near 50 s, and more
+rounds or another seed were not run on that test. ``make lint`` and ``make elab`` passed on the
+revision before the last two guards (test file only since; its format checked again). Not run: the rest of the suite, the cover
 check. The non-secure line woke the system alone in none of the runs, a debug rise above the
 row during an entry in none (both counted, not required).
+
+The 10-round Phone run, read from a waveform
+--------------------------------------------
+
+Run by hand with ``+rounds=10`` on the test and models of that record, seed 1 failed the domain
+model at cycle 12,652: ``PD17: transition MEM_RET->FULL_RET not explained``, the model's state
+``[mode 1 sw_tgt 1 ...]``, its system target ``@12555 1 @12557 released`` (sleep row 2 loaded at
+cycle 12,555, the reversal's load of wake row 1, which does not name PD17, at 12,557, both the
+model's dates). The run's 36,313 cycles include the 20,000-cycle settle wait of round 8, which
+then ended in the settle check (PD17 at FULL_RET, the model expecting MEM_RET). The run was
+repeated on a Phone build with the test runner's flags plus ``--trace-fst`` (a scratch build in
+the worktree's build folder, with a scratch module that opens the dump from a time given by a
+plusarg, cycles 12,200 to 13,000), and PD17's policy unit (``u_top.g_pd[17].u_policy``) and pins
+read from the dump. Cycle N below is the log's and the monitor's cycle N, whose aon_clk rising edge
+is at N x 5,000 + 2,500 ps; a flop's value "in N" is its value after that edge:
+
+- 12,554: ``sys_tgt_i`` valid 1, mode MEM_RET, load 1 (the sleep row's load); the effective
+  target MEM_RET, ``start`` 1 (the state machine idle at FULL_RET); the software target
+  (``u_queue.sw_tgt_q``) FULL_RET, the queue flushed (``q_flush`` 1).
+- 12,555: ``sys_tgt_i`` valid 0, mode ON, load 0 (the reversal, one cycle after the load: the
+  wake condition was present at the request); the state machine in ST_SEQ towards MEM_RET,
+  ``seq_req`` high. Valid was high for that one cycle, in which the transition started.
+- 12,556: ``lgcretn_o[17]`` 0 to 1, the only pin step of FULL_RET to MEM_RET (the monitor's record
+  opened and closed at its sample of cycle 12,557).
+- 12,558: the state machine IDLE, settled MEM_RET (DONE); the software target still FULL_RET (the
+  settled mode of cycle 12,554, the last with valid high).
+- 12,559: ``start`` towards FULL_RET (effective target FULL_RET, the own software target);
+  12,560 to 12,655 the transition through ON (logic switches on from 12,563, isolation off at
+  12,619 and on at 12,636, retention save at 12,637, switches off by 12,648), settled FULL_RET
+  in 12,655.
+
+Decision: the RTL follows the system target section ("a transition in progress when valid
+rises or falls completes first ... the software target is the settled mode of the last cycle in
+which valid was high: when valid falls during a transition ... that is the mode before the
+transition, so the domain returns to it"); no RTL change. The domain model was wrong, though not
+for the reason the log alone suggested (a first pin activity too late for its 30-cycle slack:
+it came two cycles after the start). It missed the fall because its reversal was dated one cycle
+after the design's (the model takes the wake condition in the step after its entry's load, the
+design in the entry's first cycle: fall at 12,557 in the model, seen by the monitor at 12,556 in
+the design) and because a record closes before the model's step of the cycle, so at the close
+(cycle 12,557, the model's time still 12,556) the fall dated 12,557 counted as after it. The
+system model now counts a fall dated up to the close's cycle, and a fall it takes after a close
+of a transition towards the falling target as possibly during it when the design's fall (up to
+six cycles earlier) may precede the design's completion (up to the completion lag after the
+close); see "How the reference model predicts the controller". Either outcome is then accepted
+for such a fall (the return and staying), since the pins do not tell on which side of the fall
+the design completed; the ``cut`` test checks the return at the pins where the fall lies
+certainly inside the transition (a RELEASE, or a move not naming the domain, in an isolation step
+of 200 ticks), and the staying where it follows a completed move.
+
+A fault planted in a scratch copy (rtl, dv and the Makefile copied into the worktree's build
+folder, built there on Bring-up through the test runner, then removed): C1, the policy unit's
+software target set to the settled mode at every DONE completion (``arp_pd_queue``, one line:
+``|| res_i.result == RES_DONE`` in the flushed or cancelled branch), so a domain whose system
+target fell during its transition keeps the transition's mode. ``cut`` failed: case (a), X not
+back at ON within its bounded wait of 30,000 cycles, with no model error (the domain model accepts
+either outcome there, as above); ``mix_random`` seed 1 passed on it.
+
+With the model change ``top_sys_mix_random_phone_s1_r10`` is in the suite: 10 rounds on seed 1.
+Its rounds draw as in the failing run (the same loads at 12,555 and 12,557), and it ends after the
+closing round in 17,184 cycles.
+
+What was run for this, through the test runner unless noted:
+
+- Phone, with the model change and the closing round (one build): ``top_sys_mix_random_phone_s1``
+  passed (125 s, 7,291 cycles; the closing round's request to PD4 at cycle 6,251; 4 moves with
+  the closing one, 1 sleep) and ``top_sys_mix_random_phone_s1_r10`` passed (235 s, 17,184 cycles;
+  the closing round's request at cycle 15,898).
+- Bring-up, on the same tree with ``dbg_fclr``: the 35 Bring-up tests of ``dv/tests/sys`` and
+  ``dv/tests/wkup`` (every one but ``cut``) passed; the mixed random seeds 1 and 2 in 13,315 and
+  11,059 cycles with the counts of the record above (their rounds made their request, so no
+  closing round). Then ``top_sys_cut_bringup`` passed (2,986 cycles) and, in the scratch copy,
+  failed on fault C1 as listed.
+- Phone, on the final tree (the model's messages added; a second build, 3,149 s on a machine at
+  a load of about 30): ``top_sys_mix_random_phone_s1`` (7,291 cycles), ``top_sys_random_phone_s1``,
+  ``sleep``, ``emerg``, ``fault``, ``moves``, ``cut`` (3,646 cycles), ``dvfs``,
+  ``top_dbg_sleep_phone`` and ``top_dbg_fclr_phone`` passed (wall times 150 s to 730 s, three to
+  six times the unloaded ones); ``top_sys_mix_random_phone_s1_r10`` and ``top_sys_inrush_phone``
+  reached the runner's wall-clock limit of 900 s and count as failed there (the 10-round run had
+  reached cycle 14,526 with no error; its log shows ``SYS: PD17's system target falls at cycle
+  12557, the cycle its record closes`` at 62,785,000 ps, the model's new count taking the fall
+  found above). The same 10-round command, run by hand on that build without the runner's
+  limit, passed (17,184 cycles, no ``%Error``; one fall counted by the close's cycle, PD17's at
+  12,557). The other Phone tests of ``dv/tests/sys`` (``partial``, ``race``, ``wakelat``,
+  ``dvfsreq``, ``faultdown``, ``nswake``, ``redeny``, ``dvfsgov``) and ``top_dbg_fault_phone``
+  passed in the same run: 20 of its 22 tests passed, the two time-outs above failed.
+- ``make lint-format`` passed (454 files). ``make lint`` and ``make elab`` were not run (no RTL
+  changed).
 
 
 Known failures
 --------------
 
 None of these tests is listed in ``dv/known_failures.txt``.
+
+Earlier, ``top_sys_mix_random_phone_s1`` was listed: its 4 rounds on seed 1 wrote no request to
+a domain with the system target, which the test requires (every model check passed). The
+closing round (see "Random test of the three units together") makes that request on every seed
+when the rounds made none; the run passes and is off the list.
 
 Earlier, ``top_sys_faultdown_bringup`` and ``_phone`` failed: a domain whose way down in a sleep
 entry ends in FAULT (its switch-off never acknowledged) went back to ON by itself after its fault
@@ -558,6 +677,13 @@ also fail unmutated; the Phone seed, which passes, was not run against a fault.
 Not covered
 -----------
 
+- The domain model accepts both software targets, the mode before and the mode after, for a
+  transition whose record closes near a fall of the system target (within the model's windows):
+  a design that kept the transition's mode there is caught by the ``cut`` test only (a fall well
+  inside an isolation step), not by the random tests. A transition whose first pin activity
+  comes more than 30 cycles after its start, with the system target falling in between, is not
+  in any test (the model's slack before the first pin activity).
+- A thermal trip, a FAULT or a deny of the domain during the transition the system target fell in.
 - The dependency raise or debug hold holding a domain above its row.
 - The thermal emergency starting during a sleep entry or exit, and the trip during system sleep
   (the trip is run during a software move only); the thermal events' interrupts as wake causes

@@ -162,6 +162,18 @@ dbg_fault          a withheld logic segment acknowledge (ACK_TIMEOUT 200): 1. so
                    acknowledge only then; the fall: OFF. 2. The request's own power-up ends in
                    FAULT: no acknowledge; the request falls; the clear: OFF, stays OFF; a new
                    request: ON and acknowledge
+dbg_fclr           D (the last) a dependency child of P (the one before), D's logic segment
+                   withholding its acknowledge (ACK_TIMEOUT 200). A. D's request: P raised, D's
+                   power-up ends in FAULT; for 600 cycles D's acknowledge low, its isolation and
+                   switch controls held, P ON at the pins; a clear with the segment still failing:
+                   D reaches OFF, the hold's power-up ends in FAULT again (acknowledge never high,
+                   P still ON for 600 cycles); the segment answers, a second clear: OFF, then ON
+                   under the hold and the acknowledge only then (D and P ON, D's clocks running,
+                   PD_STATUS ON, DBG_REQ and DBG_ACK); the fall: D at OFF. B. Software's ON of D
+                   ends in FAULT; P's request: P's acknowledge with P ON, D still in FAULT (pins
+                   held, acknowledge low) for 400 cycles; P's fall: its acknowledge within 4
+                   cycles, D still in FAULT for 200; the clear: D OFF and staying OFF. Fails
+                   unless three FAULTs were provoked
 =================  ================================================================================
 
 Cover points (``dv/cov_check.py``, each on both configurations, from the COVERAGE line every
@@ -228,7 +240,7 @@ each fault's line selected by a plusarg of its run, the copy removed afterwards)
 run with an existing test of the same area, which passed with the fault (the gap these tests
 close); every run of the new tests failed, with the first check named:
 
-====  ==============================================================  ===========================
+====  ==============================================================  ==================================
 No.   Fault (one line)                                                Test: failed by
 ====  ==============================================================  ==================================
 D5    policy unit: the debug hold not applied while the system        dbg_sleep: the child's
@@ -277,7 +289,7 @@ D11   policy unit: the debug hold not applied to a domain settled     dbg_cluste
 D10 and D11 were planted to see the power-under-the-hold check fail: it fires in D11, where the
 request stays high through the switch steps; in D10 the test drops the request at its first
 failed check, before them.
-=======
+
 Faults planted for the register model's prediction of ranges 10 and 11, in a scratch copy of the
 worktree outside the repository (one Bring-up build, each fault's line selected by a plusarg of
 its run, the copy removed afterwards; the copy without a fault selected passed ``sec_map``). Each
@@ -371,7 +383,7 @@ Specification gaps met while writing them (the tests check only what the text st
   before the hold brings it up; the tests take the policy unit's rule (a clear ends at OFF) and
   the hold's (then ON), and the power check excuses a domain that was in FAULT since the hold
   rose. A clear under a request with the switch still failing (FAULT again by the hold's own
-  power-up, by those rules) is not tested.
+  power-up, by those rules) was not tested then; ``dbg_fclr`` (A) tests it now.
 - The policy unit's abort lists what makes the effective target ON during an abortable entry (a
   child's raise, the hold falling, dynamic activity or wake) without the debug hold; its
   condition is the effective target ON, which the debug hold makes so: ``dbg_cluster`` case D
@@ -380,7 +392,11 @@ Specification gaps met while writing them (the tests check only what the text st
   section: the move stays in progress until the request lets it go); the text gives no
   time-out or partial outcome for it, and the test waits 1,500 cycles only.
 - Whether a request on a child in FAULT keeps its parents raised (``need_on_o`` in FAULT follows
-  the latched pair) is not said in the debug section; not tested.
+  the latched pair) is not said in the debug section; not tested then (``dbg_fclr`` (A) checks
+  the parent ON at the pins now, by the sentence added since). A request on the parent of a
+  domain in FAULT (``dbg_fclr`` (B)): the section gives the parent's hold and acknowledge; what
+  the parent does after its request falls while its child is still in FAULT (the child's need
+  for ON in FAULT) it does not give, and the test leaves it to the power model.
 
 The debug section now states each of these (after the runs above): an acknowledged domain does not
 enter FAULT (the hold keeps its target ON; only the emergency takes it down, lowering the
@@ -411,3 +427,17 @@ Not run: ``dv/cov_check.py`` over the whole suite and the test command. The syst
 controller's interplay with the timer (timer matches as system wake sources) is not tested here
 (the system target and sleep rows are, with the debug requests, in ``dbg_sleep``), and a timer wake pulse into a domain in dynamic mode is not modelled by the power
 model (no test programs a timer mask with a dynamic-mode domain).
+
+``dbg_fclr`` (a fault clear under the request with the switch still failing, a request on the
+parent of a domain in FAULT), through the test runner: ``top_dbg_fclr_bringup`` passed (3,592
+aon_clk cycles; three FAULTs of D, the FAULT-entered-under-the-hold and fault-cleared-under-the-
+hold cover points 2 and 2) in the run of every Bring-up test of ``dv/tests/sys`` and
+``dv/tests/wkup`` (35 of 35 passed), and ``top_dbg_fclr_phone`` passed (3,876 cycles, the same
+counts) beside ``top_dbg_sleep_phone`` (passed) and ``top_dbg_fault_phone`` (passed). No fault
+was planted for it.
+Still not tested: a software request to a full queue of a domain under the debug hold (it stalls
+the APB port like any full queue, which the random tests avoid); the timestamp's carry reached by
+counting (``wkup_carry`` and the security tests force the counter and its pipeline register,
+``u_wkup.lo_q``, ``hi_q`` and ``lo_p_q``, from the test bench: the force names the design's flops
+and their relation, so the carry from a count that started at reset, about 2^32 cycles, is run by
+no test).
