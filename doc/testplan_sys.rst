@@ -527,9 +527,9 @@ falls letting a move go, 5 requests outside the rows), but no software request r
 with the system target, which the test requires: then listed in ``dv/known_failures.txt`` with
 that reason, no longer (see "Known failures"); 4 rounds on Phone keep it near 50 s, and more
 rounds or another seed were not run on that test. ``make lint`` and ``make elab`` passed on the
-revision before the last two guards (test file only since; its format checked again). Not run: the rest of the suite, the cover
-check. The non-secure line woke the system alone in none of the runs, a debug rise above the
-row during an entry in none (both counted, not required).
+revision before the last two guards (test file only since; its format checked again). Not
+run: the rest of the suite, the cover check. The non-secure line woke the system alone in none
+of the runs, a debug rise above the row during an entry in none (both counted, not required).
 
 The 10-round Phone run, read from a waveform
 --------------------------------------------
