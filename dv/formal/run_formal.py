@@ -27,7 +27,7 @@ FV = ROOT / "dv" / "formal"
 BUILD = ROOT / "build" / "formal"
 RESULTS = BUILD / "results.txt"
 TASK_TIMEOUT_S = 900
-JOBS = 4
+JOBS = max(1, min(4, len(os.sched_getaffinity(0))))  # proofs at once: the CPUs it may use
 
 
 def tasks_of(sby):
