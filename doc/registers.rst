@@ -230,6 +230,8 @@ range belongs to its own attribute bit (SEC_WKUP_NS bit j, at 0x014 of the secur
 secure, frozen by the lock), the timestamp words are public; the debug range's registers are
 split, field d (or the block of domain d) belonging to PD d.
 
+The statistics range (12, 0x5000, ``arp_stats_class``) is specified in :doc:`units_stats`.
+
 The maps, reset values and access classes of the PLL, DVFS, thermal, AVS and governor ranges are
 in :doc:`units_pll_dvfs_thermal` ("Registers"), those of the energy ranges in :doc:`units_energy`
 and that of the cluster range in :doc:`uarch_cluster` ("Registers"). The AVS and governor ranges
