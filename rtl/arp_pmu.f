@@ -10,6 +10,7 @@ rtl/common/arp_async_fifo.sv
 rtl/common/arp_clk_gate.sv
 rtl/common/arp_clk_mux.sv
 rtl/common/arp_sub_rsp.sv
+rtl/common/arp_ram_sp.sv
 rtl/pll/arp_pll_fsm.sv
 rtl/pll/arp_pll_mgr.sv
 rtl/pll/arp_pll_regs.sv
@@ -72,4 +73,10 @@ rtl/wkup/arp_wkup_regs.sv
 rtl/sys/arp_sys_regs.sv
 rtl/sys/arp_sys_state.sv
 rtl/dbg/arp_dbg.sv
+rtl/stats/arp_stats_pkg.sv
+rtl/stats/arp_stats_pend.sv
+rtl/stats/arp_stats_sched.sv
+rtl/stats/arp_stats_flush.sv
+rtl/stats/arp_stats_regs.sv
+rtl/stats/arp_stats.sv
 rtl/top/arp_pmu_top.sv

@@ -222,9 +222,10 @@ package arp_reg_pkg;
 
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
   // whole; a unit sets its bit and adds its class function to arp_unit_class. Ranges 0 to 11 are
-  // served; the statistics, trace and clock monitor ranges (12 to 14) set their bits when their
-  // units are served.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 15'b000_1111_1111_1111;
+  // served, and the statistics range (12); the trace and clock monitor ranges (13 and 14) set
+  // their bits when their units are served.
+  localparam logic [NUM_RANGE-1:0] REG_RANGE_STATS_BIT = NUM_RANGE'(1) << RANGE_STATS;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 15'b000_1111_1111_1111 | REG_RANGE_STATS_BIT;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -411,6 +412,23 @@ package arp_reg_pkg;
   localparam int unsigned EB_EVT_LOWERED = 0;
   localparam int unsigned EB_EVT_FLOOR = 1;
   localparam int unsigned EB_EVT_RAISED = 2;
+
+  // Statistics range: power domain d's block at ST_D_STRIDE * d (offsets below 0x200), the
+  // globals at 0x300.
+  localparam logic [SUB_ADDR_W-1:0] ST_D_STRIDE = 10'h010;
+  localparam logic [3:0] ST_SEL = 4'h0;  // RW  [3:0] counter index
+  localparam logic [3:0] ST_LO = 4'h4;  // RO  selected counter [31:0]; a read takes the snapshot
+  localparam logic [3:0] ST_HI = 4'h8;  // RO  [15:0] snapshot of [47:32], [31] saturated
+  localparam logic [3:0] ST_CMD = 4'hC;  // CMD [0] 1: clear the domain's counters
+  localparam logic [SUB_ADDR_W-1:0] STATS_CTRL = 10'h300;  // RW  [0] enable, [1] freeze
+  localparam logic [SUB_ADDR_W-1:0] STATS_CMD = 10'h304;  // CMD [0] 1: clear every domain
+  localparam logic [SUB_ADDR_W-1:0] STATS_STATUS = 10'h308;  // RO  [0] walk done, [1] counting
+  localparam int unsigned ST_SEL_W = 4;
+  localparam int unsigned ST_HI_SAT = 31;
+  localparam int unsigned STATS_CTRL_EN = 0;
+  localparam int unsigned STATS_CTRL_FRZ = 1;
+  localparam int unsigned STATS_ST_INIT = 0;
+  localparam int unsigned STATS_ST_CNT = 1;
 
   // Wake-up timer range: timestamp words, then comparator j at WK_J_BASE + WK_J_STRIDE * j.
   localparam logic [SUB_ADDR_W-1:0] WK_TS_LO = 10'h000;  // RO  timestamp [31:0], secure snapshot
@@ -771,6 +789,25 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  // Statistics range: a domain's block below 0x200, the globals at 0x300.
+  function automatic arp_reg_class_e arp_stats_class(logic [SUB_ADDR_W-1:0] a, int unsigned num_pd);
+    if (a[9] == 1'b0) begin
+      if (32'(a[8:4]) >= num_pd) return RC_UNMAPPED;
+      unique case (a[3:0])
+        ST_SEL:       return RC_RW;
+        ST_LO, ST_HI: return RC_RO;
+        ST_CMD:       return RC_CMD;
+        default:      return RC_UNMAPPED;
+      endcase
+    end
+    unique case (a)
+      STATS_CTRL:   return RC_RW;
+      STATS_CMD:    return RC_CMD;
+      STATS_STATUS: return RC_RO;
+      default:      return RC_UNMAPPED;
+    endcase
+  endfunction
+
   function automatic arp_reg_class_e arp_sec_class(logic [SUB_ADDR_W-1:0] a);
     unique case (a)
       SEC_CTRL, SEC_LOCK, SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS, SEC_WKUP_NS: return RC_RW;
@@ -796,6 +833,7 @@ package arp_reg_pkg;
       RANGE_WKUP:    return arp_wkup_class(a, cfg.num_wkup);
       RANGE_SYS:     return arp_sys_class(a, cfg.num_pd, cfg.num_sys_row);
       RANGE_DBG:     return arp_dbg_class(a);
+      RANGE_STATS:   return arp_stats_class(a, cfg.num_pd);
       default:       return RC_UNMAPPED;
     endcase
   endfunction
@@ -943,6 +981,11 @@ package arp_reg_pkg;
       end
       // Debug requests: bit d of every register belongs to power domain d
       RANGE_DBG:     return arp_res(RES_SPLIT_PD, 0);
+      // Statistics: power domain d's block; the globals are secure only
+      RANGE_STATS: begin
+        if (a[9] == 1'b0) return arp_res(RES_PD, 32'(a[8:4]));
+        return arp_res(RES_SECURE, 0);
+      end
       default:       return arp_res(RES_SECURE, 0);  // thermal, security and system ranges
     endcase
   endfunction

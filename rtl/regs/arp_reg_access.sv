@@ -194,6 +194,8 @@ module arp_reg_access
     end
     // Energy counters: power domain d's block
     if (rng[RANGE_ENERGY]) res_ns = f_pick_pd(pd_ns, off[9:5]);
+    // Statistics: power domain d's block at 0x10 d below 0x200; the globals are secure only
+    if (rng[RANGE_STATS]) res_ns = !off[9] && f_pick_pd(pd_ns, off[8:4]);
     // Cluster c's block at 0x20 c: the attribute of its cluster domain, which the unit reports;
     // CL_CTRL names that domain in its own field
     if (rng[RANGE_CLUSTER]) begin

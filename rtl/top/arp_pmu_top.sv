@@ -591,7 +591,7 @@ module arp_pmu_top
   // Unit ranges no unit serves at the top level: no unit answers (a unit that sets its
   // REG_RANGES_MAPPED bit connects its element instead; the register block serves the
   // security range itself). The cluster range and the wake-up timer report instance attributes
-  // (below). The units of ranges 9 to 11 answer into unit_rsp, passed on only while their range
+  // (below). The units of ranges 9 to 12 answer into unit_rsp, passed on only while their range
   // is served.
   for (genvar r = 0; r < NUM_RANGE; r++) begin : g_range_tie
     if (r >= RANGE_SYS) begin : g_late
@@ -1413,6 +1413,20 @@ module arp_pmu_top
       .pd_sts_i   (pd_sts),
       .hold_o     (dbg_hold),
       .emerg_off_i(emg_pd.off[NUM_PD-1:0])
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Statistics unit (range 12): every policy unit's status and result pulses
+  // ----------------------------------------------------------------------------------------------
+  arp_stats #(
+      .NUM_PD(NUM_PD)
+  ) u_stats (
+      .aon_clk_i (aon_clk_i),
+      .aon_rst_ni(aon_rst_n),
+      .sub_req_i (sub_req[RANGE_STATS]),
+      .sub_rsp_o (unit_rsp[RANGE_STATS]),
+      .pd_sts_i  (pd_sts),
+      .pd_evt_i  (pd_evt)
   );
 
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
