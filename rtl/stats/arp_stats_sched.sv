@@ -123,18 +123,9 @@ module arp_stats_sched
   // ----------------------------------------------------------------------------------------------
   // Assertions
   // ----------------------------------------------------------------------------------------------
-`ifdef ARP_CHECKERS
-  logic rd_prev_q;  // a read strobe in the previous cycle
-
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) rd_prev_q <= 1'b0;
-    else rd_prev_q <= rd_lo_i;
-  end
-
   // Reads of ST_LO are at least two cycles apart (the register block issues one every four
   // cycles at most): the bound of the pending counters relies on it
-  `ARP_ASSERT_EXPR(a_rd_gap, !(rd_lo_i && rd_prev_q), aon_clk_i, aon_rst_ni)
-`endif
+  `ARP_ASSERT(a_rd_gap, rd_lo_i |=> !rd_lo_i, aon_clk_i, aon_rst_ni)
   // One access a cycle: the walk alone, the read, the write and the issue exclusive
   `ARP_ASSERT_EXPR(a_one_access, `ARP_ONEHOT0({!init_q, wr_fire, issue, rd_ram}), aon_clk_i,
                    aon_rst_ni)
