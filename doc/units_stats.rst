@@ -256,23 +256,28 @@ in flight; (4) a flush issue (a read). The flush of one domain is a pipeline of 
    P[d] restarts       RES high bits, flags -> A1   (509 bits)                 while a read takes
                                                                                the port
 
-Issue: in a cycle with the pipeline empty (no flush in ADD, INC or WR), ``INIT`` and ``EN`` set
-and no read taking the port, the flush of domain Q is issued and Q moves to Q + 1 (0 after
-NUM_PD - 1): round robin, one domain after the other, whatever their pending counts. Hazard rule:
-a flush issues only into an empty pipeline, so its RAM read always follows the previous flush's
-write, a domain is never flushed twice in flight, and no flush result is forwarded. The adds
+Issue: in a cycle with the pipeline empty (no flush in ADD, INC or WR) and ``INIT`` set, the
+round-robin domain Q is issued when it has a pending count other than zero and no read takes the
+port, and passed over (no RAM access, whatever the reads) when it has none; in both cases Q moves
+to Q + 1 (0 after NUM_PD - 1). So the unit makes no RAM access while it counts nothing (after
+reset, while disabled or frozen, once the pending counts are flushed) but the walk and the reads.
+Hazard rule: a flush issues only into an empty pipeline, so its RAM read always follows the
+previous flush's write, a domain is never flushed twice in flight, and no flush result is
+forwarded. The adds
 never exceed 32 bits in a cycle: a RES counter's low 32 bits add the pending count in ADD, its
 high 16 bits add the carry in INC; its saturation is seen in ADD as the carry with the high bits
 all ones (or the flag already set), so the flush writes MAX with the flag.
 
 Counter bound. With reads at least two cycles apart (the register block issues one every four
-cycles at most; an assertion of the unit checks two), a flush takes at most six cycles from its
-issue to the next issue (a read delaying the issue, ADD, INC, a read delaying the write, the
-write), so a domain is issued at least once every 6 NUM_PD counted cycles and a pending counter
-holds at most 6 NUM_PD. A SymbiYosys proof (``dv/formal/fv_stats_pend``, Bring-up size) shows
-that no pending counter ever increments at its maximum, under any read, clear, freeze, enable
-and status traffic allowed by the two-cycle rule; the same properties are concurrent SVA run in
-a Verilator bench (``fv_stats_pend_s1``, ``_s2``).
+cycles at most; an assertion of the unit checks two), a step of the round robin takes at most six
+cycles (a flush: a read delaying the issue, ADD, INC, a read delaying the write, the write; a
+domain passed over: one cycle), so a domain takes a step at least once every 6 NUM_PD cycles and
+a pending counter holds at most 6 NUM_PD. A SymbiYosys proof (``dv/formal/fv_stats_pend``) shows
+that no pending counter ever increments at its maximum and none exceeds 6 NUM_PD, under any read,
+clear, counting and status traffic allowed by the two-cycle rule, at 3 domains (Bring-up), 1 and
+24 (Phone); a bounded cover reaches a pending count of exactly 6 NUM_PD at 3 domains, so the bound
+is tight. The same properties are concurrent SVA run in a Verilator bench (``fv_stats_pend_s1``,
+``_s2``), whose adversarial reader drives a counter to the bound.
 
 Clear and a flush in flight. A clear of d sets ``P[d]`` to zero and the domain's clear request
 ``Z[d]``; the next flush issue of d takes ``Z[d]`` into FZ (and clears it, unless a clear comes

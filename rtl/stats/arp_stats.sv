@@ -120,7 +120,9 @@ module arp_stats
   // Flush schedule and RAM port
   // ----------------------------------------------------------------------------------------------
   logic                 issue;
+  logic                 step;
   logic [ PD_IDX_W-1:0] issue_dom;
+  logic [   NUM_PD-1:0] pend_nz;  // a domain has pending counts
   logic                 st_add;
   logic                 st_inc;
   logic                 st_wr;
@@ -137,11 +139,12 @@ module arp_stats
   ) u_sched (
       .aon_clk_i  (aon_clk_i),
       .aon_rst_ni (aon_rst_ni),
-      .en_i       (en),
+      .pend_nz_i  (pend_nz),
       .rd_lo_i    (rd_lo),
       .rd_dom_i   (rd_dom),
       .init_o     (init),
       .issue_o    (issue),
+      .step_o     (step),
       .issue_dom_o(issue_dom),
       .st_add_o   (st_add),
       .st_inc_o   (st_inc),
@@ -178,7 +181,8 @@ module arp_stats
   logic [NUM_PD-1:0]                             ovf;
 
   for (genvar d = 0; d < NUM_PD; d++) begin : g_pd
-    assign take[d] = issue && (32'(issue_dom) == d);
+    assign take[d]    = issue && (32'(issue_dom) == d);
+    assign pend_nz[d] = (pend[d] != '0);
 
     arp_stats_pend #(
         .PEND_W(PEND_W)
@@ -279,6 +283,7 @@ module arp_stats
 
   `ARP_COVER(c_rd_fl_inc, dc_valid && init && st_inc && (fl_dom == dc_dom), aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_rd_fl_wr, dc_valid && init && st_wr && (fl_dom == dc_dom), aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_pass_over, step && !issue, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_clr_fl, (st_add || st_inc || st_wr) && clr_fl, aon_clk_i, aon_rst_ni)
 
   // Status fields the unit does not count

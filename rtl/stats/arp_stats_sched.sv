@@ -4,10 +4,13 @@
 //            of ST_LO (rd_lo_i, in its own cycle), the write of the flush in flight, a flush issue.
 //            A flush is a read-modify-write of one domain's word in four stages: ISSUE (RAM read;
 //            the domain's pending counts are taken), ADD, INC, WR (RAM write; held while a read
-//            takes the port). A flush issues, while enabled, only into an empty pipeline, so a
-//            domain is never flushed twice in flight; domains are issued in round-robin order.
-// Latency  : a flush takes at least four cycles from its issue to the next issue, at most six
-//            when reads are at least two cycles apart (a read can delay the issue and the write).
+//            takes the port). With the pipeline empty, the round-robin domain is issued if it has
+//            pending counts and no read takes the port, and passed over (no RAM access) if it has
+//            none; so a flush issues only into an empty pipeline and a domain is never flushed
+//            twice in flight.
+// Latency  : a flush takes at least four cycles from its issue to the next step of the round
+//            robin, at most six when reads are at least two cycles apart (a read can delay the
+//            issue and the write); a domain passed over takes one cycle.
 // Handshake: none; rd_lo_i is a one-cycle strobe, at least two cycles from the one before.
 module arp_stats_sched
   import arp_pkg::*;
@@ -18,15 +21,16 @@ module arp_stats_sched
     // Always-on clock and reset
     input  logic                aon_clk_i,
     input  logic                aon_rst_ni,
-    // Enable (STATS_CTRL.EN), a read of ST_LO in this cycle and its domain
-    input  logic                en_i,
+    // Domains with pending counts, a read of ST_LO in this cycle and its domain
+    input  logic [  NUM_PD-1:0] pend_nz_i,
     input  logic                rd_lo_i,
     input  logic [PD_IDX_W-1:0] rd_dom_i,
     // Clear walk done
     output logic                init_o,
-    // Flush: issue of domain issue_dom_o in this cycle; the stages of the flush in flight and
-    // its domain
+    // Round robin: issue of domain issue_dom_o in this cycle, or the domain passed over (a step
+    // without issue); the stages of the flush in flight and its domain
     output logic                issue_o,
+    output logic                step_o,
     output logic [PD_IDX_W-1:0] issue_dom_o,
     output logic                st_add_o,
     output logic                st_inc_o,
@@ -63,15 +67,23 @@ module arp_stats_sched
   logic   [PD_IDX_W-1:0] q_q;  // next domain to issue (round robin)
   logic   [PD_IDX_W-1:0] fd_q;  // domain of the flush in flight
   logic                  rd_ram;  // a read takes the port
+  logic                  q_nz;  // the round-robin domain has pending counts
+  logic                  step;  // the round robin moves on: an issue, or the domain passed over
   logic                  issue;
   logic                  wr_fire;
 
   // ----------------------------------------------------------------------------------------------
   // Port priority: walk, read, write, issue
   // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_q_nz
+    q_nz = 1'b0;
+    for (int unsigned d = 0; d < NUM_PD; d++) q_nz = q_nz || (pend_nz_i[d] && (32'(q_q) == d));
+  end
+
   assign rd_ram  = init_q && rd_lo_i;
   assign wr_fire = (st_q == FL_WR) && !rd_ram;
-  assign issue   = init_q && en_i && (st_q == FL_IDLE) && !rd_ram;
+  assign issue   = init_q && (st_q == FL_IDLE) && q_nz && !rd_ram;
+  assign step    = issue || (init_q && (st_q == FL_IDLE) && !q_nz);
 
   always_comb begin : p_fsm
     st_d = st_q;
@@ -96,10 +108,8 @@ module arp_stats_sched
         init_q <= (wk_q == LAST_PD);
       end
       st_q <= st_d;
-      if (issue) begin
-        fd_q <= q_q;
-        q_q  <= (q_q == LAST_PD) ? '0 : (q_q + 1'b1);
-      end
+      if (issue) fd_q <= q_q;
+      if (step) q_q <= (q_q == LAST_PD) ? '0 : (q_q + 1'b1);
     end
   end
 
@@ -114,6 +124,7 @@ module arp_stats_sched
 
   assign init_o      = init_q;
   assign issue_o     = issue;
+  assign step_o      = step;
   assign issue_dom_o = q_q;
   assign st_add_o    = (st_q == FL_ADD);
   assign st_inc_o    = (st_q == FL_INC);
@@ -137,6 +148,6 @@ module arp_stats_sched
   `ARP_ASSERT_KNOWN(a_known_port, {ram_req_o, ram_we_o, ram_addr_o, issue_o}, aon_clk_i, aon_rst_ni)
 
   `ARP_COVER(c_wr_held, (st_q == FL_WR) && rd_ram, aon_clk_i, aon_rst_ni)
-  `ARP_COVER(c_issue_held, init_q && en_i && (st_q == FL_IDLE) && rd_ram, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_issue_held, init_q && q_nz && (st_q == FL_IDLE) && rd_ram, aon_clk_i, aon_rst_ni)
 
 endmodule
