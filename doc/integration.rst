@@ -84,6 +84,8 @@ dbg_pwrup_ack_o        out  NUM_PD                   aon           0       debug
 
 Multi-dimensional ports are packed, outer index first (``dev_qreqn_o[d][s]``).
 
+Trace buffer: no port of its own; its RAM is the macro ``fakeram7_128x64`` (:doc:`units_trace`).
+
 Security split: ``pprot_i[1]`` of each transfer is the world of the access (0 secure, 1
 non-secure) and must be driven by the interconnect from the requester's security state;
 ``pprot_i[0]`` and ``pprot_i[2]`` are not used. ``irq_s_o`` carries the secure interrupt bank and

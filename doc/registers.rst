@@ -248,6 +248,9 @@ its response is not used. Until a unit's register file is wired at the top level
 is clear. The AVS and governor ranges (4 and 5) are served, and the test bench's register model
 decodes them (its ``has_avs`` and ``has_gov`` set).
 
+Range 13 (0x5400, ``RANGE_TRACE``, class function ``arp_trace_class``) is the transition trace
+buffer, secure only, with interrupt source 25 TRACE: :doc:`units_trace`.
+
 A unit joins the map by setting its range's ``REG_RANGES_MAPPED`` bit, adding its class function
 to ``arp_unit_class`` (with any configuration size it needs added to ``arp_reg_cfg_t``, which the
 top level fills from its parameters), and connecting its element of ``arp_regs``'s ``sub_req_o``
