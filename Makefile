@@ -5,6 +5,10 @@ CONFIGS   := phone bringup
 BUILD     := build
 SV_FILES   = $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh' 'dv/*.sv' 'dv/*.svh' 2>/dev/null)
 ASAP7_SEQ_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+# RAM macros: the project's simulation models (lint and simulation) and the macros' Liberty views
+# (elaboration, where each macro is a black box)
+RAM_MODELS    := dv/models/fakeram7_128x64.sv
+RAM_LIBS      ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_128x64.lib
 
 .PHONY: all lint test elab synth tools lint-verilator lint-slang lint-format lint-sw clean
 .PHONY: mutants
@@ -35,14 +39,14 @@ lint: tools lint-verilator lint-slang lint-format lint-sw
 lint-verilator:
 	@for c in $(CONFIGS); do \
 	  echo "verilator -Wall: arp_pmu_$$c"; \
-	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/arp_pmu_$$c.f \
+	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/arp_pmu_$$c.f $(RAM_MODELS) \
 	    --top-module arp_pmu_$$c || exit 1; done
 
 lint-slang:
 	@mkdir -p $(BUILD)/lint
 	@for c in $(CONFIGS); do \
 	  echo "slang: arp_pmu_$$c"; \
-	  slang -f rtl/arp_pmu_$$c.f --top arp_pmu_$$c > $(BUILD)/lint/slang_$$c.log 2>&1; \
+	  slang -f rtl/arp_pmu_$$c.f $(RAM_MODELS) --top arp_pmu_$$c > $(BUILD)/lint/slang_$$c.log 2>&1; \
 	  rc=$$?; cat $(BUILD)/lint/slang_$$c.log; \
 	  [ $$rc -eq 0 ] || exit 1; \
 	  ! grep -q "warning:" $(BUILD)/lint/slang_$$c.log || { echo "slang warnings"; exit 1; }; \
@@ -75,21 +79,29 @@ test: tools
 
 # ---------------------------------------------------------------------------------------------
 # elab: Yosys reads each configuration through slang; fails on any latch, combinational loop,
-# undriven or multiply driven net
+# undriven or multiply driven net. The RAM macros are black boxes from their Liberty views, and
+# each configuration must hold its number of macro tiles (the trace buffer's: Phone 1,024 x 64 in
+# eight, Bring-up 128 x 64 in one)
 # ---------------------------------------------------------------------------------------------
+RAM_TILES_phone   := 8
+RAM_TILES_bringup := 1
 elab: tools
 	@[ -f "$(ASAP7_SEQ_LIB)" ] || { echo "missing ASAP7 Liberty: $(ASAP7_SEQ_LIB)"; exit 1; }
+	@for f in $(RAM_LIBS); do [ -f "$$f" ] || { echo "missing RAM macro Liberty: $$f"; exit 1; }; done
 	@mkdir -p $(BUILD)/elab
 	@for c in $(CONFIGS); do \
 	  echo "yosys elab: arp_pmu_$$c"; \
+	  tiles=$(RAM_TILES_bringup); [ $$c = phone ] && tiles=$(RAM_TILES_phone); \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_$$c.log -p " \
 	    read_liberty -lib $(ASAP7_SEQ_LIB); \
+	    $(foreach f,$(RAM_LIBS),read_liberty -lib $(f);) \
 	    read_slang -D SYNTHESIS -f rtl/arp_pmu_$$c.f --top arp_pmu_$$c; \
 	    hierarchy -check -top arp_pmu_$$c; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    select -assert-count $$tiles t:fakeram7_128x64; \
 	    check -assert" || { echo "elab failed: see $(BUILD)/elab/elab_$$c.log"; exit 1; }; \
 	done
-	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
+	@echo "elab: no latch, combinational loop, undriven or multiply driven net; RAM macros black boxes"
 
 # ---------------------------------------------------------------------------------------------
 # synth (outside the per-landing checks): the OpenROAD flow synthesizes one configuration for
@@ -202,7 +214,7 @@ gate:
 	@[ -f $(GATE_NETLIST) ] || { echo "missing netlist $(GATE_NETLIST)"; exit 1; }
 	@echo "gate-level simulation: $(GATE_NETLIST) (log $(GATE_DIR)/sim.log)"
 	@iverilog -g2012 -o $(GATE_DIR)/arp_gate_tb.vvp -s arp_gate_tb dv/gate/arp_gate_tb.sv \
-	  $(GATE_NETLIST) $(ASAP7_CELLS) > $(GATE_DIR)/compile.log 2>&1 || \
+	  $(GATE_NETLIST) $(ASAP7_CELLS) $(RAM_MODELS) > $(GATE_DIR)/compile.log 2>&1 || \
 	  { tail -20 $(GATE_DIR)/compile.log; echo "gate: compile failed"; exit 1; }
 	@timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/arp_gate_tb.vvp > $(GATE_DIR)/sim.log 2>&1; \
 	  grep "^arp_gate_tb:" $(GATE_DIR)/sim.log; \

@@ -124,8 +124,8 @@ Bits        Field
 [1:0]       FROM: PD_STATUS settled mode (cur_mode) in cycle t - 1 (``arp_mode_e``)
 [3:2]       TO: the open transition's target; OFF for a clear end
 [6:4]       RESULT (``arp_result_e``): 1 DONE, 2 DENIED, 3 FAULT, 4 ABORTED
-[9:7]       CAUSE (``arp_pd_cause_e``): PD_STATUS cause in cycle t; 0 (software) for a clear
-            end
+[9:7]       CAUSE (``arp_pd_cause_e``): the policy unit's status ``cause`` in cycle t
+            (below; not a PD_STATUS field); 0 (software) for a clear end
 [10]        CLEAR: a clear end
 [13:11]     ABORT_STAGE: PD_STATUS abort stage in cycle t when RESULT is ABORTED, else 0
 [16:14]     FAULT_CODE: PD_STATUS fault code in cycle t when RESULT is FAULT, else 0

@@ -10,6 +10,7 @@ rtl/common/arp_async_fifo.sv
 rtl/common/arp_clk_gate.sv
 rtl/common/arp_clk_mux.sv
 rtl/common/arp_sub_rsp.sv
+rtl/common/arp_ram_sp.sv
 rtl/pll/arp_pll_fsm.sv
 rtl/pll/arp_pll_mgr.sv
 rtl/pll/arp_pll_regs.sv
@@ -72,4 +73,10 @@ rtl/wkup/arp_wkup_regs.sv
 rtl/sys/arp_sys_regs.sv
 rtl/sys/arp_sys_state.sv
 rtl/dbg/arp_dbg.sv
+rtl/trace/arp_trace_pkg.sv
+rtl/trace/arp_trace_src.sv
+rtl/trace/arp_trace_arb.sv
+rtl/trace/arp_trace_buf.sv
+rtl/trace/arp_trace_regs.sv
+rtl/trace/arp_trace.sv
 rtl/top/arp_pmu_top.sv

@@ -29,7 +29,7 @@ static int secure_view(const arp_pmu_t *pmu) {
 
 /* Interrupt bits of the instance's bank */
 static uint32_t irq_bank_mask(const arp_pmu_t *pmu) {
-  return secure_view(pmu) ? ARP_IRQ_ALL : ARP_IRQ_NS_SOURCES;
+  return secure_view(pmu) ? (ARP_IRQ_ALL | ARP_IRQ_TRACE) : ARP_IRQ_NS_SOURCES;
 }
 
 int arp_pmu_init(arp_pmu_t *pmu) {
@@ -700,6 +700,163 @@ int arp_pmu_wkup_events(arp_pmu_t *pmu, unsigned j, uint32_t *evt) {
   rc = rd(pmu, ARP_WK_ADDR(j, ARP_WK_EVT), evt);
   if ((rc == ARP_PMU_OK) && (*evt != 0u)) {
     rc = wr(pmu, ARP_WK_ADDR(j, ARP_WK_EVT), *evt);
+  }
+  return rc;
+}
+
+/* ---------------------------------------------------------------------------------------------
+ * Transition trace buffer (secure view only)
+ * ------------------------------------------------------------------------------------------- */
+int arp_pmu_trace_start(arp_pmu_t *pmu, uint32_t type_en, uint32_t pd_mask, int stop_when_full,
+                        uint32_t trig_types, uint32_t trig_post) {
+  uint32_t ctrl;
+  int      rc;
+
+  if (!pmu_ok(pmu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  if (((type_en | trig_types) & ~ARP_TR_TYPES_ALL) != 0u || (trig_post > 0xFFFFu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  /* Capture off while the configuration changes, then a restart: pointers, flags, lost count
+   * and trigger state from zero, the pending records dropped */
+  rc = wr(pmu, ARP_TRACE_ADDR(ARP_TR_CTRL), 0u);
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_TRACE_ADDR(ARP_TR_TYPE_EN), type_en);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_TRACE_ADDR(ARP_TR_PD_MASK), pd_mask);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_TRACE_ADDR(ARP_TR_TRIG_TYPES), trig_types);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_TRACE_ADDR(ARP_TR_TRIG_POST), trig_post);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_TRACE_ADDR(ARP_TR_CMD), ARP_TR_CMD_RESTART);
+  }
+  ctrl = ARP_TR_CTRL_EN | ((stop_when_full != 0) ? ARP_TR_CTRL_STOP : 0u) |
+         ((trig_types != 0u) ? ARP_TR_CTRL_TRIG_EN : 0u);
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_TRACE_ADDR(ARP_TR_CTRL), ctrl);
+  }
+  return rc;
+}
+
+int arp_pmu_trace_stop(arp_pmu_t *pmu) {
+  if (!pmu_ok(pmu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  return wr(pmu, ARP_TRACE_ADDR(ARP_TR_CTRL), 0u);
+}
+
+int arp_pmu_trace_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *lost, uint32_t *trig_pos) {
+  int rc;
+
+  if (!pmu_ok(pmu) || (status == NULL) || (lost == NULL) || (trig_pos == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  rc = rd(pmu, ARP_TRACE_ADDR(ARP_TR_STATUS), status);
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_TRACE_ADDR(ARP_TR_LOST), lost);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_TRACE_ADDR(ARP_TR_TRIG_POS), trig_pos);
+  }
+  return rc;
+}
+
+int arp_pmu_trace_read(arp_pmu_t *pmu, unsigned first, unsigned n, uint64_t *recs) {
+  uint32_t info = 0u;
+  uint32_t lo = 0u;
+  uint32_t hi = 0u;
+  unsigned i;
+  int      rc;
+
+  if (!pmu_ok(pmu) || ((recs == NULL) && (n != 0u))) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  rc = rd(pmu, ARP_TRACE_ADDR(ARP_TR_INFO), &info);
+  if ((rc == ARP_PMU_OK) && (first >= ARP_TR_INFO_DEPTH(info))) {
+    rc = ARP_PMU_ERR_ARG;
+  }
+  /* Each TR_DATA_HI read moves the pointer on, modulo the depth, and fetches the next record */
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_TRACE_ADDR(ARP_TR_RPTR), first);
+  }
+  for (i = 0u; (rc == ARP_PMU_OK) && (i < n); i++) {
+    rc = rd(pmu, ARP_TRACE_ADDR(ARP_TR_DATA_LO), &lo);
+    if (rc == ARP_PMU_OK) {
+      rc = rd(pmu, ARP_TRACE_ADDR(ARP_TR_DATA_HI), &hi);
+    }
+    if (rc == ARP_PMU_OK) {
+      recs[i] = ((uint64_t)hi << 32) | (uint64_t)lo;
+    }
+  }
+  return rc;
+}
+
+int arp_pmu_trace_read_all(arp_pmu_t *pmu, uint64_t *recs, unsigned max, unsigned *n) {
+  uint32_t info = 0u;
+  uint32_t st = 0u;
+  unsigned depth;
+  unsigned wptr;
+  unsigned first;
+  unsigned count;
+  int      rc;
+
+  if (!pmu_ok(pmu) || (n == NULL) || ((recs == NULL) && (max != 0u))) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  *n = 0u;
+  rc = rd(pmu, ARP_TRACE_ADDR(ARP_TR_INFO), &info);
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_TRACE_ADDR(ARP_TR_STATUS), &st);
+  }
+  if (rc != ARP_PMU_OK) {
+    return rc;
+  }
+  depth = ARP_TR_INFO_DEPTH(info);
+  wptr  = (unsigned)(st >> ARP_TR_ST_WPTR_SHIFT);
+  if ((depth == 0u) || (wptr >= depth)) {
+    return ARP_PMU_ERR_ID; /* not the trace range this driver knows */
+  }
+  /* Once the ring wrapped (or filled in stop mode, the pointer back at 0) the oldest record is at
+   * the write pointer and every word holds a record; before, words 0 to wptr - 1 */
+  if ((st & (ARP_TR_ST_WRAP | ARP_TR_ST_STOP_FULL)) != 0u) {
+    first = wptr;
+    count = depth;
+  } else {
+    first = 0u;
+    count = wptr;
+  }
+  if (count > max) {
+    /* The newest max records */
+    first = (first + (count - max)) % depth;
+    count = max;
+  }
+  if (count == 0u) {
+    return ARP_PMU_OK;
+  }
+  rc = arp_pmu_trace_read(pmu, first, count, recs);
+  if (rc == ARP_PMU_OK) {
+    *n = count;
   }
   return rc;
 }

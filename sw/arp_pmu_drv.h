@@ -210,4 +210,26 @@ int arp_pmu_sys_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *partial);
  * sees only its own domains' bits) and clears the DBG_EVT bits it returns. */
 int arp_pmu_dbg_status(arp_pmu_t *pmu, uint32_t *req, uint32_t *ack, uint32_t *evt);
 
+/* Transition trace buffer (secure view only). Starts recording from an empty buffer: records
+ * of the types of type_en (bit t: type t, ARP_TR_TYPES_ALL for every type) and, for type 0, of
+ * the domains of pd_mask; stop_when_full nonzero stops at a full buffer (else the ring wraps);
+ * trig_types nonzero arms the trigger, which stops the trace trig_post records after the first
+ * record of one of those types. The stop raises interrupt source TRACE (ARP_IRQ_TRACE). */
+int arp_pmu_trace_start(arp_pmu_t *pmu, uint32_t type_en, uint32_t pd_mask, int stop_when_full,
+                        uint32_t trig_types, uint32_t trig_post);
+
+/* Ends the capture; the records already taken are still written. */
+int arp_pmu_trace_stop(arp_pmu_t *pmu);
+
+/* Reads TR_STATUS (ARP_TR_ST_*, write pointer in [31:16]), TR_LOST and TR_TRIG_POS. */
+int arp_pmu_trace_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *lost, uint32_t *trig_pos);
+
+/* Reads n records from word first on (wrapping at the buffer's end) into recs. */
+int arp_pmu_trace_read(arp_pmu_t *pmu, unsigned first, unsigned n, uint64_t *recs);
+
+/* Reads the records held, oldest first, at most max of them (the newest max), into recs; *n is
+ * the number read. Call it with the capture stopped, or records written meanwhile may be
+ * overwritten under the read. */
+int arp_pmu_trace_read_all(arp_pmu_t *pmu, uint64_t *recs, unsigned max, unsigned *n);
+
 #endif /* ARP_PMU_DRV_H */

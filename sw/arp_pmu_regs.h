@@ -114,6 +114,7 @@
 #define ARP_NUM_IRQ             23u /* bit 21 is not built in this release */
 #define ARP_IRQ_SEC_VIOL_BIT    15u /* a violation of the security split (secure only) */
 #define ARP_IRQ_WKUP_BIT        21u /* a wake-up timer match (comparator j: its own attribute) */
+#define ARP_IRQ_TRACE_BIT       25u /* the trace buffer stopped (secure only) */
 
 #define ARP_IRQ_DONE       (1u << ARP_IRQ_DONE_BIT)
 #define ARP_IRQ_DENIED     (1u << ARP_IRQ_DENIED_BIT)
@@ -138,6 +139,7 @@
 #define ARP_IRQ_WKUP       (1u << ARP_IRQ_WKUP_BIT) /* in both banks, by comparator */
 #define ARP_IRQ_SYS        (1u << ARP_IRQ_SYS_BIT)
 #define ARP_IRQ_DBG        (1u << ARP_IRQ_DBG_BIT)
+#define ARP_IRQ_TRACE      (1u << ARP_IRQ_TRACE_BIT)
 /* Sources built in this release */
 /* Sources 20 to 22 (SYS, WKUP, DBG) follow ranges 9 to 11, which are not served yet. */
 #define ARP_IRQ_ALL ((1u << 20) - 1u)
@@ -861,5 +863,82 @@
 
 /* Security range: SEC_WKUP_NS, bit j: comparator j non-secure (reset secure, frozen by the lock) */
 #define ARP_SEC_WKUP_NS 0x014u
+
+/* ---------------------------------------------------------------------------------------------
+ * Transition trace buffer range (secure only): a ring of 64-bit records read through a read
+ * pointer (a TR_RPTR write fetches that record; a TR_DATA_HI read advances to the next one)
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_TRACE_BASE 0x5400u
+
+#define ARP_TR_CTRL       0x000u /* RW: [0] enable, [1] stop when full (0 wrap), [2] trigger */
+#define ARP_TR_TYPE_EN    0x004u /* RW: bit t, records of type t captured (reset 0x1FFF) */
+#define ARP_TR_PD_MASK    0x008u /* RW: bit d, type 0 records of domain d captured (reset ones) */
+#define ARP_TR_TRIG_TYPES 0x00Cu /* RW: bit t, type t is a trigger type */
+#define ARP_TR_TRIG_POST  0x010u /* RW: [15:0] records written after the trigger record */
+#define ARP_TR_STATUS     0x014u /* RO: fields below, [31:16] write pointer */
+#define ARP_TR_TRIG_POS   0x018u /* RO: [15:0] word of the trigger record, [31] valid */
+#define ARP_TR_LOST       0x01Cu /* RO: [15:0] records lost, saturating */
+#define ARP_TR_RPTR       0x020u /* RW: read pointer; a write fetches that record */
+#define ARP_TR_DATA_LO    0x024u /* RO: fetched record [31:0] */
+#define ARP_TR_DATA_HI    0x028u /* RO: fetched record [63:32]; advances and fetches the next */
+#define ARP_TR_CMD        0x02Cu /* CMD: [0] restart, [1] clear the lost count */
+#define ARP_TR_INFO       0x030u /* RO: [15:0] records, [23:16] sources */
+
+#define ARP_TRACE_ADDR(off) (ARP_TRACE_BASE + (unsigned)(off))
+
+#define ARP_TR_CTRL_EN          (1u << 0)
+#define ARP_TR_CTRL_STOP        (1u << 1)
+#define ARP_TR_CTRL_TRIG_EN     (1u << 2)
+#define ARP_TR_ST_INIT_DONE     (1u << 0) /* the clear walk after reset is done */
+#define ARP_TR_ST_ACTIVE        (1u << 1) /* capturing */
+#define ARP_TR_ST_WRAP          (1u << 2) /* the ring wrapped since the restart */
+#define ARP_TR_ST_STOP_FULL     (1u << 3)
+#define ARP_TR_ST_STOP_TRIG     (1u << 4)
+#define ARP_TR_ST_TRIG_SHIFT    5u        /* [6:5] 0 off, 1 armed, 2 triggered, 3 done */
+#define ARP_TR_ST_TRIG_MASK     (3u << ARP_TR_ST_TRIG_SHIFT)
+#define ARP_TR_ST_DATA_VALID    (1u << 7)
+#define ARP_TR_ST_WPTR_SHIFT    16u
+#define ARP_TR_TRIG_POS_VALID   (1u << 31)
+#define ARP_TR_CMD_RESTART      (1u << 0)
+#define ARP_TR_CMD_LOST_CLR     (1u << 1)
+#define ARP_TR_INFO_DEPTH(v)    ((v) & 0xFFFFu)
+#define ARP_TR_INFO_SOURCES(v)  (((v) >> 16) & 0xFFu)
+
+/* Record: [63:32] timestamp bits 31:0, [31:28] type, [27:22] instance, [21:0] payload */
+#define ARP_TR_REC_TS(r)    ((uint32_t)((r) >> 32))
+#define ARP_TR_REC_TYPE(r)  ((unsigned)(((r) >> 28) & 0xFu))
+#define ARP_TR_REC_INST(r)  ((unsigned)(((r) >> 22) & 0x3Fu))
+#define ARP_TR_REC_PAY(r)   ((uint32_t)((r) & 0x3FFFFFu))
+
+#define ARP_TR_T_PD         0u  /* power domain transition end */
+#define ARP_TR_T_DVFS       1u  /* DVFS point reached */
+#define ARP_TR_T_PLL_LOCK   2u
+#define ARP_TR_T_PLL_LOSS   3u
+#define ARP_TR_T_PLL_RELOCK 4u
+#define ARP_TR_T_THERM      5u  /* thermal level change */
+#define ARP_TR_T_EMG        6u  /* thermal emergency */
+#define ARP_TR_T_SYS_MOVE   7u
+#define ARP_TR_T_SLEEP      8u
+#define ARP_TR_T_WAKE       9u
+#define ARP_TR_T_SEC        10u /* security violation */
+#define ARP_TR_T_CLKMON     11u
+#define ARP_TR_T_DROOP      12u
+#define ARP_TR_TYPES_ALL    0x1FFFu
+
+/* Type 0 payload: from, to, result, cause, fault clear, abort stage, fault code */
+#define ARP_TR_PD_FROM(p)   ((p) & 3u)
+#define ARP_TR_PD_TO(p)     (((p) >> 2) & 3u)
+#define ARP_TR_PD_RESULT(p) (((p) >> 4) & 7u)  /* 1 DONE, 2 DENIED, 3 FAULT, 4 ABORTED */
+#define ARP_TR_PD_CAUSE(p)  (((p) >> 7) & 7u)  /* ARP_TR_CAUSE_* */
+#define ARP_TR_PD_CLEAR     (1u << 10)         /* the end of a fault clear */
+#define ARP_TR_PD_ABORT(p)  (((p) >> 11) & 7u)
+#define ARP_TR_PD_FCODE(p)  (((p) >> 14) & 7u)
+#define ARP_TR_CAUSE_SW      0u
+#define ARP_TR_CAUSE_DYN     1u
+#define ARP_TR_CAUSE_DEP     2u
+#define ARP_TR_CAUSE_SYS     3u
+#define ARP_TR_CAUSE_CLUSTER 4u
+#define ARP_TR_CAUSE_DBG     5u
+#define ARP_TR_CAUSE_EMERG   6u
 
 #endif /* ARP_PMU_REGS_H */

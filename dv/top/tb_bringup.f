@@ -1,4 +1,5 @@
 -f rtl/arp_pmu.f
+dv/models/fakeram7_128x64.sv
 rtl/top/arp_pmu_bringup.sv
 +incdir+dv/env
 +incdir+dv/top

@@ -1,4 +1,5 @@
 -f rtl/arp_pmu.f
+dv/models/fakeram7_128x64.sv
 rtl/top/arp_pmu_phone.sv
 +define+ARP_CFG_PHONE
 +incdir+dv/env

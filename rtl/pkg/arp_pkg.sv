@@ -219,6 +219,7 @@ package arp_pkg;
     logic                raise;          // held ON by the dependency matrix
     logic                parents_ready;
     arp_abort_stage_e    abort_stage;    // stage of the last ABORTED result (kept until the next)
+    arp_pd_cause_e       cause;          // source of the effective target at the last start
   } arp_pd_sts_t;
 
   // Policy unit -> register/interrupt block: single-cycle event pulses.

@@ -111,7 +111,8 @@ package arp_reg_pkg;
   localparam int unsigned NUM_IRQ = 26;
   // Sources served; the other bits are never set and IRQ_EN does not store them. A source of the
   // features after release 2.0 (23 to 25) sets its bit when its unit is served.
-  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 26'h07F_FFFF;
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL_TRACE = NUM_IRQ'(1) << IRQ_TRACE;  // trace buffer
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 26'h07F_FFFF | IRQ_IMPL_TRACE;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -221,10 +222,11 @@ package arp_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] CLKMON_BASE = 16'h5800;
 
   // Unit ranges served, bit per range (RANGE_*). A range whose bit is clear decodes UNMAPPED as a
-  // whole; a unit sets its bit and adds its class function to arp_unit_class. Ranges 0 to 11 are
-  // served; the statistics, trace and clock monitor ranges (12 to 14) set their bits when their
-  // units are served.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 15'b000_1111_1111_1111;
+  // whole; a unit sets its bit and adds its class function to arp_unit_class. Ranges 0 to 11 and
+  // the trace range (13) are served; the statistics and clock monitor ranges (12 and 14) set their
+  // bits when their units are served.
+  localparam logic [NUM_RANGE-1:0] RANGE_MAPPED_TRACE = NUM_RANGE'(1) << RANGE_TRACE;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 15'b000_1111_1111_1111 | RANGE_MAPPED_TRACE;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -491,6 +493,37 @@ package arp_reg_pkg;
   localparam logic [SUB_ADDR_W-1:0] DBG_ACK = 10'h004;  // RO  bit per domain: acknowledge
   localparam logic [SUB_ADDR_W-1:0] DBG_EVT = 10'h008;  // W1C bit per domain: rise, emergency fall
 
+  // Transition trace buffer range (secure only)
+  localparam logic [SUB_ADDR_W-1:0] TR_CTRL = 10'h000;  // RW  [0] en, [1] stop when full, [2] trig
+  localparam logic [SUB_ADDR_W-1:0] TR_TYPE_EN = 10'h004;  // RW  bit per record type
+  localparam logic [SUB_ADDR_W-1:0] TR_PD_MASK = 10'h008;  // RW  bit per power domain (type 0)
+  localparam logic [SUB_ADDR_W-1:0] TR_TRIG_TYPES = 10'h00C;  // RW  bit per trigger type
+  localparam logic [SUB_ADDR_W-1:0] TR_TRIG_POST = 10'h010;  // RW  [15:0] records after trigger
+  localparam logic [SUB_ADDR_W-1:0] TR_STATUS = 10'h014;  // RO  fields below, [31:16] WPTR
+  localparam logic [SUB_ADDR_W-1:0] TR_TRIG_POS = 10'h018;  // RO  [15:0] word, [31] valid
+  localparam logic [SUB_ADDR_W-1:0] TR_LOST = 10'h01C;  // RO  [15:0] lost records, saturating
+  localparam logic [SUB_ADDR_W-1:0] TR_RPTR = 10'h020;  // RW  read pointer; a write fetches
+  localparam logic [SUB_ADDR_W-1:0] TR_DATA_LO = 10'h024;  // RO  fetched record [31:0]
+  localparam logic [SUB_ADDR_W-1:0] TR_DATA_HI = 10'h028;  // RO  [63:32]; advances, fetches
+  localparam logic [SUB_ADDR_W-1:0] TR_CMD = 10'h02C;  // CMD [0] restart, [1] clear TR_LOST
+  localparam logic [SUB_ADDR_W-1:0] TR_INFO = 10'h030;  // RO  [15:0] depth, [23:16] sources
+  localparam logic [31:0] TR_TYPE_EN_RST = 32'h0000_1FFF;
+  localparam int unsigned TR_CTRL_EN = 0;
+  localparam int unsigned TR_CTRL_STOP = 1;
+  localparam int unsigned TR_CTRL_TRIG_EN = 2;
+  localparam int unsigned TR_ST_INIT_DONE = 0;
+  localparam int unsigned TR_ST_ACTIVE = 1;
+  localparam int unsigned TR_ST_WRAP = 2;
+  localparam int unsigned TR_ST_STOP_FULL = 3;
+  localparam int unsigned TR_ST_STOP_TRIG = 4;
+  localparam int unsigned TR_ST_TRIG_LSB = 5;  // [6:5] trigger state
+  localparam int unsigned TR_ST_DATA_VALID = 7;
+  localparam int unsigned TR_ST_WPTR_LSB = 16;
+  localparam int unsigned TR_TRIG_POS_VALID = 31;
+  localparam int unsigned TR_CMD_RESTART = 0;
+  localparam int unsigned TR_CMD_LOST_CLR = 1;
+  localparam int unsigned TR_EVT_STOP = 0;  // sub_rsp evt bit of the trace range
+
   // Attribute of every power domain, DVFS domain and PLL: bit set, the resource is non-secure
   typedef struct packed {
     logic [MAX_PD-1:0]   pd_ns;
@@ -549,7 +582,8 @@ package arp_reg_pkg;
   // violation (the bits of sources not built, or past NUM_IRQ, are not)
   localparam logic [31:0] IRQ_SECURE_SOURCES = (32'd1 << IRQ_DEP_ERR) | (32'd1 << IRQ_INRUSH_CFG) |
       (32'd1 << IRQ_THERM_WARN) | (32'd1 << IRQ_THERM_HOT) | (32'd1 << IRQ_THERM_CRIT) |
-      (32'd1 << IRQ_SENSOR_FAIL) | (32'd1 << IRQ_SEC_VIOL) | (32'd1 << IRQ_SYS);
+      (32'd1 << IRQ_SENSOR_FAIL) | (32'd1 << IRQ_SEC_VIOL) | (32'd1 << IRQ_SYS) |
+      (32'd1 << IRQ_TRACE);
 
   // Resource class of each interrupt source: the instances its events name
   typedef enum logic [2:0] {
@@ -771,6 +805,15 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  function automatic arp_reg_class_e arp_trace_class(logic [SUB_ADDR_W-1:0] a);
+    unique case (a)
+      TR_CTRL, TR_TYPE_EN, TR_PD_MASK, TR_TRIG_TYPES, TR_TRIG_POST, TR_RPTR: return RC_RW;
+      TR_STATUS, TR_TRIG_POS, TR_LOST, TR_DATA_LO, TR_DATA_HI, TR_INFO:      return RC_RO;
+      TR_CMD:                                                                return RC_CMD;
+      default:                                                               return RC_UNMAPPED;
+    endcase
+  endfunction
+
   function automatic arp_reg_class_e arp_sec_class(logic [SUB_ADDR_W-1:0] a);
     unique case (a)
       SEC_CTRL, SEC_LOCK, SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS, SEC_WKUP_NS: return RC_RW;
@@ -796,6 +839,7 @@ package arp_reg_pkg;
       RANGE_WKUP:    return arp_wkup_class(a, cfg.num_wkup);
       RANGE_SYS:     return arp_sys_class(a, cfg.num_pd, cfg.num_sys_row);
       RANGE_DBG:     return arp_dbg_class(a);
+      RANGE_TRACE:   return arp_trace_class(a);
       default:       return RC_UNMAPPED;
     endcase
   endfunction
@@ -943,7 +987,7 @@ package arp_reg_pkg;
       end
       // Debug requests: bit d of every register belongs to power domain d
       RANGE_DBG:     return arp_res(RES_SPLIT_PD, 0);
-      default:       return arp_res(RES_SECURE, 0);  // thermal, security and system ranges
+      default:       return arp_res(RES_SECURE, 0);  // thermal, security, system, trace ranges
     endcase
   endfunction
 

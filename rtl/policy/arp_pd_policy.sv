@@ -92,6 +92,7 @@ module arp_pd_policy
   logic                            sys_use;  // the system target sets the own target
   logic                            clu_hold;  // the cluster hold as applied to the own target
   logic                            clu_deny;  // a deny under the hold: not applied until it falls
+  arp_pd_cause_e                   cause;  // source of the effective target
   logic                            start;  // a transition starts this cycle
   arp_pol_st_e                     state;
   arp_mode_e                       cur_mode;  // settled mode
@@ -178,7 +179,8 @@ module arp_pd_policy
       .eff_tgt_o  (eff_tgt),
       .sys_use_o  (sys_use),
       .clu_hold_o (clu_hold),
-      .clu_deny_o (clu_deny)
+      .clu_deny_o (clu_deny),
+      .cause_o    (cause)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -252,6 +254,8 @@ module arp_pd_policy
       .raise_i        (raise_i),
       .parents_ready_i(parents_ready_i),
       .clk_idle_i     (clk_idle_i),
+      .start_i        (start),
+      .cause_i        (cause),
       .sts_o          (sts_o),
       .evt_o          (evt_o)
   );

@@ -33,6 +33,9 @@ module arp_pd_sts
     input  logic                            parents_ready_i,
     // Clock controller: every clock of the domain idle-gated
     input  logic                            clk_idle_i,
+    // A transition starts in this cycle, and the source of its effective target
+    input  logic                            start_i,
+    input  arp_pd_cause_e                   cause_i,
     // Status and event pulses to the register block
     output arp_pd_sts_t                     sts_o,
     output arp_pd_evt_t                     evt_o
@@ -44,6 +47,7 @@ module arp_pd_sts
   arp_result_e      last_result_d;
   arp_abort_stage_e last_abort_q;  // stage of the last ABORTED result (status)
   arp_abort_stage_e last_abort_d;
+  arp_pd_cause_e    cause_q;  // source of the effective target at the last start (status)
   arp_pd_evt_t      evt_q;
   arp_pd_evt_t      evt_d;
   logic             wake_q;  // wake level of the previous cycle
@@ -88,13 +92,15 @@ module arp_pd_sts
     if (!aon_rst_ni) begin
       last_result_q <= RES_NONE;
       last_abort_q  <= ABORT_NONE;
+      cause_q       <= CAUSE_SW;
       evt_q         <= '0;
       wake_q        <= 1'b0;
     end else begin
       last_result_q <= last_result_d;
       last_abort_q  <= last_abort_d;
-      evt_q         <= evt_d;
-      wake_q        <= wake_i;
+      if (start_i) cause_q <= cause_i;
+      evt_q  <= evt_d;
+      wake_q <= wake_i;
     end
   end
 
@@ -113,6 +119,7 @@ module arp_pd_sts
     sts_o.raise         = raise_i;
     sts_o.parents_ready = parents_ready_i;
     sts_o.abort_stage   = last_abort_q;
+    sts_o.cause         = cause_q;
   end
 
   // ----------------------------------------------------------------------------------------------
@@ -124,5 +131,10 @@ module arp_pd_sts
                    aon_rst_ni)
   `ARP_ASSERT_EXPR(a_clr_denied_alone, !(res_i.clr_denied && cmpl), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
+  // The cause is taken in a start's cycle and held until the next start
+  `ARP_ASSERT(a_cause_start, start_i |=> (cause_q == $past(cause_i)), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT(a_cause_held, !start_i |=> $stable(cause_q), aon_clk_i, aon_rst_ni)
+  // A start is taken only when no transition is in progress
+  `ARP_ASSERT_EXPR(a_cause_idle, !start_i || (state_i == ST_IDLE), aon_clk_i, aon_rst_ni)
 
 endmodule

@@ -14,30 +14,32 @@ module arp_pd_tgt
   import arp_pd_policy_pkg::*;
 (
     // Always-on clock and reset
-    input  logic         aon_clk_i,
-    input  logic         aon_rst_ni,
+    input  logic          aon_clk_i,
+    input  logic          aon_rst_ni,
     // Own targets: software (request queue), dynamic, and which applies
-    input  arp_mode_e    own_sw_i,
-    input  arp_mode_e    own_dyn_i,
-    input  logic         dyn_en_i,
+    input  arp_mode_e     own_sw_i,
+    input  arp_mode_e     own_dyn_i,
+    input  logic          dyn_en_i,
     // Emergency OFF, debug hold and dependency raise (levels)
-    input  logic         emerg_off_i,
-    input  logic         dbg_hold_i,
-    input  logic         raise_i,
+    input  logic          emerg_off_i,
+    input  logic          dbg_hold_i,
+    input  logic          raise_i,
     // System power-state controller: the system target and its drop (level, until valid falls)
-    input  arp_sys_tgt_t sys_tgt_i,
-    output logic         sys_drop_o,
+    input  arp_sys_tgt_t  sys_tgt_i,
+    output logic          sys_drop_o,
     // Cluster unit: the own target is held at most at the cluster's idle mode (level)
-    input  logic         clu_hold_i,
-    input  arp_mode_e    clu_mode_i,
+    input  logic          clu_hold_i,
+    input  arp_mode_e     clu_mode_i,
     // Outcome of the state machine's cycle
-    input  arp_pol_res_t res_i,
+    input  arp_pol_res_t  res_i,
     // Targets, and the holds as applied
-    output arp_mode_e    own_base_o,
-    output arp_mode_e    eff_tgt_o,
-    output logic         sys_use_o,
-    output logic         clu_hold_o,
-    output logic         clu_deny_o
+    output arp_mode_e     own_base_o,
+    output arp_mode_e     eff_tgt_o,
+    output logic          sys_use_o,
+    output logic          clu_hold_o,
+    output logic          clu_deny_o,
+    // Source of the effective target in this cycle (the cause of a transition starting now)
+    output arp_pd_cause_e cause_o
 );
 
   `include "arp_assert.svh"
@@ -99,6 +101,19 @@ module arp_pd_tgt
     end
   end
 
+  // Source of the effective target, in the precedence of its selection above: emergency, debug
+  // hold, dependency raise, system target, cluster hold (only when it lowers the own target),
+  // dynamic mode, software
+  always_comb begin : p_cause
+    if (emerg_off_i) cause_o = CAUSE_EMERG;
+    else if (dbg_hold_i) cause_o = CAUSE_DBG;
+    else if (raise_i) cause_o = CAUSE_DEP;
+    else if (sys_use) cause_o = CAUSE_SYS;
+    else if (clu_hold && (clu_mode_i < own_base)) cause_o = CAUSE_CLUSTER;
+    else if (dyn_en_i) cause_o = CAUSE_DYN;
+    else cause_o = CAUSE_SW;
+  end
+
   assign own_base_o = own_base;
   assign sys_use_o  = sys_use;
   assign sys_drop_o = sys_drop_q;
@@ -122,5 +137,16 @@ module arp_pd_tgt
   // A deny under the cluster hold, and the hold falling after such a deny
   `ARP_COVER(c_clu_deny, deny && clu_hold_i, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_clu_deny_end, clu_deny_q && !clu_hold_i, aon_clk_i, aon_rst_ni)
+  // The cause names a source whose target is the effective target
+  `ARP_ASSERT_EXPR(a_cause_emerg, (cause_o != CAUSE_EMERG) || (eff_tgt_o == MODE_OFF), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_cause_on, !(cause_o inside {CAUSE_DBG, CAUSE_DEP}) || (eff_tgt_o == MODE_ON),
+                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_cause_sys, (cause_o != CAUSE_SYS) || (eff_tgt_o == sys_tgt_i.mode), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_cause_clu, (cause_o != CAUSE_CLUSTER) || (eff_tgt_o == clu_mode_i), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_cause_own, !(cause_o inside {CAUSE_DYN, CAUSE_SW}) || (eff_tgt_o == own_base),
+                   aon_clk_i, aon_rst_ni)
 
 endmodule

@@ -105,7 +105,13 @@ module arp_regs
     output logic [NUM_WKUP_CMP-1:0] wkup_ns_o,
     output logic [NUM_WKUP_CMP-1:0] wkup_ns_next_o,
     // Synchronized wake inputs (the levels the wake masks use), for the system controller
-    output logic [    NUM_WAKE-1:0] wake_sync_o
+    output logic [    NUM_WAKE-1:0] wake_sync_o,
+
+    // Security violation executing in this cycle (pulse), with its address and direction, for
+    // the trace buffer
+    output logic                  sec_viol_o,
+    output logic [APB_ADDR_W-1:0] sec_viol_addr_o,
+    output logic                  sec_viol_write_o
 );
 
   `include "arp_assert.svh"
@@ -458,6 +464,11 @@ module arp_regs
       .rst_released_i(rst_released_i),
       .rd_word_o     (clkrst_word)
   );
+
+  // The violation of the execute stage, as the security range's record takes it
+  assign sec_viol_o       = ex_valid && acc_viol;
+  assign sec_viol_addr_o  = ex_cmd.addr;
+  assign sec_viol_write_o = ex_cmd.write;
 
   // ----------------------------------------------------------------------------------------------
   // Assertions

@@ -224,6 +224,8 @@ module arp_regs_glb
     irq_evt[IRQ_SYS][0]         = sub_evt_i[RANGE_SYS][SYS_EVT_SRC];
     // Debug range evt[d] for power domain d
     irq_evt[IRQ_DBG]            = IW'(sub_evt_i[RANGE_DBG][NUM_PD-1:0]);
+    // Trace buffer range: one secure instance, the trace stopped
+    irq_evt[IRQ_TRACE][0]       = sub_evt_i[RANGE_TRACE][TR_EVT_STOP];
   end
 
   // Attribute of each instance: the power domain, PLL or DVFS domain it is, or the attribute its

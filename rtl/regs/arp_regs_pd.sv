@@ -281,4 +281,8 @@ module arp_regs_pd
   logic unused_bits;
   assign unused_bits = ^w1c_mask;
 
+  // The transition's cause is not a PD_STATUS field (the trace buffer records it)
+  logic unused_cause;
+  assign unused_cause = ^sts_i.cause;
+
 endmodule

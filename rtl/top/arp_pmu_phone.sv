@@ -30,7 +30,10 @@ module arp_pmu_phone
 
     // Release after the next
     parameter int unsigned NUM_WKUP_CMP = 4,
-    parameter int unsigned NUM_SYS_ROW  = 8
+    parameter int unsigned NUM_SYS_ROW  = 8,
+
+    // Features after release 2.0
+    parameter int unsigned TRACE_DEPTH = 1024
 ) (
     // Always-on clock and power-on reset
     input logic               aon_clk_i,
@@ -183,6 +186,7 @@ module arp_pmu_phone
       .NUM_BUSY     (NUM_BUSY),
       .NUM_WKUP_CMP (NUM_WKUP_CMP),
       .NUM_SYS_ROW  (NUM_SYS_ROW),
+      .TRACE_DEPTH  (TRACE_DEPTH),
       .CLK_PD       (CLK_PD),
       .CLK_DVFS     (CLK_DVFS),
       .DVFS_PLL     (DVFS_PLL),

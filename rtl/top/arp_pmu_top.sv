@@ -34,6 +34,7 @@ module arp_pmu_top
     parameter int unsigned NUM_BUSY = 2,  // busy inputs per DVFS domain (1, 2, 4 or 8)
     parameter int unsigned NUM_WKUP_CMP = 2,  // wake-up timer comparators
     parameter int unsigned NUM_SYS_ROW = 4,  // rows of the system state table
+    parameter int unsigned TRACE_DEPTH = 128,  // records of the trace buffer
     // Static topology (entries past the configured count are ignored)
     parameter logic [MAX_CLK-1:0][PD_IDX_W-1:0] CLK_PD = '0,  // power domain of a clock
     parameter logic [MAX_CLK-1:0][DVFS_IDX_W-1:0] CLK_DVFS = '1,  // DVFS domain or DVFS_NONE
@@ -474,6 +475,10 @@ module arp_pmu_top
   logic [NUM_DVFS-1:0][OPP_W-1:0] sys_dvfs_opp;
   // Debug power requests: the hold of each domain's target at ON
   logic [NUM_PD-1:0] dbg_hold;
+  // Security violation of the register block's execute stage, for the trace buffer
+  logic sec_viol;
+  logic [APB_ADDR_W-1:0] sec_viol_addr;
+  logic sec_viol_write;
 
   assign src_clk = {pll_clk_i, ref_clk_i};
 
@@ -585,7 +590,11 @@ module arp_pmu_top
       .wkup_ns_next_o  (wkup_ns_next),
       .wake_sync_o     (wake_sync),
       .irq_s_o         (irq_s_o),
-      .irq_ns_o        (irq_ns_o)
+      .irq_ns_o        (irq_ns_o),
+      // The trace buffer records each security violation
+      .sec_viol_o      (sec_viol),
+      .sec_viol_addr_o (sec_viol_addr),
+      .sec_viol_write_o(sec_viol_write)
   );
 
   // Unit ranges no unit serves at the top level: no unit answers (a unit that sets its
@@ -1413,6 +1422,54 @@ module arp_pmu_top
       .pd_sts_i   (pd_sts),
       .hold_o     (dbg_hold),
       .emerg_off_i(emg_pd.off[NUM_PD-1:0])
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Transition trace buffer (range 13): the units' events and status, the timestamp's low word.
+  // The clock monitor fault and droop throttle sources (types 11 and 12) come from units that
+  // are not in the block yet: tied off here.
+  // ----------------------------------------------------------------------------------------------
+  logic [   NUM_PLL:0]                              trace_clkmon_evt;
+  logic [   NUM_PLL:0][arp_trace_pkg::TR_PAY_W-1:0] trace_clkmon_info;
+  logic [NUM_DVFS-1:0]                              trace_droop_evt;
+  logic [NUM_DVFS-1:0][arp_trace_pkg::TR_PAY_W-1:0] trace_droop_info;
+
+  assign trace_clkmon_evt  = '0;
+  assign trace_clkmon_info = '0;
+  assign trace_droop_evt   = '0;
+  assign trace_droop_info  = '0;
+
+  arp_trace #(
+      .NUM_PD    (NUM_PD),
+      .NUM_DVFS  (NUM_DVFS),
+      .NUM_PLL   (NUM_PLL),
+      .NUM_SENSOR(NUM_SENSOR),
+      .DEPTH     (TRACE_DEPTH)
+  ) u_trace (
+      .aon_clk_i    (aon_clk_i),
+      .aon_rst_ni   (aon_rst_n),
+      .sub_req_i    (sub_req[RANGE_TRACE]),
+      .sub_rsp_o    (unit_rsp[RANGE_TRACE]),
+      .ts_lo_i      (wkup_ts_lo),
+      .pd_sts_i     (pd_sts),
+      .pd_evt_i     (pd_evt),
+      .dvfs_sts_i   (dvfs_sts),
+      .dvfs_evt_i   (dvfs_evt),
+      .pll_sts_i    (pll_sts),
+      .pll_evt_i    (pll_evt),
+      .ts_sts_i     (ts_sts),
+      .ts_evt_i     (ts_evt),
+      .emg_sts_i    (emg_sts),
+      .emg_evt_i    (emg_evt),
+      .sys_sts_i    (sys_sts),
+      .sys_evt_i    (sys_evt),
+      .viol_i       (sec_viol),
+      .viol_addr_i  (sec_viol_addr),
+      .viol_write_i (sec_viol_write),
+      .clkmon_evt_i (trace_clkmon_evt),
+      .clkmon_info_i(trace_clkmon_info),
+      .droop_evt_i  (trace_droop_evt),
+      .droop_info_i (trace_droop_info)
   );
 
   // Release acknowledges of the block's own reset synchronizers: nothing waits for them. The
