@@ -465,10 +465,25 @@ capture gating, the loss vector, its population count (62 bits) and the 16-bit s
 the lost count, about 2.5 ns; the RAM port mux and the macro's setup. Not yet measured by
 synthesis.
 
-Assertions: the grant is one-hot or zero and only for a pending source; a push only when the
-FIFO has room, a pop only when it holds a record; the RAM port has one user a cycle and is read
-only after INIT_DONE; no record is written while stopped; WPTR moves only by one per record
-write; the trigger's stop only after exactly TR_TRIG_POST further writes; the lost count only
-grows (between clears) and saturates; known outputs. The register file: writes only to writable
-registers, reads only of mapped ones. The policy unit: the cause changes only in the cycle after
-a start, and equals the effective target's source taken at the start.
+Assertions (in the modules, simulation; the expression forms also formal): the grant is one-hot
+or zero, only for a pending source and only with room in the FIFO, and a pending source is
+granted whenever there is room; the FIFO count stays within its depth; a fetch and any RAM read
+only after INIT_DONE; no record write while stopped; WPTR moves by one per record write (or to 0
+at a restart); the trigger's stop comes after exactly TR_TRIG_POST records after the trigger
+record; the lost count does not fall between clears; a power domain's start and end never fall in
+one cycle, and a start only with no open transition; the register file sees no read and write in
+one cycle, writes only of RW and CMD registers and reads only of mapped ones; known outputs. The
+policy unit: the cause is taken in a start's cycle and held until the next start, a start only
+from IDLE, and the cause names a source whose target is the effective target (EMERG with OFF, DBG
+and DEP with ON, SYS with the system target, CLUSTER with the cluster's idle mode, DYN and SW with
+the own target). Cover points: an end and a clear end of a domain, a PLL relock, a loss, a
+capture in the cycle of its source's grant, a stop by the trigger and when full, a wrap, and a
+fetch that holds a record write back.
+
+Verification
+------------
+
+The unit's reference model and tests are written from this section by its verification, not by
+its designer; none is in the repository yet, so nothing of the unit's function above is verified
+by a committed test. The trace is disabled at reset and the existing top-level tests run with it
+idle (:doc:`testplan` lists them).
