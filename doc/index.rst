@@ -25,6 +25,7 @@ port.
    units_dbg
    units_after_2_0
    units_stats
+   units_trace
    common
    registers
    integration

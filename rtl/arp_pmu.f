@@ -79,4 +79,10 @@ rtl/stats/arp_stats_sched.sv
 rtl/stats/arp_stats_flush.sv
 rtl/stats/arp_stats_regs.sv
 rtl/stats/arp_stats.sv
+rtl/trace/arp_trace_pkg.sv
+rtl/trace/arp_trace_src.sv
+rtl/trace/arp_trace_arb.sv
+rtl/trace/arp_trace_buf.sv
+rtl/trace/arp_trace_regs.sv
+rtl/trace/arp_trace.sv
 rtl/top/arp_pmu_top.sv
