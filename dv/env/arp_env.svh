@@ -16,6 +16,8 @@ class arp_env;
   arp_sec_access       sec;  // accesses of either world (security split)
   arp_avs_env          avs;  // monitor and busy-input models, AVS and governor references
   arp_en_model         en;  // energy unit: cycle-exact model, checks every cycle and every read
+  arp_stats_model      st;  // statistics unit: cycle-exact model, checks every read
+  arp_trace_model      tr;  // trace buffer: cycle-exact model, checks the RAM port and every read
   longint              watchdog_cycles;  // the test fails after this many aon_clk cycles
   string               test_name;
   int unsigned         n_read_mismatch;
@@ -46,6 +48,8 @@ class arp_env;
     sec             = new(this);
     en              = new();
     en.vif          = pmu_vif;
+    st              = new();
+    tr              = new();
     watchdog_cycles = 200000;
     n_read_mismatch = 0;
     post_por_cycles = 64;
@@ -85,6 +89,8 @@ class arp_env;
       if (pmu_vif.por_n === 1'b1) drv.tick();
       mon.tick();
       en.tick();
+      st.tick();
+      tr.tick();
       model.wk.tick();
       model.dbg.tick(mon.t);
     end
@@ -358,6 +364,8 @@ class arp_env;
     model.cmd_completed(t.waits, 1'b0, 1'b1);
     data = t.rdata;
     if (!eerr && !t.err && en.owns(addr)) en.check_read(addr, t.rdata, check);
+    if (!eerr && !t.err && st.owns(addr)) st.check_read(addr, t.rdata, check);
+    if (!eerr && !t.err && tr.owns(addr)) tr.check_read(addr, t.rdata, check);
     // The cluster model decides a cycle only some cycles after the pins showed it: a read of the
     // cluster range, or of the interrupt bits while a cluster is in use, waits for it
     begin
@@ -452,6 +460,6 @@ class arp_env;
 
   function int unsigned total_errors();
     return sb.n_errors + model.n_errors + apb.n_err_mismatch + n_read_mismatch + en.n_errors +
-        model.wk.n_errors + model.dbg.n_errors + regs.n_errors;
+        model.wk.n_errors + model.dbg.n_errors + regs.n_errors + st.n_errors + tr.n_errors;
   endfunction
 endclass

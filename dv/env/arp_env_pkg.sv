@@ -79,5 +79,7 @@ package arp_env_pkg;
   `include "arp_en_cov.svh"
   `include "arp_en_thr.svh"
   `include "arp_en_model.svh"
+  `include "arp_stats_model.svh"
+  `include "arp_trace_model.svh"
   `include "arp_env.svh"
 endpackage

@@ -156,7 +156,27 @@ class arp_reg_model;
     K_WK_EVT,
     K_DBG_REQ,
     K_DBG_ACK,
-    K_DBG_EVT
+    K_DBG_EVT,
+    K_ST_SEL,
+    K_ST_LO,
+    K_ST_HI,
+    K_ST_CMD,
+    K_STATS_CTRL,
+    K_STATS_CMD,
+    K_STATS_STATUS,
+    K_TR_CTRL,
+    K_TR_TYPE_EN,
+    K_TR_PD_MASK,
+    K_TR_TRIG_TYPES,
+    K_TR_TRIG_POST,
+    K_TR_STATUS,
+    K_TR_TRIG_POS,
+    K_TR_LOST,
+    K_TR_RPTR,
+    K_TR_DATA_LO,
+    K_TR_DATA_HI,
+    K_TR_CMD,
+    K_TR_INFO
   } kind_e;
 
   // Resource of a register (specification: register section, "Security split"): public, secure
@@ -210,6 +230,10 @@ class arp_reg_model;
   bit has_sys;
   bit has_wkup;
   bit has_dbg;
+  // Features after release 2.0: statistics unit (range 12) and trace buffer (range 13, interrupt
+  // source 25)
+  bit has_stats;
+  bit has_trace;
   // Security state that is no read/write register value: IRQ_EN of the non-secure bank, the
   // SEC_VIOL pending bit (a secure-only source), violations predicted since reset, and whether a
   // non-secure access or attribute occurred since reset (the interrupt banks then differ from the
@@ -238,6 +262,8 @@ class arp_reg_model;
     has_sys         = 1'b1;
     has_wkup        = 1'b1;
     has_dbg         = 1'b1;
+    has_stats       = 1'b1;
+    has_trace       = 1'b1;
     reset();
   endfunction
 
@@ -487,6 +513,43 @@ class arp_reg_model;
         DBG_EVT: kind = K_DBG_EVT;
         default: kind = K_NONE;
       endcase
+    end else if (a >= STATS_BASE && a < STATS_BASE + UNIT_RANGE && has_stats) begin
+      // Power domain d's block at 0x10 d below 0x200, the globals at 0x300
+      if (u[9] == 1'b0) begin
+        idx = u[8:4];
+        if (idx < arp_tb_cfg_pkg::NUM_PD) begin
+          case (u[3:0])
+            ST_SEL:  kind = K_ST_SEL;
+            ST_LO:   kind = K_ST_LO;
+            ST_HI:   kind = K_ST_HI;
+            default: kind = K_ST_CMD;
+          endcase
+        end
+      end else begin
+        case (u)
+          STATS_CTRL:   kind = K_STATS_CTRL;
+          STATS_CMD:    kind = K_STATS_CMD;
+          STATS_STATUS: kind = K_STATS_STATUS;
+          default:      kind = K_NONE;
+        endcase
+      end
+    end else if (a >= TRACE_BASE && a < TRACE_BASE + UNIT_RANGE && has_trace) begin
+      case (u)
+        TR_CTRL:       kind = K_TR_CTRL;
+        TR_TYPE_EN:    kind = K_TR_TYPE_EN;
+        TR_PD_MASK:    kind = K_TR_PD_MASK;
+        TR_TRIG_TYPES: kind = K_TR_TRIG_TYPES;
+        TR_TRIG_POST:  kind = K_TR_TRIG_POST;
+        TR_STATUS:     kind = K_TR_STATUS;
+        TR_TRIG_POS:   kind = K_TR_TRIG_POS;
+        TR_LOST:       kind = K_TR_LOST;
+        TR_RPTR:       kind = K_TR_RPTR;
+        TR_DATA_LO:    kind = K_TR_DATA_LO;
+        TR_DATA_HI:    kind = K_TR_DATA_HI;
+        TR_CMD:        kind = K_TR_CMD;
+        TR_INFO:       kind = K_TR_INFO;
+        default:       kind = K_NONE;
+      endcase
     end else if (a >= SEC_BASE && a < SEC_BASE + UNIT_RANGE && has_sec) begin
       case (u)
         SEC_CTRL:       kind = K_SEC_CTRL;
@@ -537,7 +600,8 @@ class arp_reg_model;
       K_GOV_STATUS, K_GOV_BUSY, K_GOV_DECS, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_EN_CNT_LO,
       K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_LAST_LO, K_EB_LAST_HI, K_SYS_STATUS,
       K_SYS_PARTIAL, K_SYS_COUNT, K_WK_TS_LO, K_WK_TS_HI, K_WK_TS_NS_LO, K_WK_TS_NS_HI,
-      K_DBG_REQ, K_DBG_ACK:
+      K_DBG_REQ, K_DBG_ACK, K_ST_LO, K_ST_HI, K_STATS_STATUS, K_TR_STATUS, K_TR_TRIG_POS,
+      K_TR_LOST, K_TR_DATA_LO, K_TR_DATA_HI, K_TR_INFO:
       cls = C_RO;
       K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_FCLR_DONE,
       K_PD_FCLR_FAIL, K_PD_TO_SLOT,
@@ -545,7 +609,7 @@ class arp_reg_model;
       K_SYS_EVT, K_WK_EVT, K_DBG_EVT:
       cls = C_W1C;
       K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR, K_PLL_CMD, K_DVFS_REQ, K_DVFS_CMD, K_TH_TRIG,
-      K_SEC_VIOL_CLR, K_GOV_CMD, K_CL_CMD, K_EN_CMD, K_SYS_CMD:
+      K_SEC_VIOL_CLR, K_GOV_CMD, K_CL_CMD, K_EN_CMD, K_SYS_CMD, K_ST_CMD, K_STATS_CMD, K_TR_CMD:
       cls = C_CMD;
       K_PD_DEP: cls = C_CHECKED;
       default: cls = C_RW;
@@ -565,6 +629,7 @@ class arp_reg_model;
     if (has_sys) m = m | (32'h1 << IRQ_SYS);
     if (has_wkup) m = m | (32'h1 << IRQ_WKUP);
     if (has_dbg) m = m | (32'h1 << IRQ_DBG);
+    if (has_trace) m = m | (32'h1 << IRQ_TRACE);
     return m;
   endfunction
 
@@ -581,7 +646,8 @@ class arp_reg_model;
     return k inside {K_AVS_STATUS, K_AVS_EVT, K_AVS_CNT, K_AVS_OFS, K_GOV_STATUS, K_GOV_BUSY,
                      K_GOV_DECS, K_GOV_EVT, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_CL_EVT,
                      K_EN_CNT_LO, K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_EVT, K_EB_LAST_LO,
-                     K_EB_LAST_HI};
+                     K_EB_LAST_HI, K_ST_LO, K_ST_HI, K_STATS_STATUS, K_TR_STATUS, K_TR_TRIG_POS,
+                     K_TR_LOST, K_TR_RPTR, K_TR_DATA_LO, K_TR_DATA_HI};
   endfunction
 
   // Read-back mask of a read/write register.
@@ -668,6 +734,15 @@ class arp_reg_model;
       K_WK_VAL_HI:     return 32'hFFFF_FFFF;
       K_WK_IVAL:       return 32'hFFFF_FFFF;
       K_WK_MASK:       return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
+      // Statistics and trace ranges
+      K_ST_SEL:        return 32'h0000_000F;
+      K_STATS_CTRL:    return 32'h0000_0003;
+      K_TR_CTRL:       return 32'h0000_0007;
+      K_TR_TYPE_EN:    return TR_TYPE_EN_RST;
+      K_TR_PD_MASK:    return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
+      K_TR_TRIG_TYPES: return TR_TYPE_EN_RST;
+      K_TR_TRIG_POST:  return 32'h0000_FFFF;
+      K_TR_RPTR:       return 32'(TRACE_DEPTH - 1);
       default:         return 32'h0;
     endcase
   endfunction
@@ -738,6 +813,8 @@ class arp_reg_model;
         return v;
       end
       K_EB_PF: return EB_PF_RST & eb_pf_mask(idx);
+      K_TR_TYPE_EN: return TR_TYPE_EN_RST;
+      K_TR_PD_MASK: return rw_mask(K_TR_PD_MASK);
       default: return 32'h0;
     endcase
   endfunction
@@ -785,6 +862,7 @@ class arp_reg_model;
       K_PD_STATUS: v[PD_ST_PARENTS_RDY] = 1'b1;
       K_PLL_STATUS: v[4] = 1'b1;
       K_EB_STATUS: v[3:0] = 4'(arp_tb_cfg_pkg::NUM_OPP - 1);
+      K_TR_INFO: v = tr_info();
       K_RST_CFG: v = rw_reset(k, i);
       default: begin
         // Read/write registers at their reset value; read-only, event and command registers
@@ -804,6 +882,14 @@ class arp_reg_model;
     int unsigned i;
     decode(addr, c, k, i);
     return k inside {K_WK_TS_LO, K_WK_TS_NS_LO};
+  endfunction
+
+  // TR_INFO (trace section, registers): [15:0] TRACE_DEPTH, [23:16] the number of sources
+  static function logic [31:0] tr_info();
+    int unsigned n_src;
+    n_src = arp_tb_cfg_pkg::NUM_PD + 2 * arp_tb_cfg_pkg::NUM_DVFS + 2 * arp_tb_cfg_pkg::NUM_PLL +
+        arp_tb_cfg_pkg::NUM_SENSOR + 6;
+    return {8'd0, 8'(n_src), 16'(TRACE_DEPTH)};
   endfunction
 
   // The address decodes to a register.
@@ -843,6 +929,9 @@ class arp_reg_model;
     // Wake-up timer: the four timestamp words and six registers per comparator
     if (has_wkup) n += 4 + 6 * arp_tb_cfg_pkg::NUM_WKUP_CMP;
     if (has_dbg) n += 3;
+    // Statistics: four registers per domain and three globals; trace: thirteen registers
+    if (has_stats) n += 4 * arp_tb_cfg_pkg::NUM_PD + 3;
+    if (has_trace) n += 13;
     return n;
   endfunction
 
@@ -985,6 +1074,12 @@ class arp_reg_model;
       end
       // Debug range: split, bit d is PD d
       K_DBG_REQ, K_DBG_ACK, K_DBG_EVT: r = R_SPLIT_PD;
+      // Statistics: power domain d's block belongs to PD d; its globals and the whole trace
+      // range are secure only (default)
+      K_ST_SEL, K_ST_LO, K_ST_HI, K_ST_CMD: begin
+        r  = R_PD;
+        ri = idx;
+      end
       K_CL_CTRL, K_CL_MEMBERS, K_CL_HYST, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_CL_EVT,
       K_CL_CMD: begin
         // The power domain named by the cluster's CL_CTRL cluster-domain field
@@ -1051,6 +1146,7 @@ class arp_reg_model;
     m[IRQ_SENSOR_FAIL] = 1'b1;
     m[IRQ_SEC_VIOL]    = 1'b1;
     m[IRQ_SYS]         = 1'b1;
+    m[IRQ_TRACE]       = 1'b1;
     return m & irq_mask();
   endfunction
 

@@ -58,6 +58,7 @@ package arp_tb_reg_pkg;
   localparam int unsigned IRQ_SYS = 20;  // a SYS_EVT bit set, secure only
   localparam int unsigned IRQ_WKUP = 21;  // a wake-up timer match, comparator j
   localparam int unsigned IRQ_DBG = 22;  // a DBG_EVT bit set, power domain d
+  localparam int unsigned IRQ_TRACE = 25;  // the trace buffer stopped, secure only
   localparam int unsigned NUM_IRQ = 15;
   localparam logic [31:0] IRQ_ALL = 32'((64'd1 << NUM_IRQ) - 1);
 
@@ -308,6 +309,40 @@ package arp_tb_reg_pkg;
   localparam logic [9:0] DBG_ACK = 10'h004;  // RO bit per domain: acknowledge
   localparam logic [9:0] DBG_EVT = 10'h008;  // W1C bit per domain
 
+  // Features after release 2.0 (specification: shared definitions, statistics unit, transition
+  // trace buffer): statistics range (12; power domain d's block at ST_STRIDE * d, the globals at
+  // 0x300) and trace range (13, secure only)
+  localparam logic [15:0] STATS_BASE = 16'h5000;
+  localparam logic [15:0] TRACE_BASE = 16'h5400;
+  localparam logic [9:0] ST_STRIDE = 10'h010;
+  localparam logic [3:0] ST_SEL = 4'h0;  // RW [3:0] counter index
+  localparam logic [3:0] ST_LO = 4'h4;  // RO bits 31:0 of the counter, takes the snapshot
+  localparam logic [3:0] ST_HI = 4'h8;  // RO [15:0] bits 47:32 of the snapshot, [31] its flag
+  localparam logic [3:0] ST_CMD = 4'hC;  // CMD [0] clear the domain's counters
+  localparam logic [9:0] STATS_CTRL = 10'h300;  // RW [0] EN, [1] FREEZE
+  localparam logic [9:0] STATS_CMD = 10'h304;  // CMD [0] clear every domain
+  localparam logic [9:0] STATS_STATUS = 10'h308;  // RO [0] INIT_DONE, [1] counting
+  localparam logic [9:0] TR_CTRL = 10'h000;  // RW [0] EN, [1] STOP, [2] TRIG_EN
+  localparam logic [9:0] TR_TYPE_EN = 10'h004;  // RW bit per record type 0 to 12
+  localparam logic [9:0] TR_PD_MASK = 10'h008;  // RW bit per power domain
+  localparam logic [9:0] TR_TRIG_TYPES = 10'h00C;  // RW bit per record type
+  localparam logic [9:0] TR_TRIG_POST = 10'h010;  // RW [15:0]
+  localparam logic [9:0] TR_STATUS = 10'h014;  // RO
+  localparam logic [9:0] TR_TRIG_POS = 10'h018;  // RO [15:0] word, [31] valid
+  localparam logic [9:0] TR_LOST = 10'h01C;  // RO [15:0] saturating
+  localparam logic [9:0] TR_RPTR = 10'h020;  // RW [AW-1:0], a write fetches
+  localparam logic [9:0] TR_DATA_LO = 10'h024;  // RO
+  localparam logic [9:0] TR_DATA_HI = 10'h028;  // RO, the read advances RPTR and fetches
+  localparam logic [9:0] TR_CMD = 10'h02C;  // CMD [0] restart, [1] clear TR_LOST
+  localparam logic [9:0] TR_INFO = 10'h030;  // RO [15:0] depth, [23:16] sources
+  localparam logic [31:0] TR_TYPE_EN_RST = 32'h0000_1FFF;
+  // Records of the trace's RAM: Phone 1,024, Bring-up 128 (trace section, parameters)
+`ifdef ARP_CFG_PHONE
+  localparam int unsigned TRACE_DEPTH = 1024;
+`else
+  localparam int unsigned TRACE_DEPTH = 128;
+`endif
+
   // Security range (every register secure only)
   localparam logic [15:0] SEC_BASE = 16'h2C00;
   localparam logic [9:0] SEC_CTRL = 10'h000;  // RW [0] ERR_EN
@@ -374,6 +409,18 @@ package arp_tb_reg_pkg;
 
   function automatic logic [15:0] dbg_reg(logic [9:0] off);
     return 16'(DBG_BASE + off);
+  endfunction
+
+  function automatic logic [15:0] st_reg(int unsigned d, logic [3:0] off);
+    return 16'(STATS_BASE + d * ST_STRIDE + off);
+  endfunction
+
+  function automatic logic [15:0] stats_reg(logic [9:0] off);
+    return 16'(STATS_BASE + off);
+  endfunction
+
+  function automatic logic [15:0] tr_reg(logic [9:0] off);
+    return 16'(TRACE_BASE + off);
   endfunction
 
   function automatic logic [15:0] ts_reg(int unsigned s, logic [3:0] off);

@@ -33,6 +33,8 @@ package arp_test_pkg;
   `include "arp_test_sys_tests.svh"
   // Debug power requests during system sleep (on the system tests' base)
   `include "arp_test_dbg_sleep.svh"
+  // Statistics unit and trace buffer (on the system tests' base)
+  `include "arp_test_trace_tests.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
   function automatic arp_test_base create_test(string name, arp_env env);
@@ -136,6 +138,8 @@ package arp_test_pkg;
         t = create_wkup_test(name, env);
         if (t != null) return t;
         t = create_sys_test(name, env);
+        if (t != null) return t;
+        t = create_obs_test(name, env);
         if (t != null) return t;
         return create_clkrst_test(name, env);
       end

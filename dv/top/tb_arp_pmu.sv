@@ -294,6 +294,54 @@ module tb_arp_pmu;
     end
   end
 
+  // Statistics counter deposit of the saturation test (bench write of the RAM;
+  // arp_stats_probe_pkg::dep_req): word dep_d of the statistics unit's RAM is written just after
+  // a rising edge in the storage layout of the specification (statistics unit, "Storage"), in the
+  // macro tiles' model at Phone and in the wrapper's flops at Bring-up.
+  initial begin
+    logic [508:0] st_dep_w;
+    arp_stats_probe_pkg::dep_req  = 1'b0;
+    arp_stats_probe_pkg::dep_done = 1'b0;
+    forever begin
+      @(posedge aon_clk);
+      if (arp_stats_probe_pkg::dep_req) begin
+        #(1ps);
+        st_dep_w = '0;
+        for (int c = 0; c < 5; c++) st_dep_w[48*c+:48] = arp_stats_probe_pkg::dep_cnt[c][47:0];
+        for (int j = 0; j < 8; j++) begin
+          st_dep_w[240+32*j+:32] = arp_stats_probe_pkg::dep_cnt[5+j][31:0];
+        end
+`ifdef ARP_CFG_PHONE
+        begin
+          int unsigned a;
+          logic [511:0] wp;
+          a  = arp_stats_probe_pkg::dep_d;
+          wp = 512'(st_dep_w);
+          u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[0].u_tile.mem[a] = wp[63:0];
+          u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[1].u_tile.mem[a] = wp[127:64];
+          u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[2].u_tile.mem[a] = wp[191:128];
+          u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[3].u_tile.mem[a] = wp[255:192];
+          u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[4].u_tile.mem[a] = wp[319:256];
+          u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[5].u_tile.mem[a] = wp[383:320];
+          u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[6].u_tile.mem[a] = wp[447:384];
+          u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[7].u_tile.mem[a] = wp[511:448];
+        end
+`else
+        begin
+          logic [NUM_PD-1:0][508:0] m;
+          m                                = u_dut.u_top.u_stats.u_ram.g_flop.mem_q;
+          m[arp_stats_probe_pkg::dep_d]    = st_dep_w;
+          force u_dut.u_top.u_stats.u_ram.g_flop.mem_q = m;
+          #(1ps);
+          release u_dut.u_top.u_stats.u_ram.g_flop.mem_q;
+        end
+`endif
+        arp_stats_probe_pkg::dep_req  = 1'b0;
+        arp_stats_probe_pkg::dep_done = 1'b1;
+      end
+    end
+  end
+
   // Protocol assertions at every interface, clock monitors on every gated clock
   arp_apb_sva u_apb_sva (.bus(apb_if));
   arp_pmu_sva u_pmu_sva (

@@ -9,6 +9,9 @@ dv/env/arp_tb_reg_pkg.sv
 dv/env/arp_pdt_probe_pkg.sv
 dv/env/arp_en_probe_pkg.sv
 dv/env/arp_sys_probe_pkg.sv
+dv/env/arp_stats_probe_pkg.sv
+dv/env/arp_trace_probe_pkg.sv
+dv/env/arp_ram_probe_pkg.sv
 dv/env/arp_apb_intf.sv
 dv/env/arp_pmu_intf.sv
 dv/env/arp_avs_intf.sv
@@ -25,4 +28,7 @@ dv/env/arp_pdt_clk_probe.sv
 dv/env/arp_en_probe.sv
 dv/env/arp_sys_req_probe.sv
 dv/env/arp_sys_dvfs_req_probe.sv
+dv/env/arp_stats_probe.sv
+dv/env/arp_trace_probe.sv
+dv/env/arp_ram_probe.sv
 dv/top/tb_arp_pmu.sv

@@ -1,0 +1,66 @@
+// Trace filters and record types (specification: transition trace buffer, "Capture", the types
+// and payloads): TR_TYPE_EN without type 10 (violations produce records that are not captured),
+// then with it; TR_PD_MASK with one domain (the others' transition ends not captured); records
+// of a PLL's lock (type 2, the PLL disabled and enabled again), a system state move (type 7) and
+// power domain ends with the cause of a system move, a software request, a deny (DENIED) and a
+// fault and its clear (FAULT, then a clear end); the enable cleared with records in flight (they
+// are still written). Every record captured is read back, each read and each RAM access checked
+// by the trace model.
+class arp_test_trace_filter extends arp_test_stats_base;
+  function new(arp_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  task viols(int unsigned n);
+    for (int i = 0; i < n; i++) env.wr(sec_reg(SEC_CTRL), 32'(i), 4'hF, 1'b1);
+  endtask
+
+  task obs_body();
+    int unsigned n0;
+    setup_default();
+    tr_ctrl(1'b1, 1'b0, 1'b0);
+    // Types: violations off
+    env.wr(tr_reg(TR_TYPE_EN), TR_TYPE_EN_RST & ~(32'h1 << 10));
+    env.rd(tr_reg(TR_TYPE_EN));
+    n0 = tr.n_written;
+    viols(6);
+    tr_drain("violations filtered");
+    check(tr.n_written == n0, "a violation record written with type 10 disabled");
+    env.wr(tr_reg(TR_TYPE_EN), 32'hFFFF_FFFF);
+    env.rd(tr_reg(TR_TYPE_EN));
+    viols(3);
+    // One domain's type 0 records
+    env.wr(tr_reg(TR_PD_MASK), 32'h2);
+    env.rd(tr_reg(TR_PD_MASK));
+    all_to(pd_all(), ModeOn, "every domain ON, PD1 traced");
+    env.wr(tr_reg(TR_PD_MASK), 32'hFFFF_FFFF);
+    env.rd(tr_reg(TR_PD_MASK));
+    // PLL 0 off and on again: a lock record
+    env.wr(env.regs.pll_addr(0, PLL_CTRL), 32'h0);
+    env.wait_cycles(200);
+    env.wr(env.regs.pll_addr(0, PLL_CTRL), 32'h1);
+    pll_bringup();
+    // A system move of every domain to MEM_RET, then software back ON
+    masks[0] = pd_all();
+    for (int d = 0; d < NUM_PD; d++) modes[0][d] = ModeMemRet;
+    write_row(0);
+    sys_cmd(0);
+    wait_sys_idle("a move of every domain to MEM_RET");
+    all_to(pd_all(), ModeOn, "every domain ON by software");
+    // A deny, a fault and its clear
+    deny_once(NUM_PD - 1, ModeOff);
+    fault_once(0, 64);
+    // The enable cleared right after requests: the records in flight are still written
+    all_to(pd_all(), ModeOff, "every domain OFF");
+    for (int d = 0; d < NUM_PD; d++) req(d, ModeOn);
+    settle("every domain ON");
+    tr_ctrl(1'b0, 1'b0, 1'b0);
+    tr_drain("records in flight at the enable's clear");
+    tr_status();
+    tr_dump(0, tr.WPTR + 1);
+    for (int i = 0; i <= 10; i++) begin
+      if (i inside {1, 3, 4, 5, 6, 8, 9}) continue;
+      check(tr.cov_type[i] > 0, $sformatf("no record of type %0d written", i));
+    end
+  endtask
+endclass
