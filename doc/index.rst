@@ -41,6 +41,7 @@ port.
    testplan_energy
    testplan_cluster
    testplan_wkup_dbg
+   testplan_obs
    testplan_sys
    testplan_formal
    testplan_coverage

@@ -23,7 +23,12 @@ COVERAGE line of every test): a one-shot, a periodic and a late match, a catch-u
 timestamp LO read in the cycle after a carry and a pair read across one, a match of a non-secure
 comparator and a mask bit dropped by the attribute; a debug request rising on a domain in OFF,
 during an entry from ON and under dynamic mode, a software request below ON under the hold and an
-acknowledge fall to the thermal emergency.
+acknowledge fall to the thermal emergency. Of the statistics unit and the trace buffer (the
+COVERAGE obs line of each passing test of dv/tests/obs): an entry into every state class, a
+DENIED and a FAULT result counted, a saturated counter read, a read and a class change of a
+domain with its flush in each stage and a clear with its flush in flight, the trace records of
+types 0, 1, 2, 7 and 10 written (the others reported), a wrap, a trigger, each stop, a lost
+record and a fetch holding a record write.
 
 Merges the coverage data files of the passing tests of each configuration's top-level build
 (build/test/cov/<build>/*.dat, written by dv/run_tests.py) with verilator_coverage, reads the
@@ -448,6 +453,88 @@ def check_sys(tests):
     return holes
 
 
+# Statistics unit and trace buffer (dv/tests/obs; the observability test plan): the COVERAGE obs
+# line of each passing test of that list, summed over both configurations
+LOG_OBS_RE = re.compile(r"^COVERAGE (\S+) obs classes((?: \d+){5}); results((?: \d+){3}); "
+                        r"types((?: \d+){13}); wrap (\d+) trigger (\d+) stop_full (\d+) "
+                        r"stop_trig (\d+) lost (\d+); flush reads((?: \d+){4}); "
+                        r"flush changes((?: \d+){4}); clear in flush (\d+); saturated (\d+); "
+                        r"fetch holds (\d+)$")
+OBS_CLASSES = ["OFF", "MEM_RET", "FULL_RET", "ON_RUN", "ON_IDLE"]
+# Results counted: ABORTED is reported only (no test of the list makes an abort yet)
+OBS_RESULTS = ["DENIED", None, "FAULT"]
+# Record types required: those the tests produce; 11 and 12 come from units not in the block
+# (tied off at the top level), the others are reported only until a test produces them
+OBS_TYPES_REQUIRED = [0, 1, 2, 7, 10]
+OBS_STAGES = ["ISSUE", "ADD", "INC", "WR"]
+
+
+def check_obs(tests):
+    """The statistics unit's and the trace buffer's cover points, from the COVERAGE obs line of
+    every passing test of dv/tests/obs."""
+    holes = []
+    obs = [t for t in tests if t.startswith("top_stats_") or t.startswith("top_trace_")]
+    if not obs:
+        return ["no passing statistics or trace test"]
+    cls = [0] * 5
+    res = [0] * 3
+    types = [0] * 13
+    single = {"wrap": 0, "trigger": 0, "stop when full": 0, "stop by the trigger": 0,
+              "lost record": 0, "clear with the domain's flush in flight": 0,
+              "saturated counter read": 0, "fetch holding a record write": 0}
+    rd_st = [0] * 4
+    chg_st = [0] * 4
+    for test in sorted(obs):
+        log = LOGS / f"{test}.log"
+        text = log.read_text(errors="replace").splitlines() if log.exists() else []
+        n = 0
+        for line in text:
+            m = LOG_OBS_RE.match(line)
+            if not m:
+                continue
+            n += 1
+            cls = [a + int(b) for a, b in zip(cls, m.group(2).split())]
+            res = [a + int(b) for a, b in zip(res, m.group(3).split())]
+            types = [a + int(b) for a, b in zip(types, m.group(4).split())]
+            for k, g in zip(["wrap", "trigger", "stop when full", "stop by the trigger",
+                             "lost record"], range(5, 10)):
+                single[k] += int(m.group(g))
+            rd_st = [a + int(b) for a, b in zip(rd_st, m.group(10).split())]
+            chg_st = [a + int(b) for a, b in zip(chg_st, m.group(11).split())]
+            single["clear with the domain's flush in flight"] += int(m.group(12))
+            single["saturated counter read"] += int(m.group(13))
+            single["fetch holding a record write"] += int(m.group(14))
+        if n != 1:
+            holes.append(f"{test}: COVERAGE obs line missing or unparsed in {log}")
+    for name, c in zip(OBS_CLASSES, cls):
+        if c == 0:
+            holes.append(f"statistics: no entry into {name} counted")
+    for name, c in zip(OBS_RESULTS, res):
+        if name is not None and c == 0:
+            holes.append(f"statistics: no {name} result counted")
+    for t in OBS_TYPES_REQUIRED:
+        if types[t] == 0:
+            holes.append(f"trace: no record of type {t} written")
+    for k, c in single.items():
+        if c == 0:
+            holes.append(f"statistics and trace: no {k}")
+    for name, a, b in zip(OBS_STAGES, rd_st, chg_st):
+        # A read takes the RAM port in its own cycle: no flush issues then (no read in ISSUE)
+        if a == 0 and name != "ISSUE":
+            holes.append(f"statistics: no read with the domain's flush in {name}")
+        if b == 0:
+            holes.append(f"statistics: no class change with the domain's flush in {name}")
+    print("coverage statistics and trace: entries " +
+          ", ".join(f"{n} {c}" for n, c in zip(OBS_CLASSES, cls)) +
+          f"; results DENIED {res[0]} ABORTED {res[1]} (reported only) FAULT {res[2]}; "
+          "record types " + " ".join(f"{i}:{c}" for i, c in enumerate(types)) +
+          f" (required {OBS_TYPES_REQUIRED}); " +
+          ", ".join(f"{k} {c}" for k, c in single.items()) +
+          "; reads in flush stages " + " ".join(str(x) for x in rd_st) +
+          "; class changes in flush stages " + " ".join(str(x) for x in chg_st))
+    return holes
+
+
 def main():
     if shutil.which("verilator_coverage") is None:
         sys.exit("verilator_coverage not found")
@@ -461,6 +548,7 @@ def main():
     holes += check_sec(tests)
     holes += check_wkdv(tests)
     holes += check_sys(tests)
+    holes += check_obs(tests)
     for h in holes:
         print(f"COVERAGE HOLE {h}")
     print("coverage check: " + ("FAILED" if holes else "passed"))

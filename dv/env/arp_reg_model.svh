@@ -647,7 +647,7 @@ class arp_reg_model;
                      K_GOV_DECS, K_GOV_EVT, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_CL_EVT,
                      K_EN_CNT_LO, K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_EVT, K_EB_LAST_LO,
                      K_EB_LAST_HI, K_ST_LO, K_ST_HI, K_STATS_STATUS, K_TR_STATUS, K_TR_TRIG_POS,
-                     K_TR_LOST, K_TR_RPTR, K_TR_DATA_LO, K_TR_DATA_HI};
+                     K_TR_LOST, K_TR_RPTR, K_TR_DATA_LO, K_TR_DATA_HI, K_TR_INFO};
   endfunction
 
   // Read-back mask of a read/write register.

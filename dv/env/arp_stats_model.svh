@@ -385,14 +385,23 @@ class arp_stats_model;
       if (a.addr >= NUM_PD) continue;
       if (a.we) fl_wr[a.addr] = a.t;
       else if (a.t >= NUM_PD && !rd_at(a.t)) fl_iss[a.addr] = a.t;
+      if (trace) begin
+        $display("%t STATS RAM %s word %0d in cycle %0d", $realtime, a.we ? "write" : "read",
+                 a.addr, a.t);
+      end
     end
   endfunction
 
   function bit rd_at(longint tc);
     foreach (arp_stats_probe_pkg::q[i]) begin
-      if (arp_stats_probe_pkg::q[i].t == tc && arp_stats_probe_pkg::q[i].rd) return 1'b1;
+      if (arp_stats_probe_pkg::q[i].t == tc && arp_stats_probe_pkg::q[i].rd &&
+          arp_stats_probe_pkg::q[i].addr[9] == 1'b0 && arp_stats_probe_pkg::q[i].addr[3:0] == ST_LO)
+        return 1'b1;
     end
-    foreach (exp_rd[i]) if (exp_rd[i].t == tc) return 1'b1;
+    foreach (exp_rd[i]) begin
+      if (exp_rd[i].t == tc && exp_rd[i].off[9] == 1'b0 && exp_rd[i].off[3:0] == ST_LO)
+        return 1'b1;
+    end
     return 1'b0;
   endfunction
 

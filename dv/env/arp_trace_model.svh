@@ -239,18 +239,18 @@ class arp_trace_model;
       logic [21:0] pay;
       int          res;
       bit          clr;
-      e   = s.pd_evt[d];  // {aborted, fclr_fail, fclr_done, wake, fault, denied, done}
+      e   = s.pd_evt[d];  // arp_pd_evt_t: {done, denied, fault, wake, fclr_done, fclr_fail, aborted}
       res = 0;
       clr = 1'b0;
       if (open[d]) begin
-        if (e[0]) res = 1;
-        else if (e[1]) res = 2;
-        else if (e[2]) res = 3;
-        else if (e[6]) res = 4;
+        if (e[6]) res = 1;
+        else if (e[5]) res = 2;
+        else if (e[4]) res = 3;
+        else if (e[0]) res = 4;
       end else begin
-        if (e[4]) res = 1;
-        else if (e[5]) res = 3;
-        else if (e[1]) res = 2;
+        if (e[2]) res = 1;
+        else if (e[1]) res = 3;
+        else if (e[5]) res = 2;
         clr = (res != 0);
       end
       if (res != 0) begin

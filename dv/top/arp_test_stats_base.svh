@@ -30,6 +30,49 @@ class arp_test_stats_base extends arp_test_sys_base;
     tr.tick();
     $display("STATS MODEL %s: %s", name, st.summary());
     $display("TRACE MODEL %s: %s", name, tr.summary());
+    cov_line();
+  endtask
+
+  // The cover points of both models, for dv/cov_check.py
+  function void cov_line();
+    string s;
+    s = $sformatf("COVERAGE %s obs classes", name);
+    for (int c = 0; c < 5; c++) s = {s, $sformatf(" %0d", st.cov_ent[c])};
+    s = {s, "; results"};
+    for (int i = 0; i < 3; i++) s = {s, $sformatf(" %0d", st.cov_res[i])};
+    s = {s, "; types"};
+    for (int i = 0; i < 13; i++) s = {s, $sformatf(" %0d", tr.cov_type[i])};
+    s = {
+      s,
+      $sformatf(
+          "; wrap %0d trigger %0d stop_full %0d stop_trig %0d lost %0d; flush reads",
+          tr.cov_wrap,
+          tr.cov_trig,
+          tr.cov_stop_full,
+          tr.cov_stop_trig,
+          tr.cov_lost
+      )
+    };
+    for (int i = 0; i < 4; i++) s = {s, $sformatf(" %0d", st.cov_rd_stage[i])};
+    s = {s, "; flush changes"};
+    for (int i = 0; i < 4; i++) s = {s, $sformatf(" %0d", st.cov_chg_stage[i])};
+    s = {
+      s,
+      $sformatf(
+          "; clear in flush %0d; saturated %0d; fetch holds %0d",
+          st.cov_clr_flush,
+          st.cov_sat,
+          tr.cov_fetch_hold
+      )
+    };
+    $display("%s", s);
+  endfunction
+
+  // The default setup; each PLL's lock at the bring-up sets its PLL_EVT bit, an event of source
+  // PLL (as the security tests' base tells the interrupt model)
+  task setup_default();
+    super.setup_default();
+    if (!skip_pll_bringup) for (int p = 0; p < NUM_PLL; p++) env.sec.irqm.event_inst(IRQ_PLL, p);
   endtask
 
   // ---- Statistics registers ------------------------------------------------------------------
@@ -87,8 +130,22 @@ class arp_test_stats_base extends arp_test_sys_base;
 
   // ---- Domains -------------------------------------------------------------------------------
   // Every clock of domain d idle-gated (idle) or running
+  // (running again: the devices active, and once every clock of d is out of its gating
+  // handshake the idle auto-gating is cleared, so no clock is left gated without it)
   task dom_idle(int unsigned d, bit idle);
     for (int c = 0; c < NUM_CLK; c++) if (clk_pd(c) == d) env.drv.cdev[c].active_val = !idle;
+    if (!idle) begin
+      for (int n = 0; n < 200; n++) begin
+        bit run;
+        run = 1'b1;
+        for (int c = 0; c < NUM_CLK; c++) begin
+          if (clk_pd(c) == d && !(env.mon.c_cqreqn[c] && env.mon.c_cqacc[c])) run = 1'b0;
+        end
+        if (run || env.mon.settled[d] != 3) break;
+        env.wait_cycles(1);
+      end
+      env.wait_cycles(4);
+    end
     for (int c = 0; c < NUM_CLK; c++) begin
       logic [31:0] v;
       if (clk_pd(c) != d) continue;
@@ -125,6 +182,8 @@ class arp_test_stats_base extends arp_test_sys_base;
   task fault_once(int unsigned d, int unsigned timeout);
     logic [31:0] v;
     int unsigned n;
+    req(d, ModeOff);
+    settle($sformatf("PD%0d OFF before its fault", d));
     env.wr(REG_ACK_TIMEOUT, 32'(timeout));
     env.drv.lseg[d][0].withhold_on = 1'b1;
     env.sb.fault_expect[d] = 1'b1;

@@ -23,17 +23,17 @@ class arp_test_stats_flush extends arp_test_stats_base;
       bit idle;
       idle = r % 2 == 0;
       for (int d = 0; d < NUM_PD; d++) begin
-        int unsigned x;
         dom_idle(d, idle);
-        x = (st.last_issued() + 2) % NUM_PD;
-        env.wr(st_reg(x, ST_SEL), 32'((r + d) % 16));
-        x = (st.last_issued() + 2) % NUM_PD;
-        env.rd(st_reg(x, ST_LO));
-        env.rd(st_reg(x, ST_HI));
-        if (d % 4 == r % 4) begin
-          x = (st.last_issued() + 2) % NUM_PD;
-          st_clear(x);
+        env.wr(st_reg(d, ST_SEL), 32'((r + d) % 16));
+        for (int k = 0; k < (wide ? 6 : 3); k++) begin
+          int unsigned x;
+          x = (st.last_issued() + 1 + k) % NUM_PD;
           env.rd(st_reg(x, ST_LO));
+        end
+        env.rd(st_reg(d, ST_HI));
+        if (d % 4 == r % 4) begin
+          st_clear(st.last_issued());
+          env.rd(st_reg(d, ST_LO));
         end
       end
       if (r % 4 == 3) begin
@@ -44,8 +44,13 @@ class arp_test_stats_flush extends arp_test_stats_base;
     end
     settle("after the rounds");
     st_set(pd_all(), "the end");
+    // A read takes the RAM port in its own cycle, so no flush issues in a read's cycle: reads
+    // meet a flush in ADD, INC and WR
     for (int i = 0; i < 4; i++) begin
-      check(st.cov_rd_stage[i] > 0, $sformatf("no read with its domain's flush in stage %0d", i));
+      if (i > 0) begin
+        check(st.cov_rd_stage[i] > 0, $sformatf("no read with its domain's flush in stage %0d",
+                                                i));
+      end
       check(st.cov_chg_stage[i] > 0, $sformatf(
             "no class change with the domain's flush in stage %0d", i));
     end

@@ -1,10 +1,10 @@
 // Trace filters and record types (specification: transition trace buffer, "Capture", the types
 // and payloads): TR_TYPE_EN without type 10 (violations produce records that are not captured),
 // then with it; TR_PD_MASK with one domain (the others' transition ends not captured); records
-// of a PLL's lock (type 2, the PLL disabled and enabled again), a system state move (type 7) and
-// power domain ends with the cause of a system move, a software request, a deny (DENIED) and a
-// fault and its clear (FAULT, then a clear end); the enable cleared with records in flight (they
-// are still written). Every record captured is read back, each read and each RAM access checked
+// of a PLL's lock (type 2, the PLL disabled and enabled again), DVFS points reached (type 1), a
+// system state move (type 7) and power domain ends with the cause of a system move, a software
+// request, a deny (DENIED) and a fault and its clear (FAULT, then a clear end); the enable
+// cleared with records in flight (they are still written). Every record captured is read back, each read and each RAM access checked
 // by the trace model.
 class arp_test_trace_filter extends arp_test_stats_base;
   function new(arp_env env, string name);
@@ -13,6 +13,20 @@ class arp_test_trace_filter extends arp_test_stats_base;
 
   task viols(int unsigned n);
     for (int i = 0; i < n; i++) env.wr(sec_reg(SEC_CTRL), 32'(i), 4'hF, 1'b1);
+  endtask
+
+  // DVFS domain 0 to point i, polled until DVFS_STATUS shows it (frequency and voltage points)
+  task dvfs_to(int unsigned i);
+    logic [31:0] v;
+    int unsigned n;
+    env.wr(env.regs.dvfs_addr(0, DVFS_REQ), 32'(i));
+    n = 0;
+    do begin
+      env.wait_cycles(50);
+      env.read(env.regs.dvfs_addr(0, DVFS_STATUS), v, 1'b0);
+      n++;
+    end while (!(v[3:0] == i && v[7:4] == i && !v[16]) && n < 200);
+    check(v[3:0] == i && v[7:4] == i && !v[16], $sformatf("DVFS domain 0 not at point %0d", i));
   endtask
 
   task obs_body();
@@ -40,6 +54,9 @@ class arp_test_trace_filter extends arp_test_stats_base;
     env.wait_cycles(200);
     env.wr(env.regs.pll_addr(0, PLL_CTRL), 32'h1);
     pll_bringup();
+    // DVFS domain 0 to point 1 and back: a point-reached record each
+    dvfs_to(1);
+    dvfs_to(0);
     // A system move of every domain to MEM_RET, then software back ON
     masks[0] = pd_all();
     for (int d = 0; d < NUM_PD; d++) modes[0][d] = ModeMemRet;
@@ -59,7 +76,7 @@ class arp_test_trace_filter extends arp_test_stats_base;
     tr_status();
     tr_dump(0, tr.WPTR + 1);
     for (int i = 0; i <= 10; i++) begin
-      if (i inside {1, 3, 4, 5, 6, 8, 9}) continue;
+      if (i inside {3, 4, 5, 6, 8, 9}) continue;
       check(tr.cov_type[i] > 0, $sformatf("no record of type %0d written", i));
     end
   endtask

@@ -1,0 +1,130 @@
+Test plan: statistics unit and transition trace buffer
+======================================================
+
+This plan covers the verification of the statistics unit (:doc:`units_stats`) and of the
+transition trace buffer (:doc:`units_trace`) at the top level: their reference models, the
+probes they read, the register map of ranges 12 and 13 in the test bench, the top-level tests
+(``dv/tests/obs/tests.txt``) and the cover points. The models and tests are written from those
+two sections and from :doc:`units_after_2_0`, not from the units' RTL.
+
+Register map
+------------
+
+The bench's register model (``dv/env/arp_reg_model.svh``, constants in ``arp_tb_reg_pkg.sv``)
+decodes range 12 (a block of four registers per power domain below ``0x5200``, the three globals
+at ``0x5300``, every other word unmapped) and range 13 (the thirteen registers of the trace
+section, every other word unmapped), with their access classes (RW, RO, CMD), reset values
+(``TR_TYPE_EN`` ``0x1FFF``, ``TR_PD_MASK`` all ones below NUM_PD, ``TR_INFO`` the configuration's
+depth and source count), read-back masks, and security: a domain's statistics block belongs to its
+power domain, the statistics globals and the whole trace range are secure only. Interrupt source
+25 (TRACE) is in the interrupt registers' masks and secure only. The read-only registers of both
+ranges, and ``TR_RPTR`` (moved by a ``TR_DATA_HI`` read), are predicted by the unit models, not by
+the register model. With this the existing register-map, security and APB tests (``top_apb_*``,
+``top_sec_map_*``, ``top_sec_irq_*``, ``top_sec_random_*``) run against the served ranges.
+
+Reference models and probes
+---------------------------
+
+``arp_stats_probe`` (bound into ``arp_stats``) records a cycle only when it carries something
+the statistics rules read: a strobe of range 12, the read data due after a read, a result pulse,
+a change of a domain's class, busy bit or direction, or the reset. ``arp_stats_model`` applies
+rules 1 to 11 of the statistics section to each recorded cycle and to each run of unrecorded
+cycles: three single steps (the input registers, duration and direction settle), then the run in
+bulk (the residency of every domain's class, the durations of busy domains). It keeps the
+unbounded count of every counter since its clear and shows it saturated as rule 9 gives; it
+models neither the RAM nor the flush. Checked: the read data of every read strobe in the cycle
+after it, the range's event bits (zero), and every APB read of the range against its strobe.
+
+``arp_trace_probe`` (bound into ``arp_trace``) records a cycle when it carries a strobe, the read
+data due after a read, an event pulse of any source, a change of a domain's busy bit or of the
+sleep acknowledge, the range's event output or the reset, with the previous cycle's settled
+modes, targets, busy bits and sleep acknowledge that the records take. ``arp_trace_model``
+forms every record of the section's types 0 to 10 from them (the per-domain start and end
+tracking, the PLL relock flag, the timestamp of the event's cycle), and follows the capture
+gating, pending flags, lost count, the round-robin arbiter, the four-record FIFO, the RAM port's
+priority (walk, fetch, record write), the write pointer, wrap, stop, trigger, restart and the
+software read cycle by cycle. It steps the cycles between recorded ones only while it has
+records in flight or the walk runs, and skips the others. ``arp_ram_probe`` (bound into every
+``arp_ram_sp``) records each access of the two RAMs; the trace model compares each access of the
+trace's RAM with the one it expects in that cycle: the walk's zero write of word ``i`` in cycle
+``i``, each record write (word and 64-bit content, so the records' order and timestamps), and each
+fetch. It also checks the read data of every read strobe, the event output (the stop pulse in the
+cycle after the stopping write), and every APB read of the range.
+
+Tests
+-----
+
+=============================  ===========  ===================================================
+Test                           Config.      What it shows
+=============================  ===========  ===================================================
+``top_stats_res_*``            both         residency and entries of each class over a directed
+                                            sequence (ON running, idle-gated, MEM_RET, FULL_RET,
+                                            OFF, ON), counting enabled during the clear walk,
+                                            a DENIED and a FAULT result, longest transitions,
+                                            FREEZE and EN off (counts unchanged), clears
+``top_stats_flush_*``          both         reads, clears and class changes of a domain with
+                                            its flush in each stage (ISSUE, ADD, INC, WR, taken
+                                            from the RAM port): fails unless each was hit
+``top_stats_sat_*``            both         saturation from a bench deposit of the RAM word
+                                            (exact top without flag, past the top with the flag
+                                            held, entries and DENIED past the top, the clear)
+``top_trace_burst_phone``      Phone        the 24-at-once burst figure, then lost records by a
+                                            planted overload (violations through the burst)
+``top_trace_wrap_bringup``     Bring-up     wrap with reads during recording, stop when full,
+                                            no capture while stopped, interrupt 25, restart
+``top_trace_trig_bringup``     Bring-up     trigger with a post-trigger count of 5 and of 0,
+                                            TR_TRIG_POS, later register changes without effect,
+                                            the stop's interrupt, a disarmed trigger
+``top_trace_filter_bringup``   Bring-up     TR_TYPE_EN and TR_PD_MASK, records of types 0, 1,
+                                            2, 7 and 10, a deny, a fault and its clear end, the
+                                            enable cleared with records in flight
+``top_trace_walk_*``           both         both RAMs' clear walks after reset (twice), reads
+                                            and a fetch request before INIT_DONE, the RAM read
+                                            back as zeros
+``top_trace_sec_*``            both         both ranges from both worlds, ERR_EN clear and set,
+                                            random and all-non-secure attributes; the
+                                            violations' own records
+``top_trace_random_*_s1``      both         random power traffic with both units on
+=============================  ===========  ===================================================
+
+The burst figure (:doc:`units_trace`, "Timing", the Phone target) is measured by
+``top_trace_burst_phone``: every device, clock and switch model answers with one fixed latency,
+and a system state move takes every domain from ON to OFF with one command, so the 24 domains
+start, and end, in one cycle. The test fails unless the ends fall in one cycle, and then on any
+of the 24 records not captured, lost, written outside cycles t + 2 to t + 25, out of the arbiter's
+order or with another timestamp; it prints a ``BURST`` line with the cycles.
+
+Cover points
+------------
+
+Each test of the list prints one ``COVERAGE <test> obs`` line; ``dv/cov_check.py`` sums them over
+the passing tests and fails on a hole: an entry into each of the five state classes, a DENIED and
+a FAULT result counted (ABORTED reported only), a saturated counter read, a read and a class
+change with the domain's flush in each stage and a clear with its flush in flight, records of
+types 0, 1, 2, 7 and 10 written, a wrap, a trigger, a stop when full and by the trigger, a lost
+record, and a fetch that held a record write back. Types 3 to 6, 8 and 9 are reported only (no
+test of the list produces them yet); types 11 and 12 come from units not in the block (their
+inputs are tied off, and the trace model fails on a pulse there).
+
+Readings of the specification
+-----------------------------
+
+Where the sections leave a choice, the models take the reading below.
+
+- A record lost in the cycle of the write that stops the trace, or of a restart: the sections
+  say the records captured in that cycle are discarded and not counted lost; the model counts no
+  loss in that cycle. A lost-count clear alone (``TR_CMD`` bit 1) gives the count of that
+  cycle's losses.
+- A read of ``ST_CMD``, ``STATS_CMD`` or ``TR_CMD`` (command registers) returns zero.
+- The value of a register read other than ``ST_LO`` is the register's value in the read strobe's
+  cycle (``STATS_STATUS`` [1] is ``G`` of that cycle).
+- Several result pulses of one domain in one cycle are not expected; the model takes the first of
+  done, denied, fault, aborted for an open transition, and of fclr_done, fclr_fail, denied for a
+  clear end.
+
+What is not covered
+-------------------
+
+The ABORTED result and record types 3 to 6, 8 and 9 are not produced by a test of this list; the
+wrap and the stop when full are run at Bring-up's depth only; the trace's Phone random test and
+the statistics tests at Phone take the largest share of the list's run time.
