@@ -62,9 +62,11 @@ Test                           Config.      What it shows
                                             OFF, ON), counting enabled during the clear walk,
                                             a DENIED and a FAULT result, longest transitions,
                                             FREEZE and EN off (counts unchanged), clears
-``top_stats_flush_*``          both         reads, clears and class changes of a domain with
-                                            its flush in each stage (ISSUE, ADD, INC, WR, taken
-                                            from the RAM port): fails unless each was hit
+``top_stats_flush_*``          both         class changes of a domain with its flush in each
+                                            stage (ISSUE, ADD, INC, WR, taken from the RAM
+                                            port), reads in ADD, INC and WR (a read takes the
+                                            port in its own cycle, so none meets an issue), a
+                                            clear with the flush in flight: fails on a miss
 ``top_stats_sat_*``            both         saturation from a bench deposit of the RAM word
                                             (exact top without flag, past the top with the flag
                                             held, entries and DENIED past the top, the clear)
@@ -76,8 +78,8 @@ Test                           Config.      What it shows
                                             TR_TRIG_POS, later register changes without effect,
                                             the stop's interrupt, a disarmed trigger
 ``top_trace_filter_bringup``   Bring-up     TR_TYPE_EN and TR_PD_MASK, records of types 0, 1,
-                                            2, 7 and 10, a deny, a fault and its clear end, the
-                                            enable cleared with records in flight
+                                            2, 7, 8, 9 and 10, a deny, a fault and its clear
+                                            end, the enable cleared with records in flight
 ``top_trace_walk_*``           both         both RAMs' clear walks after reset (twice), reads
                                             and a fetch request before INIT_DONE, the RAM read
                                             back as zeros
@@ -99,11 +101,11 @@ Cover points
 
 Each test of the list prints one ``COVERAGE <test> obs`` line; ``dv/cov_check.py`` sums them over
 the passing tests and fails on a hole: an entry into each of the five state classes, a DENIED and
-a FAULT result counted (ABORTED reported only), a saturated counter read, a read and a class
-change with the domain's flush in each stage and a clear with its flush in flight, records of
-types 0, 1, 2, 7 and 10 written, a wrap, a trigger, a stop when full and by the trigger, a lost
-record, and a fetch that held a record write back. Types 3 to 6, 8 and 9 are reported only (no
-test of the list produces them yet); types 11 and 12 come from units not in the block (their
+a FAULT result counted (ABORTED reported only), a saturated counter read, a class change with the
+domain's flush in each stage, a read in ADD, INC and WR, a clear with its flush in flight,
+records of types 0, 1, 2, 7, 8, 9 and 10 written, a wrap, a trigger, a stop when full and by the
+trigger, a lost record, and a fetch that held a record write back. Types 3 to 6 are reported only
+(no test of the list produces them yet); types 11 and 12 come from units not in the block (their
 inputs are tied off, and the trace model fails on a pulse there).
 
 Readings of the specification
@@ -125,6 +127,6 @@ Where the sections leave a choice, the models take the reading below.
 What is not covered
 -------------------
 
-The ABORTED result and record types 3 to 6, 8 and 9 are not produced by a test of this list; the
+The ABORTED result and record types 3 to 6 are not produced by a test of this list; the
 wrap and the stop when full are run at Bring-up's depth only; the trace's Phone random test and
 the statistics tests at Phone take the largest share of the list's run time.

@@ -27,7 +27,7 @@ acknowledge fall to the thermal emergency. Of the statistics unit and the trace 
 COVERAGE obs line of each passing test of dv/tests/obs): an entry into every state class, a
 DENIED and a FAULT result counted, a saturated counter read, a read and a class change of a
 domain with its flush in each stage and a clear with its flush in flight, the trace records of
-types 0, 1, 2, 7 and 10 written (the others reported), a wrap, a trigger, each stop, a lost
+types 0, 1, 2, 7, 8, 9 and 10 written (the others reported), a wrap, a trigger, each stop, a lost
 record and a fetch holding a record write.
 
 Merges the coverage data files of the passing tests of each configuration's top-level build
@@ -465,7 +465,7 @@ OBS_CLASSES = ["OFF", "MEM_RET", "FULL_RET", "ON_RUN", "ON_IDLE"]
 OBS_RESULTS = ["DENIED", None, "FAULT"]
 # Record types required: those the tests produce; 11 and 12 come from units not in the block
 # (tied off at the top level), the others are reported only until a test produces them
-OBS_TYPES_REQUIRED = [0, 1, 2, 7, 10]
+OBS_TYPES_REQUIRED = [0, 1, 2, 7, 8, 9, 10]
 OBS_STAGES = ["ISSUE", "ADD", "INC", "WR"]
 
 

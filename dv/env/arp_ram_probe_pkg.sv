@@ -8,7 +8,7 @@ package arp_ram_probe_pkg;
   localparam int unsigned STATS_W = 509;
 
   typedef struct packed {
-    longint unsigned t;     // cycle since the reset release of the RAM's user
+    longint unsigned t;      // cycle since the reset release of the RAM's user
     logic            we;
     logic [9:0]      addr;
     logic [63:0]     wdata;  // the low 64 bits of the written word

@@ -83,11 +83,11 @@ class arp_stats_model;
     foreach (cov_res[i]) cov_res[i] = 0;
     foreach (cov_rd_stage[i]) cov_rd_stage[i] = 0;
     foreach (cov_chg_stage[i]) cov_chg_stage[i] = 0;
-    cov_long = '{0, 0};
-    cov_sat = 0;
+    cov_long      = '{0, 0};
+    cov_sat       = 0;
     cov_clr_flush = 0;
-    cov_frz_rd = 0;
-    seen_rst = 1'b0;
+    cov_frz_rd    = 0;
+    seen_rst      = 1'b0;
     reset();
   endfunction
 
@@ -196,7 +196,9 @@ class arp_stats_model;
     q.flt = '0;
     q.evt = '0;
     k     = 0;
-    while (n > 0 && (k < NQUIET || !init_done(t) || rd_pend)) begin
+    while (n > 0 && (k < NQUIET || !init_done(
+        t
+    ) || rd_pend)) begin
       q.t = t;
       step(q);
       n--;
@@ -220,19 +222,24 @@ class arp_stats_model;
   endfunction
 
   function void step(arp_stats_probe_pkg::smp_t s);
-    bit          g;
-    bit          init;
-    bit          clr     [NUM_PD];
-    int unsigned d_rd;
-    int unsigned i_rd;
-    logic [31:0] v_rd;
-    bit          st_rd;
+    bit                 g;
+    bit                 init;
+    bit                 clr   [NUM_PD];
+    int unsigned        d_rd;
+    int unsigned        i_rd;
+    logic        [31:0] v_rd;
+    bit                 st_rd;
     // Outputs of this cycle: the read data of a read in the cycle before, the event bits
     if (rd_pend) begin
       n_reads_port++;
       if (s.rdata !== rd_exp) begin
-        fail($sformatf("offset 0x%03h read in cycle %0d returned 0x%08h, expected 0x%08h", rd_off,
-                       t - 1, s.rdata, rd_exp));
+        fail($sformatf(
+             "offset 0x%03h read in cycle %0d returned 0x%08h, expected 0x%08h",
+             rd_off,
+             t - 1,
+             s.rdata,
+             rd_exp
+             ));
       end
       rd_pend = 1'b0;
     end
@@ -307,13 +314,13 @@ class arp_stats_model;
             H_t[d_rd] = -1;
           end
           case (s.addr[3:0])
-            ST_SEL: v_rd = {28'd0, SEL[d_rd]};
+            ST_SEL:  v_rd = {28'd0, SEL[d_rd]};
             ST_LO: begin
               i_rd = SEL[d_rd];
               if (init) begin
                 longint vv;
-                vv   = value(d_rd, i_rd);
-                v_rd = vv[31:0];
+                vv          = value(d_rd, i_rd);
+                v_rd        = vv[31:0];
                 H_new[d_rd] = {flag(d_rd, i_rd), 15'd0, (i_rd < 5) ? vv[47:32] : 16'd0};
                 if (flag(d_rd, i_rd)) cov_sat++;
                 if (FRZ) cov_frz_rd++;
@@ -323,7 +330,7 @@ class arp_stats_model;
               end
               H_t[d_rd] = t + 2;
             end
-            ST_HI:  v_rd = H[d_rd];
+            ST_HI:   v_rd = H[d_rd];
             default: v_rd = '0;  // ST_CMD
           endcase
         end
@@ -399,8 +406,7 @@ class arp_stats_model;
         return 1'b1;
     end
     foreach (exp_rd[i]) begin
-      if (exp_rd[i].t == tc && exp_rd[i].off[9] == 1'b0 && exp_rd[i].off[3:0] == ST_LO)
-        return 1'b1;
+      if (exp_rd[i].t == tc && exp_rd[i].off[9] == 1'b0 && exp_rd[i].off[3:0] == ST_LO) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -447,8 +453,13 @@ class arp_stats_model;
       if (exp_rd[i].off == off) begin
         n_reads_apb++;
         if (chk && data !== exp_rd[i].data) begin
-          fail($sformatf("APB read 0x%04h (strobe in cycle %0d): 0x%08h, expected 0x%08h", addr,
-                         exp_rd[i].t, data, exp_rd[i].data));
+          fail($sformatf(
+               "APB read 0x%04h (strobe in cycle %0d): 0x%08h, expected 0x%08h",
+               addr,
+               exp_rd[i].t,
+               data,
+               exp_rd[i].data
+               ));
         end
         for (int j = 0; j <= i; j++) void'(exp_rd.pop_front());
         return;
@@ -465,10 +476,32 @@ class arp_stats_model;
           "down/up %0d/%0d, reads in flush stages %0d %0d %0d %0d, changes in flush stages %0d ",
           "%0d %0d %0d, clears in a flush %0d, frozen reads %0d"
         },
-        t, n_samples, n_bulk, n_reads_port, n_reads_apb, cov_ent[0], cov_ent[1], cov_ent[2],
-        cov_ent[3], cov_ent[4], cov_res[0], cov_res[1], cov_res[2], cov_sat, cov_long[0],
-        cov_long[1], cov_rd_stage[0], cov_rd_stage[1], cov_rd_stage[2], cov_rd_stage[3],
-        cov_chg_stage[0], cov_chg_stage[1], cov_chg_stage[2], cov_chg_stage[3], cov_clr_flush,
-        cov_frz_rd);
+        t,
+        n_samples,
+        n_bulk,
+        n_reads_port,
+        n_reads_apb,
+        cov_ent[0],
+        cov_ent[1],
+        cov_ent[2],
+        cov_ent[3],
+        cov_ent[4],
+        cov_res[0],
+        cov_res[1],
+        cov_res[2],
+        cov_sat,
+        cov_long[0],
+        cov_long[1],
+        cov_rd_stage[0],
+        cov_rd_stage[1],
+        cov_rd_stage[2],
+        cov_rd_stage[3],
+        cov_chg_stage[0],
+        cov_chg_stage[1],
+        cov_chg_stage[2],
+        cov_chg_stage[3],
+        cov_clr_flush,
+        cov_frz_rd
+    );
   endfunction
 endclass

@@ -24,10 +24,10 @@ module arp_stats_probe
     if (NPD > arp_stats_probe_pkg::MAXPD)
       $fatal(1, "arp_stats_probe: %0d domains: above the probe's size", NPD);
     arp_stats_probe_pkg::present = 1'b1;
-    last     = '0;
-    last_rd  = 1'b0;
-    last_rst = 1'b0;
-    t        = 0;
+    last                         = '0;
+    last_rd                      = 1'b0;
+    last_rst                     = 1'b0;
+    t                            = 0;
   end
 
   function automatic logic [2:0] cls_of(arp_mode_e m, logic idle);

@@ -24,10 +24,10 @@ class arp_trace_model;
   typedef struct {
     logic [63:0] rec;
     int unsigned src;
-    longint      t;  // event cycle
+    longint      t;         // event cycle
     bit          captured;
     bit          lost;
-    longint      wr_t;  // cycle written to the RAM (-1 not written)
+    longint      wr_t;      // cycle written to the RAM (-1 not written)
     int          word;
   } ev_t;
 
@@ -182,17 +182,17 @@ class arp_trace_model;
   endfunction
 
   function logic [31:0] status();
-    logic [31:0] v;
-    int unsigned ts;
-    v      = '0;
-    v[0]   = init_done();
-    v[1]   = CTRL[0] && init_done() && !stopped();
-    v[2]   = WRAP;
-    v[3]   = STOP_FULL;
-    v[4]   = STOP_TRIG;
-    ts     = (tstate == T_IDLE) ? (CTRL[2] ? 1 : 0) : ((tstate == T_TRIG) ? 2 : 3);
-    v[6:5] = 2'(ts);
-    v[7]   = DATA_VALID;
+    logic        [31:0] v;
+    int unsigned        ts;
+    v        = '0;
+    v[0]     = init_done();
+    v[1]     = CTRL[0] && init_done() && !stopped();
+    v[2]     = WRAP;
+    v[3]     = STOP_FULL;
+    v[4]     = STOP_TRIG;
+    ts       = (tstate == T_IDLE) ? (CTRL[2] ? 1 : 0) : ((tstate == T_TRIG) ? 2 : 3);
+    v[6:5]   = 2'(ts);
+    v[7]     = DATA_VALID;
     v[31:16] = 16'(WPTR);
     return v;
   endfunction
@@ -239,7 +239,7 @@ class arp_trace_model;
       logic [21:0] pay;
       int          res;
       bit          clr;
-      e   = s.pd_evt[d];  // arp_pd_evt_t: {done, denied, fault, wake, fclr_done, fclr_fail, aborted}
+      e = s.pd_evt[d];  // arp_pd_evt_t: {done, denied, fault, wake, fclr_done, fclr_fail, aborted}
       res = 0;
       clr = 1'b0;
       if (open[d]) begin
@@ -278,10 +278,10 @@ class arp_trace_model;
     for (int k = 0; k < NUM_DVFS; k++) begin
       if (s.dvfs_evt[k] != 0) begin
         logic [21:0] pay;
-        pay                = 22'(s.dvfs_pay[k]);
-        pay[12]            = s.dvfs_evt[k][1];
-        prod[NUM_PD+k]     = 1'b1;
-        rec[NUM_PD+k]      = mk(s.ts, 1, k, pay);
+        pay            = 22'(s.dvfs_pay[k]);
+        pay[12]        = s.dvfs_evt[k][1];
+        prod[NUM_PD+k] = 1'b1;
+        rec[NUM_PD+k]  = mk(s.ts, 1, k, pay);
       end
     end
     // Types 2, 3, 4: PLLs
@@ -291,15 +291,15 @@ class arp_trace_model;
       if (e != 0) begin
         logic [21:0] pay;
         int          typ;
-        typ        = e[1] ? 3 : (relock[p] ? 4 : 2);
+        typ = e[1] ? 3 : (relock[p] ? 4 : 2);
         if (typ == 4) cov_relock++;
-        pay        = '0;
-        pay[7:0]   = s.pll_cfg[p];
-        pay[8]     = e[0];
-        pay[9]     = e[2];
-        pay[10]    = e[1];
-        pay[18:11] = s.pll_loss_cnt[p];
-        pay[21:19] = s.pll_state[p];
+        pay           = '0;
+        pay[7:0]      = s.pll_cfg[p];
+        pay[8]        = e[0];
+        pay[9]        = e[2];
+        pay[10]       = e[1];
+        pay[18:11]    = s.pll_loss_cnt[p];
+        pay[21:19]    = s.pll_state[p];
         prod[B_PLL+p] = 1'b1;
         rec[B_PLL+p]  = mk(s.ts, typ, p, pay);
       end
@@ -376,37 +376,47 @@ class arp_trace_model;
 
   // ---- One cycle ------------------------------------------------------------------------------
   function void step(arp_trace_probe_pkg::smp_t s);
-    bit          prod     [NSRC];
-    logic [63:0] rec      [NSRC];
-    bit          cap      [NSRC];
-    int          g;
-    int unsigned n_lost;
-    bit          restart;
-    bit          lclr;
-    bit          fetch;
-    int unsigned f_addr;
-    bit          wr_rec;
-    bit          stop_now;
-    int          fifo_n0;
+    bit                 prod     [NSRC];
+    logic        [63:0] rec      [NSRC];
+    bit                 cap      [NSRC];
+    int                 g;
+    int unsigned        n_lost;
+    bit                 restart;
+    bit                 lclr;
+    bit                 fetch;
+    int unsigned        f_addr;
+    bit                 wr_rec;
+    bit                 stop_now;
+    int                 fifo_n0;
     // Outputs of this cycle
     if (rd_pend) begin
       n_reads_port++;
       if (s.rdata !== rd_exp) begin
-        fail($sformatf("offset 0x%03h read in cycle %0d returned 0x%08h, expected 0x%08h", rd_off,
-                       t - 1, s.rdata, rd_exp));
+        fail($sformatf(
+             "offset 0x%03h read in cycle %0d returned 0x%08h, expected 0x%08h",
+             rd_off,
+             t - 1,
+             s.rdata,
+             rd_exp
+             ));
       end
       rd_pend = 1'b0;
     end
     if (s.evt !== {7'd0, stop_evt_t == t - 1}) begin
-      fail($sformatf("event output 0x%02h, expected 0x%02h (the stop pulse)", s.evt,
-                     {7'd0, stop_evt_t == t - 1}));
+      fail($sformatf(
+           "event output 0x%02h, expected 0x%02h (the stop pulse)",
+           s.evt,
+           {
+             7'd0, stop_evt_t == t - 1
+           }
+           ));
     end
     if (s.wr === 1'b1 && s.rd === 1'b1) fail("read and write strobe in one cycle");
     // Records produced and captured in this cycle
     produce(s, prod, rec);
     for (int i = 0; i < NSRC; i++) begin
       int unsigned typ;
-      typ    = rec[i][31:28];
+      typ = rec[i][31:28];
       cap[i] = prod[i] && CTRL[0] && init_done() && !stopped() && TYPE_EN[typ] &&
           (i >= NUM_PD || PD_MASK[i]);
       if (prod[i]) begin
@@ -420,8 +430,15 @@ class arp_trace_model;
         e.word     = -1;
         evs.push_back(e);
         if (trace)
-          $display("%t TRACE record src %0d type %0d in cycle %0d: 0x%016h%s", $realtime, i, typ,
-                   t, rec[i], cap[i] ? "" : " (not captured)");
+          $display(
+              "%t TRACE record src %0d type %0d in cycle %0d: 0x%016h%s",
+              $realtime,
+              i,
+              typ,
+              t,
+              rec[i],
+              cap[i] ? "" : " (not captured)"
+          );
       end
     end
     // Commands of this cycle
@@ -482,8 +499,8 @@ class arp_trace_model;
       e.data  = rd_exp;
       e.t     = t;
       exp_rd.push_back(e);
-      if (trace) $display("%t TRACE read 0x%03h in cycle %0d = 0x%08h", $realtime, s.addr, t,
-                          rd_exp);
+      if (trace)
+        $display("%t TRACE read 0x%03h in cycle %0d = 0x%08h", $realtime, s.addr, t, rd_exp);
     end
     // The record write and its pointer, wrap, stop and trigger effects
     stop_now = 1'b0;
@@ -497,9 +514,9 @@ class arp_trace_model;
       a.addr = WPTR;
       a.data = evs[ei].rec;
       exp_acc.push_back(a);
-      mem[WPTR]     = evs[ei].rec;
-      evs[ei].wr_t  = t;
-      evs[ei].word  = WPTR;
+      mem[WPTR]    = evs[ei].rec;
+      evs[ei].wr_t = t;
+      evs[ei].word = WPTR;
       n_written++;
       typ = evs[ei].rec[31:28];
       cov_type[typ]++;
@@ -648,19 +665,19 @@ class arp_trace_model;
       if (tn > t) fail($sformatf("cycles %0d to %0d not recorded after the reset", t, tn - 1));
       return;
     end
-    q         = last;
-    q.wr      = 1'b0;
-    q.rd      = 1'b0;
-    q.evt     = '0;
-    q.pd_evt  = '0;
-    q.dvfs_evt = '0;
-    q.pll_evt = '0;
-    q.ts_evt  = '0;
-    q.emg_evt = '0;
-    q.sys_evt = '0;
-    q.viol    = 1'b0;
-    q.busy_p  = last.busy;
-    q.cur_p   = last.cur;
+    q             = last;
+    q.wr          = 1'b0;
+    q.rd          = 1'b0;
+    q.evt         = '0;
+    q.pd_evt      = '0;
+    q.dvfs_evt    = '0;
+    q.pll_evt     = '0;
+    q.ts_evt      = '0;
+    q.emg_evt     = '0;
+    q.sys_evt     = '0;
+    q.viol        = 1'b0;
+    q.busy_p      = last.busy;
+    q.cur_p       = last.cur;
     q.sys_sleep_p = last.sys_sleep;
     while (t < tn) begin
       if (!busy()) begin
@@ -678,23 +695,39 @@ class arp_trace_model;
       arp_ram_probe_pkg::acc_t a;
       a = arp_ram_probe_pkg::q_trace.pop_front();
       if (exp_acc.size() == 0 || exp_acc[0].t > longint'(a.t)) begin
-        fail($sformatf("RAM %s of word %0d in cycle %0d (0x%016h): none expected",
-                       a.we ? "write" : "read", a.addr, a.t, a.wdata));
+        fail($sformatf(
+             "RAM %s of word %0d in cycle %0d (0x%016h): none expected",
+             a.we ? "write" : "read",
+             a.addr,
+             a.t,
+             a.wdata
+             ));
         continue;
       end
       while (exp_acc.size() > 0 && exp_acc[0].t < longint'(a.t)) begin
-        fail($sformatf("RAM %s of word %0d expected in cycle %0d (0x%016h) is missing",
-                       exp_acc[0].we ? "write" : "read", exp_acc[0].addr, exp_acc[0].t,
-                       exp_acc[0].data));
+        fail($sformatf(
+             "RAM %s of word %0d expected in cycle %0d (0x%016h) is missing",
+             exp_acc[0].we ? "write" : "read",
+             exp_acc[0].addr,
+             exp_acc[0].t,
+             exp_acc[0].data
+             ));
         void'(exp_acc.pop_front());
       end
       if (exp_acc.size() == 0) continue;
       n_acc_checked++;
       if (a.we !== exp_acc[0].we || a.addr != exp_acc[0].addr ||
           (a.we && a.wdata !== exp_acc[0].data)) begin
-        fail($sformatf("RAM access in cycle %0d: %s word %0d 0x%016h, expected %s word %0d 0x%016h",
-                       a.t, a.we ? "write" : "read", a.addr, a.wdata,
-                       exp_acc[0].we ? "write" : "read", exp_acc[0].addr, exp_acc[0].data));
+        fail($sformatf(
+             "RAM access in cycle %0d: %s word %0d 0x%016h, expected %s word %0d 0x%016h",
+             a.t,
+             a.we ? "write" : "read",
+             a.addr,
+             a.wdata,
+             exp_acc[0].we ? "write" : "read",
+             exp_acc[0].addr,
+             exp_acc[0].data
+             ));
       end
       void'(exp_acc.pop_front());
     end
@@ -702,9 +735,13 @@ class arp_trace_model;
     while (exp_acc.size() > 0 && exp_acc[0].t < t - 1 &&
            (arp_ram_probe_pkg::q_trace.size() == 0 ||
             arp_ram_probe_pkg::q_trace[0].t > exp_acc[0].t)) begin
-      fail($sformatf("RAM %s of word %0d expected in cycle %0d (0x%016h) is missing",
-                     exp_acc[0].we ? "write" : "read", exp_acc[0].addr, exp_acc[0].t,
-                     exp_acc[0].data));
+      fail($sformatf(
+           "RAM %s of word %0d expected in cycle %0d (0x%016h) is missing",
+           exp_acc[0].we ? "write" : "read",
+           exp_acc[0].addr,
+           exp_acc[0].t,
+           exp_acc[0].data
+           ));
       void'(exp_acc.pop_front());
     end
   endfunction
@@ -731,8 +768,13 @@ class arp_trace_model;
       if (exp_rd[i].off == off) begin
         n_reads_apb++;
         if (chk && data !== exp_rd[i].data) begin
-          fail($sformatf("APB read 0x%04h (strobe in cycle %0d): 0x%08h, expected 0x%08h", addr,
-                         exp_rd[i].t, data, exp_rd[i].data));
+          fail($sformatf(
+               "APB read 0x%04h (strobe in cycle %0d): 0x%08h, expected 0x%08h",
+               addr,
+               exp_rd[i].t,
+               data,
+               exp_rd[i].data
+               ));
         end
         for (int j = 0; j <= i; j++) void'(exp_rd.pop_front());
         return;
@@ -750,9 +792,23 @@ class arp_trace_model;
           "full %0d trig %0d, cycles with a loss %0d, fetches holding a write %0d, clear ends ",
           "%0d, relocks %0d; written by type"
         },
-        t, evs.size(), n_written, n_lost_model, n_acc_checked, n_reads_port, n_reads_apb,
-        max_fifo, cov_wrap, cov_trig, cov_stop_full, cov_stop_trig, cov_lost, cov_fetch_hold,
-        cov_clear_end, cov_relock);
+        t,
+        evs.size(),
+        n_written,
+        n_lost_model,
+        n_acc_checked,
+        n_reads_port,
+        n_reads_apb,
+        max_fifo,
+        cov_wrap,
+        cov_trig,
+        cov_stop_full,
+        cov_stop_trig,
+        cov_lost,
+        cov_fetch_hold,
+        cov_clear_end,
+        cov_relock
+    );
     for (int i = 0; i < 13; i++) s = {s, $sformatf(" %0d", cov_type[i])};
     return s;
   endfunction

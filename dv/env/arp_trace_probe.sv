@@ -11,66 +11,66 @@ module arp_trace_probe
     parameter int unsigned NP  = 2,
     parameter int unsigned NS  = 2
 ) (
-    input logic                           aon_clk,
-    input logic                           rst_n,
-    input arp_sub_req_t                   sub_req,
-    input arp_sub_rsp_t                   sub_rsp,
-    input logic          [          31:0] ts_lo,
-    input arp_pd_sts_t   [       NPD-1:0] pd_sts,
-    input arp_pd_evt_t   [       NPD-1:0] pd_evt,
-    input arp_dvfs_sts_t [        NK-1:0] dvfs_sts,
-    input arp_dvfs_evt_t [        NK-1:0] dvfs_evt,
-    input arp_pll_sts_t  [        NP-1:0] pll_sts,
-    input arp_pll_evt_t  [        NP-1:0] pll_evt,
-    input arp_ts_sts_t   [        NS-1:0] ts_sts,
-    input arp_ts_evt_t   [        NS-1:0] ts_evt,
-    input arp_emg_sts_t                   emg_sts,
-    input arp_emg_evt_t                   emg_evt,
-    input arp_sys_sts_t                   sys_sts,
-    input arp_sys_evt_t                   sys_evt,
-    input logic                           viol,
-    input logic          [          15:0] viol_addr,
-    input logic                           viol_write,
-    input logic          [NP:0]           clkmon_evt,
-    input logic          [        NK-1:0] droop_evt
+    input logic                    aon_clk,
+    input logic                    rst_n,
+    input arp_sub_req_t            sub_req,
+    input arp_sub_rsp_t            sub_rsp,
+    input logic          [   31:0] ts_lo,
+    input arp_pd_sts_t   [NPD-1:0] pd_sts,
+    input arp_pd_evt_t   [NPD-1:0] pd_evt,
+    input arp_dvfs_sts_t [ NK-1:0] dvfs_sts,
+    input arp_dvfs_evt_t [ NK-1:0] dvfs_evt,
+    input arp_pll_sts_t  [ NP-1:0] pll_sts,
+    input arp_pll_evt_t  [ NP-1:0] pll_evt,
+    input arp_ts_sts_t   [ NS-1:0] ts_sts,
+    input arp_ts_evt_t   [ NS-1:0] ts_evt,
+    input arp_emg_sts_t            emg_sts,
+    input arp_emg_evt_t            emg_evt,
+    input arp_sys_sts_t            sys_sts,
+    input arp_sys_evt_t            sys_evt,
+    input logic                    viol,
+    input logic          [   15:0] viol_addr,
+    input logic                    viol_write,
+    input logic          [   NP:0] clkmon_evt,
+    input logic          [ NK-1:0] droop_evt
 );
-  logic [NPD-1:0][1:0] cur_q;
-  logic [NPD-1:0][1:0] tgt_q;
-  logic [NPD-1:0]      busy_q;
-  logic                sleep_q;
-  logic                rd_q;
-  logic                rst_q;
-  longint unsigned     t;
+  logic            [NPD-1:0][1:0] cur_q;
+  logic            [NPD-1:0][1:0] tgt_q;
+  logic            [NPD-1:0]      busy_q;
+  logic                           sleep_q;
+  logic                           rd_q;
+  logic                           rst_q;
+  longint unsigned                t;
 
   initial begin
     if (NPD > arp_trace_probe_pkg::MAXPD || NK > arp_trace_probe_pkg::MAXK ||
         NP > arp_trace_probe_pkg::MAXP || NS > arp_trace_probe_pkg::MAXS)
       $fatal(1, "arp_trace_probe: sizes above the probe's");
     arp_trace_probe_pkg::present = 1'b1;
-    cur_q   = '0;
-    tgt_q   = '0;
-    busy_q  = '0;
-    sleep_q = 1'b0;
-    rd_q    = 1'b0;
-    rst_q   = 1'b0;
-    t       = 0;
+    cur_q                        = '0;
+    tgt_q                        = '0;
+    busy_q                       = '0;
+    sleep_q                      = 1'b0;
+    rd_q                         = 1'b0;
+    rst_q                        = 1'b0;
+    t                            = 0;
   end
 
   always @(posedge aon_clk) begin
     arp_trace_probe_pkg::smp_t s;
     bit                        keep;
-    s         = '0;
-    s.t       = t;
-    s.rst_n   = rst_n;
-    s.wr      = sub_req.wr;
-    s.rd      = sub_req.rd;
-    s.addr    = sub_req.addr;
-    s.strb    = sub_req.strb;
-    s.wdata   = sub_req.wdata;
-    s.rdata   = sub_rsp.rdata;
-    s.evt     = sub_rsp.evt[7:0];
-    s.ts      = ts_lo;
-    keep      = (rst_n !== 1'b1) || (rst_q !== 1'b1) || s.wr || s.rd || rd_q || (s.evt != 0);
+    s       = '0;
+    s.t     = t;
+    s.rst_n = rst_n;
+    s.wr    = sub_req.wr;
+    s.rd    = sub_req.rd;
+    s.addr  = sub_req.addr;
+    s.strb  = sub_req.strb;
+    s.wdata = sub_req.wdata;
+    s.rdata = sub_rsp.rdata;
+    s.evt   = sub_rsp.evt[7:0];
+    s.ts    = ts_lo;
+    keep    = (rst_n !== 1'b1) || (rst_q !== 1'b1) || s.wr || s.rd || rd_q || (s.evt != 0);
     for (int d = 0; d < NPD; d++) begin
       s.cur[d]         = pd_sts[d].cur_mode;
       s.cur_p[d]       = cur_q[d];
@@ -141,10 +141,10 @@ module arp_trace_probe
       tgt_q[d]  = pd_sts[d].tgt_mode;
       busy_q[d] = pd_sts[d].busy;
     end
-    sleep_q = sys_sts.sleep;
-    rd_q    = s.rd;
-    rst_q   = rst_n;
-    t       = (rst_n === 1'b1) ? t + 1 : 0;
+    sleep_q                       = sys_sts.sleep;
+    rd_q                          = s.rd;
+    rst_q                         = rst_n;
+    t                             = (rst_n === 1'b1) ? t + 1 : 0;
     arp_trace_probe_pkg::t_now    = t;
     arp_trace_probe_pkg::in_reset = (rst_n !== 1'b1);
   end

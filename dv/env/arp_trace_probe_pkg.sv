@@ -21,9 +21,9 @@ package arp_trace_probe_pkg;
     logic [9:0]            addr;
     logic [3:0]            strb;
     logic [31:0]           wdata;
-    logic [31:0]           rdata;  // read data output in cycle t
-    logic [7:0]            evt;    // the range's event bits ([0]: the trace stopped)
-    logic [31:0]           ts;     // ts_lo_i
+    logic [31:0]           rdata;           // read data output in cycle t
+    logic [7:0]            evt;             // the range's event bits ([0]: the trace stopped)
+    logic [31:0]           ts;              // ts_lo_i
     // Power domains: status of cycle t and of cycle t - 1, pulses of cycle t
     logic [MAXPD-1:0][1:0] cur;
     logic [MAXPD-1:0][1:0] cur_p;
@@ -34,15 +34,15 @@ package arp_trace_probe_pkg;
     logic [MAXPD-1:0][2:0] cause;
     logic [MAXPD-1:0][2:0] abort_stage;
     logic [MAXPD-1:0][2:0] fault_code;
-    logic [MAXPD-1:0][6:0] pd_evt;  // arp_pd_evt_t
+    logic [MAXPD-1:0][6:0] pd_evt;          // arp_pd_evt_t
     // DVFS domains
-    logic [MAXK-1:0][14:0] dvfs_pay;  // type 1 payload but the FAULT bit
-    logic [MAXK-1:0][1:0]  dvfs_evt;  // {fault, done}
+    logic [MAXK-1:0][14:0] dvfs_pay;        // type 1 payload but the FAULT bit
+    logic [MAXK-1:0][1:0]  dvfs_evt;        // {fault, done}
     // PLLs
     logic [MAXP-1:0][7:0]  pll_cfg;
     logic [MAXP-1:0][7:0]  pll_loss_cnt;
     logic [MAXP-1:0][2:0]  pll_state;
-    logic [MAXP-1:0][2:0]  pll_evt;  // {lock_err, loss, locked}
+    logic [MAXP-1:0][2:0]  pll_evt;         // {lock_err, loss, locked}
     // Sensors
     logic [MAXS-1:0][5:0]  ts_evt;
     logic [MAXS-1:0][1:0]  ts_level;
@@ -54,7 +54,7 @@ package arp_trace_probe_pkg;
     logic                  emg_by_timeout;
     logic                  emg_by_trig;
     // System state
-    logic [3:0]            sys_evt;  // {cmd_err, partial, wake_done, move_done}
+    logic [3:0]            sys_evt;         // {cmd_err, partial, wake_done, move_done}
     logic [2:0]            sys_cur;
     logic [2:0]            sys_tgt;
     logic                  sys_sleep;

@@ -21,9 +21,10 @@ class arp_test_stats_base extends arp_test_sys_base;
   endtask
 
   task body();
-    check(arp_stats_probe_pkg::present && arp_trace_probe_pkg::present &&
+    check(
+        arp_stats_probe_pkg::present && arp_trace_probe_pkg::present &&
           arp_ram_probe_pkg::present_stats && arp_ram_probe_pkg::present_trace,
-          "a probe of the statistics unit, the trace buffer or their RAMs is not bound");
+        "a probe of the statistics unit, the trace buffer or their RAMs is not bound");
     obs_body();
     env.wait_cycles(20);
     st.tick();
@@ -124,8 +125,8 @@ class arp_test_stats_base extends arp_test_sys_base;
     longint v;
     bit     f;
     st_cnt(d, i, v, f);
-    check(v == exp, $sformatf("%s: PD%0d counter %0d reads %0d, the sequence gives %0d", what, d,
-                              i, v, exp));
+    check(v == exp, $sformatf(
+          "%s: PD%0d counter %0d reads %0d, the sequence gives %0d", what, d, i, v, exp));
   endtask
 
   // ---- Domains -------------------------------------------------------------------------------
@@ -180,13 +181,13 @@ class arp_test_stats_base extends arp_test_sys_base;
   // A FAULT of d on its way ON (a withheld logic switch acknowledge), then the fault clear to OFF
   // and the switch answering again
   task fault_once(int unsigned d, int unsigned timeout);
-    logic [31:0] v;
-    int unsigned n;
+    logic        [31:0] v;
+    int unsigned        n;
     req(d, ModeOff);
     settle($sformatf("PD%0d OFF before its fault", d));
     env.wr(REG_ACK_TIMEOUT, 32'(timeout));
     env.drv.lseg[d][0].withhold_on = 1'b1;
-    env.sb.fault_expect[d] = 1'b1;
+    env.sb.fault_expect[d]         = 1'b1;
     req(d, ModeOn);
     n = 0;
     do begin

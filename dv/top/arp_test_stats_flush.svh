@@ -31,9 +31,11 @@ class arp_test_stats_flush extends arp_test_stats_base;
           env.rd(st_reg(x, ST_LO));
         end
         env.rd(st_reg(d, ST_HI));
-        if (d % 4 == r % 4) begin
-          st_clear(st.last_issued());
-          env.rd(st_reg(d, ST_LO));
+        if (wide || d % 2 == r % 2) begin
+          int unsigned x;
+          x = (st.last_issued() + (r + d) % 3) % NUM_PD;
+          st_clear(x);
+          env.rd(st_reg(x, ST_LO));
         end
       end
       if (r % 4 == 3) begin
@@ -48,8 +50,7 @@ class arp_test_stats_flush extends arp_test_stats_base;
     // meet a flush in ADD, INC and WR
     for (int i = 0; i < 4; i++) begin
       if (i > 0) begin
-        check(st.cov_rd_stage[i] > 0, $sformatf("no read with its domain's flush in stage %0d",
-                                                i));
+        check(st.cov_rd_stage[i] > 0, $sformatf("no read with its domain's flush in stage %0d", i));
       end
       check(st.cov_chg_stage[i] > 0, $sformatf(
             "no class change with the domain's flush in stage %0d", i));

@@ -71,8 +71,8 @@ class arp_test_stats_res extends arp_test_stats_base;
     st_cnt(1, 3, v0, f);
     env.wait_cycles(200);
     st_cnt(1, 3, v1, f);
-    check(v1 > v0 + 200, $sformatf("PD1 ON_RUN residency %0d to %0d over 200 counted cycles", v0,
-                                   v1));
+    check(v1 > v0 + 200, $sformatf("PD1 ON_RUN residency %0d to %0d over 200 counted cycles", v0, v1
+          ));
     // Clears: one domain, then all
     st_clear(1);
     st_dom(1);

@@ -29,12 +29,20 @@ class arp_test_stats_sat extends arp_test_stats_base;
     longint v;
     bit     f;
     st_cnt(d, i, v, f);
-    check(v == exp && f == fexp, $sformatf("%s: PD%0d counter %0d reads %0d flag %0b, expected %0d flag %0b",
-                                          what, d, i, v, f, exp, fexp));
+    check(v == exp && f == fexp, $sformatf(
+          "%s: PD%0d counter %0d reads %0d flag %0b, expected %0d flag %0b",
+          what,
+          d,
+          i,
+          v,
+          f,
+          exp,
+          fexp
+          ));
   endtask
 
   task obs_body();
-    longint      v    [13];
+    longint      v [13];
     int unsigned d;
     int unsigned e;
     setup_default();
@@ -90,7 +98,8 @@ class arp_test_stats_sat extends arp_test_stats_base;
       longint x;
       bit     f;
       st_cnt(d, i, x, f);
-      check(!f && x < 100, $sformatf("PD%0d counter %0d after the clear: %0d flag %0b", d, i, x, f));
+      check(!f && x < 100, $sformatf("PD%0d counter %0d after the clear: %0d flag %0b", d, i, x, f
+            ));
     end
     st_set(pd_all(), "the end");
   endtask

@@ -45,14 +45,14 @@ class arp_test_trace_burst extends arp_test_stats_base;
   endtask
 
   task obs_body();
-    int          e0;
-    longint      dur;
-    longint      te;
-    int          n;
-    int unsigned nd;
-    logic [31:0] lo;
-    logic [31:0] hi;
-    logic [31:0] ts0;
+    int                 e0;
+    longint             dur;
+    longint             te;
+    int                 n;
+    int unsigned        nd;
+    logic        [31:0] lo;
+    logic        [31:0] hi;
+    logic        [31:0] ts0;
     setup_default();
     env.drv.set_dev_behaviour(0, 3, 3);
     env.drv.set_brg_behaviour(0, 2, 2);
@@ -71,25 +71,37 @@ class arp_test_trace_burst extends arp_test_stats_base;
       if (te < 0) te = tr.evs[i].t;
       check(tr.evs[i].t == te, $sformatf(
             "the figure's condition: PD%0d ended in cycle %0d, PD%0d in cycle %0d",
-            tr.evs[e0].src, te, tr.evs[i].src, tr.evs[i].t));
+            tr.evs[e0].src,
+            te,
+            tr.evs[i].src,
+            tr.evs[i].t
+            ));
     end
-    check(nd == NUM_PD, $sformatf("%0d domain records formed by the move, expected %0d", nd,
-                                  NUM_PD));
+    check(nd == NUM_PD, $sformatf("%0d domain records formed by the move, expected %0d", nd, NUM_PD
+          ));
     // Kept, none lost, each in its cycle, in the arbiter's order (from source 0: the restart set
     // the pointer to N_SRC - 1), with the timestamp of cycle t
     n = 0;
     for (int i = e0; i < tr.evs.size(); i++) begin
       if (tr.evs[i].src >= NUM_PD) continue;
       check(tr.evs[i].captured && !tr.evs[i].lost, $sformatf(
-            "PD%0d's record not kept (captured %0b, lost %0b)", tr.evs[i].src,
-            tr.evs[i].captured, tr.evs[i].lost));
+            "PD%0d's record not kept (captured %0b, lost %0b)",
+            tr.evs[i].src,
+            tr.evs[i].captured,
+            tr.evs[i].lost
+            ));
       check(tr.evs[i].wr_t == te + 2 + n && tr.evs[i].word == n, $sformatf(
             "PD%0d's record written in cycle %0d to word %0d, expected cycle %0d word %0d",
-            tr.evs[i].src, tr.evs[i].wr_t, tr.evs[i].word, te + 2 + n, n));
+            tr.evs[i].src,
+            tr.evs[i].wr_t,
+            tr.evs[i].word,
+            te + 2 + n,
+            n
+            ));
       n++;
     end
-    $display("BURST %s: %0d domains ended in cycle %0d (%0d cycles after the command), records written in cycles %0d to %0d",
-             name, nd, te, dur, te + 2, te + 1 + n);
+    $display({"BURST %s: %0d domains ended in cycle %0d (%0d cycles after the command), ",
+              "records written in cycles %0d to %0d"}, name, nd, te, dur, te + 2, te + 1 + n);
     // Read back: word w holds domain w's end, ON to OFF, DONE, cause SYS, one timestamp
     env.rd(tr_reg(TR_LOST));
     env.rd(tr_reg(TR_STATUS));
@@ -98,10 +110,17 @@ class arp_test_trace_burst extends arp_test_stats_base;
       env.read(tr_reg(TR_DATA_LO), lo);
       env.read(tr_reg(TR_DATA_HI), hi);
       if (w == 0) ts0 = hi;
-      check(lo[31:28] == 4'd0 && lo[27:22] == 6'(w) && lo[1:0] == 2'd3 && lo[3:2] == 2'd0 &&
-            lo[6:4] == 3'd1 && lo[9:7] == 3'd3 && lo[10] == 1'b0 && hi == ts0, $sformatf(
-            "word %0d: 0x%08h_%08h, expected PD%0d ON to OFF, DONE, cause SYS, timestamp 0x%08h",
-            w, hi, lo, w, ts0));
+      check(
+          lo[31:28] == 4'd0 && lo[27:22] == 6'(w) && lo[1:0] == 2'd3 && lo[3:2] == 2'd0 &&
+            lo[6:4] == 3'd1 && lo[9:7] == 3'd3 && lo[10] == 1'b0 && hi == ts0,
+          $sformatf(
+          "word %0d: 0x%08h_%08h, expected PD%0d ON to OFF, DONE, cause SYS, timestamp 0x%08h",
+          w,
+          hi,
+          lo,
+          w,
+          ts0
+          ));
     end
     // The overload: violations through the grant window of the next burst
     burst(e0, dur, 1'b1, dur > 30 ? dur - 30 : 0);

@@ -2,10 +2,10 @@
 // and payloads): TR_TYPE_EN without type 10 (violations produce records that are not captured),
 // then with it; TR_PD_MASK with one domain (the others' transition ends not captured); records
 // of a PLL's lock (type 2, the PLL disabled and enabled again), DVFS points reached (type 1), a
-// system state move (type 7) and power domain ends with the cause of a system move, a software
-// request, a deny (DENIED) and a fault and its clear (FAULT, then a clear end); the enable
-// cleared with records in flight (they are still written). Every record captured is read back, each read and each RAM access checked
-// by the trace model.
+// system state move (type 7), a sleep entry and its wake (types 8 and 9), power domain ends with
+// the cause of a system move, a software request, a deny (DENIED) and a fault and its clear
+// (FAULT, then a clear end); the enable cleared with records in flight (they are still written).
+// Every record captured is read back, each read and each RAM access checked by the trace model.
 class arp_test_trace_filter extends arp_test_stats_base;
   function new(arp_env env, string name);
     super.new(env, name);
@@ -17,8 +17,8 @@ class arp_test_trace_filter extends arp_test_stats_base;
 
   // DVFS domain 0 to point i, polled until DVFS_STATUS shows it (frequency and voltage points)
   task dvfs_to(int unsigned i);
-    logic [31:0] v;
-    int unsigned n;
+    logic        [31:0] v;
+    int unsigned        n;
     env.wr(env.regs.dvfs_addr(0, DVFS_REQ), 32'(i));
     n = 0;
     do begin
@@ -64,6 +64,20 @@ class arp_test_trace_filter extends arp_test_stats_base;
     sys_cmd(0);
     wait_sys_idle("a move of every domain to MEM_RET");
     all_to(pd_all(), ModeOn, "every domain ON by software");
+    // A sleep to row 1 (every domain MEM_RET) and the wake by a wake input to row 2 (every domain
+    // ON): a sleep entry and a wake record
+    masks[1]    = pd_all();
+    masks[2]    = pd_all();
+    wake_row[1] = 2;
+    for (int d = 0; d < NUM_PD; d++) begin
+      modes[1][d] = ModeMemRet;
+      modes[2][d] = ModeOn;
+    end
+    write_row(1);
+    write_row(2);
+    sleep_once(1, CauseWake, "a sleep and its wake");
+    sys_ctrl(1'b0, 1'b0, 0);
+    settle("after the wake");
     // A deny, a fault and its clear
     deny_once(NUM_PD - 1, ModeOff);
     fault_once(0, 64);
@@ -76,7 +90,7 @@ class arp_test_trace_filter extends arp_test_stats_base;
     tr_status();
     tr_dump(0, tr.WPTR + 1);
     for (int i = 0; i <= 10; i++) begin
-      if (i inside {3, 4, 5, 6, 8, 9}) continue;
+      if (i inside {3, 4, 5, 6}) continue;
       check(tr.cov_type[i] > 0, $sformatf("no record of type %0d written", i));
     end
   endtask

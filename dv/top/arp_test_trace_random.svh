@@ -19,32 +19,34 @@ class arp_test_trace_random extends arp_test_stats_base;
   task one_op();
     int unsigned d;
     d = $urandom_range(NUM_PD - 1, 0);
-    case ($urandom_range(15, 0))
+    case ($urandom_range(
+        15, 0
+    ))
       0, 1, 2: req(d, int'($urandom_range(3, 0)));
       3: begin
         env.wr(st_reg(d, ST_SEL), $urandom_range(15, 0));
         env.rd(st_reg(d, ST_LO));
         env.rd(st_reg(d, ST_HI));
       end
-      4: env.rd(st_reg(d, ST_LO));
+      4:       env.rd(st_reg(d, ST_LO));
       5: begin
         if ($urandom_range(3, 0) == 0) st_clear_all();
         else st_clear(d);
       end
-      6: st_ctrl($urandom_range(7, 0) != 0, $urandom_range(3, 0) == 0);
-      7: dom_idle(d, $urandom_range(1, 0));
+      6:       st_ctrl($urandom_range(7, 0) != 0, $urandom_range(3, 0) == 0);
+      7:       dom_idle(d, $urandom_range(1, 0));
       8: begin
         env.wr(tr_reg(TR_RPTR), $urandom_range(TRACE_DEPTH - 1, 0));
         env.rd(tr_reg(TR_DATA_LO));
         env.rd(tr_reg(TR_DATA_HI));
         env.rd(tr_reg(TR_DATA_LO));
       end
-      9: tr_status();
+      9:       tr_status();
       10: begin
         if ($urandom_range(3, 0) == 0) tr_restart();
         else env.wr(tr_reg(TR_CMD), 32'h2);
       end
-      11: tr_ctrl($urandom_range(7, 0) != 0, $urandom_range(1, 0), $urandom_range(3, 0) == 0);
+      11:      tr_ctrl($urandom_range(7, 0) != 0, $urandom_range(1, 0), $urandom_range(3, 0) == 0);
       12: begin
         env.wr(tr_reg(TR_TRIG_TYPES), $urandom() & TR_TYPE_EN_RST);
         env.wr(tr_reg(TR_TRIG_POST), $urandom_range(20, 0));
@@ -53,7 +55,8 @@ class arp_test_trace_random extends arp_test_stats_base;
         env.wr(tr_reg(TR_TYPE_EN), ($urandom_range(3, 0) == 0) ? $urandom() : 32'hFFFF_FFFF);
         env.wr(tr_reg(TR_PD_MASK), ($urandom_range(3, 0) == 0) ? $urandom() : 32'hFFFF_FFFF);
       end
-      14: for (int i = 0; i < $urandom_range(6, 1); i++) begin
+      14:
+      for (int i = 0; i < $urandom_range(6, 1); i++) begin
         env.wr(sec_reg(SEC_CTRL), 32'h0, 4'hF, 1'b1);
       end
       default: env.wait_cycles($urandom_range(60, 1));

@@ -29,8 +29,21 @@ class arp_test_trace_sec extends arp_test_stats_base;
       env.rd(stats_reg(STATS_STATUS), w[0]);
       env.wr(stats_reg(STATS_CMD), 32'h0, 4'hF, w[0]);
     end
-    tr_off = '{TR_CTRL, TR_TYPE_EN, TR_PD_MASK, TR_TRIG_TYPES, TR_TRIG_POST, TR_STATUS,
-               TR_TRIG_POS, TR_LOST, TR_RPTR, TR_DATA_LO, TR_DATA_HI, TR_CMD, TR_INFO};
+    tr_off = '{
+        TR_CTRL,
+        TR_TYPE_EN,
+        TR_PD_MASK,
+        TR_TRIG_TYPES,
+        TR_TRIG_POST,
+        TR_STATUS,
+        TR_TRIG_POS,
+        TR_LOST,
+        TR_RPTR,
+        TR_DATA_LO,
+        TR_DATA_HI,
+        TR_CMD,
+        TR_INFO
+    };
     foreach (tr_off[i]) begin
       env.rd(tr_reg(tr_off[i]), 1'b1);
       env.rd(tr_reg(tr_off[i]), 1'b0);

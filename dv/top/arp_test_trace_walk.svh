@@ -36,8 +36,11 @@ class arp_test_trace_walk extends arp_test_stats_base;
     env.read(tr_reg(TR_DATA_LO), v);
     check(v == 0, $sformatf("%s: a word of the trace RAM reads 0x%08h after the walk", what, v));
     check(tr.n_acc_checked >= TRACE_DEPTH, $sformatf(
-          "%s: %0d RAM accesses checked, fewer than the walk's %0d", what, tr.n_acc_checked,
-          TRACE_DEPTH));
+          "%s: %0d RAM accesses checked, fewer than the walk's %0d",
+          what,
+          tr.n_acc_checked,
+          TRACE_DEPTH
+          ));
   endtask
 
   task obs_body();

@@ -313,9 +313,9 @@ module tb_arp_pmu;
         end
 `ifdef ARP_CFG_PHONE
         begin
-          int unsigned a;
-          logic [511:0] wp;
-          a  = arp_stats_probe_pkg::dep_d;
+          int unsigned         a;
+          logic        [511:0] wp;
+          a = arp_stats_probe_pkg::dep_d;
           wp = 512'(st_dep_w);
           u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[0].u_tile.mem[a] = wp[63:0];
           u_dut.u_top.u_stats.u_ram.g_macro.g_r[0].g_c[1].u_tile.mem[a] = wp[127:64];
@@ -329,8 +329,8 @@ module tb_arp_pmu;
 `else
         begin
           logic [NUM_PD-1:0][508:0] m;
-          m                                = u_dut.u_top.u_stats.u_ram.g_flop.mem_q;
-          m[arp_stats_probe_pkg::dep_d]    = st_dep_w;
+          m                             = u_dut.u_top.u_stats.u_ram.g_flop.mem_q;
+          m[arp_stats_probe_pkg::dep_d] = st_dep_w;
           force u_dut.u_top.u_stats.u_ram.g_flop.mem_q = m;
           #(1ps);
           release u_dut.u_top.u_stats.u_ram.g_flop.mem_q;
