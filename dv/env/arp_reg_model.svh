@@ -863,6 +863,8 @@ class arp_reg_model;
       K_PLL_STATUS: v[4] = 1'b1;
       K_EB_STATUS: v[3:0] = 4'(arp_tb_cfg_pkg::NUM_OPP - 1);
       K_TR_INFO: v = tr_info();
+      // The statistics walk (NUM_PD cycles) is over before any read can execute
+      K_STATS_STATUS: v[0] = 1'b1;
       K_RST_CFG: v = rw_reset(k, i);
       default: begin
         // Read/write registers at their reset value; read-only, event and command registers
@@ -875,13 +877,14 @@ class arp_reg_model;
 
   // A register whose value after reset is no constant: the timestamp words WK_TS_LO and
   // WK_TS_NS_LO read the timestamp of the read's cycle, which counts from the reset (the
-  // reference model checks them against the read's window).
+  // reference model checks them against the read's window); TR_STATUS shows INIT_DONE from
+  // TRACE_DEPTH cycles after the reset (the trace model checks it against the read's cycle).
   function bit reset_dynamic(logic [15:0] addr);
     cls_e        c;
     kind_e       k;
     int unsigned i;
     decode(addr, c, k, i);
-    return k inside {K_WK_TS_LO, K_WK_TS_NS_LO};
+    return k inside {K_WK_TS_LO, K_WK_TS_NS_LO, K_TR_STATUS};
   endfunction
 
   // TR_INFO (trace section, registers): [15:0] TRACE_DEPTH, [23:16] the number of sources

@@ -116,6 +116,12 @@ class arp_test_reset extends arp_test_base;
       for (int j = 0; j < NUM_WKUP_CMP + 1 && j < 8; j++) sweep(wk_cmp_reg(j, 5'h00), 8, when);
     end
     if (env.regs.has_dbg) sweep(DBG_BASE, 4, when);
+    // Statistics range: each domain's block and one past the count, the globals; trace range
+    if (env.regs.has_stats) begin
+      for (int d = 0; d < NUM_PD + 1 && d < 32; d++) sweep(st_reg(d, 4'h0), 4, when);
+      sweep(stats_reg(STATS_CTRL), 4, when);
+    end
+    if (env.regs.has_trace) sweep(TRACE_BASE, 16, when);
     check(n_mapped == env.regs.n_registers(), $sformatf(
           "%s: the sweep met %0d registers, the map has %0d", when, n_mapped, env.regs.n_registers()
           ));

@@ -33,16 +33,6 @@ class arp_test_trace_filter extends arp_test_stats_base;
     int unsigned n0;
     setup_default();
     tr_ctrl(1'b1, 1'b0, 1'b0);
-    // Types: violations off
-    env.wr(tr_reg(TR_TYPE_EN), TR_TYPE_EN_RST & ~(32'h1 << 10));
-    env.rd(tr_reg(TR_TYPE_EN));
-    n0 = tr.n_written;
-    viols(6);
-    tr_drain("violations filtered");
-    check(tr.n_written == n0, "a violation record written with type 10 disabled");
-    env.wr(tr_reg(TR_TYPE_EN), 32'hFFFF_FFFF);
-    env.rd(tr_reg(TR_TYPE_EN));
-    viols(3);
     // One domain's type 0 records
     env.wr(tr_reg(TR_PD_MASK), 32'h2);
     env.rd(tr_reg(TR_PD_MASK));
@@ -81,6 +71,17 @@ class arp_test_trace_filter extends arp_test_stats_base;
     // A deny, a fault and its clear
     deny_once(NUM_PD - 1, ModeOff);
     fault_once(0, 64);
+    // Types: violations off (last: from the first non-secure access on, the interrupt
+    // registers are read through the security split's interrupt model)
+    env.wr(tr_reg(TR_TYPE_EN), TR_TYPE_EN_RST & ~(32'h1 << 10));
+    env.rd(tr_reg(TR_TYPE_EN));
+    n0 = tr.n_written;
+    viols(6);
+    tr_drain("violations filtered");
+    check(tr.n_written == n0, "a violation record written with type 10 disabled");
+    env.wr(tr_reg(TR_TYPE_EN), 32'hFFFF_FFFF);
+    env.rd(tr_reg(TR_TYPE_EN));
+    viols(3);
     // The enable cleared right after requests: the records in flight are still written
     all_to(pd_all(), ModeOff, "every domain OFF");
     for (int d = 0; d < NUM_PD; d++) req(d, ModeOn);
