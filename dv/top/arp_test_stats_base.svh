@@ -250,6 +250,13 @@ class arp_test_stats_base extends arp_test_sys_base;
   // Waits until the trace model has written every record it captured (nothing pending or in the
   // FIFO)
   task tr_drain(string what);
+    tr_wait_init(what);
     `ARP_WAIT_UNTIL(!tr.busy(), 4 * (tr.NSRC + 8), what)
+  endtask
+
+  // Waits until the trace's clear walk is over (TRACE_DEPTH cycles from the reset: no record is
+  // captured before)
+  task tr_wait_init(string what);
+    `ARP_WAIT_UNTIL(tr.init_done(), TRACE_DEPTH + 100, {what, ": the trace's clear walk over"})
   endtask
 endclass

@@ -23,6 +23,7 @@ class arp_test_trace_burst extends arp_test_stats_base;
   task burst(output int e0, output longint dur, input bit overload, input longint lead);
     longint t_cmd;
     all_to(pd_all(), ModeOn, "every domain ON before the move");
+    tr_wait_init("the burst");
     tr_restart();
     tr_ctrl(1'b1, 1'b0, 1'b0);
     env.wait_cycles(8);
