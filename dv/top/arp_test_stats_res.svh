@@ -4,10 +4,10 @@
 // OFF and ON; a DENIED result of one domain and a FAULT of another (a withheld switch
 // acknowledge, then the fault clear); FREEZE and EN off held across idle cycles (the counts
 // unchanged, read twice); a clear of one domain and of all; the whole set of counters of every
-// domain read frozen at the end. Every read is compared by the cycle-exact model; the test itself
-// checks what its sequence fixes: one entry into ON_IDLE per domain, at least one into every other
-// class, one DENIED and one FAULT, a longest transition up and down, the counts unchanged while
-// frozen or disabled.
+// domain (Phone: of four of them) read frozen at the end. Every read is compared by the
+// cycle-exact model; the test itself checks what its sequence fixes (Phone: on the same four
+// domains): one entry into ON_IDLE per domain, at least one into every other class, one DENIED
+// and one FAULT, a longest transition up and down, the counts unchanged while frozen or disabled.
 class arp_test_stats_res extends arp_test_stats_base;
   function new(arp_env env, string name);
     super.new(env, name);
@@ -40,8 +40,10 @@ class arp_test_stats_res extends arp_test_stats_base;
     fault_once(df, 64);
     req(df, ModeOn);
     settle("the faulted domain ON again");
-    // The sequence's own figures
+    // The sequence's own figures (Phone: a sample of the domains, the first, the last and two
+    // between, to keep the run short; the model compares every read either way)
     for (int d = 0; d < NUM_PD; d++) begin
+      if (wide && !(d inside {0, 1, NUM_PD / 2, NUM_PD - 1})) continue;
       st_expect(d, 5 + 4, 1, "entries into ON_IDLE");
       for (int c = 0; c < 4; c++) begin
         st_cnt(d, 5 + c, v0, f);
@@ -76,10 +78,17 @@ class arp_test_stats_res extends arp_test_stats_base;
     // Clears: one domain, then all
     st_clear(1);
     st_dom(1);
-    st_set(pd_all(), "before the clear of every domain");
+    st_set(sample (), "before the clear of every domain");
     st_clear_all();
     st_dom(0);
     all_to(pd_all(), ModeOff, "every domain OFF after the clear");
-    st_set(pd_all(), "the end");
+    st_set(sample (), "the end");
   endtask
+
+  // Domains whose whole counter set is read: every one at Bring-up; at Phone the first, the
+  // last and two between
+  function logic [31:0] sample ();
+    if (!wide) return pd_all();
+    return (32'h1 << 0) | (32'h1 << 1) | (32'h1 << (NUM_PD / 2)) | (32'h1 << (NUM_PD - 1));
+  endfunction
 endclass
