@@ -61,8 +61,9 @@ Test                           Config.      What it shows
                                             sequence (ON running, idle-gated, MEM_RET, FULL_RET,
                                             OFF, ON), counting enabled during the clear walk,
                                             a DENIED and a FAULT result, longest transitions,
-                                            FREEZE and EN off (counts unchanged), clears
-``top_stats_flush_*``          both         class changes of a domain with its flush in each
+                                            FREEZE and EN off (counts unchanged), clears;
+                                            at Phone the whole counter sets of four domains
+``top_stats_flush_bringup``    Bring-up     class changes of a domain with its flush in each
                                             stage (ISSUE, ADD, INC, WR, taken from the RAM
                                             port), reads in ADD, INC and WR (a read takes the
                                             port in its own cycle, so none meets an issue), a

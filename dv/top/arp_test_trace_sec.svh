@@ -2,11 +2,11 @@
 // domain's block follows its power domain's attribute, the globals are secure only; transition
 // trace buffer, registers: the whole range is secure only, a non-secure access never reaches the
 // unit): with SEC_PD_NS at a random setting, then every domain non-secure, and SEC_CTRL.ERR_EN
-// clear and set, every register of both ranges read and written from both worlds; a non-secure
-// read of TR_DATA_HI does not advance the pointer (the next secure read finds it unchanged); the
-// violations' own records in the trace (type 10, address and direction). The register model
-// predicts each access's verdict (violation, PSLVERR, ignored), the unit models every read that
-// reaches a unit.
+// clear and set, every register of both ranges (Phone: the blocks of four domains) read and
+// written from both worlds; a non-secure read of TR_DATA_HI does not advance the pointer (the
+// next secure read finds it unchanged); the violations' own records in the trace (type 10,
+// address and direction). The register model predicts each access's verdict (violation,
+// PSLVERR, ignored), the unit models every read that reaches a unit.
 class arp_test_trace_sec extends arp_test_stats_base;
   function new(arp_env env, string name);
     super.new(env, name);
@@ -15,6 +15,7 @@ class arp_test_trace_sec extends arp_test_stats_base;
   task both_worlds(string what);
     logic [9:0] tr_off[$];
     for (int d = 0; d < NUM_PD; d++) begin
+      if (!sample () [d]) continue;
       for (int w = 0; w < 2; w++) begin
         env.wr(st_reg(d, ST_SEL), 32'(d + 3 * w), 4'hF, w[0]);
         env.rd(st_reg(d, ST_SEL), w[0]);
@@ -65,6 +66,13 @@ class arp_test_trace_sec extends arp_test_stats_base;
     $display("%t %s: both ranges from both worlds", $realtime, what);
   endtask
 
+  // Domains whose blocks are accessed: every one at Bring-up; at Phone the first, the last and
+  // two between (the run's length), with random attributes drawn over all of them
+  function logic [31:0] sample ();
+    if (!wide) return pd_all();
+    return (32'h1 << 0) | (32'h1 << 1) | (32'h1 << (NUM_PD / 2)) | (32'h1 << (NUM_PD - 1));
+  endfunction
+
   task obs_body();
     setup_default();
     st_ctrl(1'b1, 1'b0);
@@ -80,7 +88,7 @@ class arp_test_trace_sec extends arp_test_stats_base;
     env.wr(sec_reg(SEC_PD_NS), 32'h0);
     both_worlds("every domain secure");
     tr_dump(0, tr.WPTR);
-    st_set(pd_all(), "the end");
+    st_set(sample (), "the end");
     check(tr.cov_type[10] > 0, "no violation record written");
   endtask
 endclass
