@@ -86,7 +86,8 @@ Test                           Config.      What it shows
                                             back as zeros
 ``top_trace_sec_*``            both         both ranges from both worlds, ERR_EN clear and set,
                                             random and all-non-secure attributes; the
-                                            violations' own records
+                                            violations' own records; at Phone the blocks of
+                                            four domains
 ``top_trace_random_*_s1``      both         random power traffic with both units on
 =============================  ===========  ===================================================
 
@@ -124,6 +125,39 @@ Where the sections leave a choice, the models take the reading below.
 - Several result pulses of one domain in one cycle are not expected; the model takes the first of
   done, denied, fault, aborted for an open transition, and of fclr_done, fclr_fail, denied for a
   clear end.
+
+What was run
+------------
+
+``dv/run_tests.py`` with ``ARP_JOBS`` 1 or 2 on a shared, loaded machine (wall times are not
+stable; the cycle counts are each test's ``CYCLES`` line):
+
+===============================  ======  ========  ==========================================
+Test                             Result  Wall (s)  aon_clk cycles
+===============================  ======  ========  ==========================================
+``top_stats_res_bringup``        passed  3         5,010
+``top_stats_flush_bringup``      passed  3         3,632
+``top_stats_sat_bringup``        passed  2         3,025
+``top_trace_wrap_bringup``       passed  3         3,938
+``top_trace_trig_bringup``       passed  1         1,153
+``top_trace_filter_bringup``     passed  1         2,342
+``top_trace_walk_bringup``       passed  4         4,492
+``top_trace_sec_bringup``        passed  3         4,767
+``top_trace_random_bringup_s1``  passed  4         7,316
+``top_trace_burst_phone``        passed  37        2,420
+``top_stats_sat_phone``          passed  439       9,139
+``top_trace_walk_phone``         passed  299       6,286
+``top_trace_random_phone_s1``    passed  662       11,704
+``top_stats_res_phone``          \-      \-        run before its Phone sample was cut: the run
+                                                   script's 900 s wall-clock limit
+``top_trace_sec_phone``          \-      \-        likewise
+===============================  ======  ========  ==========================================
+
+The burst figure, ``top_trace_burst_phone`` (seed 44): the move's command loaded in cycle 1,051,
+all 24 domains ended in cycle 1,082, their records were written in cycles 1,084 to 1,107 to
+words 0 to 23 in domain order, none lost, each with timestamp 0x43A (cycle 1,082); read back,
+each is ON to OFF, DONE, cause SYS. With the planted overload the 24 domain records were again
+all kept and 22 violation records were lost (TR_LOST 22, as the model counts).
 
 What is not covered
 -------------------

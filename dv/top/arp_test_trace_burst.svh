@@ -101,8 +101,8 @@ class arp_test_trace_burst extends arp_test_stats_base;
             ));
       n++;
     end
-    $display({"BURST %s: %0d domains ended in cycle %0d (%0d cycles after the command), ",
-              "records written in cycles %0d to %0d"}, name, nd, te, dur, te + 2, te + 1 + n);
+    $display("BURST %s: %0d domain ends in cycle %0d (command + %0d), written %0d to %0d", name,
+             nd, te, dur, te + 2, te + 1 + n);
     // Read back: word w holds domain w's end, ON to OFF, DONE, cause SYS, one timestamp
     env.rd(tr_reg(TR_LOST));
     env.rd(tr_reg(TR_STATUS));
