@@ -148,9 +148,10 @@ Test                             Result  Wall (s)  aon_clk cycles
 ``top_stats_sat_phone``          passed  439       9,139
 ``top_trace_walk_phone``         passed  299       6,286
 ``top_trace_random_phone_s1``    passed  662       11,704
-``top_stats_res_phone``          \-      \-        run before its Phone sample was cut: the run
-                                                   script's 900 s wall-clock limit
-``top_trace_sec_phone``          \-      \-        likewise
+``top_stats_res_phone``          passed  269       20,272 (every domain's counter set, before
+                                                   the Phone sample; run directly, as the run
+                                                   script's 900 s limit ran out under load)
+``top_trace_sec_phone``          passed  236       17,498 (every domain's block; likewise)
 ===============================  ======  ========  ==========================================
 
 The burst figure, ``top_trace_burst_phone`` (seed 44): the move's command loaded in cycle 1,051,
