@@ -148,14 +148,15 @@ Test                             Result  Wall (s)  aon_clk cycles
 ``top_stats_sat_phone``          passed  439       9,139
 ``top_trace_walk_phone``         passed  299       6,286
 ``top_trace_random_phone_s1``    passed  662       11,704
-``top_stats_res_phone``          passed  269       20,272 (every domain's counter set, before
-                                                   the Phone sample; run directly, as the run
-                                                   script's 900 s limit ran out under load)
-``top_trace_sec_phone``          passed  236       17,498 (every domain's block; likewise)
+``top_stats_res_phone``          passed  76        6,692 (four domains' counter sets; every
+                                                   domain's before the sample was cut: 20,272
+                                                   cycles, 269 s, run directly)
+``top_trace_sec_phone``          passed  59        5,211 (four domains' blocks; every domain's
+                                                   before: 17,498 cycles, 236 s, run directly)
 ===============================  ======  ========  ==========================================
 
-The burst figure, ``top_trace_burst_phone`` (seed 44): the move's command loaded in cycle 1,051,
-all 24 domains ended in cycle 1,082, their records were written in cycles 1,084 to 1,107 to
+The burst figure, ``top_trace_burst_phone`` (seed 44, its ``BURST`` line): the move's command
+loaded in cycle 1,051, all 24 domains ended in cycle 1,082, their records were written in cycles 1,084 to 1,107 to
 words 0 to 23 in domain order, none lost, each with timestamp 0x43A (cycle 1,082); read back,
 each is ON to OFF, DONE, cause SYS. With the planted overload the 24 domain records were again
 all kept and 22 violation records were lost (TR_LOST 22, as the model counts).
