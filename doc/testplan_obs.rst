@@ -156,10 +156,10 @@ Test                             Result  Wall (s)  aon_clk cycles
 ===============================  ======  ========  ==========================================
 
 The burst figure, ``top_trace_burst_phone`` (seed 44, its ``BURST`` line): the move's command
-loaded in cycle 1,051, all 24 domains ended in cycle 1,082, their records were written in cycles 1,084 to 1,107 to
-words 0 to 23 in domain order, none lost, each with timestamp 0x43A (cycle 1,082); read back,
-each is ON to OFF, DONE, cause SYS. With the planted overload the 24 domain records were again
-all kept and 22 violation records were lost (TR_LOST 22, as the model counts).
+loaded in cycle 1,051, all 24 domains ended in cycle 1,082, their records were written in cycles
+1,084 to 1,107 to words 0 to 23 in domain order, none lost, each with timestamp 0x43A (cycle
+1,082); read back, each is ON to OFF, DONE, cause SYS. With the planted overload the 24 domain
+records were again all kept and 22 violation records were lost (TR_LOST 22, as the model counts).
 
 What is not covered
 -------------------
