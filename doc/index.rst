@@ -24,6 +24,8 @@ port.
    units_sys_state
    units_dbg
    units_after_2_0
+   units_stats
+   units_trace
    common
    registers
    integration
@@ -39,6 +41,7 @@ port.
    testplan_energy
    testplan_cluster
    testplan_wkup_dbg
+   testplan_obs
    testplan_sys
    testplan_formal
    testplan_coverage

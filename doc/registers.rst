@@ -230,6 +230,8 @@ range belongs to its own attribute bit (SEC_WKUP_NS bit j, at 0x014 of the secur
 secure, frozen by the lock), the timestamp words are public; the debug range's registers are
 split, field d (or the block of domain d) belonging to PD d.
 
+The statistics range (12, 0x5000, ``arp_stats_class``) is specified in :doc:`units_stats`.
+
 The maps, reset values and access classes of the PLL, DVFS, thermal, AVS and governor ranges are
 in :doc:`units_pll_dvfs_thermal` ("Registers"), those of the energy ranges in :doc:`units_energy`
 and that of the cluster range in :doc:`uarch_cluster` ("Registers"). The AVS and governor ranges
@@ -247,6 +249,9 @@ whole (PSLVERR on any access), its element of the register block's range ports i
 its response is not used. Until a unit's register file is wired at the top level, its range bit
 is clear. The AVS and governor ranges (4 and 5) are served, and the test bench's register model
 decodes them (its ``has_avs`` and ``has_gov`` set).
+
+Range 13 (0x5400, ``RANGE_TRACE``, class function ``arp_trace_class``) is the transition trace
+buffer, secure only, with interrupt source 25 TRACE: :doc:`units_trace`.
 
 A unit joins the map by setting its range's ``REG_RANGES_MAPPED`` bit, adding its class function
 to ``arp_unit_class`` (with any configuration size it needs added to ``arp_reg_cfg_t``, which the

@@ -32,6 +32,8 @@ package arp_test_pkg;
   `include "arp_test_sys_tests.svh"
   // Debug power requests during system sleep (on the system tests' base)
   `include "arp_test_dbg_sleep.svh"
+  // Statistics unit and trace buffer (on the system tests' base)
+  `include "arp_test_trace_tests.svh"
   // Tests written for mutants of the mutant table (some on the bases above)
   `include "arp_mut_tests.svh"
 
@@ -137,6 +139,8 @@ package arp_test_pkg;
         t = create_wkup_test(name, env);
         if (t != null) return t;
         t = create_sys_test(name, env);
+        if (t != null) return t;
+        t = create_obs_test(name, env);
         if (t != null) return t;
         return create_clkrst_test(name, env);
       end
