@@ -703,3 +703,54 @@ int arp_pmu_wkup_events(arp_pmu_t *pmu, unsigned j, uint32_t *evt) {
   }
   return rc;
 }
+
+int arp_pmu_stats_ctrl(arp_pmu_t *pmu, int en, int frz) {
+  if (!pmu_ok(pmu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD; /* the unit's globals are secure only */
+  }
+  /* The unit counts only once its clear walk after reset is done, so no wait is needed here */
+  return wr(pmu, ARP_STATS_ADDR(ARP_STATS_CTRL),
+            (en ? ARP_STATS_CTRL_EN : 0u) | (frz ? ARP_STATS_CTRL_FRZ : 0u));
+}
+
+int arp_pmu_stats_clear_all(arp_pmu_t *pmu) {
+  if (!pmu_ok(pmu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  return wr(pmu, ARP_STATS_ADDR(ARP_STATS_CMD), 1u);
+}
+
+int arp_pmu_stats_clear(arp_pmu_t *pmu, unsigned pd) {
+  if (!pd_ok(pmu, pd)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return wr(pmu, ARP_ST_ADDR(pd, ARP_ST_CMD), 1u);
+}
+
+int arp_pmu_stats_read(arp_pmu_t *pmu, unsigned pd, unsigned idx, uint64_t *value, int *sat) {
+  uint32_t lo = 0u;
+  uint32_t hi = 0u;
+  int      rc;
+
+  if (!pd_ok(pmu, pd) || (idx > ARP_ST_I_LONG_DOWN) || (value == NULL) || (sat == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  rc = wr(pmu, ARP_ST_ADDR(pd, ARP_ST_SEL), idx);
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_ST_ADDR(pd, ARP_ST_LO), &lo);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = rd(pmu, ARP_ST_ADDR(pd, ARP_ST_HI), &hi);
+  }
+  if (rc == ARP_PMU_OK) {
+    *value = ((uint64_t)(hi & ARP_ST_HI_MASK) << 32) | (uint64_t)lo;
+    *sat   = (hi & ARP_ST_HI_SAT) != 0u;
+  }
+  return rc;
+}

@@ -210,4 +210,21 @@ int arp_pmu_sys_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *partial);
  * sees only its own domains' bits) and clears the DBG_EVT bits it returns. */
 int arp_pmu_dbg_status(arp_pmu_t *pmu, uint32_t *req, uint32_t *ack, uint32_t *evt);
 
+/* Statistics (secure view only): writes STATS_CTRL, counting enabled (en nonzero) and frozen (frz
+ * nonzero) or not. The unit counts only once its clear walk after reset is done. */
+int arp_pmu_stats_ctrl(arp_pmu_t *pmu, int en, int frz);
+
+/* Statistics (secure view only): clears every domain's counters. */
+int arp_pmu_stats_clear_all(arp_pmu_t *pmu);
+
+/* Statistics: clears the counters of domain pd (a non-secure view reaches only its own domains'
+ * blocks; another's is a bus error with SEC_CTRL.ERR_EN, else no effect). */
+int arp_pmu_stats_clear(arp_pmu_t *pmu, unsigned pd);
+
+/* Statistics: reads counter idx (ARP_ST_I_*) of domain pd: selects it, reads the low word (which
+ * takes the snapshot) and then the high word. *value gets the count (48 bits for the
+ * residencies, 32 for the others), *sat the saturation flag (the count stopped at its top). For a
+ * set of counters that agree with one another, freeze first (arp_pmu_stats_ctrl). */
+int arp_pmu_stats_read(arp_pmu_t *pmu, unsigned pd, unsigned idx, uint64_t *value, int *sat);
+
 #endif /* ARP_PMU_DRV_H */

@@ -862,4 +862,37 @@
 /* Security range: SEC_WKUP_NS, bit j: comparator j non-secure (reset secure, frozen by the lock) */
 #define ARP_SEC_WKUP_NS 0x014u
 
+/* ---------------------------------------------------------------------------------------------
+ * Statistics range: power domain d's block at ARP_STATS_BASE + d * ARP_ST_D_STRIDE (attribute PD
+ * d); the globals at 0x300 are secure only. ST_SEL names the counter that ST_LO and the
+ * snapshot in ST_HI show; a read of ST_LO takes the snapshot of the high word and the flag.
+ * ------------------------------------------------------------------------------------------- */
+#define ARP_STATS_BASE     0x5000u
+#define ARP_ST_D_STRIDE    0x10u
+#define ARP_ST_SEL         0x0u   /* RW: [3:0] counter index (ARP_ST_I_*) */
+#define ARP_ST_LO          0x4u   /* RO: selected counter [31:0]; takes the snapshot */
+#define ARP_ST_HI          0x8u   /* RO: [15:0] snapshot of [47:32], [31] saturated */
+#define ARP_ST_CMD         0xCu   /* CMD: [0] 1 clears every counter of the domain */
+#define ARP_STATS_CTRL     0x300u /* RW: [0] enable, [1] freeze (secure only) */
+#define ARP_STATS_CMD      0x304u /* CMD: [0] 1 clears every domain's counters (secure only) */
+#define ARP_STATS_STATUS   0x308u /* RO: [0] clear walk done, [1] counting (secure only) */
+
+#define ARP_ST_ADDR(d, off) \
+  (ARP_STATS_BASE + (unsigned)(d) * ARP_ST_D_STRIDE + (unsigned)(off))
+#define ARP_STATS_ADDR(off) (ARP_STATS_BASE + (unsigned)(off))
+
+#define ARP_ST_I_RES(c)      ((unsigned)(c))      /* cycles in class c (ARP_EN_CLS_*), 48 bits */
+#define ARP_ST_I_ENT(c)      (5u + (unsigned)(c)) /* entries into class c, 32 bits */
+#define ARP_ST_I_DENIED      10u
+#define ARP_ST_I_ABORTED     11u
+#define ARP_ST_I_FAULT       12u
+#define ARP_ST_I_LONG_UP     13u /* longest transition up, cycles */
+#define ARP_ST_I_LONG_DOWN   14u /* longest transition down, cycles */
+#define ARP_ST_HI_MASK       0x0000FFFFu
+#define ARP_ST_HI_SAT        (1u << 31)
+#define ARP_STATS_CTRL_EN    (1u << 0)
+#define ARP_STATS_CTRL_FRZ   (1u << 1)
+#define ARP_STATS_ST_INIT    (1u << 0)
+#define ARP_STATS_ST_CNT     (1u << 1)
+
 #endif /* ARP_PMU_REGS_H */
