@@ -320,4 +320,27 @@ saturation in a flush.
 What was run
 ------------
 
-See the landing's report; the unit's top-level tests are written separately, from this section.
+Verilator ``--lint-only -Wall`` (with ``lint/verilator.vlt``) and slang of ``arp_stats`` alone at 1,
+3, 24 and 32 domains and of both configurations; the Yosys elaboration check of both
+configurations (Phone with the macro's Liberty file read as a black box, see below); the Verible
+format check and the column check. The proof ``dv/formal/fv_stats_pend.sby``: tasks ``prove``
+(3 domains, 2 s), ``prove_pd1`` (1 s) and ``prove_pd24`` (197 s) pass by k-induction at depth 4,
+and ``cover`` reaches every cover point (a pending count at 6 NUM_PD in step 26); with PEND_W one
+bit narrower the proof fails, and so does the bench. The bench ``fv_stats_pend_s1`` and ``_s2``
+(40,000 cycles each) passes with every cover hit.
+
+A designer's smoke simulation outside the repository, not a test of this section: ``arp_stats``
+alone with random status, result pulses, counted cycles, clears, freezes, selects and reads
+(reads two and four cycles apart), against a cycle model written from the rules above, comparing
+every read's data: two seeds of 200,000 cycles each at 1 and 24 domains with reads two cycles
+apart and at 3 domains with reads two and four cycles apart (at 3 domains and two cycles, some
+46,000 reads a run, about 1,750 of them with the read domain's flush in INC, 2,900 in WR, and
+4,600 writes held by a read), with saturation reached by deposits near the top in the RAM at 1
+and 3 domains: no mismatch and no assertion failure. A planted fault on a copy (the in-flight
+flush's count left out of the read value) gave 50 mismatches in 20,000 cycles. A Bring-up smoke
+at the top level through APB (status, enable, a residency read twice 1,000 cycles apart, the
+select, a non-secure read of a secure domain and of STATS_CTRL, a clear, a freeze, unmapped
+addresses) passed. The Phone size ran with a behavioural stand-in of the macro written for the
+smoke (the project's model of the macro is not part of this landing). The unit's tests are written
+separately, from this section. Synthesis of the unit has not been run: the timing figures of the
+microarchitecture section are estimates.
