@@ -129,9 +129,10 @@ with each rule.
     cycles before t), ``S[d][i](t)`` its flag. A read strobe of ST_LO of d in cycle t returns
     ``V[d][SEL[d](t)](t+1)[31:0]``: the counts up to and including cycle t (index 15: zero).
     Before the walk is done (``INIT(t)`` = 0) it returns zero.
-11. Snapshot. A read of ST_LO of d in cycle t loads ``H[d](t+2)`` with the flag
-    ``S[d][i](t+1)`` and, for i = 0 to 4, bits 47:32 of ``V[d][i](t+1)`` (zero for any other
-    i, and before INIT), with i = ``SEL[d](t)``. A read of ST_HI of d in cycle t returns
+11. Snapshot. With i = ``SEL[d](t)``, a read of ST_LO of d in cycle t loads ``H[d](t+2)`` with
+    the flag ``S[d][i](t+1)`` (zero for i = 13 to 15) and the high bits: bits 47:32 of
+    ``V[d][i](t+1)`` for i = 0 to 4, zero for any other i; both zero when ``INIT(t)`` = 0. A
+    read of ST_HI of d in cycle t returns
     ``H[d](t)``: [15:0] the high bits, [31] the flag. Each domain has its own snapshot. Reset: 0.
     The register block issues at most one read every four cycles, so a read of ST_HI after a
     read of ST_LO always returns that read's snapshot.
