@@ -342,6 +342,9 @@ flush's count left out of the read value) gave 50 mismatches in 20,000 cycles. A
 at the top level through APB (status, enable, a residency read twice 1,000 cycles apart, the
 select, a non-secure read of a secure domain and of STATS_CTRL, a clear, a freeze, unmapped
 addresses) passed. The Phone size ran with a behavioural stand-in of the macro written for the
-smoke (the project's model of the macro is not part of this landing). The unit's tests are written
+smoke (the project's model of the macro is not part of this landing). The existing top-level
+tests ``top_reset_bringup``, ``top_apb_bringup``, ``top_sec_map_bringup``,
+``top_sec_irq_bringup``, ``top_random_bringup_s1`` and ``top_reset_phone`` (with that stand-in)
+pass with the unit wired in and idle; none of them accesses range 12. The unit's tests are written
 separately, from this section. Synthesis of the unit has not been run: the timing figures of the
 microarchitecture section are estimates.
