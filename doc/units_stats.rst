@@ -129,9 +129,10 @@ with each rule.
     cycles before t), ``S[d][i](t)`` its flag. A read strobe of ST_LO of d in cycle t returns
     ``V[d][SEL[d](t)](t+1)[31:0]``: the counts up to and including cycle t (index 15: zero).
     Before the walk is done (``INIT(t)`` = 0) it returns zero.
-11. Snapshot. A read of ST_LO of d in cycle t loads ``H[d](t+2)`` with the flag
-    ``S[d][i](t+1)`` and, for i = 0 to 4, bits 47:32 of ``V[d][i](t+1)`` (zero for any other
-    i, and before INIT), with i = ``SEL[d](t)``. A read of ST_HI of d in cycle t returns
+11. Snapshot. With i = ``SEL[d](t)``, a read of ST_LO of d in cycle t loads ``H[d](t+2)`` with
+    the flag ``S[d][i](t+1)`` (zero for i = 13 to 15) and the high bits: bits 47:32 of
+    ``V[d][i](t+1)`` for i = 0 to 4, zero for any other i; both zero when ``INIT(t)`` = 0. A
+    read of ST_HI of d in cycle t returns
     ``H[d](t)``: [15:0] the high bits, [31] the flag. Each domain has its own snapshot. Reset: 0.
     The register block issues at most one read every four cycles, so a read of ST_HI after a
     read of ST_LO always returns that read's snapshot.
@@ -320,4 +321,30 @@ saturation in a flush.
 What was run
 ------------
 
-See the landing's report; the unit's top-level tests are written separately, from this section.
+Verilator ``--lint-only -Wall`` (with ``lint/verilator.vlt``) and slang of ``arp_stats`` alone at 1,
+3, 24 and 32 domains and of both configurations; the Yosys elaboration check of both
+configurations (Phone with the macro's Liberty file read as a black box, see below); the Verible
+format check and the column check. The proof ``dv/formal/fv_stats_pend.sby``: tasks ``prove``
+(3 domains, 2 s), ``prove_pd1`` (1 s) and ``prove_pd24`` (197 s) pass by k-induction at depth 4,
+and ``cover`` reaches every cover point (a pending count at 6 NUM_PD in step 26); with PEND_W one
+bit narrower the proof fails, and so does the bench. The bench ``fv_stats_pend_s1`` and ``_s2``
+(40,000 cycles each) passes with every cover hit.
+
+A designer's smoke simulation outside the repository, not a test of this section: ``arp_stats``
+alone with random status, result pulses, counted cycles, clears, freezes, selects and reads
+(reads two and four cycles apart), against a cycle model written from the rules above, comparing
+every read's data: two seeds of 200,000 cycles each at 1 and 24 domains with reads two cycles
+apart and at 3 domains with reads two and four cycles apart (at 3 domains and two cycles, some
+46,000 reads a run, about 1,750 of them with the read domain's flush in INC, 2,900 in WR, and
+4,600 writes held by a read), with saturation reached by deposits near the top in the RAM at 1
+and 3 domains: no mismatch and no assertion failure. A planted fault on a copy (the in-flight
+flush's count left out of the read value) gave 50 mismatches in 20,000 cycles. A Bring-up smoke
+at the top level through APB (status, enable, a residency read twice 1,000 cycles apart, the
+select, a non-secure read of a secure domain and of STATS_CTRL, a clear, a freeze, unmapped
+addresses) passed. The Phone size ran with a behavioural stand-in of the macro written for the
+smoke (the project's model of the macro is not part of this landing). The existing top-level
+tests ``top_reset_bringup``, ``top_apb_bringup``, ``top_sec_map_bringup``,
+``top_sec_irq_bringup``, ``top_random_bringup_s1`` and ``top_reset_phone`` (with that stand-in)
+pass with the unit wired in and idle; none of them accesses range 12. The unit's tests are written
+separately, from this section. Synthesis of the unit has not been run: the timing figures of the
+microarchitecture section are estimates.
