@@ -95,10 +95,11 @@ test: tools
 # ---------------------------------------------------------------------------------------------
 # elab: Yosys reads each configuration through slang; fails on any latch, combinational loop,
 # undriven or multiply driven net. The RAM macros are black boxes from their Liberty views, and
-# each configuration must hold its number of macro tiles (the trace buffer's: Phone 1,024 x 64 in
-# eight, Bring-up 128 x 64 in one)
+# each configuration must hold its number of macro tiles (Phone: the trace buffer's 1,024 x 64 in
+# eight and the statistics totals' 24 words of 509 bits in eight; Bring-up: the trace buffer's
+# 128 x 64 in one, the statistics totals in flops)
 # ---------------------------------------------------------------------------------------------
-RAM_TILES_phone   := 8
+RAM_TILES_phone   := 16
 RAM_TILES_bringup := 1
 elab: tools
 	@[ -f "$(ASAP7_SEQ_LIB)" ] || { echo "missing ASAP7 Liberty: $(ASAP7_SEQ_LIB)"; exit 1; }
