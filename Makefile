@@ -143,16 +143,23 @@ synth-units:
 	python3 syn/flow_report.py units $(UNITS_DIR) arp_pmu_$(CONFIG)
 
 # ---------------------------------------------------------------------------------------------
-# pnr (outside the per-landing checks): the stock OpenROAD flow lays out the smallest shipped
-# configuration (Bring-up, whole block) into build/pnr_bringup/, from the settings of
-# syn/config_bringup.mk and the constraints of syn/constraints.sdc, to the routed design; then
+# pnr (outside the per-landing checks): the layout of the smallest shipped configuration,
+# Bring-up, unit by unit (it synthesizes above the 40,000 cells up to which it is laid out
+# whole), then make gate. pnr-units: syn/pnr_units.py takes every distinct module instance of
+# arp_pmu_top in the Bring-up elaboration with its parameters (a repeated unit once), and lays
+# each out with the stock OpenROAD flow from one settings file (syn/config_unit.mk, UNIT=<unit>)
+# and one constraints file (syn/constraints_unit.sdc) into build/pnr_units/<unit>/; then
 # syn/sta_final.tcl times it per corner (WC slow, BC fast; setup and hold, propagated clocks,
-# extracted parasitics) and counts unrouted nets, syn/flow_report.py pnr checks the reports
-# (fails on an unrouted net, a router DRC violation, negative slack, an unconstrained endpoint
-# the constraints do not name, a missing report or an unparsed line), and make gate runs.
-# gate: the Bring-up netlist of the flow's synthesis (build/pnr_bringup/, synthesized first if
-# missing or out of date) in Icarus with the platform's standard-cell models: dv/gate/ bench,
-# start from X, reset values, every output known after reset, one top-level directed test.
+# extracted parasitics) and counts unrouted nets, and syn/flow_report.py pnr --unit checks the
+# reports (fails on an unrouted net, a router DRC violation, negative slack, an unconstrained
+# endpoint the constraints do not name, a missing report or an unparsed line). PNR_CORES
+# (default 4) bounds the flow threads of all units together; PNR_UNITS=<unit ...> runs only
+# those units. pnr-flow: the same flow, timing and checks on the whole block (syn/config_bringup.mk,
+# syn/constraints.sdc) into build/pnr_bringup/, the method below 40,000 cells.
+# gate: the Bring-up netlist of the flow's synthesis of the whole block (build/pnr_bringup/,
+# synthesized first if missing or out of date) in Icarus with the platform's standard-cell
+# models: dv/gate/ bench, start from X, reset values, every output known after reset, one
+# top-level directed test.
 # ---------------------------------------------------------------------------------------------
 PNR_CONFIG  := bringup
 PNR_DESIGN  := arp_pmu_$(PNR_CONFIG)
@@ -169,7 +176,21 @@ ASAP7_CELLS  = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 	  asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
 	  asap7sc7p5t_SEQ_RVT_TT_220101.v)
 
-.PHONY: pnr gate pnr-flow
+PNR_UNITS_DIR := $(BUILD)/pnr_units
+PNR_UNITS    ?=
+
+.PHONY: pnr gate pnr-flow pnr-units
+
+pnr-units:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
+	  { echo "missing OpenROAD flow: FLOW_HOME"; exit 1; }
+	@command -v slang >/dev/null || { echo "missing tool: slang"; exit 1; }
+	@mkdir -p $(PNR_UNITS_DIR)
+	@echo "unit-by-unit layout of $(PNR_DESIGN) (log $(PNR_UNITS_DIR)/run.log)"
+	@rm -f $(PNR_UNITS_DIR)/run.rc
+	@{ PNR_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) python3 syn/pnr_units.py run \
+	  $(PNR_UNITS_DIR) $(PNR_UNITS) 2>&1; echo $$? > $(PNR_UNITS_DIR)/run.rc; } | \
+	  tee $(PNR_UNITS_DIR)/run.log; [ "$$(cat $(PNR_UNITS_DIR)/run.rc)" = 0 ]
 
 pnr-flow:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
@@ -185,7 +206,7 @@ pnr-flow:
 	python3 syn/flow_report.py pnr $(PNR_DIR) $(PNR_DESIGN)
 
 pnr:
-	@rc=0; $(MAKE) --no-print-directory pnr-flow || rc=1; \
+	@rc=0; $(MAKE) --no-print-directory pnr-units || rc=1; \
 	  $(MAKE) --no-print-directory gate || rc=1; \
 	  [ $$rc -eq 0 ] || { echo "pnr: FAILED"; exit 1; }; echo "pnr: passed"
 

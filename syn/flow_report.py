@@ -3,6 +3,7 @@
 
   flow_report.py synth <build/synth_<config>> <design>
   flow_report.py pnr   <build/pnr_<config>> <design>
+  flow_report.py pnr   <build/pnr_units/<unit>> <unit> --unit
   flow_report.py units <build/units_<config>> <design>
 
 synth: cells and area of the flow's synthesis (synth_stat.txt), and the slow-corner setup timing
@@ -11,6 +12,10 @@ pnr: the same cells and area, the routed design's cells, area, utilization, nets
   detailed router's DRC violations, and WNS and TNS per corner (WC slow, BC fast), check (setup,
   hold; recovery and removal included) and clock group, from syn/sta_final.tcl (pnr_*.txt) and
   the flow's route report and log.
+pnr --unit: the same checks on one unit of the unit-by-unit layout (syn/pnr_units.py): the unit's
+  own clocks (every clock of the constraints must have setup and hold timing at both corners),
+  and several clocks accepted on any register of the clock generator unit (arp_clk_gen, whose
+  flops after the mux are each source's), on no other unit's.
 units: cells and area per rtl/ folder of a hierarchical run of the flow's synthesis.
 Clock groups: aon_clk, apb_clk and each clock source (ref_clk, pll_clk_<p>), which also times the
 output clock logic it reaches through the generators. Exits non-zero on negative slack, an
@@ -61,7 +66,7 @@ def synth_cells(rdir):
 
 
 def group_of(clock):
-    if re.fullmatch(r"aon_clk|apb_clk|ref_clk|pll_clk_\d+", clock):
+    if re.fullmatch(r"aon_clk|apb_clk|ref_clk|pll_clk_\d+|tgt_clk_\d+", clock):
         return clock
     fail(f"clock {clock} belongs to no clock group")
 
@@ -84,7 +89,7 @@ def timing(rdir, prefix, pattern):
     return groups
 
 
-def constraint_checks(rdir, prefix):
+def constraint_checks(rdir, prefix, multi_ok=MULTI_CLOCK_OK):
     """Unconstrained endpoints against the constraints' named patterns, and any other finding of
     the timer's check_setup (a count line, then one indented line per object)."""
     waivers = fields(rdir / f"{prefix}_waived.txt", r"waived (\S+) (\S.*)")
@@ -103,7 +108,7 @@ def constraint_checks(rdir, prefix):
             fail(f"unparsed line in {prefix}_check_setup.txt: {ln}")
         if kind.startswith("unconstrained endpoint"):
             unconstrained.append(m.group(1))
-        elif kind.endswith("multiple clocks") and not MULTI_CLOCK_OK.search(m.group(1)):
+        elif kind.endswith("multiple clocks") and not multi_ok.search(m.group(1)):
             bad.append(f"several clocks outside an output clock domain: {m.group(1)}")
     named = {}
     for pin in unconstrained:
@@ -145,7 +150,7 @@ def synth(base, design):
     return print_timing(groups) + constraint_checks(rdir, "sta")
 
 
-def pnr(base, design):
+def pnr(base, design, unit=False):
     rdir = base / "reports" / "asap7" / design / "base"
     ldir = base / "logs" / "asap7" / design / "base"
     lines(rdir / "pnr_done.txt")
@@ -191,11 +196,20 @@ def pnr(base, design):
     print("timing, propagated clocks, extracted parasitics:")
     groups = timing(rdir, "pnr", ("timing", r"(setup|hold) (WC|BC) (\S+) (-?[\d.]+) "
                                             r"(-?[\d.]+) (\d+)"))
+    multi_ok = MULTI_CLOCK_OK
+    needed = ("aon_clk", "apb_clk")
+    if unit:
+        needed = [c for c, _ in fields(rdir / "pnr_clocks.txt", r"clock (\S+) ([\d.]+)")]
+        module = re.search(r"^export UNIT_MODULE\s*=\s*(\S+)\s*$",
+                           "\n".join(lines(base / "unit.mk")), re.M)
+        if not module:
+            fail("no UNIT_MODULE in unit.mk")
+        multi_ok = re.compile(r".") if module[1] == "arp_clk_gen" else re.compile(r"(?!)")
     for key in ((c, k) for c in ("setup", "hold") for k in ("WC", "BC")):
-        for need in ("aon_clk", "apb_clk"):
-            if need not in groups.get(key, {}):
+        for need in needed:
+            if group_of(need) not in groups.get(key, {}):
                 fail(f"no {key[0]} timing of {need} at corner {key[1]}")
-    return bad + print_timing(groups) + constraint_checks(rdir, "pnr")
+    return bad + print_timing(groups) + constraint_checks(rdir, "pnr", multi_ok)
 
 
 def units(base, design):
@@ -244,10 +258,15 @@ def units(base, design):
 
 
 def main():
-    if len(sys.argv) != 4 or sys.argv[1] not in ("synth", "pnr", "units"):
-        fail("usage: flow_report.py synth|pnr|units <build folder> <design>")
+    unit = sys.argv[4:] == ["--unit"]
+    if (len(sys.argv) != 4 + unit or sys.argv[1] not in ("synth", "pnr", "units") or
+            (unit and sys.argv[1] != "pnr")):
+        fail("usage: flow_report.py synth|pnr|units <build folder> <design> (pnr: [--unit])")
     mode, base, design = sys.argv[1], pathlib.Path(sys.argv[2]), sys.argv[3]
-    bad = {"synth": synth, "pnr": pnr, "units": units}[mode](base, design)
+    if unit:
+        bad = pnr(base, design, unit=True)
+    else:
+        bad = {"synth": synth, "pnr": pnr, "units": units}[mode](base, design)
     for b in bad:
         print(f"  {b}")
     if bad:
