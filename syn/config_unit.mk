@@ -10,6 +10,9 @@ ifeq ($(wildcard $(UNIT_DIR)/unit.mk),)
 $(error config_unit.mk: no $(UNIT_DIR)/unit.mk (run syn/pnr_units.py list))
 endif
 include $(UNIT_DIR)/unit.mk
+# Written by syn/pnr_units.py run after synthesis: the core utilization of a unit whose pins need
+# a longer die perimeter than 40 % gives (absent before synthesis)
+-include $(UNIT_DIR)/layout.mk
 
 export DESIGN_NAME     = $(UNIT_MODULE)
 export DESIGN_NICKNAME = $(UNIT)
@@ -26,7 +29,7 @@ export CORNERS         = WC BC
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(UNIT_CORE_UTILIZATION),40)
 export PLACE_DENSITY   = 0.55
 # As the whole block's layout: hold repair aims 20 ps above zero (a margin for the parasitics of
 # detailed routing), and the flow's per-stage metric reports are skipped (the final timing is

@@ -13,8 +13,11 @@ list: elaborates arp_pmu_bringup with slang (--ast-json) and takes every module 
 run: the stock OpenROAD flow per unit (syn/config_unit.mk, syn/constraints_unit.sdc) from
   synthesis to the final stage, then syn/sta_final.tcl (both corners, setup and hold, propagated
   clocks, extracted parasitics) and syn/flow_report.py pnr on its reports. PNR_CORES (default 4)
-  bounds the flow threads of all units together: the units are synthesized one thread each, then
-  laid out largest first, a unit above PNR_BIG_CELLS cells (default 5000) with two threads.
+  bounds the flow threads of all units together: a synthesis takes one thread, a layout one or,
+  above PNR_BIG_CELLS cells (default 5000), two; the largest elaborations are synthesized first
+  and each unit is laid out as soon as it is synthesized, the largest first. Every unit starts
+  from scratch (its earlier results removed). The core utilization is 40 %, lower for a unit
+  whose pins need a longer die perimeter (layout.mk, read by syn/config_unit.mk).
   Prints one line per unit and a summary; exits non-zero if any unit fails any step or check.
 """
 import json
@@ -63,11 +66,11 @@ def elaborate(build):
                           if p["kind"] == "Parameter" and p.get("isPort")]
                 if any(p["kind"] == "TypeParameter" for p in body["members"]):
                     fail(f"type parameter in {name}: not supported")
-                out.append((name, body["name"], params, str(body["addr"])))
+                out.append((name, body["name"], params, str(body["addr"]), len(json.dumps(body))))
             else:
                 # A body slang already elaborated with the same values: "<addr> <module>"
                 addr, _, mod = str(body).partition(" ")
-                out.append((name, mod, None, addr))
+                out.append((name, mod, None, addr, 0))
         elif kind == "GenerateBlockArray":
             for m in o["members"]:
                 if m["kind"] == "GenerateBlock":
@@ -85,11 +88,11 @@ def elaborate(build):
 def units_of(insts):
     """One unit per distinct elaboration: name, module, parameters, instances."""
     by_addr, order = {}, []
-    for path, mod, params, addr in insts:
+    for path, mod, params, addr, size in insts:
         if addr not in by_addr:
             if params is None:
                 fail(f"instance {path} refers to a body not seen before")
-            by_addr[addr] = {"module": mod, "params": params, "instances": []}
+            by_addr[addr] = {"module": mod, "params": params, "instances": [], "size": size}
             order.append(addr)
         by_addr[addr]["instances"].append(path)
     per_mod = {}
@@ -189,6 +192,45 @@ class Job:
         return rc
 
 
+def port_bits(udir, unit, module):
+    """Port bits of the synthesized unit (its top module in the flow's netlist)."""
+    net = udir / "results" / "asap7" / unit / "base" / "1_2_yosys.v"
+    if not net.is_file():
+        fail(f"no netlist {net}")
+    text = net.read_text()
+    m = re.search(rf"^module\s+\\?{re.escape(module)}\s*\(.*?^endmodule", text, re.M | re.S)
+    if not m:
+        fail(f"no module {module} in {net}")
+    bits = 0
+    for d in re.finditer(r"^\s*(?:input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?"
+                         r"([^;]+);", m[0], re.M):
+        width = abs(int(d[1]) - int(d[2])) + 1 if d[1] else 1
+        bits += width * len([n for n in d[3].split(",") if n.strip()])
+    return bits
+
+
+def floorplan(udir, unit, module):
+    """The core utilization of the unit's floorplan: 40 %, or lower where the pins need a longer
+    die perimeter than that gives. The pin placer offers about one position per 0.096 um of
+    perimeter on its two layers (measured: 2,088 positions on 206.4 um); 0.12 um a pin is asked
+    for (25 % spare), the die square, the core 1 um inside it (the flow's core margin)."""
+    stat = (udir / "reports" / "asap7" / unit / "base" / "synth_stat.txt").read_text()
+    area = re.findall(r"^\s*Chip area for (?:top )?module '\\?[^']*':\s+([\d.]+)\s*$", stat,
+                      re.M)
+    if not area:
+        fail(f"no area in the synthesis statistics of {unit}")
+    pins = port_bits(udir, unit, module)
+    core_side = pins * 0.12 / 4.0 - 2.0
+    util = 40.0
+    if core_side > 0:
+        util = min(util, 100.0 * float(area[-1]) / core_side ** 2)
+    (udir / "layout.mk").write_text(
+        "# Written by syn/pnr_units.py run after the unit's synthesis\n"
+        f"# {pins} port bits, {float(area[-1]):.1f} um^2 of cells\n"
+        f"export UNIT_CORE_UTILIZATION = {util:.1f}\n")
+    return pins, util
+
+
 def do_run(build, only):
     cores = int(os.environ.get("PNR_CORES", "4"))
     big = int(os.environ.get("PNR_BIG_CELLS", "5000"))
@@ -196,52 +238,72 @@ def do_run(build, only):
         fail("PNR_CORES must be at least 1")
     if not os.environ.get("FLOW_HOME"):
         fail("missing OpenROAD flow: FLOW_HOME")
-    units = [u["unit"] for u in do_list(build)]
+    listed = do_list(build)
+    module = {u["unit"]: u["module"] for u in listed}
+    units = [u["unit"] for u in listed]
     for u in only:
         if u not in units:
             fail(f"unknown unit {u}")
     units = only or units
+    # Synthesis order: the largest elaborations first (size of the unit's elaborated body in
+    # the elaboration's dump), so that the long layouts start early
+    weight = {u["unit"]: u["size"] for u in listed}
+    synth_q = sorted(units, key=lambda u: -weight.get(u, 0))
+    layout_q = []
     t_start = time.time()
-    results = {}
-
-    def schedule(stage, order, weight):
-        pending = list(order)
-        running = []
-        while pending or running:
-            used = sum(j.cores for j in running)
-            for u in list(pending):
-                w = min(weight(u), cores)
-                if used + w <= cores:
-                    pending.remove(u)
-                    running.append(Job(u, build / u, stage, w))
-                    used += w
-                    print(f"[{time.strftime('%H:%M:%S')}] {stage} {u} started "
-                          f"({w} thread{'s' if w > 1 else ''})", flush=True)
-            time.sleep(5)
-            for j in list(running):
-                rc = j.poll()
-                if rc is None:
-                    continue
-                running.remove(j)
-                mins = (time.time() - j.t0) / 60.0
-                ok = rc == 0
-                results.setdefault(j.unit, {})[stage] = (ok, mins, str(j.log))
-                print(f"[{time.strftime('%H:%M:%S')}] {stage} {j.unit} "
-                      f"{'passed' if ok else 'FAILED'} in {mins:.1f} min"
-                      + ("" if ok else f" (see {j.log})"), flush=True)
+    results, cells, fplan = {}, {}, {}
 
     # Every unit from scratch: nothing of an earlier run is reused
     for u in units:
-        for f in ("synth.log", "flow.log", "sta.log", "report.txt"):
+        for f in ("synth.log", "flow.log", "sta.log", "report.txt", "layout.mk"):
             if (build / u / f).exists():
                 (build / u / f).unlink()
         for d in ("logs", "reports", "results", "objects"):
             shutil.rmtree(build / u / d, ignore_errors=True)
-    schedule("synth", units, lambda u: 1)
-    cells = {u: synth_cells(build / u, u) for u in units}
-    ready = [u for u in units if results[u]["synth"][0] and cells[u] is not None]
-    ready.sort(key=lambda u: -cells[u])
-    schedule("layout", ready, lambda u: 2 if cells[u] > big else 1)
+
+    def stamp():
+        return time.strftime("%H:%M:%S")
+
+    running = []
+    while synth_q or layout_q or running:
+        used = sum(j.cores for j in running)
+        # Layouts first, largest first; a layout that does not fit yet holds back new syntheses
+        layout_q.sort(key=lambda u: -cells[u])
+        blocked = False
+        while layout_q:
+            u = layout_q[0]
+            w = min(2 if cells[u] > big else 1, cores)
+            if used + w > cores:
+                blocked = True
+                break
+            layout_q.pop(0)
+            running.append(Job(u, build / u, "layout", w))
+            used += w
+            print(f"[{stamp()}] layout {u} started ({w} thread{'s' if w > 1 else ''}; "
+                  f"{cells[u]} cells, {fplan[u][0]} port bits, core utilization "
+                  f"{fplan[u][1]:.1f} %)", flush=True)
+        while synth_q and not blocked and used + 1 <= cores:
+            u = synth_q.pop(0)
+            running.append(Job(u, build / u, "synth", 1))
+            used += 1
+            print(f"[{stamp()}] synth {u} started", flush=True)
+        time.sleep(5)
+        for j in list(running):
+            rc = j.poll()
+            if rc is None:
+                continue
+            running.remove(j)
+            mins = (time.time() - j.t0) / 60.0
+            ok = rc == 0
+            if ok and j.stage == "synth":
+                cells[j.unit] = synth_cells(build / j.unit, j.unit)
+                ok = cells[j.unit] is not None
+                if ok:
+                    fplan[j.unit] = floorplan(build / j.unit, j.unit, module[j.unit])
+                    layout_q.append(j.unit)
+            results.setdefault(j.unit, {})[j.stage] = (ok, mins, str(j.log))
+            print(f"[{stamp()}] {j.stage} {j.unit} {'passed' if ok else 'FAILED'} in "
+                  f"{mins:.1f} min" + ("" if ok else f" (see {j.log})"), flush=True)
 
     print(f"\nunit-by-unit layout of {TOP}: {len(units)} units, "
           f"{(time.time() - t_start) / 60.0:.1f} min")
@@ -252,11 +314,10 @@ def do_run(build, only):
         print(f"{u:<20} {cells.get(u) or '-':>7} cells  "
               f"{'passed' if ok else 'FAILED'}  "
               f"{r.get('layout', r.get('synth', (0, 0.0)))[1]:.1f} min")
-        if ok:
-            rep = (build / u / "report.txt").read_text()
-            for ln in rep.splitlines():
+        if (build / u / "report.txt").is_file():
+            for ln in (build / u / "report.txt").read_text().splitlines():
                 print(f"    {ln}")
-        else:
+        if not ok:
             bad.append(u)
     if bad:
         fail(f"layout FAILED for {len(bad)} unit(s): {' '.join(bad)}")
