@@ -10,7 +10,8 @@
 //            and the domain's pins, status and reset status checked after each request.
 // Latency  : models answer a few ns after each request (asynchronous to every clock).
 // Handshake: APB4 requester in apb_clk; four-phase models for switch segments, Q-Channel and
-//            P-Channel devices, bridges, clock Q-Channels, regulator and sensors.
+//            P-Channel devices, bridges, clock Q-Channels, regulator, sensors and ring-oscillator
+//            monitors; busy levels, system sleep and debug power-up requests held inactive.
 // Result   : prints "arp_gate_tb: PASS" or "arp_gate_tb: FAIL" with each error and ends with
 //            $finish; a run that does not reach the end (time-out) prints FAIL.
 `timescale 1ns / 1ps
@@ -31,6 +32,9 @@ module arp_gate_tb;
   localparam int NUM_RAM_SEG = 1;
   localparam int NUM_BRIDGE = 2;
   localparam int NUM_WAKE = 4;
+  localparam int NUM_ROSC = 1;
+  localparam int NUM_BUSY = 2;
+  localparam int ROSC_CNT_W = 16;
   localparam int QDEPTH = 2;
   localparam int NDEV = NUM_PD * NUM_SLOT;
 
@@ -139,6 +143,10 @@ module arp_gate_tb;
   wire  [        NUM_SENSOR-1:0] ts_req;
   logic [        NUM_SENSOR-1:0] ts_ack;
   wire                           thermtrip;
+  wire  [ NUM_DVFS*NUM_ROSC-1:0] rosc_req;
+  logic [ NUM_DVFS*NUM_ROSC-1:0] rosc_ack;
+  wire                           sys_sleep_ack;
+  wire  [            NUM_PD-1:0] dbg_pwrup_ack;
 
   int                            errors;
   bit                            check_known;
@@ -148,78 +156,88 @@ module arp_gate_tb;
   // ---------------------------------------------------------------------------------------------
   arp_pmu_bringup u_dut (
       // Always-on clock, power-on reset, clock sources, DFT
-      .aon_clk_i     (aon_clk),
-      .por_ni        (por_n),
-      .ref_clk_i     (ref_clk),
-      .pll_clk_i     (pll_clk),
-      .dft_test_en_i (1'b0),
+      .aon_clk_i      (aon_clk),
+      .por_ni         (por_n),
+      .ref_clk_i      (ref_clk),
+      .pll_clk_i      (pll_clk),
+      .dft_test_en_i  (1'b0),
       // APB4
-      .apb_clk_i     (apb_clk),
-      .presetn_i     (presetn),
-      .psel_i        (psel),
-      .penable_i     (penable),
-      .pwrite_i      (pwrite),
-      .paddr_i       (paddr),
-      .pwdata_i      (pwdata),
-      .pstrb_i       (pstrb),
-      .pprot_i       (pprot),
-      .pready_o      (pready),
-      .prdata_o      (prdata),
-      .pslverr_o     (pslverr),
+      .apb_clk_i      (apb_clk),
+      .presetn_i      (presetn),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .pready_o       (pready),
+      .prdata_o       (prdata),
+      .pslverr_o      (pslverr),
       // Interrupts and wake
-      .irq_s_o       (irq),
-      .irq_ns_o      (irq_ns),
-      .wake_i        (wake),
+      .irq_s_o        (irq),
+      .irq_ns_o       (irq_ns),
+      .wake_i         (wake),
       // Device slots
-      .dev_preq_o    (dev_preq),
-      .dev_pstate_o  (dev_pstate),
-      .dev_paccept_i (dev_paccept),
-      .dev_pdeny_i   ('0),
-      .dev_pactive_i ('0),
-      .dev_qreqn_o   (dev_qreqn),
-      .dev_qacceptn_i(dev_qacceptn),
-      .dev_qdeny_i   ('0),
-      .dev_qactive_i ('0),
+      .dev_preq_o     (dev_preq),
+      .dev_pstate_o   (dev_pstate),
+      .dev_paccept_i  (dev_paccept),
+      .dev_pdeny_i    ('0),
+      .dev_pactive_i  ('0),
+      .dev_qreqn_o    (dev_qreqn),
+      .dev_qacceptn_i (dev_qacceptn),
+      .dev_qdeny_i    ('0),
+      .dev_qactive_i  ('0),
       // Bridges
-      .brg_qreqn_o   (brg_qreqn),
-      .brg_qacceptn_i(brg_qacceptn),
-      .brg_qdeny_i   ('0),
-      .brg_qactive_i ('0),
+      .brg_qreqn_o    (brg_qreqn),
+      .brg_qacceptn_i (brg_qacceptn),
+      .brg_qdeny_i    ('0),
+      .brg_qactive_i  ('0),
       // Power switches, retention, isolation
-      .lgcpwrn_o     (lgcpwrn),
-      .lgcretn_o     (lgcretn),
-      .rampwrn_o     (rampwrn),
-      .ramretn_o     (ramretn),
-      .lgc_seg_en_o  (lgc_seg_en),
-      .lgc_seg_ack_i (lgc_seg_ack),
-      .ram_seg_en_o  (ram_seg_en),
-      .ram_seg_ack_i (ram_seg_ack),
-      .iso_en_o      (iso_en),
-      .ret_save_o    (ret_save),
-      .ret_restore_o (ret_restore),
+      .lgcpwrn_o      (lgcpwrn),
+      .lgcretn_o      (lgcretn),
+      .rampwrn_o      (rampwrn),
+      .ramretn_o      (ramretn),
+      .lgc_seg_en_o   (lgc_seg_en),
+      .lgc_seg_ack_i  (lgc_seg_ack),
+      .ram_seg_en_o   (ram_seg_en),
+      .ram_seg_ack_i  (ram_seg_ack),
+      .iso_en_o       (iso_en),
+      .ret_save_o     (ret_save),
+      .ret_restore_o  (ret_restore),
       // Gated clocks and their Q-Channels; QACTIVE high keeps idle auto-gating off
-      .gclk_o        (gclk),
-      .clk_qreqn_o   (clk_qreqn),
-      .clk_qacceptn_i(clk_qacceptn),
-      .clk_qdeny_i   ('0),
-      .clk_qactive_i ('1),
+      .gclk_o         (gclk),
+      .clk_qreqn_o    (clk_qreqn),
+      .clk_qacceptn_i (clk_qacceptn),
+      .clk_qdeny_i    ('0),
+      .clk_qactive_i  ('1),
       // Resets
-      .warm_rst_ni   (1'b1),
-      .wdog_rst_ni   (1'b1),
-      .rst_no        (rst_n),
+      .warm_rst_ni    (1'b1),
+      .wdog_rst_ni    (1'b1),
+      .rst_no         (rst_n),
       // PLLs
-      .pll_en_o      (pll_en),
-      .pll_cfg_o     (pll_cfg),
-      .pll_lock_i    (pll_lock),
+      .pll_en_o       (pll_en),
+      .pll_cfg_o      (pll_cfg),
+      .pll_lock_i     (pll_lock),
       // Voltage regulator
-      .vreg_req_o    (vreg_req),
-      .vreg_code_o   (vreg_code),
-      .vreg_ack_i    (vreg_ack),
+      .vreg_req_o     (vreg_req),
+      .vreg_code_o    (vreg_code),
+      .vreg_ack_i     (vreg_ack),
       // Thermal sensors (the coldest reading)
-      .ts_req_o      (ts_req),
-      .ts_ack_i      (ts_ack),
-      .ts_data_i     ('0),
-      .thermtrip_o   (thermtrip)
+      .ts_req_o       (ts_req),
+      .ts_ack_i       (ts_ack),
+      .ts_data_i      ('0),
+      .thermtrip_o    (thermtrip),
+      // Ring-oscillator monitors (a constant count), busy levels idle, no system sleep request,
+      // no debug power-up request
+      .rosc_req_o     (rosc_req),
+      .rosc_ack_i     (rosc_ack),
+      .rosc_cnt_i     ({(NUM_DVFS * NUM_ROSC) {ROSC_CNT_W'(1000)}}),
+      .busy_i         ('0),
+      .sys_sleep_req_i(1'b0),
+      .sys_sleep_ack_o(sys_sleep_ack),
+      .dbg_pwrup_req_i('0),
+      .dbg_pwrup_ack_o(dbg_pwrup_ack)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -257,6 +275,7 @@ module arp_gate_tb;
   always @(pll_en) pll_lock <= #(SEG_DLY) pll_en;
   always @(vreg_req) vreg_ack <= #(SEG_DLY) vreg_req;
   always @(ts_req) ts_ack <= #(DEV_DLY) ts_req;
+  always @(rosc_req) rosc_ack <= #(SEG_DLY) rosc_req;
 
   // Devices and switches start in their reset state (QACCEPTn low, acknowledges low).
   initial begin
@@ -270,6 +289,7 @@ module arp_gate_tb;
     vreg_ack     = '0;
     ts_ack       = '0;
     wake         = '0;
+    rosc_ack     = '0;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -315,7 +335,10 @@ module arp_gate_tb;
       vreg_req,
       vreg_code,
       ts_req,
-      thermtrip
+      thermtrip,
+      rosc_req,
+      sys_sleep_ack,
+      dbg_pwrup_ack
     };
   endfunction
 
@@ -347,7 +370,10 @@ module arp_gate_tb;
       {NUM_DVFS{1'b0}},  // vreg_req
       {(8 * NUM_DVFS) {1'b0}},  // vreg_code
       {NUM_SENSOR{1'b0}},  // ts_req
-      1'b0  // thermtrip
+      1'b0,  // thermtrip
+      {(NUM_DVFS * NUM_ROSC) {1'b0}},  // rosc_req
+      1'b0,  // sys_sleep_ack
+      {NUM_PD{1'b0}}  // dbg_pwrup_ack
     };
   endfunction
 
