@@ -16,8 +16,8 @@
 set aon_period 5000
 set apb_period 2500
 set out_period 1600
-# Port budgets, as fractions of the period of the port's clock (maximum delay; the minimum delay
-# of every port is 0, below).
+# Port budgets, as fractions of the period of the port's clock (minimum and maximum delay alike,
+# below).
 set in_frac  0.3
 set out_frac 0.3
 
@@ -98,10 +98,11 @@ if {[llength $groups] > 1} {
 # Budget of a port between two units: the input delay is the sending unit's clock-to-output, its
 # logic after the flop and the wire; the output delay is the wire, the receiving unit's logic
 # before its flop and the setup. A unit keeps 70 % of the period for a path from an input or to
-# an output and 40 % for a path from an input to an output. The minimum delays are 0: for hold,
-# an input is taken as changing at the clock edge itself (the sender's clock latency and
-# clock-to-output not counted), which no receiver's hold can be short of, so an output needs
-# no minimum delay of its own.
+# an output and 40 % for a path from an input to an output. The minimum delays equal the maximum
+# ones, as in the whole block's constraints: the hold of a path between two units depends on the
+# two units' clock trees in the block and is not checked here (a minimum input delay of 0 would
+# take the sender's clock latency as none: the flow's hold repair cannot then fix an input that
+# reaches a synchronizer flop directly, and stopped at its buffer limit on the clock controller).
 # The clock generator's clk_o and clk_free_o carry the clock itself and get no delay (below).
 # ------------------------------------------------------------------------------------------------
 set apb_names {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i pready_o prdata_o
@@ -130,16 +131,14 @@ proc arp_port_clock {p} {
 foreach p [all_inputs] {
   if {[lsearch -exact $clk_port_names [arp_base [get_full_name $p]]] >= 0} { continue }
   lassign [arp_port_clock $p] clk period
-  set_input_delay -max [expr {$in_frac * $period}] -clock $clk $p
-  set_input_delay -min 0 -clock $clk $p
+  set_input_delay [expr {$in_frac * $period}] -clock $clk $p
 }
 foreach p [all_outputs] {
   if {$has_src && [lsearch -exact $clk_out_names [arp_base [get_full_name $p]]] >= 0} {
     continue
   }
   lassign [arp_port_clock $p] clk period
-  set_output_delay -max [expr {$out_frac * $period}] -clock $clk $p
-  set_output_delay -min 0 -clock $clk $p
+  set_output_delay [expr {$out_frac * $period}] -clock $clk $p
 }
 
 # Endpoints left unconstrained on purpose, each with its reason (read by the layout reports: an
