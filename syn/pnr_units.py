@@ -3,6 +3,7 @@
 
   pnr_units.py list <build folder>              the units and their parameters
   pnr_units.py run  <build folder> [unit ...]   lay out, time and check every unit (or those named)
+  pnr_units.py check <build folder> unit ...     time and check units whose flow has completed
 
 list: elaborates arp_pmu_bringup with slang (--ast-json) and takes every module instance of
   arp_pmu_top (inside its generate blocks too, not below another instance) with the values of
@@ -18,6 +19,8 @@ run: the stock OpenROAD flow per unit (syn/config_unit.mk, syn/constraints_unit.
   and each unit is laid out as soon as it is synthesized, the largest first. Every unit starts
   from scratch (its earlier results removed). The core utilization is 40 %, lower for a unit
   whose pins need a longer die perimeter (layout.mk, read by syn/config_unit.mk).
+check: the timing, routing check and report of run for units whose flow reached its final stage
+  (6_final.odb) in a run that was stopped before its own check; fails like run.
   Prints one line per unit and a summary; exits non-zero if any unit fails any step or check.
 """
 import json
@@ -161,8 +164,8 @@ class Job:
         if stage == "synth":
             self.steps = [("synth.log", flow_cmd(udir, unit, 1, "synth"))]
         else:
-            self.steps = [
-                ("flow.log", flow_cmd(udir, unit, cores)),
+            self.steps = [] if stage == "check" else [("flow.log", flow_cmd(udir, unit, cores))]
+            self.steps += [
                 ("sta.log", flow_cmd(udir, unit, cores, "run",
                                      f"RUN_SCRIPT={ROOT}/syn/sta_final.tcl",
                                      "RUN_LOG_NAME_STEM=sta_final")),
@@ -324,14 +327,42 @@ def do_run(build, only):
     print("pnr_units: every unit passed")
 
 
+def do_check(build, names):
+    known = {u["unit"] for u in json.loads((build / "units.json").read_text())}
+    bad = []
+    for u in names:
+        if u not in known:
+            fail(f"unknown unit {u}")
+        final = build / u / "results" / "asap7" / u / "base" / "6_final.odb"
+        if not final.is_file():
+            print(f"{u}: no routed design {final}")
+            bad.append(u)
+            continue
+        j = Job(u, build / u, "check", 1)
+        while j.poll() is None:
+            time.sleep(5)
+        print(f"{u}: check {'passed' if j.rc == 0 else 'FAILED'}")
+        for ln in (build / u / "report.txt").read_text().splitlines():
+            print(f"    {ln}")
+        if j.rc:
+            bad.append(u)
+    if bad:
+        fail(f"check FAILED for {len(bad)} unit(s): {' '.join(bad)}")
+    print("pnr_units: every unit checked passed")
+
+
 def main():
-    if len(sys.argv) < 3 or sys.argv[1] not in ("list", "run"):
-        fail("usage: pnr_units.py list|run <build folder> [unit ...]")
+    if len(sys.argv) < 3 or sys.argv[1] not in ("list", "run", "check"):
+        fail("usage: pnr_units.py list|run|check <build folder> [unit ...]")
     build = pathlib.Path(sys.argv[2]).resolve()
     if sys.argv[1] == "list":
         if len(sys.argv) != 3:
             fail("list takes no unit")
         do_list(build)
+    elif sys.argv[1] == "check":
+        if len(sys.argv) < 4:
+            fail("check takes the units to check")
+        do_check(build, sys.argv[3:])
     else:
         do_run(build, sys.argv[3:])
 
