@@ -288,18 +288,158 @@ total       438,659  57,029.8
 Layout and gate-level check
 ---------------------------
 
-``make pnr`` lays out the smallest shipped configuration, Bring-up (``arp_pmu_bringup``), as one
-block: it synthesizes to about 34,000 cells, below the 40,000 cells above which the layout would
-go unit by unit. It is not part of the per-change checks and needs the flow in ``$FLOW_HOME``.
+``make pnr`` lays out the smallest shipped configuration, Bring-up (``arp_pmu_bringup``), and then
+runs ``make gate``; it fails if either fails. It is not part of the per-change checks and needs
+the flow in ``$FLOW_HOME`` and slang. The flow's synthesis of the whole Bring-up block gave
+53,533 cells (7,485 um^2) on commit 431f2f5 (the RTL of 124a37b but for unused package
+constants), above the 40,000 cells up to which the block is laid out whole, so ``make pnr`` lays
+it out unit by unit (``make pnr-units``), every unit from one settings file and one constraints
+file, a repeated unit once. ``make pnr-flow`` lays out the whole block as before (its last
+result, release 1.0, at the end of this section).
 
-- Flow: the stock OpenROAD flow from ``syn/config_bringup.mk`` and ``syn/constraints.sdc`` (the
-  same settings and constraints as ``make synth CONFIG=bringup``) through floorplan (core
-  utilization 40 %), placement (target density 0.55), clock tree synthesis, global and detailed
-  routing and the final stage, into ``build/pnr_bringup/`` (log ``flow.log``); ``PNR_CORES``
-  (default 4) sets its thread count. Layout-only settings: hold repair (clock tree and global
-  routing stages) aims 20 ps above zero, a margin for the parasitics of detailed routing, after
-  which the flow repairs nothing; the flow's per-stage metric reports are skipped, as the final
-  timing comes from ``syn/sta_final.tcl``.
+Units
+~~~~~
+
+``syn/pnr_units.py list`` elaborates ``arp_pmu_bringup`` with slang (its ``--ast-json`` dump) and
+takes every module instance of ``arp_pmu_top``, inside its generate blocks too (the instances
+below them are part of their unit), with the value of each of its parameters as the elaboration
+gave it. Instances of one module with the same values are one elaboration (slang builds one body
+for them) and one unit, laid out once: the three policy units, the three switch sequencers, the
+eight clock generators, and the two reset synchronizers of the block's own resets. A module whose
+instances get different values is one unit per set of values: the device channel controllers
+(``BRG_MASK``, the bridges that touch the domain: ``2'b01``, ``2'b11``, ``2'b10``, units
+``devch_0`` to ``devch_2`` after their domain) and the Q-Channel combiners (``PORT_MASK``:
+``3'b011``, ``3'b110``, units ``qch_combiner_0`` and ``_1`` after their bridge). 34 units.
+
+Parameters. Every value goes to the flow as the sized literal of the elaboration
+(``VERILOG_TOP_PARAMS``, which the flow hands to slang as ``-G name=value``; written per unit to
+``build/pnr_units/<unit>/unit.mk``). That covers the topology tables (``CLK_PD``, ``CLK_DVFS``,
+``DVFS_PLL``, ``RST_PD``, ``SLOT_TYPE_RST``, ``BRG_MASK``, ``PORT_MASK``) and the APB slave's
+decode structure ``REG_CFG``: a packed array or packed structure is one integral value, so no
+table is copied by hand and none can drift from the Bring-up wrapper. A type parameter would stop
+the listing with an error (there is none).
+
+================  ====================  ==========================================================
+Unit              Module                Instances (Bring-up); parameters
+================  ====================  ==========================================================
+rst_sync          arp_rst_sync          ``u_aon_rst_sync``, ``u_apb_rst_sync``; STAGES 2
+apb_if            arp_apb_if            ``u_apb_if``; REG_CFG (352 bits), CMD_DEPTH 16,
+                                        RSP_DEPTH 2
+regs              arp_regs              ``u_regs``; NUM_PD 3, NUM_SLOT 2, NUM_CLK 8, NUM_PLL 2,
+                                        NUM_DVFS 1, NUM_SENSOR 2, NUM_RST 4, NUM_BRIDGE 2,
+                                        NUM_WAKE 4, QDEPTH 2, NUM_WKUP_CMP 2, NUM_CLUSTER 1,
+                                        SLOT_TYPE_RST, CLK_PD, RST_PD
+dep_matrix        arp_dep_matrix        ``u_dep``; NUM_PD 3
+pd_policy         arp_pd_policy         ``g_pd[0..2].u_policy``; QDEPTH 2
+devch_0/1/2       arp_devch             ``g_pd[d].u_devch``; NUM_SLOT 2, NUM_BRIDGE 2, BRG_MASK
+pd_seq            arp_pd_seq            ``g_pd[0..2].u_seq``; NUM_LGC_SEG 2, NUM_RAM_SEG 1
+qch_combiner_0/1  arp_qch_combiner      ``g_brg[b].u_combiner``; NUM_PORT 3, PORT_MASK
+inrush_arb        arp_inrush_arb        ``u_inrush``; NUM_PD 3
+clk_ctrl          arp_clk_ctrl          ``u_clk_ctrl``; NUM_PD 3, NUM_CLK 8, NUM_PLL 2, NUM_DVFS 1,
+                                        CLK_PD, CLK_DVFS, DVFS_PLL
+clk_gen           arp_clk_gen           ``g_clk[0..7].u_clk_gen``; NUM_SRC 3
+rst_ctrl          arp_rst_ctrl          ``u_rst_ctrl``; NUM_PD 3, NUM_RST 4, RST_PD, MIN_HOLD 32
+pll_regs          arp_pll_regs          ``u_pll_regs``; NUM_PLL 2
+pll_mgr           arp_pll_mgr           ``u_pll_mgr``; NUM_PLL 2
+dvfs_regs         arp_dvfs_regs         ``u_dvfs_regs``; NUM_DVFS 1, NUM_OPP 4
+dvfs_req_merge    arp_dvfs_req_merge    ``g_dvfs[0].u_req_merge``; none
+dvfs              arp_dvfs              ``g_dvfs[0].u_dvfs``; NUM_OPP 4
+avs               arp_avs               ``g_dvfs[0].u_avs``; NUM_OPP 4, NUM_ROSC 1
+dvfs_gov          arp_dvfs_gov          ``g_dvfs[0].u_gov``; NUM_OPP 4, NUM_BUSY 2
+avs_regs          arp_avs_regs          ``u_avs_regs``; NUM_DVFS 1, NUM_OPP 4, NUM_ROSC 1
+dvfs_gov_regs     arp_dvfs_gov_regs     ``u_gov_regs``; NUM_DVFS 1, NUM_OPP 4
+therm_regs        arp_therm_regs        ``u_therm_regs``; NUM_SENSOR 2, NUM_DVFS 1, NUM_PD 3,
+                                        NUM_OPP 4
+thermal           arp_thermal           ``u_thermal``; NUM_SENSOR 2, NUM_DVFS 1, NUM_PD 3,
+                                        NUM_OPP 4
+cluster_regs      arp_cluster_regs      ``u_cluster_regs``; NUM_PD 3, NUM_CLUSTER 1
+cluster           arp_cluster           ``g_cluster[0].u_cluster``; NUM_PD 3, NUM_MEMBER 2
+energy            arp_energy            ``u_energy``; NUM_PD 3, NUM_DVFS 1, NUM_OPP 4, NUM_CLK 8,
+                                        CLK_PD, CLK_DVFS
+wkup_timer        arp_wkup_timer        ``u_wkup``; NUM_WKUP_CMP 2, NUM_PD 3
+wkup_regs         arp_wkup_regs         ``u_wkup_regs``; NUM_WKUP_CMP 2, NUM_PD 3
+sys_regs          arp_sys_regs          ``u_sys_regs``; NUM_PD 3, NUM_DVFS 1, NUM_WAKE 4,
+                                        NUM_WKUP_CMP 2, NUM_SYS_ROW 4
+sys_state         arp_sys_state         ``u_sys_state``; NUM_PD 3, NUM_DVFS 1, NUM_OPP 4,
+                                        NUM_WAKE 4, NUM_WKUP_CMP 2, NUM_SYS_ROW 4
+dbg               arp_dbg               ``u_dbg``; NUM_PD 3
+================  ====================  ==========================================================
+
+The glue of ``arp_pmu_top`` itself (wiring, the cluster hold merge, the settled-OFF terms of the
+thermal manager, the relock request select, a few gates) belongs to no unit and is not laid out
+on its own; the flattened timing of ``make synth CONFIG=bringup`` (before placement) covers it
+with the paths between units.
+
+Unit constraints (``syn/constraints_unit.sdc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One file for every unit: clocks on whichever of the unit's clock ports exist, at the whole
+block's periods (ps):
+
+- ``aon_clk_i``: ``aon_clk`` 5000; ``apb_clk_i``: ``apb_clk`` 2500;
+- the clock generator's ``src_clk_i[s]``: ``ref_clk`` (s = 0) and ``pll_clk_<p>`` (s = 1 + p),
+  1600 each; its flops behind the mux are timed in every source, as in the whole block;
+- the reset controller's ``tgt_clk_i[r]``: ``tgt_clk_<r>`` 1600, the divider output of the reset
+  domain's clock generator at its fastest ratio;
+- the reset synchronizer cell's ``clk_i`` and ``ack_clk_i``: one clock on both, ``apb_clk``
+  2500. In the block one instance has aon_clk and the other apb_clk, the same clock on both ports
+  each time; the faster of the two uses is laid out.
+
+Exceptions, the whole block's: ``set_clock_groups -asynchronous`` between ``aon_clk``,
+``apb_clk`` and each source clock, for the same reason (every crossing goes through a common
+synchronizer cell; the mux passes one source at a time). The reset controller's target clocks
+are one group among themselves, asynchronous to ``aon_clk`` (their release synchronizers take the
+reset from aon_clk through the reset synchronizer cell): in the block each is a divider output
+that every source reaches, and two of them on one source are timed against each other; here they
+always are (same period and phase), which is no weaker.
+
+Ports. Each data port is timed against one clock: the APB side of the APB slave (the bus,
+``presetn_i``, ``apb_rst_ni``) in ``apb_clk``; the reset controller's ``rst_no[r]`` in
+``tgt_clk_<r>``, the clock of the release synchronizer that drives it; every other port of a unit
+with ``aon_clk_i`` in ``aon_clk``, and the ports of the reset synchronizer cell in its clock. An
+asynchronous input (a pin synchronized inside) has no clock of its own: the clock of its first
+synchronizer flop bounds its path, as in the whole block. The clock generator's ``clk_o`` and
+``clk_free_o`` carry clocks and get no delay; they are the two unconstrained endpoint patterns the
+constraints name, with their reason.
+
+Port budget, the same on every port: input delay 30 % of the period of the port's clock, which
+stands for the sending unit's clock-to-output, its logic after its flop and the wire between the
+two units; output delay 30 %, for the wire, the receiving unit's logic before its flop and that
+flop's setup. A unit so has 70 % of the period for a path from an input or to an output and 40 %
+for a path from an input straight to an output. The budget bounds each unit alone: it does not
+prove a path through two units (two halves of 70 % each would not fit one period); those paths
+are timed only by the flattened timing before placement of ``make synth CONFIG=bringup``. The
+minimum delays equal the maximum ones, as in the whole block's constraints, so the hold of a path
+between two units (which depends on the two units' clock trees in the block) is not checked by
+the unit layouts. A run with minimum delays of 0 (an input taken to change at the clock edge
+itself, the sender's clock latency counted as none) stopped in the clock controller's clock tree
+stage: the flow's hold repair could not fix the inputs that reach a synchronizer flop directly
+(-112 ps at WC) and reached its buffer limit. Neither a driving cell nor an output load is set,
+as in the whole block's constraints.
+
+Flow, timing and checks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+- Settings: ``syn/config_unit.mk`` with ``UNIT=<unit>`` reads the unit's module and parameters
+  (``unit.mk``) and otherwise takes the whole block's settings (``syn/config_bringup.mk``): the
+  file list of the block without the wrappers, slang, ``-noabc``, corners WC and BC, core
+  utilization 40 %, placement density 0.55, hold repair 20 ps above zero (a margin for the
+  parasitics of detailed routing), the flow's per-stage metric reports skipped. One exception: a
+  unit whose pins need a longer die perimeter than a 40 % die has gets a lower utilization
+  (``layout.mk``, written after its synthesis): the pin placer offers about one position per
+  0.096 um of perimeter (2,088 on 206.4 um, measured when the register block's 3,131 pins did
+  not fit a 40 % die), so the die is made square with 0.12 um of perimeter per pin.
+- ``syn/pnr_units.py run`` (``make pnr-units``) lays out each unit from scratch (its earlier
+  results removed) into ``build/pnr_units/<unit>/`` (``synth.log``, ``flow.log``, ``sta.log``,
+  ``report.txt``; the whole run in ``run.log``): the flow from synthesis through floorplan,
+  placement, clock tree synthesis, global and detailed routing to the final stage, then
+  ``syn/sta_final.tcl``, then ``syn/flow_report.py pnr --unit``. ``PNR_CORES`` (default 4) bounds
+  the flow threads of all units together: a synthesis takes one thread, a layout one, or two
+  above 5,000 cells (``PNR_BIG_CELLS``); the largest elaborations are synthesized first, and a
+  unit is laid out as soon as it is synthesized, the largest first. ``PNR_UNITS=<unit ...>``
+  runs only those. It prints one line per unit and step, then every unit's report, and fails if
+  any unit failed a step or a check. ``pnr_units.py check <build> <unit ...>`` runs the timing,
+  routing check and report alone, for a unit whose flow completed after its run was stopped.
 - Timing and routing check: ``syn/sta_final.tcl`` runs in the flow's environment on the routed
   design (``6_final.odb``, the flow's final constraints, parasitics extracted by the flow's
   final stage, propagated clocks) at both corners of the flow, WC (slow) and BC (fast), setup
@@ -312,8 +452,10 @@ go unit by unit. It is not part of the per-change checks and needs the flow in `
   log and its report), and WNS and TNS per corner, check and clock group. It fails on an unrouted
   net, on a DRC violation, on negative setup or hold slack at either corner, on an unconstrained
   endpoint that the constraints do not name, on any other constraint-check finding, on a missing
-  report and on a line it cannot parse. ``make pnr`` then runs ``make gate``; it fails if either
-  fails.
+  report and on a line it cannot parse. With ``--unit`` (a unit of ``make pnr-units``) every
+  clock of the unit's constraints must have setup and hold timing at both corners, and several
+  clocks on one register clock pin are accepted only in the clock generator unit (its flops
+  behind the mux, one source at a time).
 
 Clock definitions and the clock tree. The flow's clock tree synthesis takes the root net of every
 clock of the constraints and stops when two clocks share one ("Clock ... overlaps a previous
@@ -324,17 +466,18 @@ the mux and the divider's bypass gate, which is the timing the divide-by-1 clock
 (ratio 1, 625 MHz); the sources stay asynchronous to each other, so no path between two sources
 through one generator is timed.
 
-``make gate`` (also run by ``make pnr``) simulates the Bring-up netlist of the flow's synthesis
-(``build/pnr_bringup/results/.../1_2_yosys.v``; the flow's synthesis step runs first if the
-netlist is missing or out of date) in Icarus Verilog with the platform's standard-cell Verilog
+``make gate`` (also run by ``make pnr``) simulates the Bring-up netlist of the flow's synthesis of
+the whole block (``build/pnr_bringup/results/.../1_2_yosys.v``, the same settings as ``make
+pnr-flow``; the flow's synthesis step runs first if the netlist is missing or out of date) in Icarus Verilog with the platform's standard-cell Verilog
 models (``asap7sc7p5t_*_RVT_TT`` AO, OA, SIMPLE, INVBUF and SEQ), bench ``dv/gate/arp_gate_tb.sv``,
 log ``build/pnr_bringup/gate/sim.log``. The cell models are functional: their timing checks and
 path delays are not enabled, so the run checks logic and reset behaviour, not timing. Every flop
 and latch starts unknown (no initial value anywhere); the pins are driven from time zero, the
 clocks at 200, 400 and 625 MHz with unrelated phases, and simple models answer every handshake
 after a few ns (switch segments, device Q-Channel and P-Channel slots, bridges, clock
-Q-Channels with QACTIVE high, PLL lock, regulator, sensors). Checks, each an error that fails
-the run:
+Q-Channels with QACTIVE high, PLL lock, regulator, sensors, ring-oscillator monitors with a
+constant count); the busy levels, the system sleep request and the debug power-up requests are
+held low. Checks, each an error that fails the run:
 
 - with ``por_ni`` and ``presetn_i`` low, every output equals its reset value of the top-level
   port table (:doc:`integration`), ``gclk_o`` low;
@@ -346,7 +489,7 @@ the run:
   INRUSH_BUDGET, ACK_TIMEOUT and RST_REASON (power-on), PSLVERR on an unmapped address, an IRQ_EN
   write read back; then domain 0 to ON and back to OFF through PD_REQ, each request ending with
   the DONE interrupt, PD_STATUS (settled mode, target, not busy, no fault, result DONE) and
-  PD_DONE read and cleared, and ``irq_o`` falling after the clear; after each request the pins of
+  PD_DONE read and cleared, and ``irq_s_o`` falling after the clear; after each request the pins of
   domain 0 (switch and retention controls, segment enables, isolation, save and restore, device
   QREQn, PSTATE and PREQ, the QREQn of its clocks 0, 3 and 6, its reset domains 0 and 3), those
   of domains 1 and 2 (unchanged, OFF), RST_STATUS, CLK_STATUS of clock 0 and the edges of
@@ -358,8 +501,81 @@ the run:
 The bench was checked to fail on a planted error in a copy (a wrong PSTATE value expected; an
 unknown ``dft_test_en_i``, which leaves the clock gates and outputs unknown).
 
-Result
-~~~~~~
+Result of the unit-by-unit layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Source: ``make pnr PNR_CORES=4`` on commit bec567d (the RTL of 124a37b of the main line; the flow
+files as committed there), then ``syn/pnr_units.py run`` and ``check`` on the same files (below).
+The machine was shared and loaded (load average 17 to 26 on its 8 cores): a flow thread got about
+a quarter of a core, and the detailed router took 27 minutes for its first pass on the clock
+controller's 2,795 cells (the whole flow of that unit 92 minutes). ``make pnr`` was stopped at
+13:43, 70 minutes in, with the flows of ``energy`` and ``clk_ctrl`` left running to their end,
+so that smaller units could go through in the time left: ``pnr_units.py run`` with
+``PNR_CORES=1`` for ``clk_gen``, ``rst_ctrl``, ``rst_sync``, ``dvfs_req_merge`` (from 13:43) and
+for ``pd_policy``, ``dep_matrix``, ``dbg`` (from 14:09), and ``pnr_units.py check`` (timing,
+routing check and report) for the two units whose flow had outlived the stopped run. Never more
+than four flow threads ran at once.
+
+Units laid out, timed and checked, every one passed (``syn/flow_report.py pnr --unit``: every
+net routed, no router DRC violation, no negative setup or hold slack at either corner, no
+unconstrained endpoint but the named ones, no other constraint-check finding). Cells after
+synthesis and after layout (clock tree, buffers and hold repair; tap, end cap and filler cells
+not counted), the area of the routed cells in um^2, signal nets (none
+without routing in any row), router DRC violations, and the worst slack in ps per clock, check
+and corner (TNS 0 and no failing endpoint in every row; recovery and removal in the setup and
+hold columns; Set and Hld: setup and hold):
+
+  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
+  Unit            Cells   Routed  um^2    Nets    DRC  Clock      Set WC   Set BC   Hld WC  Hld BC
+  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
+  clk_ctrl        2,795   3,604   463.8   3,793   0    aon_clk    1931.7   1969.0   58.5    25.3
+  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
+
+Not laid out by the end of this work (33 units): ``rst_sync``, ``apb_if``, ``regs``, ``dep_matrix``, ``pd_policy``, ``devch_0``, ``pd_seq``, ``devch_1``, ``devch_2``, ``qch_combiner_0``, ``qch_combiner_1``, ``inrush_arb``, ``clk_gen``, ``rst_ctrl``, ``pll_regs``, ``pll_mgr``, ``dvfs_regs``, ``dvfs_req_merge``, ``dvfs``, ``avs``, ``dvfs_gov``, ``avs_regs``, ``dvfs_gov_regs``, ``therm_regs``, ``thermal``, ``cluster_regs``, ``cluster``, ``energy``, ``wkup_timer``, ``wkup_regs``, ``sys_regs``, ``sys_state``, ``dbg``. Their flow synthesis on
+commit a7d0370 (the same RTL and flow settings; constraints that differed only in the minimum
+port delays, which synthesis does not use) gave, in cells: energy 9,033, regs 7,828, apb_if
+6,383, thermal 3,121, clk_ctrl 2,795, avs 2,611, wkup_regs 1,995, avs_regs 1,783, therm_regs
+1,655, pd_seq 1,479, wkup_timer 1,433, inrush_arb 1,252, pll_mgr 1,227, sys_regs 1,217, dvfs
+1,167, dvfs_gov 1,116, dvfs_regs 883, pd_policy 756, devch_1 745, devch_2 736, cluster_regs 726,
+devch_0 698, cluster 657, sys_state 609, dvfs_gov_regs 595, pll_regs 537, clk_gen 426, rst_ctrl
+253, dep_matrix 240, dbg 152, qch_combiner_1 74, qch_combiner_0 71, dvfs_req_merge 38, rst_sync
+12: 54,303 for the 34 units, 61,767 with every instance counted (the whole block's flattened
+synthesis, with optimization across the unit boundaries and the top-level glue, gave 54,303 on
+the same RTL, below). So ``make pnr`` has not passed on this release yet: the units above remain
+to be laid out and the command run to its end.
+
+Earlier attempts of this method, each stopped by a flow error and fixed in the flow files, not in
+a limit: on d46050d the register block's 3,131 pins did not fit the perimeter of a 40 % die
+(2,088 positions), hence the utilization lowered for such a unit; on a7d0370 the clock
+controller's clock tree stage stopped (hold repair at its buffer limit, -112 ps left on inputs
+that reach a synchronizer flop directly) with minimum input delays of 0, hence the minimum delays
+equal to the maximum ones. In the first of those runs ``rst_sync`` and ``dvfs_req_merge`` (with
+minimum delays of 0) went through and passed the check.
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+``make gate`` (``PNR_CORES=1``) on commit bec567d (the RTL of 124a37b of the main line, the
+bench with the current top's pins), run beside the unit layout: the flow's synthesis of the whole
+block gave 54,303 cells and 7,557.1 um^2 (``build/pnr_bringup/reports/.../synth_stat.txt``); in
+Icarus from X every control output was at its reset value in reset, every output known and at
+its reset value 100 cycles after reset, the DONE interrupt came 39 aon_clk cycles after the
+PD_REQ write to ON and 40 after the write to OFF, every check of the directed sequence held:
+PASS (simulation about 2 minutes). A copy of the bench with ``dbg_pwrup_req_i`` unknown failed
+(unknown outputs from 132.5 ns on, then the domain's pins and status), as a check of the new pins
+must.
+
+What was not run: a simulation of a routed netlist (clock tree and hold buffers) and any
+simulation with cell delays; the timing of the paths between units and of the top-level glue
+after placement (the units are timed alone, against their port budgets); the Phone layout
+(outside the requirement).
+
+Whole-block layout of release 1.0 (``make pnr-flow``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the layout went unit by unit, ``make pnr`` laid out the whole block with ``make pnr-flow``
+(``syn/config_bringup.mk``, ``syn/constraints.sdc``, ``build/pnr_bringup/``; the same timing and
+checks; flow settings as for the units, core utilization 40 %).
 
 ``make pnr`` (``PNR_CORES=4``) passed on commit 7bb4ae9 of the main line (the fault clear
 interrupts; none of the next release's units): layout, timing and routing check, summary and
