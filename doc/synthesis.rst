@@ -468,16 +468,16 @@ through one generator is timed.
 
 ``make gate`` (also run by ``make pnr``) simulates the Bring-up netlist of the flow's synthesis of
 the whole block (``build/pnr_bringup/results/.../1_2_yosys.v``, the same settings as ``make
-pnr-flow``; the flow's synthesis step runs first if the netlist is missing or out of date) in Icarus Verilog with the platform's standard-cell Verilog
-models (``asap7sc7p5t_*_RVT_TT`` AO, OA, SIMPLE, INVBUF and SEQ), bench ``dv/gate/arp_gate_tb.sv``,
-log ``build/pnr_bringup/gate/sim.log``. The cell models are functional: their timing checks and
-path delays are not enabled, so the run checks logic and reset behaviour, not timing. Every flop
-and latch starts unknown (no initial value anywhere); the pins are driven from time zero, the
-clocks at 200, 400 and 625 MHz with unrelated phases, and simple models answer every handshake
-after a few ns (switch segments, device Q-Channel and P-Channel slots, bridges, clock
-Q-Channels with QACTIVE high, PLL lock, regulator, sensors, ring-oscillator monitors with a
-constant count); the busy levels, the system sleep request and the debug power-up requests are
-held low. Checks, each an error that fails the run:
+pnr-flow``; the flow's synthesis step runs first if the netlist is missing or out of date) in Icarus
+Verilog with the platform's standard-cell Verilog models (``asap7sc7p5t_*_RVT_TT`` AO, OA, SIMPLE,
+INVBUF and SEQ), bench ``dv/gate/arp_gate_tb.sv``, log ``build/pnr_bringup/gate/sim.log``. The cell
+models are functional: their timing checks and path delays are not enabled, so the run checks logic
+and reset behaviour, not timing. Every flop and latch starts unknown (no initial value anywhere);
+the pins are driven from time zero, the clocks at 200, 400 and 625 MHz with unrelated phases, and
+simple models answer every handshake after a few ns (switch segments, device Q-Channel and P-Channel
+slots, bridges, clock Q-Channels with QACTIVE high, PLL lock, regulator, sensors, ring-oscillator
+monitors with a constant count); the busy levels, the system sleep request and the debug power-up
+requests are held low. Checks, each an error that fails the run:
 
 - with ``por_ni`` and ``presetn_i`` low, every output equals its reset value of the top-level
   port table (:doc:`integration`), ``gclk_o`` low;
@@ -506,24 +506,23 @@ Result of the unit-by-unit layout
 
 Source: ``make pnr PNR_CORES=4`` on commit bec567d (the RTL of 124a37b of the main line; the flow
 files as committed there), then ``syn/pnr_units.py run`` and ``check`` on the same files (below).
-The machine was shared and loaded (load average 17 to 26 on its 8 cores): a flow thread got about
-a quarter of a core, and the detailed router took 27 minutes for its first pass on the clock
+The machine was shared and loaded (load average 17 to 26 on its 8 cores): a flow thread got about a
+quarter of a core, and the detailed router took 27 minutes for its first pass on the clock
 controller's 2,795 cells (the whole flow of that unit 92 minutes). ``make pnr`` was stopped at
-13:43, 70 minutes in, with the flows of ``energy`` and ``clk_ctrl`` left running to their end,
-so that smaller units could go through in the time left: ``pnr_units.py run`` with
-``PNR_CORES=1`` for ``clk_gen``, ``rst_ctrl``, ``rst_sync``, ``dvfs_req_merge`` (from 13:43) and
-for ``pd_policy``, ``dep_matrix``, ``dbg`` (from 14:09), and ``pnr_units.py check`` (timing,
-routing check and report) for the two units whose flow had outlived the stopped run. Never more
-than four flow threads ran at once.
+13:43, 70 minutes in, with the flows of ``energy`` and ``clk_ctrl`` left running to their end, so
+that smaller units could go through in the time left: ``pnr_units.py run`` with ``PNR_CORES=1`` for
+``clk_gen``, ``rst_ctrl``, ``rst_sync``, ``dvfs_req_merge`` (from 13:43) and for ``pd_policy``,
+``dep_matrix``, ``dbg`` (from 14:09), and ``pnr_units.py check`` (timing, routing check and report)
+for the two units whose flow had outlived the stopped run. Never more than four flow threads ran at
+once.
 
-Units laid out, timed and checked, every one passed (``syn/flow_report.py pnr --unit``: every
-net routed, no router DRC violation, no negative setup or hold slack at either corner, no
-unconstrained endpoint but the named ones, no other constraint-check finding). Cells after
-synthesis and after layout (clock tree, buffers and hold repair; tap, end cap and filler cells
-not counted), the area of the routed cells in um^2, signal nets (none
-without routing in any row), router DRC violations, and the worst slack in ps per clock, check
-and corner (TNS 0 and no failing endpoint in every row; recovery and removal in the setup and
-hold columns; Set and Hld: setup and hold):
+Units laid out, timed and checked, every one passed (``syn/flow_report.py pnr --unit``: every net
+routed, no router DRC violation, no negative setup or hold slack at either corner, no unconstrained
+endpoint but the named ones, no other constraint-check finding). Cells after synthesis and after
+layout (clock tree, buffers and hold repair; tap, end cap and filler cells not counted), the area of
+the routed cells in um^2, signal nets (none without routing in any row), router DRC violations, and
+the worst slack in ps per clock, check and corner (TNS 0 and no failing endpoint in every row;
+recovery and removal in the setup and hold columns; Set and Hld: setup and hold):
 
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
   Unit            Cells   Routed  um^2    Nets    DRC  Clock      Set WC   Set BC   Hld WC  Hld BC
@@ -531,26 +530,31 @@ hold columns; Set and Hld: setup and hold):
   clk_ctrl        2,795   3,604   463.8   3,793   0    aon_clk    1931.7   1969.0   58.5    25.3
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
 
-Not laid out by the end of this work (33 units): ``rst_sync``, ``apb_if``, ``regs``, ``dep_matrix``, ``pd_policy``, ``devch_0``, ``pd_seq``, ``devch_1``, ``devch_2``, ``qch_combiner_0``, ``qch_combiner_1``, ``inrush_arb``, ``clk_gen``, ``rst_ctrl``, ``pll_regs``, ``pll_mgr``, ``dvfs_regs``, ``dvfs_req_merge``, ``dvfs``, ``avs``, ``dvfs_gov``, ``avs_regs``, ``dvfs_gov_regs``, ``therm_regs``, ``thermal``, ``cluster_regs``, ``cluster``, ``energy``, ``wkup_timer``, ``wkup_regs``, ``sys_regs``, ``sys_state``, ``dbg``. Their flow synthesis on
-commit a7d0370 (the same RTL and flow settings; constraints that differed only in the minimum
-port delays, which synthesis does not use) gave, in cells: energy 9,033, regs 7,828, apb_if
-6,383, thermal 3,121, clk_ctrl 2,795, avs 2,611, wkup_regs 1,995, avs_regs 1,783, therm_regs
-1,655, pd_seq 1,479, wkup_timer 1,433, inrush_arb 1,252, pll_mgr 1,227, sys_regs 1,217, dvfs
-1,167, dvfs_gov 1,116, dvfs_regs 883, pd_policy 756, devch_1 745, devch_2 736, cluster_regs 726,
-devch_0 698, cluster 657, sys_state 609, dvfs_gov_regs 595, pll_regs 537, clk_gen 426, rst_ctrl
-253, dep_matrix 240, dbg 152, qch_combiner_1 74, qch_combiner_0 71, dvfs_req_merge 38, rst_sync
-12: 54,303 for the 34 units, 61,767 with every instance counted (the whole block's flattened
-synthesis, with optimization across the unit boundaries and the top-level glue, gave 54,303 on
-the same RTL, below). So ``make pnr`` has not passed on this release yet: the units above remain
-to be laid out and the command run to its end.
+Not laid out by the end of this work (33 units): ``rst_sync``, ``apb_if``, ``regs``, ``dep_matrix``,
+``pd_policy``, ``devch_0``, ``pd_seq``, ``devch_1``, ``devch_2``, ``qch_combiner_0``,
+``qch_combiner_1``, ``inrush_arb``, ``clk_gen``, ``rst_ctrl``, ``pll_regs``, ``pll_mgr``,
+``dvfs_regs``, ``dvfs_req_merge``, ``dvfs``, ``avs``, ``dvfs_gov``, ``avs_regs``, ``dvfs_gov_regs``,
+``therm_regs``, ``thermal``, ``cluster_regs``, ``cluster``, ``energy``, ``wkup_timer``,
+``wkup_regs``, ``sys_regs``, ``sys_state``, ``dbg``. Their flow synthesis on commit a7d0370 (the
+same RTL and flow settings; constraints that differed only in the minimum port delays, which
+synthesis does not use) gave, in cells: energy 9,033, regs 7,828, apb_if 6,383, thermal 3,121,
+clk_ctrl 2,795, avs 2,611, wkup_regs 1,995, avs_regs 1,783, therm_regs 1,655, pd_seq 1,479,
+wkup_timer 1,433, inrush_arb 1,252, pll_mgr 1,227, sys_regs 1,217, dvfs 1,167, dvfs_gov 1,116,
+dvfs_regs 883, pd_policy 756, devch_1 745, devch_2 736, cluster_regs 726, devch_0 698, cluster 657,
+sys_state 609, dvfs_gov_regs 595, pll_regs 537, clk_gen 426, rst_ctrl 253, dep_matrix 240, dbg 152,
+qch_combiner_1 74, qch_combiner_0 71, dvfs_req_merge 38, rst_sync 12: 54,303 for the 34 units,
+61,767 with every instance counted (the whole block's flattened synthesis, with optimization across
+the unit boundaries and the top-level glue, gave 54,303 on the same RTL, below). So ``make pnr`` has
+not passed on this release yet: the units above remain to be laid out and the command run to its
+end.
 
-Earlier attempts of this method, each stopped by a flow error and fixed in the flow files, not in
-a limit: on d46050d the register block's 3,131 pins did not fit the perimeter of a 40 % die
-(2,088 positions), hence the utilization lowered for such a unit; on a7d0370 the clock
-controller's clock tree stage stopped (hold repair at its buffer limit, -112 ps left on inputs
-that reach a synchronizer flop directly) with minimum input delays of 0, hence the minimum delays
-equal to the maximum ones. In the first of those runs ``rst_sync`` and ``dvfs_req_merge`` (with
-minimum delays of 0) went through and passed the check.
+Earlier attempts of this method, each stopped by a flow error and fixed in the flow files, not in a
+limit: on d46050d the register block's 3,131 pins did not fit the perimeter of a 40 % die (2,088
+positions), hence the utilization lowered for such a unit; on a7d0370 the clock controller's clock
+tree stage stopped (hold repair at its buffer limit, -112 ps left on inputs that reach a
+synchronizer flop directly) with minimum input delays of 0, hence the minimum delays equal to the
+maximum ones. In the first of those runs ``rst_sync`` and ``dvfs_req_merge`` (with minimum delays of
+0) went through and passed the check.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
