@@ -528,12 +528,16 @@ recovery and removal in the setup and hold columns; Set and Hld: setup and hold)
   Unit            Cells   Routed  um^2    Nets    DRC  Clock      Set WC   Set BC   Hld WC  Hld BC
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
   clk_ctrl        2,795   3,604   463.8   3,793   0    aon_clk    1931.7   1969.0   58.5    25.3
+  clk_gen         426     585     79.6    594     0    aon_clk    3145.3   3340.4   64.2    29.2
+  clk_gen                                              pll_clk_0  624.4    711.7    65.5    30.5
+  clk_gen                                              pll_clk_1  726.5    754.6    65.5    30.5
+  clk_gen                                              ref_clk    720.4    753.5    65.5    30.5
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
 
-Not laid out by the end of this work (33 units): ``rst_sync``, ``apb_if``, ``regs``, ``dep_matrix``,
+Not laid out by the end of this work (32 units): ``rst_sync``, ``apb_if``, ``regs``, ``dep_matrix``,
 ``pd_policy``, ``devch_0``, ``pd_seq``, ``devch_1``, ``devch_2``, ``qch_combiner_0``,
-``qch_combiner_1``, ``inrush_arb``, ``clk_gen``, ``rst_ctrl``, ``pll_regs``, ``pll_mgr``,
-``dvfs_regs``, ``dvfs_req_merge``, ``dvfs``, ``avs``, ``dvfs_gov``, ``avs_regs``, ``dvfs_gov_regs``,
+``qch_combiner_1``, ``inrush_arb``, ``rst_ctrl``, ``pll_regs``, ``pll_mgr``, ``dvfs_regs``,
+``dvfs_req_merge``, ``dvfs``, ``avs``, ``dvfs_gov``, ``avs_regs``, ``dvfs_gov_regs``,
 ``therm_regs``, ``thermal``, ``cluster_regs``, ``cluster``, ``energy``, ``wkup_timer``,
 ``wkup_regs``, ``sys_regs``, ``sys_state``, ``dbg``. Their flow synthesis on commit a7d0370 (the
 same RTL and flow settings; constraints that differed only in the minimum port delays, which
