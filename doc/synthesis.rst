@@ -528,6 +528,8 @@ recovery and removal in the setup and hold columns; Set and Hld: setup and hold)
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
   Unit            Cells   Routed  um^2    Nets    DRC  Clock      Set WC   Set BC   Hld WC  Hld BC
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
+  rst_sync        12      27      3.5     32      0    apb_clk    893.3    948.2    67.7    30.6
+  dep_matrix      240     311     38.1    354     0    aon_clk    3129.5   3339.0   86.1    38.8
   pd_policy       756     913     108.9   1,133   0    aon_clk    1522.1   1789.5   91.1    38.3
   clk_ctrl        2,795   3,604   463.8   3,793   0    aon_clk    1931.7   1969.0   58.5    25.3
   clk_gen         426     585     79.6    594     0    aon_clk    3145.3   3340.4   64.2    29.2
@@ -539,24 +541,25 @@ recovery and removal in the setup and hold columns; Set and Hld: setup and hold)
   rst_ctrl                                             tgt_clk_1  908.5    1019.7   67.9    30.8
   rst_ctrl                                             tgt_clk_2  907.9    1019.6   69.4    31.1
   rst_ctrl                                             tgt_clk_3  907.9    1019.3   69.1    31.0
+  energy          9,033   9,862   1284.5  10,021  0    aon_clk    1690.7   1861.4   71.9    32.8
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
 
-Not laid out by the end of this work (30 units): ``rst_sync``, ``apb_if``, ``regs``, ``dep_matrix``,
-``devch_0``, ``pd_seq``, ``devch_1``, ``devch_2``, ``qch_combiner_0``, ``qch_combiner_1``,
-``inrush_arb``, ``pll_regs``, ``pll_mgr``, ``dvfs_regs``, ``dvfs_req_merge``, ``dvfs``, ``avs``,
-``dvfs_gov``, ``avs_regs``, ``dvfs_gov_regs``, ``therm_regs``, ``thermal``, ``cluster_regs``,
-``cluster``, ``energy``, ``wkup_timer``, ``wkup_regs``, ``sys_regs``, ``sys_state``, ``dbg``. Their
-flow synthesis on commit a7d0370 (the same RTL and flow settings; constraints that differed only in
-the minimum port delays, which synthesis does not use) gave, in cells: energy 9,033, regs 7,828,
-apb_if 6,383, thermal 3,121, clk_ctrl 2,795, avs 2,611, wkup_regs 1,995, avs_regs 1,783, therm_regs
-1,655, pd_seq 1,479, wkup_timer 1,433, inrush_arb 1,252, pll_mgr 1,227, sys_regs 1,217, dvfs 1,167,
-dvfs_gov 1,116, dvfs_regs 883, pd_policy 756, devch_1 745, devch_2 736, cluster_regs 726, devch_0
-698, cluster 657, sys_state 609, dvfs_gov_regs 595, pll_regs 537, clk_gen 426, rst_ctrl 253,
-dep_matrix 240, dbg 152, qch_combiner_1 74, qch_combiner_0 71, dvfs_req_merge 38, rst_sync 12:
-54,303 for the 34 units, 61,767 with every instance counted (the whole block's flattened synthesis,
-with optimization across the unit boundaries and the top-level glue, gave 54,303 on the same RTL,
-below). So ``make pnr`` has not passed on this release yet: the units above remain to be laid out
-and the command run to its end.
+Not laid out by the end of this work (27 units): ``apb_if``, ``regs``, ``devch_0``, ``pd_seq``,
+``devch_1``, ``devch_2``, ``qch_combiner_0``, ``qch_combiner_1``, ``inrush_arb``, ``pll_regs``,
+``pll_mgr``, ``dvfs_regs``, ``dvfs_req_merge``, ``dvfs``, ``avs``, ``dvfs_gov``, ``avs_regs``,
+``dvfs_gov_regs``, ``therm_regs``, ``thermal``, ``cluster_regs``, ``cluster``, ``wkup_timer``,
+``wkup_regs``, ``sys_regs``, ``sys_state``, ``dbg``. Their flow synthesis on commit a7d0370 (the
+same RTL and flow settings; constraints that differed only in the minimum port delays, which
+synthesis does not use) gave, in cells: energy 9,033, regs 7,828, apb_if 6,383, thermal 3,121,
+clk_ctrl 2,795, avs 2,611, wkup_regs 1,995, avs_regs 1,783, therm_regs 1,655, pd_seq 1,479,
+wkup_timer 1,433, inrush_arb 1,252, pll_mgr 1,227, sys_regs 1,217, dvfs 1,167, dvfs_gov 1,116,
+dvfs_regs 883, pd_policy 756, devch_1 745, devch_2 736, cluster_regs 726, devch_0 698, cluster 657,
+sys_state 609, dvfs_gov_regs 595, pll_regs 537, clk_gen 426, rst_ctrl 253, dep_matrix 240, dbg 152,
+qch_combiner_1 74, qch_combiner_0 71, dvfs_req_merge 38, rst_sync 12: 54,303 for the 34 units,
+61,767 with every instance counted (the whole block's flattened synthesis, with optimization across
+the unit boundaries and the top-level glue, gave 54,303 on the same RTL, below). So ``make pnr`` has
+not passed on this release yet: the units above remain to be laid out and the command run to its
+end.
 
 Earlier attempts of this method, each stopped by a flow error and fixed in the flow files, not in a
 limit: on d46050d the register block's 3,131 pins did not fit the perimeter of a 40 % die (2,088
