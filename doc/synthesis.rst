@@ -508,14 +508,15 @@ Source: ``make pnr PNR_CORES=4`` on commit bec567d (the RTL of 124a37b of the ma
 files as committed there), then ``syn/pnr_units.py run`` and ``check`` on the same files (below).
 The machine was shared and loaded (load average 17 to 26 on its 8 cores): a flow thread got about a
 quarter of a core, and the detailed router took 27 minutes for its first pass on the clock
-controller's 2,795 cells (the whole flow of that unit 92 minutes). ``make pnr`` was stopped at
-13:43, 70 minutes in, with the flows of ``energy`` and ``clk_ctrl`` left running to their end, so
-that smaller units could go through in the time left: ``pnr_units.py run`` with ``PNR_CORES=1`` for
-``clk_gen``, ``rst_ctrl``, ``rst_sync``, ``dvfs_req_merge`` (from 13:43) and for ``pd_policy``,
-``dep_matrix``, ``dbg`` (from 14:09), and ``pnr_units.py check`` (timing, routing check and report)
-for the two units whose flow had outlived the stopped run. ``make gate`` ran beside it (its
-synthesis one thread, while one unit's synthesis was held paused), so that no more than four flow
-threads ran at a time.
+controller's 2,795 cells (the whole flow of that unit 92 minutes, of the energy unit's 9,033 cells
+with two threads 118 minutes and 3.6 GB at its peak). ``make pnr`` was stopped at 13:43, 70 minutes
+in, with the flows of ``energy`` and ``clk_ctrl`` left running to their end, so that smaller units
+could go through in the time left: ``pnr_units.py run`` with ``PNR_CORES=1`` for ``clk_gen``,
+``rst_ctrl``, ``rst_sync``, ``dvfs_req_merge`` (from 13:43) and for ``pd_policy``, ``dep_matrix``,
+``dbg`` (from 14:09), with ``PNR_CORES=2`` for ``qch_combiner_0`` and ``qch_combiner_1`` (from
+14:40), and ``pnr_units.py check`` (timing, routing check and report) for the two units whose flow
+had outlived the stopped run. ``make gate`` ran beside it (its synthesis one thread, while one
+unit's synthesis was held paused), so that no more than four flow threads ran at a time.
 
 Units laid out, timed and checked, every one passed (``syn/flow_report.py pnr --unit``: every net
 routed, no router DRC violation, no negative setup or hold slack at either corner, no unconstrained
@@ -531,6 +532,8 @@ recovery and removal in the setup and hold columns; Set and Hld: setup and hold)
   rst_sync        12      27      3.5     32      0    apb_clk    893.3    948.2    67.7    30.6
   dep_matrix      240     311     38.1    354     0    aon_clk    3129.5   3339.0   86.1    38.8
   pd_policy       756     913     108.9   1,133   0    aon_clk    1522.1   1789.5   91.1    38.3
+  qch_combiner_0  71      99      13.8    106     0    aon_clk    3249.1   3385.5   66.7    30.5
+  qch_combiner_1  74      102     13.9    109     0    aon_clk    3247.8   3386.9   66.2    30.5
   clk_ctrl        2,795   3,604   463.8   3,793   0    aon_clk    1931.7   1969.0   58.5    25.3
   clk_gen         426     585     79.6    594     0    aon_clk    3145.3   3340.4   64.2    29.2
   clk_gen                                              pll_clk_0  624.4    711.7    65.5    30.5
@@ -541,25 +544,26 @@ recovery and removal in the setup and hold columns; Set and Hld: setup and hold)
   rst_ctrl                                             tgt_clk_1  908.5    1019.7   67.9    30.8
   rst_ctrl                                             tgt_clk_2  907.9    1019.6   69.4    31.1
   rst_ctrl                                             tgt_clk_3  907.9    1019.3   69.1    31.0
+  dvfs_req_merge  38      60      7.3     71      0    aon_clk    1810.8   1912.5   104.1   47.7
   energy          9,033   9,862   1284.5  10,021  0    aon_clk    1690.7   1861.4   71.9    32.8
+  dbg             152     223     23.5    356     0    aon_clk    3246.7   3388.1   62.6    29.5
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
 
-Not laid out by the end of this work (27 units): ``apb_if``, ``regs``, ``devch_0``, ``pd_seq``,
-``devch_1``, ``devch_2``, ``qch_combiner_0``, ``qch_combiner_1``, ``inrush_arb``, ``pll_regs``,
-``pll_mgr``, ``dvfs_regs``, ``dvfs_req_merge``, ``dvfs``, ``avs``, ``dvfs_gov``, ``avs_regs``,
-``dvfs_gov_regs``, ``therm_regs``, ``thermal``, ``cluster_regs``, ``cluster``, ``wkup_timer``,
-``wkup_regs``, ``sys_regs``, ``sys_state``, ``dbg``. Their flow synthesis on commit a7d0370 (the
-same RTL and flow settings; constraints that differed only in the minimum port delays, which
-synthesis does not use) gave, in cells: energy 9,033, regs 7,828, apb_if 6,383, thermal 3,121,
-clk_ctrl 2,795, avs 2,611, wkup_regs 1,995, avs_regs 1,783, therm_regs 1,655, pd_seq 1,479,
-wkup_timer 1,433, inrush_arb 1,252, pll_mgr 1,227, sys_regs 1,217, dvfs 1,167, dvfs_gov 1,116,
-dvfs_regs 883, pd_policy 756, devch_1 745, devch_2 736, cluster_regs 726, devch_0 698, cluster 657,
-sys_state 609, dvfs_gov_regs 595, pll_regs 537, clk_gen 426, rst_ctrl 253, dep_matrix 240, dbg 152,
-qch_combiner_1 74, qch_combiner_0 71, dvfs_req_merge 38, rst_sync 12: 54,303 for the 34 units,
-61,767 with every instance counted (the whole block's flattened synthesis, with optimization across
-the unit boundaries and the top-level glue, gave 54,303 on the same RTL, below). So ``make pnr`` has
-not passed on this release yet: the units above remain to be laid out and the command run to its
-end.
+Not laid out by the end of this work (23 units): ``apb_if``, ``regs``, ``devch_0``, ``pd_seq``,
+``devch_1``, ``devch_2``, ``inrush_arb``, ``pll_regs``, ``pll_mgr``, ``dvfs_regs``, ``dvfs``,
+``avs``, ``dvfs_gov``, ``avs_regs``, ``dvfs_gov_regs``, ``therm_regs``, ``thermal``,
+``cluster_regs``, ``cluster``, ``wkup_timer``, ``wkup_regs``, ``sys_regs``, ``sys_state``. Their
+flow synthesis on commit a7d0370 (the same RTL and flow settings; constraints that differed only in
+the minimum port delays, which synthesis does not use) gave, in cells: energy 9,033, regs 7,828,
+apb_if 6,383, thermal 3,121, clk_ctrl 2,795, avs 2,611, wkup_regs 1,995, avs_regs 1,783, therm_regs
+1,655, pd_seq 1,479, wkup_timer 1,433, inrush_arb 1,252, pll_mgr 1,227, sys_regs 1,217, dvfs 1,167,
+dvfs_gov 1,116, dvfs_regs 883, pd_policy 756, devch_1 745, devch_2 736, cluster_regs 726, devch_0
+698, cluster 657, sys_state 609, dvfs_gov_regs 595, pll_regs 537, clk_gen 426, rst_ctrl 253,
+dep_matrix 240, dbg 152, qch_combiner_1 74, qch_combiner_0 71, dvfs_req_merge 38, rst_sync 12:
+54,303 for the 34 units, 61,767 with every instance counted (the whole block's flattened synthesis,
+with optimization across the unit boundaries and the top-level glue, gave 54,303 on the same RTL,
+below). So ``make pnr`` has not passed on this release yet: the units above remain to be laid out
+and the command run to its end.
 
 Earlier attempts of this method, each stopped by a flow error and fixed in the flow files, not in a
 limit: on d46050d the register block's 3,131 pins did not fit the perimeter of a 40 % die (2,088
