@@ -24,6 +24,8 @@ port.
    units_sys_state
    units_dbg
    units_after_2_0
+   units_qbound
+   units_clkmon
    common
    registers
    integration

@@ -32,7 +32,9 @@ Every command (posted or not) and every read travels the one command FIFO, so co
 in APB order and a read returns a value that reflects every earlier write. A posted write completes
 on APB before it takes effect in aon_clk. Reads and checked writes hold the APB access (PREADY low)
 until their response returns. If the FIFO is full, any access waits (PREADY low) until it has room.
-A full policy queue stalls the aon dispatcher, which fills the FIFO: wait states, never an error.
+A full policy queue stalls the aon dispatcher, which fills the FIFO: wait states, never an error;
+the stall is bounded by QSTALL_LIMIT, after which the request is dropped and reported in PD_QOVF
+(:doc:`units_qbound`).
 PPROT[1] names the world of the access (see "Security split"); PPROT[0] and PPROT[2] are not
 used.
 
@@ -81,6 +83,11 @@ Offset   Name             Class   Reset        Fields
                                                the domain's clocks did not report stopped within the
                                                acknowledge timeout (FAULT kept; see the sequences'
                                                FAULT section)
+0x078    QSTALL_LIMIT     RW      0x100000     [23:0] cycles a policy request may wait for room in a
+                                               full queue before it is dropped (0: none); see
+                                               :doc:`units_qbound`
+0x07C    PD_QOVF          W1C     0            bit d: a policy request of domain d was dropped at
+                                               the stall bound
 =======  ===============  ======  ===========  =========================================================
 
 Interrupt sources (bit of IRQ_RAW, IRQ_EN, IRQ_STATUS): 0 DONE (a PD_DONE bit set), 1 DENIED, 2
@@ -95,7 +102,10 @@ range), 18 CLUSTER (a CL_EVT bit set; event bit c of the cluster range for clust
 (an EB_EVT bit set by a budget decision; event bit k of the second energy range for DVFS domain
 k), 20 SYS (a SYS_EVT bit set; event bit 0 of the system range), 21 WKUP (a comparator match;
 event bit j of the timer range for comparator j), 22 DBG (a DBG_EVT bit set; event bit d of the
-debug range for power domain d). Each event names its instance (the domain, DVFS domain, PLL or
+debug range for power domain d),
+23 QOVF (a PD_QOVF bit set: a request dropped at the stall bound, :doc:`units_qbound`),
+24 CLKMON (a clock monitor fault: instance m of the clock monitor range, :doc:`units_clkmon`).
+Each event names its instance (the domain, DVFS domain, PLL or
 cluster; "Security split",
 "Interrupt lines and banks"), and the block keeps a pending bit per source and instance; IRQ_RAW
 bit k shows the OR of source k's pending bits of the bank's world. A bit whose unit range is not
@@ -215,6 +225,8 @@ Index  Base      Constant        Unit
                                  next)
 11     0x4C00    RANGE_DBG       debug power requests: status and events per power domain
                                  (release after the next)
+14     0x5800    RANGE_CLKMON    clock frequency monitors: a block per PLL and one for the
+                                 reference clock (:doc:`units_clkmon`)
 =====  ========  ==============  ===========================================================
 
 Ranges 9 (the system power-state controller, :doc:`units_sys_state`), 10 (the wake-up timer,
@@ -387,6 +399,9 @@ Bit    Source       Instance and resource
 21     WKUP         comparator j of the wake-up timer: SEC_WKUP_NS bit j (release after the
                     next; :doc:`units_wkup`)
 22     DBG          power domain d (release after the next)
+23     QOVF         power domain d (:doc:`units_qbound`)
+24     CLKMON       clock monitor m: PLL p's monitor follows PLL p, the reference clock's is
+                    secure (reported by range 14, :doc:`units_clkmon`)
 =====  ===========  ==========================================================================
 
 IRQ_RAW, IRQ_EN and IRQ_STATUS are banked: a secure access reaches the secure bank, a non-secure
@@ -425,12 +440,13 @@ Register                                     Attribute
 ID, CONFIG0, CONFIG1                         public
 IRQ_RAW, IRQ_EN, IRQ_STATUS                  banked
 PD_DONE, PD_DENY, PD_FAULT, PD_WAKE,         split: bit d is PD d
-PD_DEVCH_TO, PD_FCLR_DONE, PD_FCLR_FAIL
+PD_DEVCH_TO, PD_FCLR_DONE, PD_FCLR_FAIL,
+PD_QOVF
 RST_STATUS                                   split: bit r is PD ``RST_PD[r]``
 WAKE_IN, INRUSH_BUDGET, INRUSH_AGE,          secure only
 INRUSH_STATUS, ACK_TIMEOUT, DLY_PRESCALE,
 DEP_STATUS, RST_REASON, SYS_RST,
-DEVCH_TIMEOUT
+DEVCH_TIMEOUT, QSTALL_LIMIT
 per-domain block of d: PD_REQ, PD_CTRL,      PD d (PD_CTRL whole, with its latency-critical
 PD_STATUS, PD_FAULT_CLR, PD_SLOT,            bit; PD_WAKE_MASK is the routing of d's wake)
 PD_WAKE_MASK, PD_DLY0 to PD_DLY3,
@@ -445,6 +461,7 @@ every register of DVFS domain k (DVFS_REQ,   DVFS k
 DVFS_TIMING, DVFS_STATUS, DVFS_EVT,
 DVFS_CMD, OPP_i)
 thermal range (every register)               secure only
+clock monitor range: PLL p's block           PLL p; the reference clock's block secure only
 security range (every register)              secure only
 ===========================================  ==================================================
 
