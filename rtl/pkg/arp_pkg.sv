@@ -931,6 +931,42 @@ package arp_pkg;
   } arp_wkup_upd_t;
 
   // ----------------------------------------------------------------------------------------------
+  // Clock frequency monitors (one per PLL and one for the reference clock)
+  // ----------------------------------------------------------------------------------------------
+  localparam int unsigned CM_CNT_W = 20;  // edge count and limits (CM_STATUS, CM_LOW, CM_HIGH)
+  localparam int unsigned CM_WIN_W = 16;  // window length, aon_clk cycles (CM_WIN)
+  localparam int unsigned CM_RUN_W = 4;  // consecutive out-of-range windows (CM_CTRL.RUN)
+  localparam int unsigned CM_TAG_W = 2;  // tag of a sample request and its answer
+  localparam int unsigned CM_WIN_MIN = 32;  // shortest window: a smaller CM_WIN acts as this
+  localparam int unsigned CM_NUM_MAX = MAX_PLL + 1;  // monitors: every PLL and the reference
+
+  // Configuration of one monitor (CM_CTRL, CM_WIN, CM_LOW, CM_HIGH).
+  typedef struct packed {
+    logic                en;     // monitor enabled
+    logic                fb_en;  // a fault is a lock loss of the PLL (PLL monitors only)
+    logic [CM_RUN_W-1:0] run;    // out-of-range windows for a range fault, 0 as 1
+    logic [CM_WIN_W-1:0] win;    // window length
+    logic [CM_CNT_W-1:0] low;    // a count below it is out of range
+    logic [CM_CNT_W-1:0] high;   // a count above it is out of range
+  } arp_cm_cfg_t;
+
+  // Result of the last decision of one monitor (CM_STATUS fields) and its judged input.
+  typedef struct packed {
+    logic [CM_RUN_W-1:0] run;     // run count after the decision
+    logic                judge;   // judged input now
+    logic                judged;  // the count was compared with the limits
+    logic                oor;     // judged and out of range
+    logic                no_ans;  // the window had no answer
+    logic [CM_CNT_W-1:0] count;   // count of the window, 0 without an answer
+  } arp_cm_sts_t;
+
+  // One-cycle fault pulses of one monitor (CM_EVT bits).
+  typedef struct packed {
+    logic no_edge;  // a judged window had no answer
+    logic range;    // RUN consecutive judged windows out of range
+  } arp_cm_evt_t;
+
+  // ----------------------------------------------------------------------------------------------
   // Constant tables
   // ----------------------------------------------------------------------------------------------
   // One step list: up to four steps, executed from index 0.

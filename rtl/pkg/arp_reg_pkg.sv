@@ -78,6 +78,10 @@ package arp_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PD_FCLR_FAIL = 16'h0074;  // W1C, bit per domain
   localparam logic [APB_ADDR_W-1:0] REG_QSTALL_LIMIT = 16'h0078;  // RW, full-queue stall bound
   localparam logic [APB_ADDR_W-1:0] REG_PD_QOVF = 16'h007C;  // W1C, bit per domain
+  // Full-queue stall bound: QSTALL_LIMIT [23:0], cycles a policy request may wait for room in a
+  // full queue after its first execute cycle (0: dropped at once); reset 2^20 cycles
+  localparam int unsigned QSTALL_W = 24;
+  localparam logic [QSTALL_W-1:0] QSTALL_LIMIT_RST = 24'h10_0000;
 
   localparam logic [31:0] SYS_RST_KEY = 32'h5AFE_0001;
 
@@ -111,7 +115,7 @@ package arp_reg_pkg;
   localparam int unsigned NUM_IRQ = 26;
   // Sources served; the other bits are never set and IRQ_EN does not store them. A source of the
   // features after release 2.0 (23 to 25) sets its bit when its unit is served.
-  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 26'h07F_FFFF;
+  localparam logic [NUM_IRQ-1:0] IRQ_IMPL = 26'h1FF_FFFF;
 
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers: PD_BASE + d * PD_STRIDE + offset
@@ -224,7 +228,7 @@ package arp_reg_pkg;
   // whole; a unit sets its bit and adds its class function to arp_unit_class. Ranges 0 to 11 are
   // served; the statistics, trace and clock monitor ranges (12 to 14) set their bits when their
   // units are served.
-  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 15'b000_1111_1111_1111;
+  localparam logic [NUM_RANGE-1:0] REG_RANGES_MAPPED = 15'b100_1111_1111_1111;
 
   // Address bits above SUB_ADDR_W of range r
   function automatic logic [RANGE_IDX_W-1:0] arp_range_hi(int unsigned r);
@@ -491,6 +495,31 @@ package arp_reg_pkg;
   localparam logic [SUB_ADDR_W-1:0] DBG_ACK = 10'h004;  // RO  bit per domain: acknowledge
   localparam logic [SUB_ADDR_W-1:0] DBG_EVT = 10'h008;  // W1C bit per domain: rise, emergency fall
 
+  // Clock monitor range: PLL p's monitor at CM_M_STRIDE * p (p < NUM_PLL), the reference clock's
+  // at CM_REF_BASE; offsets inside a monitor's block below. PLL p's block belongs to PLL p, the
+  // reference clock's block is secure only.
+  localparam logic [SUB_ADDR_W-1:0] CM_M_STRIDE = 10'h020;
+  localparam logic [SUB_ADDR_W-1:0] CM_REF_BASE = 10'h100;
+  localparam logic [4:0] CM_CTRL = 5'h00;  // RW  [0] enable, [1] fallback enable, [7:4] run
+  localparam logic [4:0] CM_WIN = 5'h04;  // RW  [15:0] window, aon_clk cycles (below 32 as 32)
+  localparam logic [4:0] CM_LOW = 5'h08;  // RW  [19:0] low limit
+  localparam logic [4:0] CM_HIGH = 5'h0C;  // RW  [19:0] high limit
+  localparam logic [4:0] CM_STATUS = 5'h10;  // RO  arp_cm_sts_t fields below
+  localparam logic [4:0] CM_EVT = 5'h14;  // W1C [0] range fault, [1] no-edge fault
+  localparam int unsigned CM_CTRL_EN = 0;
+  localparam int unsigned CM_CTRL_FB_EN = 1;
+  localparam int unsigned CM_CTRL_RUN_LSB = 4;  // [7:4]
+  localparam int unsigned CM_ST_NO_ANS = 20;
+  localparam int unsigned CM_ST_OOR = 21;
+  localparam int unsigned CM_ST_JUDGED = 22;
+  localparam int unsigned CM_ST_JUDGE = 23;
+  localparam int unsigned CM_ST_RUN_LSB = 24;  // [27:24]
+  localparam int unsigned CM_EVT_RANGE = 0;
+  localparam int unsigned CM_EVT_NO_EDGE = 1;
+  localparam logic [31:0] CM_WIN_RST = 32'h0000_0400;  // 1024 cycles
+  localparam logic [31:0] CM_HIGH_RST = 32'h000F_FFFF;
+  localparam logic [4:0] CM_REF_IDX = 5'd8;  // block index a[9:5] of the reference clock's monitor
+
   // Attribute of every power domain, DVFS domain and PLL: bit set, the resource is non-secure
   typedef struct packed {
     logic [MAX_PD-1:0]   pd_ns;
@@ -499,8 +528,8 @@ package arp_reg_pkg;
   } arp_sec_attr_t;
 
   // Instances per unit range whose attribute the unit reports (range_ns_i of arp_regs)
-  localparam int unsigned INST_W = 8;
-  localparam int unsigned INST_IDX_W = 3;
+  localparam int unsigned INST_W = 16;  // the clock monitor range: every PLL and the reference
+  localparam int unsigned INST_IDX_W = 4;
 
   // Resource of a register (security split). The decode is from the address alone; the
   // attribute is looked up in aon_clk when the command executes.
@@ -543,7 +572,9 @@ package arp_reg_pkg;
       (32'd1 << IRQ_FAULT) | (32'd1 << IRQ_WAKE) | (32'd1 << IRQ_PLL) | (32'd1 << IRQ_DVFS) |
       (32'd1 << IRQ_DEVCH_TO) | (32'd1 << IRQ_FCLR_DONE) | (32'd1 << IRQ_FCLR_FAIL) |
       (32'd1 << IRQ_AVS) | (32'd1 << IRQ_GOV) | (32'd1 << IRQ_CLUSTER) | (32'd1 << IRQ_ENERGY) |
-      (32'd1 << IRQ_WKUP) | (32'd1 << IRQ_DBG);
+      (32'd1 << IRQ_WKUP) | (32'd1 << IRQ_DBG) |
+  // Full-queue stall bound (power domain d) and clock monitors (PLL p's monitor)
+  (32'd1 << IRQ_QOVF) | (32'd1 << IRQ_CLKMON);
 
   // Interrupt sources that are secure only: a non-secure write of one to their IRQ_RAW bit is a
   // violation (the bits of sources not built, or past NUM_IRQ, are not)
@@ -566,10 +597,14 @@ package arp_reg_pkg;
     unique case (k)
       IRQ_DONE, IRQ_DENIED, IRQ_FAULT, IRQ_WAKE, IRQ_DEVCH_TO, IRQ_FCLR_DONE, IRQ_FCLR_FAIL, IRQ_DBG:
       return IRQ_RES_PD;
+      IRQ_QOVF: return IRQ_RES_PD;  // full-queue stall bound: power domain d
       IRQ_PLL: return IRQ_RES_PLL;
       IRQ_DVFS, IRQ_AVS, IRQ_GOV, IRQ_ENERGY: return IRQ_RES_DVFS;
       IRQ_CLUSTER: return IRQ_RES_INST;  // cluster c: its cluster domain's attribute
       IRQ_WKUP: return IRQ_RES_INST;  // comparator j: its own attribute (SEC_WKUP_NS bit j)
+      // Clock monitor m: PLL m's attribute (m < NUM_PLL), the reference clock's secure (m =
+      // NUM_PLL), as the clock monitor range reports them
+      IRQ_CLKMON: return IRQ_RES_INST;
       default: return IRQ_RES_GLOBAL;
     endcase
   endfunction
@@ -577,7 +612,15 @@ package arp_reg_pkg;
   // Unit range whose reported instance attributes (range_ns) give the banks of a source of class
   // IRQ_RES_INST
   function automatic int unsigned arp_irq_inst_range(int unsigned k);
+    if (k == IRQ_CLKMON) return RANGE_CLKMON;
     return (k == IRQ_WKUP) ? RANGE_WKUP : RANGE_CLUSTER;
+  endfunction
+
+  // Instances of a source of class IRQ_RES_INST for a configuration
+  function automatic int unsigned arp_irq_inst_num(int unsigned k, int unsigned num_cluster,
+                                                   int unsigned num_wkup, int unsigned num_pll);
+    if (k == IRQ_CLKMON) return num_pll + 1;  // every PLL's monitor and the reference clock's
+    return (k == IRQ_WKUP) ? num_wkup : num_cluster;
   endfunction
 
   // Instances that exist, per source, for a configuration
@@ -594,7 +637,9 @@ package arp_reg_pkg;
         IRQ_RES_PLL:  for (int unsigned i = 0; i < num_pll; i++) m[k][i] = 1'b1;
         IRQ_RES_DVFS: for (int unsigned i = 0; i < num_dvfs; i++) m[k][i] = 1'b1;
         IRQ_RES_INST: begin
-          for (int unsigned i = 0; i < ((k == IRQ_WKUP) ? num_wkup : num_cluster); i++) begin
+          for (
+              int unsigned i = 0; i < arp_irq_inst_num(k, num_cluster, num_wkup, num_pll); i++
+          ) begin
             m[k][i] = 1'b1;
           end
         end
@@ -771,6 +816,18 @@ package arp_reg_pkg;
     endcase
   endfunction
 
+  // Clock monitor range: the block of PLL p (p < num_pll) or of the reference clock
+  function automatic arp_reg_class_e arp_clkmon_class(logic [SUB_ADDR_W-1:0] a,
+                                                      int unsigned num_pll);
+    if ((a[9:5] != CM_REF_IDX) && (a[9:8] != 2'b00 || 32'(a[7:5]) >= num_pll)) return RC_UNMAPPED;
+    unique case (a[4:0])
+      CM_CTRL, CM_WIN, CM_LOW, CM_HIGH: return RC_RW;
+      CM_STATUS:                        return RC_RO;
+      CM_EVT:                           return RC_W1C;
+      default:                          return RC_UNMAPPED;
+    endcase
+  endfunction
+
   function automatic arp_reg_class_e arp_sec_class(logic [SUB_ADDR_W-1:0] a);
     unique case (a)
       SEC_CTRL, SEC_LOCK, SEC_PD_NS, SEC_DVFS_NS, SEC_PLL_NS, SEC_WKUP_NS: return RC_RW;
@@ -796,6 +853,7 @@ package arp_reg_pkg;
       RANGE_WKUP:    return arp_wkup_class(a, cfg.num_wkup);
       RANGE_SYS:     return arp_sys_class(a, cfg.num_pd, cfg.num_sys_row);
       RANGE_DBG:     return arp_dbg_class(a);
+      RANGE_CLKMON:  return arp_clkmon_class(a, cfg.num_pll);
       default:       return RC_UNMAPPED;
     endcase
   endfunction
@@ -860,9 +918,11 @@ package arp_reg_pkg;
         REG_IRQ_RAW[7:0], REG_PD_DONE[7:0], REG_PD_DENY[7:0], REG_PD_FAULT[7:0], REG_PD_WAKE[7:0],
         REG_PD_DEVCH_TO[7:0], REG_PD_FCLR_DONE[7:0], REG_PD_FCLR_FAIL[7:0]:
         return RC_W1C;
+        REG_PD_QOVF[7:0]: return RC_W1C;  // full-queue stall bound
         REG_IRQ_EN[7:0], REG_INRUSH_BUDGET[7:0], REG_INRUSH_AGE[7:0], REG_ACK_TIMEOUT[7:0],
         REG_DLY_PRESCALE[7:0], REG_DEVCH_TIMEOUT[7:0]:
         return RC_RW;
+        REG_QSTALL_LIMIT[7:0]: return RC_RW;  // full-queue stall bound
         REG_SYS_RST[7:0]: return RC_CMD;
         default: return RC_UNMAPPED;
       endcase
@@ -943,6 +1003,11 @@ package arp_reg_pkg;
       end
       // Debug requests: bit d of every register belongs to power domain d
       RANGE_DBG:     return arp_res(RES_SPLIT_PD, 0);
+      // Clock monitors: PLL p's block belongs to PLL p, the reference clock's is secure only
+      RANGE_CLKMON: begin
+        if (a[9:5] == CM_REF_IDX) return arp_res(RES_SECURE, 0);
+        return arp_res(RES_PLL, 32'(a[7:5]));
+      end
       default:       return arp_res(RES_SECURE, 0);  // thermal, security and system ranges
     endcase
   endfunction
@@ -959,6 +1024,7 @@ package arp_reg_pkg;
         REG_PD_DONE[7:0], REG_PD_DENY[7:0], REG_PD_FAULT[7:0], REG_PD_WAKE[7:0],
         REG_PD_DEVCH_TO[7:0], REG_PD_FCLR_DONE[7:0], REG_PD_FCLR_FAIL[7:0]:
         return arp_res(RES_SPLIT_PD, 0);
+        REG_PD_QOVF[7:0]: return arp_res(RES_SPLIT_PD, 0);  // full-queue stall bound
         REG_RST_STATUS[7:0]: return arp_res(RES_SPLIT_RST, 0);
         default: return arp_res(RES_SECURE, 0);
       endcase

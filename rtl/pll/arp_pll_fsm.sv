@@ -8,19 +8,19 @@
 //            after the request is taken when no relock is needed); events are flops, one cycle
 //            after the transition's decision.
 // Handshake: cfg_req_i / cfg_rsp_o and fb_req_o / fb_ack_i four-phase (the acknowledge follows
-//            the request's level; a request is held until then). sw_req_i.valid is a one-cycle
-//            pulse. lock_i is already synchronized. pll_cfg changes only while enable is low and
-//            was low in the previous cycle.
+//            the request's level; a request is held until then). sw_req_i.valid and mon_fault_i
+//            are one-cycle pulses. lock_i is already synchronized. pll_cfg changes only while
+//            enable is low and was low in the previous cycle.
 module arp_pll_fsm
   import arp_pkg::*;
 (
     // Always-on clock and reset
     input  logic                             aon_clk_i,
-    input  logic                             aon_rst_ni,  // also sampled by assertions
+    input  logic                             aon_rst_ni,   // also sampled by assertions
     // Registers: timing, software request, lock-loss count clear, status and events
     input  arp_pll_timing_t                  timing_i,
     input  arp_pll_sw_req_t                  sw_req_i,
-    input  logic                             loss_clr_i,  // one cycle: clear the loss count
+    input  logic                             loss_clr_i,   // one cycle: clear the loss count
     output arp_pll_sts_t                     sts_o,
     output arp_pll_evt_t                     evt_o,
     // DVFS controller: relock request (four-phase) and the setting in use
@@ -33,7 +33,11 @@ module arp_pll_fsm
     // PLL pins (lock already synchronized)
     output logic                             pll_en_o,
     output logic             [PLL_CFG_W-1:0] pll_cfg_o,
-    input  logic                             lock_i
+    input  logic                             lock_i,
+    // Clock monitor of the PLL: fault pulse (taken as a lock loss in LOCKED) and the judged
+    // level (high exactly while LOCKED)
+    input  logic                             mon_fault_i,
+    output logic                             judged_o
 );
 
   `include "arp_assert.svh"
@@ -124,7 +128,8 @@ module arp_pll_fsm
   assign lf_len = (timing_i.loss_filter == '0) ? (LF_W + 1)'(1) : {1'b0, timing_i.loss_filter};
   assign loss_run = ((st_q == PLL_ST_LOCKED) || (st_q == PLL_ST_FB_EXIT)) && !lock_i &&
       (({1'b0, lf_cnt_q} + 1'b1) >= lf_len);
-  assign loss = (st_q == PLL_ST_LOCKED) && (loss_run || loss_fbx_q);
+  // A fault of the PLL's clock monitor in LOCKED is a lock loss like a filtered lock-low run
+  assign loss = (st_q == PLL_ST_LOCKED) && (loss_run || loss_fbx_q || mon_fault_i);
   assign lk_tmo = (timing_i.lock_timeout != '0) && (lk_cnt_q >= timing_i.lock_timeout);
   assign off_done = (off_cnt_q == '0);
 
@@ -431,6 +436,8 @@ module arp_pll_fsm
   assign fb_req_o       = fb_q;
   assign pll_en_o       = en_q;
   assign pll_cfg_o      = cfg_q;
+  // The clock monitor judges the PLL's clock only while it is locked and monitored
+  assign judged_o       = (st_q == PLL_ST_LOCKED);
 
   // ----------------------------------------------------------------------------------------------
   // Assertions
@@ -501,6 +508,12 @@ module arp_pll_fsm
                    !((st_q == PLL_ST_LOCKED) && chk_lost_q) || (st_d == PLL_ST_FB_ENTER),
                    aon_clk_i, aon_rst_ni)
 `endif
+  // Clock monitor hook: a monitor fault in LOCKED is a lock loss (FB_ENTER at the next edge)
+  `ARP_ASSERT_EXPR(
+      a_mon_fault_loss,
+      !((st_q == PLL_ST_LOCKED) && mon_fault_i) || (ev_loss && (st_d == PLL_ST_FB_ENTER)),
+      aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_judged_locked, judged_o == (st_q == PLL_ST_LOCKED), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_st_valid, st_q <= PLL_ST_ERROR, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_out, {pll_en_o, pll_cfg_o, fb_req_o, cfg_rsp_o, evt_o}, aon_clk_i,
                     aon_rst_ni)

@@ -149,6 +149,7 @@ module arp_reg_access
         REG_PD_DONE[7:0], REG_PD_DENY[7:0], REG_PD_FAULT[7:0], REG_PD_WAKE[7:0],
         REG_PD_DEVCH_TO[7:0], REG_PD_FCLR_DONE[7:0], REG_PD_FCLR_FAIL[7:0]:
         split_pd = 1'b1;
+        REG_PD_QOVF[7:0]: split_pd = 1'b1;  // full-queue stall bound
         REG_RST_STATUS[7:0]: split_rst = 1'b1;
         default: ;
       endcase
@@ -197,12 +198,19 @@ module arp_reg_access
     // Cluster c's block at 0x20 c: the attribute of its cluster domain, which the unit reports;
     // CL_CTRL names that domain in its own field
     if (rng[RANGE_CLUSTER]) begin
-      res_ns = range_ns_i[RANGE_CLUSTER][off[7:5]];
+      res_ns = range_ns_i[RANGE_CLUSTER][INST_IDX_W'(off[7:5])];
       sel_pd = (off[4:0] == CL_CTRL);
     end
     // Wake-up timer: the timestamp words are public, comparator j's block has its attribute
     if (rng[RANGE_WKUP]) begin
       res_ns = (off[9:6] == 4'h0) || range_ns_i[RANGE_WKUP][wkup_idx];
+    end
+    // Clock monitors: PLL p's block at 0x20 p belongs to PLL p; the reference clock's block
+    // (0x100) is secure only
+    if (rng[RANGE_CLKMON] && (off[9:8] == 2'b00)) begin
+      for (int unsigned p = 0; p < NUM_PLL; p++) begin
+        if (off[7:5] == PLL_IDX_W'(p)) res_ns = pll_ns[p];
+      end
     end
   end
 

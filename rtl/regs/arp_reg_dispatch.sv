@@ -1,22 +1,21 @@
 // Command dispatcher of the register block (aon_clk).
-// Function : pops one command per cycle from the command FIFO into the execute register, decodes
-//            its block and index into one-hot selects, and executes it: register writes and reads
-//            complete in the execute cycle; a PD_REQ is offered to its domain's policy queue
-//            (valid/ready, stall while not ready); a PD_DEP write is offered to the dependency
-//            matrix and completes when the matrix answers. A command the attribute check drops
-//            (acc_null_i: a non-secure access to a secure register) selects no register and, if
-//            it is owed a response, takes a read's path with no block selected, so its response
-//            (zero, PSLVERR from acc_err_i) comes after a read's latency. Responses of reads and
-//            checked writes go out through the response register in command order.
+// Function : pops one command per cycle into the execute register, decodes its block and index
+//            into one-hot selects and executes it: register writes and reads in the execute
+//            cycle; a PD_REQ waits for room in its domain's policy queue, at most qstall_limit_i
+//            cycles after its first execute cycle, then is dropped (qovf_o[d]): the full-queue
+//            stall bound; a PD_DEP write completes when the dependency matrix answers. A command
+//            the attribute check drops (acc_null_i) selects no register and, if owed a response,
+//            takes a read's path with no block selected (zero, PSLVERR from acc_err_i, a read's
+//            latency). Responses of reads and checked writes leave in command order.
 // Latency  : aon_clk cycles. Pop to execute: 1 (the command is in the execute register in the
 //            cycle after the pop). Read: response register valid 2 cycles after the execute cycle
 //            (read mux stage, then response register). Checked write: response register valid
 //            in the cycle after the matrix's done pulse.
-// Handshake: command FIFO read side and response FIFO write side valid/ready; pol_push_o and
-//            dep_wr_o valid/ready, held stable until taken; dep_rsp_i.done a one-cycle pulse.
-//            At most one command with a response is in flight: a read or checked write is popped
-//            only when no response is pending and the response FIFO has room, so a response never
-//            waits inside the read pipeline. A response carries the epoch of its command.
+// Handshake: command FIFO read side and response FIFO write side valid/ready; pol_push_o valid
+//            only while its queue is ready (taken when offered); dep_wr_o valid/ready, held
+//            until taken; dep_rsp_i.done and qovf_o one-cycle pulses. At most one command with a
+//            response is in flight: a read or checked write is popped only when no response is
+//            pending and the response FIFO has room. A response carries its command's epoch.
 module arp_reg_dispatch
   import arp_pkg::*;
   import arp_reg_pkg::*;
@@ -39,6 +38,9 @@ module arp_reg_dispatch
     // Policy request queues (valid/ready per domain)
     output arp_pol_push_t [    NUM_PD-1:0] pol_push_o,
     input  logic          [    NUM_PD-1:0] pol_push_ready_i,
+    // Full-queue stall bound: the limit (QSTALL_LIMIT) and the one-cycle drop pulse of a domain
+    input  logic          [  QSTALL_W-1:0] qstall_limit_i,
+    output logic          [    NUM_PD-1:0] qovf_o,
     // Dependency matrix row write (valid/ready) and its result pulse
     output arp_dep_wr_t                    dep_wr_o,
     input  logic                           dep_wr_ready_i,
@@ -181,12 +183,48 @@ module arp_reg_dispatch
   // ----------------------------------------------------------------------------------------------
   // Policy request and dependency write interfaces (held by the execute register until taken)
   // ----------------------------------------------------------------------------------------------
+  // A PD_REQ is offered to its queue only in a cycle in which the queue is ready, so it is taken
+  // whenever it is offered: a request dropped at the stall bound (below) was never offered, and
+  // no offered request is ever withdrawn.
   always_comb begin : p_pol_push
     for (int unsigned d = 0; d < NUM_PD; d++) begin
-      pol_push_o[d].valid = ex_valid_q && (ex_kind == K_PD_REQ) && pd_sel_o[d];
-      pol_push_o[d].mode  = arp_mode_e'(ex_cmd_q.wdata[MODE_W-1:0]);
+      pol_push_o[d].valid = ex_valid_q && (ex_kind == K_PD_REQ) && pd_sel_o[d] &&
+          pol_push_ready_i[d];
+      pol_push_o[d].mode = arp_mode_e'(ex_cmd_q.wdata[MODE_W-1:0]);
     end
     push_ready_sel = |(pd_sel_o & pol_push_ready_i);
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Full-queue stall bound: a PD_REQ whose queue is not ready waits; in the cycle its wait count
+  // (cycles waited since its first execute cycle) equals the limit, it is dropped instead and the
+  // stage completes. The count is cleared whenever the stage completes, so it starts at zero for
+  // every command, and it stops at the drop, so it never passes the limit. The limit cannot change
+  // during a wait: its write is a command behind the waiting request.
+  // ----------------------------------------------------------------------------------------------
+  logic [QSTALL_W-1:0] qstall_cnt_q;
+  logic [QSTALL_W-1:0] qstall_cnt_d;
+  logic                qstall_wait;  // a PD_REQ in the execute stage whose queue is not ready
+  logic                qstall_drop;  // it is dropped in this cycle
+
+  always_comb begin : p_qstall
+    qstall_wait  = ex_valid_q && (ex_kind == K_PD_REQ) && !push_ready_sel;
+    qstall_drop  = qstall_wait && (qstall_cnt_q == qstall_limit_i);
+    qstall_cnt_d = qstall_cnt_q;
+    if (ex_fire) begin
+      qstall_cnt_d = '0;
+    end else if (qstall_wait) begin
+      qstall_cnt_d = qstall_cnt_q + 1'b1;
+    end
+    qovf_o = pd_sel_o & {NUM_PD{qstall_drop}};
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      qstall_cnt_q <= '0;
+    end else begin
+      qstall_cnt_q <= qstall_cnt_d;
+    end
   end
 
   always_comb begin : p_dep_wr
@@ -213,7 +251,7 @@ module arp_reg_dispatch
   // ----------------------------------------------------------------------------------------------
   always_comb begin : p_exec
     unique case (ex_kind)
-      K_PD_REQ: ex_fire = ex_valid_q && push_ready_sel;
+      K_PD_REQ: ex_fire = ex_valid_q && (push_ready_sel || qstall_drop);
       K_DEP:    ex_fire = ex_valid_q && dep_done;
       default:  ex_fire = ex_valid_q;
     endcase
@@ -356,14 +394,15 @@ module arp_reg_dispatch
   // Valid/ready stability of the dispatcher's outputs
   // The antecedent is written inline: a net declared inside the generate block was seen by the
   // simulator with another instance's value
+  // A PD_REQ is offered only to a ready queue (so it is taken when offered), and a waiting PD_REQ
+  // keeps its mode until it is pushed or dropped
   for (genvar d = 0; d < NUM_PD; d++) begin : g_push_chk
-    `ARP_ASSERT(a_pol_push_held,
-                (pol_push_o[d].valid && !pol_push_ready_i[d]) |=> pol_push_o[d].valid, aon_clk_i,
-                aon_rst_ni)
-    `ARP_ASSERT(a_pol_mode_stable,
-                (pol_push_o[d].valid && !pol_push_ready_i[d]) |=> $stable(pol_push_o[d].mode),
-                aon_clk_i, aon_rst_ni)
+    `ARP_ASSERT_EXPR(a_pol_push_ready, !pol_push_o[d].valid || pol_push_ready_i[d], aon_clk_i,
+                     aon_rst_ni)
   end
+  `ARP_ASSERT(a_pol_wait_stable,
+              (qstall_wait && !qstall_drop) |=> ex_valid_q && (ex_kind == K_PD_REQ) && $stable
+              (pd_sel_o) && $stable(ex_cmd_q.wdata), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_pol_push_onehot0, $onehot0(pd_sel_o & {NUM_PD{ex_kind == K_PD_REQ}}),
                    aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_dep_wr_held, dep_wait |=> dep_wr_o.valid, aon_clk_i, aon_rst_ni)
@@ -387,6 +426,33 @@ module arp_reg_dispatch
   `ARP_ASSERT_EXPR(a_null_fires, !(ex_valid_q && (ex_kind == K_NULL)) || ex_fire, aon_clk_i,
                    aon_rst_ni)
   `ARP_ASSERT_EXPR(a_err_only_null, !(ex_valid_q && acc_err_i) || acc_null_i, aon_clk_i, aon_rst_ni)
+  // Full-queue stall bound: the wait count is zero for every command but a waiting PD_REQ and
+  // never passes the limit; a drop names one domain, only for a PD_REQ that is not ready (so
+  // never one that is pushed); no PD_REQ stays more than limit + 1 cycles in the stage
+  `ARP_ASSERT_EXPR(a_qstall_cnt_zero,
+                   !(ex_valid_q && (ex_kind != K_PD_REQ)) || (qstall_cnt_q == '0), aon_clk_i,
+                   aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_qstall_cnt_idle, ex_valid_q || (qstall_cnt_q == '0), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_qstall_cnt_max, qstall_cnt_q <= qstall_limit_i, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_qovf_onehot0, $onehot0(qovf_o), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_qovf_not_pushed, !qstall_drop || (qstall_wait && $onehot(qovf_o)), aon_clk_i,
+                   aon_rst_ni)
+`ifdef ARP_CHECKERS
+  logic [QSTALL_W:0] chk_pdreq_cyc_q;  // consecutive cycles the PD_REQ in the stage has been held
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      chk_pdreq_cyc_q <= '0;
+    end else if (!(ex_valid_q && (ex_kind == K_PD_REQ)) || ex_fire) begin
+      chk_pdreq_cyc_q <= '0;
+    end else begin
+      chk_pdreq_cyc_q <= chk_pdreq_cyc_q + 1'b1;
+    end
+  end
+  `ARP_ASSERT_EXPR(
+      a_qstall_bound,
+      !(ex_valid_q && (ex_kind == K_PD_REQ)) || (chk_pdreq_cyc_q <= (QSTALL_W + 1)'(qstall_limit_i)),
+      aon_clk_i, aon_rst_ni)
+`endif
   `ARP_ASSERT_KNOWN(a_cmd_ready_known, cmd_ready_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_o, aon_clk_i, aon_rst_ni)
 

@@ -193,6 +193,10 @@ module arp_regs
   arp_sub_req_t  [ NUM_RANGE-1:0]             sub_req;
   arp_sub_rsp_t  [ NUM_RANGE-1:0]             sub_rsp;
 
+  // Full-queue stall bound: the limit to the dispatcher, its drop pulses to the global file
+  logic          [  QSTALL_W-1:0]             qstall_limit;
+  logic          [    NUM_PD-1:0]             qovf;
+
   arp_reg_dispatch #(
       .NUM_PD (NUM_PD),
       .NUM_CLK(NUM_CLK),
@@ -208,6 +212,8 @@ module arp_regs
       .rsp_o           (rsp_o),
       .pol_push_o      (pol_push_o),
       .pol_push_ready_i(pol_push_ready_i),
+      .qstall_limit_i  (qstall_limit),
+      .qovf_o          (qovf),
       .dep_wr_o        (dep_wr_o),
       .dep_wr_ready_i  (dep_wr_ready_i),
       .dep_rsp_i       (dep_rsp_i),
@@ -382,6 +388,7 @@ module arp_regs
       .dep_rsp_i       (dep_rsp_i),
       .inrush_cfg_err_i(inrush_cfg_err_i),
       .devch_to_i      (devch_to_any),
+      .qovf_i          (qovf),
       .sub_evt_i       (sub_evt),
       .attr_i          (sec_attr),
       .attr_next_i     (sec_attr_next),
@@ -397,6 +404,7 @@ module arp_regs
       .inrush_age_o    (inrush_age_o),
       .ack_timeout_o   (ack_timeout_o),
       .devch_timeout_o (devch_timeout_o),
+      .qstall_limit_o  (qstall_limit),
       .dly_tick_o      (dly_tick_o),
       .sys_rst_req_o   (sys_rst_req_o),
       .rd_word_o       (glb_word),

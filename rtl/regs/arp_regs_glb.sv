@@ -2,15 +2,16 @@
 // Function : the global registers of the register map (identification, configuration, interrupt
 //            raw/enable/status through arp_irq, per-domain event bits, inrush, timeouts, delay
 //            prescaler, dependency and reset status, system reset, device channel timeout),
-//            the wake input synchronizers, the delay tick and the system-reset pulse. The
-//            interrupt registers are banked: a command reaches the bank of its world (ns_i), and
-//            each source's events are mapped to its instances and their attributes.
+//            the wake input synchronizers, the delay tick, the system-reset pulse, and the
+//            full-queue stall bound's QSTALL_LIMIT and PD_QOVF. The interrupt registers are
+//            banked: a command reaches the bank of its world (ns_i), and each source's events are
+//            mapped to its instances and their attributes.
 // Latency  : aon_clk cycles. A write (wr_i with word_i) loads its register at the end of the
 //            cycle; an event pulse sets its bit at the end of its cycle. rd_word_o (the word at
 //            word_i while sel_i) is combinational from the registers and status inputs (the read
 //            mux registers it).
-// Handshake: wr_i, pd_evt_i, dep_rsp_i.done, inrush_cfg_err_i, devch_to_i and sub_evt_i are
-//            one-cycle strobes; dly_tick_o and sys_rst_req_o are one-cycle pulses from flops.
+// Handshake: wr_i, pd_evt_i, dep_rsp_i.done, inrush_cfg_err_i, devch_to_i, qovf_i and sub_evt_i
+//            are one-cycle strobes; dly_tick_o and sys_rst_req_o are one-cycle pulses from flops.
 //            Event bits are set by hardware with priority over a same-cycle clear.
 module arp_regs_glb
   import arp_pkg::*;
@@ -46,6 +47,7 @@ module arp_regs_glb
     input  arp_dep_rsp_t                                  dep_rsp_i,
     input  logic                                          inrush_cfg_err_i,
     input  logic           [   NUM_PD-1:0]                devch_to_i,        // any slot of domain d
+    input  logic           [   NUM_PD-1:0]                qovf_i,            // dropped at the bound
     input  logic           [NUM_RANGE-1:0][SUB_EVT_W-1:0] sub_evt_i,         // unit range events
     // Security attributes in effect and at the end of this cycle (interrupt banks and lines)
     input  arp_sec_attr_t                                 attr_i,
@@ -66,6 +68,7 @@ module arp_regs_glb
     output logic           [    AGE_W-1:0]                inrush_age_o,
     output logic           [TIMEOUT_W-1:0]                ack_timeout_o,
     output logic           [TIMEOUT_W-1:0]                devch_timeout_o,
+    output logic           [ QSTALL_W-1:0]                qstall_limit_o,    // QSTALL_LIMIT
     output logic                                          dly_tick_o,
     output logic                                          sys_rst_req_o,
     // Read word at word_i while sel_i (zero where no register is mapped and while not selected;
@@ -118,6 +121,8 @@ module arp_regs_glb
   localparam logic [4:0] GW_PD_DEVCH_TO = REG_PD_DEVCH_TO[6:2];
   localparam logic [4:0] GW_PD_FCLR_DONE = REG_PD_FCLR_DONE[6:2];
   localparam logic [4:0] GW_PD_FCLR_FAIL = REG_PD_FCLR_FAIL[6:2];
+  localparam logic [4:0] GW_QSTALL_LIMIT = REG_QSTALL_LIMIT[6:2];
+  localparam logic [4:0] GW_PD_QOVF = REG_PD_QOVF[6:2];
 
   // INRUSH_STATUS and DEP_STATUS field positions
   localparam int unsigned INRUSH_ST_CFG_ERR = 16;
@@ -224,6 +229,10 @@ module arp_regs_glb
     irq_evt[IRQ_SYS][0]         = sub_evt_i[RANGE_SYS][SYS_EVT_SRC];
     // Debug range evt[d] for power domain d
     irq_evt[IRQ_DBG]            = IW'(sub_evt_i[RANGE_DBG][NUM_PD-1:0]);
+    // Full-queue stall bound: a request of power domain d dropped
+    irq_evt[IRQ_QOVF]           = IW'(qovf_i);
+    // Clock monitor range evt[m]: PLL m's monitor (m < NUM_PLL), the reference clock's (NUM_PLL)
+    irq_evt[IRQ_CLKMON]         = IW'(sub_evt_i[RANGE_CLKMON][NUM_PLL:0]);
   end
 
   // Attribute of each instance: the power domain, PLL or DVFS domain it is, or the attribute its
@@ -405,6 +414,36 @@ module arp_regs_glb
     end
   end
 
+  // ----------------------------------------------------------------------------------------------
+  // Full-queue stall bound: QSTALL_LIMIT (to the dispatcher) and PD_QOVF (W1C, a drop of domain
+  // d sets bit d with priority over a same-cycle clear)
+  // ----------------------------------------------------------------------------------------------
+  logic [QSTALL_W-1:0] qstall_limit_q;
+  logic                qstall_limit_we;
+  logic [QSTALL_W-1:0] qstall_limit_m;
+  logic [  NUM_PD-1:0] pd_qovf_q;
+  logic [  NUM_PD-1:0] pd_qovf_d;
+
+  always_comb begin : p_qstall_next
+    logic [NUM_PD-1:0] clr_qovf;
+    qstall_limit_we = wr_i && (word_i == GW_QSTALL_LIMIT);
+    qstall_limit_m  = QSTALL_W'(arp_wmerge(word[GW_QSTALL_LIMIT], wdata_i, strb_i));
+    clr_qovf        = (wr_i && (word_i == GW_PD_QOVF)) ? w1c_mask[NUM_PD-1:0] : '0;
+    pd_qovf_d       = (pd_qovf_q & ~clr_qovf) | qovf_i;
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      qstall_limit_q <= QSTALL_LIMIT_RST;
+      pd_qovf_q      <= '0;
+    end else begin
+      if (qstall_limit_we) qstall_limit_q <= qstall_limit_m;
+      pd_qovf_q <= pd_qovf_d;
+    end
+  end
+
+  assign qstall_limit_o = qstall_limit_q;
+
   // Software system reset: the APB slave accepts only the key; checked again here
   always_comb begin : p_sys_rst_next
     sys_rst_d = wr_i && (word_i == GW_SYS_RST) && (wdata_i == SYS_RST_KEY);
@@ -528,6 +567,8 @@ module arp_regs_glb
     word[GW_PD_DEVCH_TO] = DATA_W'(pd_devch_to_q);
     word[GW_PD_FCLR_DONE] = DATA_W'(fclr_done_q);
     word[GW_PD_FCLR_FAIL] = DATA_W'(fclr_fail_q);
+    word[GW_QSTALL_LIMIT] = DATA_W'(qstall_limit_q);
+    word[GW_PD_QOVF] = DATA_W'(pd_qovf_q);
   end
 
   // Read select from the word offset
@@ -548,6 +589,11 @@ module arp_regs_glb
   `ARP_ASSERT(a_fclr_sets, |{evt_fclr_done, evt_fclr_fail} |=> ((fclr_done_q & $past(evt_fclr_done)
                            ) == $past(evt_fclr_done)) && ((fclr_fail_q & $past(evt_fclr_fail)
                            ) == $past(evt_fclr_fail)), aon_clk_i, aon_rst_ni)
+
+  // A request dropped at the stall bound sets its domain's PD_QOVF bit and IRQ_QOVF
+  `ARP_ASSERT(a_qovf_sets, |qovf_i |=> ((pd_qovf_q & $past(qovf_i)) == $past(qovf_i)
+                           ) && (irq_raw_s[IRQ_QOVF] || irq_raw_ns[IRQ_QOVF]), aon_clk_i,
+              aon_rst_ni)
 
   // W1C registers are at most 32 bits wide, so the upper mask bits are unused in the smaller
   // configurations; the range event bits past those named have no interrupt (the ranges of the

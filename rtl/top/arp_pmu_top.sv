@@ -405,6 +405,15 @@ module arp_pmu_top
   arp_pll_cfg_rsp_t [NUM_PLL-1:0] pll_cfg_rsp;
   logic [NUM_PLL-1:0][PLL_CFG_W-1:0] pll_cfg_cur;
 
+  // Clock frequency monitors: monitor p of PLL p, monitor NUM_PLL of the reference clock; the PLL
+  // manager's judged level and the monitors' faults taken as lock losses
+  arp_cm_cfg_t [NUM_PLL:0] cm_cfg;
+  arp_cm_sts_t [NUM_PLL:0] cm_sts;
+  arp_cm_evt_t [NUM_PLL:0] cm_evt;
+  logic [NUM_PLL-1:0] pll_judged;
+  logic [NUM_PLL-1:0] pll_mon_fault;
+  logic cm_ref_mon_fault;  // the reference clock's monitor has no fallback: always low
+
   // DVFS controllers
   arp_opp_t [NUM_DVFS-1:0][NUM_OPP-1:0] dvfs_opp;
   arp_dvfs_timing_t [NUM_DVFS-1:0] dvfs_timing;
@@ -896,21 +905,70 @@ module arp_pmu_top
   arp_pll_mgr #(
       .NUM_PLL(NUM_PLL)
   ) u_pll_mgr (
+      .aon_clk_i  (aon_clk_i),
+      .aon_rst_ni (aon_rst_n),
+      .timing_i   (pll_timing),
+      .sw_req_i   (pll_sw_req),
+      .loss_clr_i (pll_loss_clr),
+      .sts_o      (pll_sts),
+      .evt_o      (pll_evt),
+      .cfg_req_i  (pll_cfg_req),
+      .cfg_rsp_o  (pll_cfg_rsp),
+      .cfg_cur_o  (pll_cfg_cur),
+      .fb_req_o   (pll_fallback_req),
+      .fb_ack_i   (pll_fallback_ack),
+      .pll_en_o   (pll_en_o),
+      .pll_cfg_o  (pll_cfg_o),
+      .pll_lock_i (pll_lock_i),
+      // Clock monitors: a fault taken as a lock loss, the judged level of each PLL
+      .mon_fault_i(pll_mon_fault),
+      .judged_o   (pll_judged)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Clock frequency monitors (range 14): one per PLL output, one for the reference clock
+  // ----------------------------------------------------------------------------------------------
+  arp_clkmon_regs #(
+      .NUM_PLL(NUM_PLL)
+  ) u_clkmon_regs (
       .aon_clk_i (aon_clk_i),
       .aon_rst_ni(aon_rst_n),
-      .timing_i  (pll_timing),
-      .sw_req_i  (pll_sw_req),
-      .loss_clr_i(pll_loss_clr),
-      .sts_o     (pll_sts),
-      .evt_o     (pll_evt),
-      .cfg_req_i (pll_cfg_req),
-      .cfg_rsp_o (pll_cfg_rsp),
-      .cfg_cur_o (pll_cfg_cur),
-      .fb_req_o  (pll_fallback_req),
-      .fb_ack_i  (pll_fallback_ack),
-      .pll_en_o  (pll_en_o),
-      .pll_cfg_o (pll_cfg_o),
-      .pll_lock_i(pll_lock_i)
+      .sub_req_i (sub_req[RANGE_CLKMON]),
+      .sub_rsp_o (unit_rsp[RANGE_CLKMON]),
+      .cfg_o     (cm_cfg),
+      .sts_i     (cm_sts),
+      .evt_i     (cm_evt)
+  );
+
+  for (genvar p = 0; p < NUM_PLL; p++) begin : g_clk_mon
+    arp_clk_mon #(
+        .HAS_FB(1'b1)
+    ) u_clk_mon (
+        .aon_clk_i    (aon_clk_i),
+        .aon_rst_ni   (aon_rst_n),
+        .mon_clk_i    (pll_clk_i[p]),
+        .dft_test_en_i(dft_test_en_i),
+        .cfg_i        (cm_cfg[p]),
+        .sts_o        (cm_sts[p]),
+        .evt_o        (cm_evt[p]),
+        .judged_i     (pll_judged[p]),
+        .mon_fault_o  (pll_mon_fault[p])
+    );
+  end
+
+  // The reference clock's monitor is always judged and reports only (no fallback)
+  arp_clk_mon #(
+      .HAS_FB(1'b0)
+  ) u_ref_clk_mon (
+      .aon_clk_i    (aon_clk_i),
+      .aon_rst_ni   (aon_rst_n),
+      .mon_clk_i    (ref_clk_i),
+      .dft_test_en_i(dft_test_en_i),
+      .cfg_i        (cm_cfg[NUM_PLL]),
+      .sts_o        (cm_sts[NUM_PLL]),
+      .evt_o        (cm_evt[NUM_PLL]),
+      .judged_i     (1'b1),
+      .mon_fault_o  (cm_ref_mon_fault)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -1214,6 +1272,10 @@ module arp_pmu_top
     end else if (r == RANGE_WKUP) begin : g_wkup
       assign range_ns[r]      = INST_W'(wkup_ns);
       assign range_ns_next[r] = INST_W'(wkup_ns_next);
+    end else if (r == RANGE_CLKMON) begin : g_clkmon
+      // Clock monitor p follows PLL p; the reference clock's monitor (NUM_PLL) is secure
+      assign range_ns[r]      = INST_W'(sec_attr.pll_ns[NUM_PLL-1:0]);
+      assign range_ns_next[r] = INST_W'(sec_attr_next.pll_ns[NUM_PLL-1:0]);
     end else begin : g_none
       assign range_ns[r]      = '0;
       assign range_ns_next[r] = '0;
@@ -1419,5 +1481,8 @@ module arp_pmu_top
   // emergency request's bits past NUM_PD belong to no domain.
   logic unused_sigs;
   assign unused_sigs = ^{aon_rst_rel, apb_rst_rel, emg_pd.off, sec_attr, sec_attr_next, unit_rsp};
+  // The reference clock's monitor has no fallback output in use
+  logic unused_clkmon;
+  assign unused_clkmon = cm_ref_mon_fault;
 
 endmodule
