@@ -703,3 +703,109 @@ int arp_pmu_wkup_events(arp_pmu_t *pmu, unsigned j, uint32_t *evt) {
   }
   return rc;
 }
+
+int arp_pmu_qstall_set(arp_pmu_t *pmu, uint32_t cycles) {
+  if (!pmu_ok(pmu) || (cycles > ARP_QSTALL_LIMIT_MASK)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if (!secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  return wr(pmu, ARP_REG_QSTALL_LIMIT, cycles);
+}
+
+int arp_pmu_qovf_take(arp_pmu_t *pmu, uint32_t *pds) {
+  int rc;
+
+  if (!pmu_ok(pmu) || (pds == NULL)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  rc = rd(pmu, ARP_REG_PD_QOVF, pds);
+  if ((rc == ARP_PMU_OK) && (*pds != 0u)) {
+    rc = wr(pmu, ARP_REG_PD_QOVF, *pds);
+  }
+  return rc;
+}
+
+/* A clock monitor of this configuration that the view may reach */
+static int clkmon_check(const arp_pmu_t *pmu, unsigned m) {
+  if (!pmu_ok(pmu) || ((m >= pmu->num_pll) && (m != ARP_CLKMON_REF))) {
+    return ARP_PMU_ERR_ARG;
+  }
+  if ((m == ARP_CLKMON_REF) && !secure_view(pmu)) {
+    return ARP_PMU_ERR_WORLD;
+  }
+  return ARP_PMU_OK;
+}
+
+int arp_pmu_clkmon_setup(arp_pmu_t *pmu, unsigned m, uint32_t window, uint32_t low, uint32_t high,
+                         unsigned run, int fallback) {
+  uint32_t ctrl;
+  int rc;
+
+  rc = clkmon_check(pmu, m);
+  if (rc != ARP_PMU_OK) {
+    return rc;
+  }
+  if ((window > ARP_CM_WIN_MASK) || (high > ARP_CM_CNT_MASK) || (low > high) || (run > 15u) ||
+      ((m == ARP_CLKMON_REF) && (fallback != 0))) {
+    return ARP_PMU_ERR_ARG;
+  }
+  /* Disabled first, so that the windows restart with the new settings */
+  ctrl = ARP_CM_CTRL_EN | ((uint32_t)run << ARP_CM_CTRL_RUN_SHIFT) |
+         ((fallback != 0) ? ARP_CM_CTRL_FB_EN : 0u);
+  rc = wr(pmu, ARP_CM_ADDR(m, ARP_CM_CTRL), 0u);
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_CM_ADDR(m, ARP_CM_WIN), window);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_CM_ADDR(m, ARP_CM_LOW), low);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_CM_ADDR(m, ARP_CM_HIGH), high);
+  }
+  if (rc == ARP_PMU_OK) {
+    rc = wr(pmu, ARP_CM_ADDR(m, ARP_CM_CTRL), ctrl);
+  }
+  return rc;
+}
+
+int arp_pmu_clkmon_disable(arp_pmu_t *pmu, unsigned m) {
+  int rc;
+
+  rc = clkmon_check(pmu, m);
+  if (rc != ARP_PMU_OK) {
+    return rc;
+  }
+  return wr(pmu, ARP_CM_ADDR(m, ARP_CM_CTRL), 0u);
+}
+
+int arp_pmu_clkmon_status(arp_pmu_t *pmu, unsigned m, uint32_t *status) {
+  int rc;
+
+  rc = clkmon_check(pmu, m);
+  if ((rc == ARP_PMU_OK) && (status == NULL)) {
+    rc = ARP_PMU_ERR_ARG;
+  }
+  if (rc != ARP_PMU_OK) {
+    return rc;
+  }
+  return rd(pmu, ARP_CM_ADDR(m, ARP_CM_STATUS), status);
+}
+
+int arp_pmu_clkmon_evt_take(arp_pmu_t *pmu, unsigned m, uint32_t *evt) {
+  int rc;
+
+  rc = clkmon_check(pmu, m);
+  if ((rc == ARP_PMU_OK) && (evt == NULL)) {
+    rc = ARP_PMU_ERR_ARG;
+  }
+  if (rc != ARP_PMU_OK) {
+    return rc;
+  }
+  rc = rd(pmu, ARP_CM_ADDR(m, ARP_CM_EVT), evt);
+  if ((rc == ARP_PMU_OK) && (*evt != 0u)) {
+    rc = wr(pmu, ARP_CM_ADDR(m, ARP_CM_EVT), *evt);
+  }
+  return rc;
+}

@@ -210,4 +210,28 @@ int arp_pmu_sys_status(arp_pmu_t *pmu, uint32_t *status, uint32_t *partial);
  * sees only its own domains' bits) and clears the DBG_EVT bits it returns. */
 int arp_pmu_dbg_status(arp_pmu_t *pmu, uint32_t *req, uint32_t *ack, uint32_t *evt);
 
+/* Full-queue stall bound (secure view only): a policy request waits at most `cycles` aon_clk
+ * cycles (0 to ARP_QSTALL_LIMIT_MASK; 0: none) for room in a full queue, then is dropped. */
+int arp_pmu_qstall_set(arp_pmu_t *pmu, uint32_t cycles);
+
+/* Reads PD_QOVF (bit d: a request of domain d was dropped at the bound; a non-secure view sees
+ * only its own domains' bits) into *pds and clears the bits it returns. */
+int arp_pmu_qovf_take(arp_pmu_t *pmu, uint32_t *pds);
+
+/* Clock frequency monitor m (p for PLL p, ARP_CLKMON_REF for the reference clock, which needs
+ * the secure view and has no fallback). Disables the monitor, writes the window (aon_clk cycles,
+ * up to ARP_CM_WIN_MASK), the limits (low <= high, up to ARP_CM_CNT_MASK) and the run (0 to 15),
+ * then enables it with the fallback (a fault is a lock loss of the PLL) if fallback is nonzero. */
+int arp_pmu_clkmon_setup(arp_pmu_t *pmu, unsigned m, uint32_t window, uint32_t low, uint32_t high,
+                         unsigned run, int fallback);
+
+/* Disables clock monitor m. */
+int arp_pmu_clkmon_disable(arp_pmu_t *pmu, unsigned m);
+
+/* Reads CM_STATUS of clock monitor m (ARP_CM_ST_* fields). */
+int arp_pmu_clkmon_status(arp_pmu_t *pmu, unsigned m, uint32_t *status);
+
+/* Reads clock monitor m's events (ARP_CM_EVT_*) into *evt and clears those read. */
+int arp_pmu_clkmon_evt_take(arp_pmu_t *pmu, unsigned m, uint32_t *evt);
+
 #endif /* ARP_PMU_DRV_H */

@@ -54,6 +54,8 @@
 #define ARP_REG_PD_DEVCH_TO   0x0068u /* W1C, split: bit d, a slot timed out (PD_TO_SLOT) */
 #define ARP_REG_PD_FCLR_DONE  0x0070u /* W1C, split: bit d, a fault clear reached OFF */
 #define ARP_REG_PD_FCLR_FAIL  0x0074u /* W1C, split: bit d, a fault clear was abandoned */
+#define ARP_REG_QSTALL_LIMIT  0x0078u /* RW, secure: [23:0] full-queue stall bound, cycles */
+#define ARP_REG_PD_QOVF       0x007Cu /* W1C, split: bit d, a request was dropped at the bound */
 
 #define ARP_SYS_RST_KEY 0x5AFE0001u
 
@@ -64,6 +66,11 @@
 #define ARP_DLY_PRESCALE_RESET  0x0u
 #define ARP_DEVCH_TIMEOUT_RESET 0x0u
 #define ARP_DEVCH_TIMEOUT_MASK  0x0000FFFFu
+/* Full-queue stall bound: a policy request waits at most QSTALL_LIMIT cycles after its first
+ * execute cycle for room in a full queue, then is dropped (PD_QOVF, ARP_IRQ_QOVF); 0: a request
+ * to a full queue is dropped at once. No value makes the wait unbounded. */
+#define ARP_QSTALL_LIMIT_RESET  0x00100000u
+#define ARP_QSTALL_LIMIT_MASK   0x00FFFFFFu
 
 /* CONFIG0 fields */
 #define ARP_CONFIG0_NUM_PD_SHIFT   0u
@@ -111,6 +118,8 @@
 #define ARP_IRQ_ENERGY_BIT      19u /* a budget decision set an EB_EVT bit */
 #define ARP_IRQ_SYS_BIT         20u /* a SYS_EVT bit set (secure only) */
 #define ARP_IRQ_DBG_BIT         22u /* a DBG_EVT bit set */
+#define ARP_IRQ_QOVF_BIT        23u /* a PD_QOVF bit set: a request dropped at the stall bound */
+#define ARP_IRQ_CLKMON_BIT      24u /* a clock monitor fault (monitor m: its PLL's attribute) */
 #define ARP_NUM_IRQ             23u /* bit 21 is not built in this release */
 #define ARP_IRQ_SEC_VIOL_BIT    15u /* a violation of the security split (secure only) */
 #define ARP_IRQ_WKUP_BIT        21u /* a wake-up timer match (comparator j: its own attribute) */
@@ -138,18 +147,20 @@
 #define ARP_IRQ_WKUP       (1u << ARP_IRQ_WKUP_BIT) /* in both banks, by comparator */
 #define ARP_IRQ_SYS        (1u << ARP_IRQ_SYS_BIT)
 #define ARP_IRQ_DBG        (1u << ARP_IRQ_DBG_BIT)
-/* Sources built in this release */
-/* Sources 20 to 22 (SYS, WKUP, DBG) follow ranges 9 to 11, which are not served yet. */
-#define ARP_IRQ_ALL ((1u << 20) - 1u)
+#define ARP_IRQ_QOVF       (1u << ARP_IRQ_QOVF_BIT)
+#define ARP_IRQ_CLKMON     (1u << ARP_IRQ_CLKMON_BIT)
+/* Sources served (the register package's IRQ_IMPL): 0 to 24 */
+#define ARP_IRQ_ALL ((1u << 25) - 1u)
 
-/* The sources whose events name a power domain, PLL, DVFS domain or cluster (by its cluster
- * domain's attribute): the only bits of the non-secure bank. The others (DEP_ERR, INRUSH_CFG, the
- * thermal sources, SEC_VIOL) are secure only: they read zero in the non-secure bank. Sources 20
- * to 22 are not served in this release (ARP_IRQ_ALL). */
+/* The sources whose events name a power domain, PLL, DVFS domain, cluster (by its cluster
+ * domain's attribute), wake-up comparator or clock monitor: the only bits of the non-secure bank
+ * (the register package's IRQ_NS_SOURCES). The others (DEP_ERR, INRUSH_CFG, the thermal sources,
+ * SEC_VIOL, SYS) are secure only: they read zero in the non-secure bank. */
 #define ARP_IRQ_NS_SOURCES                                                                         \
   (ARP_IRQ_DONE | ARP_IRQ_DENIED | ARP_IRQ_FAULT | ARP_IRQ_WAKE | ARP_IRQ_PLL | ARP_IRQ_DVFS |     \
    ARP_IRQ_DEVCH_TO | ARP_IRQ_FCLR_DONE | ARP_IRQ_FCLR_FAIL | ARP_IRQ_AVS | ARP_IRQ_GOV |         \
-   ARP_IRQ_CLUSTER | ARP_IRQ_ENERGY)
+   ARP_IRQ_CLUSTER | ARP_IRQ_ENERGY | ARP_IRQ_WKUP | ARP_IRQ_DBG | ARP_IRQ_QOVF |                 \
+   ARP_IRQ_CLKMON)
 
 /* INRUSH_STATUS fields */
 #define ARP_INRUSH_STATUS_IN_USE_MASK 0x000003FFu /* weight in use */
@@ -861,5 +872,47 @@
 
 /* Security range: SEC_WKUP_NS, bit j: comparator j non-secure (reset secure, frozen by the lock) */
 #define ARP_SEC_WKUP_NS 0x014u
+
+/* Clock frequency monitor range: PLL p's monitor at ARP_CM_M_STRIDE * p (p < NUM_PLL, attribute
+ * of PLL p), the reference clock's at ARP_CM_REF_BASE (secure only). Each counts its clock's
+ * edges over a window of CM_WIN aon_clk cycles; a count below CM_LOW or above CM_HIGH for RUN
+ * consecutive judged windows is a range fault, a judged window with no answer from the clock (a
+ * stopped clock) a no-edge fault at once. A PLL's window is judged only while the PLL is locked.
+ * Every monitor is disabled at reset. */
+#define ARP_CLKMON_BASE    0x5800u
+#define ARP_CM_M_STRIDE    0x020u
+#define ARP_CM_REF_BASE    0x100u
+#define ARP_CLKMON_REF     8u /* monitor index of the reference clock in the driver's calls */
+#define ARP_CM_CTRL        0x00u /* RW: [0] enable, [1] fallback enable (PLL only), [7:4] run */
+#define ARP_CM_WIN         0x04u /* RW: [15:0] window, aon_clk cycles (below 32 as 32) */
+#define ARP_CM_LOW         0x08u /* RW: [19:0] low limit */
+#define ARP_CM_HIGH        0x0Cu /* RW: [19:0] high limit */
+#define ARP_CM_STATUS      0x10u /* RO: the last decided window (fields below) */
+#define ARP_CM_EVT         0x14u /* W1C: [0] range fault, [1] no-edge fault */
+
+#define ARP_CM_ADDR(m, off)                                                                      \
+  (ARP_CLKMON_BASE + (((unsigned)(m) == ARP_CLKMON_REF) ? ARP_CM_REF_BASE                       \
+                                                         : (unsigned)(m) * ARP_CM_M_STRIDE) +    \
+   (unsigned)(off))
+
+#define ARP_CM_CTRL_EN        (1u << 0)
+#define ARP_CM_CTRL_FB_EN     (1u << 1) /* a fault is a lock loss of the PLL (relock) */
+#define ARP_CM_CTRL_RUN_SHIFT 4u        /* consecutive out-of-range windows, 0 as 1 */
+#define ARP_CM_CTRL_RUN_MASK  0x000000F0u
+#define ARP_CM_WIN_RESET      0x400u
+#define ARP_CM_WIN_MIN        32u
+#define ARP_CM_WIN_MASK       0x0000FFFFu
+#define ARP_CM_CNT_MASK       0x000FFFFFu /* limits and count */
+#define ARP_CM_HIGH_RESET     0x000FFFFFu
+#define ARP_CM_CNT_SAT        0x00080000u /* the count stops here */
+#define ARP_CM_ST_COUNT_MASK  0x000FFFFFu /* count of the window, 0 without an answer */
+#define ARP_CM_ST_NO_ANS      (1u << 20)  /* the window had no answer */
+#define ARP_CM_ST_OOR         (1u << 21)  /* judged and out of range */
+#define ARP_CM_ST_JUDGED      (1u << 22)  /* the count was compared with the limits */
+#define ARP_CM_ST_JUDGE       (1u << 23)  /* the monitor's judged input now */
+#define ARP_CM_ST_RUN_SHIFT   24u
+#define ARP_CM_ST_RUN_MASK    0x0F000000u
+#define ARP_CM_EVT_RANGE      (1u << 0)
+#define ARP_CM_EVT_NO_EDGE    (1u << 1)
 
 #endif /* ARP_PMU_REGS_H */
