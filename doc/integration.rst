@@ -270,4 +270,10 @@ power path, clock and reset units:
   cluster holds a domain: a second is a configuration error). ``NUM_CLUSTER`` and ``NUM_MEMBER``
   are parameters of ``arp_pmu_top`` and of both wrappers (Phone 4 and 8, Bring-up 1 and 2).
 
+- Clock frequency monitors (``arp_clk_mon``, ``NUM_PLL + 1`` of them) and their register file
+  (``arp_clkmon_regs``, range 0x5800): monitor p counts ``pll_clk_i[p]``, the last one
+  ``ref_clk_i``, each in its own clock (a counter behind two handshake crossings and a reset
+  synchronizer); PLL p's ``judged`` level from the PLL manager in and its ``mon_fault`` pulse out
+  (:doc:`units_clkmon`). The monitors add no port.
+
 Every control output pin is driven from a flop of the unit that owns it.

@@ -139,14 +139,17 @@ register write  RW merge with byte enables, W1C clear, PD_FAULT_CLR and SYS_RST 
                 to a unit range (RW, W1C, CMD) drives that range's ``wr`` strobe
 read            the read mux's stage 1 samples the addressed register; a read of a    1
                 unit range drives its ``rd`` strobe
-PD_REQ          ``pol_push_o[d].valid`` with the mode, held until ``ready``           1 or more
+PD_REQ          ``pol_push_o[d].valid`` with the mode in a cycle its queue is         1 to
+                ``ready``; dropped after QSTALL_LIMIT cycles (:doc:`units_qbound`)    LIMIT + 1
 PD_DEP write    ``dep_wr_o.valid`` held until ``ready``, then wait for                1 or more
                 ``dep_rsp_i.done``; the result goes to the response register
 ==============  ====================================================================  ==========
 
 One command is popped per aon_clk cycle, so a stream of posted writes is drained at full rate.
 A policy queue that is not ready stalls the execute stage: the command stays there, the FIFO fills
-behind it, and the APB slave inserts wait states once the FIFO is full. A stall is never an error.
+behind it, and the APB slave inserts wait states once the FIFO is full. A stall is never an error;
+it lasts at most QSTALL_LIMIT + 1 cycles, after which the request is dropped and reported
+(PD_QOVF, :doc:`units_qbound`).
 
 Response path and ordering: a read or checked write is popped only when no response is pending
 and the response FIFO has room. The response then never waits inside the read pipeline (no

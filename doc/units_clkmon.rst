@@ -275,9 +275,10 @@ Assertions
 
 In ``arp_clk_mon``: the sample request is offered only in the first cycle of a window with EN;
 the window counter stays below W_eff; a fault pulse only from a decision with J; at most one fault
-kind per decision; ``mon_fault_o`` only with FB_EN and a fault; at most two answers outstanding
-(the answer crossing holds one and the request crossing one request); the current window's
-answer at most once per window; in the monitored domain the counter never exceeds 0x80000 and the
+kind per decision; ``mon_fault_o`` only with FB_EN and a fault; at most three answers owed (one
+in the answer crossing, one in the request crossing's destination register waiting for the answer
+crossing, one in its source), so the 2-bit tag of a late answer never equals the current
+window's; the current window's answer at most once per window; in the monitored domain the counter never exceeds 0x80000 and the
 capture loads a known count. In ``arp_pll_fsm``: ``judged_o`` equals LOCKED in every cycle; a
 ``mon_fault_i`` pulse in LOCKED leads to FB_ENTER at the next edge with the loss event. The
 crossings carry their own assertions (``arp_hs_cdc``).

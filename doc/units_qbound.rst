@@ -108,11 +108,15 @@ cycle in which a PD_REQ is in the execute stage, not dropped by the attribute ch
 queue is not ready. The drop condition is ``qstall_cnt_q == LIMIT`` in such a cycle (a compare
 of two flops into the stage's completion and the FIFO pop; no register stage is added to any
 path that was there). The counter cannot pass LIMIT (it stops at the drop), so it never wraps.
-The per-domain drop pulse ``qovf_o[d]`` is the domain select of the execute register ANDed with
-the drop condition; it goes to ``arp_regs_glb`` (PD_QOVF and the QOVF events), which holds
+The dispatcher offers a PD_REQ to its queue (``pol_push_o[d].valid``) only in a cycle in which
+that queue is ready, so an offered request is always taken in the cycle it is offered and a
+dropped request was never offered: no request is withdrawn from the queue's interface (whose
+hold assertion, valid held until ready, therefore still holds). The per-domain drop pulse
+``qovf_o[d]`` is the domain select of the execute register ANDed with the drop condition; it goes to ``arp_regs_glb`` (PD_QOVF and the QOVF events), which holds
 QSTALL_LIMIT and drives the limit to the dispatcher (``qstall_limit_o``).
 
-Assertions (in the dispatcher): the wait counter is zero whenever the execute stage holds a
+Assertions (in the dispatcher): a PD_REQ is offered only to a ready queue; a waiting PD_REQ keeps
+its domain and mode; the wait counter is zero whenever the execute stage holds a
 command other than a waiting PD_REQ; it never exceeds LIMIT; a drop pulse names at most one domain
 and only a PD_REQ that was not ready; a PD_REQ is never both pushed and dropped; no PD_REQ is in
 the execute stage for more than LIMIT + 1 consecutive cycles. In the global register file: a drop
