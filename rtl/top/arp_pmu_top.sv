@@ -2,12 +2,14 @@
 // Function : connects the APB4 slave, register and interrupt block, per-domain policy units,
 //            device channel controllers, Q-Channel combiners, dependency matrix, switch
 //            sequencers, inrush arbiter, clock controller and generators, reset controller,
-//            PLL manager, DVFS controllers with their AVS units and governors, thermal manager
-//            and the units' register files.
+//            PLL manager, DVFS controllers with their AVS units and governors, thermal manager,
+//            the clock frequency monitors (every PLL and the reference clock) and the units'
+//            register files.
 //            Sizes and static topology come from parameters; arp_pmu_phone and arp_pmu_bringup
 //            set them. Every control output is driven from a flop.
 // Clocks   : apb_clk_i (APB side), aon_clk_i (everything else), and one output clock domain per
-//            gated clock (source mux, divider, gate, reset release synchronizers).
+//            gated clock (source mux, divider, gate, reset release synchronizers); each clock
+//            monitor's edge counter runs in its PLL clock or the reference clock.
 // Resets   : por_ni resets the whole block; presetn_i flushes the APB slave's transfer state
 //            only (synchronized in it); warm, watchdog and software resets drive the reset
 //            outputs.
