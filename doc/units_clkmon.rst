@@ -244,9 +244,9 @@ every monitor out, the status and events of every monitor in.
 ``mon_fault_i`` and ``judged_o``. With every monitor disabled ``mon_fault_i`` is low and the PLL
 manager behaves as before.
 
-At the top level the fault pulses of every monitor (``clkmon_fault[m]``, the OR of the range and
-no-edge pulses of monitor m, with ``clkmon_evt[m]`` for which kind and ``clkmon_sts[m]`` for the
-count) are nets available to the trace buffer's clock monitor record.
+At the top level the fault pulses of every monitor (``cm_evt[m]``, ``arp_cm_evt_t``: the range
+and no-edge pulses of monitor m) and its status (``cm_sts[m]``, with the count of the faulting
+window in the cycle of the pulse) are nets available to the trace buffer's clock monitor record.
 
 Clock domains and crossings
 ---------------------------
