@@ -275,7 +275,7 @@ SYNTHESIS`` of ``arp_clk_mon`` with the package and the common cells it uses, ``
 ``dfflibmap`` and ``abc -D 1600`` on the ASAP7 RVT slow-corner libraries (SEQ, SIMPLE, INVBUF,
 AO, OA), then OpenSTA with ideal clocks (aon_clk 5000 ps, the monitored clock 1600 ps,
 asynchronous to each other) and no wire load: 722 cells; worst setup path in the monitored clock
-647.9 ps (slack +905.1 ps, the counter's increment into its own flops), in aon_clk 1749.5 ps
+647.9 ps (slack +905.1 ps, between two of its flops), in aon_clk 1749.5 ps
 (slack +3212.5 ps). The monitored domain's synchronized reset reaches its 51 flops unbuffered in
 that run (the flow buffers it). The whole design with the monitors has not been through
 ``make synth``.
