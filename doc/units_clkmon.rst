@@ -92,7 +92,10 @@ Decision of window k (in cycle S_{k+1}), with
 
 - J(k): the monitor's ``judged`` input was high in every cycle of window k (for the reference
   clock's monitor the input is tied high; for PLL p it is the PLL manager's ``judged[p]``, high
-  only while PLL p is LOCKED). J(-1) = 0: the window before an enable does not exist.
+  only while PLL p is LOCKED). J(-1) = 0: the window before an enable does not exist; and
+  J(0) = 0: window 0 after an enable is never taken as judged, because the monitored domain's
+  clock is ungated only once EN has crossed into it (two or three monitored edges), so window 0's
+  capture comes late and window 1's count is short.
 - A(k): window k had its answer (above), with count N(k). A(-1) = 0.
 
 in this order:
@@ -100,14 +103,14 @@ in this order:
 1. Not judged: J(k - 1) = 0 or J(k) = 0. No fault; the run count is cleared. (A PLL that is off,
    powering up or relocking is not judged, nor is the first window after it is LOCKED again: a
    request the monitor sent while the PLL's clock was stopped may still hold the request crossing
-   for a few monitored cycles after the clock starts. Window 0 after an enable is never judged,
-   for the same reason.)
+   for a few monitored cycles after the clock starts. Windows 0 and 1 after an enable are never
+   judged, by J(-1) = J(0) = 0.)
 2. No answer: J(k - 1) = J(k) = 1 and A(k) = 0. A no-edge fault at once, whatever the run count
    and the limits: the monitored clock did not complete one handshake in the window, so it is
    stopped (or far too slow for the window). The run count is cleared. This is the first judged
    window with no edge: a clock that stops during window k - 1 or k gives this fault at the
    decision of window k at the latest, so within two windows of stopping (a clock stopped at the
-   enable: at the decision of window 1); a stopped clock gives it again every window (each window
+   enable: at the decision of window 2); a stopped clock gives it again every window (each window
    offers no request, or one that is not answered, since the request crossing is still busy).
 3. Not valid: J(k - 1) = J(k) = 1, A(k) = 1 and A(k - 1) = 0 (the first window answered after a
    no-answer window, or after window 0 had no answer). The count is reported but not compared
@@ -254,31 +257,44 @@ Clock domains and crossings
 =================================  ==================  =========================================
 Signal                             Cell                From -> to
 =================================  ==================  =========================================
+EN (CM_CTRL[0]), the clock gate's  ``arp_sync2``       aon_clk -> monitored clock (ungated)
+enable
 sample request (tag, 2 bits)       ``arp_hs_cdc``      aon_clk -> monitored clock
 answer (tag, count: 22 bits)       ``arp_hs_cdc``      monitored clock -> aon_clk
 monitored domain's reset           ``arp_rst_sync``    aon reset -> monitored clock
 =================================  ==================  =========================================
 
-No other signal crosses. The monitored clocks are the source clocks ``pll_clk_i[p]`` and
+No other signal crosses (the clock gate's enable is the synchronized EN, a flop of the monitored
+clock). The monitored clocks are the source clocks ``pll_clk_i[p]`` and
 ``ref_clk_i`` themselves (not a mux or divider output), each an asynchronous clock group of the
 timing constraints; the monitor's flops in it are timed at that clock's 625 MHz. The crossings
 are of the kinds the constraints already treat (the handshake crossing and the reset synchronizer
 between asynchronous groups), so the timing constraints need no new entry.
 
+Clock gate: the monitored domain's logic (the counter and the monitored ends of both crossings)
+runs on the monitored clock through the common clock gate (``arp_clk_gate``, the ASAP7 integrated
+clock gate in synthesis), enabled by EN after a two-flop synchronizer on the ungated clock, so a
+disabled monitor's counter does not toggle. The reset synchronizer and the enable synchronizer
+run on the ungated clock. A handshake in flight at a disable freezes with the domain and
+completes after the next enable; its answer then carries an earlier window's tag and is
+discarded.
+
 Timing of the monitored domain (625 MHz, 1.6 ns): the 20-bit counter's next value is an
 increment, a hold on its most significant bit and a load of 1 on the capture edge; the capture is
 the AND of two flops (the request crossing's valid and the answer crossing's ready); the answer
-crossing's holding register loads the counter's flops. Nothing else is clocked there.
+crossing's holding register loads the counter's flops. Nothing else is clocked there but the two
+synchronizers.
 
 Measured with a quick run by hand, not the flow and not a make target: Yosys ``read_slang -D
-SYNTHESIS`` of ``arp_clk_mon`` with the package and the common cells it uses, ``synth -flatten``,
-``dfflibmap`` and ``abc -D 1600`` on the ASAP7 RVT slow-corner libraries (SEQ, SIMPLE, INVBUF,
-AO, OA), then OpenSTA with ideal clocks (aon_clk 5000 ps, the monitored clock 1600 ps,
-asynchronous to each other) and no wire load: 722 cells; worst setup path in the monitored clock
-647.9 ps (slack +905.1 ps, between two of its flops), in aon_clk 1749.5 ps
-(slack +3212.5 ps). The monitored domain's synchronized reset reaches its 51 flops unbuffered in
-that run (the flow buffers it). The whole design with the monitors has not been through
-``make synth``.
+SYNTHESIS`` of ``arp_clk_mon`` with the package and the common cells it uses (the ASAP7 clock
+gate as a library cell), ``synth -flatten``, ``dfflibmap`` and ``abc -D 1600`` on the ASAP7 RVT
+slow-corner libraries (SEQ, SIMPLE, INVBUF, AO, OA), then OpenSTA with ideal clocks (aon_clk
+5000 ps, the monitored clock 1600 ps propagated through the clock gate, asynchronous to each
+other) and no wire load: 733 cells; worst setup path in the monitored clock 546.0 ps (slack
++1011.1 ps, between two of its flops), the clock gate's enable slack +1446.9 ps, worst setup path
+in aon_clk 1798.3 ps (slack +3152.0 ps). The monitored domain's synchronized reset reaches its 53
+flops unbuffered in that run (the flow buffers it). The whole design with the monitors has not
+been through ``make synth``.
 
 Assertions
 ----------

@@ -14,7 +14,8 @@
 //            tag is not the current window's is discarded, so a stopped clock never holds the
 //            aon side: the window timer runs on aon_clk alone.
 // Reset    : aon_rst_ni; the monitored domain's flops by aon_rst_ni through arp_rst_sync in
-//            mon_clk_i (held in reset while that clock is stopped).
+//            mon_clk_i (held in reset while that clock is stopped). They run on mon_clk_i gated
+//            by EN (synchronized there): a disabled monitor's counter does not toggle.
 module arp_clk_mon
   import arp_pkg::*;
 #(
@@ -88,6 +89,8 @@ module arp_clk_mon
   // Monitored domain
   logic                mon_rst_n;
   logic                mon_rst_rel;  // release acknowledge: nothing waits for it
+  logic                mon_en;  // EN synchronized into the monitored clock
+  logic                mon_gclk;  // the monitored clock, gated while the monitor is disabled
   logic                smp_valid;  // a sample request presented in the monitored domain
   logic [CM_TAG_W-1:0] smp_tag;
   logic                ans_ready;  // the answer crossing takes an answer (capture edge)
@@ -114,6 +117,26 @@ module arp_clk_mon
       .rel_ack_o (mon_rst_rel)
   );
 
+  // The monitored domain's logic runs only while the monitor is enabled. A handshake in flight at a
+  // disable is frozen with its domain and completes after the next enable; its answer's tag is then
+  // an earlier window's, so it is discarded.
+  arp_sync2 #(
+      .WIDTH    (1),
+      .RESET_VAL(1'b0)
+  ) u_en_sync (
+      .clk_i (mon_clk_i),
+      .rst_ni(mon_rst_n),
+      .d_i   (cfg_i.en),
+      .q_o   (mon_en)
+  );
+
+  arp_clk_gate u_mon_gate (
+      .clk_i    (mon_clk_i),
+      .en_i     (mon_en),
+      .test_en_i(dft_test_en_i),
+      .clk_o    (mon_gclk)
+  );
+
   arp_hs_cdc #(
       .WIDTH(CM_TAG_W)
   ) u_req_cdc (
@@ -122,7 +145,7 @@ module arp_clk_mon
       .src_valid_i(win_start),
       .src_ready_o(req_ready),
       .src_data_i (tag_next),
-      .dst_clk_i  (mon_clk_i),
+      .dst_clk_i  (mon_gclk),
       .dst_rst_ni (mon_rst_n),
       .dst_valid_o(smp_valid),
       .dst_ready_i(ans_ready),
@@ -134,7 +157,7 @@ module arp_clk_mon
   arp_hs_cdc #(
       .WIDTH(ANS_W)
   ) u_ans_cdc (
-      .src_clk_i  (mon_clk_i),
+      .src_clk_i  (mon_gclk),
       .src_rst_ni (mon_rst_n),
       .src_valid_i(smp_valid),
       .src_ready_o(ans_ready),
@@ -154,7 +177,7 @@ module arp_clk_mon
 
   assign capture = smp_valid && ans_ready;
 
-  always_ff @(posedge mon_clk_i or negedge mon_rst_n) begin
+  always_ff @(posedge mon_gclk or negedge mon_rst_n) begin
     if (!mon_rst_n) begin
       mcnt_q <= '0;
     end else if (capture) begin
@@ -193,9 +216,12 @@ module arp_clk_mon
       jdg_prev_q <= 1'b0;
       ans_prev_q <= 1'b0;
     end else if (win_start) begin
+      // Window 0 after an enable is never taken as judged: the monitored domain's clock is
+      // ungated only once EN has crossed there, so window 0's capture comes late and window 1's
+      // count is short (window 1 is then not judged either, as the window after an unjudged one)
       sent_q     <= req_ready;
       ans_q      <= 1'b0;
-      jdg_cur_q  <= judged_i;
+      jdg_cur_q  <= judged_i && started_q;
       jdg_prev_q <= started_q && jdg_cur_q;
       ans_prev_q <= started_q && ans_q;
     end else begin
@@ -310,8 +336,8 @@ module arp_clk_mon
   `ARP_ASSERT_EXPR(a_ans_once, !(ans_now && ans_q), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_ans_sent, !ans_q || sent_q, aon_clk_i, aon_rst_ni)
   // Monitored domain: the counter stops at its top bit; a capture takes a known count
-  `ARP_ASSERT_EXPR(a_mcnt_sat, mcnt_q <= CNT_SAT, mon_clk_i, mon_rst_n)
-  `ARP_ASSERT(a_capture_known, capture |-> !$isunknown({smp_tag, mcnt_q}), mon_clk_i, mon_rst_n)
+  `ARP_ASSERT_EXPR(a_mcnt_sat, mcnt_q <= CNT_SAT, mon_gclk, mon_rst_n)
+  `ARP_ASSERT(a_capture_known, capture |-> !$isunknown({smp_tag, mcnt_q}), mon_gclk, mon_rst_n)
 `ifdef ARP_CHECKERS
   // Requests sent and answers arrived: at most three answers are owed (one in the answer
   // crossing, one in the request crossing's destination register, one in its source), so a
