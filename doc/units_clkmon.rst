@@ -112,13 +112,17 @@ in this order:
    decision of window k at the latest, so within two windows of stopping (a clock stopped at the
    enable: at the decision of window 2); a stopped clock gives it again every window (each window
    offers no request, or one that is not answered, since the request crossing is still busy).
-3. Not valid: J(k - 1) = J(k) = 1, A(k) = 1 and A(k - 1) = 0 (the first window answered after a
-   no-answer window, or after window 0 had no answer). The count is reported but not compared
-   (it does not cover two captures made on time); the run count is cleared.
-4. Judged: J(k - 1), J(k), A(k - 1) and A(k). Out of range if N(k) < LOW or N(k) > HIGH (CM_LOW,
-   CM_HIGH; both limits inclusive in range). Out of range: the run count plus one; if that reaches
-   RUN_eff = max(CM_CTRL.RUN, 1), a range fault and the run count is cleared, else it is the new run
-   count. In range: the run count is cleared.
+3. Not valid: J(k - 1) = J(k) = 1, A(k) = 1 and A(k - 1) = 0 or A(k - 2) = 0 (the first two
+   windows answered after a no-answer window, or after window 0 or 1 had no answer). The count
+   is reported but not compared; the run count is cleared. A window with no answer (a stopped
+   clock, or an answer that came late with an earlier window's tag and was discarded) may leave
+   the answer crossing busy into the next window, whose capture then comes late, so the count of
+   the window after that may be short: two answered windows are needed before a count covers two
+   captures made on time.
+4. Judged: J(k - 1), J(k), A(k - 2), A(k - 1) and A(k). Out of range if N(k) < LOW or N(k) > HIGH
+   (CM_LOW, CM_HIGH; both limits inclusive in range). Out of range: the run count plus one; if that
+   reaches RUN_eff = max(CM_CTRL.RUN, 1), a range fault and the run count is cleared, else it is the
+   new run count. In range: the run count is cleared.
 
 After a fault the monitor goes on: the next windows are decided the same way, so a condition that
 persists faults again (every window for a stopped clock, every RUN_eff windows for a count out of
@@ -127,8 +131,8 @@ range), unless the PLL manager's relock (below) stops judging it.
 Recovery when a stopped clock restarts: the monitored domain's reset is released two edges after the
 clock starts (if it was held), the pending sample request is captured and answered, and that answer,
 whose tag belongs to an earlier window, is discarded. The request crossing is then ready, the next
-window's request is sent and answered (rule 3: reported, not compared), and the window after it is
-judged normally (rule 4). No state needs to be cleared by software, and no handshake is left half
+two windows' requests are sent and answered (rule 3: reported, not compared), and the window after
+them is judged normally (rule 4). No state needs to be cleared by software, and no handshake is left half
 done.
 
 Registers (range 14, 0x5800)

@@ -196,6 +196,7 @@ module arp_clk_mon
   logic                jdg_cur_q;  // judged_i high in every cycle of this window so far
   logic                jdg_prev_q;  // and in every cycle of the previous window
   logic                ans_prev_q;  // the previous window had its answer
+  logic                ans_prev2_q;  // and the window before it
   logic                ans_now;  // this window's answer arrives in this cycle
 
   // An answer counts for the window in progress only after its first cycle (a request sent in
@@ -204,26 +205,29 @@ module arp_clk_mon
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      sent_q     <= 1'b0;
-      ans_q      <= 1'b0;
-      jdg_cur_q  <= 1'b0;
-      jdg_prev_q <= 1'b0;
-      ans_prev_q <= 1'b0;
+      sent_q      <= 1'b0;
+      ans_q       <= 1'b0;
+      jdg_cur_q   <= 1'b0;
+      jdg_prev_q  <= 1'b0;
+      ans_prev_q  <= 1'b0;
+      ans_prev2_q <= 1'b0;
     end else if (!cfg_i.en) begin
-      sent_q     <= 1'b0;
-      ans_q      <= 1'b0;
-      jdg_cur_q  <= 1'b0;
-      jdg_prev_q <= 1'b0;
-      ans_prev_q <= 1'b0;
+      sent_q      <= 1'b0;
+      ans_q       <= 1'b0;
+      jdg_cur_q   <= 1'b0;
+      jdg_prev_q  <= 1'b0;
+      ans_prev_q  <= 1'b0;
+      ans_prev2_q <= 1'b0;
     end else if (win_start) begin
       // Window 0 after an enable is never taken as judged: the monitored domain's clock is
       // ungated only once EN has crossed there, so window 0's capture comes late and window 1's
       // count is short (window 1 is then not judged either, as the window after an unjudged one)
-      sent_q     <= req_ready;
-      ans_q      <= 1'b0;
-      jdg_cur_q  <= judged_i && started_q;
-      jdg_prev_q <= started_q && jdg_cur_q;
-      ans_prev_q <= started_q && ans_q;
+      sent_q      <= req_ready;
+      ans_q       <= 1'b0;
+      jdg_cur_q   <= judged_i && started_q;
+      jdg_prev_q  <= started_q && jdg_cur_q;
+      ans_prev_q  <= started_q && ans_q;
+      ans_prev2_q <= started_q && ans_prev_q;
     end else begin
       ans_q     <= ans_q || ans_now;
       jdg_cur_q <= jdg_cur_q && judged_i;
@@ -270,7 +274,10 @@ module arp_clk_mon
       if (judge2 && !ans_q) begin
         // No answer in a judged window: the monitored clock is stopped (or far too slow)
         f_noedge = 1'b1;
-      end else if (judge2 && ans_prev_q) begin
+      end else if (judge2 && ans_prev_q && ans_prev2_q) begin
+        // Compared only after two answered windows before this one: a window with no answer
+        // (a stopped clock, or a late answer discarded) can leave the answer crossing busy into
+        // the next window, whose capture then comes late and whose successor's count is short
         sts_d.judged = 1'b1;
         sts_d.oor    = oor;
         if (oor && (run_inc >= run_eff)) begin
