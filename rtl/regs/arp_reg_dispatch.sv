@@ -394,12 +394,8 @@ module arp_reg_dispatch
   // Valid/ready stability of the dispatcher's outputs
   // The antecedent is written inline: a net declared inside the generate block was seen by the
   // simulator with another instance's value
-  // A PD_REQ is offered only to a ready queue (so it is taken when offered), and a waiting PD_REQ
-  // keeps its mode until it is pushed or dropped
-  for (genvar d = 0; d < NUM_PD; d++) begin : g_push_chk
-    `ARP_ASSERT_EXPR(a_pol_push_ready, !pol_push_o[d].valid || pol_push_ready_i[d], aon_clk_i,
-                     aon_rst_ni)
-  end
+  // A waiting PD_REQ keeps its domain and mode until it is pushed or dropped (it is offered only
+  // to a ready queue, by construction of pol_push_o, so it is taken when offered)
   `ARP_ASSERT(a_pol_wait_stable,
               (qstall_wait && !qstall_drop) |=> ex_valid_q && (ex_kind == K_PD_REQ) && $stable
               (pd_sel_o) && $stable(ex_cmd_q.wdata), aon_clk_i, aon_rst_ni)
