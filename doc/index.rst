@@ -26,6 +26,8 @@ port.
    units_after_2_0
    units_stats
    units_trace
+   units_qbound
+   units_clkmon
    common
    registers
    integration
