@@ -144,6 +144,6 @@ foreach p [all_outputs] {
 # Endpoints left unconstrained on purpose, each with its reason (read by the layout reports: an
 # unconstrained endpoint not matched here fails make pnr). Patterns match full names.
 set arp_unconstrained {
-  {clk_o} {clock generator: the gated output clock itself leaves here, timed by the receiver's clock tree}
-  {clk_free_o} {clock generator: the divider output clock itself leaves here, the reset controller's target clock}
+  {clk_o} {clock generator: the gated output clock leaves here, timed by its receiver's clock tree}
+  {clk_free_o} {clock generator: the divider output clock leaves here, the reset targets' clock}
 }

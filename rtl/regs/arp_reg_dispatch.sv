@@ -444,10 +444,12 @@ module arp_reg_dispatch
       chk_pdreq_cyc_q <= chk_pdreq_cyc_q + 1'b1;
     end
   end
-  `ARP_ASSERT_EXPR(
-      a_qstall_bound,
-      !(ex_valid_q && (ex_kind == K_PD_REQ)) || (chk_pdreq_cyc_q <= (QSTALL_W + 1)'(qstall_limit_i)),
-      aon_clk_i, aon_rst_ni)
+  logic chk_within_bound;  // the PD_REQ in the stage has waited at most the limit
+
+  assign chk_within_bound = chk_pdreq_cyc_q <= (QSTALL_W + 1)'(qstall_limit_i);
+
+  `ARP_ASSERT_EXPR(a_qstall_bound, !(ex_valid_q && (ex_kind == K_PD_REQ)) || chk_within_bound,
+                   aon_clk_i, aon_rst_ni)
 `endif
   `ARP_ASSERT_KNOWN(a_cmd_ready_known, cmd_ready_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_o, aon_clk_i, aon_rst_ni)
