@@ -169,6 +169,9 @@ PLL lock, regulator and sensor ack     pin -> aon          arp_sync2 (in arp_pll
                                                            arp_thermal's sampler)
 ring-oscillator monitor acknowledge    pin -> aon          arp_sync2 (in arp_avs)
 busy inputs                            pin -> aon          arp_sync2 (in arp_dvfs_gov)
+droop inputs                           pin -> aon          arp_sync2 (in arp_droop)
+droop input, throttle enable and hold  pin, aon -> mux     arp_sync2 (in arp_clk_gen, one flop
+                                       output clk          pair per level)
 =====================================  ==================  ==================================
 
 Multi-bit values cross only under a handshake that holds them stable (``arp_hs_cdc`` and the

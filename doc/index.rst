@@ -24,6 +24,7 @@ port.
    units_sys_state
    units_dbg
    units_after_2_0
+   units_droop
    common
    registers
    integration

@@ -74,6 +74,8 @@ rosc_cnt_i             in   NUM_DVFS x NUM_ROSC x    async         -       monit
                             16                                             the acknowledge is high
 busy_i                 in   NUM_DVFS x NUM_BUSY      async         -       utilization (busy) level per
                                                                            core of a DVFS domain
+droop_i                in   NUM_DVFS                 async         -       supply-droop detector of a
+                                                                           DVFS domain, active high
 sys_sleep_req_i        in   1                        async         -       system sleep request (release
                                                                            after the next), four-phase
 sys_sleep_ack_o        out  1                        aon           0       system sleep acknowledge

@@ -374,6 +374,8 @@ gate enable (``gate_open``)     divider output -> aon     ``arp_sync2``
 ``frc_q`` (divider hold)        aon -> mux output         ``arp_rst_sync`` (asynchronous reset
                                                           ``aon_rst_ni`` AND NOT ``frc_q``)
 ``pre_q`` (power-on marker)     aon -> mux output         ``arp_sync2`` (in ``arp_clk_div``)
+``droop_i``, throttle enable    pin, aon -> mux output    ``arp_sync2`` (one flop pair per level;
+and hold                                                  :doc:`units_droop`)
 ``aon_rst_ni``                  aon -> mux output,        ``arp_rst_sync`` (three: power-on and
                                 divider output            hold on the mux output, one on the
                                                           divider output)

@@ -13,6 +13,7 @@ rtl/common/arp_sub_rsp.sv
 rtl/pll/arp_pll_fsm.sv
 rtl/pll/arp_pll_mgr.sv
 rtl/pll/arp_pll_regs.sv
+rtl/dvfs/arp_droop.sv
 rtl/dvfs/arp_dvfs.sv
 rtl/dvfs/arp_dvfs_regs.sv
 rtl/dvfs/arp_avs.sv

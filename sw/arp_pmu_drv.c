@@ -390,6 +390,23 @@ int arp_pmu_dvfs_clear_fault(arp_pmu_t *pmu, unsigned k) {
   return wr(pmu, ARP_DVFS_ADDR(k, ARP_DVFS_CMD), 1u);
 }
 
+int arp_pmu_droop_config(arp_pmu_t *pmu, unsigned k, unsigned en, uint32_t hold_cycles) {
+  uint32_t v;
+
+  if (!pmu_ok(pmu) || (k >= pmu->num_dvfs) || (hold_cycles > 0xFFFFu)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  v = (hold_cycles << ARP_DVFS_DROOP_HOLD_SHIFT) | ((en != 0u) ? ARP_DVFS_DROOP_EN : 0u);
+  return wr(pmu, ARP_DVFS_ADDR(k, ARP_DVFS_DROOP), v);
+}
+
+int arp_pmu_droop_count(arp_pmu_t *pmu, unsigned k, uint32_t *count) {
+  if (!pmu_ok(pmu) || (k >= pmu->num_dvfs) || (count == 0)) {
+    return ARP_PMU_ERR_ARG;
+  }
+  return rd(pmu, ARP_DVFS_ADDR(k, ARP_DVFS_DROOP_CNT), count);
+}
+
 int arp_pmu_thermal_enable(arp_pmu_t *pmu, uint32_t sensor_mask, unsigned k) {
   uint32_t valid_mask;
 

@@ -144,6 +144,13 @@ int arp_pmu_dvfs_request(arp_pmu_t *pmu, unsigned k, unsigned opp, uint32_t max_
 /* Clears the FAULT of DVFS domain k. */
 int arp_pmu_dvfs_clear_fault(arp_pmu_t *pmu, unsigned k);
 
+/* Droop throttle of DVFS domain k: enables it (en nonzero) with a hold of hold_cycles aon_clk
+ * cycles after the detector's input falls (0 to 65535), or disables it. */
+int arp_pmu_droop_config(arp_pmu_t *pmu, unsigned k, unsigned en, uint32_t hold_cycles);
+
+/* Reads the count of throttles started in DVFS domain k into *count. */
+int arp_pmu_droop_count(arp_pmu_t *pmu, unsigned k, uint32_t *count);
+
 /* Enables the sensors of mask with 2^k-sample averaging (k 0 to 7). */
 int arp_pmu_thermal_enable(arp_pmu_t *pmu, uint32_t sensor_mask, unsigned k);
 

@@ -349,8 +349,10 @@
 #define ARP_DVFS_REQ      0x00u /* CMD: [3:0] requested point; NUM_OPP or above refused */
 #define ARP_DVFS_TIMING   0x04u /* RW */
 #define ARP_DVFS_STATUS   0x08u /* RO */
-#define ARP_DVFS_EVT      0x0Cu /* W1C: [0] done, [1] fault */
+#define ARP_DVFS_EVT      0x0Cu /* W1C: [0] done, [1] fault, [2] throttle started */
 #define ARP_DVFS_CMD      0x10u /* CMD: [0] 1 clears FAULT */
+#define ARP_DVFS_DROOP    0x14u /* RW: [0] droop throttle enable, [31:16] hold cycles */
+#define ARP_DVFS_DROOP_CNT 0x18u /* RO: throttles started, saturating */
 #define ARP_DVFS_OPP0     0x40u /* RW: point i at 0x40 + 4 i */
 
 #define ARP_DVFS_ADDR(k, off) \
@@ -378,9 +380,16 @@
 #define ARP_DVFS_ST_STEP_SHIFT 20u /* [22:20] step in progress */
 #define ARP_DVFS_ST_STEP_MASK  0x00700000u
 #define ARP_DVFS_ST_AVS        (1u << 23) /* the step in flight is an AVS step */
+#define ARP_DVFS_ST_THROTTLE   (1u << 24) /* the droop throttle's hold is high */
 
-#define ARP_DVFS_EVT_DONE  (1u << 0)
-#define ARP_DVFS_EVT_FAULT (1u << 1)
+#define ARP_DVFS_EVT_DONE     (1u << 0)
+#define ARP_DVFS_EVT_FAULT    (1u << 1)
+#define ARP_DVFS_EVT_THROTTLE (1u << 2)
+
+#define ARP_DVFS_DROOP_RESET      0x00400000u
+#define ARP_DVFS_DROOP_EN         (1u << 0)
+#define ARP_DVFS_DROOP_HOLD_SHIFT 16u /* [31:16] aon_clk cycles after the input falls */
+#define ARP_DVFS_DROOP_HOLD_MASK  0xFFFF0000u
 
 #define ARP_OPP_VCODE_SHIFT 0u  /* [7:0] voltage code */
 #define ARP_OPP_VCODE_MASK  0x000000FFu

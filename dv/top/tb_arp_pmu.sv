@@ -190,6 +190,7 @@ module tb_arp_pmu;
       .rosc_ack_i    (avs_if.rosc_ack),
       .rosc_cnt_i    (avs_if.rosc_cnt),
       .busy_i        (avs_if.busy),
+      .droop_i       ('0),
 
       // System sleep handshake: the test bench's requester (arp_pmu_driver::sleep_req)
       .sys_sleep_req_i(pmu_if.sys_sleep_req),

@@ -8,7 +8,9 @@
 //            hold_ni (asserted only while clk_i is stopped) resets the phase state to ratio 16 at
 //            the start of a low phase; power-on reset (rst_ni) starts in bypass (ratio 1) three
 //            edges after its release, unless forced_i (a forced release happened before clk_i
-//            ever ran) says the divider must start from the hold state instead.
+//            ever ran) says the divider must start from the hold state instead. thr_i (droop
+//            throttle) doubles the ratio last taken (at most 16), applied at period boundaries
+//            as any ratio change.
 // Latency  : a pending ratio applies at the next period boundary: at most N old source cycles
 //            after cfg_valid_i (N + 1 when going to ratio 1, decided one cycle early); after a
 //            hold, 8 source cycles after its release at the earliest.
@@ -26,6 +28,8 @@ module arp_clk_div
     // A forced source release has happened since power-on reset (aon_clk level, synchronized
     // here; read only at the end of the power-on settling, see below)
     input  logic             forced_i,
+    // Droop throttle (level on clk_i: built from synchronizer flops of clk_i)
+    input  logic             thr_i,
     // New ratio minus one (valid/ready, from the configuration crossing)
     input  logic             cfg_valid_i,
     output logic             cfg_ready_o,
@@ -103,16 +107,36 @@ module arp_clk_div
   assign byp     = byp_q && settled && run_q;
 
   // ----------------------------------------------------------------------------------------------
-  // New ratio decode (cfg_div_m1_i is a register held stable while cfg_valid_i is high)
+  // Ratio wanted (cfg_div_m1_i is a register held stable while cfg_valid_i is high): the offered
+  // ratio N, else the last one taken; throttled, its doubled form T(N) = min(2N, 16), whose
+  // phases are min(N, 8) cycles each. A throttle change is applied as a ratio change (pend_thr),
+  // only with the last ratio known (base_vld_q: not after a hold until a ratio is taken again)
+  // and after the power-on settling.
   // ----------------------------------------------------------------------------------------------
-  logic            new_byp;  // new ratio is 1
-  logic [PH_W-1:0] new_hm1;  // floor(N/2) - 1
-  logic [PH_W-1:0] new_lm1;  // ceil(N/2) - 1
+  logic [DIV_W-1:0] base_m1_q;  // power-on group: ratio minus one last taken
+  logic             base_vld_q;  // power-on group: base_m1_q is the ratio the aon side sent
+  logic [DIV_W-1:0] req_m1;  // ratio minus one wanted, before the throttle
+  logic             new_byp;  // ratio wanted is 1
+  logic [ PH_W-1:0] new_hm1;  // high phase length minus one of the ratio wanted
+  logic [ PH_W-1:0] new_lm1;  // low phase length minus one of the ratio wanted
+  logic             differs;  // the ratio wanted is not the one in use
+  logic             pend_thr;  // a throttle change to apply
+  logic             pend;  // a ratio to apply: offered, or a throttle change
 
   always_comb begin
-    new_byp = (cfg_div_m1_i == '0);
-    new_lm1 = cfg_div_m1_i[DIV_W-1:1];
-    new_hm1 = cfg_div_m1_i[0] ? cfg_div_m1_i[DIV_W-1:1] : (cfg_div_m1_i[DIV_W-1:1] - PH_W'(1));
+    req_m1 = cfg_valid_i ? cfg_div_m1_i : base_m1_q;
+    if (thr_i) begin
+      new_byp = 1'b0;
+      new_hm1 = req_m1[DIV_W-1] ? '1 : req_m1[PH_W-1:0];
+      new_lm1 = new_hm1;
+    end else begin
+      new_byp = (req_m1 == '0);
+      new_lm1 = req_m1[DIV_W-1:1];
+      new_hm1 = req_m1[0] ? req_m1[DIV_W-1:1] : (req_m1[DIV_W-1:1] - PH_W'(1));
+    end
+    differs  = byp ? !new_byp : (new_byp || (new_hm1 != hm1_q) || (new_lm1 != lm1_q));
+    pend_thr = base_vld_q && settled && differs;
+    pend     = cfg_valid_i || pend_thr;
   end
 
   // ----------------------------------------------------------------------------------------------
@@ -128,10 +152,10 @@ module arp_clk_div
   always_comb begin
     boundary       = !byp && !div_q && tc_q;
     enter_last_low = !byp && ((div_q && tc_q && lm1_zero_q) || (!div_q && !tc_q && one_q));
-    apply_div      = cfg_valid_i && !new_byp && (byp || boundary);
-    apply_byp      = cfg_valid_i && new_byp && (byp || enter_last_low);
+    apply_div      = pend && !new_byp && (byp || boundary);
+    apply_byp      = pend && new_byp && (byp || enter_last_low);
     load_ratio     = apply_div;
-    cfg_ready_o    = apply_div || apply_byp;
+    cfg_ready_o    = cfg_valid_i && (apply_div || apply_byp);
   end
 
   // ----------------------------------------------------------------------------------------------
@@ -175,6 +199,21 @@ module arp_clk_div
       byp_q <= byp_d;
       set_q <= {set_q[SETTLE-2:0], 1'b1};
       tgl_q <= tgl_q ^ cfg_ready_o;
+    end
+  end
+
+  // Last ratio taken (power-on: ratio 1, the bypass) and whether it is the ratio in use: not
+  // after a power-on start from the hold state or a hold (the first edge after a hold's release
+  // still has run_q low), until the aon side sends the ratio again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_m1_q  <= '0;
+      base_vld_q <= 1'b1;
+    end else begin
+      if (cfg_ready_o) base_m1_q <= cfg_div_m1_i;
+      if (decide && forced_sync) base_vld_q <= 1'b0;
+      else if (settled && !run_q) base_vld_q <= 1'b0;
+      else if (cfg_ready_o) base_vld_q <= 1'b1;
     end
   end
 
@@ -244,6 +283,9 @@ module arp_clk_div
   `ARP_ASSERT(a_cnt_range, byp || (cnt_q <= (div_q ? hm1_q : lm1_q)), clk_i, hold_ni)
   // No ratio is taken in the hold state.
   `ARP_ASSERT(a_no_apply_held, !run_q |-> !cfg_ready_o || byp, clk_i, rst_ni)
+  // Throttled, the phases in use are equal (min(N, 8) each) from the period after the change.
+  `ARP_ASSERT(a_thr_equal_phases, thr_i && !byp && !pend && run_q |-> hm1_q == lm1_q, clk_i,
+              hold_ni)
   // No ratio is taken and no bypass pulse passes while the power-on group settles.
   `ARP_ASSERT(a_settle_quiet, !settled |-> !cfg_ready_o && !byp && !div_q, clk_i, rst_ni)
   `ARP_ASSERT_KNOWN(a_div_known, {byp, div_q, cnt_q}, clk_i, rst_ni)

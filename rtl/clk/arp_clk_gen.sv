@@ -16,6 +16,8 @@
 //            is sent again. Forced during a ratio increase: the new source is selected first
 //            (one timeout). Forced with no enable on (the new source stopped): the switch is
 //            given up, cfg_ready returns with the select kept, the next configuration is taken.
+//            Droop throttle: droop_i and the aon enable and hold, synchronized on the mux output,
+//            make the divider run at twice its ratio (at most 16), changed at period boundaries.
 module arp_clk_gen
   import arp_pkg::*;
 #(
@@ -33,6 +35,11 @@ module arp_clk_gen
     output arp_clkgen_sts_t               sts_o,
     // QACCEPTn of the clock's device (asynchronous)
     input  logic                          qacceptn_i,
+    // Droop throttle of the clock's DVFS domain: the detector's input (asynchronous) and the aon
+    // throttle unit's enable and hold (aon_clk levels); all low for a clock of no DVFS domain
+    input  logic                          droop_i,
+    input  logic                          thr_en_i,
+    input  logic                          thr_hold_i,
     // Gated output clock and the divider output before the gate
     output logic                          clk_o,
     output logic                          clk_free_o
@@ -399,11 +406,32 @@ module arp_clk_gen
       .dst_data_o (dcfg_div_m1)
   );
 
+  // Droop throttle on the mux output clock: the input's own synchronizer is the fast path, the
+  // hold keeps the throttle after the input falls; both count only while enabled. Each level is
+  // independent, so each has its own synchronizer flops.
+  logic droop_sync;
+  logic thr_en_sync;
+  logic thr_hold_sync;
+  logic throttle;
+
+  arp_sync2 #(
+      .WIDTH    (3),
+      .RESET_VAL('0)
+  ) u_thr_sync (
+      .clk_i (mux_clk),
+      .rst_ni(mux_rst_n),
+      .d_i   ({droop_i, thr_en_i, thr_hold_i}),
+      .q_o   ({droop_sync, thr_en_sync, thr_hold_sync})
+  );
+
+  assign throttle = thr_en_sync && (droop_sync || thr_hold_sync);
+
   arp_clk_div u_div (
       .clk_i        (mux_clk),
       .rst_ni       (mux_rst_n),
       .hold_ni      (hold_n),
       .forced_i     (pre_q),
+      .thr_i        (throttle),
       .cfg_valid_i  (dcfg_valid),
       .cfg_ready_o  (dcfg_ready),
       .cfg_div_m1_i (dcfg_div_m1),

@@ -52,7 +52,9 @@ module arp_dvfs
     // Regulator pins (vreg_ack_i asynchronous)
     output logic                             vreg_req_o,
     output logic             [  VCODE_W-1:0] vreg_code_o,
-    input  logic                             vreg_ack_i
+    input  logic                             vreg_ack_i,
+    // Droop throttle of the domain's clocks (level, shown in the status only)
+    input  logic                             throttle_i
 );
 
   `include "arp_assert.svh"
@@ -492,6 +494,7 @@ module arp_dvfs
 
   assign evt_o = evt_q;
   assign emg_done_o = emg_done_q;
+  assign sts_o.throttle = throttle_i;
   assign sts_o.avs = avs_q;
   assign sts_o.state = st_q;
   assign sts_o.emergency = emerg_i;

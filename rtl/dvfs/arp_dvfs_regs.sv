@@ -1,5 +1,5 @@
 // DVFS range register file: per DVFS domain DVFS_REQ, DVFS_TIMING, DVFS_STATUS, DVFS_EVT,
-// DVFS_CMD and the operating-point table OPP_0 .. OPP_{NUM_OPP-1}.
+// DVFS_CMD, DVFS_DROOP, DVFS_DROOP_CNT and the operating-point table OPP_0 .. OPP_{NUM_OPP-1}.
 // Function : holds the timing and the table of each domain (OPP_i reset: voltage code 0x40 + 8 i,
 //            PLL setting 0, ratio minus one NUM_OPP - 1 - i), turns DVFS_REQ writes into index
 //            requests and DVFS_CMD bit 0 into fault clears, collects the controllers' events in
@@ -22,19 +22,23 @@ module arp_dvfs_regs
 ) (
     // Always-on clock and reset
     input  logic                                         aon_clk_i,
-    input  logic                                         aon_rst_ni,   // also for assertions
+    input  logic                                         aon_rst_ni,     // also for assertions
     // Register block: accesses of the DVFS range, read data and interrupt events
     input  arp_sub_req_t                                 sub_req_i,
     output arp_sub_rsp_t                                 sub_rsp_o,
     // DVFS controllers, one per domain
     output arp_opp_t         [NUM_DVFS-1:0][NUM_OPP-1:0] opp_o,
-    output logic             [NUM_DVFS-1:0]              opp_wr_o,     // an OPP_i took a write
+    output logic             [NUM_DVFS-1:0]              opp_wr_o,       // an OPP_i took a write
     output arp_dvfs_timing_t [NUM_DVFS-1:0]              timing_o,
     output logic             [NUM_DVFS-1:0]              req_valid_o,
     output logic             [NUM_DVFS-1:0][  OPP_W-1:0] req_opp_o,
     output logic             [NUM_DVFS-1:0]              fault_clr_o,
     input  arp_dvfs_sts_t    [NUM_DVFS-1:0]              sts_i,
-    input  arp_dvfs_evt_t    [NUM_DVFS-1:0]              evt_i
+    input  arp_dvfs_evt_t    [NUM_DVFS-1:0]              evt_i,
+    // Droop throttle units: configuration, start pulses and counts
+    output arp_droop_cfg_t   [NUM_DVFS-1:0]              droop_cfg_o,
+    input  logic             [NUM_DVFS-1:0]              droop_start_i,
+    input  logic             [NUM_DVFS-1:0][       31:0] droop_cnt_i
 );
 
   `include "arp_assert.svh"
@@ -50,7 +54,8 @@ module arp_dvfs_regs
   localparam int unsigned OPP_BITS = $bits(arp_opp_t);  // implemented bits of OPP_i
   localparam int unsigned EVT_DONE = 0;  // DVFS_EVT bits
   localparam int unsigned EVT_FAULT = 1;
-  localparam int unsigned EVT_W = 2;  // implemented bits of DVFS_EVT
+  localparam int unsigned EVT_THROTTLE = 2;
+  localparam int unsigned EVT_W = 3;  // implemented bits of DVFS_EVT
   localparam logic [VCODE_W-1:0] VCODE_RST_BASE = 8'h40;  // OPP_i reset voltage code base
   localparam int unsigned VCODE_RST_STEP = 8;  // ... and step per point
 
@@ -86,13 +91,14 @@ module arp_dvfs_regs
   // ----------------------------------------------------------------------------------------------
   // Per-domain registers
   // ----------------------------------------------------------------------------------------------
-  logic     [NUM_DVFS-1:0][ DATA_W-1:0] timing_q;
-  logic     [NUM_DVFS-1:0][  EVT_W-1:0] evt_q;
-  logic     [NUM_DVFS-1:0]              req_v_q;
-  logic     [NUM_DVFS-1:0][  OPP_W-1:0] req_opp_q;
-  logic     [NUM_DVFS-1:0]              clr_q;
-  logic     [NUM_DVFS-1:0]              opp_wr_q;
-  arp_opp_t [NUM_DVFS-1:0][NUM_OPP-1:0] opp_q;
+  logic           [NUM_DVFS-1:0][ DATA_W-1:0] timing_q;
+  arp_droop_cfg_t [NUM_DVFS-1:0]              droop_q;
+  logic           [NUM_DVFS-1:0][  EVT_W-1:0] evt_q;
+  logic           [NUM_DVFS-1:0]              req_v_q;
+  logic           [NUM_DVFS-1:0][  OPP_W-1:0] req_opp_q;
+  logic           [NUM_DVFS-1:0]              clr_q;
+  logic           [NUM_DVFS-1:0]              opp_wr_q;
+  arp_opp_t       [NUM_DVFS-1:0][NUM_OPP-1:0] opp_q;
 
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_dom
     logic              wr_dom;
@@ -105,6 +111,25 @@ module arp_dvfs_regs
         timing_q[k] <= DVFS_TIMING_RST;
       end else if (wr_dom && (off == DVFS_TIMING)) begin
         timing_q[k] <= arp_wmerge(timing_q[k], sub_req_i.wdata, sub_req_i.strb);
+      end
+    end
+
+    // DVFS_DROOP: storage for the implemented bits only
+    logic [DATA_W-1:0] droop_word;
+    logic [DATA_W-1:0] droop_next;
+
+    assign droop_word = {droop_q[k].hold, 15'd0, droop_q[k].en};
+    assign droop_next = arp_wmerge(droop_word, sub_req_i.wdata, sub_req_i.strb);
+
+    // The unimplemented bits of the merged word (they read zero)
+    logic unused_droop_next;
+    assign unused_droop_next = ^droop_next[15:1];
+
+    always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+      if (!aon_rst_ni) begin
+        droop_q[k] <= arp_droop_cfg_t'({DVFS_DROOP_RST[31:16], DVFS_DROOP_RST[0]});
+      end else if (wr_dom && (off == DVFS_DROOP)) begin
+        droop_q[k] <= arp_droop_cfg_t'({droop_next[31:16], droop_next[0]});
       end
     end
 
@@ -129,9 +154,10 @@ module arp_dvfs_regs
     end
 
     always_comb begin
-      evt_set            = '0;
-      evt_set[EVT_DONE]  = evt_i[k].done;
-      evt_set[EVT_FAULT] = evt_i[k].fault;
+      evt_set               = '0;
+      evt_set[EVT_DONE]     = evt_i[k].done;
+      evt_set[EVT_FAULT]    = evt_i[k].fault;
+      evt_set[EVT_THROTTLE] = droop_start_i[k];
     end
     always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
       if (!aon_rst_ni) begin
@@ -159,6 +185,7 @@ module arp_dvfs_regs
     end
 
     assign timing_o[k]    = arp_dvfs_timing_t'(timing_q[k]);
+    assign droop_cfg_o[k] = droop_q[k];
     assign req_valid_o[k] = req_v_q[k];
     assign req_opp_o[k]   = req_opp_q[k];
     assign fault_clr_o[k] = clr_q[k];
@@ -171,7 +198,7 @@ module arp_dvfs_regs
   logic [NUM_DVFS-1:0] evt_any;
 
   always_comb begin
-    for (int unsigned k = 0; k < NUM_DVFS; k++) evt_any[k] = |evt_i[k];
+    for (int unsigned k = 0; k < NUM_DVFS; k++) evt_any[k] = (|evt_i[k]) || droop_start_i[k];
   end
 
   // ----------------------------------------------------------------------------------------------
@@ -188,10 +215,12 @@ module arp_dvfs_regs
         end
       end else begin
         unique case (off)
-          DVFS_TIMING: dom_rd[k] = timing_q[k];
-          DVFS_STATUS: dom_rd[k] = DATA_W'(sts_i[k]);
-          DVFS_EVT:    dom_rd[k] = DATA_W'(evt_q[k]);
-          default:     dom_rd[k] = '0;
+          DVFS_TIMING:    dom_rd[k] = timing_q[k];
+          DVFS_DROOP:     dom_rd[k] = {droop_q[k].hold, 15'd0, droop_q[k].en};
+          DVFS_STATUS:    dom_rd[k] = DATA_W'(sts_i[k]);
+          DVFS_DROOP_CNT: dom_rd[k] = droop_cnt_i[k];
+          DVFS_EVT:       dom_rd[k] = DATA_W'(evt_q[k]);
+          default:        dom_rd[k] = '0;
         endcase
       end
     end
@@ -220,8 +249,8 @@ module arp_dvfs_regs
   logic rd_mapped;  // a readable register of this range
 
   assign wr_mapped = sel_dom && (sel_opp || (off == DVFS_REQ) || (off == DVFS_TIMING) ||
-                                 (off == DVFS_EVT) || (off == DVFS_CMD));
-  assign rd_mapped = wr_mapped || (sel_dom && (off == DVFS_STATUS));
+                                 (off == DVFS_EVT) || (off == DVFS_CMD) || (off == DVFS_DROOP));
+  assign rd_mapped = wr_mapped || (sel_dom && ((off == DVFS_STATUS) || (off == DVFS_DROOP_CNT)));
 
   `ARP_ASSERT_EXPR(a_no_wr_rd, !(sub_req_i.wr && sub_req_i.rd), aon_clk_i, aon_rst_ni)
   // Only RW, W1C and CMD registers are written (the class is checked in apb_clk).

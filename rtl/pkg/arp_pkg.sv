@@ -504,6 +504,7 @@ package arp_pkg;
   } arp_dvfs_st_e;
 
   typedef struct packed {
+    logic             throttle;   // the droop throttle's hold is high (DVFS_STATUS [24])
     logic             avs;        // the step in flight is an AVS step (code of the point in use)
     arp_dvfs_st_e     state;
     logic             emergency;  // forced to the lowest point by the thermal manager
@@ -520,6 +521,14 @@ package arp_pkg;
     logic fault;  // regulator timeout
     logic done;   // reached the effective target (voltage and frequency)
   } arp_dvfs_evt_t;
+
+  // Droop throttle (one unit per DVFS domain)
+  localparam int unsigned DROOP_HOLD_W = 16;  // hold after the input falls, aon_clk cycles
+
+  typedef struct packed {
+    logic [DROOP_HOLD_W-1:0] hold;  // DVFS_DROOP [31:16]
+    logic                    en;    // DVFS_DROOP [0]
+  } arp_droop_cfg_t;
 
   // ----------------------------------------------------------------------------------------------
   // Adaptive voltage scaling (one unit per DVFS domain)

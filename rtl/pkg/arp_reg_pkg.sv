@@ -265,10 +265,13 @@ package arp_reg_pkg;
   localparam logic [7:0] DVFS_REQ = 8'h00;  // CMD [3:0] requested OPP; >= NUM_OPP: PSLVERR
   localparam logic [7:0] DVFS_TIMING = 8'h04;  // RW  arp_dvfs_timing_t
   localparam logic [7:0] DVFS_STATUS = 8'h08;  // RO  arp_dvfs_sts_t
-  localparam logic [7:0] DVFS_EVT = 8'h0C;  // W1C [0] done, [1] fault
+  localparam logic [7:0] DVFS_EVT = 8'h0C;  // W1C [0] done, [1] fault, [2] throttle started
   localparam logic [7:0] DVFS_CMD = 8'h10;  // CMD [0] 1: clear FAULT
+  localparam logic [7:0] DVFS_DROOP = 8'h14;  // RW  [0] throttle enable, [31:16] hold cycles
+  localparam logic [7:0] DVFS_DROOP_CNT = 8'h18;  // RO  throttles started, saturating
   localparam logic [7:0] DVFS_OPP0 = 8'h40;  // RW  OPP_i at 0x40 + 4 i (i < 16): arp_opp_t
   localparam logic [31:0] DVFS_TIMING_RST = 32'h0100_0010;  // timeout 256, settle 16
+  localparam logic [31:0] DVFS_DROOP_RST = 32'h0040_0000;  // disabled, hold 64 cycles
 
   // Thermal range. Globals, then sensor s at TS_S_BASE + s * TS_S_STRIDE.
   localparam logic [SUB_ADDR_W-1:0] TH_CTRL = 10'h000;  // RW  [7:0] enable, [10:8] average k
@@ -638,7 +641,9 @@ package arp_reg_pkg;
     unique case (off)
       DVFS_REQ, DVFS_CMD: return RC_CMD;
       DVFS_TIMING:        return RC_RW;
+      DVFS_DROOP:         return RC_RW;
       DVFS_STATUS:        return RC_RO;
+      DVFS_DROOP_CNT:     return RC_RO;
       DVFS_EVT:           return RC_W1C;
       default:            return RC_UNMAPPED;
     endcase

@@ -130,6 +130,9 @@ module arp_pmu_phone
     // Busy levels of the cores of each DVFS domain (asynchronous)
     input logic [NUM_DVFS-1:0][NUM_BUSY-1:0] busy_i,
 
+    // Supply-droop detectors, one per DVFS domain (asynchronous, active high)
+    input logic [NUM_DVFS-1:0] droop_i,
+
     // System sleep handshake with the system control processor (request asynchronous)
     input  logic sys_sleep_req_i,
     output logic sys_sleep_ack_o,
@@ -257,6 +260,7 @@ module arp_pmu_phone
       .rosc_ack_i    (rosc_ack_i),
       .rosc_cnt_i    (rosc_cnt_i),
       .busy_i        (busy_i),
+      .droop_i       (droop_i),
 
       // System sleep handshake
       .sys_sleep_req_i(sys_sleep_req_i),

@@ -135,6 +135,9 @@ module arp_pmu_top
     // Busy levels of the cores of each DVFS domain (asynchronous)
     input logic [NUM_DVFS-1:0][NUM_BUSY-1:0] busy_i,
 
+    // Supply-droop detectors, one per DVFS domain (asynchronous, active high)
+    input logic [NUM_DVFS-1:0] droop_i,
+
     // Thermal sensors (acknowledge asynchronous, data stable while acknowledge high)
     output logic [NUM_SENSOR-1:0]             ts_req_o,
     input  logic [NUM_SENSOR-1:0]             ts_ack_i,
@@ -414,6 +417,12 @@ module arp_pmu_top
   arp_dvfs_sts_t [NUM_DVFS-1:0] dvfs_sts;
   logic [NUM_DVFS-1:0][OPP_W-1:0] dvfs_req_cur;  // requested index
   arp_dvfs_evt_t [NUM_DVFS-1:0] dvfs_evt;
+  // Droop throttle units: configuration, enable and hold to the generators, starts and counts
+  arp_droop_cfg_t [NUM_DVFS-1:0] droop_cfg;
+  logic [NUM_DVFS-1:0] droop_en;
+  logic [NUM_DVFS-1:0] droop_hold;
+  logic [NUM_DVFS-1:0] droop_start;
+  logic [NUM_DVFS-1:0][31:0] droop_cnt;
   arp_pll_cfg_req_t [NUM_DVFS-1:0] dvfs_pll_req;
   logic [NUM_DVFS-1:0] dvfs_emg_done;
   logic [NUM_DVFS-1:0] dvfs_opp_wr;
@@ -822,6 +831,22 @@ module arp_pmu_top
   );
 
   for (genvar c = 0; c < NUM_CLK; c++) begin : g_clk
+    // The droop throttle of the clock's DVFS domain (none for a clock of no DVFS domain)
+    localparam int unsigned DVFS_OF_C = 32'(CLK_DVFS[c]);
+    logic c_droop;
+    logic c_thr_en;
+    logic c_thr_hold;
+
+    if (DVFS_OF_C < NUM_DVFS) begin : g_thr
+      assign c_droop    = droop_i[DVFS_OF_C];
+      assign c_thr_en   = droop_en[DVFS_OF_C];
+      assign c_thr_hold = droop_hold[DVFS_OF_C];
+    end else begin : g_no_thr
+      assign c_droop    = 1'b0;
+      assign c_thr_en   = 1'b0;
+      assign c_thr_hold = 1'b0;
+    end
+
     arp_clk_gen #(
         .NUM_SRC(NUM_SRC)
     ) u_clk_gen (
@@ -832,6 +857,9 @@ module arp_pmu_top
         .ctl_i        (gen_ctl[c]),
         .sts_o        (gen_sts[c]),
         .qacceptn_i   (clk_qacceptn_i[c]),
+        .droop_i      (c_droop),
+        .thr_en_i     (c_thr_en),
+        .thr_hold_i   (c_thr_hold),
         .clk_o        (gclk_o[c]),
         .clk_free_o   (clk_free[c])
     );
@@ -920,18 +948,21 @@ module arp_pmu_top
       .NUM_DVFS(NUM_DVFS),
       .NUM_OPP (NUM_OPP)
   ) u_dvfs_regs (
-      .aon_clk_i  (aon_clk_i),
-      .aon_rst_ni (aon_rst_n),
-      .sub_req_i  (sub_req[RANGE_DVFS]),
-      .sub_rsp_o  (sub_rsp[RANGE_DVFS]),
-      .opp_o      (dvfs_opp),
-      .opp_wr_o   (dvfs_opp_wr),
-      .timing_o   (dvfs_timing),
-      .req_valid_o(dvfs_req_valid),
-      .req_opp_o  (dvfs_req_opp),
-      .fault_clr_o(dvfs_fault_clr),
-      .sts_i      (dvfs_sts),
-      .evt_i      (dvfs_evt)
+      .aon_clk_i    (aon_clk_i),
+      .aon_rst_ni   (aon_rst_n),
+      .sub_req_i    (sub_req[RANGE_DVFS]),
+      .sub_rsp_o    (sub_rsp[RANGE_DVFS]),
+      .opp_o        (dvfs_opp),
+      .opp_wr_o     (dvfs_opp_wr),
+      .timing_o     (dvfs_timing),
+      .req_valid_o  (dvfs_req_valid),
+      .req_opp_o    (dvfs_req_opp),
+      .fault_clr_o  (dvfs_fault_clr),
+      .sts_i        (dvfs_sts),
+      .evt_i        (dvfs_evt),
+      .droop_cfg_o  (droop_cfg),
+      .droop_start_i(droop_start),
+      .droop_cnt_i  (droop_cnt)
   );
 
   for (genvar k = 0; k < NUM_DVFS; k++) begin : g_dvfs
@@ -995,7 +1026,19 @@ module arp_pmu_top
         .div_ack_i    (dvfs_div_ack[k]),
         .vreg_req_o   (vreg_req_o[k]),
         .vreg_code_o  (vreg_code_o[k]),
-        .vreg_ack_i   (vreg_ack_i[k])
+        .vreg_ack_i   (vreg_ack_i[k]),
+        .throttle_i   (droop_hold[k])
+    );
+
+    arp_droop u_droop (
+        .aon_clk_i (aon_clk_i),
+        .aon_rst_ni(aon_rst_n),
+        .droop_i   (droop_i[k]),
+        .cfg_i     (droop_cfg[k]),
+        .en_o      (droop_en[k]),
+        .hold_o    (droop_hold[k]),
+        .start_o   (droop_start[k]),
+        .count_o   (droop_cnt[k])
     );
 
     arp_avs #(

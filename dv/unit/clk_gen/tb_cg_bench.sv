@@ -26,6 +26,9 @@ module tb_cg_bench #(
       .ctl_i        (u_if.ctl),
       .sts_o        (u_if.sts),
       .qacceptn_i   (u_if.qacceptn),
+      .droop_i      (1'b0),
+      .thr_en_i     (1'b0),
+      .thr_hold_i   (1'b0),
       .clk_o        (u_if.clk_o),
       .clk_free_o   (u_if.clk_free)
   );
