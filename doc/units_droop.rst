@@ -22,10 +22,16 @@ The unit ``arp_droop`` (one per DVFS domain, aon_clk) gives each generator of it
 levels, ``thr_en`` (``DVFS_DROOP.EN``) and ``thr_hold`` (the hold, below), which the generator
 synchronizes on its mux output clock (``arp_sync2``, one flop pair per level). In the generator:
 
-   throttle = thr_en_sync AND (droop_sync OR thr_hold_sync)
+   throttle = thr_en_sync AND (droop_sync OR droop_stretched OR thr_hold_sync)
 
-so the throttle rises with the first of the two synchronized copies of the input and falls only
-when both the input and the hold have fallen.
+where ``droop_stretched`` is ``droop_sync`` held for 16 more source cycles after it falls, or
+until ``thr_hold_sync`` is seen high, whichever comes first (a 5-bit count on the mux output
+clock, cleared while ``thr_en_sync`` is low). The hold reaches the generator up to four aon_clk
+cycles and a synchronizer after the input's rise (14 source cycles at 625 MHz, the highest source
+frequency); the stretch bridges that time, so a short pulse seen by both synchronizers gives one
+throttle, from the fast path's rise to the hold's end, never a return to the ratio and a second
+slowing. The throttle rises with the first of the synchronized copies and falls only when the
+input, the stretch and the hold have all ended.
 
 Hold (aon_clk)
 --------------
@@ -48,7 +54,8 @@ up to three source cycles earlier (the fast path) and ends up to three source cy
 
 A pulse of ``droop_i`` shorter than a synchronizer's sampling may be seen by neither synchronizer
 (no throttle), by the aon one only (a throttle of the hold's length), or by a generator's only (a
-throttle of that generator alone, from its synchronized rise to its synchronized fall). In every
+throttle of that generator alone, from its synchronized rise to 16 source cycles after its
+synchronized fall). In every
 case the generator changes ratio only at an output period boundary (below): no runt pulse.
 
 Divider under the throttle

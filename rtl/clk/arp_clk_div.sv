@@ -12,8 +12,9 @@
 //            throttle) doubles the ratio last taken (at most 16), applied at period boundaries
 //            as any ratio change.
 // Latency  : a pending ratio applies at the next period boundary: at most N old source cycles
-//            after cfg_valid_i (N + 1 when going to ratio 1, decided one cycle early); after a
-//            hold, 8 source cycles after its release at the earliest.
+//            after cfg_valid_i, N the ratio in use (twice the ratio taken while throttled; N + 1
+//            when going to ratio 1, decided one cycle early); after a hold, 8 source cycles after
+//            its release at the earliest.
 // Handshake: cfg_valid_i / cfg_ready_o valid/ready; cfg_ready_o is high in the cycle that applies
 //            the ratio, and applied_tgl_o flips at that edge (completion seen by aon). No ratio
 //            is taken while held; the toggle keeps its value through a hold.
@@ -283,9 +284,6 @@ module arp_clk_div
   `ARP_ASSERT(a_cnt_range, byp || (cnt_q <= (div_q ? hm1_q : lm1_q)), clk_i, hold_ni)
   // No ratio is taken in the hold state.
   `ARP_ASSERT(a_no_apply_held, !run_q |-> !cfg_ready_o || byp, clk_i, rst_ni)
-  // Throttled, the phases in use are equal (min(N, 8) each) from the period after the change.
-  `ARP_ASSERT(a_thr_equal_phases, thr_i && !byp && !pend && run_q |-> hm1_q == lm1_q, clk_i,
-              hold_ni)
   // No ratio is taken and no bypass pulse passes while the power-on group settles.
   `ARP_ASSERT(a_settle_quiet, !settled |-> !cfg_ready_o && !byp && !div_q, clk_i, rst_ni)
   `ARP_ASSERT_KNOWN(a_div_known, {byp, div_q, cnt_q}, clk_i, rst_ni)

@@ -408,11 +408,19 @@ module arp_clk_gen
 
   // Droop throttle on the mux output clock: the input's own synchronizer is the fast path, the
   // hold keeps the throttle after the input falls; both count only while enabled. Each level is
-  // independent, so each has its own synchronizer flops.
-  logic droop_sync;
-  logic thr_en_sync;
-  logic thr_hold_sync;
-  logic throttle;
+  // independent, so each has its own synchronizer flops. The fast path is stretched by
+  // THR_STRETCH source cycles after its synchronized input falls, or until the hold is seen: the
+  // hold reaches this domain up to four aon_clk cycles plus a synchronizer later than the input
+  // (14 source cycles at 625 MHz), so a short pulse does not drop the throttle before the hold
+  // takes over; a pulse the aon side never saw ends with the stretch.
+  localparam int unsigned THR_STRETCH = 16;
+  localparam int unsigned STRETCH_W = $clog2(THR_STRETCH + 1);
+
+  logic                 droop_sync;
+  logic                 thr_en_sync;
+  logic                 thr_hold_sync;
+  logic                 throttle;
+  logic [STRETCH_W-1:0] stretch_q;  // source cycles of the fast path's stretch left
 
   arp_sync2 #(
       .WIDTH    (3),
@@ -424,7 +432,19 @@ module arp_clk_gen
       .q_o   ({droop_sync, thr_en_sync, thr_hold_sync})
   );
 
-  assign throttle = thr_en_sync && (droop_sync || thr_hold_sync);
+  always_ff @(posedge mux_clk or negedge mux_rst_n) begin
+    if (!mux_rst_n) begin
+      stretch_q <= '0;
+    end else if (!thr_en_sync || thr_hold_sync) begin
+      stretch_q <= '0;
+    end else if (droop_sync) begin
+      stretch_q <= STRETCH_W'(THR_STRETCH);
+    end else if (stretch_q != '0) begin
+      stretch_q <= stretch_q - 1'b1;
+    end
+  end
+
+  assign throttle = thr_en_sync && (droop_sync || thr_hold_sync || (stretch_q != '0));
 
   arp_clk_div u_div (
       .clk_i        (mux_clk),
