@@ -28,6 +28,7 @@ port.
    units_trace
    units_qbound
    units_clkmon
+   units_droop
    common
    registers
    integration

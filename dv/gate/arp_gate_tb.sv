@@ -234,6 +234,7 @@ module arp_gate_tb;
       .rosc_ack_i     (rosc_ack),
       .rosc_cnt_i     ({(NUM_DVFS * NUM_ROSC) {ROSC_CNT_W'(1000)}}),
       .busy_i         ('0),
+      .droop_i        ('0),
       .sys_sleep_req_i(1'b0),
       .sys_sleep_ack_o(sys_sleep_ack),
       .dbg_pwrup_req_i('0),

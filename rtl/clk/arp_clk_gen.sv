@@ -16,6 +16,8 @@
 //            is sent again. Forced during a ratio increase: the new source is selected first
 //            (one timeout). Forced with no enable on (the new source stopped): the switch is
 //            given up, cfg_ready returns with the select kept, the next configuration is taken.
+//            Droop throttle: droop_i and the aon enable and hold, synchronized on the mux output,
+//            make the divider run at twice its ratio (at most 16), changed at period boundaries.
 module arp_clk_gen
   import arp_pkg::*;
 #(
@@ -33,6 +35,11 @@ module arp_clk_gen
     output arp_clkgen_sts_t               sts_o,
     // QACCEPTn of the clock's device (asynchronous)
     input  logic                          qacceptn_i,
+    // Droop throttle of the clock's DVFS domain: the detector's input (asynchronous) and the aon
+    // throttle unit's enable and hold (aon_clk levels); all low for a clock of no DVFS domain
+    input  logic                          droop_i,
+    input  logic                          thr_en_i,
+    input  logic                          thr_hold_i,
     // Gated output clock and the divider output before the gate
     output logic                          clk_o,
     output logic                          clk_free_o
@@ -399,11 +406,52 @@ module arp_clk_gen
       .dst_data_o (dcfg_div_m1)
   );
 
+  // Droop throttle on the mux output clock: the input's own synchronizer is the fast path, the
+  // hold keeps the throttle after the input falls; both count only while enabled. Each level is
+  // independent, so each has its own synchronizer flops. The fast path is stretched by
+  // THR_STRETCH source cycles after its synchronized input falls, or until the hold is seen: the
+  // hold reaches this domain up to four aon_clk cycles plus a synchronizer later than the input
+  // (14 source cycles at 625 MHz), so a short pulse does not drop the throttle before the hold
+  // takes over; a pulse the aon side never saw ends with the stretch.
+  localparam int unsigned THR_STRETCH = 16;
+  localparam int unsigned STRETCH_W = $clog2(THR_STRETCH + 1);
+
+  logic                 droop_sync;
+  logic                 thr_en_sync;
+  logic                 thr_hold_sync;
+  logic                 throttle;
+  logic [STRETCH_W-1:0] stretch_q;  // source cycles of the fast path's stretch left
+
+  arp_sync2 #(
+      .WIDTH    (3),
+      .RESET_VAL('0)
+  ) u_thr_sync (
+      .clk_i (mux_clk),
+      .rst_ni(mux_rst_n),
+      .d_i   ({droop_i, thr_en_i, thr_hold_i}),
+      .q_o   ({droop_sync, thr_en_sync, thr_hold_sync})
+  );
+
+  always_ff @(posedge mux_clk or negedge mux_rst_n) begin
+    if (!mux_rst_n) begin
+      stretch_q <= '0;
+    end else if (!thr_en_sync || thr_hold_sync) begin
+      stretch_q <= '0;
+    end else if (droop_sync) begin
+      stretch_q <= STRETCH_W'(THR_STRETCH);
+    end else if (stretch_q != '0) begin
+      stretch_q <= stretch_q - 1'b1;
+    end
+  end
+
+  assign throttle = thr_en_sync && (droop_sync || thr_hold_sync || (stretch_q != '0));
+
   arp_clk_div u_div (
       .clk_i        (mux_clk),
       .rst_ni       (mux_rst_n),
       .hold_ni      (hold_n),
       .forced_i     (pre_q),
+      .thr_i        (throttle),
       .cfg_valid_i  (dcfg_valid),
       .cfg_ready_o  (dcfg_ready),
       .cfg_div_m1_i (dcfg_div_m1),
