@@ -25,6 +25,8 @@ port.
    units_dbg
    units_after_2_0
    units_droop
+   units_qbound
+   units_clkmon
    common
    registers
    integration
