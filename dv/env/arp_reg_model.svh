@@ -156,7 +156,12 @@ class arp_reg_model;
     K_WK_EVT,
     K_DBG_REQ,
     K_DBG_ACK,
-    K_DBG_EVT
+    K_DBG_EVT,
+    // Full-queue stall bound and droop throttle
+    K_QSTALL_LIMIT,
+    K_PD_QOVF,
+    K_DVFS_DROOP,
+    K_DVFS_DROOP_CNT
   } kind_e;
 
   // Resource of a register (specification: register section, "Security split"): public, secure
@@ -210,6 +215,10 @@ class arp_reg_model;
   bit has_sys;
   bit has_wkup;
   bit has_dbg;
+  // After release 2.0: the full-queue stall bound (QSTALL_LIMIT, PD_QOVF, source 23) and the
+  // droop throttle (DVFS_DROOP, DVFS_DROOP_CNT in each DVFS domain's block)
+  bit has_qbound;
+  bit has_droop;
   // Security state that is no read/write register value: IRQ_EN of the non-secure bank, the
   // SEC_VIOL pending bit (a secure-only source), violations predicted since reset, and whether a
   // non-secure access or attribute occurred since reset (the interrupt banks then differ from the
@@ -238,6 +247,8 @@ class arp_reg_model;
     has_sys         = 1'b1;
     has_wkup        = 1'b1;
     has_dbg         = 1'b1;
+    has_qbound      = 1'b1;
+    has_droop       = 1'b1;
     reset();
   endfunction
 
@@ -278,6 +289,8 @@ class arp_reg_model;
         REG_PD_DEVCH_TO:   if (has_devch_to) kind = K_PD_DEVCH_TO;
         REG_PD_FCLR_DONE:  if (has_fclr) kind = K_PD_FCLR_DONE;
         REG_PD_FCLR_FAIL:  if (has_fclr) kind = K_PD_FCLR_FAIL;
+        REG_QSTALL_LIMIT:  if (has_qbound) kind = K_QSTALL_LIMIT;
+        REG_PD_QOVF:       if (has_qbound) kind = K_PD_QOVF;
         default:           kind = K_NONE;
       endcase
     end else if (a >= PD_BASE && a < PD_BASE + 32 * PD_STRIDE) begin
@@ -325,12 +338,14 @@ class arp_reg_model;
           end
         end else begin
           case (u[7:0])
-            DVFS_REQ:    kind = K_DVFS_REQ;
-            DVFS_TIMING: kind = K_DVFS_TIMING;
-            DVFS_STATUS: kind = K_DVFS_STATUS;
-            DVFS_EVT:    kind = K_DVFS_EVT;
-            DVFS_CMD:    kind = K_DVFS_CMD;
-            default:     kind = K_NONE;
+            DVFS_REQ:       kind = K_DVFS_REQ;
+            DVFS_TIMING:    kind = K_DVFS_TIMING;
+            DVFS_STATUS:    kind = K_DVFS_STATUS;
+            DVFS_EVT:       kind = K_DVFS_EVT;
+            DVFS_CMD:       kind = K_DVFS_CMD;
+            DVFS_DROOP:     if (has_droop) kind = K_DVFS_DROOP;
+            DVFS_DROOP_CNT: if (has_droop) kind = K_DVFS_DROOP_CNT;
+            default:        kind = K_NONE;
           endcase
         end
       end
@@ -537,12 +552,12 @@ class arp_reg_model;
       K_GOV_STATUS, K_GOV_BUSY, K_GOV_DECS, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_EN_CNT_LO,
       K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_LAST_LO, K_EB_LAST_HI, K_SYS_STATUS,
       K_SYS_PARTIAL, K_SYS_COUNT, K_WK_TS_LO, K_WK_TS_HI, K_WK_TS_NS_LO, K_WK_TS_NS_HI,
-      K_DBG_REQ, K_DBG_ACK:
+      K_DBG_REQ, K_DBG_ACK, K_DVFS_DROOP_CNT:
       cls = C_RO;
       K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_FCLR_DONE,
       K_PD_FCLR_FAIL, K_PD_TO_SLOT,
       K_PLL_EVT, K_DVFS_EVT, K_TH_EVT0, K_TH_EVT1, K_AVS_EVT, K_GOV_EVT, K_CL_EVT, K_EB_EVT,
-      K_SYS_EVT, K_WK_EVT, K_DBG_EVT:
+      K_SYS_EVT, K_WK_EVT, K_DBG_EVT, K_PD_QOVF:
       cls = C_W1C;
       K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR, K_PLL_CMD, K_DVFS_REQ, K_DVFS_CMD, K_TH_TRIG,
       K_SEC_VIOL_CLR, K_GOV_CMD, K_CL_CMD, K_EN_CMD, K_SYS_CMD:
@@ -565,6 +580,7 @@ class arp_reg_model;
     if (has_sys) m = m | (32'h1 << IRQ_SYS);
     if (has_wkup) m = m | (32'h1 << IRQ_WKUP);
     if (has_dbg) m = m | (32'h1 << IRQ_DBG);
+    if (has_qbound) m = m | (32'h1 << IRQ_QOVF);
     return m;
   endfunction
 
@@ -668,6 +684,9 @@ class arp_reg_model;
       K_WK_VAL_HI:     return 32'hFFFF_FFFF;
       K_WK_IVAL:       return 32'hFFFF_FFFF;
       K_WK_MASK:       return 32'((64'd1 << arp_tb_cfg_pkg::NUM_PD) - 1);
+      // Stall bound and droop throttle
+      K_QSTALL_LIMIT:  return QSTALL_LIMIT_MASK;
+      K_DVFS_DROOP:    return DVFS_DROOP_MASK;
       default:         return 32'h0;
     endcase
   endfunction
@@ -738,6 +757,8 @@ class arp_reg_model;
         return v;
       end
       K_EB_PF: return EB_PF_RST & eb_pf_mask(idx);
+      K_QSTALL_LIMIT: return QSTALL_LIMIT_RST;
+      K_DVFS_DROOP: return DVFS_DROOP_RST;
       default: return 32'h0;
     endcase
   endfunction
@@ -843,6 +864,8 @@ class arp_reg_model;
     // Wake-up timer: the four timestamp words and six registers per comparator
     if (has_wkup) n += 4 + 6 * arp_tb_cfg_pkg::NUM_WKUP_CMP;
     if (has_dbg) n += 3;
+    if (has_qbound) n += 2;  // QSTALL_LIMIT, PD_QOVF
+    if (has_droop) n += 2 * arp_tb_cfg_pkg::NUM_DVFS;  // DVFS_DROOP, DVFS_DROOP_CNT
     return n;
   endfunction
 
@@ -957,7 +980,8 @@ class arp_reg_model;
         r  = R_PLL;
         ri = idx;
       end
-      K_DVFS_REQ, K_DVFS_TIMING, K_DVFS_STATUS, K_DVFS_EVT, K_DVFS_CMD: begin
+      K_DVFS_REQ, K_DVFS_TIMING, K_DVFS_STATUS, K_DVFS_EVT, K_DVFS_CMD, K_DVFS_DROOP,
+      K_DVFS_DROOP_CNT: begin
         r  = R_DVFS;
         ri = idx;
       end
@@ -985,6 +1009,8 @@ class arp_reg_model;
       end
       // Debug range: split, bit d is PD d
       K_DBG_REQ, K_DBG_ACK, K_DBG_EVT: r = R_SPLIT_PD;
+      // PD_QOVF: split as PD_DONE; QSTALL_LIMIT is secure only (default)
+      K_PD_QOVF: r = R_SPLIT_PD;
       K_CL_CTRL, K_CL_MEMBERS, K_CL_HYST, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_CL_EVT,
       K_CL_CMD: begin
         // The power domain named by the cluster's CL_CTRL cluster-domain field

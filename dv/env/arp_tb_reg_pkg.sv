@@ -30,6 +30,12 @@ package arp_tb_reg_pkg;
   localparam logic [15:0] REG_PD_FCLR_DONE = 16'h0070;  // W1C bit per domain
   localparam logic [15:0] REG_PD_FCLR_FAIL = 16'h0074;  // W1C bit per domain
 
+  // Full-queue stall bound (specification: full-queue stall bound, registers)
+  localparam logic [15:0] REG_QSTALL_LIMIT = 16'h0078;  // RW [23:0] LIMIT, secure only
+  localparam logic [15:0] REG_PD_QOVF = 16'h007C;  // W1C bit per domain: a request dropped
+  localparam logic [31:0] QSTALL_LIMIT_RST = 32'h0010_0000;
+  localparam logic [31:0] QSTALL_LIMIT_MASK = 32'h00FF_FFFF;
+
   localparam logic [31:0] ID_VALUE = 32'h4152_0100;
   localparam logic [31:0] SYS_RST_KEY = 32'h5AFE_0001;
   localparam logic [31:0] TH_TRIG_KEY = 32'h5AFE_0002;
@@ -58,6 +64,7 @@ package arp_tb_reg_pkg;
   localparam int unsigned IRQ_SYS = 20;  // a SYS_EVT bit set, secure only
   localparam int unsigned IRQ_WKUP = 21;  // a wake-up timer match, comparator j
   localparam int unsigned IRQ_DBG = 22;  // a DBG_EVT bit set, power domain d
+  localparam int unsigned IRQ_QOVF = 23;  // a PD_REQ dropped at the stall bound, power domain d
   localparam int unsigned NUM_IRQ = 15;
   localparam logic [31:0] IRQ_ALL = 32'((64'd1 << NUM_IRQ) - 1);
 
@@ -171,6 +178,16 @@ package arp_tb_reg_pkg;
   localparam logic [7:0] DVFS_CMD = 8'h10;  // CMD [0] clear FAULT
   localparam logic [7:0] DVFS_OPP0 = 8'h40;  // RW operating point i at DVFS_OPP0 + 4 i
   localparam logic [31:0] DVFS_TIMING_RST = 32'h0100_0010;
+
+  // Droop throttle (specification: droop throttle, registers), per DVFS domain
+  localparam logic [7:0] DVFS_DROOP = 8'h14;  // RW [0] EN, [31:16] HOLD
+  localparam logic [7:0] DVFS_DROOP_CNT = 8'h18;  // RO throttles started, saturating
+  localparam logic [31:0] DVFS_DROOP_RST = 32'h0040_0000;
+  localparam logic [31:0] DVFS_DROOP_MASK = 32'hFFFF_0001;
+  localparam int unsigned DVFS_DROOP_EN = 0;
+  localparam int unsigned DVFS_DROOP_HOLD_LSB = 16;  // [31:16]
+  localparam int unsigned DVFS_ST_THROTTLE = 24;  // DVFS_STATUS [24]: the hold (thr_hold)
+  localparam int unsigned DVFS_EVT_THROTTLE = 2;  // DVFS_EVT [2]: a throttle started
 
   // Thermal range: globals, then sensor s at TS_S_BASE + TS_S_STRIDE * s
   localparam logic [9:0] TH_CTRL = 10'h000;  // RW [7:0] sensor enable, [10:8] average k
