@@ -83,6 +83,9 @@ interface arp_pmu_intf (
   // and the acknowledge pins
   logic [NUM_PD-1:0] dbg_req;
   logic [NUM_PD-1:0] dbg_ack;
+  // Supply-droop detector inputs, one per DVFS domain (droop_i; driven by the test bench,
+  // asynchronous to every clock, low unless a test raises one)
+  logic [NUM_DVFS-1:0] droop;
   // Observation points of the wake-up timer and the debug power requests (assigned by the test
   // bench from the top level, read only by their reference models): the unit's reset, the
   // register strobes of ranges 10 and 11 and their read data and event pulses, the timer's

@@ -106,6 +106,7 @@ module tb_arp_pmu;
     pmu_if.pll_stop   = '0;
     pmu_if.dep_rule   = '0;
     pmu_if.dbg_req    = '0;
+    pmu_if.droop      = '0;
     apb_if.psel       = 1'b0;
     apb_if.penable    = 1'b0;
     apb_if.pwrite     = 1'b0;
@@ -190,7 +191,8 @@ module tb_arp_pmu;
       .rosc_ack_i    (avs_if.rosc_ack),
       .rosc_cnt_i    (avs_if.rosc_cnt),
       .busy_i        (avs_if.busy),
-      .droop_i       ('0),
+      // Droop inputs: driven by the tests (low unless a test raises one)
+      .droop_i       (pmu_if.droop),
 
       // System sleep handshake: the test bench's requester (arp_pmu_driver::sleep_req)
       .sys_sleep_req_i(pmu_if.sys_sleep_req),

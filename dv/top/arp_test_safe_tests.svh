@@ -1,0 +1,16 @@
+// Top-level tests of the features after release 2.0 that guard the port and the clocks: the
+// full-queue stall bound and the droop throttle, one class per included file, and their
+// selection by name.
+`include "arp_test_qbound_hold.svh"
+
+// The stall bound or throttle test named name; null for any other name.
+function automatic arp_test_base create_safe_test(string name, arp_env env);
+  arp_test_qbound_hold t_qbound_hold;
+  case (name)
+    "qbound_hold": begin
+      t_qbound_hold = new(env, name);
+      return t_qbound_hold;
+    end
+    default: return null;
+  endcase
+endfunction
