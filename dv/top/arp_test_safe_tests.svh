@@ -2,14 +2,20 @@
 // full-queue stall bound and the droop throttle, one class per included file, and their
 // selection by name.
 `include "arp_test_qbound_hold.svh"
+`include "arp_test_droop_ratio.svh"
 
 // The stall bound or throttle test named name; null for any other name.
 function automatic arp_test_base create_safe_test(string name, arp_env env);
   arp_test_qbound_hold t_qbound_hold;
+  arp_test_droop_ratio t_droop_ratio;
   case (name)
     "qbound_hold": begin
       t_qbound_hold = new(env, name);
       return t_qbound_hold;
+    end
+    "droop_ratio": begin
+      t_droop_ratio = new(env, name);
+      return t_droop_ratio;
     end
     default: return null;
   endcase
