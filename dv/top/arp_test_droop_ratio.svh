@@ -77,16 +77,15 @@ class arp_test_droop_ratio extends arp_test_base;
     return (a - cycles * tsrc) < tol && (cycles * tsrc - a) < tol;
   endfunction
 
-  // Checks the edges of clock c recorded around one pulse (input high from t_up to t_dn)
-  function void analyse(int unsigned c, int unsigned n, realtime t_up, realtime t_dn);
-    int unsigned t;
-    int          j_slow;
-    int          j_back;
-    realtime     e      [$];
-    bit          e_rise [$];
+  // Every high and low phase of clock c recorded is a whole phase of ratio n, T(n), m or T(m);
+  // returns 0 (reported) on the first that is not
+  function bit phases_ok(int unsigned c, int unsigned n, int unsigned m);
+    realtime     e     [$];
+    bit          e_rise[$];
     int          ir;
     int          jf;
-    t  = thr(n);
+    int unsigned r     [4];
+    r  = '{n, thr(n), m, thr(m)};
     // Merged edge list
     ir = 0;
     jf = 0;
@@ -105,22 +104,33 @@ class arp_test_droop_ratio extends arp_test_base;
       realtime ph;
       bit      ok;
       ph = e[i+1] - e[i];
-      if (e_rise[i]) ok = near(ph, ph_hi(n)) || near(ph, ph_hi(t));
-      else ok = near(ph, ph_lo(n)) || near(ph, ph_lo(t));
+      ok = 1'b0;
+      foreach (r[x]) ok = ok || near(ph, e_rise[i] ? ph_hi(r[x]) : ph_lo(r[x]));
       if (!ok) begin
         check(1'b0, $sformatf(
-              "clock %0d ratio %0d: %s phase of %.3f source cycles at %t (ratio %0d or %0d only)",
+              "clock %0d: %s phase of %.3f source cycles at %t (ratios %0d, %0d, %0d, %0d only)",
               c,
-              n,
               e_rise[i] ? "high" : "low",
               ph / tsrc,
               e[i],
-              n,
-              t
+              r[0],
+              r[1],
+              r[2],
+              r[3]
               ));
-        return;
+        return 1'b0;
       end
     end
+    return 1'b1;
+  endfunction
+
+  // Checks the edges of clock c recorded around one pulse (input high from t_up to t_dn)
+  function void analyse(int unsigned c, int unsigned n, realtime t_up, realtime t_dn);
+    int unsigned t;
+    int          j_slow;
+    int          j_back;
+    t = thr(n);
+    if (!phases_ok(c, n, n)) return;
     if (t == n) begin
       for (int i = 0; i + 1 < rises[c].size(); i++) begin
         if (!near(rises[c][i+1] - rises[c][i], n)) begin
@@ -251,12 +261,9 @@ class arp_test_droop_ratio extends arp_test_base;
     foreach (clks[i]) analyse(clks[i], n, t_up, t_dn);
   endtask
 
-  task body();
-    logic [31:0] v;
-    tsrc = REF_PERIOD_PS * 1ps;
-    taon = AON_PERIOD_PS * 1ps;
-    tol  = 1ps;
-    setup_default();
+  // The clocks of DVFS domain K recorded by the watchers, their power domains ON, the throttle
+  // enabled with HOLD = HoldCycles (DVFS_DROOP read at its reset value first)
+  task start_domain();
     for (int c = 0; c < NUM_CLK; c++) if (clk_dvfs(c) == int'(K)) clks.push_back(c);
     foreach (clks[i]) begin
       automatic int unsigned c = clks[i];
@@ -272,9 +279,18 @@ class arp_test_droop_ratio extends arp_test_base;
       if (mine) req(d, MODE_ON);
     end
     settle("the power domains of the DVFS domain ON");
-    env.rd(dvfs_reg(K, DVFS_DROOP));  // reset value, from the register model
+    env.rd(dvfs_reg(K, DVFS_DROOP));
     env.wr(dvfs_reg(K, DVFS_DROOP), (32'(HoldCycles) << DVFS_DROOP_HOLD_LSB) | 32'h1);
     env.rd(dvfs_reg(K, DVFS_DROOP));
+  endtask
+
+  task body();
+    logic [31:0] v;
+    tsrc = REF_PERIOD_PS * 1ps;
+    taon = AON_PERIOD_PS * 1ps;
+    tol  = 1ps;
+    setup_default();
+    start_domain();
     for (int unsigned n = 1; n <= 16; n++) begin
       set_ratio(n);
       for (int unsigned j = 0; j < ((n < 2) ? 2 : n); j++) pulse(n, j % n, j == 0);

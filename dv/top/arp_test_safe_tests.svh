@@ -3,11 +3,15 @@
 // selection by name.
 `include "arp_test_qbound_hold.svh"
 `include "arp_test_droop_ratio.svh"
+`include "arp_test_droop_short.svh"
+`include "arp_test_droop_change.svh"
 
 // The stall bound or throttle test named name; null for any other name.
 function automatic arp_test_base create_safe_test(string name, arp_env env);
-  arp_test_qbound_hold t_qbound_hold;
-  arp_test_droop_ratio t_droop_ratio;
+  arp_test_qbound_hold  t_qbound_hold;
+  arp_test_droop_ratio  t_droop_ratio;
+  arp_test_droop_short  t_droop_short;
+  arp_test_droop_change t_droop_change;
   case (name)
     "qbound_hold": begin
       t_qbound_hold = new(env, name);
@@ -16,6 +20,14 @@ function automatic arp_test_base create_safe_test(string name, arp_env env);
     "droop_ratio": begin
       t_droop_ratio = new(env, name);
       return t_droop_ratio;
+    end
+    "droop_short": begin
+      t_droop_short = new(env, name);
+      return t_droop_short;
+    end
+    "droop_change": begin
+      t_droop_change = new(env, name);
+      return t_droop_change;
     end
     default: return null;
   endcase
