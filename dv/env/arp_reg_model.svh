@@ -219,6 +219,8 @@ class arp_reg_model;
   // droop throttle (DVFS_DROOP, DVFS_DROOP_CNT in each DVFS domain's block)
   bit has_qbound;
   bit has_droop;
+  // Clock frequency monitors: interrupt source 24 (CLKMON); range 14 is not in this map yet
+  bit has_clkmon_irq;
   // Security state that is no read/write register value: IRQ_EN of the non-secure bank, the
   // SEC_VIOL pending bit (a secure-only source), violations predicted since reset, and whether a
   // non-secure access or attribute occurred since reset (the interrupt banks then differ from the
@@ -249,6 +251,7 @@ class arp_reg_model;
     has_dbg         = 1'b1;
     has_qbound      = 1'b1;
     has_droop       = 1'b1;
+    has_clkmon_irq  = 1'b1;
     reset();
   endfunction
 
@@ -581,6 +584,7 @@ class arp_reg_model;
     if (has_wkup) m = m | (32'h1 << IRQ_WKUP);
     if (has_dbg) m = m | (32'h1 << IRQ_DBG);
     if (has_qbound) m = m | (32'h1 << IRQ_QOVF);
+    if (has_clkmon_irq) m = m | (32'h1 << IRQ_CLKMON);
     return m;
   endfunction
 

@@ -49,6 +49,7 @@ class arp_sec_irq;
       IRQ_DVFS, IRQ_AVS, IRQ_GOV, IRQ_ENERGY: return NUM_DVFS;
       IRQ_CLUSTER:                            return NUM_CLUSTER;
       IRQ_WKUP:                               return NUM_WKUP_CMP;
+      IRQ_CLKMON:                             return NUM_PLL + 1;
       default:                                return NUM_PD;
     endcase
   endfunction
@@ -63,6 +64,8 @@ class arp_sec_irq;
       // Comparator j of the wake-up timer follows its own attribute (SEC_WKUP_NS bit j); DBG
       // instance d follows PD d (default); SYS is secure only (above)
       IRQ_WKUP: return regs.wkup_ns(i);
+      // Clock monitor instance p follows PLL p; the reference clock's (NUM_PLL) is secure
+      IRQ_CLKMON: return (i < NUM_PLL) ? regs.pll_ns(i) : 1'b0;
       default: return regs.pd_ns(i);
     endcase
   endfunction

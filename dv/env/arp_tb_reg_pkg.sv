@@ -65,6 +65,7 @@ package arp_tb_reg_pkg;
   localparam int unsigned IRQ_WKUP = 21;  // a wake-up timer match, comparator j
   localparam int unsigned IRQ_DBG = 22;  // a DBG_EVT bit set, power domain d
   localparam int unsigned IRQ_QOVF = 23;  // a PD_REQ dropped at the stall bound, power domain d
+  localparam int unsigned IRQ_CLKMON = 24;  // a clock monitor fault: PLL p, or NUM_PLL (ref_clk)
   localparam int unsigned NUM_IRQ = 15;
   localparam logic [31:0] IRQ_ALL = 32'((64'd1 << NUM_IRQ) - 1);
 
