@@ -43,6 +43,7 @@ port.
    testplan_cluster
    testplan_wkup_dbg
    testplan_sys
+   testplan_safe
    testplan_formal
    testplan_coverage
    testplan_mutants

@@ -35,6 +35,7 @@ class arp_test_droop_ratio extends arp_test_base;
   real worst_lat;  // source cycles from the input's rise to the first slowed period
   real worst_lat_over;  // the same minus one output period (N source cycles)
   int unsigned worst_n;
+  real lat_n[17];  // worst of each ratio, source cycles (-1: none measured)
 
   function new(arp_env env, string name);
     super.new(env, name);
@@ -44,6 +45,7 @@ class arp_test_droop_ratio extends arp_test_base;
     worst_lat        = 0.0;
     worst_lat_over   = -100.0;
     worst_n          = 0;
+    foreach (lat_n[i]) lat_n[i] = -1.0;
   endfunction
 
   static function int unsigned thr(int unsigned n);
@@ -162,6 +164,7 @@ class arp_test_droop_ratio extends arp_test_base;
       real lat;
       lat = (rises[c][j_slow] - t_up) / tsrc;
       if (lat > worst_lat) worst_lat = lat;
+      if (lat > lat_n[n]) lat_n[n] = lat;
       if (lat - n > worst_lat_over) begin
         worst_lat_over = lat - n;
         worst_n        = n;
@@ -305,9 +308,16 @@ class arp_test_droop_ratio extends arp_test_base;
       dvfs_rd(DVFS_EVT, v);
       check(!v[DVFS_EVT_THROTTLE], $sformatf("ratio %0d: DVFS_EVT 0x%08h after the clear", n, v));
     end
-    $display({"DROOP LATENCY %s: first slowed period at most %.3f source cycles after the rise;",
-              " at most %.3f source cycles beyond one output period (ratio %0d); figure 4"}, name,
-               worst_lat, worst_lat_over, worst_n);
+    $display("%s%s",
+             $sformatf(
+                 "DROOP LATENCY %s: first slowed period at most %.3f source cycles after the rise;",
+                 name, worst_lat),
+             $sformatf(" at most %.3f source cycles beyond one output period (ratio %0d); figure 4",
+                       worst_lat_over, worst_n));
+    for (int n = 1; n < 16; n++) begin
+      $display("DROOP LATENCY %s ratio %0d: %.3f source cycles (at most %0d)", name, n, lat_n[n],
+               4 + n);
+    end
     $display("DROOP %s: %0d pulses on %0d clocks", name, n_pulses, clks.size());
     env.check_status();
   endtask

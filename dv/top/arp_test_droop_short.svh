@@ -6,7 +6,9 @@
 // phases, each followed by the hold and a few throttled periods. Checks: every high and low phase
 // a whole phase of ratio N or T(N); after each pulse the clocks back at ratio N (their last
 // periods); DVFS_DROOP_CNT never falls and grows by at most one per pulse; DVFS_STATUS [24] low
-// after the hold. Cycle budget: about 40 aon_clk cycles per pulse, 96 pulses.
+// after the hold. Then with DVFS_DROOP.EN clear, the input high for 40 aon_clk cycles at ratio 5:
+// no period changes, the status, event and count stay. Cycle budget: about 40 aon_clk cycles per
+// pulse, 96 pulses.
 class arp_test_droop_short extends arp_test_droop_ratio;
   int unsigned n_seen;  // pulses that started a throttle (the count's increments)
 
@@ -49,6 +51,45 @@ class arp_test_droop_short extends arp_test_droop_ratio;
     check(!v[DVFS_ST_THROTTLE], $sformatf("DVFS_STATUS 0x%08h: THROTTLE high after the hold", v));
   endtask
 
+  // With DVFS_DROOP.EN clear: the input high for 40 aon_clk cycles changes no period of ratio n,
+  // leaves DVFS_STATUS [24] low, DVFS_EVT [2] clear and the count unchanged
+  task disabled_pulse(int unsigned n);
+    logic [31:0] v;
+    set_ratio(n);
+    env.wr(dvfs_reg(K, DVFS_EVT), 32'h1 << DVFS_EVT_THROTTLE);
+    foreach (clks[i]) begin
+      rises[clks[i]].delete();
+      falls[clks[i]].delete();
+    end
+    rec_on               = 1'b1;
+    env.pmu_vif.droop[K] = 1'b1;
+    env.wait_cycles(20);
+    dvfs_rd(DVFS_STATUS, v);
+    check(!v[DVFS_ST_THROTTLE], $sformatf("EN clear: DVFS_STATUS 0x%08h, THROTTLE high", v));
+    env.wait_cycles(20);
+    env.pmu_vif.droop[K] = 1'b0;
+    env.wait_cycles(HoldCycles + 10);
+    rec_on = 1'b0;
+    foreach (clks[i]) begin
+      automatic int unsigned c = clks[i];
+      for (int j = 0; j + 1 < rises[c].size(); j++) begin
+        if (!near(rises[c][j+1] - rises[c][j], n)) begin
+          check(1'b0, $sformatf(
+                "EN clear: clock %0d period of %.3f source cycles at %t",
+                c,
+                (rises[c][j+1] - rises[c][j]) / tsrc,
+                rises[c][j]
+                ));
+          break;
+        end
+      end
+    end
+    dvfs_rd(DVFS_DROOP_CNT, v);
+    check(v == n_seen, $sformatf("EN clear: DVFS_DROOP_CNT %0d, %0d before", v, n_seen));
+    dvfs_rd(DVFS_EVT, v);
+    check(!v[DVFS_EVT_THROTTLE], $sformatf("EN clear: DVFS_EVT 0x%08h, THROTTLE set", v));
+  endtask
+
   task body();
     int unsigned ns[4];
     ns   = '{2, 5, 8, 13};
@@ -62,6 +103,9 @@ class arp_test_droop_short extends arp_test_droop_ratio;
       for (int i = 0; i < 24; i++) short_pulse(ns[x]);
     end
     $display("DROOP %s: %0d of 96 short pulses started a throttle", name, n_seen);
+    // Disabled: the input is ignored (no throttle, no count, status low)
+    env.wr(dvfs_reg(K, DVFS_DROOP), 32'(HoldCycles) << DVFS_DROOP_HOLD_LSB);
+    disabled_pulse(5);
     env.check_status();
   endtask
 endclass
