@@ -107,5 +107,27 @@ throttle disabled (EN = 0) with the input high; the count's saturation.
 Results
 -------
 
-See the run times below; each was measured by ``dv/run_tests.py`` with ARP_JOBS=2 on a loaded
-machine (wall time of the simulation, the build not included).
+Run by ``dv/run_tests.py`` (ARP_JOBS=2, a loaded machine; wall time of the simulation, the build
+not included):
+
+=========================  =========  ======  ===============================================
+Test                       Config.    Time    Figures printed
+=========================  =========  ======  ===============================================
+top_qbound_hold_bringup    Bring-up   1-3 s   L = 51: line 55 cycles after the write; ID read
+                                              behind 3 waits 164 cycles; L = 0: 4 cycles
+top_qbound_hold_phone      Phone      33 s    L = 61: line 65 cycles; ID read behind 3 waits
+                                              194 cycles; L = 0: 4 cycles
+top_droop_ratio_bringup    Bring-up   16-32 s 137 pulses on 6 clocks; first slowed period at
+                                              most 2.739 source cycles beyond one output
+                                              period (ratio 1), figure 4
+top_droop_ratio_phone      Phone      383 s   passed (a version that checked the figure at
+                                              every ratio and phase but did not print it)
+top_droop_short_bringup    Bring-up   8-15 s  41 of 96 short pulses started a throttle
+top_droop_change_bringup   Bring-up   5 s
+=========================  =========  ======  ===============================================
+
+The droop latency (``DROOP LATENCY`` lines of ``top_droop_ratio_bringup``): worst first slowed
+period per ratio, source cycles after the input's rise, against 4 + N: ratio 1 3.739, 2 3.468,
+3 4.773, 4 5.935, 5 6.695, 6 7.989, 7 8.926, 8 9.798, 9 10.829, 10 11.701, 11 12.867,
+12 13.719, 13 14.875, 14 15.324, 15 16.821 (ratio 16 is not slowed). The Phone figure (the
+specification's) is checked by ``top_droop_ratio_phone``; its printed value is not recorded here.
