@@ -110,21 +110,22 @@ Results
 Run by ``dv/run_tests.py`` (ARP_JOBS=2, a loaded machine; wall time of the simulation, the build
 not included):
 
-=========================  =========  ======  ===============================================
-Test                       Config.    Time    Figures printed
-=========================  =========  ======  ===============================================
-top_qbound_hold_bringup    Bring-up   1-3 s   L = 51: line 55 cycles after the write; ID read
-                                              behind 3 waits 164 cycles; L = 0: 4 cycles
-top_qbound_hold_phone      Phone      33 s    L = 61: line 65 cycles; ID read behind 3 waits
-                                              194 cycles; L = 0: 4 cycles
-top_droop_ratio_bringup    Bring-up   16-32 s 137 pulses on 6 clocks; first slowed period at
-                                              most 2.739 source cycles beyond one output
-                                              period (ratio 1), figure 4
-top_droop_ratio_phone      Phone      383 s   passed (a version that checked the figure at
-                                              every ratio and phase but did not print it)
-top_droop_short_bringup    Bring-up   8-15 s  41 of 96 short pulses started a throttle
+=========================  =========  ========  =============================================
+Test                       Config.    Time      Figures printed
+=========================  =========  ========  =============================================
+top_qbound_hold_bringup    Bring-up   1-3 s     L = 51: line 55 cycles after the write; ID
+                                                read behind 3 waits 164 cycles; L = 0: 4
+top_qbound_hold_phone      Phone      33 s      L = 61: line 65 cycles; ID read behind 3
+                                                waits 194 cycles; L = 0: 4 cycles
+top_droop_ratio_bringup    Bring-up   16-32 s   137 pulses on 6 clocks; first slowed period
+                                                at most 2.739 source cycles beyond one
+                                                output period (ratio 1), figure 4
+top_droop_ratio_phone      Phone      383 s     passed (a version that checked the figure
+                                                at every ratio and phase but did not print
+                                                it)
+top_droop_short_bringup    Bring-up   8-15 s    41 of 96 short pulses started a throttle
 top_droop_change_bringup   Bring-up   5 s
-=========================  =========  ======  ===============================================
+=========================  =========  ========  =============================================
 
 The droop latency (``DROOP LATENCY`` lines of ``top_droop_ratio_bringup``): worst first slowed
 period per ratio, source cycles after the input's rise, against 4 + N: ratio 1 3.739, 2 3.468,
