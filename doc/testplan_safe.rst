@@ -120,15 +120,20 @@ top_qbound_hold_phone      Phone      33 s      L = 61: line 65 cycles; ID read 
 top_droop_ratio_bringup    Bring-up   16-32 s   137 pulses on 6 clocks; first slowed period
                                                 at most 2.739 source cycles beyond one
                                                 output period (ratio 1), figure 4
-top_droop_ratio_phone      Phone      383 s     passed (a version that checked the figure
-                                                at every ratio and phase but did not print
-                                                it)
+top_droop_ratio_phone      Phone      242 s     137 pulses on 6 clocks; first slowed period
+                                                at most 2.380 source cycles beyond one
+                                                output period (ratio 1), figure 4
 top_droop_short_bringup    Bring-up   8-15 s    41 of 96 short pulses started a throttle
+top_droop_short_phone      Phone      104 s     40 of 96 short pulses started a throttle
 top_droop_change_bringup   Bring-up   5 s
+top_droop_change_phone     Phone      25 s
 =========================  =========  ========  =============================================
 
-The droop latency (``DROOP LATENCY`` lines of ``top_droop_ratio_bringup``): worst first slowed
-period per ratio, source cycles after the input's rise, against 4 + N: ratio 1 3.739, 2 3.468,
-3 4.773, 4 5.935, 5 6.695, 6 7.989, 7 8.926, 8 9.798, 9 10.829, 10 11.701, 11 12.867,
-12 13.719, 13 14.875, 14 15.324, 15 16.821 (ratio 16 is not slowed). The Phone figure (the
-specification's) is checked by ``top_droop_ratio_phone``; its printed value is not recorded here.
+The droop latency (``DROOP LATENCY`` lines of ``top_droop_ratio_phone``, the specification's
+figure, and of ``top_droop_ratio_bringup``): worst first slowed period per ratio, in source cycles
+after the input's rise, against the bound 4 + N. Phone: ratio 1 3.380, 2 3.405, 3 4.236, 4 5.527,
+5 6.643, 6 7.267, 7 8.523, 8 9.887, 9 10.902, 10 11.775, 11 12.906, 12 13.825, 13 14.793,
+14 15.856, 15 16.580. Bring-up: ratio 1 3.739, 2 3.468, 3 4.773, 4 5.935, 5 6.695, 6 7.989,
+7 8.926, 8 9.798, 9 10.829, 10 11.701, 11 12.867, 12 13.719, 13 14.875, 14 15.324, 15 16.821.
+Ratio 16 is not slowed (T(16) = 16). An earlier version of ``top_droop_ratio_phone`` that checked
+the same bound without printing it passed in 383 s.
