@@ -46,6 +46,7 @@ port.
    testplan_wkup_dbg
    testplan_obs
    testplan_sys
+   testplan_safe
    testplan_formal
    testplan_coverage
    testplan_mutants

@@ -176,7 +176,12 @@ class arp_reg_model;
     K_TR_DATA_LO,
     K_TR_DATA_HI,
     K_TR_CMD,
-    K_TR_INFO
+    K_TR_INFO,
+    // Full-queue stall bound and droop throttle
+    K_QSTALL_LIMIT,
+    K_PD_QOVF,
+    K_DVFS_DROOP,
+    K_DVFS_DROOP_CNT
   } kind_e;
 
   // Resource of a register (specification: register section, "Security split"): public, secure
@@ -234,6 +239,12 @@ class arp_reg_model;
   // source 25)
   bit has_stats;
   bit has_trace;
+  // After release 2.0: the full-queue stall bound (QSTALL_LIMIT, PD_QOVF, source 23) and the
+  // droop throttle (DVFS_DROOP, DVFS_DROOP_CNT in each DVFS domain's block)
+  bit has_qbound;
+  bit has_droop;
+  // Clock frequency monitors: interrupt source 24 (CLKMON); range 14 is not in this map yet
+  bit has_clkmon_irq;
   // Security state that is no read/write register value: IRQ_EN of the non-secure bank, the
   // SEC_VIOL pending bit (a secure-only source), violations predicted since reset, and whether a
   // non-secure access or attribute occurred since reset (the interrupt banks then differ from the
@@ -264,6 +275,9 @@ class arp_reg_model;
     has_dbg         = 1'b1;
     has_stats       = 1'b1;
     has_trace       = 1'b1;
+    has_qbound      = 1'b1;
+    has_droop       = 1'b1;
+    has_clkmon_irq  = 1'b1;
     reset();
   endfunction
 
@@ -304,6 +318,8 @@ class arp_reg_model;
         REG_PD_DEVCH_TO:   if (has_devch_to) kind = K_PD_DEVCH_TO;
         REG_PD_FCLR_DONE:  if (has_fclr) kind = K_PD_FCLR_DONE;
         REG_PD_FCLR_FAIL:  if (has_fclr) kind = K_PD_FCLR_FAIL;
+        REG_QSTALL_LIMIT:  if (has_qbound) kind = K_QSTALL_LIMIT;
+        REG_PD_QOVF:       if (has_qbound) kind = K_PD_QOVF;
         default:           kind = K_NONE;
       endcase
     end else if (a >= PD_BASE && a < PD_BASE + 32 * PD_STRIDE) begin
@@ -351,12 +367,14 @@ class arp_reg_model;
           end
         end else begin
           case (u[7:0])
-            DVFS_REQ:    kind = K_DVFS_REQ;
-            DVFS_TIMING: kind = K_DVFS_TIMING;
-            DVFS_STATUS: kind = K_DVFS_STATUS;
-            DVFS_EVT:    kind = K_DVFS_EVT;
-            DVFS_CMD:    kind = K_DVFS_CMD;
-            default:     kind = K_NONE;
+            DVFS_REQ:       kind = K_DVFS_REQ;
+            DVFS_TIMING:    kind = K_DVFS_TIMING;
+            DVFS_STATUS:    kind = K_DVFS_STATUS;
+            DVFS_EVT:       kind = K_DVFS_EVT;
+            DVFS_CMD:       kind = K_DVFS_CMD;
+            DVFS_DROOP:     if (has_droop) kind = K_DVFS_DROOP;
+            DVFS_DROOP_CNT: if (has_droop) kind = K_DVFS_DROOP_CNT;
+            default:        kind = K_NONE;
           endcase
         end
       end
@@ -601,12 +619,12 @@ class arp_reg_model;
       K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_LAST_LO, K_EB_LAST_HI, K_SYS_STATUS,
       K_SYS_PARTIAL, K_SYS_COUNT, K_WK_TS_LO, K_WK_TS_HI, K_WK_TS_NS_LO, K_WK_TS_NS_HI,
       K_DBG_REQ, K_DBG_ACK, K_ST_LO, K_ST_HI, K_STATS_STATUS, K_TR_STATUS, K_TR_TRIG_POS,
-      K_TR_LOST, K_TR_DATA_LO, K_TR_DATA_HI, K_TR_INFO:
+      K_TR_LOST, K_TR_DATA_LO, K_TR_DATA_HI, K_TR_INFO, K_DVFS_DROOP_CNT:
       cls = C_RO;
       K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_FCLR_DONE,
       K_PD_FCLR_FAIL, K_PD_TO_SLOT,
       K_PLL_EVT, K_DVFS_EVT, K_TH_EVT0, K_TH_EVT1, K_AVS_EVT, K_GOV_EVT, K_CL_EVT, K_EB_EVT,
-      K_SYS_EVT, K_WK_EVT, K_DBG_EVT:
+      K_SYS_EVT, K_WK_EVT, K_DBG_EVT, K_PD_QOVF:
       cls = C_W1C;
       K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR, K_PLL_CMD, K_DVFS_REQ, K_DVFS_CMD, K_TH_TRIG,
       K_SEC_VIOL_CLR, K_GOV_CMD, K_CL_CMD, K_EN_CMD, K_SYS_CMD, K_ST_CMD, K_STATS_CMD, K_TR_CMD:
@@ -630,6 +648,8 @@ class arp_reg_model;
     if (has_wkup) m = m | (32'h1 << IRQ_WKUP);
     if (has_dbg) m = m | (32'h1 << IRQ_DBG);
     if (has_trace) m = m | (32'h1 << IRQ_TRACE);
+    if (has_qbound) m = m | (32'h1 << IRQ_QOVF);
+    if (has_clkmon_irq) m = m | (32'h1 << IRQ_CLKMON);
     return m;
   endfunction
 
@@ -743,6 +763,9 @@ class arp_reg_model;
       K_TR_TRIG_TYPES: return TR_TYPE_EN_RST;
       K_TR_TRIG_POST:  return 32'h0000_FFFF;
       K_TR_RPTR:       return 32'(TRACE_DEPTH - 1);
+      // Stall bound and droop throttle
+      K_QSTALL_LIMIT:  return QSTALL_LIMIT_MASK;
+      K_DVFS_DROOP:    return DVFS_DROOP_MASK;
       default:         return 32'h0;
     endcase
   endfunction
@@ -815,6 +838,8 @@ class arp_reg_model;
       K_EB_PF: return EB_PF_RST & eb_pf_mask(idx);
       K_TR_TYPE_EN: return TR_TYPE_EN_RST;
       K_TR_PD_MASK: return rw_mask(K_TR_PD_MASK);
+      K_QSTALL_LIMIT: return QSTALL_LIMIT_RST;
+      K_DVFS_DROOP: return DVFS_DROOP_RST;
       default: return 32'h0;
     endcase
   endfunction
@@ -935,6 +960,8 @@ class arp_reg_model;
     // Statistics: four registers per domain and three globals; trace: thirteen registers
     if (has_stats) n += 4 * arp_tb_cfg_pkg::NUM_PD + 3;
     if (has_trace) n += 13;
+    if (has_qbound) n += 2;  // QSTALL_LIMIT, PD_QOVF
+    if (has_droop) n += 2 * arp_tb_cfg_pkg::NUM_DVFS;  // DVFS_DROOP, DVFS_DROOP_CNT
     return n;
   endfunction
 
@@ -1049,7 +1076,8 @@ class arp_reg_model;
         r  = R_PLL;
         ri = idx;
       end
-      K_DVFS_REQ, K_DVFS_TIMING, K_DVFS_STATUS, K_DVFS_EVT, K_DVFS_CMD: begin
+      K_DVFS_REQ, K_DVFS_TIMING, K_DVFS_STATUS, K_DVFS_EVT, K_DVFS_CMD, K_DVFS_DROOP,
+      K_DVFS_DROOP_CNT: begin
         r  = R_DVFS;
         ri = idx;
       end
@@ -1083,6 +1111,8 @@ class arp_reg_model;
         r  = R_PD;
         ri = idx;
       end
+      // PD_QOVF: split as PD_DONE; QSTALL_LIMIT is secure only (default)
+      K_PD_QOVF: r = R_SPLIT_PD;
       K_CL_CTRL, K_CL_MEMBERS, K_CL_HYST, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_CL_EVT,
       K_CL_CMD: begin
         // The power domain named by the cluster's CL_CTRL cluster-domain field
