@@ -121,6 +121,16 @@ changed after that commit in this landing. apb_clk's worst slack is 72.8 ps belo
 apb_clk logic changed between the two, and its worst path was not traced (the report kept by
 the flow lists no path).
 
+``make synth`` on Phone of commit 7bea822 (release 2.0's RTL: every unit of the security split,
+AVS, governor, cluster idle, energy counters and system sleep and wake, before the features after
+release 2.0 were merged; about 85 minutes with the session's simulations and layouts beside it)
+passed: 361,111 cells, 50,006.8 um^2, setup WNS aon_clk +2771.3, apb_clk +871.3, every PLL source
++670.8, ``ref_clk`` +637.1 ps, TNS 0 in every group, only the 64 named ``gclk_o`` endpoints
+unconstrained. apb_clk's worst slack is 94.5 ps below b2e42d1's with no apb_clk logic changed
+between the two; its path was not traced. The features after release 2.0 (statistics unit, trace
+buffer and its RAM macros, clock monitors, droop throttle, stall bound) have not been through
+``make synth`` on Phone.
+
 Earlier runs of earlier versions (before the PLL manager, DVFS controller and thermal manager,
 and with per-source generated clocks on the generator roots) had no negative slack either; their
 figures are superseded by the table. The Phone run takes 20 to 65 minutes on this machine,
