@@ -8,7 +8,9 @@
 // X-free   : the model never produces X of its own: every word and rd_out start at the fill
 //            value FILL, so a read of a word never written returns FILL, not X, and is reported
 //            as an error (a user must clear its RAM before it reads it); an address, enable or
-//            write data that is X at an access is reported too (4-state simulators).
+//            write data that is X at an access is reported too (4-state simulators). Edges in
+//            the initialization time step are ignored (random initial values of the user's
+//            flops before the power-on reset reaches them).
 // Handshake: none; one access a cycle.
 module fakeram7_128x64 #(
     parameter logic [63:0] FILL = 64'hA5A5_5A5A_A5A5_5A5A  // initial contents and read data
@@ -34,8 +36,13 @@ module fakeram7_128x64 #(
     rd_q    = FILL;
   end
 
+  // The initialization time step is not checked and changes nothing, as the assertion macros
+  // skip it: flops of the user still hold their random initial values there, before the
+  // power-on reset reaches them, so an edge at time 0 can show a random access.
   always @(posedge clk) begin
-    if (ce_in === 1'b1) begin
+    if ($time == 0) begin
+      // initialization time step
+    end else if (ce_in === 1'b1) begin
       if ((^{we_in, addr_in}) === 1'bx) begin
         $error("fakeram7_128x64: unknown write enable or address at an access in %m");
       end else if (we_in) begin
