@@ -25,7 +25,9 @@ module arp_dvfs_miter
     input logic             [PLL_CFG_W-1:0] pll_cfg_cur_i,
     // Clock controller and regulator acknowledges
     input logic                             div_ack_i,
-    input logic                             vreg_ack_i
+    input logic                             vreg_ack_i,
+    // Droop throttle level (status only)
+    input logic                             throttle_i
 );
 
   typedef struct packed {
@@ -70,7 +72,8 @@ module arp_dvfs_miter
       .div_ack_i    (div_ack_i),
       .vreg_req_o   (gold.vreg_req),
       .vreg_code_o  (gold.vreg_code),
-      .vreg_ack_i   (vreg_ack_i)
+      .vreg_ack_i   (vreg_ack_i),
+      .throttle_i   (throttle_i)
   );
 
   arp_dvfs_mut #(
@@ -99,7 +102,8 @@ module arp_dvfs_miter
       .div_ack_i    (div_ack_i),
       .vreg_req_o   (gate.vreg_req),
       .vreg_code_o  (gate.vreg_code),
-      .vreg_ack_i   (vreg_ack_i)
+      .vreg_ack_i   (vreg_ack_i),
+      .throttle_i   (throttle_i)
   );
 
   // Reset in the first cycle; afterwards the reset is free (both instances see the same one)
