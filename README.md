@@ -5,12 +5,14 @@ SystemVerilog. It sits in the always-on domain under a system control processor,
 it through APB4, and drives the digital controls of the chip's power switches, isolation,
 retention, clock gates, dividers, PLLs, voltage regulator requests and resets.
 
-Release 1.0 is the block of the first release (features below), identification register version
-1.0. The main line also carries the next release's units in RTL with their tests (security split,
-adaptive voltage scaling, DVFS governor, cluster idle, energy counters) and the release after
-the next's system sleep and wake units in RTL, served, with their first top-level tests; their
-state is in "Next release units" and "Known issues": they are not part of release 1.0's
-sign-off.
+Release 1.0 is the block of the first release, signed off (identification register version 1.0).
+Release 2.0 is release 1.0 with the security split, adaptive voltage scaling, the DVFS governor,
+cluster idle, the energy counters and system sleep and wake; its closure is under way (see
+"Release 2.0 record": the layout is not complete and the test command misses its time aim), so
+the identification register still reads 1.0. The main line also carries the features after
+release 2.0 in RTL, each disabled at reset (statistics, trace buffer, clock frequency monitors,
+droop throttle; the full-queue stall bound is on at reset): their state is in "Features after
+release 2.0".
 
 Test command: `make lint test elab coverage formal mutants`
 
@@ -21,31 +23,39 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 ```
                  apb_clk                          aon_clk
  APB4 --> arp_apb_if ==cmd FIFO==> arp_regs (+arp_irq, arp_reg_access) --> irq_s_o, irq_ns_o
-  PPROT     decode   <==rsp FIFO==   |  configuration, status, events, wake masks  <---- wake_i
-                                     |  unit ranges: arp_pll_regs, arp_dvfs_regs, arp_therm_regs,
-                                     |  arp_regs_sec, arp_avs_regs, arp_dvfs_gov_regs,
-                                     |  arp_cluster_regs, arp_energy_regs
+  PPROT     decode   <==rsp FIFO==   |  dispatcher (full-queue stall bound), configuration,
+                                     |  status, events, wake masks  <---- wake_i
+                                     |  unit ranges: PLL, DVFS, thermal, security, AVS, governor,
+                                     |  cluster, energy, system, timer, debug, statistics, trace,
+                                     |  clock monitors
+ sys_sleep_req_i --> arp_sys_state --> system targets (policy units), DVFS points
+ dbg_pwrup_req_i --> arp_dbg --> debug holds;  arp_wkup_timer --> wake events, timestamp
                       arp_cluster[c] --> hold of each cluster domain's target (policy units)
                       arp_energy --> energy counters, throttle cap (with the thermal cap) --> dvfs
+                      arp_stats, arp_trace (RAM through arp_ram_sp) <-- every unit's status
  ring oscillators <--> arp_avs[k], busy_i --> arp_dvfs_gov[k] --> arp_dvfs[k] (step, request)
-                                     v
+ droop_i --> arp_droop[k] (hold) ------------------------------+ throttle
+                                     v                           |
                       +------ arp_pd_policy[d] <---> arp_dep_matrix
                       |          |  ^       |   raise / parents-ready / children-clear
-                      |          v  | emergency OFF
+                      |          v  | emergency OFF              |
                       |    arp_devch[d]   arp_pd_seq[d] <---> arp_inrush_arb (shared)
- devices <--P/Q slots-+          |    |     |  |  |
+ devices <--P/Q slots-+          |    |     |  |  |              |
  bridges <--- arp_qch_combiner[b]+    |     |  |  +--> logic/RAM switch segments, iso, save/restore
                                       |     |  +-----> arp_rst_ctrl <-- thermal trip ----> rst_no
                                       |     +--------> arp_clk_ctrl <---> clock Q-Channels
- sensors <--> arp_thermal ------------+                  ^    ^   |
-   thermtrip_o <--'   | caps, emergency                  |    |   v  output clock domains
+ sensors <--> arp_thermal ------------+                  ^    ^   |      |
+   thermtrip_o <--'   | caps, emergency                  |    |   v      v
  regulator <--> arp_dvfs[k] --- divider hook ------------+    |  arp_clk_gen[c]: glitch-free
-                      | relock                                |  mux, divider, gate --> gclk_o
- PLLs <-------> arp_pll_mgr --- fallback hook ----------------+      ^
- (en, cfg, lock)                        ref_clk, pll_clk ------------+
+                      | relock                                |  mux, divider (droop throttle),
+ PLLs <-------> arp_pll_mgr --- fallback hook ----------------+  gate --> gclk_o
+ (en, cfg, lock)  ^  monitor fault          ref_clk, pll_clk ------------+
+                  +--- arp_clk_mon[m] (one per PLL and ref_clk) <--------+
 ```
 
 ## Features (built and exercised by the tests)
+
+Release 1.0:
 
 - APB4 slave with PSLVERR: address-class decode in apb_clk, asynchronous command and response
   FIFOs to aon_clk, posted writes with no wait state, reads and checked writes in order,
@@ -82,9 +92,9 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
   hook and the PLL fallback hook.
 - Clock generator per clock: glitch-free mux over the reference clock and every PLL with forced
   release of a stopped old source; every wait for source edges bounded (a change a stopped source
-  blocks is parked and resumes when the source runs, ready within 8 timeouts plus 64 cycles); integer
-  divider 1 to 16 changeable while running, technology clock gate (ASAP7 integrated clock gate in
-  synthesis).
+  blocks is parked and resumes when the source runs, ready within 8 timeouts plus 64 cycles);
+  integer divider 1 to 16 changeable while running, technology clock gate (ASAP7 integrated clock
+  gate in synthesis).
 - PLL manager: per PLL enable, lock wait with timeout and retries, lock-loss filter, fallback of
   the PLL's clocks to the reference clock around every enable change, relock after a loss,
   saturating loss counter, software and DVFS requests served one at a time; a loss filtered while
@@ -106,61 +116,77 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
   synchronizer, handshake CDC, asynchronous FIFO with Gray pointers, clock gate wrapper,
   glitch-free clock mux.
 
-## Next release units (in RTL, wired at the top level)
-
-Each is disabled at reset, so every release 1.0 test runs with it idle. Their top-level tests are
-in `dv/tests/sec`, `dv/tests/avs`, `dv/tests/cluster`, `dv/tests/energy` and `dv/tests/mix` beside
-the security tests of `dv/top/tests.txt`; all pass on this landing (no listed known failure).
+Release 2.0 (each unit disabled at reset, so every release 1.0 test runs with it idle; top-level
+tests in `dv/tests/sec`, `avs`, `cluster`, `energy`, `mix`, `sys` and `wkup` and the security
+tests of `dv/top/tests.txt`, on both configurations):
 
 - Secure and non-secure register split: PPROT[1] carried with every command, attributes per
   power domain, DVFS domain and PLL with a write-once lock, masking of split registers, violation
   record with its secure interrupt and its lossless read-and-clear (SEC_VIOL_POP, which the
   driver uses), banked interrupt registers and the lines `irq_s_o` and `irq_ns_o`. The cluster
   range and the CLUSTER source follow the cluster domain's attribute, the AVS and governor ranges
-  their DVFS domain's. Every one of the 23 interrupt sources is seen pending on each line it can
-  reach by the security tests (`top_sec_src_dvfs_*` for the thermal, AVS, governor and energy
-  sources, `top_sec_src_sys_*` for the system, timer and debug sources, with their pending bits
-  moved by attribute changes cycle by cycle).
+  their DVFS domain's. Each of release 2.0's 23 interrupt sources is seen pending on each line it
+  can reach by the security tests (`top_sec_src_dvfs_*`, `top_sec_src_sys_*`), checked as cover
+  points by `dv/cov_check.py`.
 - Adaptive voltage scaling (`arp_avs`) with per-monitor enables, failed monitors left out of
   later rounds, the STOPPED state and an up step of 1, 2 or 4 codes, and the hardware DVFS
   governor (`arp_dvfs_gov`), both through the DVFS controller; ring-oscillator monitor and
   busy-input models in the test bench, reference models of both units, and 32 top-level tests on
-  both configurations (convergence, bounds, timeout, failed monitors, ready monitors, a timeout
-  after an abandoned round, up step, suspension, OPP change with a learned offset, governor up,
-  down, hysteresis, limits, software override, thermal cap, random) and the DVFS figure's test
-  with both enabled.
+  both configurations and the DVFS figure's test with both enabled.
 - Last-man-down cluster idle (`arp_cluster`) with the policy unit's ABORTED result: a transition
-  down is cancelled up to the first switch step (the sequencer undoes its clock stop, isolation,
-  retention save and reset stages), the stage in PD_STATUS [26:24]; a cluster reference model and
-  20 top-level tests, among them an abort at every stage and past the point of no return, a FAULT
-  of the held cluster domain, the restarts and stops of an enabled cluster, and the member wake
-  latency (`top_cluster_lat_phone`: 79 aon_clk cycles worst, limit 80); with the energy unit,
-  one random test of clusters, energy counting and budget throttling (with thermal caps) under
-  power traffic, every model at once (`dv/tests/mix`, `top_mix_random_*`: Phone seed 1, Bring-up
-  seeds 1 and 2).
-- Energy counters and budget throttling (`arp_energy`), the throttle's lowering to one point below
-  the lower of the cap and the requested index: a cycle-exact reference model through a probe on
-  the unit's ports, checking the unit's read data, events and cap every cycle, and 14 top-level
-  tests on both configurations (counter saturation from a bench deposit of the counters among
-  them), with the mixed random test above.
+  down is cancelled up to the first switch step, the stage in PD_STATUS [26:24]; a cluster
+  reference model and 20 top-level tests, among them an abort at every stage and past the point
+  of no return and the member wake latency; with the energy unit, a random test of clusters,
+  energy counting and budget throttling under power traffic, every model at once
+  (`top_mix_random_*`).
+- Energy counters and budget throttling (`arp_energy`): a cycle-exact reference model through a
+  probe on the unit's ports, and 14 top-level tests on both configurations.
+- System sleep and wake: the system power-state controller (`arp_sys_state`, the sleep handshake
+  `sys_sleep_req_i` / `sys_sleep_ack_o`), the wake-up timer (`arp_wkup_timer`) and the debug power
+  requests (`arp_dbg`, `dbg_pwrup_req_i` / `dbg_pwrup_ack_o`), with ranges 9 to 11 and sources
+  20 to 22; reference models of the three units, the register model of their ranges, and top-level
+  tests on both configurations of moves, sleep and wake by each cause, races, partial entries,
+  FAULT and abort during a move, the emergency and the trip, DVFS points per row, timer matches,
+  the timestamp carry, debug requests in every case the specification lists (a fault clear under
+  a request with the switch still failing, and a request on a FAULT domain's parent, among them:
+  `top_dbg_fclr_*`), a RELEASE or an unnamed move landing during a transition (`top_sys_cut_*`),
+  and random tests of system states, timers, debug requests and power traffic together
+  (`top_sys_mix_random_*`, among them a 10-round Phone run, `top_sys_mix_random_phone_s1_r10`).
 
-The release after the next (system sleep and wake) is in RTL too: the system power-state
-controller (`arp_sys_state`, the sleep handshake `sys_sleep_req_i` / `sys_sleep_ack_o`, a move's
-load pulse that clears a policy unit's drop), the wake-up timer (`arp_wkup_timer`, its wake
-pulses into the policy units) and the debug power requests (`arp_dbg`, `dbg_pwrup_req_i` /
-`dbg_pwrup_ack_o`, the policy units' debug hold), wired at the top level with their ranges (9 to
-11) and interrupt sources (20 to 22) served. The test bench's register model decodes and predicts
-the three ranges; reference models of the controller, the timer and the debug requests; 66
-top-level tests on both configurations (`dv/tests/sys`, `dv/tests/wkup`: moves, sleep and wake by
-each cause, the non-secure interrupt line among them, races, partial entries by a deny, an abort
-and a FAULT in both settings, a deny right before a return, the emergency and the trip during a
-move and during sleep, a row's DVFS points under a thermal cap, against a same-cycle DVFS_REQ and
-with the governor selected, the two system wake targets, timer matches one-shot and periodic, a
-value in the past, the timestamp read across a carry, comparator attributes, debug requests in
-OFF, during an entry, under software OFF, dynamic mode and the emergency, during system sleep
-and across a sleep entry, under a cluster hold (with the held entry cancelled) and on a domain in
-FAULT, random tests, one of the three units together with power traffic) and unit benches
-(`dv/unit/sys`, `dv/unit/wkup`).
+## Features after release 2.0 (in RTL, wired at the top level)
+
+Not part of release 2.0. Each is disabled at reset but the stall bound; shared definitions in the
+specification's section "Features after release 2.0: shared definitions", each unit in its own
+section. Tests in `dv/tests/obs` and `dv/tests/safe`, written from the specification by others
+than the designers.
+
+- RAM wrapper (`arp_ram_sp`): one-port RAM in flops up to 4,096 bits, else tiles of the ASAP7
+  macro `fakeram7_128x64` (a black box from its Liberty view in `make elab` and the flow; the
+  project's own simulation model in `dv/models`). Phone holds 16 tiles (trace 8, statistics 8),
+  Bring-up one (the trace).
+- Statistics unit (`arp_stats`, range 12): per domain the residencies of five state classes,
+  entries, DENIED / ABORTED / FAULT counts and the longest transitions, totals in RAM with a
+  round-robin read-modify-write flush, snapshots, freeze, clears, clear walk after reset; the
+  bound of its pending counters proved by SymbiYosys (`fv_stats_pend`, 1, 3 and 24 domains). A
+  cycle-exact model and 5 top-level tests (residency, a change at every flush phase, saturation
+  from a deposit; Bring-up and, for residency and saturation, Phone).
+- Trace buffer (`arp_trace`, range 13, secure only): 64-bit timestamped records of domain
+  transitions (with what asked for them: the policy unit's new `cause`), DVFS points, PLL events,
+  thermal events, system moves, sleep and wake, security violations; pending flags, round-robin
+  arbiter, FIFO, lost count, wrap, stop when full, trigger with post-trigger count. A model of its
+  records and RAM accesses and 10 top-level tests (burst, wrap, trigger, filters, clear walk,
+  both worlds, random). The clock monitor and droop record types (11, 12) are not wired yet.
+- Full-queue stall bound: a PD_REQ to a full queue waits at most QSTALL_LIMIT aon_clk cycles
+  (reset 0x100000, never unbounded), then is dropped and reported by PD_QOVF and source QOVF (23);
+  `top_qbound_hold_*`.
+- Droop throttle (`droop_i` per DVFS domain, `arp_droop` and each clock generator): the domain's
+  clocks at twice their ratio (at most 16), changed at period boundaries, held a programmed
+  number of aon_clk cycles after the input falls; DVFS_DROOP, DVFS_DROOP_CNT, the status and
+  event bits; `top_droop_ratio_*`, `top_droop_short_*`, `top_droop_change_*`.
+- Clock frequency monitors (`arp_clk_mon`, range 14, source CLKMON 24): one per PLL and one for
+  ref_clk, windows timed in aon_clk, counts through the handshake crossing, range and no-edge
+  faults, the PLL manager's fallback and relock on a fault. In RTL with its register map and
+  interrupt source in the test bench; no top-level test of the monitors yet.
 
 ## Configurations
 
@@ -172,8 +198,10 @@ FAULT, random tests, one of the three units together with power traffic) and uni
 | thermal sensors / reset domains | 8 / 32 | 2 / 4 |
 | logic / RAM switch segments | 4 / 2 | 2 / 1 |
 | queue depth / bridges / wake inputs | 4 / 8 / 32 | 2 / 2 / 4 |
-| next release: ring oscillators / busy inputs per DVFS domain | 2 / 4 | 1 / 2 |
-| next release: clusters / members each, up to | 4 / 8 | 1 / 2 |
+| ring oscillators / busy inputs per DVFS domain | 2 / 4 | 1 / 2 |
+| clusters / members each, up to | 4 / 8 | 1 / 2 |
+| system states / wake-up comparators | 8 / 4 | 4 / 2 |
+| after release 2.0: trace records / clock monitors / droop inputs | 1,024 / 9 / 4 | 128 / 3 / 1 |
 
 Topology tables (clock to power domain, clock to DVFS domain, DVFS domain to PLL, reset domain to
 power domain and clock, bridge to domains) are parameters set in each wrapper.
@@ -190,111 +218,118 @@ noted, in aon_clk cycles. Each is checked by the named test, which fails on a mi
 | 24 domains request ON at once: last finish against the inrush bound | 1.10 x bound | 1.050 x bound | `top_inrush_phone` |
 | Back-to-back APB4 policy writes, queues with room | 0 wait states | 0 wait states | `top_apb_phone` (and a check in every test) |
 | Frequency change at fixed voltage after the divider switch | 16 | 14.72 (worst of 240 ordered ratio pairs, ratio 16 -> 15); Bring-up 11.00 (ratio 4 -> 3) | `pdt_dvfs_meas_phone` |
-
-Next release target, measured the same way: a member's wake with its cluster down deasserts the
-member's QREQn within 80 aon_clk cycles plus both domains' step delays; measured 79 worst (73 to
-79 over wake-edge phases and idle modes, with and without step delays), `top_cluster_lat_phone`
-(Bring-up 67, `top_cluster_lat_bringup`). The DVFS figure with AVS and the governor enabled
-(the 240 ordered ratio pairs along one circuit of the points, each pair started by a governor
-request, 724 AVS rounds and 241 governor requests during them): 14.40 of 16,
-`pdt_dvfs_meas_avs_gov_phone`.
-
-Release after the next, targets measured the same way (Phone): a wake input during system sleep
-deasserts QREQn of the wake row's first domain within 40 cycles plus its step delays: 34 worst
-(33 to 34 over four wake-edge phases, with and without a step delay; Bring-up 28),
-`top_sys_wakelat_phone`; with every domain in the wake row the whole wake finishes within 10 % of
-the bound set by the inrush budget: 1.044 x the bound (Bring-up 1.006), `top_sys_inrush_phone`.
+| Release 2.0: a member's wake with its cluster down to the member's QREQn high, minus both domains' step delays | 80 | 79 (73 to 79 over wake-edge phases and idle modes); Bring-up 67 | `top_cluster_lat_phone` |
+| Release 2.0: a wake input during system sleep to QREQn high of the wake row's first domain, minus its step delays | 40 | 34 (33 to 34 over four wake-edge phases); Bring-up 28 | `top_sys_wakelat_phone` |
+| Release 2.0: every domain in the wake row: whole wake against the inrush bound | 1.10 x bound | 1.044 x bound; Bring-up 1.006 | `top_sys_inrush_phone` |
+| Release 2.0: the DVFS figure with AVS and the governor enabled | 16 | 14.40 | `pdt_dvfs_meas_avs_gov_phone` |
+| After release 2.0: 24 domains end a transition in one cycle, trace enabled: records kept, in arbiter order | 24 of 24, none lost | 24 of 24 (cycles 1,084 to 1,107 for ends in cycle 1,082) | `top_trace_burst_phone` |
+| After release 2.0: droop input's rise to the first slowed output period, minus one output period, in source-clock cycles, over every ratio and input phase | 4 | 2.380 worst (at ratio 1); Bring-up 2.739 | `top_droop_ratio_phone` |
 
 Also measured by `make test`: no runt pulse on any gated clock in any top-level test (clock
 monitor on every `gclk_o`); every running clock against its expected source and ratio, and every
 clock of a DVFS domain against the rail, in the PLL, DVFS and thermal tests; full mode-pair
 coverage (all 12 pairs on every domain, a deny at every chain position in both distributor
-modes) and the test plans' other cover points (six corner cases, dependency shapes and depths,
-inrush levels, a deny after partial acceptance in each mode), checked by `dv/cov_check.py` on
-both configurations.
+modes) and the test plans' other cover points, checked by `dv/cov_check.py` on both
+configurations.
 
-Verification targets (in the test command):
+## Release 2.0 record
 
-- Line and branch coverage of `rtl/` (`dv/coverage/cov_report.py`, the report of `make coverage`
-  in this landing's `.ci/run` below): over the passing tests' coverage data (unit benches and
-  Bring-up top level; the Phone top-level build is not instrumented), lines 1235 of 1250 points,
-  98.8 %; branches 1463 of 1498, 97.7 % (limit 90 %); 16 points excluded in 8 entries, each with
-  its reason (`dv/coverage/exclusions.txt`). Lowest: `top` (branches 3 of 4, 75.0 %); every unit
-  at 94.6 % of branches or above.
-- `make formal`: SymbiYosys proofs, each with a cover task and each property also simulated in a
-  unit bench: Q-Channel combiner, asynchronous FIFO, handshake crossing, sequencer timers and
-  inrush arbiter (3, 2 and 1 domains). All five passed in this landing's `.ci/run` (the
-  three-domain arbiter induction in 200 s).
-- `make mutants`: 30 one-line RTL faults drawn with `shuf` (15 control, 15 datapath;
-  deliberate test bugs applied to copies, `dv/mutants/mutants.tsv`; M27's statement left the RTL
-  and the next line of the original draw replaced it, M31): in this landing's `.ci/run`, 28
-  killed by their named tests, 2 proved equivalent (M17 by a SymbiYosys miter, M28 by eqy), none
-  waived, in 857 s. Each named test passes unmutated, run beside the mutants from a snapshot of
-  make test's models. The next release's features have no mutants yet: they are drawn at that
-  release's closure.
+What was run for release 2.0's closure, with its commit:
 
-Synthesis (`make synth`, Phone; OpenROAD flow for ASAP7, timed at the slow corner before
-placement, data pins only; see `doc/synthesis.rst`): on b2e42d1, this landing's RTL (the policy
-unit split, the DVFS request merge, the policy unit's device-exit and FAULT changes, the timer's
-write merge), 360,289 cells, 49,927.6 um^2, worst setup slack aon_clk +2621.5 ps, apb_clk
-+965.8 ps, every PLL source +670.8 ps, ref_clk +637.2 ps, TNS 0 in every group, no unconstrained
-endpoint but the 64 `gclk_o` ports the constraints name (d12e0c4 before: 361,703 cells,
-50,060.0 um^2, aon_clk +2733.8 ps, apb_clk +1038.6 ps). Cells per unit with the hierarchy kept (`make synth-units`, both
-configurations, before and after the rework, in `doc/synthesis.rst`): the register block went
-from 22,486 to 14,167 cells on Bring-up (37.0 % fewer) and from 94,640 to 54,343 on Phone
-(42.6 % fewer). The release 1.0 logic alone was last synthesized on Phone before the next
-release's units (225,972 cells, no negative slack, in `doc/synthesis.rst`); Bring-up's synthesis
-is part of `make pnr` below.
+- `.ci/run` (the test command) in a fresh clone with an empty HOME on 2d41c71 (every branch of
+  this landing merged), on this 8-core machine with the session's other work stopped: lint and
+  elab passed; `make test` ran 481 tests (31 builds, the proofs in the same pool) in 2,190 s:
+  474 passed and 7 failed, so the run stopped after `make test` (exit 2, 36 minutes 59 seconds)
+  and coverage, formal and mutants did not run in it. Six of the failures were a check of the
+  project's RAM macro model that fired in the initialization time step (random initial values of
+  the statistics unit's flops, before the power-on reset reached them, showed a read of an
+  unwritten word at time 0); the model now skips that step as the assertion macros do (3ca33c0).
+  The seventh, `top_sec_random_phone_s1`, is listed (see "Known issues"). The functional coverage
+  check passed. The stages after `make test` were then run one by one in the same clone on the
+  fixes: the seven tests rerun on 45f8e74 (six passed, `top_sec_random_phone_s1` failed as
+  listed), `make formal` and `make mutants` as below. The whole `.ci/run` was not repeated on the
+  final commit.
+- Line and branch coverage (`dv/coverage/cov_report.py` on the run's data and the rerun's):
+  lines 1487 of 1670 points, 89.0 %, below the limit of 90 %, because 184 line points of the
+  register package (`rtl/pkg/arp_reg_pkg.sv`: its decode functions, 24 of them hit) were
+  instrumented in this landing's builds; without them 1463 of 1486 lines (98.5 %) and 1711 of
+  1754 branches (97.5 %). The packages now carry no coverage points (`dv/coverage/coverage.vlt`,
+  a lead's decision listed in "Known issues"); that report was not rerun on rebuilt models here.
+- `make formal` (45f8e74): 11 SymbiYosys proofs passed, each with a prove and a cover task and
+  each property also simulated in a Verilator bench: release 1.0's five (Q-Channel combiner,
+  asynchronous FIFO, handshake crossing, sequencer timers, inrush arbiter) and release 2.0's five
+  (the wake-up timer's split timestamp against a 64-bit counter, the energy counter's split form
+  against a 48-bit saturating counter, the security violation record's lossless read and clear,
+  the interrupt bank's write-one-to-clear and selection by attribute, the sleep handshake of the
+  system power-state controller), at their unit sizes and at Phone's; and the statistics unit's
+  pending-counter bound.
+- `make mutants` (same run): 60 one-line RTL faults, deliberate test bugs applied to copies
+  (`dv/mutants/mutants.tsv`): the first draw's 30 and a second draw of 30 over the units added
+  since release 1.0 (drawn once with `shuf` on 124a37b by `dv/mutants/draw_mutants.py`, seed in
+  the table; 15 control, 15 datapath). Every mutant of a bench is built into one mutated copy and
+  selected at run time by `+ARP_MUT=<n>`; the copy with no fault selected passes each named test.
+  `make mutants` on 45f8e74: 53 killed by their named tests, 5 proved equivalent (M17's proof
+  failed there: its miter left the DVFS controller's new throttle input free in each copy; M14's
+  row named a line the throttle port had moved), in 465 s on 8 CPUs; after the two rows were
+  mended (2df3e4b, M17's line 43466df): M14 killed, M17 proved equivalent, in 244 s. None
+  waived.
+- `make synth` on Phone of release 2.0's RTL (7bea822): 361,111 cells, 50,006.8 um^2, worst setup
+  slack at the slow corner before placement aon_clk +2771.3 ps, apb_clk +871.3 ps, each PLL source
+  +670.8 ps, ref_clk +637.1 ps, TNS 0 in every group, only the 64 named `gclk_o` endpoints
+  unconstrained (`doc/synthesis.rst`).
+- `make pnr` on Bring-up, unit by unit from one flow settings file and one constraints file
+  (`syn/config_unit.mk`, `syn/constraints_unit.sdc`, the units and their parameters from the
+  Bring-up elaboration by `syn/pnr_units.py`), on 124a37b's RTL: 11 of 34 units passed (energy,
+  clock controller, policy unit, clock generator, reset controller, dependency matrix, debug
+  requests, both Q-Channel combiners, the DVFS request merge, the reset synchronizer), every net
+  routed, 0 router DRC violations, no negative setup or hold slack at WC and BC (worst setup
+  slack of the 625 MHz clock generator at WC +624.4 ps); 23 units not laid out (see "Known
+  issues"). `make gate` (124a37b's RTL) on the whole synthesized Bring-up netlist (54,303 cells) in
+  Icarus from X:
+  every control output at its reset value in reset and known after it, and the directed OFF / ON
+  / OFF test of domain 0 passes at the pins.
 
-Layout (`make pnr`, Bring-up, the whole block, stock OpenROAD flow for ASAP7, `PNR_CORES=4`):
-passed on commit 7bb4ae9, the release 1.0 RTL (before the next release's units), in about two
-hours on the shared 8-core machine. After synthesis 34,088 cells, 4,805.0 um^2; routed 39,450
-cells (and 57,774 tap, end cap and filler cells), 5,302.0 um^2 in a core of 11,981.0 um^2, utilization
-44.3 %; 39,343 signal nets, none unrouted; 0 router DRC violations. Timing of the routed design
-with propagated clocks and extracted parasitics (`syn/sta_final.tcl`), worst slack per check and
-corner, TNS 0 ps in every group:
-
-| Check | Corner | aon_clk | apb_clk | pll_clk_0 | pll_clk_1 | ref_clk |
-|---|---|---|---|---|---|---|
-| setup | WC (slow) | +3074.0 ps | +1187.9 ps | +415.5 ps | +694.9 ps | +681.2 ps |
-| setup | BC (fast) | +3580.3 ps | +1644.9 ps | +601.7 ps | +752.9 ps | +757.7 ps |
-| hold | WC (slow) | +59.5 ps | +66.9 ps | +66.3 ps | +66.3 ps | +66.3 ps |
-| hold | BC (fast) | +22.3 ps | +28.6 ps | +30.2 ps | +30.2 ps | +30.2 ps |
-
-Unconstrained endpoints: the 8 `gclk_o` ports only (each names its reason in the constraints).
-`make gate`, run by `make pnr` on the same commit: the synthesized Bring-up netlist in Icarus from
-X leaves reset with every control output known and at its reset value, and a directed OFF/ON/OFF
-sequence of domain 0 passes at the pins. The layout documentation (`doc/synthesis.rst`) gives the
-cells per unit after synthesis (`make synth-units CONFIG=bringup`).
-
-`make lint test elab coverage formal mutants` by `.ci/run` in a fresh clone with an empty HOME
-on 3e2d41e (this landing but for its last README and test-plan wording commits), on this 8-core
-machine with nothing else running: passed in 47 minutes 57 seconds (exit 0). Lint and elab
-clean (beside the tests); `make test` ran 434 tests (25 builds, the 12 proof tasks in the same
-pool) in 1,989 s: 433 passed and the one listed known failure failed
-(`top_sys_mix_random_phone_s1`, see "Known issues"); the functional coverage check passed
-(Phone 288/288 mode pairs, 10/10 deny positions; Bring-up 36/36, 6/6; the corner cases, the AVS,
-governor, energy, cluster, security (every interrupt source on each line it can reach), system
-state, timer and debug cover points); coverage, formal and mutants as above. The requirements aim
-at about 30 minutes for the whole command: the best landing took 33.6 minutes (2,017 s, 353
-tests), the previous one 36.5 minutes for 404, this one 48.0 minutes for 434 (the tests of the
-next release's and the release after's features added this landing, among them four random
-tests), of which the mutants are 14.3 minutes. The runners build, simulate and prove in one
-pool, the costliest first by `dv/test_times.txt` (this run scheduled the new tests without a
-recorded time; the file now holds this run's times), with Verilator's run-once code at -O0.
+Release 1.0's sign-off record (commit 7bb4ae9 for its layout of the whole Bring-up block: 34,088
+cells after synthesis, every net routed, 0 DRC violations, no negative slack at either corner)
+is in `doc/synthesis.rst`.
 
 `make lint` (Verilator -Wall and slang on both wrappers, Verible format check, the C driver with
--Werror) and `make elab` (Yosys: no latch, combinational loop, undriven or multiply driven net in
-either wrapper) are clean.
+-Werror, no code line past 100 columns) and `make elab` (Yosys: no latch, combinational loop,
+undriven or multiply driven net in either wrapper; the RAM macros black boxes) are clean.
 
 ## Known issues
 
+One list; a line and a reason each.
+
+Release 2.0's closure:
+
+- `make pnr` on Bring-up, unit by unit (its synthesized netlist has 54,303 cells, past the
+  40,000 of the requirements' rule): 11 of its 34 units laid out, each routed with no DRC
+  violation and no negative slack at either corner; the other 23 not laid out in the time there
+  was (the session's simulations shared the machine: a 426-cell unit took 35 minutes). Not a miss
+  after two attempts: the run has to be finished (`doc/synthesis.rst`). The unit port budgets
+  (30 % of the period each side) do not prove paths through two units, and hold across a unit
+  boundary is not checked.
+- The test command's time: `make test` took 36.5 minutes (481 tests) on this 8-core machine and
+  the mutants 7.8 minutes, against the aim of about 30 minutes for the whole command;
+  the whole `.ci/run` on two CPUs (aim within 100 minutes) was not measured: a pinned run did not
+  fit the time with the machine shared. The Phone simulations were made 1.6 to 1.7 times faster
+  in CPU time (bench deposits in place of forces, the Phone build at -O2 in 12 files); the rest of
+  a Phone run is the design's own evaluation (about 45 evaluations per aon_clk cycle with 72 clock
+  domains).
+- The identification register reads version 1.0 until release 2.0 closes.
+- Line coverage: the shared packages are kept out of the line and branch figures (a lead's
+  decision): with the ranges 12 to 14 served, Verilator placed 184 points in the register
+  package's decode functions, 24 of them hit, which took the line figure to 89.0 %; why the
+  instrumentation changed was not found. Their logic is checked through the modules that call
+  them (the register map and security tests).
+- `top_sec_random_phone_s1` is a listed known failure: a PD_STATUS read at a transition's start
+  (busy set) against the model's one settled hypothesis, the model's known gap on PD_STATUS busy
+  during a transition; reached since the map gained the registers of the features after release
+  2.0, which changed the test's random accesses. Not analysed to the end (no waveform).
+
 Release 1.0 (none is a data corruption or a hang):
 
-- The test command's run time misses its aim of about 30 minutes on this 8-core machine: 48.0
-  minutes for this landing's 434 tests (best 33.6 minutes, 353 tests), after two rounds of cuts
-  (one pool of builds, simulations and proofs, costliest first; run-once code at -O0; mutants
-  beside their unmutated tests). The mutants take 14.3 of them.
 - The three-domain induction of the inrush arbiter's proof takes 200 s to over 15 minutes
   depending on the machine's load (limit 900 s per task); a time-out fails `make formal`.
 - The Phone top-level build is not instrumented for line coverage (its build and run time);
@@ -328,68 +363,52 @@ Release 1.0 (none is a data corruption or a hang):
   one-line fault has no equivalent in the loop that replaced it); the row is kept as removed and
   the next line of the original draw takes its place (`dv/mutants/mutants.tsv`).
 
-Next release units (not part of release 1.0):
 
-- Two checks of the scoreboard inferred a closed gate from the last edge of a clock within its
-  run window, and fired at a QREQn rise or a retention restore strobe that came before the first
-  edge through a just opened gate (`energy_count_phone`, `energy_random_phone_s1`,
-  `energy_random_reqtop_phone_s2`); probes showed the RTL right (the gate opens first, the first
-  edge follows one output period later). The pin monitor now waits one period of the clock plus
-  one aon_clk cycle for that first edge after either event, and fails when none comes; the three
-  tests pass.
+Release 2.0 units:
+
+- Cluster idle: the member wake latency is 79 of 80 cycles worst, a margin of one cycle. No test
+  checks the configuration error's absence after a valid CL_CTRL write that names a new domain on
+  Bring-up (the fix's assertions check it in every test).
+- Energy counters: counter saturation is tested from a bench deposit of the counters a few counts
+  below 2^48 - 1; reaching it by counting (about 16.8 million cycles at the largest weight) is not
+  tested. A budget group's window energy shows the energy of secure domains in it to the owner of
+  its DVFS domain (the register section's rule).
 - Security split: `top_sec_map_phone` reads the whole map from both worlds at reset and then a
-  sample of each range per attribute setting (every access class a range holds, topped up to
-  five words), 286 s on Phone. The security cover points are checked by `dv/cov_check.py`
-  without the SYS, WKUP and DBG sources: no security test makes them fire on either line (see the
-  security test plan); `top_sec_src_dvfs_*` makes the thermal sources fire on `irq_s_o` and AVS,
-  GOV and ENERGY on both lines, checked against the interrupt model. The model does
-  not predict PD_STATUS busy and mode or CLK_STATUS bits during a transition from the settled
-  mode alone; no seed run reads one then.
-- Cluster idle: the member wake latency is 79 of 80 cycles worst, a margin of one cycle. The HOLD
-  to RUN cover point is reached by a passing test through a FAULT of the cluster domain
-  (`top_cluster_fault_*`) and a deny (`top_cluster_idle_*`). No test checks the configuration
-  error's absence after a valid CL_CTRL write that names a new domain on Bring-up (the fix's
-  assertions check it in every test). The mixed random test found the policy unit asking the
-  device channel for a cluster domain's exit a second time when its devices exit before its
-  clocks reach RUN (fixed; see the cluster test plan's findings).
-- Energy counters: counter saturation is tested with a bench force of the counters to values a
-  few counts below 2^48 - 1 (`top_energy_sat_*`); a counter reaching it by counting from a clear
-  or reset (about 16.8 million cycles at the largest weight) is not tested; a budget group's
-  window energy shows the energy of secure domains in it to the owner of its DVFS domain (the
-  register section's rule).
+  sample of each range per attribute setting (about 500 s on Phone). The model does not predict
+  PD_STATUS busy and mode or CLK_STATUS bits during a transition from the settled mode alone;
+  `top_sec_random_phone_s1` now reads one (listed above).
+- System sleep and wake: the system model accepts either outcome when the system target falls
+  within a cycle of a transition's close at the pins (it cannot tell from the pins which side the
+  design completed on); `top_sys_cut_*` checks the outcome where it is decided. The random test
+  of system states, timers, debug requests and power traffic makes debug edges and wake causes
+  only where the models fix their order against the controller's steps and keeps dynamic-mode
+  domains out of the rows. The timestamp carry is reached from a bench deposit of the timer's
+  counter flops, not by counting from reset. A software request to a full queue of a domain under
+  the debug hold now waits at most QSTALL_LIMIT cycles (the stall bound, below).
+- The second mutant draw's Phone run of the AVS-round test (`top_mut2_avsent`, 720 s) is not in
+  the suite; its Bring-up run kills mutant M50.
 
-Release after the next (not part of either release): a FAULT and an abort during a system
-move, the thermal emergency during a move and during sleep and the trip during a move, the
-non-secure interrupt line as a wake source and a row's DVFS request against DVFS_REQ and the
-governor have top-level tests on both configurations (`top_sys_fault_*`, `_faultdown_*`,
-`_emerg_*`, `_nswake_*`, `_dvfsreq_*`, `_dvfsgov_*`). The random test of system states, timers,
-debug requests and power traffic together (`top_sys_mix_random_*`: Phone ROUNDS_PHONE rounds,
-Bring-up 20 a seed) makes debug edges, requests to held domains and wake causes only where the
-models fix their order against the controller's steps, and keeps the dynamic-mode domains out of
-the rows and the timer masks; its domain model accepts either the settled mode before or after a
-transition in progress when the system target falls as the software target afterwards (the
-specification now gives the one before). `top_sys_mix_random_phone_s1` is a listed known
-failure: in its 4 rounds (the Phone run's time budget) no software request reaches a domain with
-the system target, a case the test requires (every model check passes). Run by hand with 10
-rounds (`+rounds=10`, 36,313 cycles) the same seed also fails the domain model: PD17 moved from
-MEM_RET to FULL_RET after a sleep entry reversed two cycles after its load (cycle 12,557), which
-the model does not explain. Read from the run's log only (no trace): PD17 was at FULL_RET when
-the sleep row gave it MEM_RET at 12,555 and the reversal released it at 12,557; its transition
-to MEM_RET started inside those two cycles, and by the system target section the software target
-is then the settled mode of the last cycle with the target valid (FULL_RET), to which the domain
-returns; the domain model, which takes a transition as in progress only from its first pin
-activity, did not count the fall as during a transition. So the model's, by this reading; it is
-not fixed and the 10-round run is not in the suite. The debug requests during system sleep, under a cluster
-hold and on a domain in FAULT are tested on both configurations (`top_dbg_sleep_*`,
-`top_dbg_cluster_*`, `top_dbg_fault_*`); not tested: a fault clear under a debug request with the
-switch still failing, and a debug request on a FAULT domain's parent. The register model
-predicts every register of ranges 10 and 11 at the cycle its read executes (the one-shot enable
-cleared at its match, a periodic value's advance, the events, the timestamp words with their
-snapshots, the debug status) from the timer and debug models' facts, and every read of the two
-ranges is checked against it beside those models; the timestamp carry test forces the counter
-near its carry from the test bench, and the map and security random tests to a random high word.
-A software request to a full queue of a domain under the debug hold stalls the APB port like any
-full queue (the random test avoids it).
+Features after release 2.0 (not part of release 2.0):
+
+- Clock frequency monitors: no top-level test. By reading (not simulated): a PLL that locks at a
+  wrong frequency is relocked again and again at the same setting (the loss counter saturates; no
+  escalation to the PLL's error state).
+- Droop throttle: not tested with a droop during the DVFS controller's own divider change, a PLL
+  fallback or a voltage step; the throttled ratio and whole-phase checks are in the droop tests'
+  own edge recorder, not in the clock monitor every test runs; DVFS domain 0 only, on the
+  reference clock.
+- Stall bound: `top_qbound_hold_*` checks the drop time within a window of 7 cycles; PD_QOVF from
+  the non-secure world and QOVF in the non-secure bank are not tested.
+- Trace buffer: the clock monitor and droop record types (11, 12) are tied off at the top level;
+  no test produces an ABORTED record or the PLL loss, relock, thermal or emergency types; wrap and
+  stop when full run at Bring-up depth only. Records pending when the trace stops or restarts are
+  dropped and not counted lost (the trace section's rule; its lost-count formula counts them: the
+  section is to be made one).
+- Statistics unit: its read value is the RAM output plus a 32-bit add in the cycle after the read
+  (not registered); the Phone residency test checks the counters of four domains (0, 1, 12, 23);
+  the flush-phase test runs on Bring-up only. Its pending counters' bound assumes reads of its
+  range at least two cycles apart (the register block gives four; an assertion checks it).
+- None of these has been through `make synth` on Phone or `make pnr`.
 
 ## Layout
 
@@ -404,5 +423,6 @@ reason), `sw/`.
 
 Tools: Verilator 5.052 with verilator_coverage, slang 11, Yosys 0.69 with read_slang, SymbiYosys
 with yices, bitwuzla and abc, eqy, Verible, gcc, coreutils `shuf` (only to repeat the mutant
-draw); for `make synth`, `make pnr` and `make gate` the OpenROAD flow scripts in `FLOW_HOME` with the ASAP7 platform (whose Liberty
-file `make elab` also reads for the clock-gate cell) and Icarus Verilog.
+draw); for `make synth`, `make pnr` and `make gate` the OpenROAD flow scripts in `FLOW_HOME`
+with the ASAP7 platform (whose Liberty files `make elab` also reads for the clock-gate cell and
+the RAM macro) and Icarus Verilog.
