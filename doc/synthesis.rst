@@ -123,7 +123,7 @@ the flow lists no path).
 
 ``make synth`` on Phone of commit 7bea822 (release 2.0's RTL: every unit of the security split,
 AVS, governor, cluster idle, energy counters and system sleep and wake, before the features after
-release 2.0 were merged; about 85 minutes with the session's simulations and layouts beside it)
+release 2.0 were merged; about 85 minutes with simulations and layouts beside it)
 passed: 361,111 cells, 50,006.8 um^2, setup WNS aon_clk +2771.3, apb_clk +871.3, every PLL source
 +670.8, ``ref_clk`` +637.1 ps, TNS 0 in every group, only the 64 named ``gclk_o`` endpoints
 unconstrained. apb_clk's worst slack is 94.5 ps below b2e42d1's with no apb_clk logic changed

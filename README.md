@@ -237,7 +237,7 @@ configurations.
 What was run for release 2.0's closure, with its commit:
 
 - `.ci/run` (the test command) in a fresh clone with an empty HOME on 2d41c71 (every branch of
-  this landing merged), on this 8-core machine with the session's other work stopped: lint and
+  this landing merged), on this 8-core machine with the other work on it stopped: lint and
   elab passed; `make test` ran 481 tests (31 builds, the proofs in the same pool) in 2,190 s:
   474 passed and 7 failed, so the run stopped after `make test` (exit 2, 36 minutes 59 seconds)
   and coverage, formal and mutants did not run in it. Six of the failures were a check of the
@@ -254,7 +254,7 @@ What was run for release 2.0's closure, with its commit:
   register package (`rtl/pkg/arp_reg_pkg.sv`: its decode functions, 24 of them hit) were
   instrumented in this landing's builds; without them 1463 of 1486 lines (98.5 %) and 1711 of
   1754 branches (97.5 %). The packages now carry no coverage points (`dv/coverage/coverage.vlt`,
-  a lead's decision listed in "Known issues"); that report was not rerun on rebuilt models here.
+  listed in "Known issues"); that report was not rerun on rebuilt models here.
 - `make formal` (45f8e74): 11 SymbiYosys proofs passed, each with a prove and a cover task and
   each property also simulated in a Verilator bench: release 1.0's five (Q-Channel combiner,
   asynchronous FIFO, handshake crossing, sequencer timers, inrush arbiter) and release 2.0's five
@@ -306,7 +306,7 @@ Release 2.0's closure:
 - `make pnr` on Bring-up, unit by unit (its synthesized netlist has 54,303 cells, past the
   40,000 of the requirements' rule): 11 of its 34 units laid out, each routed with no DRC
   violation and no negative slack at either corner; the other 23 not laid out in the time there
-  was (the session's simulations shared the machine: a 426-cell unit took 35 minutes). Not a miss
+  was (the test simulations shared the machine: a 426-cell unit took 35 minutes). Not a miss
   after two attempts: the run has to be finished (`doc/synthesis.rst`). The unit port budgets
   (30 % of the period each side) do not prove paths through two units, and hold across a unit
   boundary is not checked.
@@ -318,8 +318,8 @@ Release 2.0's closure:
   a Phone run is the design's own evaluation (about 45 evaluations per aon_clk cycle with 72 clock
   domains).
 - The identification register reads version 1.0 until release 2.0 closes.
-- Line coverage: the shared packages are kept out of the line and branch figures (a lead's
-  decision): with the ranges 12 to 14 served, Verilator placed 184 points in the register
+- Line coverage: the shared packages are kept out of the line and branch figures, a decision
+  of this landing, not a finding: with the ranges 12 to 14 served, Verilator placed 184 points in the register
   package's decode functions, 24 of them hit, which took the line figure to 89.0 %; why the
   instrumentation changed was not found. Their logic is checked through the modules that call
   them (the register map and security tests).
