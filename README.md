@@ -254,7 +254,10 @@ What was run for release 2.0's closure, with its commit:
   register package (`rtl/pkg/arp_reg_pkg.sv`: its decode functions, 24 of them hit) were
   instrumented in this landing's builds; without them 1463 of 1486 lines (98.5 %) and 1711 of
   1754 branches (97.5 %). The packages now carry no coverage points (`dv/coverage/coverage.vlt`,
-  listed in "Known issues"); that report was not rerun on rebuilt models here.
+  listed in "Known issues"): on the rebuilt Bring-up model (its 168 tests rerun, all passed) the
+  report passed with 1463 of 1486 lines (98.5 %) and 1711 of 1754 branches (97.5 %); lowest
+  `clkmon` (lines 34 of 40, branches 30 of 36: the monitors have no top-level test) and `top`
+  (branches 3 of 4).
 - `make formal` (45f8e74): 11 SymbiYosys proofs passed, each with a prove and a cover task and
   each property also simulated in a Verilator bench: release 1.0's five (Q-Channel combiner,
   asynchronous FIFO, handshake crossing, sequencer timers, inrush arbiter) and release 2.0's five
