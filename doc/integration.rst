@@ -32,7 +32,7 @@ dev_preq_o             out  NUM_PD x NUM_SLOT        aon           0       P-Cha
 dev_pstate_o           out  NUM_PD x NUM_SLOT x 4    aon           OFF     P-Channel PSTATE
 dev_paccept_i          in   NUM_PD x NUM_SLOT        async         -       P-Channel PACCEPT
 dev_pdeny_i            in   NUM_PD x NUM_SLOT        async         -       P-Channel PDENY
-dev_pactive_i          in   NUM_PD x NUM_SLOT x 4    async         -       P-Channel PACTIVE, bit per mode
+dev_pactive_i          in   NUM_PD x NUM_SLOT x 4    async         -       P-Channel PACTIVE, bit m asks mode m
 dev_qreqn_o            out  NUM_PD x NUM_SLOT        aon           0       Q-Channel QREQn
 dev_qacceptn_i         in   NUM_PD x NUM_SLOT        async         -       Q-Channel QACCEPTn
 dev_qdeny_i            in   NUM_PD x NUM_SLOT        async         -       Q-Channel QDENY
@@ -226,6 +226,8 @@ LPI rules the block obeys
 P-Channel (device slots): PSTATE is set before PREQ rises and held stable while PREQ is high; PREQ
 falls only after PACCEPT or PDENY rises; a new PREQ is not raised until PACCEPT and PDENY are both
 low. At reset PREQ is low and PSTATE is OFF; the device samples PSTATE at its reset release.
+PSTATE: OFF 0x0, MEM_RET 0x2, FULL_RET 0x5, ON 0x8. PACTIVE: bit m asks mode m (arp_mode_e:
+0 OFF, 1 MEM_RET, 2 FULL_RET, 3 ON).
 
 Q-Channel (device, bridge and clock slots): QREQn changes only when the previous handshake has
 completed (QREQn equal to QACCEPTn and QDENY low, or after a deny QREQn raised again and QDENY

@@ -133,7 +133,7 @@ Offset   Name             Class     Reset        Fields
                                                  1 sequencer), [2] latency-critical, [3] abort
                                                  enable (dynamic mode), [5:4] software floor
                                                  (dynamic mode), [31:16] idle hysteresis
-0x08     PD_STATUS        RO        0            [1:0] settled mode, [3:2] effective target, [4] busy,
+0x08     PD_STATUS        RO        0x4000       [1:0] settled mode, [3:2] effective target, [4] busy,
                                                  [5] fault, [7:6] last result (arp_result_e
                                                  bits 1:0), [11:8] queue level, [12] clock-gated
                                                  idle, [13] raised by a child, [14] parents
@@ -152,7 +152,8 @@ Offset   Name             Class     Reset        Fields
 0x18     PD_WEIGHT        RW        0x0101       [7:0] logic segment weight, [15:8] RAM segment weight
 0x1C     PD_DEP           CHECKED   0            bit p: domain p is a parent of d. PSLVERR (table
                                                  unchanged, DEP_ERR) if the row creates a cycle,
-                                                 including bit d itself
+                                                 including bit d itself. Bits at and above
+                                                 NUM_PD are not stored (read 0, no PSLVERR)
 0x20     PD_DLY0          RW        0            delay bytes of steps 0 to 3 (byte n: step 4i+n)
 0x24     PD_DLY1          RW        0            steps 4 to 7
 0x28     PD_DLY2          RW        0            steps 8 to 11
@@ -170,7 +171,7 @@ enable in dynamic mode can give ABORTED, so [15] stays 0 otherwise.
 
 Configuration writes (PD_CTRL, PD_SLOT, PD_WEIGHT, delays) take effect at the next decision point
 of the unit that uses them: the slot types and distributor mode are sampled at the start of each
-device channel request; delays at the start of each step; weights at each arbiter request.
+device channel request; delays at the start of each step; weights at each arbiter grant.
 
 Per-clock registers
 -------------------

@@ -159,6 +159,9 @@ reach the requested state, or for the reset controller's acknowledge puts the do
 - ``rsp.fault`` goes high with the step (``fault_step``, or the step name of the ordering stage:
   ``STEP_ISO`` for clock and reset waits) and the code (``arp_fault_e``); the policy request
   completes with result FAULT and a fault interrupt;
+- a system reset (warm, watchdog or software) that holds a domain's reset release longer than
+  ``ACK_TIMEOUT`` ends the up leg in FAULT (step ``STEP_ISO``, code ``FLT_RST``), which stays
+  after the system reset until software clears it;
 - the domain takes no request until software writes ``PD_FAULT_CLR``. The clear never removes
   power from a domain whose devices or clocks have not stopped:
 

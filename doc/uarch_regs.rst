@@ -351,10 +351,10 @@ APB reset as a flush, and the epoch
 active during power-on reset) and acts, while the synchronized value is low, as a synchronous
 flush of the transfer state:
 
-- The slave goes to IDLE and completes nothing (PREADY, PSLVERR and PRDATA low). A command being
-  pushed in the flush's first cycle still enters the FIFO (a posted write in PUSH has already had
-  its PREADY); a posted write waiting for room and a read or checked write, pushed or not, are
-  abandoned.
+- The slave goes to IDLE and completes nothing (PREADY and PSLVERR low; PRDATA keeps its last
+  value). A command being pushed in the flush's first cycle still enters the FIFO (a posted write
+  in PUSH has already had its PREADY); a posted write waiting for room and a read or checked
+  write, pushed or not, are abandoned.
 - The FIFOs keep their contents. Commands pushed before the flush execute in aon_clk in order,
   including an abandoned read or checked write: its effect (for PD_DEP) takes place and its
   response returns.
