@@ -88,6 +88,9 @@ and bridge slot of the domain:
    ``rst_ack`` high). Retention flops keep their shadow state through reset.
 5. The switch steps of the table, with their delays.
 
+A cancel of an abortable transition before step 5 is undone as "Abort of a down leg and its undo"
+(below) states.
+
 Going up to ON (from OFF, MEM_RET or FULL_RET):
 
 1. The switch steps of the table, with their delays; reset stays asserted, isolation stays on.
@@ -140,6 +143,49 @@ isolation stays on and reset stays asserted: only the switch steps run.
 
 While a domain is OFF, MEM_RET or FULL_RET: clocks ``CLKD_STOP``, isolation on, reset asserted,
 device Q-Channels QREQn low, P-Channel PSTATE at the mode the devices accepted.
+
+Abort of a down leg and its undo
+--------------------------------
+
+A transition leaving ON that the policy unit marks abortable (under a cluster hold, or in dynamic
+mode with PD_CTRL abort enable set) is cancelled when its target is raised back to ON before its
+point of no return, the start of the first switch step of its down leg (:doc:`uarch_policy`,
+"Abort"). The sequencer takes the cancel in steps 1 to 4 of the way down (clock stop, isolation
+and its delay, retention save, reset assertion), answers the request ABORTED with mode ON, and
+the domain's settled mode is ON throughout. This section is the one statement of the undo's
+order; every other section refers to it.
+
+The undo brings the domain back to ON by the way up from its clocks-open stage, with the same
+ordering rules (clocks open before the reset release, restore after a save before the reset
+release, isolation off after both, the devices exit last). A step of the list applies only when
+the cancelled leg has done what it undoes; the others are skipped:
+
+1. Clock stop in flight: a cancel during step 1 of the way down lets the stop complete (a clock
+   Q-Channel handshake cannot be withdrawn before its answer); a clock deny instead completes
+   the request DENIED, as for any deny. With nothing else done, the clocks are then requested
+   ``CLKD_RUN`` as after a deny, and steps 2 to 5 are skipped.
+2. Clocks open: ``CLKD_OPEN`` is requested (gates open, each clock's QREQn still low), with
+   isolation on and, after a reset assertion, reset held (an assertion in flight is first
+   acknowledged high, four-phase); the clock controller must report OPEN.
+3. Retention restore, after a reset assertion of a leg to FULL_RET (its save complete): the
+   reset has taken the logic's state, which the retention flops hold; ``ret_restore_o`` high
+   for the ``STEP_RESTORE`` delay (at least one cycle), clocks open, reset held, isolation on.
+   A cancel during the save needs no restore: the logic was never reset and keeps its state;
+   the save strobe ends at the end of the cycle the cancel is taken in.
+4. Reset release, after a reset assertion: ``rst_req`` low once the clocks report OPEN and the
+   restore is over; wait for ``rst_ack`` low.
+5. ``CLKD_RUN`` is requested, and the ``STEP_ISO`` delay starts, in the cycle the reset
+   acknowledge is seen low (without a reset assertion: the cycle the clocks are seen OPEN);
+   isolation goes off at the end of the delay (at once with a zero delay).
+6. The request is answered ABORTED, with mode ON, in the cycle after isolation is off and the
+   clocks report RUN; the policy unit then exits the devices, as after a deny.
+
+The domain's switches and retention controls (``lgcretn``, ``ramretn``) never change in a cancelled
+leg. Each wait of the undo has the acknowledge timeout of the same wait on the way up; a timeout
+puts the domain in FAULT as on any path. The stage reported with the ABORTED result (``PD_STATUS``
+abort stage) is the step of the way down in which the cancel was taken: CLK_STOP (step 1), ISO
+(step 2, with its delay), SAVE (step 3), RST (step 4, until its acknowledge high, in the cycle of
+the acknowledge included). From the first switch step on, a cancel is ignored: the leg completes.
 
 Reset state
 -----------

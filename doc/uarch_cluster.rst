@@ -209,7 +209,7 @@ pins). Before it the transition is cancelled wherever it is:
   above; abort stage DEVCH;
 - in the sequencer's ordering stages before the switch steps (clock stop, isolation on, retention
   save, reset assertion): the policy unit raises the sequencer's cancel; the sequencer undoes the
-  stages it completed, in reverse order (reset released, isolation off, clocks opened to RUN),
+  stages it completed, in the order :doc:`sequences`, "Abort of a down leg and its undo", states,
   answers its request ABORTED with mode ON, and the devices then exit as after a deny; abort stage
   CLK_STOP, ISO, SAVE or RST, the stage the sequencer was in when it took the cancel (see
   :doc:`uarch_seq`, "Cancel").

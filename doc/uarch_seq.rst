@@ -126,11 +126,12 @@ State              Action (at entry, visible in its first cycle)        Leaves w
 
 "next" after the isolation stage is ``PH_SAVE`` for a leg to FULL_RET, ``PH_RST_ON`` otherwise.
 With a cancel taken (below) the stages are left differently: ``PH_CLK_STOP`` on state STOP ->
-``PH_CLK_BACK``; ``PH_ISO``, ``PH_ISO_DLY`` and ``PH_SAVE`` at once -> ``PH_EXIT`` (STEP_ISO delay
-loaded) or, with a zero delay, ``PH_CLK_BACK``; ``PH_RST_ON`` on ``rst_ack_i`` high ->
-``PH_RST_OFF``; ``PH_RST_OFF`` on ``rst_ack_i`` low -> ``PH_EXIT`` (delay loaded) or
-``PH_CLK_BACK``; ``PH_EXIT`` at the end of the delay -> ``PH_CLK_BACK``; ``PH_CLK_BACK`` answers
-ABORTED instead of DENIED.
+``PH_CLK_BACK``; ``PH_ISO``, ``PH_ISO_DLY`` and ``PH_SAVE`` at once, and ``PH_RST_ON`` on
+``rst_ack_i`` high, -> ``PH_CLK_OPEN``; ``PH_CLK_OPEN`` on state OPEN -> ``PH_RESTORE`` (reset
+requested, leg to FULL_RET), ``PH_RST_OFF`` (reset requested) or, with no reset requested,
+``PH_EXIT`` (delay loaded) or ``PH_CLK_BACK``; ``PH_RST_OFF`` on ``rst_ack_i`` low -> ``PH_EXIT``
+(delay loaded) or ``PH_CLK_BACK``; ``PH_EXIT`` at the end of the delay -> ``PH_CLK_BACK``;
+``PH_CLK_BACK`` answers ABORTED instead of DENIED.
 The reset release waits for ``rst_ack_i`` high before it drops ``rst_req_o`` (four-phase rule);
 in practice the acknowledge has long been high. Any state with an acknowledge wait goes to
 ``PH_FAULT`` on a timeout (below).
@@ -156,56 +157,65 @@ is taken in a cycle in which the request is pending (``rsp_o.ack`` low) and ``ph
 step (in ``PH_RST_ON`` a cancel in the cycle the reset acknowledge arrives is taken: the switch
 step would start in the next cycle). The register ``cncl_q`` (``arp_abort_stage_e``) keeps the
 stage it was taken in until the answer: CLK_STOP for ``PH_CLK_STOP``, ISO for ``PH_ISO`` and
-``PH_ISO_DLY``, SAVE, RST. Taken, it undoes what the leg did, in reverse order, through the stages
-of the way up (``undo`` is high from the cycle of the cancel to the answer):
+``PH_ISO_DLY``, SAVE, RST. Taken, it runs the undo in the order :doc:`sequences`, "Abort of a
+down leg and its undo", gives, through the stages of the way up (``undo`` is high from the cycle
+of the cancel to the answer):
 
-- Reset (a cancel in ``PH_RST_ON``): the reset request falls once its acknowledge is high (at the
-  end of the cycle of the cancel if it is high then; four-phase), and ``PH_RST_OFF`` waits for the
-  acknowledge low. The reset controller releases in the reset domains' free-running target
-  clocks, so the release completes with the domain's clocks stopped.
-- Isolation (raised in ``PH_ISO``; so after a cancel in ``PH_ISO``, ``PH_ISO_DLY``, ``PH_SAVE``
-  and after the reset's undo): it falls after the STEP_ISO delay of n ticks, counted in
-  ``PH_EXIT`` from the cycle after the cancel (or after the reset acknowledge is seen low); a
-  delay counting in ``PH_ISO_DLY`` is abandoned and the delay starts again. With n = 0 isolation
-  falls at the end of that cycle. The clocks stay requested CLKD_STOP until it falls.
-- A retention save needs no undo (the logic stayed powered, and the retained copy is overwritten
-  by the next save): a cancel in ``PH_SAVE`` ends the save strobe at the end of its cycle.
-- Clocks: ``PH_CLK_BACK`` requests CLKD_RUN from the cycle isolation is off (both change at the end
-  of the same cycle; after a cancel in ``PH_CLK_STOP`` isolation was never raised). When the
-  clocks report RUN (not denied) the request is answered in the next cycle with result ABORTED,
-  ``rsp_o.mode`` ON (the hardware mode never left ON) and ``rsp_o.abort_stage`` the stage of
-  ``cncl_q``.
-- A clock stop in flight (a cancel in ``PH_CLK_STOP``) is not withdrawn: a clock Q-Channel
-  handshake cannot be taken back before the device answers, and the clock controller reports no
-  state between RUN and STOP, so a CLKD_RUN request before STOP is reached would find RUN
-  reported at once while the clocks are still stopping. ``PH_CLK_STOP`` waits for STOP as without
-  a cancel and then turns the clocks back as after a clock deny (``PH_CLK_BACK``). If the clock
-  controller denies the stop instead, the answer is DENIED, as for any clock deny (a deny takes
-  precedence over the cancel, as at the device channel entry).
+- ``PH_CLK_STOP``: the stop in flight is not withdrawn: a clock Q-Channel handshake cannot be
+  taken back before the device answers, and the clock controller reports no state between RUN
+  and STOP, so a CLKD_RUN request before STOP is reached would find RUN reported at once while
+  the clocks are still stopping. The stage waits for STOP as without a cancel and then turns the
+  clocks back as after a clock deny (``PH_CLK_BACK``). If the clock controller denies the stop
+  instead, the answer is DENIED, as for any clock deny (a deny takes precedence over the cancel,
+  as at the device channel entry).
+- ``PH_ISO``, ``PH_ISO_DLY``, ``PH_SAVE``: ``PH_CLK_OPEN`` from the next cycle, ``clk_req_o`` =
+  CLKD_OPEN with isolation on; a delay counting in ``PH_ISO_DLY`` is abandoned; the save strobe
+  ends at the end of the cycle of the cancel. No reset was requested, so the stage waits for
+  state OPEN only.
+- ``PH_RST_ON``: the stage waits for ``rst_ack_i`` high as without a cancel (four-phase; at once
+  if it is high in the cycle of the cancel), then ``PH_CLK_OPEN``, ``clk_req_o`` = CLKD_OPEN with
+  the reset held and isolation on.
+- ``PH_CLK_OPEN`` of an undo: on state OPEN (and ``rst_ack_i`` high with the reset requested),
+  with the reset requested, ``PH_RESTORE`` in a leg to FULL_RET (its save completed before the
+  reset) or else ``PH_RST_OFF``, as on the way up; with no reset requested, ``clk_req_o`` =
+  CLKD_RUN and the STEP_ISO delay loaded, ``PH_EXIT``, or with a zero delay isolation off and
+  ``PH_CLK_BACK``.
+- ``PH_RESTORE`` and ``PH_RST_OFF`` as on the way up, except that ``PH_RST_OFF`` of an undo, on
+  ``rst_ack_i`` low, requests CLKD_RUN and goes to ``PH_EXIT`` with the STEP_ISO delay loaded or,
+  with a zero delay, turns isolation off and goes to ``PH_CLK_BACK``.
+- ``PH_EXIT`` of an undo: isolation off at the end of the delay, then ``PH_CLK_BACK``; the delay
+  awaits nothing (the clocks' RUN is awaited in ``PH_CLK_BACK``).
+- ``PH_CLK_BACK``: when the clocks report RUN (not denied) the request is answered in the next
+  cycle with result ABORTED, ``rsp_o.mode`` ON (the hardware mode never left ON) and
+  ``rsp_o.abort_stage`` the stage of ``cncl_q``.
 
 A cancel seen in ``PH_STEP`` or later, or in ``PH_CLK_BACK`` after a deny, is ignored: the leg
 runs on and is answered DONE (or DENIED, or FAULT). No switch step of a cancelled leg starts, so
 the switches and retention controls never change in it. Each undo wait has the acknowledge
-timeout of its stage (reset acknowledge high and low: ``STEP_ISO``, ``FLT_RST``; clocks STOP and
-RUN: ``STEP_ISO``, ``FLT_CLK``); a timeout is FAULT as on the way up (answered FAULT, abort stage
-NONE, isolation forced on). The delay in ``PH_EXIT`` of an undo awaits nothing.
-``rsp_o.abort_stage`` is set with the ABORTED answer and held with the result; with every other
-result it is ABORT_NONE.
+timeout of its stage (reset acknowledge high and low: ``STEP_ISO``, ``FLT_RST``; clocks STOP,
+OPEN and RUN: ``STEP_ISO``, ``FLT_CLK``); a timeout is FAULT as on the way up (answered FAULT,
+abort stage NONE, isolation forced on). ``rsp_o.abort_stage`` is set with the ABORTED answer and
+held with the result; with every other result it is ABORT_NONE.
 
-Cycle counts of the undo (aon_clk cycles, ``DLY_PRESCALE`` = 0, STEP_ISO delay n; the cancel
-taken in cycle t):
+Cycle counts of the undo (aon_clk cycles, ``DLY_PRESCALE`` = 0, STEP_ISO delay n, STEP_RESTORE
+delay m of at least 1; the cancel taken in cycle t):
 
 =====================================================  ==========================================
 Event                                                  Cycles
 =====================================================  ==========================================
-cancel in ``PH_ISO``, ``PH_ISO_DLY`` or ``PH_SAVE``     t + 1 + n (save strobe low in t + 1)
--> isolation off and CLKD_RUN visible
-cancel in ``PH_RST_ON``, acknowledge high in a >= t     ``rst_req_o`` low in a + 1
-reset acknowledge seen low in b -> isolation off and   b + 1 + n
-CLKD_RUN visible
+cancel in ``PH_ISO``, ``PH_ISO_DLY`` or ``PH_SAVE``     t + 1 (save strobe low in t + 1)
+-> CLKD_OPEN visible
+cancel in ``PH_RST_ON``, acknowledge high in a >= t     a + 1
+-> CLKD_OPEN visible
+state OPEN seen in o, reset requested, leg to          restore high in o + 1 to o + m,
+FULL_RET                                               ``rst_req_o`` low in o + m + 1
+state OPEN seen in o, reset requested, other legs      ``rst_req_o`` low in o + 1
+reset acknowledge seen low in b (or state OPEN seen    CLKD_RUN visible in b + 1, isolation off
+in b with no reset requested)                          visible in b + 1 + n
 cancel in ``PH_CLK_STOP``, STOP seen in s >= t ->      s + 1
 CLKD_RUN visible
-clocks' RUN seen in r -> acknowledge ABORTED visible   r + 1
+clocks' RUN seen in r in ``PH_CLK_BACK`` (isolation    r + 1
+off) -> acknowledge ABORTED visible
 =====================================================  ==========================================
 
 Step engine (arp_seq_steps)
@@ -369,20 +379,24 @@ In ``arp_pd_seq`` (at the pins) and ``arp_seq_order`` (the handshake, the stages
 cancel): the policy request is held (with its mode) until acknowledged; the acknowledge
 rises only for a pending request; isolation and reset stay on unless all four controls are at their
 ON values; the clocks leave STOP only with the logic controls at ON; reset is released only with
-every control at ON and the clocks reported OPEN, or in a cancel's undo; only one chain requests
+every control at ON and the clocks requested and reported OPEN in the previous cycle, in a
+cancel's undo as on the way up (``a_rst_rel_open``); no reset release while a retention save is
+owed a restore (``a_rst_rel_restored``: a save followed by the reset assertion is owed until a
+restore strobe, or until the logic is neither powered nor retained); only one chain requests
 at a time; a grant answers a request of the previous cycle; isolation on in FAULT; a segment
 enable falls only with the clocks requested and reported STOP in the previous cycle;
 ``PH_CLR_CLK`` is left only for ``PH_CLR`` with STOP seen or back to ``PH_FAULT``; reset released
 only after it was acknowledged; a step starts only with a step to run; known values on every
 output. The cancel: only with a request (``a_cancel_req``), and while the request is pending only
 in a down leg from ON (requested mode below ON, hardware mode ON; ``a_cancel_down``); no step
-starts during an undo (``a_cancel_no_step``); no undo in ``PH_STEP`` or a later stage
-(``a_cancel_late``); an undo only in a leg from ON to a lower mode (``a_cancel_leg``); the abort
+starts during an undo (``a_cancel_no_step``); no undo in ``PH_STEP``, ``PH_RUN_WAIT``, FAULT or
+the clear (``a_cancel_late``); an undo only in a leg from ON to a lower mode (``a_cancel_leg``); the abort
 stage is one of CLK_STOP, ISO, SAVE, RST with result ABORTED and NONE with any other result
 (``a_abort_stage``); an ABORTED answer carries mode ON (``a_abort_mode_on``). In
 ``arp_seq_ctrl``: save and restore never together, save only with clocks stopped and isolation
-on, restore only with clocks open, reset held and isolation on; an undo keeps the clocks
-requested STOP until ``PH_CLK_BACK``; known values. In ``arp_seq_wait``: a timeout expires only
+on, restore only with clocks open, reset held and isolation on; the clocks requested RUN only
+with the reset released (``a_run_rst_released``); the reset release decided only with the
+clocks requested OPEN (``a_rel_req_open``); known values. In ``arp_seq_wait``: a timeout expires only
 during a wait, and its report carries a fault code; known values. In ``arp_seq_chain``: one
 command at a time, walk and drop only from idle, enables form a thermometer code, ``pwrn`` low
 exactly when an enable is high, a grant finds the chain requesting, the request falls in the cycle

@@ -120,7 +120,8 @@ Domain policy unit (arp_pd_policy)
   return, the start of the sequencer's first switch step: during the device channel entry (taken
   at its acknowledge), or during the sequencer request through the sequencer's cancel
   (``seq_req.cancel``), which the sequencer takes in its clock stop, isolation, retention save
-  and reset stages and answers ABORTED with mode ON once it has undone them. The devices exit
+  and reset stages and answers ABORTED with mode ON once it has undone them (in the order
+  :doc:`sequences`, "Abort of a down leg and its undo", states). The devices exit
   (device channel exit to ON) and the request completes ABORTED (``evt.aborted``; no DONE or
   DENIED event; PD_STATUS [26:24] the stage); a deny of the entry, or of the clock stop, still
   completes DENIED. Past the point of no return the transition completes and the domain comes
@@ -221,7 +222,8 @@ Dependency matrix (arp_dep_matrix)
 Switch sequencer (arp_pd_seq)
 -----------------------------
 
-- Behaviour: :doc:`sequences`. The sequencer holds the domain's hardware mode (``rsp.mode``,
+- Behaviour: :doc:`sequences` (the undo of a cancelled down leg: "Abort of a down leg and its
+  undo"). The sequencer holds the domain's hardware mode (``rsp.mode``,
   OFF at reset) and acknowledges a request only after every step and delay is done.
 - Every segment acknowledge passes an ``arp_sync2``. Outputs are flops.
 - Inrush requests (see the arbiter below): ``req`` until the grant pulse (low in the cycle after
