@@ -375,39 +375,42 @@ controller's release; the clock Q-Channel exit is no longer on the path to the a
 Assertions
 ----------
 
-In ``arp_pd_seq`` (at the pins) and ``arp_seq_order`` (the handshake, the stages and the
-cancel): the policy request is held (with its mode) until acknowledged; the acknowledge
-rises only for a pending request; isolation and reset stay on unless all four controls are at their
-ON values; the clocks leave STOP only with the logic controls at ON; reset is released only with
-every control at ON and the clocks requested and reported OPEN in the previous cycle, in a
-cancel's undo as on the way up (``a_rst_rel_open``); no reset release while a retention save is
-owed a restore (``a_rst_rel_restored``: a save followed by the reset assertion is owed until a
-restore strobe, or until the logic is neither powered nor retained); only one chain requests
-at a time; a grant answers a request of the previous cycle; isolation on in FAULT; a segment
-enable falls only with the clocks requested and reported STOP in the previous cycle;
-``PH_CLR_CLK`` is left only for ``PH_CLR`` with STOP seen or back to ``PH_FAULT``; reset released
-only after it was acknowledged; a step starts only with a step to run; known values on every
-output. The cancel: only with a request (``a_cancel_req``), and while the request is pending only
-in a down leg from ON (requested mode below ON, hardware mode ON; ``a_cancel_down``); no step
-starts during an undo (``a_cancel_no_step``); no undo in ``PH_STEP``, ``PH_RUN_WAIT``, FAULT or
-the clear (``a_cancel_late``); an undo only in a leg from ON to a lower mode (``a_cancel_leg``); the abort
+In ``arp_pd_seq`` (at the pins) and ``arp_seq_order`` (the handshake, the stages and the cancel):
+the policy request is held (with its mode) until acknowledged; the acknowledge rises only for a
+pending request; isolation and reset stay on unless all four controls are at their ON values; the
+clocks leave STOP only with the logic controls at ON; reset is released only with every control at
+ON and the clocks requested and reported OPEN in the previous cycle, in a cancel's undo as on the
+way up (``a_rst_rel_open``); no reset release while a retention save is owed a restore
+(``a_rst_rel_restored``: a save followed by the reset assertion is owed until a restore strobe, or
+until the logic is neither powered nor retained); only one chain requests at a time; a grant
+answers a request of the previous cycle; isolation on in FAULT; a segment enable falls only with
+the clocks requested and reported STOP in the previous cycle; ``PH_CLR_CLK`` is left only for
+``PH_CLR`` with STOP seen or back to ``PH_FAULT``; reset released only after it was acknowledged; a
+step starts only with a step to run; known values on every output. The cancel: only with a request
+(``a_cancel_req``), and while the request is pending only in a down leg from ON (requested mode
+below ON, hardware mode ON; ``a_cancel_down``); no step starts during an undo
+(``a_cancel_no_step``); no undo in ``PH_STEP``, ``PH_RUN_WAIT``, FAULT or the clear
+(``a_cancel_late``); an undo only in a leg from ON to a lower mode (``a_cancel_leg``); the abort
 stage is one of CLK_STOP, ISO, SAVE, RST with result ABORTED and NONE with any other result
-(``a_abort_stage``); an ABORTED answer carries mode ON (``a_abort_mode_on``). In
-``arp_seq_ctrl``: save and restore never together, save only with clocks stopped and isolation
-on, restore only with clocks open, reset held and isolation on; the clocks requested RUN only
-with the reset released (``a_run_rst_released``); the reset release decided only with the
-clocks requested OPEN (``a_rel_req_open``); known values. In ``arp_seq_wait``: a timeout expires only
-during a wait, and its report carries a fault code; known values. In ``arp_seq_chain``: one
-command at a time, walk and drop only from idle, enables form a thermometer code, ``pwrn`` low
-exactly when an enable is high, a grant finds the chain requesting, the request falls in the cycle
-after the grant, an early grant is held only while a segment with a successor waits, at most two
-release pulses are owed after a fault.
+(``a_abort_stage``); an ABORTED answer carries mode ON (``a_abort_mode_on``); an undo enters
+``PH_RESTORE`` only after a reset assertion of a leg to FULL_RET (``a_undo_restore``) and
+``PH_RST_OFF`` only from ``PH_CLK_OPEN`` with state OPEN or from its restore (``a_undo_rel``). In
+``arp_seq_ctrl``: save and restore never together, save only with clocks stopped and isolation on,
+restore only with clocks open, reset held and isolation on; the clocks requested RUN only with the
+reset released (``a_run_rst_released``); the reset release decided only with the clocks requested
+OPEN (``a_rel_req_open``); known values. In ``arp_seq_wait``: a timeout expires only during a wait,
+and its report carries a fault code; known values. In ``arp_seq_chain``: one command at a time,
+walk and drop only from idle, enables form a thermometer code, ``pwrn`` low exactly when an enable
+is high, a grant finds the chain requesting, the request falls in the cycle after the grant, an
+early grant is held only while a segment with a successor waits, at most two release pulses are
+owed after a fault.
 ``ARP_ASSERT_EXPR`` is used for the single-expression ones.
 
 Cover points (``ARP_COVER``, in ``arp_seq_order``): a cancel taken in ``PH_CLK_STOP``
 (``c_cancel_clk_stop``), ``PH_ISO`` (``c_cancel_iso``), ``PH_ISO_DLY`` (``c_cancel_iso_dly``),
 ``PH_SAVE`` (``c_cancel_save``), ``PH_RST_ON`` before the acknowledge (``c_cancel_rst_wait``) and
-in its cycle (``c_cancel_rst_ack``); a clock deny after a cancel (``c_cancel_denied``); a cancel
+in its cycle (``c_cancel_rst_ack``); a clock deny after a cancel (``c_cancel_denied``); an
+undo's restore (``c_undo_restore``); a cancel
 ignored in ``PH_STEP``, past the point of no return (``c_cancel_ignored``); an ABORTED answer
 (``c_aborted``).
 
@@ -455,7 +458,7 @@ and FULL_RET with STEP_ISO and STEP_SAVE delays of 0, 2 and 3 ticks, each with t
 in one of the 1st to 39th cycles after the request (351 cases): ABORTED with the stage of the
 cycle the cancel was taken in (CLK_STOP, ISO, SAVE, RST), the domain back at ON (isolation off,
 reset released, clocks RUN, every enable high, retention controls unchanged) up to the cycle the
-reset acknowledge arrives, DONE from the first switch step on; the cycle counts of the undo above
+reset acknowledge arrives, DONE from the first switch step on; the cycle counts of that RTL's undo
 read from its traces; a clock deny after a cancel (DENIED) and a reset acknowledge withheld in
 the undo (FAULT, ``STEP_ISO``, ``FLT_RST``). No design assertion fired, and the traces were
 identical before and after the ordering stages moved to ``arp_seq_order``. The top-level runs of

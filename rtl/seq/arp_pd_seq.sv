@@ -5,11 +5,12 @@
 //            retention restore, reset release, isolation off and the answer, the clock exit
 //            running on until RUN (hardware mode ON then); between lower modes the steps only;
 //            the pairs that need ON run up to ON and then down. A cancel taken before a down
-//            leg's first switch step undoes its stages (reset, isolation, clocks) and answers
-//            ABORTED with mode ON. Acknowledge timeout -> FAULT (outputs held, isolation on,
-//            weights released); a clear drives to OFF. Structure: the ordering stages
-//            (arp_seq_order), the step engine (arp_seq_steps), the control flops (arp_seq_ctrl),
-//            the waits (arp_seq_wait) and the shared timers (arp_seq_timer).
+//            leg's first switch step undoes its stages by the way up (clocks open, restore after
+//            a save and reset, reset release, isolation off) and answers ABORTED with mode ON.
+//            Acknowledge timeout -> FAULT (outputs held, isolation on, weights released); a
+//            clear drives to OFF. Structure: the ordering stages (arp_seq_order), the step
+//            engine (arp_seq_steps), the control flops (arp_seq_ctrl), the waits (arp_seq_wait)
+//            and the shared timers (arp_seq_timer).
 // Latency  : request seen in cycle 0: an up or lower leg's first step (and inrush request) in
 //            cycle 0, a down leg's clock stop in cycle 1; power-on segments 4 cycles for the
 //            first of a step, 3 for each further one, with an immediate switch; one cycle per
@@ -144,6 +145,7 @@ module arp_pd_seq
       .clk_denied_i (clk_rsp_i.denied),
       .rst_ack_i    (rst_ack_i),
       .iso_i        (iso_q),
+      .rst_req_i    (rst_req_q),
       .clk_req_i    (clk_req_q),
       .ph_o         (ph_q),
       .ph_next_o    (ph_d),
@@ -232,6 +234,7 @@ module arp_pd_seq
       .clk_state_i    (clk_rsp_i.state),
       .clk_denied_i   (clk_rsp_i.denied),
       .rst_ack_i      (rst_ack_i),
+      .rst_req_i      (rst_req_q),
       .steps_wait_i   (steps_wait),
       .steps_restart_i(steps_restart),
       .steps_step_i   (steps_wait_step),
@@ -299,6 +302,30 @@ module arp_pd_seq
   assign clk_open = (clk_rsp_i.state == CLKD_OPEN);
 `endif
 
+`ifdef ARP_CHECKERS
+  // Retention bookkeeping of the checks below: a save not yet followed by the reset assertion
+  // (cleared when isolation falls: the domain runs on with its state), and a restore owed
+  logic ret_saved_q;
+  logic ret_saved_d;
+  logic ret_owed_q;
+  logic ret_owed_d;
+  logic lgc_lost;  // the logic neither powered nor retained
+
+  assign lgc_lost    = lgc_pwrn && lgcretn;
+  assign ret_saved_d = save_q || (ret_saved_q && iso_q && !rst_req_q);
+  assign ret_owed_d  = (ret_owed_q || (ret_saved_q && rst_req_q)) && !restore_q && !lgc_lost;
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      ret_saved_q <= 1'b0;
+      ret_owed_q  <= 1'b0;
+    end else begin
+      ret_saved_q <= ret_saved_d;
+      ret_owed_q  <= ret_owed_d;
+    end
+  end
+`endif
+
   // Isolation and reset stay on unless the domain's controls are all at ON
   `ARP_ASSERT_EXPR(a_iso_unless_on, iso_q || ctrl_on, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_rst_unless_on, rst_req_q || ctrl_on, aon_clk_i, aon_rst_ni)
@@ -315,10 +342,16 @@ module arp_pd_seq
   `ARP_ASSERT(a_off_clk_stopped, (($past(lgc_seg_en_o) & ~lgc_seg_en_o) != '0) || (($past
                                  (ram_seg_en_o) & ~ram_seg_en_o) != '0) |-> $past(clk_safe),
               aon_clk_i, aon_rst_ni)
-  // Reset is released only with every control at ON and the clocks open (reset held until the
-  // clocks run), or in a cancel's undo (the clocks stopped, the switches never touched)
-  `ARP_ASSERT(a_rst_rel_open, $fell(rst_req_q) |-> ($past(clk_open) || $past(undo)) && ctrl_on,
-              aon_clk_i, aon_rst_ni)
+  // Reset is released only with every control at ON and the clocks requested and reported
+  // OPEN (reset held until the clocks run: the reset synchronizers run on the ungated clocks),
+  // in a cancel's undo as on the way up
+  `ARP_ASSERT(a_rst_rel_open, $fell(rst_req_q) |-> $past(clk_open && clk_req_q == CLKD_OPEN)
+                              && ctrl_on, aon_clk_i, aon_rst_ni)
+  // A retention save followed by the reset assertion is owed a restore: no reset release until
+  // the restore strobe has run. It is settled by the restore, or when the logic is neither
+  // powered nor retained (its state is gone: a switch-off from FULL_RET, a fault clear). A save
+  // with no reset after it (a cancel in the save) owes nothing: the logic kept its state.
+  `ARP_ASSERT_EXPR(a_rst_rel_restored, rst_req_q || !ret_owed_q, aon_clk_i, aon_rst_ni)
 
   `ARP_ASSERT_KNOWN(a_rsp_known, rsp_o, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_ctrl_known, {lgcpwrn_o, lgcretn_o, rampwrn_o, ramretn_o, iso_en_o,

@@ -1,12 +1,13 @@
 // Switch sequencer controls: the clock request, reset request, isolation and retention strobes.
 // Function : each control is a flop that changes at the ordering-stage boundary the
 //            specification orders: CLKD_STOP entering the clock stop, CLKD_OPEN at the first RAM
-//            step of an up leg (or the end of its steps), CLKD_RUN at the reset release of an up
-//            leg and entering PH_CLK_BACK; isolation on entering PH_ISO, off at the reset release
+//            step of an up leg (or the end of its steps) and entering a cancel's PH_CLK_OPEN,
+//            CLKD_RUN at the reset release (or, in an undo with no reset, at the clocks' OPEN)
+//            and entering PH_CLK_BACK; isolation on entering PH_ISO, off at the reset release
 //            (zero STEP_ISO delay), at the end of that delay, or entering PH_CLK_BACK; a strobe
-//            high for its whole stage; reset on entering PH_RST_ON, off entering PH_RST_OFF. In
-//            a cancel's undo the clocks stay stopped until PH_CLK_BACK. FAULT holds everything
-//            but isolation (forced on); a fault clear requests isolation, reset and CLKD_STOP.
+//            high for its whole stage; reset on entering PH_RST_ON, off entering PH_RST_OFF.
+//            FAULT holds everything but isolation (forced on); a fault clear requests isolation,
+//            reset and CLKD_STOP.
 // Latency  : every control changes at the end of the cycle its stage boundary is decided.
 // Handshake: none (the clock and reset waits are the ordering stages').
 module arp_seq_ctrl
@@ -48,11 +49,13 @@ module arp_seq_ctrl
   arp_clk_dom_e clk_req_q;
   arp_clk_dom_e clk_req_d;
 
-  // Clocks: stop entering PH_CLK_STOP; back to RUN entering PH_CLK_BACK (after a deny or in a
-  // cancel's undo); an up leg opens them once the logic is powered, at the start of the first RAM
-  // step (reset held, isolation on), or at the end of the steps at the latest, and runs them once
-  // the reset release is seen. A cancel's reset release leaves them stopped: they run only after
-  // isolation is off.
+  // Clocks: stop entering PH_CLK_STOP; back to RUN entering PH_CLK_BACK (after a deny or at the
+  // end of a cancel's undo); an up leg opens them once the logic is powered, at the start of the
+  // first RAM step (reset held, isolation on), or at the end of the steps at the latest, and runs
+  // them once the reset release is seen. A cancel's undo opens them entering PH_CLK_OPEN (the
+  // logic stayed powered; reset held if asserted) and runs them once its reset release is seen,
+  // or once they are open when no reset was asserted: the reset synchronizers run on the
+  // ungated clocks, so a release must find the gates open.
   always_comb begin : p_clk
     clk_req_d = clk_req_q;
     if (ph_i != PH_CLK_STOP && ph_next_i == PH_CLK_STOP) begin
@@ -61,11 +64,14 @@ module arp_seq_ctrl
     if (ph_next_i == PH_CLK_BACK) begin
       clk_req_d = CLKD_RUN;
     end
-    if (leg_up_i && ph_i != PH_IDLE && clk_req_q == CLKD_STOP &&
+    if ((leg_up_i || undo_i) && ph_i != PH_IDLE && clk_req_q == CLKD_STOP &&
         (ram_go_i || (ph_i != PH_CLK_OPEN && ph_next_i == PH_CLK_OPEN))) begin
       clk_req_d = CLKD_OPEN;
     end
-    if (ph_i == PH_RST_OFF && ph_next_i != PH_RST_OFF && !undo_i) begin
+    if (ph_i == PH_RST_OFF && ph_next_i != PH_RST_OFF) begin
+      clk_req_d = CLKD_RUN;
+    end
+    if (ph_i == PH_CLK_OPEN && ph_next_i == PH_EXIT) begin
       clk_req_d = CLKD_RUN;
     end
     if (flt_i) begin
@@ -160,8 +166,10 @@ module arp_seq_ctrl
                    aon_rst_ni)
   `ARP_ASSERT_EXPR(a_restore_open, !restore_q || (clk_req_q == CLKD_OPEN && rst_req_q && iso_q),
                    aon_clk_i, aon_rst_ni)
-  // A cancel's undo never opens the clocks before PH_CLK_BACK
-  `ARP_ASSERT_EXPR(a_undo_clk_stopped, !undo_i || (ph_i == PH_CLK_BACK) || (clk_req_q == CLKD_STOP),
+  // Clocks requested RUN only with the reset released; the reset release decided only with the
+  // clocks requested OPEN (the release waits for the reported OPEN, checked at the pins)
+  `ARP_ASSERT_EXPR(a_run_rst_released, !rst_req_q || (clk_req_q != CLKD_RUN), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_rel_req_open, !(rst_req_q && !rst_req_d) || (clk_req_q == CLKD_OPEN),
                    aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_ctrl_known, {iso_q, save_q, restore_q, rst_req_q, clk_req_q}, aon_clk_i,
                     aon_rst_ni)

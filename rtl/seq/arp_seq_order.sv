@@ -3,9 +3,10 @@
 //            a request into legs (a pair through ON: up to ON, then down); orders a down leg's
 //            clock stop, isolation, retention save and reset before its steps, an up leg's clock
 //            open, restore, reset release and isolation off after them; takes a cancel before a
-//            down leg's first switch step and undoes its stages (answer ABORTED, mode ON, the
-//            stage); answers the request (DONE, DENIED, FAULT, ABORTED); enters FAULT on a
-//            timeout and runs the fault clear. Controls, waits and steps are the sibling modules'.
+//            down leg's first switch step and undoes its stages by the way up from the clocks'
+//            opening (answer ABORTED, mode ON, the stage); answers the request (DONE, DENIED,
+//            FAULT, ABORTED); enters FAULT on a timeout and runs the fault clear. Controls,
+//            waits and steps are the sibling modules'.
 // Latency  : request seen in cycle 0: an up or lower leg's first step starts in cycle 0, a down
 //            leg's clock stop is requested in cycle 1; each stage hand-off one cycle; the answer
 //            one cycle after the completion is seen.
@@ -35,8 +36,9 @@ module arp_seq_order
     input  arp_clk_dom_e               clk_state_i,
     input  logic                       clk_denied_i,
     input  logic                       rst_ack_i,
-    // Controls as they are (arp_seq_ctrl flops): isolation, clock request
+    // Controls as they are (arp_seq_ctrl flops): isolation, reset request, clock request
     input  logic                       iso_i,
+    input  logic                       rst_req_i,
     input  arp_clk_dom_e               clk_req_i,
     // Stage and what the transition does, for the controls and the waits
     output arp_seq_ph_e                ph_o,
@@ -178,8 +180,8 @@ module arp_seq_order
 
 
   // Isolation off, on the way up and in a cancel's undo: through the STEP_ISO delay in PH_EXIT
-  // (loaded on the way there), or with a zero delay at once (the undo then goes on to the
-  // clocks in PH_CLK_BACK)
+  // (loaded on the way there), or with a zero delay at once (the undo then awaits the clocks'
+  // RUN in PH_CLK_BACK)
   arp_seq_ph_e iso_off_ph;
   logic        iso_off_dly;
 
@@ -208,6 +210,17 @@ module arp_seq_order
   always_comb begin : p_clr_fail
     clr_fail_d = (ph_q == PH_CLR_CLK) && flt_now;
   end
+
+  // A cancel's undo runs the way up from PH_CLK_OPEN: the clocks open with isolation on and the
+  // reset, if it was asserted, held; then with the reset asserted the restore (a leg to FULL_RET
+  // saved before its reset) and the release; then CLKD_RUN and isolation off. The reset
+  // synchronizers run on the ungated clocks and the reset takes the logic's state, so a release
+  // with the gates closed, or without the restore after a save, would lose the state.
+  logic undo_rst;  // the undo has a reset assertion to release
+  logic undo_restore;  // ... and a retention save before it to restore
+
+  assign undo_rst     = rst_req_i;
+  assign undo_restore = rst_req_i && to_full_ret;
 
   // Leg start: from the settled hardware mode (or ON after the first leg of a pair through ON)
   function automatic arp_seq_ph_e leg_first_phase(arp_mode_e from_mode, arp_mode_e to_mode);
@@ -262,11 +275,10 @@ module arp_seq_order
       end
       PH_ISO, PH_ISO_DLY: begin
         // Isolation on, then the STEP_ISO delay (PH_ISO_DLY, skipped when zero), then the
-        // retention save of a leg to FULL_RET or the reset. A cancel in either stage undoes
-        // isolation (in PH_ISO_DLY the delay starts again).
+        // retention save of a leg to FULL_RET or the reset. A cancel in either stage opens the
+        // clocks first (a delay counting in PH_ISO_DLY is abandoned).
         if (cncl_take) begin
-          ph_d        = iso_off_ph;
-          ph_dly_load = iso_off_dly;
+          ph_d = PH_CLK_OPEN;
         end else if (ph_q == PH_ISO && dly_iso != '0) begin
           ph_d        = PH_ISO_DLY;
           ph_dly_load = 1'b1;
@@ -282,19 +294,19 @@ module arp_seq_order
       end
       PH_SAVE: begin
         if (cncl_take) begin
-          // Undo: the save strobe ends now (the logic stayed powered), then isolation off
-          ph_d        = iso_off_ph;
-          ph_dly_load = iso_off_dly;
+          // Undo: the save strobe ends now (the logic was never reset: nothing to restore), then
+          // the clocks open
+          ph_d = PH_CLK_OPEN;
         end else if (dly_done) begin
           ph_d = PH_RST_ON;
         end
       end
       PH_RST_ON: begin
-        // With a cancel the reset is released once its assertion is acknowledged (four-phase),
-        // instead of the first switch step
+        // With a cancel, once the assertion is acknowledged (four-phase), the clocks open with
+        // the reset held instead of the first switch step
         if (rst_ack_i) begin
           if (undo) begin
-            ph_d = PH_RST_OFF;
+            ph_d = PH_CLK_OPEN;
           end else begin
             ph_d = PH_STEP;
             go_d = 1'b1;
@@ -302,7 +314,22 @@ module arp_seq_order
         end
       end
       PH_STEP, PH_CLK_OPEN: begin
-        if (ph_q == PH_STEP && steps_end_i && !leg_up) begin
+        if (undo) begin
+          // A cancel's undo (only ever in PH_CLK_OPEN): once the clocks are open, the restore,
+          // the reset release, or with no reset asserted CLKD_RUN and isolation off
+          if (clk_open && (rst_ack_i || !undo_rst)) begin
+            if (undo_restore) begin
+              ph_d        = PH_RESTORE;
+              ph_dly_load = 1'b1;
+              ph_dly_val  = dly_restore;
+            end else if (undo_rst) begin
+              ph_d = PH_RST_OFF;
+            end else begin
+              ph_d        = iso_off_ph;
+              ph_dly_load = iso_off_dly;
+            end
+          end
+        end else if (ph_q == PH_STEP && steps_end_i && !leg_up) begin
           // Down or between lower modes: the leg (and the request) is complete
           ph_d     = PH_IDLE;
           mode_d   = leg_to_q;
@@ -335,8 +362,8 @@ module arp_seq_order
         // the devices while the clock Q-Channels exit.
         if (!rst_ack_i) begin
           if (undo || iso_off_dly) begin
-            // Isolation off after the STEP_ISO delay; a cancel's undo with a zero delay goes to
-            // the clocks at once (they are still stopped)
+            // Isolation off after the STEP_ISO delay; a cancel's undo with a zero delay turns
+            // it off at once and awaits the clocks' RUN
             ph_d        = iso_off_ph;
             ph_dly_load = iso_off_dly;
           end else if (via_q) begin
@@ -350,7 +377,7 @@ module arp_seq_order
       end
       PH_EXIT: begin
         if (undo) begin
-          // A cancel's undo: isolation off at the end of the delay, then the clocks
+          // A cancel's undo: isolation off at the end of the delay, then the clocks' RUN
           if (dly_done) begin
             ph_d = PH_CLK_BACK;
           end
@@ -530,18 +557,18 @@ module arp_seq_order
 
   // Cancel: only with a pending request of a down leg from ON (the hardware mode is ON until the
   // leg's steps complete); taken only before the first switch step, so no step of a cancelled
-  // leg ever starts and no undo runs from PH_STEP on; the abort stage goes out only with
-  // ABORTED, and ABORTED only with a stage of the sequencer's
+  // leg ever starts and no undo runs in PH_STEP or PH_RUN_WAIT (it reuses the up leg's stages
+  // from PH_CLK_OPEN on); the abort stage goes out only with ABORTED, and ABORTED only with a
+  // stage of the sequencer's
   `ARP_ASSERT_EXPR(a_cancel_req, !req_i.cancel || req_i.req, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_cancel_down,
                    !(req_i.cancel && !ack_q) || (req_i.mode != MODE_ON && mode_q == MODE_ON),
                    aon_clk_i, aon_rst_ni)
-  // Phases from the first switch step on, where no cancel is taken; the stages at which the
-  // sequencer takes a cancel (its ABORTED answers)
+  // Phases that no undo uses: from the first switch step on, FAULT and its clear; the stages at
+  // which the sequencer takes a cancel (its ABORTED answers)
   logic ph_past_first_step;
   logic abort_stage_seq;
-  assign ph_past_first_step = ph_q inside {PH_STEP, PH_CLK_OPEN, PH_RESTORE, PH_RUN_WAIT, PH_FAULT,
-                                           PH_CLR_CLK, PH_CLR};
+  assign ph_past_first_step = ph_q inside {PH_STEP, PH_RUN_WAIT, PH_FAULT, PH_CLR_CLK, PH_CLR};
   assign abort_stage_seq = rsp_o.abort_stage inside {ABORT_CLK_STOP, ABORT_ISO, ABORT_SAVE,
                                                      ABORT_RST};
   `ARP_ASSERT_EXPR(a_cancel_no_step, !(undo && steps_start_o), aon_clk_i, aon_rst_ni)
@@ -553,12 +580,24 @@ module arp_seq_order
       a_abort_stage,
       (rsp_o.result == RES_ABORTED) ? abort_stage_seq : (rsp_o.abort_stage == ABORT_NONE),
       aon_clk_i, aon_rst_ni)
+  // An undo's restore only after the reset of a leg to FULL_RET; an undo's reset release only
+  // from PH_CLK_OPEN (clocks open) or after its restore
+  logic undo_to_restore;
+  logic undo_to_rel;
+  logic undo_rel_ok;
+  assign undo_to_restore = undo && (ph_q != PH_RESTORE) && (ph_d == PH_RESTORE);
+  assign undo_to_rel     = undo && (ph_q != PH_RST_OFF) && (ph_d == PH_RST_OFF);
+  assign undo_rel_ok     = (ph_q == PH_RESTORE) || (ph_q == PH_CLK_OPEN && clk_open);
+  `ARP_ASSERT_EXPR(a_undo_restore, !undo_to_restore || (cncl_q == ABORT_RST && to_full_ret),
+                   aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_undo_rel, !undo_to_rel || undo_rel_ok, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_abort_mode_on,
                    !(rsp_o.ack && rsp_o.result == RES_ABORTED) || (rsp_o.mode == MODE_ON),
                    aon_clk_i, aon_rst_ni)
 
   // Cover points: a cancel taken in each stage (PH_RST_ON while the acknowledge is awaited and
-  // in its cycle), a deny after a cancel, and a cancel ignored past the point of no return
+  // in its cycle), a deny after a cancel, an undo's restore, and a cancel ignored past the point
+  // of no return
   `ARP_COVER(c_cancel_clk_stop, cncl_take && ph_q == PH_CLK_STOP, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_cancel_iso, cncl_take && ph_q == PH_ISO, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_cancel_iso_dly, cncl_take && ph_q == PH_ISO_DLY, aon_clk_i, aon_rst_ni)
@@ -566,6 +605,7 @@ module arp_seq_order
   `ARP_COVER(c_cancel_rst_wait, cncl_take && ph_q == PH_RST_ON && !rst_ack_i, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_cancel_rst_ack, cncl_take && ph_q == PH_RST_ON && rst_ack_i, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_cancel_denied, undo && ph_q == PH_CLK_STOP && clk_denied, aon_clk_i, aon_rst_ni)
+  `ARP_COVER(c_undo_restore, undo && ph_q == PH_RESTORE, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_cancel_ignored, req_i.cancel && new_req && ph_q == PH_STEP, aon_clk_i, aon_rst_ni)
   `ARP_COVER(c_aborted, ph_q == PH_CLK_BACK && ph_d == PH_IDLE && cncl_q != ABORT_NONE, aon_clk_i,
              aon_rst_ni)

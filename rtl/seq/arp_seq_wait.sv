@@ -4,7 +4,8 @@
 //            the step and code a timeout of that wait reports; drives the shared timeout
 //            counter's wait and restart; keeps the fault report (step, code), set when FAULT is
 //            entered and cleared when a fault clear reaches OFF. A cancel's undo waits as the
-//            stage it reuses, except that its STEP_ISO delay in PH_EXIT awaits nothing.
+//            stage it reuses, except that its PH_CLK_OPEN with no reset asserted awaits the
+//            clocks only and its STEP_ISO delay in PH_EXIT awaits nothing.
 // Latency  : wait and restart are combinational (the counter is the timer's); the report is a
 //            flop set at the end of the timeout cycle.
 // Handshake: none.
@@ -18,10 +19,11 @@ module arp_seq_wait
     input  arp_seq_ph_e  ph_i,
     input  arp_seq_ph_e  ph_next_i,
     input  logic         undo_i,
-    // What is awaited: clock controller state and deny, reset acknowledge
+    // What is awaited: clock controller state and deny, reset acknowledge; the reset request
     input  arp_clk_dom_e clk_state_i,
     input  logic         clk_denied_i,
     input  logic         rst_ack_i,
+    input  logic         rst_req_i,
     // Step engine: its acknowledge wait, a restart of it, step and code; chains idle
     input  logic         steps_wait_i,
     input  logic         steps_restart_i,
@@ -59,11 +61,12 @@ module arp_seq_wait
       PH_CLK_STOP: to_wait_o = !clk_stopped && !clk_denied_i;
       PH_CLK_BACK: to_wait_o = !(clk_run && !clk_denied_i);
       PH_CLK_OPEN: begin
-        // Reset release waits for the reset acknowledge high first (four-phase)
-        to_wait_o = !(clk_open && rst_ack_i);
+        // Reset release waits for the reset acknowledge high first (four-phase); an undo with
+        // no reset asserted waits for the clocks only
+        to_wait_o = !(clk_open && (rst_ack_i || !rst_req_i));
         to_code   = clk_open ? FLT_RST : FLT_CLK;
       end
-      // A cancel's STEP_ISO delay in PH_EXIT runs with the clocks stopped: nothing awaited
+      // A cancel's STEP_ISO delay in PH_EXIT awaits nothing (the RUN wait is PH_CLK_BACK's)
       PH_EXIT:     to_wait_o = !clk_run && !undo_i;
       PH_RUN_WAIT: to_wait_o = !clk_run;
       PH_RST_ON: begin
