@@ -473,3 +473,36 @@ leg's reset release; no change of function): ``make lint`` and ``make elab`` on 
 configurations; the sequencer's unit tests of ``dv/unit/seq`` (29 tests, all pass); the top-level
 tests listed in :doc:`uarch_cluster` ("What was run") for the deny under the hold, which ran on
 this RTL; ``make formal`` (five proofs, all pass, the sequencer timer's among them).
+
+For the undo by the way up (the order of :doc:`sequences`, "Abort of a down leg and its undo"):
+``make lint`` on both configurations (clean); the sequencer's unit tests of ``dv/unit/seq`` (29
+tests, all pass; their driver holds the cancel low); a designer's scratch simulation (outside the
+repository, not a unit test) of one sequencer with two logic and one RAM segment, immediate
+switches, a registered grant, clock and reset models answering five and four cycles after a
+request change, requests from ON to FULL_RET, OFF and MEM_RET with STEP_ISO and STEP_SAVE delays
+of 0, 2 and 3 ticks and a STEP_RESTORE delay of 3, the cancel raised in each of the 1st to 39th
+cycles after the request (1053 cases: ABORTED in CLK_STOP 162, ISO 72, SAVE 18, RST 135, DONE
+666), with checks of its own at the pins (the reset released only with the clocks reported OPEN
+in the previous cycle, never after a save and a reset assertion without a restore, isolation off
+only with the reset released and the gates open, ABORTED only with isolation off, the reset
+released, the clocks RUN and mode ON): no failure and no design assertion; the cycle counts of
+the table above read from its traces. The same bench on the previous RTL reported 135 releases
+with the clocks stopped, 45 without the restore and 225 isolation falls with the gates closed;
+with the previous cancel in ``PH_RST_ON`` planted in a copy of this RTL, ``a_rst_rel_open``,
+``a_rel_req_open``, ``a_undo_rel`` and ``a_rst_rel_restored`` fired. With the cancel held low
+the same bench gave cycle-identical traces (stage, strobes, reset, isolation, clocks, answer) on
+this RTL and the previous one over 1053 transitions down and back up. ``make elab`` on both
+configurations (clean). Top level on Bring-up: the cluster tests (``cluster_cfg``,
+``cluster_devch``, ``cluster_fault``, ``cluster_idle``, ``cluster_lat``, ``cluster_past``,
+``cluster_random`` seed 1, ``cluster_restart``, ``cluster_two``, ``dbg_cluster``,
+``cluster_stage``) and ``deny``, ``pairs``, ``fclr``, ``dbg_dyn``, ``dbg_fclr``, the five
+``dyn_`` tests, ``sys_cut``, ``sys_redeny``, ``rststage_pd``, ``clkrst_stage`` and
+``wakelat``: all pass but ``cluster_stage`` and ``dbg_cluster``, whose scoreboard checks the
+previous undo (the domain's clocks held stopped until isolation is off, and no restore in a
+cancelled transition) and so fails on the order above; the tests' own checks (the abort stage
+over the offsets, the point of no return) pass. In a scratch copy of that bench (outside the
+repository) the reset-stage cancel of a leg to FULL_RET showed at the pins: save, reset
+asserted, clocks opened and toggling with the reset held, OPEN, one restore cycle, reset
+released with the clocks running, isolation off after the STEP_ISO delay, RUN, ABORTED. On
+Phone: ``wakelat`` 34 cycles worst (limit 40) and ``cluster_lat`` 79 cycles worst (limit 80),
+as before. The cancel's unit and top-level tests are not written by this change.
