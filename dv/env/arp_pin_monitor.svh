@@ -62,6 +62,7 @@ class arp_pin_monitor;
   int settled[NUM_PD];  // settled mode, -1 inside a transition
   arp_dom_record closed_q[$];  // every closed record, in order
   bit down_phase[NUM_PD];  // isolation rose on the way down from ON, until the record closes
+  bit undo_gated[NUM_PD];  // a down leg from ON, nothing switched: its clocks seen stopped
 
   function new(virtual arp_pmu_intf vif, arp_reg_model regs);
     this.vif  = vif;
@@ -95,6 +96,7 @@ class arp_pin_monitor;
       rec[d]        = null;
       settled[d]    = 0;
       down_phase[d] = 1'b0;
+      undo_gated[d] = 1'b0;
     end
     p_acc_state  = '0;
     c_first_wait = '0;
@@ -387,6 +389,11 @@ class arp_pin_monitor;
     return 1'b1;
   endfunction
 
+  function bit clk_none_running(int unsigned d);
+    foreach (dom_clks[d][i]) if (c_run[dom_clks[d][i]]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function bit clk_all_running(int unsigned d);
     foreach (dom_clks[d][i]) if (!c_run[dom_clks[d][i]]) return 1'b0;
     return 1'b1;
@@ -438,6 +445,7 @@ class arp_pin_monitor;
       settled[d]    = tuple_mode(c_tup[d]);
       rec[d]        = null;
       down_phase[d] = 1'b0;
+      undo_gated[d] = 1'b0;
     end
   endfunction
 
@@ -518,10 +526,19 @@ class arp_pin_monitor;
       if (r.t_iso_on < 0) r.t_iso_on = t;
       down_phase[d] = 1'b1;
     end
-    if (!c_iso[d] && p_iso[d]) begin
-      r.t_iso_off = t;
-      // A down leg cancelled before its switch steps: the clocks run again after isolation off
-      if (r.from_mode == 3 && r.tuples.size() == 0) down_phase[d] = 1'b0;
+    if (!c_iso[d] && p_iso[d]) r.t_iso_off = t;
+    // A down leg cancelled before its switch steps (sequences, "Abort of a down leg and its
+    // undo"): its clocks, once stopped, open again with isolation on (and the reset held after an
+    // assertion), as on the way up; from then on they may run. No switch step may follow (the
+    // scoreboard's step check wants the clocks stopped).
+    if (r.from_mode == 3 && r.tuples.size() == 0 && r.t_clk_stopped >= 0 && clk_none_running(
+            d
+        )) begin
+      undo_gated[d] = 1'b1;
+    end
+    if (undo_gated[d] && r.t_clk_open < 0 && clk_all_running(d)) begin
+      r.t_clk_open  = t;
+      down_phase[d] = 1'b0;
     end
     if (c_save[d] && !p_save[d]) begin
       r.n_save++;
@@ -546,7 +563,13 @@ class arp_pin_monitor;
     if (r.t_clk_open < 0 && r.tuples.size() > 0 && c_tup[d] == TUP_ON && clk_all_running(d)) begin
       r.t_clk_open = t;
     end
-    if (rst_all_high(d) && !(p_rst_all_high(d)) && r.tuples.size() > 0) r.t_rst_release = t;
+    if (rst_all_high(
+            d
+        ) && !(p_rst_all_high(
+            d
+        )) && (r.tuples.size() > 0 || r.t_rst_assert >= 0)) begin
+      r.t_rst_release = t;
+    end
     if (clk_run_state(d) && r.tuples.size() > 0 && r.t_clk_run < 0) r.t_clk_run = t;
     // Closure
     // (The transition in progress at the thermal trip closes at ON with its resets held by the
@@ -596,6 +619,7 @@ class arp_pin_monitor;
     rec[d]         = null;
     settled[d]     = m;
     down_phase[d]  = 1'b0;
+    undo_gated[d]  = 1'b0;
     closed_q.push_back(r);
     sb.record_closed(this, r);
   endfunction

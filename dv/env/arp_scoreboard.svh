@@ -24,6 +24,10 @@ class arp_scoreboard;
   bit dep_hold[NUM_PD][NUM_PD];  // [child][parent] grandfathered
   // Previous-cycle state for the clock checks
   bit must_stop_prev[NUM_PD];
+  // A retention save was followed by the reset assertion: the logic's state is in the retention
+  // flops only, so the reset may be released only after a restore (cleared by the restore, or
+  // when the domain settles where its logic is not retained)
+  bit restore_owed[NUM_PD];
   // Statistics for the log
   int unsigned n_deny_records;
   int unsigned n_abort_records;  // records back at ON that may be aborted transitions
@@ -62,6 +66,7 @@ class arp_scoreboard;
       fault_clr_pend[d] = 1'b0;
       dep_inflight[d]   = 1'b0;
       must_stop_prev[d] = 1'b1;
+      restore_owed[d]   = 1'b0;
       for (int p = 0; p < NUM_PD; p++) dep_hold[d][p] = 1'b0;
       pair_pend[d] = -1;
       pair_done_states[d].delete();
@@ -263,11 +268,9 @@ class arp_scoreboard;
 
   function void check_domain(arp_pin_monitor m, int unsigned d);
     bit step_ev;
-    bit undo;  // a transition from ON that has switched nothing (its stages may be undone)
     bit must_stop;
     bit fx;
     fx = fault_expect[d];
-    undo = m.rec[d] != null && m.rec[d].from_mode == 3 && m.rec[d].tuples.size() == 0;
     step_ev = (m.c_tup[d] != m.p_tup[d]) || (m.c_lgc_en[d] != m.p_lgc_en[d]) ||
         (m.c_ram_en[d] != m.p_ram_en[d]);
     // Segment chains: in index order, pwrn with the first enable, off all together
@@ -339,11 +342,24 @@ class arp_scoreboard;
            )
            ));
     end
+    // Retention restore owed (sequences: restore before the reset release, also in the undo of a
+    // cancelled down leg): a save completed in this transition, then the reset assertion
+    if (m.c_rest[d] && !m.p_rest[d]) restore_owed[d] = 1'b0;
     if (!sys_rst_active) begin
       foreach (m.dom_rsts[d][i]) begin
         int unsigned r;
         r = m.dom_rsts[d][i];
         if (m.rst_sw[r]) continue;
+        if (!m.c_rst[r] && m.p_rst[r] && m.rec[d] != null && m.rec[d].t_save_fall >= 0) begin
+          restore_owed[d] = 1'b1;
+        end
+        if (m.c_rst[r] && !m.p_rst[r] && restore_owed[d]) begin
+          fail($sformatf(
+               "PD%0d: reset domain %0d released after a retention save and reset with no restore",
+               d,
+               r
+               ));
+        end
         if (!m.c_rst[r] && m.p_rst[r] && !(m.c_iso[d] && m.clk_stopped(
                 d
             ) && !m.c_save[d] && m.dev_quiesced(
@@ -355,7 +371,9 @@ class arp_scoreboard;
                r
                ));
         end
-        if (m.c_rst[r] && !m.p_rst[r] && !undo && !(m.c_tup[d] == TUP_ON && m.segs_on(
+        // The undo of a cancelled down leg releases the reset as the way up does
+        // (sequences, "Abort of a down leg and its undo")
+        if (m.c_rst[r] && !m.p_rst[r] && !(m.c_tup[d] == TUP_ON && m.segs_on(
                 d
             ) && m.c_iso[d] && !m.c_rest[d] && m.clk_all_running(
                 d
@@ -381,16 +399,9 @@ class arp_scoreboard;
         end
       end
     end
-    // A down leg cancelled before its switch steps undoes its stages in reverse order: reset
-    // released, then isolation off, then the clocks back to RUN
-    if (undo && !m.c_iso[d] && m.p_iso[d] && !(m.c_tup[d] == TUP_ON && m.segs_on(
-            d
-        ) && m.rst_all_high(
-            d
-        ))) begin
-      fail($sformatf("PD%0d: cancelled down leg: isolation off before its reset was released", d));
-    end
-    if (!m.c_iso[d] && m.p_iso[d] && !undo && !(m.c_tup[d] == TUP_ON && m.segs_on(
+    // Isolation off only with power, the reset released and the clocks running, on the way up
+    // and in the undo of a cancelled down leg alike
+    if (!m.c_iso[d] && m.p_iso[d] && !(m.c_tup[d] == TUP_ON && m.segs_on(
             d
         ) && m.rst_all_high(
             d
@@ -566,6 +577,8 @@ class arp_scoreboard;
                r.t_iso_off);
     end
     for (int d = 0; d < NUM_PD; d++) open_on[d] = m.pin_needs_on(d);
+    // Settled where the logic is neither powered nor retained: no retained state to restore
+    if (r.to_mode inside {0, 1}) restore_owed[r.d] = 1'b0;
     fclr = fault_clr_pend[r.d];
     seqm = model.regs.get_rw(model.regs.pd_addr(r.d, PD_CTRL)) [1];
     for (int s = 0; s < NUM_SLOT; s++)
@@ -581,14 +594,32 @@ class arp_scoreboard;
     // that denies during the domain's stop counts (its deny cannot be told from an idle one).
     // A transition that may have been cancelled before its point of no return (a cluster hold
     // or the abort enable at its start) may come back without a deny: every slot that entered
-    // exits, nothing is switched, no restore; the model decides whether ABORTED explains it.
+    // exits, nothing is switched, at most one save, and one restore exactly when the reset was
+    // asserted after a completed save (sequences, "Abort of a down leg and its undo"), between
+    // the assertion and the release; the model decides whether ABORTED explains it.
     if (r.to_mode == 3 && r.from_mode == 3 && r.tuples.size() == 0 && !r.denied) begin
       if (r.clk_deny) r.denied = 1'b1;
       else if (model.may_abort(r)) begin
         n_abort_records++;
         abort_cand = 1'b1;
-        if (r.n_restore != 0 || r.n_save > 1) begin
-          fail($sformatf("%s: retention strobes in a cancelled transition", r.sprint()));
+        if (r.n_save > 1 || r.n_restore != ((r.n_save == 1 && r.t_save_fall >= 0 &&
+                                             r.t_rst_assert >= r.t_save_fall) ? 1 : 0)) begin
+          fail($sformatf(
+               "%s: retention strobes in a cancelled transition (saves %0d restores %0d)",
+               r.sprint(),
+               r.n_save,
+               r.n_restore
+               ));
+        end else if (r.n_restore == 1 && !(r.t_restore_rise > r.t_rst_assert &&
+                                            r.t_rst_release > r.t_restore_fall)) begin
+          fail($sformatf(
+               "%s: cancelled transition's restore %0d..%0d not between reset %0d and release %0d",
+               r.sprint(),
+               r.t_restore_rise,
+               r.t_restore_fall,
+               r.t_rst_assert,
+               r.t_rst_release
+               ));
         end
         if (pres.size() > 0) begin
           check_entry_order(r, pres, seqm);

@@ -16,6 +16,7 @@
 `include "arp_test_rststage_pd.svh"
 `include "arp_test_faultexit.svh"
 `include "arp_test_fclr.svh"
+`include "arp_test_abort_sweep.svh"
 
 // The power-path test named name; null for any other name.
 function automatic arp_test_base create_power_test(string name, arp_env env);
@@ -31,7 +32,12 @@ function automatic arp_test_base create_power_test(string name, arp_env env);
   arp_test_devto       t_devto;
   arp_test_rststage_pd t_rststage_pd;
   arp_test_faultexit   t_faultexit;
+  arp_test_abort_sweep t_abort_sweep;
   case (name)
+    "abort_sweep": begin
+      t_abort_sweep = new(env);
+      return t_abort_sweep;
+    end
     "wakelat": begin
       t_wakelat = new(env);
       return t_wakelat;
