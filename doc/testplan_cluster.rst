@@ -43,9 +43,13 @@ How the reference model predicts the clusters
   the pins allow (the last ordering stage whose output reached them, or the next one when its
   first output may not have), no PD_DONE or PD_DENY bit. The scoreboard accepts such a record
   only then, and checks that every slot entered and exited (reverse chain order in sequencer
-  mode), no switch step, at most one save strobe and no restore; while its stages are undone,
-  the reset release and isolation off are checked in the cancel's order (reset released, then
-  isolation off, then the clocks) instead of the up path's.
+  mode), no switch step, at most one save strobe, and one restore strobe exactly when the reset
+  was asserted after a completed save (between the assertion and the release); while its stages
+  are undone, the reset release and isolation off are checked by the up path's rules (sequences,
+  "Abort of a down leg and its undo": reset released only with power, isolation on, the restore
+  done and the clocks running again; isolation off only with the reset released and the clocks
+  running); the domain's clocks may run again from their first edge after the stop, with no
+  save strobe, and no switch step may follow.
 - The settled state and PD_STATUS use the hold: a held domain settles at the lower of its own
   target and the idle mode; the effective target of a cluster domain is compared only when the
   hold was certain (high or low) over the read's window.

@@ -122,6 +122,25 @@ fclr                 Interrupts of the fault clear's outcomes (the register sect
                      repository with source 14 raised by the clear-done pulse instead of the
                      abandon pulse it fails (IRQ_RAW 0x6000 after a clear that reached OFF,
                      irq_o high with only source 13 disabled, no source 14 after the abandon).
+abort_sweep          The undo of a cancelled down leg (the sequences section, "Abort of a down
+                     leg and its undo"): domain 0 in dynamic mode with the abort enable, floor
+                     FULL_RET and then OFF, hysteresis 8 and 20 with SAVE, RESTORE and ISO
+                     delays of 5, 3, 4 and 3, 6, 6 ticks, devices and clocks answering 2 cycles
+                     after each request. A reference run gives the down leg's stages; then
+                     QACTIVE falls and rises again at every offset from the transition's start
+                     to 2 cycles past its first switch step. Every run ends ABORTED or, past the
+                     point of no return, at the floor and back to ON. For each ABORTED run at
+                     the pins: a reset asserted is released only after the domain's clocks run
+                     again; after a save followed by the reset, one restore between the
+                     assertion and the release with the clocks open, no restore otherwise;
+                     isolation off after the clocks opened and after the release; the device
+                     exit after isolation off; PD_STATUS settled ON, ABORTED, an abort stage,
+                     RST whenever the pins show the reset asserted. Each floor and setting must
+                     give a reset-stage abort, FULL_RET one after a save. The scoreboard checks
+                     the same rules at every cycle of every test. On the RTL before the undo
+                     followed the way up it fails at every reset-stage abort (reset released 15
+                     cycles before the clocks ran again, no restore after the save) and at the
+                     isolation and save stages (isolation off before the clocks ran again).
 ===================  ==========================================================================
 
 Wake latency

@@ -394,6 +394,10 @@ class arp_pin_monitor;
     return 1'b1;
   endfunction
 
+  function bit clk_any_running(int unsigned d);
+    return !clk_none_running(d);
+  endfunction
+
   function bit clk_all_running(int unsigned d);
     foreach (dom_clks[d][i]) if (!c_run[dom_clks[d][i]]) return 1'b0;
     return 1'b1;
@@ -536,7 +540,7 @@ class arp_pin_monitor;
         )) begin
       undo_gated[d] = 1'b1;
     end
-    if (undo_gated[d] && r.t_clk_open < 0 && clk_all_running(d)) begin
+    if (undo_gated[d] && r.t_clk_open < 0 && !c_save[d] && clk_any_running(d)) begin
       r.t_clk_open  = t;
       down_phase[d] = 1'b0;
     end

@@ -270,7 +270,9 @@ class arp_scoreboard;
     bit step_ev;
     bit must_stop;
     bit fx;
+    bit reopen;  // the undo of a cancelled down leg reopens the domain's clocks in this cycle
     fx = fault_expect[d];
+    reopen = m.rec[d] != null && m.rec[d].t_clk_open == m.t && m.rec[d].tuples.size() == 0;
     step_ev = (m.c_tup[d] != m.p_tup[d]) || (m.c_lgc_en[d] != m.p_lgc_en[d]) ||
         (m.c_ram_en[d] != m.p_ram_en[d]);
     // Segment chains: in index order, pwrn with the first enable, off all together
@@ -493,7 +495,9 @@ class arp_scoreboard;
         fail($sformatf("clock %0d: gated while its Q-Channel is in RUN (QREQn and QACCEPTn high)", c
              ));
       end
-      if (must_stop_prev[d] && m.vif.gclk_rise_t[c] > m.t_prev_rt) begin
+      // (the first edge of the undo of a cancelled down leg reopens its clocks: the pin
+      // monitor's t_clk_open, with isolation on and no save)
+      if (must_stop_prev[d] && m.vif.gclk_rise_t[c] > m.t_prev_rt && !reopen) begin
         fail($sformatf("PD%0d: clock %0d toggled while the domain's clocks must be stopped", d, c));
       end
     end

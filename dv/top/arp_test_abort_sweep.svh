@@ -1,8 +1,8 @@
 // Abort sweep of a dynamic-mode domain with the abort enable (specification: sequences, "Abort of
 // a down leg and its undo"; registers, PD_CTRL and the abort stage of PD_STATUS): domain 0 in
-// dynamic mode, abort enable set, software floor FULL_RET and then OFF, idle hysteresis Hyst; its
-// devices and clocks answer DevLat cycles after each request; SAVE, RESTORE and ISO delays of 3
-// to 6 ticks (prescaler 0). A reference run (QACTIVE falls, no return) gives the cycles of the
+// dynamic mode, abort enable set, software floor FULL_RET and then OFF; its devices and clocks
+// answer DevLat cycles after each request; two settings of the idle hysteresis (8, 20) and of the
+// SAVE, RESTORE and ISO delays (3 to 6 ticks, prescaler 0). A reference run (QACTIVE falls, no return) gives the cycles of the
 // down leg's stages at the pins; then QACTIVE falls and rises again at every offset from the
 // transition's start to past its first switch step. Each run either completes at the floor (past
 // the point of no return, then back to ON) or ends ABORTED, and then, at the pins:
@@ -16,19 +16,16 @@
 // Every floor must give at least one abort in the reset stage; FULL_RET one after a save. The
 // scoreboard checks the same ordering rules at every cycle of every test.
 class arp_test_abort_sweep extends arp_test_dyn_base;
-  localparam int unsigned Hyst = 8;
   localparam int unsigned DevLat = 2;
   localparam int unsigned CtrlAbortEn = 3;  // PD_CTRL [3]: abort enable (dynamic mode)
   localparam int ResAborted = 4;  // arp_result_e ABORTED
   localparam int AbRst = 5;  // PD_STATUS [26:24]: abort stage RST
-  localparam int unsigned DlySave = 5;
-  localparam int unsigned DlyRestore = 3;
-  localparam int unsigned DlyIso = 4;
 
   int unsigned d;
   int          sq;
   int          n_abort;
   int          n_past;
+  int unsigned hyst;
 
   function new(arp_env env);
     super.new(env, "abort_sweep");
@@ -53,7 +50,7 @@ class arp_test_abort_sweep extends arp_test_dyn_base;
 
   task set_dyn(int floor_mode);
     logic [31:0] v;
-    v              = ctrl_val(1'b1, 1'b0, floor_mode, Hyst);
+    v              = ctrl_val(1'b1, 1'b0, floor_mode, hyst);
     v[CtrlAbortEn] = 1'b1;
     env.wr(env.regs.pd_addr(d, PdCtrl), v);
     dyn[d]     = 1'b1;
@@ -154,7 +151,7 @@ class arp_test_abort_sweep extends arp_test_dyn_base;
     int                   n_rst;
     int                   n_rst_save;
     logic          [31:0] v;
-    w = $sformatf("floor %s", arp_dom_record::mode_name(floor_mode));
+    w = $sformatf("hysteresis %0d floor %s", hyst, arp_dom_record::mode_name(floor_mode));
     set_dyn(floor_mode);
     set_slot_act(d, sq, ModeOn);
     wait_mode(d, ModeOn, {w, ": QACTIVE high"}, 20000);
@@ -182,7 +179,7 @@ class arp_test_abort_sweep extends arp_test_dyn_base;
       int    res;
       int    stage;
       what = $sformatf("%s offset %0d", w, o);
-      env.wait_cycles(Hyst + 20);
+      env.wait_cycles(hyst + 20);
       set_slot_act(d, sq, -1);
       wait_open(20000, what, r);
       if (r == null) return;
@@ -233,13 +230,17 @@ class arp_test_abort_sweep extends arp_test_dyn_base;
     if (sq < 0) return;
     env.wr(RegDlyPrescale, 32'h0);
     dom_latency(DevLat);
-    set_step_delay(d, StepSave, DlySave);
-    set_step_delay(d, StepRestore, DlyRestore);
-    set_step_delay(d, StepIso, DlyIso);
     n_abort = 0;
     n_past  = 0;
-    one_floor(ModeFullRet);
-    one_floor(ModeOff);
+    // Hysteresis and the SAVE, RESTORE and ISO delays in ticks, per setting
+    for (int k = 0; k < 2; k++) begin
+      hyst = (k == 0) ? 8 : 20;
+      set_step_delay(d, StepSave, (k == 0) ? 5 : 3);
+      set_step_delay(d, StepRestore, (k == 0) ? 3 : 6);
+      set_step_delay(d, StepIso, (k == 0) ? 4 : 6);
+      one_floor(ModeFullRet);
+      one_floor(ModeOff);
+    end
     $display("ABORT %s: %0d runs aborted, %0d past the point of no return", CFG_NAME, n_abort,
              n_past);
     check(n_abort > 0 && n_past > 0, "the sweep must give both outcomes");
