@@ -62,7 +62,6 @@ class arp_pin_monitor;
   int settled[NUM_PD];  // settled mode, -1 inside a transition
   arp_dom_record closed_q[$];  // every closed record, in order
   bit down_phase[NUM_PD];  // isolation rose on the way down from ON, until the record closes
-  bit undo_gated[NUM_PD];  // a down leg from ON, nothing switched: its clocks seen stopped
 
   function new(virtual arp_pmu_intf vif, arp_reg_model regs);
     this.vif  = vif;
@@ -96,7 +95,6 @@ class arp_pin_monitor;
       rec[d]        = null;
       settled[d]    = 0;
       down_phase[d] = 1'b0;
-      undo_gated[d] = 1'b0;
     end
     p_acc_state  = '0;
     c_first_wait = '0;
@@ -389,13 +387,10 @@ class arp_pin_monitor;
     return 1'b1;
   endfunction
 
-  function bit clk_none_running(int unsigned d);
-    foreach (dom_clks[d][i]) if (c_run[dom_clks[d][i]]) return 1'b0;
-    return 1'b1;
-  endfunction
-
-  function bit clk_any_running(int unsigned d);
-    return !clk_none_running(d);
+  // A rising edge of one of d's clocks since the previous sample
+  function bit clk_edge(int unsigned d);
+    foreach (dom_clks[d][i]) if (vif.gclk_rise_t[dom_clks[d][i]] > t_prev_rt) return 1'b1;
+    return 1'b0;
   endfunction
 
   function bit clk_all_running(int unsigned d);
@@ -449,7 +444,6 @@ class arp_pin_monitor;
       settled[d]    = tuple_mode(c_tup[d]);
       rec[d]        = null;
       down_phase[d] = 1'b0;
-      undo_gated[d] = 1'b0;
     end
   endfunction
 
@@ -532,15 +526,14 @@ class arp_pin_monitor;
     end
     if (!c_iso[d] && p_iso[d]) r.t_iso_off = t;
     // A down leg cancelled before its switch steps (sequences, "Abort of a down leg and its
-    // undo"): its clocks, once stopped, open again with isolation on (and the reset held after an
-    // assertion), as on the way up; from then on they may run. No switch step may follow (the
-    // scoreboard's step check wants the clocks stopped).
-    if (r.from_mode == 3 && r.tuples.size() == 0 && r.t_clk_stopped >= 0 && clk_none_running(
+    // undo"): once isolation is on (the clocks stopped) the undo opens them again with isolation
+    // still on, as on the way up; the first edge of any of the domain's clocks from then on, with
+    // no save strobe, is that reopening, and from it the clocks may run. No switch step may follow
+    // (the scoreboard), and a record that reopens must close at ON as an abort the model allows.
+    if (r.from_mode == 3 && r.tuples.size() == 0 && down_phase[d] && r.t_clk_open < 0 &&
+        !c_save[d] && clk_edge(
             d
         )) begin
-      undo_gated[d] = 1'b1;
-    end
-    if (undo_gated[d] && r.t_clk_open < 0 && !c_save[d] && clk_any_running(d)) begin
       r.t_clk_open  = t;
       down_phase[d] = 1'b0;
     end
@@ -623,7 +616,6 @@ class arp_pin_monitor;
     rec[d]         = null;
     settled[d]     = m;
     down_phase[d]  = 1'b0;
-    undo_gated[d]  = 1'b0;
     closed_q.push_back(r);
     sb.record_closed(this, r);
   endfunction

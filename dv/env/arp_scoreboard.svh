@@ -282,6 +282,16 @@ class arp_scoreboard;
       must_stop_prev[d] = 1'b1;
       return;
     end
+    // A down leg whose clocks ran again after isolation on (an undo's reopening, at the pins)
+    // must not switch
+    if (step_ev && m.rec[d] != null && m.rec[d].from_mode == 3 && m.rec[d].tuples.size() == 1 &&
+        m.rec[d].t_first_step == m.t && m.rec[d].t_clk_open >= 0) begin
+      fail($sformatf(
+           "PD%0d: switch step after the domain's clocks ran again (cycle %0d)",
+           d,
+           m.rec[d].t_clk_open
+           ));
+    end
     if (step_ev && !(m.c_iso[d] && m.rst_all_low(
             d
         ) && m.clk_stopped(
