@@ -387,6 +387,12 @@ class arp_pin_monitor;
     return 1'b1;
   endfunction
 
+  // A rising edge of one of d's clocks since the previous sample
+  function bit clk_edge(int unsigned d);
+    foreach (dom_clks[d][i]) if (vif.gclk_rise_t[dom_clks[d][i]] > t_prev_rt) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function bit clk_all_running(int unsigned d);
     foreach (dom_clks[d][i]) if (!c_run[dom_clks[d][i]]) return 1'b0;
     return 1'b1;
@@ -518,10 +524,18 @@ class arp_pin_monitor;
       if (r.t_iso_on < 0) r.t_iso_on = t;
       down_phase[d] = 1'b1;
     end
-    if (!c_iso[d] && p_iso[d]) begin
-      r.t_iso_off = t;
-      // A down leg cancelled before its switch steps: the clocks run again after isolation off
-      if (r.from_mode == 3 && r.tuples.size() == 0) down_phase[d] = 1'b0;
+    if (!c_iso[d] && p_iso[d]) r.t_iso_off = t;
+    // A down leg cancelled before its switch steps (sequences, "Abort of a down leg and its
+    // undo"): once isolation is on (the clocks stopped) the undo opens them again with isolation
+    // still on, as on the way up; the first edge of any of the domain's clocks from then on, with
+    // no save strobe, is that reopening, and from it the clocks may run. No switch step may follow
+    // (the scoreboard), and a record that reopens must close at ON as an abort the model allows.
+    if (r.from_mode == 3 && r.tuples.size() == 0 && down_phase[d] && r.t_clk_open < 0 &&
+        !c_save[d] && clk_edge(
+            d
+        )) begin
+      r.t_clk_open  = t;
+      down_phase[d] = 1'b0;
     end
     if (c_save[d] && !p_save[d]) begin
       r.n_save++;
@@ -546,7 +560,13 @@ class arp_pin_monitor;
     if (r.t_clk_open < 0 && r.tuples.size() > 0 && c_tup[d] == TUP_ON && clk_all_running(d)) begin
       r.t_clk_open = t;
     end
-    if (rst_all_high(d) && !(p_rst_all_high(d)) && r.tuples.size() > 0) r.t_rst_release = t;
+    if (rst_all_high(
+            d
+        ) && !(p_rst_all_high(
+            d
+        )) && (r.tuples.size() > 0 || r.t_rst_assert >= 0)) begin
+      r.t_rst_release = t;
+    end
     if (clk_run_state(d) && r.tuples.size() > 0 && r.t_clk_run < 0) r.t_clk_run = t;
     // Closure
     // (The transition in progress at the thermal trip closes at ON with its resets held by the
