@@ -275,8 +275,8 @@ package arp_pkg;
     PH_SAVE,      // down to FULL_RET: retention save strobe
     PH_RST_ON,    // down: reset asserted, waiting for the acknowledge
     PH_STEP,      // the step engine runs the leg's steps and their delays
-    PH_CLK_OPEN,  // up: clocks to CLKD_OPEN
-    PH_RESTORE,   // up from FULL_RET: retention restore strobe
+    PH_CLK_OPEN,  // up, or a cancel's undo: clocks to CLKD_OPEN (reset held after an assertion)
+    PH_RESTORE,   // up from FULL_RET, or an undo after a save and reset: retention restore
     PH_RST_OFF,   // up, or a cancel's undo: reset released, waiting for the acknowledge low
     PH_EXIT,      // up: clocks to CLKD_RUN; STEP_ISO delay, then isolation off (and the answer);
                   // a cancel's undo: STEP_ISO delay, then isolation off
