@@ -2,20 +2,21 @@
 // Function : pops one command per cycle into the execute register, decodes its block and index
 //            into one-hot selects and executes it: register writes and reads in the execute
 //            cycle; a PD_REQ waits for room in its domain's policy queue, at most qstall_limit_i
-//            cycles after its first execute cycle, then is dropped (qovf_o[d]): the full-queue
-//            stall bound; a PD_DEP write completes when the dependency matrix answers. A command
-//            the attribute check drops (acc_null_i) selects no register and, if owed a response,
-//            takes a read's path with no block selected (zero, PSLVERR from acc_err_i, a read's
-//            latency). Responses of reads and checked writes leave in command order.
-// Latency  : aon_clk cycles. Pop to execute: 1 (the command is in the execute register in the
-//            cycle after the pop). Read: response register valid 2 cycles after the execute cycle
-//            (read mux stage, then response register). Checked write: response register valid
-//            in the cycle after the matrix's done pulse.
+//            cycles after its first execute cycle, then is dropped (qovf_o[d]); a PD_DEP write
+//            completes when the dependency matrix answers. A command the attribute check drops
+//            (acc_null_i) selects no register and, if owed a response, takes a read's path with
+//            no block selected (zero, PSLVERR from acc_err_i). A read or checked write waits in
+//            the execute register until RD_HOLD cycles after the previous command's execute
+//            cycle, so every status shows every earlier command; posted writes are never held.
+// Latency  : aon_clk cycles. Pop to execute: 1. Read: executes at the earliest RD_HOLD cycles
+//            after the previous command's execute cycle; response register valid 2 cycles after
+//            its execute cycle (read mux stage, then response register). Checked write: response
+//            register valid in the cycle after the matrix's done pulse.
 // Handshake: command FIFO read side and response FIFO write side valid/ready; pol_push_o valid
 //            only while its queue is ready (taken when offered); dep_wr_o valid/ready, held
 //            until taken; dep_rsp_i.done and qovf_o one-cycle pulses. At most one command with a
-//            response is in flight: a read or checked write is popped only when no response is
-//            pending and the response FIFO has room. A response carries its command's epoch.
+//            response is in flight (popped only when no response is pending and the response
+//            FIFO has room), so responses leave in command order; each carries its epoch.
 module arp_reg_dispatch
   import arp_pkg::*;
   import arp_reg_pkg::*;
@@ -82,6 +83,17 @@ module arp_reg_dispatch
     $error("arp_reg_dispatch: NUM_RST out of range");
   end
 
+  // Read hold: the longest latency, in aon_clk cycles, from a command's execute cycle to the
+  // cycle from which every status it changes shows it (as its effect, or as pending or busy); a
+  // read executes in cycle t + RD_HOLD at the earliest behind a command executed in cycle t. The
+  // unit-by-unit latencies are listed in the register block's microarchitecture ("Read hold").
+  localparam int unsigned RD_HOLD = 4;
+  localparam int unsigned HOLD_W = $clog2(RD_HOLD + 1);
+
+  if (RD_HOLD < 3) begin : g_chk_rd_hold
+    $error("arp_reg_dispatch: RD_HOLD below the units' two-register command path");
+  end
+
   // What the command in the execute register does
   typedef enum logic [2:0] {
     K_REG    = 3'd0,  // register write (RW, W1C, PD_FAULT_CLR, SYS_RST): one cycle
@@ -101,6 +113,10 @@ module arp_reg_dispatch
   logic                           ex_fire;  // the execute stage completes this cycle
   logic                           pop;
   logic                           push_ready_sel;
+  // Read hold: cycles since the last execute cycle, saturating at RD_HOLD
+  logic         [     HOLD_W-1:0] gap_q;
+  logic         [     HOLD_W-1:0] gap_d;
+  logic                           rd_hold;  // a read or checked write waits for the hold
   // Dependency write progress
   logic                           dep_issued_q;  // row write taken by the matrix, waiting for done
   logic                           dep_issued_d;
@@ -178,7 +194,8 @@ module arp_reg_dispatch
   assign reg_we_o = ex_valid_q && (ex_kind == K_REG);
   // A dropped read or checked write reads nothing (no block is selected), so the read mux
   // returns zero with a read's latency
-  assign rd_o = ex_valid_q && ((ex_kind == K_READ) || ((ex_kind == K_NULL) && ex_cmd.need_rsp));
+  assign rd_o = ex_valid_q && !rd_hold &&
+      ((ex_kind == K_READ) || ((ex_kind == K_NULL) && ex_cmd.need_rsp));
 
   // ----------------------------------------------------------------------------------------------
   // Policy request and dependency write interfaces (held by the execute register until taken)
@@ -229,7 +246,7 @@ module arp_reg_dispatch
 
   always_comb begin : p_dep_wr
     dep_wr_o         = '0;
-    dep_wr_o.valid   = ex_valid_q && (ex_kind == K_DEP) && !dep_issued_q;
+    dep_wr_o.valid   = ex_valid_q && (ex_kind == K_DEP) && !dep_issued_q && !rd_hold;
     dep_wr_o.child   = pd_idx;
     dep_wr_o.parents = MAX_PD'(ex_cmd_q.wdata[NUM_PD-1:0]);
     dep_hs           = dep_wr_o.valid && dep_wr_ready_i;
@@ -247,13 +264,40 @@ module arp_reg_dispatch
   end
 
   // ----------------------------------------------------------------------------------------------
+  // Read hold. Every unit applies a command one or more cycles after its execute cycle (a
+  // registered strobe, then the unit's own state register), so a read in the next cycle would
+  // sample a status that does not yet show it. A command with a response (read, checked write,
+  // and a dropped one, which keeps a read's timing) waits in the execute register until RD_HOLD
+  // cycles have passed since the last execute cycle of any command. Nothing executes while it
+  // waits, so the count only grows. Posted writes are never held: a read on APB is followed by
+  // nothing until its response, so only the first access behind a stream of writes can wait.
+  // ----------------------------------------------------------------------------------------------
+  always_comb begin : p_rd_hold
+    rd_hold = ex_valid_q && ex_cmd.need_rsp && (gap_q != HOLD_W'(RD_HOLD));
+    gap_d   = gap_q;
+    if (ex_fire) begin
+      gap_d = HOLD_W'(1);
+    end else if (gap_q != HOLD_W'(RD_HOLD)) begin
+      gap_d = gap_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      gap_q <= HOLD_W'(RD_HOLD);
+    end else begin
+      gap_q <= gap_d;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
   // Execute stage and pop
   // ----------------------------------------------------------------------------------------------
   always_comb begin : p_exec
     unique case (ex_kind)
       K_PD_REQ: ex_fire = ex_valid_q && (push_ready_sel || qstall_drop);
       K_DEP:    ex_fire = ex_valid_q && dep_done;
-      default:  ex_fire = ex_valid_q;
+      default:  ex_fire = ex_valid_q && !rd_hold;
     endcase
     // A command that needs a response is popped only when the response path is free, so the
     // read mux pipeline never has to hold a result (response FIFO room stays until we push).
@@ -419,8 +463,27 @@ module arp_reg_dispatch
   // Only a non-secure command is dropped, a dropped command completes in its first cycle, and
   // only a dropped command answers PSLVERR from the attribute check
   `ARP_ASSERT_EXPR(a_null_ns, !(ex_valid_q && acc_null_i) || ex_cmd_q.ns, aon_clk_i, aon_rst_ni)
-  `ARP_ASSERT_EXPR(a_null_fires, !(ex_valid_q && (ex_kind == K_NULL)) || ex_fire, aon_clk_i,
+  `ARP_ASSERT_EXPR(a_null_fires, !(ex_valid_q && (ex_kind == K_NULL)) || ex_fire || rd_hold,
+                   aon_clk_i, aon_rst_ni)
+  // Read hold: a read or checked write never executes within RD_HOLD cycles of another
+  // command's execute cycle (a history of the execute cycles, independent of the count), and the
+  // hold ends by itself (it only delays a command with a response, which nothing overtakes)
+`ifdef ARP_CHECKERS
+  logic [RD_HOLD-2:0] chk_fire_hist_q;  // bit i: a command executed i + 1 cycles ago
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      chk_fire_hist_q <= '0;
+    end else begin
+      chk_fire_hist_q <= {chk_fire_hist_q[RD_HOLD-3:0], ex_fire};
+    end
+  end
+
+  `ARP_ASSERT_EXPR(a_rd_hold_gap, !(rd_o || dep_wr_o.valid) || (chk_fire_hist_q == '0), aon_clk_i,
                    aon_rst_ni)
+`endif
+  `ARP_ASSERT_EXPR(a_rd_hold_rsp_only, !rd_hold || ex_cmd.need_rsp, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_gap_max, gap_q <= HOLD_W'(RD_HOLD), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_gap_min, gap_q != '0, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_err_only_null, !(ex_valid_q && acc_err_i) || acc_null_i, aon_clk_i, aon_rst_ni)
   // Full-queue stall bound: the wait count is zero for every command but a waiting PD_REQ and
   // never passes the limit; a drop names one domain, only for a PD_REQ that is not ready (so
