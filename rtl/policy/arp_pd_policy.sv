@@ -251,6 +251,7 @@ module arp_pd_policy
       .q_level_i      (q_level),
       .wake_i         (wake_i),
       .seq_rsp_i      (seq_rsp_i),
+      .seq_clr_i      (seq_clr_o),
       .raise_i        (raise_i),
       .parents_ready_i(parents_ready_i),
       .clk_idle_i     (clk_idle_i),

@@ -2,7 +2,9 @@
 // Function : the last result (a completion's result, DENIED for a refused fault clear, DONE for
 //            a request equal to the settled mode), the stage of the last ABORTED result, the
 //            event pulses (done, denied, fault, wake edge, fault clear done or abandoned,
-//            aborted) and the status fields to the register block.
+//            aborted) and the status fields to the register block. Busy is also high while a
+//            fault clear sent to the sequencer is in progress (until FAULT is left or the clear
+//            is abandoned), so a clear shows in the status from its own cycle.
 // Latency  : events and the last result follow their cause by one cycle (registers); the status
 //            fields are combinational from registers and inputs.
 // Handshake: evt_o fields are one-cycle pulses.
@@ -28,6 +30,8 @@ module arp_pd_sts
     input  logic                            wake_i,
     // Switch sequencer response (FAULT level, fault step and code, abandoned clear)
     input  arp_seq_rsp_t                    seq_rsp_i,
+    // Fault clear sent to the sequencer in this cycle (pulse)
+    input  logic                            seq_clr_i,
     // Dependency matrix levels shown in the status
     input  logic                            raise_i,
     input  logic                            parents_ready_i,
@@ -53,6 +57,8 @@ module arp_pd_sts
   logic             wake_q;  // wake level of the previous cycle
   logic             cmpl;  // a transition completes this cycle
   logic             fault_lvl;  // sequencer reports the domain in FAULT
+  logic             clr_act_q;  // a fault clear sent to the sequencer is in progress
+  logic             clr_act_d;
 
   // Fields used by the state machine, not by the status and events
   logic             unused_in;
@@ -60,6 +66,13 @@ module arp_pd_sts
 
   assign cmpl      = (res_i.result != RES_NONE);
   assign fault_lvl = seq_rsp_i.fault;
+
+  // Fault clear in progress: from the cycle after the clear reaches the sequencer while it
+  // reports FAULT (it then always takes it) until the FAULT level falls (left at OFF) or the
+  // clear is abandoned (clr_fail pulse). A clear the sequencer ignores (no FAULT) sets nothing.
+  always_comb begin : p_clr_act
+    clr_act_d = fault_lvl && !seq_rsp_i.clr_fail && (clr_act_q || seq_clr_i);
+  end
 
   always_comb begin : p_result
     last_result_d = last_result_q;
@@ -95,7 +108,9 @@ module arp_pd_sts
       cause_q       <= CAUSE_SW;
       evt_q         <= '0;
       wake_q        <= 1'b0;
+      clr_act_q     <= 1'b0;
     end else begin
+      clr_act_q     <= clr_act_d;
       last_result_q <= last_result_d;
       last_abort_q  <= last_abort_d;
       if (start_i) cause_q <= cause_i;
@@ -107,19 +122,21 @@ module arp_pd_sts
   assign evt_o = evt_q;
 
   always_comb begin : p_sts
-    sts_o.cur_mode      = cur_mode_i;
-    sts_o.tgt_mode      = eff_tgt_i;
-    sts_o.busy          = (state_i != ST_IDLE) && (state_i != ST_FAULT);  // ST_FCLR counts
-    sts_o.fault         = (state_i == ST_FAULT) || fault_lvl;
-    sts_o.last_result   = last_result_q;
-    sts_o.q_level       = q_level_i;
-    sts_o.clk_idle      = clk_idle_i && (cur_mode_i == MODE_ON);
-    sts_o.fault_step    = seq_rsp_i.fault_step;
-    sts_o.fault_code    = seq_rsp_i.fault_code;
-    sts_o.raise         = raise_i;
+    sts_o.cur_mode = cur_mode_i;
+    sts_o.tgt_mode = eff_tgt_i;
+    // ST_FCLR counts; so does a fault clear at the sequencer, from the cycle it is sent
+    sts_o.busy          = ((state_i != ST_IDLE) && (state_i != ST_FAULT)) ||
+        (seq_clr_i && fault_lvl) || clr_act_q;
+    sts_o.fault = (state_i == ST_FAULT) || fault_lvl;
+    sts_o.last_result = last_result_q;
+    sts_o.q_level = q_level_i;
+    sts_o.clk_idle = clk_idle_i && (cur_mode_i == MODE_ON);
+    sts_o.fault_step = seq_rsp_i.fault_step;
+    sts_o.fault_code = seq_rsp_i.fault_code;
+    sts_o.raise = raise_i;
     sts_o.parents_ready = parents_ready_i;
-    sts_o.abort_stage   = last_abort_q;
-    sts_o.cause         = cause_q;
+    sts_o.abort_stage = last_abort_q;
+    sts_o.cause = cause_q;
   end
 
   // ----------------------------------------------------------------------------------------------
@@ -129,6 +146,8 @@ module arp_pd_sts
   `ARP_ASSERT_EXPR(a_evt_excl, !(evt_q.done && evt_q.denied), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_evt_abort_excl, !(evt_q.aborted && (evt_q.done || evt_q.denied)), aon_clk_i,
                    aon_rst_ni)
+  // A fault clear is in progress at the sequencer only while the domain waits in FAULT
+  `ARP_ASSERT_EXPR(a_clr_act_fault, !clr_act_q || (state_i == ST_FAULT), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_clr_denied_alone, !(res_i.clr_denied && cmpl), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
   // The cause is taken in a start's cycle and held until the next start
