@@ -35,19 +35,19 @@ write strobe is written; for a PD_REQ the cycle its queue takes it or drops it, 
 write the cycle of the matrix's answer). Reads and checked writes hold the APB access (PREADY low)
 until their response returns.
 
-Read behind a command: a read, or a checked write, executes no earlier than the fourth aon_clk
+Read behind a command: a read, or a checked write, executes no earlier than the fifth aon_clk
 cycle after the execute cycle of the access before it (a command executing in cycle t, a read
-behind it in cycle t + 4 at the earliest); the read samples the register in its own execute cycle.
+behind it in cycle t + 5 at the earliest); the read samples the register in its own execute cycle.
 Every status and register a read can return shows the effect of every command whose execute cycle
-is four or more cycles before the read's: the new value, the state the command moved the unit to,
+is five or more cycles before the read's: the new value, the state the command moved the unit to,
 or, where the unit takes the command later (a state machine that is busy, a handshake with another
 unit), the command as pending or the unit busy (the pending or busy field of its status). So a
 read returns a value that reflects every earlier write and command; a driver that writes a command
 and then polls its status sees the command from the first read on. The hold applies only to a read
 or checked write: posted writes behind posted writes are not held, and a posted write still
-completes with no wait state while the command FIFO has room. It adds at most three aon_clk cycles
-(six apb_clk cycles at the nominal clocks) to a read that follows a command at once on APB, and
-nothing to a read issued four or more aon_clk cycles after the command's execute cycle. The read
+completes with no wait state while the command FIFO has room. It adds at most four aon_clk cycles
+(eight apb_clk cycles at the nominal clocks) to a read that follows a command at once on APB, and
+nothing to a read issued five or more aon_clk cycles after the command's execute cycle. The read
 latency (apb_clk cycles from the setup cycle to PREADY) is given in :doc:`uarch_regs`
 ("Latency"). If the FIFO is full, any access waits (PREADY low) until it has room.
 A full policy queue stalls the aon dispatcher, which fills the FIFO: wait states, never an error;

@@ -264,7 +264,7 @@ aon_clk cycles, from the cycle a condition is seen:
   after the SYS_CMD write's execute cycle (the register file registers the command), and one
   cycle after the sleep request's synchronized rise. SYS_STATUS shows the move (the entry or exit
   flag, the target row) from the same cycle, so a read behind the SYS_CMD write, which executes
-  four or more cycles after it (:doc:`registers`, "Access classes"), shows it.
+  five or more cycles after it (:doc:`registers`, "Access classes"), shows it.
 - A wake condition: ``sys_tgt`` changes one cycle after the synchronized wake input, which is the
   same cycle the domain's own masked wake level (``pd_wake``, a flop of the synchronized input)
   changes. So the path from a wake pin to a domain's start is the domain wake path of the wake
