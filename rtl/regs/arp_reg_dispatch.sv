@@ -87,7 +87,7 @@ module arp_reg_dispatch
   // cycle from which every status it changes shows it (as its effect, or as pending or busy); a
   // read executes in cycle t + RD_HOLD at the earliest behind a command executed in cycle t. The
   // unit-by-unit latencies are listed in the register block's microarchitecture ("Read hold").
-  localparam int unsigned RD_HOLD = 4;
+  localparam int unsigned RD_HOLD = 5;
   localparam int unsigned HOLD_W = $clog2(RD_HOLD + 1);
 
   if (RD_HOLD < 3) begin : g_chk_rd_hold
