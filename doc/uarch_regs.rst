@@ -137,8 +137,9 @@ Kind            Action                                                          
 register write  RW merge with byte enables, W1C clear, PD_FAULT_CLR and SYS_RST       1
                 pulses; the registers load at the end of the execute cycle; a write
                 to a unit range (RW, W1C, CMD) drives that range's ``wr`` strobe
-read            the read mux's stage 1 samples the addressed register; a read of a    1
-                unit range drives its ``rd`` strobe
+read            the read mux's stage 1 samples the addressed register; a read of a    1 to
+                unit range drives its ``rd`` strobe; held first by the read hold      RD_HOLD
+                (below)
 PD_REQ          ``pol_push_o[d].valid`` with the mode in a cycle its queue is         1 to
                 ``ready``; dropped after QSTALL_LIMIT cycles (:doc:`units_qbound`)    LIMIT + 1
 PD_DEP write    ``dep_wr_o.valid`` held until ``ready``, then wait for                1 or more
@@ -154,7 +155,8 @@ it lasts at most QSTALL_LIMIT + 1 cycles, after which the request is dropped and
 Response path and ordering: a read or checked write is popped only when no response is pending
 and the response FIFO has room. The response then never waits inside the read pipeline (no
 back-pressure into the register stages), and responses leave in command order because there is
-one at a time. Posted writes behind a read keep flowing; they cannot change the read's result
+one at a time. Posted writes behind a read wait for it in the FIFO (a read holds the APB transfer
+until its response, so on one APB port none are there); they cannot change the read's result
 because the read mux samples the registers in the read's execute cycle.
 
 Checked-write flow: the PD_DEP write is offered to the dependency matrix (``valid`` until
@@ -163,6 +165,97 @@ matrix answers with a ``done`` pulse, in the cycle it takes the row or later; ``
 ``done`` means refused. In the ``done`` cycle the execute stage completes, the response register
 loads ``err = error`` and DEP_STATUS[1] (last write refused) and IRQ_RAW[DEP_ERR] are updated, so
 a read issued after the write's completion sees them.
+
+Read hold: RD_HOLD = 5
+~~~~~~~~~~~~~~~~~~~~~~
+
+A read samples its register in its execute cycle, but the units apply a command some cycles after
+the command's execute cycle: the unit's register file registers the strobe (a request pulse, a
+clear pulse or the new register value, one cycle), then the unit's own state register takes it
+(a second cycle), and a few units add a stage. A read right behind a command on APB executes in
+the cycle after it, so it read the status before the command had reached it. The rule (the
+specification's "Access classes"): a read or checked write executes no earlier than RD_HOLD
+aon_clk cycles after the execute cycle of the command before it; RD_HOLD is the longest latency
+from a command's execute cycle to the cycle from which every status it changes shows it, as its
+effect or as a pending request or busy unit.
+
+Mechanism: ``gap_q`` counts the cycles since the last execute cycle of any command (1 in the
+cycle after it, saturating at RD_HOLD, RD_HOLD after reset). A command with a response (a read, a
+checked write, and a dropped one, which keeps a read's timing in both worlds) waits in the
+execute register while ``gap_q`` is below RD_HOLD: no ``rd_o``, no ``dep_wr_o``, no completion.
+Nothing else executes while it waits, so the count only grows and the wait ends by itself, at
+most RD_HOLD - 1 cycles. Posted writes are never held: a stream of writes is drained at one per
+cycle as before, so the APB figures for posted writes (no wait state while the FIFO and the
+policy queues have room) are unchanged. Only the first read behind writes can wait; a read
+behind a read is RD_HOLD or more cycles after it already (the response round trip), and so is
+any command behind a read.
+
+Why one hold in the dispatcher and not a faster status in every unit: the units' command paths
+are two registers by construction (the register file's registered strobe keeps the range
+interface free of combinational paths into the unit's next-state logic), and there are fifteen
+ranges; a status looked ahead from the strobe in each unit would be fifteen edits, each a new
+path from the execute stage into the unit's status word, and still not cover a unit whose state
+register is a third stage (the cluster unit). The hold costs one 3-bit counter and a compare, no
+path of the block's own, and at most four aon_clk cycles on a read that follows a command at
+once. Where a unit takes a command only when a state machine is free (unbounded), the status
+shows the command as pending or busy within RD_HOLD instead: PLL_STATUS pending (from the cycle
+after the request pulse) and PD_STATUS busy during a fault clear (the policy unit's status, from
+the cycle the clear reaches the sequencer).
+
+Latency of each command to the status that shows it, counted from the command's execute cycle t
+(the cycle from which a read executed then returns it). "Traced" rows were followed through the
+RTL; "stated" rows take the register file's and the unit's stated latencies (module headers and
+unit sections) and were not traced further.
+
+======================================  ============================================  ============
+Command or write                        Status that shows it                          From cycle
+======================================  ============================================  ============
+any RW or W1C register (block and unit  its own read-back value, and the block's      t + 1
+register files), SEC_* and              words formed from it (IRQ_STATUS)
+SEC_VIOL_CLR, IRQ_RAW and IRQ_EN
+(traced)
+PD_REQ (traced)                         PD_STATUS queue level, busy                   t + 1
+PD_DEP (traced)                         DEP_STATUS (updated before the response)      t + 1
+PD_FAULT_CLR in FAULT (traced)          PD_STATUS busy: from the clear at the         t + 1, t + 2
+                                        sequencer (no device entry owed), from
+                                        ST_FCLR (entry owed)
+PD_CTRL (stated)                        PD_STATUS effective target                    t + 1
+RST_CFG software assert (traced)        RST_STATUS and RST_CFG [16] released low      t + 3
+RST_CFG software release (traced)       released rises after the release and its      ack
+                                        acknowledge (the domain is in reset until
+                                        then: not a stale value)
+CLK_CFG source or ratio (traced)        CLK_STATUS [2] change in flight, or the new   t + 2
+                                        source and ratio (but the exception below)
+PLL_CTRL (traced)                       PLL_STATUS pending; the state past OFF or     t + 2
+                                        ERROR at t + 3 (t + 4 when a DVFS request
+                                        waits in the same cycle)
+PLL_CMD clear (traced)                  PLL_STATUS loss count                         t + 2
+DVFS_REQ (traced)                       DVFS_STATUS requested point, target, busy     t + 2
+DVFS_CMD fault clear (traced)           DVFS_STATUS state RECOVER, fault low          t + 2
+DVFS_DROOP enable cleared (traced)      DVFS_STATUS throttle hold low                 t + 2
+TH_TRIG (traced)                        TH_STATUS step and TH_TRIG flag               t + 2
+TH_CTRL, TH_MAP, TH_CAP (stated)        the caps, DVFS_STATUS target and capped       t + 2
+AVS_CTRL enable or disable (traced)     AVS_STATUS state; a disable leaves ADJUST     t + 2
+                                        only once its DVFS handshake ends (ADJUST
+                                        shown meanwhile)
+GOV_CTRL, GOV_CMD (stated)              GOV_STATUS valid, GOV_BUSY, counts cleared    t + 2
+SYS_CMD (traced)                        SYS_STATUS entry or exit, target row          t + 2
+CL_CTRL, CL_MEMBERS (stated: the        CL_STATUS error and causes at t + 3 (t + 4    t + 5
+cluster unit's cycle counts)            for a change of the cluster domain), the
+                                        state
+CL_CMD, EN_CMD, EB_*, ST_CMD, STATS_*,  the unit's status and counts (the register    t + 2
+TR_*, WK_* (stated)                     file's pulse or register, then the unit's
+                                        register)
+CM_CTRL, CM_WIN, CM_LOW, CM_HIGH        CM_STATUS shows the last window decision; a   window
+(stated)                                change applies from the next decision
+======================================  ============================================  ============
+
+So RD_HOLD = 5 (the cluster unit). One exception is not covered by any hold: a CLK_CFG write while
+an earlier change of the same clock is in flight. The clock controller offers the new target only
+after that change ends, and in the one cycle in which it ends (``cfg_busy`` low, the earlier
+change's source and ratio shown) CLK_STATUS shows neither the new target nor a change in flight;
+the clock controller's status would have to count a target that differs from the one in use as
+a change in flight.
 
 Attribute check (arp_reg_access) and the security range (arp_regs_sec)
 ----------------------------------------------------------------------
@@ -396,8 +489,13 @@ Assertions
   and checked writes; ``pol_push_o[d]``, ``dep_wr_o`` and the response held stable while not
   taken; pop only when valid; one response in flight, loaded only for the command in flight and
   never over an unpushed one; a ``done`` pulse only for an issued row write; only a non-secure
-  command is dropped, a dropped command completes in its first cycle, and only a dropped command
-  answers PSLVERR from the attribute check.
+  command is dropped, a dropped command completes in its first cycle unless it is a read held by
+  the read hold, and only a dropped command answers PSLVERR from the attribute check. Read hold:
+  no read (``rd_o``) and no row write offer executes within RD_HOLD cycles of another command's
+  execute cycle (checked against a shift register of the execute cycles, independent of the
+  count), only a command with a response is held, and the count stays between 1 and RD_HOLD.
+- Policy status: a fault clear in progress at the sequencer is seen only while the domain waits
+  in FAULT.
 - Attribute check: a secure command is never dropped or recorded; a dropped command is a
   violation; a split register is never dropped; the attributes hold in the cycle after every
   read (its field mask is formed then). Command FIFO: the command the aon side rebuilds from an
