@@ -54,7 +54,7 @@ module arp_reg_dispatch
     output arp_rmask_e                     rd_kind_o,         // those of the read in flight
     input  logic          [    DATA_W-1:0] acc_rmask_i,       // and their bits
     // Execute stage to the register file and read mux
-    output logic                           ex_valid_o,        // a command is in the execute stage
+    output logic                           ex_valid_o,        // a command executes (not held)
     output arp_reg_cmd_t                   ex_cmd_o,          // the execute register
     output logic                           reg_we_o,          // register write executes
     output logic                           rd_o,              // read executes
@@ -189,7 +189,9 @@ module arp_reg_dispatch
   assign ex_addr_o = ex_cmd_q.addr;
   assign ex_wdata_o = ex_cmd_q.wdata & acc_wmask_i;
   assign ex_strb_o = ex_cmd_q.strb;
-  assign ex_valid_o = ex_valid_q;
+  // A command held by the read hold does not execute yet: the attribute check's violation is
+  // recorded once, in the cycle the command executes
+  assign ex_valid_o = ex_valid_q && !rd_hold;
   assign ex_cmd_o = ex_cmd;
   assign reg_we_o = ex_valid_q && (ex_kind == K_REG);
   // A dropped read or checked write reads nothing (no block is selected), so the read mux
