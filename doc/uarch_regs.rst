@@ -291,7 +291,7 @@ wiring). For a non-secure command:
   command's ``ns`` bit; a one written to IRQ_RAW outside ``IRQ_NS_SOURCES`` is a violation.
 
 The violation pulse (``viol``, in the execute cycle; every violating command executes in one
-cycle) updates SEC_VIOL_INFO (first address and direction, while not valid) and SEC_VIOL_COUNT
+cycle, a read once its read hold has passed: the execute stage's valid is low while it waits) updates SEC_VIOL_INFO (first address and direction, while not valid) and SEC_VIOL_COUNT
 (saturating) at the end of that cycle, and the security range's ``evt[0]`` one cycle later sets
 the pending bit of SEC_VIOL. The lock register is set by a write of one and reset only by the
 block's power-on reset; while it is set the attribute registers ignore writes. ``arp_regs_sec``
@@ -350,6 +350,12 @@ read                   16 apb_clk cycles, 14 wait states          apb: setup, pu
                                                                   response register; apb: 2 to
                                                                   3 synchronizer edges, capture,
                                                                   PREADY
+read right behind a    24 apb_clk cycles, 22 wait states          the read hold: the read
+posted write           (measured)                                 executes RD_HOLD = 5 aon_clk
+                                                                  cycles after the write's
+                                                                  execute cycle, 4 cycles later
+                                                                  than it reached the execute
+                                                                  register
 checked write          a read's figure, minus one aon_clk cycle   with ``arp_dep_matrix``
                        (no read-mux stage), plus the aon_clk      (``done`` in the cycle after it
                        cycles from the cycle the matrix takes     takes the row): 17 apb_clk
@@ -358,7 +364,10 @@ checked write          a read's figure, minus one aon_clk cycle   with ``arp_dep
 =====================  =========================================  ===============================
 
 A PD_DEP write that follows an accepted one waits in addition for the matrix's closure recompute
-(NUM_PD aon_clk cycles).
+(NUM_PD aon_clk cycles). A checked write right behind a posted write is held by the read hold as
+a read is (up to 4 aon_clk cycles). The figures behind a write were measured at Bring-up sizes in
+the top-level bench (a directed simulation outside the test suite: a read of ID alone and right
+behind a posted IRQ_EN write, four times each, the same figures every time).
 
 Interrupts (arp_irq)
 --------------------
