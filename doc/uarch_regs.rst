@@ -290,13 +290,14 @@ wiring). For a non-secure command:
 - the banked interrupt registers: the global register file selects the non-secure bank from the
   command's ``ns`` bit; a one written to IRQ_RAW outside ``IRQ_NS_SOURCES`` is a violation.
 
-The violation pulse (``viol``, in the execute cycle; every violating command executes in one
-cycle, a read once its read hold has passed: the execute stage's valid is low while it waits) updates SEC_VIOL_INFO (first address and direction, while not valid) and SEC_VIOL_COUNT
-(saturating) at the end of that cycle, and the security range's ``evt[0]`` one cycle later sets
-the pending bit of SEC_VIOL. The lock register is set by a write of one and reset only by the
-block's power-on reset; while it is set the attribute registers ignore writes. ``arp_regs_sec``
-gives the attributes in effect (``attr_o``, also the block's ``sec_attr_o``) and their next-state
-values (``attr_next_o``) for the interrupt lines.
+The violation pulse (``viol``, in the execute cycle; every violating command executes in one cycle,
+a read once its read hold has passed: the execute stage's valid is low while it waits) updates
+SEC_VIOL_INFO (first address and direction, while not valid) and SEC_VIOL_COUNT (saturating) at the
+end of that cycle, and the security range's ``evt[0]`` one cycle later sets the pending bit of
+SEC_VIOL. The lock register is set by a write of one and reset only by the block's power-on reset;
+while it is set the attribute registers ignore writes. ``arp_regs_sec`` gives the attributes in
+effect (``attr_o``, also the block's ``sec_attr_o``) and their next-state values (``attr_next_o``)
+for the interrupt lines.
 
 Cost: the decode, one select of an attribute bit among the configured domains (Phone: 24) or
 clocks (64) and a few gates, in front of the write enables and the selects, inside the execute
