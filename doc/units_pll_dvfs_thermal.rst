@@ -397,8 +397,9 @@ number of synchronized busy inputs high in that cycle. Utilization of a window:
 shift, no divide. A write of GOV_CTRL (any byte) and enable low restart the windowing: the first
 window starts in the cycle after the write takes effect (two cycles after the write's execute
 cycle), with the busy count, both run counts and the valid flag cleared; a read behind the write
-executes after that (:doc:`registers`, "Access classes") and sees them cleared. GOV_BUSY reads the busy count of the window in progress; GOV_STATUS the
-utilization of the last window and a valid flag (a window has ended since the restart).
+executes after that (:doc:`registers`, "Access classes") and sees them cleared. GOV_BUSY reads
+the busy count of the window in progress; GOV_STATUS the utilization of the last window and a
+valid flag (a window has ended since the restart).
 
 Decisions. At each window's end, while GOV_CTRL select is high (the governor drives the domain's
 requests) and the DVFS controller is not in FAULT:
