@@ -654,13 +654,16 @@ For the read hold ("Read hold"): ``make lint`` and ``make elab`` on both configu
 up register, map and unit tests named by the register block's test list (91 tests: APB, PRESETn,
 reset, security map and random, system controller, governor, AVS, PLL, DVFS, thermal and emergency
 tests, with the unit benches of the sequencer's reset, the system controller, the asynchronous FIFO
-and the dependency matrix), of which 88 pass: ``top_sec_random_bringup_s1`` fails on two reads
-(PD_STATUS busy, CLK_STATUS) that the bench's register model predicts as at the read's old execute
-cycle, and ``top_sys_mix_random_bringup_s1`` and ``_s2`` fail (a wake cause in SYS_STATUS; a case
-the random test did not reach); all three pass with the hold disabled, and the two system tests were
-not analysed to the end. A directed simulation of the Bring-up top level outside the test suite,
-which measured the read figures of "Latency" and read DVFS_STATUS behind DVFS_REQ, PLL_STATUS behind
-the enable of an OFF PLL and RST_STATUS behind a software reset assert, each showing the command
-(with the hold disabled in a temporary, uncommitted edit of the dispatcher, the first two showed the
-old values). The unit-by-unit latencies of the table were traced in the RTL where the table says so;
-the others are the stated latencies of the units.
+and the dependency matrix), of which 88 pass (86 were run before the fix that records a held
+violating read once; the five that failed then were run again after it, with the fault-clear,
+security-map and APB tests): ``top_sec_random_bringup_s1`` fails on two reads (PD_STATUS busy,
+CLK_STATUS) that the bench's register model predicts as at the read's old execute cycle, and
+``top_sys_mix_random_bringup_s1`` and ``_s2`` fail (a wake cause in SYS_STATUS; a case the random
+test did not reach); all three pass with the hold disabled, and the two system tests were not
+analysed to the end. A directed simulation of the Bring-up top level outside the test suite, which
+measured the read figures of "Latency" and read DVFS_STATUS behind DVFS_REQ, PLL_STATUS behind the
+enable of an OFF PLL and RST_STATUS behind a software reset assert, each showing the command (with
+the hold disabled in a temporary, uncommitted edit of the dispatcher, the first two showed the old
+values). On Phone, ``top_apb_phone`` passes (no wait state on posted writes; reads up to 22 wait
+states). The unit-by-unit latencies of the table were traced in the RTL where the table says so; the
+others are the stated latencies of the units.
