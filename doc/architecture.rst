@@ -125,6 +125,9 @@ apb_clk, presetn_i         400 MHz       APB4 slave, write end of the command FI
 aon_clk, por_ni            200 MHz       every other unit
 each output clock          up to 625     source mux output, divider, gate, the reset
                            MHz           release synchronizers of the reset domains on it
+ref_clk, each PLL output   12.5 to 625   the clock generators' mux enable chains and
+                           MHz, or       source activity echo synchronizers
+                           stopped
 =========================  ============  ==================================================
 
 ``por_ni`` resets the whole block through ``arp_rst_sync`` (asynchronous assertion, release
@@ -162,6 +165,8 @@ divider ratio                          aon -> output clk   arp_hs_cdc (in arp_cl
 ratio-applied toggle, mux enables,     output clk -> aon   arp_sync2 (in arp_clk_gen)
 gate state
 mux source enables                     source i -> j       arp_clk_mux internal arp_sync2
+source activity ping and echo          aon -> source ->    arp_sync2, one each way per source
+                                       aon                 (in arp_clk_gen)
 reset domain release                   aon -> target clk   arp_rst_sync (in arp_rst_ctrl)
 reset release acknowledge              target clk -> aon   arp_rst_sync acknowledge output
 warm_rst_ni, wdog_rst_ni               pin -> aon          arp_sync2 (in arp_rst_ctrl)

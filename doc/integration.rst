@@ -13,8 +13,10 @@ Port                   Dir  Width                    Domain        Reset   Funct
 =====================  ===  =======================  ============  ======  ================================
 aon_clk_i              in   1                        -             -       always-on clock, 200 MHz
 por_ni                 in   1                        async         -       power-on reset, active low
-ref_clk_i              in   1                        -             -       reference clock source
-pll_clk_i              in   NUM_PLL                  -             -       PLL output clocks
+ref_clk_i              in   1                        -             -       reference clock source,
+                                                                           12.5 to 625 MHz
+pll_clk_i              in   NUM_PLL                  -             -       PLL output clocks, 12.5
+                                                                           to 625 MHz or stopped
 dft_test_en_i          in   1                        static        -       clock gates transparent, reset
                                                                            synchronizers bypassed
 apb_clk_i              in   1                        -             -       APB clock, 400 MHz

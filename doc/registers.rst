@@ -64,6 +64,9 @@ Offset   Name             Class   Reset        Fields
                                                was granted since the last IRQ_RAW clear (sticky;
                                                it is IRQ_RAW bit 4 read at this address)
 0x04C    ACK_TIMEOUT      RW      0x1000       [15:0] acknowledge timeout, aon_clk cycles; 0 off
+                                               (clock changes: the wait before a forced release,
+                                               which acts only on a source seen stopped, so any
+                                               value is safe for running clocks)
 0x050    DLY_PRESCALE     RW      0            [7:0] delay tick = (value + 1) aon_clk cycles
 0x054    DEP_STATUS       RO      0            [0] closure recompute busy, [1] last write refused
                                                (updated by each PD_DEP write before that write

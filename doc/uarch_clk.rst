@@ -17,8 +17,9 @@ Module                 Clock                            Function
                                                         ``arp_clk_chan`` per clock
 ``arp_clk_chan``       aon_clk                          Q-Channel machine, idle auto-gating,
                                                         configuration offers, forced release
-``arp_clk_gen``        aon_clk, mux output, divider     configuration sequencer (aon), source mux,
-                       output                           divider, output gate, crossings
+``arp_clk_gen``        aon_clk, each source, mux        configuration sequencer (aon), source
+                       output, divider output           activity detectors, source mux, divider,
+                                                        output gate, crossings
 ``arp_clk_div``        mux output                       integer divider 1 to 16
 =====================  ===============================  =========================================
 
@@ -39,27 +40,42 @@ forced release ``frc_q``, power-on
 marker ``pre_q``, completion-toggle and
 enable synchronizers, ``gate_open``
 synchronizer; source side of the ratio
-crossing
+crossing; the activity detectors' window
+counter, pings, echo synchronizers and
+activity and stopped flags
+activity detector echo synchronizer of      that source's own clock (reset ``aon_rst_ni``)
+each source
 mux enable chains (inside ``arp_clk_mux``)  each source's own clock (reset ``aon_rst_ni``, plus
                                             ``frc_q``)
 divider power-on group (``arp_clk_div``:    mux output, rising edge (reset ``aon_rst_ni``
 bypass flag, settling shift, marker         released by an ``arp_rst_sync`` on the mux output)
 synchronizer, completion toggle);
-destination side of the ratio crossing
+destination side of the ratio crossing;
+gate-arm and QACCEPTn synchronizers, the
+registered gate enable
 divider phase state (``arp_clk_div``:       mux output, rising edge (reset ``aon_rst_ni`` or
 phase counter, registered compares,         ``frc_q``, the divider hold, released by a
 divided level, phase lengths, run marker)   second ``arp_rst_sync`` on the mux output)
-gate-arm and QACCEPTn synchronizers, the    divider output ``clk_free_o``, rising edge (reset
-registered gate enable                      ``aon_rst_ni`` released by an ``arp_rst_sync`` on
-                                            the divider output)
 ==========================================  ====================================================
 
-The gate enable is on the divider output, not on the mux output: the integrated clock gate
-captures its enable while its own clock (the divider output) is low. A mux-output flop changes
-at mux edges where the divider output may be rising, a same-edge race into the gate's latch
-that would cut a pulse; a divider-output flop launches at the divider output's rising edge and
-is captured half a divider period later. The divider runs on the mux output because its phases
-are counted in source cycles.
+The gate enable logic is on the mux output, the source clock in use, so QACCEPTn is
+synchronized in source cycles and not in divided output periods (a divided clock would put two
+to three output periods between the pin and the gate). The integrated clock gate captures its
+enable while its own clock (the divider output) is low, so the registered enable is loaded only
+at a mux output edge after which the divider output is low: the divider gives its next divided
+level (``out_low_o``, the divided level after this edge is low), and the register holds at the
+edges that start or continue a divided high phase. In a divided setting the enable therefore
+never changes at an edge where the divider output rises (a same-edge race into the gate's
+latch, the divided level being itself a flop of the mux output), and it has at least one source
+cycle to reach the latch before the next rising edge. At ratio 1 the divider output is the mux
+output through the divider's bypass gate: every edge qualifies, and the register and the gate's
+latch form the usual flop-to-clock-gate path of one clock (the latch closes at the rising edge,
+the new enable is taken in the following low phase). Latency: QACCEPTn falls at the pin, the
+synchronizer shows it at the second (third, with late resolution) source edge, the register
+takes it at the next qualifying edge; every output rising edge after the register has changed is
+blocked, and no output rising edge lies between the synchronizer's output and the next
+qualifying edge unless it is the one at which the register loads. So the last rising edge that
+passes is at most the third (fourth) source edge after the pin.
 
 Clock controller channel (per clock, aon_clk)
 ---------------------------------------------
@@ -114,7 +130,8 @@ low for the h previous cycles (h = 0: at once).
 Source and ratio (per clock, aon_clk): IDLE (target equals the configuration in use) -> OFFER
 (``cfg_valid`` high with the captured target, until ``cfg_ready``) -> BUSY (until ``cfg_ready``
 returns, then the configuration in use is updated) -> IDLE. ``settled`` = IDLE and target equal
-to in use. Forced release: a counter of consecutive ``sw_busy`` cycles; ``force_rel`` (a flop)
+to in use. Forced release: a counter of consecutive ``sw_busy`` cycles; ``force_rel`` (a flop, a
+timeout only: the generator acts on it only for a source it sees stopped)
 rises when the count reaches ``ack_timeout_i`` (not when it is 0) and falls the cycle after
 ``sw_busy`` falls.
 
@@ -147,49 +164,79 @@ Clock controller (aon_clk)
 Clock generator (per clock)
 ---------------------------
 
+Source activity detectors (aon_clk and each source). Per source i: a ping flop ``ping_q[i]``
+(aon), an ``arp_sync2`` in source i's clock that takes it (the echo), an ``arp_sync2`` in
+aon_clk that brings the echo back, an activity flag and a stopped flag ``stp_q[i]``. When the
+synchronized echo equals the ping, the echo has returned: the ping is inverted at that edge
+(the next round trip) and the activity flag is set. A free-running 6-bit aon counter ends a
+window every 64 cycles; at the end of a window ``stp_q[i]`` takes "no echo returned in this
+window" and the activity flag restarts. Round trip: the ping is taken by the second (third,
+late resolution) source edge after it changes and comes back within 3 aon_clk cycles, at most 3
+source cycles plus 3 aon_clk cycles; for the slowest source the specification allows (12.5 MHz,
+16 aon_clk cycles) 51 cycles, so every window of 64 consecutive cycles has a return and a
+running source is never seen stopped. A stopped source: its last echo returns within 4 cycles of
+its last edge, the window in which it returned ends within 64 cycles more, and the next, empty
+window sets ``stp_q`` within 136 cycles of the last edge. A restarted source clears ``stp_q`` at
+the end of the first window with a return. A level handshake, not a sampled toggle: a source
+faster than aon_clk cannot alias into a steady sample. The echo synchronizer is reset by
+``aon_rst_ni`` (asynchronous assertion; its input is the ping, whose reset value is its own).
+
+The release acted on. ``force_rel`` from the channel says only that a wait has lasted
+``ack_timeout_i`` cycles; the sequencer acts on ``rel`` = ``force_rel`` AND the source the wait
+depends on seen stopped: in DIV_REQ and DIV_WAIT the selected source ``sel_q`` (the old source
+before a switch, the source in use otherwise); in SW_WAIT every source other than ``sel_q``
+whose enable is seen on (the old source, whose enable has not fallen), or ``sel_q`` (the new
+source) when no other enable is seen on. ``frc_q`` takes ``rel``, and once high stays high while
+``force_rel`` does (the state, and with it the source ``rel`` looks at, changes under the
+applied release: after the old enable is cleared the new source runs with the divider held).
+A wait on a running source therefore never sees ``rel``, whatever ``ack_timeout_i`` is, and
+ends by itself; ``force_rel`` stays high until the state changes (a restart, below). Below,
+"forced" and "the release" mean ``rel``.
+
 Configuration sequencer (aon_clk), ``cfg_ready`` = state IDLE (a flop):
 
 - IDLE: on ``cfg_valid``: capture source (mapped into range) and ratio. A ratio increase with a
   source change goes DIV_REQ first; a source change goes SW_START (after the ratio for a
   decrease); a ratio change alone goes DIV_REQ; no change goes DONE.
 - DIV_REQ (``sw_busy`` while the crossing is not ready): the ratio is offered to ``arp_hs_cdc``;
-  on its ready -> DIV_WAIT (expected completion toggle inverted). ``force_rel`` (the crossing has
-  not returned to ready for a timeout: a transfer before it is stuck on a stopped source) ->
-  SW_PARK.
+  on its ready -> DIV_WAIT (expected completion toggle inverted). ``rel`` (the crossing has
+  not returned to ready for a timeout and the source in use is seen stopped: a transfer before it
+  is stuck on it) -> SW_PARK.
 - DIV_WAIT (``sw_busy``): when the synchronized completion toggle
   of the divider equals the expected value (the ratio has been applied) -> SW_START if the
   source still differs, else DIV_REQ if the divider was held since the transfer (hold flag),
-  else IDLE. With a switch still to do and ``force_rel`` high (the old source has stopped, so
+  else IDLE. With a switch still to do and ``rel`` high (the old source is seen stopped, so
   the ratio cannot be applied on it) the transfer stays in the crossing and the switch starts
   at once, in one of two orders chosen by the old source's synchronized enable:
 
   - enable seen on (a source that ran and stopped): the new select is driven at that edge ->
-    SW_WAIT, ``sw_busy`` stays high, so ``force_rel`` stays high and ``frc_q`` rises one edge
-    after the select; it clears the old enable, which was keeping the new source off. One
-    timeout in all.
+    SW_WAIT, ``sw_busy`` stays high, so ``force_rel`` stays high and ``frc_q`` rises one edge after
+    the select (``rel`` then looks at the old source, whose enable is still on); it clears the old
+    enable, which was keeping the new source off. One timeout in all.
   - enable seen off (the old source never ran since power-on reset, so nothing keeps the new
     source off): ``frc_q`` rises first, with the mux output stopped (hold and power-on marker)
     -> SW_START. Had the select gone first, the new source could start within two of its edges,
     before ``frc_q`` and the hold arrive.
 
   With no switch to do (a ratio change alone, or a transfer left in flight by a completed
-  switch) and ``force_rel`` high with ``frc_q`` low, the ratio was not applied for a timeout: the
-  source in use has stopped -> SW_PARK (the registered release then holds the divider, with the
+  switch) and ``rel`` high with ``frc_q`` low, the ratio was not applied for a timeout and the
+  source in use is seen stopped -> SW_PARK (the registered release then holds the divider, with the
   mux output stopped).
 - SW_START: waits for ``force_rel`` and ``frc_q`` low, then drives the new mux select ->
   SW_WAIT.
 - SW_WAIT (``sw_busy``): the select is held until the synchronized mux enables are one-hot at the
   selected source -> DIV_WAIT if a transfer is still in flight, else DIV_REQ if the ratio still
-  differs or the hold flag is set, else IDLE. If ``force_rel`` arrives with ``frc_q`` low while
-  no enable is seen on (the new source stopped before its enable rose: a PLL that lost lock during
-  the switch, after the old enable fell normally or after an old source that never ran) ->
-  SW_PARK. If ``force_rel`` finds the old enable still on (the old source stopped), ``frc_q``
-  clears it; once every enable has been seen off with ``frc_q`` high for 32 cycles (a running new
-  source turns its enable on well within that: three of its edges and the synchronizers, 16
-  cycles at 50 MHz, so a switch onto a running source keeps one timeout in all), ``sw_busy``
-  drops (restart, below), the release falls, and the new source has a whole timeout of its own: then it either turns on
-  (the switch completes) or the next ``force_rel`` finds every enable off and ``frc_q`` low ->
-  SW_PARK. So a switch from a stopped source onto a stopped source takes two timeouts.
+  differs or the hold flag is set, else IDLE. If ``rel`` arrives with ``frc_q`` low while no enable
+  is seen on (the new source seen stopped before its enable rose: a PLL that lost lock during the
+  switch, after the old enable fell normally or after an old source that never ran) -> SW_PARK. If
+  ``rel`` finds the old enable still on (the old source seen stopped), ``frc_q`` clears it; once
+  every enable has been seen off with ``frc_q`` high for 32 cycles (a running new source of 50 MHz
+  or faster turns its enable on within that: three of its edges and the synchronizers, so such a
+  switch keeps one timeout in all; a slower one may take the restart), ``sw_busy`` drops (restart,
+  below), the release falls, and the new source has a whole timeout of its own: then it either turns
+  on (the switch completes) or the next ``rel`` finds every enable off, the new source seen stopped
+  and ``frc_q`` low -> SW_PARK. So a switch from a stopped source onto a stopped source takes two
+  timeouts.
 - SW_PARK (``cfg_ready`` high, ``sw_busy`` low): the change is given up with the select kept on the
   stopped source. A configuration offered now is taken as in IDLE, with the hold flag set (the
   divider was held), so the ratio is always sent again and, the ratio in use being taken as 16, a
@@ -204,31 +251,39 @@ Configuration sequencer (aon_clk), ``cfg_ready`` = state IDLE (a flop):
   taken.
 - DONE: one cycle, then IDLE.
 
-``sw_busy`` (a flop): high in SW_WAIT, DIV_WAIT and DIV_REQ with the crossing not ready, the
-states that only edges of a source can end, so the channel's forced release bounds each of them.
-Waits that follow one another with no forced release count as one (the channel's count runs on),
-so the timeout must exceed the longest change with its sources running, switch and ratio
-together. ``sw_busy`` is low for one cycle (a restart of the channel's count) when the state
+``sw_busy`` (a flop): high in SW_WAIT, DIV_WAIT and DIV_REQ with the crossing not ready, the states
+that only edges of a source can end, so the channel's forced release bounds each of them. Waits that
+follow one another with no restart count as one (the channel's count runs on). A timeout shorter
+than a change with its sources running only raises ``force_rel`` early: no ``rel`` comes while the
+awaited source runs, so the change completes at its own pace, and the first state change restarts
+the count. ``sw_busy`` is low for one cycle (a restart of the channel's count) when the state
 changes with ``force_rel`` high, except at the forced switch of a ratio increase (DIV_WAIT ->
 SW_WAIT, which needs the release kept applied), and in SW_WAIT once ``frc_q`` has been high with
-every enable seen off for 32 cycles, until ``frc_q`` falls. A restart lets a release left high by the previous wait fall, so its
-hold does not keep the divider from applying the ratio of the next wait.
+every enable seen off for 32 cycles, until ``frc_q`` falls. A restart lets a release left high by
+the previous wait fall, so its hold does not keep the divider from applying the ratio of the next
+wait.
 
-Bounded progress. With a non-zero ``ack_timeout_i`` T: SW_START ends once ``force_rel`` and
-``frc_q`` are low (at most three cycles, as ``sw_busy`` is low there); DONE takes one cycle; each
-run of wait states either ends by itself or, T cycles after its (re)start, sees ``force_rel``
-and leaves (DIV_REQ and DIV_WAIT: parked or the switch forced, checked by an assertion; SW_WAIT:
-switch forced and restarted once, then parked or done), so no run lasts more than about 2 T. A
+Bounded progress. With a non-zero ``ack_timeout_i`` T, and every source stopped or running at
+12.5 MHz or faster: SW_START ends once ``force_rel`` and ``frc_q`` are low (at most three
+cycles, as ``sw_busy`` is low there); DONE takes one cycle; each run of wait states either ends
+by itself (on running sources within 1024 cycles: a ratio applied at the next boundary, at most
+17 source cycles after the crossing's 3, or the 8-cycle held low phase and a ratio-16 period
+after a hold, and the synchronizers back; a switch within six source cycles of the two sources)
+or, max(T, 136) cycles after its (re)start or after its source stopped, sees ``rel`` and leaves
+(DIV_REQ and DIV_WAIT: parked or the switch forced, checked by an assertion; SW_WAIT: switch
+forced and restarted once, then parked or done), so no run lasts more than about 2 max(T, 1024).
+A
 change passes at most seven waits (ratio offer and application before a switch, the switch, a
 transfer left in flight, the ratio sent again and applied) and no state is entered twice in one
-change except through SW_PARK, which is ready. So ``cfg_ready`` returns within 8 T + 64 aon_clk
-cycles of a change being taken (a loose bound: the forced cases above take one to three T); the
-channel checks it by an assertion. Every case of a stopped
+change except through SW_PARK, which is ready. So ``cfg_ready`` returns within 8 max(T, 1024) +
+64 aon_clk cycles of a change being taken (a loose bound: the forced cases above take one to
+three max(T, 136)); the channel checks it by an assertion. Every case of a stopped
 source (old, new, or the one in use; stopped before, during or after the switch; the old one
 never run since power-on reset) therefore completes or is given up.
 
-Registered forced release. The generator registers ``force_rel`` into ``frc_q``, which is what
-clears the mux chains and holds the divider. ``frc_q`` follows ``force_rel`` one edge later,
+Registered forced release. The generator registers ``rel`` into ``frc_q``, which is what
+clears the mux chains and holds the divider. ``frc_q`` follows ``rel`` one edge later (and then
+``force_rel``, above),
 except at an edge that drives a new select, where it stays low: the select never changes while
 ``frc_q`` is high or at the edge where it changes (the chains' resets combine ``frc_q`` with the
 select's decode, which must not move under an applied release).
@@ -314,8 +369,8 @@ samples it at E1 and shows it at E2, and at E3 ``byp_q`` clears. The divider the
 new source from the hold state, exactly as after any forced switch, instead of at ratio 1. In
 every other case the power-on group has settled long before any forced release, and a later
 release acts through the hold only. The three edges cost nothing visible: after power-on reset
-the output gate is closed, and the gate enable logic on the divider output itself needs a few
-divider edges to open it.
+the output gate is closed, and the gate enable logic needs a few mux output edges and a low
+divider output to open it.
 
 Ratio-change rule: a pending ratio is taken only at an output period boundary.
 
@@ -363,22 +418,23 @@ Crossings
 Signal                          From -> to                Cell
 ==============================  ========================  =======================================
 QACCEPTn, QDENY, QACTIVE        pin -> aon                ``arp_sync2`` (channel)
-QACCEPTn                        pin -> divider output     ``arp_sync2`` (generator)
-gate_arm                        aon -> divider output     ``arp_sync2``
+QACCEPTn                        pin -> mux output         ``arp_sync2`` (generator)
+gate_arm                        aon -> mux output         ``arp_sync2``
 mux select                      aon -> each source        ``arp_clk_mux`` enable chains
 ratio                           aon -> mux output         ``arp_hs_cdc``
 ratio applied (toggle)          mux output -> aon         ``arp_sync2``
 mux source enables              each source -> aon        ``arp_sync2`` (switch done)
-gate enable (``gate_open``)     divider output -> aon     ``arp_sync2``
+gate enable (``gate_open``)     mux output -> aon         ``arp_sync2``
+activity ping                   aon -> each source        ``arp_sync2`` (one per source)
+activity echo                   each source -> aon        ``arp_sync2`` (one per source)
 ``frc_q``                       aon -> source chains      ``arp_clk_mux`` asynchronous clear
 ``frc_q`` (divider hold)        aon -> mux output         ``arp_rst_sync`` (asynchronous reset
                                                           ``aon_rst_ni`` AND NOT ``frc_q``)
 ``pre_q`` (power-on marker)     aon -> mux output         ``arp_sync2`` (in ``arp_clk_div``)
 ``droop_i``, throttle enable    pin, aon -> mux output    ``arp_sync2`` (one flop pair per level;
 and hold                                                  :doc:`units_droop`)
-``aon_rst_ni``                  aon -> mux output,        ``arp_rst_sync`` (three: power-on and
-                                divider output            hold on the mux output, one on the
-                                                          divider output)
+``aon_rst_ni``                  aon -> mux output         ``arp_rst_sync`` (two: power-on and
+                                                          hold)
 ==============================  ========================  =======================================
 
 Forced release: the mux hazards applied here
@@ -390,11 +446,11 @@ Forced release: the mux hazards applied here
   the source that is on is seen on by every other chain when the select changes; a decode
   glitch of the select cannot turn a third source on.
 - Old source stopped low: its enable cannot fall, ``sw_busy`` stays high, after ``ACK_TIMEOUT``
-  cycles ``frc_q`` clears every chain but the selected one. The mux output was low, no pulse
-  is cut.
-- Old source stopped high: the mux output has been high since the source stopped, at least the
-  timeout; clearing the enable ends that phase, longer than any normal phase. The divider counts
-  that stretched cycle as one source cycle.
+  cycles and once the old source is seen stopped ``frc_q`` clears every chain but the selected
+  one. The mux output was low, no pulse is cut.
+- Old source stopped high: the mux output has been high since the source stopped, at least the 64
+  cycles of the stopped decision; clearing the enable ends that phase, longer than any normal phase.
+  The divider counts that stretched cycle as one source cycle.
 - Forced release during a ratio increase (DIV_WAIT, old source still selected), old enable on:
   the new select is driven first and ``frc_q`` follows one edge later, so the same release
   clears the old enable. Between the two edges the new source is kept off by the old enable
@@ -411,25 +467,31 @@ Forced release: the mux hazards applied here
   restarts between the forced release and the switch releases the hold on its own edges; the
   divider then runs at ratio 16 on it, whose phases are at least those of the old setting, and
   the ratio is sent again after the switch.
-- The hold, like the forced clear, relies on ``force_rel`` rising only while the mux output is
-  stopped. ``ack_timeout_i`` must exceed the longest switch and ratio change with both sources
-  running; a ``force_rel`` that rose after a switch had completed would reset a running divider
-  (the assertion that ``cfg_ready`` is never high with the hold flag set reports it).
+- The hold, like the forced clear, relies on ``rel`` rising only while the mux output is
+  stopped: ``rel`` needs the source that drives the mux output (or, in a switch, the old source
+  whose enable keeps the new one off) seen stopped, so no value of ``ack_timeout_i`` lets a
+  release reach a running source of 12.5 MHz or faster. A ``force_rel`` that rises early (a
+  timeout shorter than the change) is not acted on and falls at the next state change. The one
+  race left: a source seen stopped that restarts in the few aon_clk cycles between its last
+  unseen edges and the release (the detector needs up to 4 cycles to see an echo): the release
+  then acts on a phase that has lasted at least the 64 stopped cycles, and may cut the first
+  pulse after the restart. A source that stops for 64 cycles or more and restarts is outside
+  what a stopped-source decision can tell apart.
 - Old source restarting while ``frc_q`` is high stays cleared; ``force_rel`` falls the cycle
   after the switch completes (or after the restart once every enable is seen off), ``frc_q`` one
   cycle later, and the sequencer does not start another switch until both are low. An old source
   restarting after ``frc_q`` fell is not selected and another enable may be on or about to turn
   on, so its chain stays off (it requests only when selected).
 - Ratio wait given up (SW_PARK from DIV_WAIT or DIV_REQ): the forced release comes only after a
-  timeout without the ratio applied or the crossing ready, which with a running source take far
-  less (the same rule as for a switch: ``ack_timeout_i`` above the longest ratio change), so the
-  source in use has stopped and the mux output with it. The registered release clears every other
+  timeout without the ratio applied or the crossing ready and with the source in use seen
+  stopped, so the mux output has stopped with it. The registered release clears every other
   chain (already off, the switch being complete) and holds the divider: its asynchronous reset
-  acts with the mux output stopped, ending a high phase that has lasted at least the timeout, as
-  after a forced switch. The select does not change.
-- New source stopping during a switch (SW_PARK): the forced release finds every enable off, so the
-  mux output has been stopped since the old enable fell in its own low phase; the new source's
-  chain has not turned on (its enable would have shown within a few aon cycles had it run). Giving
+  acts with the mux output stopped, ending a high phase that has lasted at least the stopped
+  decision, as after a forced switch. The select does not change.
+- New source stopping during a switch (SW_PARK): the forced release finds every enable off and
+  the new source seen stopped, so the mux output has been stopped since the old enable fell in
+  its own low phase; the new source's chain has not turned on. A slow new source that still runs
+  is not seen stopped: its enable turns on and the switch completes. Giving
   the switch up changes no clock: the select stays, the registered release clears the other
   chains (already off) and holds the divider, with the mux output stopped. The next select change
   comes from a configuration taken in SW_PARK, through SW_START with ``force_rel`` and ``frc_q``
@@ -452,13 +514,13 @@ stated; the forced-switch row is from the top-level test named in it.
 ============================================  ============================================
 Path                                          Cycles
 ============================================  ============================================
-gate enable low after the last QACCEPTn       2 to 3 output-clock edges after the pin
-falls (flop count)                            edge (synchronizer) + 1 (register), at most
-                                              4 with a late-resolving synchronizer: at an
-                                              output clock at or above aon_clk at most 3
-                                              aon_clk cycles (4 with late resolution);
-                                              seen 0.8 to 0.9 (625 MHz), 2.0 to 2.1
-                                              (208 MHz)
+last ``clk_o`` rising edge after the last     at most the third source edge after the pin
+QACCEPTn falls (flop count)                   (the fourth with a late-resolving
+                                              synchronizer), any ratio: at most 3 (4) aon
+                                              cycles on a 200 MHz source, 1.0 (1.3) on
+                                              625 MHz; on a slower source the target of 4
+                                              aon_clk cycles is missed (19.2 MHz: 31.2
+                                              (41.6))
 domain RUN -> STOP                            7 (625 MHz), 8 (208 MHz): QREQn 1, QACCEPTn
                                               synchronizer 2, gate closure and
                                               ``gate_open`` synchronizer, response 1
@@ -499,45 +561,46 @@ clock.
 Assertions
 ----------
 
-Channel: QREQn falls only with QACCEPTn high and QDENY low, rises only with QACCEPTn low or
-QDENY high, rises only with the gate reported open (or on a deny); QREQn and gate_arm change
-together on a stop; no QDENY with QACCEPTn low while stopping; the configuration offer holds
-until taken; the source sent is in range; a change is not ready for at most 8 ``ack_timeout_i``
-+ 64 cycles (non-zero timeout). Controller: request and response encodings valid; DVFS
-and PLL requests held until acknowledged, acknowledges rise only with the request. Generator: the
-configuration offer holds, ready drops after a transfer, the select changes only at the start of
-a switch and never with ``frc_q`` high now or at the previous edge, ``force_rel`` only during a
-wait for source edges, ``sw_busy`` high in SW_WAIT and DIV_WAIT outside a restart, a forced
-release in DIV_REQ or DIV_WAIT leaves the state, SW_PARK entered only with an awaited event
-missing, ``cfg_ready`` never high with the hold flag set, source in range. Divider: ready only
+Channel: QREQn falls only with QACCEPTn high and QDENY low, rises only with QACCEPTn low or QDENY
+high, rises only with the gate reported open (or on a deny); QREQn and gate_arm change together on a
+stop; no QDENY with QACCEPTn low while stopping; the configuration offer holds until taken; the
+source sent is in range; a change is not ready for at most 8 max(``ack_timeout_i``, 1024) + 64
+cycles (non-zero timeout). Controller: request and response encodings valid; DVFS and PLL requests
+held until acknowledged, acknowledges rise only with the request. Generator: the configuration offer
+holds, ready drops after a transfer, the select changes only at the start of a switch and never with
+``frc_q`` high now or at the previous edge, ``force_rel`` only during a wait for source edges,
+``sw_busy`` high in SW_WAIT and DIV_WAIT outside a restart, ``rel`` in DIV_REQ or DIV_WAIT leaves
+the state, ``frc_q`` rises only with the awaited source seen stopped, the gate enable register
+changes only at an edge after which the divider output is low, SW_PARK entered only with an awaited
+event missing, ``cfg_ready`` never high with the hold flag set, source in range. Divider: ready only
 with valid; ``div_q`` low in bypass; bypass entered and left with ``div_q`` low; the registered
-compares match the counter; the counter within its phase; no ratio taken in the hold state; no
-ratio taken, no bypass and ``div_q`` low while the power-on group settles. Known-value checks on
-the outputs.
+compares match the counter; the counter within its phase; no ratio taken in the hold state; no ratio
+taken, no bypass and ``div_q`` low while the power-on group settles. Known-value checks on the
+outputs.
 
 What was run
 ------------
 
-Verilator ``--lint-only -Wall``, slang and Yosys elaboration (``read_slang -D SYNTHESIS``, the
-ASAP7 sequential Liberty read with ``read_liberty -lib``, ``hierarchy``, ``proc``,
-``check -assert``) on each module and on the controller with the Phone and Bring-up parameters
-and topology tables; Verible format check. A designer's smoke simulation of the controller with
-three generators (domain requests, deny, idle auto-gating, ratio changes over every pair of
-ratios 1 to 16 with a phase-width check, source switches, the DVFS hook and a PLL fallback with
-the PLL stopped), run before the divider hold was added. It is not a test of the
-specification; the unit testbench with its pulse-width monitor and the top-level latency
-measurements are separate. With the divider hold: every clock generator and common-cell unit
-test and the top-level bring-up tests of the clock gate and on/off sequences pass; the
-generator unit bench also passes on seeds 6 to 45 of each instance and mix, run as a probe
-outside the test list. With the registered forced release, the switch-first order, the
-power-on settling and the parked switch: every clock generator and common-cell unit test passes except the four
-power-on-corner tests (``clk_gen_*_porstop_*``), which pass their phase checks but fail the
-bench's gate check (it expects the gate open at the first divider pulse, although no divider
-edge came since reset and the gate enable logic runs on the divider output); with that check
-skipped for the first 8 pulses, as a probe outside the repository, the four pass. A probe outside
-the repository added to the unit bench a switch whose new source stops right after the change is
-taken, followed by a change back to the old source (four seeds, three and nine sources): it hangs
-without SW_PARK (the watchdog after 4000 aon_clk cycles) and passes with it, every phase checked.
+Verilator ``--lint-only -Wall``, slang and Yosys elaboration (``read_slang -D SYNTHESIS``, the ASAP7
+sequential Liberty read with ``read_liberty -lib``, ``hierarchy``, ``proc``, ``check -assert``) on
+each module and on the controller with the Phone and Bring-up parameters and topology tables;
+Verible format check. A designer's smoke simulation of the controller with three generators (domain
+requests, deny, idle auto-gating, ratio changes over every pair of ratios 1 to 16 with a phase-width
+check, source switches, the DVFS hook and a PLL fallback with the PLL stopped), run before the
+divider hold was added. It is not a test of the specification; the unit testbench with its
+pulse-width monitor and the top-level latency measurements are separate. With the divider hold:
+every clock generator and common-cell unit test and the top-level bring-up tests of the clock gate
+and on/off sequences pass; the generator unit bench also passes on seeds 6 to 45 of each instance
+and mix, run as a probe outside the test list. With the registered forced release, the switch-first
+order, the power-on settling and the parked switch: every clock generator and common-cell unit test
+passes except the four power-on-corner tests (``clk_gen_*_porstop_*``), which pass their phase
+checks but fail the bench's gate check (it expects the gate open at the first divider pulse,
+although no divider edge came since reset and the gate enable logic runs on the divider output);
+with that check skipped for the first 8 pulses, as a probe outside the repository, the four pass. A
+probe outside the repository added to the unit bench a switch whose new source stops right after the
+change is taken, followed by a change back to the old source (four seeds, three and nine sources):
+it hangs without SW_PARK (the watchdog after 4000 aon_clk cycles) and passes with it, every phase
+checked.
 
 With the bounded waits (``sw_busy`` in every wait, restarts, SW_PARK from the ratio waits, the
 resume condition): the same lint checks; every clock generator unit test passes (17 of 17). A

@@ -46,21 +46,27 @@ through ``arp_sync2``) and the aon side of its clock generator (``gen_ctl_o[c]``
   value above NUM_PLL is sent as the reference clock (0).
 - Forced release: if the generator waits for source edges (``sw_busy``: a source switch, a ratio
   change, the ratio crossing returning to ready) for ``ack_timeout_i`` consecutive aon_clk cycles
-  (0: never), ``force_rel`` rises until that wait ends. A change that also raises the ratio waits
-  first for the ratio on the old source; if that wait is forced after the timeout, the new source
-  is selected at once and the same forced release clears the old source's enable, so with a
-  stopped old source such a change takes one timeout. Every other change that a stopped source
-  keeps from completing is given up at the forced release: a switch whose new source stops before
-  it has taken over (after the old source's enable is off, whether the old source fell normally,
-  was cleared by the release, or never ran since power-on reset, the new source gets one timeout
-  of its own), a ratio change on a source that has stopped, a ratio still in flight when the new
-  source stops after taking over. The generator is then ready again with the select kept and its
-  divider held (the ratio is sent again with the next change); the change counts as in use, and
-  the next configuration, such as the PLL manager's fallback to the reference clock, is taken.
-  A change given up resumes by itself if its source runs again before a new one is offered.
-  Outcome, with a non-zero ``ack_timeout_i`` T: every change offered to a generator completes or
-  is given up, and the generator is ready again within 8 T + 64 aon_clk cycles of taking it
-  (checked by an assertion in the channel); with T = 0 a change waits until its source runs.
+  (0: never), ``force_rel`` rises until that wait ends. ``force_rel`` is a timeout only: the
+  generator acts on it only for a source that its activity detector sees stopped (clock generator,
+  below), so a wait on a running source, however slow, is never cut short and ends by itself, and
+  every value of ``ack_timeout_i`` is legal for the clocks. A change that also raises the ratio
+  waits first for the ratio on the old source; if that source is seen stopped once the timeout
+  has passed, the new source is selected at once and the same forced release clears the old
+  source's enable. Every other change that a stopped source keeps from completing is given up
+  once the timeout has passed and that source is seen stopped: a switch whose new source stops
+  before it has taken over (after the old source's enable is off, whether the old source fell
+  normally, was cleared by the release, or never ran since power-on reset, the new source gets
+  one timeout of its own), a ratio change on a source that has stopped, a ratio still in flight
+  when the new source stops after taking over. The generator is then ready again with the select
+  kept and its divider held (the ratio is sent again with the next change); the change counts as
+  in use, and the next configuration, such as the PLL manager's fallback to the reference clock,
+  is taken. A change given up resumes by itself if its source runs again before a new one is
+  offered. Outcome, with a non-zero ``ack_timeout_i`` T and every source either stopped or
+  running at the specification's slowest source frequency or faster: every change offered to a
+  generator completes or is given up, and the generator is ready again within 8 max(T, 1024) +
+  64 aon_clk cycles of taking it (1024 covers the longest wait of a change on running sources at
+  the slowest source frequency and the stopped-source decision; checked by an assertion in the
+  channel); with T = 0 a change waits until its source runs.
 - DVFS hooks: ``dvfs_div_req_i[k]``/``dvfs_div_ack_o[k]`` (four-phase): apply ``dvfs_div_m1_i[k]`` to
   every clock of DVFS domain k, acknowledge when all are done. PLL hooks:
   ``pll_fallback_req_i[p]``/``pll_fallback_ack_o[p]`` (four-phase): move every clock whose source is
@@ -87,19 +93,38 @@ Clock generator (arp_clk_gen, one per gated clock)
   (synchronized back to aon) show the switch complete; the ratio crosses through ``arp_hs_cdc`` and
   its application is reported back by a toggle through ``arp_sync2``. ``cfg_ready`` returns when
   the change is complete in the output clock domain.
-- Gate: enable = NOT (synchronized ``gate_arm`` AND synchronized QACCEPTn low), registered in the
-  output clock domain; gate state synchronized back to aon (``gate_open``). Latency target: from
-  the last QACCEPTn falling at the pin to the gate's enable low at most 4 aon_clk cycles with the
-  output clock at or above aon_clk.
+- Gate: enable = NOT (``gate_arm`` AND QACCEPTn low), both synchronized by ``arp_sync2`` in the
+  mux output clock (the source in use), registered there only at a mux output edge after which
+  the divider output is low (every edge at ratio 1; in a divided setting every edge that neither
+  starts nor continues a high phase), so the gate's enable changes only in a low phase of the
+  clock it gates and no pulse is cut; gate state synchronized back to aon (``gate_open``).
+  Latency target: a clock gate closes within 4 aon_clk cycles of the last QACCEPTn falling at
+  the pin, that is no rising edge of ``clk_o`` comes later. The last rising edge that passes
+  comes at most 3 source cycles after the pin (4 with a late-resolving synchronizer), whatever
+  the ratio, so the target is met on sources of 200 MHz and faster. On a slower source it is
+  missed: the limit is 4 source cycles (a 19.2 MHz reference clock: up to 208 ns, 41.6 aon_clk
+  cycles).
 - Nothing wider than the 4-bit divider counter and its registered compare in the output clock
   domain (625 MHz).
+- Source activity: one detector per source in each generator. aon_clk sends a level (a ping,
+  inverted each time its echo returns) through an ``arp_sync2`` in the source's clock and takes the
+  echo back through an ``arp_sync2`` in aon_clk. A free-running aon_clk counter cuts time into
+  windows of 64 cycles; a source is seen stopped at the end of a whole window in which no echo
+  returned, and seen running again at the end of the first window with one. Slowest source
+  frequency: every source, while it runs, runs at 12.5 MHz or faster (period at most 80 ns, 16
+  aon_clk cycles). An echo then returns within 3 source cycles plus 3 aon_clk cycles (51 cycles),
+  so a running source is never seen stopped; a source that stops is seen stopped at most 136
+  aon_clk cycles after its last edge. A source that runs slower than that is outside the
+  specification: it may be taken as stopped and a forced release may cut its clock.
 - Source that stops mid-switch: the mux waits for the old source's enable to fall in the old source
-  domain; if the old source has stopped, aon raises ``force_rel`` after the timeout, which clears
-  the old source's enable asynchronously. A stopped clock cannot glitch, so the forced release is
-  safe; the microarchitecture section gives the hazard analysis. A source that stops while the
-  generator waits for it in any other way (new source of a switch, ratio change, ratio crossing)
-  makes the change be given up as stated under forced release above; no stopped source leaves the
-  generator, and with it the clock's channel, not ready for longer than that bound.
+  domain; if the old source has stopped, aon raises ``force_rel`` after the timeout, and once the
+  old source is seen stopped the generator applies it, which clears the old source's enable
+  asynchronously. A stopped clock cannot glitch, so the forced release is safe; the
+  microarchitecture section gives the hazard analysis. A source that stops while the generator
+  waits for it in any other way (new source of a switch, ratio change, ratio crossing) makes the
+  change be given up as stated under forced release above; no stopped source leaves the
+  generator, and with it the clock's channel, not ready for longer than that bound. A source that
+  runs is never released, whatever ``ack_timeout_i``: its change completes by itself.
 
 Reset controller (arp_rst_ctrl)
 -------------------------------
