@@ -6,7 +6,8 @@
 //            drops gate_arm and waits for the gate reported open; exit raises QREQn only with
 //            the gate reported open. Idle auto-gating while the domain requests RUN. Source and
 //            ratio: sent to the generator whenever the target differs from what it uses.
-//            Forced release of a stopped old source after ack_timeout_i cycles of sw_busy.
+//            force_rel after ack_timeout_i cycles of sw_busy: a timeout only, which the
+//            generator acts on only for a source it sees stopped (any value is safe).
 // Latency  : a domain request change moves QREQn / gate_arm at the next edge; STOPPING ends 2 to
 //            3 cycles after QACCEPTn falls (synchronizer) once the gate is reported closed.
 // Handshake: Q-Channel (QREQn changes only after the previous handshake completed);
@@ -234,7 +235,8 @@ module arp_clk_chan
   end
 
   // ----------------------------------------------------------------------------------------------
-  // Forced release of a stopped old source
+  // Forced release timeout: the generator acts on it only with the source it waits for seen
+  // stopped, so a slow running source is never released, whatever the timeout
   // ----------------------------------------------------------------------------------------------
   logic [TIMEOUT_W-1:0] sw_cnt_q;  // consecutive cycles of sw_busy
   logic [TIMEOUT_W-1:0] sw_cnt_d;
@@ -309,16 +311,22 @@ module arp_clk_chan
   `ARP_ASSERT(a_src_range, (cf_q == CF_OFFER) |-> 32'(snd_src_q) <= MAX_PLL, aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_out_known, {qreqn_q, arm_q, cf_q, force_q}, aon_clk_i, aon_rst_ni)
 
-  // Bounded progress of a change: with a non-zero timeout every wait of the generator ends within
-  // about two timeouts (switch forced, or given up and parked), and a change has at most seven
-  // such waits in sequence (ratio request and wait, the switch, a transfer left in flight, the
-  // ratio sent again and applied), so the generator is ready again within 8 timeouts plus a
-  // margin of hand-off cycles. (A timeout reprogrammed during a change is not covered.)
+  // Bounded progress of a change: with a non-zero timeout T every wait of the generator ends by
+  // itself (sources running at 12.5 MHz or faster: within CHG_MIN cycles) or, once T has passed
+  // and its source is seen stopped (at most 136 cycles after the stop), is forced or given up;
+  // a change has at most seven such waits in sequence (ratio request and wait, the switch, a
+  // transfer left in flight, the ratio sent again and applied), so the generator is ready again
+  // within 8 max(T, CHG_MIN) plus a margin of hand-off cycles. (A timeout reprogrammed during a
+  // change is not covered.)
 `ifdef ARP_CHECKERS
   logic [TIMEOUT_W+4:0] busy_cyc_q;  // consecutive cycles of CF_BUSY (checking only)
-  logic [TIMEOUT_W+4:0] busy_max;  // 8 timeouts plus the hand-off margin
+  logic [TIMEOUT_W+4:0] busy_max;  // 8 timeouts (at least CHG_MIN each) plus the hand-off margin
+  logic [TIMEOUT_W-1:0] t_eff;  // the timeout, at least CHG_MIN
 
-  assign busy_max = {2'b00, ack_timeout_i, 3'b000} + (TIMEOUT_W + 5)'(64);
+  localparam int unsigned CHG_MIN = 1024;  // longest wait on running sources, stop decision
+
+  assign t_eff    = (32'(ack_timeout_i) < CHG_MIN) ? TIMEOUT_W'(CHG_MIN) : ack_timeout_i;
+  assign busy_max = {2'b00, t_eff, 3'b000} + (TIMEOUT_W + 5)'(64);
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin

@@ -9,15 +9,15 @@
 //            the start of a low phase; power-on reset (rst_ni) starts in bypass (ratio 1) three
 //            edges after its release, unless forced_i (a forced release happened before clk_i
 //            ever ran) says the divider must start from the hold state instead. thr_i (droop
-//            throttle) doubles the ratio last taken (at most 16), applied at period boundaries
-//            as any ratio change.
+//            throttle) doubles the ratio last taken (at most 16), applied as any ratio change.
 // Latency  : a pending ratio applies at the next period boundary: at most N old source cycles
 //            after cfg_valid_i, N the ratio in use (twice the ratio taken while throttled; N + 1
 //            when going to ratio 1, decided one cycle early); after a hold, 8 source cycles after
 //            its release at the earliest.
 // Handshake: cfg_valid_i / cfg_ready_o valid/ready; cfg_ready_o is high in the cycle that applies
 //            the ratio, and applied_tgl_o flips at that edge (completion seen by aon). No ratio
-//            is taken while held; the toggle keeps its value through a hold.
+//            is taken while held; the toggle keeps its value through a hold. out_low_o: the
+//            divided level after this edge is low (every edge in bypass), for the output gate.
 module arp_clk_div
   import arp_pkg::*;
 (
@@ -37,6 +37,8 @@ module arp_clk_div
     input  logic [DIV_W-1:0] cfg_div_m1_i,
     // Completion: flips once per applied ratio
     output logic             applied_tgl_o,
+    // The divided level is low after this edge: clk_o does not rise at it (bypass: every edge)
+    output logic             out_low_o,
     // Divided clock (before the output gate)
     output logic             clk_o
 );
@@ -248,6 +250,7 @@ module arp_clk_div
   end
 
   assign applied_tgl_o = tgl_q;
+  assign out_low_o     = !div_d;
 
   // ----------------------------------------------------------------------------------------------
   // Output: bypass gate (its latch takes the enable only while clk_i is low) OR the divided

@@ -2,22 +2,21 @@
 // Function : glitch-free source mux over the reference clock and the PLLs, integer divider
 //            (ratio 1 to 16) and the output clock gate. An aon_clk sequencer applies a
 //            configuration (mux select: an aon register held until the mux reports the switch
-//            done; ratio: through arp_hs_cdc to the mux output, applied by the divider at an
-//            output period boundary). Divider on the mux output; gate enable logic on the
-//            divider output (clk_free_o): enable = NOT (gate_arm AND QACCEPTn low), both
-//            synchronized there, registered; its state returns to aon through arp_sync2.
-// Latency  : gate enable low 2 to 3 divider-output edges after QACCEPTn falls at the pin, plus
-//            the register: at most 4 edges. Configuration: see the microarchitecture section.
+//            done; ratio: through arp_hs_cdc to the mux output, applied at a period boundary).
+//            Gate enable = NOT (gate_arm AND QACCEPTn low), both synchronized on the mux output,
+//            registered there at edges after which the divider output is low; its state returns
+//            to aon. A per-source activity detector (aon ping, echo through each source) tells a
+//            stopped source (no echo for a 64-cycle window) from a running one (12.5 MHz or more).
+// Latency  : the last clk_o rising edge after QACCEPTn falls is at most the third source edge
+//            after the pin (fourth with late resolution). Configuration: microarchitecture.
 // Handshake: ctl_i.cfg_valid / sts_o.cfg_ready valid/ready; cfg_ready is low from the transfer
-//            until the change is complete (mux switched, ratio applied). A ratio increase is
-//            applied before a source switch, a decrease after it. ctl_i.force_rel (sw_busy for
-//            too long: a source stopped) is registered; the register clears the old source's
-//            enable and holds the divider at ratio 16 until the switch is done, then the ratio
-//            is sent again. Forced during a ratio increase: the new source is selected first
-//            (one timeout). Forced with no enable on (the new source stopped): the switch is
-//            given up, cfg_ready returns with the select kept, the next configuration is taken.
-//            Droop throttle: droop_i and the aon enable and hold, synchronized on the mux output,
-//            make the divider run at twice its ratio (at most 16), changed at period boundaries.
+//            until the change is complete. A ratio increase goes before a source switch, a
+//            decrease after it. ctl_i.force_rel (sw_busy for ack_timeout cycles) is acted on only
+//            with the awaited source seen stopped (rel); rel is registered (frc_q), which clears
+//            the other sources' enables and holds the divider at ratio 16. Forced in a ratio
+//            increase: the new source is selected first. Forced with no enable on: the change is
+//            given up (parked, ready, select kept). Droop throttle: droop_i and the aon enable
+//            and hold, synchronized on the mux output, double the ratio (at most 16).
 module arp_clk_gen
   import arp_pkg::*;
 #(
@@ -54,12 +53,20 @@ module arp_clk_gen
   // restarted and keeps one timeout in all.
   localparam int unsigned FRC_SETTLE = 32;
   localparam int unsigned SETTLE_W = $clog2(FRC_SETTLE + 1);
+  // Activity window, aon_clk cycles: a source is seen stopped after a whole window with no echo.
+  // The round trip of a running source of 12.5 MHz (16 aon_clk cycles) is at most 3 source cycles
+  // plus 3 aon_clk cycles (51 cycles), so every window holds a return of a running source.
+  localparam int unsigned ACT_WIN = 64;
+  localparam int unsigned WIN_W = $clog2(ACT_WIN);
 
   if (NUM_SRC < 2 || NUM_SRC > MAX_PLL + 1) begin : g_chk_1
     $error("arp_clk_gen: NUM_SRC out of range");
   end
   if (SEL_W > SRC_W) begin : g_chk_2
     $error("arp_clk_gen: source select wider than the configuration field");
+  end
+  if (ACT_WIN != (1 << WIN_W)) begin : g_chk_3
+    $error("arp_clk_gen: the activity window must be a power of two");
   end
 
   // Configuration sequencer states (aon_clk)
@@ -74,18 +81,16 @@ module arp_clk_gen
   } gen_state_e;
 
   // ----------------------------------------------------------------------------------------------
-  // Output domain resets: por-derived aon_rst_ni, released in the mux output clock and in the
-  // divider output clock
+  // Output domain resets: por-derived aon_rst_ni released in the mux output clock, and the
+  // divider hold
   // ----------------------------------------------------------------------------------------------
-  logic mux_clk;  // source mux output: the divider's clock
-  logic div_clk;  // divider output: gate enable logic, reset release synchronizers of the targets
+  logic mux_clk;  // source mux output: divider, gate enable logic
+  logic div_clk;  // divider output: the gated clock's root, reset release synchronizers of targets
   logic mux_rst_n;
-  logic div_rst_n;
   logic frc_q;  // forced release applied to the mux chains and the divider hold (aon)
   logic hold_req_n;  // divider hold request: power-on reset or a forced release (aon)
   logic hold_n;  // divider hold, released in the mux output clock
   logic unused_rel_ack_mux;
-  logic unused_rel_ack_div;
   logic unused_rel_ack_hold;
 
   arp_rst_sync u_mux_rst_sync (
@@ -113,16 +118,6 @@ module arp_clk_gen
       .ack_clk_i (aon_clk_i),
       .ack_rst_ni(aon_rst_ni),
       .rel_ack_o (unused_rel_ack_hold)
-  );
-
-  arp_rst_sync u_div_rst_sync (
-      .clk_i     (div_clk),
-      .arst_ni   (aon_rst_ni),
-      .test_en_i (dft_test_en_i),
-      .rst_no    (div_rst_n),
-      .ack_clk_i (aon_clk_i),
-      .ack_rst_ni(aon_rst_ni),
-      .rel_ack_o (unused_rel_ack_div)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -166,6 +161,106 @@ module arp_clk_gen
   logic                      settled_off;  // FRC_SETTLE such cycles: the new source has stopped
   gen_state_e                st_after;  // the state after a completed switch
 
+  // ----------------------------------------------------------------------------------------------
+  // Source activity detectors (aon_clk; the echo synchronizer in each source's clock). A ping
+  // level goes to source i and comes back; when the echo equals the ping it is inverted (the next
+  // round trip) and the window's activity flag is set. A level handshake: a source faster than
+  // aon_clk cannot alias into a steady sample. At the end of each window a source with no return
+  // in it is seen stopped (stp_q), one with a return running. Reset: every source seen running
+  // (a release waits for a whole window without an echo).
+  // ----------------------------------------------------------------------------------------------
+  logic       [   WIN_W-1:0] win_q;  // free-running window counter
+  logic                      win_end;  // last cycle of a window
+  logic       [ NUM_SRC-1:0] ping_q;  // ping level sent to each source
+  logic       [ NUM_SRC-1:0] echo;  // ping synchronized in each source's own clock
+  logic       [ NUM_SRC-1:0] echo_sync;  // echo synchronized back to aon_clk
+  logic       [ NUM_SRC-1:0] ret;  // the echo of the current ping has returned
+  logic       [ NUM_SRC-1:0] act_q;  // a return in the current window
+  logic       [ NUM_SRC-1:0] stp_q;  // no return in the last whole window: source seen stopped
+
+  for (genvar i = 0; i < NUM_SRC; i++) begin : g_act
+    arp_sync2 #(
+        .WIDTH    (1),
+        .RESET_VAL(1'b0)
+    ) u_echo_sync (
+        .clk_i (src_clk_i[i]),
+        .rst_ni(aon_rst_ni),
+        .d_i   (ping_q[i]),
+        .q_o   (echo[i])
+    );
+  end
+
+  arp_sync2 #(
+      .WIDTH    (NUM_SRC),
+      .RESET_VAL('0)
+  ) u_ret_sync (
+      .clk_i (aon_clk_i),
+      .rst_ni(aon_rst_ni),
+      .d_i   (echo),
+      .q_o   (echo_sync)
+  );
+
+  assign ret     = ~(echo_sync ^ ping_q);
+  assign win_end = (win_q == '1);
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      win_q <= '0;
+    end else begin
+      win_q <= win_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      ping_q <= '0;
+    end else begin
+      ping_q <= ping_q ^ ret;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      act_q <= '0;
+      stp_q <= '0;
+    end else if (win_end) begin
+      act_q <= '0;
+      stp_q <= ~(act_q | ret);
+    end else begin
+      act_q <= act_q | ret;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // The release acted on: force_rel (a timeout) with the source the wait depends on seen
+  // stopped. In the ratio waits that is the selected source (the old one before a switch, the
+  // one in use otherwise); in a switch, every other source whose enable is still seen on (the
+  // old one, keeping the new one off), or the new, selected one once no other enable is on. Once
+  // applied (frc_q) it stays while force_rel does: the old enable cleared, the new source may run
+  // with the divider held, and the release must not drop until the wait ends.
+  // ----------------------------------------------------------------------------------------------
+  logic [NUM_SRC-1:0] sel_dec;  // sel_q decoded
+  logic [NUM_SRC-1:0] oth_on;  // enables seen on other than the selected source's
+  logic               sel_stp;  // the selected source is seen stopped
+  logic               oth_stp;  // every other source whose enable is seen on is seen stopped
+  logic               stop_ok;  // the source(s) the current wait depends on are seen stopped
+  logic               rel;  // the release acted on
+
+  assign sel_dec = NUM_SRC'(1) << sel_q;
+  assign oth_on  = en_sync & ~sel_dec;
+  assign sel_stp = |(stp_q & sel_dec);
+  assign oth_stp = ((oth_on & ~stp_q) == '0);
+
+  always_comb begin
+    unique case (st_q)
+      GS_DIV_REQ, GS_DIV_WAIT: stop_ok = sel_stp;
+      GS_SW_WAIT:              stop_ok = (oth_on != '0) ? oth_stp : sel_stp;
+      default:                 stop_ok = 1'b0;
+    endcase
+  end
+
+  assign rel = ctl_i.force_rel && (stop_ok || frc_q);
+
   assign accept = ctl_i.cfg_valid && ready_q;
   assign src_new = (32'(ctl_i.src) < NUM_SRC) ? SEL_W'(ctl_i.src) : '0;
   assign need_sw = (src_new != sel_q);
@@ -182,20 +277,19 @@ module arp_clk_gen
   // edge later and clears the old enable, which was blocking the new source. If the old enable
   // is off (a source that never ran since power-on reset) nothing blocks the new source, so the
   // release is applied first, with the mux output stopped, and the select follows in SW_START.
-  assign frc_sw    = (st_q == GS_DIV_WAIT) && !div_done && sw_pend && ctl_i.force_rel &&
-      !frc_q && old_on;
+  assign frc_sw = (st_q == GS_DIV_WAIT) && !div_done && sw_pend && rel && !frc_q && old_on;
   assign start_sw = ((st_q == GS_SW_START) && !ctl_i.force_rel && !frc_q) || frc_sw;
   // A forced release that finds no source enabled in a switch: the old enable fell normally but
   // the new source stopped before its enable rose (lock lost during the switch). The mux output is
   // stopped and stays so until that source runs again, so the switch is given up and the sequencer
   // parks, ready: a new configuration (the controller's fallback to the reference clock) is taken
   // from there, with the divider's ratio unknown (held), as after any forced release.
-  assign park = (st_q == GS_SW_WAIT) && ctl_i.force_rel && !frc_q && (en_sync == '0);
+  assign park = (st_q == GS_SW_WAIT) && rel && !frc_q && (en_sync == '0);
   // A forced release in a wait that only mux-output edges can end, with no switch left to force:
   // a ratio change on the source in use (or one left in flight by a completed switch) that is
   // not applied, or a crossing that does not return ready. The source in use has stopped, so the
   // change is given up the same way (parked, ready, select kept, divider held).
-  assign park_div = ctl_i.force_rel && !frc_q &&
+  assign park_div = rel && !frc_q &&
       (((st_q == GS_DIV_WAIT) && !sw_pend && !div_done) || (st_q == GS_DIV_REQ));
   // Parked, the change resumes only once every event it waits for has come, each of which needs
   // edges of the selected source: its enable on, the ratio in flight applied, the crossing ready.
@@ -240,7 +334,7 @@ module arp_clk_gen
           else st_d = GS_IDLE;
         end else if (frc_sw) begin
           st_d = GS_SW_WAIT;
-        end else if (sw_pend && ctl_i.force_rel) begin
+        end else if (sw_pend && rel) begin
           st_d = GS_SW_START;
         end else if (park_div) begin
           st_d = GS_SW_PARK;
@@ -313,10 +407,10 @@ module arp_clk_gen
     end
   end
 
-  // Registered forced release: follows force_rel, except at the edge that drives a new select,
-  // so the select never changes while the release is applied (the mux chains' resets would see
-  // the select's decode change).
-  assign frc_d = ctl_i.force_rel && !start_sw;
+  // Registered forced release: follows rel, except at the edge that drives a new select, so the
+  // select never changes while the release is applied (the mux chains' resets would see the
+  // select's decode change).
+  assign frc_d = rel && !start_sw;
 
   // Divider held since the last ratio transfer: set when a hold starts, cleared when a transfer
   // is taken during or after it (the held divider takes no ratio, so such a transfer is applied
@@ -389,6 +483,7 @@ module arp_clk_gen
   logic             dcfg_ready;
   logic [DIV_W-1:0] dcfg_div_m1;
   logic             applied_tgl;  // mux output domain
+  logic             div_low;  // the divider output is low after this mux output edge
 
   arp_hs_cdc #(
       .WIDTH    (DIV_W),
@@ -456,6 +551,7 @@ module arp_clk_gen
       .cfg_ready_o  (dcfg_ready),
       .cfg_div_m1_i (dcfg_div_m1),
       .applied_tgl_o(applied_tgl),
+      .out_low_o    (div_low),
       .clk_o        (div_clk)
   );
 
@@ -470,7 +566,14 @@ module arp_clk_gen
   );
 
   // ----------------------------------------------------------------------------------------------
-  // Output gate (divider output clock): closes once armed and QACCEPTn is low
+  // Output gate: enable logic on the mux output (the source clock), so QACCEPTn is synchronized in
+  // source cycles, not in divided output periods. The gate's latch takes its enable while the
+  // divider output is low, so the enable register loads only at an edge after which the divider
+  // output is low (div_low): in a divided setting never at an edge where the divided level rises
+  // (a same-edge race into the latch) and at least one source cycle before the next rising edge;
+  // at ratio 1 at every edge (the divider output is the mux output through the bypass gate, the
+  // usual flop-to-clock-gate path of one clock). No output rising edge lies between the
+  // synchronizer's output and the next such edge unless it is that edge itself.
   // ----------------------------------------------------------------------------------------------
   logic arm_sync;  // gate_arm synchronized (reset: armed, as the controller resets STOPPED)
   logic qacc_sync;  // QACCEPTn synchronized (reset: low, as devices reset accepted)
@@ -481,8 +584,8 @@ module arp_clk_gen
       .WIDTH    (1),
       .RESET_VAL(1'b1)
   ) u_arm_sync (
-      .clk_i (div_clk),
-      .rst_ni(div_rst_n),
+      .clk_i (mux_clk),
+      .rst_ni(mux_rst_n),
       .d_i   (ctl_i.gate_arm),
       .q_o   (arm_sync)
   );
@@ -491,16 +594,16 @@ module arp_clk_gen
       .WIDTH    (1),
       .RESET_VAL(1'b0)
   ) u_qacc_sync (
-      .clk_i (div_clk),
-      .rst_ni(div_rst_n),
+      .clk_i (mux_clk),
+      .rst_ni(mux_rst_n),
       .d_i   (qacceptn_i),
       .q_o   (qacc_sync)
   );
 
-  always_ff @(posedge div_clk or negedge div_rst_n) begin
-    if (!div_rst_n) begin
+  always_ff @(posedge mux_clk or negedge mux_rst_n) begin
+    if (!mux_rst_n) begin
       gate_en_q <= 1'b0;
-    end else begin
+    end else if (div_low) begin
       gate_en_q <= !(arm_sync && !qacc_sync);
     end
   end
@@ -553,8 +656,10 @@ module arp_clk_gen
   `ARP_ASSERT(a_wait_busy, (st_q inside {GS_SW_WAIT, GS_DIV_WAIT}) && !$past(restart) |-> sw_busy_q,
               aon_clk_i, aon_rst_ni)
   `ARP_ASSERT(a_force_leaves,
-              ctl_i.force_rel && !frc_q && (st_q inside {GS_DIV_REQ, GS_DIV_WAIT}) |-> st_d != st_q,
-              aon_clk_i, aon_rst_ni)
+              rel && !frc_q && (st_q inside {GS_DIV_REQ, GS_DIV_WAIT}) |-> st_d != st_q, aon_clk_i,
+              aon_rst_ni)
+  // The release is applied only with the awaited source seen stopped (never on a running one).
+  `ARP_ASSERT(a_frc_stopped, $rose(frc_q) |-> $past(stop_ok), aon_clk_i, aon_rst_ni)
   // Parked only while something awaited has not come (the resume needs source edges).
   `ARP_ASSERT(a_park_waits, (st_q == GS_SW_PARK) && $past(st_q != GS_SW_PARK) |-> $past
                             (!(sw_done && div_done && hs_ready)), aon_clk_i, aon_rst_ni)
@@ -570,5 +675,8 @@ module arp_clk_gen
   `ARP_ASSERT_KNOWN(a_ctl_known, {ctl_i.gate_arm, ctl_i.cfg_valid, ctl_i.force_rel}, aon_clk_i,
                     aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_sts_known, sts_o, aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_KNOWN(a_stp_known, stp_q, aon_clk_i, aon_rst_ni)
+  // Mux output: the gate enable changes only at an edge after which the divider output is low.
+  `ARP_ASSERT(a_gate_en_low, !$stable(gate_en_q) |-> $past(div_low), mux_clk, mux_rst_n)
 
 endmodule
