@@ -614,3 +614,24 @@ parked ratio change and a parked switch whose source then restarts (both resume 
 ratio). Before the change five of them left ``cfg_ready`` low for good (the third, fourth, fifth,
 sixth and seventh); with it every one completes or is given up (one to two timeouts each) and
 the next change is taken. That bench checks progress only, not phase widths.
+
+With the source activity detectors and the gate enable on the mux output (the design as it is
+now): ``make lint`` (both configurations) passes; every clock generator unit test (23) and every
+common-cell unit test (15) passes. A designer's scratch bench outside the repository (the channel
+and one generator, three sources: 19.2 MHz reference, 625 MHz and 250 MHz PLLs, random start
+phases) measured:
+
+- ratio changes 8 -> 16 -> 8 ... (eight changes, each after the previous one completed) on the
+  19.2 MHz reference with ``ack_timeout_i`` 0 to 90, 100, 200, 1000 and 4096, four seeds each (380
+  runs): every high and low phase of ``clk_o`` 4.000 to 8.000 source periods (208.3 to 416.7 ns),
+  every change complete;
+- source switches between the 19.2 MHz reference and the 250 MHz PLL with ratio pairs 16/16,
+  16/2, 2/16, 5/11 and 1/1, ``ack_timeout_i`` 1 to 90 (300 runs): no phase shorter than the
+  shorter phase of the two settings;
+- a PLL stopped, then a switch to the reference clock: complete after 119 to 333 aon_clk cycles
+  (``ack_timeout_i`` 1, 21, 64, 200; written 0, 100 or 300 cycles after the stop);
+- gate closes with idle auto-gating (40 per setting, QACCEPTn 0 to 3 aon_clk cycles after QREQn
+  plus a random fraction): the last ``clk_o`` rising edge at most 0.96 aon_clk cycles after
+  QACCEPTn fell at 625 MHz (ratios 1, 2, 3, 4, 5, 8, 11, 16), 2.40 at 250 MHz (same ratios),
+  31.2 on the 19.2 MHz reference (same ratios: the limit of 4 source cycles is above the target);
+  every high phase of ``clk_o`` the whole high phase of its setting.

@@ -20,7 +20,8 @@ through ``arp_sync2``) and the aon side of its clock generator (``gen_ctl_o[c]``
   low, gate closed), OPEN (gate open, QREQn low), EXITING (QREQn high, waiting for QACCEPTn).
 - Stop (RUN -> STOPPED): QREQn falls and ``gate_arm`` rises in the same cycle. The clock generator
   closes the gate itself once its own synchronized QACCEPTn is low (so the gate closes within the
-  latency target), and reports the closed gate back. On QDENY high the controller drops
+  latency target on sources of 200 MHz and faster; see the clock generator), and reports the
+  closed gate back. On QDENY high the controller drops
   ``gate_arm``, raises QREQn, waits for QDENY low and QACCEPTn high, and returns to RUN: the clock
   never stopped.
 - Open (STOPPED -> OPEN): ``gate_arm`` falls; the generator opens the gate; OPEN when the gate is
