@@ -635,3 +635,13 @@ phases) measured:
   QACCEPTn fell at 625 MHz (ratios 1, 2, 3, 4, 5, 8, 11, 16), 2.40 at 250 MHz (same ratios),
   31.2 on the 19.2 MHz reference (same ratios: the limit of 4 source cycles is above the target);
   every high phase of ``clk_o`` the whole high phase of its setting.
+
+Top-level tests on this design: on Bring-up every ``clkrst_*``, ``top_clkgate``, ``top_droop_*``,
+``pdt_dvfs_*``, ``pdt_pll_*`` and ``pdt_emerg_dvfs_timeout`` test passes (26 of 27) except
+``clkrst_gate_bringup``: its scoreboard reports clock 5 "gated while its Q-Channel is in RUN"
+during a source switch from the 500 MHz PLL at ratio 2 to the 250 MHz reference at ratio 1 (a
+15 ns gap between rising edges, the mux's switch gap, the same length as before this change,
+against a run window of two periods plus one aon_clk cycle, 14.6 ns; the earlier design passed
+only by the sampling phase of the check); seeds 2 to 4 pass, seed 5 fails the same way. On Phone
+``top_clkgate_phone`` (gate closed 0.74 to 3.06 aon_clk cycles after QACCEPTn fell, ratio 1 on
+250, 500 and 625 MHz) and ``pdt_dvfs_meas_phone`` pass. ``make elab`` passes.
