@@ -1,11 +1,12 @@
-// Abort sweep of a dynamic-mode domain with the abort enable (specification: sequences, "Abort of
-// a down leg and its undo"; registers, PD_CTRL and the abort stage of PD_STATUS): domain 0 in
-// dynamic mode, abort enable set, software floor FULL_RET and then OFF; its devices and clocks
-// answer DevLat cycles after each request; two settings of the idle hysteresis (8, 20) and of the
-// SAVE, RESTORE and ISO delays (3 to 6 ticks, prescaler 0). A reference run (QACTIVE falls, no return) gives the cycles of the
-// down leg's stages at the pins; then QACTIVE falls and rises again at every offset from the
-// transition's start to past its first switch step. Each run either completes at the floor (past
-// the point of no return, then back to ON) or ends ABORTED, and then, at the pins:
+// Abort sweep of a dynamic-mode domain with the abort enable (specification: sequences, "Abort of a
+// down leg and its undo"; registers, PD_CTRL and the abort stage of PD_STATUS): domain 0 in dynamic
+// mode, abort enable set, software floor FULL_RET and then OFF; its devices and clocks answer
+// DevLat cycles after each request; two settings of the idle hysteresis (8, 20) and of the SAVE,
+// RESTORE and ISO delays (3 to 6 ticks, prescaler 0). A reference run (QACTIVE falls, no return)
+// gives the cycles of the down leg's stages at the pins; then QACTIVE falls and rises again at
+// every offset from the transition's start to past its first switch step. Each run either completes
+// at the floor (past the point of no return, then back to ON) or ends ABORTED, and then, at the
+// pins:
 // - the reset, if it was asserted, is released only with every clock of the domain running
 //   again, after the clocks opened and with isolation on;
 // - after a retention save followed by the reset assertion, one restore strobe, with the clocks
