@@ -79,12 +79,35 @@ class arp_test_clk_gate extends arp_clkrst_base;
 
   task configure(int unsigned c, int unsigned src, int unsigned div_m1, bit autogate,
                  int unsigned hyst);
-    bit ok;
-    // A source switch pauses the output clock: no running check during the change
+    bit                 ok;
+    logic        [31:0] old_cfg;
+    int unsigned        os;
+    int unsigned        od;
+    realtime            win;
+    realtime            sw_win;
+    // A source switch pauses the output clock: no running check of the test's own during the
+    // change, and the environment's run window of this clock covers the pause while the change
+    // is in flight (the current output period ends, the mux waits for the old source's enable to
+    // fall in the old source's domain, then raises the new one in the new source's domain), as in
+    // the change test
     must_run[c]                = 1'b0;
     env.drv.cdev[c].active_val = 1'b1;
+    old_cfg                    = env.regs.get_rw(env.regs.clk_addr(c, CLK_CFG));
+    os                         = old_cfg[3:0];
+    od                         = old_cfg[7:4];
+    win                        = env.mon.run_win[c];
+    if (src_eff(os) != src_eff(src)) begin
+      sw_win = (period_ps(os, od) + 3.0 * src_period_ps(src_eff(os)) + 3.0 * src_period_ps(
+                src_eff(src)) + 2.0 * period_ps(src, div_m1) + AON_PERIOD_PS) / 1000.0;
+      if (sw_win > win) env.mon.run_win[c] = sw_win;
+    end
     set_clk(c, src, div_m1, autogate, hyst);
     wait_clk_cfg(c, src, div_m1, ok);
+    // Back to the environment's own window: the slowest setting seen so far
+    if ((2.0 * period_ps(src, div_m1) + AON_PERIOD_PS) / 1000.0 > win) begin
+      win = (2.0 * period_ps(src, div_m1) + AON_PERIOD_PS) / 1000.0;
+    end
+    env.mon.run_win[c]            = win;
     // From here on the monitor holds this clock to its own setting's shorter phase
     env.pmu_vif.gclk_min_phase[c] = min_phase_ns(src, div_m1);
     guard_per[c]                  = period_ps(src, div_m1) / 1000.0;
