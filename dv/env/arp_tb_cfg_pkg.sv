@@ -47,10 +47,23 @@ package arp_tb_cfg_pkg;
 
   localparam int unsigned NUM_SEG = NUM_LGC_SEG + NUM_RAM_SEG;
 
-  // Clock periods of the test bench, in ps. Output clock sources run at or above aon_clk.
+  // Clock periods of the test bench, in ps. The PLL clocks run at or above aon_clk; the
+  // reference clock runs at 250 MHz unless a test asks for another period with +REF_PS=<ps>
+  // (an even number, so that both half periods are whole ps; 52084 is the 19.2 MHz reference
+  // clock of a phone), read once when the package is initialized, before any initial block.
   localparam int unsigned AON_PERIOD_PS = 5000;  // 200 MHz
   localparam int unsigned APB_PERIOD_PS = 2500;  // 400 MHz
-  localparam int unsigned REF_PERIOD_PS = 4000;  // 250 MHz reference clock
+  localparam int unsigned REF_PERIOD_DEFAULT_PS = 4000;  // 250 MHz reference clock
+
+  function automatic int unsigned ref_period_arg();
+    int unsigned ps;
+    if (!$value$plusargs("REF_PS=%d", ps)) ps = REF_PERIOD_DEFAULT_PS;
+    if (ps < 2 || ps % 2 != 0) $fatal(1, "+REF_PS=%0d: an even period in ps expected", ps);
+    return ps;
+  endfunction
+
+  // Reference clock period (ps): a run-time setting, fixed from time zero on
+  int unsigned REF_PERIOD_PS = ref_period_arg();
 
   // PLL output periods (ps): 625 MHz down to 200 MHz.
   function automatic int unsigned pll_period_ps(int unsigned p);

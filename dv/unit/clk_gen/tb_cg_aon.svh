@@ -16,20 +16,24 @@ class tb_cg_aon;
   tb_clk_src       stop_src;  // when set: stopped stop_delay ps after the next acceptance
   longint          stop_delay;
   int unsigned     last_cycles;  // aon_clk cycles from the last acceptance to cfg_ready
+  int unsigned     n_idle_busy;  // cycles of sw_busy high with no change in flight
+  int unsigned     idle_busy_print;  // of those, reported in full (the rest are counted)
 
   function new(string name, virtual tb_cg_if vif, tb_cg_mon mon);
-    this.name      = name;
-    this.vif       = vif;
-    this.mon       = mon;
-    force_timeout  = 200;
-    max_cfg_cycles = 4000;
-    in_change      = 1'b0;
-    force_allowed  = 1'b0;
-    n_force        = 0;
-    busy_seen      = 1'b0;
-    stop_src       = null;
-    stop_delay     = 0;
-    last_cycles    = 0;
+    this.name       = name;
+    this.vif        = vif;
+    this.mon        = mon;
+    force_timeout   = 200;
+    max_cfg_cycles  = 9000;  // above the specification's bound for the bench's timeout (8,256)
+    in_change       = 1'b0;
+    force_allowed   = 1'b0;
+    n_force         = 0;
+    busy_seen       = 1'b0;
+    stop_src        = null;
+    stop_delay      = 0;
+    last_cycles     = 0;
+    n_idle_busy     = 0;
+    idle_busy_print = 1000000;
   endfunction
 
   task force_ctrl();
@@ -43,7 +47,12 @@ class tb_cg_aon;
         vif.ctl.force_rel <= 1'b0;
       end else if (vif.sts.sw_busy === 1'b1) begin
         busy_seen = 1'b1;
-        if (idle > 8) check_fail($sformatf("%s: sw_busy high with no change in flight", name));
+        if (idle > 8) begin
+          n_idle_busy++;
+          if (n_idle_busy <= idle_busy_print)
+            check_fail($sformatf("%s: sw_busy high with no change in flight", name));
+          else err_count++;
+        end
         if (cnt == force_timeout && !vif.ctl.force_rel) begin
           if (!force_allowed)
             check_fail($sformatf(

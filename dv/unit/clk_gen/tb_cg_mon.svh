@@ -12,6 +12,13 @@
 //   The setting after power-on reset is the reset value (source 0 at ratio 1, the setting the aon
 //   side and the clock controller assume), so the first change is checked from that setting,
 //   also when source 0 has not run since reset.
+// - Strict (set by the forced-release sweep, every source running): during a change every phase
+//   is also a whole phase, high or low as it is, of the old or the new ratio on the old or the
+//   new source, except, for a source change, one phase that spans the mux's gap, which must lie
+//   between the lower bound and span_bound (the longer setting's longest phase plus the mux's
+//   switch time). With the lower bound and the steady check this holds every phase between the
+//   shorter and the longer phase of the two settings, a whole number of source cycles, and so
+//   the clock never stops for longer than the longer setting's phase.
 // clk_o: every high phase of clk_o is a whole high phase of clk_free_o (the gate cuts no pulse).
 // Gate: with the close condition (gate_arm high and QACCEPTn low, both driven by the test) held,
 // no rising edge of clk_o later than close_bound after the condition began; with the open
@@ -56,6 +63,14 @@ class tb_cg_mon;
   longint open_bound;
   longint last_o_rise_after_close;
   bit     trace;  // +trace: print every phase
+  // Strict mode (see the header) and its figures, cleared by clear_figures
+  bit     strict;
+  int     n_span;  // phases of the current change that span a switch
+  longint n_viol;  // phases that broke a check
+  longint min_len;  // shortest and longest phase seen
+  longint max_len;
+  real    min_rel;  // shortest phase of a change over the shorter phase of its two settings
+  int     viol_print;  // failures printed in full per clear_figures; the rest are counted
 
   function new(string name, virtual tb_cg_if vif, tb_cg_div_model model);
     this.name               = name;
@@ -84,6 +99,84 @@ class tb_cg_mon;
     open_bound              = 0;
     last_o_rise_after_close = -1;
     trace                   = $test$plusargs("trace");
+    strict                  = 1'b0;
+    n_span                  = 0;
+    viol_print              = 1000000;
+    clear_figures();
+  endfunction
+
+  function void clear_figures();
+    n_viol  = 0;
+    min_len = -1;
+    max_len = 0;
+    min_rel = -1.0;
+  endfunction
+
+  // A failed phase check: reported in full up to viol_print times since clear_figures, then only
+  // counted (the test still fails: the error count grows)
+  function void phase_fail(string msg);
+    n_viol++;
+    if (n_viol <= viol_print) check_fail(msg);
+    else err_count++;
+  endfunction
+
+  // The phase is a whole phase (high or low as given) of the old or the new ratio on the old or
+  // the new source.
+  function bit whole_phase(bit was_high, longint len);
+    int          ss[2];
+    int unsigned rr[2];
+    ss = '{src_old, src_new};
+    rr = '{ratio_old, ratio_new};
+    foreach (ss[i]) begin
+      foreach (rr[j]) begin
+        if (was_high && near(len, model.hi(ss[i], rr[j]))) return 1'b1;
+        if (!was_high && near(len, model.lo(ss[i], rr[j]))) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Longest phase that spans a switch's gap: the longer phase of either ratio on the slower of
+  // the two sources, plus the mux's gap (the old enable falls after up to three rising edges of
+  // the old source and a falling one, the new one rises after up to three rising edges of the new
+  // source and a falling one, counted from there; one more cycle of each for the select's
+  // arrival), the gap replacing at least one counted cycle.
+  function longint span_bound();
+    longint l;
+    longint p;
+    l = model.lo(src_old, ratio_old);
+    if (model.lo(src_new, ratio_new) > l) l = model.lo(src_new, ratio_new);
+    if (model.lo(src_old, ratio_new) > l) l = model.lo(src_old, ratio_new);
+    if (model.lo(src_new, ratio_old) > l) l = model.lo(src_new, ratio_old);
+    p = model.src[src_old].period_ps() + model.src[src_new].period_ps();
+    return l + 5 * p;
+  endfunction
+
+  function void check_strict(bit was_high, longint len);
+    if (whole_phase(was_high, len)) return;
+    if (src_old != src_new && n_span == 0 && len <= span_bound() + tol) begin
+      n_span++;
+      return;
+    end
+    phase_fail($sformatf(
+               {
+                 "%s: clk_free_o %s phase %0d ps during a change from %s to %s is no whole ",
+                 "phase of either ratio on either source%s"
+               },
+               name,
+               was_high ? "high" : "low",
+               len,
+               setting_str(
+                   src_old, ratio_old
+               ),
+               setting_str(
+                   src_new, ratio_new
+               ),
+               (src_old == src_new) ? "" : (n_span != 0) ? " (a second phase spanning the switch)" :
+                   $sformatf(
+                   " (longer than a switch allows, %0d ps)", span_bound()
+               )
+               ));
   endfunction
 
   function bit near(longint a, longint b);
@@ -100,6 +193,7 @@ class tb_cg_mon;
     ratio_new      = ratio;
     state          = CHANGING;
     pending_steady = 1'b0;
+    n_span         = 0;
   endfunction
 
   function string setting_str(int s, int unsigned r);
@@ -120,14 +214,16 @@ class tb_cg_mon;
       );
     n_phase++;
     n_checked++;
+    if (min_len < 0 || len < min_len) min_len = len;
+    if (len > max_len) max_len = len;
     if (len <= 0) begin
-      check_fail($sformatf("%s: zero-width pulse on clk_free_o", name));
+      phase_fail($sformatf("%s: zero-width pulse on clk_free_o", name));
       return;
     end
     case (state)
       STEADY: begin
         if (was_high && !near(len, model.hi(src_new, ratio_new)))
-          check_fail($sformatf(
+          phase_fail($sformatf(
                      "%s: clk_free_o high phase %0d ps, expected %s",
                      name,
                      len,
@@ -136,7 +232,7 @@ class tb_cg_mon;
                      )
                      ));
         if (!was_high && !near(len, model.lo(src_new, ratio_new)))
-          check_fail($sformatf(
+          phase_fail($sformatf(
                      "%s: clk_free_o low phase %0d ps, expected %s",
                      name,
                      len,
@@ -152,8 +248,10 @@ class tb_cg_mon;
         end else if (model.short_phase(src_old, ratio_old) < bound) begin
           bound = model.short_phase(src_old, ratio_old);
         end
+        if (min_rel < 0.0 || real'(len) / real'(bound) < min_rel)
+          min_rel = real'(len) / real'(bound);
         if (len < bound - tol)
-          check_fail($sformatf(
+          phase_fail($sformatf(
                      {
                        "%s: clk_free_o %s phase %0d ps during a ",
                        "change from %s to %s, shorter than %0d ps"
@@ -169,13 +267,14 @@ class tb_cg_mon;
                      ),
                      bound
                      ));
+        if (strict && old_known && !stop_span) check_strict(was_high, len);
         if (old_known && src_old == src_new && !stop_span) begin
           if (was_high && !near(
                   len, model.hi(src_new, ratio_new)
               ) && !near(
                   len, model.hi(src_old, ratio_old)
               ))
-            check_fail($sformatf(
+            phase_fail($sformatf(
                        {
                          "%s: clk_free_o high phase %0d ps during a ratio change %0d ",
                          "-> %0d on source %0d is neither an old nor a new high phase"
@@ -191,7 +290,7 @@ class tb_cg_mon;
               ) && !near(
                   len, model.lo(src_old, ratio_old)
               ))
-            check_fail($sformatf(
+            phase_fail($sformatf(
                        {
                          "%s: clk_free_o low phase %0d ps during a ratio change %0d ",
                          "-> %0d on source %0d is neither an old nor a new low phase"
@@ -206,7 +305,7 @@ class tb_cg_mon;
       end
       default: begin
         if (len < model.min_any() - tol)
-          check_fail($sformatf(
+          phase_fail($sformatf(
                      {
                        "%s: clk_free_o %s phase %0d ps before the ",
                        "first change, shorter than any source phase"

@@ -9,13 +9,15 @@
 //   the latency bound, clk_free_o keeps running, gate_open falls), open (gate_arm falls: clk_o
 //   resumes, gate_open rises), exit (QACCEPTn rises); a deny (gate_arm with QACCEPTn held
 //   high: the clock never stops); QACCEPTn low with gate_arm low (the gate stays open).
-// Some gate closes run at a setting at or above aon_clk, where the bound is the specification's
-// 4 aon_clk cycles; the largest latency seen is reported. Plusarg +mix=all (default), run (no
-// stopped source) or stop (every other operation stops the old source). Plusarg +por_stop: the
-// power-on corner: source 0 (the reset selection) is held from before power-on reset until the
-// first change, a switch to PLL 1 at a ratio of 2 to 16, has completed (forced release allowed),
-// so the switch leaves a source that has not run since power-on reset; every phase of it must
-// still be at least the shorter phase of the reset setting and the new one.
+// Gate close bound (specification, clock generator gate): the last rising edge of clk_o comes at
+// most 4 source cycles after QACCEPTn falls, whatever the ratio, which on a source of 200 MHz or
+// faster is the target of 4 aon_clk cycles. Some gate closes run on PLL 1 (400 to 625 MHz) at a
+// random ratio; the largest latency seen on sources of 200 MHz and faster is reported. Plusarg
+// +mix=all (default), run (no stopped source) or stop (every other operation stops the old source).
+// Plusarg +por_stop: the power-on corner: source 0 (the reset selection) is held from before
+// power-on reset until the first change, a switch to PLL 1 at a ratio of 2 to 16, has completed (forced
+// release allowed), so the switch leaves a source that has not run since power-on reset; every
+// phase of it must still be at least the shorter phase of the reset setting and the new one.
 // Plusarg +stuck=<1|2|3> (with +por_stop): the stopped-source cases of the configuration
 // sequencer's bounded waits (clock generator microarchitecture, "Bounded progress" and the
 // SW_PARK state) instead of the random mix. The first change leaves source 0, stopped since
@@ -25,8 +27,9 @@
 // switch from a stopped source onto a stopped one, without and with a ratio increase; a switch
 // whose new source stops soon after it, with a ratio decrease; a parked ratio change and a parked
 // switch whose source then runs again. Each such change must return cfg_ready within the
-// specification's bound of 8 timeouts plus 64 aon_clk cycles (the bench's forced release comes
-// one cycle after the timeout, so 8 (T + 1) + 64 with T the bench's timeout); a parked change
+// specification's bound of 8 max(T, 1024) plus 64 aon_clk cycles (the bench's forced release
+// comes one cycle after the timeout, so 8 max(T + 1, 1024) + 64 with T the bench's timeout, 1024
+// covering the stopped-source decision); a parked change
 // whose source runs again must resume and reach its setting (every phase checked once steady);
 // after each case a change onto a running source completes with its phases checked.
 class tb_cg_test;
@@ -34,7 +37,7 @@ class tb_cg_test;
   virtual tb_cg_if vif;
   int unsigned     num_src;
   int unsigned     n_ops;
-  tb_clk_src       src              [16];
+  tb_clk_src       src                                                         [16];
   tb_clk_src       aon;
   tb_cg_div_model  model;
   tb_cg_mon        mon;
@@ -47,6 +50,7 @@ class tb_cg_test;
   int unsigned     n_stopped;
   int unsigned     n_changes;
   longint          max_fast_latency;
+  real             max_src_latency;  // in source cycles, over every gate close
   int unsigned     n_stuck;
   int unsigned     n_resumed;
   int unsigned     max_stuck_cycles;
@@ -61,7 +65,8 @@ class tb_cg_test;
     model        = new(num_src);
     for (int s = 0; s < num_src; s++) begin
       longint per;
-      if (s == 0) per = 2 * urand_range(2000, 5000);  // reference 100 to 250 MHz
+      if (s == 0 && $value$plusargs("src0_ps=%d", per)) per = 2 * (per / 2);  // fixed, even
+      else if (s == 0) per = 2 * urand_range(2000, 5000);  // reference 100 to 250 MHz
       else if (s == 1) per = 2 * urand_range(800, 1250);  // PLL 400 to 625 MHz
       else per = 2 * urand_range(800, 5000);  // PLL 100 to 625 MHz
       src[s]       = new(cvif, s, per / 2, per / 2, urand_range(0, 10000));
@@ -78,6 +83,7 @@ class tb_cg_test;
     n_stopped        = 0;
     n_changes        = 0;
     max_fast_latency = 0;
+    max_src_latency  = 0.0;
     n_stuck          = 0;
     n_resumed        = 0;
     max_stuck_cycles = 0;
@@ -87,12 +93,12 @@ class tb_cg_test;
     return model.period(cur_src, cur_div_m1 + 1);
   endfunction
 
-  // Gate bounds for the current setting. Close: the specification's 4 aon_clk cycles when the
-  // output clock is at or above aon_clk; for a slower output clock the enable path (a two-flop
-  // synchronizer and a register in the output clock) gives 4 output periods. Open: 6 output
-  // periods plus 6 aon_clk cycles (no figure in the specification).
+  // Gate bounds for the current setting. Close: the specification's at most 4 source cycles from
+  // the pin to the last passing rising edge (the gate enable's synchronizer and register run on
+  // the mux output), any ratio; within the target of 4 aon_clk cycles on a source at or above
+  // aon_clk. Open: 6 output periods plus 6 aon_clk cycles (no figure in the specification).
   function void set_gate_bounds();
-    mon.close_bound = (out_per() <= aon_per) ? 4 * aon_per : 4 * out_per();
+    mon.close_bound = 4 * model.src[cur_src].period_ps();
     mon.open_bound  = 6 * out_per() + 6 * aon_per;
   endfunction
 
@@ -188,7 +194,12 @@ class tb_cg_test;
     delay_ps(4 * out_per());
     if (mon.n_free_rise - r0 < 3)
       check_fail($sformatf("%s: clk_free_o stopped with the gate closed", name));
-    if (mon.last_o_rise_after_close >= 0 && out_per() <= aon_per) begin
+    if (mon.last_o_rise_after_close >= 0 &&
+        real'(mon.last_o_rise_after_close - t0) / real'(model.src[cur_src].period_ps()) >
+        max_src_latency)
+      max_src_latency = real'(mon.last_o_rise_after_close - t0) /
+          real'(model.src[cur_src].period_ps());
+    if (mon.last_o_rise_after_close >= 0 && model.src[cur_src].period_ps() <= aon_per) begin
       n_fast_close++;
       if (mon.last_o_rise_after_close - t0 > max_fast_latency)
         max_fast_latency = mon.last_o_rise_after_close - t0;
@@ -247,11 +258,10 @@ class tb_cg_test;
     delay_ps(2 * out_per());
   endtask
 
-  // A setting at or above aon_clk: PLL 1 at ratio 1 or 2.
+  // A source at or above aon_clk: PLL 1 (400 to 625 MHz) at a random ratio.
   task fast_gate_cycle();
-    int unsigned div_m1 = ($urandom % 2);
-    if (model.period(1, div_m1 + 1) > aon_per) div_m1 = 0;
-    change(1, div_m1, "fast setting");
+    int unsigned div_m1 = ($urandom % 16);
+    change(1, div_m1, "fast source");
     gate_cycle();
   endtask
 
@@ -275,7 +285,9 @@ class tb_cg_test;
 
   // ---- Stopped-source cases (+stuck) ---------------------------------------------------------
   function int unsigned stuck_bound();
-    return 8 * (drv.force_timeout + 1) + 64;
+    int unsigned t;
+    t = (drv.force_timeout + 1 > 1024) ? drv.force_timeout + 1 : 1024;
+    return 8 * t + 64;
   endfunction
 
   // A change that a stopped source keeps from completing: cfg_ready back within the bound.
@@ -435,6 +447,99 @@ class tb_cg_test;
     $display("%s: %0d parked changes resumed", name, n_resumed);
   endtask
 
+  // ---- Forced release on running sources (+frel) --------------------------------------------
+  // One change of the sweep: every source runs, so the monitor's strict check applies.
+  task frel_change(int s, int unsigned div_m1, int unsigned t);
+    change(s, div_m1, $sformatf("timeout %0d: source %0d ratio %0d", t, s, div_m1 + 1));
+  endtask
+
+  // A switch away from source 1 (a PLL at ratio 1) that stops, high or low, before the request,
+  // to source 0 at ratio 16: the forced release must complete it (the clock then runs at the new
+  // setting, every phase checked once steady); source 1 restarts after.
+  task frel_stopped(int unsigned t);
+    int unsigned f0;
+    frel_change(1, 0, t);
+    f0            = drv.n_force;
+    mon.stop_span = 1'b1;
+    stop_now(1);
+    $display("%s: [%0d ps] timeout %0d: switch from source 1 (stopped %s) to source 0 ratio 16",
+             name, now_ps(), t, src[1].stop_level ? "high" : "low");
+    drv.configure(0, 15);
+    cur_src    = 0;
+    cur_div_m1 = 15;
+    n_changes++;
+    n_stopped++;
+    n_checked++;
+    if (drv.n_force == f0)
+      check_fail($sformatf(
+                 "%s: timeout %0d: switch from a stopped source without force_rel", name, t));
+    check_running($sformatf("timeout %0d: after a switch from a stopped source", t));
+    src[1].stop_req = 1'b0;
+    delay_ps(4 * out_per());
+    mon.stop_span = 1'b0;
+  endtask
+
+  // +frel: for every timeout T from +frel_lo (default 1) to +frel_hi (default 90), with source 0
+  // fixed by +src0_ps (a slow reference clock: 52084 ps is 19.2 MHz) and the aon side raising
+  // force_rel T cycles into any wait for source edges, as the clock controller's channel does
+  // (force_allowed: the release is not an error here, whatever the source does):
+  // - eight ratio changes 8 <-> 16 on source 0;
+  // - source 0 at ratio 16 to source 1 at ratio 1 and back (a decrease: switch first; an
+  //   increase: the ratio on source 1 first, then the switch onto the slow source), source 0 at
+  //   ratio 8 to source 1 at ratio 16 (the ratio on the slow source first) and back;
+  // - a switch away from source 1 stopped (frel_stopped).
+  // The monitor is strict (header of tb_cg_mon): every phase during a change lies between the
+  // shorter and the longer phase of the two settings, a whole phase of one of them, and every
+  // phase once the change is complete is one of the new setting; the aon side reports sw_busy
+  // with no change in flight. Per timeout the test prints the forced releases, the phases, the
+  // shortest and the longest phase, and the failed phase checks (three in full).
+  task run_frel();
+    int unsigned t_lo;
+    int unsigned t_hi;
+    int unsigned n_bad_t;
+    if (!$value$plusargs("frel_lo=%d", t_lo)) t_lo = 1;
+    if (!$value$plusargs("frel_hi=%d", t_hi)) t_hi = 90;
+    if (t_lo == 0 || t_hi < t_lo) $fatal(1, "%s: +frel_lo/+frel_hi: 1 <= lo <= hi", name);
+    err_limit         = 1000000;
+    mon.strict        = 1'b1;
+    mon.viol_print    = 3;
+    drv.force_allowed = 1'b1;
+    n_bad_t           = 0;
+    // From the reset setting, with the bench's own timeout (200 cycles)
+    change(0, 15, "source 0 at ratio 16");
+    for (int unsigned t = t_lo; t <= t_hi; t++) begin
+      int unsigned f0;
+      int unsigned e0;
+      longint      p0;
+      longint      ib0;
+      drv.force_timeout = t;
+      mon.clear_figures();
+      f0                  = drv.n_force;
+      e0                  = err_count;
+      p0                  = mon.n_phase;
+      ib0                 = drv.n_idle_busy;
+      drv.idle_busy_print = ib0 + 3;
+      for (int i = 0; i < 8; i++) frel_change(0, (i % 2 == 0) ? 7 : 15, t);
+      frel_change(1, 0, t);
+      frel_change(0, 15, t);
+      frel_change(0, 7, t);
+      frel_change(1, 15, t);
+      frel_change(0, 7, t);
+      frel_change(0, 15, t);
+      frel_stopped(t);
+      if (err_count != e0) n_bad_t++;
+      $display("%s",
+               $sformatf(
+                   {"%s: FREL timeout %0d: %0d forced releases, %0d phases (shortest %0d ps, ",
+                    "longest %0d ps; shortest in a change %.3f of the shorter phase of its two ",
+                    "settings), %0d failed phase checks, %0d cycles of sw_busy with no change in ",
+                    "flight, %0d errors"}, name, t, drv.n_force - f0, mon.n_phase - p0, mon.min_len,
+                     mon.max_len, mon.min_rel, mon.n_viol, drv.n_idle_busy - ib0, err_count - e0));
+    end
+    $display("%s: FREL %0d of %0d timeouts with failed checks; %0d changes, %0d forced releases",
+             name, n_bad_t, t_hi - t_lo + 1, n_changes, drv.n_force);
+  endtask
+
   function string setting_str_ratio(int s, int unsigned ratio);
     return mon.setting_str(s, ratio);
   endfunction
@@ -467,6 +572,10 @@ class tb_cg_test;
     set_gate_bounds();
     mon.open_bound = 100 * aon_per;
     aon_cycles(50);
+    if ($test$plusargs("frel")) begin
+      run_frel();
+      return;
+    end
     if ($value$plusargs("stuck=%d", stuck)) begin
       if (!por_stop) $fatal(1, "%s: +stuck needs +por_stop", name);
       run_stuck(stuck);
@@ -492,14 +601,16 @@ class tb_cg_test;
       else if (op < 18) gate_deny();
       else qaccept_no_arm();
     end
-    if (n_fast_close == 0) check_fail($sformatf("%s: no gate close at a fast setting ran", name));
+    if (n_fast_close == 0) check_fail($sformatf("%s: no gate close on a fast source ran", name));
     if (n_stopped == 0 && mix != "run")
       check_fail($sformatf("%s: no switch from a stopped source ran", name));
     $display("%s: %0d changes, %0d from a stopped source (%0d forced releases), %0d gate closes",
              name, n_changes, n_stopped, drv.n_force, n_close);
-    $display("%s", $sformatf({"%s: largest QACCEPTn-fall to last clk_o rising edge at a ",
-                              "setting >= aon_clk: %0d ps (%0.2f aon_clk cycles, bound 4)"}, name,
+    $display("%s", $sformatf({"%s: largest QACCEPTn-fall to last clk_o rising edge on a ",
+                              "source >= aon_clk: %0d ps (%0.2f aon_clk cycles, bound 4)"}, name,
                                max_fast_latency, real'(max_fast_latency) / real'(aon_per)));
+    $display("%s: largest QACCEPTn-fall to last clk_o rising edge: %0.2f source cycles (bound 4)",
+             name, max_src_latency);
     $display("%s: %0d clk_free_o phases checked", name, mon.n_phase);
   endtask
 
