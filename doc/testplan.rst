@@ -264,16 +264,25 @@ Target            Test                     Measurement
 ================  =======================  ===========================================================
 Wake latency      none yet                 Not measured: dynamic mode and wake inputs are not
 40 + delays                                exercised by the top-level tests yet.
-Clock gate        top_clkgate_phone        Per clock, from QACCEPTn falling at the pin (driven by the
-4 cycles                                   model at a known time) to the gate closing, seen at
-                                           ``gclk_o``: the enable falls after the last rising edge
-                                           that passes and before the first suppressed one. The test
+Clock gate        top_clkgate_phone,       Per clock, from QACCEPTn falling at the pin (driven by the
+4 cycles          top_clkgate_lat_phone,   model at a known time) to the gate closing, seen at
+                  top_clkgate_lat_ref19_   ``gclk_o``: the enable falls after the last rising edge
+                  phone                    that passes and before the first suppressed one. The test
                                            fails if an edge passes later than 4 aon_clk cycles after
                                            QACCEPTn fell (a gate closing later than the target always
                                            shows such an edge); the first suppressed edge is reported
-                                           as the upper bound. Idle auto-gating on and off, and the
-                                           domain's own stop; sources 250 MHz (reference), 625 and
-                                           500 MHz (PLL 0, 1), all at or above aon_clk.
+                                           as the upper bound. top_clkgate_phone: idle auto-gating on
+                                           and off, and the domain's own stop, at ratio 1 on 250 MHz
+                                           (reference), 625 and 500 MHz (PLL 0, 1).
+                                           top_clkgate_lat_phone: idle auto-gating, six stops per
+                                           setting with QACCEPTn 0 to 3 cycles after QREQn, PLL 0
+                                           (625 MHz) and the 250 MHz reference clock at ratios 1 to
+                                           16. The target holds on sources of 200 MHz and faster
+                                           whatever the ratio (clock generator gate); on a slower
+                                           source the specification states it missed and gives a
+                                           limit of 4 source cycles, which top_clkgate_lat_ref19_phone
+                                           checks on the 19.2 MHz reference clock at ratios 1 and 2
+                                           (41.7 aon_clk cycles), printing each setting's figure.
 Inrush            top_inrush_phone         Weights 4 per segment, budget 16, charge 100 cycles
 within 10 %                                (logic) and 120 cycles (RAM). Each domain alone: cycles
                                            from its PD_REQ write completing to the end of its
@@ -336,6 +345,7 @@ timeout              Withheld logic and RAM segment acknowledges: FAULT within t
                      PD_FAULT_CLR drives the domain OFF; ON works again.
 inrush               The inrush target (above).
 clkgate              The clock-gate target (above), auto-gating on and off.
+clkgate_lat          The clock-gate target over the divided settings (above).
 corner               A parent OFF and a child ON request in consecutive aon_clk cycles, both orders;
                      a deny after the other devices accepted, both distributor modes.
 random               Fixed seeds 1 to 3 (all four modes) and 4 (OFF and ON only): random requests,

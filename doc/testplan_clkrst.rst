@@ -13,7 +13,8 @@ monitor on every ``gclk_o``), has the environment's aon_clk cycle watchdog, and 
 ``clkrst_<test>_phone`` and ``clkrst_<test>_bringup`` with fixed seeds; the test bench top is
 ``tb_arp_pmu`` and ``+TEST=<name>`` selects the test.
 
-Timing method. The test bench clocks are aon_clk 5 ns, reference clock 4 ns, PLL outputs 1.6,
+Timing method. The test bench clocks are aon_clk 5 ns, reference clock 4 ns (52.084 ns, the 19.2
+MHz reference clock of a phone, in the tests run with ``+REF_PS=52084``), PLL outputs 1.6,
 2.0, 2.5 and 3.2 ns (repeating over the PLLs); every edge falls on a whole picosecond, so equality
 checks on clock edges use a tolerance of 2 ps. Outputs driven from aon_clk flops are sampled 1 ns
 after each rising edge of aon_clk and timed at that edge; ``gclk_o`` and ``rst_no`` edges are
@@ -32,9 +33,10 @@ domains in turn: CLK_CFG with auto-gating on and a hysteresis of 6 cycles, QACTI
 Check                                  How                                           Specification statement
 =====================================  ============================================  ==============================
 gate latency at most 4 aon_clk         from the clock device's QACCEPTn falling at   target "a clock gate closes
-cycles                                 the pin (t0) the last rising edge of          within four cycles of the last
-                                       ``gclk_o`` must come no later than t0 + 4     QACCEPTn falling", output
-                                       aon_clk periods (the edge at which the        clock at or above aon_clk
+cycles                                 the pin (t0) the last rising edge of          within 4 aon_clk cycles of the
+                                       ``gclk_o`` must come no later than t0 + 4     last QACCEPTn falling", met
+                                       aon_clk periods (the edge at which the        on sources of 200 MHz and
+                                                                                     faster (these settings are)
                                        registered enable falls still passes and is
                                        inside that window, so this is a necessary
                                        condition of the target); the clock must
@@ -145,8 +147,59 @@ two new output periods and one aon_clk cycle, and restores it afterwards; the cl
 phase check is not widened. The longest gap between rising edges during a change is printed.
 
 Not checked here: the 16-cycle completion of a DVFS frequency change (the DVFS controller is not
-built); the forced release of a stopped source (the PLL models do not stop their clocks; the clock
-generator's unit bench covers it).
+built); the forced release of a stopped source (``clkrst_stop_*`` and ``clkrst_frel_*`` below).
+
+Forced release on running clocks (clkrst_frel_*)
+------------------------------------------------
+
+Run with the 19.2 MHz reference clock (``+REF_PS=52084``): a ratio-16 period on it is 833 ns, 167
+aon_clk cycles, so a ratio change or a switch onto it waits longer than a short ``ACK_TIMEOUT``
+and the channel's forced release rises while the source still runs. The first clock outside every
+DVFS domain (Phone: clock 8 in domain 8; Bring-up: clock 2 in domain 2), its domain ON, idle
+auto-gating off, its device busy. For each ``ACK_TIMEOUT`` of the list 1, 2, 4, 8, 12, 15, 16, 18,
+21, 25, 30, 40, 50, 62, 75, 90 (``+FREL_T=<a>,<b>,...`` replaces it), starting from the
+reference clock at ratio 16: eight ratio changes 8 <-> 16 on the reference clock, each written
+once CLK_STATUS shows the previous one complete; reference clock at ratio 16 to PLL 0 at ratio 1
+and back; reference clock at ratio 8 to PLL 0 at ratio 16 and back to ratio 8, then 16; PLL 0 at
+ratio 1, then stopped high or low just after an output edge, and a switch to the reference clock
+at ratio 16.
+
+=====================================  ============================================  ==============================
+Check                                  How                                           Specification statement
+=====================================  ============================================  ==============================
+no phase outside the two settings      every ``gclk_o`` phase (exact edge times,     divider: "no output pulse ...
+                                       2 ps) during a change is a whole phase (high  shorter than the shorter phase
+                                       or low as it is) of the old or the new ratio  of the old and the new
+                                       on the old or the new source, and at least    setting", "a new ratio takes
+                                       the shorter phase of the two settings; for a  effect at an output period
+                                       source change one phase may span the mux's    boundary"; ACK_TIMEOUT: "any
+                                       gap, at most the longest such phase plus 5    value is safe for running
+                                       periods of each source (the mux's enable      clocks"; forced release "acts
+                                       chains: two to three edges and a falling one  only on a source seen
+                                       of each source, plus the select's arrival);   stopped"
+                                       a ratio change alone allows no exception
+steady after completion                from the first rising edge after CLK_STATUS   CLK_STATUS; divider duty rule
+                                       shows the change complete, every phase is
+                                       the new setting's exactly, until the next
+                                       write (at least three periods)
+clock runs with its Q-Channel in RUN   every aon_clk cycle with QREQn and QACCEPTn   requirements: no domain loses
+                                       high, the time since the last edge is at      its clock while a device still
+                                       most the longest phase allowed then (the new  has work; clock controller
+                                       setting's low phase once complete), so a      (gate only after QACCEPTn)
+                                       clock that stops fails without another edge;
+                                       the environment's scoreboard also checks its
+                                       run window
+change completes                       CLK_STATUS change in flight 0, source and     clock controller, forced
+                                       ratio in use as written within 200 reads      release
+                                       (400 after the stopped PLL)
+switch away from a stopped PLL         the switch to the reference clock completes;  forced release: "a switch away
+                                       every phase at least the shorter phase of     from a stopped source"
+                                       both settings, the new setting's exactly
+                                       once complete; the PLL restarts after
+=====================================  ============================================  ==============================
+
+Per timeout the test prints the phases checked, the shortest and the longest phase (in reference
+periods) and the failed phase checks (the first three of each timeout in full, the rest counted).
 
 Reset sources (clkrst_rstsrc_*)
 -------------------------------

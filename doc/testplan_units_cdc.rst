@@ -138,7 +138,8 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
   returns when the change is complete in the output clock domain"); at least 3 rising edges in
   the next 5 output periods.
 - ``sw_busy`` low from 8 aon_clk cycles after a change completed until the next one; a switch
-  with both sources running must never reach the forced-release timeout.
+  with both sources running must never reach the forced-release timeout (the bench's 200 cycles,
+  above every change on its sources; the forced-release sweep below allows it).
 - Stopped source mid-switch: the old source stops high or low before the change is requested
   (then the change must need ``force_rel``) or up to three of its periods after the acceptance;
   the change must complete, with the pulse checks above.
@@ -150,9 +151,10 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
   change on a stopped source, a switch from a stopped source onto a stopped one without and with
   a ratio increase, a switch whose new source stops up to 40 aon_clk cycles after the acceptance
   with a ratio decrease, a parked ratio change and a parked switch whose source then runs again.
-  Each of these changes must return ``cfg_ready`` within the specification's bound of 8 timeouts
-  plus 64 aon_clk cycles (the bench's release comes one cycle after its 200-cycle count, so 8 x
-  201 + 64 = 1,672); a parked change whose source runs again must resume (``sw_busy`` low again
+  Each of these changes must return ``cfg_ready`` within the specification's bound of 8
+  max(T, 1024) plus 64 aon_clk cycles (T the timeout; 1024 covers the stopped-source decision and
+  the longest change on running sources; the bench's release comes one cycle after its 200-cycle
+  count, so 8 x 1024 + 64 = 8,256), and the driver's watchdog is 9,000 cycles; a parked change whose source runs again must resume (``sw_busy`` low again
   within 64 aon_clk cycles plus 40 of its slowest periods) and reach its setting, every phase then
   checked as steady; after each case a change onto a running source completes with the phase
   checks. While a source is stopped within such a change only the lower phase bound applies (a
@@ -164,13 +166,17 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
   never rises or falls inside a ``clk_free_o`` high phase).
 - Gate close latency. Criterion: with ``gate_arm`` high (raised 0.5 to 20 aon_clk cycles before)
   and ``qacceptn_i`` falling at a random time t0, no rising edge of ``clk_o`` at a time later than
-  t0 + 4 aon_clk periods (+1 ps) when the output period is at most the aon_clk period. A rising
-  edge at or before that time passes: it is the edge in flight at which the registered enable
-  falls, and the pulse it starts completes. For a slower output clock the bound is 4 output
-  periods (two-flop synchronizer and register in the output clock; no figure in the
-  specification). Two closes per test run at PLL 1 with ratio 1 or 2 (at or above aon_clk); the
-  largest latency seen there is printed. Also: ``clk_free_o`` keeps running while the gate is
-  closed; ``gate_open`` falls after the close.
+  t0 + 4 source periods (+1 ps), at any ratio: the specification's "the last rising edge that
+  passes comes at most 3 source cycles after the pin (4 with a late-resolving synchronizer),
+  whatever the ratio", which on a source at or above aon_clk is within the target of 4 aon_clk
+  cycles. A rising edge at or before that time passes: it is the edge in flight at which the
+  registered enable falls, and the pulse it starts completes. Two closes per test run on PLL 1
+  (400 to 625 MHz) at a random ratio of 1 to 16; the largest latency on sources of 200 MHz and
+  faster (in aon_clk cycles) and over every close (in source cycles) is printed. Also:
+  ``clk_free_o`` keeps running while the gate is closed; ``gate_open`` falls after the close.
+  (Changed with the gate enable moved to the mux output: before, the bound was 4 aon_clk cycles
+  only with the output clock at or above aon_clk and 4 output periods otherwise, and the two
+  closes ran at ratio 1 or 2.)
 - Gate open: ``gate_arm`` falls with ``qacceptn_i`` still low: ``clk_o`` resumes within 6 output
   periods plus 6 aon_clk cycles (the bench's bound) and ``gate_open`` rises; ``qacceptn_i`` rises
   later (exit). With the open condition held that long, and for at least 6 ``clk_free_o`` rising
@@ -180,6 +186,24 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
 - Gate enable rule, negative cases: ``gate_arm`` high with ``qacceptn_i`` held high (a deny), and
   ``qacceptn_i`` low with ``gate_arm`` low: the clock never stops ("enable = NOT (synchronized
   gate_arm AND synchronized QACCEPTn low)").
+
+- Forced release on running sources (``+frel``, tests ``clk_gen_n3_frel_*``): source 0 is the
+  19.2 MHz reference clock (``+src0_ps=52084``), a ratio-16 period of 167 aon_clk cycles, and
+  the aon side raises ``force_rel`` T cycles into any wait for source edges, as the channel
+  does, with no error for a release on a running source (the specification: the generator acts
+  on it only for a source seen stopped, "so any value is safe for running clocks"). For every T
+  from ``+frel_lo`` to ``+frel_hi`` (1 to 45 and 46 to 90): eight ratio changes 8 <-> 16 on
+  source 0; source 0 at ratio 16 to PLL 1 at ratio 1 and back; source 0 at ratio 8 to PLL 1 at
+  ratio 16 and back, then ratio 16; then PLL 1 at ratio 1 stopped high or low and a switch to
+  source 0 at ratio 16, which the forced release must complete. The monitor is strict: during
+  a change with every source running each phase is, besides the lower bound and the
+  same-source rule above, a whole phase (high or low as it is) of the old or the new ratio on
+  the old or the new source; for a source change one phase may span the mux's gap, at most the
+  longest such phase plus 5 periods of each source. With the steady check after ``cfg_ready``
+  and the ``sw_busy`` check, a release that cuts or stretches a running clock, or a change given
+  up and resumed on a running source, fails. Per T the test prints the forced releases, the
+  phases, the shortest and longest phase, the shortest phase of a change over the shorter phase
+  of its two settings and the failed checks (three of each kind in full, the rest counted).
 
 Not covered: ``dft_test_en_i`` is held low (the clock generator section gives no behaviour for
 it); the phases before the first change are not checked against the reset setting (only

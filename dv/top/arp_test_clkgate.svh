@@ -1,11 +1,12 @@
 // Clock-gate latency test: from the last QACCEPTn falling at the pin to the gate closing, at most
-// four aon_clk cycles with the output clock at or above aon_clk. Observed at gclk_o: the gate
-// enable falls after the last rising edge that passes and before the first one that is
-// suppressed, so the check is on the last passing edge (a gate closing later than the target
-// always shows a passing edge later than four cycles); the first suppressed edge (last passing
-// edge plus one period) is reported as the upper bound. Measured with idle auto-gating on and
-// off, and for the domain's own stop, on the reference clock (250 MHz) and PLL 0 and 1
-// (625, 500 MHz).
+// four aon_clk cycles (the specification's target, met on sources of 200 MHz and faster at any
+// ratio; these settings are ratio 1 on such sources, clkgate_lat covers the divided ones and a
+// slower source). Observed at gclk_o: the gate enable falls after the last rising edge that passes
+// and before the first one that is suppressed, so the check is on the last passing edge (a gate
+// closing later than the target always shows a passing edge later than four cycles); the first
+// suppressed edge (last passing edge plus one period) is reported as the upper bound. Measured with
+// idle auto-gating on and off, and for the domain's own stop, on the reference clock (250 MHz) and
+// PLL 0 and 1 (625, 500 MHz).
 class arp_test_clkgate extends arp_test_base;
   real worst_lo;
   real worst_hi;

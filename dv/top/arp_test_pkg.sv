@@ -20,6 +20,10 @@ package arp_test_pkg;
   `include "arp_test_pairs.svh"
   `include "arp_test_presetn.svh"
   `include "arp_clkrst_tests.svh"
+  // Forced release on running clocks and the gate latency over every setting (on the clock and
+  // reset tests' base, and the clock-gate test's)
+  `include "arp_test_clk_frel.svh"
+  `include "arp_test_clkgate_lat.svh"
   `include "arp_power_tests.svh"
   `include "arp_pdt_tests.svh"
   `include "arp_sec_tests.svh"
@@ -116,6 +120,16 @@ package arp_test_pkg;
         arp_test_dbg_sleep t_dbg_sleep;
         t_dbg_sleep = new(env, name);
         return t_dbg_sleep;
+      end
+      "clk_frel": begin
+        arp_test_clk_frel t_clk_frel;
+        t_clk_frel = new(env, "clk_frel");
+        return t_clk_frel;
+      end
+      "clkgate_lat": begin
+        arp_test_clkgate_lat t_clkgate_lat;
+        t_clkgate_lat = new(env);
+        return t_clkgate_lat;
       end
       "mix_random": begin
         arp_test_mix_random t_mix_random;
