@@ -157,7 +157,8 @@ aon_clk cycles, so a ratio change or a switch onto it waits longer than a short 
 and the channel's forced release rises while the source still runs. The first clock outside every
 DVFS domain (Phone: clock 8 in domain 8; Bring-up: clock 2 in domain 2), its domain ON, idle
 auto-gating off, its device busy. For each ``ACK_TIMEOUT`` of the list 1, 2, 4, 8, 12, 15, 16, 18,
-21, 25, 30, 40, 50, 62, 75, 90 (``+FREL_T=<a>,<b>,...`` replaces it), starting from the
+21, 25, 30, 40, 50, 62, 75, 90 on Bring-up, 1, 15, 16, 21, 62, 90 on Phone, whose simulation is
+slower (``+FREL_T=<a>,<b>,...`` gives the list), starting from the
 reference clock at ratio 16: eight ratio changes 8 <-> 16 on the reference clock, each written
 once CLK_STATUS shows the previous one complete; reference clock at ratio 16 to PLL 0 at ratio 1
 and back; reference clock at ratio 8 to PLL 0 at ratio 16 and back to ratio 8, then 16; PLL 0 at
@@ -198,8 +199,9 @@ switch away from a stopped PLL         the switch to the reference clock complet
                                        once complete; the PLL restarts after
 =====================================  ============================================  ==============================
 
-Per timeout the test prints the phases checked, the shortest and the longest phase (in reference
-periods) and the failed phase checks (the first three of each timeout in full, the rest counted).
+Per timeout the test prints the phases checked, the shortest phase over the shortest one allowed
+then and the longest over the longest allowed (a phase of a completed change against its exact
+value), and the failed phase checks (the first three of each timeout in full, the rest counted).
 
 Reset sources (clkrst_rstsrc_*)
 -------------------------------

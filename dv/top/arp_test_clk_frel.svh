@@ -22,9 +22,9 @@
 // - while the clock's Q-Channel is in RUN, no phase lasts longer than those bounds allow (checked
 //   every aon_clk cycle, so a clock that stops fails without another edge);
 // - the change completes (CLK_STATUS: change in flight low, source and ratio as written).
-// Per timeout the test prints the changes, the phases checked, the shortest and the longest
-// phase (in reference periods) and the failed phase checks (the first three of each timeout in
-// full).
+// Per timeout the test prints the phases checked, the shortest phase over the shortest one
+// allowed then and the longest over the longest allowed (a steady phase against its exact value)
+// and the failed phase checks (the first three of each timeout in full).
 class arp_test_clk_frel extends arp_clkrst_base;
   localparam longint TolPs = 2;
   localparam int unsigned PrintPerT = 3;
@@ -46,6 +46,8 @@ class arp_test_clk_frel extends arp_clkrst_base;
   longint      n_viol;
   longint      min_len;
   longint      max_len;
+  real         min_rel;  // shortest phase over the shortest allowed (below 1: a runt)
+  real         max_rel;  // longest phase over the longest allowed (above 1: a stretched phase)
   longint      n_phase_all;
   longint      n_viol_all;
   int unsigned n_chg;
@@ -76,6 +78,14 @@ class arp_test_clk_frel extends arp_clkrst_base;
     n_viol  = 0;
     min_len = -1;
     max_len = 0;
+    min_rel = -1.0;
+    max_rel = 0.0;
+  endfunction
+
+  function void note_rel(longint len, longint lo, longint hi);
+    if (lo > 0 && (min_rel < 0.0 || real'(len) / real'(lo) < min_rel))
+      min_rel = real'(len) / real'(lo);
+    if (hi > 0 && real'(len) / real'(hi) > max_rel) max_rel = real'(len) / real'(hi);
   endfunction
 
   static function longint now_ps();
@@ -157,6 +167,10 @@ class arp_test_clk_frel extends arp_clkrst_base;
     n_phase_all++;
     if (min_len < 0 || len < min_len) min_len = len;
     if (len > max_len) max_len = len;
+    if (steady) note_rel(len, ph(hi, s_new, m_new), ph(hi, s_new, m_new));
+    else if (stop_span) note_rel(len, lower_bound(), 0);
+    else if (src_eff(s_old) != src_eff(s_new)) note_rel(len, lower_bound(), span_bound());
+    else note_rel(len, lower_bound(), long_phase());
     if (steady) begin
       if (!near(len, ph(hi, s_new, m_new)))
         phase_fail($sformatf(
@@ -385,12 +399,11 @@ class arp_test_clk_frel extends arp_clkrst_base;
         ticks(20);
       end
       if (n_local_errors != e0) n_bad_t++;
-      $display("%s",
-               $sformatf(
-                   {"CLOCK FREL %s: timeout %0d: %0d phases, shortest %0d ps (%.3f reference ",
-                    "periods), longest %0d ps (%.3f), %0d failed phase checks, %0d errors"}, name,
-                     t, n_phase, min_len, real'(min_len) / real'(REF_PERIOD_PS), max_len,
-                     real'(max_len) / real'(REF_PERIOD_PS), n_viol, n_local_errors - e0));
+      $display("%s", $sformatf(
+                         {"CLOCK FREL %s: timeout %0d: %0d phases (%0d to %0d ps); shortest phase ",
+                          "%.3f of the shortest allowed, longest %.3f of the longest allowed; %0d ",
+                          "failed phase checks, %0d errors"}, name, t, n_phase, min_len, max_len,
+                           min_rel, max_rel, n_viol, n_local_errors - e0));
     end
     env.wr(REG_ACK_TIMEOUT, 32'h1000);
     $display("CLOCK FREL %s: %0d of %0d timeouts with failures; %0d changes, %0d phases checked",

@@ -52,10 +52,11 @@ class tb_cg_mon;
   // gate model
   bit              close_cond;
   longint          t_cond;  // time the close or open condition began
-  // The gate's enable, its synchronizers and their reset release all run on clk_free_o (the
-  // clock generator microarchitecture, "Clock of every flop"): the open condition counts as
-  // settled only after OpenEdges clk_free_o rising edges as well as open_bound, which matters
-  // after reset when clk_free_o has not run (a source stopped since power-on reset)
+  // The gate's enable and its synchronizers run on the mux output and load only at an edge
+  // after which clk_free_o is low (the clock generator microarchitecture, "Clock of every
+  // flop"): the open condition counts as settled only after OpenEdges clk_free_o rising edges
+  // (each a mux output edge too) as well as open_bound, which matters after reset when the
+  // source has not run (a source stopped since power-on reset)
   localparam int OpenEdges = 6;
   longint t_cond_seen;
   int     n_rise_the_cond;  // clk_free_o rising edges after t_cond
