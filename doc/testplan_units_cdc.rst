@@ -180,9 +180,9 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
 - Gate open: ``gate_arm`` falls with ``qacceptn_i`` still low: ``clk_o`` resumes within 6 output
   periods plus 6 aon_clk cycles (the bench's bound) and ``gate_open`` rises; ``qacceptn_i`` rises
   later (exit). With the open condition held that long, and for at least 6 ``clk_free_o`` rising
-  edges (the gate enable, its synchronizers and their reset release run on ``clk_free_o``, so
-  after reset with a source that has not run the gate opens only once ``clk_free_o`` runs), every
-  ``clk_free_o`` pulse must appear on ``clk_o``.
+  edges (the gate enable and its synchronizers run on the mux output and load only at an edge
+  after which ``clk_free_o`` is low, so after reset with a source that has not run the gate opens
+  only once the source runs), every ``clk_free_o`` pulse must appear on ``clk_o``.
 - Gate enable rule, negative cases: ``gate_arm`` high with ``qacceptn_i`` held high (a deny), and
   ``qacceptn_i`` low with ``gate_arm`` low: the clock never stops ("enable = NOT (synchronized
   gate_arm AND synchronized QACCEPTn low)").
@@ -204,6 +204,13 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
   up and resumed on a running source, fails. Per T the test prints the forced releases, the
   phases, the shortest and longest phase, the shortest phase of a change over the shorter phase
   of its two settings and the failed checks (three of each kind in full, the rest counted).
+  Run: on the generator before the source activity detectors, every timeout of 1 to 120 cycles
+  run as a probe fails (timeouts 1, 8, 15, 16, 21, 40, 62, 90, 120: phases of 0.13 to 0.61 of the
+  shorter setting's phase, low phases of 573 to 729 ns against 417 ns, ``sw_busy`` with no change
+  in flight; at 21 also the generator's assertion that ``cfg_ready`` is never high with the hold
+  flag set), and 200 passes; with the detectors both tests pass (1 to 45: 811 forced releases,
+  none acted on a running source, every phase of a change at least the shorter phase of its
+  settings).
 
 Not covered: ``dft_test_en_i`` is held low (the clock generator section gives no behaviour for
 it); the phases before the first change are not checked against the reset setting (only

@@ -199,7 +199,9 @@ class tb_cg_test;
         max_src_latency)
       max_src_latency = real'(mon.last_o_rise_after_close - t0) /
           real'(model.src[cur_src].period_ps());
-    if (mon.last_o_rise_after_close >= 0 && model.src[cur_src].period_ps() <= aon_per) begin
+    // A close on a fast source counts whether or not an edge passed after QACCEPTn fell (on a
+    // divided clock the gate may close before the next rising edge)
+    if (model.src[cur_src].period_ps() <= aon_per) begin
       n_fast_close++;
       if (mon.last_o_rise_after_close - t0 > max_fast_latency)
         max_fast_latency = mon.last_o_rise_after_close - t0;
