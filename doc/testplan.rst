@@ -283,6 +283,14 @@ Clock gate        top_clkgate_phone,       Per clock, from QACCEPTn falling at t
                                            limit of 4 source cycles, which top_clkgate_lat_ref19_phone
                                            checks on the 19.2 MHz reference clock at ratios 1 and 2
                                            (41.7 aon_clk cycles), printing each setting's figure.
+                                           Seen on Phone before the gate enable moved to the mux
+                                           output: 4.42 to 14.74 on PLL 0 at ratios 5 to 16, 4.46
+                                           to 36.66 on the 250 MHz reference at ratios 2 to 16,
+                                           27.0 and 58.0 on the 19.2 MHz reference at ratios 1 and
+                                           2 (all three tests fail). After it, on Bring-up (the same
+                                           generator): at most 0.94 (PLL 0) and 2.26 (250 MHz) at
+                                           every ratio, 29.16 and 30.68 on the 19.2 MHz reference
+                                           (limit 41.67); the Phone tests were not run on it.
 Inrush            top_inrush_phone         Weights 4 per segment, budget 16, charge 100 cycles
 within 10 %                                (logic) and 120 cycles (RAM). Each domain alone: cycles
                                            from its PD_REQ write completing to the end of its

@@ -203,6 +203,15 @@ Per timeout the test prints the phases checked, the shortest phase over the shor
 then and the longest over the longest allowed (a phase of a completed change against its exact
 value), and the failed phase checks (the first three of each timeout in full, the rest counted).
 
+Run (registered seed, the runner's arguments): on the generator before its source activity detectors
+clkrst_frel_bringup fails at every timeout of its list (at 21: a 100 ns high phase against 208 ns,
+no edge for 417 ns with the Q-Channel in RUN, then high phases of 30 to 47 ns repeating with the
+change complete; 13 to 408 failed phase checks per timeout) and clkrst_frel_phone at each of its six
+(shortest phase 0.05 to 1.0 of the shortest allowed, longest up to 33 times the longest allowed).
+With the detectors clkrst_frel_bringup passes: 16 timeouts, 257 changes, 39,403 phases, every one
+within its bounds. clkrst_frel_phone was not run on that design (its build did not finish in the
+time available).
+
 Reset sources (clkrst_rstsrc_*)
 -------------------------------
 

@@ -204,13 +204,13 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
   up and resumed on a running source, fails. Per T the test prints the forced releases, the
   phases, the shortest and longest phase, the shortest phase of a change over the shorter phase
   of its two settings and the failed checks (three of each kind in full, the rest counted).
-  Run: on the generator before the source activity detectors, every timeout of 1 to 120 cycles
-  run as a probe fails (timeouts 1, 8, 15, 16, 21, 40, 62, 90, 120: phases of 0.13 to 0.61 of the
-  shorter setting's phase, low phases of 573 to 729 ns against 417 ns, ``sw_busy`` with no change
-  in flight; at 21 also the generator's assertion that ``cfg_ready`` is never high with the hold
-  flag set), and 200 passes; with the detectors both tests pass (1 to 45: 811 forced releases,
-  none acted on a running source, every phase of a change at least the shorter phase of its
-  settings).
+  Run: on the generator before the source activity detectors each timeout run as a probe (1, 8, 15,
+  16, 21, 40, 62, 90 and 120 cycles, one run each) fails: phases of 0.13 to 0.61 of the shorter
+  setting's phase, low phases of 573 to 729 ns against 417 ns, ``sw_busy`` with no change in flight,
+  at 21 also the generator's assertion that ``cfg_ready`` is never high with the hold flag set; 200
+  passes. With the detectors both tests pass (811 forced releases raised over 1 to 45, 622 over 46
+  to 90): no phase cut or stretched, every phase of a change at least the shorter phase of its
+  settings.
 
 Not covered: ``dft_test_en_i`` is held low (the clock generator section gives no behaviour for
 it); the phases before the first change are not checked against the reset setting (only
