@@ -176,7 +176,9 @@ N / 2 source periods; odd N > 1: high (N - 1) / 2, low (N + 1) / 2 source period
   ``clk_free_o`` keeps running while the gate is closed; ``gate_open`` falls after the close.
   (Changed with the gate enable moved to the mux output: before, the bound was 4 aon_clk cycles
   only with the output clock at or above aon_clk and 4 output periods otherwise, and the two
-  closes ran at ratio 1 or 2.)
+  closes ran at ratio 1 or 2. On the gate enable in the divided output clock the new bound fails,
+  for example ``clk_gen_n3_run_s1``: a rising edge 28.2 ns after QACCEPTn fell on a 563 MHz
+  source, bound 7.1 ns; on the mux-output gate enable every generator test passes.)
 - Gate open: ``gate_arm`` falls with ``qacceptn_i`` still low: ``clk_o`` resumes within 6 output
   periods plus 6 aon_clk cycles (the bench's bound) and ``gate_open`` rises; ``qacceptn_i`` rises
   later (exit). With the open condition held that long, and for at least 6 ``clk_free_o`` rising

@@ -15,9 +15,10 @@
 // random ratio; the largest latency seen on sources of 200 MHz and faster is reported. Plusarg
 // +mix=all (default), run (no stopped source) or stop (every other operation stops the old source).
 // Plusarg +por_stop: the power-on corner: source 0 (the reset selection) is held from before
-// power-on reset until the first change, a switch to PLL 1 at a ratio of 2 to 16, has completed (forced
-// release allowed), so the switch leaves a source that has not run since power-on reset; every
-// phase of it must still be at least the shorter phase of the reset setting and the new one.
+// power-on reset until the first change, a switch to PLL 1 at a ratio of 2 to 16, has completed
+// (forced release allowed), so the switch leaves a source that has not run since power-on reset;
+// every phase of it must still be at least the shorter phase of the reset setting and the new
+// one.
 // Plusarg +stuck=<1|2|3> (with +por_stop): the stopped-source cases of the configuration
 // sequencer's bounded waits (clock generator microarchitecture, "Bounded progress" and the
 // SW_PARK state) instead of the random mix. The first change leaves source 0, stopped since
