@@ -208,7 +208,8 @@ Offset   Name             Class     Reset        Fields
                                                  above NUM_PLL selects the reference clock),
                                                  [7:4] divider ratio minus one, [8] idle auto-gating
                                                  enable, [23:16] idle hysteresis (aon_clk cycles)
-0x4      CLK_STATUS       RO        0            [0] gate open, [1] QREQn, [2] change in flight,
+0x4      CLK_STATUS       RO        0            [0] gate open, [1] QREQn, [2] change in flight
+                                                 (offered, in flight, or a target not yet in use),
                                                  [7:4] source in use, [11:8] ratio minus one in use
 =======  ===============  ========  ===========  ======================================================
 

@@ -225,7 +225,7 @@ RST_CFG software release (traced)       released rises after the release and its
                                         acknowledge (the domain is in reset until
                                         then: not a stale value)
 CLK_CFG source or ratio (traced)        CLK_STATUS [2] change in flight, or the new   t + 2
-                                        source and ratio (but the exception below)
+                                        source and ratio
 PLL_CTRL (traced)                       PLL_STATUS pending; the state past OFF or     t + 2
                                         ERROR at t + 3 (t + 4 when a DVFS request
                                         waits in the same cycle)
@@ -250,12 +250,10 @@ CM_CTRL, CM_WIN, CM_LOW, CM_HIGH        CM_STATUS shows the last window decision
 (stated)                                change applies from the next decision
 ======================================  ============================================  ============
 
-So RD_HOLD = 5 (the cluster unit). One exception is not covered by any hold: a CLK_CFG write while
-an earlier change of the same clock is in flight. The clock controller offers the new target only
-after that change ends, and in the one cycle in which it ends (``cfg_busy`` low, the earlier
-change's source and ratio shown) CLK_STATUS shows neither the new target nor a change in flight;
-the clock controller's status would have to count a target that differs from the one in use as
-a change in flight.
+So RD_HOLD = 5 (the cluster unit). A CLK_CFG write while an earlier change of the same clock is in
+flight is offered only after that change ends; CLK_STATUS [2] counts a target that differs from
+the setting in use as a change in flight, so the cycle in which the earlier change ends shows the
+new one as pending.
 
 Attribute check (arp_reg_access) and the security range (arp_regs_sec)
 ----------------------------------------------------------------------

@@ -284,7 +284,9 @@ module arp_clk_chan
     sts_o           = '0;
     sts_o.gate_open = gate_open;
     sts_o.qreqn     = qreqn_q;
-    sts_o.cfg_busy  = (cf_q != CF_IDLE);
+    // A change in flight, or a target not yet offered (the cycle in which an earlier change ends
+    // and the next is still to be offered counts: a status read never misses a written change)
+    sts_o.cfg_busy  = (cf_q != CF_IDLE) || mismatch;
     sts_o.src       = cur_src_q;
     sts_o.div_m1    = cur_div_q;
   end
