@@ -22,6 +22,7 @@ class arp_apb_master;
   int unsigned max_wait_posted;  // over posted writes
   int unsigned max_wait_other;
   int unsigned wait_hist[8];  // posted writes: 0..6 wait states, 7: more
+  arp_apb_txn last;  // the transfer that completed last (or was abandoned)
 
   function new(virtual arp_apb_intf vif);
     this.vif       = vif;
@@ -110,6 +111,7 @@ class arp_apb_master;
         vif.psel    <= 1'b0;
         vif.penable <= 1'b0;
         n_abort++;
+        last = t;
         if (trace) $display("%t APB aborted by presetn: %s", $realtime, t.sprint());
         lock.put();
         return;
@@ -130,6 +132,7 @@ class arp_apb_master;
     vif.psel    <= 1'b0;
     vif.penable <= 1'b0;
     n_xfer++;
+    last = t;
     if (trace) $display("%t APB %s", $realtime, t.sprint());
     if (posted) begin
       if (w > max_wait_posted) max_wait_posted = w;

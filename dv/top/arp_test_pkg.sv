@@ -38,6 +38,8 @@ package arp_test_pkg;
   `include "arp_mut_tests.svh"
   // Full-queue stall bound and droop throttle (on the debug request tests' base)
   `include "arp_test_safe_tests.svh"
+  // Reads behind commands and the driver's PLL enable retry (on the bases above)
+  `include "arp_order_tests.svh"
 
   // The test named by +TEST=<name>; null if there is none of that name.
   function automatic arp_test_base create_test(string name, arp_env env);
@@ -145,6 +147,8 @@ package arp_test_pkg;
         t = create_obs_test(name, env);
         if (t != null) return t;
         t = create_safe_test(name, env);
+        if (t != null) return t;
+        t = create_order_test(name, env);
         if (t != null) return t;
         return create_clkrst_test(name, env);
       end

@@ -12,6 +12,7 @@ dv/env/arp_sys_probe_pkg.sv
 dv/env/arp_stats_probe_pkg.sv
 dv/env/arp_trace_probe_pkg.sv
 dv/env/arp_ram_probe_pkg.sv
+dv/env/arp_ord_probe_pkg.sv
 dv/env/arp_apb_intf.sv
 dv/env/arp_pmu_intf.sv
 dv/env/arp_avs_intf.sv
@@ -31,4 +32,5 @@ dv/env/arp_sys_dvfs_req_probe.sv
 dv/env/arp_stats_probe.sv
 dv/env/arp_trace_probe.sv
 dv/env/arp_ram_probe.sv
+dv/env/arp_ord_probe.sv
 dv/top/tb_arp_pmu.sv
