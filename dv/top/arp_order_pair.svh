@@ -9,15 +9,15 @@
 //   command FIFO's head by the command's execute cycle (the cycle after its pop), so that only
 //   the hold of the ordering rule separates the two;
 // - the ordering rule: the read's execute cycle (its response's entry into the response FIFO
-//   less two cycles) at least four cycles after the command's; and the rule's bound: the hold
-//   adds at most three cycles, so with the read waiting at the head the gap is exactly four;
+//   less two cycles) at least five cycles after the command's; and the rule's bound: the hold
+//   adds at most four cycles, so with the read waiting at the head the gap is exactly five;
 // - for a unit range, the range's write strobe in the command's execute cycle and its read
 //   strobe in the read's; for a PD_REQ, the policy queue push in the command's execute cycle.
 // The status value itself is checked by the caller, against the specification.
 class arp_order_pair;
   localparam logic [15:0] UnitBase = 16'h2000;
   localparam int unsigned RangeSec = 3;  // served inside the register block: no strobe port
-  localparam int unsigned MinGap = 4;  // the ordering rule: read at t + 4 at the earliest
+  localparam int unsigned MinGap = 5;  // the ordering rule: read at t + 5 at the earliest
 
   arp_env      env;
   string       name;

@@ -50,11 +50,11 @@ class arp_test_order_pd extends arp_test_sys_base;
     o.read_behind(a, REG_RST_STATUS, v, g, $sformatf("RST_CFG assert of reset domain %0d", r));
     check(!v[r], $sformatf(
           "RST_STATUS 0x%08h behind the software assert: reset domain %0d still released", v, r));
-    env.wait_cycles(50);
+    // Released again with the domain OFF (the sequencer holds its resets then), so that the
+    // release is no reset release under a powered domain
+    req(rst_pd(r), ModeOff);
+    settle($sformatf("PD%0d OFF with reset domain %0d asserted by software", rst_pd(r), r));
     env.wr(a, 32'h0);
-    env.wait_cycles(200);
-    env.read(REG_RST_STATUS, v);
-    check(v[r], $sformatf("RST_STATUS 0x%08h: reset domain %0d not released again", v, r));
   endtask
 
   task fault_clr_case(int unsigned d);
@@ -136,7 +136,7 @@ class arp_test_order_pd extends arp_test_sys_base;
     fault_clr_case(dn);
     sec_case();
     // Every domain but the one of the fault clear ON, so that the row's OFF moves them
-    for (int d = 1; d < NUM_PD - 1; d++) req(d, ModeOn);
+    for (int d = 0; d < NUM_PD - 1; d++) req(d, ModeOn);
     settle("domains ON before the move");
     sys_case();
     env.check_status();

@@ -1,5 +1,5 @@
 // Reads behind commands of the unit ranges (specification: registers, access classes, "Read
-// behind a command": a read executes four or more cycles after the command before it, and every
+// behind a command": a read executes five or more cycles after the command before it, and every
 // status shows the command by then, as its effect, or pending or busy): each command below is
 // written and its status read right behind it, two APB transfers back to back, timed at the
 // register block's ports by arp_order_pair; the value read must show the command:
