@@ -9,16 +9,16 @@ module arp_ord_probe
 #(
     parameter int unsigned NPD = 3
 ) (
-    input logic                           aon_clk,
-    input logic                           cmd_valid,
-    input logic                           cmd_ready,
-    input arp_reg_cmd_t                   cmd,
-    input logic                           rsp_valid,
-    input logic                           rsp_ready,
-    input arp_sub_req_t   [NUM_RANGE-1:0] sub_req,
-    input arp_pol_push_t  [      NPD-1:0] pol_push,
-    input logic           [      NPD-1:0] pol_push_ready,
-    input logic           [      NPD-1:0] fault_clr
+    input logic                          aon_clk,
+    input logic                          cmd_valid,
+    input logic                          cmd_ready,
+    input arp_reg_cmd_t                  cmd,
+    input logic                          rsp_valid,
+    input logic                          rsp_ready,
+    input arp_sub_req_t  [NUM_RANGE-1:0] sub_req,
+    input arp_pol_push_t [      NPD-1:0] pol_push,
+    input logic          [      NPD-1:0] pol_push_ready,
+    input logic          [      NPD-1:0] fault_clr
 );
   initial begin
     if (NPD > arp_ord_probe_pkg::MAXPD || NUM_RANGE > arp_ord_probe_pkg::NRANGE)

@@ -12,21 +12,21 @@ package arp_ord_probe_pkg;
 
   // One aon_clk cycle (sampled at the rising edge that ends it)
   typedef struct {
-    longint                  cyc;       // the probe's cycle count
-    bit                      head_vld;  // a command at the FIFO head
-    bit                      pop;       // the head taken in this cycle
-    bit                      head_wr;   // the head is a write
-    logic [15:0]             head_addr;
-    bit                      rsp;       // a response written into the response FIFO
-    logic [NRANGE-1:0]       sub_wr;    // unit range write strobe, by range
-    logic [NRANGE-1:0]       sub_rd;    // unit range read strobe, by range
-    logic [NRANGE-1:0][9:0]  sub_addr;  // offset in the range
-    logic [MAXPD-1:0]        push;      // policy queue push taken
-    logic [MAXPD-1:0]        fclr;      // fault-clear strobe
+    longint                 cyc;        // the probe's cycle count
+    bit                     head_vld;   // a command at the FIFO head
+    bit                     pop;        // the head taken in this cycle
+    bit                     head_wr;    // the head is a write
+    logic [15:0]            head_addr;
+    bit                     rsp;        // a response written into the response FIFO
+    logic [NRANGE-1:0]      sub_wr;     // unit range write strobe, by range
+    logic [NRANGE-1:0]      sub_rd;     // unit range read strobe, by range
+    logic [NRANGE-1:0][9:0] sub_addr;   // offset in the range
+    logic [MAXPD-1:0]       push;       // policy queue push taken
+    logic [MAXPD-1:0]       fclr;       // fault-clear strobe
   } smp_t;
 
-  bit     present;  // the probe is bound and running
-  bit     on;  // record while set
+  bit present;  // the probe is bound and running
+  bit on;  // record while set
   longint cyc;  // aon_clk rising edges seen since time 0
-  smp_t   q[$];  // the recorded cycles, oldest first
+  smp_t q[$];  // the recorded cycles, oldest first
 endpackage

@@ -16,6 +16,12 @@
 //   t_q + timeout - SYNC (the stop is seen through the acknowledge synchronizer); between the two
 //   the bit is not predicted. A clear whose device entry is denied never quiesces the devices and
 //   is not abandoned.
+// - PD_STATUS busy: high from the clear until it ends (FAULT left at OFF, refused or abandoned).
+//   A read right behind the clear (the next command, issued as the clear completes on APB)
+//   executes five cycles after it (the register section's ordering rule), before any end is
+//   possible (each needs a device or clock handshake through the synchronizers, or a sequence
+//   step, or the acknowledge timeout): its busy bit is predicted high. Later reads are not
+//   predicted (the end's cycle is not known to the model).
 class arp_ref_fclr;
 
   localparam longint INF = 64'h3FFF_FFFF_FFFF_FFFF;
@@ -31,6 +37,8 @@ class arp_ref_fclr;
   // A clear of the domain in FAULT is being watched for its abandon: command, quiesced cycle
   int              clr_cmd                                                   [NUM_PD];
   longint          t_q                                                       [NUM_PD];
+  // The last fault clear of each domain written in FAULT (command number), -1 none
+  int              clr_n                                                     [NUM_PD];
   int unsigned     n_fail_pred;  // abandons predicted certain
   int unsigned     n_done_pred;  // completions predicted
 
@@ -48,6 +56,7 @@ class arp_ref_fclr;
     for (int d = 0; d < NUM_PD; d++) begin
       clr_cmd[d] = -1;
       t_q[d]     = -1;
+      clr_n[d]   = -1;
     end
   endfunction
 
@@ -60,6 +69,16 @@ class arp_ref_fclr;
     if (!all_fault) return;
     clr_cmd[d] = n;
     t_q[d]     = -1;
+    clr_n[d]   = n;
+  endfunction
+
+  // A read of d's PD_STATUS predicted now is right behind d's fault clear: the clear was the
+  // last command and completed on APB in this cycle (the read's own command is not yet
+  // numbered when its value is predicted)
+  function bit behind_clear(int unsigned d);
+    int n;
+    n = clr_n[d];
+    return n >= 0 && n == m.cmds.cmd_issue.size() - 1 && m.cmds.cmd_done[n] == m.now;
   endfunction
 
   function void done_cleared(logic [31:0] bits, int n);

@@ -48,6 +48,11 @@ class arp_ref_reads;
       v[PD_ST_FSTEP_LSB+:4] = 4'(h.fault_step);
       v[PD_ST_FCODE_LSB+:3] = 3'(h.fault_code);
       mask                  = 32'h007F_0FE0;
+      // Except right behind a fault clear: busy (the clear cannot have ended yet)
+      if (m.fclr.behind_clear(d)) begin
+        v[PD_ST_BUSY]    = 1'b1;
+        mask[PD_ST_BUSY] = 1'b1;
+      end
     end
     // Last result bit 2 (ABORTED) and the abort stage of the last ABORTED result
     if (m.regs.has_pd_abort) begin

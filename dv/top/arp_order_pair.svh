@@ -23,13 +23,13 @@ class arp_order_pair;
   string       name;
   int unsigned n_pairs;
   int unsigned n_errors;
-  int unsigned gap_hist [int];  // read execute cycle less command execute cycle: count
+  int unsigned gap_hist[int];  // read execute cycle less command execute cycle: count
 
   function new(arp_env env, string name);
-    this.env = env;
+    this.env  = env;
     this.name = name;
-    n_pairs  = 0;
-    n_errors = 0;
+    n_pairs   = 0;
+    n_errors  = 0;
   endfunction
 
   function void fail(string msg);
@@ -47,19 +47,20 @@ class arp_order_pair;
   // Right after the command's transfer to waddr: reads raddr at once (mchk: compare with the
   // reference model where it predicts the register), then checks the pair's timing.
   // gap: the read's execute cycle less the command's (-1 when not found).
-  task read_behind(logic [15:0] waddr, logic [15:0] raddr, output logic [31:0] data,
-                   output int gap, input string what, input bit mchk = 1'b1);
+  task read_behind(logic [15:0] waddr, logic [15:0] raddr, output logic [31:0] data, output int gap,
+                   input string what, input bit mchk = 1'b1);
     arp_apb_txn tw;
     arp_apb_txn tr;
     tw = env.apb.last;
     env.read(raddr, data, mchk);
-    tr = env.apb.last;
+    tr                    = env.apb.last;
     arp_ord_probe_pkg::on = 1'b0;
     n_pairs++;
     gap = -1;
     if (tw == null || !tw.write || tw.addr != waddr) begin
-      fail($sformatf("%s: the transfer before the read is not the command to 0x%04h (test error)",
-                     what, waddr));
+      fail($sformatf(
+           "%s: the transfer before the read is not the command to 0x%04h (test error)", what, waddr
+           ));
       return;
     end
     if (tr == tw || tr.write || tr.addr != raddr) begin
@@ -71,8 +72,15 @@ class arp_order_pair;
       return;
     end
     if (tr.t_done - tr.waits != tw.t_done + 2) begin
-      fail($sformatf({"%s: not back to back on APB: command completed in apb_clk cycle %0d, ",
-                      "read's first access cycle %0d"}, what, tw.t_done, tr.t_done - tr.waits));
+      fail($sformatf(
+           {
+             "%s: not back to back on APB: command completed in apb_clk cycle %0d, ",
+             "read's first access cycle %0d"
+           },
+           what,
+           tw.t_done,
+           tr.t_done - tr.waits
+           ));
     end
     gap = timing(waddr, raddr, what);
   endtask
@@ -112,8 +120,14 @@ class arp_order_pair;
       if (ha < 0 && s.head_vld && !s.head_wr && s.head_addr == raddr) ha = s.cyc;
       if (pr < 0 && s.pop) begin
         if (s.head_wr || s.head_addr != raddr) begin
-          fail($sformatf("%s: the command after 0x%04h is %s 0x%04h, not the read of 0x%04h",
-                         what, waddr, s.head_wr ? "a write to" : "a read of", s.head_addr, raddr));
+          fail($sformatf(
+               "%s: the command after 0x%04h is %s 0x%04h, not the read of 0x%04h",
+               what,
+               waddr,
+               s.head_wr ? "a write to" : "a read of",
+               s.head_addr,
+               raddr
+               ));
           return -1;
         end
         pr = s.cyc;
@@ -122,8 +136,9 @@ class arp_order_pair;
       end
     end
     if (pr < 0 || rs < 0) begin
-      fail($sformatf("%s: the read of 0x%04h was not seen taken (%0d) or answered (%0d)", what,
-                     raddr, pr, rs));
+      fail($sformatf(
+           "%s: the read of 0x%04h was not seen taken (%0d) or answered (%0d)", what, raddr, pr, rs
+           ));
       return -1;
     end
     er = rs - 2;
@@ -148,36 +163,57 @@ class arp_order_pair;
     if ((waddr >= UnitBase && (waddr - UnitBase) >> 10 != RangeSec) ||
         (waddr[15:11] == 5'b00001 && waddr[5:0] == 6'h00)) begin
       if (sw != ew) begin
-        fail($sformatf("%s: the command's strobe or push in cycle %0d, its execute cycle %0d", what,
-                       sw, ew));
+        fail($sformatf(
+             "%s: the command's strobe or push in cycle %0d, its execute cycle %0d", what, sw, ew));
       end
     end
     if (raddr >= UnitBase && (raddr - UnitBase) >> 10 != RangeSec && sr != er) begin
       fail($sformatf("%s: the read's strobe in cycle %0d, its execute cycle %0d", what, sr, er));
     end
     if (ha > ew) begin
-      fail($sformatf({"%s: the read reached the FIFO head %0d cycles after the command's ",
-                      "execute cycle (not right behind it in aon_clk)"}, what, ha - ew));
+      fail($sformatf(
+           {
+             "%s: the read reached the FIFO head %0d cycles after the command's ",
+             "execute cycle (not right behind it in aon_clk)"
+           },
+           what,
+           ha - ew
+           ));
     end
     if (er < ew + MinGap) begin
-      fail($sformatf({"%s: the read executed %0d cycles after the command (the ordering ",
-                      "rule: %0d at the earliest)"}, what, er - ew, MinGap));
+      fail($sformatf(
+           {
+             "%s: the read executed %0d cycles after the command (the ordering ",
+             "rule: %0d at the earliest)"
+           },
+           what,
+           er - ew,
+           MinGap
+           ));
     end
     // Without the hold the read would execute in the cycle after it reached the head
     if (ha >= 0) begin
       longint bound;
       bound = (ha + 1 > ew + MinGap) ? ha + 1 : ew + MinGap;
       if (er > bound) begin
-        fail($sformatf({"%s: the read executed %0d cycles after the command, %0d after it ",
-                        "reached the FIFO head (the rule holds it to %0d cycles after the ",
-                        "command at most)"}, what, er - ew, er - ha, bound - ew));
+        fail($sformatf(
+             {
+               "%s: the read executed %0d cycles after the command, %0d after it ",
+               "reached the FIFO head (the rule holds it to %0d cycles after the ",
+               "command at most)"
+             },
+             what,
+             er - ew,
+             er - ha,
+             bound - ew
+             ));
       end
     end
     if (!gap_hist.exists(int'(er - ew))) gap_hist[int'(er-ew)] = 0;
     gap_hist[int'(er-ew)]++;
     $display("ORDER %s: %s: command 0x%04h executed in cycle %0d, read 0x%04h at the head %0d, %s",
-             name, what, waddr, ew, raddr, ha - ew, $sformatf(
-             "executed %0d cycles after the command", er - ew));
+             name, what, waddr, ew, raddr, ha - ew,
+             $sformatf("executed %0d cycles after the command", er - ew));
     return int'(er - ew);
   endfunction
 

@@ -32,8 +32,8 @@ class arp_test_order_pd extends arp_test_sys_base;
     o.read_behind(env.regs.pd_addr(d, PD_REQ), env.regs.pd_addr(d, PD_STATUS), v, g, $sformatf(
                   "PD_REQ ON of PD%0d", d));
     check(v[PD_ST_BUSY] || v[PD_ST_QLEVEL_LSB+:4] != 0 || v[PD_ST_TGT_LSB+:2] == 2'd3, $sformatf(
-          "PD%0d: PD_STATUS 0x%08h behind PD_REQ ON: not busy, nothing queued, target not ON", d,
-          v));
+          "PD%0d: PD_STATUS 0x%08h behind PD_REQ ON: not busy, nothing queued, target not ON", d, v
+          ));
     settle($sformatf("PD%0d ON", d));
   endtask
 
@@ -43,8 +43,8 @@ class arp_test_order_pd extends arp_test_sys_base;
     logic [15:0] a;
     a = env.regs.rst_addr(r);
     env.read(REG_RST_STATUS, v);
-    check(v[r], $sformatf("RST_STATUS 0x%08h: reset domain %0d not released before the assert",
-                          v, r));
+    check(v[r], $sformatf("RST_STATUS 0x%08h: reset domain %0d not released before the assert", v, r
+          ));
     o.start();
     env.wr(a, 32'h1 << RST_CFG_SW_ASSERT);
     o.read_behind(a, REG_RST_STATUS, v, g, $sformatf("RST_CFG assert of reset domain %0d", r));
@@ -118,8 +118,8 @@ class arp_test_order_pd extends arp_test_sys_base;
     sys_cmd(Row);
     o.read_behind(sys_reg(SYS_CMD), sys_reg(SYS_STATUS), v, g, $sformatf("SYS_CMD row %0d", Row));
     check(v[SYS_ST_ENTRY] && v[6:4] == 3'(Row), $sformatf(
-          "SYS_STATUS 0x%08h behind SYS_CMD row %0d: expected ENTRY and target row %0d", v, Row,
-          Row));
+          "SYS_STATUS 0x%08h behind SYS_CMD row %0d: expected ENTRY and target row %0d", v, Row, Row
+          ));
     wait_sys_idle($sformatf("move to row %0d", Row));
     check_row_at_pins(Row, $sformatf("row %0d", Row));
     check_sys($sformatf("row %0d", Row));

@@ -43,14 +43,31 @@ class arp_test_order_unit extends arp_test_avs_base;
   endfunction
 
   function string pll_str(logic [31:0] v);
-    return $sformatf("0x%08h (state %0d, error %0b, pending %0b, setting 0x%02h, losses %0d)", v,
-                     v[2:0], v[5], v[6], v[14:7], v[22:15]);
+    return $sformatf(
+        "0x%08h (state %0d, error %0b, pending %0b, setting 0x%02h, losses %0d)",
+        v,
+        v[2:0],
+        v[5],
+        v[6],
+        v[14:7],
+        v[22:15]
+    );
   endfunction
 
   function string dvfs_str(logic [31:0] v);
-    return $sformatf("0x%08h (freq %0d, volt %0d, target %0d, requested %0d, busy %0b, fault %0b, %s",
-                     v, v[3:0], v[7:4], v[11:8], v[15:12], v[16], v[17], $sformatf(
-                     "step %0d, throttle %0b)", v[22:20], v[24]));
+    return $sformatf(
+        "0x%08h (freq %0d, volt %0d, target %0d, requested %0d, busy %0b, fault %0b, %s",
+        v,
+        v[3:0],
+        v[7:4],
+        v[11:8],
+        v[15:12],
+        v[16],
+        v[17],
+        $sformatf(
+            "step %0d, throttle %0b)", v[22:20], v[24]
+        )
+    );
   endfunction
 
   // ---- Droop hold --------------------------------------------------------------------------
@@ -66,19 +83,20 @@ class arp_test_order_unit extends arp_test_avs_base;
     env.pmu_vif.droop[k] = 1'b1;
     env.wait_cycles(6);
     env.pmu_vif.droop[k] = 1'b0;
-    held = 1'b0;
+    held                 = 1'b0;
     for (int n = 0; n < 20 && !held; n++) begin
       env.read(dvfs_st_addr(k), v, 1'b0);
       held = v[24];
     end
-    check(held, $sformatf("DVFS %0d: no droop hold in DVFS_STATUS after a droop pulse: %s", k,
-                          dvfs_str(v)));
+    check(held, $sformatf(
+          "DVFS %0d: no droop hold in DVFS_STATUS after a droop pulse: %s", k, dvfs_str(v)));
     o.start();
     chk.uwr(a, {16'(DroopHold), 15'd0, 1'b0});
     o.read_behind(a, dvfs_st_addr(k), v, g, "DVFS_DROOP enable cleared during a hold");
-    check(!v[24], $sformatf(
-          "DVFS %0d: DVFS_STATUS behind DVFS_DROOP enable 0 still shows the hold: %s", k,
-          dvfs_str(v)));
+    check(
+        !v[24], $sformatf(
+        "DVFS %0d: DVFS_STATUS behind DVFS_DROOP enable 0 still shows the hold: %s", k, dvfs_str(v)
+        ));
   endtask
 
   // ---- PLL ---------------------------------------------------------------------------------
@@ -94,16 +112,20 @@ class arp_test_order_unit extends arp_test_avs_base;
     o.read_behind(chk.regs.pll_addr(p, arp_pdt_regs::PLL_CTRL), pll_st_addr(p), v, g,
                   "PLL_CTRL enable of an OFF PLL");
     check(v[6] || v[2:0] != arp_pkg::PLL_ST_OFF, $sformatf(
-          "PLL %0d: PLL_STATUS behind the enable of the OFF PLL shows OFF, nothing pending: %s", p,
-          pll_str(v)));
+          "PLL %0d: PLL_STATUS behind the enable of the OFF PLL shows OFF, nothing pending: %s",
+          p,
+          pll_str(
+              v
+          )
+          ));
     wait_pll(p, arp_pll_ref::P_LOCKED, 4000, "enable of an OFF PLL");
     // A lock loss, then the count's clear
     env.drv.pll[p].lose_lock(Filter + 4);
     `ARP_WAIT_UNTIL(chk.pll.n_loss[p] > 0, 400, $sformatf("PLL %0d lock loss", p))
     wait_pll(p, arp_pll_ref::P_LOCKED, 4000, "relock after a lock loss");
     env.read(pll_st_addr(p), v, 1'b0);
-    check(v[22:15] != 0, $sformatf("PLL %0d: no lock loss counted before the clear: %s", p,
-                                   pll_str(v)));
+    check(v[22:15] != 0, $sformatf(
+          "PLL %0d: no lock loss counted before the clear: %s", p, pll_str(v)));
     o.start();
     pll_cmd_clear_loss(p);
     o.read_behind(chk.regs.pll_addr(p, arp_pdt_regs::PLL_CMD), pll_st_addr(p), v, g,
@@ -123,9 +145,10 @@ class arp_test_order_unit extends arp_test_avs_base;
     pll_ctrl(p, 1'b1, 8'h44);
     o.read_behind(chk.regs.pll_addr(p, arp_pdt_regs::PLL_CTRL), pll_st_addr(p), v, g,
                   "PLL_CTRL enable of a PLL in ERROR");
-    check(v[6] || v[2:0] != arp_pkg::PLL_ST_ERROR, $sformatf(
-          "PLL %0d: PLL_STATUS behind the new attempt shows ERROR, nothing pending: %s", p, pll_str(
-          v)));
+    check(
+        v[6] || v[2:0] != arp_pkg::PLL_ST_ERROR, $sformatf(
+        "PLL %0d: PLL_STATUS behind the new attempt shows ERROR, nothing pending: %s", p, pll_str(v)
+        ));
     wait_pll(p, arp_pll_ref::P_LOCKED, 4000, "new attempt after ERROR");
   endtask
 
@@ -135,15 +158,26 @@ class arp_test_order_unit extends arp_test_avs_base;
     int          g;
     env.read(dvfs_st_addr(k), v, 1'b0);
     check(v[15:12] != 4'(i) && !v[16], $sformatf(
-          "DVFS %0d: not idle at another requested point before the request of %0d: %s", k, i,
-          dvfs_str(v)));
+          "DVFS %0d: not idle at another requested point before the request of %0d: %s",
+          k,
+          i,
+          dvfs_str(
+              v
+          )
+          ));
     o.start();
     dvfs_req(k, i);
-    o.read_behind(chk.regs.dvfs_addr(k, arp_pdt_regs::DVFS_REQ), dvfs_st_addr(k), v, g,
-                  $sformatf("DVFS_REQ point %0d", i));
+    o.read_behind(chk.regs.dvfs_addr(k, arp_pdt_regs::DVFS_REQ), dvfs_st_addr(k), v, g, $sformatf(
+                  "DVFS_REQ point %0d", i));
     check(v[15:12] == 4'(i) && v[16], $sformatf(
-          "DVFS %0d: DVFS_STATUS behind DVFS_REQ %0d: expected requested %0d and busy, read %s", k,
-          i, i, dvfs_str(v)));
+          "DVFS %0d: DVFS_STATUS behind DVFS_REQ %0d: expected requested %0d and busy, read %s",
+          k,
+          i,
+          i,
+          dvfs_str(
+              v
+          )
+          ));
     wait_dvfs(k, 6000, $sformatf("DVFS_REQ point %0d", i));
   endtask
 
@@ -155,15 +189,15 @@ class arp_test_order_unit extends arp_test_avs_base;
     `ARP_WAIT_UNTIL(chk.dvfs.st[k] == arp_dvfs_ref::S_FAULT, 3000, $sformatf("DVFS %0d FAULT", k))
     env.wait_cycles(20);
     env.read(dvfs_st_addr(k), v, 1'b0);
-    check(v[17], $sformatf("DVFS %0d: DVFS_STATUS does not show FAULT before the clear: %s", k,
-                           dvfs_str(v)));
+    check(v[17], $sformatf(
+          "DVFS %0d: DVFS_STATUS does not show FAULT before the clear: %s", k, dvfs_str(v)));
     env.drv.vreg[k].never_ack = 1'b0;
     o.start();
     dvfs_clear_fault(k);
     o.read_behind(chk.regs.dvfs_addr(k, arp_pdt_regs::DVFS_CMD), dvfs_st_addr(k), v, g,
                   "DVFS_CMD fault clear");
-    check(!v[17], $sformatf("DVFS %0d: DVFS_STATUS behind the fault clear still shows FAULT: %s",
-                            k, dvfs_str(v)));
+    check(!v[17], $sformatf(
+          "DVFS %0d: DVFS_STATUS behind the fault clear still shows FAULT: %s", k, dvfs_str(v)));
     wait_dvfs(k, 6000, "after the fault clear");
     dvfs_evt_clear(k, 2'b11);
   endtask
@@ -175,8 +209,7 @@ class arp_test_order_unit extends arp_test_avs_base;
     logic [15:0] a;
     a = avs.addr(k, arp_avs_ref::AVS_STATUS);
     env.read(a, v, 1'b0);
-    check(v[2:0] == 3'd0, $sformatf("AVS %0d: AVS_STATUS 0x%08h, not OFF before the enable", k, v
-          ));
+    check(v[2:0] == 3'd0, $sformatf("AVS %0d: AVS_STATUS 0x%08h, not OFF before the enable", k, v));
     o.start();
     avs_ctrl(k, 1'b1);
     o.read_behind(avs.addr(k, arp_avs_ref::AVS_CTRL), a, v, g, "AVS_CTRL enable");
@@ -184,13 +217,13 @@ class arp_test_order_unit extends arp_test_avs_base;
           ));
     env.wait_cycles(200);
     env.read(a, v, 1'b0);
-    check(v[2:0] != 3'd0, $sformatf("AVS %0d: AVS_STATUS 0x%08h: loop not running (test error)",
-                                    k, v));
+    check(v[2:0] != 3'd0, $sformatf(
+          "AVS %0d: AVS_STATUS 0x%08h: loop not running (test error)", k, v));
     o.start();
     avs_ctrl(k, 1'b0);
     o.read_behind(avs.addr(k, arp_avs_ref::AVS_CTRL), a, v, g, "AVS_CTRL disable");
-    check(v[2:0] == 3'd0, $sformatf("AVS %0d: AVS_STATUS 0x%08h behind the disable is not OFF", k,
-                                    v));
+    check(v[2:0] == 3'd0, $sformatf("AVS %0d: AVS_STATUS 0x%08h behind the disable is not OFF", k, v
+          ));
     env.wait_cycles(400);
   endtask
 
@@ -209,7 +242,9 @@ class arp_test_order_unit extends arp_test_avs_base;
     o.read_behind(gov.addr(k, arp_gov_ref::GOV_CTRL), a, v, g, "GOV_CTRL write");
     check(!v[9] && v[31:16] == 16'd0, $sformatf(
           "GOV %0d: GOV_STATUS 0x%08h behind the GOV_CTRL write: valid or a run count not cleared",
-          k, v));
+          k,
+          v
+          ));
     // Decisions with the governor selected: every window busy-free is a down decision at most
     // down windows; then their clear
     gov_pts(k, 0, NUM_OPP - 1, NUM_OPP - 1);

@@ -64,16 +64,19 @@ class arp_test_pll_retry extends arp_pdt_base;
     p = NUM_PLL - 1;
     pll_timing(LockTimeout, 4, 0, 2);
     for (int unsigned i = 0; i < Rounds; i++) begin
-      logic [7:0] s;
-      string      w;
-      s = 8'(8'h11 * (i + 1));
-      w = $sformatf("round %0d", i);
+      logic  [7:0] s;
+      string       w;
+      s                            = 8'(8'h11 * (i + 1));
+      w                            = $sformatf("round %0d", i);
       // The first attempt never locks; no retry: ERROR
       env.drv.pll[p].fail_attempts = 1;
       drv_pll_enable(p, s, MaxPolls, rc, polls, {w, ": enable"});
       check(rc == ArpPmuErrPll, $sformatf(
-            "%s: enable with a failing lock attempt returned %0d, expected the lock error %0d", w,
-            rc, ArpPmuErrPll));
+            "%s: enable with a failing lock attempt returned %0d, expected the lock error %0d",
+            w,
+            rc,
+            ArpPmuErrPll
+            ));
       wait_pll(p, arp_pll_ref::P_ERROR, 2000, {w, ": ERROR"});
       // The retry: the next attempt locks
       drv_pll_enable(p, s, MaxPolls, rc, polls, {w, ": retry"});
