@@ -138,7 +138,10 @@ only the specification's timing bounds:
   completion (the register block's 4, at most 5, aon_clk edges, with the monitor's sampling
   offset), after every earlier command, one per cycle; a PD_REQ to a queue that holds
   QDEPTH requests waits until that queue pops, and every command written before a read or checked
-  write has arrived when that read completes;
+  write has arrived when that read completes; a read right behind a fault clear of a domain in
+  FAULT shows PD_STATUS busy (the clear cannot end within the ordering rule's hold), and a read of
+  CLK_STATUS up to 600 cycles after a CLK_CFG write shows the change in flight or, with the
+  change-in-flight bit low, the new source and ratio;
 - a domain's transition starts in the design after its previous transition completed, which is
   not before the previous record closed at the pins, and before its first activity at the pins;
   the design completes a transition within a bounded number of cycles after its record closes:
@@ -359,7 +362,82 @@ presetn              APB-only reset (presetn_i, held 3 to 6 apb_clk cycles) at a
                      value (not a cut read's late response); writes completed on APB take effect;
                      a cut write leaves its old or new value; every register as the model holds
                      it; no domain moves; a domain then goes ON and OFF.
+order_unit           Reads right behind commands of the unit ranges ("Reads behind commands"
+                     below).
+order_pd             Reads right behind commands of the register block's own registers, a
+                     clock's configuration and the system state range (below).
+pll_retry            The driver's PLL enable retried after a lock error (below).
 ===================  ==========================================================================
+
+Reads behind commands
+---------------------
+
+The register section's ordering rule ("Access classes", "Read behind a command"): a read executes
+no earlier than the fifth aon_clk cycle after the execute cycle of the command before it, and
+every status shows every command executed five or more cycles before the read, as its effect, or
+as pending or busy. Each case writes a command and reads its status right behind it: two APB
+transfers back to back, the read's setup phase in the cycle in which the command's transfer
+completes (the APB agent's ordinary back-to-back issue). The command order probe
+(``arp_ord_probe``, bound into ``arp_regs``; it samples only the block's ports: the command
+FIFO's head and pop, the response FIFO's write, the unit ranges' strobes, the policy queue pushes)
+times each pair in aon_clk, and ``arp_order_pair`` checks it:
+
+- the transfers back to back on APB;
+- the read the next command taken after the command, at the FIFO head by the command's execute
+  cycle (the cycle after its pop), so that nothing but the rule's hold separates the two;
+- the read's execute cycle (its response's entry into the response FIFO less two cycles, the read
+  latency of the register block's microarchitecture) five or more cycles after the command's,
+  and no later than the rule's bound (at most four cycles added: exactly five with the read
+  waiting at the head);
+- for a unit range, the write strobe in the command's execute cycle and the read strobe in the
+  read's; for a PD_REQ, the queue push in the command's execute cycle.
+
+The value read is checked against the specification's statement of what the status shows, and
+each case's precondition is read and checked before its command. ``order_unit`` (on the PLL, DVFS
+and thermal test base with the AVS and governor models):
+
+==========================================  ===================================================
+Command (precondition)                      The read right behind it must show
+==========================================  ===================================================
+DVFS_DROOP enable cleared (a droop hold)    DVFS_STATUS [24] low (the hold is cleared at once)
+PLL_CTRL enable (an OFF PLL)                PLL_STATUS request pending or a state past OFF
+PLL_CMD clear (a lock loss counted)         PLL_STATUS loss count zero
+PLL_CTRL enable (the PLL in ERROR)          PLL_STATUS pending or a state past ERROR
+DVFS_REQ of another point, four times       DVFS_STATUS requested point the new one, busy
+(domain idle)
+DVFS_CMD fault clear (a regulator timeout:  DVFS_STATUS fault low
+FAULT)
+AVS_CTRL enable (loop OFF); disable (loop   AVS_STATUS past OFF; OFF (or ADJUST, which ends its
+running)                                    DVFS handshake first)
+GOV_CTRL write (a window ended)             GOV_STATUS valid and both run counts cleared
+GOV_CMD clear (decisions counted)           GOV_DECS zero
+TH_TRIG (no emergency)                      TH_STATUS started by TH_TRIG, an emergency step
+==========================================  ===================================================
+
+``order_pd`` (on the system state test base): PD_REQ ON of an OFF domain (PD_STATUS busy, a queued
+request or the target ON; also compared with the reference model); RST_CFG software assert of a
+released reset domain (RST_STATUS bit low; the reference model predicts it too); PD_FAULT_CLR of a
+domain in FAULT (PD_STATUS busy, "high from the clear until it ends"; the reference model predicts
+busy for a read right behind a clear); CLK_CFG ratio change of a running clock outside the DVFS
+domains (CLK_STATUS change in flight, or the new source and ratio), and the same with the change
+written right behind another change of that clock (the case the register block's
+microarchitecture names as not covered by the hold); SYS_CMD of a row that moves every domain
+(SYS_STATUS ENTRY and the row as target row); SEC_VIOL_CLR after a violation (SEC_VIOL_COUNT
+zero).
+
+``pll_retry``: the driver's ``arp_pmu_pll_enable`` mirrored step by step in SystemVerilog (write
+PLL_CTRL with enable and the setting; poll PLL_STATUS: the error bit returns the lock error,
+LOCKED with request pending low and the setting in use returns OK, the poll bound a timeout).
+The C driver itself is not run: Verilator 5.052 rejects timing controls in a DPI-exported task
+("Unsupported: Timing controls inside DPI-exported tasks"), so its accessors cannot call the
+bench's APB tasks. The PLL model fails the first lock attempt (PLL_TIMING: no retry) and locks on
+the next; four rounds from OFF, a new setting each: the enable must return the lock error and the
+retry out of ERROR, the specification's way out, must return OK. The first poll of each call is
+timed as a read behind its command.
+
+Not covered by these tests: CL_CMD, EN_CMD, EB_CTRL, ST_CMD, STATS_CMD, TR_CMD and the W1C event
+registers (their own tests' models check every read of those units cycle by cycle), SYS_RST, PD_DEP
+(a checked write: its response carries the result), and a read behind a read.
 
 Corner cases of the requirements
 --------------------------------

@@ -7,6 +7,8 @@
 // - RST_CFG software assert of a released reset domain: RST_STATUS bit r low;
 // - PD_FAULT_CLR of a domain in FAULT: PD_STATUS busy ("high from the clear until it ends");
 // - SEC_VIOL_CLR after a violation: SEC_VIOL_COUNT zero;
+// - CLK_CFG ratio change of a running clock: CLK_STATUS change in flight or the new ratio; the
+//   same for a change written right behind another change of the clock;
 // - SYS_CMD of a row that moves domains: SYS_STATUS ENTRY and the row as the target row.
 // Each precondition is read and checked before its command. Every read is also compared with
 // the reference model where it predicts the register.
@@ -88,6 +90,47 @@ class arp_test_order_pd extends arp_test_sys_base;
     env.wr(REG_ACK_TIMEOUT, 32'h1000);
   endtask
 
+  // Clock c of an ON domain, outside every DVFS domain, on the reference clock at ratio 1: a
+  // ratio change, then a change written right behind another change of the same clock
+  task clk_case(int unsigned c);
+    logic [31:0] v;
+    int          g;
+    logic [15:0] a;
+    logic [15:0] s;
+    a = env.regs.clk_addr(c, CLK_CFG);
+    s = env.regs.clk_addr(c, CLK_STATUS);
+    env.read(s, v);
+    check(v[CLK_ST_GATE_OPEN] && !v[CLK_ST_BUSY] && v[11:4] == 8'h00, $sformatf(
+          "clock %0d: CLK_STATUS 0x%08h: not running at source 0, ratio 1, before the change", c, v
+          ));
+    o.start();
+    env.wr(a, 32'h0000_0020);
+    o.read_behind(a, s, v, g, $sformatf("CLK_CFG ratio 3 of clock %0d", c), 1'b0);
+    check(v[CLK_ST_BUSY] || (v[7:4] == 4'd0 && v[11:8] == 4'd2), $sformatf(
+          "clock %0d: CLK_STATUS 0x%08h behind CLK_CFG ratio 3: no change in flight, not ratio 3",
+          c,
+          v
+          ));
+    env.wait_cycles(400);
+    env.read(s, v);
+    // Two changes back to back, then the read: the second change or a change in flight
+    env.wr(a, 32'h0000_0030);
+    o.start();
+    env.wr(a, 32'h0000_0010);
+    o.read_behind(a, s, v, g, $sformatf("CLK_CFG ratio 2 behind ratio 4 of clock %0d", c), 1'b0);
+    check(v[CLK_ST_BUSY] || (v[7:4] == 4'd0 && v[11:8] == 4'd1), $sformatf(
+          "clock %0d: CLK_STATUS 0x%08h behind CLK_CFG ratio 2 (behind ratio 4): %s",
+          c,
+          v,
+          "no change in flight, not ratio 2"
+          ));
+    env.wait_cycles(400);
+    env.read(s, v);
+    env.wr(a, 32'h0000_0000);
+    env.wait_cycles(400);
+    env.read(s, v);
+  endtask
+
   task sec_case();
     logic [31:0] v;
     int          g;
@@ -134,12 +177,24 @@ class arp_test_order_pd extends arp_test_sys_base;
     pd_req_case(0);
     rst_case(0);
     fault_clr_case(dn);
-    sec_case();
-    // Every domain but the one of the fault clear ON, so that the row's OFF moves them
-    for (int d = 0; d < NUM_PD - 1; d++) req(d, ModeOn);
+    // A clock of the fault clear's domain (outside every DVFS domain), the domain ON again
+    req(dn, ModeOn);
+    settle($sformatf("PD%0d ON", dn));
+    for (int c = 0; c < NUM_CLK; c++) begin
+      if (clk_pd(c) == dn && clk_dvfs(c) < 0) begin
+        clk_case(c);
+        break;
+      end
+    end
+    // Every domain ON, so that the row's OFF moves them
+    for (int d = 0; d < NUM_PD; d++) if (env.model.last_target(d) != ModeOn) req(d, ModeOn);
     settle("domains ON before the move");
     sys_case();
     env.check_status();
+    // Last: the violation's non-secure access (the interrupt banks are predicted by the
+    // security model from then on), with every pending bit cleared first
+    env.wr(REG_IRQ_RAW, 32'hFFFF_FFFF);
+    sec_case();
     o.report();
     n_local_errors += o.n_errors;
   endtask

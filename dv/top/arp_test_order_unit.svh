@@ -12,7 +12,7 @@
 //   field the new point and busy high (the step it caused has started);
 // - DVFS_CMD fault clear in FAULT: DVFS_STATUS fault low;
 // - AVS_CTRL enable with the loop OFF: AVS_STATUS state past OFF; disable of a running loop:
-//   AVS_STATUS OFF;
+//   AVS_STATUS OFF (or ADJUST, which ends its DVFS handshake first);
 // - GOV_CTRL write with a window ended: GOV_STATUS valid and both run counts cleared;
 // - GOV_CMD clear: GOV_DECS zero;
 // - TH_TRIG: TH_STATUS started by TH_TRIG and an emergency step.
@@ -222,8 +222,10 @@ class arp_test_order_unit extends arp_test_avs_base;
     o.start();
     avs_ctrl(k, 1'b0);
     o.read_behind(avs.addr(k, arp_avs_ref::AVS_CTRL), a, v, g, "AVS_CTRL disable");
-    check(v[2:0] == 3'd0, $sformatf("AVS %0d: AVS_STATUS 0x%08h behind the disable is not OFF", k, v
-          ));
+    // ADJUST ends its DVFS handshake before OFF (the loop states: then WAIT, SUSPENDED,
+    // STOPPED or OFF)
+    check(v[2:0] == 3'd0 || v[2:0] == 3'd5, $sformatf(
+          "AVS %0d: AVS_STATUS 0x%08h behind the disable is neither OFF nor ADJUST", k, v));
     env.wait_cycles(400);
   endtask
 
