@@ -104,41 +104,42 @@ class arp_order_pair;
     sw = -1;
     sr = -1;
     n  = arp_ord_probe_pkg::q.size();
-    for (i = 0; i < n && pw < 0; i++) begin
+    // The read's pop, and the command popped last before it
+    for (i = 0; i < n && pr < 0; i++) begin
       arp_ord_probe_pkg::smp_t s;
       s = arp_ord_probe_pkg::q[i];
-      if (s.pop && s.head_wr && s.head_addr == waddr) pw = s.cyc;
+      if (s.pop && !s.head_wr && s.head_addr == raddr) pr = s.cyc;
+      else if (s.pop) begin
+        pw = s.head_wr && s.head_addr == waddr ? s.cyc : -2 - longint'(s.head_addr);
+      end
+    end
+    if (pr < 0) begin
+      fail($sformatf("%s: the read of 0x%04h was not seen taken from the FIFO", what, raddr));
+      return -1;
     end
     if (pw < 0) begin
-      fail($sformatf("%s: the command to 0x%04h was not seen taken from the FIFO", what, waddr));
+      fail($sformatf(
+           "%s: the command taken before the read of 0x%04h is not the write to 0x%04h %s",
+           what,
+           raddr,
+           waddr,
+           pw == -1 ? "(none seen)" : $sformatf(
+               "(0x%04h)", 16'(-2 - pw)
+           )
+           ));
       return -1;
     end
     ew = pw + 1;
-    for (; i < n; i++) begin
+    // The read at the head from the cycle after the command's pop; its response
+    foreach (arp_ord_probe_pkg::q[j]) begin
       arp_ord_probe_pkg::smp_t s;
-      s = arp_ord_probe_pkg::q[i];
+      s = arp_ord_probe_pkg::q[j];
+      if (s.cyc <= pw) continue;
       if (ha < 0 && s.head_vld && !s.head_wr && s.head_addr == raddr) ha = s.cyc;
-      if (pr < 0 && s.pop) begin
-        if (s.head_wr || s.head_addr != raddr) begin
-          fail($sformatf(
-               "%s: the command after 0x%04h is %s 0x%04h, not the read of 0x%04h",
-               what,
-               waddr,
-               s.head_wr ? "a write to" : "a read of",
-               s.head_addr,
-               raddr
-               ));
-          return -1;
-        end
-        pr = s.cyc;
-      end else if (pr >= 0 && rs < 0 && s.rsp) begin
-        rs = s.cyc;
-      end
+      if (s.cyc > pr && rs < 0 && s.rsp) rs = s.cyc;
     end
-    if (pr < 0 || rs < 0) begin
-      fail($sformatf(
-           "%s: the read of 0x%04h was not seen taken (%0d) or answered (%0d)", what, raddr, pr, rs
-           ));
+    if (rs < 0) begin
+      fail($sformatf("%s: the read of 0x%04h was not seen answered", what, raddr));
       return -1;
     end
     er = rs - 2;
