@@ -83,8 +83,11 @@ class arp_test_order_pd extends arp_test_sys_base;
     env.sb.fault_clr_pend[d]       = 1'b1;
     o.start();
     env.wr(env.regs.pd_addr(d, PD_FAULT_CLR), 32'h1);
+    // Not compared with the reference model: it applies the clear's record at the read's APB
+    // completion, and a clear this short can close at OFF between the read's execute cycle and
+    // then (the read still shows FAULT and busy); the busy bit is checked here
     o.read_behind(env.regs.pd_addr(d, PD_FAULT_CLR), env.regs.pd_addr(d, PD_STATUS), v, g,
-                  $sformatf("PD_FAULT_CLR of PD%0d", d));
+                  $sformatf("PD_FAULT_CLR of PD%0d", d), 1'b0);
     check(v[PD_ST_BUSY], $sformatf("PD%0d: PD_STATUS 0x%08h behind PD_FAULT_CLR: not busy", d, v));
     settle($sformatf("PD%0d OFF after the clear", d));
     env.wr(REG_ACK_TIMEOUT, 32'h1000);
