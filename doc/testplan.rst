@@ -138,10 +138,12 @@ only the specification's timing bounds:
   completion (the register block's 4, at most 5, aon_clk edges, with the monitor's sampling
   offset), after every earlier command, one per cycle; a PD_REQ to a queue that holds
   QDEPTH requests waits until that queue pops, and every command written before a read or checked
-  write has arrived when that read completes; a read right behind a fault clear of a domain in
-  FAULT shows PD_STATUS busy (the clear cannot end within the ordering rule's hold), and a read of
-  CLK_STATUS up to 600 cycles after a CLK_CFG write shows the change in flight or, with the
-  change-in-flight bit low, the new source and ratio;
+  write has arrived when that read completes; PD_STATUS busy is compared (low) only while no
+  transition can be in flight (no record open at the pins, no request queued in any state: a
+  read right behind a PD_REQ executes after the push and may see the transition started), and
+  predicted high for a read right behind a fault clear of a domain in FAULT (the clear cannot
+  end within the ordering rule's hold); CLK_STATUS change in flight, source and ratio are not
+  compared up to 600 cycles after a CLK_CFG write;
 - a domain's transition starts in the design after its previous transition completed, which is
   not before the previous record closed at the pins, and before its first activity at the pins;
   the design completes a transition within a bounded number of cycles after its record closes:
@@ -434,6 +436,18 @@ bench's APB tasks. The PLL model fails the first lock attempt (PLL_TIMING: no re
 the next; four rounds from OFF, a new setting each: the enable must return the lock error and the
 retry out of ERROR, the specification's way out, must return OK. The first poll of each call is
 timed as a read behind its command.
+
+``order_pd`` reads PD_STATUS behind the fault clear without the reference model's compare: the
+model applies the clear's record at the read's APB completion, and a clear as short as the test's
+closes at OFF between the read's execute cycle and then.
+
+Run on Bring-up (the design with the read hold): ``top_order_unit_bringup`` passes (14 pairs, each
+read executed five cycles after its command, every value as specified), ``top_pll_retry_bringup``
+passes (4 of 4 retries return OK), ``top_order_pd_bringup`` fails: its 7 pairs and value checks
+pass, but SEC_VIOL_COUNT after one violating non-secure read right behind a write reads 5 where the
+reference model expects 1 (the violation is counted in each cycle of the read's hold; the same
+count shows in ``top_sec_viol_bringup``, ``top_sec_lock_bringup``, ``top_sec_pop_bringup``,
+``top_sec_map_bringup`` and ``top_sec_random_bringup_*``). The Phone runs have not been completed.
 
 Not covered by these tests: CL_CMD, EN_CMD, EB_CTRL, ST_CMD, STATS_CMD, TR_CMD and the W1C event
 registers (their own tests' models check every read of those units cycle by cycle), SYS_RST, PD_DEP
