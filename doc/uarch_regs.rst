@@ -290,13 +290,14 @@ wiring). For a non-secure command:
 - the banked interrupt registers: the global register file selects the non-secure bank from the
   command's ``ns`` bit; a one written to IRQ_RAW outside ``IRQ_NS_SOURCES`` is a violation.
 
-The violation pulse (``viol``, in the execute cycle; every violating command executes in one
-cycle) updates SEC_VIOL_INFO (first address and direction, while not valid) and SEC_VIOL_COUNT
-(saturating) at the end of that cycle, and the security range's ``evt[0]`` one cycle later sets
-the pending bit of SEC_VIOL. The lock register is set by a write of one and reset only by the
-block's power-on reset; while it is set the attribute registers ignore writes. ``arp_regs_sec``
-gives the attributes in effect (``attr_o``, also the block's ``sec_attr_o``) and their next-state
-values (``attr_next_o``) for the interrupt lines.
+The violation pulse (``viol``, in the execute cycle; every violating command executes in one cycle,
+a read once its read hold has passed: the execute stage's valid is low while it waits) updates
+SEC_VIOL_INFO (first address and direction, while not valid) and SEC_VIOL_COUNT (saturating) at the
+end of that cycle, and the security range's ``evt[0]`` one cycle later sets the pending bit of
+SEC_VIOL. The lock register is set by a write of one and reset only by the block's power-on reset;
+while it is set the attribute registers ignore writes. ``arp_regs_sec`` gives the attributes in
+effect (``attr_o``, also the block's ``sec_attr_o``) and their next-state values (``attr_next_o``)
+for the interrupt lines.
 
 Cost: the decode, one select of an attribute bit among the configured domains (Phone: 24) or
 clocks (64) and a few gates, in front of the write enables and the selects, inside the execute
@@ -350,6 +351,12 @@ read                   16 apb_clk cycles, 14 wait states          apb: setup, pu
                                                                   response register; apb: 2 to
                                                                   3 synchronizer edges, capture,
                                                                   PREADY
+read right behind a    24 apb_clk cycles, 22 wait states          the read hold: the read
+posted write           (measured)                                 executes RD_HOLD = 5 aon_clk
+                                                                  cycles after the write's
+                                                                  execute cycle, 4 cycles later
+                                                                  than it reached the execute
+                                                                  register
 checked write          a read's figure, minus one aon_clk cycle   with ``arp_dep_matrix``
                        (no read-mux stage), plus the aon_clk      (``done`` in the cycle after it
                        cycles from the cycle the matrix takes     takes the row): 17 apb_clk
@@ -358,7 +365,10 @@ checked write          a read's figure, minus one aon_clk cycle   with ``arp_dep
 =====================  =========================================  ===============================
 
 A PD_DEP write that follows an accepted one waits in addition for the matrix's closure recompute
-(NUM_PD aon_clk cycles).
+(NUM_PD aon_clk cycles). A checked write right behind a posted write is held by the read hold as
+a read is (up to 4 aon_clk cycles). The figures behind a write were measured at Bring-up sizes in
+the top-level bench (a directed simulation outside the test suite: a read of ID alone and right
+behind a posted IRQ_EN write, four times each, the same figures every time).
 
 Interrupts (arp_irq)
 --------------------
@@ -639,3 +649,18 @@ before and after at Bring-up sizes from the same reset on the same inputs (every
 FIFO head decoded as the APB slave pushes it: a mapped class, need_rsp for reads and checked
 writes, address bits [1:0] zero), found no difference on any output in the first 8 cycles; its
 run to 10 cycles was stopped at its 900-second limit in the ninth.
+
+For the read hold ("Read hold"): ``make lint`` and ``make elab`` on both configurations; the Bring-
+up register, map and unit tests named by the register block's test list (91 tests: APB, PRESETn,
+reset, security map and random, system controller, governor, AVS, PLL, DVFS, thermal and emergency
+tests, with the unit benches of the sequencer's reset, the system controller, the asynchronous FIFO
+and the dependency matrix), of which 88 pass: ``top_sec_random_bringup_s1`` fails on two reads
+(PD_STATUS busy, CLK_STATUS) that the bench's register model predicts as at the read's old execute
+cycle, and ``top_sys_mix_random_bringup_s1`` and ``_s2`` fail (a wake cause in SYS_STATUS; a case
+the random test did not reach); all three pass with the hold disabled, and the two system tests were
+not analysed to the end. A directed simulation of the Bring-up top level outside the test suite,
+which measured the read figures of "Latency" and read DVFS_STATUS behind DVFS_REQ, PLL_STATUS behind
+the enable of an OFF PLL and RST_STATUS behind a software reset assert, each showing the command
+(with the hold disabled in a temporary, uncommitted edit of the dispatcher, the first two showed the
+old values). The unit-by-unit latencies of the table were traced in the RTL where the table says so;
+the others are the stated latencies of the units.
