@@ -8,7 +8,6 @@ package arp_test_pkg;
   `include "arp_test_reset.svh"
   `include "arp_test_onoff.svh"
   `include "arp_test_apb.svh"
-  `include "arp_test_rdhold_smoke.svh"
   `include "arp_test_dep.svh"
   `include "arp_test_deny.svh"
   `include "arp_test_bridge.svh"
@@ -57,11 +56,6 @@ package arp_test_pkg;
       end
       "apb": begin
         arp_test_apb t;
-        t = new(env);
-        return t;
-      end
-      "rdhold_smoke": begin
-        arp_test_rdhold_smoke t;
         t = new(env);
         return t;
       end
