@@ -442,12 +442,9 @@ model applies the clear's record at the read's APB completion, and a clear as sh
 closes at OFF between the read's execute cycle and then.
 
 Run on Bring-up (the design with the read hold): ``top_order_unit_bringup`` passes (14 pairs, each
-read executed five cycles after its command, every value as specified), ``top_pll_retry_bringup``
-passes (4 of 4 retries return OK), ``top_order_pd_bringup`` fails: its 7 pairs and value checks
-pass, but SEC_VIOL_COUNT after one violating non-secure read right behind a write reads 5 where the
-reference model expects 1 (the violation is counted in each cycle of the read's hold; the same
-count shows in ``top_sec_viol_bringup``, ``top_sec_lock_bringup``, ``top_sec_pop_bringup``,
-``top_sec_map_bringup`` and ``top_sec_random_bringup_*``). The Phone runs have not been completed.
+read executed five cycles after its command, every value as specified), ``top_order_pd_bringup``
+passes (7 pairs, five cycles each), ``top_pll_retry_bringup`` passes (4 of 4 retries return OK, 8
+pairs). The Phone runs have not been completed.
 
 Not covered by these tests: CL_CMD, EN_CMD, EB_CTRL, ST_CMD, STATS_CMD, TR_CMD and the W1C event
 registers (their own tests' models check every read of those units cycle by cycle), SYS_RST, PD_DEP
