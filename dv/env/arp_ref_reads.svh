@@ -10,8 +10,23 @@ class arp_ref_reads;
   longint       ts_min;
   longint       ts_max;
 
+  // CLK_STATUS after a CLK_CFG write (the clock controller's section: the change is offered when
+  // the write executes and takes a bounded number of the clock's periods; a write while an
+  // earlier change of the clock is in flight waits for it): up to CLK_FLUX cycles after the
+  // write's APB completion the change-in-flight bit and the source and ratio in use are not
+  // compared. CLK_FLUX covers a divider change at ratio 16 on the reference clock and a source
+  // switch through the glitch-free mux.
+  localparam int CLK_FLUX = 600;
+  longint clk_wr_t[NUM_CLK];  // APB completion of the last CLK_CFG write (-1 none)
+
   function new(arp_ref_model m);
     this.m = m;
+    foreach (clk_wr_t[c]) clk_wr_t[c] = -1;
+  endfunction
+
+  // A CLK_CFG write of clock c completed on APB now
+  function void clk_written(int unsigned c);
+    clk_wr_t[c] = m.now;
   endfunction
 
   // Expected PD_STATUS of state h in the settled state; mask: the bits that are compared.
@@ -43,11 +58,20 @@ class arp_ref_reads;
       mask[PD_ST_RAISE]      = 1'b0;
       mask[PD_ST_TGT_LSB+:2] = 2'b00;
     end
+    // Busy is low for certain only with no transition in flight: a request queued in some state
+    // may have been taken by the read's execute cycle (a read right behind a PD_REQ executes
+    // five cycles after the push: the register section's ordering rule), before the pins show it
+    if (dom_moving(d)) mask[PD_ST_BUSY] = 1'b0;
     if (h.fault) begin
       // In FAULT the settled mode, target and busy bit are not specified: not compared
       v[PD_ST_FSTEP_LSB+:4] = 4'(h.fault_step);
       v[PD_ST_FCODE_LSB+:3] = 3'(h.fault_code);
       mask                  = 32'h007F_0FE0;
+      // Except right behind a fault clear: busy (the clear cannot have ended yet)
+      if (m.fclr.behind_clear(d)) begin
+        v[PD_ST_BUSY]    = 1'b1;
+        mask[PD_ST_BUSY] = 1'b1;
+      end
     end
     // Last result bit 2 (ABORTED) and the abort stage of the last ABORTED result
     if (m.regs.has_pd_abort) begin
@@ -171,6 +195,10 @@ class arp_ref_reads;
         v[CLK_ST_SRC_LSB+:4] = (cfg[3:0] > NUM_PLL) ? 4'd0 : cfg[3:0];
         v[CLK_ST_DIV_LSB+:4] = cfg[7:4];
         mask                 = 32'h0000_0FF7;
+        if (clk_wr_t[i] >= 0 && m.now < clk_wr_t[i] + CLK_FLUX) begin
+          mask[CLK_ST_BUSY]                     = 1'b0;
+          mask[CLK_ST_DIV_LSB+3:CLK_ST_SRC_LSB] = '0;
+        end
       end
       arp_reg_model::K_RST_CFG: begin
         v                   = m.regs.get_rw(addr);
