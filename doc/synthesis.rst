@@ -21,10 +21,10 @@ Flow
   endpoint count, and the timer's constraint checks (unconstrained endpoints, clock pins with no
   clock or several clocks, inputs with no delay, combinational loops, generated clocks).
 - Summary and check: ``syn/flow_report.py synth`` prints cell count, area, worst setup slack
-  (WNS) and total negative slack (TNS) per clock group and the unconstrained endpoints. It fails
-  on negative slack, on an unconstrained endpoint that the constraints do not name with a reason,
-  on any
-  other constraint-check finding (several clocks are accepted only on the flops of a clock
+  (WNS) and total negative slack (TNS) per clock group, the clock crossings (below) and the
+  unconstrained endpoints. It fails on negative slack, on a clock crossing not bounded by a
+  maximum delay, on an exception other than a false path on hold, on an unconstrained endpoint
+  that the constraints do not name with a reason, on any other constraint-check finding (several clocks are accepted only on the flops of a clock
   generator and of the reset release synchronizers, whose per-source clocks are physically
   exclusive), on a missing report and on a line it cannot parse.
 
@@ -49,21 +49,86 @@ synthesis takes the root net of every clock and refuses two clocks on one net ("
 overlaps a previous clock"); a layout run with them stopped there. The mux enable chains are on
 the sources themselves.
 
-Exceptions, each with its reason in the file:
+Clock crossings. The clock families are asynchronous to each other: ``aon_clk``, ``apb_clk``, and
+each source clock with the output clock domains it reaches through the generators. Every crossing
+between them goes through a common synchronizer cell (two-flop synchronizer, reset synchronizer,
+pulse synchronizer, handshake crossing, asynchronous FIFO, the mux enable chains), and each of
+those cells needs a bounded delay on its crossing path: a synchronizer's latency, the handshake
+crossing's held data (taken two destination edges after its request: the clock generators' ratio
+into the 625 MHz mux clocks, the clock monitors' requests and counts) and the FIFO's entries (read
+only after their pointer has passed the synchronizer) assume that the path into the destination
+flops takes less than about one destination period. The exceptions, each with its reason in the
+file:
 
-- ``set_clock_groups -asynchronous`` between ``aon_clk``, ``apb_clk`` and each source clock (with
-  the output clock domains it reaches): every crossing between them goes through a common
-  synchronizer cell, and a path between two sources through one generator does not exist in
-  operation (the mux passes one source at a time), so it is not timed.
+- For every ordered pair of clocks of two families, ``set_max_delay -ignore_clock_latency -from
+  [get_clocks A] -to [get_clocks B]`` of one period of B, the capturing clock: a datapath-only
+  bound (launch and capture clock latencies left out, the capture flop's setup or recovery time
+  counted; a falling-edge launch counts from its own edge). No clock groups and no false path on
+  setup are set: the flow's timer, like the SDC standard, lets a false path (and clock groups,
+  which it holds as false paths) win over any maximum delay whatever its scope, so either would
+  cut the bound again.
+- ``set_false_path -hold`` between the same pairs: hold is not a requirement of a synchronizer,
+  whose first flop may go metastable by design and whose second flop resolves it.
+- The Gray pointers of the APB slave's command and response FIFOs (the first flops of their
+  pointer synchronizers, between ``apb_clk`` and ``aon_clk``): a maximum delay of one period of
+  the faster of the two clocks, 2500 ps, from either clock (more specific than the pair's, so it
+  takes precedence), so that the bits of one pointer are sampled within less than one period of
+  either clock and the reading side sees the old or the new pointer, never a mix of two
+  increments. The timer has no bus skew or ``set_max_skew`` check; a maximum delay bounds the
+  skew between the bits, every minimum delay being above zero.
+- Paths between two sources through one generator (a flop behind the mux timed in one source,
+  captured by a flop behind the mux timed in another) do not exist in operation (the mux passes
+  one source at a time). They fall under the same bound, which the same path meets in one
+  source (every source has one period and one phase).
 
-Ports: 20 % of the period against the clock that launches or captures them. APB inputs and
-outputs in ``apb_clk``; the reset domain outputs ``rst_no[r]`` in every source clock (each reaches
-the divider output that clocks the reset domain's release synchronizer, checked from that
-synchronizer's clock root); every other input and output in ``aon_clk`` (the asynchronous inputs
-have no clock of their own; ``aon_clk`` bounds their path to the first synchronizer flop); the
-clock inputs carry the clocks. ``gclk_o`` carries the gated output clocks themselves (the source
-clocks reach it through the generator) and has no data delay: it is the one endpoint pattern the
-constraints name as unconstrained, with that reason.
+Ports. Maximum delays of 20 % of the period against the clock that launches or captures them:
+APB inputs and outputs in ``apb_clk``; the reset domain outputs ``rst_no[r]`` in every source
+clock (each reaches the divider output that clocks the reset domain's release synchronizer,
+checked from that synchronizer's clock root); every other input and output in ``aon_clk``; the
+clock inputs carry the clocks. Minimum delays, for hold at both corners:
+
+- the APB bus (``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``,
+  ``pprot_i``), synchronous to ``apb_clk``: 0, the bus taken to change at the clock edge at the
+  pin (no hold budget of the SoC assumed);
+- every other input is asynchronous (synchronized inside: the resets, wake, device, bridge, clock
+  Q-Channel, PLL lock, regulator, sensor, monitor, busy, droop, sleep and debug inputs) or static
+  (``dft_test_en_i``, set before the clocks run in test): ``set_false_path -hold`` from these
+  inputs, for the synchronizers' reason above. Their maximum delay: to a first flop in
+  ``aon_clk`` the port's ``aon_clk`` input delay and the clock period; to a first flop in another
+  clock (``droop_i`` and ``clk_qacceptn_i`` in the source and output clocks, ``presetn_i`` in
+  ``apb_clk``, the resets into the release synchronizers of the output clocks) the input has no
+  clock relation to ``aon_clk``, so its path from the pin is bounded by one period of the
+  capturing clock: a datapath-only maximum delay from the inputs to that clock that adds back the
+  1000 ps input delay, which the timer counts in the path;
+- every output: 0, a receiver with no hold budget of its own (every output leaves a flop).
+
+Every data input is driven by ``BUFx2_ASAP7_75t_R`` (a moderate SoC driver) and every output drives
+10 fF (about 50 um of signal wire at the platform's 0.17 fF per um and a few cell inputs at the
+receiver). The clock inputs are the roots of the block's clock trees and get neither.
+``gclk_o`` carries the gated output clocks themselves (the source clocks reach it through the
+generator) and has no data delay: it is the one endpoint pattern the constraints name as
+unconstrained, with that reason.
+
+How the bounds were checked. The timing scripts write every crossing of the timed design
+(``syn/sta_crossings.tcl``, ``sta_crossings.txt`` before placement and ``pnr_crossings.txt`` after
+layout): for each ordered pair of clocks of two families, corner and check, every endpoint's worst
+path launched by the first clock and captured by the second, its count, the worst slack and how
+many of them are not bounded by a path delay exception; and the exceptions that can cut a path as
+the timer holds them (written back by ``write_sdc``: ``sta_exceptions.txt``,
+``pnr_exceptions.txt``). ``syn/flow_report.py`` fails on a crossing setup path without a maximum
+delay, on any crossing hold path, on negative crossing slack, on a missing pair line, on any
+false path, clock group or multicycle path other than a false path on hold, and, for the whole
+block, if the APB crossings (``apb_clk`` to ``aon_clk`` and back) have no path. The report was
+checked to fail on the constraints before this change (the clock groups: no crossing path, and the
+``set_clock_groups`` exception reported). By hand, ``report_checks`` on the Bring-up netlist of the
+flow's synthesis (slow corner, ideal clocks) showed each kind of crossing with its bound as
+``max_delay`` in the path's required time: the command FIFO's write Gray pointer into
+``u_wgray_sync`` (2500 ps), the command FIFO's entries into ``aon_clk`` flops (5000 ps), a clock
+generator's enable chain from one source's falling-edge enable flop into another source's
+synchronizer (1600 ps, from time 0 of the falling edge), its ratio crossing into the mux clock
+(1600 ps), a clock monitor's count into ``aon_clk`` (5000 ps), ``droop_i`` and
+``clk_qacceptn_i`` into the first flops in the source clocks (2600 ps: 1600 ps from the pin), and
+that a hold path between two families is no longer found.
 
 The constraints use only commands and collections of the flow's timer; they depend on the
 instance names of the clock generator (``u_clk_gen``, ``u_div.u_byp_gate.u_icg``,
@@ -92,6 +157,17 @@ PLL source WNS         670.8         670.8
 ``ref_clk`` WNS        637.2         633.2
 TNS, every group       0             0
 =====================  ============  ============
+
+``make synth CONFIG=bringup`` with the crossing bounds and port constraints above, on the main
+line's RTL of b42708c (the features after release 2.0 included; ``SYN_CORES=1``, about 27 minutes
+with layouts beside it) passed: 81,755 cells, 12,104.0 um^2, setup WNS aon_clk +2335.4 (the
+command FIFO's write Gray pointer under its 2500 ps bound), apb_clk +1046.2, ``ref_clk`` and each
+PLL source +518.9 ps (a clock generator's divider path from the droop throttle's stretch counter,
+the same in one source and, under the 1600 ps bound, from one source to another), TNS 0 in every
+group; 2,835 crossing endpoint paths in 14 of the 20 ordered clock pairs, every one under its
+maximum delay (no crossing from ``apb_clk`` to a source clock or back exists); only false paths on
+hold among the exceptions; only the 8 named ``gclk_o`` endpoints unconstrained. The Phone
+configuration has not been through ``make synth`` with these constraints.
 
 ``make synth`` on Phone of commit 8febde2 (the main line with the next release's units, the
 security split's decided fixes, the sequencer's cancel, the throttle's and AVS changes, and the
@@ -319,7 +395,13 @@ eight clock generators, and the two reset synchronizers of the block's own reset
 instances get different values is one unit per set of values: the device channel controllers
 (``BRG_MASK``, the bridges that touch the domain: ``2'b01``, ``2'b11``, ``2'b10``, units
 ``devch_0`` to ``devch_2`` after their domain) and the Q-Channel combiners (``PORT_MASK``:
-``3'b011``, ``3'b110``, units ``qch_combiner_0`` and ``_1`` after their bridge). 34 units.
+``3'b011``, ``3'b110``, units ``qch_combiner_0`` and ``_1`` after their bridge) and the clock
+frequency monitors (``HAS_FB``: ``1'b1`` for the two PLL monitors, unit ``clk_mon_0``; ``1'b0``
+for the reference clock's, ``clk_mon_1``). 40 units. The elaboration reads the RAM macro's
+simulation model (``dv/models/fakeram7_128x64.sv``) as the lint does, so that the trace buffer's
+tiles elaborate; the flow takes the macro as a black box with its Liberty timing and LEF
+(``ADDITIONAL_LIBS`` and ``ADDITIONAL_LEFS`` in ``syn/config_unit.mk``, as in the whole block's
+settings).
 
 Parameters. Every value goes to the flow as the sized literal of the elaboration
 (``VERILOG_TOP_PARAMS``, which the flow hands to slang as ``-G name=value``; written per unit to
@@ -373,6 +455,13 @@ sys_regs          arp_sys_regs          ``u_sys_regs``; NUM_PD 3, NUM_DVFS 1, NU
 sys_state         arp_sys_state         ``u_sys_state``; NUM_PD 3, NUM_DVFS 1, NUM_OPP 4,
                                         NUM_WAKE 4, NUM_WKUP_CMP 2, NUM_SYS_ROW 4
 dbg               arp_dbg               ``u_dbg``; NUM_PD 3
+clkmon_regs       arp_clkmon_regs       ``u_clkmon_regs``; NUM_PLL 2
+clk_mon_0/1       arp_clk_mon           ``g_clk_mon[0..1].u_clk_mon`` (HAS_FB 1), ``u_ref_clk_mon``
+                                        (HAS_FB 0)
+droop             arp_droop             ``g_dvfs[0].u_droop``; none
+stats             arp_stats             ``u_stats``; NUM_PD 3
+trace             arp_trace             ``u_trace``; NUM_PD 3, NUM_DVFS 1, NUM_PLL 2,
+                                        NUM_SENSOR 2, DEPTH 128
 ================  ====================  ==========================================================
 
 The glue of ``arp_pmu_top`` itself (wiring, the cluster hold merge, the settled-OFF terms of the
@@ -395,37 +484,56 @@ block's periods (ps):
   2500. In the block one instance has aon_clk and the other apb_clk, the same clock on both ports
   each time; the faster of the two uses is laid out.
 
-Exceptions, the whole block's: ``set_clock_groups -asynchronous`` between ``aon_clk``,
-``apb_clk`` and each source clock, for the same reason (every crossing goes through a common
-synchronizer cell; the mux passes one source at a time). The reset controller's target clocks
-are one group among themselves, asynchronous to ``aon_clk`` (their release synchronizers take the
-reset from aon_clk through the reset synchronizer cell): in the block each is a divider output
-that every source reaches, and two of them on one source are timed against each other; here they
-always are (same period and phase), which is no weaker.
+- the clock frequency monitor's ``mon_clk_i``: ``mon_clk`` 1600, the monitored PLL output or
+  reference clock.
+
+Clock crossings, as in the whole block: for every ordered pair of clocks of two families
+(``aon_clk``, ``apb_clk``, each source clock, ``mon_clk``, and the reset controller's target
+clocks as one family) a datapath-only maximum delay of one period of the capturing clock and a
+false path on hold; the Gray pointers of the APB slave's FIFOs within 2500 ps; no clock groups and
+no false path on setup. The reset controller's target clocks are one family among themselves,
+asynchronous to ``aon_clk`` (their release synchronizers take the reset from aon_clk through the
+reset synchronizer cell): in the block each is a divider output that every source reaches, and
+two of them on one source are timed against each other; here they always are (same period and
+phase), which is no weaker.
 
 Ports. Each data port is timed against one clock: the APB side of the APB slave (the bus,
 ``presetn_i``, ``apb_rst_ni``) in ``apb_clk``; the reset controller's ``rst_no[r]`` in
 ``tgt_clk_<r>``, the clock of the release synchronizer that drives it; every other port of a unit
-with ``aon_clk_i`` in ``aon_clk``, and the ports of the reset synchronizer cell in its clock. An
-asynchronous input (a pin synchronized inside) has no clock of its own: the clock of its first
-synchronizer flop bounds its path, as in the whole block. The clock generator's ``clk_o`` and
-``clk_free_o`` carry clocks and get no delay; they are the two unconstrained endpoint patterns the
-constraints name, with their reason.
+with ``aon_clk_i`` in ``aon_clk``, and the ports of the reset synchronizer cell in its clock. The
+clock generator's ``clk_o`` and ``clk_free_o`` carry clocks and get no delay; they are the two
+unconstrained endpoint patterns the constraints name, with their reason.
 
-Port budget, the same on every port: input delay 30 % of the period of the port's clock, which
-stands for the sending unit's clock-to-output, its logic after its flop and the wire between the
-two units; output delay 30 %, for the wire, the receiving unit's logic before its flop and that
-flop's setup. A unit so has 70 % of the period for a path from an input or to an output and 40 %
-for a path from an input straight to an output. The budget bounds each unit alone: it does not
-prove a path through two units (two halves of 70 % each would not fit one period); those paths
-are timed only by the flattened timing before placement of ``make synth CONFIG=bringup``. The
-minimum delays equal the maximum ones, as in the whole block's constraints, so the hold of a path
-between two units (which depends on the two units' clock trees in the block) is not checked by
-the unit layouts. A run with minimum delays of 0 (an input taken to change at the clock edge
-itself, the sender's clock latency counted as none) stopped in the clock controller's clock tree
-stage: the flow's hold repair could not fix the inputs that reach a synchronizer flop directly
-(-112 ps at WC) and reached its buffer limit. Neither a driving cell nor an output load is set,
-as in the whole block's constraints.
+Port budget (maximum delays), the same on every port: input delay 30 % of the period of the port's
+clock, which stands for the sending unit's clock-to-output, its logic after its flop and the wire
+between the two units; output delay 30 %, for the wire, the receiving unit's logic before its flop
+and that flop's setup. A unit so has 70 % of the period for a path from an input or to an output
+and 40 % for a path from an input straight to an output. An input whose path ends at a flop of
+another clock family (a crossing into the unit: the clock generator's ratio, gate arm, QACCEPTn
+and droop inputs in the source and output clocks, the reset controller's requests in the target
+clocks, the clock monitor's enable and request in ``mon_clk``) keeps 70 % of the capturing clock's
+period from the pin: a datapath-only maximum delay from the inputs of one clock to the other
+clock that adds back the inputs' delay, which the timer counts in the path. The budget bounds
+each unit alone: it does not prove a path through two units (two halves of 70 % each would not fit
+one period); those paths are timed only by the flattened timing before placement of ``make synth
+CONFIG=bringup``.
+
+Minimum delays (hold), 0 on every port: between two units of one clock the sender's flop may
+change its output at the clock edge and the receiver's flop may need its data at the edge, no
+hold budget being assumed on either side (the two units' clock trees are not known here; the
+sender's clock latency is so counted as none, which is pessimistic by the receiver's own clock
+latency). An input that reaches the first flop of a synchronizer (the first flop of
+``arp_sync2``, the release chain of ``arp_rst_sync``) is asynchronous in the block (a pin
+synchronized inside, or a level from another clock): hold and removal there are not requirements,
+and the constraints set a false path on hold from every input to those flops (found by their
+instance names ``meta_q`` and ``stage_q``). An earlier run with minimum delays of 0 and without
+that false path stopped in the clock controller's clock tree stage: the flow's hold repair could
+not fix the inputs that reach a synchronizer flop directly (-112 ps at WC) and reached its
+buffer limit.
+
+Every data input is driven by ``BUFx2_ASAP7_75t_R`` (about the strength of the neighbouring unit's
+flop or gate) and every output drives 5 fF (about 20 um of signal wire at the platform's 0.17 fF
+per um and a few cell inputs of the neighbouring unit); the clock inputs get neither.
 
 Flow, timing and checks
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -459,8 +567,10 @@ Flow, timing and checks
   ``design_is_routed``) and the timer's constraint checks.
 - Summary: ``syn/flow_report.py pnr`` prints cells and area after synthesis and after layout, the
   utilization, the routed nets, the detailed router's DRC violations (its last iteration in the
-  log and its report), and WNS and TNS per corner, check and clock group. It fails on an unrouted
-  net, on a DRC violation, on negative setup or hold slack at either corner, on an unconstrained
+  log and its report), WNS and TNS per corner, check and clock group, and the clock crossings per
+  corner. It fails on an unrouted net, on a DRC violation, on negative setup or hold slack at
+  either corner, on a crossing setup path without a maximum delay or a crossing hold path, on an
+  exception other than a false path on hold, on an unconstrained
   endpoint that the constraints do not name, on any other constraint-check finding, on a missing
   report and on a line it cannot parse. With ``--unit`` (a unit of ``make pnr-units``) every
   clock of the unit's constraints must have setup and hold timing at both corners, and several

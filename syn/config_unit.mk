@@ -28,6 +28,10 @@ export CORNER          = WC
 export CORNERS         = WC BC
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# RAM macros: the trace buffer's fakeram7_128x64, as in the whole block (a black box with its
+# Liberty timing in synthesis, placed and routed from its LEF); no other unit instantiates it
+export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_128x64.lib
 export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION = $(or $(UNIT_CORE_UTILIZATION),40)
 export PLACE_DENSITY   = 0.55

@@ -90,34 +90,99 @@ foreach icg [get_cells *u_clk_gen.u_div.u_byp_gate.u_icg] {
 }
 if {[array size gen_roots] == 0} { error "constraints: no clock generator found" }
 
-# The clock families are asynchronous to each other: aon_clk, apb_clk, and each source with the
-# output clock domains it reaches through the generators. Every crossing between them goes through
-# the common synchronizer cells (two-flop synchronizer, reset synchronizer, handshake crossing,
-# asynchronous FIFO, the mux enable chains).
-set groups [list -group [get_clocks aon_clk] -group [get_clocks apb_clk]]
-foreach s $src_clocks { lappend groups -group [get_clocks $s] }
-set_clock_groups -asynchronous {*}$groups
+# ------------------------------------------------------------------------------------------------
+# Clock crossings. The clock families are asynchronous to each other: aon_clk, apb_clk, and each
+# source with the output clock domains it reaches through the generators. Every crossing between
+# them goes through a common synchronizer cell (two-flop synchronizer, reset synchronizer,
+# handshake crossing, asynchronous FIFO, the mux enable chains), and each of those cells needs a
+# bounded delay on its crossing path, not a cut: a synchronizer's latency, the handshake
+# crossing's held data (taken two destination edges after its request) and the FIFO's entries
+# (read only after their pointer has passed the synchronizer) assume that the path into the
+# destination flops takes less than about one destination period. So no clock groups and no
+# false path on setup: every path from one family to another gets a datapath-only maximum delay
+# of one period of the capturing clock (set_max_delay -ignore_clock_latency: launch and capture
+# clock latencies left out, the capture flop's setup counted). A false path, like clock groups,
+# would win over any maximum delay, so none is set on setup between clocks. Hold between two
+# families is not a requirement of a synchronizer (its first flop may go metastable by design,
+# the second resolves it): a false path on hold only.
+#
+# Paths between two sources through one generator (a flop behind the mux timed in one source,
+# captured by a flop behind the mux timed in another) do not exist in operation, the mux passing
+# one source at a time; they fall under the same bound, which the same path meets in one source
+# (both sources have one period and one phase here).
+# ------------------------------------------------------------------------------------------------
+set all_clks [concat aon_clk apb_clk $src_clocks]
+proc arp_clock_period {name} {
+  return [get_property [get_clocks $name] period]
+}
+foreach a $all_clks {
+  foreach b $all_clks {
+    if {$a eq $b} { continue }
+    set_max_delay -ignore_clock_latency -from [get_clocks $a] -to [get_clocks $b] \
+      [arp_clock_period $b]
+    set_false_path -hold -from [get_clocks $a] -to [get_clocks $b]
+  }
+}
+
+# The Gray pointers of the asynchronous FIFOs (the APB slave's command and response FIFOs,
+# between apb_clk and aon_clk): each bit to the first flop of its synchronizer within one period
+# of the faster of the two clocks, so that the bits of one pointer are sampled within less than
+# one period of either clock (the timer has no bus skew check: a maximum delay with every
+# minimum delay above zero bounds the skew): the reading side then sees the old or the new
+# pointer, never a mix of two increments.
+set gray_ff [get_cells -quiet {*.u_wgray_sync.meta_q* *.u_rgray_sync.meta_q*}]
+if {[llength $gray_ff] == 0} { error "constraints: no Gray pointer synchronizer found" }
+set_max_delay -ignore_clock_latency -from [get_clocks {apb_clk aon_clk}] -to $gray_ff \
+  [expr {min($apb_period, $aon_period)}]
 
 # ------------------------------------------------------------------------------------------------
-# Ports. Inputs are asynchronous (synchronized inside) except the APB bus, which is timed in
-# apb_clk; outputs leave flops. Delays of 20 % of the period on every port against the clock that
-# launches or captures it: the APB bus in apb_clk; the reset domain outputs in the output clock
-# whose release synchronizer drives them; everything else in aon_clk (the asynchronous inputs have
-# no capturing clock of their own: aon_clk bounds their path to the first synchronizer flop).
+# Ports. Maximum delays of 20 % of the period against the clock that launches or captures them:
+# the APB bus in apb_clk; the reset domain outputs in the output clock whose release synchronizer
+# drives them; every other port in aon_clk. Minimum delays (hold):
+#   - APB bus inputs (psel_i to pprot_i, synchronous to apb_clk): 0, the bus may change at the
+#     clock edge at the pin (no hold budget of the SoC is assumed);
+#   - every other input is asynchronous (synchronized inside: the resets, wake, handshake and
+#     sensor inputs, droop_i, the clock Q-Channel inputs) or static (dft_test_en_i, set before
+#     the clocks run in test): a false path on hold, for the reason of the clock crossings
+#     above. Their maximum delay is aon_clk's for the inputs whose first flop is in aon_clk; an
+#     input whose first flop is in another clock (droop_i and clk_qacceptn_i in the source and
+#     output clocks, presetn_i in apb_clk, the resets' release synchronizers in the output
+#     clocks) has no clock relation to aon_clk, so its path from the pin is bounded by one
+#     period of the capturing clock (a datapath-only maximum delay that adds back the pin's
+#     aon_clk input delay, which the timer counts in the path);
+#   - outputs: 0, a receiver with no hold budget of its own, every output leaving a flop.
+# Every data input is driven by an ASAP7 BUFx2 (BUFx2_ASAP7_75t_R: a moderate SoC driver) and
+# every output drives 10 fF (about 50 um of signal wire at the platform's 0.17 fF per um and a
+# few cell inputs at the receiver). The clock inputs are the roots of the block's clock trees
+# and get neither.
 # ------------------------------------------------------------------------------------------------
 set clk_ports {aon_clk_i apb_clk_i ref_clk_i pll_clk_i}
 set apb_in_names {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i}
 set apb_out_names {pready_o prdata_o pslverr_o}
+set port_drive_cell BUFx2_ASAP7_75t_R
+set port_load 10.0
 proc arp_base {name} { regsub {\[.*\]$} $name {} base; return $base }
+set async_in {}
 foreach p [all_inputs] {
   set base [arp_base [get_full_name $p]]
   if {[lsearch -exact $clk_ports $base] >= 0} { continue }
+  set_driving_cell -lib_cell $port_drive_cell $p
   if {[lsearch -exact $apb_in_names $base] >= 0} {
-    set_input_delay [expr 0.2 * $apb_period] -clock apb_clk $p
+    set_input_delay -max [expr 0.2 * $apb_period] -clock apb_clk $p
+    set_input_delay -min 0 -clock apb_clk $p
   } else {
     set_input_delay [expr 0.2 * $aon_period] -clock aon_clk $p
+    lappend async_in $p
   }
 }
+if {[llength $async_in] == 0} { error "constraints: no asynchronous input found" }
+set_false_path -hold -from $async_in
+foreach c $all_clks {
+  if {$c eq "aon_clk"} { continue }
+  set_max_delay -ignore_clock_latency -from $async_in -to [get_clocks $c] \
+    [expr {[arp_clock_period $c] + 0.2 * $aon_period}]
+}
+set_load $port_load [all_outputs]
 
 # rst_clk: reset domain -> generator of its target clock, from the clock of the last flop of the
 # reset domain's release synchronizer in the reset controller
@@ -154,14 +219,17 @@ foreach p [all_outputs] {
       error "constraints: no target clock found for [get_full_name $p]"
     }
     foreach s $src_clocks {
-      set_output_delay [expr 0.2 * $out_period] -clock $s -add_delay $p
+      set_output_delay -max [expr 0.2 * $out_period] -clock $s -add_delay $p
+      set_output_delay -min 0 -clock $s -add_delay $p
     }
     continue
   }
   if {[lsearch -exact $apb_out_names $base] >= 0} {
-    set_output_delay [expr 0.2 * $apb_period] -clock apb_clk $p
+    set_output_delay -max [expr 0.2 * $apb_period] -clock apb_clk $p
+    set_output_delay -min 0 -clock apb_clk $p
   } else {
-    set_output_delay [expr 0.2 * $aon_period] -clock aon_clk $p
+    set_output_delay -max [expr 0.2 * $aon_period] -clock aon_clk $p
+    set_output_delay -min 0 -clock aon_clk $p
   }
 }
 

@@ -11,13 +11,14 @@
 #   src_clk_i[s]          clock generator sources: s = 0 ref_clk, s = 1 + p pll_clk_<p>
 #   tgt_clk_i[r]          reset controller: the divider output of reset domain r's clock
 #                         generator (tgt_clk_<r>, 625 MHz, the generator's fastest ratio)
+#   mon_clk_i             clock frequency monitor: the monitored clock (a PLL output or the
+#                         reference clock, mon_clk, 625 MHz)
 #   clk_i, ack_clk_i      the reset synchronizer cell of the block's own resets, used once in
 #                         aon_clk and once in apb_clk: one clock on both, apb_clk, the faster use
 set aon_period 5000
 set apb_period 2500
 set out_period 1600
-# Port budgets, as fractions of the period of the port's clock (minimum and maximum delay alike,
-# below).
+# Port budgets (maximum delays), as fractions of the period of the port's clock (below).
 set in_frac  0.3
 set out_frac 0.3
 
@@ -35,7 +36,7 @@ proc arp_ports {base} {
   return $out
 }
 
-set clk_port_names {aon_clk_i apb_clk_i src_clk_i tgt_clk_i clk_i ack_clk_i}
+set clk_port_names {aon_clk_i apb_clk_i src_clk_i tgt_clk_i mon_clk_i clk_i ack_clk_i}
 set groups {}
 if {[llength [arp_ports aon_clk_i]]} {
   create_clock -name aon_clk -period $aon_period [arp_ports aon_clk_i]
@@ -61,6 +62,11 @@ foreach p [arp_ports src_clk_i] {
   create_clock -name $n -period $out_period $p
   lappend groups [list $n]
 }
+# Clock frequency monitor: the monitored clock, asynchronous to aon_clk
+if {[llength [arp_ports mon_clk_i]]} {
+  create_clock -name mon_clk -period $out_period [arp_ports mon_clk_i]
+  lappend groups [list mon_clk]
+}
 # Reset controller: one clock per target clock input, all in one group. In the block each is a
 # divider output that every source clock reaches, and two of them on one source are timed
 # against each other there; here they are timed against each other always (one group, one
@@ -74,17 +80,51 @@ foreach p [arp_ports tgt_clk_i] {
 if {[llength $tgt]} { lappend groups $tgt }
 if {[llength $groups] == 0} { error "constraints: the unit has no clock port" }
 
-# The same asynchronous exceptions as the whole block: aon_clk, apb_clk and each source clock
+# Clock crossings, as in the whole block's constraints: aon_clk, apb_clk and each source clock
 # (with the output clock logic it reaches) are asynchronous to each other, every crossing between
 # them going through a common synchronizer cell (two-flop synchronizer, reset synchronizer,
-# handshake crossing, asynchronous FIFO, the mux enable chains), and a path between two sources
-# through one generator does not exist in operation (the mux passes one source at a time). The
-# target clocks of the reset controller are the output clock logic: their release synchronizers
-# take the reset request from aon_clk through a reset synchronizer cell.
-if {[llength $groups] > 1} {
-  set args {}
-  foreach g $groups { lappend args -group [get_clocks $g] }
-  set_clock_groups -asynchronous {*}$args
+# handshake crossing, asynchronous FIFO, the mux enable chains), each of which needs a bounded
+# delay on its crossing path. So no clock groups and no false path on setup (either would win
+# over a maximum delay): every path from one family to another gets a datapath-only maximum delay
+# of one period of the capturing clock (launch and capture clock latencies left out, the capture
+# flop's setup counted), and hold between two families, not a requirement of a synchronizer (its
+# first flop may go metastable by design), a false path on hold only. A path between two sources
+# through one generator does not exist in operation (the mux passes one source at a time) and
+# falls under the same bound. The target clocks of the reset controller are one family (the
+# output clock logic): their release synchronizers take the reset request from aon_clk through a
+# reset synchronizer cell.
+proc arp_clock_period {name} {
+  return [get_property [get_clocks $name] period]
+}
+proc arp_family {name} {
+  # The clock family of a clock (its group above)
+  global groups
+  foreach g $groups {
+    if {[lsearch -exact $g $name] >= 0} { return $g }
+  }
+  error "constraints: clock $name in no group"
+}
+set all_clks [concat {*}$groups]
+foreach a $all_clks {
+  foreach b $all_clks {
+    if {[arp_family $a] eq [arp_family $b]} { continue }
+    set_max_delay -ignore_clock_latency -from [get_clocks $a] -to [get_clocks $b] \
+      [arp_clock_period $b]
+    set_false_path -hold -from [get_clocks $a] -to [get_clocks $b]
+  }
+}
+
+# The Gray pointers of an asynchronous FIFO (the APB slave's, between apb_clk and aon_clk): each
+# bit to the first flop of its synchronizer within one period of the faster clock, so that the
+# bits of one pointer are sampled within less than one period of either clock (the timer has no
+# bus skew check: a maximum delay with every minimum delay above zero bounds the skew).
+set gray_ff [get_cells -quiet {*.u_wgray_sync.meta_q* *.u_rgray_sync.meta_q*}]
+if {[llength $gray_ff]} {
+  if {![llength [get_clocks -quiet apb_clk]] || ![llength [get_clocks -quiet aon_clk]]} {
+    error "constraints: Gray pointer synchronizers without apb_clk and aon_clk"
+  }
+  set_max_delay -ignore_clock_latency -from [get_clocks {apb_clk aon_clk}] -to $gray_ff \
+    [expr {min($apb_period, $aon_period)}]
 }
 
 # ------------------------------------------------------------------------------------------------
@@ -93,21 +133,35 @@ if {[llength $groups] > 1} {
 #   - the reset domain outputs rst_no[r] of the reset controller: tgt_clk_<r>, the clock of the
 #     release synchronizer that drives it;
 #   - every other port of a unit with aon_clk_i: aon_clk; of the reset synchronizer cell: its
-#     clock. Asynchronous inputs (pins synchronized inside) have no clock of their own: the clock
-#     of their first synchronizer flop bounds their path.
-# Budget of a port between two units: the input delay is the sending unit's clock-to-output, its
-# logic after the flop and the wire; the output delay is the wire, the receiving unit's logic
-# before its flop and the setup. A unit keeps 70 % of the period for a path from an input or to
-# an output and 40 % for a path from an input to an output. The minimum delays equal the maximum
-# ones, as in the whole block's constraints: the hold of a path between two units depends on the
-# two units' clock trees in the block and is not checked here (a minimum input delay of 0 would
-# take the sender's clock latency as none: the flow's hold repair cannot then fix an input that
-# reaches a synchronizer flop directly, and stopped at its buffer limit on the clock controller).
-# The clock generator's clk_o and clk_free_o carry the clock itself and get no delay (below).
+#     clock.
+# Budget of a port between two units (maximum delays): the input delay is the sending unit's
+# clock-to-output, its logic after the flop and the wire; the output delay is the wire, the
+# receiving unit's logic before its flop and the setup. A unit keeps 70 % of the period for a
+# path from an input or to an output and 40 % for a path from an input to an output. An input
+# whose path ends at a flop of another clock family (a crossing into the unit: the clock
+# generator's ratio, gate arm, QACCEPTn and droop inputs in the source and output clocks, the
+# reset controller's requests in the target clocks, the clock monitor's enable and request in the
+# monitored clock) keeps 70 % of the capturing clock's period
+# from the pin: a datapath-only maximum delay that adds back the pin's input delay, which the
+# timer counts in the path.
+# Minimum delays (hold): 0 on every port. Between two units of one clock the sender's flop may
+# change its output at the clock edge and the receiver's flop may need its data at the edge (no
+# hold budget is assumed on either side: the two units' clock trees are not known here). An input
+# that reaches the first flop of a synchronizer (arp_sync2's first flop, the reset
+# synchronizer's release chain) is asynchronous in the block (a pin synchronized inside, or a
+# level from another clock): hold and removal there are not requirements, a false path on hold
+# from every input to those flops.
+# Every data input is driven by an ASAP7 BUFx2 (BUFx2_ASAP7_75t_R, about the strength of the
+# neighbouring unit's flop or gate driving it) and every output drives 5 fF (about 20 um of
+# signal wire at the platform's 0.17 fF per um and a few cell inputs of the neighbouring unit).
+# The clock inputs get neither. The clock generator's clk_o and clk_free_o carry the clock itself
+# and get no delay (below).
 # ------------------------------------------------------------------------------------------------
 set apb_names {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i pready_o prdata_o
   pslverr_o presetn_i apb_rst_ni}
 set clk_out_names {clk_o clk_free_o}
+set port_drive_cell BUFx2_ASAP7_75t_R
+set port_load 5.0
 set has_aon [llength [arp_ports aon_clk_i]]
 set has_src [llength [arp_ports src_clk_i]]
 
@@ -128,18 +182,38 @@ proc arp_port_clock {p} {
   return [list aon_clk $aon_period]
 }
 
+array unset in_of_clk
+set data_in {}
 foreach p [all_inputs] {
   if {[lsearch -exact $clk_port_names [arp_base [get_full_name $p]]] >= 0} { continue }
   lassign [arp_port_clock $p] clk period
-  set_input_delay [expr {$in_frac * $period}] -clock $clk $p
+  set_driving_cell -lib_cell $port_drive_cell $p
+  set_input_delay -max [expr {$in_frac * $period}] -clock $clk $p
+  set_input_delay -min 0 -clock $clk $p
+  lappend in_of_clk($clk) $p
+  lappend data_in $p
+}
+foreach clk [array names in_of_clk] {
+  set in_delay [expr {$in_frac * [arp_clock_period $clk]}]
+  foreach c $all_clks {
+    if {[arp_family $c] eq [arp_family $clk]} { continue }
+    set_max_delay -ignore_clock_latency -from $in_of_clk($clk) -to [get_clocks $c] \
+      [expr {$in_delay + (1.0 - $in_frac) * [arp_clock_period $c]}]
+  }
+}
+set sync_ff [get_cells -quiet {meta_q* *.meta_q* stage_q* *.stage_q*}]
+if {[llength $data_in] && [llength $sync_ff]} {
+  set_false_path -hold -from $data_in -to $sync_ff
 }
 foreach p [all_outputs] {
   if {$has_src && [lsearch -exact $clk_out_names [arp_base [get_full_name $p]]] >= 0} {
     continue
   }
   lassign [arp_port_clock $p] clk period
-  set_output_delay [expr {$out_frac * $period}] -clock $clk $p
+  set_output_delay -max [expr {$out_frac * $period}] -clock $clk $p
+  set_output_delay -min 0 -clock $clk $p
 }
+set_load $port_load [all_outputs]
 
 # Endpoints left unconstrained on purpose, each with its reason (read by the layout reports: an
 # unconstrained endpoint not matched here fails make pnr). Patterns match full names.

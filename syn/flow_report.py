@@ -16,10 +16,17 @@ pnr --unit: the same checks on one unit of the unit-by-unit layout (syn/pnr_unit
   own clocks (every clock of the constraints must have setup and hold timing at both corners),
   and several clocks accepted on any register of the clock generator unit (arp_clk_gen, whose
   flops after the mux are each source's), on no other unit's.
+synth and pnr also read the clock crossings (sta_crossings.txt, pnr_crossings.txt; see
+  syn/sta_crossings.tcl) and the exceptions that can cut a path (sta_exceptions.txt,
+  pnr_exceptions.txt): every crossing setup path must be bounded by a maximum delay, no crossing
+  hold path may remain (false path on hold), no crossing slack may be negative, and no exception
+  but a false path on hold may exist; the whole block must have crossing paths between apb_clk
+  and aon_clk both ways.
 units: cells and area per rtl/ folder of a hierarchical run of the flow's synthesis.
 Clock groups: aon_clk, apb_clk and each clock source (ref_clk, pll_clk_<p>), which also times the
 output clock logic it reaches through the generators. Exits non-zero on negative slack, an
-unconstrained endpoint that no pattern of the constraints names, any other finding of the timer's
+unconstrained endpoint that no pattern of the constraints names, a crossing not bounded as
+above, any other finding of the timer's
 constraint checks (several clocks are accepted only on the flops of a clock generator and of the
 reset release synchronizers, whose per-source clocks are exclusive), an unrouted net, a router
 DRC violation, a missing report and a line it cannot parse.
@@ -32,6 +39,9 @@ import sys
 
 MULTI_CLOCK_OK = re.compile(r"\.g_clk\[\d+\]\.u_clk_gen\.|\.u_rst_ctrl\.g_rst\[\d+\]\.u_rst_sync\.")
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+# Crossings the whole block always has (the APB slave's FIFOs): a report without paths on them
+# means that the crossing search or the constraints failed
+BLOCK_CROSSINGS = (("apb_clk", "aon_clk"), ("aon_clk", "apb_clk"))
 
 
 def fail(msg):
@@ -66,7 +76,7 @@ def synth_cells(rdir):
 
 
 def group_of(clock):
-    if re.fullmatch(r"aon_clk|apb_clk|ref_clk|pll_clk_\d+|tgt_clk_\d+", clock):
+    if re.fullmatch(r"aon_clk|apb_clk|ref_clk|pll_clk_\d+|tgt_clk_\d+|mon_clk", clock):
         return clock
     fail(f"clock {clock} belongs to no clock group")
 
@@ -125,6 +135,69 @@ def constraint_checks(rdir, prefix, multi_ok=MULTI_CLOCK_OK):
     return bad
 
 
+def family(clock):
+    """Clock family: the reset controller's target clocks are one, every other clock its own."""
+    return "tgt_clk" if re.fullmatch(r"tgt_clk_\d+", clock) else clock
+
+
+def crossings(rdir, prefix, corners, checks, need=()):
+    """Clock crossings (syn/sta_crossings.tcl): a line for every ordered pair of clocks of two
+    families, corner and check; every setup path bounded by a maximum delay, no hold path (false
+    path on hold), no negative slack; the pairs of need must have crossing paths. And the
+    exceptions that can cut a path: false paths on hold only."""
+    clocks = [c for c, _ in fields(rdir / f"{prefix}_clocks.txt", r"clock (\S+) ([\d.]+)")]
+    want = {(chk, cor, a, b) for chk in checks for cor in corners for a in clocks for b in clocks
+            if family(a) != family(b)}
+    seen, bad, worst = {}, [], {}
+    for chk, cor, a, b, n, wns, other in fields(
+            rdir / f"{prefix}_crossings.txt",
+            r"crossing (setup|hold) (\S+) (\S+) (\S+) (\d+) (-?[\d.]+|none) (\d+)"):
+        key = (chk, cor, a, b)
+        if key not in want or key in seen:
+            fail(f"unexpected or repeated crossing line in {prefix}_crossings.txt: {' '.join(key)}")
+        if (wns == "none") != (int(n) == 0):
+            fail(f"inconsistent crossing line in {prefix}_crossings.txt: {' '.join(key)}")
+        seen[key] = (int(n), None if wns == "none" else float(wns), int(other))
+    if set(seen) != want:
+        fail(f"{prefix}_crossings.txt lacks {len(want - set(seen))} clock pair line(s)")
+    for (chk, cor, a, b), (n, wns, other) in sorted(seen.items()):
+        if chk == "hold" and n:
+            bad.append(f"crossing hold paths: {n} from {a} to {b} at {cor} (no false path on hold)")
+        if chk == "setup" and other:
+            bad.append(f"crossing paths without a maximum delay: {other} from {a} to {b} at {cor}")
+        if wns is not None and wns < 0:
+            bad.append(f"negative crossing slack: {chk} {a} to {b} at {cor}")
+        if chk == "setup" and n:
+            w = worst.setdefault(cor, [0, 0, None])
+            w[0] += 1
+            w[1] += n
+            if w[2] is None or wns < w[2][0]:
+                w[2] = (wns, a, b)
+    for a, b in need:
+        for cor in corners:
+            if a in clocks and b in clocks and not seen[("setup", cor, a, b)][0]:
+                bad.append(f"no crossing path from {a} to {b} at {cor} (expected)")
+    pairs = len({(a, b) for _, _, a, b in want})
+    print(f"clock crossings: {pairs} ordered clock pairs of two families"
+          + ("" if pairs else " (one clock family)"))
+    for cor in corners if pairs else ():
+        w = worst.get(cor)
+        if w:
+            unb = sum(v[2] for k, v in seen.items() if k[0] == "setup" and k[1] == cor)
+            print(f"  {cor}: setup {w[1]} crossing endpoint paths in {w[0]} pairs, {unb} without "
+                  f"a maximum delay; worst slack {w[2][0]:.1f} ps ({w[2][1]} to {w[2][2]})")
+        else:
+            print(f"  {cor}: no crossing path")
+        if "hold" in checks:
+            h = sum(v[0] for k, v in seen.items() if k[0] == "hold" and k[1] == cor)
+            print(f"  {cor}: crossing hold paths {h} (false path on hold)")
+    for cmd, opts in fields(rdir / f"{prefix}_exceptions.txt", r"exception (\S+)((?: -\S+)*)"):
+        o = opts.split()
+        if cmd != "set_false_path" or "-hold" not in o or "-setup" in o:
+            bad.append(f"exception that can cut a setup path: {cmd}{opts}")
+    return bad
+
+
 def print_timing(groups):
     bad = []
     print(f"{'check':<6} {'corner':<6} {'clock group':<12} {'clocks':>6} {'WNS ps':>9} "
@@ -147,7 +220,8 @@ def synth(base, design):
     groups = timing(rdir, "sta", ("setup", r"(setup)()\s?(\S+) (-?[\d.]+) (-?[\d.]+) (\d+)"))
     if not groups:
         fail("no timed path in sta_setup.txt")
-    return print_timing(groups) + constraint_checks(rdir, "sta")
+    return (print_timing(groups) + crossings(rdir, "sta", ("WC",), ("setup",), BLOCK_CROSSINGS) +
+            constraint_checks(rdir, "sta"))
 
 
 def pnr(base, design, unit=False):
@@ -209,7 +283,10 @@ def pnr(base, design, unit=False):
         for need in needed:
             if group_of(need) not in groups.get(key, {}):
                 fail(f"no {key[0]} timing of {need} at corner {key[1]}")
-    return bad + print_timing(groups) + constraint_checks(rdir, "pnr", multi_ok)
+    return (bad + print_timing(groups) +
+            crossings(rdir, "pnr", ("WC", "BC"), ("setup", "hold"),
+                      () if unit else BLOCK_CROSSINGS) +
+            constraint_checks(rdir, "pnr", multi_ok))
 
 
 def units(base, design):
@@ -272,9 +349,11 @@ def main():
     if bad:
         fail(f"{mode} FAILED: " + "; ".join(dict.fromkeys(b.split(":")[0] for b in bad)))
     print(f"flow_report: {mode} passed" + {
-        "synth": ": no negative setup slack, every unconstrained endpoint named",
+        "synth": ": no negative setup slack, every clock crossing under a maximum delay, every "
+                 "unconstrained endpoint named",
         "pnr": ": every net routed, no router DRC violation, no negative setup or hold slack at "
-               "either corner, every unconstrained endpoint named", "units": ""}[mode])
+               "either corner, every clock crossing under a maximum delay and no crossing hold "
+               "path, every unconstrained endpoint named", "units": ""}[mode])
 
 
 if __name__ == "__main__":

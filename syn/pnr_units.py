@@ -35,6 +35,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TOP = "arp_pmu_bringup"
 CORE = "arp_pmu_top"
+RAM_MODEL = "dv/models/fakeram7_128x64.sv"
 
 
 def fail(msg):
@@ -44,7 +45,10 @@ def fail(msg):
 def elaborate(build):
     """Instances of arp_pmu_top in the Bring-up elaboration: [(path, module, params, body)]."""
     ast = build / "bringup_ast.json"
-    cmd = ["slang", "-f", "rtl/arp_pmu_bringup.f", "--top", TOP, "-q", "--ast-json", str(ast)]
+    # The RAM macro's simulation model stands for the macro (a black box to the flow), as in the
+    # lint run: slang needs a module of that name to elaborate the design
+    cmd = ["slang", "-f", "rtl/arp_pmu_bringup.f", RAM_MODEL, "--top", TOP, "-q", "--ast-json",
+           str(ast)]
     r = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if r.returncode or not ast.is_file():
         fail(f"slang elaboration failed:\n{r.stdout}{r.stderr}")

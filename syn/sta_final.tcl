@@ -10,9 +10,14 @@
 #   pnr_area.txt          logic and physical-only cell counts, cell area, core area
 #   pnr_check_setup.txt   the timer's constraint checks (unconstrained endpoints listed)
 #   pnr_waived.txt        one line per named unconstrained pattern with its reason
+#   pnr_crossings.txt     per corner, check and ordered pair of clocks of two families: the
+#                         crossing paths, their worst slack and those not bounded by a maximum
+#                         delay (syn/sta_crossings.tcl)
+#   pnr_exceptions.txt    the exceptions that can cut a path, as the timer holds them
 #   pnr_worst.txt         the worst setup and hold paths of each corner in full
 #   pnr_done.txt          written last: the run completed
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] sta_crossings.tcl]
 load_design 6_final.odb 6_final.sdc
 
 set rdir $::env(REPORTS_DIR)
@@ -139,6 +144,11 @@ foreach {pattern reason} $::arp_unconstrained {
   puts $f [format "waived %s %s" $pattern $reason]
 }
 close $f
+
+# Clock crossings (setup and hold, recovery and removal included) and the exceptions that can cut
+# a path
+arp_crossings $rdir/pnr_crossings.txt $::env(CORNERS) {setup hold}
+arp_exceptions $rdir/pnr_exceptions.txt $rdir/pnr_written.sdc
 
 file delete -force $rdir/pnr_worst.txt
 foreach corner $::env(CORNERS) {

@@ -7,9 +7,14 @@
 #                         violating endpoint count
 #   sta_check_setup.txt   the timer's constraint checks (unconstrained endpoints listed)
 #   sta_waived.txt        one line per named unconstrained pattern with its reason
+#   sta_crossings.txt     per ordered pair of clocks of two families: the crossing paths, their
+#                         worst slack and those not bounded by a maximum delay
+#                         (syn/sta_crossings.tcl)
+#   sta_exceptions.txt    the exceptions that can cut a path, as the timer holds them
 #   sta_worst.txt         the worst setup paths in full
 #   sta_done.txt          written last: the run completed
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] sta_crossings.tcl]
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
 set sta_recovery_removal_checks_enabled 0
@@ -64,6 +69,10 @@ foreach {pattern reason} $::arp_unconstrained {
   puts $f [format "waived %s %s" $pattern $reason]
 }
 close $f
+
+# Clock crossings (setup) and the exceptions that can cut a path
+arp_crossings $rdir/sta_crossings.txt [list $corner] {setup}
+arp_exceptions $rdir/sta_exceptions.txt $rdir/sta_written.sdc
 
 report_checks -path_delay max -corner $corner -group_path_count 5 -format full_clock_expanded \
   -fields {fanout cap slew} > $rdir/sta_worst.txt
