@@ -24,9 +24,10 @@ Flow
   (WNS) and total negative slack (TNS) per clock group, the clock crossings (below) and the
   unconstrained endpoints. It fails on negative slack, on a clock crossing not bounded by a
   maximum delay, on an exception other than a false path on hold, on an unconstrained endpoint
-  that the constraints do not name with a reason, on any other constraint-check finding (several clocks are accepted only on the flops of a clock
-  generator and of the reset release synchronizers, whose per-source clocks are physically
-  exclusive), on a missing report and on a line it cannot parse.
+  that the constraints do not name with a reason, on any other constraint-check finding
+  (several clocks are accepted only on the flops of a clock generator and of the reset release
+  synchronizers, whose per-source clocks are physically exclusive), on a missing report and on a
+  line it cannot parse.
 
 Constraints (``syn/constraints.sdc``)
 -------------------------------------
@@ -554,8 +555,11 @@ Flow, timing and checks
   ``syn/sta_final.tcl``, then ``syn/flow_report.py pnr --unit``. ``PNR_CORES`` (default 4) bounds
   the flow threads of all units together: a synthesis takes one thread, a layout one, or two
   above 5,000 cells (``PNR_BIG_CELLS``); the largest elaborations are synthesized first, and a
-  unit is laid out as soon as it is synthesized, the largest first. ``PNR_UNITS=<unit ...>``
-  runs only those. It prints one line per unit and step, then every unit's report, and fails if
+  unit is laid out as soon as it is synthesized, the largest first. A layout that does not fit
+  the threads left holds back the smaller layouts and new syntheses, unless a layout of two
+  threads is running: the waiting layout gets its threads when it ends, and the threads left
+  meanwhile take the next layouts that fit and syntheses. ``PNR_UNITS=<unit ...>`` runs only
+  those. It prints one line per unit and step, then every unit's report, and fails if
   any unit failed a step or a check. ``pnr_units.py check <build> <unit ...>`` runs the timing,
   routing check and report alone, for a unit whose flow completed after its run was stopped.
 - Timing and routing check: ``syn/sta_final.tcl`` runs in the flow's environment on the routed

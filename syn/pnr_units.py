@@ -16,9 +16,11 @@ run: the stock OpenROAD flow per unit (syn/config_unit.mk, syn/constraints_unit.
   clocks, extracted parasitics) and syn/flow_report.py pnr on its reports. PNR_CORES (default 4)
   bounds the flow threads of all units together: a synthesis takes one thread, a layout one or,
   above PNR_BIG_CELLS cells (default 5000), two; the largest elaborations are synthesized first
-  and each unit is laid out as soon as it is synthesized, the largest first. Every unit starts
-  from scratch (its earlier results removed). The core utilization is 40 %, lower for a unit
-  whose pins need a longer die perimeter (layout.mk, read by syn/config_unit.mk).
+  and each unit is laid out as soon as it is synthesized, the largest first. A layout that does
+  not fit holds back smaller layouts and syntheses unless a two-thread layout runs (then the
+  threads left over take the next layouts that fit). Every unit starts from scratch (its earlier
+  results removed). The core utilization is 40 %, lower for a unit whose pins need a longer die
+  perimeter (layout.mk, read by syn/config_unit.mk).
 check: the timing, routing check and report of run for units whose flow reached its final stage
   (6_final.odb) in a run that was stopped before its own check; fails like run.
   Prints one line per unit and a summary; exits non-zero if any unit fails any step or check.
@@ -274,16 +276,23 @@ def do_run(build, only):
     running = []
     while synth_q or layout_q or running:
         used = sum(j.cores for j in running)
-        # Layouts first, largest first; a layout that does not fit yet holds back new syntheses
+        # Layouts first, largest first. A layout that does not fit yet holds back the smaller
+        # layouts and new syntheses, unless a layout of two threads is running: the waiting one
+        # then gets those threads when it ends, and the threads left over meanwhile take the
+        # next layouts that fit (one thread each) and syntheses.
         layout_q.sort(key=lambda u: -cells[u])
         blocked = False
-        while layout_q:
-            u = layout_q[0]
+        backfill = False
+        for u in list(layout_q):
             w = min(2 if cells[u] > big else 1, cores)
             if used + w > cores:
-                blocked = True
-                break
-            layout_q.pop(0)
+                if not backfill:
+                    backfill = any(j.cores > 1 for j in running)
+                    blocked = not backfill
+                if blocked:
+                    break
+                continue
+            layout_q.remove(u)
             running.append(Job(u, build / u, "layout", w))
             used += w
             print(f"[{stamp()}] layout {u} started ({w} thread{'s' if w > 1 else ''}; "
