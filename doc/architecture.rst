@@ -52,7 +52,8 @@ arp_dep_matrix         aon_clk             parent/child table, raise, parents-re
                                            children-clear, cycle check, closure
 arp_pd_seq             aon_clk             per domain: switch sequencer (PCSM), segments, delays,
                                            isolation, retention, reset and clock ordering, FAULT
-arp_inrush_arb         aon_clk             shared: weight-against-budget segment grants
+arp_inrush_arb         aon_clk             shared: weight-against-budget segment grants, several
+                                           per cycle (one per domain)
 arp_clk_ctrl           aon_clk             per clock: Q-Channel handshake, idle auto-gating,
                                            source and divider control, domain clock requests
 arp_clk_gen            each output clock   per clock: glitch-free source mux, integer divider,

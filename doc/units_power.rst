@@ -249,25 +249,48 @@ Inrush arbiter (arp_inrush_arb)
   may be high in the same cycle.
 - The weight of a grant is ``lgc_weight_i[d]`` or ``ram_weight_i[d]`` by ``ram``, sampled at the
   grant and remembered until its release (a register change does not alter a held weight).
-- ``in_use`` is the sum of the weights held (both of a domain holding two). A request is granted
-  when ``in_use`` + weight <= ``budget_i``, where ``in_use`` already excludes the weights
-  released in the same cycle. At most one grant per cycle; a grant can be given in every cycle (no
-  bubble).
+- ``in_use`` is the sum of the weights held (both of a domain holding two). The weight kept K is
+  ``in_use`` less the weights released in the same cycle; the slack is ``budget_i`` - K (negative
+  when software has lowered the budget below the weights held).
 - First and second requests: a request of a domain that holds no grant after this cycle's
   release is a first request; one of a domain that still holds one is a second request (the next
-  segment's, asked early). A second request is a candidate only in a cycle in which no first
-  request waits, and it never becomes aged; so second requests use only budget and cycles that no
-  other domain asks for.
-- Priority: latency-critical requests (``lat_crit_i``) win over the others; within a class, round
-  robin (the last winner has the lowest priority next time).
-- Ageing: a first request that has waited ``age_i`` cycles or more without a grant becomes aged
-  (its wait counts from the request's start, also while it was a second request); the oldest aged
-  request (ties by round robin) is the only one that may be granted until it is; it is
-  granted when its weight fits.
-- A weight above the budget is granted only when ``in_use`` is zero, alone, and ``cfg_err_o``
-  pulses. Invariant: ``in_use`` <= ``budget_i`` except while such a lone grant is held (and except
-  after software lowers the budget below the weights already held: no grant is then given until
-  ``in_use`` fits); asserted and proved formally.
+  segment's, asked early). Only a first request becomes aged: a first request that has waited
+  ``age_i`` cycles or more without a grant is aged (its wait counts from the request's start,
+  also while it was a second request).
+- Several grants per cycle, at most one per domain, decided in the cycle before their pulses:
+
+  1. Candidates: while any first request is aged, the oldest aged requests (the aged requests no
+     other aged request is older than; requests that started waiting in the same cycle are tied);
+     otherwise every waiting request, first and second.
+  2. Order of the candidates: every first request before every second request; within each,
+     latency-critical (``lat_crit_i``) before the others; within each of these four groups, the
+     round-robin order of the class: the domains with an index above the class's last winner in
+     ascending index order, then the others in ascending index order (ascending from index 0 while
+     the class has had no winner since reset). Both groups of a class use its one last winner.
+  3. Prefix rule: S(d) is the sum of the weights of the candidates from the first in the order up
+     to and including d. Every candidate with S(d) <= slack is granted. Weights are not negative,
+     so the grants are a prefix of the order and their weights together fit the slack.
+  4. Fallback, when the prefix rule grants nothing (the first candidate's weight alone exceeds the
+     slack): one grant at most, to the first candidate in the order whose own weight fits (weight
+     <= slack, or K = 0), looking only at first requests while any first request waits and only
+     at the first candidate of the order while a first request is aged.
+  5. Round robin: a class with a grant in the cycle takes as its last winner the granted domain of
+     the class that comes last in the class's round-robin order of step 2 (first and second
+     requests together, by index from the old last winner).
+
+  Consequences: a second request is granted only in a cycle in which no first request waits or
+  every waiting first request is granted too, so second requests use only budget that no other
+  domain's first request asks for. While a first request is aged, only the oldest aged requests
+  may be granted, from the first of the order, and nothing is granted while the first of them
+  does not fit. Otherwise a candidate that does not fit holds back the candidates after it in
+  that cycle (except for the fallback's one grant), and a cycle with no request aged in which a
+  waiting first request fits (or, with no first request waiting, a second request fits) always
+  gives at least one grant. With no request aged and the weights of all the waiting requests
+  together within the slack, every waiting request is granted in the cycle.
+- A weight above the budget is granted only by the fallback with K = 0, so alone, and
+  ``cfg_err_o`` pulses with its grant pulse. Invariant: ``in_use`` <= ``budget_i`` except while
+  such a lone grant is held (and except after software lowers the budget below the weights
+  already held: no grant is then given until the weight kept fits); asserted and proved formally.
 - ``in_use_o``: the current in-use sum.
 - Latency budget: from a request (with the weight fitting and no competitor) to the grant pulse,
   one cycle; the sequencer's segment enable rises in the cycle after the grant.
