@@ -7,12 +7,13 @@ Shared by every switch sequencer. Behaviour at the ports: the inrush arbiter sec
 Pipeline
 --------
 
-One decision per cycle, made in the cycle of the request; the grant pulse ``gnt_o`` is a flop, so
-the latency from a request (weight fitting, no competitor) to its grant pulse is one cycle, and a
-grant can be given in every cycle, including the cycle of a release. There is no other pipeline
-stage. A sequencer asks for the next segment's grant while the current segment's acknowledge is
-in flight (a second request), so with no contention that grant is already held when the
-acknowledge is seen and a segment takes three cycles.
+One decision per cycle, made in the cycle of the requests; the grant pulses ``gnt_o`` are flops,
+so the latency from a request (weight fitting, no competitor) to its grant pulse is one cycle, and
+grants can be given in every cycle, including the cycle of a release, to several domains at once
+(one per domain). There is no other pipeline stage. A sequencer asks for the next segment's grant
+while the current segment's acknowledge is in flight (a second request), so with no contention
+that grant is already held when the acknowledge is seen and a segment takes three cycles; with
+the prefix rule this holds for every domain at once as long as the budget allows it.
 
 Decision path, in order:
 
@@ -21,30 +22,45 @@ Decision path, in order:
    still high there but is the one just granted), and fewer than two held after the release. A
    waiting request is a first request when nothing is held after the release, a second request
    otherwise.
-2. Weight kept = sum over the domains of the weight they hold after this cycle's release: per
+2. Weight kept K = sum over the domains of the weight they hold after this cycle's release: per
    domain a two-way mux between the registered sum of its held weights and the registered weight
    of its newer grant (which is what remains when the older one is released). A balanced adder
-   tree of ceil(log2(NUM_PD)) levels (5 at Phone) of 9-bit leaves; the adders map to log-depth
-   carry logic. No running in-use register exists, so the in-use sum cannot drift from the grants
-   held.
-3. Slack = ``budget_i`` - weight kept (signed), then one compare per domain: fit when its weight
-   <= slack, or when the weight kept is zero (a weight above the budget is then granted alone).
-4. Candidates: the oldest aged requests if any first request is aged; otherwise the waiting first
-   requests that fit; if no first request waits at all, the second requests that fit. A second
-   request is never aged, so an early grant never takes budget or a grant cycle that another
-   domain's segment asks for. Latency-critical candidates first; round robin within the chosen
-   class (exclusive prefix OR of the last winner, log depth). The pick is granted only if it
-   fits.
-5. The grant vector and the granted weight (one-hot AND-OR mux) are registered.
+   tree of ceil(log2(NUM_PD)) levels (5 at Phone) of 9-bit leaves. No running in-use register
+   exists, so the in-use sum cannot drift from the grants held. Slack = ``budget_i`` - K
+   (signed).
+3. In parallel with step 2: the candidates (the oldest aged requests while a first request is
+   aged, otherwise every waiting request) and their lanes, ``lane[d]`` = {second request, not
+   latency-critical}: lane 0 first latency-critical, 1 first other, 2 second latency-critical,
+   3 second other, which is the order of the lanes. ``above[d]``: the index is above the last
+   winner of the domain's class (exclusive prefix OR of the one-hot last winner).
+4. Also in parallel with step 2, the sum S(i) of the weights up to candidate i in the order (the
+   units' specification, inrush arbiter section). Per lane g the candidates' weights by index
+   (zero for other domains) go through a Sklansky prefix adder (log2(NUM_PD) levels): L_g(i).
+   Two offsets per lane, balanced trees of signed leaves over every candidate j:
 
-Estimate at the ASAP7 slow corner (not yet run through synthesis): tree about 1.5 ns, slack and
-compares about 0.6 ns, class and round-robin pick about 0.8 ns, weight mux about 0.3 ns; the
-sequencer's request and release bits add a gate or two after their flops. The 24 age counters,
-the age-order matrix and the over-budget compares are in parallel with the tree, not in series;
-the first or second request choice adds a 24-input OR and a mux level to the candidate step.
-If synthesis shows the path too long, the first cut is to register the slack of the weights that
-are not released in the cycle; that would need the release to be announced one cycle earlier and
-is a change of the sequencer interface, so it is not done now.
+   - ``off[g][1]`` (for i above the last winner) = the weights of the lanes before g, less the
+     weights of lane g at or below the last winner (they are in L_g(i) but come after i);
+   - ``off[g][0]`` (for i at or below it) = the weights of the lanes before g, plus the weights
+     of lane g above the last winner (they come before i but are not in L_g(i)).
+
+   S(i) = L_lane(i)(i) + off[lane(i)][above(i)]: a four-way and an eight-way mux and one adder per
+   domain. The sums are 14-bit two's complement at Phone (``PFX_W`` = 8 + log2 + 1) and wrap;
+   S(i) itself lies between 0 and the sum of every weight, so it is exact.
+5. Prefix grant: ``pre_gnt[i]`` = candidate and S(i) <= slack, one compare per domain (the two
+   branches meet here).
+6. Fallback, from the single-grant selection in parallel: fit[d] = weight <= slack, or K = 0;
+   the pick is the first oldest aged request while one is aged, else the first waiting first
+   request that fits (the first second request that fits when no first request waits), class
+   first, then round robin (exclusive prefix OR, log depth); granted if it fits.
+   ``gnt_d`` = ``pre_gnt`` when any is set, else the fallback's grant.
+7. The grant vector is registered; per domain the held-weight registers are loaded (a grant adds
+   its weight, a release removes the older one's); each class's last winner becomes its granted
+   domain that comes last in the class's order (the highest granted index at or below the old
+   winner, else the highest granted index: a suffix OR, log depth).
+
+The 24 age counters, the age-order matrix and the over-budget compares are in parallel with the
+trees, not in series, but the aged selection (``any_aged``) chooses the candidates of steps 3 and
+4, so it lies in front of the prefix adders.
 
 State
 -----
@@ -63,13 +79,12 @@ Register            Width                      Content
 ``older_q``         NUM_PD x NUM_PD            [i][j]: i was waiting when j arrived
 ``last_lc_q``,      NUM_PD each                last winner of each class, one-hot (zero after
 ``last_nc_q``                                  reset: index 0 first)
-``gnt_w_q``,        8, 13                      status: weight granted last cycle, weight kept
-``in_use_eff_q``                               last cycle
 ``cfg_err_q``       1                          pulse: a weight above the budget was granted
 ==================  =========================  ================================================
 
-``in_use_o`` = ``in_use_eff_q`` + ``gnt_w_q``: the sum of the weights held in the current cycle,
-an adder of two flops.
+``in_use_o`` is the sum of the weights held in the current cycle: a balanced adder tree of the
+``sum_w_q`` registers (a second tree, beside the kept-sum tree of the decision), so it is right
+with any number of grants in the last cycle.
 
 Ageing and order
 ----------------
@@ -92,16 +107,16 @@ request is aged first, so the order matrix never has to be compared with the cou
 Choices where the specification leaves room
 -------------------------------------------
 
-- Class priority applies among the requests that fit: a latency-critical request that does not fit
-  does not hold back a fitting request of the other class (only ageing blocks).
-- Ties between oldest aged requests (same arrival cycle) are broken by class, then round robin.
+- Ties between oldest aged requests (same arrival cycle) are ordered like any candidates (class,
+  then round robin), and several of them can be granted in one cycle.
 - Each class has its own round-robin pointer (the last winner of that class has the lowest
-  priority within it).
+  priority within it); first and second requests of a class share it.
 
 Error behaviour
 ---------------
 
-A weight above ``budget_i`` is granted only when the weight kept is zero; ``cfg_err_o`` pulses in
+A weight above ``budget_i`` is granted only by the fallback, when the weight kept is zero, and
+alone (every candidate after it in the order has a sum S above the budget); ``cfg_err_o`` pulses in
 the cycle of its grant pulse. While it is held nothing else fits (the in-use sum already exceeds the
 budget). If software lowers the budget below the weights held, no grant is given until the weight
 kept fits again. A release of a domain that holds nothing is a requester error (assertion).
@@ -111,26 +126,26 @@ Assertions
 
 Single expressions (``ARP_ASSERT_EXPR``, for the formal flow): in-use sum <= budget, except while a
 lone grant above the budget is held or after the budget was lowered below the weights held (both
-tracked by simulation and formal-only registers); at most one grant per cycle; a grant only to a
-requesting domain; no grant to a domain that is not waiting (so never a third grant); a second
-request granted only when no first request waits; a domain holding two requests only in a cycle
-that releases one; release only of a held weight; in-use sum within its 10-bit field. Concurrent: a waiting request
-stays until granted, it falls in the cycle after the grant pulse, and its kind is stable until
-granted. Known values on every output.
+tracked by simulation and formal-only registers); the weights granted in a cycle, summed apart
+from the prefix adders, fit the slack, or one grant alone with nothing kept; a weight above the
+budget granted only alone with nothing kept; while a first request is aged only oldest aged
+requests granted; no cycle without a grant while no request is aged and a waiting first request
+fits alone (or, with no first request waiting, a second request); a grant only to a requesting
+domain; no grant to a domain that is not waiting (so never a third grant); a second request
+granted only when every waiting first request is granted in the same cycle; the last winners
+one-hot or zero; a domain holding two requests only in a cycle that releases one; release only
+of a held weight; in-use sum within its 10-bit field. Concurrent: a waiting request stays until
+granted, it falls in the cycle after the grant pulse, and its kind is stable until granted.
+Known values on every output.
 
 What was run
 ------------
 
-Verilator ``--lint-only -Wall`` at NUM_PD 24, 3, 32 and 1; slang; Yosys ``read_slang -D SYNTHESIS``
-with ``check -assert``; the Verible format check; a designer's smoke simulation of six sequencers on
-the arbiter (in-use sum checked every cycle against an outside sum of the grants, budget never
-exceeded, a weight above the budget granted alone with the error pulse). The formal proof and the
-unit tests are not written yet.
-
-With two grants per domain: lint at NUM_PD 24; the ``dv/unit/inrush`` tests of main (one grant
-per domain) pass unchanged; ``top_inrush_phone`` measured 3995 cycles against a bound of 3804
-(1.050, limit 1.10; 1.048 with one grant per domain). The formal proof is not run. A designer's
-standalone synthesis of the arbiter alone at NUM_PD 24 (Yosys with ABC on the ASAP7 slow-corner
-Liberty, no wire load, OpenSTA with a 5 ns clock and 0.5 ns input delay on the requests): worst
-path from a request input to a grant flop 3.7 ns, slack 1.25 ns. This is not the project's
-synthesis flow (``make synth``), which gives the project's figures.
+With several grants per cycle: ``make lint`` and ``make elab`` (both configurations); Verilator
+``--lint-only -Wall`` of the arbiter alone at NUM_PD 24, 3, 32 and 1; a designer's smoke bench of
+the arbiter alone (NUM_PD 3 and 24, nine seeds each, 20,000 cycles, random requesters, weights,
+budgets, classes and age thresholds) against a sequential model of the rule of the units'
+specification written apart from the RTL, every grant, ``in_use_o`` and ``cfg_err_o`` compared
+each cycle: no mismatch, and three planted faults in copies (the fallback removed, the lane
+order swapped, the round-robin pointer to the first granted) each caught. The ``dv/unit/inrush``
+tests and the formal proof follow the one-grant rule and are not updated here.

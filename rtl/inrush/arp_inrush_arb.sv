@@ -1,21 +1,21 @@
 // Inrush arbiter, shared by every switch sequencer.
-// Function : grants one switch segment's weight at a time against a programmable budget. A request
-//            is granted when the weights held, less those released in the same cycle, plus its own
-//            weight fit the budget. A domain holds up to two grants; its request while it holds
-//            one (a second request) is a candidate only when no first request waits. Latency-
-//            critical requests first, round robin within a class. Ageing: once a first request
-//            has waited age_i cycles, only the oldest aged request may be granted, when its
-//            weight fits. A weight above the budget is granted alone, when nothing is held, with
-//            a cfg_err_o pulse. Held weights are sampled at the grant.
-// Latency  : request to grant pulse one aon_clk cycle (decision in the request cycle, grant flop);
-//            a grant can be given in every cycle, including the cycle of a release.
+// Function : grants switch segments' weights against a programmable budget, several per cycle
+//            and at most one per domain: the candidates are ordered (first requests before second
+//            ones, latency-critical first, round robin within a class) and every candidate whose
+//            weight, added to those of the candidates before it, fits the slack (budget less the
+//            weights kept after this cycle's releases) is granted. When the first candidate does
+//            not fit, the first one that fits alone is granted alone. Ageing: once a first
+//            request has waited age_i cycles, only the oldest aged requests are candidates. A
+//            weight above the budget is granted alone, when nothing is kept, with a cfg_err_o
+//            pulse. Held weights are sampled at the grant.
+// Latency  : request to grant pulse one aon_clk cycle (decision in the request cycle, grant flop).
 // Handshake: per domain (arp_arb_req_t): req level until the grant pulse, low in the cycle after
 //            it; each weight is held from its grant until a rel pulse releases it, oldest first;
 //            rel and req may share a cycle. At most two grants held per domain.
-// Timing   : the decision path is rel -> sum of the weights kept (balanced adder tree) -> budget
-//            slack -> one compare per domain -> class and round-robin pick (log-depth prefix OR)
-//            -> grant flop and granted-weight mux. The in-use sum is not stored: it is the tree
-//            sum of the held weights, so it cannot drift from the grants held.
+// Timing   : two parallel branches meet at one compare per domain: rel -> sum of the weights kept
+//            (balanced tree) -> slack; and req -> candidate lanes -> log-depth prefix sums and
+//            balanced offset trees -> the candidate's sum in the order. Then the grant flops and
+//            the held-weight registers. The in-use status is the tree sum of the held weights.
 module arp_inrush_arb
   import arp_pkg::*;
 #(
@@ -214,15 +214,24 @@ module arp_inrush_arb
   assign any_aged = |aged;
 
   // ----------------------------------------------------------------------------------------------
-  // Selection: candidates, class, round robin
+  // Order: candidates, lanes, round-robin rotation
   // ----------------------------------------------------------------------------------------------
-  logic [NUM_PD-1:0] last_lc_q;  // last latency-critical winner (one-hot or zero)
-  logic [NUM_PD-1:0] last_nc_q;  // last winner of the other class
-  logic [NUM_PD-1:0] cand;
-  logic [NUM_PD-1:0] cand_lc;
-  logic              use_lc;
-  logic [NUM_PD-1:0] pick;
-  logic [NUM_PD-1:0] over_gnt;
+  // The order is first requests before second ones, latency-critical before the others, and
+  // within each of these four lanes the class's round-robin order: indices above the class's
+  // last winner ascending, then the others ascending.
+  localparam int unsigned NLANE = 4;  // lanes of the order
+  localparam int unsigned LANE_W = 2;  // lane index: {second request, other class}
+  localparam int unsigned PFX_W = WEIGHT_W + LVL + 1;  // sums of weights, two's complement
+
+  logic [NUM_PD-1:0]             last_lc_q;  // last latency-critical winner (one-hot or zero)
+  logic [NUM_PD-1:0]             last_nc_q;  // last winner of the other class
+  logic [NUM_PD-1:0]             last_lc_d;
+  logic [NUM_PD-1:0]             last_nc_d;
+  logic [NUM_PD-1:0]             above_lc;  // index above the latency-critical last winner
+  logic [NUM_PD-1:0]             above_nc;  // index above the other class's last winner
+  logic [NUM_PD-1:0]             above;  // index above its own class's last winner
+  logic [NUM_PD-1:0]             cand;  // candidates of the prefix rule
+  logic [NUM_PD-1:0][LANE_W-1:0] lane;  // lane of each domain's request
 
   // Exclusive prefix OR: bit i is the OR of x[j] for j < i, in log2(NUM_PD) levels.
   function automatic logic [NUM_PD-1:0] prefix_or_excl(logic [NUM_PD-1:0] x);
@@ -230,6 +239,16 @@ module arp_inrush_arb
     p = x << 1;
     for (int unsigned s = 1; s < NUM_PD; s = s * 2) begin
       p = p | (p << s);
+    end
+    return p;
+  endfunction
+
+  // Exclusive suffix OR: bit i is the OR of x[j] for j > i, in log2(NUM_PD) levels.
+  function automatic logic [NUM_PD-1:0] suffix_or_excl(logic [NUM_PD-1:0] x);
+    logic [NUM_PD-1:0] p;
+    p = x >> 1;
+    for (int unsigned s = 1; s < NUM_PD; s = s * 2) begin
+      p = p | (p >> s);
     end
     return p;
   endfunction
@@ -243,38 +262,159 @@ module arp_inrush_arb
     return from & ~prefix_or_excl(from);
   endfunction
 
-  // While a request is aged, the oldest aged request (ties by class, then round robin) is the
-  // only candidate, whether or not it fits: it blocks every other grant until it fits. Otherwise
-  // the candidates are the waiting first requests whose weight fits, or, when no first request
-  // waits at all, the second requests that fit: an early grant never takes budget or a grant
-  // cycle that another domain's segment asks for.
-  logic any_first;
+  // Round robin, the other end: the set bit that comes last in the order from the last winner,
+  // the highest at or below it, else the highest.
+  function automatic logic [NUM_PD-1:0] rr_last(logic [NUM_PD-1:0] set, logic [NUM_PD-1:0] last);
+    logic [NUM_PD-1:0] lo;
+    logic [NUM_PD-1:0] from;
+    lo   = set & ~prefix_or_excl(last);
+    from = (lo != '0) ? lo : set;
+    return from & ~suffix_or_excl(from);
+  endfunction
 
-  assign any_first = (wait_first != '0);
-  assign cand = any_aged ? oldest_aged : (any_first ? (wait_first & fit) : (wait_second & fit));
-  assign cand_lc = cand & lat_crit_i;
-  assign use_lc = (cand_lc != '0);
-  assign pick = use_lc ? rr_pick(cand_lc, last_lc_q) : rr_pick(cand, last_nc_q);
-  assign gnt_d = pick & fit;
-
-  assign over_gnt = gnt_d & over;
-
-  // Weight of the grant given this cycle (gnt_d is one-hot or zero)
-  logic [WEIGHT_W-1:0] gnt_w_d;
-  logic [WEIGHT_W-1:0] gnt_w_q;
+  // While a first request is aged only the oldest aged ones are candidates (every one of them a
+  // first request); otherwise every waiting request is.
+  assign cand     = any_aged ? oldest_aged : waiting;
+  assign above_lc = prefix_or_excl(last_lc_q);
+  assign above_nc = prefix_or_excl(last_nc_q);
 
   always_comb begin
-    gnt_w_d = '0;
     for (int unsigned d = 0; d < NUM_PD; d++) begin
-      gnt_w_d = gnt_w_d | (gnt_d[d] ? weight[d] : '0);
+      lane[d]  = {!first[d], !lat_crit_i[d]};
+      above[d] = lat_crit_i[d] ? above_lc[d] : above_nc[d];
     end
   end
 
   // ----------------------------------------------------------------------------------------------
+  // Prefix rule: the sum of the weights up to each candidate in the order
+  // ----------------------------------------------------------------------------------------------
+  // For candidate i of lane g, with L the inclusive prefix sum of the lane's weights by index:
+  //   i above the last winner:     S(i) = B(g) - P(g) + L(i)
+  //   i at or below the winner:    S(i) = B(g) + A(g) + L(i)
+  // B(g): the weights of the lanes before g; P(g) and A(g): those of lane g at or below the last
+  // winner and above it. Both offsets are balanced trees of signed leaves, in parallel with the
+  // lane prefix sums; sums wrap in PFX_W bits, and S(i) itself fits.
+  logic [NLANE-1:0][NUM_PD-1:0][PFX_W-1:0] lane_w;  // candidate weights per lane, zero elsewhere
+  logic [NLANE-1:0][NUM_PD-1:0][PFX_W-1:0] lane_pfx;  // inclusive prefix sums per lane
+  logic [NLANE-1:0][1:0][NUM_PD-1:0][PFX_W-1:0] off_leaf;  // [g][above][j]
+  logic [NLANE-1:0][1:0][PFX_W-1:0] off;  // [g][above]: the offset of lane g
+  logic [NUM_PD-1:0][PFX_W-1:0] pfx_sum;  // S(i)
+  logic [NUM_PD-1:0] pre_gnt;  // granted by the prefix rule
+  logic pre_any;
+
+  // Sklansky prefix sum: log2(NUM_PD) levels; at level s every element with index bit s set adds
+  // the last element of the block below it, which that level does not change.
+  function automatic logic [NUM_PD-1:0][PFX_W-1:0] prefix_sum(logic [NUM_PD-1:0][PFX_W-1:0] x);
+    logic [NUM_PD-1:0][PFX_W-1:0] p;
+    p = x;
+    for (int unsigned s = 0; s < LVL; s++) begin
+      for (int unsigned i = 0; i < NUM_PD; i++) begin
+        if (((i >> s) & 1) == 1) begin
+          p[i] = p[i] + p[((i>>s)<<s)-1];
+        end
+      end
+    end
+    return p;
+  endfunction
+
+  // Balanced sum of NUM_PD values: LVL adder levels.
+  function automatic logic [PFX_W-1:0] tree_sum(logic [NUM_PD-1:0][PFX_W-1:0] x);
+    logic [LVL:0][NP2-1:0][PFX_W-1:0] t;
+    t = '0;
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      t[0][d] = x[d];
+    end
+    for (int unsigned l = 0; l < LVL; l++) begin
+      for (int unsigned i = 0; i < (NP2 >> (l + 1)); i++) begin
+        t[l+1][i] = t[l][2*i] + t[l][2*i+1];
+      end
+    end
+    return t[LVL][0];
+  endfunction
+
+  always_comb begin
+    for (int unsigned g = 0; g < NLANE; g++) begin
+      for (int unsigned j = 0; j < NUM_PD; j++) begin
+        lane_w[g][j] = (cand[j] && (lane[j] == LANE_W'(g))) ? PFX_W'(weight[j]) : '0;
+      end
+    end
+  end
+
+  // Offset leaves of lane g: +w for a candidate of an earlier lane; for one of lane g, -w at or
+  // below the winner (the entries of L(i) that come after i) or +w above it (the entries before).
+  always_comb begin
+    for (int unsigned g = 0; g < NLANE; g++) begin
+      for (int unsigned j = 0; j < NUM_PD; j++) begin
+        off_leaf[g][1][j] = '0;
+        off_leaf[g][0][j] = '0;
+        if (cand[j] && (lane[j] < LANE_W'(g))) begin
+          off_leaf[g][1][j] = PFX_W'(weight[j]);
+          off_leaf[g][0][j] = PFX_W'(weight[j]);
+        end else if (cand[j] && (lane[j] == LANE_W'(g))) begin
+          off_leaf[g][1][j] = above[j] ? '0 : -PFX_W'(weight[j]);
+          off_leaf[g][0][j] = above[j] ? PFX_W'(weight[j]) : '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned g = 0; g < NLANE; g++) begin
+      lane_pfx[g] = prefix_sum(lane_w[g]);
+      off[g][1]   = tree_sum(off_leaf[g][1]);
+      off[g][0]   = tree_sum(off_leaf[g][0]);
+    end
+  end
+
+  // One compare per domain: S(i) is not negative, so a negative slack grants nothing.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PD; i++) begin
+      pfx_sum[i] = lane_pfx[lane[i]][i] + off[lane[i]][above[i]];
+      pre_gnt[i] = cand[i] && !slack[CMP_W-1] && ($signed(CMP_W'(pfx_sum[i])) <= slack);
+    end
+  end
+
+  assign pre_any = (pre_gnt != '0);
+
+  // ----------------------------------------------------------------------------------------------
+  // Fallback: the first candidate that fits alone, when the first in the order does not fit
+  // ----------------------------------------------------------------------------------------------
+  // While a request is aged the pick is the first oldest aged one, granted only if it fits (with
+  // nothing kept: a weight above the budget). Otherwise the pick is the first waiting first
+  // request that fits, or, when no first request waits, the first second request that fits.
+  logic              any_first;
+  logic [NUM_PD-1:0] fb_cand;
+  logic [NUM_PD-1:0] fb_cand_lc;
+  logic [NUM_PD-1:0] fb_pick_lc;  // first latency-critical candidate
+  logic [NUM_PD-1:0] fb_pick_nc;  // first candidate of the other class (none latency-critical)
+  logic [NUM_PD-1:0] fb_pick;
+  logic [NUM_PD-1:0] fb_gnt;
+  logic [NUM_PD-1:0] over_gnt;
+
+  assign any_first = (wait_first != '0);
+  assign fb_cand = any_aged ? oldest_aged : (any_first ? (wait_first & fit) : (wait_second & fit));
+  assign fb_cand_lc = fb_cand & lat_crit_i;
+  assign fb_pick_lc = rr_pick(fb_cand_lc, last_lc_q);
+  assign fb_pick_nc = rr_pick(fb_cand, last_nc_q);
+  assign fb_pick = (fb_cand_lc != '0) ? fb_pick_lc : fb_pick_nc;
+  assign fb_gnt = fb_pick & fit;
+
+  assign gnt_d = pre_any ? pre_gnt : fb_gnt;
+  assign over_gnt = gnt_d & over;
+
+  // Each class's last winner: its granted domain that comes last in the class's order.
+  logic [NUM_PD-1:0] gnt_lc;  // granted, latency-critical
+  logic [NUM_PD-1:0] gnt_nc;  // granted, the other class
+
+  assign gnt_lc    = gnt_d & lat_crit_i;
+  assign gnt_nc    = gnt_d & ~lat_crit_i;
+  assign last_lc_d = (gnt_lc != '0) ? rr_last(gnt_lc, last_lc_q) : last_lc_q;
+  assign last_nc_d = (gnt_nc != '0) ? rr_last(gnt_nc, last_nc_q) : last_nc_q;
+
+  // ----------------------------------------------------------------------------------------------
   // Registers
   // ----------------------------------------------------------------------------------------------
-  logic [SUM_W-1:0] in_use_eff_q;
-  logic             cfg_err_q;
+  logic cfg_err_q;
 
   // Control state
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
@@ -293,12 +433,8 @@ module arp_inrush_arb
       waiting_q <= waiting;
       age_cnt_q <= age_cnt_d;
       older_q   <= older_d;
-      if ((gnt_d & lat_crit_i) != '0) begin
-        last_lc_q <= gnt_d;
-      end
-      if ((gnt_d & ~lat_crit_i) != '0) begin
-        last_nc_q <= gnt_d;
-      end
+      last_lc_q <= last_lc_d;
+      last_nc_q <= last_nc_d;
       cfg_err_q <= (over_gnt != '0);
     end
   end
@@ -336,20 +472,23 @@ module arp_inrush_arb
     end
   end
 
-  // Status: in use now = kept after the last cycle's releases + the last cycle's grant
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
-      in_use_eff_q <= '0;
-      gnt_w_q      <= '0;
-    end else begin
-      in_use_eff_q <= in_use_eff;
-      gnt_w_q      <= gnt_w_d;
+  // Status: the weights held now, a balanced tree of the held-weight registers
+  logic [  LVL:0][NP2-1:0][SUM_W-1:0] held_tree;
+  logic [SUM_W:0]                     in_use_now;
+
+  always_comb begin
+    held_tree = '0;
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      held_tree[0][d] = SUM_W'(sum_w_q[d]);
+    end
+    for (int unsigned l = 0; l < LVL; l++) begin
+      for (int unsigned i = 0; i < (NP2 >> (l + 1)); i++) begin
+        held_tree[l+1][i] = held_tree[l][2*i] + held_tree[l][2*i+1];
+      end
     end
   end
 
-  logic [SUM_W:0] in_use_now;
-
-  assign in_use_now = (SUM_W + 1)'(in_use_eff_q) + (SUM_W + 1)'(gnt_w_q);
+  assign in_use_now = (SUM_W + 1)'(held_tree[LVL][0]);
   assign in_use_o   = BUDGET_W'(in_use_now);
   assign gnt_o      = gnt_q;
   assign cfg_err_o  = cfg_err_q;
@@ -401,6 +540,22 @@ module arp_inrush_arb
       budget_drop_q <= budget_fell || (budget_drop_q && (in_use_now > (SUM_W + 1)'(budget_i)));
     end
   end
+
+  // The weights granted in the decision cycle, summed apart from the prefix sums
+  logic [SUM_W-1:0] gnt_sum;
+
+  always_comb begin
+    gnt_sum = '0;
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      gnt_sum = gnt_sum + (gnt_d[d] ? SUM_W'(weight[d]) : '0);
+    end
+  end
+
+  // A waiting request fits alone, and no request is aged: a grant must be given
+  logic fit_waits;
+
+  assign fit_waits = !any_aged &&
+                     (any_first ? ((wait_first & fit) != '0) : ((wait_second & fit) != '0));
 `endif
 
   // Budget invariant (single expression, read by the formal flow)
@@ -408,15 +563,26 @@ module arp_inrush_arb
       a_in_use_le_budget,
       (in_use_now <= (SUM_W + 1)'(budget_i)) || (over_held_q != '0) || budget_fell || budget_drop_q,
       aon_clk_i, aon_rst_ni)
-  // At most one grant per cycle
-  `ARP_ASSERT_EXPR(a_gnt_onehot0, `ARP_ONEHOT0(gnt_q), aon_clk_i, aon_rst_ni)
+  // The weights granted in a cycle together fit the slack, or one grant alone with nothing kept
+  `ARP_ASSERT_EXPR(a_gnt_fit, (gnt_d == '0) || (!slack[CMP_W-1] && ($signed(CMP_W'(gnt_sum))
+                   <= slack)) || (in_use_zero && `ARP_ONEHOT0(gnt_d)), aon_clk_i, aon_rst_ni)
+  // A weight above the budget only alone, with nothing kept
+  `ARP_ASSERT_EXPR(a_over_alone, (over_gnt == '0) || (in_use_zero && `ARP_ONEHOT0(gnt_d)),
+                   aon_clk_i, aon_rst_ni)
+  // While a first request is aged only the oldest aged requests are granted
+  `ARP_ASSERT_EXPR(a_gnt_aged, !any_aged || ((gnt_d & ~oldest_aged) == '0), aon_clk_i, aon_rst_ni)
+  // No cycle without a grant while a waiting request fits alone and none is aged
+  `ARP_ASSERT_EXPR(a_no_bubble, !fit_waits || (gnt_d != '0), aon_clk_i, aon_rst_ni)
+  // The last winners are one-hot or zero
+  `ARP_ASSERT_EXPR(a_last_onehot0, `ARP_ONEHOT0(last_lc_q) && `ARP_ONEHOT0(last_nc_q), aon_clk_i,
+                   aon_rst_ni)
   // A grant goes only to a domain that requests (the request is still high in the pulse cycle)
   `ARP_ASSERT_EXPR(a_gnt_to_req, (gnt_q & ~req_v) == '0, aon_clk_i, aon_rst_ni)
   // No grant to a domain that would then hold more than two
   `ARP_ASSERT_EXPR(a_gnt_not_two, (gnt_d & ~waiting) == '0, aon_clk_i, aon_rst_ni)
-  // A second request is granted only when no first request waits
-  `ARP_ASSERT_EXPR(a_second_last, ((gnt_d & wait_second) == '0) || !any_first, aon_clk_i,
-                   aon_rst_ni)
+  // A second request is granted only when every waiting first request is granted too
+  `ARP_ASSERT_EXPR(a_second_last, ((gnt_d & wait_second) == '0) || ((wait_first & ~gnt_d) == '0),
+                   aon_clk_i, aon_rst_ni)
   // The in-use sum fits its status field
   if (SUM_W + 1 > BUDGET_W) begin : g_width_assert
     `ARP_ASSERT_EXPR(a_in_use_width, (in_use_now >> BUDGET_W) == '0, aon_clk_i, aon_rst_ni)
