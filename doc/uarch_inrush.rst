@@ -161,7 +161,8 @@ budgets, classes and age thresholds) against a sequential model of the rule of t
 specification written apart from the RTL, every grant, ``in_use_o`` and ``cfg_err_o`` compared
 each cycle: no mismatch, and three planted faults in copies (the fallback removed, the lane
 order swapped, the round-robin pointer to the first granted) each caught. The switch
-sequencer's unit tests pass. At Phone: ``top_inrush_phone`` 3991 cycles against a bound of 3804
+sequencer's unit tests and the Bring-up top-level inrush, wake latency, on/off, random and system
+wake and inrush tests pass. At Phone: ``top_inrush_phone`` 3991 cycles against a bound of 3804
 (1.049, limit 1.10); ``top_wakelat_phone`` 34 cycles (limit 40); with every domain in dynamic mode
 woken by one edge, reset budget and weights, models answering at once, the last of the 24 domains
 ends 39 cycles after the wake edge, as long as the longest domain alone (1.000), and 39 for the
