@@ -30,6 +30,9 @@ package arp_test_pkg;
   `include "arp_test_mix_random.svh"
   `include "arp_test_wkup_tests.svh"
   `include "arp_test_sys_tests.svh"
+  // Inrush target at the arbiter's grant rate (dynamic wake, system wake)
+  `include "arp_test_inrush_rate.svh"
+  `include "arp_test_sys_inrush_rate.svh"
   // Debug power requests during system sleep (on the system tests' base)
   `include "arp_test_dbg_sleep.svh"
   // Statistics unit and trace buffer (on the system tests' base)
@@ -81,6 +84,21 @@ package arp_test_pkg;
         arp_test_inrush t;
         t = new(env);
         return t;
+      end
+      "inrush_rate": begin
+        arp_test_inrush_rate t_inrush_rate;
+        t_inrush_rate = new(env, name);
+        return t_inrush_rate;
+      end
+      "inrush_rate_b11": begin
+        arp_test_inrush_rate t_inrush_rate_b11;
+        t_inrush_rate_b11 = new(env, name, 11);
+        return t_inrush_rate_b11;
+      end
+      "sys_inrush_rate": begin
+        arp_test_sys_inrush_rate t_sys_inrush_rate;
+        t_sys_inrush_rate = new(env, name);
+        return t_sys_inrush_rate;
       end
       "clkgate": begin
         arp_test_clkgate t;
