@@ -8,8 +8,9 @@
 // the close of the domain's OFF to ON record (its transition ended at the pins, every device
 // exited). Bound = max(sum over every segment of weight x charge time / budget, the longest
 // domain alone): weights and budget as programmed (the register model), charge times the ones
-// measured at the pins in the run of all together (enable rising to acknowledge rising). Fails
-// if the last domain ends after 1.1 x bound.
+// measured at the pins in the run of all together (enable rising to acknowledge rising; zero
+// with models answering at once, so that the bound is the longest domain alone). Fails if the
+// last domain ends after 1.1 x bound.
 class arp_test_inrush_rate extends arp_test_dyn_base;
   localparam real Limit = 1.1;
 
@@ -96,6 +97,8 @@ class arp_test_inrush_rate extends arp_test_dyn_base;
     // All together: one wake edge
     for (int d = 0; d < NUM_PD; d++) set_wake_mask(d, 32'h1 << w);
     env.wait_cycles(20);
+    foreach (en_before_l[d, k]) en_before_l[d][k] = env.drv.lseg[d][k].t_en_rise;
+    foreach (en_before_r[d, k]) en_before_r[d][k] = env.drv.rseg[d][k].t_en_rise;
     wake_edge(t_all);
     for (int d = 0; d < NUM_PD; d++) wait_mode(d, ModeOn, "all together: ON", 50000);
     t_last = 0;
@@ -116,14 +119,18 @@ class arp_test_inrush_rate extends arp_test_dyn_base;
     for (int d = 0; d < NUM_PD; d++) begin
       v = env.regs.get_rw(env.regs.pd_addr(d, PD_WEIGHT));
       for (int k = 0; k < NUM_LGC_SEG; k++) begin
-        check(env.drv.lseg[d][k].t_en_rise >= t_all && env.drv.lseg[d][k].t_ack_rise >= t_all,
-              $sformatf("PD%0d logic segment %0d not charged in the run of all together", d, k));
+        check(
+            env.drv.lseg[d][k].t_en_rise > en_before_l[d][k] &&
+                  env.drv.lseg[d][k].t_ack_rise >= env.drv.lseg[d][k].t_en_rise,
+            $sformatf("PD%0d logic segment %0d not charged in the run of all together", d, k));
         wsum += real'(v[7:0]) * real'(env.drv.lseg[d][k].t_ack_rise - env.drv.lseg[d][k].t_en_rise);
         n_seg++;
       end
       for (int k = 0; k < NUM_RAM_SEG; k++) begin
-        check(env.drv.rseg[d][k].t_en_rise >= t_all && env.drv.rseg[d][k].t_ack_rise >= t_all,
-              $sformatf("PD%0d RAM segment %0d not charged in the run of all together", d, k));
+        check(
+            env.drv.rseg[d][k].t_en_rise > en_before_r[d][k] &&
+                  env.drv.rseg[d][k].t_ack_rise >= env.drv.rseg[d][k].t_en_rise,
+            $sformatf("PD%0d RAM segment %0d not charged in the run of all together", d, k));
         wsum += real'(v[15:8]) *
             real'(env.drv.rseg[d][k].t_ack_rise - env.drv.rseg[d][k].t_en_rise);
         n_seg++;

@@ -88,6 +88,8 @@ class arp_test_sys_inrush_rate extends arp_test_sys_base;
       if (alone > alone_max) alone_max = alone;
     end
     // Every domain in the wake row
+    foreach (en_before_l[dm, k]) en_before_l[dm][k] = env.drv.lseg[dm][k].t_en_rise;
+    foreach (en_before_r[dm, k]) en_before_r[dm][k] = env.drv.rseg[dm][k].t_en_rise;
     sleep_wake(all, "every domain", t0);
     t_last = 0;
     last_d = 0;
@@ -105,14 +107,18 @@ class arp_test_sys_inrush_rate extends arp_test_sys_base;
     for (int dm = 0; dm < NUM_PD; dm++) begin
       v = env.regs.get_rw(env.regs.pd_addr(dm, PD_WEIGHT));
       for (int k = 0; k < NUM_LGC_SEG; k++) begin
-        check(env.drv.lseg[dm][k].t_ack_rise >= t0, $sformatf(
-              "PD%0d logic segment %0d not charged in the wake", dm, k));
+        check(
+            env.drv.lseg[dm][k].t_en_rise > en_before_l[dm][k] &&
+                  env.drv.lseg[dm][k].t_ack_rise >= env.drv.lseg[dm][k].t_en_rise,
+            $sformatf("PD%0d logic segment %0d not charged in the wake", dm, k));
         wsum += real'(v[7:0]) *
             real'(env.drv.lseg[dm][k].t_ack_rise - env.drv.lseg[dm][k].t_en_rise);
       end
       for (int k = 0; k < NUM_RAM_SEG; k++) begin
-        check(env.drv.rseg[dm][k].t_ack_rise >= t0, $sformatf(
-              "PD%0d RAM segment %0d not charged in the wake", dm, k));
+        check(
+            env.drv.rseg[dm][k].t_en_rise > en_before_r[dm][k] &&
+                  env.drv.rseg[dm][k].t_ack_rise >= env.drv.rseg[dm][k].t_en_rise,
+            $sformatf("PD%0d RAM segment %0d not charged in the wake", dm, k));
         wsum += real'(v[15:8]) *
             real'(env.drv.rseg[dm][k].t_ack_rise - env.drv.rseg[dm][k].t_en_rise);
       end
