@@ -60,6 +60,8 @@ class arp_test_inrush_rate extends arp_test_dyn_base;
     real                  bound;
     logic          [31:0] v;
     arp_dom_record        r;
+    longint               en_before_l[NUM_PD][NUM_LGC_SEG];  // enable rises before the run
+    longint               en_before_r[NUM_PD][NUM_RAM_SEG];
     setup_default();
     env.drv.set_dev_behaviour(0, 0, 0);
     env.drv.set_brg_behaviour(0, 0, 0);

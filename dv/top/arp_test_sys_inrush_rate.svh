@@ -58,6 +58,8 @@ class arp_test_sys_inrush_rate extends arp_test_sys_base;
     logic          [31:0] v;
     logic          [31:0] all;
     arp_dom_record        r;
+    longint               en_before_l[NUM_PD][NUM_LGC_SEG];  // enable rises before the run
+    longint               en_before_r[NUM_PD][NUM_RAM_SEG];
     all = 32'((64'd1 << NUM_PD) - 1);
     setup_default();
     env.drv.set_dev_behaviour(0, 0, 0);
