@@ -3,7 +3,9 @@
 //            rules (FV_ASSUME); the arbiter's rules are properties (FV_ASSERT) against a model
 //            built from the ports only: per domain the weights held (oldest first, each sampled
 //            in the cycle its grant was decided), the wait of the current request and the
-//            arrival order of the requests, and per class the last winner.
+//            arrival order of the requests, per class the last winner, and the grants of each
+//            cycle by the specification's rule (several per cycle, at most one per domain: the
+//            prefix of the ordered candidates within the slack, else the fallback's one grant).
 // Latency  : a grant decided in cycle t is the pulse of cycle t + 1; every rule on a grant is
 //            checked in the pulse cycle against the model's registered view of cycle t.
 // Handshake: per domain req (level until the grant pulse, low in the cycle after it), ram (kind,
@@ -165,7 +167,8 @@ module fv_inrush
   logic [NUM_PD-1:0]             aged;
   logic [NUM_PD-1:0]             oldest;  // aged, no aged request started before it
   logic                          any_first;
-  logic [NUM_PD-1:0]             cand;  // requests the rules allow to be granted this cycle
+  logic [NUM_PD-1:0]             cand;  // candidates: the oldest aged, else every waiting one
+  logic [NUM_PD-1:0]             due;  // with none aged, a grant is due if one of these waits
 
   always_comb begin
     for (int unsigned d = 0; d < NUM_PD; d++) begin
@@ -192,7 +195,8 @@ module fv_inrush
   end
 
   assign any_first = (first != '0);
-  assign cand      = (aged != '0) ? oldest : (any_first ? (first & fits) : (second & fits));
+  assign cand      = (aged != '0) ? oldest : (first | second);
+  assign due       = any_first ? (first & fits) : (second & fits);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,8 +225,11 @@ module fv_inrush
   logic [NUM_PD-1:0] oldest_dq;
   logic [NUM_PD-1:0] first_dq;
   logic [NUM_PD-1:0] cand_dq;
+  logic [NUM_PD-1:0] due_dq;
   logic [NUM_PD-1:0] lc_dq;
   logic [ AGE_W-1:0] age_dq;
+  sum_t              kept_dq;  // weight kept after the decision cycle's releases
+  sum_t              budget_dq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,8 +244,11 @@ module fv_inrush
       oldest_dq    <= '0;
       first_dq     <= '0;
       cand_dq      <= '0;
+      due_dq       <= '0;
       lc_dq        <= '0;
       age_dq       <= '0;
+      kept_dq      <= '0;
+      budget_dq    <= '0;
     end else begin
       wait_dq      <= waiting;
       req_dq       <= req;
@@ -251,8 +261,11 @@ module fv_inrush
       oldest_dq    <= oldest;
       first_dq     <= first;
       cand_dq      <= cand;
+      due_dq       <= due;
       lc_dq        <= lat_crit_i;
       age_dq       <= age_i;
+      kept_dq      <= kept_sum;
+      budget_dq    <= sum_t'(budget_i);
     end
   end
 
@@ -261,23 +274,84 @@ module fv_inrush
   // ----------------------------------------------------------------------------------------------
   logic [       1:0] last_v_q;  // [1]: latency-critical class, [0]: the other
   idx_t [       1:0] last_q;
-  logic [NUM_PD-1:0] rr_ok;  // granting d respects round robin within its class
+  logic [NUM_PD-1:0] rr_ok;  // granting d respects round robin within its group
+  idx_t [       1:0] last_eff;  // last winner, NUM_PD - 1 before the first (order from index 0)
 
   // Distance after the last winner in round-robin order (the last winner itself is farthest)
   function automatic idx_t rr_dist(idx_t x, idx_t last);
     return (x > last) ? idx_t'(x - last - 1'b1) : idx_t'(x + idx_t'(NUM_PD) - last - 1'b1);
   endfunction
 
+  // The order of the decision cycle's candidates, checked in the pulse cycle (last_q is then the
+  // last winner in force at the decision): group (first before second, latency-critical before
+  // the others), then the class's round-robin distance
+  logic [NUM_PD-1:0][       1:0] grp;  // order group: {second, not latency-critical}
+  idx_t [NUM_PD-1:0]             rrd;  // round-robin distance in its class
+  logic [NUM_PD-1:0][NUM_PD-1:0] ahead;  // [i][d]: candidate i comes before candidate d
+  sum_t [NUM_PD-1:0]             psum;  // S(d): weights of the candidates up to d in the order
+  logic [NUM_PD-1:0]             pre;  // prefix rule: S(d) within the slack
+  logic [NUM_PD-1:0]             fb_pool;  // fallback: the candidates it may grant
+  logic [NUM_PD-1:0]             fb;  // fallback: the first of its pool in the order
+  logic [NUM_PD-1:0]             exp_gnt;  // the grants of the specification's rule
+  logic [NUM_PD-1:0]             head;  // the first candidate of the order
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      last_eff[c] = last_v_q[c] ? last_q[c] : idx_t'(NUM_PD - 1);
+    end
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      grp[d] = {second_dq[d], !lc_dq[d]};
+      rrd[d] = rr_dist(idx_t'(d), last_eff[lc_dq[d]]);
+    end
+    for (int unsigned i = 0; i < NUM_PD; i++) begin
+      for (int unsigned d = 0; d < NUM_PD; d++) begin
+        ahead[i][d] = (i != d) && cand_dq[i] &&
+            ((grp[i] < grp[d]) || ((grp[i] == grp[d]) && (rrd[i] < rrd[d])));
+      end
+    end
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      psum[d] = sum_t'(dec_w_q[d]);
+      for (int unsigned i = 0; i < NUM_PD; i++) begin
+        if (ahead[i][d]) psum[d] = psum[d] + sum_t'(dec_w_q[i]);
+      end
+      pre[d]  = cand_dq[d] && (kept_dq + psum[d] <= budget_dq);
+      head[d] = cand_dq[d];
+      for (int unsigned i = 0; i < NUM_PD; i++) begin
+        if (ahead[i][d]) head[d] = 1'b0;
+      end
+    end
+    if (aged_dq != '0) fb_pool = head & fits_dq;
+    else if (any_first_dq) fb_pool = cand_dq & first_dq & fits_dq;
+    else fb_pool = cand_dq & second_dq & fits_dq;
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      fb[d] = fb_pool[d];
+      for (int unsigned i = 0; i < NUM_PD; i++) begin
+        if (fb_pool[i] && ahead[i][d]) fb[d] = 1'b0;
+      end
+    end
+    exp_gnt = (pre != '0) ? pre : fb;
+  end
+
   always_comb begin
     for (int unsigned j = 0; j < NUM_PD; j++) begin
       rr_ok[j] = 1'b1;
       for (int unsigned i = 0; i < NUM_PD; i++) begin
-        if (i != j && cand_dq[i] && (lc_dq[i] == lc_dq[j]) && last_v_q[lc_dq[j]] && (rr_dist(
-                idx_t'(i), last_q[lc_dq[j]]
-            ) < rr_dist(
-                idx_t'(j), last_q[lc_dq[j]]
-            ))) begin
+        if (i != j && cand_dq[i] && fits_dq[i] && !gnt_o[i] && (grp[i] == grp[j]) &&
+            (rrd[i] < rrd[j])) begin
           rr_ok[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // New last winner of each class: its granted domain latest in the class's order
+  logic [1:0][NUM_PD-1:0] win;  // one-hot per class
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      for (int unsigned j = 0; j < NUM_PD; j++) begin
+        win[c][j] = gnt_o[j] && (lc_dq[j] == c[0]);
+        for (int unsigned i = 0; i < NUM_PD; i++) begin
+          if (gnt_o[i] && (lc_dq[i] == c[0]) && (rrd[i] > rrd[j])) win[c][j] = 1'b0;
         end
       end
     end
@@ -288,12 +362,26 @@ module fv_inrush
       last_v_q <= '0;
       last_q   <= '0;
     end else begin
-      for (int unsigned j = 0; j < NUM_PD; j++) begin
-        if (gnt_o[j]) begin
-          last_v_q[lc_dq[j]] <= 1'b1;
-          last_q[lc_dq[j]]   <= idx_t'(j);
+      for (int unsigned c = 0; c < 2; c++) begin
+        for (int unsigned j = 0; j < NUM_PD; j++) begin
+          if (win[c][j]) begin
+            last_v_q[c] <= 1'b1;
+            last_q[c]   <= idx_t'(j);
+          end
         end
       end
+    end
+  end
+
+  // Weights granted in this cycle, and of every candidate of the decision cycle
+  sum_t gnt_sum;
+  sum_t wait_sum;
+  always_comb begin
+    gnt_sum  = '0;
+    wait_sum = '0;
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      if (gnt_o[d]) gnt_sum = gnt_sum + sum_t'(dec_w_q[d]);
+      if (cand_dq[d]) wait_sum = wait_sum + sum_t'(dec_w_q[d]);
     end
   end
 
@@ -337,10 +425,18 @@ module fv_inrush
   // ----------------------------------------------------------------------------------------------
   // Properties of the arbiter
   // ----------------------------------------------------------------------------------------------
-  // At most one grant per cycle
-  `FV_ASSERT(p_one_grant, (gnt_o & (gnt_o - 1'b1)) == '0, clk_i, rst_ni)
-  // A grant only to a request that was waiting in the decision cycle
+  // The grants of each cycle are those of the specification's rule: the prefix of the ordered
+  // candidates whose weights together fit the slack, else the fallback's one grant
+  `FV_ASSERT(p_rule, gnt_o == exp_gnt, clk_i, rst_ni)
+  // A grant only to a request that was waiting in the decision cycle, and at most one per domain
+  // and request (no pulse in two cycles in a row: the request is not waiting in its pulse cycle)
   `FV_ASSERT(p_grant_waiting, (gnt_o & ~wait_dq) == '0, clk_i, rst_ni)
+  `FV_ASSERT(p_one_per_domain, (gnt_o & gnt_dq) == '0, clk_i, rst_ni)
+  // The weights granted in a cycle fit the slack together, except one grant with nothing kept
+  `FV_ASSERT(
+      p_sum_fits,
+      (gnt_o == '0) || (kept_dq + gnt_sum <= budget_dq) || ((gnt_o & (gnt_o - 1'b1)) == '0 && kept_dq == '0),
+      clk_i, rst_ni)
   // At most two grants held per domain
   for (genvar d = 0; d < NUM_PD; d++) begin : g_held
     `FV_ASSERT(p_held_two, hn[d] <= 3'd2, clk_i, rst_ni)
@@ -356,40 +452,36 @@ module fv_inrush
   `FV_ASSERT(p_budget,
              (held_sum <= sum_t'(budget_i)) || (over_held && (held_sum == over_sum)) || lowered,
              clk_i, rst_ni)
-  // A second request is granted only when no first request waits
-  `FV_ASSERT(p_second_last, ((gnt_o & second_dq) == '0) || !any_first_dq, clk_i, rst_ni)
+  // A second request is granted only when every waiting first request is granted too
+  `FV_ASSERT(p_second_last, ((gnt_o & second_dq) == '0) || ((first_dq & ~gnt_o) == '0), clk_i,
+             rst_ni)
   // While a first request is aged, only an oldest aged request may be granted
   `FV_ASSERT(p_aged_only, (aged_dq == '0) || ((gnt_o & ~oldest_dq) == '0), clk_i, rst_ni)
-  // The oldest aged requests all fit: one of them is granted
+  // The oldest aged requests all fit: one of them is granted (the first of their order fits)
   `FV_ASSERT(p_aged_granted, (aged_dq == '0) || ((oldest_dq & ~fits_dq) != '0) || (gnt_o != '0),
              clk_i, rst_ni)
-  // No bubble: with no aged request, a waiting request that the rules allow and that fits is
-  // served in the next cycle (by some grant)
-  `FV_ASSERT(p_no_bubble, (aged_dq != '0) || (cand_dq == '0) || (gnt_o != '0), clk_i, rst_ni)
-  // A grant goes to an allowed candidate
+  // No bubble: with no aged request, a waiting first request that fits (or, with none
+  // waiting, a second request that fits) is served in the next cycle (by some grant)
+  `FV_ASSERT(p_no_bubble, (aged_dq != '0) || (due_dq == '0) || (gnt_o != '0), clk_i, rst_ni)
+  // With none aged and the weights of every waiting request within the slack, all are granted
+  `FV_ASSERT(p_all_fit, (aged_dq != '0) || (kept_dq + wait_sum > budget_dq) || (gnt_o == cand_dq),
+             clk_i, rst_ni)
+  // A grant goes to a candidate
   `FV_ASSERT(p_grant_cand, (gnt_o & ~cand_dq) == '0, clk_i, rst_ni)
-  // Latency-critical candidates win over the others
-  `FV_ASSERT(p_lat_crit, ((gnt_o & ~lc_dq) == '0) || ((cand_dq & lc_dq) == '0), clk_i, rst_ni)
-  // Round robin within a class: no candidate of the class nearer after its last winner
+  // Latency-critical first: a normal first request granted only with every latency-critical
+  // first candidate that fits granted too
+  `FV_ASSERT(
+      p_lat_crit,
+      ((gnt_o & ~lc_dq & first_dq) == '0) || ((cand_dq & lc_dq & first_dq & fits_dq & ~gnt_o) == '0),
+      clk_i, rst_ni)
+  // Round robin within an order group: no candidate nearer after the class's last winner that
+  // fits is left while a farther one is granted
   `FV_ASSERT(p_round_robin, (gnt_o & ~rr_ok) == '0, clk_i, rst_ni)
 
   // ----------------------------------------------------------------------------------------------
   // Proof lemmas: the model's state equals the arbiter's registers (they make the properties
   // inductive; proved like every property, they add no assumption)
   // ----------------------------------------------------------------------------------------------
-  logic [WEIGHT_W-1:0] pulse_w;  // weight of this cycle's grant pulse
-  sum_t                stored_sum;  // weights held before this cycle's pulse
-
-  always_comb begin
-    pulse_w    = '0;
-    stored_sum = '0;
-    for (int unsigned d = 0; d < NUM_PD; d++) begin
-      if (gnt_o[d]) pulse_w = pulse_w | dec_w_q[d];
-      if (st_n_q[d] != 2'd0) stored_sum = stored_sum + sum_t'(st_w0_q[d]);
-      if (st_n_q[d] == 2'd2) stored_sum = stored_sum + sum_t'(st_w1_q[d]);
-    end
-  end
-
   for (genvar d = 0; d < NUM_PD; d++) begin : g_lemma
     logic older_ok;
     always_comb begin
@@ -431,17 +523,13 @@ module fv_inrush
     end
   end
 
-  `FV_ASSERT(l_pulse, (u_dut.gnt_w_q == pulse_w) && (sum_t'(u_dut.in_use_eff_q) == stored_sum),
-             clk_i, rst_ni)
   // The arbiter notes a winner in its decision cycle, the model in the pulse cycle
   logic [1:0][NUM_PD-1:0] last_now;  // last winner per class, this cycle's pulse included
 
   always_comb begin
     for (int unsigned c = 0; c < 2; c++) begin
       last_now[c] = last_v_q[c] ? (NUM_PD'(1) << last_q[c]) : '0;
-      if ((gnt_o & ((c == 1) ? lc_dq : ~lc_dq)) != '0) begin
-        last_now[c] = gnt_o;
-      end
+      if (win[c] != '0) last_now[c] = win[c];
     end
   end
 
@@ -471,9 +559,20 @@ module fv_inrush
             clk_i, rst_ni)
   `FV_COVER(c_aged_blocks, (aged_dq != '0) && (gnt_o == '0) && ((first_dq & fits_dq) != '0), clk_i,
             rst_ni)
-  `FV_COVER(c_lat_crit_wins, ((gnt_o & lc_dq) != '0) && ((cand_dq & ~lc_dq) != '0), clk_i, rst_ni)
+  `FV_COVER(c_lat_crit_wins,
+            ((gnt_o & lc_dq) != '0) && ((cand_dq & ~lc_dq & fits_dq & ~gnt_o) != '0), clk_i, rst_ni)
   `FV_COVER(c_rr_passes_last, (gnt_o != '0) && (cand_dq & (cand_dq - 1'b1)) != '0, clk_i, rst_ni)
   `FV_COVER(c_budget_lowered, lowered && (held_sum > sum_t'(budget_i)), clk_i, rst_ni)
+  `FV_COVER(c_two_grants, (gnt_o & (gnt_o - 1'b1)) != '0, clk_i, rst_ni)
+  `FV_COVER(c_all_granted, gnt_o == '1, clk_i, rst_ni)
+  `FV_COVER(c_prefix_cut,
+            (pre != '0) && ((gnt_o & (gnt_o - 1'b1)) != '0) && ((cand_dq & fits_dq & ~gnt_o) != '0),
+            clk_i, rst_ni)
+  `FV_COVER(c_fallback_later, (pre == '0) && (gnt_o != '0) && ((gnt_o & head) == '0), clk_i, rst_ni)
+  `FV_COVER(c_second_with_first, ((gnt_o & second_dq) != '0) && ((gnt_o & first_dq) != '0), clk_i,
+            rst_ni)
+  `FV_COVER(c_aged_two, (aged_dq != '0) && ((gnt_o & (gnt_o - 1'b1)) != '0), clk_i, rst_ni)
+  `FV_COVER(c_both_classes, ((gnt_o & lc_dq) != '0) && ((gnt_o & ~lc_dq) != '0), clk_i, rst_ni)
   `FV_COVER(c_full_budget, (held_sum == sum_t'(budget_i)) && (gnt_o != '0) && !over_held, clk_i,
             rst_ni)
 

@@ -3,12 +3,13 @@
 // n may be granted by gnt_o in cycle n+1 (registered pulse); the weight is the one driven in
 // cycle n; the weight counts in in_use_o from the grant cycle up to and including the cycle of
 // its rel pulse; the decision in cycle n already excludes the weights released in cycle n.
-// Checks every cycle: at most one grant; the grant (or its absence) is one the model allows
-// (fit, latency-critical class first, round robin, ageing of first requests, second requests
-// only when no first request waits, no bubble); in_use_o equals the
-// model; in_use <= budget except for a lone over-budget grant or after the budget was lowered;
-// cfg_err_o pulses exactly with an over-budget grant; every request is granted within the
-// starvation bound.
+// Checks every cycle: the grant vector is the one the model gives (prefix of the ordered
+// candidates within the slack, the fallback's single grant, ageing of first requests, latency-
+// critical class first, round robin, no bubble); grants only to waiting requests, at most one
+// per domain, their weights together within the slack except a lone grant with nothing kept;
+// in_use_o equals the model; in_use <= budget except for a lone over-budget grant or after the
+// budget was lowered; cfg_err_o pulses exactly in the grant cycle of a weight above the budget;
+// every request is granted within the starvation bound.
 class inr_checker;
   virtual inr_if vif;
   inr_model m;
@@ -28,19 +29,30 @@ class inr_checker;
   int unsigned n_held_wchg = 0;  // weight register changes while the weight was held
   int unsigned n_b2b = 0;  // grants in consecutive cycles
   int unsigned n_rel_same = 0;  // grants that used a weight released in the same cycle
+  int unsigned n_multi = 0;  // cycles with two grants or more
+  int unsigned max_per_cycle = 0;  // most grants in one cycle
+  int unsigned n_cut = 0;  // cycles with two grants or more and a waiting request left over
+  int unsigned n_fallback = 0;  // grants by the fallback (the first of the order did not fit)
+  int unsigned n_fb_skip = 0;  // fallback grants to a candidate after the first of the order
+  int unsigned n_aged_multi = 0;  // cycles with two aged grants or more
+  int unsigned n_cls_both = 0;  // cycles with grants of both classes
+  int unsigned n_crit_cut = 0;  // cycles granting a critical request and leaving a normal one
+  int unsigned n_rel_multi = 0;  // cycles with two grants or more that fit only by a release
+  int unsigned n_sec_with_first = 0;  // second-request grants in a cycle with a first's grant
   longint unsigned max_wait = 0;
 
   bit exp_valid = 0;
-  int allowed[$];
+  bit [31:0] allowed[$];
+  bit allowed_fb[$];
+  bit [31:0] allowed_aged[$];
   bit [31:0] dec_elig;
   bit [31:0] dec_second;
   int unsigned dec_w[32];
   bit [31:0] dec_crit;
   int unsigned dec_budget;
-  bit [31:0] dec_aged_all;  // aged under both interpretations
+  int unsigned dec_kept;  // weight kept after the decision cycle's releases
+  int unsigned dec_in_use;  // in use before those releases
   bit dec_used_rel;
-  longint ob_cycle = -10;
-  bit ob_err_seen = 1;
   bit budget_low = 0;
   int unsigned prev_budget = 0;
   longint req_start[32];
@@ -73,16 +85,16 @@ class inr_checker;
 
   function void step();
     bit [31:0] gnt, rel, elig, second, fits, crit, reqv;
-    int g;
+    int unsigned ng;
     int unsigned relw, avail, budget, age;
     int unsigned w                               [32];
     longint      cyc = longint'(inr_util::cycle);
+    bit          ob_now;
     if (!vif.cb.rst_n) begin
       m.clear();
-      exp_valid   = 0;
-      ob_err_seen = 1;
-      budget_low  = 0;
-      prev_req    = '0;
+      exp_valid  = 0;
+      budget_low = 0;
+      prev_req   = '0;
       if (vif.cb.gnt != '0) inr_util::fail("gnt_o high in reset");
       if (vif.cb.cfg_err) inr_util::fail("cfg_err_o high in reset");
       return;
@@ -93,70 +105,110 @@ class inr_checker;
     starve_bound = max_age + starve_extra;
     gnt          = vif.cb.gnt;
     if (num_pd < 32) gnt &= (32'd1 << num_pd) - 1;
+    ng     = $countones(gnt);
+    ob_now = 1'b0;
 
-    // one grant per cycle, and the grant the model allows
-    if ($countones(gnt) > 1) inr_util::fail($sformatf("more than one grant: %s", set_str(gnt)));
-    g = -1;
-    for (int unsigned d = 0; d < num_pd; d++) if (gnt[d]) g = d;
+    // the grants of the decision of the previous cycle
+    if (ng != 0 && (!exp_valid || (gnt & ~dec_elig) != '0)) begin
+      inr_util::fail($sformatf(
+                     "grant to %s, not waiting in the decision cycle",
+                     set_str(
+                         exp_valid ? (gnt & ~dec_elig) : gnt
+                     )
+                     ));
+    end
     if (exp_valid) begin
-      bit ok = 0;
-      foreach (allowed[i]) if (allowed[i] == g) ok = 1;
+      bit                 ok = 0;
+      bit                 fb = 0;
+      bit          [31:0] ag = '0;
+      int unsigned        sw = 0;
+      foreach (allowed[i]) begin
+        if (allowed[i] == gnt) begin
+          ok = 1;
+          fb = allowed_fb[i];
+          ag = allowed_aged[i];
+        end
+      end
+      // the weights granted together fit the slack, unless one grant with nothing kept
+      for (int unsigned d = 0; d < num_pd; d++) if (gnt[d]) sw += dec_w[d];
+      if (ng != 0 && int'(sw) > int'(dec_budget) - int'(dec_kept) && !(ng == 1 && dec_kept == 0))
+        inr_util::fail($sformatf(
+                       "grants %s of weight %0d above the slack %0d (budget %0d, kept %0d)",
+                       set_str(
+                           gnt
+                       ),
+                       sw,
+                       int'(dec_budget) - int'(dec_kept),
+                       dec_budget,
+                       dec_kept
+                       ));
       if (!ok) begin
         string a = "";
-        foreach (allowed[i]) a = {a, $sformatf(" %0d", allowed[i])};
+        foreach (allowed[i]) a = {a, " ", set_str(allowed[i])};
         inr_util::fail({
-                       $sformatf("grant %0d (-1: none), allowed {%s } (-1: none); ", g, a),
+                       $sformatf("grants %s, the model gives%s; ", set_str(gnt), a),
                        $sformatf(
-                           "requests %s critical %s in_use %0d budget %0d",
+                           "requests %s second %s critical %s kept %0d budget %0d",
                            set_str(
                                dec_elig
                            ),
                            set_str(
+                               dec_second
+                           ),
+                           set_str(
                                dec_crit
                            ),
-                           m.in_use,
+                           dec_kept,
                            dec_budget
                        )
                        });
       end
-    end
-    if (g >= 0) begin
-      longint wt = cyc - 1 - req_start[g];
-      if (!exp_valid || !dec_elig[g]) begin
-        inr_util::fail($sformatf("grant to domain %0d that did not request", g));
-      end else begin
-        n_grants++;
-        if (dec_aged_all[g]) n_aged_grants++;
-        if (dec_second[g]) n_second_grants++;
+      if (ng != 0 && (gnt & dec_elig) == gnt) begin
+        bit [31:0] left;
+        left = dec_elig & ~gnt;
+        n_grants += ng;
+        if (ng > 1) n_multi++;
+        if (ng > max_per_cycle) max_per_cycle = ng;
+        if (ng > 1 && left != '0) n_cut++;
+        if (ng == 1 && fb) begin
+          // the first of the order did not fit the slack: the fallback gave it (nothing kept, a
+          // weight above the budget) or a later candidate that fits alone
+          n_fallback++;
+          for (int unsigned d = 0; d < num_pd; d++) begin
+            if (gnt[d] && dec_w[d] <= dec_budget) n_fb_skip++;
+          end
+        end
+        if ($countones(gnt & ag) > 1) n_aged_multi++;
+        if ((gnt & dec_crit) != '0 && (gnt & ~dec_crit) != '0) n_cls_both++;
+        if ((gnt & dec_crit) != '0 && (left & ~dec_crit) != '0) n_crit_cut++;
+        if (ng > 1 && int'(sw) > int'(dec_budget) - int'(dec_in_use)) n_rel_multi++;
+        if ((gnt & dec_second) != '0 && (gnt & ~dec_second) != '0) n_sec_with_first++;
         if (dec_used_rel) n_rel_same++;
         if (last_gnt_cycle == cyc - 1) n_b2b++;
         last_gnt_cycle = cyc;
-        if (wt > longint'(max_wait)) max_wait = wt;
-        if (wt > longint'(starve_bound))
-          inr_util::fail($sformatf(
-                         "domain %0d waited %0d cycles (starvation bound %0d)", g, wt, starve_bound
-                         ));
-        if (dec_w[g] > dec_budget) begin
-          n_ob_grants++;
-          ob_cycle    = cyc;
-          ob_err_seen = 0;
+        for (int unsigned d = 0; d < num_pd; d++) begin
+          longint wt;
+          if (!gnt[d]) continue;
+          wt = cyc - 1 - req_start[d];
+          if (ag[d]) n_aged_grants++;
+          if (dec_second[d]) n_second_grants++;
+          if (wt > longint'(max_wait)) max_wait = wt;
+          if (wt > longint'(starve_bound))
+            inr_util::fail(
+                $sformatf("domain %0d waited %0d cycles (starvation bound %0d)", d, wt, starve_bound
+                ));
+          if (dec_w[d] > dec_budget) begin
+            n_ob_grants++;
+            ob_now = 1'b1;
+          end
         end
-        begin
-          bit cls;
-          // copied first: Verilator 5.052 passes a bit-select argument unmasked
-          cls = dec_crit[g];
-          m.grant(g, dec_w[g], cls);
-        end
+        m.grant_all(gnt, dec_w, dec_crit);
       end
     end
 
-    // configuration error pulse: with the over-budget grant or one cycle later
-    if (vif.cb.cfg_err) begin
-      if (cyc - ob_cycle > 1) inr_util::fail("cfg_err_o without an over-budget grant");
-      ob_err_seen = 1;
-    end
-    if (!ob_err_seen && cyc - ob_cycle == 1)
-      inr_util::fail("over-budget grant without cfg_err_o (grant cycle or the next)");
+    // configuration error pulse: exactly in the grant cycle of a weight above the budget
+    if (vif.cb.cfg_err && !ob_now) inr_util::fail("cfg_err_o without an over-budget grant");
+    if (!vif.cb.cfg_err && ob_now) inr_util::fail("over-budget grant without cfg_err_o");
 
     // in-use sum and the budget invariant
     if (budget < prev_budget && m.in_use > budget) budget_low = 1;
@@ -195,11 +247,10 @@ class inr_checker;
       prev_w[d] = {vif.cb.lgc_weight[d], vif.cb.ram_weight[d]};
       if (reqv[d] && (!prev_req[d] || rel[d])) req_start[d] = cyc;
     end
-    avail        = m.in_use - relw;
-    elig         = '0;
-    second       = '0;
-    fits         = '0;
-    dec_aged_all = '0;
+    avail  = m.in_use - relw;
+    elig   = '0;
+    second = '0;
+    fits   = '0;
     for (int unsigned d = 0; d < num_pd; d++) begin
       int unsigned ha;
       ha        = m.held[d] - (rel[d] ? 1 : 0);  // held after this cycle's release
@@ -209,7 +260,6 @@ class inr_checker;
         inr_util::fail($sformatf("bench error: domain %0d asks for a third grant", d));
       fits[d]  = (w[d] <= budget) ? (avail + w[d] <= budget) : (avail == 0);
       dec_w[d] = w[d];
-      if (elig[d] && !second[d] && m.waitc[d] >= age + 1) dec_aged_all[d] = 1;
     end
     if (trace) begin
       string t = "";
@@ -227,20 +277,27 @@ class inr_checker;
             m.waitc[d]
         )
       };
-      $display("[cycle %0d] gnt %0d in_use %0d/%0d budget %0d age %0d |%s", cyc, g, m.in_use,
-               vif.cb.in_use, budget, age, t);
+      $display("[cycle %0d] gnt %s in_use %0d/%0d budget %0d age %0d |%s", cyc, set_str(gnt),
+               m.in_use, vif.cb.in_use, budget, age, t);
     end
     allowed.delete();
+    allowed_fb.delete();
+    allowed_aged.delete();
     for (int unsigned ia = 0; ia < 2; ia++) begin
-      for (int pc = 0; pc < 2; pc++) begin
-        int x = m.winner(elig, second, fits, crit, age, ia, pc[0]);
-        bit dup = 0;
-        foreach (allowed[i]) if (allowed[i] == x) dup = 1;
-        if (!dup) allowed.push_back(x);
+      bit [31:0] x;
+      bit        dup = 0;
+      x = m.decide(elig, second, w, crit, budget, avail, age, ia);
+      foreach (allowed[i]) if (allowed[i] == x) dup = 1;
+      if (!dup) begin
+        allowed.push_back(x);
+        allowed_fb.push_back(m.fallback);
+        allowed_aged.push_back(m.aged_set(elig, second, age, ia));
       end
     end
     if ((elig & fits & crit) != '0 && (elig & fits & ~crit) != '0) n_crit_over_normal++;
     dec_used_rel = (relw != 0) && ((elig & fits) != '0);
+    dec_kept     = avail;
+    dec_in_use   = m.in_use;
     dec_elig     = elig;
     dec_second   = second;
     dec_crit     = crit;

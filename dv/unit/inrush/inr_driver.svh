@@ -5,7 +5,9 @@
 // segment's grant asked for while the current one charges), so a domain may hold two; never a
 // request while two are held, except in a cycle that releases one. Also changes weight registers
 // (only while the domain's req is low, so the weight of a waiting request is stable), the budget
-// and the class bits.
+// and the class bits. In sync mode first requests come only in bursts: in a cycle in which every
+// active domain is idle (nothing requested, nothing held), every active domain requests at once;
+// requests with a release and second requests stay random.
 class inr_driver;
 
   virtual inr_if vif;
@@ -27,6 +29,8 @@ class inr_driver;
   int unsigned b_min = 16;
   int unsigned b_max = 64;
   bit run_en = 1;
+  bit sync = 0;  // first requests only in bursts of every active domain
+  int unsigned n_bursts = 0;
 
   bit reqp[32];  // request pending (req high)
   int unsigned nh[32];  // grants held
@@ -78,6 +82,7 @@ class inr_driver;
       arp_pkg::arp_arb_req_t [31:0] r;
       bit                    [31:0] gnt;
       int unsigned                  budget;
+      bit                           burst;
       @(vif.cb);
       r      = vif.cb.req;
       gnt    = vif.cb.gnt;
@@ -86,6 +91,11 @@ class inr_driver;
         quiesce();
         continue;
       end
+      burst = sync && run_en;
+      for (int unsigned d = 0; d < num_pd && d < n_active; d++) begin
+        if (reqp[d] || nh[d] != 0) burst = 0;
+      end
+      if (burst) n_bursts++;
       for (int unsigned d = 0; d < num_pd; d++) begin
         bit relnow;
         bit granted;
@@ -114,7 +124,7 @@ class inr_driver;
         if (!reqp[d] && run_en && !granted && d < n_active) begin
           int unsigned pct;
           if (relnow) pct = chain_pct;
-          else if (nh[d] == 0) pct = req_pct;
+          else if (nh[d] == 0) pct = sync ? (burst ? 100 : 0) : req_pct;
           else if (nh[d] == 1) pct = second_pct;
           else pct = 0;
           if (nh[d] < 2 && inr_util::urange(0, 99) < pct) begin

@@ -13,4 +13,10 @@ package inr_tb_pkg;
   `include "inr_test_age.svh"
   `include "inr_test_age0.svh"
   `include "inr_test_second.svh"
+  `include "inr_test_multi.svh"
+  `include "inr_test_prefix.svh"
+  `include "inr_test_agedmulti.svh"
+  `include "inr_test_obmulti.svh"
+  `include "inr_test_critmulti.svh"
+  `include "inr_test_relmulti.svh"
 endpackage

@@ -1,7 +1,7 @@
-// Ageing threshold 0 under saturation: every waiting request has waited "0 cycles or more" and
-// is aged at once, so the grant must always go to the oldest waiting request (ties by round
-// robin), with blocking while it does not fit; latency-critical class and round robin do not
-// apply among requests of different age.
+// Ageing threshold 0 under saturation: every waiting first request has waited "0 cycles or
+// more" and is aged at once, so only the oldest waiting requests may be granted (those that
+// arrived together, as a prefix of their order), with blocking while the first of them does not
+// fit; latency-critical class and round robin do not apply among requests of different age.
 class inr_test_age0 extends inr_test_base;
   function new(virtual inr_if vif, int unsigned num_pd);
     super.new(vif, num_pd);

@@ -106,6 +106,12 @@ virtual class inr_test_base;
              chk.n_grants, chk.n_aged_grants, chk.n_b2b, chk.n_rel_same);
     $display("%s: %0d over budget, %0d weight changes while held, %0d critical-over-normal",
              name(), chk.n_ob_grants, chk.n_held_wchg, chk.n_crit_over_normal);
+    $display("%s: %0d cycles of several grants (most %0d), %0d leaving requests, %0d fallback",
+             name(), chk.n_multi, chk.max_per_cycle, chk.n_cut, chk.n_fallback);
+    $display("%s: %0d fallback to a later candidate, %0d of several aged, %0d of both classes",
+             name(), chk.n_fb_skip, chk.n_aged_multi, chk.n_cls_both);
+    $display("%s: %0d critical leaving a normal, %0d fitting by a release, %0d second with first",
+             name(), chk.n_crit_cut, chk.n_rel_multi, chk.n_sec_with_first);
     $display("%s: longest wait %0d cycles (starvation bound %0d)", name(), chk.max_wait,
              chk.starve_bound);
     inr_util::finish(name());

@@ -1,5 +1,5 @@
 // Inrush arbiter unit bench: one arp_inrush_arb of NUM_PD requesters, its interface, the clock,
-// and the test chosen by +test=<rand|heavy|overbudget|wchange|budget|age|age0>.
+// and the test chosen by +test=<name> (the class inr_test_<name>).
 module tb_inr_bench #(
     parameter int unsigned NUM_PD = 3
 );
@@ -76,6 +76,36 @@ module tb_inr_bench #(
       end
       "second": begin
         inr_test_second x;
+        x = new(vif, NUM_PD);
+        t = x;
+      end
+      "multi": begin
+        inr_test_multi x;
+        x = new(vif, NUM_PD);
+        t = x;
+      end
+      "prefix": begin
+        inr_test_prefix x;
+        x = new(vif, NUM_PD);
+        t = x;
+      end
+      "agedmulti": begin
+        inr_test_agedmulti x;
+        x = new(vif, NUM_PD);
+        t = x;
+      end
+      "obmulti": begin
+        inr_test_obmulti x;
+        x = new(vif, NUM_PD);
+        t = x;
+      end
+      "critmulti": begin
+        inr_test_critmulti x;
+        x = new(vif, NUM_PD);
+        t = x;
+      end
+      "relmulti": begin
+        inr_test_relmulti x;
         x = new(vif, NUM_PD);
         t = x;
       end
