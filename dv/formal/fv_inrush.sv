@@ -374,8 +374,13 @@ module fv_inrush
   end
 
   // Weights granted in this cycle, and of every candidate of the decision cycle
-  sum_t gnt_sum;
-  sum_t wait_sum;
+  sum_t              gnt_sum;
+  sum_t              wait_sum;
+  logic              lone_gnt;  // one grant at most, with nothing kept at its decision
+  logic [NUM_PD-1:0] lc_left;  // latency-critical first candidates that fit, not granted
+
+  assign lone_gnt = ((gnt_o & (gnt_o - 1'b1)) == '0) && (kept_dq == '0);
+  assign lc_left  = cand_dq & lc_dq & first_dq & fits_dq & ~gnt_o;
   always_comb begin
     gnt_sum  = '0;
     wait_sum = '0;
@@ -433,10 +438,8 @@ module fv_inrush
   `FV_ASSERT(p_grant_waiting, (gnt_o & ~wait_dq) == '0, clk_i, rst_ni)
   `FV_ASSERT(p_one_per_domain, (gnt_o & gnt_dq) == '0, clk_i, rst_ni)
   // The weights granted in a cycle fit the slack together, except one grant with nothing kept
-  `FV_ASSERT(
-      p_sum_fits,
-      (gnt_o == '0) || (kept_dq + gnt_sum <= budget_dq) || ((gnt_o & (gnt_o - 1'b1)) == '0 && kept_dq == '0),
-      clk_i, rst_ni)
+  `FV_ASSERT(p_sum_fits, (gnt_o == '0) || (kept_dq + gnt_sum <= budget_dq) || lone_gnt, clk_i,
+             rst_ni)
   // At most two grants held per domain
   for (genvar d = 0; d < NUM_PD; d++) begin : g_held
     `FV_ASSERT(p_held_two, hn[d] <= 3'd2, clk_i, rst_ni)
@@ -470,10 +473,7 @@ module fv_inrush
   `FV_ASSERT(p_grant_cand, (gnt_o & ~cand_dq) == '0, clk_i, rst_ni)
   // Latency-critical first: a normal first request granted only with every latency-critical
   // first candidate that fits granted too
-  `FV_ASSERT(
-      p_lat_crit,
-      ((gnt_o & ~lc_dq & first_dq) == '0) || ((cand_dq & lc_dq & first_dq & fits_dq & ~gnt_o) == '0),
-      clk_i, rst_ni)
+  `FV_ASSERT(p_lat_crit, ((gnt_o & ~lc_dq & first_dq) == '0) || (lc_left == '0), clk_i, rst_ni)
   // Round robin within an order group: no candidate nearer after the class's last winner that
   // fits is left while a farther one is granted
   `FV_ASSERT(p_round_robin, (gnt_o & ~rr_ok) == '0, clk_i, rst_ni)
