@@ -163,36 +163,50 @@ and budget are free in every cycle (register writes at any time).
 
 Model: per domain the weights held, oldest first, each sampled in its decision cycle (the cycle
 before the pulse) with a flag "above the budget at its grant"; the wait of the current request
-and the arrival order; per class the last winner. Properties, checked in the pulse cycle against
-the decision cycle: at most one grant per cycle; a grant only to a request waiting in the decision
-cycle; at most two grants held per domain; ``in_use_o`` equal to the model's sum of the weights
-held; a grant only when the weight kept plus its own fits the budget or nothing is kept;
-``cfg_err_o`` exactly with the grant of a weight above the budget; the budget invariant with the
-two exceptions of the specification (a weight above the budget held alone, every other weight
-held zero; the budget lowered below the weights held, until they fit again); a second request
-granted only when no first request waits; while a first request is aged only an oldest aged one
-granted, and one granted when all the oldest aged fit; no bubble (with no request aged, a
-candidate that fits is served in the next cycle); a grant only to a candidate; latency-critical
-candidates first; round robin within a class (no candidate of the class nearer after its last
-winner). No starvation bound is proved: the specification gives none (a grant waits for the
-releases of the others).
+and the arrival order; per class the last winner; the grants of the specification's rule,
+computed from the decision cycle's view: the candidates (the oldest aged first requests while
+one is aged, else every waiting request), their order (first before second requests,
+latency-critical before the others, then the class's round-robin distance after its last
+winner), the sum S(d) of the weights up to each candidate in that order, the prefix grants
+(S(d) within the slack), and, when these are none, the fallback's one grant (the first of the
+order among the first requests while any waits, only the first of the order while one is aged,
+whose weight alone fits or with nothing kept). Each class's last winner moves to its granted
+domain farthest in its round-robin order. Properties, checked in the pulse cycle against the
+decision cycle: the grant vector equals the rule's (``p_rule``); a grant only to a request
+waiting in the decision cycle and no domain granted in two cycles in a row (at most one grant
+per domain and request); the weights granted in a cycle together within the slack, except one
+grant with nothing kept; at most two grants held per domain; ``in_use_o`` equal to the model's
+sum of the weights held; each grant only when the weight kept plus its own fits the budget or
+nothing is kept; ``cfg_err_o`` exactly with the grant of a weight above the budget; the budget
+invariant with the two exceptions of the specification (a weight above the budget held alone,
+every other weight held zero; the budget lowered below the weights held, until they fit again);
+a second request granted only when every waiting first request is granted in the same cycle;
+while a first request is aged only oldest aged ones granted, and one granted when all the
+oldest aged fit; no bubble (with no request aged, a waiting first request that fits, or with
+none waiting a second one that fits, gives a grant in the next cycle); with no request aged and
+the weights of every waiting request within the slack, all of them granted; a grant only to a
+candidate; a normal first request granted only with every latency-critical first candidate that
+fits; round robin within an order group (no candidate nearer after the class's last winner that
+fits left while a farther one is granted). No starvation bound is proved: the specification
+gives none (a grant waits for the releases of the others).
 
 Covers: two grants held; a second request granted; a weight above the budget granted; an aged
 grant with a nonzero threshold; an aged request blocking a fitting one; a latency-critical grant
-over a waiting candidate of the other class; a grant with two candidates; the budget lowered
-below the weights held; a grant that fills the budget exactly.
+while a fitting candidate of the other class waits; a grant with two candidates; the budget
+lowered below the weights held; a grant that fills the budget exactly; two grants in one cycle;
+every domain granted in one cycle; several prefix grants leaving a candidate that fits alone; a
+fallback grant to a candidate after the first of the order; a second request granted beside a
+first one; two aged requests granted in one cycle; grants of both classes in one cycle.
 
-Status: proved at ``NUM_PD`` 3, 2 and 1 in a run of ``make formal``, ``NUM_PD`` 3 in 198 s;
-under a heavier load the same task has also timed out (at the earlier 300 s limit, and a separate
-run with bitwuzla went 15 minutes undecided), so the limit per task is 900 s; a time-out is still
-a failure.
-Before the design was flattened and optimized for the solver, yices left the induction step at
-``NUM_PD`` 3 undecided for 25 minutes, and ``abc pdr``, which takes the assertions one by one,
-proved 64 of the 83 (lemmas included) in 20 minutes. The base
-case and every cover pass; the wrapper's bench runs every property in simulation. The bench also
-found a false alarm of the unit's own budget assertion (with a zero weight held, a weight above
-the budget granted as a second grant lost its exception flag on the release of the older grant);
-the unit now keeps one flag per grant held, which lemma ``l_over`` states.
+Status (``python3 dv/formal/run_formal.py fv_inrush``, the arbiter of several grants per cycle,
+on two CPUs of the shared machine, load average about 20): ``prove_pd1`` PASS in 6 s,
+``prove_pd2`` PASS in 144 s, ``cover`` PASS in 8 s (every cover reached); ``prove`` (``NUM_PD`` 3)
+TIMEOUT: the induction step undecided at the 900 s limit (base case passed), a failure of
+``make formal``. Outside the target, the same task with bitwuzla and no limit was still undecided
+after 26 minutes, and with yices after 15 minutes (both stopped). The wrapper's bench
+(``fv_inrush_s1``, ``fv_inrush_s2``: 40,000 cycles at ``NUM_PD`` 3) runs every property and
+cover in simulation and passes; on the arbiter of one grant per cycle (main's RTL, outside the
+suite) it fails ``p_rule`` and ``p_all_fit``. The whole ``make formal`` was not run.
 
 ``fv_wkup_timer``: wake-up timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -459,7 +473,8 @@ Run times
 Last run of ``make formal`` on the shared machine (load average about 70 on 8 cores), prove /
 cover, seconds: ``fv_qch`` 7 / 5 to 8, ``fv_async_fifo`` 9 to 12 / 6, ``fv_hs_cdc`` 7 / 10 to 14,
 ``fv_inrush`` 198 (``NUM_PD`` 3; earlier runs timed out), 39 to 69 (``NUM_PD`` 2) and 5 to 6
-(``NUM_PD`` 1) / 6 to 7, ``fv_seq_timer`` 2 / 1 to 2. The whole target took about 3.5 minutes,
+(``NUM_PD`` 1) / 6 to 7 (the arbiter of one grant per cycle; for the present one see its
+section), ``fv_seq_timer`` 2 / 1 to 2. The whole target took about 3.5 minutes,
 nearly all of it the arbiter at three domains; a time-out stops the task's solvers as well.
 
 The proofs of release 2.0 and after, ``python3 dv/formal/run_formal.py fv_wkup_timer

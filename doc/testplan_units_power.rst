@@ -165,9 +165,10 @@ pulse, low in the cycle after it, each weight held for a random time and release
 pulse, oldest first, optionally with the next request in the same cycle; while one grant is held,
 a second request at random, so that a domain holds up to two; no request while two are held
 except with a release); weight register changes only while the domain's req is low; budget and
-class changes where the test asks for them. Model (``inr_model``): the weights held per domain
-(up to two, taken at the grant decision), in-use sum, each request's waiting time, round-robin
-state, and the set of grants the specification allows in each cycle.
+class changes where the test asks for them. In burst mode the first requests come only in
+cycles in which every domain is idle, and then from every domain at once. Model (``inr_model``):
+the weights held per domain (up to two, taken at the grant decision), in-use sum, each request's
+waiting time, each class's last winner, and the grants the specification gives in each cycle.
 
 Checks every cycle (specification statements of the arbiter in :doc:`units_power`):
 
@@ -175,37 +176,80 @@ Checks every cycle (specification statements of the arbiter in :doc:`units_power
   inclusive.
 - ``in_use_o`` <= budget, except while a lone over-budget grant is held or after the budget was
   lowered below the weights held.
-- At most one grant per cycle; a grant only to a requester whose req was high in the previous
-  cycle, not in the cycle of its own grant pulse, and that held at most one weight after that
-  cycle's release. A request is a first request when nothing is held after the release, a second
-  one otherwise.
-- The grant (or its absence) is one the model allows: requests that fit (in-use, after the
-  releases of the same cycle, plus weight within the budget); latency-critical class first;
-  round robin within a class; an aged first request (waited at least ``age_i`` cycles; second
-  requests are never aged) blocks every other grant and the oldest aged one is granted when it
-  fits; second requests are candidates only when no first request waits at all; no bubble (a due
-  grant that does not come fails). The specification leaves two points open, and the model accepts either
-  reading: whether the first waiting cycle counts towards the age (aged at a wait of ``age_i`` or
-  of ``age_i`` + 1), and whether round robin keeps one last-winner pointer or one per class.
-- A weight above the budget is granted only when nothing is in use (after same-cycle releases),
-  alone, with a ``cfg_err_o`` pulse in the grant cycle or the next; ``cfg_err_o`` never pulses
-  otherwise.
+- Grants only to requesters whose req was high in the previous cycle, not in the cycle of their
+  own grant pulse, and that held at most one weight after that cycle's release (at most one
+  grant per domain and cycle); the weights granted in one cycle together within the slack
+  (budget less the weight kept after that cycle's releases), except one grant with nothing kept.
+  A request is a first request when nothing is held after the release, a second one otherwise.
+- The grant vector equals the model's: candidates are the oldest aged first requests while any
+  first request is aged (waited at least ``age_i`` cycles; second requests never age), otherwise
+  every waiting request; their order is first requests before second ones, latency-critical
+  before the others within each, then each class's round-robin order (indices above its last
+  winner ascending, then the others; from index 0 before the class's first winner); every
+  candidate whose weight summed with those of the candidates before it fits the slack is
+  granted; when that grants nothing, one grant to the first candidate of the order whose own
+  weight fits (or any, with nothing kept), among the first requests while any waits, and only
+  the first of the order while a first request is aged; each class with a grant takes as its
+  last winner its granted domain latest in its order. The specification leaves one point open,
+  and the model accepts either reading: whether the first waiting cycle counts towards the age
+  (aged at a wait of ``age_i`` or of ``age_i`` + 1).
+- A weight above the budget is granted only by that single grant with nothing in use (after
+  same-cycle releases), with a ``cfg_err_o`` pulse in its grant cycle; ``cfg_err_o`` never
+  pulses otherwise.
 - No starvation: every request is granted within A + 3 + NUM_PD x (longest hold + 4) cycles,
   A the largest ageing threshold used so far in the test (the threshold, then every other
   domain's aged request ahead of it, each granted once the holders have released); the NUM_PD
   term doubles in the tests that change the budget or use over-budget weights.
 - The arbiter drains to zero in use once requests stop.
 
+Where the rule of several grants per cycle changed the checks: the prefix rule above replaces
+a check of at most one grant per cycle; round robin is checked with one last winner per class
+only, which the specification now states (a single pointer for both classes is no longer
+accepted); ``cfg_err_o`` must pulse in the grant cycle, which the specification now ties to the
+grant pulse (one cycle later is no longer accepted). The tests below the new ones are unchanged
+in their stimulus and end checks.
+
 Tests: ``inr_rand_*`` (moderate random traffic), ``inr_heavy_*`` (saturation with a small budget:
 ageing, oldest-first, class priority, starvation bound), ``inr_overbudget_*`` (weights above the
 budget), ``inr_wchange_*`` (weight register changes while weights are held: the release must use
 the weight taken at the grant), ``inr_budget_*`` (budget changes under traffic, including below the
 weights held), ``inr_age_*`` (thresholds 1, 255 and 2 at run time, and a reset under traffic),
-``inr_age0_*`` (threshold 0: every waiting request is aged at once, so the oldest waiting request
-must win), ``inr_second_*`` (light first-request load from at most four domains, frequent second
-requests: fails unless at least 50 second requests are granted). The other tests make second
-requests too (10 % per held cycle) and report how many were granted; with 24 busy requesters a
-first request nearly always waits, so few or none are.
+``inr_age0_*`` (threshold 0: every waiting request is aged at once, so only the oldest waiting
+requests may be granted), ``inr_second_*`` (light first-request load from at most four domains,
+frequent second requests: fails unless at least 50 second requests are granted). The other tests
+make second requests too (10 % per held cycle) and report how many were granted.
+
+Tests of several grants per cycle (each at 24 and 3 requesters, seeds 1 and 2; each fails
+unless its case occurred, besides the checks above):
+
+- ``inr_multi_*``: bursts of every domain, budget 1023, weights 1 to 8: a cycle granting every
+  domain at once; at least 20 cycles of several grants; a second request granted in a cycle that
+  also granted a first request.
+- ``inr_prefix_*``: bursts, budget 20 to 40, weights 4 to 16: at least 10 cycles granting
+  several requests and leaving others waiting; a fallback grant to a candidate after the first of
+  the order; a cycle of several grants that fit only with the weights released in that cycle.
+- ``inr_agedmulti_*``: threshold 0 with bursts (requests arriving together tied as the oldest
+  aged ones), then a threshold of 2 to 6 under random first requests: a cycle granting two aged
+  requests or more, at least 50 aged grants.
+- ``inr_obmulti_*``: bursts with a quarter of the weight register changes above the budget: at
+  least 3 over-budget grants (each alone, by the fallback, with nothing kept), a cycle of several
+  grants.
+- ``inr_critmulti_*``: bursts, half the domains latency-critical, class bits changing: at least
+  5 cycles granting both classes; a cycle granting a latency-critical request and leaving a
+  normal one waiting.
+- ``inr_relmulti_*``: short holds, most releases with the next request in the same cycle: at
+  least 10 cycles of several grants that fit only with the weights released in that cycle.
+
+Results (``dv/run_tests.py`` with the arbiter of several grants per cycle): all 46 tests pass,
+the 22 earlier ones and the 24 new ones, at 24 and 3 requesters. Figures of seed 1 at 24
+requesters: ``inr_multi`` 4960 cycles of several grants, 24 in one cycle; ``inr_prefix`` 422
+cycles granting several and leaving others, 674 fallback grants to a later candidate, 361 cycles
+of several grants fitting only by a same-cycle release; ``inr_agedmulti`` 1640 cycles of several
+aged grants; ``inr_obmulti`` 1670 grants above the budget, each alone; ``inr_critmulti`` 497
+cycles granting both classes; ``inr_relmulti`` 1252 cycles of several grants fitting only by a
+same-cycle release. Against the arbiter of one grant per cycle (main's RTL, compiled outside the
+suite), every new test and ``inr_rand``, ``inr_heavy`` fail at their first cycle of several due
+grants (the model's grant vector against a single grant).
 
 Dependency matrix (dv/unit/dep)
 -------------------------------
