@@ -214,6 +214,73 @@ before B was released and acknowledged. The sweep must show at least one run wit
 first (more than 52 ns before B: B still held) and one with A released within 40 ns after B (A
 waited for B's acknowledge), so both sides of the rule are reached.
 
+Inrush target at the arbiter's grant rate
+-----------------------------------------
+
+The inrush target (the architecture's targets: with every domain requesting ON at once, every
+sequence finishes within 10 % of the bound set by the inrush budget) with the reset budget and
+weights, where the budget does not bind and the arbiter's grants per cycle do; the existing
+``top_inrush_*`` keeps weights of 4, a budget of 16 and charges of 100 and 120 cycles, where the
+budget binds. Every model answers at once (switch segments acknowledge in the cycle they see the
+enable; device, bridge and clock Q-Channels likewise), every step delay is zero, nothing else
+moves. Bound = max(sum over every segment of weight x measured charge time / budget, the
+longest domain alone), weights and budget as programmed (from the register model), the charge
+times those measured at the pins (enable rising to acknowledge rising) in the run of every
+domain, the longest domain alone measured in the same test the same way; fails if the last
+domain ends after 1.1 x bound. Times run from the wake pin's edge (1 ps after an aon_clk edge)
+to the close of the domain's OFF to ON record (its transition ended at the pins, every device
+exited). With models answering at once the charge time at the pins is zero, so the bound is the
+longest domain alone.
+
+- ``inrush_rate`` (``top_inrush_rate_phone``, ``_bringup``): every domain in dynamic mode, no
+  activity, the same wake input in its PD_WAKE_MASK (PD_WEIGHT and INRUSH_BUDGET at reset: weights
+  1, budget 1023). Each domain alone (only its mask bit set; the wake raised, the domain ON, the
+  wake dropped, the domain OFF after the hysteresis), then every domain at one wake edge.
+- ``inrush_rate_b11`` (``top_inrush_rate_b11_phone``, ``_bringup``): the same with a budget of 11.
+- ``sys_inrush_rate`` (``top_sys_inrush_rate_phone``, ``_bringup``): the whole system wake (system
+  power-state controller section). Row 1, the sleep row, turns every domain OFF; row 0, its wake
+  row, turns ON first one domain (each domain alone: a sleep and a wake by the wake pin each),
+  then every domain; each wake from the wake pin's edge.
+
+Figures (aon_clk cycles; the last domain's time / bound, ratio; the bound is the longest domain
+alone in every run):
+
+======================  ========================  =====================  ======================
+Test                    Arbiter of one grant      Arbiter of several     Result (several
+                        per cycle                 grants per cycle       grants per cycle)
+======================  ========================  =====================  ======================
+``inrush_rate`` Phone   165 / 39, 4.231           39 / 39, 1.000         PASS
+``inrush_rate_b11``     165 / 39, 4.231           73 / 39, 1.872         FAIL (target missed)
+Phone
+``sys_inrush_rate``     165 / 39, 4.231           39 / 39, 1.000         PASS
+Phone
+``inrush_rate``         35 / 33, 1.061            32 / 33, 0.970         PASS
+Bring-up
+``inrush_rate_b11``     34 / 33, 1.030            33 / 33, 1.000         PASS
+Bring-up
+``sys_inrush_rate``     35 / 33, 1.061            32 / 33, 0.970         PASS
+Bring-up
+======================  ========================  =====================  ======================
+
+Each domain alone takes 38 or 39 cycles at Phone and 32 or 33 at Bring-up (dynamic wake and
+system wake alike). With one grant per cycle the Phone runs fail whatever the budget (144
+segments, one grant each, at most one grant per cycle), the Bring-up runs (9 segments) pass.
+The runs on the arbiter of one grant per cycle failed also on a check of the test since
+corrected (the segments' charge detected by their enable rise); the figures are unaffected.
+The Phone runs with several grants per cycle used the Phone model compiled at -O0 by hand from
+the suite's own generated sources (the suite's -O2 build did not finish in the time), run by
+``dv/run_tests.py``'s own run function.
+
+``inrush_rate_b11`` at Phone fails with several grants per cycle too: with a budget of 11 and
+weights of 1, at most 11 segments hold a weight, each from its grant to its release (the grant,
+the enable flop, the acknowledge's two synchronizer flops: about 4 cycles with the models
+answering at once), so 144 segments need at least about 144 x 4 / 11 = 52 cycles of budget
+besides the sequence's steps that take no weight, while the bound's budget term counts the
+charge time at the pins, zero here. The test keeps the test plan's bound; whether the bound
+should count the time a weight is held, or the target be stated for charges long against the
+synchronizer delay, is open.
+
+
 Not covered
 -----------
 
