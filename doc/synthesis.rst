@@ -625,10 +625,64 @@ requests are held low. Checks, each an error that fails the run:
 The bench was checked to fail on a planted error in a copy (a wrong PSTATE value expected; an
 unknown ``dft_test_en_i``, which leaves the clock gates and outputs unknown).
 
-Result of the unit-by-unit layout
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Result of the unit-by-unit layout with the crossing bounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Source: ``make pnr PNR_CORES=4`` on commit bec567d (the RTL of 124a37b of the main line; the flow
+Constraints and flow files as described above; the RTL of b42708c of the main line (the features
+after release 2.0 included, 40 units). Each row passed ``syn/flow_report.py pnr --unit``: every
+net routed, no router DRC violation, no negative setup or hold slack at WC or BC, no crossing
+path without its maximum delay and no crossing hold path, no unconstrained endpoint, only false
+paths on hold among the exceptions. Cells after synthesis and after layout (clock tree, buffers
+and hold repair; tap, end cap and filler cells not counted), the area of the routed cells in
+um^2, signal nets (none without routing in any row), router DRC violations, and the worst slack
+in ps per clock, check and corner (TNS 0 and no failing endpoint in every row; recovery and
+removal in the setup and hold columns; Set and Hld: setup and hold), and the flow's time for the
+unit (synthesis, layout, timing and check) on the shared machine (load average about 20 on its 8
+cores):
+
+  ==============  =====  ======  ======  =====  ===  =======  ======  ======  ======  ======  ====
+  Unit            Cells  Routed  um^2    Nets   DRC  Clock    Set WC  Set BC  Hld WC  Hld BC  Min
+  ==============  =====  ======  ======  =====  ===  =======  ======  ======  ======  ======  ====
+  apb_if          6,452  8,199   1073.5  8,253  0    aon_clk  827.7   920.3   56.8    23.3    97
+  apb_if                                             apb_clk  861.8   1347.6  62.6    26.7
+  thermal         3,121  3,852   440.2   4,057  0    aon_clk  1923.9  1964.9  63.2    24.8    87
+  devch_0         698    921     114.1   964    0    aon_clk  2871.8  3213.6  48.8    21.4    14
+  dbg             152    289     28.3    431    0    aon_clk  3225.0  3375.7  42.3    22.0    17
+  qch_combiner_0  71     111     14.7    118    0    aon_clk  3230.8  3377.7  44.1    21.0    16
+  dvfs_req_merge  38     81      8.8     92     0    aon_clk  1762.8  1890.5  60.6    27.5    14
+  rst_sync        12     33      3.9     38     0    apb_clk  855.2   933.9   65.9    30.1    15
+  ==============  =====  ======  ======  =====  ===  =======  ======  ======  ======  ======  ====
+
+The APB slave (``apb_if``) is the one unit of these with clock crossings: 112 crossing endpoint
+paths at each corner (44 from ``aon_clk`` to ``apb_clk``, 68 back, the command FIFO's write Gray
+pointer and entries among them), every one under its maximum delay, worst crossing slack +1874.2
+ps at WC (+2215.0 at BC), and no crossing hold path. Hold repair at the clock tree stage, with the
+minimum delays of 0, inserted 583 hold buffers in ``apb_if`` and 442 in ``thermal`` (the units'
+clock trees counted from the port, the sender's latency as none).
+
+Runs. ``apb_if``, ``thermal`` and ``devch_0``: ``make pnr-units PNR_CORES=3 PNR_UNITS="energy
+apb_if thermal avs wkup_regs avs_regs therm_regs wkup_timer sys_regs dvfs_gov devch_0 devch_1
+devch_2 cluster_regs cluster sys_state dvfs_gov_regs dep_matrix dbg qch_combiner_0 qch_combiner_1
+dvfs_req_merge rst_sync"`` on commit 914c84b, started at 01:45. ``dbg``, ``qch_combiner_0``,
+``dvfs_req_merge`` and ``rst_sync``: ``make pnr-units PNR_CORES=2`` with those four units at
+01:12, on the files of commit 1efc6e7 before it was committed (they differ from it in a comment of
+the unit constraints and in the report's wording for a unit of one clock family). At the time of
+writing the run on 914c84b was still going: ``energy`` laid out from 03:22 (two threads),
+``avs`` from 03:28, and ``wkup_regs``, ``avs_regs``, ``therm_regs``, ``wkup_timer``,
+``sys_regs``, ``dvfs_gov``, ``devch_1``, ``devch_2``, ``cluster_regs``, ``cluster``,
+``sys_state``, ``dvfs_gov_regs``, ``dep_matrix``, ``qch_combiner_1`` not yet started, nor the
+reruns of the four small units on the commit; the units whose RTL was being changed
+(``regs``, ``inrush_arb``, ``clk_ctrl``, ``clk_gen``, ``pd_seq``, ``pd_policy``, ``pll_mgr``,
+``pll_regs``, ``dvfs``, ``dvfs_regs``, ``rst_ctrl``) and those added with the features after
+release 2.0 (``clkmon_regs``, ``clk_mon_0``, ``clk_mon_1``, ``droop``, ``stats``, ``trace``)
+were not laid out with these constraints. So ``make pnr`` has not passed on this version.
+
+Earlier result of the unit-by-unit layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the constraints before the crossing bounds (the asynchronous clock groups; every port's
+minimum delay equal to its maximum, no driving cell or load). Source: ``make pnr PNR_CORES=4`` on
+commit bec567d (the RTL of 124a37b of the main line; the flow
 files as committed there), then ``syn/pnr_units.py run`` and ``check`` on the same files (below).
 The machine was shared and loaded (load average 17 to 26 on its 8 cores): a flow thread got about a
 quarter of a core, and the detailed router took 27 minutes for its first pass on the clock
