@@ -81,9 +81,11 @@ OFF: clocks stopped before isolation   every clock's QREQn and QACCEPTn fell bef
                                        isolation rose, and each ``gclk_o``'s next    1 clocks stop, 2 isolation on
                                        edge (last edge + period) was due no later
                                        than isolation rose and never came
-OFF: gate latency of the domain stop   for each clock at or above aon_clk, no        target "a clock gate closes
-                                       rising edge later than 4 aon_clk periods      within four cycles of the last
-                                       after its QACCEPTn fell (figures printed)     QACCEPTn falling"
+OFF: gate latency of the domain stop   for each clock on a source of 200 MHz or      target "a clock gate closes
+                                       faster (any ratio), no rising edge later      within four cycles of the last
+                                       than 4 aon_clk periods after its QACCEPTn     QACCEPTn falling"; the clock
+                                       fell; on a slower source, 4 source periods    generator's limit on slower
+                                       (figures printed)                             sources
 OFF: clock stop after quiescence       at each clock QREQn fall every device slot    "quiescence comes first"
                                        is quiescent (Q-Channel QREQn and QACCEPTn
                                        low, P-Channel not ON, no handshake open)

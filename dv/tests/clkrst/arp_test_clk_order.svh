@@ -9,9 +9,10 @@
 // last reset release; the devices exit (QREQn / PREQ to ON) after isolation off with every clock
 // toggling, in parallel with the clock Q-Channel exit.
 // Going OFF: clock QREQn falls only with every device quiesced; every clock QACCEPTn falls and
-// every gclk_o stops (its next edge was due and did not come) before isolation rises, and for a
-// clock at or above aon_clk no rising edge comes later than four aon_clk cycles after its
-// QACCEPTn fell (the gate latency target, on the domain stop); reset
+// every gclk_o stops (its next edge was due and did not come) before isolation rises, and no
+// rising edge comes later than four aon_clk cycles after its QACCEPTn fell on a clock whose
+// source runs at 200 MHz or faster, whatever the ratio (the gate latency target, on the domain
+// stop), nor later than four source cycles on a slower source (the specification's limit); reset
 // asserts at least the STEP_ISO delay after isolation; the first segment enable falls after
 // isolation, after the reset assertion and after every clock stopped; no gclk_o edge and no
 // reset release until the next ON.
@@ -72,6 +73,7 @@ class arp_test_clk_order extends arp_clkrst_base;
     int unsigned cl          [      $];
     int unsigned rl          [      $];
     realtime     per         [NUM_CLK];
+    realtime     src_per     [NUM_CLK];
     realtime     t_cq_rise   [NUM_CLK];
     realtime     t_ca_rise   [NUM_CLK];
     realtime     t_seg_last;
@@ -256,6 +258,7 @@ class arp_test_clk_order extends arp_clkrst_base;
       logic [31:0] v;
       v                = env.regs.get_rw(env.regs.clk_addr(cl[i], CLK_CFG));
       per[cl[i]]       = period_ps(v[3:0], v[7:4]) / 1000.0;
+      src_per[cl[i]]   = src_period_ps(src_eff(v[3:0])) / 1000.0;
       t_cq_fall[cl[i]] = -1.0;
       t_ca_fall[cl[i]] = -1.0;
     end
@@ -332,20 +335,24 @@ class arp_test_clk_order extends arp_clkrst_base;
             last,
             t_seg_fall
             ));
-      // Gate latency of the domain stop, for clocks at or above aon_clk (same criterion as the
-      // auto-gating test: no rising edge later than four aon_clk periods after QACCEPTn fell)
-      if (per[c] <= AON_NS + TOL_NS && t_ca_fall[c] >= 0.0) begin
-        check(last - t_ca_fall[c] <= 4.0 * AON_NS + TOL_NS, $sformatf(
+      // Gate latency of the domain stop: no rising edge later than four aon_clk periods after
+      // QACCEPTn fell on a source of 200 MHz or faster (any ratio), four source periods on a
+      // slower source
+      if (t_ca_fall[c] >= 0.0) begin
+        realtime lim;
+        lim = (src_per[c] <= AON_NS + TOL_NS) ? 4.0 * AON_NS : 4.0 * src_per[c];
+        check(last - t_ca_fall[c] <= lim + TOL_NS, $sformatf(
               "%s: clock %0d: rising edge %.3f ns after QACCEPTn fell, limit %.3f ns",
               what,
               c,
               last - t_ca_fall[c],
-              4.0 * AON_NS
+              lim
               ));
         $display("%s", $sformatf(
                            {"GATE LATENCY %s: clock %0d period %.3f ns: last rising edge %.3f ns ",
-                            "= %.2f aon_clk cycles after QACCEPTn fell (limit 4)"}, what, c,
-                             per[c], last - t_ca_fall[c], (last - t_ca_fall[c]) / AON_NS));
+                            "= %.2f aon_clk cycles after QACCEPTn fell (limit %.2f)"}, what, c,
+                             per[c], last - t_ca_fall[c], (last - t_ca_fall[c]) / AON_NS,
+                             lim / AON_NS));
       end
     end
     max_rst = -1.0;
