@@ -268,8 +268,9 @@ Candidates considered:
   taken. A segment then costs its enable flop and the two acknowledge synchronizer flops (3
   cycles, the first segment of a step 4). The arbiter holds two weights of the domain for those
   cycles, which is conservative against the budget; a second request of a domain is granted only
-  when no other domain's first request waits, so it never delays another domain (the inrush bound
-  is unaffected) and the invariant ``in_use`` <= budget holds (both weights count).
+  in a cycle in which every waiting first request is granted too (or none waits), so it never
+  delays another domain (the inrush bound is unaffected) and the invariant ``in_use`` <= budget
+  holds (both weights count).
 - Device channel exit in parallel with the clock Q-Channel exit, once the clocks are open and
   reset is released: taken (step 6 above), saving the clock exit handshake (about 6 cycles).
 - Hand-off cycles between ordering stages: removed where the next stage's condition is known in

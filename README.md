@@ -58,8 +58,9 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 Release 1.0:
 
 - APB4 slave with PSLVERR: address-class decode in apb_clk, asynchronous command and response
-  FIFOs to aon_clk, posted writes with no wait state, reads and checked writes in order,
-  pipelined register read mux; an APB-only reset (`presetn_i`) is a synchronized flush of the
+  FIFOs to aon_clk, posted writes with no wait state, reads and checked writes in order, each
+  executed at least five aon_clk cycles after the command before it so that every status read
+  shows every earlier command (as its effect, or pending or busy), pipelined register read mux; an APB-only reset (`presetn_i`) is a synchronized flush of the
   slave and commands carry an epoch, so no late response is ever taken by a later read;
   interrupts (raw, enable, status; 15 sources in release 1.0, every outcome of a request or a
   fault clear that software must act on among them); synchronized wake inputs with
@@ -83,18 +84,23 @@ Release 1.0:
   (the next segment's grant requested while the current one charges), programmable step delays
   with a prescaler, isolation, retention save and restore, reset and clock ordering around the
   steps, clocks opened during the RAM steps and the device exit in parallel with the clock
-  Q-Channel exit on the way up.
-- Inrush arbiter: weights against a programmable budget, up to two grants per domain,
-  latency-critical class, round robin, ageing, lone grant of a weight above the budget with a
-  configuration-error flag.
+  Q-Channel exit on the way up; a cancelled down leg is undone by the way up from its clocks-open
+  stage (clocks open with the reset held, the retention restore after a save and reset, then the
+  reset release and isolation off).
+- Inrush arbiter: weights against a programmable budget, several grants per cycle (one per
+  domain: the longest prefix of the priority order whose weights fit the slack), up to two grants
+  held per domain, latency-critical class, round robin, ageing, lone grant of a weight above the
+  budget with a configuration-error flag.
 - Clock controller: per gated clock a Q-Channel handshake that gates after quiescence and ungates
   before exit, idle auto-gating with hysteresis, domain stop/open/run requests, the DVFS divider
   hook and the PLL fallback hook.
-- Clock generator per clock: glitch-free mux over the reference clock and every PLL with forced
-  release of a stopped old source; every wait for source edges bounded (a change a stopped source
-  blocks is parked and resumes when the source runs, ready within 8 timeouts plus 64 cycles);
-  integer divider 1 to 16 changeable while running, technology clock gate (ASAP7 integrated clock
-  gate in synthesis).
+- Clock generator per clock: glitch-free mux over the reference clock and every PLL (sources of
+  12.5 to 625 MHz) with forced release of an old source only once its activity detector sees it
+  stopped, so no value of ACK_TIMEOUT cuts a running clock; every wait for source edges bounded (a
+  change a stopped source blocks is parked and resumes when the source runs, ready within
+  8 max(ACK_TIMEOUT, 1024) plus 64 cycles); integer divider 1 to 16 changeable while running;
+  the gate enable synchronized in the source clock and changed only in a low phase of the output;
+  technology clock gate (ASAP7 integrated clock gate in synthesis).
 - PLL manager: per PLL enable, lock wait with timeout and retries, lock-loss filter, fallback of
   the PLL's clocks to the reference clock around every enable change, relock after a loss,
   saturating loss counter, software and DVFS requests served one at a time; a loss filtered while
