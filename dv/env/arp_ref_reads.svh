@@ -10,21 +10,18 @@ class arp_ref_reads;
   longint       ts_min;
   longint       ts_max;
 
-  // CLK_STATUS after a CLK_CFG write (the clock controller's section: the change is offered at
-  // once and takes a bounded number of the clock's periods): up to CLK_FLUX cycles after the
-  // write's APB completion a read shows the change in flight ([2]) or, with [2] low, the new
-  // source and ratio; the bit decides which after the read (read_done). CLK_FLUX covers a divider
-  // change at ratio 16 on the reference clock and a source switch through the glitch-free mux.
+  // CLK_STATUS after a CLK_CFG write (the clock controller's section: the change is offered when
+  // the write executes and takes a bounded number of the clock's periods; a write while an
+  // earlier change of the clock is in flight waits for it): up to CLK_FLUX cycles after the
+  // write's APB completion the change-in-flight bit and the source and ratio in use are not
+  // compared. CLK_FLUX covers a divider change at ratio 16 on the reference clock and a source
+  // switch through the glitch-free mux.
   localparam int CLK_FLUX = 600;
   longint clk_wr_t[NUM_CLK];  // APB completion of the last CLK_CFG write (-1 none)
-  logic [31:0] clk_exp;  // the last CLK_STATUS read in the window: the expected word
-  logic [31:0] clk_exp_m;  // and its compared bits once [2] reads low; zero outside the window
 
   function new(arp_ref_model m);
     this.m = m;
     foreach (clk_wr_t[c]) clk_wr_t[c] = -1;
-    clk_exp   = '0;
-    clk_exp_m = '0;
   endfunction
 
   // A CLK_CFG write of clock c completed on APB now
@@ -198,10 +195,7 @@ class arp_ref_reads;
         v[CLK_ST_SRC_LSB+:4] = (cfg[3:0] > NUM_PLL) ? 4'd0 : cfg[3:0];
         v[CLK_ST_DIV_LSB+:4] = cfg[7:4];
         mask                 = 32'h0000_0FF7;
-        clk_exp_m            = '0;
         if (clk_wr_t[i] >= 0 && m.now < clk_wr_t[i] + CLK_FLUX) begin
-          clk_exp                               = v;
-          clk_exp_m                             = mask & ~(32'h1 << CLK_ST_BUSY);
           mask[CLK_ST_BUSY]                     = 1'b0;
           mask[CLK_ST_DIV_LSB+3:CLK_ST_SRC_LSB] = '0;
         end
@@ -249,13 +243,6 @@ class arp_ref_reads;
     ok = 1'b1;
     m.regs.decode(addr, c, k, i);
     case (k)
-      arp_reg_model::K_CLK_STATUS: begin
-        // In the window after a CLK_CFG write: not in flight means the new source and ratio
-        if (clk_exp_m != 0 && !data[CLK_ST_BUSY] && ((data ^ clk_exp) & clk_exp_m) != 0) begin
-          ok = 1'b0;
-        end
-        clk_exp_m = '0;
-      end
       arp_reg_model::K_PD_STATUS: begin
         arp_dom_hyp o[$];
         foreach (m.doms.hyp[i][j]) begin
