@@ -153,8 +153,22 @@ Configuration: ``NUM_PD`` 3 (the Bring-up size), and as further prove tasks ``NU
 full widths (8-bit weights, 10-bit budget, 8-bit age threshold). Prove: k-induction (``smtbmc
 bitwuzla``, depth 2, the design flattened and optimized first) with lemmas that equate the model
 with the arbiter's registers (grants and weights held, wait counts, arrival order, last winners,
-the budget assertion's exception flags) and state the arrival order as a strict order consistent
-with the wait counts. Cover: depth 16, ``NUM_PD`` 3.
+the budget assertion's exception flags), state the arrival order as a strict order consistent
+with the wait counts, equate the arbiter's sum up to each candidate with the model's sum S(d) of
+the decision cycle (``l_pfx``), and state that the weights held fit the status field
+(``l_held_max``) and are those kept after the previous cycle's releases plus this cycle's grants
+(``l_held_eq``). At ``NUM_PD`` 2 and 1 one task proves every property. At ``NUM_PD`` 3, where the
+whole induction step is not decided within the limit although each group of properties alone is
+decided in seconds, the proof is in nine parts, one prove task each (the wrapper's ``PART``):
+1 the state lemmas with the grants held, ``p_grant_waiting``, ``p_one_per_domain`` and
+``p_cfg_err``; 2 ``l_pfx``; 3 ``p_rule_prefix`` and ``p_rule_fallback``; 4 the other
+properties of the grants; 5 ``l_held_max``; 6 ``p_in_use``; 7 ``l_held_eq``; 8 ``p_budget``;
+9 the arbiter's own assertions. In part p the properties of part p are assertions, those of the
+earlier parts are assumed in every cycle and those of the later parts in the cycles before the
+current one only; parts 1 to 8 remove the arbiter's assertions (no part before 9 relies on
+them). This is sound: in a first cycle in which some property failed, every property held in
+the cycles before, so the earliest part with a property failing in that cycle would fail its
+own proof. Cover: depth 16, ``NUM_PD`` 3.
 
 Environment (the requester rules): req stays high until the grant pulse and falls in the cycle
 after it; the kind of a waiting request does not change; a release only of a weight held; a
@@ -172,13 +186,14 @@ winner), the sum S(d) of the weights up to each candidate in that order, the pre
 order among the first requests while any waits, only the first of the order while one is aged,
 whose weight alone fits or with nothing kept). Each class's last winner moves to its granted
 domain farthest in its round-robin order. Properties, checked in the pulse cycle against the
-decision cycle: the grant vector equals the rule's (``p_rule``); a grant only to a request
-waiting in the decision cycle and no domain granted in two cycles in a row (at most one grant
-per domain and request); the weights granted in a cycle together within the slack, except one
-grant with nothing kept; at most two grants held per domain; ``in_use_o`` equal to the model's
-sum of the weights held; each grant only when the weight kept plus its own fits the budget or
-nothing is kept; ``cfg_err_o`` exactly with the grant of a weight above the budget; the budget
-invariant with the two exceptions of the specification (a weight above the budget held alone,
+decision cycle: the grant vector equals the rule's, stated for its two cases: the prefix grants
+when there are any (``p_rule_prefix``), else the fallback's (``p_rule_fallback``); a grant only
+to a request waiting in the decision cycle and no domain granted in two cycles in a row (at most
+one grant per domain and request); the weights granted in a cycle together within the slack,
+except one grant with nothing kept; at most two grants held per domain; ``in_use_o`` equal to
+the model's sum of the weights held; each grant only when the weight kept plus its own fits the
+budget or nothing is kept; ``cfg_err_o`` exactly with the grant of a weight above the budget; the
+budget invariant with the two exceptions of the specification (a weight above the budget held alone,
 every other weight held zero; the budget lowered below the weights held, until they fit again);
 a second request granted only when every waiting first request is granted in the same cycle;
 while a first request is aged only oldest aged ones granted, and one granted when all the
@@ -199,14 +214,16 @@ fallback grant to a candidate after the first of the order; a second request gra
 first one; two aged requests granted in one cycle; grants of both classes in one cycle.
 
 Status (``python3 dv/formal/run_formal.py fv_inrush``, the arbiter of several grants per cycle,
-on two CPUs of the shared machine, load average about 20): ``prove_pd1`` PASS in 6 s,
-``prove_pd2`` PASS in 144 s, ``cover`` PASS in 8 s (every cover reached); ``prove`` (``NUM_PD`` 3)
-TIMEOUT: the induction step undecided at the 900 s limit (base case passed), a failure of
-``make formal``. Outside the target, the same task with bitwuzla and no limit was still undecided
-after 26 minutes, and with yices after 15 minutes (both stopped). The wrapper's bench
-(``fv_inrush_s1``, ``fv_inrush_s2``: 40,000 cycles at ``NUM_PD`` 3) runs every property and
-cover in simulation and passes; on the arbiter of one grant per cycle (main's RTL, outside the
-suite) it fails ``p_rule`` and ``p_all_fit``. The whole ``make formal`` was not run.
+on two CPUs of the shared machine): PASS in 206 s in all. ``NUM_PD`` 3: ``prove_lemma`` 6 s,
+``prove_sum`` 42 s, ``prove_rule`` 58 s, ``prove_grant`` 45 s, ``prove_held`` 5 s,
+``prove_in_use`` 6 s, ``prove_held_eq`` 61 s, ``prove_budget`` 93 s, ``prove_unit`` 7 s (323 s
+of solver time for the nine parts); ``prove_pd2`` 62 s, ``prove_pd1`` 3 s, ``cover`` 7 s (every
+cover reached). The whole 3-domain induction in one task was undecided at the 900 s limit (and
+with bitwuzla and no limit after 26 minutes, with yices after 15 minutes). Outside the suite, a
+part with a property made false (``p_budget`` without its lowered-budget exception, or
+``p_rule_prefix`` excluding every domain granted) fails. The wrapper's bench (``fv_inrush_s1``,
+``fv_inrush_s2``: 40,000 cycles at ``NUM_PD`` 3) runs every property and cover in simulation
+and passes. The whole ``make formal`` was not run.
 
 ``fv_wkup_timer``: wake-up timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -13,7 +13,9 @@
 module fv_inrush
   import arp_pkg::*;
 #(
-    parameter int unsigned NUM_PD = 3
+    parameter int unsigned NUM_PD = 3,
+    // 0: every property an assertion; 1 to 9: the part of the proof that is asserted (see below)
+    parameter int unsigned PART   = 0
 ) (
     // Clock and reset
     input  logic                                      clk_i,
@@ -33,6 +35,31 @@ module fv_inrush
 );
 
   `include "fv_prop.svh"
+
+  // Parts of the proof. With PART 0 every property below is an assertion (simulation, the 1- and
+  // 2-domain proofs, the covers). With PART p (1 to 9, one prove task each at 3 domains) only the
+  // properties of part p are assertions; those of the earlier parts are assumed in every cycle and
+  // those of the later parts in the cycles before the current one only, and the unit's own
+  // assertions are proved in part 9 alone (the prove tasks of parts 1 to 8 remove them). Each part
+  // is proved unbounded, and together they prove every property: in a first cycle in which some
+  // property fails, every property held before, so the earliest part with a property failing in
+  // that cycle fails its own proof.
+`ifdef FORMAL
+  `define FV_INRUSH_PAST(name, expr, clk, rst_n) \
+    logic name``_held_q; \
+    always_ff @(posedge clk) name``_held_q <= !(rst_n) || (expr); \
+    name: assume property (@(posedge clk) name``_held_q);
+`else
+  `define FV_INRUSH_PAST(name, expr, clk, rst_n)
+`endif
+  `define FV_INRUSH_PROP(part, name, expr, clk, rst_n) \
+    if (PART == 0 || PART == (part)) begin : name``_p \
+      `FV_ASSERT(name, expr, clk, rst_n) \
+    end else if (PART > (part)) begin : name``_p \
+      `FV_ASSUME(name, expr, clk, rst_n) \
+    end else begin : name``_p \
+      `FV_INRUSH_PAST(name, expr, clk, rst_n) \
+    end
 
   localparam int unsigned IDX_W = (NUM_PD > 1) ? $clog2(NUM_PD) : 1;
   localparam int unsigned SUM_W = BUDGET_W + 2;  // model sums: two weights per domain, 32 domains
@@ -432,51 +459,60 @@ module fv_inrush
   // ----------------------------------------------------------------------------------------------
   // The grants of each cycle are those of the specification's rule: the prefix of the ordered
   // candidates whose weights together fit the slack, else the fallback's one grant
-  `FV_ASSERT(p_rule, gnt_o == exp_gnt, clk_i, rst_ni)
+  `FV_INRUSH_PROP(3, p_rule_prefix, (pre == '0) || (gnt_o == pre), clk_i, rst_ni)
+  `FV_INRUSH_PROP(3, p_rule_fallback, (pre != '0) || (gnt_o == fb), clk_i, rst_ni)
   // A grant only to a request that was waiting in the decision cycle, and at most one per domain
   // and request (no pulse in two cycles in a row: the request is not waiting in its pulse cycle)
-  `FV_ASSERT(p_grant_waiting, (gnt_o & ~wait_dq) == '0, clk_i, rst_ni)
-  `FV_ASSERT(p_one_per_domain, (gnt_o & gnt_dq) == '0, clk_i, rst_ni)
+  `FV_INRUSH_PROP(1, p_grant_waiting, (gnt_o & ~wait_dq) == '0, clk_i, rst_ni)
+  `FV_INRUSH_PROP(1, p_one_per_domain, (gnt_o & gnt_dq) == '0, clk_i, rst_ni)
   // The weights granted in a cycle fit the slack together, except one grant with nothing kept
-  `FV_ASSERT(p_sum_fits, (gnt_o == '0) || (kept_dq + gnt_sum <= budget_dq) || lone_gnt, clk_i,
-             rst_ni)
+  `FV_INRUSH_PROP(4, p_sum_fits, (gnt_o == '0) || (kept_dq + gnt_sum <= budget_dq) || lone_gnt,
+                  clk_i, rst_ni)
   // At most two grants held per domain
   for (genvar d = 0; d < NUM_PD; d++) begin : g_held
-    `FV_ASSERT(p_held_two, hn[d] <= 3'd2, clk_i, rst_ni)
+    `FV_INRUSH_PROP(1, p_held_two, hn[d] <= 3'd2, clk_i, rst_ni)
   end
+  // The weights held fit the status field (a lemma of p_in_use)
+  `FV_INRUSH_PROP(5, l_held_max, (held_sum >> BUDGET_W) == '0, clk_i, rst_ni)
   // in_use_o is the sum of the weights held, each as sampled at its grant
-  `FV_ASSERT(p_in_use, (sum_t'(in_use_o) == held_sum), clk_i, rst_ni)
+  `FV_INRUSH_PROP(6, p_in_use, (sum_t'(in_use_o) == held_sum), clk_i, rst_ni)
   // A grant only when the weights kept plus its own fit the budget, or when nothing is kept
-  `FV_ASSERT(p_grant_fits, (gnt_o & ~fits_dq) == '0, clk_i, rst_ni)
+  `FV_INRUSH_PROP(4, p_grant_fits, (gnt_o & ~fits_dq) == '0, clk_i, rst_ni)
   // The configuration error pulses exactly with the grant of a weight above the budget
-  `FV_ASSERT(p_cfg_err, cfg_err_o == ((gnt_o & dec_over_q) != '0), clk_i, rst_ni)
+  `FV_INRUSH_PROP(1, p_cfg_err, cfg_err_o == ((gnt_o & dec_over_q) != '0), clk_i, rst_ni)
+  // The weights held are those kept after the previous cycle's releases and this cycle's grants
+  // (a lemma of p_budget)
+  `FV_INRUSH_PROP(7, l_held_eq, held_sum == kept_dq + gnt_sum, clk_i, rst_ni)
   // Budget invariant, with the specification's two exceptions: a weight above the budget held
   // alone (every other weight held is zero), or the budget lowered below the weights held
-  `FV_ASSERT(p_budget,
-             (held_sum <= sum_t'(budget_i)) || (over_held && (held_sum == over_sum)) || lowered,
-             clk_i, rst_ni)
+  `FV_INRUSH_PROP(
+      8, p_budget,
+      (held_sum <= sum_t'(budget_i)) || (over_held && (held_sum == over_sum)) || lowered, clk_i,
+      rst_ni)
   // A second request is granted only when every waiting first request is granted too
-  `FV_ASSERT(p_second_last, ((gnt_o & second_dq) == '0) || ((first_dq & ~gnt_o) == '0), clk_i,
-             rst_ni)
+  `FV_INRUSH_PROP(4, p_second_last, ((gnt_o & second_dq) == '0) || ((first_dq & ~gnt_o) == '0),
+                  clk_i, rst_ni)
   // While a first request is aged, only an oldest aged request may be granted
-  `FV_ASSERT(p_aged_only, (aged_dq == '0) || ((gnt_o & ~oldest_dq) == '0), clk_i, rst_ni)
+  `FV_INRUSH_PROP(4, p_aged_only, (aged_dq == '0) || ((gnt_o & ~oldest_dq) == '0), clk_i, rst_ni)
   // The oldest aged requests all fit: one of them is granted (the first of their order fits)
-  `FV_ASSERT(p_aged_granted, (aged_dq == '0) || ((oldest_dq & ~fits_dq) != '0) || (gnt_o != '0),
-             clk_i, rst_ni)
+  `FV_INRUSH_PROP(4, p_aged_granted,
+                  (aged_dq == '0) || ((oldest_dq & ~fits_dq) != '0) || (gnt_o != '0), clk_i, rst_ni)
   // No bubble: with no aged request, a waiting first request that fits (or, with none
   // waiting, a second request that fits) is served in the next cycle (by some grant)
-  `FV_ASSERT(p_no_bubble, (aged_dq != '0) || (due_dq == '0) || (gnt_o != '0), clk_i, rst_ni)
+  `FV_INRUSH_PROP(4, p_no_bubble, (aged_dq != '0) || (due_dq == '0) || (gnt_o != '0), clk_i, rst_ni)
   // With none aged and the weights of every waiting request within the slack, all are granted
-  `FV_ASSERT(p_all_fit, (aged_dq != '0) || (kept_dq + wait_sum > budget_dq) || (gnt_o == cand_dq),
-             clk_i, rst_ni)
+  `FV_INRUSH_PROP(4, p_all_fit,
+                  (aged_dq != '0) || (kept_dq + wait_sum > budget_dq) || (gnt_o == cand_dq), clk_i,
+                  rst_ni)
   // A grant goes to a candidate
-  `FV_ASSERT(p_grant_cand, (gnt_o & ~cand_dq) == '0, clk_i, rst_ni)
+  `FV_INRUSH_PROP(4, p_grant_cand, (gnt_o & ~cand_dq) == '0, clk_i, rst_ni)
   // Latency-critical first: a normal first request granted only with every latency-critical
   // first candidate that fits granted too
-  `FV_ASSERT(p_lat_crit, ((gnt_o & ~lc_dq & first_dq) == '0) || (lc_left == '0), clk_i, rst_ni)
+  `FV_INRUSH_PROP(4, p_lat_crit, ((gnt_o & ~lc_dq & first_dq) == '0) || (lc_left == '0), clk_i,
+                  rst_ni)
   // Round robin within an order group: no candidate nearer after the class's last winner that
   // fits is left while a farther one is granted
-  `FV_ASSERT(p_round_robin, (gnt_o & ~rr_ok) == '0, clk_i, rst_ni)
+  `FV_INRUSH_PROP(4, p_round_robin, (gnt_o & ~rr_ok) == '0, clk_i, rst_ni)
 
   // ----------------------------------------------------------------------------------------------
   // Proof lemmas: the model's state equals the arbiter's registers (they make the properties
@@ -492,33 +528,34 @@ module fv_inrush
         end
       end
     end
-    `FV_ASSERT(l_held, (u_dut.held_q[d] == 2'(hn[d])) && (st_n_q[d] != 2'd3), clk_i, rst_ni)
-    `FV_ASSERT(l_sum_w, u_dut.sum_w_q[d] == (WEIGHT_W + 1)'(h_w0[d]) + (WEIGHT_W + 1)'(h_w1[d]),
-               clk_i, rst_ni)
-    `FV_ASSERT(l_rem_w, u_dut.rem_w_q[d] == ((hn[d] == 3'd2) ? h_w1[d] : '0), clk_i, rst_ni)
-    `FV_ASSERT(l_wait,
-               (u_dut.age_cnt_q[d] == wait_q[d]) && (u_dut.waiting_q[d] == waiting_q[d]) &&
+    `FV_INRUSH_PROP(1, l_held, (u_dut.held_q[d] == 2'(hn[d])) && (st_n_q[d] != 2'd3), clk_i, rst_ni)
+    `FV_INRUSH_PROP(1, l_sum_w,
+                    u_dut.sum_w_q[d] == (WEIGHT_W + 1)'(h_w0[d]) + (WEIGHT_W + 1)'(h_w1[d]), clk_i,
+                    rst_ni)
+    `FV_INRUSH_PROP(1, l_rem_w, u_dut.rem_w_q[d] == ((hn[d] == 3'd2) ? h_w1[d] : '0), clk_i, rst_ni)
+    `FV_INRUSH_PROP(1, l_wait,
+                    (u_dut.age_cnt_q[d] == wait_q[d]) && (u_dut.waiting_q[d] == waiting_q[d]) &&
                (waiting_q[d] == (wait_q[d] != '0)),
-               clk_i, rst_ni)
+                    clk_i, rst_ni)
     // the arbiter's exception flags: one per grant held (older or only, newer), set for a grant
     // above the budget (the budget assertion's lone-grant exception)
-    `FV_ASSERT(l_over, (u_dut.over_old_q[d] == h_o0[d]) && (u_dut.over_new_q[d] == h_o1[d]), clk_i,
-               rst_ni)
-    `FV_ASSERT(l_empty,
-               ((st_n_q[d] != 2'd0) || (st_w0_q[d] == '0 && !st_o0_q[d])) &&
+    `FV_INRUSH_PROP(1, l_over, (u_dut.over_old_q[d] == h_o0[d]) && (u_dut.over_new_q[d] == h_o1[d]),
+                    clk_i, rst_ni)
+    `FV_INRUSH_PROP(1, l_empty,
+                    ((st_n_q[d] != 2'd0) || (st_w0_q[d] == '0 && !st_o0_q[d])) &&
                ((st_n_q[d] == 2'd2) || (st_w1_q[d] == '0 && !st_o1_q[d])),
-               clk_i, rst_ni)
-    `FV_ASSERT(l_older, older_ok, clk_i, rst_ni)
+                    clk_i, rst_ni)
+    `FV_INRUSH_PROP(1, l_older, older_ok, clk_i, rst_ni)
     // arrival order: a strict order of the waiting requests, consistent with their wait times
     for (genvar j = 0; j < NUM_PD; j++) begin : g_pair
-      `FV_ASSERT(l_ord_wait,
-                 (!ord_q[d][j] || (waiting_q[d] && waiting_q[j] && ((wait_q[d] > wait_q[j]) ||
+      `FV_INRUSH_PROP(1, l_ord_wait,
+                      (!ord_q[d][j] || (waiting_q[d] && waiting_q[j] && ((wait_q[d] > wait_q[j]) ||
                   (wait_q[d] == WAIT_MAX && wait_q[j] == WAIT_MAX)))) &&
                  (!(waiting_q[d] && waiting_q[j] && (wait_q[d] > wait_q[j])) || ord_q[d][j]) &&
                  !(ord_q[d][j] && ord_q[j][d]),
-                 clk_i, rst_ni)
+                      clk_i, rst_ni)
       for (genvar k = 0; k < NUM_PD; k++) begin : g_tri
-        `FV_ASSERT(l_ord_trans, !(ord_q[d][j] && ord_q[j][k]) || ord_q[d][k], clk_i, rst_ni)
+        `FV_INRUSH_PROP(1, l_ord_trans, !(ord_q[d][j] && ord_q[j][k]) || ord_q[d][k], clk_i, rst_ni)
       end
     end
   end
@@ -537,11 +574,48 @@ module fv_inrush
   assign last_ok = (!last_v_q[1] || (32'(last_q[1]) < NUM_PD)) &&
       (!last_v_q[0] || (32'(last_q[0]) < NUM_PD));
 
-  `FV_ASSERT(l_last,
-             (u_dut.last_lc_q == last_now[1]) && (u_dut.last_nc_q == last_now[0]) && last_ok,
-             clk_i, rst_ni)
-  `FV_ASSERT(l_budget, (u_dut.budget_prev_q == budget_q) && (u_dut.budget_drop_q == lowered_q),
-             clk_i, rst_ni)
+  `FV_INRUSH_PROP(1, l_last,
+                  (u_dut.last_lc_q == last_now[1]) && (u_dut.last_nc_q == last_now[0]) && last_ok,
+                  clk_i, rst_ni)
+  `FV_INRUSH_PROP(1, l_budget,
+                  (u_dut.budget_prev_q == budget_q) && (u_dut.budget_drop_q == lowered_q), clk_i,
+                  rst_ni)
+
+  // The sums S(d) of the order of this cycle's candidates (the last winners in force for this
+  // decision: this cycle's pulse included), equal to the arbiter's sum up to each candidate
+  idx_t [       1:0]      last_idx_now;  // last winner, NUM_PD - 1 before the first
+  logic [NUM_PD-1:0][1:0] grp_now;
+  idx_t [NUM_PD-1:0]      rrd_now;
+  sum_t [NUM_PD-1:0]      psum_now;
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      last_idx_now[c] = last_eff[c];
+      for (int unsigned j = 0; j < NUM_PD; j++) begin
+        if (win[c][j]) last_idx_now[c] = idx_t'(j);
+      end
+    end
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      grp_now[d] = {second[d], !lat_crit_i[d]};
+      rrd_now[d] = rr_dist(idx_t'(d), last_idx_now[lat_crit_i[d]]);
+    end
+    for (int unsigned d = 0; d < NUM_PD; d++) begin
+      psum_now[d] = sum_t'(weight[d]);
+      for (int unsigned i = 0; i < NUM_PD; i++) begin
+        if ((i != d) && cand[i] && ((grp_now[i] < grp_now[d]) ||
+            ((grp_now[i] == grp_now[d]) && (rrd_now[i] < rrd_now[d])))) begin
+          psum_now[d] = psum_now[d] + sum_t'(weight[i]);
+        end
+      end
+    end
+  end
+
+  for (genvar d = 0; d < NUM_PD; d++) begin : g_pfx
+    `FV_INRUSH_PROP(
+        2, l_pfx,
+        (u_dut.cand[d] == cand[d]) && (!cand[d] || (sum_t'(u_dut.pfx_sum[d]) == psum_now[d])),
+        clk_i, rst_ni)
+  end
 
   // ----------------------------------------------------------------------------------------------
   // Covers: the proof is not vacuous
