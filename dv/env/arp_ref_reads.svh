@@ -103,7 +103,8 @@ class arp_ref_reads;
   // A transition of domain d may be in flight while a read samples: a record is open at the pins
   // or a request is queued in some state. Its reset domains are then released or held by the
   // transition's progress (released before the record closes going up, asserted after the clock
-  // stop going down), which the settled mode does not tell.
+  // stop going down), and its clocks stopped or opened by its steps, which the settled mode does
+  // not tell.
   function bit dom_moving(int unsigned d);
     if (m.mon.settled[d] < 0) return 1'b1;
     foreach (m.doms.hyp[d][j]) if (m.doms.hyp[d][j].q.size() > 0) return 1'b1;
@@ -198,7 +199,10 @@ class arp_ref_reads;
         v[CLK_ST_SRC_LSB+:4] = (cfg[3:0] > NUM_PLL) ? 4'd0 : cfg[3:0];
         v[CLK_ST_DIV_LSB+:4] = cfg[7:4];
         mask                 = 32'h0000_0FF7;
-        clk_exp_m            = '0;
+        // While the clock's domain may have a transition in flight, the gate and QREQn follow
+        // its clock steps (stop, open), at cycles the model does not know (as RST_CFG [16])
+        if (dom_moving(clk_pd(i))) mask[CLK_ST_QREQN:CLK_ST_GATE_OPEN] = '0;
+        clk_exp_m = '0;
         if (clk_wr_t[i] >= 0 && m.now < clk_wr_t[i] + CLK_FLUX) begin
           clk_exp                               = v;
           clk_exp_m                             = mask & ~(32'h1 << CLK_ST_BUSY);
