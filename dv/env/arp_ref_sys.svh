@@ -258,11 +258,19 @@ class arp_ref_sys extends arp_irq_src;
   // Comparator j of the wake-up timer was written enabled (command n), one-shot, with the value
   // the register model holds: its match pulse, if SYS_WAKE_SRC names it, is a wake cause. A value
   // in the past matches two cycles after the write's execute cycle; one ahead at its timestamp
-  // plus two.
+  // plus two. With tmr_exact the match comes from the timer model, which takes the write at its
+  // execute cycle: until then and the match's step (the window's end, no cause), a step may be
+  // due (busy_soon), since a read right behind the write executes after the match.
   function void timer_enabled(int j, int n);
     logic   [63:0] v;
     longint        t_v;
-    if (tmr_exact) return;
+    if (tmr_exact) begin
+      tmr_lo.push_back(INF);
+      tmr_hi.push_back(INF);  // until the command's completion bounds it (tick)
+      tmr_j.push_back(j);
+      tmr_n.push_back(n);
+      return;
+    end
     v   = {m.regs.get_rw(wk_cmp_reg(j, WK_VAL_HI)), m.regs.get_rw(wk_cmp_reg(j, WK_VAL_LO))};
     // The timestamp counts from the synchronized reset release, 1 to 4 cycles after the pin
     t_v = m.por_t + longint'(v);
@@ -578,6 +586,13 @@ class arp_ref_sys extends arp_irq_src;
     if (!req_pin || m.now < req_chg_t + 4) may[C_REQ_LOW] = 1'b1;
   endfunction
 
+  // With tmr_exact: a match pulse of a comparator SYS_WAKE_SRC names in this cycle
+  function bit tmr_pulse_now();
+    logic [31:0] src;
+    src = m.regs.get_rw(sys_reg(SYS_WAKE_SRC));
+    return tmr_exact && m.wk != null && (m.wk.match_pending() & src[7:0]) != 0;
+  endfunction
+
   // The synchronized sleep request, taken from the earliest cycle the design can see it high /
   // low (the requester holds each level for longer than the synchronizer).
   function bit req_high_sure();
@@ -598,6 +613,12 @@ class arp_ref_sys extends arp_irq_src;
     if (record_cause) begin
       cause       = sure;
       cause_known = (sure == may);
+      // The design takes a timer match pulse of this cycle into an exit that starts in the next
+      // one, while a wake input or the request's fall, sure from the first cycle the design can
+      // start the exit on it, may start it in this cycle, without the pulse: which of the two
+      // the design saw, the model does not know
+      if (tmr_pulse_now() && (sure & ((5'd1 << C_WAKE) | (5'd1 << C_REQ_LOW))) != 0)
+        cause_known = 1'b0;
       foreach (cov_cause[c]) if (sure[c]) cov_cause[c]++;
     end
   endfunction
@@ -923,7 +944,8 @@ class arp_ref_sys extends arp_irq_src;
   endfunction
 
   // A step of the controller may be due soon: a move or handshake in progress whose completion
-  // the model has not yet seen, or a wake cause whose synchronizer may lag.
+  // the model has not yet seen, a wake cause whose synchronizer may lag, or (asleep) a comparator
+  // enable whose match the timer model has not yet had the cycles to show.
   function bit busy_soon();
     logic [4:0] ws;
     logic [4:0] wm;
@@ -931,6 +953,7 @@ class arp_ref_sys extends arp_irq_src;
     if (!ack_chk) return 1'b1;
     wake_causes(ws, wm);
     if (st == ST_SLEEP && wm != 0) return 1'b1;
+    if (st == ST_SLEEP) foreach (tmr_lo[x]) if (tmr_lo[x] == INF && m.now <= tmr_hi[x]) return 1'b1;
     if (m.now < req_chg_t + 4) return 1'b1;
     return 1'b0;
   endfunction
