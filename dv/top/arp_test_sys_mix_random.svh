@@ -14,9 +14,12 @@
 // from being reached below ON. A debug edge or a request to a held domain is made only where the
 // models fix its order against the controller's steps (safe_edge). When the rounds wrote no
 // request to a domain with the system target (a step draws one only while domains are held), a
-// closing round makes one: a move with HOLD, a request to a held domain, the RELEASE. Cycle
-// budget: each phase at most PhaseMax cycles, its wait naming what it waited for; the watchdog
-// sized from the rounds (one round more for the closing one).
+// closing round makes one: a move with HOLD, a request to a held domain, the RELEASE. When no
+// debug request rose on a domain held below ON during a move or the handshake (a step makes one
+// only where safe_edge allows it in the step's cycle), a second closing round makes one: a sleep
+// in a row that holds a row domain below ON, the rise while asleep, then the wake. Cycle budget:
+// each phase at most PhaseMax cycles, its wait naming what it waited for; the watchdog sized from
+// the rounds (one round more for each closing one).
 
 // Random steps until COND; the phase fails after PhaseMax cycles, naming WHAT.
 `define MIX_PHASE(COND, WHAT) \
@@ -475,9 +478,19 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
     n_moves++;
   endtask
 
+  // A debug request may rise now on row domain x held below ON by the system target: low, fewer
+  // than MaxDbg up, nothing queued (as step), and safe_edge.
+  function bit may_rise_above(int x);
+    if (!sys.act[x] || sys.tgt[x] == ModeOn || env.pmu_vif.dbg_req[x]) return 1'b0;
+    if ($countones(env.pmu_vif.dbg_req) >= MaxDbg || env.model.queued(x) > 0) return 1'b0;
+    return safe_edge(x, 1'b1);
+  endfunction
+
   // The handshake from the request raised: entry, asleep (a cause applied after a few steps if
-  // none has woken the system), exit; then the request's fall.
-  task sleep_phases(int n, string w);
+  // none has woken the system), exit; then the request's fall. aim: asleep, before the wake, a
+  // debug request rises on a domain held below ON by the system target where safe_edge allows it
+  // (the closing round_above).
+  task sleep_phases(int n, string w, bit aim = 1'b0);
     int unsigned k;
     longint      t0;
     int unsigned nr;
@@ -489,6 +502,16 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
     t0 = now();
     env.drv.wait_begin({w, ": acknowledge fall"});
     while (n_ack_fall == nf) begin
+      if (aim && sys.st == arp_ref_sys::ST_SLEEP && sys.quiet()) begin
+        for (int x = 0; x < NROWD && aim; x++) begin
+          if (may_rise_above(x)) begin
+            dbg_set(x, 1'b1);
+            aim = 1'b0;
+          end
+        end
+        // The wake waits for the rise
+        if (aim) k = (k == 0) ? 1 : k;
+      end
       // Asleep with nothing due: after k steps a cause that wakes for certain (again after three
       // more steps if a step took it away before the design saw it)
       if (sys.st == arp_ref_sys::ST_SLEEP && sys.quiet()) begin
@@ -622,6 +645,41 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
     clear_evt();
   endtask
 
+  // The closing round, made when no debug request rose on a domain held below ON during a move
+  // or the handshake (the random steps make such a rise only where safe_edge allows it at the
+  // step's cycle): a sleep in a row that gives the first row domain whose debug request is low a
+  // mode below ON, wake input 0 the only wake source; asleep, a debug request rises on a domain
+  // the row holds below ON, then a cause wakes the system.
+  task round_above(int n);
+    int    r;
+    int    x;
+    string w;
+    r  = $urandom_range(NUM_SYS_ROW - 1, 0);
+    dd = -1;
+    x  = 0;
+    while (x < NROWD - 1 && env.pmu_vif.dbg_req[x]) x++;
+    masks[r][x] = 1'b1;
+    modes[r][x] = $urandom_range(ModeFullRet, ModeOff);
+    write_row(r);
+    w = $sformatf("round %0d (closing): sleep in row %0d, a debug request rising asleep", n, r);
+    $display("%t SYS MIX %s", $realtime, w);
+    free_push = 1'b1;
+    sys_ctrl(1'b1, $urandom_range(1, 0), r);
+    env.wr(sys_reg(SYS_WAKE_EN), 32'h1);
+    env.wr(sys_reg(SYS_WAKE_SRC), 32'h0);
+    wait_sys_idle({w, ": idle before the request"});
+    env.drv.sleep_req(1'b1);
+    t_cause = now();
+    sleep_phases(n, w, 1'b1);
+    n_sleeps++;
+    for (int i = 0; i < NUM_WAKE; i++) env.pmu_vif.wake[i] = 1'b0;
+    t_cause = now();
+    settle($sformatf("round %0d settled", n));
+    sys_check($sformatf("round %0d", n));
+    env.check_status();
+    clear_evt();
+  endtask
+
   task round_sleep(int n, int r);
     logic        [31:0] en;
     logic        [31:0] src;
@@ -684,7 +742,7 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
     int unsigned nrounds;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if ($value$plusargs("rounds=%d", nrounds)) rounds = nrounds;
-    env.watchdog_cycles = 200000 + longint'(rounds + 1) * 60000;
+    env.watchdog_cycles = 200000 + longint'(rounds + 2) * 60000;
     sys.tmr_exact       = 1'b1;
     fork
       ack_edges();
@@ -744,6 +802,7 @@ class arp_test_sys_mix_random extends arp_test_sys_base;
       clear_evt();
     end
     if (c_push_drop == 0) round_held(rounds);
+    if (c_above[1] + c_above[2] + c_above[3] + c_above[4] == 0) round_above(rounds + 1);
     // The end: every request released, every comparator off, the domains settled where the
     // models expect, the three ranges read against the models
     for (int d = 0; d < NUM_PD; d++) begin
