@@ -67,7 +67,9 @@ Test                           Config.      What it shows
                                             stage (ISSUE, ADD, INC, WR, taken from the RAM
                                             port), reads in ADD, INC and WR (a read takes the
                                             port in its own cycle, so none meets an issue), a
-                                            clear with the flush in flight: fails on a miss
+                                            clear with the flush in flight: fails on a miss;
+                                            each group's first read waits past the read hold
+                                            by 0 to 3 cycles in turn (below)
 ``top_stats_sat_*``            both         saturation from a bench deposit of the RAM word
                                             (exact top without flag, past the top with the flag
                                             held, entries and DENIED past the top, the clear)
@@ -160,6 +162,19 @@ loaded in cycle 1,051, all 24 domains ended in cycle 1,082, their records were w
 1,084 to 1,107 to words 0 to 23 in domain order, none lost, each with timestamp 0x43A (cycle
 1,082); read back, each is ON to OFF, DONE, cause SYS. With the planted overload the 24 domain
 records were again all kept and 22 violation records were lost (TR_LOST 22, as the model counts).
+
+With the register block's read hold (register section, "Access classes": a read executes no
+earlier than the fifth cycle after the command before it), ``top_stats_flush_bringup`` failed its
+own reach checks, no read and no class change with the domain's flush in ADD (reads in the four
+stages 0 0 5 5, class changes 4 0 1 11; every read matched the model). The first read of each
+group, right behind the ST_SEL write, executes at the write's hold, and the reads behind it follow
+eight cycles apart, two steps of the flush (a read delays a flush's issue or write by a cycle
+when it takes the port, never its ADD or INC), so a group meets the flush in the stage its first
+read fixes, and with the new latency no group's first read met an ADD. That read now waits past
+the hold by 0 to 3 cycles in turn; the checks are unchanged (they failed on the test before
+the change). Run with the change: ``top_stats_flush_bringup`` passed (4,236 cycles; reads in the
+stages 0 10 20 11, class changes 3 3 2 9, 8 clears on a flush in flight), and so did
+``top_stats_res_bringup`` and ``top_stats_sat_bringup``. The test has no Phone run.
 
 What is not covered
 -------------------

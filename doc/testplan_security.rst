@@ -381,3 +381,19 @@ change unseen (it now requires every one) and whose summary line did not give th
 wrong cycles; the checks that caught them are unchanged.
 
 Not run: the full test command and the coverage check over a full run.
+
+With the register block's read hold, ``sec_random`` seed 1 on Bring-up failed on a non-secure
+CLK_STATUS read of clock 2, 0 where the model had 0x3 (gate open, QREQn high): PD2, ON, had an ON to
+FULL_RET transition open at the pins from cycle 1,529 (a non-secure PD_REQ of the round), and the
+read, issued at cycle 1,553 right behind a RST_CFG write and held five cycles after it (register
+section, "Access classes"), sampled after the transition's clock stop (QREQn of clock 2 low from
+cycle 1,554). The reference model predicted the gate and QREQn from the domain's settled mode; it
+now compares those two bits only while the domain has no open transition and no queued request, as
+for RST_CFG [16] (the source, the ratio and the rule on [2] are compared as before). Run with the
+change on Bring-up: ``sec_random`` seeds 1 and 2 pass (7,714 and 7,758 cycles), and so do
+``sec_map``, ``sec_viol``, ``sec_lock``, ``sec_posted``, ``sec_attr``, ``sec_irq``, ``sec_pop``,
+``sec_src_dvfs`` and ``sec_src_sys``. On Phone: ``top_sec_random_phone_s1`` passed (10,947 cycles,
+267 transitions checked), although listed in ``dv/known_failures.txt`` for the model's gap on
+PD_STATUS busy, which this change does not touch (not run on Phone before the change; whether the
+read hold's timing took the failing read off a transition's start was not looked into); it stays
+listed until the gap is analysed. ``top_sec_random_phone_s2`` passed too.

@@ -441,8 +441,10 @@ request withdrawn). A step writes a request to a domain with the system target o
 domains are held (asleep, or IDLE after a move with HOLD), in the rounds that draw it: when the
 rounds wrote none, a closing round makes one (a software move with HOLD to a random row, given a
 row domain if it names none; once done, a request to the first held domain that may take one
-under the same guards; a few random steps; RELEASE). The rounds' random draws are those of a run
-without it. At the end every debug request falls, every comparator is disabled, the domains
+under the same guards; a few random steps; RELEASE); when no debug request rose on a domain held
+below ON during a move or the handshake, a second closing round makes one asleep (see "With the
+register block's read hold"). The rounds' random draws are those of a run without them. At the
+end every debug request falls, every comparator is disabled, the domains
 settle where the models expect and the three ranges are read again.
 
 Checks: the system model (the acknowledge at the pins against its steps, the domains at their
@@ -619,6 +621,47 @@ What was run for this, through the test runner unless noted:
 - ``make lint-format`` passed (454 files). ``make lint`` and ``make elab`` were not run (no RTL
   changed).
 
+
+With the register block's read hold
+-----------------------------------
+
+The register block holds a read until five cycles after the command before it (register section,
+"Access classes"), which moved every command of the random test behind a read. Both Bring-up
+seeds of ``mix_random`` then failed, each on the environment's side (no RTL change):
+
+- Seed 1, round 5, SYS_STATUS with the wake cause [16] alone where the system model had [16] and
+  [17]. Wake input 2 rose at cycle 2,878 during an entry; comparator 1, enabled by the writes just
+  before with a value in the past (a wake source), gave its match pulse in cycle 2,881. The
+  synchronized input started the exit in the cycle before the pulse, so the design recorded the
+  input only, as the text asks ("the reasons seen in the cycle the exit started"). The model
+  takes a wake input from the first cycle the design can start on it and the timer from the
+  timer model's pulse of the cycle, which the design takes into an exit of the next cycle; with
+  both in its step's cycle it had recorded both as known. It now leaves the cause uncompared when
+  a timer pulse of its step's cycle meets a wake input or the request's fall first sure in it.
+- Seed 1, round 15, SYS_STATUS read asleep right behind the comparator writes of the applied
+  wake: the read, held five cycles after the last write, executed after the match had woken the
+  system (0x22022: the exit over, cause [17]), while the model, which takes the match from the
+  timer model only once the write has executed, had the controller asleep and out of flux when
+  the read was issued (0x3822 expected). A comparator enable while asleep now keeps the system
+  registers in flux until the match window of its command has passed (the window the model
+  already used without ``tmr_exact``), so that read is not compared.
+- Seed 2, the reach check "no debug request raised a domain above its row during a move or the
+  handshake" (0 0 0 0 0 by state): the shifted timing moved the random steps, and none of the
+  rises met a domain held below ON where ``safe_edge`` allowed it. When the rounds reached none, a
+  second closing round now makes one: a sleep in a row that holds the first row domain whose debug
+  request is low at a mode below ON, wake input 0 the only wake source, a debug request rising on
+  such a domain while asleep, then the wake. The check is unchanged.
+
+Run with these changes on Bring-up: ``top_sys_mix_random_bringup_s1`` passed (11,903 cycles, 8
+moves, 12 sleeps, 45 system register reads compared, causes 3 3 1 5 0, debug rises above the row
+2 0 0 1 0 by state, so no second closing round) and ``_s2`` passed (11,097 cycles; its second
+closing round raised the debug request asleep: above the row 0 0 0 1 0); the 18 other
+``top_sys_*_bringup`` tests passed (run one at a time with the test runner's command lines). The
+check and the comparisons that failed are unchanged: seed 2's check fails without the closing
+round (the run before the change), and seed 1's cause and status comparisons are left out only
+in the two cases above. On Phone ``top_sys_mix_random_phone_s1`` passed (5,201 cycles, 69
+transitions checked; its rounds raised a debug request above the row during an exit, so no
+second closing round). ``top_sys_mix_random_phone_s1_r10`` passed as well.
 
 Known failures
 --------------
