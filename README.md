@@ -332,10 +332,6 @@ Release 2.0's closure:
   package's decode functions, 24 of them hit, which took the line figure to 89.0 %; why the
   instrumentation changed was not found. Their logic is checked through the modules that call
   them (the register map and security tests).
-- `top_sec_random_phone_s1` is a listed known failure: a PD_STATUS read at a transition's start
-  (busy set) against the model's one settled hypothesis, the model's known gap on PD_STATUS busy
-  during a transition; reached since the map gained the registers of the features after release
-  2.0, which changed the test's random accesses. Not analysed to the end (no waveform).
 
 Release 1.0 (none is a data corruption or a hang):
 
@@ -384,8 +380,8 @@ Release 2.0 units:
   its DVFS domain (the register section's rule).
 - Security split: `top_sec_map_phone` reads the whole map from both worlds at reset and then a
   sample of each range per attribute setting (about 500 s on Phone). The model does not predict
-  PD_STATUS busy and mode or CLK_STATUS bits during a transition from the settled mode alone;
-  `top_sec_random_phone_s1` now reads one (listed above).
+  PD_STATUS busy and mode or the CLK_STATUS gate and QREQn bits while the domain's transition may
+  be in flight (not compared then).
 - System sleep and wake: the system model accepts either outcome when the system target falls
   within a cycle of a transition's close at the pins (it cannot tell from the pins which side the
   design completed on); `top_sys_cut_*` checks the outcome where it is decided. The random test
