@@ -196,13 +196,9 @@ class arp_ref_reads;
         v[CLK_ST_SRC_LSB+:4] = (cfg[3:0] > NUM_PLL) ? 4'd0 : cfg[3:0];
         v[CLK_ST_DIV_LSB+:4] = cfg[7:4];
         mask                 = 32'h0000_0FF7;
-<<<<<<< HEAD
-=======
         // While the clock's domain may have a transition in flight, the gate and QREQn follow
         // its clock steps (stop, open), at cycles the model does not know (as RST_CFG [16])
         if (dom_moving(clk_pd(i))) mask[CLK_ST_QREQN:CLK_ST_GATE_OPEN] = '0;
-        clk_exp_m = '0;
->>>>>>> vfix
         if (clk_wr_t[i] >= 0 && m.now < clk_wr_t[i] + CLK_FLUX) begin
           mask[CLK_ST_BUSY]                     = 1'b0;
           mask[CLK_ST_DIV_LSB+3:CLK_ST_SRC_LSB] = '0;

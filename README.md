@@ -220,13 +220,14 @@ noted, in aon_clk cycles. Each is checked by the named test, which fails on a mi
 | Target (the specification's) | Limit | Measured | Test |
 |---|---|---|---|
 | Wake on an OFF domain to QREQn high, minus step delays | 40 | 34 (33 to 34 over four wake-edge phases, with and without step delays); Bring-up 28 | `top_wakelat_phone` |
-| Clock gate closes after the last QACCEPTn falls, output clock at or above aon_clk | 4 | 0.70 to 3.06 (625, 500 and 250 MHz outputs) | `top_clkgate_phone`, `clkrst_gate_phone` |
-| 24 domains request ON at once: last finish against the inrush bound | 1.10 x bound | 1.050 x bound | `top_inrush_phone` |
+| Clock gate closes after the last QACCEPTn falls (last rising edge of the clock) | 4 | 2.26 worst over a 625 MHz PLL and the 250 MHz reference at every ratio 1 to 16 (32 settings); on the 19.2 MHz reference 30.25 (a miss, see "Known issues") | `top_clkgate_lat_phone`, `top_clkgate_lat_ref19_phone`, `top_clkgate_phone`, `clkrst_gate_phone` |
+| 24 domains request ON at once: last finish against the inrush bound | 1.10 x bound | 1.049 x bound (budget 16, weights 4, 100-cycle charges); 1.000 with the reset budget and weights and switches answering at once (39 of 39 cycles); budget 11 missed (see "Known issues") | `top_inrush_phone`, `top_inrush_rate_phone`, `top_inrush_rate_b11_phone` |
 | Back-to-back APB4 policy writes, queues with room | 0 wait states | 0 wait states | `top_apb_phone` (and a check in every test) |
-| Frequency change at fixed voltage after the divider switch | 16 | 14.72 (worst of 240 ordered ratio pairs, ratio 16 -> 15); Bring-up 11.00 (ratio 4 -> 3) | `pdt_dvfs_meas_phone` |
+| A status read right behind a command shows it (the register section's ordering rule) | read executes 5 aon_clk cycles or more after the command | 5 in every pair; up to 22 apb_clk wait states for a read right behind a posted write (14 otherwise) | `top_order_unit_phone`, `top_order_pd_phone`, `top_pll_retry_phone` |
+| Frequency change at fixed voltage after the divider switch | 16 | 15.00 (worst of 240 ordered ratio pairs, ratio 16 -> 3); Bring-up 11.00 (ratio 4 -> 3) | `pdt_dvfs_meas_phone` |
 | Release 2.0: a member's wake with its cluster down to the member's QREQn high, minus both domains' step delays | 80 | 79 (73 to 79 over wake-edge phases and idle modes); Bring-up 67 | `top_cluster_lat_phone` |
 | Release 2.0: a wake input during system sleep to QREQn high of the wake row's first domain, minus its step delays | 40 | 34 (33 to 34 over four wake-edge phases); Bring-up 28 | `top_sys_wakelat_phone` |
-| Release 2.0: every domain in the wake row: whole wake against the inrush bound | 1.10 x bound | 1.044 x bound; Bring-up 1.006 | `top_sys_inrush_phone` |
+| Release 2.0: every domain in the wake row: whole wake against the inrush bound | 1.10 x bound | 1.044 x bound; 0.974 with the reset budget and weights and switches answering at once; Bring-up 1.006 | `top_sys_inrush_phone`, `top_sys_inrush_rate_phone` |
 | Release 2.0: the DVFS figure with AVS and the governor enabled | 16 | 14.40 | `pdt_dvfs_meas_avs_gov_phone` |
 | After release 2.0: 24 domains end a transition in one cycle, trace enabled: records kept, in arbiter order | 24 of 24, none lost | 24 of 24 (cycles 1,084 to 1,107 for ends in cycle 1,082) | `top_trace_burst_phone` |
 | After release 2.0: droop input's rise to the first slowed output period, minus one output period, in source-clock cycles, over every ratio and input phase | 4 | 2.380 worst (at ratio 1); Bring-up 2.739 | `top_droop_ratio_phone` |
@@ -335,8 +336,42 @@ Release 2.0's closure:
 
 Release 1.0 (none is a data corruption or a hang):
 
-- The three-domain induction of the inrush arbiter's proof takes 200 s to over 15 minutes
-  depending on the machine's load (limit 900 s per task); a time-out fails `make formal`.
+- The inrush arbiter's three-domain induction does not decide as one task (26 minutes undecided
+  with the rule of several grants per cycle); it is proved as nine tasks, each a group of the
+  properties with the earlier groups assumed (an assume-guarantee split, sound by induction over
+  the first cycle in which any property fails: the formal test plan gives the argument), the
+  slowest 93 s, 323 s in all on this machine (limit 900 s per task).
+- Clock gate latency on sources slower than 200 MHz is missed: the last rising edge comes at most
+  3 source cycles after QACCEPTn falls at the pin (4 with a late-resolving synchronizer), so on
+  the 19.2 MHz reference clock up to 30.25 aon_clk cycles were measured (ratios 1 and 2; the
+  design's limit is 41.67) against the target of 4 (`top_clkgate_lat_ref19_phone`). The target
+  is met on every source of 200 MHz and faster at every ratio (`top_clkgate_lat_phone`).
+- The inrush target at a budget of 11 with switch models that answer at once is missed: 73 cycles
+  against a bound of 39 (1.87; `top_inrush_rate_b11_phone`, a listed known failure). Each grant
+  holds its weight about four cycles (the grant, the segment enable flop, the two-flop
+  acknowledge synchronizer), so 144 segments of weight 1 need at least 52 cycles of budget, plus
+  about 21 cycles of each sequence outside its segments; the bound (charge time measured at the
+  pins, zero here, or the longest domain alone) counts neither, and no grant rate reaches it. With
+  the reset budget the 24 domains finish with the longest domain alone (1.000). The Bring-up runs
+  of the rate tests (3 domains, 9 segments) cannot fail on an arbiter of one grant per cycle.
+- The forced release of a clock source: a source stopped for 64 aon_clk cycles or more that
+  restarts within about 4 cycles of the release can have its first pulse cut (the clock
+  generator section states the race); a source slower than the specification's 12.5 MHz may be
+  taken as stopped.
+- The undo of a cancelled down leg now waits for the clock controller's OPEN and, after a save and
+  reset, the restore: an abort takes that much longer (no limit is specified); its wait for the
+  clocks' RUN starts its timeout only once the isolation delay has ended.
+- A fault clear that waits in the policy unit's exit state shows one cycle in FAULT with PD_STATUS
+  busy low before it moves on.
+- The reference model does not compare PD_STATUS busy while a transition may be in flight, nor
+  the CLK_STATUS change fields for 600 cycles after a CLK_CFG write (a stricter window check
+  failed every read of `clkrst_change` and was not analysed); the reads-behind-commands tests
+  (`top_order_unit_*`, `top_order_pd_*`) check both right behind their commands.
+- The scoreboard takes a software reset release (RST_CFG) of a domain that is ON as out of order:
+  it stops exempting the reset domain at the register write, before the release reaches the pin;
+  `top_order_pd` releases with the domain OFF.
+- The C driver is not run in simulation (Verilator does not allow timing controls in DPI-exported
+  tasks); `top_pll_retry` mirrors `arp_pmu_pll_enable` step by step.
 - The Phone top-level build is not instrumented for line coverage (its build and run time);
   the line and branch figures cover the unit benches and the Bring-up top level.
 - Waits with no bound, by the software's choice: a PLL lock wait with lock timeout 0 (also a lock
