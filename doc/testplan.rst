@@ -288,6 +288,14 @@ Clock gate        top_clkgate_phone,       Per clock, from QACCEPTn falling at t
                                            limit of 4 source cycles, which top_clkgate_lat_ref19_phone
                                            checks on the 19.2 MHz reference clock at ratios 1 and 2
                                            (41.7 aon_clk cycles), printing each setting's figure.
+                                           The run window of the scoreboard's RUN check and the
+                                           shortest phase allowed cover each change; between ratio 1
+                                           and a divided ratio they cover it until a rising edge after
+                                           CLK_STATUS shows the change complete, one source cycle at
+                                           most: the old setting's last phase may still run then
+                                           (clock generator, ratio-change rule);
+                                           top_clkgate_lat_ref19_bringup_s11 reads the status there
+                                           at ratio 16 to 1 and at ratio 1 to 2.
                                            Seen on Phone before the gate enable moved to the mux
                                            output: 4.42 to 14.74 on PLL 0 at ratios 5 to 16, 4.46
                                            to 36.66 on the 250 MHz reference at ratios 2 to 16,

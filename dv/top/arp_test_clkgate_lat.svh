@@ -60,13 +60,14 @@ class arp_test_clkgate_lat extends arp_test_base;
 
   // One setting: Samples idle stops, each measured
   task setting(int unsigned src, int unsigned div_m1);
-    realtime per;
-    real     lim;
-    real     worst_lo;
-    real     worst_hi;
-    string   what;
-    string   verdict;
-    string   note;
+    realtime     per;
+    real         lim;
+    int unsigned old_m1;  // ratio minus one of the setting before this one
+    real         worst_lo;
+    real         worst_hi;
+    string       what;
+    string       verdict;
+    string       note;
     per = src_period_ps(src) * (div_m1 + 1) / 1000.0;
     lim = gate_limit(src_period_ps(src));
     what = $sformatf(
@@ -85,7 +86,23 @@ class arp_test_clkgate_lat extends arp_test_base;
     env.mon.run_win[c] = env.mon.run_win[c] + (2.0 * src_period_ps(src) * (div_m1 + 1) + 10.0 *
                                                (REF_PERIOD_PS + src_period_ps(src))) / 1000.0;
     env.pmu_vif.gclk_min_phase[c] = 0.0;
+    old_m1 = (env.regs.get_rw(env.regs.clk_addr(c, CLK_CFG)) >> 4) & 32'hf;
     set_cfg(src, div_m1, 1'b0);
+    // Between ratio 1 and a divided ratio the last phase of the old setting may still run when
+    // CLK_STATUS shows the change complete (clock generator, ratio-change rule): to ratio 1 the
+    // ratio is taken at the edge that starts the old period's last low cycle and the first ratio
+    // 1 pulse starts at the next edge; from ratio 1 it is taken at an edge whose bypass period
+    // then ends whole, its low half lasting to the next edge, the first divided boundary. Either
+    // way a rising edge of the new source ends that phase one source cycle after the edge that
+    // took the ratio, which came before the read: the run window and the shortest phase of the
+    // change hold until a rising edge comes after the read, for one source cycle at most.
+    if ((div_m1 == 0) != (old_m1 == 0)) begin
+      realtime t_done;
+      realtime t_end;
+      t_done = $realtime;
+      t_end  = t_done + src_period_ps(src) / 1000.0;
+      while (env.pmu_vif.gclk_rise_t[c] <= t_done && $realtime < t_end) env.wait_cycles(1);
+    end
     env.mon.set_clk_period(c, src_period_ps(src) * (div_m1 + 1));
     env.pmu_vif.gclk_min_phase[c] = ((div_m1 == 0) ? src_period_ps(src) / 2 :
                                      src_period_ps(src) * ((div_m1 + 1) / 2)) / 1000.0;
