@@ -211,6 +211,10 @@ Offset   Name             Class     Reset        Fields
 0x4      CLK_STATUS       RO        0            [0] gate open, [1] QREQn, [2] change in flight
                                                  (offered, in flight, or a target not yet in use),
                                                  [7:4] source in use, [11:8] ratio minus one in use
+                                                 (a change between ratio 1 and a divided ratio is
+                                                 shown complete up to one source cycle before the
+                                                 first pulse of the new setting: the clock
+                                                 generator's ratio-change rule)
 =======  ===============  ========  ===========  ======================================================
 
 Source and ratio changes of a clock in a DVFS domain are ignored while the DVFS controller owns the
