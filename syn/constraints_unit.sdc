@@ -146,7 +146,10 @@ if {[llength $gray_ff]} {
 # timer counts in the path.
 # Minimum delays (hold): 0 on every port. Between two units of one clock the sender's flop may
 # change its output at the clock edge and the receiver's flop may need its data at the edge (no
-# hold budget is assumed on either side: the two units' clock trees are not known here). An input
+# hold budget is assumed on either side). The input delays of a clock are taken from the arrival
+# of that clock at one of the unit's own registers (below): the sender hangs on the same clock
+# tree, so its edge is no earlier than a flop's of the tree (a balanced tree is assumed; the skew
+# between two units' flops is not budgeted). An input
 # that reaches the first flop of a synchronizer (arp_sync2's first flop, the reset
 # synchronizer's release chain) is asynchronous in the block (a pin synchronized inside, or a
 # level from another clock): hold and removal there are not requirements, a false path on hold
@@ -182,14 +185,32 @@ proc arp_port_clock {p} {
   return [list aon_clk $aon_period]
 }
 
+# Hold reference of each clock: the clock pin of one of the unit's registers on that clock. In
+# the block the sending unit's flops hang on the same clock tree as the receiving unit's, so the
+# earliest data change at an input is the clock's arrival at a flop of the tree, not at the port:
+# the input delays (the minimum 0) are taken from that arrival (-reference_pin; before the tree
+# exists the arrival is ideal, the port's). A unit with no register on a clock keeps the port.
+proc arp_ref_pin {clk} {
+  set pins [all_registers -clock_pins -clock [get_clocks $clk]]
+  if {[llength $pins] == 0} { return {} }
+  return [lindex $pins 0]
+}
+array unset ref_pin
+foreach c $all_clks { set ref_pin($c) [arp_ref_pin $c] }
+
 array unset in_of_clk
 set data_in {}
 foreach p [all_inputs] {
   if {[lsearch -exact $clk_port_names [arp_base [get_full_name $p]]] >= 0} { continue }
   lassign [arp_port_clock $p] clk period
   set_driving_cell -lib_cell $port_drive_cell $p
-  set_input_delay -max [expr {$in_frac * $period}] -clock $clk $p
-  set_input_delay -min 0 -clock $clk $p
+  if {[llength $ref_pin($clk)]} {
+    set_input_delay -max [expr {$in_frac * $period}] -clock $clk -reference_pin $ref_pin($clk) $p
+    set_input_delay -min 0 -clock $clk -reference_pin $ref_pin($clk) $p
+  } else {
+    set_input_delay -max [expr {$in_frac * $period}] -clock $clk $p
+    set_input_delay -min 0 -clock $clk $p
+  }
   lappend in_of_clk($clk) $p
   lappend data_in $p
 }
