@@ -521,16 +521,22 @@ CONFIG=bringup``.
 
 Minimum delays (hold), 0 on every port: between two units of one clock the sender's flop may
 change its output at the clock edge and the receiver's flop may need its data at the edge, no
-hold budget being assumed on either side (the two units' clock trees are not known here; the
-sender's clock latency is so counted as none, which is pessimistic by the receiver's own clock
-latency). An input that reaches the first flop of a synchronizer (the first flop of
+hold budget being assumed on either side. The input delays of a clock (maximum and minimum) are
+taken from that clock's arrival at one of the unit's own registers (``set_input_delay
+-reference_pin``, the clock pin of the first register ``all_registers -clock_pins`` gives; before
+the clock tree exists that arrival is ideal, the port's): in the block the sending unit hangs on the
+same clock tree, so its edge is no earlier than a flop's of the tree. This assumes a balanced tree:
+the skew between the two units' flops is not budgeted. A unit with no register on a clock keeps the
+port as the reference. With the delays taken at the port instead (the sender's clock latency
+counted as none) the flow's hold repair at the clock tree stage reached its buffer limit
+(RSZ-0060) in ``clk_ctrl``, ``pd_policy``, ``cluster_regs``, ``dvfs_gov_regs`` and ``sys_regs``;
+the units of the results below that ran before the change used those stricter delays at the port
+(hold judged as if the sender's edge came at the port, setup as if the data left the port with no
+clock latency). An input that reaches the first flop of a synchronizer (the first flop of
 ``arp_sync2``, the release chain of ``arp_rst_sync``) is asynchronous in the block (a pin
 synchronized inside, or a level from another clock): hold and removal there are not requirements,
 and the constraints set a false path on hold from every input to those flops (found by their
-instance names ``meta_q`` and ``stage_q``). An earlier run with minimum delays of 0 and without
-that false path stopped in the clock controller's clock tree stage: the flow's hold repair could
-not fix the inputs that reach a synchronizer flop directly (-112 ps at WC) and reached its
-buffer limit.
+instance names ``meta_q`` and ``stage_q``).
 
 Every data input is driven by ``BUFx2_ASAP7_75t_R`` (about the strength of the neighbouring unit's
 flop or gate) and every output drives 5 fF (about 20 um of signal wire at the platform's 0.17 fF
