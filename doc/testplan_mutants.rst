@@ -260,10 +260,18 @@ M47    A partial entry never reported              The unit bench's partial-entr
 M49    Reset value 1 of the error's previous-      Equivalent (miter).
        cycle flag
 M50    The round's point index loaded when no      Differs only when the DVFS target changes
-       round starts                                in the cycles of the round's decision. New
-                                                   test ``top_mut2_avsent_*``: a DVFS request
-                                                   at each of 64 delays into a round,
-                                                   AVS_STATUS against the AVS reference model.
+       round starts                                in the cycle after the round's last capture
+                                                   (the decision's first cycle). New test
+                                                   ``top_mut2_avsent_*``: a DVFS request at
+                                                   each of 64 delays into a round, then
+                                                   requests aimed at that cycle and one cycle
+                                                   either side (from the time the monitor
+                                                   models took the round's request and the
+                                                   distance the attempt before measured: the
+                                                   capture's cycle differs from round to round
+                                                   and the write's latency with the register
+                                                   block's timing), AVS_STATUS against the AVS
+                                                   reference model.
 M56    A zero AVS timeout times out at once        Every test programs a non-zero timeout.
                                                    New test ``top_mut2_avstmo_*``: timeout 0
                                                    with a monitor answering 600 cycles late.
@@ -293,6 +301,20 @@ two, are its workers; each schema copy's tests on 2 slots) on the shared 8-core 
   and run in the same worktree beside it (a Phone build of 1406 s), with the machine's load
   average at 22 to 28: the Bring-up schema copy's one build took 1581 s of the run, M01's and
   M19's own copies 585 and 808 s, the unmutated run 146 s.
+
+With the register block's read hold (its microarchitecture, "Read hold"), M50 survived
+``top_mut2_avsent_bringup``: no attempt of the sweep changed the DVFS target in the cycle after
+the round's last capture. The capture comes 1 or 2 cycles after the acknowledge at the pin, at
+the phase of the monitor models' clocks that the round meets, and which phase an attempt meets
+depends on how long the attempts before it took, their reads among them; so the distances of a
+sweep with one attempt per delay step over that cycle. The test then aims twelve attempts at
+that cycle and one cycle either side, from the time the monitor models took the round's request
+and the distance the attempt before measured, and fails when no attempt reaches the cycle.
+``run_mutants.py M50`` on that tree: the test passed unmutated and with no fault selected, M50
+killed at attempt 64 (the first aimed one: the AVS_STATUS entry against the model); unmutated,
+the calibration was the same in all 64 attempts of the sweep and every aimed attempt landed at
+its offset, four of them in the cycle after the last capture. The re-aimed test was not run on
+Phone.
 
 Before the schema, the first draw's 30 took 857 s on the 8-core machine (each mutant in its own
 copy, eight at a time, four of them a full Bring-up rebuild). With the schema each bench is
