@@ -167,8 +167,16 @@ PLL source +518.9 ps (a clock generator's divider path from the droop throttle's
 the same in one source and, under the 1600 ps bound, from one source to another), TNS 0 in every
 group; 2,835 crossing endpoint paths in 14 of the 20 ordered clock pairs, every one under its
 maximum delay (no crossing from ``apb_clk`` to a source clock or back exists); only false paths on
-hold among the exceptions; only the 8 named ``gclk_o`` endpoints unconstrained. The Phone
-configuration has not been through ``make synth`` with these constraints.
+hold among the exceptions; only the 8 named ``gclk_o`` endpoints unconstrained.
+
+``make synth`` on Phone of commit cb9efc4 (the RTL of the test command's run and of the layout
+below, with the crossing bounds and port constraints; ``SYN_CORES=2``, started at 03:33 with
+simulations and unit layouts beside it) had not finished when this was written: its technology
+mapping step (ABC with the flow's speed script, 648,589 gates in its input) was still running
+after more than three hours and 90 CPU minutes (earlier Phone runs took 20 to 85 minutes in all).
+The inrush arbiter's several-grant decision at 24 domains is the likely cause (a standalone
+mapping of the arbiter at that size did not finish in an hour either); not analysed further. So
+the Phone configuration has no synthesis or timing figure of this RTL.
 
 ``make synth`` on Phone of commit 8febde2 (the main line with the next release's units, the
 security split's decided fixes, the sequencer's cancel, the throttle's and AVS changes, and the
@@ -634,54 +642,83 @@ unknown ``dft_test_en_i``, which leaves the clock gates and outputs unknown).
 Result of the unit-by-unit layout with the crossing bounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Constraints and flow files as described above; the RTL of b42708c of the main line (the features
-after release 2.0 included, 40 units). Each row passed ``syn/flow_report.py pnr --unit``: every
-net routed, no router DRC violation, no negative setup or hold slack at WC or BC, no crossing
-path without its maximum delay and no crossing hold path, no unconstrained endpoint, only false
-paths on hold among the exceptions. Cells after synthesis and after layout (clock tree, buffers
-and hold repair; tap, end cap and filler cells not counted), the area of the routed cells in
-um^2, signal nets (none without routing in any row), router DRC violations, and the worst slack
-in ps per clock, check and corner (TNS 0 and no failing endpoint in every row; recovery and
-removal in the setup and hold columns; Set and Hld: setup and hold), and the flow's time for the
-unit (synthesis, layout, timing and check) on the shared machine (load average about 20 on its 8
-cores):
+Constraints and flow files as described above; the main line's RTL with the read ordering, the
+abort undo, the inrush arbiter's several grants per cycle and the clock generator's forced
+release and gate enable (40 units; the RTL of each unit as in the main line's latest commit:
+``inrush_arb`` on e458766, every other unit on c4d65df or later, whose RTL of these units is the
+same). Two versions of the unit constraints were used, column SDC: R, the input delays at the
+port (1efc6e7 to c4d65df: hold judged as if the sending unit's edge came at the port, setup as if
+its data left the port with no clock latency); P, the input delays from the clock's arrival at
+one of the unit's registers (9b6bb91, the constraints described above). Each row passed
+``syn/flow_report.py pnr --unit``: every net routed, no router DRC violation, no negative setup or
+hold slack at WC or BC, no crossing path without its maximum delay and no crossing hold path, no
+unconstrained endpoint, only false paths on hold among the exceptions. Cells after synthesis and
+after layout (clock tree, buffers and hold repair; tap, end cap and filler cells not counted), the
+area of the routed cells in um^2, signal nets (none without routing in any row), router DRC
+violations, the worst slack in ps per clock, check and corner (TNS 0 and no failing endpoint in
+every row; recovery and removal in the setup and hold columns; Set and Hld: setup and hold), and
+the layout's minutes on the shared machine (load average 10 to 20 on its 8 cores):
 
-  ==============  =====  ======  ======  =====  ===  =======  ======  ======  ======  ======  ====
-  Unit            Cells  Routed  um^2    Nets   DRC  Clock    Set WC  Set BC  Hld WC  Hld BC  Min
-  ==============  =====  ======  ======  =====  ===  =======  ======  ======  ======  ======  ====
-  apb_if          6,452  8,199   1073.5  8,253  0    aon_clk  827.7   920.3   56.8    23.3    97
-  apb_if                                             apb_clk  861.8   1347.6  62.6    26.7
-  thermal         3,121  3,852   440.2   4,057  0    aon_clk  1923.9  1964.9  63.2    24.8    87
-  devch_0         698    921     114.1   964    0    aon_clk  2871.8  3213.6  48.8    21.4    14
-  dbg             152    289     28.3    431    0    aon_clk  3225.0  3375.7  42.3    22.0    17
-  qch_combiner_0  71     111     14.7    118    0    aon_clk  3230.8  3377.7  44.1    21.0    16
-  dvfs_req_merge  38     81      8.8     92     0    aon_clk  1762.8  1890.5  60.6    27.5    14
-  rst_sync        12     33      3.9     38     0    apb_clk  855.2   933.9   65.9    30.1    15
-  ==============  =====  ======  ======  =====  ===  =======  ======  ======  ======  ======  ====
+  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
+  Unit            Cells   Routed  um^2    Nets    DRC  Clock      Set WC   Set BC   Hld WC  Hld BC  SDC  Min
+  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
+  pd_policy       760     945     112.7   1,165   0    aon_clk    1427.2   1730.2   40.2    18.4    P    22
+  clk_ctrl        2,873   3,703   470.0   3,893   0    aon_clk    1392.1   1717.4   42.9    19.4    P    39
+  avs             2,611   3,182   372.3   3,500   0    aon_clk    2566.7   3071.4   46.0    19.3    P    31
+  avs_regs        1,783   2,474   291.3   2,578   0    aon_clk    2796.1   3173.9   48.4    21.0    P    29
+  devch_1         745     915     118.0   950     0    aon_clk    2828.7   3192.7   36.6    15.7    P    11
+  sys_regs        1,217   1,590   151.4   1,709   0    aon_clk    1714.1   1869.0   36.1    14.9    P    20
+  therm_regs      1,655   2,243   270.6   2,330   0    aon_clk    2808.4   3187.0   36.8    17.1    P    28
+  rst_ctrl        253     360     43.0    388     0    aon_clk    2947.9   3249.8   41.5    19.2    P    9
+                                                       tgt_clk_0  371.0    515.6    67.8    30.9
+                                                       tgt_clk_1  369.9    514.9    69.0    30.9
+                                                       tgt_clk_2  371.9    515.8    67.7    30.8
+                                                       tgt_clk_3  368.8    514.4    67.8    30.9
+  clk_gen         666     910     119.6   918     0    aon_clk    3047.7   3298.1   53.5    22.2    R    21
+                                                       pll_clk_0  727.5    754.6    66.3    30.3
+                                                       pll_clk_1  721.8    754.4    66.3    30.3
+                                                       ref_clk    720.8    754.1    66.3    30.3
+  clk_mon_0       947     1,221   158.5   1,278   0    aon_clk    1873.0   1942.3   58.5    22.8    R    -
+                                                       mon_clk    800.0    978.0    67.6    30.6
+  clkmon_regs     1,415   2,311   249.9   2,441   0    aon_clk    1809.0   1913.3   60.7    22.9    R    42
+  dvfs            1,168   1,511   164.1   1,643   0    aon_clk    1220.2   1640.7   48.5    20.6    R    30
+  pd_seq          1,575   1,940   219.5   2,086   0    aon_clk    1129.1   1598.8   51.5    21.1    R    38
+  pll_mgr         1,248   1,843   212.8   1,908   0    aon_clk    1705.8   1863.1   52.8    22.0    R    24
+  regs            8,569   13,382  1477.1  15,072  0    aon_clk    1156.7   1609.9   64.7    28.5    R    122
+  inrush_arb      4,639   4,649   540.4   4,722   0    aon_clk    1332.2   2520.4   55.9    21.4    R    81
+  cluster         657     975     108.2   1,155   0    aon_clk    1275.4   1674.5   49.0    19.9    R    17
+  devch_2         736     949     117.1   992     0    aon_clk    2846.7   3202.9   46.9    19.7    R    19
+  qch_combiner_0  71      111     14.7    118     0    aon_clk    3230.8   3377.7   44.1    21.0    R    10
+  qch_combiner_1  74      114     14.7    121     0    aon_clk    3229.0   3379.3   44.1    20.9    R    11
+  sys_state       609     1,077   115.2   1,704   0    aon_clk    2684.1   3138.5   53.7    25.5    R    18
+  apb_if          6,452   8,199   1073.5  8,253   0    aon_clk    827.7    920.3    56.8    23.3    R    94
+                                                       apb_clk    861.8    1347.6   62.6    26.7
+  devch_0         698     921     114.1   964     0    aon_clk    2871.8   3213.6   48.8    21.4    R    14
+  thermal         3,121   3,852   440.2   4,057   0    aon_clk    1923.9   1964.9   63.2    24.8    R    84
+  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
 
-The APB slave (``apb_if``) is the one unit of these with clock crossings: 112 crossing endpoint
-paths at each corner (44 from ``aon_clk`` to ``apb_clk``, 68 back, the command FIFO's write Gray
-pointer and entries among them), every one under its maximum delay, worst crossing slack +1874.2
-ps at WC (+2215.0 at BC), and no crossing hold path. Hold repair at the clock tree stage, with the
-minimum delays of 0, inserted 583 hold buffers in ``apb_if`` and 442 in ``thermal`` (the units'
-clock trees counted from the port, the sender's latency as none).
+24 of the 40 units passed (above). Not laid out to the end by the end of this work, 16:
+``rst_sync``, ``dep_matrix``, ``pll_regs``, ``clk_mon_1``, ``dvfs_regs``, ``dvfs_req_merge``,
+``droop``, ``dvfs_gov``, ``dvfs_gov_regs``, ``cluster_regs``, ``energy``, ``wkup_timer``,
+``wkup_regs``, ``dbg``, ``stats``, ``trace``. Of these, ``clk_ctrl``, ``pd_policy``, ``sys_regs``,
+``cluster_regs`` and ``dvfs_gov_regs`` first stopped at the clock tree stage with the input delays
+at the port (hold repair's buffer limit, RSZ-0060); with the delays from a register's clock arrival
+the first three then passed (above), the other two were queued again. ``dbg``, ``qch_combiner_0``,
+``dvfs_req_merge`` and ``rst_sync`` had passed on the files of 1efc6e7 before it was committed (a
+comment and a report wording apart); ``qch_combiner_0`` passed again on c4d65df. Several runs were
+cut short: a run with the port-referenced constraints stopped before it had laid out ``energy``,
+``avs`` and the units queued behind them, and one runner was stopped by mistake (the units queued
+behind ``stats``), so the layouts were restarted in further runs; ``stats``'s flow was still
+routing. So ``make pnr`` has not passed on this version, and the units above ran with two versions
+of the unit constraints.
 
-Runs. ``apb_if``, ``thermal`` and ``devch_0``: ``make pnr-units PNR_CORES=3 PNR_UNITS="energy
-apb_if thermal avs wkup_regs avs_regs therm_regs wkup_timer sys_regs dvfs_gov devch_0 devch_1
-devch_2 cluster_regs cluster sys_state dvfs_gov_regs dep_matrix dbg qch_combiner_0 qch_combiner_1
-dvfs_req_merge rst_sync"`` on commit 914c84b, started at 01:45. ``dbg``, ``qch_combiner_0``,
-``dvfs_req_merge`` and ``rst_sync``: ``make pnr-units PNR_CORES=2`` with those four units at
-01:12, on the files of commit 1efc6e7 before it was committed (they differ from it in a comment of
-the unit constraints and in the report's wording for a unit of one clock family). At the time of
-writing the run on 914c84b was still going: ``energy`` laid out from 03:22 (two threads),
-``avs`` from 03:28, and ``wkup_regs``, ``avs_regs``, ``therm_regs``, ``wkup_timer``,
-``sys_regs``, ``dvfs_gov``, ``devch_1``, ``devch_2``, ``cluster_regs``, ``cluster``,
-``sys_state``, ``dvfs_gov_regs``, ``dep_matrix``, ``qch_combiner_1`` not yet started, nor the
-reruns of the four small units on the commit; the units whose RTL was being changed
-(``regs``, ``inrush_arb``, ``clk_ctrl``, ``clk_gen``, ``pd_seq``, ``pd_policy``, ``pll_mgr``,
-``pll_regs``, ``dvfs``, ``dvfs_regs``, ``rst_ctrl``) and those added with the features after
-release 2.0 (``clkmon_regs``, ``clk_mon_0``, ``clk_mon_1``, ``droop``, ``stats``, ``trace``)
-were not laid out with these constraints. So ``make pnr`` has not passed on this version.
+The APB slave (``apb_if``), the clock generator (``clk_gen``) and the clock monitor
+(``clk_mon_0``) are the units of these with clock crossings: in ``apb_if`` 112 crossing endpoint
+paths at each corner (the command FIFO's write Gray pointer and entries among them), worst
+crossing slack +1874.2 ps at WC; in ``clk_gen`` 12 ordered clock pairs (the source activity
+detectors' ping and echo among them); every crossing path under its maximum delay and no crossing
+hold path. ``clk_mon_0``'s flow completed after its runner had stopped; its timing, routing check
+and report ran alone (``syn/pnr_units.py check``).
 
 Earlier result of the unit-by-unit layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -760,15 +797,14 @@ maximum ones. In the first of those runs ``rst_sync`` and ``dvfs_req_merge`` (wi
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gate`` (``PNR_CORES=1``) on commit bec567d (the RTL of 124a37b of the main line, the
-bench with the current top's pins), run beside the unit layout: the flow's synthesis of the whole
-block gave 54,303 cells and 7,557.1 um^2 (``build/pnr_bringup/reports/.../synth_stat.txt``); in
-Icarus from X every control output was at its reset value in reset, every output known and at
-its reset value 100 cycles after reset, the DONE interrupt came 39 aon_clk cycles after the
-PD_REQ write to ON and 40 after the write to OFF, every check of the directed sequence held:
-PASS (simulation about 2 minutes). A copy of the bench with ``dbg_pwrup_req_i`` unknown failed
-(unknown outputs from 132.5 ns on, then the domain's pins and status), as a check of the new pins
-must.
+``make gate`` (``PNR_CORES=1``) on commit cb9efc4 (the RTL of the layout above and of the test
+command's run), run beside the unit layouts: the flow's synthesis of the whole block gave 84,920
+cells and 12,499.4 um^2 (``build/pnr_bringup/reports/.../synth_stat.txt``); in Icarus from X every
+control output was at its reset value in reset, every output known and at its reset value 100
+cycles after reset, the DONE interrupt came 39 aon_clk cycles after the PD_REQ write to ON and 40
+after the write to OFF, every check of the directed sequence held: PASS. Before, on the RTL of
+124a37b: 54,303 cells, PASS; a copy of the bench with ``dbg_pwrup_req_i`` unknown failed then, as
+a check of the pins must.
 
 What was not run: a simulation of a routed netlist (clock tree and hold buffers) and any
 simulation with cell delays; the timing of the paths between units and of the top-level glue

@@ -60,11 +60,12 @@ Release 1.0:
 - APB4 slave with PSLVERR: address-class decode in apb_clk, asynchronous command and response
   FIFOs to aon_clk, posted writes with no wait state, reads and checked writes in order, each
   executed at least five aon_clk cycles after the command before it so that every status read
-  shows every earlier command (as its effect, or pending or busy), pipelined register read mux; an APB-only reset (`presetn_i`) is a synchronized flush of the
-  slave and commands carry an epoch, so no late response is ever taken by a later read;
-  interrupts (raw, enable, status; 15 sources in release 1.0, every outcome of a request or a
-  fault clear that software must act on among them); synchronized wake inputs with
-  per-domain masks. C register header and a small driver in `sw/`.
+  shows every earlier command (as its effect, or pending or busy), pipelined register read mux; an
+  APB-only reset (`presetn_i`) is a synchronized flush of the slave and commands carry an epoch,
+  so no late response is ever taken by a later read; interrupts (raw, enable, status; 15 sources
+  in release 1.0, every outcome of a request or a fault clear that software must act on among
+  them); synchronized wake inputs with per-domain masks. C register header and a small driver in
+  `sw/`.
 - Per power domain: request queue, software and dynamic mode (activity, wake masks, idle
   hysteresis, floor), ON / OFF / MEM_RET / FULL_RET with the step sequences of the reference
   paper "Low Power Design Using Arm Low Power IP Components" (Section 6.2, Tables 1 to 3),
@@ -241,63 +242,39 @@ configurations.
 
 ## Release 2.0 record
 
-What was run for release 2.0's closure, with its commit:
+What was run on the main line's RTL of this record (the read ordering, the abort undo, the
+inrush arbiter's several grants per cycle, the clock generator's forced release and gate enable,
+the crossing and port constraints), with its commits:
 
-- `.ci/run` (the test command) in a fresh clone with an empty HOME on 2d41c71 (every branch of
-  this landing merged), on this 8-core machine with the other work on it stopped: lint and
-  elab passed; `make test` ran 481 tests (31 builds, the proofs in the same pool) in 2,190 s:
-  474 passed and 7 failed, so the run stopped after `make test` (exit 2, 36 minutes 59 seconds)
-  and coverage, formal and mutants did not run in it. Six of the failures were a check of the
-  project's RAM macro model that fired in the initialization time step (random initial values of
-  the statistics unit's flops, before the power-on reset reached them, showed a read of an
-  unwritten word at time 0); the model now skips that step as the assertion macros do (3ca33c0).
-  The seventh, `top_sec_random_phone_s1`, is listed (see "Known issues"). The functional coverage
-  check passed. The stages after `make test` were then run one by one in the same clone on the
-  fixes: the seven tests rerun on 45f8e74 (six passed, `top_sec_random_phone_s1` failed as
-  listed), `make formal` and `make mutants` as below. The whole `.ci/run` was not repeated on the
-  final commit.
-- Line and branch coverage (`dv/coverage/cov_report.py` on the run's data and the rerun's):
-  lines 1487 of 1670 points, 89.0 %, below the limit of 90 %, because 184 line points of the
-  register package (`rtl/pkg/arp_reg_pkg.sv`: its decode functions, 24 of them hit) were
-  instrumented in this landing's builds; without them 1463 of 1486 lines (98.5 %) and 1711 of
-  1754 branches (97.5 %). The packages now carry no coverage points (`dv/coverage/coverage.vlt`,
-  listed in "Known issues"): on the rebuilt Bring-up model (its 168 tests rerun, all passed) the
-  report passed with 1463 of 1486 lines (98.5 %) and 1711 of 1754 branches (97.5 %); lowest
-  `clkmon` (lines 34 of 40, branches 30 of 36: the monitors have no top-level test) and `top`
-  (branches 3 of 4).
-- `make formal` (45f8e74): 11 SymbiYosys proofs passed, each with a prove and a cover task and
-  each property also simulated in a Verilator bench: release 1.0's five (Q-Channel combiner,
-  asynchronous FIFO, handshake crossing, sequencer timers, inrush arbiter) and release 2.0's five
-  (the wake-up timer's split timestamp against a 64-bit counter, the energy counter's split form
-  against a 48-bit saturating counter, the security violation record's lossless read and clear,
-  the interrupt bank's write-one-to-clear and selection by attribute, the sleep handshake of the
-  system power-state controller), at their unit sizes and at Phone's; and the statistics unit's
-  pending-counter bound.
-- `make mutants` (same run): 60 one-line RTL faults, deliberate test bugs applied to copies
-  (`dv/mutants/mutants.tsv`): the first draw's 30 and a second draw of 30 over the units added
-  since release 1.0 (drawn once with `shuf` on 124a37b by `dv/mutants/draw_mutants.py`, seed in
-  the table; 15 control, 15 datapath). Every mutant of a bench is built into one mutated copy and
-  selected at run time by `+ARP_MUT=<n>`; the copy with no fault selected passes each named test.
-  `make mutants` on 45f8e74: 53 killed by their named tests, 5 proved equivalent (M17's proof
-  failed there: its miter left the DVFS controller's new throttle input free in each copy; M14's
-  row named a line the throttle port had moved), in 465 s on 8 CPUs; after the two rows were
-  mended (2df3e4b, M17's line 43466df): M14 killed, M17 proved equivalent, in 244 s. None
-  waived.
-- `make synth` on Phone of release 2.0's RTL (7bea822): 361,111 cells, 50,006.8 um^2, worst setup
-  slack at the slow corner before placement aon_clk +2771.3 ps, apb_clk +871.3 ps, each PLL source
-  +670.8 ps, ref_clk +637.1 ps, TNS 0 in every group, only the 64 named `gclk_o` endpoints
-  unconstrained (`doc/synthesis.rst`).
-- `make pnr` on Bring-up, unit by unit from one flow settings file and one constraints file
-  (`syn/config_unit.mk`, `syn/constraints_unit.sdc`, the units and their parameters from the
-  Bring-up elaboration by `syn/pnr_units.py`), on 124a37b's RTL: 11 of 34 units passed (energy,
-  clock controller, policy unit, clock generator, reset controller, dependency matrix, debug
-  requests, both Q-Channel combiners, the DVFS request merge, the reset synchronizer), every net
-  routed, 0 router DRC violations, no negative setup or hold slack at WC and BC (worst setup
-  slack of the 625 MHz clock generator at WC +624.4 ps); 23 units not laid out (see "Known
-  issues"). `make gate` (124a37b's RTL) on the whole synthesized Bring-up netlist (54,303 cells) in
-  Icarus from X:
-  every control output at its reset value in reset and known after it, and the directed OFF / ON
-  / OFF test of domain 0 passes at the pins.
+- `.ci/run` (the test command) in a fresh clone with an empty HOME on f3ba4c3, on this 8-core
+  machine with unit layouts and `make synth` running beside it: lint and elab passed; `make test`
+  ran 528 tests (31 builds, the proofs in the same pool) in 3,560 s: 527 passed and the listed
+  known failure `top_inrush_rate_b11_phone` failed; the functional coverage check passed (every
+  mode pair on every domain, a deny at every chain position, the six corner cases); line and
+  branch coverage 1510 of 1533 lines (98.5 %) and 1750 of 1790 branches (97.8 %), lowest `clkmon`
+  (34 of 40 lines: no top-level monitor test) and `top` (3 of 4 branches); `make formal`: every
+  proof task passed (the inrush arbiter's three-domain proof in nine tasks, the slowest 106 s);
+  `make mutants`: 57 run, 50 killed, 6 proved equivalent, and then the run failed (exit 2, 67
+  minutes 41 seconds): three rows of the sequencer's ordering stage named lines the undo's stages
+  had moved (mended; the four rows of that file rerun: all killed), and M50 survived its test,
+  whose DVFS request no longer met the AVS round's last capture with the read ordering (the test
+  now also aims requests at the cycle after the capture, measured in the run: M50 killed at its
+  first aimed attempt). `make mutants` then, in the same clone on 09a271c: 60 run, 54 killed by
+  their named tests, 6 proved equivalent (each proof passed in the run), none waived, in 527 s
+  (the commits after f3ba4c3 change only the mutant table, `top_mut2_avsent` and documents; the
+  whole `.ci/run` was not repeated on them). An earlier `.ci/run` on c1a8a69 failed one test,
+  `top_clkgate_lat_ref19_phone` (the test's run window dropped to the new setting while the old
+  ratio's last phase was still allowed: mended in the test).
+- `make gate` on cb9efc4 (the RTL of f3ba4c3): the flow's synthesis of the whole Bring-up block,
+  84,920 cells and 12,499.4 um^2; in Icarus from X every control output at its reset value in
+  reset and known after it, the DONE interrupt 39 and 40 aon_clk cycles after the PD_REQ writes
+  to ON and OFF, every check of the directed sequence: PASS.
+- `make synth` on Phone of cb9efc4 did not finish ("Known issues").
+- `make pnr` on Bring-up, unit by unit (40 units; its flattened synthesis is above the 40,000
+  cells up to which it is laid out whole): 24 of 40 units passed (every net routed, 0 router DRC
+  violations, no negative setup or hold slack at WC and BC, every crossing under its maximum
+  delay; the clock generator's worst setup slack at WC +720.8 ps, the register block's +1156.7
+  ps); 16 not laid out to the end ("Known issues"). `make gate` passed (above).
 
 Release 1.0's sign-off record (commit 7bb4ae9 for its layout of the whole Bring-up block: 34,088
 cells after synthesis, every net routed, 0 DRC violations, no negative slack at either corner)
@@ -313,20 +290,27 @@ One list; a line and a reason each.
 
 Release 2.0's closure:
 
-- `make pnr` on Bring-up, unit by unit (its synthesized netlist has 54,303 cells, past the
-  40,000 of the requirements' rule): 11 of its 34 units laid out, each routed with no DRC
-  violation and no negative slack at either corner; the other 23 not laid out in the time there
-  was (the test simulations shared the machine: a 426-cell unit took 35 minutes). Not a miss
-  after two attempts: the run has to be finished (`doc/synthesis.rst`). The unit port budgets
-  (30 % of the period each side) do not prove paths through two units, and hold across a unit
-  boundary is not checked.
-- The test command's time: `make test` took 36.5 minutes (481 tests) on this 8-core machine and
-  the mutants 7.8 minutes, against the aim of about 30 minutes for the whole command;
-  the whole `.ci/run` on two CPUs (aim within 100 minutes) was not measured: a pinned run did not
-  fit the time with the machine shared. The Phone simulations were made 1.6 to 1.7 times faster
-  in CPU time (bench deposits in place of forces, the Phone build at -O2 in 12 files); the rest of
-  a Phone run is the design's own evaluation (about 45 evaluations per aon_clk cycle with 72 clock
-  domains).
+- `make pnr` on Bring-up, unit by unit (its flattened synthesis has 84,920 cells, past the 40,000
+  of the requirements' rule), has not passed on this RTL: 24 of its 40 units laid out, each with
+  every net routed, no router DRC violation and no negative setup or hold slack at WC and BC,
+  every clock crossing under its maximum delay (`doc/synthesis.rst`); 16 not laid out to the end
+  in the time there was (`rst_sync`, `dep_matrix`, `pll_regs`, `clk_mon_1`, `dvfs_regs`,
+  `dvfs_req_merge`, `droop`, `dvfs_gov`, `dvfs_gov_regs`, `cluster_regs`, `energy`, `wkup_timer`,
+  `wkup_regs`, `dbg`, `stats`, `trace`), the machine shared with the test command, simulations and
+  a synthesis. The units ran with two versions of the unit constraints (input delays at the port,
+  and from a register's clock arrival, which five units needed for hold repair); the next `make
+  pnr` runs all of them with the latter. The unit port budgets (30 % of the period each side) do
+  not prove paths through two units, and the hold budget between two units assumes a balanced
+  clock tree (`doc/synthesis.rst`).
+- `make synth` on Phone of this RTL did not finish: its technology mapping ran for more than three
+  hours (earlier Phone runs took 20 to 85 minutes), the inrush arbiter's several-grant decision
+  at 24 domains the likely cause (not analysed further); so neither the Phone area nor the
+  arbiter's timing at 24 domains is measured (at 3 domains, laid out, +1332.2 ps of setup slack
+  at WC).
+- The test command's time misses its aim of about 30 minutes: `make test` took 59 minutes (528
+  tests, the Phone build 26 minutes of it) and the whole `.ci/run` 68 minutes on this 8-core
+  machine with unit layouts and a synthesis beside it; without them the previous landing's 481
+  tests took 36.5 minutes. The 2-core `.ci/run` (aim within 100 minutes) was not measured.
 - The identification register reads version 1.0 until release 2.0 closes.
 - Line coverage: the shared packages are kept out of the line and branch figures, a decision
   of this landing, not a finding: with the ranges 12 to 14 served, Verilator placed 184 points in the register
