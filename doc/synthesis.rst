@@ -666,9 +666,24 @@ the layout's minutes on the shared machine (load average 10 to 20 on its 8 cores
   clk_ctrl        2,873   3,703   470.0   3,893   0    aon_clk    1392.1   1717.4   42.9    19.4    P    39
   avs             2,611   3,182   372.3   3,500   0    aon_clk    2566.7   3071.4   46.0    19.3    P    31
   avs_regs        1,783   2,474   291.3   2,578   0    aon_clk    2796.1   3173.9   48.4    21.0    P    29
+  cluster_regs    726     1,029   117.2   1,181   0    aon_clk    1265.1   1665.0   42.8    18.7    P    16
+  dbg             152     239     24.6    381     0    aon_clk    3226.4   3379.2   39.2    19.8    P    5
+  dep_matrix      240     320     38.7    363     0    aon_clk    3080.4   3306.3   39.8    17.3    P    5
   devch_1         745     915     118.0   950     0    aon_clk    2828.7   3192.7   36.6    15.7    P    11
+  dvfs_gov        1,116   1,413   166.2   1,467   0    aon_clk    1690.5   1859.3   37.3    17.1    P    12
+  dvfs_gov_regs   595     919     100.4   1,057   0    aon_clk    3046.4   3290.8   41.2    18.7    P    8
+  dvfs_req_merge  38      67      7.8     78      0    aon_clk    1738.2   1877.4   44.6    19.3    P    4
+  energy          9,033   9,928   1289.8  10,097  0    aon_clk    1527.1   1770.3   31.2    19.3    P    55
+  rst_sync        12      30      3.7     35      0    apb_clk    822.1    914.5    52.8    22.6    P    4
   sys_regs        1,217   1,590   151.4   1,709   0    aon_clk    1714.1   1869.0   36.1    14.9    P    20
   therm_regs      1,655   2,243   270.6   2,330   0    aon_clk    2808.4   3187.0   36.8    17.1    P    28
+  wkup_regs       1,995   2,771   319.9   3,007   0    aon_clk    1771.9   1889.7   42.4    18.4    P    32
+  wkup_timer      1,433   1,826   220.5   2,086   0    aon_clk    1073.5   1576.1   41.5    15.9    P    13
+  clk_mon_1       885     1,135   150.5   1,193   0    aon_clk    1802.3   1906.1   52.4    26.5    P    25
+                                                       mon_clk    685.5    913.0    67.9    30.5
+  droop           304     418     52.5    435     0    aon_clk    1770.2   1899.4   38.8    19.1    P    7
+  dvfs_regs       966     1,445   167.5   1,540   0    aon_clk    2869.4   3217.8   41.0    18.2    P    22
+  pll_regs        537     853     95.8    948     0    aon_clk    3001.6   3276.6   42.8    19.4    P    9
   rst_ctrl        253     360     43.0    388     0    aon_clk    2947.9   3249.8   41.5    19.2    P    9
                                                        tgt_clk_0  371.0    515.6    67.8    30.9
                                                        tgt_clk_1  369.9    514.9    69.0    30.9
@@ -685,6 +700,7 @@ the layout's minutes on the shared machine (load average 10 to 20 on its 8 cores
   pd_seq          1,575   1,940   219.5   2,086   0    aon_clk    1129.1   1598.8   51.5    21.1    R    38
   pll_mgr         1,248   1,843   212.8   1,908   0    aon_clk    1705.8   1863.1   52.8    22.0    R    24
   regs            8,569   13,382  1477.1  15,072  0    aon_clk    1156.7   1609.9   64.7    28.5    R    122
+  stats           18,291  20,388  3019.6  20,352  0    aon_clk    1732.2   2669.9   70.2    27.8    R    -
   inrush_arb      4,639   4,649   540.4   4,722   0    aon_clk    1332.2   2520.4   55.9    21.4    R    81
   cluster         657     975     108.2   1,155   0    aon_clk    1275.4   1674.5   49.0    19.9    R    17
   devch_2         736     949     117.1   992     0    aon_clk    2846.7   3202.9   46.9    19.7    R    19
@@ -697,20 +713,18 @@ the layout's minutes on the shared machine (load average 10 to 20 on its 8 cores
   thermal         3,121   3,852   440.2   4,057   0    aon_clk    1923.9   1964.9   63.2    24.8    R    84
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
 
-24 of the 40 units passed (above). Not laid out to the end by the end of this work, 16:
-``rst_sync``, ``dep_matrix``, ``pll_regs``, ``clk_mon_1``, ``dvfs_regs``, ``dvfs_req_merge``,
-``droop``, ``dvfs_gov``, ``dvfs_gov_regs``, ``cluster_regs``, ``energy``, ``wkup_timer``,
-``wkup_regs``, ``dbg``, ``stats``, ``trace``. Of these, ``clk_ctrl``, ``pd_policy``, ``sys_regs``,
-``cluster_regs`` and ``dvfs_gov_regs`` first stopped at the clock tree stage with the input delays
-at the port (hold repair's buffer limit, RSZ-0060); with the delays from a register's clock arrival
-the first three then passed (above), the other two were queued again. ``dbg``, ``qch_combiner_0``,
+39 of the 40 units passed (above). Not laid out to the end by the end of this work, 1: ``trace``.
+``clk_ctrl``, ``pd_policy``, ``sys_regs``, ``cluster_regs`` and ``dvfs_gov_regs`` first stopped at
+the clock tree stage with the input delays at the port (hold repair's buffer limit, RSZ-0060); with
+the delays from a register's clock arrival ``clk_ctrl``, ``pd_policy``, ``sys_regs``,
+``cluster_regs``, ``dvfs_gov_regs`` then passed (above). ``dbg``, ``qch_combiner_0``,
 ``dvfs_req_merge`` and ``rst_sync`` had passed on the files of 1efc6e7 before it was committed (a
-comment and a report wording apart); ``qch_combiner_0`` passed again on c4d65df. Several runs were
+comment and a report wording apart; not counted here unless they passed again). Several runs were
 cut short: a run with the port-referenced constraints stopped before it had laid out ``energy``,
 ``avs`` and the units queued behind them, and one runner was stopped by mistake (the units queued
-behind ``stats``), so the layouts were restarted in further runs; ``stats``'s flow was still
-routing. So ``make pnr`` has not passed on this version, and the units above ran with two versions
-of the unit constraints.
+behind ``stats``; the flows of ``stats`` and ``clk_mon_0`` completed and were checked alone with
+``syn/pnr_units.py check``), so the layouts were restarted in further runs. So ``make pnr`` has not
+passed on this version, and the units above ran with two versions of the unit constraints.
 
 The APB slave (``apb_if``), the clock generator (``clk_gen``) and the clock monitor
 (``clk_mon_0``) are the units of these with clock crossings: in ``apb_if`` 112 crossing endpoint
