@@ -662,6 +662,7 @@ the layout's minutes on the shared machine (load average 10 to 20 on its 8 cores
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
   Unit            Cells   Routed  um^2    Nets    DRC  Clock      Set WC   Set BC   Hld WC  Hld BC  SDC  Min
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
+  trace           6,328   6,945   1390.6  7,463   0    aon_clk    2292.3   2951.8   47.6    18.9    P    43
   pd_policy       760     945     112.7   1,165   0    aon_clk    1427.2   1730.2   40.2    18.4    P    22
   clk_ctrl        2,873   3,703   470.0   3,893   0    aon_clk    1392.1   1717.4   42.9    19.4    P    39
   avs             2,611   3,182   372.3   3,500   0    aon_clk    2566.7   3071.4   46.0    19.3    P    31
@@ -713,18 +714,18 @@ the layout's minutes on the shared machine (load average 10 to 20 on its 8 cores
   thermal         3,121   3,852   440.2   4,057   0    aon_clk    1923.9   1964.9   63.2    24.8    R    84
   ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
 
-39 of the 40 units passed (above). Not laid out to the end by the end of this work, 1: ``trace``.
+Every one of the 40 units passed (above), the last (``trace``) at the end of this work.
 ``clk_ctrl``, ``pd_policy``, ``sys_regs``, ``cluster_regs`` and ``dvfs_gov_regs`` first stopped at
 the clock tree stage with the input delays at the port (hold repair's buffer limit, RSZ-0060); with
-the delays from a register's clock arrival ``clk_ctrl``, ``pd_policy``, ``sys_regs``,
-``cluster_regs``, ``dvfs_gov_regs`` then passed (above). ``dbg``, ``qch_combiner_0``,
-``dvfs_req_merge`` and ``rst_sync`` had passed on the files of 1efc6e7 before it was committed (a
-comment and a report wording apart; not counted here unless they passed again). Several runs were
-cut short: a run with the port-referenced constraints stopped before it had laid out ``energy``,
-``avs`` and the units queued behind them, and one runner was stopped by mistake (the units queued
-behind ``stats``; the flows of ``stats`` and ``clk_mon_0`` completed and were checked alone with
-``syn/pnr_units.py check``), so the layouts were restarted in further runs. So ``make pnr`` has not
-passed on this version, and the units above ran with two versions of the unit constraints.
+the delays from a register's clock arrival they passed. ``dbg``, ``qch_combiner_0``,
+``dvfs_req_merge`` and ``rst_sync`` had also passed on the files of 1efc6e7 before it was committed;
+the rows are their later runs. Several runs were cut short (a run with the port-referenced
+constraints stopped before it had laid out ``energy``, ``avs`` and the units queued behind them,
+and one runner was stopped by mistake; the flows of ``stats`` and ``clk_mon_0`` completed and were
+checked alone with ``syn/pnr_units.py check``), so the layouts ran in several runs. So every unit
+is laid out and checked, but ``make pnr`` has not passed as one run from one constraints file: 17
+units ran with the input delays at the port (R) and 23 with them from a register's clock arrival
+(P).
 
 The APB slave (``apb_if``), the clock generator (``clk_gen``) and the clock monitor
 (``clk_mon_0``) are the units of these with clock crossings: in ``apb_if`` 112 crossing endpoint

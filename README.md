@@ -271,12 +271,13 @@ the crossing and port constraints), with its commits:
   to ON and OFF, every check of the directed sequence: PASS.
 - `make synth` on Phone of cb9efc4 did not finish ("Known issues").
 - `make pnr` on Bring-up, unit by unit (40 units; its flattened synthesis is above the 40,000
-  cells up to which it is laid out whole): 39 of 40 units passed (every net routed, 0 router DRC
-  violations, no negative setup or hold slack at WC and BC, every crossing under its maximum
-  delay; the clock generator's worst setup slack at WC +720.8 ps, the register block's +1156.7 ps,
-  the APB slave's +827.7 ps), `trace` still being laid out at the end of this work ("Known
-  issues"); 17 of the 39 with the unit constraints' input delays at the port, 22 with them from a
-  register's clock arrival (`doc/synthesis.rst`). `make gate` passed (above).
+  cells up to which it is laid out whole): every one of the 40 units passed (every net routed, 0
+  router DRC violations, no negative setup or hold slack at WC and BC, every crossing under its
+  maximum delay; the clock generator's worst setup slack at WC +720.8 ps, the register block's
+  +1156.7 ps, the APB slave's +827.7 ps), in several runs and with two versions of the unit
+  constraints: 17 units with the input delays at the port, 23 with them from a register's clock
+  arrival (`doc/synthesis.rst`), so not as one `make pnr` ("Known issues"). `make gate` passed
+  (above).
 
 Release 1.0's sign-off record (commit 7bb4ae9 for its layout of the whole Bring-up block: 34,088
 cells after synthesis, every net routed, 0 DRC violations, no negative slack at either corner)
@@ -293,16 +294,14 @@ One list; a line and a reason each.
 Release 2.0's closure:
 
 - `make pnr` on Bring-up, unit by unit (its flattened synthesis has 84,920 cells, past the 40,000
-  of the requirements' rule), has not passed on this RTL as one command: 39 of its 40 units laid
-  out, each with every net routed, no router DRC violation and no negative setup or hold slack at
-  WC and BC, every clock crossing under its maximum delay (`doc/synthesis.rst`); the trace buffer
-  (`trace`, 6,328 cells with its RAM macro) was still being routed at the end of this work, the
-  machine shared with the test command, simulations and a synthesis. The units ran with two
-  versions of the unit constraints (input delays at the port for 17 of them, and from a register's
-  clock arrival, which five units needed for hold repair, for 22); the next `make pnr` runs all 40
-  with the latter and then `make gate`. The unit port budgets (30 % of the period each side) do
-  not prove paths through two units, and the hold budget between two units assumes a balanced
-  clock tree (`doc/synthesis.rst`).
+  of the requirements' rule), has not passed as one command from one constraints file: every one
+  of its 40 units was laid out and passed (every net routed, no router DRC violation, no negative
+  setup or hold slack at WC and BC, every clock crossing under its maximum delay:
+  `doc/synthesis.rst`), but in several runs, 17 of them with the unit constraints' input delays at
+  the port and 23 with them from a register's clock arrival, which five units needed for hold
+  repair; the next `make pnr` runs all 40 with the latter and then `make gate`. The unit port
+  budgets (30 % of the period each side) do not prove paths through two units, and the hold budget
+  between two units assumes a balanced clock tree (`doc/synthesis.rst`).
 - `make synth` on Phone of this RTL did not finish: its technology mapping ran for more than three
   hours (earlier Phone runs took 20 to 85 minutes), the inrush arbiter's several-grant decision
   at 24 domains the likely cause (not analysed further); so neither the Phone area nor the
