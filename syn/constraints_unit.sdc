@@ -185,11 +185,9 @@ proc arp_port_clock {p} {
   return [list aon_clk $aon_period]
 }
 
-# Hold reference of each clock: the clock pin of one of the unit's registers on that clock. In
-# the block the sending unit's flops hang on the same clock tree as the receiving unit's, so the
-# earliest data change at an input is the clock's arrival at a flop of the tree, not at the port:
-# the input delays (the minimum 0) are taken from that arrival (-reference_pin; before the tree
-# exists the arrival is ideal, the port's). A unit with no register on a clock keeps the port.
+# Reference of each clock's input delays (the reason above): the clock pin of one of the unit's
+# registers on that clock (ideal, the port's, before the tree exists); a unit with no register on
+# a clock keeps the port.
 proc arp_ref_pin {clk} {
   set pins [all_registers -clock_pins -clock [get_clocks $clk]]
   if {[llength $pins] == 0} { return {} }
