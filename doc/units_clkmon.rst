@@ -253,7 +253,8 @@ manager behaves as before.
 
 At the top level the fault pulses of every monitor (``cm_evt[m]``, ``arp_cm_evt_t``: the range
 and no-edge pulses of monitor m) and its status (``cm_sts[m]``, with the count of the faulting
-window in the cycle of the pulse) are nets available to the trace buffer's clock monitor record.
+window in the cycle of the pulse) drive the trace buffer's clock monitor record (type 11; the
+trace section gives its payload).
 
 Clock domains and crossings
 ---------------------------

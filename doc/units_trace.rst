@@ -51,10 +51,12 @@ up: the trace has no output to any unit but its range's read data and event. ``v
 ``viol_addr_i`` and ``viol_write_i`` come from the register block (its execute stage: the cycle
 in which a command that is a violation of the security split executes, the cycle in which
 SEC_VIOL_COUNT counts it). Monitor m of ``clkmon_*`` is PLL m's monitor for m < NUM_PLL and the
-reference clock's monitor for m = NUM_PLL. The clock monitor and droop throttle units are not in
-the block yet: at the top level ``clkmon_evt_i``, ``clkmon_info_i``, ``droop_evt_i`` and
-``droop_info_i`` are tied to zero, so types 11 and 12 are never recorded until those units drive
-them (their sections then give the payloads).
+reference clock's monitor for m = NUM_PLL. At the top level ``clkmon_evt_i[m]`` is the OR of
+monitor m's two fault pulses (``cm_evt[m]``: RANGE and NO_EDGE, the pulses that set CM_EVT) and
+``clkmon_info_i[m]`` carries them with the CM_STATUS count of that cycle (the faulting window's);
+``droop_evt_i[k]`` is DVFS domain k's throttle start pulse (the pulse that sets the THROTTLE
+event) and ``droop_info_i[k]`` the domain's throttle count (``DVFS_DROOP_CNT``) in that cycle,
+which already includes that start. Types 11 and 12 below give the payloads.
 
 Record format
 -------------
@@ -222,9 +224,25 @@ Type 10, security violation (source B_X + 4): ``viol_i`` in cycle t.
 [14]        ``viol_write_i``
 ==========  ===========================================================================
 
-Type 11, clock monitor fault (source B_X + 5 + m): ``clkmon_evt_i[m]``; payload
-``clkmon_info_i[m]`` in cycle t. Type 12, droop throttle (source B_X + 6 + NUM_PLL + k):
-``droop_evt_i[k]``; payload ``droop_info_i[k]`` in cycle t. (Tied off: see "Interface".)
+Type 11, clock monitor fault (source B_X + 5 + m, INST m): a cycle t with either fault pulse of
+monitor m (a range fault, a no-edge fault or both in one cycle: one record); payload
+``clkmon_info_i[m]`` in cycle t.
+
+==========  ===========================================================================
+[19:0]      CM_STATUS COUNT of monitor m in cycle t: the count of the window whose decision
+            made the fault (0 for a window with no answer)
+[20]        RANGE: the pulse of cycle t is a range fault
+[21]        NO_EDGE: the pulse of cycle t is a no-edge fault
+==========  ===========================================================================
+
+Type 12, droop throttle (source B_X + 6 + NUM_PLL + k, INST k): a cycle t with DVFS domain k's
+throttle start (the cycle in which DVFS_STATUS THROTTLE first shows 1; the pulse that sets
+DVFS_EVT THROTTLE); payload ``droop_info_i[k]`` in cycle t.
+
+==========  ===========================================================================
+[15:0]      ``DVFS_DROOP_CNT`` [15:0] of domain k in cycle t, this start counted
+[21:16]     0
+==========  ===========================================================================
 
 Types 13 to 15 are never written.
 

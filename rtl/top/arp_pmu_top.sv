@@ -1547,18 +1547,24 @@ module arp_pmu_top
 
   // ----------------------------------------------------------------------------------------------
   // Transition trace buffer (range 13): the units' events and status, the timestamp's low word.
-  // The clock monitor fault and droop throttle sources (types 11 and 12) come from units that
-  // are not in the block yet: tied off here.
+  // Type 11: a clock monitor's fault pulses with its status count of that cycle (the faulting
+  // window's); type 12: a droop throttle start with the throttle count that includes it.
   // ----------------------------------------------------------------------------------------------
   logic [   NUM_PLL:0]                              trace_clkmon_evt;
   logic [   NUM_PLL:0][arp_trace_pkg::TR_PAY_W-1:0] trace_clkmon_info;
   logic [NUM_DVFS-1:0]                              trace_droop_evt;
   logic [NUM_DVFS-1:0][arp_trace_pkg::TR_PAY_W-1:0] trace_droop_info;
 
-  assign trace_clkmon_evt  = '0;
-  assign trace_clkmon_info = '0;
-  assign trace_droop_evt   = '0;
-  assign trace_droop_info  = '0;
+  always_comb begin
+    for (int unsigned m = 0; m <= NUM_PLL; m++) begin
+      trace_clkmon_evt[m]  = cm_evt[m].range || cm_evt[m].no_edge;
+      trace_clkmon_info[m] = {cm_evt[m].no_edge, cm_evt[m].range, cm_sts[m].count};
+    end
+    for (int unsigned k = 0; k < NUM_DVFS; k++) begin
+      trace_droop_evt[k]  = droop_start[k];
+      trace_droop_info[k] = arp_trace_pkg::TR_PAY_W'(droop_cnt[k][15:0]);
+    end
+  end
 
   arp_trace #(
       .NUM_PD    (NUM_PD),
