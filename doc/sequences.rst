@@ -243,10 +243,7 @@ reach the requested state, or for the reset controller's acknowledge puts the do
   So power is removed only with the devices quiesced and the clocks requested and reported
   stopped, in a fault clear as on every down path.
 
-Behaviour before this rule (for reference): a clock RUN timeout after the device exit was
-cleared to OFF with the devices left exited (QREQn high, PSTATE ON), and a clock stop that timed
-out during a clear let the clear go on with the clocks possibly running. The alternative of
-answering a transition to ON only after the clocks' RUN (device exit after the clock exit, so a
+The alternative of answering a transition to ON only after the clocks' RUN (device exit after the clock exit, so a
 RUN timeout comes before any device exits) was not taken: it puts the clock Q-Channel exit
 (about six cycles) back on the wake path, about 40 cycles against the limit of 40.
 

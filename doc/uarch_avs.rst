@@ -127,8 +127,7 @@ gives: STOPPED is entered at the edge after the cycle in which no monitor takes 
 of an abandoned round's monitor fails it from the end of its cycle, so the loop is in STOPPED
 one cycle later) and left at the edge after the first cycle in which a monitor takes part again
 (a failed clear that reaches the unit in cycle c clears ``failed`` from c + 1, and the loop is
-in WAIT from c + 2). An earlier version took these from ``part_d`` too and so entered and left
-STOPPED one edge early; ``avs_abandon_bringup`` showed it. The round ends when no monitor of ``rnd`` is pending; a timeout of a monitor outside
+in WAIT from c + 2). The round ends when no monitor of ``rnd`` is pending; a timeout of a monitor outside
 ``rnd`` (an abandoned round's) does not make the current round a timed-out one. The handshakes do
 not depend on the loop state, so an abandoned round's handshakes complete and their counts are
 recorded; a failed monitor's late handshake completes during later rounds (its count dropped).

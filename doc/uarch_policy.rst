@@ -382,8 +382,7 @@ Errors
   device exit runs in parallel with the clock exit): the FAULT clear then runs the device entry
   to OFF first (FCLR above), so no device sees its power removed without being quiesced; a deny
   of that entry refuses the clear. Every other FAULT happens with the devices quiesced, and its
-  clear goes to the sequencer at once. (Before this rule the clear drove such a domain to OFF
-  with its devices exited.)
+  clear goes to the sequencer at once.
 
 Assertions
 ----------

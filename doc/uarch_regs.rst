@@ -437,8 +437,8 @@ Why presetn_i is not a flop reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A reset asserts asynchronously. Applied to the apb ends of the two FIFOs only, it would put the
-write and read pointers of each FIFO out of step with the other end. Applied to both ends (an
-earlier version did so, through a second synchronizer in aon_clk), its assertion changes the aon
+write and read pointers of each FIFO out of step with the other end. Applied to both ends (through
+a second synchronizer in aon_clk), its assertion changes the aon
 ends' outputs (command valid, command word, response ready) at an arbitrary point of an aon_clk
 cycle, while the dispatcher that samples them is not in that reset: a command popped at that
 instant could be captured half old, half zero and executed as a write to an arbitrary register.

@@ -483,9 +483,7 @@ of the key; it cannot be cancelled and runs once until power-on reset:
    cannot be one from before a start the request did not prevent. Step 2 may therefore end in its
    first cycle (a mask of zero ends it there). A domain in FAULT is not settled OFF (its switches
    may be on) until a software fault clear has taken it to OFF; until then step 2 waits, or the
-   trip timeout ends it. (Before this rule the status was trusted only from step 2's fourth cycle,
-   on the assumption that a policy unit shows busy within four cycles of the OFF request, and a
-   domain in FAULT whose status read OFF counted as settled.)
+   trip timeout ends it.
 3. ``thermtrip_o`` high (event); it stays high until power-on reset. The reset controller takes it as
    the thermal cause: a system reset of every reset domain while it is high, and the reset reason
    records thermal (reset only by power-on).
