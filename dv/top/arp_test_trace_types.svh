@@ -282,6 +282,7 @@ class arp_test_trace_types extends arp_test_stats_base;
     logic        [31:0] v;
     logic        [31:0] v0;
     logic        [ 7:0] cfg;
+    logic        [21:0] pl;
     logic        [ 7:0] n0;
     longint             t0;
     longint             lk;
@@ -321,10 +322,12 @@ class arp_test_trace_types extends arp_test_stats_base;
           ));
     check(pin_t.size() == 1, $sformatf("%0d lock rises at the pins for the relock", pin_t.size()));
     lk = (pin_t.size() > 0) ? pin_t[0] : 0;
-    expect_rec(3, p, pll_pay(cfg, 1'b0, 1'b1, n0 + 8'd1, arp_pkg::PLL_ST_FB_ENTER), '1, t0 + Filter,
-               pin_ts(ef), "lock loss");
-    expect_rec(4, p, pll_pay(cfg, 1'b1, 1'b0, n0 + 8'd1, arp_pkg::PLL_ST_LOCKED), '1, pin_ts(lk
-               ) + 2, ts_now(), "relock");
+    // The loss: the filter's run of lock-low cycles after the command, before the enable falls
+    pl = pll_pay(cfg, 1'b0, 1'b1, n0 + 8'd1, arp_pkg::PLL_ST_FB_ENTER);
+    expect_rec(3, p, pl, '1, t0 + Filter, pin_ts(ef), "lock loss");
+    // The relock: after the synchronized lock rise, before the status read that shows LOCKED
+    pl = pll_pay(cfg, 1'b1, 1'b0, n0 + 8'd1, arp_pkg::PLL_ST_LOCKED);
+    expect_rec(4, p, pl, '1, pin_ts(lk) + 2, ts_now(), "relock");
     // Software disable (no record), enable with the same setting: a lock, no longer a relock
     env.wr(env.regs.pll_addr(p, PLL_CTRL), 32'h0);
     `ARP_WAIT_UNTIL(env.pmu_vif.pll_en[p] !== 1'b1 && env.pmu_vif.pll_lock[p] !== 1'b1, 2000,
@@ -341,8 +344,8 @@ class arp_test_trace_types extends arp_test_stats_base;
     wait_locked(p, "lock after the disable", v);
     watch = 1'b0;
     lk    = (pin_t.size() > 0) ? pin_t[0] : 0;
-    expect_rec(2, p, pll_pay(cfg, 1'b1, 1'b0, n0 + 8'd1, arp_pkg::PLL_ST_LOCKED), '1, pin_ts(lk
-               ) + 2, ts_now(), "lock");
+    pl    = pll_pay(cfg, 1'b1, 1'b0, n0 + 8'd1, arp_pkg::PLL_ST_LOCKED);
+    expect_rec(2, p, pl, '1, pin_ts(lk) + 2, ts_now(), "lock");
     env.wait_cycles(4);
     phase_end("PLL loss, relock and lock");
   endtask
@@ -364,6 +367,7 @@ class arp_test_trace_types extends arp_test_stats_base;
     logic        [ 5:0] evts [5];
     int                 lvls [5];
     logic        [31:0] v;
+    logic        [21:0] pl;
     longint             a;
     s     = NUM_SENSOR - 1;
     // warm 500, hot 600, bands 16: 550 warm enter, 650 hot enter, 560 hot leave (576 < 600),
@@ -400,9 +404,12 @@ class arp_test_trace_types extends arp_test_stats_base;
             lvls[i]
             ));
       a = pin_t[i];
+      // The average's events a few cycles after the acknowledge at the pin (its synchronizer,
+      // the sample register, the filter)
       if (evts[i] != 0) begin
-        expect_rec(5, s, ts_pay(evts[i], lvls[i], temps[i], 1'b0), '1, pin_ts(a) + 2, pin_ts(a) + 8,
-                   $sformatf("sample %0d at %0d", i, temps[i]));
+        pl = ts_pay(evts[i], lvls[i], temps[i], 1'b0);
+        expect_rec(5, s, pl, '1, pin_ts(a) + 2, pin_ts(a) + 8, $sformatf(
+                   "sample %0d at %0d", i, temps[i]));
       end
     end
     watch                   = 1'b0;
@@ -421,8 +428,10 @@ class arp_test_trace_types extends arp_test_stats_base;
     env.read(env.regs.ts_addr(s, TS_STATUS), v, 1'b0);
     check(v[12] && v[11:10] == 2'd0 && v[9:0] == 10'd300, $sformatf(
           "sensor %0d timed out: TS_STATUS 0x%08h, expected failed, normal, average 300", s, v));
-    expect_rec(5, s, ts_pay(6'h20, 0, 300, 1'b1), '1, pin_ts(a) + TsTimeout - 2, pin_ts(a
-               ) + TsTimeout + 6, "the sensor failed");
+    // The timeout counts from the request's rise; the event in the cycle after its last cycle
+    a  = pin_ts(a) + TsTimeout;
+    pl = ts_pay(6'h20, 0, 300, 1'b1);
+    expect_rec(5, s, pl, '1, a - 2, a + 6, "the sensor failed");
     // The disable: no leave event, no record
     env.wr(env.regs.th_addr(TH_CTRL), 32'h0);
     env.drv.ts[s].recover();
