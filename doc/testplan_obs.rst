@@ -91,7 +91,42 @@ Test                           Config.      What it shows
                                             violations' own records; at Phone the blocks of
                                             four domains
 ``top_trace_random_*_s1``      both         random power traffic with both units on
+``top_trace_types_*``          both         the types no other test writes, each phase after a
+                                            restart with its types only, its records read back
+                                            and compared with the test's own expectations
+                                            (below): ABORTED ends (type 0), a PLL lock loss,
+                                            its relock and a plain lock (3, 4, 2), warm and
+                                            hot enters and leaves and a failed sensor (5), the
+                                            emergency (6) with a masked domain's end (cause
+                                            EMERG)
+``top_trace_fill_*``           both         the ring at the configuration's depth: wrapped
+                                            once (TRACE_DEPTH + 16 violation records, the
+                                            whole ring read back oldest first), then stopped
+                                            full (TRACE_DEPTH + 8, the first and last 32 words
+                                            read back), interrupt 25
 =============================  ===========  ===================================================
+
+The records of ``top_trace_types_*`` are checked against values that do not come from the
+trace's inputs: the test's stimulus (the domain's floor mode and the dynamic cause, the sensor
+samples it delivers and the thresholds it wrote, the TH_TRIG command) and register reads
+(``PD_STATUS`` result and abort stage, ``PLL_STATUS`` setting and loss count before and after,
+``TS_STATUS``, ``TH_STATUS``), and each timestamp against a window from the wake-up timer's
+timestamp (checked by its own model every cycle) at the stimulus or at a pin edge the bench
+saw: an ABORTED end within 16 cycles after the devices' exit at the pins; a loss between the
+filter's run after the lock-low command and the enable's fall; a lock or relock after the
+synchronized lock rise and before the status read that shows LOCKED; a level change 2 to 8
+cycles after the sensor's acknowledge; the failed event within a few cycles of the timeout
+counted from the request's rise; the emergency's start and DVFS step between the command and the
+masked domain's first pin change, the domain's end before the trip, and the trip record in the
+cycle thermtrip_o rises. Each phase fails on a record missing, extra, out of order, lost, or
+with another type, instance, payload bit or timestamp. The readings of the sections behind the
+expected payloads: PLL events are flops set at the edge that enters the new state, so a loss
+record shows FB_ENTER and the count already incremented, a lock or relock LOCKED (PLL manager's
+microarchitecture, the state table); the emergency's step events are in the first cycle of the
+new step and its "started by TH_TRIG" flag is set with the step (thermal manager's
+microarchitecture), so the records show steps 1, 2 and 3 with that flag, and with a masked domain
+to take OFF the end of step 2 and the trip are one record (pulses ``pd_off`` and ``trip``); a
+failed sensor's event comes with its status flag.
 
 The burst figure (:doc:`units_trace`, "Timing", the Phone target) is measured by
 ``top_trace_burst_phone``: every device, clock and switch model answers with one fixed latency,
@@ -107,9 +142,10 @@ Each test of the list prints one ``COVERAGE <test> obs`` line; ``dv/cov_check.py
 the passing tests and fails on a hole: an entry into each of the five state classes, a DENIED and
 a FAULT result counted (ABORTED reported only), a saturated counter read, a class change with the
 domain's flush in each stage, a read in ADD, INC and WR, a clear with its flush in flight,
-records of types 0, 1, 2, 7, 8, 9 and 10 written, a wrap, a trigger, a stop when full and by the
-trigger, a lost record, and a fetch that held a record write back. Types 3 to 6 are reported only
-(no test of the list produces them yet); types 11 and 12 come from units not in the block (their
+records of types 0 to 10 written, a wrap, a trigger, a stop when full and by the trigger, a
+lost record, and a fetch that held a record write back. Types 3 to 6 are written by
+``top_trace_types_*`` only (ABORTED is counted by the statistics model only with its unit on, which
+that test leaves off, so the results stay as above); types 11 and 12 come from units not in the block (their
 inputs are tied off, and the trace model fails on a pulse there).
 
 Readings of the specification
@@ -146,6 +182,8 @@ Test                             Result  Wall (s)  aon_clk cycles
 ``top_trace_walk_bringup``       passed  4         4,492
 ``top_trace_sec_bringup``        passed  3         4,767
 ``top_trace_random_bringup_s1``  passed  4         7,316
+``top_trace_types_bringup``      passed  6         3,390
+``top_trace_fill_bringup``       passed  7         3,634
 ``top_trace_burst_phone``        passed  37        2,420
 ``top_stats_sat_phone``          passed  439       9,139
 ``top_trace_walk_phone``         passed  299       6,286
@@ -179,6 +217,12 @@ stages 0 10 20 11, class changes 3 3 2 9, 8 clears on a flush in flight), and so
 What is not covered
 -------------------
 
-The ABORTED result and record types 3 to 6 are not produced by a test of this list; the
-wrap and the stop when full are run at Bring-up's depth only; the trace's Phone random test and
-the statistics tests at Phone take the largest share of the list's run time.
+The ABORTED result is written to the trace by ``top_trace_types_*`` but not counted by the
+statistics model in any test (the statistics unit is off there); the ABORTED ends are cancelled in
+the device entry and the isolation delay only (the abort sweep and the cluster tests reach the
+other stages without the trace); a PLL loss while the clocks move back onto the PLL, a lock
+error (type 2 with ERROR), a critical sensor record and an emergency started by a sensor or ended
+by the trip timeout are not written by a test; ``top_trace_fill_*`` reads the whole ring back in
+wrap mode but only its first and last 32 words in stop mode (the model checks every record write
+at the RAM port); the trace's Phone random test and the statistics tests at Phone take the
+largest share of the list's run time.

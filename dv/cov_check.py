@@ -461,11 +461,11 @@ LOG_OBS_RE = re.compile(r"^COVERAGE (\S+) obs classes((?: \d+){5}); results((?: 
                         r"flush changes((?: \d+){4}); clear in flush (\d+); saturated (\d+); "
                         r"fetch holds (\d+)$")
 OBS_CLASSES = ["OFF", "MEM_RET", "FULL_RET", "ON_RUN", "ON_IDLE"]
-# Results counted: ABORTED is reported only (no test of the list makes an abort yet)
+# Results counted: ABORTED is reported only (the test that makes aborts leaves statistics off)
 OBS_RESULTS = ["DENIED", None, "FAULT"]
-# Record types required: those the tests produce; 11 and 12 come from units not in the block
-# (tied off at the top level), the others are reported only until a test produces them
-OBS_TYPES_REQUIRED = [0, 1, 2, 7, 8, 9, 10]
+# Record types required: those the tests produce (3 to 6 by top_trace_types_*); 11 and 12 come
+# from units not in the block (tied off at the top level)
+OBS_TYPES_REQUIRED = [0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10]
 OBS_STAGES = ["ISSUE", "ADD", "INC", "WR"]
 
 

@@ -181,8 +181,11 @@ than the designers.
   transitions (with what asked for them: the policy unit's new `cause`), DVFS points, PLL events,
   thermal events, system moves, sleep and wake, security violations; pending flags, round-robin
   arbiter, FIFO, lost count, wrap, stop when full, trigger with post-trigger count. A model of its
-  records and RAM accesses and 10 top-level tests (burst, wrap, trigger, filters, clear walk,
-  both worlds, random). The clock monitor and droop record types (11, 12) are not wired yet.
+  records and RAM accesses and 14 top-level tests (burst, wrap, trigger, filters, clear walk,
+  both worlds, random, the ring wrapped and stopped full at each configuration's depth, and the
+  ABORTED end, PLL loss, relock and lock, thermal and emergency records checked against the
+  stimulus and the units' status registers). The clock monitor and droop record types (11, 12)
+  are not wired yet.
 - Full-queue stall bound: a PD_REQ to a full queue waits at most QSTALL_LIMIT aon_clk cycles
   (reset 0x100000, never unbounded), then is dropped and reported by PD_QOVF and source QOVF (23);
   `top_qbound_hold_*`.
