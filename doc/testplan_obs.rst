@@ -184,6 +184,9 @@ Test                             Result  Wall (s)  aon_clk cycles
 ``top_trace_random_bringup_s1``  passed  4         7,316
 ``top_trace_types_bringup``      passed  6         3,390
 ``top_trace_fill_bringup``       passed  7         3,634
+``top_trace_types_phone``        passed  44        5,201
+``top_trace_fill_phone``         passed  136       20,637 (1,040 records wrapped, the 1,024 words
+                                                   read back; 1,032 in stop mode, 64 read back)
 ``top_trace_burst_phone``        passed  37        2,420
 ``top_stats_sat_phone``          passed  439       9,139
 ``top_trace_walk_phone``         passed  299       6,286

@@ -427,8 +427,10 @@ Features after release 2.0 (not part of release 2.0):
 - Stall bound: `top_qbound_hold_*` checks the drop time within a window of 7 cycles; PD_QOVF from
   the non-secure world and QOVF in the non-secure bank are not tested.
 - Trace buffer: the clock monitor and droop record types (11, 12) are tied off at the top level;
-  no test produces an ABORTED record or the PLL loss, relock, thermal or emergency types; wrap and
-  stop when full run at Bring-up depth only. Records pending when the trace stops or restarts are
+  the ABORTED, PLL, thermal and emergency records are tested in one directed test
+  (`top_trace_types_*`: no lock error, critical sensor or emergency by a sensor or the timeout);
+  in stop when full at Phone depth only the ring's first and last 32 words are read back. Records
+  pending when the trace stops or restarts are
   dropped and not counted lost (the trace section's rule; its lost-count formula counts them: the
   section is to be made one).
 - Statistics unit: its read value is the RAM output plus a 32-bit add in the cycle after the read
