@@ -181,8 +181,11 @@ than the designers.
   transitions (with what asked for them: the policy unit's new `cause`), DVFS points, PLL events,
   thermal events, system moves, sleep and wake, security violations; pending flags, round-robin
   arbiter, FIFO, lost count, wrap, stop when full, trigger with post-trigger count. A model of its
-  records and RAM accesses and 10 top-level tests (burst, wrap, trigger, filters, clear walk,
-  both worlds, random). The clock monitor and droop record types (11, 12) are not wired yet.
+  records and RAM accesses and 14 top-level tests (burst, wrap, trigger, filters, clear walk,
+  both worlds, random, the ring wrapped and stopped full at each configuration's depth, and the
+  ABORTED end, PLL loss, relock and lock, thermal and emergency records checked against the
+  stimulus and the units' status registers). The clock monitor and droop record types (11, 12)
+  are not wired yet.
 - Full-queue stall bound: a PD_REQ to a full queue waits at most QSTALL_LIMIT aon_clk cycles
   (reset 0x100000, never unbounded), then is dropped and reported by PD_QOVF and source QOVF (23);
   `top_qbound_hold_*`.
@@ -424,8 +427,10 @@ Features after release 2.0 (not part of release 2.0):
 - Stall bound: `top_qbound_hold_*` checks the drop time within a window of 7 cycles; PD_QOVF from
   the non-secure world and QOVF in the non-secure bank are not tested.
 - Trace buffer: the clock monitor and droop record types (11, 12) are tied off at the top level;
-  no test produces an ABORTED record or the PLL loss, relock, thermal or emergency types; wrap and
-  stop when full run at Bring-up depth only. Records pending when the trace stops or restarts are
+  the ABORTED, PLL, thermal and emergency records are tested in one directed test
+  (`top_trace_types_*`: no lock error, critical sensor or emergency by a sensor or the timeout);
+  in stop when full at Phone depth only the ring's first and last 32 words are read back. Records
+  pending when the trace stops or restarts are
   dropped and not counted lost (the trace section's rule; its lost-count formula counts them: the
   section is to be made one).
 - Statistics unit: its read value is the RAM output plus a 32-bit add in the cycle after the read
