@@ -181,7 +181,16 @@ class arp_reg_model;
     K_QSTALL_LIMIT,
     K_PD_QOVF,
     K_DVFS_DROOP,
-    K_DVFS_DROOP_CNT
+    K_DVFS_DROOP_CNT,
+    // Clock frequency monitors (range 14): CM_CTRL of a PLL's monitor and of the reference
+    // clock's (no FB_EN), CM_WIN, CM_LOW, CM_HIGH, CM_STATUS, CM_EVT
+    K_CM_CTRL,
+    K_CM_CTRL_REF,
+    K_CM_WIN,
+    K_CM_LOW,
+    K_CM_HIGH,
+    K_CM_STATUS,
+    K_CM_EVT
   } kind_e;
 
   // Resource of a register (specification: register section, "Security split"): public, secure
@@ -243,8 +252,9 @@ class arp_reg_model;
   // droop throttle (DVFS_DROOP, DVFS_DROOP_CNT in each DVFS domain's block)
   bit has_qbound;
   bit has_droop;
-  // Clock frequency monitors: interrupt source 24 (CLKMON); range 14 is not in this map yet
+  // Clock frequency monitors: interrupt source 24 (CLKMON) and range 14
   bit has_clkmon_irq;
+  bit has_clkmon;
   // Security state that is no read/write register value: IRQ_EN of the non-secure bank, the
   // SEC_VIOL pending bit (a secure-only source), violations predicted since reset, and whether a
   // non-secure access or attribute occurred since reset (the interrupt banks then differ from the
@@ -278,6 +288,7 @@ class arp_reg_model;
     has_qbound      = 1'b1;
     has_droop       = 1'b1;
     has_clkmon_irq  = 1'b1;
+    has_clkmon      = 1'b1;
     reset();
   endfunction
 
@@ -551,6 +562,23 @@ class arp_reg_model;
           default:      kind = K_NONE;
         endcase
       end
+    end else if (a >= CLKMON_BASE && a < CLKMON_BASE + UNIT_RANGE && has_clkmon) begin
+      // Monitor p's block of six words at CM_M_STRIDE * p, the reference clock's at CM_REF_BASE
+      if (u >= CM_REF_BASE && u < CM_REF_BASE + 10'h18) idx = arp_tb_cfg_pkg::NUM_PLL;
+      else if (u < CM_M_STRIDE * arp_tb_cfg_pkg::NUM_PLL && u % CM_M_STRIDE < 10'h18) begin
+        idx = u / CM_M_STRIDE;
+      end else idx = arp_tb_cfg_pkg::NUM_PLL + 1;
+      if (idx <= arp_tb_cfg_pkg::NUM_PLL) begin
+        case (5'(u % CM_M_STRIDE))
+          CM_CTRL:   kind = (idx < arp_tb_cfg_pkg::NUM_PLL) ? K_CM_CTRL : K_CM_CTRL_REF;
+          CM_WIN:    kind = K_CM_WIN;
+          CM_LOW:    kind = K_CM_LOW;
+          CM_HIGH:   kind = K_CM_HIGH;
+          CM_STATUS: kind = K_CM_STATUS;
+          CM_EVT:    kind = K_CM_EVT;
+          default:   kind = K_NONE;
+        endcase
+      end
     end else if (a >= TRACE_BASE && a < TRACE_BASE + UNIT_RANGE && has_trace) begin
       case (u)
         TR_CTRL:       kind = K_TR_CTRL;
@@ -619,12 +647,12 @@ class arp_reg_model;
       K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_LAST_LO, K_EB_LAST_HI, K_SYS_STATUS,
       K_SYS_PARTIAL, K_SYS_COUNT, K_WK_TS_LO, K_WK_TS_HI, K_WK_TS_NS_LO, K_WK_TS_NS_HI,
       K_DBG_REQ, K_DBG_ACK, K_ST_LO, K_ST_HI, K_STATS_STATUS, K_TR_STATUS, K_TR_TRIG_POS,
-      K_TR_LOST, K_TR_DATA_LO, K_TR_DATA_HI, K_TR_INFO, K_DVFS_DROOP_CNT:
+      K_TR_LOST, K_TR_DATA_LO, K_TR_DATA_HI, K_TR_INFO, K_DVFS_DROOP_CNT, K_CM_STATUS:
       cls = C_RO;
       K_IRQ_RAW, K_PD_DONE, K_PD_DENY, K_PD_FAULT, K_PD_WAKE, K_PD_DEVCH_TO, K_PD_FCLR_DONE,
       K_PD_FCLR_FAIL, K_PD_TO_SLOT,
       K_PLL_EVT, K_DVFS_EVT, K_TH_EVT0, K_TH_EVT1, K_AVS_EVT, K_GOV_EVT, K_CL_EVT, K_EB_EVT,
-      K_SYS_EVT, K_WK_EVT, K_DBG_EVT, K_PD_QOVF:
+      K_SYS_EVT, K_WK_EVT, K_DBG_EVT, K_PD_QOVF, K_CM_EVT:
       cls = C_W1C;
       K_SYS_RST, K_PD_REQ, K_PD_FAULT_CLR, K_PLL_CMD, K_DVFS_REQ, K_DVFS_CMD, K_TH_TRIG,
       K_SEC_VIOL_CLR, K_GOV_CMD, K_CL_CMD, K_EN_CMD, K_SYS_CMD, K_ST_CMD, K_STATS_CMD, K_TR_CMD:
@@ -667,7 +695,8 @@ class arp_reg_model;
                      K_GOV_DECS, K_GOV_EVT, K_CL_STATUS, K_CL_MDOWN, K_CL_COUNT, K_CL_EVT,
                      K_EN_CNT_LO, K_EN_CNT_HI, K_EN_PW, K_EB_STATUS, K_EB_EVT, K_EB_LAST_LO,
                      K_EB_LAST_HI, K_ST_LO, K_ST_HI, K_STATS_STATUS, K_TR_STATUS, K_TR_TRIG_POS,
-                     K_TR_LOST, K_TR_RPTR, K_TR_DATA_LO, K_TR_DATA_HI, K_TR_INFO};
+                     K_TR_LOST, K_TR_RPTR, K_TR_DATA_LO, K_TR_DATA_HI, K_TR_INFO,
+                     K_CM_STATUS, K_CM_EVT};
   endfunction
 
   // Read-back mask of a read/write register.
@@ -766,6 +795,11 @@ class arp_reg_model;
       // Stall bound and droop throttle
       K_QSTALL_LIMIT:  return QSTALL_LIMIT_MASK;
       K_DVFS_DROOP:    return DVFS_DROOP_MASK;
+      K_CM_CTRL:       return 32'h0000_00F3;
+      K_CM_CTRL_REF:   return 32'h0000_00F1;
+      K_CM_WIN:        return 32'h0000_FFFF;
+      K_CM_LOW:        return 32'h000F_FFFF;
+      K_CM_HIGH:       return 32'h000F_FFFF;
       default:         return 32'h0;
     endcase
   endfunction
@@ -840,6 +874,8 @@ class arp_reg_model;
       K_TR_PD_MASK: return rw_mask(K_TR_PD_MASK);
       K_QSTALL_LIMIT: return QSTALL_LIMIT_RST;
       K_DVFS_DROOP: return DVFS_DROOP_RST;
+      K_CM_WIN: return CM_WIN_RST;
+      K_CM_HIGH: return CM_HIGH_RST;
       default: return 32'h0;
     endcase
   endfunction
@@ -1071,6 +1107,13 @@ class arp_reg_model;
       K_RST_CFG: begin
         r  = R_PD;
         ri = arp_tb_cfg_pkg::rst_pd(idx);
+      end
+      // Clock monitors: PLL p's block belongs to PLL p, the reference clock's is secure only
+      K_CM_CTRL, K_CM_WIN, K_CM_LOW, K_CM_HIGH, K_CM_STATUS, K_CM_EVT: begin
+        if (idx < arp_tb_cfg_pkg::NUM_PLL) begin
+          r  = R_PLL;
+          ri = idx;
+        end else r = R_SECURE;
       end
       K_PLL_CTRL, K_PLL_STATUS, K_PLL_CMD: begin
         r  = R_PLL;

@@ -361,6 +361,30 @@ package arp_tb_reg_pkg;
   localparam int unsigned TRACE_DEPTH = 128;
 `endif
 
+  // Clock frequency monitors (specification: clock frequency monitors, registers): range 14;
+  // PLL p's monitor block at CM_M_STRIDE * p, the reference clock's at CM_REF_BASE
+  localparam logic [15:0] CLKMON_BASE = 16'h5800;
+  localparam logic [9:0] CM_M_STRIDE = 10'h020;
+  localparam logic [9:0] CM_REF_BASE = 10'h100;
+  localparam logic [4:0] CM_CTRL = 5'h00;  // RW [0] EN, [1] FB_EN (PLL monitors), [7:4] RUN
+  localparam logic [4:0] CM_WIN = 5'h04;  // RW [15:0] window, aon_clk cycles (below 32 as 32)
+  localparam logic [4:0] CM_LOW = 5'h08;  // RW [19:0] low limit
+  localparam logic [4:0] CM_HIGH = 5'h0C;  // RW [19:0] high limit
+  localparam logic [4:0] CM_STATUS = 5'h10;  // RO the last decision
+  localparam logic [4:0] CM_EVT = 5'h14;  // W1C [0] RANGE, [1] NO_EDGE
+  localparam logic [31:0] CM_WIN_RST = 32'h0000_0400;
+  localparam logic [31:0] CM_HIGH_RST = 32'h000F_FFFF;
+  localparam int unsigned CM_CTRL_EN = 0;
+  localparam int unsigned CM_CTRL_FB_EN = 1;
+  localparam int unsigned CM_CTRL_RUN_LSB = 4;  // [7:4]
+  localparam int unsigned CM_ST_NO_ANS = 20;
+  localparam int unsigned CM_ST_OOR = 21;
+  localparam int unsigned CM_ST_JUDGED = 22;
+  localparam int unsigned CM_ST_JUDGE = 23;
+  localparam int unsigned CM_ST_RUN_LSB = 24;  // [27:24]
+  localparam int unsigned CM_EVT_RANGE = 0;
+  localparam int unsigned CM_EVT_NO_EDGE = 1;
+
   // Security range (every register secure only)
   localparam logic [15:0] SEC_BASE = 16'h2C00;
   localparam logic [9:0] SEC_CTRL = 10'h000;  // RW [0] ERR_EN
@@ -439,6 +463,12 @@ package arp_tb_reg_pkg;
 
   function automatic logic [15:0] tr_reg(logic [9:0] off);
     return 16'(TRACE_BASE + off);
+  endfunction
+
+  // Register off of clock monitor m (m = NUM_PLL: the reference clock's monitor)
+  function automatic logic [15:0] cm_reg(int unsigned m, logic [4:0] off);
+    if (m >= arp_tb_cfg_pkg::NUM_PLL) return 16'(CLKMON_BASE + CM_REF_BASE + off);
+    return 16'(CLKMON_BASE + m * CM_M_STRIDE + off);
   endfunction
 
   function automatic logic [15:0] ts_reg(int unsigned s, logic [3:0] off);

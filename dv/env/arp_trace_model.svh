@@ -73,6 +73,7 @@ class arp_trace_model;
   bit open[NUM_PD];
   logic [1:0] TO[NUM_PD];
   bit relock[NUM_PLL];
+  longint unsigned n_droop[NUM_DVFS];  // droop throttle starts since reset, per DVFS domain
   // Records formed, expected accesses of the RAM port, reads
   ev_t evs[$];
   acc_t exp_acc[$];
@@ -104,6 +105,7 @@ class arp_trace_model;
   int unsigned cov_fetch_hold;  // a fetch in a cycle in which a record waited in the FIFO
   int unsigned cov_clear_end;
   int unsigned cov_relock;
+  int unsigned cov_cm[2];  // clock monitor faults formed: range, no-edge
   int unsigned max_fifo;
   bit trace;
 
@@ -121,6 +123,7 @@ class arp_trace_model;
     cov_fetch_hold = 0;
     cov_clear_end  = 0;
     cov_relock     = 0;
+    cov_cm         = '{0, 0};
     max_fifo       = 0;
     reset();
   endfunction
@@ -155,6 +158,7 @@ class arp_trace_model;
       TO[d]   = '0;
     end
     for (int p = 0; p < NUM_PLL; p++) relock[p] = 1'b0;
+    for (int k = 0; k < NUM_DVFS; k++) n_droop[k] = 0;
     exp_acc.delete();
     exp_rd.delete();
     rd_pend    = 1'b0;
@@ -366,11 +370,43 @@ class arp_trace_model;
       prod[B_X+4] = 1'b1;
       rec[B_X+4]  = mk(s.ts, 10, 0, pay);
     end
+    // Type 11: clock monitor m, a cycle with either fault pulse; the payload is the input's
     for (int m = 0; m <= NUM_PLL; m++) begin
-      if (s.clkmon_evt[m]) fail($sformatf("clock monitor %0d pulse: the input is tied off", m));
+      if (s.clkmon_evt[m]) begin
+        logic [21:0] pay;
+        pay = s.clkmon_info[m];
+        // The monitor's decision makes one fault kind; a no-edge fault has no answer (count 0),
+        // a range fault a judged, answered window (a count of at least one edge)
+        if (pay[20] == pay[21])
+          fail($sformatf(
+               "clock monitor %0d: fault pulse with RANGE %0b NO_EDGE %0b", m, pay[20], pay[21]));
+        else if (pay[21] && pay[19:0] != 0)
+          fail($sformatf("clock monitor %0d: no-edge fault with count %0d", m, pay[19:0]));
+        else if (pay[20] && pay[19:0] == 0)
+          fail($sformatf("clock monitor %0d: range fault with count 0", m));
+        prod[B_X+5+m] = 1'b1;
+        rec[B_X+5+m]  = mk(s.ts, 11, m, pay);
+        cov_cm[pay[21]]++;
+      end
     end
+    // Type 12: droop throttle start of DVFS domain k; payload DVFS_DROOP_CNT [15:0] with this
+    // start, which is also the number of starts since reset (the count has no clear)
     for (int k = 0; k < NUM_DVFS; k++) begin
-      if (s.droop_evt[k]) fail($sformatf("droop pulse of DVFS %0d: the input is tied off", k));
+      if (s.droop_evt[k]) begin
+        logic [21:0] pay;
+        n_droop[k]++;
+        pay       = '0;
+        pay[15:0] = s.droop_info[k][15:0];
+        if (s.droop_info[k][15:0] != 16'(n_droop[k]))
+          fail($sformatf(
+               "droop start %0d of DVFS %0d: count input %0d (bits 15:0)",
+               n_droop[k],
+               k,
+               s.droop_info[k][15:0]
+               ));
+        prod[B_X+6+NUM_PLL+k] = 1'b1;
+        rec[B_X+6+NUM_PLL+k]  = mk(s.ts, 12, k, pay);
+      end
     end
   endfunction
 
@@ -676,6 +712,8 @@ class arp_trace_model;
     q.emg_evt     = '0;
     q.sys_evt     = '0;
     q.viol        = 1'b0;
+    q.clkmon_evt  = '0;
+    q.droop_evt   = '0;
     q.busy_p      = last.busy;
     q.cur_p       = last.cur;
     q.sys_sleep_p = last.sys_sleep;
@@ -790,7 +828,7 @@ class arp_trace_model;
           "%0d cycles, %0d records formed, %0d written, %0d lost, %0d RAM accesses checked, ",
           "%0d reads at the unit, %0d on APB, FIFO up to %0d; wraps %0d, triggers %0d, stops ",
           "full %0d trig %0d, cycles with a loss %0d, fetches holding a write %0d, clear ends ",
-          "%0d, relocks %0d; written by type"
+          "%0d, relocks %0d, clock monitor faults range %0d no-edge %0d; written by type"
         },
         t,
         evs.size(),
@@ -807,7 +845,9 @@ class arp_trace_model;
         cov_lost,
         cov_fetch_hold,
         cov_clear_end,
-        cov_relock
+        cov_relock,
+        cov_cm[0],
+        cov_cm[1]
     );
     for (int i = 0; i < 13; i++) s = {s, $sformatf(" %0d", cov_type[i])};
     return s;

@@ -11,28 +11,30 @@ module arp_trace_probe
     parameter int unsigned NP  = 2,
     parameter int unsigned NS  = 2
 ) (
-    input logic                    aon_clk,
-    input logic                    rst_n,
-    input arp_sub_req_t            sub_req,
-    input arp_sub_rsp_t            sub_rsp,
-    input logic          [   31:0] ts_lo,
-    input arp_pd_sts_t   [NPD-1:0] pd_sts,
-    input arp_pd_evt_t   [NPD-1:0] pd_evt,
-    input arp_dvfs_sts_t [ NK-1:0] dvfs_sts,
-    input arp_dvfs_evt_t [ NK-1:0] dvfs_evt,
-    input arp_pll_sts_t  [ NP-1:0] pll_sts,
-    input arp_pll_evt_t  [ NP-1:0] pll_evt,
-    input arp_ts_sts_t   [ NS-1:0] ts_sts,
-    input arp_ts_evt_t   [ NS-1:0] ts_evt,
-    input arp_emg_sts_t            emg_sts,
-    input arp_emg_evt_t            emg_evt,
-    input arp_sys_sts_t            sys_sts,
-    input arp_sys_evt_t            sys_evt,
-    input logic                    viol,
-    input logic          [   15:0] viol_addr,
-    input logic                    viol_write,
-    input logic          [   NP:0] clkmon_evt,
-    input logic          [ NK-1:0] droop_evt
+    input logic                          aon_clk,
+    input logic                          rst_n,
+    input arp_sub_req_t                  sub_req,
+    input arp_sub_rsp_t                  sub_rsp,
+    input logic          [   31:0]       ts_lo,
+    input arp_pd_sts_t   [NPD-1:0]       pd_sts,
+    input arp_pd_evt_t   [NPD-1:0]       pd_evt,
+    input arp_dvfs_sts_t [ NK-1:0]       dvfs_sts,
+    input arp_dvfs_evt_t [ NK-1:0]       dvfs_evt,
+    input arp_pll_sts_t  [ NP-1:0]       pll_sts,
+    input arp_pll_evt_t  [ NP-1:0]       pll_evt,
+    input arp_ts_sts_t   [ NS-1:0]       ts_sts,
+    input arp_ts_evt_t   [ NS-1:0]       ts_evt,
+    input arp_emg_sts_t                  emg_sts,
+    input arp_emg_evt_t                  emg_evt,
+    input arp_sys_sts_t                  sys_sts,
+    input arp_sys_evt_t                  sys_evt,
+    input logic                          viol,
+    input logic          [   15:0]       viol_addr,
+    input logic                          viol_write,
+    input logic          [   NP:0]       clkmon_evt,
+    input logic          [   NP:0][21:0] clkmon_info,
+    input logic          [ NK-1:0]       droop_evt,
+    input logic          [ NK-1:0][21:0] droop_info
 );
   logic            [NPD-1:0][1:0] cur_q;
   logic            [NPD-1:0][1:0] tgt_q;
@@ -98,7 +100,8 @@ module arp_trace_probe
       };
       s.dvfs_evt[k] = {dvfs_evt[k].fault, dvfs_evt[k].done};
       if (s.dvfs_evt[k] != 0 || droop_evt[k]) keep = 1'b1;
-      s.droop_evt[k] = droop_evt[k];
+      s.droop_evt[k]  = droop_evt[k];
+      s.droop_info[k] = droop_info[k];
     end
     for (int p = 0; p < NP; p++) begin
       s.pll_cfg[p]      = pll_sts[p].cfg;
@@ -108,7 +111,8 @@ module arp_trace_probe
       if (s.pll_evt[p] != 0) keep = 1'b1;
     end
     for (int m = 0; m <= NP; m++) begin
-      s.clkmon_evt[m] = clkmon_evt[m];
+      s.clkmon_evt[m]  = clkmon_evt[m];
+      s.clkmon_info[m] = clkmon_info[m];
       if (clkmon_evt[m]) keep = 1'b1;
     end
     for (int x = 0; x < NS; x++) begin
@@ -156,26 +160,28 @@ bind arp_trace arp_trace_probe #(
     .NP (NUM_PLL),
     .NS (NUM_SENSOR)
 ) u_trace_probe (
-    .aon_clk   (aon_clk_i),
-    .rst_n     (aon_rst_ni),
-    .sub_req   (sub_req_i),
-    .sub_rsp   (sub_rsp_o),
-    .ts_lo     (ts_lo_i),
-    .pd_sts    (pd_sts_i),
-    .pd_evt    (pd_evt_i),
-    .dvfs_sts  (dvfs_sts_i),
-    .dvfs_evt  (dvfs_evt_i),
-    .pll_sts   (pll_sts_i),
-    .pll_evt   (pll_evt_i),
-    .ts_sts    (ts_sts_i),
-    .ts_evt    (ts_evt_i),
-    .emg_sts   (emg_sts_i),
-    .emg_evt   (emg_evt_i),
-    .sys_sts   (sys_sts_i),
-    .sys_evt   (sys_evt_i),
-    .viol      (viol_i),
-    .viol_addr (viol_addr_i),
-    .viol_write(viol_write_i),
-    .clkmon_evt(clkmon_evt_i),
-    .droop_evt (droop_evt_i)
+    .aon_clk    (aon_clk_i),
+    .rst_n      (aon_rst_ni),
+    .sub_req    (sub_req_i),
+    .sub_rsp    (sub_rsp_o),
+    .ts_lo      (ts_lo_i),
+    .pd_sts     (pd_sts_i),
+    .pd_evt     (pd_evt_i),
+    .dvfs_sts   (dvfs_sts_i),
+    .dvfs_evt   (dvfs_evt_i),
+    .pll_sts    (pll_sts_i),
+    .pll_evt    (pll_evt_i),
+    .ts_sts     (ts_sts_i),
+    .ts_evt     (ts_evt_i),
+    .emg_sts    (emg_sts_i),
+    .emg_evt    (emg_evt_i),
+    .sys_sts    (sys_sts_i),
+    .sys_evt    (sys_evt_i),
+    .viol       (viol_i),
+    .viol_addr  (viol_addr_i),
+    .viol_write (viol_write_i),
+    .clkmon_evt (clkmon_evt_i),
+    .clkmon_info(clkmon_info_i),
+    .droop_evt  (droop_evt_i),
+    .droop_info (droop_info_i)
 );

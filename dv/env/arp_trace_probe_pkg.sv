@@ -2,7 +2,8 @@
 // record types and payloads, capture, timing), written by the probe bound into arp_trace and read
 // by the trace reference model. The probe records a cycle only when it carries something the
 // rules read: a register strobe, the read data of a read in the cycle before, an event pulse of
-// any source, a change of a power domain's busy bit or of the sleep acknowledge, the range's event
+// any source (a clock monitor fault and a droop throttle start among them), a change of a power
+// domain's busy bit or of the sleep acknowledge, the range's event
 // output, or the reset. With each cycle it records the status fields the records take from the
 // cycle before (settled mode, effective target and busy of each domain, the sleep acknowledge).
 // t_now is the probe's cycle count: every cycle below it that is not in the queue carried none of
@@ -64,9 +65,12 @@ package arp_trace_probe_pkg;
     logic                  viol;
     logic [15:0]           viol_addr;
     logic                  viol_write;
-    // Clock monitor and droop (tied off at the top level)
+    // Clock monitor faults (either pulse of monitor m) and droop throttle starts, each with the
+    // payload input of its cycle
     logic [MAXP:0]         clkmon_evt;
+    logic [MAXP:0][21:0]   clkmon_info;
     logic [MAXK-1:0]       droop_evt;
+    logic [MAXK-1:0][21:0] droop_info;
   } smp_t;
 
   bit present;

@@ -12,6 +12,7 @@
 `include "arp_test_trace_walk.svh"
 `include "arp_test_trace_sec.svh"
 `include "arp_test_trace_random.svh"
+`include "arp_test_trace_cmdroop.svh"
 
 // The test named name; null for any other name or for the name of the other configuration.
 function automatic arp_test_base create_obs_test(string name, arp_env env);
@@ -69,6 +70,11 @@ function automatic arp_test_base create_obs_test(string name, arp_env env);
     end
     "trace_random": begin
       arp_test_trace_random t;
+      t = new(env, name);
+      return t;
+    end
+    "trace_cmdroop": begin
+      arp_test_trace_cmdroop t;
       t = new(env, name);
       return t;
     end
