@@ -22,6 +22,15 @@ ranges, and ``TR_RPTR`` (moved by a ``TR_DATA_HI`` read), are predicted by the u
 the register model. With this the existing register-map, security and APB tests (``top_apb_*``,
 ``top_sec_map_*``, ``top_sec_irq_*``, ``top_sec_random_*``) run against the served ranges.
 
+Range 14 (clock frequency monitors, :doc:`units_clkmon`, "Registers") is decoded too, for the
+type 11 tests: PLL p's block of six words at ``0x20`` p (p below NUM_PLL) and the reference
+clock's at ``0x100``, every other word unmapped; CM_CTRL, CM_WIN, CM_LOW and CM_HIGH read/write
+with their masks and reset values (CM_CTRL ``0xF3`` in a PLL's block, ``0xF1`` in the reference
+clock's: FB_EN not stored there; CM_WIN ``0x400``, CM_HIGH ``0xF_FFFF``), CM_STATUS read-only and
+CM_EVT write-one-to-clear, both left to the tests (not predicted); a PLL's block belongs to its
+PLL, the reference clock's is secure only. The register-map and security tests do not sample
+range 14 yet.
+
 Reference models and probes
 ---------------------------
 
@@ -38,9 +47,18 @@ after it, the range's event bits (zero), and every APB read of the range against
 ``arp_trace_probe`` (bound into ``arp_trace``) records a cycle when it carries a strobe, the read
 data due after a read, an event pulse of any source, a change of a domain's busy bit or of the
 sleep acknowledge, the range's event output or the reset, with the previous cycle's settled
-modes, targets, busy bits and sleep acknowledge that the records take. ``arp_trace_model``
-forms every record of the section's types 0 to 10 from them (the per-domain start and end
-tracking, the PLL relock flag, the timestamp of the event's cycle), and follows the capture
+modes, targets, busy bits and sleep acknowledge that the records take; a clock monitor fault
+pulse and a droop throttle start are event pulses, recorded with their payload inputs
+(``clkmon_info_i``, ``droop_info_i``). ``arp_trace_model`` forms every record of the section's
+types 0 to 12 from them (the per-domain start and end tracking, the PLL relock flag, the
+timestamp of the event's cycle; type 11 of monitor m from source ``B_X + 5 + m``, type 12 of DVFS
+domain k from source ``B_X + 6 + NUM_PLL + k``, each with INST m or k and the payload of the
+section), and checks the two payload inputs where the sections fix them: a type 11 pulse carries
+exactly one of RANGE and NO_EDGE (one fault kind per decision), a no-edge fault count 0 and a
+range fault a count above 0; the droop count input's bits 15:0 of the n-th start since reset are
+n (DVFS_DROOP_CNT counts every start and has no clear). These inputs are the trace's own, so the
+model does not see a fault of the top level's wiring to them; the type 11 and 12 test checks the
+records against values it has apart from the trace (below). The model follows the capture
 gating, pending flags, lost count, the round-robin arbiter, the four-record FIFO, the RAM port's
 priority (walk, fetch, record write), the write pointer, wrap, stop, trigger, restart and the
 software read cycle by cycle. It steps the cycles between recorded ones only while it has
@@ -91,7 +109,61 @@ Test                           Config.      What it shows
                                             violations' own records; at Phone the blocks of
                                             four domains
 ``top_trace_random_*_s1``      both         random power traffic with both units on
+``top_trace_cmdroop_*``        both         clock monitor fault (11) and droop throttle (12)
+                                            records against values apart from the trace
+                                            (below)
 =============================  ===========  ===================================================
+
+``top_trace_cmdroop_*`` (``arp_test_trace_cmdroop``) reads back every record of each phase
+(the trace restarted at its start) and checks, besides the trace model's checks: exactly one
+type 11 record of the monitor the phase made fault, and none of another monitor; its kind
+(RANGE or NO_EDGE); its count equal to CM_STATUS COUNT read after the fault (the test disables
+the monitor after its first fault, before the next decision, so the status keeps the faulting
+window's) and, for a range fault, within floor(x) - 1 to ceil(x) + 1 of the window's x = W
+T_aon / T_mon of the clock the bench drives, with CM_STATUS OOR, JUDGED and RUN 0; its timestamp
+on the window grid of the enable (w + 2 + j W, j >= 3, with the enable's execute cycle w between
+two timer-model timestamps taken around the write and a read behind it). Phases (window 512):
+
+- PLL 0 above CM_HIGH, RUN 1, FB_EN clear: no PLL record, PLL_STATUS unchanged, IRQ_RAW CLKMON
+  set;
+- the reference clock below CM_LOW, RUN 2 (its FB_EN written and read back 0);
+- the last PLL with FB_EN set: exactly one loss record (type 3) one cycle after the fault's with
+  LOSS, the loss count plus one (PLL_STATUS read before and after) and state FB_ENTER, exactly one
+  relock record (type 4, LOCKED) after it, no lock record (type 2);
+- PLL NUM_PLL / 2 in range for five windows (no event, CM_STATUS judged within the bound), then
+  its clock stopped by the bench's ``pll_stop`` with the PLL locked: a no-edge record (count 0,
+  CM_STATUS NO_ANS) within two windows of the stop;
+- TR_TYPE_EN bit 11 clear: the reference clock's fault (CM_EVT shows it) leaves no record, two
+  power-domain records are written;
+- the trigger on type 11 with TR_TRIG_POST 0: a power domain's record, then the fault record
+  at TR_TRIG_POS, the last written (STOP_TRIG, state DONE, IRQ_RAW TRACE), a transition after it
+  not recorded.
+
+Droop (DVFS_DROOP.EN, HOLD 8, every DVFS domain: Phone 4, Bring-up 1): three rises on each domain
+in turn; every domain in one cycle; two rises with TR_TYPE_EN bit 12 clear, one after it is set
+again; 16 pulses of 0.1 to 3.9 ns at phases after a falling aon_clk edge (four fixed: two holding
+a rising edge, two between edges). For each: DVFS_DROOP_CNT read before and after equals the
+number of rises the test made (short pulses: plus 0 or 1), the type 12 records of domain k are
+one per start with the count before plus 1, 2, ... and bits 21:16 zero, each 3 or 4 cycles after
+the cycle of the rise (the aon synchronizer's 2 to 3 cycles, then the hold register; timer-model
+timestamp); none with the type disabled (the count still moves); for a short pulse a record
+exactly when the count moved (the droop section: a pulse shorter than the synchronizer's sampling
+may or may not start a throttle), and no start for a pulse with no rising aon_clk edge in it.
+
+Every check was shown to fail, at Bring-up (seed 50), in one build with 24 temporary breaks
+selected by a run-time argument (not committed; the same build passed with none selected): the
+expectation broken one at a time (the wrong INST of either type, the record count plus one
+against CM_STATUS and against the droop rises, DVFS_DROOP_CNT expected plus one, the fault kind
+swapped, the timestamp moved past its window, a loss record expected without FB_EN, the loss
+record's timestamp and count, no relock record expected, the no-edge record expected before the
+stop, a record expected with either type disabled, the trigger word, the droop timestamp window
+of 5 to 6, the edge rule inverted), the model's own payload checks and record forming broken (the
+droop count expected plus one, a range fault expected with count 0, INST plus one in either
+type), and three faults of the top level's wiring to the trace (the count of the next monitor,
+the droop count plus one, the no-edge pulse not passed: the first caught by the test's checks
+against CM_STATUS and the bound in every phase, and by the model only where the other monitor's
+count was 0; the second by both; the third by the missing record); each run failed with the
+broken check's message.
 
 The burst figure (:doc:`units_trace`, "Timing", the Phone target) is measured by
 ``top_trace_burst_phone``: every device, clock and switch model answers with one fixed latency,
@@ -107,10 +179,10 @@ Each test of the list prints one ``COVERAGE <test> obs`` line; ``dv/cov_check.py
 the passing tests and fails on a hole: an entry into each of the five state classes, a DENIED and
 a FAULT result counted (ABORTED reported only), a saturated counter read, a class change with the
 domain's flush in each stage, a read in ADD, INC and WR, a clear with its flush in flight,
-records of types 0, 1, 2, 7, 8, 9 and 10 written, a wrap, a trigger, a stop when full and by the
-trigger, a lost record, and a fetch that held a record write back. Types 3 to 6 are reported only
-(no test of the list produces them yet); types 11 and 12 come from units not in the block (their
-inputs are tied off, and the trace model fails on a pulse there).
+records of types 0 to 4 and 7 to 12 written (types 3, 4, 11 and 12 by ``top_trace_cmdroop_*``:
+the monitor's fallback gives the loss and the relock), a wrap, a trigger, a stop when full and by
+the trigger, a lost record, and a fetch that held a record write back. Types 5 and 6 are reported
+only (no test of the list produces them yet).
 
 Readings of the specification
 -----------------------------
@@ -157,6 +229,18 @@ Test                             Result  Wall (s)  aon_clk cycles
                                                    before: 17,498 cycles, 236 s, run directly)
 ===============================  ======  ========  ==========================================
 
+With the trace model's types 11 and 12 and range 14 in the register model, every test of the
+list was run again (``ARP_JOBS`` 2), with the droop tests (``top_droop_*``, whose throttle starts
+the trace model took as a fault of a tied-off input before), ``top_apb_bringup`` and
+``top_sec_map_bringup``: all passed on both configurations. ``top_trace_cmdroop_bringup`` took
+18,846 aon_clk cycles (27 s), ``top_trace_cmdroop_phone`` 20,620 (280 s). Records read back: PLL
+0's range fault count 1,600 (x = 1,600), the reference clock's 640 (x = 640), the fallback PLL's
+1,280 at Bring-up (PLL 1) and 800 at Phone (PLL 7), each equal to CM_STATUS COUNT; the loss and
+relock records of the fallback (loss count 0 to 1); the no-edge record with count 0; type 12: 11
+records at Bring-up, 23 at Phone (three per domain, one per domain at once, one after the type's
+enable, six of the 16 short pulses; at Bring-up each of the six held a rising aon_clk edge, as
+the run with the edge rule inverted showed).
+
 The burst figure, ``top_trace_burst_phone`` (seed 44, its ``BURST`` line): the move's command
 loaded in cycle 1,051, all 24 domains ended in cycle 1,082, their records were written in cycles
 1,084 to 1,107 to words 0 to 23 in domain order, none lost, each with timestamp 0x43A (cycle
@@ -179,6 +263,6 @@ stages 0 10 20 11, class changes 3 3 2 9, 8 clears on a flush in flight), and so
 What is not covered
 -------------------
 
-The ABORTED result and record types 3 to 6 are not produced by a test of this list; the
+The ABORTED result and record types 5 and 6 are not produced by a test of this list; the
 wrap and the stop when full are run at Bring-up's depth only; the trace's Phone random test and
 the statistics tests at Phone take the largest share of the list's run time.

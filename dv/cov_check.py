@@ -27,7 +27,7 @@ acknowledge fall to the thermal emergency. Of the statistics unit and the trace 
 COVERAGE obs line of each passing test of dv/tests/obs): an entry into every state class, a
 DENIED and a FAULT result counted, a saturated counter read, a read and a class change of a
 domain with its flush in each stage and a clear with its flush in flight, the trace records of
-types 0, 1, 2, 7, 8, 9 and 10 written (the others reported), a wrap, a trigger, each stop, a lost
+types 0 to 4 and 7 to 12 written (5 and 6 reported), a wrap, a trigger, each stop, a lost
 record and a fetch holding a record write.
 
 Merges the coverage data files of the passing tests of each configuration's top-level build
@@ -463,9 +463,9 @@ LOG_OBS_RE = re.compile(r"^COVERAGE (\S+) obs classes((?: \d+){5}); results((?: 
 OBS_CLASSES = ["OFF", "MEM_RET", "FULL_RET", "ON_RUN", "ON_IDLE"]
 # Results counted: ABORTED is reported only (no test of the list makes an abort yet)
 OBS_RESULTS = ["DENIED", None, "FAULT"]
-# Record types required: those the tests produce; 11 and 12 come from units not in the block
-# (tied off at the top level), the others are reported only until a test produces them
-OBS_TYPES_REQUIRED = [0, 1, 2, 7, 8, 9, 10]
+# Record types required: those the tests produce (3, 4, 11 and 12 by the clock monitor and droop
+# test); 5 and 6 are reported only until a test produces them
+OBS_TYPES_REQUIRED = [0, 1, 2, 3, 4, 7, 8, 9, 10, 11, 12]
 OBS_STAGES = ["ISSUE", "ADD", "INC", "WR"]
 
 

@@ -181,8 +181,8 @@ than the designers.
   transitions (with what asked for them: the policy unit's new `cause`), DVFS points, PLL events,
   thermal events, system moves, sleep and wake, security violations; pending flags, round-robin
   arbiter, FIFO, lost count, wrap, stop when full, trigger with post-trigger count. A model of its
-  records and RAM accesses and 10 top-level tests (burst, wrap, trigger, filters, clear walk,
-  both worlds, random). The clock monitor and droop record types (11, 12) are not wired yet.
+  records and RAM accesses and 12 top-level tests (burst, wrap, trigger, filters, clear walk,
+  both worlds, random, clock monitor faults and droop throttle starts: types 11 and 12).
 - Full-queue stall bound: a PD_REQ to a full queue waits at most QSTALL_LIMIT aon_clk cycles
   (reset 0x100000, never unbounded), then is dropped and reported by PD_QOVF and source QOVF (23);
   `top_qbound_hold_*`.
@@ -193,7 +193,8 @@ than the designers.
 - Clock frequency monitors (`arp_clk_mon`, range 14, source CLKMON 24): one per PLL and one for
   ref_clk, windows timed in aon_clk, counts through the handshake crossing, range and no-edge
   faults, the PLL manager's fallback and relock on a fault. In RTL with its register map and
-  interrupt source in the test bench; no top-level test of the monitors yet.
+  interrupt source in the test bench; exercised at the top level only by the trace's type 11
+  test (`top_trace_cmdroop_*`: range faults with FB_EN clear and set, a no-edge fault).
 
 ## Configurations
 
@@ -414,17 +415,19 @@ Release 2.0 units:
 
 Features after release 2.0 (not part of release 2.0):
 
-- Clock frequency monitors: no top-level test. By reading (not simulated): a PLL that locks at a
-  wrong frequency is relocked again and again at the same setting (the loss counter saturates; no
-  escalation to the PLL's error state).
+- Clock frequency monitors: no top-level test of their own (window minimum, CM_WIN changes,
+  the recovery after a stopped clock, range 14 in the map and security tests); the trace's type
+  11 test makes range faults and one no-edge fault at a window of 512. By reading (not
+  simulated): a PLL that locks at a wrong frequency is relocked again and again at the same
+  setting (the loss counter saturates; no escalation to the PLL's error state).
 - Droop throttle: not tested with a droop during the DVFS controller's own divider change, a PLL
   fallback or a voltage step; the throttled ratio and whole-phase checks are in the droop tests'
   own edge recorder, not in the clock monitor every test runs; DVFS domain 0 only, on the
   reference clock.
 - Stall bound: `top_qbound_hold_*` checks the drop time within a window of 7 cycles; PD_QOVF from
   the non-secure world and QOVF in the non-secure bank are not tested.
-- Trace buffer: the clock monitor and droop record types (11, 12) are tied off at the top level;
-  no test produces an ABORTED record or the PLL loss, relock, thermal or emergency types; wrap and
+- Trace buffer: no test produces an ABORTED record or the thermal or emergency types (the PLL
+  loss and relock records come only from the clock monitor's fallback); wrap and
   stop when full run at Bring-up depth only. Records pending when the trace stops or restarts are
   dropped and not counted lost (the trace section's rule; its lost-count formula counts them: the
   section is to be made one).
