@@ -16,10 +16,17 @@
 // interval of the probe whose first edge came after that must have its shortest and longest
 // period equal to the expectation. n_ok counts the intervals checked at the
 // current expectation, for the tests that wait until every clock was seen at a new setting.
+// Droop throttle (specification: droop throttle): while DVFS_DROOP.EN of the clock's DVFS domain
+// is set and its droop input is high, the expected ratio is T(N) = min(2 N, 16); none for THR_UP
+// cycles plus 20 source cycles after that condition starts (synchronizers, period boundary), and
+// none for HOLD + THR_DN cycles plus 36 source cycles after it ends (hold, the generator's
+// 16-cycle stretch, synchronizers, boundary).
 class arp_pdt_clk_check;
   localparam realtime TOL_NS = 0.01;
   localparam int unsigned SETTLE = 20;
   localparam int unsigned SETTLE_CFG = 100;
+  localparam int unsigned THR_UP = 2;
+  localparam int unsigned THR_DN = 8;
 
   arp_env env;
   arp_pll_ref pll;
@@ -36,6 +43,9 @@ class arp_pdt_clk_check;
   int unsigned n_checked;  // intervals checked, every clock
   int unsigned n_errors;
   int unsigned n_reported[NUM_CLK];
+  bit thr_act[NUM_DVFS];  // droop input high with DVFS_DROOP.EN set
+  realtime thr_t[NUM_DVFS];  // last change of thr_act (-1.0: none since reset)
+  int unsigned n_thr_checked;  // intervals checked at a throttled ratio, every clock
 
   function new(arp_env env, arp_pll_ref pll, arp_dvfs_ref dvfs);
     this.env  = env;
@@ -45,8 +55,13 @@ class arp_pdt_clk_check;
   endfunction
 
   function void reset();
-    n_checked = 0;
-    n_errors  = 0;
+    n_checked     = 0;
+    n_errors      = 0;
+    n_thr_checked = 0;
+    for (int k = 0; k < NUM_DVFS; k++) begin
+      thr_act[k] = 1'b0;
+      thr_t[k]   = -1.0;
+    end
     for (int c = 0; c < NUM_CLK; c++) begin
       exp_ns[c]     = 0.0;
       t_exp[c]      = 0;
@@ -94,7 +109,39 @@ class arp_pdt_clk_check;
     end
     ps = src_ps(src);
     if (ps == 0) return 0.0;
+    if (k >= 0 && thr_t[k] >= 0.0) begin
+      int unsigned pmax;
+      realtime     since;
+      pmax  = (ps > REF_PERIOD_PS) ? ps : REF_PERIOD_PS;
+      since = ($realtime - thr_t[k]) * 1000.0;  // ps
+      if (thr_act[k]) begin
+        if (since < THR_UP * AON_PERIOD_PS + 20.0 * pmax) return 0.0;
+        return ps * ((m1 >= 7) ? 16 : 2 * (m1 + 1)) / 1000.0;
+      end
+      if (since < (thr_hold(k) + THR_DN) * AON_PERIOD_PS + 36.0 * pmax) return 0.0;
+    end
     return ps * (m1 + 1) / 1000.0;
+  endfunction
+
+  // DVFS_DROOP of DVFS domain k as written (EN, HOLD)
+  function bit thr_en(int unsigned k);
+    return env.regs.get_rw(dvfs_reg(k, DVFS_DROOP)) [DVFS_DROOP_EN];
+  endfunction
+
+  function int unsigned thr_hold(int unsigned k);
+    return env.regs.get_rw(dvfs_reg(k, DVFS_DROOP)) [DVFS_DROOP_HOLD_LSB+:16];
+  endfunction
+
+  // The throttle condition of every DVFS domain, at the sample
+  function void thr_sample();
+    for (int k = 0; k < NUM_DVFS; k++) begin
+      bit a;
+      a = env.pmu_vif.droop[k] === 1'b1 && thr_en(k);
+      if (a != thr_act[k]) begin
+        thr_act[k] = a;
+        thr_t[k]   = $realtime;
+      end
+    end
   endfunction
 
   function void fail(int unsigned c, string msg);
@@ -109,6 +156,7 @@ class arp_pdt_clk_check;
   endfunction
 
   function void sample (longint t);
+    thr_sample();
     for (int c = 0; c < NUM_CLK; c++) begin
       logic    [31:0] cfg;
       realtime        e;
@@ -136,6 +184,7 @@ class arp_pdt_clk_check;
         if (valid_rt[c] >= 0.0 && int_start[c] >= valid_rt[c]) begin
           n_ok[c]++;
           n_checked++;
+          if (clk_dvfs(c) >= 0 && thr_act[clk_dvfs(c)]) n_thr_checked++;
           if (arp_pdt_probe_pkg::clk_per_min[c] < exp_ns[c] - TOL_NS ||
               arp_pdt_probe_pkg::clk_per_max[c] > exp_ns[c] + TOL_NS) begin
             fail(c, $sformatf(
