@@ -61,15 +61,23 @@ class arp_pdt_clk_check;
     end
   endfunction
 
-  // Period (ps) of clock source s as the PLL model has it now; 0: not defined
+  // Period (ps) of the reference clock: the test bench's, or the one a clock monitor test gives it
+  function int unsigned ref_ps();
+    if (env.pmu_vif.ref_half_ps != 0) return 2 * env.pmu_vif.ref_half_ps;
+    return REF_PERIOD_PS;
+  endfunction
+
+  // Period (ps) of clock source s as the PLL model has it now (a PLL's frequency error of the
+  // clock monitor tests included); 0: not defined
   function int unsigned src_ps(int unsigned s);
     int unsigned p;
-    if (s == 0 || s > NUM_PLL) return REF_PERIOD_PS;
+    if (s == 0 || s > NUM_PLL) return ref_ps();
     p = s - 1;
     case (pll.st[p])
       arp_pll_ref::P_OFF, arp_pll_ref::P_ERROR, arp_pll_ref::P_OFF_WAIT, arp_pll_ref::P_LOCKWAIT:
-      return REF_PERIOD_PS;
-      arp_pll_ref::P_LOCKED: return pll.settled(p) ? pll_period_ps(p) : 0;
+      return ref_ps();
+      arp_pll_ref::P_LOCKED:
+      return pll.settled(p) ? env.drv.pll[p].out_period_ps(pll_period_ps(p)) : 0;
       default: return 0;
     endcase
   endfunction
@@ -105,7 +113,7 @@ class arp_pdt_clk_check;
 
   // Source s is a PLL whose clock the test bench may stop (the PLL model's stop while unlocked)
   function bit may_stop(int unsigned s);
-    return s >= 1 && s <= NUM_PLL && env.drv.pll[s-1].stop_unlocked;
+    return s >= 1 && s <= NUM_PLL && (env.drv.pll[s-1].stop_unlocked || env.drv.pll[s-1].may_halt);
   endfunction
 
   function void sample (longint t);

@@ -5,8 +5,12 @@
 // until the next enable (n = 0). While stop_unlocked is set, the output clock stops (stop) while
 // the lock is low, and runs again two cycles before the lock rises. While hold_lock is set a lock
 // that is high stays high when the enable falls, until hold_lock is cleared (a PLL that breaks the
-// pin protocol; the test sets the interface's pll_lock_hold with it). The setting is not modelled:
-// the test-bench PLL clock keeps its period (the pin rules are checked by the SVA bind).
+// pin protocol; the test sets the interface's pll_lock_hold with it). The setting is not modelled.
+// Faults of the output clock that the lock does not show, for the clock monitor tests only (off
+// by default): run_at(ps) runs the clock at another period with the lock unchanged (a frequency
+// error), halt() stops it (no edges) and resume() restarts it; with cure_at_enable set the next
+// enable rise ends both (the relock finds a good clock). The test drives out_period_ps and stop on
+// the test bench's PLL clock (pll_half_ps, pll_stop).
 class arp_pll_model;
   string       name;
   int unsigned lock_min;  // aon_clk cycles from enable high to lock high
@@ -24,15 +28,21 @@ class arp_pll_model;
   logic        en_q;
   int unsigned n_enable;  // enable rising edges since reset
   int unsigned n_lock;  // lock rising edges since reset
+  int unsigned err_ps;  // period of a frequency error (0: the test bench's period)
+  bit          halted;  // the output clock is stopped whatever the lock
+  bit          cure_at_enable;  // the next enable rise ends the frequency error and the halt
+  bit          may_halt;  // a test may halt the clock (checks allow for the forced release)
 
   function new(string name);
-    this.name     = name;
-    lock_min      = 20;
-    lock_max      = 20;
-    never_lock    = 1'b0;
-    fail_attempts = 0;
-    stop_unlocked = 1'b0;
-    hold_lock     = 1'b0;
+    this.name      = name;
+    lock_min       = 20;
+    lock_max       = 20;
+    never_lock     = 1'b0;
+    fail_attempts  = 0;
+    stop_unlocked  = 1'b0;
+    hold_lock      = 1'b0;
+    cure_at_enable = 1'b0;
+    may_halt       = 1'b0;
     reset();
   endfunction
 
@@ -46,6 +56,27 @@ class arp_pll_model;
     en_q      = 1'b0;
     n_enable  = 0;
     n_lock    = 0;
+    err_ps    = 0;
+    halted    = 1'b0;
+  endfunction
+
+  // A frequency error: the output clock runs at period ps (0: the test bench's period again)
+  function void run_at(int unsigned ps);
+    err_ps = ps;
+  endfunction
+
+  function void halt();
+    halted = 1'b1;
+    stop   = 1'b1;
+  endfunction
+
+  function void resume();
+    halted = 1'b0;
+  endfunction
+
+  // Period the output clock runs at, given the test bench's period nominal_ps
+  function int unsigned out_period_ps(int unsigned nominal_ps);
+    return (err_ps != 0) ? err_ps : nominal_ps;
   endfunction
 
   // Lock low for n cycles while enabled (it then returns without a new enable); n = 0: until
@@ -60,7 +91,11 @@ class arp_pll_model;
     if (en === 1'b1 && en_q !== 1'b1) begin
       // A new attempt
       n_enable++;
-      cnt  = 0;
+      cnt = 0;
+      if (cure_at_enable) begin
+        err_ps = 0;
+        halted = 1'b0;
+      end
       lost = 1'b0;
       if (never_lock) lock_time = 0;
       else if (fail_attempts > 0) begin
@@ -86,7 +121,7 @@ class arp_pll_model;
     if (nlock && !lock) n_lock++;
     lock = nlock;
     // The clock runs again shortly before the lock rises (a PLL's output is valid at lock)
-    stop = stop_unlocked && !lock &&
-        !(en === 1'b1 && lock_time != 0 && !lost && drop_left == 0 && cnt + 2 >= lock_time);
+    stop = halted || (stop_unlocked && !lock &&
+        !(en === 1'b1 && lock_time != 0 && !lost && drop_left == 0 && cnt + 2 >= lock_time));
   endfunction
 endclass

@@ -6,7 +6,8 @@
 // retries and ERROR, the lock-loss filter; in the off time the enable rises only once the lock of
 // the previous enable has fallen, and a lock still high lock_timeout cycles after the off time
 // started fails the attempt (a retry, the off time again, or ERROR), with no pin activity. It
-// predicts PLL_STATUS in settled states, PLL_EVT and the lock-loss count. Times are aon_clk
+// predicts PLL_STATUS in settled states, PLL_EVT and the lock-loss count. A clock monitor's fault
+// taken as a lock loss is announced by the clock monitor model (mon_loss). Times are aon_clk
 // cycles; the 2-flop lock synchronizer is allowed for.
 class arp_pll_ref;
   // Event bit positions (specification: registers of the range)
@@ -153,6 +154,24 @@ class arp_pll_ref;
     dvfs_pend[p] = 1'b1;
     dvfs_cfg[p]  = cfg;
     dvfs_done[p] = 1'b0;
+  endfunction
+
+  // A clock monitor's fault taken by the PLL manager as a lock loss (specification: clock
+  // frequency monitors, interaction with the PLL manager): the clock monitor model calls this in
+  // the cycle the fault pulse reaches a PLL that is LOCKED. The same transition as a filtered
+  // lock loss: event loss, the loss count plus one, fallback and relock at the setting in use;
+  // one loss with a lock loss already taken.
+  function void mon_loss(int unsigned p);
+    if (st[p] != P_LOCKED) begin
+      err(p, "a clock monitor fault taken as a lock loss while the model is not LOCKED");
+      return;
+    end
+    if (loss_seen[p]) return;
+    loss_seen[p] = 1'b1;
+    n_loss[p]++;
+    if (loss_cnt[p] < 255) loss_cnt[p]++;
+    set_evt(E_PLL_EVT_LOSS_LSB + p);
+    t_state[p] = now;
   endfunction
 
   function void clear_evt(logic [31:0] w1c);

@@ -55,6 +55,12 @@ interface arp_pmu_intf (
   logic [NUM_PLL-1:0] pll_lock;
   // Test-bench control: while bit p is set, PLL p's output clock holds its current level
   logic [NUM_PLL-1:0] pll_stop;
+  // Test-bench control of the clock monitor tests: half period (ps) of PLL p's output clock, 0 for
+  // the test bench's (a frequency error otherwise); the reference clock's half period (0: the
+  // test bench's) and, while ref_stop is set, the reference clock holds its level
+  int unsigned pll_half_ps[NUM_PLL];
+  int unsigned ref_half_ps;
+  logic ref_stop;
   // Test-bench control: while bit p is set, PLL p's model keeps its lock high after the enable
   // falls (a PLL that breaks the pin protocol) and the model-side lock check is off for it
   logic [NUM_PLL-1:0] pll_lock_hold;

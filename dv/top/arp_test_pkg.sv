@@ -45,6 +45,8 @@ package arp_test_pkg;
   `include "arp_mut_tests.svh"
   // Full-queue stall bound and droop throttle (on the debug request tests' base)
   `include "arp_test_safe_tests.svh"
+  // Clock frequency monitors (on the PLL, DVFS and thermal tests' base)
+  `include "arp_test_clkmon_tests.svh"
   // Reads behind commands and the driver's PLL enable retry (on the bases above)
   `include "arp_order_tests.svh"
 
@@ -179,6 +181,8 @@ package arp_test_pkg;
         t = create_obs_test(name, env);
         if (t != null) return t;
         t = create_safe_test(name, env);
+        if (t != null) return t;
+        t = create_clkmon_test(name, env);
         if (t != null) return t;
         t = create_order_test(name, env);
         if (t != null) return t;

@@ -65,10 +65,16 @@ module tb_arp_pmu;
     forever #(APB_PERIOD_PS * 1ps / 2) apb_clk = ~apb_clk;
   end
 
+  // The reference clock; the clock monitor tests may give it another half period or stop it
+  // (ref_half_ps, ref_stop: a stopped clock holds its level and resumes on its half-period steps)
   initial begin
     ref_clk = 1'b0;
     #(300ps);
-    forever #(REF_PERIOD_PS * 1ps / 2) ref_clk = ~ref_clk;
+    forever begin
+      if (pmu_if.ref_half_ps == 0) #(REF_PERIOD_PS * 1ps / 2);
+      else #(pmu_if.ref_half_ps * 1ps);
+      if (pmu_if.ref_stop !== 1'b1) ref_clk = ~ref_clk;
+    end
   end
 
   for (genvar p = 0; p < NUM_PLL; p++) begin : g_pll_clk
@@ -78,9 +84,11 @@ module tb_arp_pmu;
       pll_clk[p] = 1'b0;
       #(StartPs * 1ps);
       // While pll_stop[p] is set the clock holds its level (a stopped PLL); it resumes on the
-      // same half-period grid once cleared
+      // same half-period grid once cleared; a non-zero pll_half_ps[p] (the clock monitor tests'
+      // frequency error) replaces the half period
       forever begin
-        #(HalfPs * 1ps);
+        if (pmu_if.pll_half_ps[p] == 0) #(HalfPs * 1ps);
+        else #(pmu_if.pll_half_ps[p] * 1ps);
         if (pmu_if.pll_stop[p] !== 1'b1) pll_clk[p] = ~pll_clk[p];
       end
     end
@@ -99,21 +107,24 @@ module tb_arp_pmu;
   end
 
   initial begin
-    pmu_if.warm_rst_n = 1'b1;
-    pmu_if.wdog_rst_n = 1'b1;
-    pmu_if.wake       = '0;
-    pmu_if.clk_mon_en = 1'b0;
-    pmu_if.pll_stop   = '0;
-    pmu_if.dep_rule   = '0;
-    pmu_if.dbg_req    = '0;
-    pmu_if.droop      = '0;
-    apb_if.psel       = 1'b0;
-    apb_if.penable    = 1'b0;
-    apb_if.pwrite     = 1'b0;
-    apb_if.paddr      = '0;
-    apb_if.pwdata     = '0;
-    apb_if.pstrb      = '0;
-    apb_if.pprot      = '0;
+    pmu_if.warm_rst_n  = 1'b1;
+    pmu_if.wdog_rst_n  = 1'b1;
+    pmu_if.wake        = '0;
+    pmu_if.clk_mon_en  = 1'b0;
+    pmu_if.pll_stop    = '0;
+    pmu_if.ref_stop    = 1'b0;
+    pmu_if.ref_half_ps = 0;
+    for (int p = 0; p < NUM_PLL; p++) pmu_if.pll_half_ps[p] = 0;
+    pmu_if.dep_rule = '0;
+    pmu_if.dbg_req  = '0;
+    pmu_if.droop    = '0;
+    apb_if.psel     = 1'b0;
+    apb_if.penable  = 1'b0;
+    apb_if.pwrite   = 1'b0;
+    apb_if.paddr    = '0;
+    apb_if.pwdata   = '0;
+    apb_if.pstrb    = '0;
+    apb_if.pprot    = '0;
     for (int c = 0; c < NUM_CLK; c++) begin
       pmu_if.gclk_rise_t[c]    = 0;
       pmu_if.gclk_min_phase[c] = REF_PERIOD_PS / 2000.0;
@@ -228,6 +239,47 @@ module tb_arp_pmu;
     assign pmu_if.pd_cur_mode[d] = u_dut.u_top.pd_sts[d].cur_mode;
     assign pmu_if.pd_busy[d]     = u_dut.u_top.pd_sts[d].busy;
     assign pmu_if.pd_fault[d]    = u_dut.u_top.pd_sts[d].fault;
+  end
+
+  // Clock frequency monitors (arp_cm_probe_pkg, while a clock monitor test has it on): every
+  // rising edge of each monitored clock, and in each aon_clk cycle (sampled at its falling edge,
+  // half a cycle from the edges where the flops change) the strobe of range 14, every monitor's
+  // status and fault pulses, and the PLL manager's judged levels, monitor faults and fallback
+  // requests. Observation only.
+  for (genvar p = 0; p < NUM_PLL; p++) begin : g_cm_edge
+    always @(posedge pll_clk[p]) if (arp_cm_probe_pkg::on) arp_cm_probe_pkg::add_edge(p);
+  end
+  always @(posedge ref_clk) if (arp_cm_probe_pkg::on) arp_cm_probe_pkg::add_edge(NUM_PLL);
+  always @(negedge aon_clk) begin
+    arp_cm_probe_pkg::smp_t s;
+    arp_cm_probe_pkg::n_cycle++;
+    if (arp_cm_probe_pkg::on) begin
+      s.t         = arp_cm_probe_pkg::n_cycle;
+      s.rt        = $realtime + AON_PERIOD_PS * 1ps / 2;
+      s.rst_n     = u_dut.u_top.aon_rst_n;
+      s.wr        = u_dut.u_top.sub_req[arp_reg_pkg::RANGE_CLKMON].wr;
+      s.rd        = u_dut.u_top.sub_req[arp_reg_pkg::RANGE_CLKMON].rd;
+      s.addr      = u_dut.u_top.sub_req[arp_reg_pkg::RANGE_CLKMON].addr;
+      s.strb      = u_dut.u_top.sub_req[arp_reg_pkg::RANGE_CLKMON].strb;
+      s.wdata     = u_dut.u_top.sub_req[arp_reg_pkg::RANGE_CLKMON].wdata;
+      s.judged    = '0;
+      s.mon_fault = '0;
+      s.fb_req    = '0;
+      for (int m = 0; m < arp_cm_probe_pkg::MAXM; m++) begin
+        s.sts[m] = '0;
+        s.evt[m] = '0;
+      end
+      for (int m = 0; m <= NUM_PLL; m++) begin
+        s.sts[m] = 32'(u_dut.u_top.cm_sts[m]) & ~(32'h1 << 23);
+        s.evt[m] = u_dut.u_top.cm_evt[m];
+      end
+      for (int p = 0; p < NUM_PLL; p++) begin
+        s.judged[p]    = u_dut.u_top.pll_judged[p];
+        s.mon_fault[p] = u_dut.u_top.pll_mon_fault[p];
+        s.fb_req[p]    = u_dut.u_top.pll_fallback_req[p];
+      end
+      arp_cm_probe_pkg::q.push_back(s);
+    end
   end
 
   // Timestamp jump of the timer tests (2^32 cycles to a carry of the low half cannot be

@@ -14,6 +14,7 @@ dv/env/arp_stats_probe_pkg.sv
 dv/env/arp_trace_probe_pkg.sv
 dv/env/arp_ram_probe_pkg.sv
 dv/env/arp_ord_probe_pkg.sv
+dv/env/arp_cm_probe_pkg.sv
 dv/env/arp_apb_intf.sv
 dv/env/arp_pmu_intf.sv
 dv/env/arp_avs_intf.sv
