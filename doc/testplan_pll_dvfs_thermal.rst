@@ -23,7 +23,10 @@ Models behind the pin interfaces (``dv/env``):
   optionally the PLL clock stops while the lock is low and runs again two cycles before it rises
   (the test bench's ``pll_stop``); a lock that stays high after the enable falls, against the pin
   protocol, until the test releases it (the test bench's ``pll_lock_hold``, which also turns off
-  the model-side lock assertion for that PLL).
+  the model-side lock assertion for that PLL). For the clock monitor tests only (off by default):
+  a frequency error (the output clock at another period with the lock unchanged, the test
+  bench's ``pll_half_ps``), a stop of the output clock whatever the lock and its restart, and
+  optionally both ended by the next enable (a relock that finds a good clock).
 - Regulator model: the acknowledge rises a random delay after the request (the rail is then at
   the code) and falls a random delay after the request falls; an acknowledge that never comes
   (always or for the next N requests), or that never falls.
@@ -88,7 +91,9 @@ rising edge, and from the register writes the test makes:
   per aon_clk cycle) against the models: source from CLK_CFG (above NUM_PLL the reference clock;
   a DVFS domain's clock keeps the source it had when its controller took the ratio), a PLL the
   model has OFF, in ERROR, in the minimum off time or the lock wait gives the reference clock
-  (the fallback), a PLL settled in LOCKED its own clock; ratio from CLK_CFG or, once the DVFS
+  (the fallback), a PLL settled in LOCKED its own clock at the PLL model's period (a frequency
+  error of the clock monitor tests included), the reference clock at the test bench's period
+  (which those tests may change); ratio from CLK_CFG or, once the DVFS
   controller owns it, the DVFS model's ratio in use (the table entry read at the step's start;
   in a relock the ratio applied so far). Checked only while the clock runs (its power domain
   settled ON, Q-Channel in RUN, no idle auto-gating), 20 cycles after the expectation changed
@@ -362,3 +367,104 @@ its stimuli after the trip are queue writes, which the flush drops before any ta
 start after the trip without a queue write (the emergency's retry of a denied domain) is what
 ``emerg_timeout`` provokes.
 
+
+Clock frequency monitors
+------------------------
+
+Top-level tests of the clock frequency monitors (:doc:`units_clkmon`, with the PLL manager's
+side in this plan's specification and :doc:`units_after_2_0`), on this plan's environment and
+base (every check above runs in them), listed in ``dv/tests/clkmon/tests.txt`` as
+``top_clkmon_<test>_phone`` and ``top_clkmon_<test>_bringup``. Each uses PLL ``NUM_PLL - 1``
+(no DVFS domain uses it: 312.5 MHz on Phone, 500 MHz on Bring-up) and the reference clock's
+monitor.
+
+Test bench: the PLL model's frequency error and stop (above); the reference clock's period and
+stop (``ref_half_ps``, ``ref_stop`` of the pin interface, the test bench's 250 MHz unless a test
+changes them); a probe (``arp_cm_probe_pkg``, sampled by the test bench in every aon_clk cycle)
+of the strobes of range 14, each monitor's status and fault pulses, the PLL manager's judged
+levels, the monitor faults it receives and its fallback requests, and the time of every rising
+edge of each monitored clock. The PLL reference model takes a monitor fault as a lock loss when
+the clock monitor model announces one (the loss count, the loss event, the relock).
+
+Reference model (``arp_cm_model``), per monitor, stepped in every cycle from the probe:
+
+- its own registers, from the writes the test announces (each must arrive as the next strobe of
+  range 14, with its data and byte enables: a write the security rules ignore must not strobe),
+  with the reset values and read-back masks of the register table;
+- the windows cycle by cycle from the enable's execute cycle (S_0 the next cycle, W_eff with a
+  CM_WIN write taking effect in the window in progress, a disable abandoning the window), and
+  each decision in its cycle by rules 1 to 4 with the run count, RUN_eff and the limits of the
+  decision cycle; J(k) from the judged level, which is itself checked against the PLL model: high
+  only while the model has the PLL LOCKED, high once the model has had it settled in LOCKED for
+  400 cycles;
+- A(k) and N(k) from the monitored clock's edges: no answer for certain when fewer than four
+  edges follow the window's request edge inside the window (or the request was not sent), an
+  answer for certain when the request was sent (the window before was answered with the clock
+  regular and the window at or above the specification's minimum) and the capture edge (the fifth
+  after the request edge, the ninth in window 0) leaves five cycles; otherwise the status says
+  which. In a judged window whose two request edges were on time the count must lie within one
+  of the edges between them (the specification's bound, from the test bench's edges rather than
+  the nominal period, so it holds across a frequency change);
+- checked in every cycle: the status changes only in the cycle after a decision, to the
+  expected fields; the fault pulse (range or no edge) and the monitor fault to the PLL manager
+  (with FB_EN of the decision cycle) only in that cycle, as the decision gives them; for a fault
+  that reaches a PLL in LOCKED, judged low and the fallback request high one cycle later;
+- predicted: every register read (at its strobe: CM_STATUS with JUDGE live, CM_EVT sticky with a
+  clear in a pulse's cycle leaving the bit set), and the pending bit of source 24 per instance
+  (given to the security interrupt model, so that every IRQ_RAW read of either bank compares it).
+
+=============  ================================================================================
+Test           What is checked (besides the model's checks of every window)
+=============  ================================================================================
+clkmon_run     no fault at the nominal limits of the specification's example (window 256); the
+               PLL 10 % slow with its lock shown: RUN 1 faults at every judged window; RUN 3
+               (written with EN left at 1) faults exactly three windows apart; two windows out
+               of range then one in range, three times: no fault (the run cleared); three in a
+               row: one fault; no lock loss with FB_EN clear (one enable, loss count 0)
+clkmon_limits  limits moved around the reported count until judged windows have had the count
+               equal to CM_LOW and to CM_HIGH (in range) and one below CM_LOW and one above
+               CM_HIGH (range faults); counts checked against the edges
+clkmon_fb      clocks outside the DVFS domains on the PLL at ratio 2: FB_EN clear, RUN 2, the PLL
+               8 % slow: a fault every second window, reported only (CM_EVT, source 24, the
+               clocks running at the wrong period, no restart, loss count 0); FB_EN set, RUN 1:
+               the fault is a lock loss (loss count and event, IRQ_PLL, judged low and the
+               fallback requested a cycle after the pulse), the clocks on the reference clock
+               during the relock, one restart, the clocks back, judging again with no fault; an
+               error the relock does not cure: a loss per relock, three, the count three higher
+clkmon_stop    the PLL's clock stopped at a random point, its lock shown, FB_EN set: a no-edge
+               fault within two windows, a lock loss, the forced release onto the reference
+               clock, relock and return; FB_EN clear: a no-edge fault every window, the PLL stays
+               locked; restarted: rule 3, then judged with no fault; stopped at the enable: the
+               first no-edge fault at window 2
+clkmon_mux     the PLL's clock stopped 0, 4, 9, 15 and 22 cycles after CLK_CFG writes moving one
+               clock onto the PLL and one off it (window 64, FB_EN set): a no-edge fault taken
+               as a lock loss, both switches complete (forced release), no runt pulse, CLK_STATUS
+               source and ratio, the clocks on their sources after the relock; one restart per
+               stop
+clkmon_ref     the reference clock's monitor (FB_EN written, reads 0): the reference clock 10 %
+               slow, RUN 2: a fault every second window, CM_EVT, the secure pending bit; stopped
+               for three windows with every power domain OFF: a no-edge fault every window,
+               recovery after the restart; no PLL event, the PLL's own monitor without fault
+clkmon_judge   PLL off: rule 1 in every window, with limits no count meets and with the clock
+               stopped; enabled: the first fault at the window after the first that starts with
+               judged high; a relock to a new setting and a disable with the clock stopping while
+               the lock is low: no fault, judged again after the relock
+clkmon_regs    reset values of every block, unmapped offsets and blocks (PSLVERR), CM_STATUS
+               read-only, read-back masks (FB_EN not stored in the reference block) and byte
+               enables; CM_EVT and the pending bit of source 24 with irq_s_o; a CM_EVT clear
+               leaves the pending bit, an IRQ_RAW clear leaves CM_EVT; a CM_EVT clear in the cycle
+               of a pulse (window 32, a clear and a read repeated until one lands there) leaves
+               the bit set; security: PLL p secure and the reference block (secure only) read
+               zero and ignore writes from the non-secure world (violations, SEC_VIOL_COUNT and
+               SEC_VIOL_INFO), with SEC_PLL_NS bit p set PLL p's block reaches the non-secure
+               world and its pending bit is in the non-secure bank, moved back with the
+               attribute; with SEC_CTRL.ERR_EN a non-secure read of a secure block answers PSLVERR
+=============  ================================================================================
+
+Not covered: windows below the minimum for their clock (captures delayed by the answer
+crossing); the 19.2 MHz reference clock; a monitor fault in the cycle of a lock loss (one loss)
+and a fault while a DVFS relock or software request is being taken; a PLL monitor with FB_EN set
+on a DVFS domain's PLL; a disable with a handshake in flight and the re-enable that completes it
+(the model then takes the first windows' answers from the status); the count's saturation at
+0x80000; the trace buffer's clock monitor record (another plan); CM_CTRL written in a decision
+cycle (the model takes the registers of the decision cycle, the writes of that cycle after it).

@@ -192,8 +192,13 @@ than the designers.
   event bits; `top_droop_ratio_*`, `top_droop_short_*`, `top_droop_change_*`.
 - Clock frequency monitors (`arp_clk_mon`, range 14, source CLKMON 24): one per PLL and one for
   ref_clk, windows timed in aon_clk, counts through the handshake crossing, range and no-edge
-  faults, the PLL manager's fallback and relock on a fault. In RTL with its register map and
-  interrupt source in the test bench; no top-level test of the monitors yet.
+  faults, the PLL manager's fallback and relock on a fault. A cycle-level reference model of
+  the monitors (windows, rules 1 to 4, counts against the test bench's clock edges, status,
+  events, the interrupt source, the fault taken as a lock loss) and 8 top-level tests on both
+  configurations with the PLL model's frequency error and stop and the reference clock's period
+  and stop (`top_clkmon_*`: run count, limits at the edge, fallback and relock, stopped clocks,
+  a stop during a mux switch, the reference clock, PLL off or relocking, registers, interrupt
+  and security).
 
 ## Configurations
 
@@ -414,9 +419,14 @@ Release 2.0 units:
 
 Features after release 2.0 (not part of release 2.0):
 
-- Clock frequency monitors: no top-level test. By reading (not simulated): a PLL that locks at a
-  wrong frequency is relocked again and again at the same setting (the loss counter saturates; no
-  escalation to the PLL's error state).
+- Clock frequency monitors: a PLL that locks at a wrong frequency is relocked again and again at
+  the same setting, one loss each (`top_clkmon_fb_*` takes three; the counter saturates by
+  reading; no escalation to the PLL's error state). The `top_clkmon_*` tests fail on the trace
+  buffer model, which still takes every clock monitor fault pulse as an error (its record type 11
+  is not modelled yet); every other check of those tests passes. Not tested: windows below the
+  minimum, the 19.2 MHz reference clock, a monitor fault in the cycle of a lock loss or of a
+  request being taken, FB_EN on a DVFS domain's PLL, a re-enable completing a handshake frozen by
+  a disable, the count's saturation.
 - Droop throttle: not tested with a droop during the DVFS controller's own divider change, a PLL
   fallback or a voltage step; the throttled ratio and whole-phase checks are in the droop tests'
   own edge recorder, not in the clock monitor every test runs; DVFS domain 0 only, on the
