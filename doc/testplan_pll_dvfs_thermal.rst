@@ -468,3 +468,73 @@ on a DVFS domain's PLL; a disable with a handshake in flight and the re-enable t
 (the model then takes the first windows' answers from the status); the count's saturation at
 0x80000; the trace buffer's clock monitor record (another plan); CM_CTRL written in a decision
 cycle (the model takes the registers of the decision cycle, the writes of that cycle after it).
+
+Every check was shown to fail once: in a scratch copy outside the repository (one Bring-up
+build), each of the expectations below was broken in the model, the test base, the clock check
+or a test, selected by a run-time argument, and the named test failed through that check (its
+first error named below); nothing of it is in the repository.
+
+==  ============================================  ==========  ===========================================
+#   Expectation broken                            Test        First error
+==  ============================================  ==========  ===========================================
+1   CM_LOW taken as out of range                  limits      status of a judged window (OOR flag)
+2   RUN_eff one higher                            run         status (run count) of a judged window
+3   no answer expected where fewer than four      stop        NO_ANS of a stopped clock's window
+    edges follow the request (inverted)
+4   the count's range from the edges shifted      run         COUNT against the edges
+5   the two fault kinds swapped                   run         fault pulse of a decision
+6   FB_EN inverted for the monitor fault          fb          monitor fault to the PLL manager
+7   judged expected low while LOCKED              run         judged against the PLL model
+8   judged expected high after a loss             fb          judged the cycle after the loss
+9   a clear in a pulse's cycle clearing CM_EVT    regs        CM_EVT read after that clear
+10  CM_STATUS JUDGE inverted                      regs        CM_STATUS read at reset
+11  no pending bit at a fault                     regs        IRQ_RAW bit 24
+12  the fault not told to the PLL model           fb          judged low with the PLL model in LOCKED
+                                                              (and the PLL model's own checks)
+13  every block taken as non-secure               regs        IRQ_RAW bit 24 banks, strobes of ignored
+                                                              writes, reads
+14  CM_WIN reset value                            regs        CM_WIN read at reset
+15  the clock check at the PLL's own period       fb          clock check (the error's period)
+16  RUN 3 faults expected 2 windows apart         run         the test's RUN 3 check
+17  stopped at the enable: window 3 expected      stop        the test's window check
+18  the first judged fault one window earlier     judge       the test's window check
+19  one restart more expected                     mux         the test's enable count
+20  RUN 2: one fault more expected                fb          the test's fault count
+21  RUN 2 on the reference clock: one fault more  ref         the test's fault count
+22  the case check of CM_LOW forced false (only    limits      the test's case check
+    shows that it is reached)
+23  the case check of a clear in a pulse's cycle  regs        the test's case check
+    forced false (only shows that it is reached)
+==  ============================================  ==========  ===========================================
+
+What was run (``dv/run_tests.py``, ARP_JOBS=1 or 2, a loaded machine): the 16 tests, both
+configurations. Every check of the clock monitor model, the tests, this plan's checker (PLL
+model, clock check), the power reference model, the scoreboard, the runt monitors and the
+security and interrupt models passed; every test fails on the trace buffer model alone, which
+takes any clock monitor fault pulse as an error (its record type 11 is not modelled yet): one
+such error per fault.
+
+=================  ==========  ========  ======================================================
+Test               Config.     Time      Figures printed (the model's, per monitor)
+=================  ==========  ========  ======================================================
+top_clkmon_run     Bring-up    26 s      46 decisions (44 by rule 4), 24 out of range, 9 range
+                   Phone       133 s     faults, 44 counts checked against the edges (Phone)
+top_clkmon_limits  Bring-up    6 s       each of the four edge cases met twice, 4 range faults
+                   Phone       36 s
+top_clkmon_fb      Bring-up    23 s      Phone: 8 range faults, 4 taken as lock losses, 30
+                   Phone       123 s     counts checked, 180,292 clock intervals checked
+top_clkmon_stop    Bring-up    22 s      8 no-edge faults, one taken as a lock loss; rules 1-4:
+                   Phone       87 s      7 8 5 14 (Phone)
+top_clkmon_mux     Bring-up    9 s       5 no-edge faults, 5 lock losses, 5 relocks
+                   Phone       46 s
+top_clkmon_ref     Bring-up    14 s      reference clock: 3 range and 4 no-edge faults; the
+                   Phone       66 s      PLL's monitor: none
+top_clkmon_judge   Bring-up    6 s       20 decisions by rule 1, one range fault (Phone)
+                   Phone       38 s
+top_clkmon_regs    Bring-up    5 s       20 range faults (clears in a pulse's cycle met)
+                   Phone       36 s
+=================  ==========  ========  ======================================================
+
+With the PLL model, the clock check, the PLL reference model and the test bench changed, every
+PLL test of the suite on Bring-up (``pdt_pll_*``, ``pdt_dvfs_pll*``, ``top_pll_retry``, 12 runs)
+passed.
