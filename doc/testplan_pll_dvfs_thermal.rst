@@ -536,5 +536,5 @@ top_clkmon_regs    Bring-up    5 s       20 range faults (clears in a pulse's cy
 =================  ==========  ========  ======================================================
 
 With the PLL model, the clock check, the PLL reference model and the test bench changed, every
-PLL test of the suite on Bring-up (``pdt_pll_*``, ``pdt_dvfs_pll*``, ``top_pll_retry``, 12 runs)
-passed.
+PLL test of the suite (``pdt_pll_*``, ``pdt_dvfs_pll*``, ``top_pll_retry``) passed on Bring-up
+(12 runs) and on Phone (9 runs).
