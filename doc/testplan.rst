@@ -75,6 +75,13 @@ Every aon_clk cycle, for every domain (the order of the specification's Power se
   asserted; restore only with isolation on, powered, clocks open (toggling) and reset held.
 - A reset domain is asserted only after isolation on, clock stop, the end of the save strobe and
   device quiescence; released only when powered, with isolation on, clocks open and restore over.
+  A reset domain held by its software reset (RST_CFG [8]) is outside these two rules from the
+  assertion's register write until its release reaches the pin: the release edge must come after
+  the release write has executed, within the release latency (the reference model's bound, as
+  for RST_STATUS below, without the acknowledge), and with the domain powered ON; a domain ON
+  and settled at the pins whose reset domain has not released by then fails. After the edge, or
+  after the latency with the reset domain still held by its sequencer or a system reset, the
+  rules apply again.
 - Isolation rises only after the clocks stopped and the devices are quiescent; falls only when
   powered, with every reset released and the clocks running.
 - A device exit (QREQn rising, or PREQ rising with PSTATE ON) only with isolation off, the gates
@@ -138,12 +145,32 @@ only the specification's timing bounds:
   completion (the register block's 4, at most 5, aon_clk edges, with the monitor's sampling
   offset), after every earlier command, one per cycle; a PD_REQ to a queue that holds
   QDEPTH requests waits until that queue pops, and every command written before a read or checked
-  write has arrived when that read completes; PD_STATUS busy is compared (low) only while no
+  write has arrived when that read completes; PD_STATUS busy is compared low while no
   transition can be in flight (no record open at the pins, no request queued in any state: a
-  read right behind a PD_REQ executes after the push and may see the transition started), and
-  predicted high for a read right behind a fault clear of a domain in FAULT (the clear cannot
-  end within the ordering rule's hold); CLK_STATUS change in flight, source and ratio are not
-  compared up to 600 cycles after a CLK_CFG write;
+  read right behind a PD_REQ executes after the push and may see the transition started), high
+  while the domain's record at the pins opened before the read's earliest execute cycle and is
+  still open when the read completes (the policy unit is then in ENTRY, SEQ or EXIT; not in FAULT,
+  a fault clear, after the thermal trip or in a system reset), and high for a read right behind a
+  fault clear of a domain in FAULT (the clear cannot end within the ordering rule's hold);
+- CLK_STATUS change in flight, source and ratio in use, from the read's window: per clock the
+  settings written since the last one certainly complete, each change starting once its write
+  has executed (its latest arrival) and the previous change is complete, and ending within the
+  clock generator's bound on running sources, in source and aon_clk cycles: a ratio applied at
+  the output period boundary after the crossing loaded it (the crossing's ready, about six
+  destination and five aon_clk cycles, plus its four destination edges and the old ratio's
+  period plus one source cycle), a switch within six cycles of the slower source, each wait's
+  synchronizer back (four cycles), SW_START (three) and seven fixed cycles of the channel and
+  sequencer; a read executing after every change before it is complete must show change in flight
+  low and the last written setting, a read inside a window change in flight low with the last
+  written setting (the ordering rule: a read behind a CLK_CFG write shows it as its effect or
+  in flight) or high with in use one of the settings of the window. A clock of a DVFS domain
+  whose controller has made a ratio step, or on a PLL in fallback, is outside these rules (no
+  test reads one with the model's check);
+- RST_STATUS and RST_CFG [16] after a software release (RST_CFG [8] written 0) may stay low until
+  the release and its acknowledge are done: the write's latest arrival, the release latency of
+  the reset controller (three cycles and three target clock edges at the slowest setting the
+  target clock may have, with the release of a lower stage still in flight waited for) and five
+  cycles of acknowledge and status; after that they are compared;
 - a domain's transition starts in the design after its previous transition completed, which is
   not before the previous record closed at the pins, and before its first activity at the pins;
   the design completes a transition within a bounded number of cycles after its record closes:

@@ -283,6 +283,50 @@ power domain                           with both stage assignments (6/1, then 0/
 Across power domains that power up together the rule is not checked: whether a reset domain of
 another domain is still held by its sequencer is not visible at the pins.
 
+Software reset of an ON domain (clkrst_rstswon_*)
+-------------------------------------------------
+
+The power domain with two reset domains (Phone: domain 2 with reset domains 2 and 26; Bring-up:
+domain 0 with 0 and 3) is ON, its reset domains at stages 1 (lower index) and 4; another domain
+(Phone 3, Bring-up 2), whose reset domains get stage 6, is powered up and down as traffic. Every
+case runs twice: with the domain's devices and clocks idle (QACTIVE low, no idle auto-gating),
+then with traffic (device and clock QACTIVE toggling at random, idle auto-gating with a
+hysteresis of 4 on the reset domains' target clock, the other domain moving).
+
+=====================================  ============================================  ==============================
+Check                                  How                                           Specification statement
+=====================================  ============================================  ==============================
+assertion                              RST_CFG [8] written 1: the reset domain falls "held = ... OR sw_assert";
+                                       once, within 10 aon_clk cycles of the write's assertion: ``assert_q`` at
+                                       APB completion (its latest arrival, 8, plus   the edge after ``held``,
+                                       two); RST_STATUS and RST_CFG right behind it  ``rst_no`` with it
+                                       against the model
+held under traffic                     40 to 200 cycles: the domain stays ON at the  "held = ..." (no other cause
+                                       pins (no transition record, isolation off),   moves); "quiescence first"
+                                       no other reset domain moves (the traffic      (the scoreboard's checks)
+                                       domain's own excepted)
+release                                RST_CFG [8] written 0: one rise, after the    release rule; latency of a
+                                       write, within the release latency (the        release: ``assert_q`` at the
+                                       reference model's bound: latest arrival,      next edge, ``rst_no`` at the
+                                       three cycles, three target clock edges); the  second (third) target edge
+                                       scoreboard holds the edge to the same bound
+                                       and the domain powered ON; RST_STATUS right
+                                       behind the write (the model allows the bit
+                                       low until release and acknowledge) and after
+                                       60 cycles against the model
+both, lower stage released first       both asserted, the stage-1 release written    "r may release when it is not
+                                       first: the stage-4 reset domain rises         held and every reset domain of
+                                       strictly after the stage-1 one                a lower stage that is not held
+                                                                                     is released and acknowledged"
+both, higher stage released first      the stage-4 release written first: each       same ("that is not held")
+                                       rises once within its bound (the stage-1 one
+                                       held when the stage-4 one executes)
+=====================================  ============================================  ==============================
+
+Not done here: a transition of the domain while its reset domain is held by software (going up, the sequencer's reset acknowledge never falls: a
+FAULT, the acknowledge timeout's case; going down to FULL_RET, the save would come under a reset
+already asserted, which the scoreboard's save rule refuses).
+
 What was run
 ------------
 

@@ -249,7 +249,6 @@ class arp_env;
     int unsigned        per;
     int unsigned        n;
     real                ph;
-    model.reads.clk_written(c);
     v   = regs.get_rw(regs.clk_addr(c, CLK_CFG));
     src = v[3:0];
     n   = v[7:4] + 1;

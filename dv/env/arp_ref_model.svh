@@ -88,6 +88,7 @@ class arp_ref_model;
     wake.reset();
     clu.reset();
     sys.reset();
+    reads.reset();
   endfunction
 
   function void err(string msg);
@@ -138,6 +139,8 @@ class arp_ref_model;
         regs.put_rw(addr, data, strb);
         if (k == arp_reg_model::K_PD_WAKE_MASK) wake.mask_written(i, old_v, regs.get_rw(addr), n);
         if (k == arp_reg_model::K_PD_CTRL) dyn.ctrl_written(i, old_v, regs.get_rw(addr), n);
+        if (k == arp_reg_model::K_CLK_CFG) reads.clk_cfg_cmd(i, n, regs.get_rw(addr));
+        if (k == arp_reg_model::K_RST_CFG) reads.rst_cfg_cmd(i, n, old_v, regs.get_rw(addr));
         if (k == arp_reg_model::K_PD_DLY || k == arp_reg_model::K_DLY_PRESCALE) begin
           timing.dly_written(k, i, addr, old_v, n);
         end

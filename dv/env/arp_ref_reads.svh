@@ -5,28 +5,191 @@
 // are predicted from the read's own window.
 class arp_ref_reads;
 
-  arp_ref_model m;
+  arp_ref_model       m;
   // Bounds of the timestamp a WK_TS_LO or WK_TS_NS_LO read may return (from its window)
-  longint       ts_min;
-  longint       ts_max;
+  longint             ts_min;
+  longint             ts_max;
 
-  // CLK_STATUS after a CLK_CFG write (the clock controller's section: the change is offered when
-  // the write executes and takes a bounded number of the clock's periods; a write while an
-  // earlier change of the clock is in flight waits for it): up to CLK_FLUX cycles after the
-  // write's APB completion the change-in-flight bit and the source and ratio in use are not
-  // compared. CLK_FLUX covers a divider change at ratio 16 on the reference clock and a source
-  // switch through the glitch-free mux.
-  localparam int CLK_FLUX = 600;
-  longint clk_wr_t[NUM_CLK];  // APB completion of the last CLK_CFG write (-1 none)
+  // CLK_STATUS (registers: CLK_STATUS; clock controller, source and divider; clock generator).
+  // A read shows every CLK_CFG write executed before it (the register section's read behind a
+  // command): change in flight high ("offered, in flight, or a target not yet in use"), or low
+  // with the written source and ratio in use. A change is offered once the channel's previous
+  // one is complete and ends within a bound of the clock's source periods (clk_chg_bound); so a
+  // read that executes after the bound of every write before it sees change in flight low and the
+  // last written setting in use, and a read inside a bound sees in use one of the settings
+  // written since the last one certainly complete (the channel updates in use only when a change
+  // completes, and takes the target current when it offers, so settings may be skipped, never
+  // reordered). Per clock: [0] the setting certainly in use, then every CLK_CFG write since, in
+  // APB order ({ratio minus one, source with a value above NUM_PLL as 0}) with its command
+  // number.
+  logic         [7:0] clk_set_q    [NUM_CLK][$];
+  int                 clk_cmd_q    [NUM_CLK][$];
+  // The CLK_STATUS read being compared (read_post to read_done): clock, and the first and last
+  // index of clk_set_q whose setting it may show in use (-1: no read pending)
+  int                 clk_rd_c;
+  int                 clk_rd_first;
+  int                 clk_rd_last;
+  // Fixed aon_clk cycles of one change outside its waits on source edges (clock controller and
+  // generator microarchitecture): the register to the channel's compare, the offer flop, the
+  // generator's capture in IDLE, DONE, cfg_ready, the channel's in-use update, the status
+  // register. Per wait on edges: the arp_sync2 back to aon_clk (three edges with late
+  // resolution) and the sequencer's compare. Before a switch: SW_START, at most three cycles.
+  localparam int CLK_FIX = 7;
+  localparam int CLK_SYNC = 4;
+  localparam int CLK_SW_START = 3;
+
+  // Reads compared (counted once the read has matched): CLK_STATUS with every change certainly
+  // complete, CLK_STATUS inside a change's window, PD_STATUS busy from a transition at the pins;
+  // the clock or domain of such a read between read_post and read_done (-1 none)
+  int unsigned n_clk_settled;
+  int unsigned n_clk_window;
+  int unsigned n_busy_pins;
+  int          clk_cert_c;
+  int          busy_pin_d;
+  // Software reset release (RST_CFG [8] written 0 after 1): command number of the last one per
+  // reset domain (-1 none)
+  int          rst_rel_cmd   [NUM_RST];
 
   function new(arp_ref_model m);
     this.m = m;
-    foreach (clk_wr_t[c]) clk_wr_t[c] = -1;
+    reset();
   endfunction
 
-  // A CLK_CFG write of clock c completed on APB now
-  function void clk_written(int unsigned c);
-    clk_wr_t[c] = m.now;
+  function void reset();
+    for (int c = 0; c < NUM_CLK; c++) begin
+      clk_set_q[c] = '{8'h00};
+      clk_cmd_q[c] = '{-1};
+    end
+    clk_rd_c   = -1;
+    clk_cert_c = -1;
+    busy_pin_d = -1;
+    foreach (rst_rel_cmd[r]) rst_rel_cmd[r] = -1;
+  endfunction
+
+  // An RST_CFG write of reset domain r (command n) from old_v to new_v
+  function void rst_cfg_cmd(int unsigned r, int n, logic [31:0] old_v, logic [31:0] new_v);
+    if (old_v[RST_CFG_SW_ASSERT] && !new_v[RST_CFG_SW_ASSERT]) rst_rel_cmd[r] = n;
+  endfunction
+
+  // Latest cycle at which the last software release of reset domain r reaches its pin (ack 0) or
+  // RST_STATUS and RST_CFG [16] (ack 1), when nothing else holds r and every lower stage not held
+  // is released; -1: no release written; INF: the write may not have executed yet. Reset
+  // controller microarchitecture, latency of a release: ``held`` falls with the register written
+  // in the write's execute cycle, ``assert_q`` at the next edge, ``rst_no`` at the second target
+  // clock edge after it (the third with late resolution: arp_rst_sync); then the acknowledge
+  // synchronizer (two to three aon_clk edges), the registered ``released_o`` and the status
+  // register. The target clock (ungated divider output of clock RST_CLK[r]) at the slowest
+  // setting it may have (clk_set_q), plus one cycle of the monitor's sampling. The release rule:
+  // a software release of a lower stage that may be in flight when r's executes (its released
+  // bit not yet certainly set) is waited for.
+  function longint rst_rel_due(int unsigned r, bit ack);
+    longint arr;
+    real    p;
+    int     c;
+    int     sr;
+    if (rst_rel_cmd[r] < 0) return -1;
+    arr = m.cmds.req_hi(rst_rel_cmd[r]);
+    if (arr >= arp_ref_cmd_arrival::INF) return arp_ref_cmd_arrival::INF;
+    sr = int'(m.regs.get_rw(m.regs.rst_addr(r)) & 32'h7);
+    for (int unsigned q = 0; q < NUM_RST; q++) begin
+      longint dq;
+      if (int'(m.regs.get_rw(m.regs.rst_addr(q)) & 32'h7) >= sr) continue;
+      dq = rst_rel_due(q, 1'b1);
+      if (dq >= arr) arr = dq;
+    end
+    if (arr >= arp_ref_cmd_arrival::INF) return arp_ref_cmd_arrival::INF;
+    c = rst_clk(r);
+    p = 0.0;
+    foreach (clk_set_q[c][k]) begin
+      real pk;
+      pk = real'(src_period_ps(clk_set_q[c][k][3:0])) * (clk_set_q[c][k][7:4] + 1) / AON_PERIOD_PS;
+      if (pk > p) p = pk;
+    end
+    return arr + 3 + longint'($ceil(3.0 * p)) + (ack ? 5 : 0);
+  endfunction
+
+  // The released bit of reset domain r may still be low from a software release for a read
+  // executing at x_lo or later
+  function bit rst_rel_flux(int unsigned r, longint x_lo);
+    longint due;
+    due = rst_rel_due(r, 1'b1);
+    return due >= 0 && x_lo <= due;
+  endfunction
+
+  // Longest time, in aon_clk cycles, from the cycle in which a change from setting a to setting
+  // b (both {ratio minus one, source}) may be offered to CLK_STATUS showing it complete, every
+  // source running at its test bench period. From the clock generator's microarchitecture
+  // (bounded progress, running sources): a ratio is applied at the next output period boundary
+  // (the divider's ratio-change rule: within one period of the ratio in use, N source cycles,
+  // plus one) after the crossing has loaded it (arp_hs_cdc: valid three edges after the accept,
+  // four if late; the crossing ready again after about six destination and five source cycles of
+  // a previous transfer); a switch within six source cycles of the two sources (taken here as
+  // six cycles of the slower); each wait then through its synchronizer back. A ratio increase
+  // with a switch runs on the old source before the switch, a decrease on the new source after
+  // it, at the old ratio.
+  static function longint clk_chg_bound(logic [7:0] a, logic [7:0] b);
+    real po;
+    real pn;
+    real t;
+    int  no;
+    int  nn;
+    po = real'(src_period_ps(a[3:0])) / real'(AON_PERIOD_PS);
+    pn = real'(src_period_ps(b[3:0])) / real'(AON_PERIOD_PS);
+    no = int'(a[7:4]) + 1;
+    nn = int'(b[7:4]) + 1;
+    t  = CLK_FIX;
+    if (nn != no) begin
+      real p;
+      p = (nn > no || a[3:0] == b[3:0]) ? po : pn;
+      t += (6.0 * p + 5.0) + (4.0 + no + 1.0) * p + CLK_SYNC;
+    end
+    if (a[3:0] != b[3:0]) t += CLK_SW_START + 6.0 * ((po > pn) ? po : pn) + CLK_SYNC;
+    return longint'($ceil(t));
+  endfunction
+
+  // A CLK_CFG write of clock c (command n) was issued with setting v (the register's new value)
+  function void clk_cfg_cmd(int unsigned c, int n, logic [31:0] v);
+    logic [3:0] src;
+    src = (v[3:0] > NUM_PLL) ? 4'd0 : v[3:0];
+    clk_set_q[c].push_back({v[7:4], src});
+    clk_cmd_q[c].push_back(n);
+  endfunction
+
+  // Index range of clk_set_q[c] that a read (command n) executing no earlier than cycle x_lo may
+  // show in use: first = the last setting whose change is certainly complete by x_lo, last = the
+  // last write before the read. Drops the settings before first, which no later read can show.
+  function void clk_window(int unsigned c, int n, longint x_lo, output int first, output int last);
+    longint due;
+    first = 0;
+    last  = 0;
+    due   = -1;
+    for (int k = 1; k < clk_set_q[c].size(); k++) begin
+      longint arr;
+      longint b;
+      if (clk_cmd_q[c][k] >= n) break;
+      last = k;
+      arr  = m.cmds.req_hi(clk_cmd_q[c][k]);
+      if (arr >= arp_ref_cmd_arrival::INF || due >= arp_ref_cmd_arrival::INF) begin
+        due = arp_ref_cmd_arrival::INF;
+        continue;
+      end
+      // The change starts once the write has executed and the previous change is complete; it
+      // starts from any setting that may be in use then
+      b = 0;
+      for (int j = first; j < k; j++) begin
+        longint bj;
+        bj = clk_chg_bound(clk_set_q[c][j], clk_set_q[c][k]);
+        if (bj > b) b = bj;
+      end
+      due = ((arr > due) ? arr : due) + b;
+      if (due < x_lo) first = k;
+    end
+    for (int k = 0; k < first; k++) begin
+      void'(clk_set_q[c].pop_front());
+      void'(clk_cmd_q[c].pop_front());
+    end
+    last  = last - first;
+    first = 0;
   endfunction
 
   // Expected PD_STATUS of state h in the settled state; mask: the bits that are compared.
@@ -164,6 +327,8 @@ class arp_ref_reads;
               !m.regs.get_rw(m.regs.rst_addr(r)) [RST_CFG_SW_ASSERT];
           // In FAULT the reset holds its level at the timeout, which the model does not know
           if (m.doms.hyp[rst_pd(r)][0].fault || dom_moving(rst_pd(r))) mask[r] = 1'b0;
+          // Behind a software release: released once the release and its acknowledge are done
+          if (rst_rel_flux(r, m.now + arp_ref_cmd_arrival::ARR_MIN)) mask[r] = 1'b0;
         end
       end
       arp_reg_model::K_SYS_RST, arp_reg_model::K_PD_REQ, arp_reg_model::K_PD_FAULT_CLR,
@@ -199,15 +364,15 @@ class arp_ref_reads;
         // While the clock's domain may have a transition in flight, the gate and QREQn follow
         // its clock steps (stop, open), at cycles the model does not know (as RST_CFG [16])
         if (dom_moving(clk_pd(i))) mask[CLK_ST_QREQN:CLK_ST_GATE_OPEN] = '0;
-        if (clk_wr_t[i] >= 0 && m.now < clk_wr_t[i] + CLK_FLUX) begin
-          mask[CLK_ST_BUSY]                     = 1'b0;
-          mask[CLK_ST_DIV_LSB+3:CLK_ST_SRC_LSB] = '0;
-        end
+        // Change in flight and the setting in use: from the read's window (read_post, read_done)
+        mask[CLK_ST_BUSY]                     = 1'b0;
+        mask[CLK_ST_DIV_LSB+3:CLK_ST_SRC_LSB] = '0;
       end
       arp_reg_model::K_RST_CFG: begin
         v                   = m.regs.get_rw(addr);
         v[RST_CFG_RELEASED] = (m.doms.hyp[rst_pd(i)][0].mode == 3) && !v[RST_CFG_SW_ASSERT];
         if (m.doms.hyp[rst_pd(i)][0].fault || dom_moving(rst_pd(i))) mask[RST_CFG_RELEASED] = 1'b0;
+        if (rst_rel_flux(i, m.now + arp_ref_cmd_arrival::ARR_MIN)) mask[RST_CFG_RELEASED] = 1'b0;
       end
       arp_reg_model::K_PD_DEVCH_TO, arp_reg_model::K_PD_TO_SLOT, arp_reg_model::K_PD_FCLR_DONE,
       arp_reg_model::K_PD_FCLR_FAIL:
@@ -249,6 +414,8 @@ class arp_ref_reads;
     case (k)
       arp_reg_model::K_PD_STATUS: begin
         arp_dom_hyp o[$];
+        if (busy_pin_d == int'(i)) n_busy_pins++;
+        busy_pin_d = -1;
         foreach (m.doms.hyp[i][j]) begin
           logic [31:0] vj;
           logic [31:0] mj;
@@ -268,6 +435,11 @@ class arp_ref_reads;
       end
       arp_reg_model::K_IRQ_RAW:  m.evts.irq_raw_read(data, ok);
       arp_reg_model::K_CL_COUNT: if (!m.clu.read_done(k, data)) ok = 1'b0;
+      arp_reg_model::K_CLK_STATUS: begin
+        if (clk_cert_c == int'(i)) n_clk_settled++;
+        clk_cert_c = -1;
+        if (!clk_read_done(i, data)) ok = 1'b0;
+      end
       arp_reg_model::K_WK_TS_LO, arp_reg_model::K_WK_TS_NS_LO: begin
         // Until the test bench's jump moves the counter away from the count since reset
         if (!m.regs.wk_jumped && (longint'(data) < ts_min || longint'(data) > ts_max)) begin
@@ -279,6 +451,51 @@ class arp_ref_reads;
       default:                   ;
     endcase
     return ok;
+  endfunction
+
+  // A CLK_STATUS read of clock c inside the window of a change: change in flight low with the
+  // last written setting in use, or high with in use one of the settings the window allows
+  function bit clk_read_done(int unsigned c, logic [31:0] data);
+    logic [7:0] use_v;
+    bit         ok;
+    if (clk_rd_c != int'(c)) return 1'b1;
+    clk_rd_c = -1;
+    n_clk_window++;
+    use_v = {data[CLK_ST_DIV_LSB+:4], data[CLK_ST_SRC_LSB+:4]};
+    ok    = 1'b0;
+    if (!data[CLK_ST_BUSY]) ok = (use_v == clk_set_q[c][clk_rd_last]);
+    else for (int k = clk_rd_first; k <= clk_rd_last; k++) if (use_v == clk_set_q[c][k]) ok = 1'b1;
+    if (!ok) begin
+      string s;
+      s = "";
+      for (int k = clk_rd_first; k <= clk_rd_last; k++) begin
+        s = {s, $sformatf(" %0d/%0d", clk_set_q[c][k][3:0], clk_set_q[c][k][7:4] + 1)};
+      end
+      $error(
+          "%s",
+          $sformatf(
+              {"READ CLK_STATUS of clock %0d: 0x%08h (change in flight %0b, source %0d ratio %0d ",
+               "in use), allowed in use (source/ratio, the last the target):%s"}, c, data,
+                data[CLK_ST_BUSY], use_v[3:0], use_v[7:4] + 1, s));
+    end
+    return ok;
+  endfunction
+
+  // The pins show a transition of domain d in progress from before x_lo until now: the domain's
+  // record opened at least one cycle before the read's earliest execute cycle and is still open.
+  // The policy unit is then in ENTRY, SEQ or EXIT (every control the pins show in a record moves
+  // only by its device channel and sequencer requests, which it raises in those states and which
+  // complete before it leaves them). Not in FAULT or a fault clear (busy not specified there, and a
+  // clear waiting in the exit state shows one cycle with busy low), after the thermal trip, or in
+  // a system reset.
+  function bit busy_at_pins(int unsigned d, longint x_lo);
+    if (m.mon.rec[d] == null || m.mon.rec[d].t_open + 1 > x_lo) return 1'b0;
+    if (m.mon.sb.fault_expect[d] || m.mon.sb.fault_clr_pend[d] || m.mon.sb.sys_rst_active) begin
+      return 1'b0;
+    end
+    if (m.doms.frozen) return 1'b0;
+    foreach (m.doms.hyp[d][j]) if (m.doms.hyp[d][j].fault) return 1'b0;
+    return 1'b1;
   endfunction
 
   // Expected bits of a read (command n) that depend on when it sampled: the wake event bits of
@@ -358,8 +575,35 @@ class arp_ref_reads;
         m.fclr.dom_read(k == arp_reg_model::K_PD_FCLR_FAIL, x_lo, x_hi, v, mask);
         for (int d = NUM_PD; d < 32; d++) mask[d] = 1'b1;
       end
+      arp_reg_model::K_CLK_STATUS: begin
+        int first;
+        int last;
+        clk_cert_c = -1;
+        clk_window(i, n, x_lo, first, last);
+        clk_rd_c     = int'(i);
+        clk_rd_first = first;
+        clk_rd_last  = last;
+        // Every write before the read certainly complete: change in flight low, its setting
+        if (first == last) begin
+          v[CLK_ST_BUSY]                        = 1'b0;
+          v[CLK_ST_SRC_LSB+:4]                  = clk_set_q[i][last][3:0];
+          v[CLK_ST_DIV_LSB+:4]                  = clk_set_q[i][last][7:4];
+          mask[CLK_ST_BUSY]                     = 1'b1;
+          mask[CLK_ST_DIV_LSB+3:CLK_ST_SRC_LSB] = '1;
+          clk_rd_c                              = -1;
+          clk_cert_c                            = int'(i);
+        end
+      end
       arp_reg_model::K_PD_STATUS: begin
         int t;
+        // Busy (the policy unit's state ENTRY, SEQ, EXIT or FCLR: its microarchitecture's status)
+        // while the pins show the domain's transition in progress over the read's whole window
+        busy_pin_d = -1;
+        if (busy_at_pins(i, x_lo)) begin
+          v[PD_ST_BUSY]    = 1'b1;
+          mask[PD_ST_BUSY] = 1'b1;
+          busy_pin_d       = int'(i);
+        end
         // A cluster domain in software mode: the own target (every state agreeing) lowered by a
         // hold that was certainly high, or certainly low, over the read's window
         if (m.clu.named(

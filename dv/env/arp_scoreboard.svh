@@ -28,6 +28,10 @@ class arp_scoreboard;
   // flops only, so the reset may be released only after a restore (cleared by the restore, or
   // when the domain settles where its logic is not retained)
   bit restore_owed[NUM_PD];
+  // A software reset (RST_CFG [8]) holds this reset domain, or its release has not yet reached
+  // the pin: the sequencer's reset order does not apply to its edges (exempt from the register
+  // write of the assertion until the release edge at the pin, or the release latency's end)
+  bit sw_exempt[NUM_RST];
   // Statistics for the log
   int unsigned n_deny_records;
   int unsigned n_abort_records;  // records back at ON that may be aborted transitions
@@ -71,6 +75,7 @@ class arp_scoreboard;
       pair_pend[d] = -1;
       pair_done_states[d].delete();
     end
+    foreach (sw_exempt[r]) sw_exempt[r] = 1'b0;
     n_deny_records  = 0;
     n_abort_records = 0;
     max_charging    = 0;
@@ -186,6 +191,7 @@ class arp_scoreboard;
     // The model completes requests for the settled mode of idle domains
     model.now = m.t;
     model.tick();
+    sw_reset_track(m);
     charging = 0;
     budget   = m.budget;
     fits     = 1'b1;
@@ -262,6 +268,65 @@ class arp_scoreboard;
       if (m.rec[d] != null && !fault_expect[d] && m.t - m.rec[d].t_open > rec_timeout) begin
         fail($sformatf("PD%0d: transition open for %0d cycles (stuck)", d, rec_timeout));
         m.rec[d].t_open = m.t;
+      end
+    end
+  endfunction
+
+  // Software reset of a reset domain r (reset controller: held = system reset OR sw_assert OR
+  // the sequencer's request). Exempt from the sequencer's order from the assertion's register
+  // write on. After the release write, its edge at the pin must come once the write has executed
+  // and within the release latency (the model's rst_rel_due), with the power domain powered ON
+  // (else the sequencer holds r and the edge is not the software release's). If the domain is ON
+  // and settled at the pins and no edge came in that time, nothing else holds r: the release is
+  // late. Once the edge has come, or the latency has passed, the order checks apply again.
+  function void sw_reset_track(arp_pin_monitor m);
+    if (sys_rst_active) return;
+    for (int unsigned r = 0; r < NUM_RST; r++) begin
+      int unsigned d;
+      longint      due;
+      longint      lo;
+      d = rst_pd(r);
+      if (m.rst_sw[r]) begin
+        sw_exempt[r] = 1'b1;
+        continue;
+      end
+      if (!sw_exempt[r]) continue;
+      due = model.reads.rst_rel_due(r, 1'b0);
+      lo  = (model.reads.rst_rel_cmd[r] >= 0) ? model.cmd_lo(model.reads.rst_rel_cmd[r]) : -1;
+      if (m.c_rst[r] && !m.p_rst[r]) begin
+        if (m.t < lo) begin
+          fail($sformatf("reset domain %0d released at the pin before its release write executed", r
+               ));
+        end
+        if (!(m.c_tup[d] == TUP_ON && m.segs_on(d))) begin
+          fail($sformatf(
+               "PD%0d: reset domain %0d released by software while the domain is not powered ON",
+               d,
+               r
+               ));
+        end
+        // Exempt through this cycle (the release edge itself)
+        continue;
+      end
+      if (m.p_rst[r] && !m.c_rst[r]) continue;
+      if (m.p_rst[r] && m.c_rst[r] && due >= 0) begin
+        // Released at the pin in an earlier cycle of the exemption
+        sw_exempt[r] = 1'b0;
+        continue;
+      end
+      if (due >= 0 && due < arp_ref_cmd_arrival::INF && m.t > due) begin
+        if (m.rec[d] == null && m.settled[d] == 3 && !m.c_rst[r]) begin
+          fail($sformatf(
+               {
+                 "PD%0d: reset domain %0d not released at the pin %0d cycles after its software ",
+                 "release could execute (domain ON, the release latency's bound)"
+               },
+               d,
+               r,
+               m.t - lo
+               ));
+        end
+        sw_exempt[r] = 1'b0;
       end
     end
   endfunction
@@ -361,7 +426,7 @@ class arp_scoreboard;
       foreach (m.dom_rsts[d][i]) begin
         int unsigned r;
         r = m.dom_rsts[d][i];
-        if (m.rst_sw[r]) continue;
+        if (sw_exempt[r]) continue;
         if (!m.c_rst[r] && m.p_rst[r] && m.rec[d] != null && m.rec[d].t_save_fall >= 0) begin
           restore_owed[d] = 1'b1;
         end

@@ -180,6 +180,11 @@ class arp_test_base;
       )
     };
     $display("%s", msg);
+    $display("%s", $sformatf(
+                       {"READ WINDOWS %s: CLK_STATUS compared settled %0d, inside a change %0d; ",
+                        "PD_STATUS busy compared from the pins %0d"}, name,
+                         env.model.reads.n_clk_settled, env.model.reads.n_clk_window,
+                         env.model.reads.n_busy_pins));
     $display(
         "CYCLES %s: %0d aon_clk cycles, longest stretch of the test's own code %0d (limit %0d)",
         name, env.cycle(), max_stall, StallCycles);

@@ -3,7 +3,8 @@
 // busy; the system power-state controller's move timing): each command below is written and its
 // status read right behind it, two APB transfers back to back, timed at the register block's
 // ports by arp_order_pair; the value read must show the command:
-// - PD_REQ ON of an OFF domain: PD_STATUS busy, a queued request or the target ON;
+// - PD_REQ ON of an OFF domain: PD_STATUS busy, a queued request or the target ON; then a read
+//   while the transition shows at the pins (the model predicts busy);
 // - RST_CFG software assert of a released reset domain: RST_STATUS bit r low;
 // - PD_FAULT_CLR of a domain in FAULT: PD_STATUS busy ("high from the clear until it ends");
 // - SEC_VIOL_CLR after a violation: SEC_VIOL_COUNT zero;
@@ -36,6 +37,10 @@ class arp_test_order_pd extends arp_test_sys_base;
     check(v[PD_ST_BUSY] || v[PD_ST_QLEVEL_LSB+:4] != 0 || v[PD_ST_TGT_LSB+:2] == 2'd3, $sformatf(
           "PD%0d: PD_STATUS 0x%08h behind PD_REQ ON: not busy, nothing queued, target not ON", d, v
           ));
+    // Once the transition shows at the pins, a read while it runs: compared with the reference
+    // model, which predicts busy high while the record it opened is still open at the read's end
+    while (env.mon.rec[d] == null && env.mon.settled[d] != 3) env.wait_cycles(1);
+    env.rd(env.regs.pd_addr(d, PD_STATUS));
     settle($sformatf("PD%0d ON", d));
   endtask
 

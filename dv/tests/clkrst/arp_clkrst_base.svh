@@ -84,15 +84,16 @@ class arp_clkrst_base extends arp_test_base;
   endtask
 
   // Polls CLK_STATUS until the change is complete: change in flight low, source and ratio in
-  // use as written. Returns the status word; fails after max_reads reads.
+  // use as written. Returns the status word; fails after max_reads reads. With chk every poll is
+  // also compared with the reference model (its window of the change, sources running).
   task wait_clk_cfg(int unsigned c, int unsigned src, int unsigned div_m1, output bit ok,
-                    input int unsigned max_reads = 200);
+                    input int unsigned max_reads = 200, input bit chk = 1'b0);
     logic        [31:0] v;
     int unsigned        n;
     ok = 1'b0;
     n  = 0;
     do begin
-      env.read(env.regs.clk_addr(c, CLK_STATUS), v, 1'b0);
+      env.read(env.regs.clk_addr(c, CLK_STATUS), v, chk);
       ok = !v[2] && v[7:4] == 4'(src_eff(src)) && v[11:8] == 4'(div_m1);
       n++;
     end while (!ok && n < max_reads);

@@ -10,6 +10,7 @@
 `include "arp_test_clk_stop.svh"
 `include "arp_test_rst_sources.svh"
 `include "arp_test_rst_stage.svh"
+`include "arp_test_rst_sw_on.svh"
 
 // The clock or reset test named name; null for any other name or for the name of the other
 // configuration.
@@ -20,6 +21,7 @@ function automatic arp_test_base create_clkrst_test(string name, arp_env env);
   arp_test_clk_stop    t_stop;
   arp_test_rst_sources t_rst_src;
   arp_test_rst_stage   t_rst_stage;
+  arp_test_rst_sw_on   t_rst_sw_on;
   string               base;
   string               sfx;
   sfx = {"_", CFG_NAME};
@@ -55,6 +57,10 @@ function automatic arp_test_base create_clkrst_test(string name, arp_env env);
     "stage": begin
       t_rst_stage = new(env, name);
       return t_rst_stage;
+    end
+    "rstswon": begin
+      t_rst_sw_on = new(env, name);
+      return t_rst_sw_on;
     end
     default: return null;
   endcase

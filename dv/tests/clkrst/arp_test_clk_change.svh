@@ -6,9 +6,10 @@
 // after another in parallel threads, while the domain is ON and its devices run.
 // During a change the clock monitor allows no phase shorter than the shorter phase of the old and
 // the new setting; once CLK_STATUS shows the change complete (change in flight low, source and
-// ratio in use as written, checked against the model too), three periods are measured edge by
-// edge: period = ratio x source period, high phase as the divider's duty rule gives, and from
-// then on the monitor holds the clock to the new setting's shorter phase.
+// ratio in use as written; every poll is compared with the reference model's window of the
+// change), three periods are measured edge by edge: period = ratio x source period, high phase as
+// the divider's duty rule gives, and from then on the monitor holds the clock to the new
+// setting's shorter phase.
 class arp_test_clk_change extends arp_clkrst_base;
   int unsigned n_changes;
   // Longest time between two rising edges of a clock while one of its changes is in flight
@@ -99,7 +100,7 @@ class arp_test_clk_change extends arp_clkrst_base;
         if (sw_win > win) env.mon.run_win[c] = sw_win;
       end
       set_clk(c, ns, nd, 1'b0, 0);
-      wait_clk_cfg(c, ns, nd, ok);
+      wait_clk_cfg(c, ns, nd, ok, 200, 1'b1);
       // Back to the environment's own window: the slowest setting seen so far
       if ((2.0 * period_ps(ns, nd) + AON_PERIOD_PS) / 1000.0 > win) begin
         win = (2.0 * period_ps(ns, nd) + AON_PERIOD_PS) / 1000.0;
