@@ -28,15 +28,9 @@ class arp_ref_dyn_target;
   localparam int NSRC = NUM_SLOT + NUM_BRIDGE + 1;  // device slots, bridges, masked wake level
   localparam int MAX_ST = 64;
   // After the own target of a domain in dynamic mode is certainly below ON (and nothing holds it
-  // ON), the cycles until the transition must show at the pins (policy unit and device channel
-  // microarchitecture, latency): with a present device slot, the decision with is_on low for one
-  // cycle (2), the device channel's request seen to the slot pins (1), the monitor's sampling (1)
-  // and the completion of the previous transition to the next request (3), plus one cycle per
-  // absent slot before the first present one (sequencer mode: each slot's start in the previous
-  // one's done cycle); with no present slot the first activity is the clock stop after the
-  // entry: the entry answered, its acknowledge to the sequencer request (1), the clock stop
-  // request and QREQn, with slack
-  localparam int LEAVE_SLOT = 7;
+  // ON), the cycles until the device entry must show at the pins: the policy unit's decision
+  // with is_on low for one cycle (2), the entry request flop (1), the monitor's sampling (1), and
+  // the completion of the previous transition to the next request (3), with slack
   localparam int LEAVE_MAX = 12;
   // A PD_CTRL write that turns dynamic mode on flushes the queue at its arrival; a transition the
   // queue head started just before may not show at the pins yet: the model flushes this many
@@ -489,9 +483,8 @@ class arp_ref_dyn_target;
   // governs, or it is in FAULT.
   function void check_leave(int unsigned d, logic [3:0] outs, bit on_p, bit off_p);
     longint base;
-    bit     need  [NUM_PD];
+    bit     need [NUM_PD];
     bit     hold;
-    int     leave;
     if (!on_p || off_p || outs[3] || outs == 4'b0000 || m.mon.rec[d] != null ||
         m.mon.settled[d] != 3 || m.doms.emg[d] || m.doms.frozen) begin
       below_since[d] = INF;
@@ -501,17 +494,10 @@ class arp_ref_dyn_target;
     base = below_since[d];
     if (m.doms.last_close_t[d] + m.timing.lag(d) > base)
       base = m.doms.last_close_t[d] + m.timing.lag(d);
-    leave = LEAVE_MAX;
-    for (int s = 0; s < NUM_SLOT; s++) begin
-      if (m.mon.slot_type(d, s) inside {2'd1, 2'd2}) begin
-        leave = LEAVE_SLOT + s;
-        break;
-      end
-    end
-    if (m.now - base <= leave) return;
+    if (m.now - base <= LEAVE_MAX) return;
     foreach (m.doms.hyp[d][j]) if (m.doms.hyp[d][j].fault) return;
-    m.dep_raise.need_on_maybe(m.now - leave, need);
-    hold = m.dep_raise.raise_maybe(d, m.now - leave, need);
+    m.dep_raise.need_on_maybe(m.now - LEAVE_MAX, need);
+    hold = m.dep_raise.raise_maybe(d, m.now - LEAVE_MAX, need);
     if (hold) return;
     m.err($sformatf(
           "PD%0d: dynamic mode own target below ON since cycle %0d, still ON at cycle %0d",
