@@ -163,14 +163,18 @@ only the specification's timing bounds:
   sequencer; a read executing after every change before it is complete must show change in flight
   low and the last written setting, a read inside a window change in flight low with the last
   written setting (the ordering rule: a read behind a CLK_CFG write shows it as its effect or
-  in flight) or high with in use one of the settings of the window. A clock of a DVFS domain
-  whose controller has made a ratio step, or on a PLL in fallback, is outside these rules (no
-  test reads one with the model's check);
+  in flight) or high with in use one of the settings of the window. The model follows neither
+  the DVFS controller's ratio nor a PLL fallback nor a stopped source: a checked read of such a
+  clock inside its change would be reported as a mismatch (the tests that make them poll
+  CLK_STATUS unchecked: ``clkrst_stop``, ``pdt_pll_mux``);
 - RST_STATUS and RST_CFG [16] after a software release (RST_CFG [8] written 0) may stay low until
   the release and its acknowledge are done: the write's latest arrival, the release latency of
   the reset controller (three cycles and three target clock edges at the slowest setting the
   target clock may have, with the release of a lower stage still in flight waited for) and five
-  cycles of acknowledge and status; after that they are compared;
+  cycles of acknowledge and status; after that they are compared. These read rules were each
+  shown to fail once on a copy outside the repository (a change bound of zero, in use required
+  to be the oldest setting of the window with change in flight low, busy expected low from the
+  pins); each test's log prints how many reads each rule compared (``READ WINDOWS``);
 - a domain's transition starts in the design after its previous transition completed, which is
   not before the previous record closed at the pins, and before its first activity at the pins;
   the design completes a transition within a bounded number of cycles after its record closes:
