@@ -328,10 +328,10 @@ the sequencer's reset acknowledge never falls: a FAULT, the acknowledge timeout'
 to FULL_RET, the save would come under a reset already asserted, which the scoreboard's save rule
 refuses).
 
-Run on its registered seed (random initial values) on Bring-up: passes; releases seen 5.6 to 6.2
-aon_clk cycles after the release write's APB completion for one reset domain, 9.8 for the stage-4
-one behind the stage-1 one (5.8), against the scoreboard's bound of 14 (8 of them the command's
-arrival window). Each of its checks and the scoreboard's was shown to fail once on a copy outside
+Run on its registered seed (random initial values) on both configurations: passes; releases
+seen 5.6 to 6.2 aon_clk cycles after the release write's APB completion for one reset domain, 8.8
+to 9.8 for the stage-4 one behind the stage-1 one, against the scoreboard's bound of 14 (8 of
+them the command's arrival window); Phone powered domain 3 up and down six times meanwhile. Each of its checks and the scoreboard's was shown to fail once on a copy outside
 the repository: the exemption ended at the register write (the earlier rule: every release of an
 ON domain fails the sequencer's reset release check), the release bound shortened by 10 cycles,
 the powered-ON condition inverted, the stage comparison inverted, an assertion limit of one
