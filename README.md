@@ -355,13 +355,17 @@ Release 1.0 (none is a data corruption or a hang):
   clocks' RUN starts its timeout only once the isolation delay has ended.
 - A fault clear that waits in the policy unit's exit state shows one cycle in FAULT with PD_STATUS
   busy low before it moves on.
-- The reference model does not compare PD_STATUS busy while a transition may be in flight, nor
-  the CLK_STATUS change fields for 600 cycles after a CLK_CFG write (a stricter window check
-  failed every read of `clkrst_change` and was not analysed); the reads-behind-commands tests
-  (`top_order_unit_*`, `top_order_pd_*`) check both right behind their commands.
-- The scoreboard takes a software reset release (RST_CFG) of a domain that is ON as out of order:
-  it stops exempting the reset domain at the register write, before the release reaches the pin;
-  `top_order_pd` releases with the domain OFF.
+- The reference model compares CLK_STATUS change in flight, source and ratio from each change's
+  window (from the write's latest arrival and the end of the previous change, the clock
+  generator's bound on running sources); it follows neither the DVFS ratio nor a PLL fallback
+  nor a stopped source (`clkrst_stop` and `pdt_pll_mux` poll unchecked). PD_STATUS busy is
+  predicted low with no transition possible and high while the domain's record at the pins spans
+  the read (not in FAULT, a fault clear, after the trip or in a system reset); in between it is
+  not compared, and only `top_order_pd` makes a busy-high read.
+- The scoreboard's bound on a software reset's release (RST_CFG) includes the command's 8-cycle
+  arrival window (releases seen 6 to 10 cycles after the write, bound 14) and does not allow for
+  lower-stage releases by a sequencer; no test runs a transition while a reset domain is held by
+  software (`clkrst_rstswon_*` releases with the domain ON).
 - The C driver is not run in simulation (Verilator does not allow timing controls in DPI-exported
   tasks); `top_pll_retry` mirrors `arp_pmu_pll_enable` step by step.
 - The Phone top-level build is not instrumented for line coverage (its build and run time);
@@ -372,7 +376,8 @@ Release 1.0 (none is a data corruption or a hang):
   thermal OFF step until software clears it.
 - The reference model's dynamic-mode timing allowances: it accepts a fall below ON up to about
   3 cycles early and a start up to 12 cycles late (exact counts are checked at the pins by
-  `top_dyn_act` only); a PD_SLOT write changes the slot types it uses for activity at once.
+  `top_dyn_act` only; the late-start bound is dominated by the completion allowance after each
+  close, so the dynamic tests do not exercise it); a PD_SLOT write changes the slot types it uses for activity at once.
 - The model does not compare bridge-slot timeout bits once a bridge handshake at the pins is
   long, and would predict no FCLR_DONE for a fault clear that changes nothing at the pins (no
   test makes one).
