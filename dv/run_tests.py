@@ -15,10 +15,14 @@ contents changed (build/test/<top>__<file list>/ keeps the model between runs).
 Builds and simulations share one pool: a bench's tests start as soon as it is built, longest
 first by the wall times of dv/test_times.txt (a copy of the build/test/times.txt that every run
 writes; scheduling only). With ARP_FORMAL_RUN set (make sets it when formal is among its goals)
-a full run also runs the formal proofs in the pool, for dv/formal/run_formal.py to report.
+a full run also runs the formal proofs in the pool, for dv/formal/run_formal.py to report; with
+ARP_TEST_RUN set (make sets it when mutants is among its goals) a full run records each test's
+verdict in build/test/results.txt, where dv/mutants/run_mutants.py finds the unmutated runs of
+its named tests.
 """
 import concurrent.futures as cf
 import filecmp
+import hashlib
 import os
 import pathlib
 import re
@@ -32,17 +36,21 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 COV = BUILD / "cov"
 TIMES = [ROOT / "dv" / "test_times.txt", BUILD / "times.txt"]  # the later file wins
+RESULTS = BUILD / "results.txt"  # verdicts of a full run, named by ARP_TEST_RUN
 TEST_TIMEOUT_S = 900
 # Verilator's -j, which also fixes how the generated files are grouped; ARP_MAKE_JOBS sets the
 # compiler processes of a build (default the same, at most the CPUs the runner may use)
 BUILD_JOBS = "4"
 # --binary without its --build: build() runs make itself, after copying in only the generated
 # files that changed
+# Generated functions split at 2,000 statements (Verilator's default: 20,000): the compiler's
+# time grows faster than a function's size (alias walks, vectorization), and the same
+# statements in the same order run as before
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge",
-    "-j", BUILD_JOBS,
+    "-j", BUILD_JOBS, "--output-split-cfuncs", "2000",
 ]
 # -O1, but the code that runs once (constructors, the coverage points' set-up: one function of
 # thousands of lines in the Bring-up build, ten minutes of the compiler at -O1) unoptimized
@@ -52,11 +60,13 @@ MAKE_OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 # per-evaluation code and the Verilator runtime at -O2, where the compiler inlines the runtime's
 # small helpers (wide-word selects, class reference counts, container access), which -O1 leaves
 # as calls; split into more files than the other builds, compiled by up to PHONE_MAKE_JOBS
-# processes, so that its compile spreads over the CPUs while little else can run.
+# processes, so that its compile spreads over the CPUs while little else can run. Without the
+# superword vectorizer that gcc 12 runs at -O2: a quarter to a half of the compiler's time on
+# these files, for straight-line code of scalar fields
 PHONE_FLIST = "dv/top/tb_phone.f"
 PHONE_GROUPS = "12"
 PHONE_MAKE_JOBS = 8
-PHONE_MAKE_OPT = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2", "OPT_SLOW=-O0"]
+PHONE_MAKE_OPT = ["OPT_FAST=-O2 -fno-tree-slp-vectorize", "OPT_GLOBAL=-O2", "OPT_SLOW=-O0"]
 
 
 def usable_cpus():
@@ -104,6 +114,61 @@ def covered(flist):
     return flist.startswith("dv/top/")
 
 
+# The Verilator runtime (verilated.cpp and the other library files every model links) compiled
+# once per compile command and copied into each model folder that needs it: the same command
+# gives the same objects, which every bench otherwise compiled again
+RUNTIME = BUILD / "runtime"
+
+
+def runtime_objects(mdir, top):
+    """The runtime library objects of the model in mdir (its VM_GLOBAL lists)."""
+    text = (mdir / f"V{top}_classes.mk").read_text()
+    names = []
+    for var in ("VM_GLOBAL_FAST", "VM_GLOBAL_SLOW"):
+        m = re.search(rf"^{var} \+= \\\n((?:  \S+ \\\n)*)", text, re.M)
+        names += re.findall(r"^  (\S+) \\$", m.group(1), re.M) if m else []
+    return [f"{n}.o" for n in names]
+
+
+def runtime_cache(mdir, top, make_opt):
+    """The objects and the cache folder named by the hash of the commands that compile them
+    (make -n -B: the compiler, its options and sources, as this model's makefile gives them)."""
+    objs = runtime_objects(mdir, top)
+    res = subprocess.run(["make", "-n", "-B", "-C", str(mdir), "-f", f"V{top}.mk", *make_opt,
+                          *objs], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                         check=False)
+    if res.returncode != 0 or not objs:
+        return objs, None
+    cmds = "\n".join(ln for ln in res.stdout.splitlines() if not ln.startswith("make"))
+    return objs, RUNTIME / hashlib.sha256(cmds.encode()).hexdigest()[:16]
+
+
+def runtime_in(mdir, top, objs, cache):
+    """Copies the cached runtime objects into mdir where they are missing or older than the
+    makefile they depend on (a copy is newer than both, so make takes it as built)."""
+    if cache is None or not all((cache / o).is_file() for o in objs):
+        return
+    mk = (mdir / f"V{top}.mk").stat().st_mtime
+    for o in objs:
+        if not (mdir / o).exists() or (mdir / o).stat().st_mtime < mk:
+            shutil.copyfile(cache / o, mdir / o)
+
+
+def runtime_out(mdir, objs, cache):
+    """Stores the runtime objects of a successful build, once per command set."""
+    if cache is None or cache.exists() or not all((mdir / o).is_file() for o in objs):
+        return
+    tmp = cache.with_name(f"{cache.name}.{os.getpid()}.{id(objs)}")
+    shutil.rmtree(tmp, ignore_errors=True)
+    tmp.mkdir(parents=True)
+    for o in objs:
+        shutil.copyfile(mdir / o, tmp / o)
+    try:
+        tmp.rename(cache)
+    except OSError:  # another build stored them first
+        shutil.rmtree(tmp, ignore_errors=True)
+
+
 def build(key, top, flist):
     """Verilate into a staging folder, then copy into the model folder only the files whose
     contents changed, so that make recompiles only those (a one-line RTL change rebuilds a few
@@ -144,12 +209,16 @@ def build(key, top, flist):
             for old in [exe, *mdir.glob("*.o"), *mdir.glob("*.gch"), *mdir.glob("*.a")]:
                 old.unlink(missing_ok=True)
             stamp.write_text(" ".join(make_opt))
+        objs, cache = runtime_cache(mdir, top, make_opt)
+        runtime_in(mdir, top, objs, cache)
         make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", *make_opt,
                 "-j", os.environ.get("ARP_MAKE_JOBS", str(jobs))]
         res = subprocess.run(make, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                              text=True, check=False)
         out += f"{len(changed)} generated files changed\n" + " ".join(make) + "\n" + res.stdout
         ok = res.returncode == 0 and exe.exists()
+        if ok:
+            runtime_out(mdir, objs, cache)
     shutil.rmtree(stage, ignore_errors=True)
     log.write_text(out)
     return key, ok, time.time() - t0
@@ -295,6 +364,11 @@ def main():
     pool(tasks, 2 * jobs, done)
     if formal_run:
         run_formal.save(formal_run, formal)
+    test_run = os.environ.get("ARP_TEST_RUN") if not only else None
+    if test_run:
+        # Each test's verdict in this make run, for the mutant runner's unmutated check
+        RESULTS.write_text("".join(f"{test_run}\t{n}\t{'pass' if ok else 'fail'}\n"
+                                   for n, ok in sorted(results.items())))
     times.update(took)
     (BUILD / "times.txt").write_text(
         "# Wall seconds of each build, test and proof in the last run of dv/run_tests.py\n"
