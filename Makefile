@@ -18,12 +18,16 @@ all: lint test elab
 
 # The test command (make lint test elab coverage formal mutants): lint and elab run beside test
 # (two goals at a time); coverage, formal (which reports the proofs that test ran) and mutants
-# (after coverage, whose data its unmutated runs rewrite) wait for test. Alone, each goal runs as
-# before. The runners' own make calls get no share of this make's job slots.
+# (which takes the unmutated verdicts of its named tests from test: ARP_TEST_RUN names this make
+# run) wait for test, and mutants runs beside coverage. Alone, each goal runs as before. The
+# runners' own make calls get no share of this make's job slots.
 ifneq ($(filter test,$(MAKECMDGOALS)),)
 MAKEFLAGS += -j2
 formal: test
-mutants: test $(filter coverage,$(MAKECMDGOALS))
+mutants: test
+ifneq ($(filter mutants,$(MAKECMDGOALS)),)
+export ARP_TEST_RUN := $(shell date +%s.%N)-$(shell echo $$PPID)
+endif
 endif
 NO_JOBSERVER := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
 

@@ -70,7 +70,12 @@ mutants; ``--no-schema`` among them runs every mutant in a copy of its own):
 - it runs every named test unmutated in the working tree with ``dv/run_tests.py``; each must pass
   (the mutants of a test that does not are not counted, and the run fails). The test runner
   reuses the model that ``make test`` built: it re-verilates and recompiles only generated files
-  whose contents changed, so after ``make test`` on the same tree nothing is recompiled;
+  whose contents changed, so after ``make test`` on the same tree nothing is recompiled. In the
+  test command, where ``make test`` runs in the same make run, every named test already ran
+  unmutated there: its verdict from that run is taken (make's ``ARP_TEST_RUN`` names the run;
+  ``dv/run_tests.py`` records each verdict in ``build/test/results.txt``) and the test is not run
+  a second time, so ``make mutants`` leaves the coverage data of ``make test`` alone and runs
+  beside ``make coverage``;
 - mutant schema (the method of mcy): the mutants whose named tests share a bench are built into
   one copy, ``build/mutants/schema_<bench>/`` (``rtl/``, ``dv/``, ``lint/``, ``sw/`` and the
   bench's model folder with its file times). In the copy each mutated line holds its old and its

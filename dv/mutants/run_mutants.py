@@ -12,7 +12,10 @@
    text is absent, or on several lines none of which is the row's, is stale and fails).
 2. Every named test runs unmutated in the working tree (dv/run_tests.py, which reuses the model
    that make test built when the sources are unchanged) and must pass; the mutants on a test that
-   does not pass are not counted. It runs beside the mutants.
+   does not pass are not counted. It runs beside the mutants. A named test that ran in the make
+   test of the same make run (make's ARP_TEST_RUN, recorded by dv/run_tests.py in
+   build/test/results.txt) has its verdict from that run and is not run again, so that a make
+   run with both goals leaves make test's coverage data alone.
 3. Mutant schema: the mutants whose named tests share a bench are built into one copy of the
    sources (build/mutants/schema_<bench>/: rtl/, dv/, lint/, sw/ and the bench's model folder,
    from a snapshot taken before anything runs), never into the working files. Each mutated line
@@ -308,6 +311,15 @@ def prove(row):
     return ok, f"{tool} {', '.join(done) or 'no result'}"
 
 
+def recorded_verdicts(run_id):
+    """{test: pass or fail} of the dv/run_tests.py run of this make run (ARP_TEST_RUN)."""
+    path = run_tests.RESULTS
+    if not run_id or not path.is_file():
+        return {}
+    rows = [line.split("\t") for line in path.read_text().splitlines()]
+    return {r[1]: r[2] for r in rows if len(r) == 3 and r[0] == run_id}
+
+
 def make_copy(dest, key):
     """rtl/, dv/, lint/, sw/ and the unmutated model of bench key (with its file times, so that
     make rebuilds only what the faults change) in dest."""
@@ -409,6 +421,13 @@ def main(argv):
     tests = sorted({r["test"] for r in runnable})
     models = sorted({keys[r["test"]] for r in runnable})
     base, env = None, dict(os.environ, ARP_JOBS=str(max(1, CPUS // 4)))
+    # The named tests that ran in this make run's make test (the same tree and models) keep
+    # that run's verdict and are not run again; every other named test runs here
+    recorded = recorded_verdicts(os.environ.get("ARP_TEST_RUN"))
+    done = {t: (recorded[t], "in this make run's make test") for t in tests if t in recorded}
+    tests_here = [t for t in tests if t not in recorded]
+    if done:
+        print(f"{len(done)} of {len(tests)} named tests ran unmutated in this make run's make test")
     if not all((run_tests.BUILD / k / f"V{k.split('__')[0]}").exists() for k in models):
         base = run_tests_in(ROOT, tests, OUT / "unmutated.log", env)  # builds the models first
     # Snapshot of the sources and models before anything runs (the unmutated run may rebuild)
@@ -433,8 +452,8 @@ def main(argv):
     single.sort(key=lambda r: -(times.get(keys[r["test"]], 300.0) + times.get(r["test"], 60.0)))
     results, schema_base = {}, {}
     with cf.ThreadPoolExecutor(max_workers=max(2, CPUS // 2)) as pool:
-        unmutated = None if base is not None or not tests else \
-            pool.submit(run_tests_in, ROOT, tests, OUT / "unmutated.log", env)
+        unmutated = None if base is not None or not tests_here else \
+            pool.submit(run_tests_in, ROOT, tests_here, OUT / "unmutated.log", env)
         futs = [pool.submit(run_schema, rs, k, sorted({r["test"] for r in rs}))
                 for k, rs in sorted(groups.items(), key=lambda kv: -cost[kv[0]])]
         futs += [pool.submit(run_mutant, r, keys[r["test"]]) for r in single]
@@ -446,6 +465,7 @@ def main(argv):
                 print(f"{mid}: {verdict} ({how}, {secs:.0f} s){': ' + detail if detail else ''}",
                       flush=True)
         base = unmutated.result() if unmutated else (base or {})
+        base = {**done, **base}
     for t, (verdict, detail) in sorted(base.items()):
         print(f"unmutated {t}: {verdict}{': ' + detail if detail else ''}", flush=True)
         if verdict != "pass":
