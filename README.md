@@ -310,7 +310,16 @@ Release 2.0's closure:
 - The test command's time misses its aim of about 30 minutes: `make test` took 59 minutes (528
   tests, the Phone build 26 minutes of it) and the whole `.ci/run` 68 minutes on this 8-core
   machine with unit layouts and a synthesis beside it; without them the previous landing's 481
-  tests took 36.5 minutes. The 2-core `.ci/run` (aim within 100 minutes) was not measured.
+  tests took 36.5 minutes. Since then the Phone build's compile takes half the CPU time (1,584
+  against 3,058 CPU seconds, measured alone on three CPUs of this machine under load: functions
+  split at 2,000 statements, gcc's superword vectorizer off), the Bring-up build's 412 against
+  509, the Verilator runtime is compiled once instead of once per bench (21 to 43 CPU seconds
+  each) and `make mutants` no longer reruns its named tests; the simulations are unchanged
+  (identical logs and coverage data, the same CPU time within a few percent). The whole command
+  was not run again. The 2-core `.ci/run` (aim within 100 minutes) was not measured: added up
+  from the CPU time of its parts it comes to about two hours (about 140 minutes before), most of
+  it the Phone tests' simulation (about 8,600 CPU seconds: the 24 domains' 64 clock generators
+  and the logic on their edges, evaluated at every edge of eight PLL clocks).
 - The identification register reads version 1.0 until release 2.0 closes.
 - Line coverage: the shared packages are kept out of the line and branch figures, a decision
   of this landing, not a finding: with the ranges 12 to 14 served, Verilator placed 184 points in the register
