@@ -131,16 +131,27 @@ def runtime_objects(mdir, top):
 
 
 def runtime_cache(mdir, top, make_opt):
-    """The objects and the cache folder named by the hash of the commands that compile them
-    (make -n -B: the compiler, its options and sources, as this model's makefile gives them)."""
+    """The objects and the cache folder named by a hash of the commands that compile them (make
+    -n -B: the compiler, its options and sources, as this model's makefile gives them), the
+    compiler's version and the runtime's sources and headers (an updated Verilator or compiler
+    at the same path compiles them again)."""
     objs = runtime_objects(mdir, top)
     res = subprocess.run(["make", "-n", "-B", "-C", str(mdir), "-f", f"V{top}.mk", *make_opt,
                           *objs], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                          check=False)
-    if res.returncode != 0 or not objs:
+    root = re.search(r"^VERILATOR_ROOT = (\S+)$", (mdir / f"V{top}.mk").read_text(), re.M)
+    if res.returncode != 0 or not objs or not root:
         return objs, None
-    cmds = "\n".join(ln for ln in res.stdout.splitlines() if not ln.startswith("make"))
-    return objs, RUNTIME / hashlib.sha256(cmds.encode()).hexdigest()[:16]
+    cmds = [ln for ln in res.stdout.splitlines() if not ln.startswith("make")]
+    key = hashlib.sha256("\n".join(cmds).encode())
+    cxx = {ln.split()[0] for ln in cmds if ln.strip()}
+    for tool in sorted(cxx):
+        ver = subprocess.run([tool, "--version"], stdout=subprocess.PIPE,
+                             stderr=subprocess.STDOUT, text=True, check=False)
+        key.update(ver.stdout.encode())
+    for src in sorted(pathlib.Path(root.group(1), "include").glob("*.[ch]*")):
+        key.update(src.name.encode() + src.read_bytes())
+    return objs, RUNTIME / key.hexdigest()[:16]
 
 
 def runtime_in(mdir, top, objs, cache):
