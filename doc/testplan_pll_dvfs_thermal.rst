@@ -23,7 +23,10 @@ Models behind the pin interfaces (``dv/env``):
   optionally the PLL clock stops while the lock is low and runs again two cycles before it rises
   (the test bench's ``pll_stop``); a lock that stays high after the enable falls, against the pin
   protocol, until the test releases it (the test bench's ``pll_lock_hold``, which also turns off
-  the model-side lock assertion for that PLL).
+  the model-side lock assertion for that PLL). For the clock monitor tests only (off by default):
+  a frequency error (the output clock at another period with the lock unchanged, the test
+  bench's ``pll_half_ps``), a stop of the output clock whatever the lock and its restart, and
+  optionally both ended by the next enable (a relock that finds a good clock).
 - Regulator model: the acknowledge rises a random delay after the request (the rail is then at
   the code) and falls a random delay after the request falls; an acknowledge that never comes
   (always or for the next N requests), or that never falls.
@@ -88,7 +91,9 @@ rising edge, and from the register writes the test makes:
   per aon_clk cycle) against the models: source from CLK_CFG (above NUM_PLL the reference clock;
   a DVFS domain's clock keeps the source it had when its controller took the ratio), a PLL the
   model has OFF, in ERROR, in the minimum off time or the lock wait gives the reference clock
-  (the fallback), a PLL settled in LOCKED its own clock; ratio from CLK_CFG or, once the DVFS
+  (the fallback), a PLL settled in LOCKED its own clock at the PLL model's period (a frequency
+  error of the clock monitor tests included), the reference clock at the test bench's period
+  (which those tests may change); ratio from CLK_CFG or, once the DVFS
   controller owns it, the DVFS model's ratio in use (the table entry read at the step's start;
   in a relock the ratio applied so far). Checked only while the clock runs (its power domain
   settled ON, Q-Channel in RUN, no idle auto-gating), 20 cycles after the expectation changed
@@ -362,3 +367,174 @@ its stimuli after the trip are queue writes, which the flush drops before any ta
 start after the trip without a queue write (the emergency's retry of a denied domain) is what
 ``emerg_timeout`` provokes.
 
+
+Clock frequency monitors
+------------------------
+
+Top-level tests of the clock frequency monitors (:doc:`units_clkmon`, with the PLL manager's
+side in this plan's specification and :doc:`units_after_2_0`), on this plan's environment and
+base (every check above runs in them), listed in ``dv/tests/clkmon/tests.txt`` as
+``top_clkmon_<test>_phone`` and ``top_clkmon_<test>_bringup``. Each uses PLL ``NUM_PLL - 1``
+(no DVFS domain uses it: 312.5 MHz on Phone, 500 MHz on Bring-up) and the reference clock's
+monitor.
+
+Test bench: the PLL model's frequency error and stop (above); the reference clock's period and
+stop (``ref_half_ps``, ``ref_stop`` of the pin interface, the test bench's 250 MHz unless a test
+changes them); a probe (``arp_cm_probe_pkg``, sampled by the test bench in every aon_clk cycle)
+of the strobes of range 14, each monitor's status and fault pulses, the PLL manager's judged
+levels, the monitor faults it receives and its fallback requests, and the time of every rising
+edge of each monitored clock. The PLL reference model takes a monitor fault as a lock loss when
+the clock monitor model announces one (the loss count, the loss event, the relock).
+
+Reference model (``arp_cm_model``), per monitor, stepped in every cycle from the probe:
+
+- its own registers, from the writes the test announces (each must arrive as the next strobe of
+  range 14, with its data and byte enables: a write the security rules ignore must not strobe),
+  with the reset values and read-back masks of the register table;
+- the windows cycle by cycle from the enable's execute cycle (S_0 the next cycle, W_eff with a
+  CM_WIN write taking effect in the window in progress, a disable abandoning the window), and
+  each decision in its cycle by rules 1 to 4 with the run count, RUN_eff and the limits of the
+  decision cycle; J(k) from the judged level, which is itself checked against the PLL model: high
+  only while the model has the PLL LOCKED, high once the model has had it settled in LOCKED for
+  400 cycles;
+- A(k) and N(k) from the monitored clock's edges: no answer for certain when fewer than four
+  edges follow the window's request edge inside the window (or the request was not sent), an
+  answer for certain when the request was sent (the window before was answered with the clock
+  regular and the window at or above the specification's minimum) and the capture edge (the fifth
+  after the request edge, the ninth in window 0) leaves five cycles; otherwise the status says
+  which. In a judged window whose two request edges were on time the count must lie within one
+  of the edges between them (the specification's bound, from the test bench's edges rather than
+  the nominal period, so it holds across a frequency change);
+- checked in every cycle: the status changes only in the cycle after a decision, to the
+  expected fields; the fault pulse (range or no edge) and the monitor fault to the PLL manager
+  (with FB_EN of the decision cycle) only in that cycle, as the decision gives them; for a fault
+  that reaches a PLL in LOCKED, judged low and the fallback request high one cycle later;
+- predicted: every register read (at its strobe: CM_STATUS with JUDGE live, CM_EVT sticky with a
+  clear in a pulse's cycle leaving the bit set), and the pending bit of source 24 per instance
+  (given to the security interrupt model, so that every IRQ_RAW read of either bank compares it).
+
+=============  ================================================================================
+Test           What is checked (besides the model's checks of every window)
+=============  ================================================================================
+clkmon_run     no fault at the nominal limits of the specification's example (window 256); the
+               PLL 10 % slow with its lock shown: RUN 1 faults at every judged window; RUN 3
+               (written with EN left at 1) faults exactly three windows apart; two windows out
+               of range then one in range, three times: no fault (the run cleared); three in a
+               row: one fault; no lock loss with FB_EN clear (one enable, loss count 0)
+clkmon_limits  limits moved around the reported count until judged windows have had the count
+               equal to CM_LOW and to CM_HIGH (in range) and one below CM_LOW and one above
+               CM_HIGH (range faults); counts checked against the edges
+clkmon_fb      clocks outside the DVFS domains on the PLL at ratio 2: FB_EN clear, RUN 2, the PLL
+               8 % slow: a fault every second window, reported only (CM_EVT, source 24, the
+               clocks running at the wrong period, no restart, loss count 0); FB_EN set, RUN 1:
+               the fault is a lock loss (loss count and event, IRQ_PLL, judged low and the
+               fallback requested a cycle after the pulse), the clocks on the reference clock
+               during the relock, one restart, the clocks back, judging again with no fault; an
+               error the relock does not cure: a loss per relock, three, the count three higher
+clkmon_stop    the PLL's clock stopped at a random point, its lock shown, FB_EN set: a no-edge
+               fault within two windows, a lock loss, the forced release onto the reference
+               clock, relock and return; FB_EN clear: a no-edge fault every window, the PLL stays
+               locked; restarted: rule 3, then judged with no fault; stopped at the enable: the
+               first no-edge fault at window 2
+clkmon_mux     the PLL's clock stopped 0, 4, 9, 15 and 22 cycles after CLK_CFG writes moving one
+               clock onto the PLL and one off it (window 64, FB_EN set): a no-edge fault taken
+               as a lock loss, both switches complete (forced release), no runt pulse, CLK_STATUS
+               source and ratio, the clocks on their sources after the relock; one restart per
+               stop
+clkmon_ref     the reference clock's monitor (FB_EN written, reads 0): the reference clock 10 %
+               slow, RUN 2: a fault every second window, CM_EVT, the secure pending bit; stopped
+               for three windows with every power domain OFF: a no-edge fault every window,
+               recovery after the restart; no PLL event, the PLL's own monitor without fault
+clkmon_judge   PLL off: rule 1 in every window, with limits no count meets and with the clock
+               stopped; enabled: the first fault at the window after the first that starts with
+               judged high; a relock to a new setting and a disable with the clock stopping while
+               the lock is low: no fault, judged again after the relock
+clkmon_regs    reset values of every block, unmapped offsets and blocks (PSLVERR), CM_STATUS
+               read-only, read-back masks (FB_EN not stored in the reference block) and byte
+               enables; CM_EVT and the pending bit of source 24 with irq_s_o; a CM_EVT clear
+               leaves the pending bit, an IRQ_RAW clear leaves CM_EVT; a CM_EVT clear in the cycle
+               of a pulse (window 32, a clear and a read repeated until one lands there) leaves
+               the bit set; security: PLL p secure and the reference block (secure only) read
+               zero and ignore writes from the non-secure world (violations, SEC_VIOL_COUNT and
+               SEC_VIOL_INFO), with SEC_PLL_NS bit p set PLL p's block reaches the non-secure
+               world and its pending bit is in the non-secure bank, moved back with the
+               attribute; with SEC_CTRL.ERR_EN a non-secure read of a secure block answers PSLVERR
+=============  ================================================================================
+
+Not covered: windows below the minimum for their clock (captures delayed by the answer
+crossing); the 19.2 MHz reference clock; a monitor fault in the cycle of a lock loss (one loss)
+and a fault while a DVFS relock or software request is being taken; a PLL monitor with FB_EN set
+on a DVFS domain's PLL; a disable with a handshake in flight and the re-enable that completes it
+(the model then takes the first windows' answers from the status); the count's saturation at
+0x80000; the trace buffer's clock monitor record (another plan); CM_CTRL written in a decision
+cycle (the model takes the registers of the decision cycle, the writes of that cycle after it).
+
+Every check was shown to fail once: in a scratch copy outside the repository (one Bring-up
+build), each of the expectations below was broken in the model, the test base, the clock check
+or a test, selected by a run-time argument, and the named test failed through that check (its
+first error named below); nothing of it is in the repository.
+
+==  ============================================  ==========  ===========================================
+#   Expectation broken                            Test        First error
+==  ============================================  ==========  ===========================================
+1   CM_LOW taken as out of range                  limits      status of a judged window (OOR flag)
+2   RUN_eff one higher                            run         status (run count) of a judged window
+3   no answer expected where fewer than four      stop        NO_ANS of a stopped clock's window
+    edges follow the request (inverted)
+4   the count's range from the edges shifted      run         COUNT against the edges
+5   the two fault kinds swapped                   run         fault pulse of a decision
+6   FB_EN inverted for the monitor fault          fb          monitor fault to the PLL manager
+7   judged expected low while LOCKED              run         judged against the PLL model
+8   judged expected high after a loss             fb          judged the cycle after the loss
+9   a clear in a pulse's cycle clearing CM_EVT    regs        CM_EVT read after that clear
+10  CM_STATUS JUDGE inverted                      regs        CM_STATUS read at reset
+11  no pending bit at a fault                     regs        IRQ_RAW bit 24
+12  the fault not told to the PLL model           fb          judged low with the PLL model in LOCKED
+                                                              (and the PLL model's own checks)
+13  every block taken as non-secure               regs        IRQ_RAW bit 24 banks, strobes of ignored
+                                                              writes, reads
+14  CM_WIN reset value                            regs        CM_WIN read at reset
+15  the clock check at the PLL's own period       fb          clock check (the error's period)
+16  RUN 3 faults expected 2 windows apart         run         the test's RUN 3 check
+17  stopped at the enable: window 3 expected      stop        the test's window check
+18  the first judged fault one window earlier     judge       the test's window check
+19  one restart more expected                     mux         the test's enable count
+20  RUN 2: one fault more expected                fb          the test's fault count
+21  RUN 2 on the reference clock: one fault more  ref         the test's fault count
+22  the case check of CM_LOW forced false (only    limits      the test's case check
+    shows that it is reached)
+23  the case check of a clear in a pulse's cycle  regs        the test's case check
+    forced false (only shows that it is reached)
+==  ============================================  ==========  ===========================================
+
+What was run (``dv/run_tests.py``, ARP_JOBS=1 or 2, a loaded machine): the 16 tests, both
+configurations. Every check of the clock monitor model, the tests, this plan's checker (PLL
+model, clock check), the power reference model, the scoreboard, the runt monitors and the
+security and interrupt models passed; every test fails on the trace buffer model alone, which
+takes any clock monitor fault pulse as an error (its record type 11 is not modelled yet): one
+such error per fault.
+
+=================  ==========  ========  ======================================================
+Test               Config.     Time      Figures printed (the model's, per monitor)
+=================  ==========  ========  ======================================================
+top_clkmon_run     Bring-up    26 s      46 decisions (44 by rule 4), 24 out of range, 9 range
+                   Phone       133 s     faults, 44 counts checked against the edges (Phone)
+top_clkmon_limits  Bring-up    6 s       each of the four edge cases met twice, 4 range faults
+                   Phone       36 s
+top_clkmon_fb      Bring-up    23 s      Phone: 8 range faults, 4 taken as lock losses, 30
+                   Phone       123 s     counts checked, 180,292 clock intervals checked
+top_clkmon_stop    Bring-up    22 s      8 no-edge faults, one taken as a lock loss; rules 1-4:
+                   Phone       87 s      7 8 5 14 (Phone)
+top_clkmon_mux     Bring-up    9 s       5 no-edge faults, 5 lock losses, 5 relocks
+                   Phone       46 s
+top_clkmon_ref     Bring-up    14 s      reference clock: 3 range and 4 no-edge faults; the
+                   Phone       66 s      PLL's monitor: none
+top_clkmon_judge   Bring-up    6 s       20 decisions by rule 1, one range fault (Phone)
+                   Phone       38 s
+top_clkmon_regs    Bring-up    5 s       20 range faults (clears in a pulse's cycle met)
+                   Phone       36 s
+=================  ==========  ========  ======================================================
+
+With the PLL model, the clock check, the PLL reference model and the test bench changed, every
+PLL test of the suite (``pdt_pll_*``, ``pdt_dvfs_pll*``, ``top_pll_retry``) passed on Bring-up
+(12 runs) and on Phone (9 runs).

@@ -195,9 +195,13 @@ than the designers.
   event bits; `top_droop_ratio_*`, `top_droop_short_*`, `top_droop_change_*`.
 - Clock frequency monitors (`arp_clk_mon`, range 14, source CLKMON 24): one per PLL and one for
   ref_clk, windows timed in aon_clk, counts through the handshake crossing, range and no-edge
-  faults, the PLL manager's fallback and relock on a fault. In RTL with its register map and
-  interrupt source in the test bench; exercised at the top level only by the trace's type 11
-  test (`top_trace_cmdroop_*`: range faults with FB_EN clear and set, a no-edge fault).
+  faults, the PLL manager's fallback and relock on a fault. A cycle-level reference model of
+  the monitors (windows, rules 1 to 4, counts against the test bench's clock edges, status,
+  events, the interrupt source, the fault taken as a lock loss) and 8 top-level tests on both
+  configurations with the PLL model's frequency error and stop and the reference clock's period
+  and stop (`top_clkmon_*`: run count, limits at the edge, fallback and relock, stopped clocks,
+  a stop during a mux switch, the reference clock, PLL off or relocking, registers, interrupt
+  and security).
 
 ## Configurations
 
@@ -314,7 +318,16 @@ Release 2.0's closure:
 - The test command's time misses its aim of about 30 minutes: `make test` took 59 minutes (528
   tests, the Phone build 26 minutes of it) and the whole `.ci/run` 68 minutes on this 8-core
   machine with unit layouts and a synthesis beside it; without them the previous landing's 481
-  tests took 36.5 minutes. The 2-core `.ci/run` (aim within 100 minutes) was not measured.
+  tests took 36.5 minutes. Since then the Phone build's compile takes half the CPU time (1,584
+  against 3,058 CPU seconds, measured alone on three CPUs of this machine under load: functions
+  split at 2,000 statements, gcc's superword vectorizer off), the Bring-up build's 412 against
+  509, the Verilator runtime is compiled once instead of once per bench (21 to 43 CPU seconds
+  each) and `make mutants` no longer reruns its named tests; the simulations are unchanged
+  (identical logs and coverage data, the same CPU time within a few percent). The whole command
+  was not run again. The 2-core `.ci/run` (aim within 100 minutes) was not measured: added up
+  from the CPU time of its parts it comes to about two hours (about 140 minutes before), most of
+  it the Phone tests' simulation (about 8,600 CPU seconds: the 24 domains' 64 clock generators
+  and the logic on their edges, evaluated at every edge of eight PLL clocks).
 - The identification register reads version 1.0 until release 2.0 closes.
 - Line coverage: the shared packages are kept out of the line and branch figures, a decision
   of this landing, not a finding: with the ranges 12 to 14 served, Verilator placed 184 points in the register
@@ -351,13 +364,17 @@ Release 1.0 (none is a data corruption or a hang):
   clocks' RUN starts its timeout only once the isolation delay has ended.
 - A fault clear that waits in the policy unit's exit state shows one cycle in FAULT with PD_STATUS
   busy low before it moves on.
-- The reference model does not compare PD_STATUS busy while a transition may be in flight, nor
-  the CLK_STATUS change fields for 600 cycles after a CLK_CFG write (a stricter window check
-  failed every read of `clkrst_change` and was not analysed); the reads-behind-commands tests
-  (`top_order_unit_*`, `top_order_pd_*`) check both right behind their commands.
-- The scoreboard takes a software reset release (RST_CFG) of a domain that is ON as out of order:
-  it stops exempting the reset domain at the register write, before the release reaches the pin;
-  `top_order_pd` releases with the domain OFF.
+- The reference model compares CLK_STATUS change in flight, source and ratio from each change's
+  window (from the write's latest arrival and the end of the previous change, the clock
+  generator's bound on running sources); it follows neither the DVFS ratio nor a PLL fallback
+  nor a stopped source (`clkrst_stop` and `pdt_pll_mux` poll unchecked). PD_STATUS busy is
+  predicted low with no transition possible and high while the domain's record at the pins spans
+  the read (not in FAULT, a fault clear, after the trip or in a system reset); in between it is
+  not compared, and only `top_order_pd` makes a busy-high read.
+- The scoreboard's bound on a software reset's release (RST_CFG) includes the command's 8-cycle
+  arrival window (releases seen 6 to 10 cycles after the write, bound 14) and does not allow for
+  lower-stage releases by a sequencer; no test runs a transition while a reset domain is held by
+  software (`clkrst_rstswon_*` releases with the domain ON).
 - The C driver is not run in simulation (Verilator does not allow timing controls in DPI-exported
   tasks); `top_pll_retry` mirrors `arp_pmu_pll_enable` step by step.
 - The Phone top-level build is not instrumented for line coverage (its build and run time);
@@ -368,7 +385,8 @@ Release 1.0 (none is a data corruption or a hang):
   thermal OFF step until software clears it.
 - The reference model's dynamic-mode timing allowances: it accepts a fall below ON up to about
   3 cycles early and a start up to 12 cycles late (exact counts are checked at the pins by
-  `top_dyn_act` only); a PD_SLOT write changes the slot types it uses for activity at once.
+  `top_dyn_act` only; the late-start bound is dominated by the completion allowance after each
+  close, so the dynamic tests do not exercise it); a PD_SLOT write changes the slot types it uses for activity at once.
 - The model does not compare bridge-slot timeout bits once a bridge handshake at the pins is
   long, and would predict no FCLR_DONE for a fault clear that changes nothing at the pins (no
   test makes one).
@@ -418,11 +436,13 @@ Release 2.0 units:
 
 Features after release 2.0 (not part of release 2.0):
 
-- Clock frequency monitors: no top-level test of their own (window minimum, CM_WIN changes,
-  the recovery after a stopped clock, range 14 in the map and security tests); the trace's type
-  11 test makes range faults and one no-edge fault at a window of 512. By reading (not
-  simulated): a PLL that locks at a wrong frequency is relocked again and again at the same
-  setting (the loss counter saturates; no escalation to the PLL's error state).
+- Clock frequency monitors: a PLL that locks at a wrong frequency is relocked again and again at
+  the same setting, one loss each (`top_clkmon_fb_*` takes three; the counter saturates by
+  reading; no escalation to the PLL's error state). Not tested: windows below the minimum, the
+  19.2 MHz reference clock, a monitor fault in the cycle of a lock loss or of a request being
+  taken, FB_EN on a DVFS domain's PLL, a re-enable completing a handshake frozen by a disable,
+  the count's saturation; the model takes the judged input and, where a window's answer is
+  uncertain (after a stop, the first window after an enable), NO_ANS from the design.
 - Droop throttle: not tested with a droop during the DVFS controller's own divider change, a PLL
   fallback or a voltage step; the throttled ratio and whole-phase checks are in the droop tests'
   own edge recorder, not in the clock monitor every test runs; DVFS domain 0 only, on the
