@@ -101,7 +101,11 @@ rising edge, and from the register writes the test makes:
   switch from or to a PLL whose clock the test bench may stop); every shortest and longest
   period must equal the expectation. Not defined, so not checked: a lock loss being filtered or
   a request pending, the switch back after a relock (40 cycles in LOCKED), a divider command not
-  yet acknowledged. The count of checked intervals is printed at the end of each test.
+  yet acknowledged. The count of checked intervals is printed at the end of each test. Droop
+  throttle (:doc:`units_droop`): while DVFS_DROOP.EN of the clock's DVFS domain is set (as
+  written) and its droop input is high, the ratio expected is T(N) = min(2 N, 16); not defined
+  for 2 cycles plus 20 source cycles after that condition starts and for HOLD + 8 cycles plus 36
+  source cycles after it ends (:doc:`testplan_safe`).
 - ``arp_pdt_freeze`` (owned by the checker, every test, active from the trip): no switch,
   isolation, retention, clock channel or device channel request of a new transition begins later
   than the cycle after thermtrip_o rises. A domain whose own pins (switches, segments, isolation,

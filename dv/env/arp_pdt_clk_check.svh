@@ -1,26 +1,23 @@
 // Source and ratio of every output clock against the models (specification: PLL manager, DVFS
-// controller; clock controller, source and divider), through the clock probe on every gclk_o. Once
-// per aon_clk cycle, 1 ns after the rising edge, the expected period of each clock is derived:
-// - the clock runs: its power domain settled ON at the pins, its Q-Channel in RUN, no idle
-//   auto-gating;
+// controller; clock controller, source and divider; droop throttle), through the clock probe on
+// every gclk_o. Once per aon_clk cycle, 1 ns after the rising edge, each clock's expected period:
+// - the clock runs: its power domain settled ON at the pins, Q-Channel in RUN, no auto-gating;
 // - source: CLK_CFG's (above NUM_PLL: the reference clock), for a clock of a DVFS domain the one
 //   its CLK_CFG selected when the domain's controller took the ratio; a PLL that the PLL model has
 //   OFF, in ERROR, in its minimum off time or in its lock wait gives the reference clock (the
 //   fallback), a PLL settled in LOCKED its own clock, any other state (a loss being filtered, a
 //   request pending, the switch back) no expectation;
-// - ratio: CLK_CFG's, or for a clock of a DVFS domain whose controller has taken the ratio the
-//   DVFS model's ratio in use (none between a divider command and its acknowledge).
+// - ratio N: CLK_CFG's, or for a clock of a DVFS domain whose controller has taken the ratio the
+//   DVFS model's ratio in use (none between a divider command and its acknowledge); T(N) =
+//   min(2 N, 16) while DVFS_DROOP.EN of the clock's DVFS domain is set and its droop input is
+//   high, none for THR_UP cycles plus 20 source cycles after that starts (synchronizers, period
+//   boundary) and for HOLD + THR_DN cycles plus 36 source cycles after it ends (the hold, the
+//   16-cycle stretch, synchronizers, boundary).
 // A period counts once the expectation has held for SETTLE cycles and SETTLE_CFG cycles have
 // passed since a CLK_CFG write of the clock (plus the acknowledge timeout for a source switch
-// from or to a PLL whose clock the test bench may stop: it may need the forced release); each
-// interval of the probe whose first edge came after that must have its shortest and longest
-// period equal to the expectation. n_ok counts the intervals checked at the
-// current expectation, for the tests that wait until every clock was seen at a new setting.
-// Droop throttle (specification: droop throttle): while DVFS_DROOP.EN of the clock's DVFS domain
-// is set and its droop input is high, the expected ratio is T(N) = min(2 N, 16); none for THR_UP
-// cycles plus 20 source cycles after that condition starts (synchronizers, period boundary), and
-// none for HOLD + THR_DN cycles plus 36 source cycles after it ends (hold, the generator's
-// 16-cycle stretch, synchronizers, boundary).
+// from or to a PLL the test bench may stop: it may need the forced release); each probe interval
+// whose first edge came after that must have its shortest and longest period equal to it (n_ok
+// counts them at the current expectation, n_thr_checked those at a throttled ratio).
 class arp_pdt_clk_check;
   localparam realtime TOL_NS = 0.01;
   localparam int unsigned SETTLE = 20;
@@ -120,7 +117,7 @@ class arp_pdt_clk_check;
     if (k >= 0 && thr_t[k] >= 0.0) begin
       int unsigned pmax;
       realtime     since;
-      pmax  = (ps > REF_PERIOD_PS) ? ps : REF_PERIOD_PS;
+      pmax  = (ps > ref_ps()) ? ps : ref_ps();
       since = ($realtime - thr_t[k]) * 1000.0;  // ps
       if (thr_act[k]) begin
         if (since < THR_UP * AON_PERIOD_PS + 20.0 * pmax) return 0.0;

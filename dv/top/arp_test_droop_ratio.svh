@@ -10,16 +10,14 @@
 // - the first output period of ratio T(N) starts within 4 source cycles plus one output period
 //   (N source cycles) of the input's rise, and the periods then stay at T(N) while the input is
 //   high (the specification's figure; the worst case is printed as DROOP LATENCY);
-// - after the input falls the clocks return to ratio N no sooner than HOLD + 1 aon_clk cycles
-//   and no later than HOLD + 6 aon_clk cycles plus 4 source cycles plus one throttled period
-//   (the aon synchronizer's 2 to 3 cycles, the hold's HOLD + 1 cycles, the generator's two flops
-//   and the period boundary), and stay there;
-// - at ratio 16 (T(16) = 16) the clocks never change;
-// - DVFS_STATUS [24] is high while the input is high (first pulse of each ratio) and low after the
-//   hold; DVFS_EVT [2] is set and clears by a write of one; DVFS_DROOP_CNT counts every pulse.
-// Each pulse lasts several throttled periods and starts after the previous hold ended, so each is
-// seen by both synchronizers and starts one throttle. Cycle budget: about 60 aon_clk cycles per
-// pulse, 136 pulses.
+// - after the input falls the clocks return to ratio N no sooner than HOLD + 1 aon_clk cycles and
+//   no later than HOLD + 6 aon_clk cycles plus 4 source cycles plus one throttled period (aon
+//   synchronizer 2 to 3 cycles, hold HOLD + 1, two generator flops, a boundary), then stay;
+// - at ratio 16 (T(16) = 16) the clocks never change; DVFS_STATUS [24] high while the input is
+//   high (first pulse of each ratio) and low after the hold; DVFS_EVT [2] set and cleared by a
+//   write of one; DVFS_DROOP_CNT counts every pulse.
+// Each pulse, of several throttled periods and after the previous hold ended, is seen by both
+// synchronizers and starts one throttle. Budget: about 60 aon_clk cycles a pulse, 136 pulses.
 class arp_test_droop_ratio extends arp_test_base;
   localparam int unsigned K = 0;
   localparam int unsigned HoldCycles = 8;

@@ -39,14 +39,9 @@ class arp_test_droop_vstep extends arp_test_droop_mix;
     string              what;
     ps = src_period_ps(1 + dvfs_pll(k));
     n2 = ratio(k, b);
-    what = $sformatf(
-        "DVFS %0d move %0d -> %0d, droop %0d cycles into the voltage step%s",
-        k,
-        a,
-        b,
-        off,
-        short_p ? " (short)" : ""
-    );
+    what =
+        $sformatf("DVFS %0d move %0d -> %0d, droop %0d cycles into the voltage step", k, a, b, off);
+    if (short_p) what = {what, " (short)"};
     rec_start(ps);
     env.wait_cycles(4 + (3 * ratio(k, a) * ps) / AON_PERIOD_PS);
     dvfs_req(k, b);
@@ -99,7 +94,7 @@ class arp_test_droop_vstep extends arp_test_droop_mix;
       for (int s = 0; s + 1 < 9; s++) begin
         bit up;
         up = seq[s+1] > seq[s];
-        if (up && s % 4 == 0) move(k, seq[s], seq[s+1], offs[n%2], 1'b1);
+        if (up && s % 4 == 0) move(k, seq[s], seq[s+1], offs[s/4], 1'b1);
         else move(k, seq[s], seq[s+1], offs[n%5], 1'b0);
         n++;
       end

@@ -192,7 +192,9 @@ than the designers.
 - Droop throttle (`droop_i` per DVFS domain, `arp_droop` and each clock generator): the domain's
   clocks at twice their ratio (at most 16), changed at period boundaries, held a programmed
   number of aon_clk cycles after the input falls; DVFS_DROOP, DVFS_DROOP_CNT, the status and
-  event bits; `top_droop_ratio_*`, `top_droop_short_*`, `top_droop_change_*`.
+  event bits; `top_droop_ratio_*`, `top_droop_short_*`, `top_droop_change_*`; with a DVFS
+  divider change, a voltage step and a PLL fallback in flight, on every DVFS domain and its PLL,
+  `top_droop_div_*`, `top_droop_vstep_*`, `top_droop_fb_*`.
 - Clock frequency monitors (`arp_clk_mon`, range 14, source CLKMON 24): one per PLL and one for
   ref_clk, windows timed in aon_clk, counts through the handshake crossing, range and no-edge
   faults, the PLL manager's fallback and relock on a fault. A cycle-level reference model of
@@ -443,10 +445,13 @@ Features after release 2.0 (not part of release 2.0):
   taken, FB_EN on a DVFS domain's PLL, a re-enable completing a handshake frozen by a disable,
   the count's saturation; the model takes the judged input and, where a window's answer is
   uncertain (after a stop, the first window after an enable), NO_ANS from the design.
-- Droop throttle: not tested with a droop during the DVFS controller's own divider change, a PLL
-  fallback or a voltage step; the throttled ratio and whole-phase checks are in the droop tests'
-  own edge recorder, not in the clock monitor every test runs; DVFS domain 0 only, on the
-  reference clock.
+- Droop throttle: not tested with a droop during a DVFS relock (a new PLL setting), a fallback
+  whose PLL clock stops (forced release and divider hold), a software source switch or a clock
+  gate change; with EN = 0 and the input high only on DVFS domain 0 at one ratio on the reference
+  clock (`top_droop_short_*`); the whole-phase check is in the droop tests' own edge recorders
+  and the throttled ratio also in the clock check of the PLL, DVFS and thermal tests, not in the
+  clock monitor every test runs (which does not know the ratio in use). In `top_droop_vstep_*`
+  the throttle's IRQ_DVFS event is not told apart from the move's own done event.
 - Stall bound: `top_qbound_hold_*` checks the drop time within a window of 7 cycles; PD_QOVF from
   the non-secure world and QOVF in the non-secure bank are not tested.
 - Trace buffer: the ABORTED, PLL, thermal and emergency records are tested in one directed test
