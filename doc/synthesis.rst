@@ -139,98 +139,66 @@ instance names of the clock generator (``u_clk_gen``, ``u_div.u_byp_gate.u_icg``
 Results
 -------
 
-Source: ``make synth`` and ``make synth CONFIG=bringup`` (summary of ``syn/flow_report.py
+Source: ``make synth`` (Phone) and ``make synth CONFIG=bringup`` (summary of ``syn/flow_report.py
 synth``), slow corner, before placement, each run end to end (flow synthesis, timing, summary),
-on the version of the main line with the fault clear, bounded clock generator waits, exact
-thermal OFF step, PLL manager and DVFS changes and the fallback acknowledge fix. The summary
-passed: no negative slack, only the named ``gclk_o`` endpoints unconstrained. WNS per clock
-group in ps; a source clock's group also holds the output clock logic it reaches through the
+with the crossing bounds and port constraints above. Each summary passed: no negative setup slack,
+every crossing endpoint path under its maximum delay, only false paths on hold among the
+exceptions, only the named ``gclk_o`` endpoints unconstrained. WNS per clock group in ps (TNS 0 in
+every group); a source clock's group also holds the output clock logic it reaches through the
 generators.
 
-=====================  ============  ============
-Figure                 Phone         Bring-up
-=====================  ============  ============
-cells                  225,972       34,247
-area (um^2)            31,931.9      4,812.9
-aon_clk WNS            2717.1        3691.0
-apb_clk WNS            1232.9        1137.4
-PLL source WNS         670.8         670.8
-``ref_clk`` WNS        637.2         633.2
-TNS, every group       0             0
-=====================  ============  ============
+=====================  ==================  ==================
+Figure                 Phone               Bring-up
+=====================  ==================  ==================
+commit                 7c54a72             b42708c
+cells                  483,095             81,755
+area (um^2)            73,104.1            12,104.0
+aon_clk WNS            +1577.7             +2335.4
+apb_clk WNS            +1007.3             +1046.2
+PLL source WNS         +599.4              +518.9
+``ref_clk`` WNS        +599.4              +518.9
+crossing paths         204,369 (92 pairs)  2,835 (14 pairs)
+unconstrained          64 ``gclk_o``       8 ``gclk_o``
+run time               2 h 27 min          about 27 min
+=====================  ==================  ==================
 
-``make synth CONFIG=bringup`` with the crossing bounds and port constraints above, on the main
-line's RTL of b42708c (the features after release 2.0 included; ``SYN_CORES=1``, about 27 minutes
-with layouts beside it) passed: 81,755 cells, 12,104.0 um^2, setup WNS aon_clk +2335.4 (the
-command FIFO's write Gray pointer under its 2500 ps bound), apb_clk +1046.2, ``ref_clk`` and each
-PLL source +518.9 ps (a clock generator's divider path from the droop throttle's stretch counter,
-the same in one source and, under the 1600 ps bound, from one source to another), TNS 0 in every
-group; 2,835 crossing endpoint paths in 14 of the 20 ordered clock pairs, every one under its
-maximum delay (no crossing from ``apb_clk`` to a source clock or back exists); only false paths on
-hold among the exceptions; only the 8 named ``gclk_o`` endpoints unconstrained.
+Phone, commit 7c54a72: the RTL of the layout and of the test command's run below, with every
+feature after release 2.0 (statistics unit, trace buffer and its RAM macros, clock monitors, droop
+throttle, stall bound) and the inrush arbiter's several grants per cycle; ``SYN_CORES=2``, with
+unit layouts and simulations beside it (load average 10 to 18 on 8 cores). Its technology mapping
+(ABC with the flow's speed script) took 6,470 s of the synthesis step's 2 hours 25 minutes; a
+crossing path from one PLL source to another through a clock generator is the worst of the
+source groups.
 
-``make synth`` on Phone of commit cb9efc4 (the RTL of the test command's run and of the layout
-below, with the crossing bounds and port constraints; ``SYN_CORES=2``, started at 03:33 with
-simulations and unit layouts beside it) had not finished when this was written: its technology
-mapping step (ABC with the flow's speed script, 648,589 gates in its input) was still running
-after more than three hours and 90 CPU minutes (earlier Phone runs took 20 to 85 minutes in all).
-The inrush arbiter's several-grant decision at 24 domains is the likely cause (a standalone
-mapping of the arbiter at that size did not finish in an hour either); not analysed further. So
-the Phone configuration has no synthesis or timing figure of this RTL.
-
-``make synth`` on Phone of commit 8febde2 (the main line with the next release's units, the
-security split's decided fixes, the sequencer's cancel, the throttle's and AVS changes, and the
-system state, wake-up timer and debug units built but their ranges not served) passed: 348,968
-cells, 48,416.3 um^2, setup WNS aon_clk +2725.0, apb_clk +1113.5, every PLL source +670.8,
-``ref_clk`` +640.3 ps, TNS 0 in every group, only the 64 named ``gclk_o`` endpoints
-unconstrained. On f7e3b77, before this landing's changes: 344,263 cells, 47,768.0 um^2, aon_clk
-+2765.1, apb_clk +1191.4, PLL sources +670.8, ``ref_clk`` +637.2 ps. The units of ranges 9 to 11
-see no register write while their ranges are not served, so the flow removes most of their logic:
-the figure does not measure them.
-
-``make synth`` on Phone of commit d12e0c4 (the main line with the register block's rework and the
-ranges 9 to 11 served; ``SYN_CORES=2``, about 60 minutes with simulations beside it) passed:
-361,703 cells, 50,060.0 um^2, setup WNS aon_clk +2733.8, apb_clk +1038.6, every PLL source
-+670.8, ``ref_clk`` +640.3 ps, TNS 0 in every group, only the 64 named ``gclk_o`` endpoints
-unconstrained. The count is above 8febde2's although the register block is smaller (below):
-with their ranges served, the system state, wake-up timer and debug register files and the
-logic they drive are kept. apb_clk's worst slack went from +1113.5 to +1038.6 ps; its worst path
-was not traced.
-
-``make synth`` on Phone of commit b2e42d1 (the main line with the policy unit split into its
-sub-modules, the DVFS request merge, the policy unit's device-exit and FAULT changes and the
-timer's write merge; about 56 minutes with simulations beside it) passed: 360,289 cells,
-49,927.6 um^2, setup WNS aon_clk +2621.5, apb_clk +965.8, every PLL source +670.8, ``ref_clk``
-+637.2 ps, TNS 0 in every group, only the 64 named ``gclk_o`` endpoints unconstrained. No RTL
-changed after that commit in this landing. apb_clk's worst slack is 72.8 ps below d12e0c4's; no
-apb_clk logic changed between the two, and its worst path was not traced (the report kept by
-the flow lists no path).
-
-``make synth`` on Phone of commit 7bea822 (release 2.0's RTL: every unit of the security split,
-AVS, governor, cluster idle, energy counters and system sleep and wake, before the features after
-release 2.0 were merged; about 85 minutes with simulations and layouts beside it)
-passed: 361,111 cells, 50,006.8 um^2, setup WNS aon_clk +2771.3, apb_clk +871.3, every PLL source
-+670.8, ``ref_clk`` +637.1 ps, TNS 0 in every group, only the 64 named ``gclk_o`` endpoints
-unconstrained. apb_clk's worst slack is 94.5 ps below b2e42d1's with no apb_clk logic changed
-between the two; its path was not traced. The features after release 2.0 (statistics unit, trace
-buffer and its RAM macros, clock monitors, droop throttle, stall bound) have not been through
-``make synth`` on Phone.
-
-Earlier runs of earlier versions (before the PLL manager, DVFS controller and thermal manager,
-and with per-source generated clocks on the generator roots) had no negative slack either; their
-figures are superseded by the table. The Phone run takes 20 to 65 minutes on this machine,
-depending on its load. The Bring-up cell count decides how the layout is run (whole block below
-40,000 cells).
+Bring-up, commit b42708c: the RTL before the read ordering, the abort undo, the several-grant
+arbiter and the clock generator's forced release and gate enable (``SYN_CORES=1``, with layouts
+beside it). Its worst aon_clk path is the command FIFO's write Gray pointer under its 2500 ps
+bound; its source-clock paths are a clock generator's divider path from the droop throttle's
+stretch counter. ``make synth CONFIG=bringup`` was not run on the later RTL: the layout below
+(unit by unit, with the timing of each unit) and the flow's synthesis of the whole block in
+``make gate`` (cells and area only) are its figures of that RTL. The Bring-up cell count decides
+how the layout is run (whole block below 40,000 cells).
 
 What was not run: hold timing and the fast corner before placement (the layout's timing covers
 both on Bring-up, below), timing with propagated clocks of the Phone netlist.
 
-``make synth`` (Phone, ``SYN_CORES=2``) on commit f7e3b77 of the main line, with the next
-release's units (security split, AVS, governor, cluster idle, energy counters) wired in: 344,263
-cells, 47,768.0 um^2; worst setup slack at the slow corner before placement aon_clk +2765.1 ps,
-apb_clk +1191.4 ps, each of the eight PLL sources +670.8 ps, ``ref_clk`` +637.2 ps; TNS 0 in
-every group; the 64 ``gclk_o`` ports are the only unconstrained endpoints, as the constraints
-name them. It took about 45 minutes while the test command ran beside it.
+Earlier ``make synth`` runs on Phone, each passed with TNS 0 in every group and only the 64 named
+``gclk_o`` endpoints unconstrained (cells, area in um^2, WNS in ps):
+
+=======  =======================================  =======  ========  =======  =======  =======
+Commit   Main line                                Cells    um^2      aon_clk  apb_clk  sources
+=======  =======================================  =======  ========  =======  =======  =======
+7bea822  release 2.0's RTL, no later features     361,111  50,006.8  +2771.3  +871.3   +637.1
+b2e42d1  policy unit split, DVFS request merge    360,289  49,927.6  +2621.5  +965.8   +637.2
+d12e0c4  register block rework, ranges 9 to 11    361,703  50,060.0  +2733.8  +1038.6  +640.3
+8febde2  next release's units, ranges 9-11 off    348,968  48,416.3  +2725.0  +1113.5  +640.3
+f7e3b77  security split, AVS, governor, cluster   344,263  47,768.0  +2765.1  +1191.4  +637.2
+=======  =======================================  =======  ========  =======  =======  =======
+
+"sources" is the worst of ``ref_clk`` and the PLL sources. The runs took 20 to 85 minutes on this
+machine, depending on its load; on 8febde2 the units of ranges 9 to 11 saw no register write (their
+ranges not served), so the flow removed most of their logic. Release 1.0's figures (225,972 cells
+on Phone, 34,247 on Bring-up) are superseded.
 
 Cells per unit
 --------------
@@ -386,11 +354,11 @@ Layout and gate-level check
 ``make pnr`` lays out the smallest shipped configuration, Bring-up (``arp_pmu_bringup``), and then
 runs ``make gate``; it fails if either fails. It is not part of the per-change checks and needs
 the flow in ``$FLOW_HOME`` and slang. The flow's synthesis of the whole Bring-up block gave
-53,533 cells (7,485 um^2) on commit 431f2f5 (the RTL of 124a37b but for unused package
-constants), above the 40,000 cells up to which the block is laid out whole, so ``make pnr`` lays
-it out unit by unit (``make pnr-units``), every unit from one settings file and one constraints
-file, a repeated unit once. ``make pnr-flow`` lays out the whole block as before (its last
-result, release 1.0, at the end of this section).
+85,831 cells (12,642.4 um^2) on commit c1a9ee8 (``make gate``, below), above the 40,000 cells up
+to which the block is laid out whole, so ``make pnr`` lays it out unit by unit (``make
+pnr-units``), every unit from one settings file and one constraints file, a repeated unit once.
+``make pnr-flow`` lays out the whole block as before (its last result, release 1.0, at the end of
+this section).
 
 Units
 ~~~~~
@@ -537,10 +505,8 @@ same clock tree, so its edge is no earlier than a flop's of the tree. This assum
 the skew between the two units' flops is not budgeted. A unit with no register on a clock keeps the
 port as the reference. With the delays taken at the port instead (the sender's clock latency
 counted as none) the flow's hold repair at the clock tree stage reached its buffer limit
-(RSZ-0060) in ``clk_ctrl``, ``pd_policy``, ``cluster_regs``, ``dvfs_gov_regs`` and ``sys_regs``;
-the units of the results below that ran before the change used those stricter delays at the port
-(hold judged as if the sender's edge came at the port, setup as if the data left the port with no
-clock latency). An input that reaches the first flop of a synchronizer (the first flop of
+(RSZ-0060) in ``clk_ctrl``, ``pd_policy``, ``cluster_regs``, ``dvfs_gov_regs`` and ``sys_regs``.
+An input that reaches the first flop of a synchronizer (the first flop of
 ``arp_sync2``, the release chain of ``arp_rst_sync``) is asynchronous in the block (a pin
 synchronized inside, or a level from another clock): hold and removal there are not requirements,
 and the constraints set a false path on hold from every input to those flops (found by their
@@ -639,191 +605,101 @@ requests are held low. Checks, each an error that fails the run:
 The bench was checked to fail on a planted error in a copy (a wrong PSTATE value expected; an
 unknown ``dft_test_en_i``, which leaves the clock gates and outputs unknown).
 
-Result of the unit-by-unit layout with the crossing bounds
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Result of ``make pnr``
+~~~~~~~~~~~~~~~~~~~~~~
 
-Constraints and flow files as described above; the main line's RTL with the read ordering, the
-abort undo, the inrush arbiter's several grants per cycle and the clock generator's forced
-release and gate enable (40 units; the RTL of each unit as in the main line's latest commit:
-``inrush_arb`` on e458766, every other unit on c4d65df or later, whose RTL of these units is the
-same). Two versions of the unit constraints were used, column SDC: R, the input delays at the
-port (1efc6e7 to c4d65df: hold judged as if the sending unit's edge came at the port, setup as if
-its data left the port with no clock latency); P, the input delays from the clock's arrival at
-one of the unit's registers (9b6bb91, the constraints described above). Each row passed
-``syn/flow_report.py pnr --unit``: every net routed, no router DRC violation, no negative setup or
-hold slack at WC or BC, no crossing path without its maximum delay and no crossing hold path, no
-unconstrained endpoint, only false paths on hold among the exceptions. Cells after synthesis and
-after layout (clock tree, buffers and hold repair; tap, end cap and filler cells not counted), the
-area of the routed cells in um^2, signal nets (none without routing in any row), router DRC
-violations, the worst slack in ps per clock, check and corner (TNS 0 and no failing endpoint in
-every row; recovery and removal in the setup and hold columns; Set and Hld: setup and hold), and
-the layout's minutes on the shared machine (load average 10 to 20 on its 8 cores):
+``make pnr PNR_CORES=5`` on commit c1a9ee8 (the RTL, constraints and flow files of the test
+command's run and of ``make synth`` on Phone, commits a161699 and 7c54a72), one command: ``make
+pnr-units`` laid out all 40 units from one settings file and one constraints file (the input
+delays from a register's clock arrival, as described above) in 3 hours 39 minutes, then ``make
+gate`` passed (below); 3 hours 46 minutes in all, with ``make synth`` on Phone and simulations
+beside it (load average 7 to 18 on 8 cores). Every unit passed ``syn/flow_report.py pnr --unit``:
+every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, no
+crossing path without its maximum delay and no crossing hold path, no unconstrained endpoint but
+the clock generator's two named ones, only false paths on hold among the exceptions. Cells after
+synthesis and after layout (clock tree, buffers and hold repair; tap, end cap and filler cells not
+counted), the area of the routed cells in um^2, signal nets (none without routing in any row),
+router DRC violations, the worst slack in ps per clock, check and corner (TNS 0 and no failing
+endpoint in every row; recovery and removal in the setup and hold columns; Set and Hld: setup and
+hold), and the layout's minutes:
 
-  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
-  Unit            Cells   Routed  um^2    Nets    DRC  Clock      Set WC   Set BC   Hld WC  Hld BC  SDC  Min
-  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
-  trace           6,328   6,945   1390.6  7,463   0    aon_clk    2292.3   2951.8   47.6    18.9    P    43
-  pd_policy       760     945     112.7   1,165   0    aon_clk    1427.2   1730.2   40.2    18.4    P    22
-  clk_ctrl        2,873   3,703   470.0   3,893   0    aon_clk    1392.1   1717.4   42.9    19.4    P    39
-  avs             2,611   3,182   372.3   3,500   0    aon_clk    2566.7   3071.4   46.0    19.3    P    31
-  avs_regs        1,783   2,474   291.3   2,578   0    aon_clk    2796.1   3173.9   48.4    21.0    P    29
-  cluster_regs    726     1,029   117.2   1,181   0    aon_clk    1265.1   1665.0   42.8    18.7    P    16
-  dbg             152     239     24.6    381     0    aon_clk    3226.4   3379.2   39.2    19.8    P    5
-  dep_matrix      240     320     38.7    363     0    aon_clk    3080.4   3306.3   39.8    17.3    P    5
-  devch_1         745     915     118.0   950     0    aon_clk    2828.7   3192.7   36.6    15.7    P    11
-  dvfs_gov        1,116   1,413   166.2   1,467   0    aon_clk    1690.5   1859.3   37.3    17.1    P    12
-  dvfs_gov_regs   595     919     100.4   1,057   0    aon_clk    3046.4   3290.8   41.2    18.7    P    8
-  dvfs_req_merge  38      67      7.8     78      0    aon_clk    1738.2   1877.4   44.6    19.3    P    4
-  energy          9,033   9,928   1289.8  10,097  0    aon_clk    1527.1   1770.3   31.2    19.3    P    55
-  rst_sync        12      30      3.7     35      0    apb_clk    822.1    914.5    52.8    22.6    P    4
-  sys_regs        1,217   1,590   151.4   1,709   0    aon_clk    1714.1   1869.0   36.1    14.9    P    20
-  therm_regs      1,655   2,243   270.6   2,330   0    aon_clk    2808.4   3187.0   36.8    17.1    P    28
-  wkup_regs       1,995   2,771   319.9   3,007   0    aon_clk    1771.9   1889.7   42.4    18.4    P    32
-  wkup_timer      1,433   1,826   220.5   2,086   0    aon_clk    1073.5   1576.1   41.5    15.9    P    13
-  clk_mon_1       885     1,135   150.5   1,193   0    aon_clk    1802.3   1906.1   52.4    26.5    P    25
-                                                       mon_clk    685.5    913.0    67.9    30.5
-  droop           304     418     52.5    435     0    aon_clk    1770.2   1899.4   38.8    19.1    P    7
-  dvfs_regs       966     1,445   167.5   1,540   0    aon_clk    2869.4   3217.8   41.0    18.2    P    22
-  pll_regs        537     853     95.8    948     0    aon_clk    3001.6   3276.6   42.8    19.4    P    9
-  rst_ctrl        253     360     43.0    388     0    aon_clk    2947.9   3249.8   41.5    19.2    P    9
-                                                       tgt_clk_0  371.0    515.6    67.8    30.9
-                                                       tgt_clk_1  369.9    514.9    69.0    30.9
-                                                       tgt_clk_2  371.9    515.8    67.7    30.8
-                                                       tgt_clk_3  368.8    514.4    67.8    30.9
-  clk_gen         666     910     119.6   918     0    aon_clk    3047.7   3298.1   53.5    22.2    R    21
-                                                       pll_clk_0  727.5    754.6    66.3    30.3
-                                                       pll_clk_1  721.8    754.4    66.3    30.3
-                                                       ref_clk    720.8    754.1    66.3    30.3
-  clk_mon_0       947     1,221   158.5   1,278   0    aon_clk    1873.0   1942.3   58.5    22.8    R    -
-                                                       mon_clk    800.0    978.0    67.6    30.6
-  clkmon_regs     1,415   2,311   249.9   2,441   0    aon_clk    1809.0   1913.3   60.7    22.9    R    42
-  dvfs            1,168   1,511   164.1   1,643   0    aon_clk    1220.2   1640.7   48.5    20.6    R    30
-  pd_seq          1,575   1,940   219.5   2,086   0    aon_clk    1129.1   1598.8   51.5    21.1    R    38
-  pll_mgr         1,248   1,843   212.8   1,908   0    aon_clk    1705.8   1863.1   52.8    22.0    R    24
-  regs            8,569   13,382  1477.1  15,072  0    aon_clk    1156.7   1609.9   64.7    28.5    R    122
-  stats           18,291  20,388  3019.6  20,352  0    aon_clk    1732.2   2669.9   70.2    27.8    R    -
-  inrush_arb      4,639   4,649   540.4   4,722   0    aon_clk    1332.2   2520.4   55.9    21.4    R    81
-  cluster         657     975     108.2   1,155   0    aon_clk    1275.4   1674.5   49.0    19.9    R    17
-  devch_2         736     949     117.1   992     0    aon_clk    2846.7   3202.9   46.9    19.7    R    19
-  qch_combiner_0  71      111     14.7    118     0    aon_clk    3230.8   3377.7   44.1    21.0    R    10
-  qch_combiner_1  74      114     14.7    121     0    aon_clk    3229.0   3379.3   44.1    20.9    R    11
-  sys_state       609     1,077   115.2   1,704   0    aon_clk    2684.1   3138.5   53.7    25.5    R    18
-  apb_if          6,452   8,199   1073.5  8,253   0    aon_clk    827.7    920.3    56.8    23.3    R    94
-                                                       apb_clk    861.8    1347.6   62.6    26.7
-  devch_0         698     921     114.1   964     0    aon_clk    2871.8   3213.6   48.8    21.4    R    14
-  thermal         3,121   3,852   440.2   4,057   0    aon_clk    1923.9   1964.9   63.2    24.8    R    84
-  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======  ===  ====
+  ============== ====== ====== ======= ====== === ========= ======= ======= ====== ====== ====
+  Unit           Cells  Routed um^2    Nets   DRC Clock     Set WC  Set BC  Hld WC Hld BC Min
+  ============== ====== ====== ======= ====== === ========= ======= ======= ====== ====== ====
+  apb_if         6,452  7,679  1035.5  7,733  0   aon_clk   735.6   878.6   53.9   21.9   31
+                                                  apb_clk   843.1   1340.4  48.0   18.2
+  avs            2,611  3,182  372.3   3,500  0   aon_clk   2566.7  3071.4  46.0   19.3   22
+  avs_regs       1,783  2,474  291.3   2,578  0   aon_clk   2796.1  3173.9  48.4   21.0   20
+  clk_ctrl       2,873  3,703  470.0   3,893  0   aon_clk   1392.1  1717.4  42.9   19.4   18
+  clk_gen        666    871    116.8   879    0   aon_clk   2983.4  3264.5  38.7   18.6   16
+                                                  pll_clk_0 727.4   754.5   66.3   30.3
+                                                  pll_clk_1 685.7   754.4   66.3   30.3
+                                                  ref_clk   723.7   753.9   66.3   30.3
+  clk_mon_0      947    1,193  156.4   1,250  0   aon_clk   1828.6  1918.1  40.0   19.8   10
+                                                  mon_clk   697.2   927.1   67.6   30.6
+  clk_mon_1      885    1,135  150.5   1,193  0   aon_clk   1802.3  1906.1  52.4   26.5   18
+                                                  mon_clk   685.5   913.0   67.9   30.5
+  clkmon_regs    1,415  1,921  221.4   2,051  0   aon_clk   1746.1  1876.9  33.1   16.3   13
+  cluster        657    837    98.1    1,017  0   aon_clk   1306.8  1682.8  41.4   17.4   9
+  cluster_regs   726    1,029  117.2   1,181  0   aon_clk   1265.1  1665.0  42.8   18.7   8
+  dbg            152    239    24.6    381    0   aon_clk   3226.4  3379.2  39.2   19.8   5
+  dep_matrix     240    320    38.7    363    0   aon_clk   3080.4  3306.3  39.8   17.3   6
+  devch_0        698    864    109.9   907    0   aon_clk   2860.3  3209.1  38.3   19.5   16
+  devch_1        745    915    118.0   950    0   aon_clk   2828.7  3192.7  36.6   15.7   8
+  devch_2        736    893    112.9   936    0   aon_clk   2854.7  3201.2  40.9   19.2   11
+  droop          304    418    52.5    435    0   aon_clk   1770.2  1899.4  38.8   19.1   5
+  dvfs           1,168  1,369  153.8   1,501  0   aon_clk   1154.6  1614.7  49.6   21.4   21
+  dvfs_gov       1,116  1,413  166.2   1,467  0   aon_clk   1690.5  1859.3  37.3   17.1   11
+  dvfs_gov_regs  595    919    100.4   1,057  0   aon_clk   3046.4  3290.8  41.2   18.7   8
+  dvfs_regs      966    1,445  167.5   1,540  0   aon_clk   2869.4  3217.8  41.0   18.2   12
+  dvfs_req_merge 38     67     7.8     78     0   aon_clk   1738.2  1877.4  44.6   19.3   4
+  energy         9,033  9,928  1289.8  10,097 0   aon_clk   1527.1  1770.3  31.2   19.3   31
+  inrush_arb     4,639  4,614  537.7   4,687  0   aon_clk   1325.7  2516.2  34.5   15.2   50
+  pd_policy      760    945    112.7   1,165  0   aon_clk   1427.2  1730.2  40.2   18.4   6
+  pd_seq         1,575  1,841  212.1   1,987  0   aon_clk   1074.1  1575.4  38.6   20.8   14
+  pll_mgr        1,248  1,547  191.1   1,612  0   aon_clk   1657.0  1840.3  28.4   16.4   14
+  pll_regs       537    853    95.8    948    0   aon_clk   3001.6  3276.6  42.8   19.4   8
+  qch_combiner_0 71     107    14.4    114    0   aon_clk   3231.5  3377.8  52.2   26.1   6
+  qch_combiner_1 74     109    14.4    116    0   aon_clk   3228.8  3379.1  40.6   19.6   6
+  regs           8,569  11,159 1314.9  12,849 0   aon_clk   1068.3  1548.8  39.8   13.2   63
+  rst_ctrl       253    360    43.0    388    0   aon_clk   2947.9  3249.8  41.5   19.2   8
+                                                  tgt_clk_0 371.0   515.6   67.8   30.9
+                                                  tgt_clk_1 369.9   514.9   69.0   30.9
+                                                  tgt_clk_2 371.9   515.8   67.7   30.8
+                                                  tgt_clk_3 368.8   514.4   67.8   30.9
+  rst_sync       12     30     3.7     35     0   apb_clk   822.1   914.5   52.8   22.6   4
+  stats          18,291 19,773 2974.6  19,737 0   aon_clk   1741.5  2676.9  40.8   15.6   86
+  sys_regs       1,217  1,590  151.4   1,709  0   aon_clk   1714.1  1869.0  36.1   14.9   12
+  sys_state      609    878    100.7   1,505  0   aon_clk   2737.1  3158.1  43.9   22.2   9
+  therm_regs     1,655  2,243  270.6   2,330  0   aon_clk   2808.4  3187.0  36.8   17.1   22
+  thermal        3,121  3,442  410.2   3,647  0   aon_clk   1854.7  1926.9  45.0   19.3   38
+  trace          6,328  6,945  1390.6  7,463  0   aon_clk   2292.3  2951.8  47.6   18.9   38
+  wkup_regs      1,995  2,771  319.9   3,007  0   aon_clk   1771.9  1889.7  42.4   18.4   19
+  wkup_timer     1,433  1,826  220.5   2,086  0   aon_clk   1073.5  1576.1  41.5   15.9   14
+  ============== ====== ====== ======= ====== === ========= ======= ======= ====== ====== ====
 
-Every one of the 40 units passed (above), the last (``trace``) at the end of this work.
-``clk_ctrl``, ``pd_policy``, ``sys_regs``, ``cluster_regs`` and ``dvfs_gov_regs`` first stopped at
-the clock tree stage with the input delays at the port (hold repair's buffer limit, RSZ-0060); with
-the delays from a register's clock arrival they passed. ``dbg``, ``qch_combiner_0``,
-``dvfs_req_merge`` and ``rst_sync`` had also passed on the files of 1efc6e7 before it was committed;
-the rows are their later runs. Several runs were cut short (a run with the port-referenced
-constraints stopped before it had laid out ``energy``, ``avs`` and the units queued behind them,
-and one runner was stopped by mistake; the flows of ``stats`` and ``clk_mon_0`` completed and were
-checked alone with ``syn/pnr_units.py check``), so the layouts ran in several runs. So every unit
-is laid out and checked, but ``make pnr`` has not passed as one run from one constraints file: 17
-units ran with the input delays at the port (R) and 23 with them from a register's clock arrival
-(P).
-
-The APB slave (``apb_if``), the clock generator (``clk_gen``) and the clock monitor
-(``clk_mon_0``) are the units of these with clock crossings: in ``apb_if`` 112 crossing endpoint
-paths at each corner (the command FIFO's write Gray pointer and entries among them), worst
-crossing slack +1874.2 ps at WC; in ``clk_gen`` 12 ordered clock pairs (the source activity
-detectors' ping and echo among them); every crossing path under its maximum delay and no crossing
-hold path. ``clk_mon_0``'s flow completed after its runner had stopped; its timing, routing check
-and report ran alone (``syn/pnr_units.py check``).
-
-Earlier result of the unit-by-unit layout
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-With the constraints before the crossing bounds (the asynchronous clock groups; every port's
-minimum delay equal to its maximum, no driving cell or load). Source: ``make pnr PNR_CORES=4`` on
-commit bec567d (the RTL of 124a37b of the main line; the flow
-files as committed there), then ``syn/pnr_units.py run`` and ``check`` on the same files (below).
-The machine was shared and loaded (load average 17 to 26 on its 8 cores): a flow thread got about a
-quarter of a core, and the detailed router took 27 minutes for its first pass on the clock
-controller's 2,795 cells (the whole flow of that unit 92 minutes, of the energy unit's 9,033 cells
-with two threads 118 minutes and 3.6 GB at its peak). ``make pnr`` was stopped at 13:43, 70 minutes
-in, with the flows of ``energy`` and ``clk_ctrl`` left running to their end, so that smaller units
-could go through in the time left: ``pnr_units.py run`` with ``PNR_CORES=1`` for ``clk_gen``,
-``rst_ctrl``, ``rst_sync``, ``dvfs_req_merge`` (from 13:43) and for ``pd_policy``, ``dep_matrix``,
-``dbg`` (from 14:09), with ``PNR_CORES=2`` for ``qch_combiner_0`` and ``qch_combiner_1`` (from
-14:40), and ``pnr_units.py check`` (timing, routing check and report) for the two units whose flow
-had outlived the stopped run. ``make gate`` ran beside it (its synthesis one thread, while one
-unit's synthesis was held paused), so that no more than four flow threads ran at a time.
-
-Units laid out, timed and checked, every one passed (``syn/flow_report.py pnr --unit``: every net
-routed, no router DRC violation, no negative setup or hold slack at either corner, no unconstrained
-endpoint but the named ones, no other constraint-check finding). Cells after synthesis and after
-layout (clock tree, buffers and hold repair; tap, end cap and filler cells not counted), the area of
-the routed cells in um^2, signal nets (none without routing in any row), router DRC violations, and
-the worst slack in ps per clock, check and corner (TNS 0 and no failing endpoint in every row;
-recovery and removal in the setup and hold columns; Set and Hld: setup and hold):
-
-  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
-  Unit            Cells   Routed  um^2    Nets    DRC  Clock      Set WC   Set BC   Hld WC  Hld BC
-  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
-  rst_sync        12      27      3.5     32      0    apb_clk    893.3    948.2    67.7    30.6
-  dep_matrix      240     311     38.1    354     0    aon_clk    3129.5   3339.0   86.1    38.8
-  pd_policy       756     913     108.9   1,133   0    aon_clk    1522.1   1789.5   91.1    38.3
-  qch_combiner_0  71      99      13.8    106     0    aon_clk    3249.1   3385.5   66.7    30.5
-  qch_combiner_1  74      102     13.9    109     0    aon_clk    3247.8   3386.9   66.2    30.5
-  clk_ctrl        2,795   3,604   463.8   3,793   0    aon_clk    1931.7   1969.0   58.5    25.3
-  clk_gen         426     585     79.6    594     0    aon_clk    3145.3   3340.4   64.2    29.2
-  clk_gen                                              pll_clk_0  624.4    711.7    65.5    30.5
-  clk_gen                                              pll_clk_1  726.5    754.6    65.5    30.5
-  clk_gen                                              ref_clk    720.4    753.5    65.5    30.5
-  rst_ctrl        253     353     42.5    381     0    aon_clk    3052.9   3299.7   65.7    30.6
-  rst_ctrl                                             tgt_clk_0  909.3    1019.9   68.1    30.7
-  rst_ctrl                                             tgt_clk_1  908.5    1019.7   67.9    30.8
-  rst_ctrl                                             tgt_clk_2  907.9    1019.6   69.4    31.1
-  rst_ctrl                                             tgt_clk_3  907.9    1019.3   69.1    31.0
-  dvfs_req_merge  38      60      7.3     71      0    aon_clk    1810.8   1912.5   104.1   47.7
-  energy          9,033   9,862   1284.5  10,021  0    aon_clk    1690.7   1861.4   71.9    32.8
-  dbg             152     223     23.5    356     0    aon_clk    3246.7   3388.1   62.6    29.5
-  ==============  ======  ======  ======  ======  ===  =========  =======  =======  ======  ======
-
-Not laid out by the end of this work (23 units): ``apb_if``, ``regs``, ``devch_0``, ``pd_seq``,
-``devch_1``, ``devch_2``, ``inrush_arb``, ``pll_regs``, ``pll_mgr``, ``dvfs_regs``, ``dvfs``,
-``avs``, ``dvfs_gov``, ``avs_regs``, ``dvfs_gov_regs``, ``therm_regs``, ``thermal``,
-``cluster_regs``, ``cluster``, ``wkup_timer``, ``wkup_regs``, ``sys_regs``, ``sys_state``. Their
-flow synthesis on commit a7d0370 (the same RTL and flow settings; constraints that differed only in
-the minimum port delays, which synthesis does not use) gave, in cells: energy 9,033, regs 7,828,
-apb_if 6,383, thermal 3,121, clk_ctrl 2,795, avs 2,611, wkup_regs 1,995, avs_regs 1,783, therm_regs
-1,655, pd_seq 1,479, wkup_timer 1,433, inrush_arb 1,252, pll_mgr 1,227, sys_regs 1,217, dvfs 1,167,
-dvfs_gov 1,116, dvfs_regs 883, pd_policy 756, devch_1 745, devch_2 736, cluster_regs 726, devch_0
-698, cluster 657, sys_state 609, dvfs_gov_regs 595, pll_regs 537, clk_gen 426, rst_ctrl 253,
-dep_matrix 240, dbg 152, qch_combiner_1 74, qch_combiner_0 71, dvfs_req_merge 38, rst_sync 12:
-54,303 for the 34 units, 61,767 with every instance counted (the whole block's flattened synthesis,
-with optimization across the unit boundaries and the top-level glue, gave 54,303 on the same RTL,
-below). So ``make pnr`` has not passed on this release yet: the units above remain to be laid out
-and the command run to its end.
-
-Earlier attempts of this method, each stopped by a flow error and fixed in the flow files, not in a
-limit: on d46050d the register block's 3,131 pins did not fit the perimeter of a 40 % die (2,088
-positions), hence the utilization lowered for such a unit; on a7d0370 the clock controller's clock
-tree stage stopped (hold repair at its buffer limit, -112 ps left on inputs that reach a
-synchronizer flop directly) with minimum input delays of 0, hence the minimum delays equal to the
-maximum ones. In the first of those runs ``rst_sync`` and ``dvfs_req_merge`` (with minimum delays of
-0) went through and passed the check.
+The worst setup slack of all units is the reset controller's +368.8 ps at WC in ``tgt_clk_3``
+(1600 ps), the worst hold slack the register block's +13.2 ps at BC. The units with clock
+crossings: ``apb_if`` (112 crossing endpoint paths at each corner, the command FIFO's Gray
+pointers and entries among them, worst crossing slack +1871.8 ps at WC), ``clk_gen`` (810 paths in
+12 ordered clock pairs, worst +685.7 ps at WC), ``clk_mon_0`` and ``clk_mon_1`` (``aon_clk`` and
+``mon_clk``) and ``rst_ctrl`` (16 paths, worst +368.8 ps); every one under its maximum delay, no
+crossing hold path. Earlier layouts of these units (in several runs and with the input delays at
+the port for some of them) are superseded by this run.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gate`` (``PNR_CORES=1``) on commit cb9efc4 (the RTL of the layout above and of the test
-command's run), run beside the unit layouts: the flow's synthesis of the whole block gave 84,920
-cells and 12,499.4 um^2 (``build/pnr_bringup/reports/.../synth_stat.txt``); in Icarus from X every
-control output was at its reset value in reset, every output known and at its reset value 100
-cycles after reset, the DONE interrupt came 39 aon_clk cycles after the PD_REQ write to ON and 40
-after the write to OFF, every check of the directed sequence held: PASS. Before, on the RTL of
-124a37b: 54,303 cells, PASS; a copy of the bench with ``dbg_pwrup_req_i`` unknown failed then, as
-a check of the pins must.
+``make gate`` in the ``make pnr`` run above (commit c1a9ee8): the flow's synthesis of the whole
+block gave 85,831 cells and 12,642.4 um^2 (``build/pnr_bringup/reports/.../synth_stat.txt``); in
+Icarus from X every control output was at its reset value in reset, every output known and at its
+reset value 100 cycles after reset, the DONE interrupt came 39 aon_clk cycles after the PD_REQ
+write to ON and 40 after the write to OFF, every check of the directed sequence held: PASS.
 
 What was not run: a simulation of a routed netlist (clock tree and hold buffers) and any
 simulation with cell delays; the timing of the paths between units and of the top-level glue
-after placement (the units are timed alone, against their port budgets); the Phone layout
+after placement (the units are timed alone, against their port budgets; the flattened timing of
+``make synth CONFIG=bringup`` before placement covers them, last run on b42708c); the Phone layout
 (outside the requirement).
 
 Whole-block layout of release 1.0 (``make pnr-flow``)
