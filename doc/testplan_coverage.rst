@@ -98,45 +98,49 @@ Exclusions in the list
 Results
 -------
 
-Measured on an earlier revision of the sources (before the formal benches were added): every
-unit bench test and every Bring-up top-level test was run from the instrumented builds of
-``dv/run_tests.py`` (161 tests, all passing), and the report was made from their data files.
-``make coverage`` itself (which also needs the formal benches' and every Phone test's data files)
-was not run to its end: the Phone build did not finish in the time available on the shared
-machine.
+``make coverage`` in the test command's run of commit a161699 (``.ci/run``): the data files of
+the 557 passing tests (unit benches, formal benches and the Bring-up top level; the Phone
+top-level build is not instrumented), per unit:
 
 =========  ======================  ======================
 Unit       Lines (hit / points)    Branches (hit / points)
 =========  ======================  ======================
-clk        85 / 85 (100.0 %)       118 / 120 (98.3 %)
-common     27 / 27 (100.0 %)       34 / 34 (100.0 %)
+clk        113 / 113 (100.0 %)     147 / 150 (98.0 %)
+clkmon     40 / 40 (100.0 %)       35 / 36 (97.2 %)
+cluster    56 / 57 (98.2 %)        44 / 46 (95.7 %)
+common     37 / 37 (100.0 %)       46 / 46 (100.0 %)
+dbg        12 / 12 (100.0 %)       6 / 6 (100.0 %)
 dep        23 / 23 (100.0 %)       14 / 14 (100.0 %)
-devch      40 / 40 (100.0 %)       76 / 78 (97.4 %)
-dvfs       61 / 62 (98.4 %)        75 / 78 (96.2 %)
-inrush     37 / 37 (100.0 %)       36 / 36 (100.0 %)
-pll        60 / 61 (98.4 %)        66 / 70 (94.3 %)
-policy     38 / 38 (100.0 %)       69 / 70 (98.6 %)
+devch      40 / 40 (100.0 %)       78 / 78 (100.0 %)
+dvfs       196 / 200 (98.0 %)      248 / 254 (97.6 %)
+energy     100 / 104 (96.2 %)      108 / 112 (96.4 %)
+inrush     65 / 65 (100.0 %)       60 / 60 (100.0 %)
+pll        68 / 69 (98.6 %)        70 / 74 (94.6 %)
+policy     67 / 67 (100.0 %)       95 / 96 (99.0 %)
 qch        10 / 10 (100.0 %)       26 / 26 (100.0 %)
-regs       113 / 113 (100.0 %)     115 / 116 (99.1 %)
+regs       201 / 201 (100.0 %)     232 / 234 (99.1 %)
 rst        17 / 17 (100.0 %)       12 / 12 (100.0 %)
-seq        82 / 83 (98.8 %)        165 / 166 (99.4 %)
-thermal    104 / 108 (96.3 %)      79 / 82 (96.3 %)
-top        5 / 5 (100.0 %)         0 / 0
-total      702 / 709 (99.0 %)      885 / 902 (98.1 %)
+seq        102 / 103 (99.0 %)      197 / 198 (99.5 %)
+stats      74 / 75 (98.7 %)        88 / 90 (97.8 %)
+sys        67 / 68 (98.5 %)        65 / 66 (98.5 %)
+thermal    100 / 103 (97.1 %)      73 / 76 (96.1 %)
+top        13 / 13 (100.0 %)       3 / 4 (75.0 %)
+trace      82 / 82 (100.0 %)       77 / 78 (98.7 %)
+wkup       37 / 37 (100.0 %)       34 / 34 (100.0 %)
+total      1520 / 1536 (99.0 %)    1758 / 1790 (98.2 %)
 =========  ======================  ======================
 
-Excluded: 16 points in the list's 8 entries. Without the exclusions: lines 702 / 725
-(96.8 %), branches 885 / 902 (98.1 %).
-
-Cover points on the same Bring-up data: every mode pair and deny position, all six corner cases,
-dependency rows with 0, 1 and 2 parents, every inrush level, a deny after partial acceptance in
-both distributor modes, depths 1 to 3, refused rows. Rows with 3 or more parents and a depth of 4
-or more need Phone (the dependency test's diamond and four-parent rows).
+Excluded: 16 points in the list's 8 entries. The cover points of the test plans passed
+``dv/cov_check.py`` in the same run on both configurations (every mode pair and deny position,
+the six corner cases, dependency rows with 0 to 3 or more parents, every inrush level, every
+trace record type).
 
 Holes left
 ----------
 
-Every uncovered point not in the exclusion list is reachable logic that no test provokes yet:
+The run above left 48 points uncovered (``build/coverage/holes.txt``); they have not been
+analysed one by one for this revision. The list below was written from an earlier revision's
+holes; each item names reachable logic that no test provoked then:
 
 - saturation of a counter held at its maximum: the clock channel's idle counter and its
   source-switch wait counter, the device channel's handshake timeout counter, the sequencer's

@@ -62,18 +62,19 @@ The 24 age counters, the age-order matrix and the over-budget compares are in pa
 trees, not in series, but the aged selection (``any_aged``) chooses the candidates of steps 3 and
 4, so it lies in front of the prefix adders.
 
-Estimate at the ASAP7 slow corner (not measured: see below), taking about 0.3 ns per level of
-9- to 14-bit adders: the request branch, with the sequencer's flops in front, is the longer one:
-waiting and aged selection about 0.7 ns, the lane prefix adders 1.5 ns, the lane and offset
-muxes and the per-domain adder 0.6 ns, the compare 0.4 ns, the choice between the prefix grants
-and the fallback 0.2 ns, then the last-winner update (suffix OR) and the held-weight muxes into
-their flops about 0.6 ns: about 4 ns of the 5 ns cycle. The kept-sum branch (tree and slack,
-about 1.9 ns) meets it at the compare. Area at NUM_PD 24: 46,923 generic cells before technology
-mapping (four lane prefix adders, eight offset trees, two sum trees). If the path does not meet
-the cycle, the cuts are, in order: the offsets taken from the lane prefix adders' ends instead of
-their own trees (less area, a longer path), the ageing choice registered a cycle early, then a
-second pipeline stage, which lengthens an uncontended power-up and must be checked against the
-wake latency target.
+Estimate at the ASAP7 slow corner, taking about 0.3 ns per level of 9- to 14-bit adders: the
+request branch, with the sequencer's flops in front, is the longer one: waiting and aged
+selection about 0.7 ns, the lane prefix adders 1.5 ns, the lane and offset muxes and the
+per-domain adder 0.6 ns, the compare 0.4 ns, the choice between the prefix grants and the
+fallback 0.2 ns, then the last-winner update (suffix OR) and the held-weight muxes into their
+flops about 0.6 ns: about 4 ns of the 5 ns cycle. The kept-sum branch (tree and slack, about
+1.9 ns) meets it at the compare. Measured: ``make synth`` on Phone left at least +1577.7 ps on
+every aon_clk path of the flattened netlist before placement (see "What was run"). Area at
+NUM_PD 24: 46,923 generic cells before technology mapping (four lane prefix adders, eight offset
+trees, two sum trees). If the path does not meet the cycle, the cuts are, in order: the offsets
+taken from the lane prefix adders' ends instead of their own trees (less area, a longer path),
+the ageing choice registered a cycle early, then a second pipeline stage, which lengthens an
+uncontended power-up and must be checked against the wake latency target.
 
 State
 -----
@@ -154,24 +155,21 @@ Known values on every output.
 What was run
 ------------
 
-With several grants per cycle: ``make lint`` and ``make elab`` (both configurations); Verilator
-``--lint-only -Wall`` of the arbiter alone at NUM_PD 24, 3, 32 and 1; a designer's smoke bench of
-the arbiter alone (NUM_PD 3 and 24, nine seeds each, 20,000 cycles, random requesters, weights,
-budgets, classes and age thresholds) against a sequential model of the rule of the units'
-specification written apart from the RTL, every grant, ``in_use_o`` and ``cfg_err_o`` compared
-each cycle: no mismatch, and three planted faults in copies (the fallback removed, the lane
-order swapped, the round-robin pointer to the first granted) each caught. The switch
-sequencer's unit tests and the Bring-up top-level inrush, wake latency, on/off, random and system
-wake and inrush tests pass. At Phone: ``top_inrush_phone`` 3991 cycles against a bound of 3804
-(1.049, limit 1.10); ``top_wakelat_phone`` 34 cycles (limit 40); with every domain in dynamic mode
-woken by one edge, reset budget and weights, models answering at once, the last of the 24 domains
-ends 39 cycles after the wake edge, as long as the longest domain alone (1.000), and 39 for the
-whole system wake (1.000); with a budget of
-11 it ends after 73 cycles (1.87 times a bound of 39 that counts the segments' charge at the pins,
-zero here, while the arbiter holds each weight from its grant pulse to the synchronized
-acknowledge, three cycles: 144 segments x 3 / 11 is 39 cycles of segments alone). The
-``dv/unit/inrush`` tests check the one-grant rule (their first failure: "more than one grant")
-and the formal proof is written for it; neither is updated here. A standalone synthesis of the
-arbiter at NUM_PD 24 (Yosys, ABC on the ASAP7 slow-corner Liberty) did not finish its
-technology mapping in the time it was given, so the path above is an estimate, not a timing
-result.
+On this RTL, in the test command's run of commit a161699 (``.ci/run``): ``make lint`` and ``make
+elab`` (both configurations); the arbiter's unit tests at NUM_PD 3 and 24 (46 tests: random,
+heavy, over-budget, weight change, budget, age, second request, several grants, prefix, aged,
+over-budget and latency-critical with several grants, releases with several grants), each
+comparing every grant, ``in_use_o`` and ``cfg_err_o`` with the unit bench's model every cycle;
+the formal proof ``fv_inrush`` at NUM_PD 3 (nine tasks, the assume-guarantee split of the formal
+test plan) and NUM_PD 2, and its cover task; the switch sequencer's unit tests; and the top-level
+inrush tests on both configurations. At Phone: ``top_inrush_phone`` 3991 cycles against a bound
+of 3804 (1.049, limit 1.10); with every domain in dynamic mode woken by one edge, reset budget and
+weights, models answering at once, the last of the 24 domains ends 39 cycles after the wake edge,
+as long as the longest domain alone (1.000, ``top_inrush_rate_phone``), and the whole system wake
+after 38 (0.974, ``top_sys_inrush_rate_phone``); with a budget of 11 it ends after 73 cycles
+(``top_inrush_rate_b11_phone``, a listed known failure: 1.87 times a bound of 39 that counts the
+segments' charge at the pins, zero here, while the arbiter holds each weight from its grant pulse
+to the synchronized acknowledge, three cycles: 144 segments x 3 / 11 is 39 cycles of segments
+alone). ``make synth`` on Phone of 7c54a72 (the same RTL) met every clock with the arbiter at 24
+domains in the flattened netlist (aon_clk worst setup slack +1577.7 ps before placement); ``make
+pnr`` laid out the Bring-up arbiter (3 domains) with +1325.7 ps of setup slack at WC.
