@@ -7,12 +7,12 @@ retention, clock gates, dividers, PLLs, voltage regulator requests and resets.
 
 Release 1.0 is the block of the first release, signed off (identification register version 1.0).
 Release 2.0 is release 1.0 with the security split, adaptive voltage scaling, the DVFS governor,
-cluster idle, the energy counters and system sleep and wake; its closure is under way (see
-"Release 2.0 record": the layout is not complete and the test command misses its time aim), so
-the identification register still reads 1.0. The main line also carries the features after
-release 2.0 in RTL, each disabled at reset (statistics, trace buffer, clock frequency monitors,
-droop throttle; the full-queue stall bound is on at reset): their state is in "Features after
-release 2.0".
+cluster idle, the energy counters and system sleep and wake; its layout, synthesis and test
+command have passed on the main line (see "Release 2.0 record"), but the test command misses its
+time aim and its 2-core time is not measured, so the identification register still reads 1.0.
+The main line also carries the features after release 2.0 in RTL, each disabled at reset
+(statistics, trace buffer, clock frequency monitors, droop throttle; the full-queue stall bound is
+on at reset): their state is in "Features after release 2.0".
 
 Test command: `make lint test elab coverage formal mutants`
 
@@ -254,40 +254,33 @@ configurations.
 
 What was run on the main line's RTL of this record (the read ordering, the abort undo, the
 inrush arbiter's several grants per cycle, the clock generator's forced release and gate enable,
-the crossing and port constraints), with its commits:
+the crossing and port constraints, and the features after release 2.0). Commits c1a9ee8, 7c54a72
+and a161699 have the same RTL, constraints and flow files; between them only tests, the test
+runner and documents changed.
 
-- `.ci/run` (the test command) in a fresh clone with an empty HOME on f3ba4c3, on this 8-core
-  machine with unit layouts and `make synth` running beside it: lint and elab passed; `make test`
-  ran 528 tests (31 builds, the proofs in the same pool) in 3,560 s: 527 passed and the listed
-  known failure `top_inrush_rate_b11_phone` failed; the functional coverage check passed (every
-  mode pair on every domain, a deny at every chain position, the six corner cases); line and
-  branch coverage 1510 of 1533 lines (98.5 %) and 1750 of 1790 branches (97.8 %), lowest `clkmon`
-  (34 of 40 lines: no top-level monitor test) and `top` (3 of 4 branches); `make formal`: every
-  proof task passed (the inrush arbiter's three-domain proof in nine tasks, the slowest 106 s);
-  `make mutants`: 57 run, 50 killed, 6 proved equivalent, and then the run failed (exit 2, 67
-  minutes 41 seconds): three rows of the sequencer's ordering stage named lines the undo's stages
-  had moved (mended; the four rows of that file rerun: all killed), and M50 survived its test,
-  whose DVFS request no longer met the AVS round's last capture with the read ordering (the test
-  now also aims requests at the cycle after the capture, measured in the run: M50 killed at its
-  first aimed attempt). `make mutants` then, in the same clone on 09a271c: 60 run, 54 killed by
-  their named tests, 6 proved equivalent (each proof passed in the run), none waived, in 527 s
-  (the commits after f3ba4c3 change only the mutant table, `top_mut2_avsent` and documents; the
-  whole `.ci/run` was not repeated on them). An earlier `.ci/run` on c1a8a69 failed one test,
-  `top_clkgate_lat_ref19_phone` (the test's run window dropped to the new setting while the old
-  ratio's last phase was still allowed: mended in the test).
-- `make gate` on cb9efc4 (the RTL of f3ba4c3): the flow's synthesis of the whole Bring-up block,
-  84,920 cells and 12,499.4 um^2; in Icarus from X every control output at its reset value in
-  reset and known after it, the DONE interrupt 39 and 40 aon_clk cycles after the PD_REQ writes
-  to ON and OFF, every check of the directed sequence: PASS.
-- `make synth` on Phone of cb9efc4 did not finish ("Known issues").
-- `make pnr` on Bring-up, unit by unit (40 units; its flattened synthesis is above the 40,000
-  cells up to which it is laid out whole): every one of the 40 units passed (every net routed, 0
-  router DRC violations, no negative setup or hold slack at WC and BC, every crossing under its
-  maximum delay; the clock generator's worst setup slack at WC +720.8 ps, the register block's
-  +1156.7 ps, the APB slave's +827.7 ps), in several runs and with two versions of the unit
-  constraints: 17 units with the input delays at the port, 23 with them from a register's clock
-  arrival (`doc/synthesis.rst`), so not as one `make pnr` ("Known issues"). `make gate` passed
-  (above).
+- `.ci/run` (the test command) in a fresh clone with an empty HOME on a161699, on this 8-core
+  machine with `make pnr` and formal runs beside it: passed in 42 minutes 23 seconds. Lint and
+  elab passed; `make test` ran 558 tests (31 builds, the proofs in the same pool) in 2,258 s: 557
+  passed and the listed known failure `top_inrush_rate_b11_phone` failed; the functional coverage
+  check passed (every mode pair on every domain, a deny at every chain position, the six corner
+  cases, every trace record type 0 to 12); line and branch coverage 1520 of 1536 lines (99.0 %)
+  and 1758 of 1790 branches (98.2 %), lowest `top` (3 of 4 branches) and `pll` (70 of 74);
+  `make formal`: 43 proof tasks passed (the inrush arbiter's three-domain proof in nine tasks),
+  the slowest 149 s; `make mutants`: 60 run, 54 killed by their named tests, 6 proved equivalent
+  (each proof passed in the run), none waived, in 266 s.
+- `make pnr` on Bring-up, one command on c1a9ee8 (`PNR_CORES=5`, 3 hours 46 minutes with `make
+  synth` beside it): all 40 units laid out from one settings file and one constraints file
+  (the block's flattened synthesis, 85,831 cells, is above the 40,000 cells up to which it is laid
+  out whole), every one passed: every net routed, 0 router DRC violations, no negative setup or
+  hold slack at WC and BC (worst setup +368.8 ps, the reset controller's target clock; worst hold
+  +13.2 ps at BC, the register block), every crossing under its maximum delay; then `make gate`
+  passed: in Icarus from X every control output at its reset value in reset and known after it,
+  the DONE interrupt 39 and 40 aon_clk cycles after the PD_REQ writes to ON and OFF, every check
+  of the directed sequence (`doc/synthesis.rst`).
+- `make synth` on Phone of 7c54a72 (`SYN_CORES=2`, 2 hours 27 minutes with layouts beside it)
+  passed: 483,095 cells, 73,104.1 um^2, setup WNS aon_clk +1577.7, apb_clk +1007.3, `ref_clk` and
+  every PLL source +599.4 ps, TNS 0, every crossing under its maximum delay, only the 64 named
+  `gclk_o` endpoints unconstrained.
 
 Release 1.0's sign-off record (commit 7bb4ae9 for its layout of the whole Bring-up block: 34,088
 cells after synthesis, every net routed, 0 DRC violations, no negative slack at either corner)
@@ -299,173 +292,121 @@ undriven or multiply driven net in either wrapper; the RAM macros black boxes) a
 
 ## Known issues
 
-One list; a line and a reason each.
+One list; a line and its reason each.
 
 Release 2.0's closure:
 
-- `make pnr` on Bring-up, unit by unit (its flattened synthesis has 84,920 cells, past the 40,000
-  of the requirements' rule), has not passed as one command from one constraints file: every one
-  of its 40 units was laid out and passed (every net routed, no router DRC violation, no negative
-  setup or hold slack at WC and BC, every clock crossing under its maximum delay:
-  `doc/synthesis.rst`), but in several runs, 17 of them with the unit constraints' input delays at
-  the port and 23 with them from a register's clock arrival, which five units needed for hold
-  repair; the next `make pnr` runs all 40 with the latter and then `make gate`. The unit port
-  budgets (30 % of the period each side) do not prove paths through two units, and the hold budget
-  between two units assumes a balanced clock tree (`doc/synthesis.rst`).
-- `make synth` on Phone of this RTL did not finish: its technology mapping ran for more than three
-  hours (earlier Phone runs took 20 to 85 minutes), the inrush arbiter's several-grant decision
-  at 24 domains the likely cause (not analysed further); so neither the Phone area nor the
-  arbiter's timing at 24 domains is measured (at 3 domains, laid out, +1332.2 ps of setup slack
-  at WC).
-- The test command's time misses its aim of about 30 minutes: `make test` took 59 minutes (528
-  tests, the Phone build 26 minutes of it) and the whole `.ci/run` 68 minutes on this 8-core
-  machine with unit layouts and a synthesis beside it; without them the previous landing's 481
-  tests took 36.5 minutes. Since then the Phone build's compile takes half the CPU time (1,584
-  against 3,058 CPU seconds, measured alone on three CPUs of this machine under load: functions
-  split at 2,000 statements, gcc's superword vectorizer off), the Bring-up build's 412 against
-  509, the Verilator runtime is compiled once instead of once per bench (21 to 43 CPU seconds
-  each) and `make mutants` no longer reruns its named tests; the simulations are unchanged
-  (identical logs and coverage data, the same CPU time within a few percent). The whole command
-  was not run again. The 2-core `.ci/run` (aim within 100 minutes) was not measured: added up
-  from the CPU time of its parts it comes to about two hours (about 140 minutes before), most of
-  it the Phone tests' simulation (about 8,600 CPU seconds: the 24 domains' 64 clock generators
-  and the logic on their edges, evaluated at every edge of eight PLL clocks).
-- The identification register reads version 1.0 until release 2.0 closes.
-- Line coverage: the shared packages are kept out of the line and branch figures, a decision
-  of this landing, not a finding: with the ranges 12 to 14 served, Verilator placed 184 points in the register
-  package's decode functions, 24 of them hit, which took the line figure to 89.0 %; why the
-  instrumentation changed was not found. Their logic is checked through the modules that call
-  them (the register map and security tests).
+- The unit-by-unit layout times each unit alone against port budgets (30 % of the period each
+  side), which do not prove a path through two units, and its hold budget between units assumes a
+  balanced clock tree; the top-level glue is not laid out: the block's flattened synthesis is
+  above the 40,000 cells up to which it is laid out whole (`doc/synthesis.rst`).
+- The test command misses its aim of about 30 minutes: `.ci/run` took 42 minutes 23 seconds on
+  8 cores (`make test` 2,258 s, most of it the Phone tests' simulation) with `make pnr` beside it;
+  the 2-core `.ci/run` (aim within 100 minutes) was not measured.
+- The identification register reads version 1.0: the test command's 2-core time, one of release
+  2.0's closure figures, is not measured.
+- The shared packages are kept out of the line and branch figures: with the ranges 12 to 14
+  served, Verilator placed 184 points in the register package's decode functions (24 hit, line
+  figure 89.0 %), for a reason not found; the modules that call them are covered.
 
 Release 1.0 (none is a data corruption or a hang):
 
-- The inrush arbiter's three-domain induction does not decide as one task (26 minutes undecided
-  with the rule of several grants per cycle); it is proved as nine tasks, each a group of the
-  properties with the earlier groups assumed (an assume-guarantee split, sound by induction over
-  the first cycle in which any property fails: the formal test plan gives the argument), the
-  slowest 93 s, 323 s in all on this machine (limit 900 s per task).
-- Clock gate latency on sources slower than 200 MHz is missed: the last rising edge comes at most
-  3 source cycles after QACCEPTn falls at the pin (4 with a late-resolving synchronizer), so on
-  the 19.2 MHz reference clock up to 30.25 aon_clk cycles were measured (ratios 1 and 2; the
-  design's limit is 41.67) against the target of 4 (`top_clkgate_lat_ref19_phone`). The target
-  is met on every source of 200 MHz and faster at every ratio (`top_clkgate_lat_phone`).
-- The inrush target at a budget of 11 with switch models that answer at once is missed: 73 cycles
-  against a bound of 39 (1.87; `top_inrush_rate_b11_phone`, a listed known failure). Each grant
-  holds its weight about four cycles (the grant, the segment enable flop, the two-flop
-  acknowledge synchronizer), so 144 segments of weight 1 need at least 52 cycles of budget, plus
-  about 21 cycles of each sequence outside its segments; the bound (charge time measured at the
-  pins, zero here, or the longest domain alone) counts neither, and no grant rate reaches it. With
-  the reset budget the 24 domains finish with the longest domain alone (1.000). The Bring-up runs
-  of the rate tests (3 domains, 9 segments) cannot fail on an arbiter of one grant per cycle.
-- The forced release of a clock source: a source stopped for 64 aon_clk cycles or more that
-  restarts within about 4 cycles of the release can have its first pulse cut (the clock
-  generator section states the race); a source slower than the specification's 12.5 MHz may be
-  taken as stopped.
-- The undo of a cancelled down leg now waits for the clock controller's OPEN and, after a save and
-  reset, the restore: an abort takes that much longer (no limit is specified); its wait for the
-  clocks' RUN starts its timeout only once the isolation delay has ended.
-- A fault clear that waits in the policy unit's exit state shows one cycle in FAULT with PD_STATUS
-  busy low before it moves on.
-- The reference model compares CLK_STATUS change in flight, source and ratio from each change's
-  window (from the write's latest arrival and the end of the previous change, the clock
-  generator's bound on running sources); it follows neither the DVFS ratio nor a PLL fallback
-  nor a stopped source (`clkrst_stop` and `pdt_pll_mux` poll unchecked). PD_STATUS busy is
-  predicted low with no transition possible and high while the domain's record at the pins spans
-  the read (not in FAULT, a fault clear, after the trip or in a system reset); in between it is
-  not compared, and only `top_order_pd` makes a busy-high read.
-- The scoreboard's bound on a software reset's release (RST_CFG) includes the command's 8-cycle
-  arrival window (releases seen 6 to 10 cycles after the write, bound 14) and does not allow for
-  lower-stage releases by a sequencer; no test runs a transition while a reset domain is held by
-  software (`clkrst_rstswon_*` releases with the domain ON).
-- The C driver is not run in simulation (Verilator does not allow timing controls in DPI-exported
-  tasks); `top_pll_retry` mirrors `arp_pmu_pll_enable` step by step.
-- The Phone top-level build is not instrumented for line coverage (its build and run time);
-  the line and branch figures cover the unit benches and the Bring-up top level.
+- The inrush arbiter's three-domain induction is proved as nine assume-guarantee tasks, not one
+  (one task is undecided after 26 minutes); the formal test plan gives the soundness argument.
+- Clock gate latency misses 4 cycles on sources slower than 200 MHz: up to 30.25 aon_clk cycles on
+  the 19.2 MHz reference (ratios 1 and 2; design limit 41.67), since the acceptance is
+  synchronized in the source clock (3 to 4 source cycles); met on every source of 200 MHz and
+  faster at every ratio (`top_clkgate_lat_phone`, `top_clkgate_lat_ref19_phone`).
+- The inrush target at a budget of 11 with switches that answer at once is missed: 73 cycles
+  against a bound of 39 (1.87, `top_inrush_rate_b11_phone`, a listed known failure), since each
+  grant holds its weight about four cycles (grant, segment enable flop, two-flop acknowledge
+  synchronizer) and about 21 cycles of each sequence lie outside its segments, neither of which
+  the bound counts; the Bring-up rate tests (3 domains, 9 segments) cannot fail on a
+  one-grant-per-cycle arbiter.
+- A source stopped for 64 aon_clk cycles or more that restarts within about 4 cycles of the forced
+  release can have its first pulse cut, and a source slower than 12.5 MHz may be taken as stopped:
+  the release cannot tell a late edge from none (the clock generator section states the race).
+- An abort's undo of a cancelled down leg waits for the clock controller's OPEN and, after a save,
+  the restore, with no specified limit, and its RUN wait starts its timeout only after the
+  isolation delay: the order the sequences section requires.
+- A fault clear that waits in the policy unit's exit state shows one cycle of FAULT with PD_STATUS
+  busy low before it moves on: the exit state completes before the clear is taken.
+- The reference model compares CLK_STATUS from each change's window and does not follow the DVFS
+  ratio, a PLL fallback or a stopped source (`clkrst_stop` and `pdt_pll_mux` poll unchecked);
+  PD_STATUS busy is not compared between its certain windows, and only `top_order_pd` reads it
+  high: the model cannot time those edges from the pins.
+- The scoreboard's bound on a software reset's release (14 cycles, releases seen at 6 to 10)
+  includes the command's arrival window and no sequencer's lower-stage release, since no test runs
+  a transition while software holds a reset domain (`clkrst_rstswon_*` releases with it ON).
+- The C driver is not run in simulation: Verilator does not allow timing controls in DPI-exported
+  tasks; `top_pll_retry` mirrors `arp_pmu_pll_enable` step by step.
+- The Phone top-level build has no line coverage, for its build and run time; the line and branch
+  figures cover the unit benches and the Bring-up top level.
 - Waits with no bound, by the software's choice: a PLL lock wait with lock timeout 0 (also a lock
-  held high after a disable, which then holds OFF_WAIT), and the PLL fallback and a forced clock
-  switch when ACK_TIMEOUT is 0; with a trip timeout of 0 a masked domain in FAULT holds the
-  thermal OFF step until software clears it.
-- The reference model's dynamic-mode timing allowances: it accepts a fall below ON up to about
-  3 cycles early and a start up to 12 cycles late (exact counts are checked at the pins by
-  `top_dyn_act` only; the late-start bound is dominated by the completion allowance after each
-  close, so the dynamic tests do not exercise it); a PD_SLOT write changes the slot types it uses for activity at once.
-- The model does not compare bridge-slot timeout bits once a bridge handshake at the pins is
-  long, and would predict no FCLR_DONE for a fault clear that changes nothing at the pins (no
-  test makes one).
-- The thermal freeze check cannot tell a domain's clock stop from idle gating while QACTIVE has
-  been low for the hysteresis; `pdt_emerg_freeze` does not catch a fault that removes only the
-  freeze's start guard (its stimuli after the trip are queue writes, which the flush drops;
-  `pdt_emerg_timeout` covers that path through its retry).
-- Not tested: a lock drop while a relock enters the fallback (the PLL model cannot see that
-  state), a stuck lock on a DVFS domain's PLL, a lock loss during a DVFS relock on a DVFS domain
-  other than 0.
+  held high after a disable, which holds OFF_WAIT), the PLL fallback and a forced clock switch
+  with ACK_TIMEOUT 0, and with trip timeout 0 a masked domain in FAULT holding the thermal OFF step.
+- The reference model accepts a dynamic-mode fall below ON up to about 3 cycles early and a start
+  up to 12 late, and takes a PD_SLOT write's slot types at once; exact counts are checked at the
+  pins by `top_dyn_act` only, and the dynamic tests do not exercise the late-start bound.
+- The model does not compare bridge-slot timeout bits once a bridge handshake at the pins is long,
+  and would predict no FCLR_DONE for a fault clear that changes nothing at the pins (no test makes
+  one): it cannot tell the two cases from the pins.
+- The thermal freeze check cannot tell a clock stop from idle gating while QACTIVE has been low for
+  the hysteresis, and `pdt_emerg_freeze` misses a fault that removes only the freeze's start guard
+  (its later stimuli are flushed queue writes; `pdt_emerg_timeout` covers that path).
+- Not tested: a lock drop while a relock enters the fallback (the PLL model cannot see that state),
+  a stuck lock on a DVFS domain's PLL, a lock loss during a DVFS relock on a domain other than 0.
 - The synthesis constraints depend on instance names of the clock generator and reset controller
-  (they stop with an error when one is not found); the output clock domains are timed by
-  propagating the source clocks through the generators (the layout's clock tree synthesis refuses
-  a generated clock per source on one net), at ratio 1.
+  (they stop with an error when one is missing), and time the output clocks by propagating the
+  source clocks at ratio 1: clock tree synthesis refuses a generated clock per source on one net.
 - Simulation relies on Verilator's `--x-initial-edge` so that random initial values reach every
-  asynchronous reset; the assertion macros skip the initialization time step.
-- Gate-level simulation covers the synthesized netlist without cell delays; the routed netlist is
+  asynchronous reset, and the assertion macros skip the initialization time step.
+- Gate-level simulation runs the synthesized netlist without cell delays; the routed netlist is
   not simulated.
-- Mutant M27's statement left the RTL when the register block's unit ranges became an array (its
-  one-line fault has no equivalent in the loop that replaced it); the row is kept as removed and
-  the next line of the original draw takes its place (`dv/mutants/mutants.tsv`).
-
+- Mutant M27's line left the RTL when the register block's unit ranges became an array; its row is
+  kept as removed and the draw's next line takes its place (`dv/mutants/mutants.tsv`).
 
 Release 2.0 units:
 
-- Cluster idle: the member wake latency is 79 of 80 cycles worst, a margin of one cycle. No test
-  checks the configuration error's absence after a valid CL_CTRL write that names a new domain on
+- Cluster idle: the member wake latency is 79 of 80 cycles worst (a margin of one cycle), and no
+  test checks the configuration error's absence after a valid CL_CTRL write naming a new domain on
   Bring-up (the fix's assertions check it in every test).
-- Energy counters: counter saturation is tested from a bench deposit of the counters a few counts
-  below 2^48 - 1; reaching it by counting (about 16.8 million cycles at the largest weight) is not
-  tested. A budget group's window energy shows the energy of secure domains in it to the owner of
-  its DVFS domain (the register section's rule).
-- Security split: `top_sec_map_phone` reads the whole map from both worlds at reset and then a
-  sample of each range per attribute setting (about 500 s on Phone). The model does not predict
-  PD_STATUS busy and mode or the CLK_STATUS gate and QREQn bits while the domain's transition may
-  be in flight (not compared then).
-- System sleep and wake: the system model accepts either outcome when the system target falls
-  within a cycle of a transition's close at the pins (it cannot tell from the pins which side the
-  design completed on); `top_sys_cut_*` checks the outcome where it is decided. The random test
-  of system states, timers, debug requests and power traffic makes debug edges and wake causes
-  only where the models fix their order against the controller's steps and keeps dynamic-mode
-  domains out of the rows. The timestamp carry is reached from a bench deposit of the timer's
-  counter flops, not by counting from reset. A software request to a full queue of a domain under
-  the debug hold now waits at most QSTALL_LIMIT cycles (the stall bound, below).
-- The second mutant draw's Phone run of the AVS-round test (`top_mut2_avsent`, 720 s) is not in
-  the suite; its Bring-up run kills mutant M50.
+- Energy counters: saturation is tested from a bench deposit a few counts below 2^48 - 1, not by
+  counting (about 16.8 million cycles); a budget group's window energy includes its secure
+  domains' energy, shown to the owner of its DVFS domain (the register section's rule).
+- Security split: `top_sec_map_phone` reads the whole map from both worlds at reset and a sample of
+  each range per attribute setting (about 500 s on Phone), and the model does not compare PD_STATUS
+  busy and mode or the CLK_STATUS gate and QREQn bits while a transition may be in flight.
+- System sleep and wake: the system model accepts either outcome when the target falls within a
+  cycle of a transition's close (`top_sys_cut_*` checks the decided cases); the random test makes
+  debug edges and wake causes only where the models fix their order and keeps dynamic-mode domains
+  out of the rows; the timestamp carry is reached from a bench deposit of the timer's counter.
+- The second mutant draw's Phone run of the AVS-round test (`top_mut2_avsent`, 720 s) is not in the
+  suite, for its time; its Bring-up run kills mutant M50.
 
 Features after release 2.0 (not part of release 2.0):
 
-- Clock frequency monitors: a PLL that locks at a wrong frequency is relocked again and again at
-  the same setting, one loss each (`top_clkmon_fb_*` takes three; the counter saturates by
-  reading; no escalation to the PLL's error state). Not tested: windows below the minimum, the
-  19.2 MHz reference clock, a monitor fault in the cycle of a lock loss or of a request being
-  taken, FB_EN on a DVFS domain's PLL, a re-enable completing a handshake frozen by a disable,
-  the count's saturation; the model takes the judged input and, where a window's answer is
-  uncertain (after a stop, the first window after an enable), NO_ANS from the design.
-- Droop throttle: not tested with a droop during a DVFS relock (a new PLL setting), a fallback
-  whose PLL clock stops (forced release and divider hold), a software source switch or a clock
-  gate change; with EN = 0 and the input high only on DVFS domain 0 at one ratio on the reference
-  clock (`top_droop_short_*`); the whole-phase check is in the droop tests' own edge recorders
-  and the throttled ratio also in the clock check of the PLL, DVFS and thermal tests, not in the
-  clock monitor every test runs (which does not know the ratio in use). In `top_droop_vstep_*`
-  the throttle's IRQ_DVFS event is not told apart from the move's own done event.
+- Clock frequency monitors: a PLL that locks at a wrong frequency is relocked at the same setting
+  again and again, one loss each (no escalation to the PLL's error state); not tested: windows
+  below the minimum, the 19.2 MHz reference, a fault in the cycle of a lock loss or a request,
+  FB_EN on a DVFS domain's PLL, a re-enable after a frozen handshake, the count's saturation; the
+  model takes the judged input and, where a window's answer is uncertain, NO_ANS from the design.
+- Droop throttle: not tested during a DVFS relock, a fallback whose PLL clock stops, a software
+  source switch or a clock gate change; EN = 0 with the input high only on DVFS domain 0 at one
+  ratio; the whole-phase check is in the droop tests' recorders, not in the clock monitor every
+  test runs (it does not know the ratio in use); in `top_droop_vstep_*` the throttle's IRQ_DVFS
+  event is not told apart from the move's own done event.
 - Stall bound: `top_qbound_hold_*` checks the drop time within a window of 7 cycles; PD_QOVF from
   the non-secure world and QOVF in the non-secure bank are not tested.
 - Trace buffer: the ABORTED, PLL, thermal and emergency records are tested in one directed test
-  (`top_trace_types_*`: no lock error, critical sensor or emergency by a sensor or the timeout);
-  in stop when full at Phone depth only the ring's first and last 32 words are read back; the
-  clock monitor and droop records' wiring is checked for monitors 0, NUM_PLL/2, NUM_PLL - 1 and
-  the reference clock's and every DVFS domain (`top_trace_cmdroop_*`), no record of types 11 or
-  12 is lost in a test, and no no-edge fault with fallback is made. Records pending when the
-  trace stops or restarts are discarded and not counted lost (the trace section's rule).
-- Statistics unit: its read value is the RAM output plus a 32-bit add in the cycle after the read
-  (not registered); the Phone residency test checks the counters of four domains (0, 1, 12, 23);
-  the flush-phase test runs on Bring-up only. Its pending counters' bound assumes reads of its
-  range at least two cycles apart (the register block gives four; an assertion checks it).
-- None of these has been through `make synth` on Phone or `make pnr`.
+  (no lock error, critical sensor or emergency by a sensor or the timeout); at Phone depth stop
+  when full reads back only the ring's first and last 32 words; types 11 and 12 are checked for
+  monitors 0, NUM_PLL/2, NUM_PLL - 1 and the reference clock's, none lost and no no-edge fault with
+  fallback; records pending at a stop or restart are discarded uncounted (the trace section's rule).
+- Statistics unit: its read value is the RAM output plus an unregistered 32-bit add; the Phone
+  residency test checks four domains (0, 1, 12, 23) and the flush-phase test runs on Bring-up
+  only; its pending counters' bound assumes reads of its range at least two cycles apart (the
+  register block gives four; an assertion checks it).
 
 ## Layout
 
