@@ -256,7 +256,7 @@ What was run on the main line's RTL of this record (the read ordering, the abort
 inrush arbiter's several grants per cycle, the clock generator's forced release and gate enable,
 the crossing and port constraints, and the features after release 2.0). Commits c1a9ee8, 7c54a72
 and a161699 have the same RTL, constraints and flow files; between them only tests, the test
-runner and documents changed.
+runners, the order of the test command's goals in the Makefile and documents changed.
 
 - `.ci/run` (the test command) in a fresh clone with an empty HOME on a161699, on this 8-core
   machine with `make pnr` and formal runs beside it: passed in 42 minutes 23 seconds. Lint and
