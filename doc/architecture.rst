@@ -192,37 +192,37 @@ level request/acknowledge (the acknowledge follows the request's level; a reques
 before it is acknowledged; result fields are valid while the acknowledge is high); events into the
 interrupt block are single-cycle pulses. The structs are in ``arp_pkg``.
 
-===================================  ==============================================================
-Interface                            Content
-===================================  ==============================================================
-regs -> policy: ``arp_pol_push_t``   valid/ready push of a mode into the domain's queue
+====================================  ==============================================================
+Interface                             Content
+====================================  ==============================================================
+regs -> policy: ``arp_pol_push_t``    valid/ready push of a mode into the domain's queue
 regs -> policy etc: ``arp_pd_cfg_t``  dynamic enable, floor, idle hysteresis, distributor mode,
-                                     latency-critical bit, abort enable, weights, step delays
-policy -> regs: ``arp_pd_sts_t``     settled mode, effective target, busy, fault, last result,
-                                     queue level, clock-idle, fault step and code, raise,
-                                     parents-ready, abort stage
-policy -> regs: ``arp_pd_evt_t``     pulses: done, denied, fault, wake, aborted
-cluster <-> policy                   ``need_on``, status and events of every domain in; hold and
-                                     idle mode to the cluster domain (``clu_hold_i``,
-                                     ``clu_mode_i``), level
-policy <-> devch                     ``arp_devch_req_t`` {req, mode} / ``arp_devch_rsp_t`` {ack,
-                                     denied}
-policy <-> seq                       ``arp_seq_req_t`` {req, mode, cancel} / ``arp_seq_rsp_t``
-                                     {ack, result, mode, fault, fault step, fault code, clear
-                                     failed, abort stage}
-policy <-> dep                       need_on, is_on -> raise, parents_ready, children_clear
-seq <-> inrush arbiter               ``arp_arb_req_t`` {req, ram} / gnt, four-phase per domain
-seq <-> clock controller             ``arp_clk_dom_req_t`` {state} / ``arp_clk_dom_rsp_t`` {state,
-                                     denied, idle}; state match
-seq <-> reset controller             rst_req / rst_ack per power domain, four-phase
-clk_ctrl <-> clk_gen                 ``arp_clkgen_ctl_t`` / ``arp_clkgen_sts_t`` (aon side)
-regs -> dep                          ``arp_dep_wr_t`` (valid/ready) / ``arp_dep_rsp_t`` (pulse)
-regs <-> unit register files         ``arp_sub_req_t`` (wr, rd strobes) / ``arp_sub_rsp_t``
-                                     (registered rdata, event pulses), one per unit range
-regs -> devch, devch -> regs         DEVCH_TIMEOUT (level) / ``to_evt_o`` timeout pulses per slot
-thermal -> policy                    ``arp_emg_pd_t`` {off per domain, retry interval}, level
-PLL mgr, DVFS, thermal               the interface table of :doc:`units_pll_dvfs_thermal`
-===================================  ==============================================================
+                                      latency-critical bit, abort enable, weights, step delays
+policy -> regs: ``arp_pd_sts_t``      settled mode, effective target, busy, fault, last result,
+                                      queue level, clock-idle, fault step and code, raise,
+                                      parents-ready, abort stage
+policy -> regs: ``arp_pd_evt_t``      pulses: done, denied, fault, wake, aborted
+cluster <-> policy                    ``need_on``, status and events of every domain in; hold and
+                                      idle mode to the cluster domain (``clu_hold_i``,
+                                      ``clu_mode_i``), level
+policy <-> devch                      ``arp_devch_req_t`` {req, mode} / ``arp_devch_rsp_t`` {ack,
+                                      denied}
+policy <-> seq                        ``arp_seq_req_t`` {req, mode, cancel} / ``arp_seq_rsp_t``
+                                      {ack, result, mode, fault, fault step, fault code, clear
+                                      failed, abort stage}
+policy <-> dep                        need_on, is_on -> raise, parents_ready, children_clear
+seq <-> inrush arbiter                ``arp_arb_req_t`` {req, ram} / gnt, four-phase per domain
+seq <-> clock controller              ``arp_clk_dom_req_t`` {state} / ``arp_clk_dom_rsp_t`` {state,
+                                      denied, idle}; state match
+seq <-> reset controller              rst_req / rst_ack per power domain, four-phase
+clk_ctrl <-> clk_gen                  ``arp_clkgen_ctl_t`` / ``arp_clkgen_sts_t`` (aon side)
+regs -> dep                           ``arp_dep_wr_t`` (valid/ready) / ``arp_dep_rsp_t`` (pulse)
+regs <-> unit register files          ``arp_sub_req_t`` (wr, rd strobes) / ``arp_sub_rsp_t``
+                                      (registered rdata, event pulses), one per unit range
+regs -> devch, devch -> regs          DEVCH_TIMEOUT (level) / ``to_evt_o`` timeout pulses per slot
+thermal -> policy                     ``arp_emg_pd_t`` {off per domain, retry interval}, level
+PLL mgr, DVFS, thermal                the interface table of :doc:`units_pll_dvfs_thermal`
+====================================  ==============================================================
 
 The port list of every unit is the one connected in ``arp_pmu_top``; each unit's section gives the
 behaviour behind it.

@@ -295,68 +295,76 @@ that keeps coming may find the FIFO full again).
 Performance targets (Phone, aon_clk cycles)
 -------------------------------------------
 
-================  =======================  ===========================================================
-Target            Test                     Measurement
-================  =======================  ===========================================================
-Wake latency      none yet                 Not measured: dynamic mode and wake inputs are not
-40 + delays                                exercised by the top-level tests yet.
-Clock gate        top_clkgate_phone,       Per clock, from QACCEPTn falling at the pin (driven by the
-4 cycles          top_clkgate_lat_phone,   model at a known time) to the gate closing, seen at
-                  top_clkgate_lat_ref19_   ``gclk_o``: the enable falls after the last rising edge
-                  phone                    that passes and before the first suppressed one. The test
-                                           fails if an edge passes later than 4 aon_clk cycles after
-                                           QACCEPTn fell (a gate closing later than the target always
-                                           shows such an edge); the first suppressed edge is reported
-                                           as the upper bound. top_clkgate_phone: idle auto-gating on
-                                           and off, and the domain's own stop, at ratio 1 on 250 MHz
-                                           (reference), 625 and 500 MHz (PLL 0, 1).
-                                           top_clkgate_lat_phone: idle auto-gating, six stops per
-                                           setting with QACCEPTn 0 to 3 cycles after QREQn, PLL 0
-                                           (625 MHz) and the 250 MHz reference clock at ratios 1 to
-                                           16. The target holds on sources of 200 MHz and faster
-                                           whatever the ratio (clock generator gate); on a slower
-                                           source the specification states it missed and gives a
-                                           limit of 4 source cycles, which top_clkgate_lat_ref19_phone
-                                           checks on the 19.2 MHz reference clock at ratios 1 and 2
-                                           (41.7 aon_clk cycles), printing each setting's figure.
-                                           The run window of the scoreboard's RUN check and the
-                                           shortest phase allowed cover each change; between ratio 1
-                                           and a divided ratio they cover it until a rising edge after
-                                           CLK_STATUS shows the change complete, one source cycle at
-                                           most: the old setting's last phase may still run then
-                                           (clock generator, ratio-change rule);
-                                           top_clkgate_lat_ref19_bringup_s11 reads the status there
-                                           at ratio 16 to 1 and at ratio 1 to 2.
-                                           Seen on Phone before the gate enable moved to the mux
-                                           output: 4.42 to 14.74 on PLL 0 at ratios 5 to 16, 4.46
-                                           to 36.66 on the 250 MHz reference at ratios 2 to 16,
-                                           27.0 and 58.0 on the 19.2 MHz reference at ratios 1 and
-                                           2 (all three tests fail). After it, on Bring-up (the same
-                                           generator): at most 0.94 (PLL 0) and 2.26 (250 MHz) at
-                                           every ratio, 29.16 and 30.68 on the 19.2 MHz reference
-                                           (limit 41.67); the Phone tests were not run on it.
-Inrush            top_inrush_phone         Weights 4 per segment, budget 16, charge 100 cycles
-within 10 %                                (logic) and 120 cycles (RAM). Each domain alone: cycles
-                                           from its PD_REQ write completing to the end of its
-                                           transition (every device exited). Then all 24 PD_REQ
-                                           writes back to back (they land in 24 consecutive aon_clk
-                                           cycles, the closest the register port allows), timed from
-                                           the first write. Bound = max(sum over all segments of
-                                           weight x measured charge time / budget, longest domain
-                                           alone); fails if the last domain ends after 1.1 x bound.
-APB zero wait     top_apb_phone            72 PD_REQ writes back to back (three per domain, each queue
-                                           has room) and 48 posted configuration writes: each must
-                                           complete with PREADY high in its first access cycle (wait
-                                           states counted by the agent); consecutive completions
-                                           exactly two apb_clk cycles apart (no idle cycle). In
-                                           every test the model fails a posted write that waits
-                                           while every queue has room (above); top_random_* fill
-                                           queues past their depth so that the wait states of a
-                                           full queue occur and are checked.
-DVFS 16 cycles    none yet                 Not measured: the DVFS controller is not built. The clock
-                                           monitors check every gated clock for runt pulses in every
-                                           test.
-================  =======================  ===========================================================
+==============  ===============================  ===================================================
+Target          Test                             Measurement
+==============  ===============================  ===================================================
+Wake latency    none yet                         Not measured: dynamic mode and wake inputs are not
+40 + delays                                      exercised by the top-level tests yet.
+Clock gate      top_clkgate_phone,               Per clock, from QACCEPTn falling at the pin (driven
+                                                 by the
+4 cycles        top_clkgate_lat_phone,           model at a known time) to the gate closing, seen at
+                ``top_clkgate_lat_ref19_phone``  ``gclk_o``: the enable falls after the last rising
+                                                 edge that passes and before the first suppressed
+                                                 one. The test fails if an edge passes later than 4
+                                                 aon_clk cycles after QACCEPTn fell (a gate closing
+                                                 later than the target always shows such an edge);
+                                                 the first suppressed edge is reported as the upper
+                                                 bound. top_clkgate_phone: idle auto-gating on and
+                                                 off, and the domain's own stop, at ratio 1 on 250
+                                                 MHz (reference), 625 and 500 MHz (PLL 0, 1).
+                                                 top_clkgate_lat_phone: idle auto-gating, six stops
+                                                 per setting with QACCEPTn 0 to 3 cycles after
+                                                 QREQn, PLL 0 (625 MHz) and the 250 MHz reference
+                                                 clock at ratios 1 to 16. The target holds on
+                                                 sources of 200 MHz and faster whatever the ratio
+                                                 (clock generator gate); on a slower source the
+                                                 specification states it missed and gives a limit of
+                                                 4 source cycles, which top_clkgate_lat_ref19_phone
+                                                 checks on the 19.2 MHz reference clock at ratios 1
+                                                 and 2 (41.7 aon_clk cycles), printing each
+                                                 setting's figure. The run window of the
+                                                 scoreboard's RUN check and the shortest phase
+                                                 allowed cover each change; between ratio 1 and a
+                                                 divided ratio they cover it until a rising edge
+                                                 after CLK_STATUS shows the change complete, one
+                                                 source cycle at most: the old setting's last phase
+                                                 may still run then (clock generator, ratio-change
+                                                 rule); top_clkgate_lat_ref19_bringup_s11 reads the
+                                                 status there at ratio 16 to 1 and at ratio 1 to 2.
+                                                 Seen on Phone before the gate enable moved to the
+                                                 mux output: 4.42 to 14.74 on PLL 0 at ratios 5 to
+                                                 16, 4.46 to 36.66 on the 250 MHz reference at
+                                                 ratios 2 to 16, 27.0 and 58.0 on the 19.2 MHz
+                                                 reference at ratios 1 and 2 (all three tests fail).
+                                                 After it, on Bring-up (the same generator): at most
+                                                 0.94 (PLL 0) and 2.26 (250 MHz) at every ratio,
+                                                 29.16 and 30.68 on the 19.2 MHz reference (limit
+                                                 41.67); the Phone tests were not run on it.
+Inrush          top_inrush_phone                 Weights 4 per segment, budget 16, charge 100 cycles
+within 10 %                                      (logic) and 120 cycles (RAM). Each domain alone:
+                                                 cycles from its PD_REQ write completing to the end
+                                                 of its transition (every device exited). Then all
+                                                 24 PD_REQ writes back to back (they land in 24
+                                                 consecutive aon_clk cycles, the closest the
+                                                 register port allows), timed from the first write.
+                                                 Bound = max(sum over all segments of weight x
+                                                 measured charge time / budget, longest domain
+                                                 alone); fails if the last domain ends after 1.1 x
+                                                 bound.
+APB zero wait   top_apb_phone                    72 PD_REQ writes back to back (three per domain,
+                                                 each queue has room) and 48 posted configuration
+                                                 writes: each must complete with PREADY high in its
+                                                 first access cycle (wait states counted by the
+                                                 agent); consecutive completions exactly two apb_clk
+                                                 cycles apart (no idle cycle). In every test the
+                                                 model fails a posted write that waits while every
+                                                 queue has room (above); top_random_* fill queues
+                                                 past their depth so that the wait states of a full
+                                                 queue occur and are checked.
+DVFS 16 cycles  none yet                         Not measured: the DVFS controller is not built. The
+                                                 clock monitors check every gated clock for runt
+                                                 pulses in every test.
+==============  ===============================  ===================================================
 
 Tests
 -----

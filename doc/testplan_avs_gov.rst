@@ -1,5 +1,5 @@
 Test plan: adaptive voltage scaling and the DVFS governor at the top level
-=========================================================================
+==========================================================================
 
 Top-level tests of the AVS units (``arp_avs``) and the hardware DVFS governors
 (``arp_dvfs_gov``), seen at the pins of ``arp_pmu_phone`` and ``arp_pmu_bringup``. They are

@@ -260,25 +260,31 @@ with two reset domains (Phone: domain 2 with reset domains 2 and 26; Bring-up: d
 3) gets stage 6 on the lower index and 1 on the higher. Phone: every domain but 5 and 17 ON;
 Bring-up: domains 0 and 2 ON.
 
-=====================================  ============================================  ==============================
-Check                                  How                                           Specification statement
-=====================================  ============================================  ==============================
-staged release after a system reset    software system reset, then warm reset: for   "r may release when it is not
-                                       every reset domain that releases, every       held and every reset domain of
-                                       reset domain not held (ON domain, no software a lower stage that is not held
-                                       reset) of a lower stage released strictly     is released and acknowledged"
-                                       earlier; each not-held one releases exactly
-                                       once; held ones never
-held reset domain does not block       the reset domain of the lowest stage held by  same ("that is not held")
-                                       its software reset during a warm reset: the
-                                       others release in order; clearing the
-                                       software reset releases it
-power-up of many domains               within each power domain the reset domain of  same; sequencers release their
-                                       the lower stage releases first                reset domains in stage order
-OFF -> ON of the two-reset-domain      its reset domains release in stage order,     same
-power domain                           with both stage assignments (6/1, then 0/7);
-                                       no reset domain of another power domain moves
-=====================================  ============================================  ==============================
+===================================  ==================================  ===========================
+Check                                How                                 Specification statement
+===================================  ==================================  ===========================
+staged release after a system reset  software system reset, then warm    "r may release when it is
+                                     reset: for every reset domain that  not held and every reset
+                                     releases, every reset domain not    domain of a lower stage
+                                     held (ON domain, no software        that is not held is
+                                     reset) of a lower stage released    released and acknowledged"
+                                     strictly earlier; each not-held
+                                     one releases exactly once; held
+                                     ones never
+held reset domain does not block     the reset domain of the lowest      same ("that is not held")
+                                     stage held by its software reset
+                                     during a warm reset: the others
+                                     release in order; clearing the
+                                     software reset releases it
+power-up of many domains             within each power domain the reset  same; sequencers release
+                                     domain of the lower stage releases  their reset domains in
+                                     first                               stage order
+OFF -> ON of the two-reset-domain    its reset domains release in stage  same
+                                     order,
+power domain                         with both stage assignments (6/1,
+                                     then 0/7); no reset domain of
+                                     another power domain moves
+===================================  ==================================  ===========================
 
 Across power domains that power up together the rule is not checked: whether a reset domain of
 another domain is still held by its sequencer is not visible at the pins.
@@ -293,35 +299,42 @@ case runs twice: with the domain's devices and clocks idle (QACTIVE low, no idle
 then with traffic (device and clock QACTIVE toggling at random, idle auto-gating with a
 hysteresis of 4 on the reset domains' target clock, the other domain moving).
 
-=====================================  ============================================  ==============================
-Check                                  How                                           Specification statement
-=====================================  ============================================  ==============================
-assertion                              RST_CFG [8] written 1: the reset domain falls "held = ... OR sw_assert";
-                                       once, within 10 aon_clk cycles of the write's assertion: ``assert_q`` at
-                                       APB completion (its latest arrival, 8, plus   the edge after ``held``,
-                                       two); RST_STATUS and RST_CFG right behind it  ``rst_no`` with it
-                                       against the model
-held under traffic                     40 to 200 cycles: the domain stays ON at the  "held = ..." (no other cause
-                                       pins (no transition record, isolation off),   moves); "quiescence first"
-                                       no other reset domain moves (the traffic      (the scoreboard's checks)
-                                       domain's own excepted)
-release                                RST_CFG [8] written 0: one rise, after the    release rule; latency of a
-                                       write, within the release latency (the        release: ``assert_q`` at the
-                                       reference model's bound: latest arrival,      next edge, ``rst_no`` at the
-                                       three cycles, three target clock edges); the  second (third) target edge
-                                       scoreboard holds the edge to the same bound
-                                       and the domain powered ON; RST_STATUS right
-                                       behind the write (the model allows the bit
-                                       low until release and acknowledge) and after
-                                       60 cycles against the model
-both, lower stage released first       both asserted, the stage-1 release written    "r may release when it is not
-                                       first: the stage-4 reset domain rises         held and every reset domain of
-                                       strictly after the stage-1 one                a lower stage that is not held
-                                                                                     is released and acknowledged"
-both, higher stage released first      the stage-4 release written first: each       same ("that is not held")
-                                       rises once within its bound (the stage-1 one
-                                       held when the stage-4 one executes)
-=====================================  ============================================  ==============================
+===================================  ==================================  ===========================
+Check                                How                                 Specification statement
+===================================  ==================================  ===========================
+assertion                            RST_CFG [8] written 1: the reset    "held = ... OR sw_assert";
+                                     domain falls once, within 10        assertion: ``assert_q`` at
+                                     aon_clk cycles of the write's APB   the edge after ``held``,
+                                     completion (its latest arrival, 8,  ``rst_no`` with it
+                                     plus two); RST_STATUS and RST_CFG
+                                     right behind it against the model
+held under traffic                   40 to 200 cycles: the domain stays  "held = ..." (no other
+                                     ON at the pins (no transition       cause moves); "quiescence
+                                     record, isolation off), no other    first" (the scoreboard's
+                                     reset domain moves (the traffic     checks)
+                                     domain's own excepted)
+release                              RST_CFG [8] written 0: one rise,    release rule; latency of a
+                                     after the write, within the         release: ``assert_q`` at
+                                     release latency (the reference      the next edge, ``rst_no``
+                                     model's bound: latest arrival,      at the second (third)
+                                     three cycles, three target clock    target edge
+                                     edges); the scoreboard holds the
+                                     edge to the same bound and the
+                                     domain powered ON; RST_STATUS
+                                     right behind the write (the model
+                                     allows the bit low until release
+                                     and acknowledge) and after 60
+                                     cycles against the model
+both, lower stage released first     both asserted, the stage-1 release  "r may release when it is
+                                     written first: the stage-4 reset    not held and every reset
+                                     domain rises strictly after the     domain of a lower stage
+                                     stage-1 one                         that is not held is
+                                                                         released and acknowledged"
+both, higher stage released first    the stage-4 release written first:  same ("that is not held")
+                                     each rises once within its bound
+                                     (the stage-1 one held when the
+                                     stage-4 one executes)
+===================================  ==================================  ===========================
 
 Not done here: a transition of the domain while its reset domain is held by software (going up,
 the sequencer's reset acknowledge never falls: a FAULT, the acknowledge timeout's case; going down

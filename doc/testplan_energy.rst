@@ -48,87 +48,88 @@ Every test is listed in ``dv/tests/energy/tests.txt`` as ``energy_<test>_phone``
 ``energy_<test>_bringup``, but for the saturation test, listed as ``top_energy_sat_phone`` and
 ``top_energy_sat_bringup`` (the test ``energy_sat`` of each configuration).
 
-==============  =====================================================================================
-Test            What it covers
-==============  =====================================================================================
-energy_count    Distinct weights of every class on every domain and power factors below, at and
-                above 1.0 on every point; every DVFS domain walked over every point with its domains
-                ON (EN_PW and both counter words read at each); every domain through ON_IDLE (every
-                clock idle-gated), ON_RUN, MEM_RET, FULL_RET and OFF, with weight and factor writes
-                and a DVFS request while the transitions run; 60 snapshot reads of two domains at a
-                present weight of 0xFFFE00 (a carry of the low word every 256 cycles), with the high
-                word read again without a new low-word read; clears, two in a row and of every
-                domain; every register read after each phase. An independent sum (weight times the
-                cycles between two read strobes) checks the model's rate for a domain outside every
-                DVFS domain and a scaled one.
-energy_throttle Every DVFS domain at its top point (the requested index never limits a lowering):
-                budget 1, floor 1: one lowering per 256-cycle window to the floor, then FLOOR
-                decisions (each decision of every domain checked by its number: the n-th lowers
-                the cap to NUM_OPP - 1 - n); EB_EVT LOWERED and FLOOR, IRQ_RAW bit 19 and ``irq_s_o`` in
-                the cycle after each pulse; a clear of EB_EVT while decisions go on; release level
-                above the energy with two release windows: one raise every two windows to the top,
-                then under at the top; hold; the interrupt cleared with the throttle disabled; a
-                disable in the middle of a window (abandoned, cap back to the top); with a thermal
-                warm cap: the throttle floor at the warm cap, then one point lower, each domain
-                settled at min(requested, thermal cap, throttle cap); both caps released.
-energy_first    DVFS domain 0 at point 2 (of 16 on Phone, of 4 on Bring-up), the cap at the top:
-                the first window over the budget takes the cap to max(floor, min(T, R) - 1) = 1 and
-                the domain steps to point 1; on Phone domains 1 to 3 at points 0, 5 and 15 (caps 0,
-                4 and 14). 512-cycle windows; the first decision of every domain is checked by its
-                number, the budgets raised once every domain has made it, and each domain settles
-                at its first cap. A second window over, then a release back to the requested
-                points.
-energy_gov      GOV_CTRL select with the busy inputs tied low (every governor window below the down
-                threshold: requests R - 1 bounded by GOV_PTS's minimum; each change of the
-                requested index is checked against that rule): the governor takes each domain from
-                the top to the middle point; the first window over the budget gives the cap the
-                requested index minus one, the second one point lower; the governor's minimum at
-                the top puts the requested index above the cap, and lowerings go on to the floor;
-                the release brings the cap and the point back to the top.
-energy_random   40 rounds: random power requests, DVFS requests, idle gating, weight and factor
-                writes with random byte enables, clears, group writes, throttle settings (window
-                2^4 to 2^10, floor, release windows 0 to 3, enable) with budget and release level
-                drawn around the group's present energy, EB_EVT and IRQ_RAW clears, random reads of
-                every register; every register read every ten rounds (seed 1).
-mix_random      In ``dv/tests/mix/tests.txt`` (``top_mix_random_phone_s1``,
-                ``top_mix_random_bringup_s1``, ``top_mix_random_bringup_s2``): the energy unit under
-                the cluster tests' traffic (last-man-down entries, aborts, wakes past the point of
-                no return, member wakes and software requests; :doc:`testplan_cluster`, "Clusters
-                with the energy unit"), with power requests and idle gating on the other domains:
-                weights of every class at or above 0x100 and factors at or above 0x40 (random byte
-                enables that keep them there), the OFF weight 1 to 255, counter clears, EB_GROUP
-                writes (never empty, often with cluster domains and members), EB_EVT and IRQ_RAW
-                clears, DVFS requests; every throttle moved by the model's decision log through a
-                phase at budget 0 (every window over) until a decision leaves the cap at its floor
-                (drawn below the top point), a phase at budget and release level 0xFFFFFFFF (1 to
-                3 release windows) until the cap is back at the top after a raise, and one to three
-                rounds of budgets drawn around the group's energy; the thermal warm cap in about
-                one round of three. Reads at random times (counter words with the snapshot rule,
-                the high word alone, EN_PW, EB_CTRL to EB_LAST_HI, DVFS_STATUS, IRQ_RAW) and every
-                register at the end. The test fails unless every DVFS domain's cap fell to its
-                floor and rose back at least once; IRQ_RAW bit 19 and ``irq_s_o`` (IRQ_EN with
-                ENERGY only) are compared with the model's event pulses since the last clear.
-energy_sat      Counter saturation from a bench deposit of the counters (below): PD0 and PD1 of DVFS
-                domain 0 (power factor 0xFFFF on every point, present weights 0xFFFF and 0xFFFE00)
-                and the first domain outside every DVFS domain (weight 29), all three in the budget
-                group. A sweep of 24 deposits of PD1 and that domain together, 2 to 25 cycles below
-                the saturation (58 to 753 counts for the domain of weight 29), an exact landing on
-                2^48 - 1 at every third: three LO / HI pairs of each domain right after each
-                deposit, their LO reads before the saturation, in the cycle at 2^48 - 1 before the
-                flag, and after it, and pairs whose LO read is before the flag and HI read after it
-                (the HI word from the snapshot, flag 0); each pair checked against the closed form
-                E(t) = min(V + w (t - t_dep), 2^48 - 1), S(t) = V + w (t - t_dep) > 2^48 - 1 of the
-                LO read's cycle, the test failing unless each kind of pair occurred; the counters
-                held saturated for 300 cycles; a clear of each (the HI word read alone keeps the
-                snapshot, counter and flag 0, the clear's cycle not counted, counting again); a
-                deposit after the clear. Throughout, 256-cycle windows with the budget one below
-                the group's weight per cycle: EB_LAST is 2^8 times that weight before, during and
-                after the saturations and clears, and every decision is over the budget (the first
-                lowering the cap to max(0, min(T, R) - 1) = 0 from requested point 1, the others
-                at the floor). Last, a deposit of 2^48 - 1 - 28 in the cycle in which the present
-                weight's write-back changes it from 29 to 0 (no saturation: the cycle's weight is
-                the new one, rule 7) and from 0 to 29 (saturated in that cycle).
-==============  =====================================================================================
+===============  ===================================================================================
+Test             What it covers
+===============  ===================================================================================
+energy_count     Distinct weights of every class on every domain and power factors below, at and
+                 above 1.0 on every point; every DVFS domain walked over every point with its
+                 domains ON (EN_PW and both counter words read at each); every domain through
+                 ON_IDLE (every clock idle-gated), ON_RUN, MEM_RET, FULL_RET and OFF, with weight
+                 and factor writes and a DVFS request while the transitions run; 60 snapshot reads
+                 of two domains at a present weight of 0xFFFE00 (a carry of the low word every 256
+                 cycles), with the high word read again without a new low-word read; clears, two in
+                 a row and of every domain; every register read after each phase. An independent sum
+                 (weight times the cycles between two read strobes) checks the model's rate for a
+                 domain outside every DVFS domain and a scaled one.
+energy_throttle  Every DVFS domain at its top point (the requested index never limits a lowering):
+                 budget 1, floor 1: one lowering per 256-cycle window to the floor, then FLOOR
+                 decisions (each decision of every domain checked by its number: the n-th lowers the
+                 cap to NUM_OPP - 1 - n); EB_EVT LOWERED and FLOOR, IRQ_RAW bit 19 and ``irq_s_o``
+                 in the cycle after each pulse; a clear of EB_EVT while decisions go on; release
+                 level above the energy with two release windows: one raise every two windows to the
+                 top, then under at the top; hold; the interrupt cleared with the throttle disabled;
+                 a disable in the middle of a window (abandoned, cap back to the top); with a
+                 thermal warm cap: the throttle floor at the warm cap, then one point lower, each
+                 domain settled at min(requested, thermal cap, throttle cap); both caps released.
+energy_first     DVFS domain 0 at point 2 (of 16 on Phone, of 4 on Bring-up), the cap at the top:
+                 the first window over the budget takes the cap to max(floor, min(T, R) - 1) = 1 and
+                 the domain steps to point 1; on Phone domains 1 to 3 at points 0, 5 and 15 (caps 0,
+                 4 and 14). 512-cycle windows; the first decision of every domain is checked by its
+                 number, the budgets raised once every domain has made it, and each domain settles
+                 at its first cap. A second window over, then a release back to the requested
+                 points.
+energy_gov       GOV_CTRL select with the busy inputs tied low (every governor window below the down
+                 threshold: requests R - 1 bounded by GOV_PTS's minimum; each change of the
+                 requested index is checked against that rule): the governor takes each domain from
+                 the top to the middle point; the first window over the budget gives the cap the
+                 requested index minus one, the second one point lower; the governor's minimum at
+                 the top puts the requested index above the cap, and lowerings go on to the floor;
+                 the release brings the cap and the point back to the top.
+energy_random    40 rounds: random power requests, DVFS requests, idle gating, weight and factor
+                 writes with random byte enables, clears, group writes, throttle settings (window
+                 2^4 to 2^10, floor, release windows 0 to 3, enable) with budget and release level
+                 drawn around the group's present energy, EB_EVT and IRQ_RAW clears, random reads of
+                 every register; every register read every ten rounds (seed 1).
+mix_random       In ``dv/tests/mix/tests.txt`` (``top_mix_random_phone_s1``,
+                 ``top_mix_random_bringup_s1``, ``top_mix_random_bringup_s2``): the energy unit
+                 under the cluster tests' traffic (last-man-down entries, aborts, wakes past the
+                 point of no return, member wakes and software requests; :doc:`testplan_cluster`,
+                 "Clusters with the energy unit"), with power requests and idle gating on the other
+                 domains: weights of every class at or above 0x100 and factors at or above 0x40
+                 (random byte enables that keep them there), the OFF weight 1 to 255, counter
+                 clears, EB_GROUP writes (never empty, often with cluster domains and members),
+                 EB_EVT and IRQ_RAW clears, DVFS requests; every throttle moved by the model's
+                 decision log through a phase at budget 0 (every window over) until a decision
+                 leaves the cap at its floor (drawn below the top point), a phase at budget and
+                 release level 0xFFFFFFFF (1 to 3 release windows) until the cap is back at the top
+                 after a raise, and one to three rounds of budgets drawn around the group's energy;
+                 the thermal warm cap in about one round of three. Reads at random times (counter
+                 words with the snapshot rule, the high word alone, EN_PW, EB_CTRL to EB_LAST_HI,
+                 DVFS_STATUS, IRQ_RAW) and every register at the end. The test fails unless every
+                 DVFS domain's cap fell to its floor and rose back at least once; IRQ_RAW bit 19 and
+                 ``irq_s_o`` (IRQ_EN with ENERGY only) are compared with the model's event pulses
+                 since the last clear.
+energy_sat       Counter saturation from a bench deposit of the counters (below): PD0 and PD1 of
+                 DVFS domain 0 (power factor 0xFFFF on every point, present weights 0xFFFF and
+                 0xFFFE00) and the first domain outside every DVFS domain (weight 29), all three in
+                 the budget group. A sweep of 24 deposits of PD1 and that domain together, 2 to 25
+                 cycles below the saturation (58 to 753 counts for the domain of weight 29), an
+                 exact landing on 2^48 - 1 at every third: three LO / HI pairs of each domain right
+                 after each deposit, their LO reads before the saturation, in the cycle at 2^48 - 1
+                 before the flag, and after it, and pairs whose LO read is before the flag and HI
+                 read after it (the HI word from the snapshot, flag 0); each pair checked against
+                 the closed form E(t) = min(V + w (t - t_dep), 2^48 - 1), S(t) = V + w (t - t_dep) >
+                 2^48 - 1 of the LO read's cycle, the test failing unless each kind of pair
+                 occurred; the counters held saturated for 300 cycles; a clear of each (the HI word
+                 read alone keeps the snapshot, counter and flag 0, the clear's cycle not counted,
+                 counting again); a deposit after the clear. Throughout, 256-cycle windows with the
+                 budget one below the group's weight per cycle: EB_LAST is 2^8 times that weight
+                 before, during and after the saturations and clears, and every decision is over the
+                 budget (the first lowering the cap to max(0, min(T, R) - 1) = 0 from requested
+                 point 1, the others at the floor). Last, a deposit of 2^48 - 1 - 28 in the cycle in
+                 which the present weight's write-back changes it from 29 to 0 (no saturation: the
+                 cycle's weight is the new one, rule 7) and from 0 to 29 (saturated in that cycle).
+===============  ===================================================================================
 
 The throttles of the DVFS domains run side by side, each on its own windows from its EB_CTRL
 enable. A test that checks a decision of several DVFS domains takes one mark of every domain's

@@ -1,5 +1,5 @@
 Test plan: PLL manager, DVFS controller and thermal manager at the top level
-===========================================================================
+============================================================================
 
 Top-level tests of the PLL manager, the DVFS controllers and the thermal manager, seen at the pins
 of ``arp_pmu_phone`` and ``arp_pmu_bringup``. They are written from the specification

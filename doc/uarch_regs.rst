@@ -557,23 +557,23 @@ kept, ``dfflibmap`` on the ASAP7 sequential library and ``abc`` on its combinati
 higher (``make synth-units`` gave the block 22,085 cells before this rework, see the synthesis
 section); the ratio is the figure to compare. Cells:
 
-==================================  ==========  ==========
-Module (cells include submodules)   Before      After
-==================================  ==========  ==========
-``arp_apb_if``                      5,240       5,060
-- of it the command FIFO            4,228       4,033
-- of it the response FIFO           375         375
-``arp_regs``                        10,198      6,030
-- ``arp_reg_rdmux``                 4,615       332
-- ``arp_reg_access``                416         165
-- ``arp_reg_dispatch``              649         502
+===================================  ==========  ==========
+Module (cells include submodules)    Before      After
+===================================  ==========  ==========
+``arp_apb_if``                       5,240       5,060
+- of it the command FIFO             4,228       4,033
+- of it the response FIFO            375         375
+``arp_regs``                         10,198      6,030
+- ``arp_reg_rdmux``                  4,615       332
+- ``arp_reg_access``                 416         165
+- ``arp_reg_dispatch``               649         502
 - ``arp_regs_glb`` with ``arp_irq``  697         760
-- of it ``arp_irq``                 576         500
-- ``arp_regs_pd``, each of three    767         926
-- ``arp_regs_clkrst``               637         742
-- ``arp_regs_sec``                  253         197
-Register block                      15,438      11,090 (-28.2 %)
-==================================  ==========  ==========
+- of it ``arp_irq``                  576         500
+- ``arp_regs_pd``, each of three     767         926
+- ``arp_regs_clkrst``                637         742
+- ``arp_regs_sec``                   253         197
+Register block                       15,438      11,090 (-28.2 %)
+===================================  ==========  ==========
 
 The same run on Phone (``rtl/arp_pmu_phone.f``): ``arp_apb_if`` 5,260 before, 5,042 after;
 ``arp_regs`` 58,021 before, 38,741 after (the read mux 25,084 and 507; each domain's file 956

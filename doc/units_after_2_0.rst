@@ -1,5 +1,5 @@
 Features after release 2.0: shared definitions
-=============================================
+==============================================
 
 The statistics unit, the transition trace buffer, the clock frequency monitors, the droop
 throttle and the full-queue stall bound come after release 2.0. This section fixes what they

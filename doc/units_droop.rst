@@ -80,17 +80,16 @@ idle the divider's timing is that of release 2.0: the frequency change at fixed 
 completes within 16 aon_clk cycles after the divider switch.
 
 Registers (DVFS range, per DVFS domain k at ``DVFS_K_STRIDE`` * k)
------------------------------------------------------------------
+------------------------------------------------------------------
 
-=============  ======  =====  ==============================================================
-Offset         Name    Class  Fields
-=============  ======  =====  ==============================================================
-``0x14``       DROOP   RW     [0] EN (reset 0); [31:16] HOLD, aon_clk cycles (reset 0x0040)
-``0x18``       DROOP_  RO     [31:0] throttles started, saturating (reset 0)
-               CNT
-``0x08``       STATUS  RO     as before; [24] THROTTLE: ``thr_hold``
-``0x0C``       EVT     W1C    as before; [2] THROTTLE: a throttle started
-=============  ======  =====  ==============================================================
+=============  =========  =====  ==============================================================
+Offset         Name       Class  Fields
+=============  =========  =====  ==============================================================
+``0x14``       DROOP      RW     [0] EN (reset 0); [31:16] HOLD, aon_clk cycles (reset 0x0040)
+``0x18``       DROOP_CNT  RO     [31:0] throttles started, saturating (reset 0)
+``0x08``       STATUS     RO     as before; [24] THROTTLE: ``thr_hold``
+``0x0C``       EVT        W1C    as before; [2] THROTTLE: a throttle started
+=============  =========  =====  ==============================================================
 
 Both registers follow the DVFS domain's security attribute, as the rest of the domain's block.
 The THROTTLE event is an event of the DVFS controller's interrupt source (``IRQ_DVFS``, instance

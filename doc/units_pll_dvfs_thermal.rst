@@ -530,25 +530,24 @@ Offset   Name         Class  Reset        Fields
 DVFS range (0x2400): domain k at 0x2400 + 0x100 k
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=======  ===========  =====  ===========  ============================================================
-Offset   Name         Class  Reset        Fields
-=======  ===========  =====  ===========  ============================================================
-0x00     DVFS_REQ     CMD    -            [3:0] requested OPP index; NUM_OPP or above: PSLVERR;
-                                          ignored while GOV_CTRL select is high
-0x04     DVFS_TIMING  RW     0x01000010   [15:0] settle cycles, [31:16] regulator timeout (0 none)
-0x08     DVFS_STATUS  RO     0            ``arp_dvfs_sts_t``: [3:0] frequency point, [7:4] voltage
-                                          point, [11:8] effective target, [15:12] requested, [16]
-                                          busy, [17] fault, [18] capped, [19] emergency, [22:20]
-                                          step (``arp_dvfs_st_e``), [23] AVS step, [24] droop
-                                          throttle held (:doc:`units_droop`)
-0x0C     DVFS_EVT     W1C    0            [0] done, [1] fault, [2] droop throttle started
-0x10     DVFS_CMD     CMD    -            [0] 1: clear FAULT
-0x14     DVFS_DROOP   RW     0x00400000   [0] droop throttle enable, [31:16] hold cycles
-0x18     DVFS_DROOP_  RO     0            throttles started, saturating
-         CNT
-0x40+4i  OPP_i        RW     see text     point i < NUM_OPP: [7:0] voltage code, [15:8] PLL
-                                          setting, [19:16] ratio minus one
-=======  ===========  =====  ===========  ============================================================
+=======  ==============  =====  ==========  ========================================================
+Offset   Name            Class  Reset       Fields
+=======  ==============  =====  ==========  ========================================================
+0x00     DVFS_REQ        CMD    -           [3:0] requested OPP index; NUM_OPP or above: PSLVERR;
+                                            ignored while GOV_CTRL select is high
+0x04     DVFS_TIMING     RW     0x01000010  [15:0] settle cycles, [31:16] regulator timeout (0 none)
+0x08     DVFS_STATUS     RO     0           ``arp_dvfs_sts_t``: [3:0] frequency point, [7:4] voltage
+                                            point, [11:8] effective target, [15:12] requested, [16]
+                                            busy, [17] fault, [18] capped, [19] emergency, [22:20]
+                                            step (``arp_dvfs_st_e``), [23] AVS step, [24] droop
+                                            throttle held (:doc:`units_droop`)
+0x0C     DVFS_EVT        W1C    0           [0] done, [1] fault, [2] droop throttle started
+0x10     DVFS_CMD        CMD    -           [0] 1: clear FAULT
+0x14     DVFS_DROOP      RW     0x00400000  [0] droop throttle enable, [31:16] hold cycles
+0x18     DVFS_DROOP_CNT  RO     0           throttles started, saturating
+0x40+4i  OPP_i           RW     see text    point i < NUM_OPP: [7:0] voltage code, [15:8] PLL
+                                            setting, [19:16] ratio minus one
+=======  ==============  =====  ==========  ========================================================
 
 OPP_i reset: voltage code ``0x40 + 8 i``, PLL setting 0, ratio minus one ``NUM_OPP - 1 - i`` (a
 higher index is faster).
