@@ -150,16 +150,16 @@ generators.
 =====================  ==================  ==================
 Figure                 Phone               Bring-up
 =====================  ==================  ==================
-commit                 7c54a72             b42708c
-cells                  483,095             81,755
-area (um^2)            73,104.1            12,104.0
+commit                 7c54a72             c1a9ee8
+cells                  483,095             85,831
+area (um^2)            73,104.1            12,642.4
 aon_clk WNS            +1577.7             +2335.4
-apb_clk WNS            +1007.3             +1046.2
-PLL source WNS         +599.4              +518.9
-``ref_clk`` WNS        +599.4              +518.9
+apb_clk WNS            +1007.3             +923.9
+PLL source WNS         +599.4              +614.8
+``ref_clk`` WNS        +599.4              +614.8
 crossing paths         204,369 (92 pairs)  2,835 (14 pairs)
 unconstrained          64 ``gclk_o``       8 ``gclk_o``
-run time               2 h 27 min          about 27 min
+run time               2 h 27 min          7 min
 =====================  ==================  ==================
 
 Phone, commit 7c54a72: the RTL of the layout and of the test command's run below, with every
@@ -170,14 +170,13 @@ unit layouts and simulations beside it (load average 10 to 18 on 8 cores). Its t
 crossing path from one PLL source to another through a clock generator is the worst of the
 source groups.
 
-Bring-up, commit b42708c: the RTL before the read ordering, the abort undo, the several-grant
-arbiter and the clock generator's forced release and gate enable (``SYN_CORES=1``, with layouts
-beside it). Its worst aon_clk path is the command FIFO's write Gray pointer under its 2500 ps
-bound; its source-clock paths are a clock generator's divider path from the droop throttle's
-stretch counter. ``make synth CONFIG=bringup`` was not run on the later RTL: the layout below
-(unit by unit, with the timing of each unit) and the flow's synthesis of the whole block in
-``make gate`` (cells and area only) are its figures of that RTL. The Bring-up cell count decides
-how the layout is run (whole block below 40,000 cells).
+Bring-up, commit c1a9ee8: the same RTL, constraints and flow files as the Phone run and the
+layout (``SYN_CORES=4``, beside one test run pinned to two CPUs). Its worst aon_clk path is a
+crossing from ``apb_clk`` (78 such endpoint paths) under its maximum delay; the worst source-clock
+path is a crossing from one PLL source to another through a clock generator under its 1600 ps
+bound. The flattened timing of this run is the only timing of the paths between units and of
+the top-level glue (the layout below times each unit alone). The Bring-up cell count decides how
+the layout is run (whole block below 40,000 cells).
 
 What was not run: hold timing and the fast corner before placement (the layout's timing covers
 both on Bring-up, below), timing with propagated clocks of the Phone netlist.
@@ -699,7 +698,7 @@ write to ON and 40 after the write to OFF, every check of the directed sequence 
 What was not run: a simulation of a routed netlist (clock tree and hold buffers) and any
 simulation with cell delays; the timing of the paths between units and of the top-level glue
 after placement (the units are timed alone, against their port budgets; the flattened timing of
-``make synth CONFIG=bringup`` before placement covers them, last run on b42708c); the Phone layout
+``make synth CONFIG=bringup`` before placement covers them, on c1a9ee8 above); the Phone layout
 (outside the requirement).
 
 Whole-block layout of release 1.0 (``make pnr-flow``)

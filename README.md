@@ -280,7 +280,9 @@ runners, the order of the test command's goals in the Makefile and documents cha
 - `make synth` on Phone of 7c54a72 (`SYN_CORES=2`, 2 hours 27 minutes with layouts beside it)
   passed: 483,095 cells, 73,104.1 um^2, setup WNS aon_clk +1577.7, apb_clk +1007.3, `ref_clk` and
   every PLL source +599.4 ps, TNS 0, every crossing under its maximum delay, only the 64 named
-  `gclk_o` endpoints unconstrained.
+  `gclk_o` endpoints unconstrained. `make synth CONFIG=bringup` of c1a9ee8 passed: 85,831 cells,
+  12,642.4 um^2, setup WNS aon_clk +2335.4, apb_clk +923.9, `ref_clk` and every PLL source
+  +614.8 ps, TNS 0 (the flattened timing of the paths between the laid-out units).
 
 Release 1.0's sign-off record (commit 7bb4ae9 for its layout of the whole Bring-up block: 34,088
 cells after synthesis, every net routed, 0 DRC violations, no negative slack at either corner)
@@ -297,9 +299,10 @@ One list; a line and its reason each.
 Release 2.0's closure:
 
 - The unit-by-unit layout times each unit alone against port budgets (30 % of the period each
-  side), which do not prove a path through two units, and its hold budget between units assumes a
-  balanced clock tree; the top-level glue is not laid out: the block's flattened synthesis is
-  above the 40,000 cells up to which it is laid out whole (`doc/synthesis.rst`).
+  side), so a path through two units and the top-level glue are timed only before placement
+  (`make synth CONFIG=bringup`), and its hold budget between units assumes a balanced clock
+  tree: the block's flattened synthesis is above the 40,000 cells up to which it is laid out
+  whole (`doc/synthesis.rst`).
 - The test command misses its aim of about 30 minutes: `.ci/run` took 42 minutes 23 seconds on
   8 cores (`make test` 2,258 s, most of it the Phone tests' simulation) with `make pnr` beside it;
   the 2-core `.ci/run` (aim within 100 minutes) was not measured.
