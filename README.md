@@ -400,6 +400,12 @@ Features after release 2.0 (not part of release 2.0):
   ratio; the whole-phase check is in the droop tests' recorders, not in the clock monitor every
   test runs (it does not know the ratio in use); in `top_droop_vstep_*` the throttle's IRQ_DVFS
   event is not told apart from the move's own done event.
+- Droop interaction tests (`top_droop_div_*`, `_vstep_*`, `_fb_*`): the failure probes on a copy
+  did not break the DVFS_EVT set and clear, "no throttled period", "fewer than 8 edges" and the
+  PLL-setting checks, so those are not shown to fail; the kept-period check watches one clock of
+  one other DVFS domain and the clock outside every DVFS domain; the idle frequency-change figure
+  takes 12 ratio pairs and is checked on DVFS domain 0 only, and a HOLD rewrite during a hold is
+  not allowed for by the clock check.
 - Stall bound: `top_qbound_hold_*` checks the drop time within a window of 7 cycles; PD_QOVF from
   the non-secure world and QOVF in the non-secure bank are not tested.
 - Trace buffer: the ABORTED, PLL, thermal and emergency records are tested in one directed test
