@@ -36,39 +36,44 @@ Block diagram
 Units
 -----
 
-=====================  ==================  =======================================================
-Unit                   Clock               Function
-=====================  ==================  =======================================================
-arp_apb_if             apb_clk / aon_clk   APB4 slave, address-class decode, command and response
-                                           FIFOs (asynchronous, Gray-coded pointers)
-arp_regs, arp_irq      aon_clk             dispatcher, registers, pipelined read mux, interrupts,
-                                           wake synchronizers and per-domain wake masks
-arp_pd_policy          aon_clk             per domain: request queue, software and dynamic mode,
-                                           transition orchestration, rollback on deny
-arp_devch              aon_clk             per domain: device slots (P-Channel, Q-Channel,
-                                           absent) and bridge slots; expander and sequencer modes
-arp_qch_combiner       aon_clk             per bridge: N-to-1 Q-Channel fan-in
-arp_dep_matrix         aon_clk             parent/child table, raise, parents-ready,
-                                           children-clear, cycle check, closure
-arp_pd_seq             aon_clk             per domain: switch sequencer (PCSM), segments, delays,
-                                           isolation, retention, reset and clock ordering, FAULT
-arp_inrush_arb         aon_clk             shared: weight-against-budget segment grants, several
-                                           per cycle (one per domain)
-arp_clk_ctrl           aon_clk             per clock: Q-Channel handshake, idle auto-gating,
-                                           source and divider control, domain clock requests
-arp_clk_gen            each output clock   per clock: glitch-free source mux, integer divider,
-                                           clock gate; crossings from and to aon_clk
-arp_rst_ctrl           aon_clk / targets   reset sources, staged release, release synchronizers
-                                           in each target clock, reset reason
-arp_pll_mgr,           aon_clk             per PLL: enable, lock wait with retries, lock-loss
-arp_pll_regs                               fallback and relock; PLL register range
-arp_dvfs,              aon_clk             per DVFS domain: operating points, voltage/frequency
-arp_dvfs_regs                              ordering, regulator handshake; DVFS register range
-arp_thermal,           aon_clk             sensors, averaging, thresholds, caps, emergency
-arp_therm_regs                             sequence; thermal register range
-arp_cluster,           aon_clk             per cluster: last-man-down idle of a cluster domain
-arp_cluster_regs                           under its member domains; cluster register range
-=====================  ==================  =======================================================
+=============================  =================  ==================================================
+Unit                           Clock              Function
+=============================  =================  ==================================================
+arp_apb_if                     apb_clk / aon_clk  APB4 slave, address-class decode, command and
+                                                  response FIFOs (asynchronous, Gray-coded pointers)
+arp_regs, arp_irq              aon_clk            dispatcher, registers, pipelined read mux,
+                                                  interrupts, wake synchronizers and per-domain wake
+                                                  masks
+arp_pd_policy                  aon_clk            per domain: request queue, software and dynamic
+                                                  mode, transition orchestration, rollback on deny
+arp_devch                      aon_clk            per domain: device slots (P-Channel, Q-Channel,
+                                                  absent) and bridge slots; expander and sequencer
+                                                  modes
+arp_qch_combiner               aon_clk            per bridge: N-to-1 Q-Channel fan-in
+arp_dep_matrix                 aon_clk            parent/child table, raise, parents-ready,
+                                                  children-clear, cycle check, closure
+arp_pd_seq                     aon_clk            per domain: switch sequencer (PCSM), segments,
+                                                  delays, isolation, retention, reset and clock
+                                                  ordering, FAULT
+arp_inrush_arb                 aon_clk            shared: weight-against-budget segment grants,
+                                                  several per cycle (one per domain)
+arp_clk_ctrl                   aon_clk            per clock: Q-Channel handshake, idle auto-gating,
+                                                  source and divider control, domain clock requests
+arp_clk_gen                    each output clock  per clock: glitch-free source mux, integer
+                                                  divider, clock gate; crossings from and to aon_clk
+arp_rst_ctrl                   aon_clk / targets  reset sources, staged release, release
+                                                  synchronizers in each target clock, reset reason
+arp_pll_mgr, arp_pll_regs      aon_clk            per PLL: enable, lock wait with retries, lock-loss
+                                                  fallback and relock; PLL register range
+arp_dvfs, arp_dvfs_regs        aon_clk            per DVFS domain: operating points,
+                                                  voltage/frequency ordering, regulator handshake;
+                                                  DVFS register range
+arp_thermal, arp_therm_regs    aon_clk            sensors, averaging, thresholds, caps, emergency
+                                                  sequence; thermal register range
+arp_cluster, arp_cluster_regs  aon_clk            per cluster: last-man-down idle of a cluster
+                                                  domain under its member domains; cluster register
+                                                  range
+=============================  =================  ==================================================
 
 Configurations
 --------------
@@ -76,26 +81,25 @@ Configurations
 One parameterized top, ``arp_pmu_top``; two parameter-only wrappers are the lint, synthesis and
 layout tops.
 
-================================================  ============  ============
-Parameter                                         Phone         Bring-up
-================================================  ============  ============
-power domains ``NUM_PD``                          24            3
-device slots per domain ``NUM_SLOT``              4             2
-gated output clocks ``NUM_CLK``                   64            8
-PLLs ``NUM_PLL``                                  8             2
-DVFS domains ``NUM_DVFS`` / points ``NUM_OPP``    4 / 16        1 / 4
-thermal sensors ``NUM_SENSOR``                    8             2
-reset domains ``NUM_RST``                         32            4
-logic / RAM switch segments per domain            4 / 2         2 / 1
-policy request queue depth ``QDEPTH``             4             2
-bridges ``NUM_BRIDGE``, fan-in up to              8, 4          2, 2
-wake inputs ``NUM_WAKE``                          32            4
-ring-oscillator monitors per DVFS domain          2             1
-``NUM_ROSC``
-busy inputs per DVFS domain ``NUM_BUSY``          4             2
-clusters ``NUM_CLUSTER``, members ``NUM_MEMBER``  4 / 8         1 / 2
-divider ratio                                     1 to 16       1 to 16
-================================================  ============  ============
+=====================================================  ============  ============
+Parameter                                              Phone         Bring-up
+=====================================================  ============  ============
+power domains ``NUM_PD``                               24            3
+device slots per domain ``NUM_SLOT``                   4             2
+gated output clocks ``NUM_CLK``                        64            8
+PLLs ``NUM_PLL``                                       8             2
+DVFS domains ``NUM_DVFS`` / points ``NUM_OPP``         4 / 16        1 / 4
+thermal sensors ``NUM_SENSOR``                         8             2
+reset domains ``NUM_RST``                              32            4
+logic / RAM switch segments per domain                 4 / 2         2 / 1
+policy request queue depth ``QDEPTH``                  4             2
+bridges ``NUM_BRIDGE``, fan-in up to                   8, 4          2, 2
+wake inputs ``NUM_WAKE``                               32            4
+ring-oscillator monitors per DVFS domain ``NUM_ROSC``  2             1
+busy inputs per DVFS domain ``NUM_BUSY``               4             2
+clusters ``NUM_CLUSTER``, members ``NUM_MEMBER``       4 / 8         1 / 2
+divider ratio                                          1 to 16       1 to 16
+=====================================================  ============  ============
 
 Static topology parameters (tables in the wrapper, each checked at elaboration):
 
@@ -144,41 +148,64 @@ Crossings
 
 Every crossing goes through a cell of ``rtl/common`` (see :doc:`common`).
 
-=====================================  ==================  ==================================
-Signal                                 From -> to          Cell
-=====================================  ==================  ==================================
-APB commands                           apb -> aon          arp_async_fifo
-register responses                     aon -> apb          arp_async_fifo
-por_ni                                 pin -> aon, apb     arp_rst_sync
-presetn_i                              pin -> apb          arp_sync2 (in arp_apb_if)
-wake_i                                 pin -> aon          arp_sync2
-device PACCEPT, PDENY, PACTIVE,        pin -> aon          arp_sync2 (in arp_devch)
-QACCEPTn, QDENY, QACTIVE
-bridge QACCEPTn, QDENY, QACTIVE        pin -> aon          arp_sync2 (in arp_qch_combiner)
-switch segment acknowledges            pin -> aon          arp_sync2 (in arp_pd_seq)
-clock QACCEPTn, QDENY, QACTIVE         pin -> aon          arp_sync2 (in arp_clk_ctrl)
-clock QACCEPTn                         pin -> output clk   arp_sync2 (in arp_clk_gen)
-gate arm                               aon -> output clk   arp_sync2 (in arp_clk_gen)
-mux source select                      aon -> each source  arp_clk_mux enable chains (the
-                                                           select is an aon register held stable
-                                                           until the switch completes)
-divider ratio                          aon -> output clk   arp_hs_cdc (in arp_clk_gen)
-ratio-applied toggle, mux enables,     output clk -> aon   arp_sync2 (in arp_clk_gen)
-gate state
-mux source enables                     source i -> j       arp_clk_mux internal arp_sync2
-source activity ping and echo          aon -> source ->    arp_sync2, one each way per source
-                                       aon                 (in arp_clk_gen)
-reset domain release                   aon -> target clk   arp_rst_sync (in arp_rst_ctrl)
-reset release acknowledge              target clk -> aon   arp_rst_sync acknowledge output
-warm_rst_ni, wdog_rst_ni               pin -> aon          arp_sync2 (in arp_rst_ctrl)
-PLL lock, regulator and sensor ack     pin -> aon          arp_sync2 (in arp_pll_mgr, arp_dvfs,
-                                                           arp_thermal's sampler)
-ring-oscillator monitor acknowledge    pin -> aon          arp_sync2 (in arp_avs)
-busy inputs                            pin -> aon          arp_sync2 (in arp_dvfs_gov)
-droop inputs                           pin -> aon          arp_sync2 (in arp_droop)
-droop input, throttle enable and hold  pin, aon -> mux     arp_sync2 (in arp_clk_gen, one flop
-                                       output clk          pair per level)
-=====================================  ==================  ==================================
++--------------------------------------+--------------------+--------------------------------------+
+| Signal                               | From -> to         | Cell                                 |
++======================================+====================+======================================+
+| APB commands                         | apb -> aon         | arp_async_fifo                       |
++--------------------------------------+--------------------+--------------------------------------+
+| register responses                   | aon -> apb         | arp_async_fifo                       |
++--------------------------------------+--------------------+--------------------------------------+
+| por_ni                               | pin -> aon, apb    | arp_rst_sync                         |
++--------------------------------------+--------------------+--------------------------------------+
+| presetn_i                            | pin -> apb         | arp_sync2 (in arp_apb_if)            |
++--------------------------------------+--------------------+--------------------------------------+
+| wake_i                               | pin -> aon         | arp_sync2                            |
++--------------------------------------+--------------------+--------------------------------------+
+| device PACCEPT, PDENY, PACTIVE,      | pin -> aon         | arp_sync2 (in arp_devch)             |
+| QACCEPTn, QDENY, QACTIVE             |                    |                                      |
++--------------------------------------+--------------------+--------------------------------------+
+| bridge QACCEPTn, QDENY, QACTIVE      | pin -> aon         | arp_sync2 (in arp_qch_combiner)      |
++--------------------------------------+--------------------+--------------------------------------+
+| switch segment acknowledges          | pin -> aon         | arp_sync2 (in arp_pd_seq)            |
++--------------------------------------+--------------------+--------------------------------------+
+| clock QACCEPTn, QDENY, QACTIVE       | pin -> aon         | arp_sync2 (in arp_clk_ctrl)          |
++--------------------------------------+--------------------+--------------------------------------+
+| clock QACCEPTn                       | pin -> output clk  | arp_sync2 (in arp_clk_gen)           |
++--------------------------------------+--------------------+--------------------------------------+
+| gate arm                             | aon -> output clk  | arp_sync2 (in arp_clk_gen)           |
++--------------------------------------+--------------------+--------------------------------------+
+| mux source select                    | aon -> each source | arp_clk_mux enable chains (the       |
+|                                      |                    | select is an aon register held       |
+|                                      |                    | stable until the switch completes)   |
++--------------------------------------+--------------------+--------------------------------------+
+| divider ratio                        | aon -> output clk  | arp_hs_cdc (in arp_clk_gen)          |
++--------------------------------------+--------------------+--------------------------------------+
+| ratio-applied toggle, mux enables,   | output clk -> aon  | arp_sync2 (in arp_clk_gen)           |
+| gate state                           |                    |                                      |
++--------------------------------------+--------------------+--------------------------------------+
+| mux source enables                   | source i -> j      | arp_clk_mux internal arp_sync2       |
++--------------------------------------+--------------------+--------------------------------------+
+| source activity ping and echo        | aon -> source ->   | arp_sync2, one each way per source   |
+|                                      | aon                | (in arp_clk_gen)                     |
++--------------------------------------+--------------------+--------------------------------------+
+| reset domain release                 | aon -> target clk  | arp_rst_sync (in arp_rst_ctrl)       |
++--------------------------------------+--------------------+--------------------------------------+
+| reset release acknowledge            | target clk -> aon  | arp_rst_sync acknowledge output      |
++--------------------------------------+--------------------+--------------------------------------+
+| warm_rst_ni, wdog_rst_ni             | pin -> aon         | arp_sync2 (in arp_rst_ctrl)          |
++--------------------------------------+--------------------+--------------------------------------+
+| PLL lock, regulator and sensor ack   | pin -> aon         | arp_sync2 (in arp_pll_mgr, arp_dvfs, |
+|                                      |                    | arp_thermal's sampler)               |
++--------------------------------------+--------------------+--------------------------------------+
+| ring-oscillator monitor acknowledge  | pin -> aon         | arp_sync2 (in arp_avs)               |
++--------------------------------------+--------------------+--------------------------------------+
+| busy inputs                          | pin -> aon         | arp_sync2 (in arp_dvfs_gov)          |
++--------------------------------------+--------------------+--------------------------------------+
+| droop inputs                         | pin -> aon         | arp_sync2 (in arp_droop)             |
++--------------------------------------+--------------------+--------------------------------------+
+| droop input, throttle enable and     | pin, aon -> mux    | arp_sync2 (in arp_clk_gen, one flop  |
+| hold                                 | output clk         | pair per level)                      |
++--------------------------------------+--------------------+--------------------------------------+
 
 Multi-bit values cross only under a handshake that holds them stable (``arp_hs_cdc`` and the
 FIFOs). Sensor data and ring-oscillator counts are sampled only while their synchronized

@@ -334,30 +334,36 @@ is RO or W1C, except IRQ_EN, which is banked (below).
 Access rules
 ~~~~~~~~~~~~
 
-==========================================  ===================================================
-Access                                      Effect
-==========================================  ===================================================
-secure, any register                        as in the first release: every register and field of
-                                            both attributes; the interrupt registers show the
-                                            secure bank
-non-secure, public register or register of  as a secure access
-a non-secure resource
-non-secure read of a secure register        reads zero; violation
-non-secure write of a secure register       no effect (a PD_REQ is not queued, a command strobes
-                                            nothing, a PD_DEP write is not offered to the
-                                            dependency matrix and changes neither DEP_STATUS nor
-                                            IRQ_RAW); violation
-non-secure read of a split register         the fields of non-secure resources as a secure read
-                                            shows them, zero in the fields of secure resources;
-                                            no violation
-non-secure W1C write of a split register    clears the written ones in fields of non-secure
-                                            resources only; a one (in an enabled byte lane) in a
-                                            field of a secure resource is a violation, and the
-                                            non-secure ones are still cleared
-non-secure access to IRQ_RAW, IRQ_EN,       reaches the non-secure bank (below); a one written
-IRQ_STATUS                                  to IRQ_RAW in a bit of a secure-only source is a
-                                            violation
-==========================================  ===================================================
++--------------------------------------------+-----------------------------------------------------+
+| Access                                     | Effect                                              |
++============================================+=====================================================+
+| secure, any register                       | as in the first release: every register and field   |
+|                                            | of both attributes; the interrupt registers show    |
+|                                            | the secure bank                                     |
++--------------------------------------------+-----------------------------------------------------+
+| non-secure, public register or register of | as a secure access                                  |
+| a non-secure resource                      |                                                     |
++--------------------------------------------+-----------------------------------------------------+
+| non-secure read of a secure register       | reads zero; violation                               |
++--------------------------------------------+-----------------------------------------------------+
+| non-secure write of a secure register      | no effect (a PD_REQ is not queued, a command        |
+|                                            | strobes nothing, a PD_DEP write is not offered to   |
+|                                            | the dependency matrix and changes neither           |
+|                                            | DEP_STATUS nor IRQ_RAW); violation                  |
++--------------------------------------------+-----------------------------------------------------+
+| non-secure read of a split register        | the fields of non-secure resources as a secure read |
+|                                            | shows them, zero in the fields of secure resources; |
+|                                            | no violation                                        |
++--------------------------------------------+-----------------------------------------------------+
+| non-secure W1C write of a split register   | clears the written ones in fields of non-secure     |
+|                                            | resources only; a one (in an enabled byte lane) in  |
+|                                            | a field of a secure resource is a violation, and    |
+|                                            | the non-secure ones are still cleared               |
++--------------------------------------------+-----------------------------------------------------+
+| non-secure access to IRQ_RAW, IRQ_EN,      | reaches the non-secure bank (below); a one written  |
+| IRQ_STATUS                                 | to IRQ_RAW in a bit of a secure-only source is a    |
+|                                            | violation                                           |
++--------------------------------------------+-----------------------------------------------------+
 
 Response on APB:
 
@@ -468,36 +474,51 @@ Attribute of every register
 "PD d", "DVFS k", "PLL p": the register belongs to that resource. "Split": fields by resource as
 given. "Banked": see above.
 
-===========================================  ==================================================
-Register                                     Attribute
-===========================================  ==================================================
-ID, CONFIG0, CONFIG1                         public
-IRQ_RAW, IRQ_EN, IRQ_STATUS                  banked
-PD_DONE, PD_DENY, PD_FAULT, PD_WAKE,         split: bit d is PD d
-PD_DEVCH_TO, PD_FCLR_DONE, PD_FCLR_FAIL,
-PD_QOVF
-RST_STATUS                                   split: bit r is PD ``RST_PD[r]``
-WAKE_IN, INRUSH_BUDGET, INRUSH_AGE,          secure only
-INRUSH_STATUS, ACK_TIMEOUT, DLY_PRESCALE,
-DEP_STATUS, RST_REASON, SYS_RST,
-DEVCH_TIMEOUT, QSTALL_LIMIT
-per-domain block of d: PD_REQ, PD_CTRL,      PD d (PD_CTRL whole, with its latency-critical
-PD_STATUS, PD_FAULT_CLR, PD_SLOT,            bit; PD_WAKE_MASK is the routing of d's wake)
-PD_WAKE_MASK, PD_DLY0 to PD_DLY3,
-PD_TO_SLOT
-per-domain block of d: PD_WEIGHT, PD_DEP     secure only (inrush weights, dependency matrix)
-CLK_CFG, CLK_STATUS of clock c               PD ``CLK_PD[c]``
-RST_CFG of reset domain r                    PD ``RST_PD[r]``
-PLL_TIMING                                   secure only
-PLL_EVT                                      split: bits p, 8 + p and 16 + p are PLL p
-PLL_CTRL, PLL_STATUS, PLL_CMD of PLL p       PLL p
-every register of DVFS domain k (DVFS_REQ,   DVFS k
-DVFS_TIMING, DVFS_STATUS, DVFS_EVT,
-DVFS_CMD, OPP_i)
-thermal range (every register)               secure only
-clock monitor range: PLL p's block           PLL p; the reference clock's block secure only
-security range (every register)              secure only
-===========================================  ==================================================
++--------------------------------------------+-------------------------------------------------+
+| Register                                   | Attribute                                       |
++============================================+=================================================+
+| ID, CONFIG0, CONFIG1                       | public                                          |
++--------------------------------------------+-------------------------------------------------+
+| IRQ_RAW, IRQ_EN, IRQ_STATUS                | banked                                          |
++--------------------------------------------+-------------------------------------------------+
+| PD_DONE, PD_DENY, PD_FAULT, PD_WAKE,       | split: bit d is PD d                            |
+| PD_DEVCH_TO, PD_FCLR_DONE, PD_FCLR_FAIL,   |                                                 |
+| PD_QOVF                                    |                                                 |
++--------------------------------------------+-------------------------------------------------+
+| RST_STATUS                                 | split: bit r is PD ``RST_PD[r]``                |
++--------------------------------------------+-------------------------------------------------+
+| WAKE_IN, INRUSH_BUDGET, INRUSH_AGE,        | secure only                                     |
+| INRUSH_STATUS, ACK_TIMEOUT, DLY_PRESCALE,  |                                                 |
+| DEP_STATUS, RST_REASON, SYS_RST,           |                                                 |
+| DEVCH_TIMEOUT, QSTALL_LIMIT                |                                                 |
++--------------------------------------------+-------------------------------------------------+
+| per-domain block of d: PD_REQ, PD_CTRL,    | PD d (PD_CTRL whole, with its latency-critical  |
+| PD_STATUS, PD_FAULT_CLR, PD_SLOT,          | bit; PD_WAKE_MASK is the routing of d's wake)   |
+| PD_WAKE_MASK, PD_DLY0 to PD_DLY3,          |                                                 |
+| PD_TO_SLOT                                 |                                                 |
++--------------------------------------------+-------------------------------------------------+
+| per-domain block of d: PD_WEIGHT, PD_DEP   | secure only (inrush weights, dependency matrix) |
++--------------------------------------------+-------------------------------------------------+
+| CLK_CFG, CLK_STATUS of clock c             | PD ``CLK_PD[c]``                                |
++--------------------------------------------+-------------------------------------------------+
+| RST_CFG of reset domain r                  | PD ``RST_PD[r]``                                |
++--------------------------------------------+-------------------------------------------------+
+| PLL_TIMING                                 | secure only                                     |
++--------------------------------------------+-------------------------------------------------+
+| PLL_EVT                                    | split: bits p, 8 + p and 16 + p are PLL p       |
++--------------------------------------------+-------------------------------------------------+
+| PLL_CTRL, PLL_STATUS, PLL_CMD of PLL p     | PLL p                                           |
++--------------------------------------------+-------------------------------------------------+
+| every register of DVFS domain k (DVFS_REQ, | DVFS k                                          |
+| DVFS_TIMING, DVFS_STATUS, DVFS_EVT,        |                                                 |
+| DVFS_CMD, OPP_i)                           |                                                 |
++--------------------------------------------+-------------------------------------------------+
+| thermal range (every register)             | secure only                                     |
++--------------------------------------------+-------------------------------------------------+
+| clock monitor range: PLL p's block         | PLL p; the reference clock's block secure only  |
++--------------------------------------------+-------------------------------------------------+
+| security range (every register)            | secure only                                     |
++--------------------------------------------+-------------------------------------------------+
 
 Registers of the next release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -284,20 +284,27 @@ Candidates considered:
 Budget at Phone, immediate models, delays zero, cycle numbers counted from the wake pin's edge
 (the aon_clk edge at or after it is edge 1):
 
-==============================================================  =============================
-Stage                                                           Cycles (cumulative)
-==============================================================  =============================
-wake synchronizer (2 flops) and masked ``pd_wake`` register     3 (3)
-policy decision, ``seq_req`` flop                               1 (4)
-first logic segment: request, grant flop, enable flop, 2 sync   4 (8)
-logic segments 2 to 4, 3 cycles each                            9 (17)
-clocks open (requested at the first RAM step), in parallel       7 (24)
-with the two RAM segments (4 + 3 = 7, ending at 24)
-reset release requested, released in the target clock,          6 (30)
-acknowledged back
-isolation off, ``CLKD_RUN``, acknowledge to the policy unit     1 (31)
-policy ``devch_req`` flop, device QREQn flop                    2 (33)
-==============================================================  =============================
++---------------------------------------------------------------+---------------------+
+| Stage                                                         | Cycles (cumulative) |
++===============================================================+=====================+
+| wake synchronizer (2 flops) and masked ``pd_wake`` register   | 3 (3)               |
++---------------------------------------------------------------+---------------------+
+| policy decision, ``seq_req`` flop                             | 1 (4)               |
++---------------------------------------------------------------+---------------------+
+| first logic segment: request, grant flop, enable flop, 2 sync | 4 (8)               |
++---------------------------------------------------------------+---------------------+
+| logic segments 2 to 4, 3 cycles each                          | 9 (17)              |
++---------------------------------------------------------------+---------------------+
+| clocks open (requested at the first RAM step), in parallel    | 7 (24)              |
+| with the two RAM segments (4 + 3 = 7, ending at 24)           |                     |
++---------------------------------------------------------------+---------------------+
+| reset release requested, released in the target clock,        | 6 (30)              |
+| acknowledged back                                             |                     |
++---------------------------------------------------------------+---------------------+
+| isolation off, ``CLKD_RUN``, acknowledge to the policy unit   | 1 (31)              |
++---------------------------------------------------------------+---------------------+
+| policy ``devch_req`` flop, device QREQn flop                  | 2 (33)              |
++---------------------------------------------------------------+---------------------+
 
 About 33 cycles against 40. The clock controller's OPEN answer and the reset controller's release
 are theirs (:doc:`uarch_clk`, :doc:`uarch_rst`). A designer's scratch simulation of the Phone top

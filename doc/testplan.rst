@@ -14,54 +14,54 @@ bench top ``tb_arp_pmu`` instantiates ``arp_pmu_phone`` (``+define+ARP_CFG_PHONE
 ``arp_pmu_bringup`` (default), with aon_clk 200 MHz, apb_clk 400 MHz, a 250 MHz reference clock
 and PLL clocks of 625, 500, 400 and 312.5 MHz. A test is chosen by ``+TEST=<name>``.
 
-============================  ======================================================================
-Part                          Function
-============================  ======================================================================
-APB4 agent                    Driver and monitor in one: back-to-back transfers (next setup phase in
-                              the cycle the previous access completes) or idle gaps, reads and
-                              writes, PSLVERR checked against the model, wait states counted per
-                              access kind.
-P-Channel / Q-Channel models  One of each per device slot; the Q-Channel model also serves every
-                              bridge and every clock Q-Channel. Random or forced accept and deny,
-                              random latency (zero included), fixed or random activity. LPI
-                              compliant: they answer only a pending request and never show QDENY
-                              with QACCEPTn low; P-Channel denies only entries below ON.
-Switch segment model          Per segment: acknowledge a programmable or random charge time after
-                              the enable rises, a discharge time after it falls; can withhold.
-PLL, regulator, sensor        Behind the interfaces of the integration section; idle while those
-models                        units are not built. Their design-side outputs are checked to stay at
-                              reset values in every cycle.
-Pin monitor                   Samples every always-on pin once per aon_clk cycle (falling edge) and
-                              builds one transition record per domain transition: modes left and
-                              reached, control tuples of every step, cycle of each ordering event,
-                              device entry, deny and back-out order.
-Register model                Every register of the register section and of the PLL, DVFS and
-                              thermal ranges, with the device channel timeout registers: names
-                              (``arp_tb_reg_pkg``), access classes, reset values, read-back masks.
-                              A range the specification reserves until its unit is built decodes
-                              as unmapped until its flag is set.
-Reference model               Request queues, own and effective targets, dependency table with its
-                              cycle check, results, event registers, expected settled state and
-                              status registers, command arrival bounds. Written from the
-                              specification; it never reads the design. It predicts from its own
-                              state: see "Reference model" below.
-Scoreboard                    Ordering invariants every cycle, record checks at every transition,
-                              model consistency, register reads against the model.
-Assertions                    APB4 (requester and completer), LPI P-Channel and Q-Channel on every
-                              device slot, bridge and clock Q-Channel (both sides), switch segment
-                              enable rule, every control output known out of reset.
-Clock monitors                One per gated clock: no high or low phase shorter than the shortest
-                              phase of the clock's old and new configuration.
-Coverage                      Covergroups (mode pairs per domain, deny position per distributor
-                              mode, dependency row shapes, inrush contention level, corner cases)
-                              written by every test to its own coverage data file, and the same
-                              points counted and printed (``COVERAGE`` lines). ``make test`` merges
-                              the files of the passing tests per configuration and checks them
-                              (below).
-Watchdog                      Every test fails after a fixed number of aon_clk cycles; every
-                              transition record fails after 20,000 cycles open; every APB access
-                              fails after 20,000 apb_clk cycles without PREADY.
-============================  ======================================================================
+=============================  =====================================================================
+Part                           Function
+=============================  =====================================================================
+APB4 agent                     Driver and monitor in one: back-to-back transfers (next setup phase
+                               in the cycle the previous access completes) or idle gaps, reads and
+                               writes, PSLVERR checked against the model, wait states counted per
+                               access kind.
+P-Channel / Q-Channel models   One of each per device slot; the Q-Channel model also serves every
+                               bridge and every clock Q-Channel. Random or forced accept and deny,
+                               random latency (zero included), fixed or random activity. LPI
+                               compliant: they answer only a pending request and never show QDENY
+                               with QACCEPTn low; P-Channel denies only entries below ON.
+Switch segment model           Per segment: acknowledge a programmable or random charge time after
+                               the enable rises, a discharge time after it falls; can withhold.
+PLL, regulator, sensor models  Behind the interfaces of the integration section; idle while those
+                               units are not built. Their design-side outputs are checked to stay at
+                               reset values in every cycle.
+Pin monitor                    Samples every always-on pin once per aon_clk cycle (falling edge) and
+                               builds one transition record per domain transition: modes left and
+                               reached, control tuples of every step, cycle of each ordering event,
+                               device entry, deny and back-out order.
+Register model                 Every register of the register section and of the PLL, DVFS and
+                               thermal ranges, with the device channel timeout registers: names
+                               (``arp_tb_reg_pkg``), access classes, reset values, read-back masks.
+                               A range the specification reserves until its unit is built decodes
+                               as unmapped until its flag is set.
+Reference model                Request queues, own and effective targets, dependency table with its
+                               cycle check, results, event registers, expected settled state and
+                               status registers, command arrival bounds. Written from the
+                               specification; it never reads the design. It predicts from its own
+                               state: see "Reference model" below.
+Scoreboard                     Ordering invariants every cycle, record checks at every transition,
+                               model consistency, register reads against the model.
+Assertions                     APB4 (requester and completer), LPI P-Channel and Q-Channel on every
+                               device slot, bridge and clock Q-Channel (both sides), switch segment
+                               enable rule, every control output known out of reset.
+Clock monitors                 One per gated clock: no high or low phase shorter than the shortest
+                               phase of the clock's old and new configuration.
+Coverage                       Covergroups (mode pairs per domain, deny position per distributor
+                               mode, dependency row shapes, inrush contention level, corner cases)
+                               written by every test to its own coverage data file, and the same
+                               points counted and printed (``COVERAGE`` lines). ``make test`` merges
+                               the files of the passing tests per configuration and checks them
+                               (below).
+Watchdog                       Every test fails after a fixed number of aon_clk cycles; every
+                               transition record fails after 20,000 cycles open; every APB access
+                               fails after 20,000 apb_clk cycles without PREADY.
+=============================  =====================================================================
 
 Checks at the pins
 ------------------
@@ -295,76 +295,91 @@ that keeps coming may find the FIFO full again).
 Performance targets (Phone, aon_clk cycles)
 -------------------------------------------
 
-==============  ===============================  ===================================================
-Target          Test                             Measurement
-==============  ===============================  ===================================================
-Wake latency    none yet                         Not measured: dynamic mode and wake inputs are not
-40 + delays                                      exercised by the top-level tests yet.
-Clock gate      top_clkgate_phone,               Per clock, from QACCEPTn falling at the pin (driven
-                                                 by the
-4 cycles        top_clkgate_lat_phone,           model at a known time) to the gate closing, seen at
-                ``top_clkgate_lat_ref19_phone``  ``gclk_o``: the enable falls after the last rising
-                                                 edge that passes and before the first suppressed
-                                                 one. The test fails if an edge passes later than 4
-                                                 aon_clk cycles after QACCEPTn fell (a gate closing
-                                                 later than the target always shows such an edge);
-                                                 the first suppressed edge is reported as the upper
-                                                 bound. top_clkgate_phone: idle auto-gating on and
-                                                 off, and the domain's own stop, at ratio 1 on 250
-                                                 MHz (reference), 625 and 500 MHz (PLL 0, 1).
-                                                 top_clkgate_lat_phone: idle auto-gating, six stops
-                                                 per setting with QACCEPTn 0 to 3 cycles after
-                                                 QREQn, PLL 0 (625 MHz) and the 250 MHz reference
-                                                 clock at ratios 1 to 16. The target holds on
-                                                 sources of 200 MHz and faster whatever the ratio
-                                                 (clock generator gate); on a slower source the
-                                                 specification states it missed and gives a limit of
-                                                 4 source cycles, which top_clkgate_lat_ref19_phone
-                                                 checks on the 19.2 MHz reference clock at ratios 1
-                                                 and 2 (41.7 aon_clk cycles), printing each
-                                                 setting's figure. The run window of the
-                                                 scoreboard's RUN check and the shortest phase
-                                                 allowed cover each change; between ratio 1 and a
-                                                 divided ratio they cover it until a rising edge
-                                                 after CLK_STATUS shows the change complete, one
-                                                 source cycle at most: the old setting's last phase
-                                                 may still run then (clock generator, ratio-change
-                                                 rule); top_clkgate_lat_ref19_bringup_s11 reads the
-                                                 status there at ratio 16 to 1 and at ratio 1 to 2.
-                                                 Seen on Phone before the gate enable moved to the
-                                                 mux output: 4.42 to 14.74 on PLL 0 at ratios 5 to
-                                                 16, 4.46 to 36.66 on the 250 MHz reference at
-                                                 ratios 2 to 16, 27.0 and 58.0 on the 19.2 MHz
-                                                 reference at ratios 1 and 2 (all three tests fail).
-                                                 After it, on Bring-up (the same generator): at most
-                                                 0.94 (PLL 0) and 2.26 (250 MHz) at every ratio,
-                                                 29.16 and 30.68 on the 19.2 MHz reference (limit
-                                                 41.67); the Phone tests were not run on it.
-Inrush          top_inrush_phone                 Weights 4 per segment, budget 16, charge 100 cycles
-within 10 %                                      (logic) and 120 cycles (RAM). Each domain alone:
-                                                 cycles from its PD_REQ write completing to the end
-                                                 of its transition (every device exited). Then all
-                                                 24 PD_REQ writes back to back (they land in 24
-                                                 consecutive aon_clk cycles, the closest the
-                                                 register port allows), timed from the first write.
-                                                 Bound = max(sum over all segments of weight x
-                                                 measured charge time / budget, longest domain
-                                                 alone); fails if the last domain ends after 1.1 x
-                                                 bound.
-APB zero wait   top_apb_phone                    72 PD_REQ writes back to back (three per domain,
-                                                 each queue has room) and 48 posted configuration
-                                                 writes: each must complete with PREADY high in its
-                                                 first access cycle (wait states counted by the
-                                                 agent); consecutive completions exactly two apb_clk
-                                                 cycles apart (no idle cycle). In every test the
-                                                 model fails a posted write that waits while every
-                                                 queue has room (above); top_random_* fill queues
-                                                 past their depth so that the wait states of a full
-                                                 queue occur and are checked.
-DVFS 16 cycles  none yet                         Not measured: the DVFS controller is not built. The
-                                                 clock monitors check every gated clock for runt
-                                                 pulses in every test.
-==============  ===============================  ===================================================
+========================  ===============================  =========================================
+Target                    Test                             Measurement
+========================  ===============================  =========================================
+Wake latency 40 + delays  none yet                         Not measured: dynamic mode and wake
+                                                           inputs are not exercised by the top-level
+                                                           tests yet.
+Clock gate 4 cycles       top_clkgate_phone,               Per clock, from QACCEPTn falling at the
+                          top_clkgate_lat_phone,           pin (driven by the model at a known time)
+                          ``top_clkgate_lat_ref19_phone``  to the gate closing, seen at ``gclk_o``:
+                                                           the enable falls after the last rising
+                                                           edge that passes and before the first
+                                                           suppressed one. The test fails if an edge
+                                                           passes later than 4 aon_clk cycles after
+                                                           QACCEPTn fell (a gate closing later than
+                                                           the target always shows such an edge);
+                                                           the first suppressed edge is reported as
+                                                           the upper bound. top_clkgate_phone: idle
+                                                           auto-gating on and off, and the domain's
+                                                           own stop, at ratio 1 on 250 MHz
+                                                           (reference), 625 and 500 MHz (PLL 0, 1).
+                                                           top_clkgate_lat_phone: idle auto-gating,
+                                                           six stops per setting with QACCEPTn 0 to
+                                                           3 cycles after QREQn, PLL 0 (625 MHz) and
+                                                           the 250 MHz reference clock at ratios 1
+                                                           to 16. The target holds on sources of 200
+                                                           MHz and faster whatever the ratio (clock
+                                                           generator gate); on a slower source the
+                                                           specification states it missed and gives
+                                                           a limit of 4 source cycles, which
+                                                           top_clkgate_lat_ref19_phone checks on the
+                                                           19.2 MHz reference clock at ratios 1 and
+                                                           2 (41.7 aon_clk cycles), printing each
+                                                           setting's figure. The run window of the
+                                                           scoreboard's RUN check and the shortest
+                                                           phase allowed cover each change; between
+                                                           ratio 1 and a divided ratio they cover it
+                                                           until a rising edge after CLK_STATUS
+                                                           shows the change complete, one source
+                                                           cycle at most: the old setting's last
+                                                           phase may still run then (clock
+                                                           generator, ratio-change rule);
+                                                           top_clkgate_lat_ref19_bringup_s11 reads
+                                                           the status there at ratio 16 to 1 and at
+                                                           ratio 1 to 2. Seen on Phone before the
+                                                           gate enable moved to the mux output: 4.42
+                                                           to 14.74 on PLL 0 at ratios 5 to 16, 4.46
+                                                           to 36.66 on the 250 MHz reference at
+                                                           ratios 2 to 16, 27.0 and 58.0 on the 19.2
+                                                           MHz reference at ratios 1 and 2 (all
+                                                           three tests fail). After it, on Bring-up
+                                                           (the same generator): at most 0.94
+                                                           (PLL 0) and 2.26 (250 MHz) at every
+                                                           ratio, 29.16 and 30.68 on the 19.2 MHz
+                                                           reference (limit 41.67); the Phone tests
+                                                           were not run on it.
+Inrush within 10 %        top_inrush_phone                 Weights 4 per segment, budget 16, charge
+                                                           100 cycles (logic) and 120 cycles (RAM).
+                                                           Each domain alone: cycles from its PD_REQ
+                                                           write completing to the end of its
+                                                           transition (every device exited). Then
+                                                           all 24 PD_REQ writes back to back (they
+                                                           land in 24 consecutive aon_clk cycles,
+                                                           the closest the register port allows),
+                                                           timed from the first write. Bound =
+                                                           max(sum over all segments of weight x
+                                                           measured charge time / budget, longest
+                                                           domain alone); fails if the last domain
+                                                           ends after 1.1 x bound.
+APB zero wait             top_apb_phone                    72 PD_REQ writes back to back (three per
+                                                           domain, each queue has room) and 48
+                                                           posted configuration writes: each must
+                                                           complete with PREADY high in its first
+                                                           access cycle (wait states counted by the
+                                                           agent); consecutive completions exactly
+                                                           two apb_clk cycles apart (no idle cycle).
+                                                           In every test the model fails a posted
+                                                           write that waits while every queue has
+                                                           room (above); top_random_* fill queues
+                                                           past their depth so that the wait states
+                                                           of a full queue occur and are checked.
+DVFS 16 cycles            none yet                         Not measured: the DVFS controller is not
+                                                           built. The clock monitors check every
+                                                           gated clock for runt pulses in every
+                                                           test.
+========================  ===============================  =========================================
 
 Tests
 -----
@@ -463,23 +478,22 @@ The value read is checked against the specification's statement of what the stat
 each case's precondition is read and checked before its command. ``order_unit`` (on the PLL, DVFS
 and thermal test base with the AVS and governor models):
 
-==========================================  ===================================================
-Command (precondition)                      The read right behind it must show
-==========================================  ===================================================
-DVFS_DROOP enable cleared (a droop hold)    DVFS_STATUS [24] low (the hold is cleared at once)
-PLL_CTRL enable (an OFF PLL)                PLL_STATUS request pending or a state past OFF
-PLL_CMD clear (a lock loss counted)         PLL_STATUS loss count zero
-PLL_CTRL enable (the PLL in ERROR)          PLL_STATUS pending or a state past ERROR
-DVFS_REQ of another point, four times       DVFS_STATUS requested point the new one, busy
-(domain idle)
-DVFS_CMD fault clear (a regulator timeout:  DVFS_STATUS fault low
-FAULT)
-AVS_CTRL enable (loop OFF); disable (loop   AVS_STATUS past OFF; OFF (or ADJUST, which ends its
-running)                                    DVFS handshake first)
-GOV_CTRL write (a window ended)             GOV_STATUS valid and both run counts cleared
-GOV_CMD clear (decisions counted)           GOV_DECS zero
-TH_TRIG (no emergency)                      TH_STATUS started by TH_TRIG, an emergency step
-==========================================  ===================================================
+===================================================  ===============================================
+Command (precondition)                               The read right behind it must show
+===================================================  ===============================================
+DVFS_DROOP enable cleared (a droop hold)             DVFS_STATUS [24] low (the hold is cleared at
+                                                     once)
+PLL_CTRL enable (an OFF PLL)                         PLL_STATUS request pending or a state past OFF
+PLL_CMD clear (a lock loss counted)                  PLL_STATUS loss count zero
+PLL_CTRL enable (the PLL in ERROR)                   PLL_STATUS pending or a state past ERROR
+DVFS_REQ of another point, four times (domain idle)  DVFS_STATUS requested point the new one, busy
+DVFS_CMD fault clear (a regulator timeout: FAULT)    DVFS_STATUS fault low
+AVS_CTRL enable (loop OFF); disable (loop running)   AVS_STATUS past OFF; OFF (or ADJUST, which ends
+                                                     its DVFS handshake first)
+GOV_CTRL write (a window ended)                      GOV_STATUS valid and both run counts cleared
+GOV_CMD clear (decisions counted)                    GOV_DECS zero
+TH_TRIG (no emergency)                               TH_STATUS started by TH_TRIG, an emergency step
+===================================================  ===============================================
 
 ``order_pd`` (on the system state test base): PD_REQ ON of an OFF domain (PD_STATUS busy, a queued
 request or the target ON; also compared with the reference model); RST_CFG software assert of a
@@ -518,19 +532,18 @@ registers (their own tests' models check every read of those units cycle by cycl
 Corner cases of the requirements
 --------------------------------
 
-=====================================================  ==========================================
-Corner case                                            Status
-=====================================================  ==========================================
-a wake in the same cycle that QACCEPTn falls           not covered (dynamic mode not exercised)
-a deny after other devices have accepted               deny, corner
-a parent OFF and a child ON request in the same cycle  corner (consecutive cycles: the register
-                                                       port takes one command per aon_clk cycle)
-a critical thermal trip in the middle of a voltage     not covered (thermal manager and DVFS
-raise                                                  controller not built)
-PLL lock loss during a clock mux switch                not covered (PLL manager not built)
-dependency reprogramming while transitions are in      dep
-flight
-=====================================================  ==========================================
+========================================================  ==========================================
+Corner case                                               Status
+========================================================  ==========================================
+a wake in the same cycle that QACCEPTn falls              not covered (dynamic mode not exercised)
+a deny after other devices have accepted                  deny, corner
+a parent OFF and a child ON request in the same cycle     corner (consecutive cycles: the register
+                                                          port takes one command per aon_clk cycle)
+a critical thermal trip in the middle of a voltage raise  not covered (thermal manager and DVFS
+                                                          controller not built)
+PLL lock loss during a clock mux switch                   not covered (PLL manager not built)
+dependency reprogramming while transitions are in flight  dep
+========================================================  ==========================================
 
 Coverage check
 --------------

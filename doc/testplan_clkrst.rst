@@ -29,43 +29,66 @@ and ratio whose output period is at most one aon_clk period (Phone 17 settings, 
 with different clock-device accept latencies (0 to 3 aon_clk cycles), on the clocks of both
 domains in turn: CLK_CFG with auto-gating on and a hysteresis of 6 cycles, QACTIVE low.
 
-=====================================  ============================================  ==============================
-Check                                  How                                           Specification statement
-=====================================  ============================================  ==============================
-gate latency at most 4 aon_clk         from the clock device's QACCEPTn falling at   target "a clock gate closes
-cycles                                 the pin (t0) the last rising edge of          within 4 aon_clk cycles of the
-                                       ``gclk_o`` must come no later than t0 + 4     last QACCEPTn falling", met
-                                       aon_clk periods (the edge at which the        on sources of 200 MHz and
-                                                                                     faster (these settings are)
-                                       registered enable falls still passes and is
-                                       inside that window, so this is a necessary
-                                       condition of the target); the clock must
-                                       then stay stopped for 10 more cycles; each
-                                       figure and the worst one are printed
-gate only after quiescence             at t0 the clock has risen within its period,  clock controller: "gate only
-                                       and it runs during the hysteresis             after QACCEPTn falls"
-hysteresis                             QREQn falls no earlier than 6 cycles after    "QACTIVE low for hyst
-                                       QACTIVE fell at the pin; a QACTIVE low pulse  consecutive aon_clk cycles
-                                       of hyst - 8 cycles (hyst 24) stops nothing    starts a stop"
-status while gated                     CLK_STATUS gate open 0, QREQn 0               CLK_STATUS fields
-wake                                   QACTIVE high: QREQn rises only after a        "QACTIVE high ... opens the
-                                       rising edge of ``gclk_o`` later than the      gate and exits at once"; "exit
-                                       wake; QACCEPTn then rises and the clock       ungates first, then raises
-                                       keeps running                                 QREQn"
-auto-gating disabled                   QACTIVE low for 84 cycles: QREQn stays high   idle auto-gating only when
-                                       and the clock runs every cycle                ``autogate_en`` is set
-deny                                   the clock device denies the stop: the clock   "on QDENY high the controller
-                                       runs through QREQn low, QDENY, QREQn high,    ... raises QREQn ... the clock
-                                       QDENY low; QACCEPTn stays high; the retry     never stopped"; "a deny
-                                       comes at least a full hysteresis after QDENY  restarts the hysteresis count"
-                                       rose and, accepted, gates within the latency
-clock-gated idle                       every clock of a domain idle-gated:           PD_STATUS clock-gated idle;
-                                       PD_STATUS bit 12 set and the mode still ON;   ``dom_rsp.idle``
-                                       cleared after the wake
-no runt pulse                          the clock monitor holds each clock to the     clock generator: no pulse
-                                       shorter phase of its setting through gating   shorter than allowed
-                                       and ungating
-=====================================  ============================================  ==============================
++--------------------------------+--------------------------------+--------------------------------+
+| Check                          | How                            | Specification statement        |
++================================+================================+================================+
+| gate latency at most 4 aon_clk | from the clock device's        | target "a clock gate closes    |
+| cycles                         | QACCEPTn falling at the        | within 4 aon_clk cycles of the |
+|                                | pin (t0) the last rising edge  | last QACCEPTn falling", met    |
+|                                | of ``gclk_o`` must come no     | on sources of 200 MHz and      |
+|                                | later than t0 + 4 aon_clk      | faster (these settings are)    |
+|                                | periods (the edge at which the |                                |
+|                                | registered enable falls still  |                                |
+|                                | passes and is inside that      |                                |
+|                                | window, so this is a necessary |                                |
+|                                | condition of the target); the  |                                |
+|                                | clock must then stay stopped   |                                |
+|                                | for 10 more cycles; each       |                                |
+|                                | figure and the worst one are   |                                |
+|                                | printed                        |                                |
++--------------------------------+--------------------------------+--------------------------------+
+| gate only after quiescence     | at t0 the clock has risen      | clock controller: "gate only   |
+|                                | within its period, and it runs | after QACCEPTn falls"          |
+|                                | during the hysteresis          |                                |
++--------------------------------+--------------------------------+--------------------------------+
+| hysteresis                     | QREQn falls no earlier than 6  | "QACTIVE low for hyst          |
+|                                | cycles after QACTIVE fell at   | consecutive aon_clk cycles     |
+|                                | the pin; a QACTIVE low pulse   | starts a stop"                 |
+|                                | of hyst - 8 cycles (hyst 24)   |                                |
+|                                | stops nothing                  |                                |
++--------------------------------+--------------------------------+--------------------------------+
+| status while gated             | CLK_STATUS gate open 0, QREQn  | CLK_STATUS fields              |
+|                                | 0                              |                                |
++--------------------------------+--------------------------------+--------------------------------+
+| wake                           | QACTIVE high: QREQn rises only | "QACTIVE high ... opens the    |
+|                                | after a rising edge of         | gate and exits at once"; "exit |
+|                                | ``gclk_o`` later than the      | ungates first, then raises     |
+|                                | wake; QACCEPTn then rises and  | QREQn"                         |
+|                                | the clock keeps running        |                                |
++--------------------------------+--------------------------------+--------------------------------+
+| auto-gating disabled           | QACTIVE low for 84 cycles:     | idle auto-gating only when     |
+|                                | QREQn stays high and the clock | ``autogate_en`` is set         |
+|                                | runs every cycle               |                                |
++--------------------------------+--------------------------------+--------------------------------+
+| deny                           | the clock device denies the    | "on QDENY high the controller  |
+|                                | stop: the clock runs through   | ... raises QREQn ... the clock |
+|                                | QREQn low, QDENY, QREQn high,  | never stopped"; "a deny        |
+|                                | QDENY low; QACCEPTn stays      | restarts the hysteresis count" |
+|                                | high; the retry comes at least |                                |
+|                                | a full hysteresis after QDENY  |                                |
+|                                | rose and, accepted, gates      |                                |
+|                                | within the latency             |                                |
++--------------------------------+--------------------------------+--------------------------------+
+| clock-gated idle               | every clock of a domain        | PD_STATUS clock-gated idle;    |
+|                                | idle-gated: PD_STATUS bit 12   | ``dom_rsp.idle``               |
+|                                | set and the mode still ON;     |                                |
+|                                | cleared after the wake         |                                |
++--------------------------------+--------------------------------+--------------------------------+
+| no runt pulse                  | the clock monitor holds each   | clock generator: no pulse      |
+|                                | clock to the shorter phase of  | shorter than allowed           |
+|                                | its setting through gating and |                                |
+|                                | ungating                       |                                |
++--------------------------------+--------------------------------+--------------------------------+
 
 Clock and reset order around power transitions (clkrst_order_*)
 ---------------------------------------------------------------
@@ -260,31 +283,34 @@ with two reset domains (Phone: domain 2 with reset domains 2 and 26; Bring-up: d
 3) gets stage 6 on the lower index and 1 on the higher. Phone: every domain but 5 and 17 ON;
 Bring-up: domains 0 and 2 ON.
 
-===================================  ==================================  ===========================
-Check                                How                                 Specification statement
-===================================  ==================================  ===========================
-staged release after a system reset  software system reset, then warm    "r may release when it is
-                                     reset: for every reset domain that  not held and every reset
-                                     releases, every reset domain not    domain of a lower stage
-                                     held (ON domain, no software        that is not held is
-                                     reset) of a lower stage released    released and acknowledged"
-                                     strictly earlier; each not-held
-                                     one releases exactly once; held
-                                     ones never
-held reset domain does not block     the reset domain of the lowest      same ("that is not held")
-                                     stage held by its software reset
-                                     during a warm reset: the others
-                                     release in order; clearing the
-                                     software reset releases it
-power-up of many domains             within each power domain the reset  same; sequencers release
-                                     domain of the lower stage releases  their reset domains in
-                                     first                               stage order
-OFF -> ON of the two-reset-domain    its reset domains release in stage  same
-                                     order,
-power domain                         with both stage assignments (6/1,
-                                     then 0/7); no reset domain of
-                                     another power domain moves
-===================================  ==================================  ===========================
++----------------------------------+----------------------------------+----------------------------+
+| Check                            | How                              | Specification statement    |
++==================================+==================================+============================+
+| staged release after a system    | software system reset, then warm | "r may release when it is  |
+| reset                            | reset: for every reset domain    | not held and every reset   |
+|                                  | that releases, every reset       | domain of a lower stage    |
+|                                  | domain not held (ON domain, no   | that is not held is        |
+|                                  | software reset) of a lower stage | released and acknowledged" |
+|                                  | released strictly earlier; each  |                            |
+|                                  | not-held one releases exactly    |                            |
+|                                  | once; held ones never            |                            |
++----------------------------------+----------------------------------+----------------------------+
+| held reset domain does not block | the reset domain of the lowest   | same ("that is not held")  |
+|                                  | stage held by its software reset |                            |
+|                                  | during a warm reset: the others  |                            |
+|                                  | release in order; clearing the   |                            |
+|                                  | software reset releases it       |                            |
++----------------------------------+----------------------------------+----------------------------+
+| power-up of many domains         | within each power domain the     | same; sequencers release   |
+|                                  | reset domain of the lower stage  | their reset domains in     |
+|                                  | releases first                   | stage order                |
++----------------------------------+----------------------------------+----------------------------+
+| OFF -> ON of the                 | its reset domains release in     | same                       |
+| two-reset-domain power domain    | stage order, with both stage     |                            |
+|                                  | assignments (6/1, then 0/7); no  |                            |
+|                                  | reset domain of another power    |                            |
+|                                  | domain moves                     |                            |
++----------------------------------+----------------------------------+----------------------------+
 
 Across power domains that power up together the rule is not checked: whether a reset domain of
 another domain is still held by its sequencer is not visible at the pins.

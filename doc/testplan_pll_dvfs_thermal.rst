@@ -335,36 +335,54 @@ Bring-up against a copy of the RTL outside the repository with a planted fault, 
 its own checks and the reference models (the RTL assertions that would also have caught the fault
 were removed from the copy where there were any):
 
-=====================  =======================================================  ===============================================
-Test                   Fault in the copy                                        Caught by
-=====================  =======================================================  ===============================================
-pll_stuck              OFF_WAIT raises the enable without waiting for the       PLL model (enable with the old lock high); no
-                       synchronized lock of the previous enable to fall         ERROR (status and timing checks), enables
-                                                                                counted, clock check
-dvfs_vcode             voltage up decided against the table's code of the       DVFS model (unexpected frequency step), the
-                       voltage point, not the acknowledged code (and the        divider watcher (point 2 with the rail at
-                       unit's own assertion of that rule removed)               0x48), the step order 'F2 V2'
-emerg_fault            settled OFF without the "not in FAULT" term              checker (trip before every masked domain was
-(both variants)                                                                 OFF), no wait in step 2, TH_STATUS; the timeout
-                                                                                variant: trip 51 cycles after the start, not by
-                                                                                timeout
-emerg_dvfs_timeout     no trip timeout in emergency step 1                      checker (trip condition without thermtrip_o),
-                                                                                trip time, TH_STATUS, TH_EVT1
-dvfs_pll_idle          a DVFS relock in ERROR answered with ok high (as in      DVFS model (a step after the expected FAULT),
-                       OFF)                                                     DVFS_STATUS and DVFS_EVT, the test's FAULT check
-dvfs_pll_loss          no held loss from FB_EXIT (a filter run ending while     one enable where the specification gives two
-                       the clocks move back is dropped; the unit's own          (loss 0 cycles after the relock's lock), PLL
-                       assertion of the rule removed)                           not settled, clock check
-emerg_vraise_sensor    a critical average does not start the emergency (only    thermal and DVFS models (the emergency the
-                       TH_TRIG does)                                            average starts), no trip
-emerg_freeze           the policy units without the freeze (no queue flush and  the freeze check: the domain that only shares
-                       no start guard once frozen; the unit's own assertion     the bridge (not in progress at the trip) starts
-                       removed)                                                 OFF, a bridge request with no domain of it in
-                                                                                progress, the domain with auto-gated clocks and
-                                                                                no slot requests its clock stop with QACTIVE
-                                                                                high (seen only by the watch of auto-gated
-                                                                                clocks); the queue-write check; the power model
-=====================  =======================================================  ===============================================
++---------------------+-------------------------------------+--------------------------------------+
+| Test                | Fault in the copy                   | Caught by                            |
++=====================+=====================================+======================================+
+| pll_stuck           | OFF_WAIT raises the enable without  | PLL model (enable with the old lock  |
+|                     | waiting for the synchronized lock   | high); no ERROR (status and timing   |
+|                     | of the previous enable to fall      | checks), enables counted, clock      |
+|                     |                                     | check                                |
++---------------------+-------------------------------------+--------------------------------------+
+| dvfs_vcode          | voltage up decided against the      | DVFS model (unexpected frequency     |
+|                     | table's code of the voltage point,  | step), the divider watcher (point 2  |
+|                     | not the acknowledged code (and the  | with the rail at 0x48), the step     |
+|                     | unit's own assertion of that rule   | order 'F2 V2'                        |
+|                     | removed)                            |                                      |
++---------------------+-------------------------------------+--------------------------------------+
+| emerg_fault         | settled OFF without the "not in     | checker (trip before every masked    |
+| (both variants)     | FAULT" term                         | domain was OFF), no wait in step 2,  |
+|                     |                                     | TH_STATUS; the timeout variant: trip |
+|                     |                                     | 51 cycles after the start, not by    |
+|                     |                                     | timeout                              |
++---------------------+-------------------------------------+--------------------------------------+
+| emerg_dvfs_timeout  | no trip timeout in emergency step 1 | checker (trip condition without      |
+|                     |                                     | thermtrip_o), trip time, TH_STATUS,  |
+|                     |                                     | TH_EVT1                              |
++---------------------+-------------------------------------+--------------------------------------+
+| dvfs_pll_idle       | a DVFS relock in ERROR answered     | DVFS model (a step after the         |
+|                     | with ok high (as in OFF)            | expected FAULT), DVFS_STATUS and     |
+|                     |                                     | DVFS_EVT, the test's FAULT check     |
++---------------------+-------------------------------------+--------------------------------------+
+| dvfs_pll_loss       | no held loss from FB_EXIT (a filter | one enable where the specification   |
+|                     | run ending while the clocks move    | gives two (loss 0 cycles after the   |
+|                     | back is dropped; the unit's own     | relock's lock), PLL not settled,     |
+|                     | assertion of the rule removed)      | clock check                          |
++---------------------+-------------------------------------+--------------------------------------+
+| emerg_vraise_sensor | a critical average does not start   | thermal and DVFS models (the         |
+|                     | the emergency (only TH_TRIG does)   | emergency the average starts), no    |
+|                     |                                     | trip                                 |
++---------------------+-------------------------------------+--------------------------------------+
+| emerg_freeze        | the policy units without the freeze | the freeze check: the domain that    |
+|                     | (no queue flush and no start guard  | only shares the bridge (not in       |
+|                     | once frozen; the unit's own         | progress at the trip) starts OFF, a  |
+|                     | assertion removed)                  | bridge request with no domain of it  |
+|                     |                                     | in progress, the domain with         |
+|                     |                                     | auto-gated clocks and no slot        |
+|                     |                                     | requests its clock stop with QACTIVE |
+|                     |                                     | high (seen only by the watch of      |
+|                     |                                     | auto-gated clocks); the queue-write  |
+|                     |                                     | check; the power model               |
++---------------------+-------------------------------------+--------------------------------------+
 
 With only the start guard removed (the queue still flushed while frozen) ``emerg_freeze`` passes:
 its stimuli after the trip are queue writes, which the flush drops before any target changes. A

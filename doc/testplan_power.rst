@@ -264,22 +264,17 @@ longest domain alone.
 Figures (aon_clk cycles; the last domain's time / bound, ratio; the bound is the longest domain
 alone in every run):
 
-======================  ========================  =====================  ======================
-Test                    Arbiter of one grant      Arbiter of several     Result (several
-                        per cycle                 grants per cycle       grants per cycle)
-======================  ========================  =====================  ======================
-``inrush_rate`` Phone   165 / 39, 4.231           39 / 39, 1.000         PASS
-``inrush_rate_b11``     165 / 39, 4.231           73 / 39, 1.872         FAIL (target missed)
-Phone
-``sys_inrush_rate``     165 / 39, 4.231           39 / 39, 1.000         PASS
-Phone
-``inrush_rate``         35 / 33, 1.061            32 / 33, 0.970         PASS
-Bring-up
-``inrush_rate_b11``     34 / 33, 1.030            33 / 33, 1.000         PASS
-Bring-up
-``sys_inrush_rate``     35 / 33, 1.061            32 / 33, 0.970         PASS
-Bring-up
-======================  ========================  =====================  ======================
+============================  ========================  =====================  =====================
+Test                          Arbiter of one grant      Arbiter of several     Result (several
+                              per cycle                 grants per cycle       grants per cycle)
+============================  ========================  =====================  =====================
+``inrush_rate`` Phone         165 / 39, 4.231           39 / 39, 1.000         PASS
+``inrush_rate_b11`` Phone     165 / 39, 4.231           73 / 39, 1.872         FAIL (target missed)
+``sys_inrush_rate`` Phone     165 / 39, 4.231           39 / 39, 1.000         PASS
+``inrush_rate`` Bring-up      35 / 33, 1.061            32 / 33, 0.970         PASS
+``inrush_rate_b11`` Bring-up  34 / 33, 1.030            33 / 33, 1.000         PASS
+``sys_inrush_rate`` Bring-up  35 / 33, 1.061            32 / 33, 0.970         PASS
+============================  ========================  =====================  =====================
 
 Each domain alone takes 38 or 39 cycles at Phone and 32 or 33 at Bring-up (dynamic wake and
 system wake alike). With one grant per cycle the Phone runs fail whatever the budget (144

@@ -22,31 +22,44 @@ clocks drift against each other; ``+clk=apb_aon`` pins the first phase to write 
 probability changing every 16 to 300 cycles between back-to-back and sparse, so the FIFO runs
 full and empty.
 
-=====================================  ============================================  ==============================
-Check                                  How                                           Specification statement
-=====================================  ============================================  ==============================
-no loss, duplication or reordering     scoreboard queue of accepted writes; every    a FIFO under valid/ready
-                                       read compared with the head; counts per       handshakes; "rdata_o is the
-                                       phase equal the writes issued                 head entry"
-``rdata_o`` is the head entry          compared at every read-clock edge with        "rdata_o is the head entry
-                                       ``rvalid_o`` high, not only on a read         (first-word fall-through)"
-``wready_o`` never lies                no write accepted with the model holding      "wready_o is not full"
-                                       DEPTH entries
-``rvalid_o`` never lies                ``rvalid_o`` never high with the model        "rvalid_o is not empty"
-                                       empty
-flags not pessimistic beyond the       ``wready_o`` low only if the occupancy        "Gray-coded pointers
-synchronizers                          counted with the reads older than 2 read +    synchronized with arp_sync2"
-                                       5 write periods is DEPTH; ``rvalid_o`` low    (two to three destination
-                                       only if the occupancy counted with the        edges)
-                                       writes older than 2 write + 5 read periods
-                                       is zero (the bench's bound)
-reset of both ends mid-traffic         phase 1 asserts both resets together at a     "Both ends must be reset
-                                       random time with data queued, releases each   together"
-                                       synchronously to its own clock; the model
-                                       is emptied; traffic then runs again
-full and empty reached                 the test fails if the model was never full    (a check that can't run
-                                       or never seen empty                           fails)
-=====================================  ============================================  ==============================
++---------------------------------+---------------------------------+------------------------------+
+| Check                           | How                             | Specification statement      |
++=================================+=================================+==============================+
+| no loss, duplication or         | scoreboard queue of accepted    | a FIFO under valid/ready     |
+| reordering                      | writes; every read compared     | handshakes; "rdata_o is the  |
+|                                 | with the head; counts per phase | head entry"                  |
+|                                 | equal the writes issued         |                              |
++---------------------------------+---------------------------------+------------------------------+
+| ``rdata_o`` is the head entry   | compared at every read-clock    | "rdata_o is the head entry   |
+|                                 | edge with ``rvalid_o`` high,    | (first-word fall-through)"   |
+|                                 | not only on a read              |                              |
++---------------------------------+---------------------------------+------------------------------+
+| ``wready_o`` never lies         | no write accepted with the      | "wready_o is not full"       |
+|                                 | model holding DEPTH entries     |                              |
++---------------------------------+---------------------------------+------------------------------+
+| ``rvalid_o`` never lies         | ``rvalid_o`` never high with    | "rvalid_o is not empty"      |
+|                                 | the model empty                 |                              |
++---------------------------------+---------------------------------+------------------------------+
+| flags not pessimistic beyond    | ``wready_o`` low only if the    | "Gray-coded pointers         |
+| the synchronizers               | occupancy counted with the      | synchronized with arp_sync2" |
+|                                 | reads older than 2 read + 5     | (two to three destination    |
+|                                 | write periods is DEPTH;         | edges)                       |
+|                                 | ``rvalid_o`` low only if the    |                              |
+|                                 | occupancy counted with the      |                              |
+|                                 | writes older than 2 write + 5   |                              |
+|                                 | read periods is zero (the       |                              |
+|                                 | bench's bound)                  |                              |
++---------------------------------+---------------------------------+------------------------------+
+| reset of both ends mid-traffic  | phase 1 asserts both resets     | "Both ends must be reset     |
+|                                 | together at a random time with  | together"                    |
+|                                 | data queued, releases each      |                              |
+|                                 | synchronously to its own clock; |                              |
+|                                 | the model is emptied; traffic   |                              |
+|                                 | then runs again                 |                              |
++---------------------------------+---------------------------------+------------------------------+
+| full and empty reached          | the test fails if the model was | (a check that can't run      |
+|                                 | never full or never seen empty  | fails)                       |
++---------------------------------+---------------------------------+------------------------------+
 
 Handshake crossing (tb_hs_cdc)
 ------------------------------

@@ -135,41 +135,41 @@ recorded; a failed monitor's late handshake completes during later rounds (its c
 Loop state machine (``arp_avs``)
 --------------------------------
 
-============  =========================================  =========================================
-State         Does                                       Leaves when (next edge)
-============  =========================================  =========================================
-OFF / SUSP /  nothing                                    the rest state ``rest_idle``: enable
-STOP                                                     low: OFF; else no monitor in ``part``:
-                                                         STOP; else not settled: SUSP; else
-                                                         WAIT
-WAIT          period count (1 in the first cycle;        count at ``16 x max(period, 1)``,
-              held once it reaches the period while      enabled, settled and ``ready`` not
-              no monitor is ready)                       empty: MEASURE (start: requests of
-                                                         ``ready`` rise, entry = ``tgt_i``); else
-                                                         ``rest`` (WAIT while a monitor takes
-                                                         part but none is ready)
-MEASURE       handshakes, timeouts                       not enabled or not settled: ``rest``
-                                                         (abandoned; timeouts run on); no
-                                                         monitor of ``rnd`` pending: ``rest`` if
-                                                         one timed out (WAIT, or STOP with none
-                                                         left), else DEC_LD
-DEC_LD        lowest count of the ``rnd`` monitors (a    DEC_CMP
-              compare tree) and the entry's fields,
-              effective and OPP_i codes and the up
-              step (1, 2 or 4) into registers
-DEC_CMP       below / above, room up / down, the new     a step: ADJ_TAB; else ``rest``
-              effective code (up: ``min(vmax, e + s)``,
-              a 9-bit sum and compare; down:
-              ``e - 1``) and the offset
-              ``e' - base`` (9-bit difference); the
-              offset write, events and the status
-              fields are loaded
-ADJ_TAB       two cycles: the register file takes the    the second cycle (``tab_wr_i`` high, the
-              offset, then reports the table write       table loads): ADJ_REQ with ``avs_req_o``
-                                                         rising
-ADJ_REQ       ``avs_req_o`` high                         ``avs_ack_i``: request low, ADJ_REL
-ADJ_REL       request low                                ``avs_ack_i`` low: ``rest``
-============  =========================================  =========================================
+=================  =========================================  ======================================
+State              Does                                       Leaves when (next edge)
+=================  =========================================  ======================================
+OFF / SUSP / STOP  nothing                                    the rest state ``rest_idle``: enable
+                                                              low: OFF; else no monitor in ``part``:
+                                                              STOP; else not settled: SUSP; else
+                                                              WAIT
+WAIT               period count (1 in the first cycle;        count at ``16 x max(period, 1)``,
+                   held once it reaches the period while      enabled, settled and ``ready`` not
+                   no monitor is ready)                       empty: MEASURE (start: requests of
+                                                              ``ready`` rise, entry = ``tgt_i``);
+                                                              else ``rest`` (WAIT while a monitor
+                                                              takes part but none is ready)
+MEASURE            handshakes, timeouts                       not enabled or not settled: ``rest``
+                                                              (abandoned; timeouts run on); no
+                                                              monitor of ``rnd`` pending: ``rest``
+                                                              if one timed out (WAIT, or STOP with
+                                                              none left), else DEC_LD
+DEC_LD             lowest count of the ``rnd`` monitors (a    DEC_CMP
+                   compare tree) and the entry's fields,
+                   effective and OPP_i codes and the up
+                   step (1, 2 or 4) into registers
+DEC_CMP            below / above, room up / down, the new     a step: ADJ_TAB; else ``rest``
+                   effective code (up: ``min(vmax, e + s)``,
+                   a 9-bit sum and compare; down:
+                   ``e - 1``) and the offset
+                   ``e' - base`` (9-bit difference); the
+                   offset write, events and the status
+                   fields are loaded
+ADJ_TAB            two cycles: the register file takes the    the second cycle (``tab_wr_i`` high,
+                   offset, then reports the table write       the table loads): ADJ_REQ with
+                                                              ``avs_req_o`` rising
+ADJ_REQ            ``avs_req_o`` high                         ``avs_ack_i``: request low, ADJ_REL
+ADJ_REL            request low                                ``avs_ack_i`` low: ``rest``
+=================  =========================================  ======================================
 
 AVS_STATUS shows DEC_LD and DEC_CMP as DECIDE, the three ADJ states as ADJUST and STOP as
 STOPPED. Event ``none`` is a flop loaded with "the next state is STOP and this one is not", so it

@@ -29,34 +29,38 @@ File list order: ``rtl/clk/arp_clk_chan.sv``, ``rtl/clk/arp_clk_ctrl.sv``,
 Clock of every flop
 -------------------
 
-==========================================  ====================================================
-Flops                                       Clock
-==========================================  ====================================================
-everything in ``arp_clk_ctrl`` and          aon_clk (reset ``aon_rst_ni``)
-``arp_clk_chan``; the generator's
-configuration sequencer, mux select,
-ratio in use, hold flag, registered
-forced release ``frc_q``, power-on
-marker ``pre_q``, completion-toggle and
-enable synchronizers, ``gate_open``
-synchronizer; source side of the ratio
-crossing; the activity detectors' window
-counter, pings, echo synchronizers and
-activity and stopped flags
-activity detector echo synchronizer of      that source's own clock (reset ``aon_rst_ni``)
-each source
-mux enable chains (inside ``arp_clk_mux``)  each source's own clock (reset ``aon_rst_ni``, plus
-                                            ``frc_q``)
-divider power-on group (``arp_clk_div``:    mux output, rising edge (reset ``aon_rst_ni``
-bypass flag, settling shift, marker         released by an ``arp_rst_sync`` on the mux output)
-synchronizer, completion toggle);
-destination side of the ratio crossing;
-gate-arm and QACCEPTn synchronizers, the
-registered gate enable
-divider phase state (``arp_clk_div``:       mux output, rising edge (reset ``aon_rst_ni`` or
-phase counter, registered compares,         ``frc_q``, the divider hold, released by a
-divided level, phase lengths, run marker)   second ``arp_rst_sync`` on the mux output)
-==========================================  ====================================================
++--------------------------------------------+-----------------------------------------------------+
+| Flops                                      | Clock                                               |
++============================================+=====================================================+
+| everything in ``arp_clk_ctrl`` and         | aon_clk (reset ``aon_rst_ni``)                      |
+| ``arp_clk_chan``; the generator's          |                                                     |
+| configuration sequencer, mux select,       |                                                     |
+| ratio in use, hold flag, registered        |                                                     |
+| forced release ``frc_q``, power-on         |                                                     |
+| marker ``pre_q``, completion-toggle and    |                                                     |
+| enable synchronizers, ``gate_open``        |                                                     |
+| synchronizer; source side of the ratio     |                                                     |
+| crossing; the activity detectors' window   |                                                     |
+| counter, pings, echo synchronizers and     |                                                     |
+| activity and stopped flags                 |                                                     |
++--------------------------------------------+-----------------------------------------------------+
+| activity detector echo synchronizer of     | that source's own clock (reset ``aon_rst_ni``)      |
+| each source                                |                                                     |
++--------------------------------------------+-----------------------------------------------------+
+| mux enable chains (inside ``arp_clk_mux``) | each source's own clock (reset ``aon_rst_ni``, plus |
+|                                            | ``frc_q``)                                          |
++--------------------------------------------+-----------------------------------------------------+
+| divider power-on group (``arp_clk_div``:   | mux output, rising edge (reset ``aon_rst_ni``       |
+| bypass flag, settling shift, marker        | released by an ``arp_rst_sync`` on the mux output)  |
+| synchronizer, completion toggle);          |                                                     |
+| destination side of the ratio crossing;    |                                                     |
+| gate-arm and QACCEPTn synchronizers, the   |                                                     |
+| registered gate enable                     |                                                     |
++--------------------------------------------+-----------------------------------------------------+
+| divider phase state (``arp_clk_div``:      | mux output, rising edge (reset ``aon_rst_ni`` or    |
+| phase counter, registered compares,        | ``frc_q``, the divider hold, released by a          |
+| divided level, phase lengths, run marker)  | second ``arp_rst_sync`` on the mux output)          |
++--------------------------------------------+-----------------------------------------------------+
 
 The gate enable logic is on the mux output, the source clock in use, so QACCEPTn is
 synchronized in source cycles and not in divided output periods (a divided clock would put two
@@ -414,28 +418,28 @@ periods on the new source, at least every phase of the new setting, as after any
 Crossings
 ---------
 
-==============================  ========================  =======================================
-Signal                          From -> to                Cell
-==============================  ========================  =======================================
-QACCEPTn, QDENY, QACTIVE        pin -> aon                ``arp_sync2`` (channel)
-QACCEPTn                        pin -> mux output         ``arp_sync2`` (generator)
-gate_arm                        aon -> mux output         ``arp_sync2``
-mux select                      aon -> each source        ``arp_clk_mux`` enable chains
-ratio                           aon -> mux output         ``arp_hs_cdc``
-ratio applied (toggle)          mux output -> aon         ``arp_sync2``
-mux source enables              each source -> aon        ``arp_sync2`` (switch done)
-gate enable (``gate_open``)     mux output -> aon         ``arp_sync2``
-activity ping                   aon -> each source        ``arp_sync2`` (one per source)
-activity echo                   each source -> aon        ``arp_sync2`` (one per source)
-``frc_q``                       aon -> source chains      ``arp_clk_mux`` asynchronous clear
-``frc_q`` (divider hold)        aon -> mux output         ``arp_rst_sync`` (asynchronous reset
-                                                          ``aon_rst_ni`` AND NOT ``frc_q``)
-``pre_q`` (power-on marker)     aon -> mux output         ``arp_sync2`` (in ``arp_clk_div``)
-``droop_i``, throttle enable    pin, aon -> mux output    ``arp_sync2`` (one flop pair per level;
-and hold                                                  :doc:`units_droop`)
-``aon_rst_ni``                  aon -> mux output         ``arp_rst_sync`` (two: power-on and
-                                                          hold)
-==============================  ========================  =======================================
+=====================================  ======================  =====================================
+Signal                                 From -> to              Cell
+=====================================  ======================  =====================================
+QACCEPTn, QDENY, QACTIVE               pin -> aon              ``arp_sync2`` (channel)
+QACCEPTn                               pin -> mux output       ``arp_sync2`` (generator)
+gate_arm                               aon -> mux output       ``arp_sync2``
+mux select                             aon -> each source      ``arp_clk_mux`` enable chains
+ratio                                  aon -> mux output       ``arp_hs_cdc``
+ratio applied (toggle)                 mux output -> aon       ``arp_sync2``
+mux source enables                     each source -> aon      ``arp_sync2`` (switch done)
+gate enable (``gate_open``)            mux output -> aon       ``arp_sync2``
+activity ping                          aon -> each source      ``arp_sync2`` (one per source)
+activity echo                          each source -> aon      ``arp_sync2`` (one per source)
+``frc_q``                              aon -> source chains    ``arp_clk_mux`` asynchronous clear
+``frc_q`` (divider hold)               aon -> mux output       ``arp_rst_sync`` (asynchronous reset
+                                                               ``aon_rst_ni`` AND NOT ``frc_q``)
+``pre_q`` (power-on marker)            aon -> mux output       ``arp_sync2`` (in ``arp_clk_div``)
+``droop_i``, throttle enable and hold  pin, aon -> mux output  ``arp_sync2`` (one flop pair per
+                                                               level; :doc:`units_droop`)
+``aon_rst_ni``                         aon -> mux output       ``arp_rst_sync`` (two: power-on and
+                                                               hold)
+=====================================  ======================  =====================================
 
 Forced release: the mux hazards applied here
 --------------------------------------------
@@ -511,43 +515,52 @@ Figures from the smoke bench named below (device models answering at once), coun
 cycles from the request change to the response seen, with the output clock at 625 MHz unless
 stated; the forced-switch row is from the top-level test named in it.
 
-============================================  ============================================
-Path                                          Cycles
-============================================  ============================================
-last ``clk_o`` rising edge after the last     at most the third source edge after the pin
-QACCEPTn falls (flop count)                   (the fourth with a late-resolving
-                                              synchronizer), any ratio: at most 3 (4) aon
-                                              cycles on a 200 MHz source, 1.0 (1.3) on
-                                              625 MHz; on a slower source the target of 4
-                                              aon_clk cycles is missed (19.2 MHz: 31.2
-                                              (41.6))
-domain RUN -> STOP                            7 (625 MHz), 8 (208 MHz): QREQn 1, QACCEPTn
-                                              synchronizer 2, gate closure and
-                                              ``gate_open`` synchronizer, response 1
-domain STOP -> OPEN                           7 (625 MHz); 16 with a 50 MHz output clock
-domain OPEN -> RUN                            6
-ratio change (register to in use)             8 to 11 (ratio 1 to 16 at 625 MHz source)
-DVFS hook (request to acknowledge)            11 (ratio 3 -> 6); from the divider switch:
-                                              toggle synchronizer 2 to 3, sequencer 1,
-                                              channel 1, acknowledge 1, about 6
-source switch, both running                   14 (625 MHz PLL -> 400 MHz PLL with a ratio
-                                              change), 31 to 49 with the 50 MHz reference
-PLL fallback with the PLL stopped             82 (``ACK_TIMEOUT`` 64 plus the switch),
-                                              measured before the divider hold; the hold
-                                              adds a ratio change (row above; its first
-                                              boundary comes 8 new-source cycles after the
-                                              hold ends), not measured
-switch from a stopped PLL to the reference    one ``ACK_TIMEOUT`` plus the switch and the
-clock, register write to the change complete  re-sent ratio: with ``ACK_TIMEOUT`` 200, 232
-(top-level test ``clkrst_stop_phone``)        to 234 at ratio 1 and 240 to 243 with a ratio
-                                              increase to 3 (PLL stopped high or low, before
-                                              or just after the write); the ratio increase
-                                              took 441 (two timeouts) before the forced
-                                              release selected the new source at once
-power-on: first divider output edge           3 mux output edges later than the mux output's
-                                              own reset release (power-on settling); the
-                                              output gate is closed then
-============================================  ============================================
++----------------------------------------------+------------------------------------------------+
+| Path                                         | Cycles                                         |
++==============================================+================================================+
+| last ``clk_o`` rising edge after the last    | at most the third source edge after the pin    |
+| QACCEPTn falls (flop count)                  | (the fourth with a late-resolving              |
+|                                              | synchronizer), any ratio: at most 3 (4) aon    |
+|                                              | cycles on a 200 MHz source, 1.0 (1.3) on       |
+|                                              | 625 MHz; on a slower source the target of 4    |
+|                                              | aon_clk cycles is missed (19.2 MHz: 31.2       |
+|                                              | (41.6))                                        |
++----------------------------------------------+------------------------------------------------+
+| domain RUN -> STOP                           | 7 (625 MHz), 8 (208 MHz): QREQn 1, QACCEPTn    |
+|                                              | synchronizer 2, gate closure and               |
+|                                              | ``gate_open`` synchronizer, response 1         |
++----------------------------------------------+------------------------------------------------+
+| domain STOP -> OPEN                          | 7 (625 MHz); 16 with a 50 MHz output clock     |
++----------------------------------------------+------------------------------------------------+
+| domain OPEN -> RUN                           | 6                                              |
++----------------------------------------------+------------------------------------------------+
+| ratio change (register to in use)            | 8 to 11 (ratio 1 to 16 at 625 MHz source)      |
++----------------------------------------------+------------------------------------------------+
+| DVFS hook (request to acknowledge)           | 11 (ratio 3 -> 6); from the divider switch:    |
+|                                              | toggle synchronizer 2 to 3, sequencer 1,       |
+|                                              | channel 1, acknowledge 1, about 6              |
++----------------------------------------------+------------------------------------------------+
+| source switch, both running                  | 14 (625 MHz PLL -> 400 MHz PLL with a ratio    |
+|                                              | change), 31 to 49 with the 50 MHz reference    |
++----------------------------------------------+------------------------------------------------+
+| PLL fallback with the PLL stopped            | 82 (``ACK_TIMEOUT`` 64 plus the switch),       |
+|                                              | measured before the divider hold; the hold     |
+|                                              | adds a ratio change (row above; its first      |
+|                                              | boundary comes 8 new-source cycles after the   |
+|                                              | hold ends), not measured                       |
++----------------------------------------------+------------------------------------------------+
+| switch from a stopped PLL to the reference   | one ``ACK_TIMEOUT`` plus the switch and the    |
+| clock, register write to the change complete | re-sent ratio: with ``ACK_TIMEOUT`` 200, 232   |
+| (top-level test ``clkrst_stop_phone``)       | to 234 at ratio 1 and 240 to 243 with a ratio  |
+|                                              | increase to 3 (PLL stopped high or low, before |
+|                                              | or just after the write); the ratio increase   |
+|                                              | took 441 (two timeouts) before the forced      |
+|                                              | release selected the new source at once        |
++----------------------------------------------+------------------------------------------------+
+| power-on: first divider output edge          | 3 mux output edges later than the mux output's |
+|                                              | own reset release (power-on settling); the     |
+|                                              | output gate is closed then                     |
++----------------------------------------------+------------------------------------------------+
 
 Errors
 ------

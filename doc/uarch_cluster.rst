@@ -145,24 +145,24 @@ Register ``st_q`` (``arp_cl_state_e``), one per cluster, with a 24-bit residency
 inputs are the unit's registered views (see "Pipeline"): ``all_down`` (every member down),
 ``any_up`` (some member wants up), the error, and the cluster domain's status and result events.
 
-=========  ===================================================  =========  ======================
-From       Condition                                            To         Action
-=========  ===================================================  =========  ======================
-any        enable low or configuration error                    IDLE       hold low
-IDLE       enabled, no configuration error, causes judged       RUN
-RUN        causes not judged (a change of the configuration)    RUN        counter cleared
-RUN        ``all_down`` and max(1, CL_HYST) = 1                 HOLD       hold high
-RUN        ``all_down`` and max(1, CL_HYST) > 1                 COUNT      counter = 1
-COUNT      not ``all_down``                                     RUN        counter cleared
-COUNT      ``all_down`` and counter + 1 >= max(1, CL_HYST)      HOLD       hold high
-COUNT      ``all_down`` otherwise                               COUNT      counter + 1
-HOLD       ``any_up``                                           RUN        hold low
-HOLD       the cluster domain's transition ended DENIED, or     RUN        hold low; the
-           the domain entered FAULT                                        residency count
-                                                                           starts again
-COUNT,     the cluster domain or the member set changed         RUN        hold low, counter
-HOLD                                                                       cleared
-=========  ===================================================  =========  ======================
+===========  ===================================================  =========  ======================
+From         Condition                                            To         Action
+===========  ===================================================  =========  ======================
+any          enable low or configuration error                    IDLE       hold low
+IDLE         enabled, no configuration error, causes judged       RUN
+RUN          causes not judged (a change of the configuration)    RUN        counter cleared
+RUN          ``all_down`` and max(1, CL_HYST) = 1                 HOLD       hold high
+RUN          ``all_down`` and max(1, CL_HYST) > 1                 COUNT      counter = 1
+COUNT        not ``all_down``                                     RUN        counter cleared
+COUNT        ``all_down`` and counter + 1 >= max(1, CL_HYST)      HOLD       hold high
+COUNT        ``all_down`` otherwise                               COUNT      counter + 1
+HOLD         ``any_up``                                           RUN        hold low
+HOLD         the cluster domain's transition ended DENIED, or     RUN        hold low; the
+             the domain entered FAULT                                        residency count
+                                                                             starts again
+COUNT, HOLD  the cluster domain or the member set changed         RUN        hold low, counter
+                                                                             cleared
+===========  ===================================================  =========  ======================
 
 So the hold rises after ``all_down`` has been seen in max(1, CL_HYST) consecutive cycles, and
 falls as soon as a member wants up. In HOLD a member that stops being down without wanting up
@@ -273,36 +273,45 @@ Cycle counts
 aon_clk cycles; "seen" is the cycle in which the named signal has the new value at the policy
 unit's output (or the register's new value, for a configuration write).
 
-===============================================================  ==============================
-Event                                                            Cycles
-===============================================================  ==============================
-last member down (its down condition true from cycle t) to       t + 2 + max(1, CL_HYST)
-the hold high (every member still down)
-hold high to the cluster domain's device entry request           2 (the policy unit's leaving-
-                                                                 ON rule)
-a member wants up (``need_on_o`` high in t) to the cluster       t + 1 (dependency matrix)
-domain's ``raise_i``
-the same to the hold low                                         t + 3
-a member down or up to CL_MDOWN / CL_STATUS [2]                  1 / 2
-register or dependency-row change to the configuration error     2 (its status bit, and the
-                                                                 state IDLE one cycle later);
-                                                                 3 for a change of the cluster
-                                                                 domain or a shared domain;
-                                                                 counted from the last change
-                                                                 of CL_CTRL or CL_MEMBERS
-cluster domain's result event or settled-mode change (seen in    the unit's event in s + 2,
-s) to the count and CL_EVT                                       CL_COUNT and CL_EVT in s + 3
-abort condition in cycle t during the entry, entry acknowledge   exit request in a + 3;
-taken in cycle a >= t                                            ABORTED with the exit answer
-the cluster domain's transition completes DENIED in cycle c      hold low in c + 3; with every
-(every member still down)                                        member down, high again in
-                                                                 c + 3 + max(1, CL_HYST); no
-                                                                 start under the hold between
-abort condition first in cycle t during the sequencer request    sequencer's cancel in t + 1
-(the sequencer then before its first switch step), ABORTED       (taken then); exit request in
-acknowledge seen in cycle a                                      a + 1; ABORTED with the exit
-                                                                 answer
-===============================================================  ==============================
++----------------------------------------------------------------+-------------------------------+
+| Event                                                          | Cycles                        |
++================================================================+===============================+
+| last member down (its down condition true from cycle t) to     | t + 2 + max(1, CL_HYST)       |
+| the hold high (every member still down)                        |                               |
++----------------------------------------------------------------+-------------------------------+
+| hold high to the cluster domain's device entry request         | 2 (the policy unit's leaving- |
+|                                                                | ON rule)                      |
++----------------------------------------------------------------+-------------------------------+
+| a member wants up (``need_on_o`` high in t) to the cluster     | t + 1 (dependency matrix)     |
+| domain's ``raise_i``                                           |                               |
++----------------------------------------------------------------+-------------------------------+
+| the same to the hold low                                       | t + 3                         |
++----------------------------------------------------------------+-------------------------------+
+| a member down or up to CL_MDOWN / CL_STATUS [2]                | 1 / 2                         |
++----------------------------------------------------------------+-------------------------------+
+| register or dependency-row change to the configuration error   | 2 (its status bit, and the    |
+|                                                                | state IDLE one cycle later);  |
+|                                                                | 3 for a change of the cluster |
+|                                                                | domain or a shared domain;    |
+|                                                                | counted from the last change  |
+|                                                                | of CL_CTRL or CL_MEMBERS      |
++----------------------------------------------------------------+-------------------------------+
+| cluster domain's result event or settled-mode change (seen     | the unit's event in s + 2,    |
+| in s) to the count and CL_EVT                                  | CL_COUNT and CL_EVT in s + 3  |
++----------------------------------------------------------------+-------------------------------+
+| abort condition in cycle t during the entry, entry acknowledge | exit request in a + 3;        |
+| taken in cycle a >= t                                          | ABORTED with the exit answer  |
++----------------------------------------------------------------+-------------------------------+
+| the cluster domain's transition completes DENIED in cycle c    | hold low in c + 3; with every |
+| (every member still down)                                      | member down, high again in    |
+|                                                                | c + 3 + max(1, CL_HYST); no   |
+|                                                                | start under the hold between  |
++----------------------------------------------------------------+-------------------------------+
+| abort condition first in cycle t during the sequencer request  | sequencer's cancel in t + 1   |
+| (the sequencer then before its first switch step), ABORTED     | (taken then); exit request in |
+| acknowledge seen in cycle a                                    | a + 1; ABORTED with the exit  |
+|                                                                | answer                        |
++----------------------------------------------------------------+-------------------------------+
 
 Wake latency target
 -------------------
@@ -320,23 +329,32 @@ idle mode and member low mode and fails on a miss.
 Budget (Phone, models at once, delays zero, cycle numbers from the wake pin's edge as in the wake
 budget of :doc:`sequences`), cluster domain and member both from OFF:
 
-==============================================================  ==============================
-Stage                                                           Cycles (cumulative)
-==============================================================  ==============================
-wake synchronizer (2 flops) and the member's ``pd_wake``        3 (3)
-member's target ON, ``need_on_o``; the dependency matrix's      1 (4)
-``raise`` of the cluster domain
-cluster domain: policy decision, ``seq_req`` flop               1 (5)
-cluster domain's up sequence to its acknowledge (as in the      27 (32)
-wake budget: first logic segment to isolation off)
-cluster domain's device exit (request flop, QREQn, two          6 (38)
-synchronizer flops, acknowledge) beside its clocks' RUN
-cluster domain's completion: settled ON, ``is_on_o``            1 (39)
-member's ``parents_ready`` (dependency matrix register)         1 (40)
-member: policy decision, ``seq_req`` flop                       1 (41)
-member's up sequence to its acknowledge                         27 (68)
-member's device exit request flop, QREQn flop                   2 (70)
-==============================================================  ==============================
++------------------------------------------------------------+---------------------+
+| Stage                                                      | Cycles (cumulative) |
++============================================================+=====================+
+| wake synchronizer (2 flops) and the member's ``pd_wake``   | 3 (3)               |
++------------------------------------------------------------+---------------------+
+| member's target ON, ``need_on_o``; the dependency matrix's | 1 (4)               |
+| ``raise`` of the cluster domain                            |                     |
++------------------------------------------------------------+---------------------+
+| cluster domain: policy decision, ``seq_req`` flop          | 1 (5)               |
++------------------------------------------------------------+---------------------+
+| cluster domain's up sequence to its acknowledge (as in the | 27 (32)             |
+| wake budget: first logic segment to isolation off)         |                     |
++------------------------------------------------------------+---------------------+
+| cluster domain's device exit (request flop, QREQn, two     | 6 (38)              |
+| synchronizer flops, acknowledge) beside its clocks' RUN    |                     |
++------------------------------------------------------------+---------------------+
+| cluster domain's completion: settled ON, ``is_on_o``       | 1 (39)              |
++------------------------------------------------------------+---------------------+
+| member's ``parents_ready`` (dependency matrix register)    | 1 (40)              |
++------------------------------------------------------------+---------------------+
+| member: policy decision, ``seq_req`` flop                  | 1 (41)              |
++------------------------------------------------------------+---------------------+
+| member's up sequence to its acknowledge                    | 27 (68)             |
++------------------------------------------------------------+---------------------+
+| member's device exit request flop, QREQn flop              | 2 (70)              |
++------------------------------------------------------------+---------------------+
 
 About 70 cycles from OFF. A retention mode costs more in each domain's up sequence (MEM_RET to
 ON one retention-only step, FULL_RET to ON two retention-only steps and the restore strobe of at

@@ -62,19 +62,18 @@ Reset: QUIET, bridge QREQn low, every present port QACCEPTn low.
 Latency (aon_clk cycles, bridge answering in the cycle it sees a change)
 ------------------------------------------------------------------------
 
-========================================================  =========================================
-Path (from the cycle the controller's QREQn change is     Cycles
-seen)
-========================================================  =========================================
-entry while the bridge is held (QUIET)                    1 (QACCEPTn low)
-exit while another port keeps the bridge held             1 (QACCEPTn high)
-entry from RUN                                            4 (bridge QREQn flop, 2 sync, QACCEPTn)
-last exit                                                 4 (bridge QREQn flop, 2 sync, QACCEPTn)
-bridge deny: entry to controller QDENY high               4; QDENY falls 1 cycle after the first
-                                                          cycle with the port's QREQn high and the
-                                                          bridge's QDENY seen low
-bridge QACTIVE pin to controller QACTIVE                  2 to 3 (synchronizer)
-========================================================  =========================================
+===========================================================  =======================================
+Path (from the cycle the controller's QREQn change is seen)  Cycles
+===========================================================  =======================================
+entry while the bridge is held (QUIET)                       1 (QACCEPTn low)
+exit while another port keeps the bridge held                1 (QACCEPTn high)
+entry from RUN                                               4 (bridge QREQn flop, 2 sync, QACCEPTn)
+last exit                                                    4 (bridge QREQn flop, 2 sync, QACCEPTn)
+bridge deny: entry to controller QDENY high                  4; QDENY falls 1 cycle after the first
+                                                             cycle with the port's QREQn high and
+                                                             the bridge's QDENY seen low
+bridge QACTIVE pin to controller QACTIVE                     2 to 3 (synchronizer)
+===========================================================  =======================================
 
 Errors
 ------

@@ -60,15 +60,14 @@ decision from the cycle after the write, and a newly added parent of an ON child
 Cycle counts
 ------------
 
-======================================================  =========================================
-Event                                                   aon_clk cycles
-======================================================  =========================================
-write taken -> response pulse, new row, outputs from    1
-the new table
-write accepted -> next write taken                      NUM_PD + 1 (25 at Phone)
-write refused -> next write taken                       1
-``need_on_i`` / ``is_on_i`` -> outputs                  1
-======================================================  =========================================
+==================================================================  ================================
+Event                                                               aon_clk cycles
+==================================================================  ================================
+write taken -> response pulse, new row, outputs from the new table  1
+write accepted -> next write taken                                  NUM_PD + 1 (25 at Phone)
+write refused -> next write taken                                   1
+``need_on_i`` / ``is_on_i`` -> outputs                              1
+==================================================================  ================================
 
 Assertions
 ----------

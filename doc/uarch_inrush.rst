@@ -79,22 +79,22 @@ uncontended power-up and must be checked against the wake latency target.
 State
 -----
 
-==================  =========================  ================================================
-Register            Width                      Content
-==================  =========================  ================================================
-``held_q``          NUM_PD x 2                 grants held: none, one, two (``held_e``)
-``sum_w_q``         NUM_PD x 9                 sum of the weights held (data, loaded on a grant
-                                               or a release)
-``rem_w_q``         NUM_PD x 8                 weight of the newer grant when two are held, zero
-                                               otherwise (what remains after a release)
-``gnt_q``           NUM_PD                     grant pulse
-``age_cnt_q``       NUM_PD x 8                 cycles waited by the current request, saturating
-``waiting_q``       NUM_PD                     waiting in the previous cycle (arrival detect)
-``older_q``         NUM_PD x NUM_PD            [i][j]: i was waiting when j arrived
-``last_lc_q``,      NUM_PD each                last winner of each class, one-hot (zero after
-``last_nc_q``                                  reset: index 0 first)
-``cfg_err_q``       1                          pulse: a weight above the budget was granted
-==================  =========================  ================================================
+============================  ===================  ================================================
+Register                      Width                Content
+============================  ===================  ================================================
+``held_q``                    NUM_PD x 2           grants held: none, one, two (``held_e``)
+``sum_w_q``                   NUM_PD x 9           sum of the weights held (data, loaded on a grant
+                                                   or a release)
+``rem_w_q``                   NUM_PD x 8           weight of the newer grant when two are held, zero
+                                                   otherwise (what remains after a release)
+``gnt_q``                     NUM_PD               grant pulse
+``age_cnt_q``                 NUM_PD x 8           cycles waited by the current request, saturating
+``waiting_q``                 NUM_PD               waiting in the previous cycle (arrival detect)
+``older_q``                   NUM_PD x NUM_PD      [i][j]: i was waiting when j arrived
+``last_lc_q``, ``last_nc_q``  NUM_PD each          last winner of each class, one-hot (zero after
+                                                   reset: index 0 first)
+``cfg_err_q``                 1                    pulse: a weight above the budget was granted
+============================  ===================  ================================================
 
 ``in_use_o`` is the sum of the weights held in the current cycle: a balanced adder tree of the
 ``sum_w_q`` registers (a second tree, beside the kept-sum tree of the decision), so it is right

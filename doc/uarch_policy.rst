@@ -297,28 +297,44 @@ are stable while the request is high.
 Latency (aon_clk cycles)
 ------------------------
 
-===========================================================  =====================================
-Path                                                          Cycles
-===========================================================  =====================================
-effective target change to ``seq_req_o`` / ``devch_req_o``   1 (transition not leaving ON)
-effective target falls below ON to ``devch_req_o`` (entry)   2 (``is_on_o`` low for one cycle)
-``wake_i`` (pd_wake) rise to ``seq_req_o``, dynamic mode     1 (parents ready)
-push accepted to request (empty queue, idle)                 2 (queue register, then decision)
-device channel entry ack to ``seq_req_o``                    1
-sequencer ack to device channel exit ``devch_req_o``         1
-last ack to ``evt_o`` pulse, ``sts_o`` settled, busy low     1
-request equal to the settled mode: head visible to ``evt``   1
-``wake_i`` rise to ``evt.wake``                              1
-completion to the next transition's request                  3 (request falls, acknowledge falls,
-                                                             decision)
-entry acknowledge with an abort to the device exit request   3 (request falls, acknowledge falls,
-                                                             exit request)
-abort condition during the sequencer request to              1 (``seq_cancel_q``)
-``seq_req_o.cancel``
-sequencer ABORTED acknowledge to the device exit request     1
-dynamic fall: last cycle of activity at the higher level      ``idle_hyst`` (at least 1) + 1 to the
-to request                                                   request
-===========================================================  =====================================
++----------------------------------------------------------+---------------------------------------+
+| Path                                                     | Cycles                                |
++==========================================================+=======================================+
+| effective target change to ``seq_req_o`` /               | 1 (transition not leaving ON)         |
+| ``devch_req_o``                                          |                                       |
++----------------------------------------------------------+---------------------------------------+
+| effective target falls below ON to                       | 2 (``is_on_o`` low for one cycle)     |
+| ``devch_req_o`` (entry)                                  |                                       |
++----------------------------------------------------------+---------------------------------------+
+| ``wake_i`` (pd_wake) rise to ``seq_req_o``, dynamic mode | 1 (parents ready)                     |
++----------------------------------------------------------+---------------------------------------+
+| push accepted to request (empty queue, idle)             | 2 (queue register, then decision)     |
++----------------------------------------------------------+---------------------------------------+
+| device channel entry ack to ``seq_req_o``                | 1                                     |
++----------------------------------------------------------+---------------------------------------+
+| sequencer ack to device channel exit ``devch_req_o``     | 1                                     |
++----------------------------------------------------------+---------------------------------------+
+| last ack to ``evt_o`` pulse, ``sts_o`` settled, busy low | 1                                     |
++----------------------------------------------------------+---------------------------------------+
+| request equal to the settled mode: head visible to       | 1                                     |
+| ``evt``                                                  |                                       |
++----------------------------------------------------------+---------------------------------------+
+| ``wake_i`` rise to ``evt.wake``                          | 1                                     |
++----------------------------------------------------------+---------------------------------------+
+| completion to the next transition's request              | 3 (request falls, acknowledge falls,  |
+|                                                          | decision)                             |
++----------------------------------------------------------+---------------------------------------+
+| entry acknowledge with an abort to the device exit       | 3 (request falls, acknowledge falls,  |
+| request                                                  | exit request)                         |
++----------------------------------------------------------+---------------------------------------+
+| abort condition during the sequencer request to          | 1 (``seq_cancel_q``)                  |
+| ``seq_req_o.cancel``                                     |                                       |
++----------------------------------------------------------+---------------------------------------+
+| sequencer ABORTED acknowledge to the device exit request | 1                                     |
++----------------------------------------------------------+---------------------------------------+
+| dynamic fall: last cycle of activity at the higher level | ``idle_hyst`` (at least 1) + 1 to the |
+| to request                                               | request                               |
++----------------------------------------------------------+---------------------------------------+
 
 Wake budget share: pd_wake high in cycle T, ``seq_req_o`` high in T+1; after the sequencer's
 acknowledge in cycle S (given once reset is released and isolation is off, while the clock

@@ -207,48 +207,71 @@ Latency of each command to the status that shows it, counted from the command's 
 RTL; "stated" rows take the register file's and the unit's stated latencies (module headers and
 unit sections) and were not traced further.
 
-======================================  ============================================  ============
-Command or write                        Status that shows it                          From cycle
-======================================  ============================================  ============
-any RW or W1C register (block and unit  its own read-back value, and the block's      t + 1
-register files), SEC_* and              words formed from it (IRQ_STATUS)
-SEC_VIOL_CLR, IRQ_RAW and IRQ_EN
-(traced)
-PD_REQ (traced)                         PD_STATUS queue level, busy                   t + 1
-PD_DEP (traced)                         DEP_STATUS (updated before the response)      t + 1
-PD_FAULT_CLR in FAULT (traced)          PD_STATUS busy: from the clear at the         t + 1, t + 2
-                                        sequencer (no device entry owed), from
-                                        ST_FCLR (entry owed)
-PD_CTRL (stated)                        PD_STATUS effective target                    t + 1
-RST_CFG software assert (traced)        RST_STATUS and RST_CFG [16] released low      t + 3
-RST_CFG software release (traced)       released rises after the release and its      ack
-                                        acknowledge (the domain is in reset until
-                                        then: not a stale value)
-CLK_CFG source or ratio (traced)        CLK_STATUS [2] change in flight, or the new   t + 2
-                                        source and ratio
-PLL_CTRL (traced)                       PLL_STATUS pending; the state past OFF or     t + 2
-                                        ERROR at t + 3 (t + 4 when a DVFS request
-                                        waits in the same cycle)
-PLL_CMD clear (traced)                  PLL_STATUS loss count                         t + 2
-DVFS_REQ (traced)                       DVFS_STATUS requested point, target, busy     t + 2
-DVFS_CMD fault clear (traced)           DVFS_STATUS state RECOVER, fault low          t + 2
-DVFS_DROOP enable cleared (traced)      DVFS_STATUS throttle hold low                 t + 2
-TH_TRIG (traced)                        TH_STATUS step and TH_TRIG flag               t + 2
-TH_CTRL, TH_MAP, TH_CAP (stated)        the caps, DVFS_STATUS target and capped       t + 2
-AVS_CTRL enable or disable (traced)     AVS_STATUS state; a disable leaves ADJUST     t + 2
-                                        only once its DVFS handshake ends (ADJUST
-                                        shown meanwhile)
-GOV_CTRL, GOV_CMD (stated)              GOV_STATUS valid, GOV_BUSY, counts cleared    t + 2
-SYS_CMD (traced)                        SYS_STATUS entry or exit, target row          t + 2
-CL_CTRL, CL_MEMBERS (stated: the        CL_STATUS error and causes at t + 3 (t + 4    t + 5
-cluster unit's cycle counts)            for a change of the cluster domain), the
-                                        state
-CL_CMD, EN_CMD, EB_*, ST_CMD, STATS_*,  the unit's status and counts (the register    t + 2
-TR_*, WK_* (stated)                     file's pulse or register, then the unit's
-                                        register)
-CM_CTRL, CM_WIN, CM_LOW, CM_HIGH        CM_STATUS shows the last window decision; a   window
-(stated)                                change applies from the next decision
-======================================  ============================================  ============
++----------------------------------------+------------------------------------------+--------------+
+| Command or write                       | Status that shows it                     | From cycle   |
++========================================+==========================================+==============+
+| any RW or W1C register (block and unit | its own read-back value, and the block's | t + 1        |
+| register files), SEC_* and             | words formed from it (IRQ_STATUS)        |              |
+| SEC_VIOL_CLR, IRQ_RAW and IRQ_EN       |                                          |              |
+| (traced)                               |                                          |              |
++----------------------------------------+------------------------------------------+--------------+
+| PD_REQ (traced)                        | PD_STATUS queue level, busy              | t + 1        |
++----------------------------------------+------------------------------------------+--------------+
+| PD_DEP (traced)                        | DEP_STATUS (updated before the response) | t + 1        |
++----------------------------------------+------------------------------------------+--------------+
+| PD_FAULT_CLR in FAULT (traced)         | PD_STATUS busy: from the clear at the    | t + 1, t + 2 |
+|                                        | sequencer (no device entry owed), from   |              |
+|                                        | ST_FCLR (entry owed)                     |              |
++----------------------------------------+------------------------------------------+--------------+
+| PD_CTRL (stated)                       | PD_STATUS effective target               | t + 1        |
++----------------------------------------+------------------------------------------+--------------+
+| RST_CFG software assert (traced)       | RST_STATUS and RST_CFG [16] released low | t + 3        |
++----------------------------------------+------------------------------------------+--------------+
+| RST_CFG software release (traced)      | released rises after the release and its | ack          |
+|                                        | acknowledge (the domain is in reset      |              |
+|                                        | until then: not a stale value)           |              |
++----------------------------------------+------------------------------------------+--------------+
+| CLK_CFG source or ratio (traced)       | CLK_STATUS [2] change in flight, or the  | t + 2        |
+|                                        | new source and ratio                     |              |
++----------------------------------------+------------------------------------------+--------------+
+| PLL_CTRL (traced)                      | PLL_STATUS pending; the state past OFF   | t + 2        |
+|                                        | or ERROR at t + 3 (t + 4 when a DVFS     |              |
+|                                        | request waits in the same cycle)         |              |
++----------------------------------------+------------------------------------------+--------------+
+| PLL_CMD clear (traced)                 | PLL_STATUS loss count                    | t + 2        |
++----------------------------------------+------------------------------------------+--------------+
+| DVFS_REQ (traced)                      | DVFS_STATUS requested point, target,     | t + 2        |
+|                                        | busy                                     |              |
++----------------------------------------+------------------------------------------+--------------+
+| DVFS_CMD fault clear (traced)          | DVFS_STATUS state RECOVER, fault low     | t + 2        |
++----------------------------------------+------------------------------------------+--------------+
+| DVFS_DROOP enable cleared (traced)     | DVFS_STATUS throttle hold low            | t + 2        |
++----------------------------------------+------------------------------------------+--------------+
+| TH_TRIG (traced)                       | TH_STATUS step and TH_TRIG flag          | t + 2        |
++----------------------------------------+------------------------------------------+--------------+
+| TH_CTRL, TH_MAP, TH_CAP (stated)       | the caps, DVFS_STATUS target and capped  | t + 2        |
++----------------------------------------+------------------------------------------+--------------+
+| AVS_CTRL enable or disable (traced)    | AVS_STATUS state; a disable leaves       | t + 2        |
+|                                        | ADJUST only once its DVFS handshake ends |              |
+|                                        | (ADJUST shown meanwhile)                 |              |
++----------------------------------------+------------------------------------------+--------------+
+| GOV_CTRL, GOV_CMD (stated)             | GOV_STATUS valid, GOV_BUSY, counts       | t + 2        |
+|                                        | cleared                                  |              |
++----------------------------------------+------------------------------------------+--------------+
+| SYS_CMD (traced)                       | SYS_STATUS entry or exit, target row     | t + 2        |
++----------------------------------------+------------------------------------------+--------------+
+| CL_CTRL, CL_MEMBERS (stated: the       | CL_STATUS error and causes at t + 3 (t + | t + 5        |
+| cluster unit's cycle counts)           | 4 for a change of the cluster domain),   |              |
+|                                        | the state                                |              |
++----------------------------------------+------------------------------------------+--------------+
+| CL_CMD, EN_CMD, EB_*, ST_CMD, STATS_*, | the unit's status and counts (the        | t + 2        |
+| TR_*, WK_* (stated)                    | register file's pulse or register, then  |              |
+|                                        | the unit's register)                     |              |
++----------------------------------------+------------------------------------------+--------------+
+| CM_CTRL, CM_WIN, CM_LOW, CM_HIGH       | CM_STATUS shows the last window          | window       |
+| (stated)                               | decision; a change applies from the next |              |
+|                                        | decision                                 |              |
++----------------------------------------+------------------------------------------+--------------+
 
 So RD_HOLD = 5 (the cluster unit). A CLK_CFG write while an earlier change of the same clock is in
 flight is offered only after that change ends; CLK_STATUS [2] counts a target that differs from
@@ -334,33 +357,36 @@ simulation of ``arp_apb_if`` with ``arp_regs`` at Phone sizes that is not part o
 (synchronizers resolving in two edges, ten clock phase offsets, all giving the same figures); the
 bounds add one edge per synchronizer for late resolution.
 
-=====================  =========================================  ===============================
-Access                 APB side                                   Effect / components
-=====================  =========================================  ===============================
-posted write           2 apb_clk cycles, 0 wait states (measured  the register is loaded at the
-                       on 64 + 24 back-to-back writes)            4th aon_clk edge after the
-                                                                  FIFO push (measured; 5 with a
-                                                                  late synchronizer): 2
-                                                                  synchronizer edges, pop,
-                                                                  execute
-read                   16 apb_clk cycles, 14 wait states          apb: setup, push; aon: 2 to 3
-                       (measured); at most 19 with late           synchronizer edges, pop,
-                       synchronizers                              execute, read-mux stage,
-                                                                  response register; apb: 2 to
-                                                                  3 synchronizer edges, capture,
-                                                                  PREADY
-read right behind a    24 apb_clk cycles, 22 wait states          the read hold: the read
-posted write           (measured)                                 executes RD_HOLD = 5 aon_clk
-                                                                  cycles after the write's
-                                                                  execute cycle, 4 cycles later
-                                                                  than it reached the execute
-                                                                  register
-checked write          a read's figure, minus one aon_clk cycle   with ``arp_dep_matrix``
-                       (no read-mux stage), plus the aon_clk      (``done`` in the cycle after it
-                       cycles from the cycle the matrix takes     takes the row): 17 apb_clk
-                       the row to the cycle of its ``done``       cycles, 15 wait states
-                       pulse                                      (measured)
-=====================  =========================================  ===============================
++---------------------+------------------------------------------+---------------------------------+
+| Access              | APB side                                 | Effect / components             |
++=====================+==========================================+=================================+
+| posted write        | 2 apb_clk cycles, 0 wait states          | the register is loaded at the   |
+|                     | (measured on 64 + 24 back-to-back        | 4th aon_clk edge after the      |
+|                     | writes)                                  | FIFO push (measured; 5 with a   |
+|                     |                                          | late synchronizer): 2           |
+|                     |                                          | synchronizer edges, pop,        |
+|                     |                                          | execute                         |
++---------------------+------------------------------------------+---------------------------------+
+| read                | 16 apb_clk cycles, 14 wait states        | apb: setup, push; aon: 2 to 3   |
+|                     | (measured); at most 19 with late         | synchronizer edges, pop,        |
+|                     | synchronizers                            | execute, read-mux stage,        |
+|                     |                                          | response register; apb: 2 to    |
+|                     |                                          | 3 synchronizer edges, capture,  |
+|                     |                                          | PREADY                          |
++---------------------+------------------------------------------+---------------------------------+
+| read right behind a | 24 apb_clk cycles, 22 wait states        | the read hold: the read         |
+| posted write        | (measured)                               | executes RD_HOLD = 5 aon_clk    |
+|                     |                                          | cycles after the write's        |
+|                     |                                          | execute cycle, 4 cycles later   |
+|                     |                                          | than it reached the execute     |
+|                     |                                          | register                        |
++---------------------+------------------------------------------+---------------------------------+
+| checked write       | a read's figure, minus one aon_clk cycle | with ``arp_dep_matrix``         |
+|                     | (no read-mux stage), plus the aon_clk    | (``done`` in the cycle after it |
+|                     | cycles from the cycle the matrix takes   | takes the row): 17 apb_clk      |
+|                     | the row to the cycle of its ``done``     | cycles, 15 wait states          |
+|                     | pulse                                    | (measured)                      |
++---------------------+------------------------------------------+---------------------------------+
 
 A PD_DEP write that follows an accepted one waits in addition for the matrix's closure recompute
 (NUM_PD aon_clk cycles). A checked write right behind a posted write is held by the read hold as

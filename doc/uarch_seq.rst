@@ -200,23 +200,29 @@ held with the result; with every other result it is ABORT_NONE.
 Cycle counts of the undo (aon_clk cycles, ``DLY_PRESCALE`` = 0, STEP_ISO delay n, STEP_RESTORE
 delay m of at least 1; the cancel taken in cycle t):
 
-=====================================================  ==========================================
-Event                                                  Cycles
-=====================================================  ==========================================
-cancel in ``PH_ISO``, ``PH_ISO_DLY`` or ``PH_SAVE``     t + 1 (save strobe low in t + 1)
--> CLKD_OPEN visible
-cancel in ``PH_RST_ON``, acknowledge high in a >= t     a + 1
--> CLKD_OPEN visible
-state OPEN seen in o, reset requested, leg to          restore high in o + 1 to o + m,
-FULL_RET                                               ``rst_req_o`` low in o + m + 1
-state OPEN seen in o, reset requested, other legs      ``rst_req_o`` low in o + 1
-reset acknowledge seen low in b (or state OPEN seen    CLKD_RUN visible in b + 1, isolation off
-in b with no reset requested)                          visible in b + 1 + n
-cancel in ``PH_CLK_STOP``, STOP seen in s >= t ->      s + 1
-CLKD_RUN visible
-clocks' RUN seen in r in ``PH_CLK_BACK`` (isolation    r + 1
-off) -> acknowledge ABORTED visible
-=====================================================  ==========================================
++-----------------------------------------------------+------------------------------------------+
+| Event                                               | Cycles                                   |
++=====================================================+==========================================+
+| cancel in ``PH_ISO``, ``PH_ISO_DLY`` or ``PH_SAVE`` | t + 1 (save strobe low in t + 1)         |
+| -> CLKD_OPEN visible                                |                                          |
++-----------------------------------------------------+------------------------------------------+
+| cancel in ``PH_RST_ON``, acknowledge high in a >= t | a + 1                                    |
+| -> CLKD_OPEN visible                                |                                          |
++-----------------------------------------------------+------------------------------------------+
+| state OPEN seen in o, reset requested, leg to       | restore high in o + 1 to o + m,          |
+| FULL_RET                                            | ``rst_req_o`` low in o + m + 1           |
++-----------------------------------------------------+------------------------------------------+
+| state OPEN seen in o, reset requested, other legs   | ``rst_req_o`` low in o + 1               |
++-----------------------------------------------------+------------------------------------------+
+| reset acknowledge seen low in b (or state OPEN seen | CLKD_RUN visible in b + 1, isolation off |
+| in b with no reset requested)                       | visible in b + 1 + n                     |
++-----------------------------------------------------+------------------------------------------+
+| cancel in ``PH_CLK_STOP``, STOP seen in s >= t ->   | s + 1                                    |
+| CLKD_RUN visible                                    |                                          |
++-----------------------------------------------------+------------------------------------------+
+| clocks' RUN seen in r in ``PH_CLK_BACK`` (isolation | r + 1                                    |
+| off) -> acknowledge ABORTED visible                 |                                          |
++-----------------------------------------------------+------------------------------------------+
 
 Step engine (arp_seq_steps)
 ---------------------------
@@ -289,19 +295,17 @@ Timers (arp_seq_timer)
 
 Waits and their fault report:
 
-======================================  =============================  ===========================
-Wait                                    ``fault_step``                 ``fault_code``
-======================================  =============================  ===========================
-clock STOP / RUN (back, exit, after     ``STEP_ISO``                   ``FLT_CLK``
-the answer) / OPEN
-reset acknowledge (assert, release;     ``STEP_ISO``                   ``FLT_RST``
-and high before release)
-segment acknowledge high or all low     the running step               ``FLT_SW_LGC`` /
-                                                                       ``FLT_SW_RAM``
-fault clear, clocks STOP                ``STEP_LGC_OFF``               ``FLT_CLK``
-fault clear, acknowledges low           ``STEP_LGC_OFF`` /             ``FLT_SW_LGC`` /
-                                        ``STEP_RAM_OFF``               ``FLT_SW_RAM``
-======================================  =============================  ===========================
+============================================================  ====================  ================
+Wait                                                          ``fault_step``        ``fault_code``
+============================================================  ====================  ================
+clock STOP / RUN (back, exit, after the answer) / OPEN        ``STEP_ISO``          ``FLT_CLK``
+reset acknowledge (assert, release; and high before release)  ``STEP_ISO``          ``FLT_RST``
+segment acknowledge high or all low                           the running step      ``FLT_SW_LGC`` /
+                                                                                    ``FLT_SW_RAM``
+fault clear, clocks STOP                                      ``STEP_LGC_OFF``      ``FLT_CLK``
+fault clear, acknowledges low                                 ``STEP_LGC_OFF`` /    ``FLT_SW_LGC`` /
+                                                              ``STEP_RAM_OFF``      ``FLT_SW_RAM``
+============================================================  ====================  ================
 
 FAULT
 -----
@@ -333,35 +337,52 @@ aon_clk cycles, ``DLY_PRESCALE`` = 0, every delay zero, switch models answering 
 enable (``ack`` = ``en``), no inrush contention. Cycle 0 is the first cycle in which the request is
 high and the acknowledge low.
 
-=====================================================  ==========================================
-Event                                                  Cycles
-=====================================================  ==========================================
-same-mode request: acknowledge                         1
-up or lower leg: first step starts                     0 (its first inrush request is in cycle 0)
-down leg: CLKD_STOP requested                          1
-first power-on segment of a step, from the step's      4 (grant flop, enable flop, two
-start to its acknowledge seen                          synchronizer flops; the arbiter decides in
-                                                       the request cycle)
-further power-on segment, from the previous            3 (enable flop, two synchronizer flops: its
-segment's acknowledge seen to its own                  grant was requested early and has come)
-step boundary with zero delay                          0 (the next step starts in the cycle the
-                                                       previous completes; a power-on step's
-                                                       request is in that cycle)
-retention-only step                                    1
-power-off step (drop to acknowledges seen low)         3
-up leg: first RAM step starts -> CLKD_OPEN requested   1
-up leg: last step done with the clocks OPEN -> reset   1 (``rst_req_o`` low in the next cycle)
-release requested
-each other ordering-stage hand-off (a condition seen   1
--> next stage's outputs)
-isolation on -> next stage (ISO delay n)               1 + n
-``ret_save_o`` / ``ret_restore_o`` width               max(1, n)
-reset acknowledge seen low -> isolation off, CLKD_RUN  1 + n (isolation off and the acknowledge in
-and acknowledge visible                                the same cycle)
-completion seen -> acknowledge                         1
-a delay of n ticks                                     adds n ticks
-acknowledge timeout L, wait starting in cycle w        FAULT and acknowledge visible in w + L
-=====================================================  ==========================================
++----------------------------------------------------+---------------------------------------------+
+| Event                                              | Cycles                                      |
++====================================================+=============================================+
+| same-mode request: acknowledge                     | 1                                           |
++----------------------------------------------------+---------------------------------------------+
+| up or lower leg: first step starts                 | 0 (its first inrush request is in cycle 0)  |
++----------------------------------------------------+---------------------------------------------+
+| down leg: CLKD_STOP requested                      | 1                                           |
++----------------------------------------------------+---------------------------------------------+
+| first power-on segment of a step, from the step's  | 4 (grant flop, enable flop, two             |
+| start to its acknowledge seen                      | synchronizer flops; the arbiter decides in  |
+|                                                    | the request cycle)                          |
++----------------------------------------------------+---------------------------------------------+
+| further power-on segment, from the previous        | 3 (enable flop, two synchronizer flops: its |
+| segment's acknowledge seen to its own              | grant was requested early and has come)     |
++----------------------------------------------------+---------------------------------------------+
+| step boundary with zero delay                      | 0 (the next step starts in the cycle the    |
+|                                                    | previous completes; a power-on step's       |
+|                                                    | request is in that cycle)                   |
++----------------------------------------------------+---------------------------------------------+
+| retention-only step                                | 1                                           |
++----------------------------------------------------+---------------------------------------------+
+| power-off step (drop to acknowledges seen low)     | 3                                           |
++----------------------------------------------------+---------------------------------------------+
+| up leg: first RAM step starts -> CLKD_OPEN         | 1                                           |
+| requested                                          |                                             |
++----------------------------------------------------+---------------------------------------------+
+| up leg: last step done with the clocks OPEN ->     | 1 (``rst_req_o`` low in the next cycle)     |
+| reset release requested                            |                                             |
++----------------------------------------------------+---------------------------------------------+
+| each other ordering-stage hand-off (a condition    | 1                                           |
+| seen -> next stage's outputs)                      |                                             |
++----------------------------------------------------+---------------------------------------------+
+| isolation on -> next stage (ISO delay n)           | 1 + n                                       |
++----------------------------------------------------+---------------------------------------------+
+| ``ret_save_o`` / ``ret_restore_o`` width           | max(1, n)                                   |
++----------------------------------------------------+---------------------------------------------+
+| reset acknowledge seen low -> isolation off,       | 1 + n (isolation off and the acknowledge in |
+| CLKD_RUN and acknowledge visible                   | the same cycle)                             |
++----------------------------------------------------+---------------------------------------------+
+| completion seen -> acknowledge                     | 1                                           |
++----------------------------------------------------+---------------------------------------------+
+| a delay of n ticks                                 | adds n ticks                                |
++----------------------------------------------------+---------------------------------------------+
+| acknowledge timeout L, wait starting in cycle w    | FAULT and acknowledge visible in w + L      |
++----------------------------------------------------+---------------------------------------------+
 
 OFF -> ON at Phone (four logic and two RAM segments): the logic acknowledges are seen in cycles
 4, 7, 10 and 13; the RAM step starts in cycle 13 with CLKD_OPEN visible in 14; the RAM

@@ -259,15 +259,14 @@ trace section gives its payload).
 Clock domains and crossings
 ---------------------------
 
-=================================  ==================  =========================================
-Signal                             Cell                From -> to
-=================================  ==================  =========================================
-EN (CM_CTRL[0]), the clock gate's  ``arp_sync2``       aon_clk -> monitored clock (ungated)
-enable
-sample request (tag, 2 bits)       ``arp_hs_cdc``      aon_clk -> monitored clock
-answer (tag, count: 22 bits)       ``arp_hs_cdc``      monitored clock -> aon_clk
-monitored domain's reset           ``arp_rst_sync``    aon reset -> monitored clock
-=================================  ==================  =========================================
+========================================  ==================  ======================================
+Signal                                    Cell                From -> to
+========================================  ==================  ======================================
+EN (CM_CTRL[0]), the clock gate's enable  ``arp_sync2``       aon_clk -> monitored clock (ungated)
+sample request (tag, 2 bits)              ``arp_hs_cdc``      aon_clk -> monitored clock
+answer (tag, count: 22 bits)              ``arp_hs_cdc``      monitored clock -> aon_clk
+monitored domain's reset                  ``arp_rst_sync``    aon reset -> monitored clock
+========================================  ==================  ======================================
 
 No other signal crosses (the clock gate's enable is the synchronized EN, a flop of the monitored
 clock). The monitored clocks are the source clocks ``pll_clk_i[p]`` and

@@ -186,17 +186,18 @@ table are UNMAPPED.
 Attributes (the security split's rules for the registers of the next release, in the form of its
 attribute table):
 
-===========================================  ==================================================
-Register                                     Attribute
-===========================================  ==================================================
-block of power domain d in the energy        PD d
-range: EN_CNT_LO, EN_CNT_HI, EN_W_ON,
-EN_W_RET, EN_W_OFF, EN_CMD, EN_PW
-block of DVFS domain k in the second         DVFS k (EB_GROUP may name domains of either
-energy range: EB_CTRL, EB_GROUP,             attribute; EB_LAST shows their energy to DVFS
-EB_BUDGET, EB_RELEASE, EB_STATUS, EB_EVT,    domain k's owner)
-EB_LAST_LO, EB_LAST_HI, EB_PF_j
-===========================================  ==================================================
++-------------------------------------------+-----------------------------------------------+
+| Register                                  | Attribute                                     |
++===========================================+===============================================+
+| block of power domain d in the energy     | PD d                                          |
+| range: EN_CNT_LO, EN_CNT_HI, EN_W_ON,     |                                               |
+| EN_W_RET, EN_W_OFF, EN_CMD, EN_PW         |                                               |
++-------------------------------------------+-----------------------------------------------+
+| block of DVFS domain k in the second      | DVFS k (EB_GROUP may name domains of either   |
+| energy range: EB_CTRL, EB_GROUP,          | attribute; EB_LAST shows their energy to DVFS |
+| EB_BUDGET, EB_RELEASE, EB_STATUS, EB_EVT, | domain k's owner)                             |
+| EB_LAST_LO, EB_LAST_HI, EB_PF_j           |                                               |
++-------------------------------------------+-----------------------------------------------+
 
 The window energy in EB_LAST is derived from the group's present weights, so secure software keeps
 a secure domain out of the group of a non-secure DVFS domain if its energy is not to be seen. The

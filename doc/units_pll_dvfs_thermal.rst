@@ -510,22 +510,21 @@ Registers
 PLL range (0x2000)
 ~~~~~~~~~~~~~~~~~~
 
-=======  ===========  =====  ===========  ============================================================
-Offset   Name         Class  Reset        Fields
-=======  ===========  =====  ===========  ============================================================
-0x000    PLL_TIMING   RW     0x42100400   [15:0] lock timeout (cycles per attempt, 0 none),
-                                          [23:16] minimum off time, [27:24] retries, [31:28]
-                                          lock-loss filter (consecutive cycles, 0 as 1)
-0x004    PLL_EVT      W1C    0            [p] locked, [8+p] lock loss, [16+p] lock error
-0x080+   PLL_CTRL     RW     0            PLL p at 0x080 + 0x10 p: [0] enable, [15:8] setting.
-0x10p                                     Each write is a software request
-0x084+   PLL_STATUS   RO     0x10         [2:0] state, [3] locked, [4] clocks on the reference
-0x10p                                     clock (1 from reset: the fallback is held), [5] error,
-                                          [6] request pending, [14:7] setting in use, [22:15]
-                                          lock-loss count (``arp_pll_sts_t``)
-0x088+   PLL_CMD      CMD    -            [0] 1: clear the lock-loss count
-0x10p
-=======  ===========  =====  ===========  ============================================================
+============  ===========  =====  ==========  ======================================================
+Offset        Name         Class  Reset       Fields
+============  ===========  =====  ==========  ======================================================
+0x000         PLL_TIMING   RW     0x42100400  [15:0] lock timeout (cycles per attempt, 0 none),
+                                              [23:16] minimum off time, [27:24] retries, [31:28]
+                                              lock-loss filter (consecutive cycles, 0 as 1)
+0x004         PLL_EVT      W1C    0           [p] locked, [8+p] lock loss, [16+p] lock error
+0x080+ 0x10p  PLL_CTRL     RW     0           PLL p at 0x080 + 0x10 p: [0] enable, [15:8] setting.
+                                              Each write is a software request
+0x084+ 0x10p  PLL_STATUS   RO     0x10        [2:0] state, [3] locked, [4] clocks on the reference
+                                              clock (1 from reset: the fallback is held), [5] error,
+                                              [6] request pending, [14:7] setting in use, [22:15]
+                                              lock-loss count (``arp_pll_sts_t``)
+0x088+ 0x10p  PLL_CMD      CMD    -           [0] 1: clear the lock-loss count
+============  ===========  =====  ==========  ======================================================
 
 DVFS range (0x2400): domain k at 0x2400 + 0x100 k
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -555,33 +554,36 @@ higher index is faster).
 Thermal range (0x2800)
 ~~~~~~~~~~~~~~~~~~~~~~
 
-=======  =============  =====  ==========  ===========================================================
-Offset   Name           Class  Reset       Fields
-=======  =============  =====  ==========  ===========================================================
-0x000    TH_CTRL        RW     0x200       [7:0] sensor enable, [10:8] averaging k (2^k samples)
-0x004    TH_PERIOD      RW     0x01000040  [15:0] sample period, [31:16] sample timeout (0 none)
-0x008    TH_EMG_MASK    RW     all         bit d: domain d is turned OFF in an emergency
-0x00C    TH_EMG_TIMING  RW     0x00400400  [15:0] trip timeout in units of 16 cycles (0 none),
-                                           [31:16] deny retry interval (cycles)
-0x010    TH_TRIG        CMD    -           key 0x5AFE0002 starts the emergency; other: PSLVERR
-0x014    TH_STATUS      RO     0           [7:0] failed sensors, [9:8] emergency step
-                                           (``arp_emg_step_e``), [10] tripped by timeout, [11]
-                                           started by TH_TRIG, [23:16] sensors that reached critical
-0x018    TH_EVT0        W1C    0           [s] warm enter, [8+s] warm leave, [16+s] hot enter,
-                                           [24+s] hot leave
-0x01C    TH_EVT1        W1C    0           [s] critical, [8+s] failed, [16] emergency started,
-                                           [17] DVFS at lowest, [18] masked domains OFF, [19] trip
-0x020    TH_MAP         RW     all         [4s+k] sensor s caps DVFS domain k
-0x024    TH_CAP         RW     see text    [8k+3:8k] warm cap, [8k+7:8k+4] hot cap of DVFS domain k
-0x080+   TS_THR         RW     0x032002BC  sensor s at 0x080 + 0x10 s: [9:0] warm, [25:16] hot
-0x10s
-0x084+   TS_CRIT        RW     0x384       [9:0] critical threshold
-0x10s
-0x088+   TS_HYST        RW     0x101010    [7:0] warm band, [15:8] hot band, [23:16] critical band
-0x10s
-0x08C+   TS_STATUS      RO     0           [9:0] last average, [11:10] level, [12] failed,
-0x10s                                      [13] valid (``arp_ts_sts_t``)
-=======  =============  =====  ==========  ===========================================================
+============  =============  =====  ==========  ====================================================
+Offset        Name           Class  Reset       Fields
+============  =============  =====  ==========  ====================================================
+0x000         TH_CTRL        RW     0x200       [7:0] sensor enable, [10:8] averaging k (2^k
+                                                samples)
+0x004         TH_PERIOD      RW     0x01000040  [15:0] sample period, [31:16] sample timeout (0
+                                                none)
+0x008         TH_EMG_MASK    RW     all         bit d: domain d is turned OFF in an emergency
+0x00C         TH_EMG_TIMING  RW     0x00400400  [15:0] trip timeout in units of 16 cycles (0 none),
+                                                [31:16] deny retry interval (cycles)
+0x010         TH_TRIG        CMD    -           key 0x5AFE0002 starts the emergency; other: PSLVERR
+0x014         TH_STATUS      RO     0           [7:0] failed sensors, [9:8] emergency step
+                                                (``arp_emg_step_e``), [10] tripped by timeout, [11]
+                                                started by TH_TRIG, [23:16] sensors that reached
+                                                critical
+0x018         TH_EVT0        W1C    0           [s] warm enter, [8+s] warm leave, [16+s] hot enter,
+                                                [24+s] hot leave
+0x01C         TH_EVT1        W1C    0           [s] critical, [8+s] failed, [16] emergency started,
+                                                [17] DVFS at lowest, [18] masked domains OFF, [19]
+                                                trip
+0x020         TH_MAP         RW     all         [4s+k] sensor s caps DVFS domain k
+0x024         TH_CAP         RW     see text    [8k+3:8k] warm cap, [8k+7:8k+4] hot cap of DVFS
+                                                domain k
+0x080+ 0x10s  TS_THR         RW     0x032002BC  sensor s at 0x080 + 0x10 s: [9:0] warm, [25:16] hot
+0x084+ 0x10s  TS_CRIT        RW     0x384       [9:0] critical threshold
+0x088+ 0x10s  TS_HYST        RW     0x101010    [7:0] warm band, [15:8] hot band, [23:16] critical
+                                                band
+0x08C+ 0x10s  TS_STATUS      RO     0           [9:0] last average, [11:10] level, [12] failed,
+                                                [13] valid (``arp_ts_sts_t``)
+============  =============  =====  ==========  ====================================================
 
 "all": every implemented bit set. TH_CAP reset per DVFS domain: warm cap ``NUM_OPP / 2``, hot cap
 ``NUM_OPP / 4``. Interrupts: IRQ_PLL when any PLL_EVT bit is set by hardware, IRQ_DVFS for DVFS_EVT,

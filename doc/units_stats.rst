@@ -152,13 +152,12 @@ Addresses of a domain at or above NUM_PD, and offsets not listed, are UNMAPPED.
 Attributes (the security split's rules for the registers of the next release, in the form of its
 attribute table):
 
-===========================================  ==================================================
-Register                                     Attribute
-===========================================  ==================================================
-block of power domain d: ST_SEL, ST_LO,      PD d
-ST_HI, ST_CMD
-STATS_CTRL, STATS_CMD, STATS_STATUS          secure only (shared by every domain)
-===========================================  ==================================================
+=====================================================  =============================================
+Register                                               Attribute
+=====================================================  =============================================
+block of power domain d: ST_SEL, ST_LO, ST_HI, ST_CMD  PD d
+STATS_CTRL, STATS_CMD, STATS_STATUS                    secure only (shared by every domain)
+=====================================================  =============================================
 
 So a non-secure master reads and clears only the counters of non-secure domains; freeze,
 enable and clear-all are secure. The unit has no interrupt source.

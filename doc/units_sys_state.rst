@@ -289,18 +289,23 @@ These are design figures: the top-level tests that measure them are not written 
 Errors
 ------
 
-=============================================  ===================================================
-Case                                           Response
-=============================================  ===================================================
-SYS_CMD row at or above NUM_SYS_ROW            refused, CMD_ERR event, nothing changes
-SYS_CMD during a sleep handshake               refused, CMD_ERR event
-a domain denied, aborted short of its target,  it leaves the move, SYS_PARTIAL bit, PARTIAL event
-in FAULT, taken by the emergency               at the end of the move, return or hold by
-                                               PARTIAL_BACK
-the thermal trip (policy units frozen)         every held domain leaves the move at once
-sleep request withdrawn early                  served as a wake (cause [19])
-a non-secure access to the range               violation, as for every secure-only register
-=============================================  ===================================================
++-----------------------------------------------+--------------------------------------------------+
+| Case                                          | Response                                         |
++===============================================+==================================================+
+| SYS_CMD row at or above NUM_SYS_ROW           | refused, CMD_ERR event, nothing changes          |
++-----------------------------------------------+--------------------------------------------------+
+| SYS_CMD during a sleep handshake              | refused, CMD_ERR event                           |
++-----------------------------------------------+--------------------------------------------------+
+| a domain denied, aborted short of its target, | it leaves the move, SYS_PARTIAL bit, PARTIAL     |
+| in FAULT, taken by the emergency              | event at the end of the move, return or hold by  |
+|                                               | PARTIAL_BACK                                     |
++-----------------------------------------------+--------------------------------------------------+
+| the thermal trip (policy units frozen)        | every held domain leaves the move at once        |
++-----------------------------------------------+--------------------------------------------------+
+| sleep request withdrawn early                 | served as a wake (cause [19])                    |
++-----------------------------------------------+--------------------------------------------------+
+| a non-secure access to the range              | violation, as for every secure-only register     |
++-----------------------------------------------+--------------------------------------------------+
 
 Targets
 -------
@@ -317,33 +322,49 @@ Interface
 
 ``arp_sys_state`` (parameters NUM_PD, NUM_DVFS, NUM_OPP, NUM_WAKE, NUM_WKUP_CMP, NUM_SYS_ROW):
 
-======================  ===  ==============================  ======================================
-Port                    Dir  Type                            Function
-======================  ===  ==============================  ======================================
-aon_clk_i, aon_rst_ni   in   logic                           always-on clock, power-on reset
-cfg_i                   in   ``arp_sys_cfg_t``               SYS_CTRL, wake enables (registers)
-row_i                   in   ``arp_sys_row_t`` x ROW         the state table (registers)
-cmd_i                   in   ``arp_sys_cmd_t``               SYS_CMD, one-cycle valid
-sts_o                   out  ``arp_sys_sts_t``               SYS_STATUS, SYS_PARTIAL, SYS_COUNT
-evt_o                   out  ``arp_sys_evt_t``               one-cycle event pulses
-sleep_req_i             in   logic                           ``sys_sleep_req_i`` (asynchronous)
-sleep_ack_o             out  logic                           ``sys_sleep_ack_o`` (flop)
-wake_sync_i             in   NUM_WAKE                        synchronized wake inputs
-wkup_match_i            in   NUM_WKUP_CMP                    wake-up timer matches (the timer's
-                                                             ``wkup_match_o``)
-irq_s_i, irq_ns_i       in   logic                           the interrupt lines
-pd_sts_i                in   ``arp_pd_sts_t`` x NUM_PD       policy units' status
-sys_drop_i              in   NUM_PD                          policy units' drop of the system
-                                                             target (a level; it rises in the
-                                                             cycle of the DENIED or ABORTED event
-                                                             pulse or of FAULT's entry)
-emerg_off_i, frozen_i   in   NUM_PD, logic                   the emergency OFF request and the trip
-sys_tgt_o               out  ``arp_sys_tgt_t`` x NUM_PD      system target of each policy unit
-                                                             (``valid``, ``mode`` flops; ``load``
-                                                             a one-cycle pulse)
-dvfs_req_valid_o,       out  NUM_DVFS                        one-cycle request of a point to DVFS
-dvfs_req_opp_o                                               controller k
-======================  ===  ==============================  ======================================
++-----------------------+-----+----------------------------+---------------------------------------+
+| Port                  | Dir | Type                       | Function                              |
++=======================+=====+============================+=======================================+
+| aon_clk_i, aon_rst_ni | in  | logic                      | always-on clock, power-on reset       |
++-----------------------+-----+----------------------------+---------------------------------------+
+| cfg_i                 | in  | ``arp_sys_cfg_t``          | SYS_CTRL, wake enables (registers)    |
++-----------------------+-----+----------------------------+---------------------------------------+
+| row_i                 | in  | ``arp_sys_row_t`` x ROW    | the state table (registers)           |
++-----------------------+-----+----------------------------+---------------------------------------+
+| cmd_i                 | in  | ``arp_sys_cmd_t``          | SYS_CMD, one-cycle valid              |
++-----------------------+-----+----------------------------+---------------------------------------+
+| sts_o                 | out | ``arp_sys_sts_t``          | SYS_STATUS, SYS_PARTIAL, SYS_COUNT    |
++-----------------------+-----+----------------------------+---------------------------------------+
+| evt_o                 | out | ``arp_sys_evt_t``          | one-cycle event pulses                |
++-----------------------+-----+----------------------------+---------------------------------------+
+| sleep_req_i           | in  | logic                      | ``sys_sleep_req_i`` (asynchronous)    |
++-----------------------+-----+----------------------------+---------------------------------------+
+| sleep_ack_o           | out | logic                      | ``sys_sleep_ack_o`` (flop)            |
++-----------------------+-----+----------------------------+---------------------------------------+
+| wake_sync_i           | in  | NUM_WAKE                   | synchronized wake inputs              |
++-----------------------+-----+----------------------------+---------------------------------------+
+| wkup_match_i          | in  | NUM_WKUP_CMP               | wake-up timer matches (the timer's    |
+|                       |     |                            | ``wkup_match_o``)                     |
++-----------------------+-----+----------------------------+---------------------------------------+
+| irq_s_i, irq_ns_i     | in  | logic                      | the interrupt lines                   |
++-----------------------+-----+----------------------------+---------------------------------------+
+| pd_sts_i              | in  | ``arp_pd_sts_t`` x NUM_PD  | policy units' status                  |
++-----------------------+-----+----------------------------+---------------------------------------+
+| sys_drop_i            | in  | NUM_PD                     | policy units' drop of the system      |
+|                       |     |                            | target (a level; it rises in the      |
+|                       |     |                            | cycle of the DENIED or ABORTED event  |
+|                       |     |                            | pulse or of FAULT's entry)            |
++-----------------------+-----+----------------------------+---------------------------------------+
+| emerg_off_i, frozen_i | in  | NUM_PD, logic              | the emergency OFF request and the     |
+|                       |     |                            | trip                                  |
++-----------------------+-----+----------------------------+---------------------------------------+
+| sys_tgt_o             | out | ``arp_sys_tgt_t`` x NUM_PD | system target of each policy unit     |
+|                       |     |                            | (``valid``, ``mode`` flops; ``load``  |
+|                       |     |                            | a one-cycle pulse)                    |
++-----------------------+-----+----------------------------+---------------------------------------+
+| dvfs_req_valid_o,     | out | NUM_DVFS                   | one-cycle request of a point to DVFS  |
+| dvfs_req_opp_o        |     |                            | controller k                          |
++-----------------------+-----+----------------------------+---------------------------------------+
 
 ``arp_sys_regs`` serves range 9 (``sub_req``, ``sub_rsp``: read data registered, ``evt[0]`` the
 SYS source's pulse), holds the table and SYS_CTRL, SYS_WAKE_EN, SYS_WAKE_SRC, and the event bits.

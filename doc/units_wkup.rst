@@ -125,15 +125,16 @@ NUM_WKUP_CMP and offsets not listed are UNMAPPED.
 
 Attributes (the security split's rules, in the form of its attribute table):
 
-===========================================  ==================================================
-Register                                     Attribute
-===========================================  ==================================================
-WK_TS_LO, WK_TS_HI, WK_TS_NS_LO,             public (read by both worlds)
-WK_TS_NS_HI
-block of comparator j: WK_CTRL_j,            comparator j: SEC_WKUP_NS bit j (0x014 of the
-WK_VAL_LO_j, WK_VAL_HI_j, WK_IVAL_j,         security range, reset secure, frozen by the lock)
-WK_MASK_j, WK_EVT_j
-===========================================  ==================================================
++--------------------------------------+---------------------------------------------------+
+| Register                             | Attribute                                         |
++======================================+===================================================+
+| WK_TS_LO, WK_TS_HI, WK_TS_NS_LO,     | public (read by both worlds)                      |
+| WK_TS_NS_HI                          |                                                   |
++--------------------------------------+---------------------------------------------------+
+| block of comparator j: WK_CTRL_j,    | comparator j: SEC_WKUP_NS bit j (0x014 of the     |
+| WK_VAL_LO_j, WK_VAL_HI_j, WK_IVAL_j, | security range, reset secure, frozen by the lock) |
+| WK_MASK_j, WK_EVT_j                  |                                                   |
++--------------------------------------+---------------------------------------------------+
 
 Globals (0x4800):
 
