@@ -144,7 +144,7 @@ cluster_fault     A FAULT of the held cluster domain (idle mode OFF, CL_HYST 600
                   member's wake raises it (RUN); software asks for ON again (the own target after a
                   FAULT is OFF); the member down again holds it no sooner than the hysteresis after
                   the member's record closed.
-cluster_restar    Restarts and stops of an enabled cluster (CL_HYST 300): a member set change while
+cluster_restart   Restarts and stops of an enabled cluster (CL_HYST 300): a member set change while
                   held (member b, down and a dependency child, added): the domain's transition up
                   opens within 40 cycles of the write, CL_STATUS COUNT, and the next entry 300 to
                   360 cycles after the write; a cluster domain change in the middle of a count (to
