@@ -231,15 +231,15 @@ noted, in aon_clk cycles. Each is checked by the named test, which fails on a mi
 | Target (the specification's) | Limit | Measured | Test |
 |---|---|---|---|
 | Wake on an OFF domain to QREQn high, minus step delays | 40 | 34 (33 to 34 over four wake-edge phases, with and without step delays); Bring-up 28 | `top_wakelat_phone` |
-| Clock gate closes after the last QACCEPTn falls (last rising edge of the clock) | 4 | 2.26 worst over a 625 MHz PLL and the 250 MHz reference at every ratio 1 to 16 (32 settings); on the 19.2 MHz reference 30.25 (a miss, see "Known issues") | `top_clkgate_lat_phone`, `top_clkgate_lat_ref19_phone`, `top_clkgate_phone`, `clkrst_gate_phone` |
+| Clock gate closes after the last QACCEPTn falls (last rising edge of the clock) | 4 | 2.26 worst over a 625 MHz PLL and the 250 MHz reference at every ratio 1 to 16 (32 settings); on the 19.2 MHz reference 29.99 (a miss, see "Known issues") | `top_clkgate_lat_phone`, `top_clkgate_lat_ref19_phone`, `top_clkgate_phone`, `clkrst_gate_phone` |
 | 24 domains request ON at once: last finish against the inrush bound | 1.10 x bound | 1.049 x bound (budget 16, weights 4, 100-cycle charges); 1.000 with the reset budget and weights and switches answering at once (39 of 39 cycles); budget 11 missed (see "Known issues") | `top_inrush_phone`, `top_inrush_rate_phone`, `top_inrush_rate_b11_phone` |
 | Back-to-back APB4 policy writes, queues with room | 0 wait states | 0 wait states | `top_apb_phone` (and a check in every test) |
 | A status read right behind a command shows it (the register section's ordering rule) | read executes 5 aon_clk cycles or more after the command | 5 in every pair; up to 22 apb_clk wait states for a read right behind a posted write (14 otherwise) | `top_order_unit_phone`, `top_order_pd_phone`, `top_pll_retry_phone` |
 | Frequency change at fixed voltage after the divider switch | 16 | 15.00 (worst of 240 ordered ratio pairs, ratio 16 -> 3); Bring-up 11.00 (ratio 4 -> 3) | `pdt_dvfs_meas_phone` |
 | Release 2.0: a member's wake with its cluster down to the member's QREQn high, minus both domains' step delays | 80 | 79 (73 to 79 over wake-edge phases and idle modes); Bring-up 67 | `top_cluster_lat_phone` |
 | Release 2.0: a wake input during system sleep to QREQn high of the wake row's first domain, minus its step delays | 40 | 34 (33 to 34 over four wake-edge phases); Bring-up 28 | `top_sys_wakelat_phone` |
-| Release 2.0: every domain in the wake row: whole wake against the inrush bound | 1.10 x bound | 1.044 x bound; 0.974 with the reset budget and weights and switches answering at once; Bring-up 1.006 | `top_sys_inrush_phone`, `top_sys_inrush_rate_phone` |
-| Release 2.0: the DVFS figure with AVS and the governor enabled | 16 | 14.40 | `pdt_dvfs_meas_avs_gov_phone` |
+| Release 2.0: every domain in the wake row: whole wake against the inrush bound | 1.10 x bound | 1.044 x bound; 0.974 with the reset budget and weights and switches answering at once; Bring-up 1.000 | `top_sys_inrush_phone`, `top_sys_inrush_rate_phone` |
+| Release 2.0: the DVFS figure with AVS and the governor enabled | 16 | 14.56 (ratio 16 -> 15) | `pdt_dvfs_meas_avs_gov_phone` |
 | After release 2.0: 24 domains end a transition in one cycle, trace enabled: records kept, in arbiter order | 24 of 24, none lost | 24 of 24 (cycles 1,084 to 1,107 for ends in cycle 1,082) | `top_trace_burst_phone` |
 | After release 2.0: droop input's rise to the first slowed output period, minus one output period, in source-clock cycles, over every ratio and input phase | 4 | 2.380 worst (at ratio 1); Bring-up 2.739 | `top_droop_ratio_phone` |
 
@@ -317,7 +317,7 @@ Release 1.0 (none is a data corruption or a hang):
 
 - The inrush arbiter's three-domain induction is proved as nine assume-guarantee tasks, not one
   (one task is undecided after 26 minutes); the formal test plan gives the soundness argument.
-- Clock gate latency misses 4 cycles on sources slower than 200 MHz: up to 30.25 aon_clk cycles on
+- Clock gate latency misses 4 cycles on sources slower than 200 MHz: up to 29.99 aon_clk cycles on
   the 19.2 MHz reference (ratios 1 and 2; design limit 41.67), since the acceptance is
   synchronized in the source clock (3 to 4 source cycles); met on every source of 200 MHz and
   faster at every ratio (`top_clkgate_lat_phone`, `top_clkgate_lat_ref19_phone`).
