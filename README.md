@@ -9,7 +9,7 @@ Release 1.0 is the block of the first release, signed off (identification regist
 Release 2.0 is release 1.0 with the security split, adaptive voltage scaling, the DVFS governor,
 cluster idle, the energy counters and system sleep and wake; its layout, synthesis and test
 command have passed on the main line (see "Release 2.0 record"), but the test command misses its
-time aim and its 2-core time is not measured, so the identification register still reads 1.0.
+time aims (8 and 2 cores), so the identification register still reads 1.0.
 The main line also carries the features after release 2.0 in RTL, each disabled at reset
 (statistics, trace buffer, clock frequency monitors, droop throttle; the full-queue stall bound is
 on at reset): their state is in "Features after release 2.0".
@@ -267,7 +267,10 @@ runners, the order of the test command's goals in the Makefile and documents cha
   and 1758 of 1790 branches (98.2 %), lowest `top` (3 of 4 branches) and `pll` (70 of 74);
   `make formal`: 43 proof tasks passed (the inrush arbiter's three-domain proof in nine tasks),
   the slowest 149 s; `make mutants`: 60 run, 54 killed by their named tests, 6 proved equivalent
-  (each proof passed in the run), none waived, in 266 s. The commits after a161699 change only
+  (each proof passed in the run), none waived, in 266 s. The same `.ci/run` of a161699 in a
+  fresh clone pinned to two CPUs (`taskset -c 0,1`; the machine otherwise quiet but for a
+  synthesis on other CPUs in its first minutes) passed in 100 minutes 54 seconds: `make test` 5,411
+  s with the same verdicts, coverage and proofs, `make mutants` 624 s. The commits after a161699 change only
   documents and remove a stray coverage data file from the repository root.
 - `make pnr` on Bring-up, one command on c1a9ee8 (`PNR_CORES=5`, 3 hours 46 minutes with `make
   synth` beside it): all 40 units laid out from one settings file and one constraints file
@@ -304,11 +307,11 @@ Release 2.0's closure:
   (`make synth CONFIG=bringup`), and its hold budget between units assumes a balanced clock
   tree: the block's flattened synthesis is above the 40,000 cells up to which it is laid out
   whole (`doc/synthesis.rst`).
-- The test command misses its aim of about 30 minutes: `.ci/run` took 42 minutes 23 seconds on
-  8 cores (`make test` 2,258 s, most of it the Phone tests' simulation) with `make pnr` beside it;
-  the 2-core `.ci/run` (aim within 100 minutes) was not measured.
-- The identification register reads version 1.0: the test command's 2-core time, one of release
-  2.0's closure figures, is not measured.
+- The test command misses its time aims: `.ci/run` took 42 minutes 23 seconds on 8 cores (aim
+  about 30; `make pnr` beside it) and 100 minutes 54 seconds pinned to two CPUs (aim within 100),
+  since the Phone builds and tests take 11,523 of the 14,922 slot-seconds of `make test`.
+- The identification register reads version 1.0: release 2.0's closure is not declared while the
+  test command misses its time aims (above); changing it is an RTL change after this layout.
 - The shared packages are kept out of the line and branch figures: with the ranges 12 to 14
   served, Verilator placed 184 points in the register package's decode functions (24 hit, line
   figure 89.0 %), for a reason not found; the modules that call them are covered.
