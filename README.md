@@ -269,9 +269,9 @@ runners, the order of the test command's goals in the Makefile and documents cha
   the slowest 149 s; `make mutants`: 60 run, 54 killed by their named tests, 6 proved equivalent
   (each proof passed in the run), none waived, in 266 s. The same `.ci/run` of a161699 in a
   fresh clone pinned to two CPUs (`taskset -c 0,1`; the machine otherwise quiet but for a
-  synthesis on other CPUs in its first minutes) passed in 100 minutes 54 seconds: `make test` 5,411
-  s with the same verdicts, coverage and proofs, `make mutants` 624 s. The commits after a161699 change only
-  documents and remove a stray coverage data file from the repository root.
+  synthesis on other CPUs in its first minutes) passed in 100 minutes 54 seconds: `make test`
+  5,411 s with the same verdicts, coverage and proofs, `make mutants` 624 s. The commits after
+  a161699 change only documents and remove a stray coverage data file from the repository root.
 - `make pnr` on Bring-up, one command on c1a9ee8 (`PNR_CORES=5`, 3 hours 46 minutes with `make
   synth` beside it): all 40 units laid out from one settings file and one constraints file
   (the block's flattened synthesis, 85,831 cells, is above the 40,000 cells up to which it is laid
