@@ -68,8 +68,7 @@ selection about 0.7 ns, the lane prefix adders 1.5 ns, the lane and offset muxes
 per-domain adder 0.6 ns, the compare 0.4 ns, the choice between the prefix grants and the
 fallback 0.2 ns, then the last-winner update (suffix OR) and the held-weight muxes into their
 flops about 0.6 ns: about 4 ns of the 5 ns cycle. The kept-sum branch (tree and slack, about
-1.9 ns) meets it at the compare. Measured: ``make synth`` on Phone left at least +1577.7 ps on
-every aon_clk path of the flattened netlist before placement (see "What was run"). Area at
+1.9 ns) meets it at the compare (the measured slack is under "What was run"). Area at
 NUM_PD 24: 46,923 generic cells before technology mapping (four lane prefix adders, eight offset
 trees, two sum trees). If the path does not meet the cycle, the cuts are, in order: the offsets
 taken from the lane prefix adders' ends instead of their own trees (less area, a longer path),

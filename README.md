@@ -337,11 +337,11 @@ Release 1.0 (none is a data corruption or a hang):
   the restore, with no specified limit, and its RUN wait starts its timeout only after the
   isolation delay: the order the sequences section requires.
 - A fault clear that waits in the policy unit's exit state shows one cycle of FAULT with PD_STATUS
-  busy low before it moves on: the exit state completes before the clear is taken.
+  busy low before it moves on to the clear; the tests accept that one cycle.
 - The reference model compares CLK_STATUS from each change's window and does not follow the DVFS
   ratio, a PLL fallback or a stopped source (`clkrst_stop` and `pdt_pll_mux` poll unchecked);
-  PD_STATUS busy is not compared between its certain windows, and only `top_order_pd` reads it
-  high: the model cannot time those edges from the pins.
+  PD_STATUS busy is compared only where the pins fix it (low with no transition possible, high
+  while the domain's record spans the read), and only `top_order_pd` reads it high.
 - The scoreboard's bound on a software reset's release (14 cycles, releases seen at 6 to 10)
   includes the command's arrival window and no sequencer's lower-stage release, since no test runs
   a transition while software holds a reset domain (`clkrst_rstswon_*` releases with it ON).
@@ -413,8 +413,9 @@ Features after release 2.0 (not part of release 2.0):
   the non-secure world and QOVF in the non-secure bank are not tested.
 - Trace buffer: the ABORTED, PLL, thermal and emergency records are tested in one directed test
   (no lock error, critical sensor or emergency by a sensor or the timeout); at Phone depth stop
-  when full reads back only the ring's first and last 32 words; types 11 and 12 are checked for
-  monitors 0, NUM_PLL/2, NUM_PLL - 1 and the reference clock's, none lost and no no-edge fault with
+  when full reads back only the ring's first and last 32 words; `top_trace_cmdroop_*` checks the
+  clock monitor records (type 11) of monitors 0, NUM_PLL/2, NUM_PLL - 1 and the reference clock's
+  and the droop records (type 12) of every DVFS domain, none lost, and makes no no-edge fault with
   fallback; records pending at a stop or restart are discarded uncounted (the trace section's rule).
 - Statistics unit: its read value is the RAM output plus an unregistered 32-bit add; the Phone
   residency test checks four domains (0, 1, 12, 23) and the flush-phase test runs on Bring-up
