@@ -231,7 +231,7 @@ noted, in aon_clk cycles. Each is checked by the named test, which fails on a mi
 | Target (the specification's) | Limit | Measured | Test |
 |---|---|---|---|
 | Wake on an OFF domain to QREQn high, minus step delays | 40 | 34 (33 to 34 over four wake-edge phases, with and without step delays); Bring-up 28 | `top_wakelat_phone` |
-| Clock gate closes after the last QACCEPTn falls (last rising edge of the clock) | 4 | 2.26 worst over a 625 MHz PLL and the 250 MHz reference at every ratio 1 to 16 (32 settings); on the 19.2 MHz reference 29.99 (a miss, see "Known issues") | `top_clkgate_lat_phone`, `top_clkgate_lat_ref19_phone`, `top_clkgate_phone`, `clkrst_gate_phone` |
+| Clock gate closes after the last QACCEPTn falls (last rising edge of the clock) | 4 | 2.26 worst over a 625 MHz PLL and the 250 MHz reference at every ratio 1 to 16 (32 settings); on the 19.2 MHz reference up to 4 source cycles (41.67 aon_clk cycles; a miss, see "Known issues"; one run measured 29.99) | `top_clkgate_lat_phone`, `top_clkgate_lat_ref19_phone`, `top_clkgate_phone`, `clkrst_gate_phone` |
 | 24 domains request ON at once: last finish against the inrush bound | 1.10 x bound | 1.049 x bound (budget 16, weights 4, 100-cycle charges); 1.000 with the reset budget and weights and switches answering at once (39 of 39 cycles); budget 11 missed (see "Known issues") | `top_inrush_phone`, `top_inrush_rate_phone`, `top_inrush_rate_b11_phone` |
 | Back-to-back APB4 policy writes, queues with room | 0 wait states | 0 wait states | `top_apb_phone` (and a check in every test) |
 | A status read right behind a command shows it (the register section's ordering rule) | read executes 5 aon_clk cycles or more after the command | 5 in every pair; up to 22 apb_clk wait states for a read right behind a posted write (14 otherwise) | `top_order_unit_phone`, `top_order_pd_phone`, `top_pll_retry_phone` |
@@ -320,10 +320,11 @@ Release 1.0 (none is a data corruption or a hang):
 
 - The inrush arbiter's three-domain induction is proved as nine assume-guarantee tasks, not one
   (one task is undecided after 26 minutes); the formal test plan gives the soundness argument.
-- Clock gate latency misses 4 cycles on sources slower than 200 MHz: up to 29.99 aon_clk cycles on
-  the 19.2 MHz reference (ratios 1 and 2; design limit 41.67), since the acceptance is
-  synchronized in the source clock (3 to 4 source cycles); met on every source of 200 MHz and
-  faster at every ratio (`top_clkgate_lat_phone`, `top_clkgate_lat_ref19_phone`).
+- Clock gate latency misses 4 cycles on sources slower than 200 MHz: up to 4 source cycles (41.67
+  aon_clk cycles on the 19.2 MHz reference; one run of `top_clkgate_lat_ref19_phone` measured
+  29.99 at ratios 1 and 2), since the acceptance is synchronized in the source clock (3 to 4
+  source cycles); met on every source of 200 MHz and faster at every ratio
+  (`top_clkgate_lat_phone`).
 - The inrush target at a budget of 11 with switches that answer at once is missed: 73 cycles
   against a bound of 39 (1.87, `top_inrush_rate_b11_phone`, a listed known failure), since each
   grant holds its weight about four cycles (grant, segment enable flop, two-flop acknowledge
