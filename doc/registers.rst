@@ -101,7 +101,8 @@ Offset   Name             Class   Reset        Fields
 0x070    PD_FCLR_DONE     W1C     0            bit d: a fault clear of domain d completed: the domain
                                                left FAULT at OFF
 0x074    PD_FCLR_FAIL     W1C     0            bit d: a fault clear of domain d was abandoned because
-                                               the domain's clocks did not report stopped within the
+                                               the domain's clocks did not report stopped, or a
+                                               segment acknowledge did not fall, within the
                                                acknowledge timeout (FAULT kept; see the sequences'
                                                FAULT section)
 0x078    QSTALL_LIMIT     RW      0x100000     [23:0] cycles a policy request may wait for room in a
@@ -117,7 +118,7 @@ granted alone), 5 WAKE, 6 PLL (a PLL_EVT bit set; event bit p of the PLL range f
 (a DVFS_EVT bit set; event bit k of the DVFS range for DVFS domain k), 8 THERM_WARN, 9 THERM_HOT,
 10 THERM_CRIT, 11 SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (a device
 channel timeout pulse), 13 FCLR_DONE (a fault clear reached OFF), 14 FCLR_FAIL (a fault clear was
-abandoned), 15 SEC_VIOL (a violation of the security split), 16 AVS (an AVS_EVT bit set; event
+abandoned: FAULT kept), 15 SEC_VIOL (a violation of the security split), 16 AVS (an AVS_EVT bit set; event
 bit k of the AVS range for DVFS domain k), 17 GOV (a GOV_EVT bit set; event bit k of the governor
 range), 18 CLUSTER (a CL_EVT bit set; event bit c of the cluster range for cluster c), 19 ENERGY
 (an EB_EVT bit set by a budget decision; event bit k of the second energy range for DVFS domain
@@ -164,10 +165,13 @@ Offset   Name             Class     Reset        Fields
                                                  2 CLK_STOP, 3 ISO, 4 SAVE, 5 RST)
 0x0C     PD_FAULT_CLR     CMD       -            [0] 1: clear FAULT and drive the domain to OFF
                                                  (a denied device entry refuses the clear, a
-                                                 clock stop timeout abandons it: FAULT stays;
-                                                 see the sequences' FAULT section). PD_STATUS
-                                                 busy is high from the clear until it ends:
-                                                 FAULT left at OFF, refused or abandoned
+                                                 clock stop timeout abandons it, a switch-off
+                                                 acknowledge timeout re-enters FAULT: FAULT
+                                                 stays; see the sequences' FAULT section).
+                                                 PD_STATUS busy is high from the clear until
+                                                 it ends: FAULT left at OFF, refused, abandoned
+                                                 at the clock stop, or FAULT re-entered at the
+                                                 switch-off
 0x10     PD_SLOT          RW        param        [2s+1:2s] slot s type: 0 absent, 1 P-Channel,
                                                  2 Q-Channel; 3 is written as absent (stored and
                                                  read back as 0)

@@ -236,7 +236,12 @@ sequencer's clear runs. Denied (the channel has backed out the slots that accept
 are running again): back to FAULT with ``dev_out`` kept, ``last_result`` DENIED and
 ``evt.denied`` (not a completed request: no queue pop, the software target stays OFF, no
 emergency retry count), nothing sent to the sequencer; a later clear tries the entry again.
-FCLR counts as busy in the status; ``fault`` stays high throughout.
+FCLR counts as busy in the status; ``fault`` stays high throughout. Busy is high for the whole
+clear: a clear kept in EXIT (``clr_pend``, also in the one FAULT cycle before FCLR), FCLR, and the
+clear at the sequencer from the cycle ``seq_clr_o`` pulses until the sequencer's fault level falls
+(FAULT left at OFF, until the state leaves FAULT) or its abandon pulse ``clr_fail`` (a clock stop
+or a switch-off acknowledge timeout of the clear: busy low from that pulse's cycle, in which a new
+clear is taken).
 
 Abort
 -----
@@ -379,7 +384,8 @@ Status
 ------
 
 ``cur_mode`` settled mode; ``tgt_mode`` effective target (combinational, after the cluster
-hold); ``busy`` state ENTRY, SEQ, EXIT or FCLR; ``fault`` state FAULT or ``seq_rsp_i.fault``;
+hold); ``busy`` state ENTRY, SEQ, EXIT or FCLR, or a fault clear in progress (above); ``fault``
+state FAULT or ``seq_rsp_i.fault``;
 ``last_result`` (3 bits: PD_STATUS [7:6] its low bits, [15] its high bit); ``q_level`` fill
 count; ``clk_idle`` = ``clk_idle_i`` while the settled mode is ON; ``fault_step`` and
 ``fault_code`` from the sequencer; ``raise`` and ``parents_ready`` from the dependency matrix;

@@ -322,13 +322,16 @@ holds the enables and controls until the clock controller reports STOP, and the 
 the end of the cycle STOP is seen. If STOP is not seen within ``ACK_TIMEOUT`` cycles, the clear is
 abandoned at the end of the timeout cycle: ``PH_FAULT`` again, every output as it is (isolation on,
 reset requested, CLKD_STOP requested, enables and controls held), the report step
-``STEP_LGC_OFF`` and code ``FLT_CLK``, ``rsp_o.fault`` still high; the next ``fault_clr_i``
+``STEP_LGC_OFF`` and code ``FLT_CLK``, ``rsp_o.fault`` still high, ``rsp_o.clr_fail`` a one-cycle
+pulse in the next cycle; the next ``fault_clr_i``
 starts the clear again (straight to ``PH_CLR`` if the clocks report STOP by then). No segment
 enable ever falls unless the clocks are requested and reported STOP in the cycle before
 (assertion). The device entry that a clear may need first (:doc:`sequences`) is the policy
 unit's: it passes the clear pulse on to ``fault_clr_i`` only once the devices are quiesced.
 ``rsp_o.fault`` falls and ``rsp_o.mode`` reads OFF once both chains have seen every acknowledge low
-(four cycles after the drop with switches that answer at once). A timeout there re-enters FAULT.
+(four cycles after the drop with switches that answer at once). A timeout there abandons the clear
+as the clock STOP timeout does: ``PH_FAULT`` again with the segment's switch-off step and code
+and the abandon pulse ``rsp_o.clr_fail``.
 
 Cycle counts
 ------------

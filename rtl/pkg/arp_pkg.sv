@@ -229,7 +229,7 @@ package arp_pkg;
     logic fault;      // the domain entered FAULT
     logic wake;       // an enabled wake event arrived
     logic fclr_done;  // a fault clear completed: the domain left FAULT at OFF
-    logic fclr_fail;  // a fault clear was abandoned: the clocks did not stop, FAULT kept
+    logic fclr_fail;  // a fault clear was abandoned: an acknowledge timeout, FAULT kept
     logic aborted;    // a transition completed as ABORTED
   } arp_pd_evt_t;
 
@@ -261,7 +261,7 @@ package arp_pkg;
     logic             fault;        // level: domain in FAULT until cleared
     arp_step_e        fault_step;
     arp_fault_e       fault_code;
-    logic             clr_fail;     // pulse: a fault clear was abandoned (clocks not stopped)
+    logic             clr_fail;     // pulse: a fault clear was abandoned (FAULT re-entered)
     arp_abort_stage_e abort_stage;  // with ABORTED: the stage the cancel was taken in
   } arp_seq_rsp_t;
 

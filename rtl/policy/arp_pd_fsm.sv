@@ -48,7 +48,9 @@ module arp_pd_fsm
     output arp_mode_e        tgt_o,
     output logic             head_done_o,
     output arp_pol_res_t     res_o,
-    output arp_abort_stage_e abort_stg_o
+    output arp_abort_stage_e abort_stg_o,
+    // A fault clear written during the device exit is kept, to be served once it is answered
+    output logic             clr_pend_o
 );
 
   `include "arp_assert.svh"
@@ -382,6 +384,7 @@ module arp_pd_fsm
   assign tgt_o            = tgt_q;
   assign head_done_o      = cmpl && for_head_q;
   assign abort_stg_o      = abort_stg_q;
+  assign clr_pend_o       = clr_pend_q;
 
   always_comb begin : p_res
     res_o.result     = cmpl_res;

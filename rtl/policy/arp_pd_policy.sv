@@ -100,6 +100,7 @@ module arp_pd_policy
   logic                            head_done;  // the completing transition served the head
   arp_pol_res_t                    res;  // outcome of the state machine's cycle
   arp_abort_stage_e                abort_stg;  // where the transition in EXIT was cancelled
+  logic                            clr_pend;  // a fault clear kept during the device exit
   logic                            idle;  // state IDLE: no transition in progress
   logic                            in_fault;  // state FAULT or FCLR: the domain is in FAULT
   logic                            settled;  // idle and the sequencer reports no FAULT
@@ -233,7 +234,8 @@ module arp_pd_policy
       .tgt_o       (tgt),
       .head_done_o (head_done),
       .res_o       (res),
-      .abort_stg_o (abort_stg)
+      .abort_stg_o (abort_stg),
+      .clr_pend_o  (clr_pend)
   );
 
   // ----------------------------------------------------------------------------------------------
@@ -252,6 +254,7 @@ module arp_pd_policy
       .wake_i         (wake_i),
       .seq_rsp_i      (seq_rsp_i),
       .seq_clr_i      (seq_clr_o),
+      .clr_pend_i     (clr_pend),
       .raise_i        (raise_i),
       .parents_ready_i(parents_ready_i),
       .clk_idle_i     (clk_idle_i),

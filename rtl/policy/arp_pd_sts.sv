@@ -3,8 +3,9 @@
 //            a request equal to the settled mode), the stage of the last ABORTED result, the
 //            event pulses (done, denied, fault, wake edge, fault clear done or abandoned,
 //            aborted) and the status fields to the register block. Busy is also high while a
-//            fault clear sent to the sequencer is in progress (until FAULT is left or the clear
-//            is abandoned), so a clear shows in the status from its own cycle.
+//            fault clear is in progress: kept during the device exit, at the device entry, and
+//            at the sequencer from its own cycle until FAULT is left at OFF or the clear is
+//            abandoned (an acknowledge timeout of the clear, FAULT kept).
 // Latency  : events and the last result follow their cause by one cycle (registers); the status
 //            fields are combinational from registers and inputs.
 // Handshake: evt_o fields are one-cycle pulses.
@@ -30,8 +31,10 @@ module arp_pd_sts
     input  logic                            wake_i,
     // Switch sequencer response (FAULT level, fault step and code, abandoned clear)
     input  arp_seq_rsp_t                    seq_rsp_i,
-    // Fault clear sent to the sequencer in this cycle (pulse)
+    // Fault clear sent to the sequencer in this cycle (pulse), and a fault clear kept during the
+    // device exit, to be served when it is answered (level)
     input  logic                            seq_clr_i,
+    input  logic                            clr_pend_i,
     // Dependency matrix levels shown in the status
     input  logic                            raise_i,
     input  logic                            parents_ready_i,
@@ -69,9 +72,10 @@ module arp_pd_sts
 
   // Fault clear in progress: from the cycle after the clear reaches the sequencer while it
   // reports FAULT (it then always takes it) until the FAULT level falls (left at OFF) or the
-  // clear is abandoned (clr_fail pulse). A clear the sequencer ignores (no FAULT) sets nothing.
+  // clear is abandoned (clr_fail pulse, in the first cycle of FAULT again: a clear sent in that
+  // cycle is taken and starts anew). A clear the sequencer ignores (no FAULT) sets nothing.
   always_comb begin : p_clr_act
-    clr_act_d = fault_lvl && !seq_rsp_i.clr_fail && (clr_act_q || seq_clr_i);
+    clr_act_d = fault_lvl && (seq_clr_i || (clr_act_q && !seq_rsp_i.clr_fail));
   end
 
   always_comb begin : p_result
@@ -124,9 +128,12 @@ module arp_pd_sts
   always_comb begin : p_sts
     sts_o.cur_mode = cur_mode_i;
     sts_o.tgt_mode = eff_tgt_i;
-    // ST_FCLR counts; so does a fault clear at the sequencer, from the cycle it is sent
-    sts_o.busy          = ((state_i != ST_IDLE) && (state_i != ST_FAULT)) ||
-        (seq_clr_i && fault_lvl) || clr_act_q;
+    // ST_FCLR counts; so do a clear kept during the exit (also in the one FAULT cycle before its
+    // ST_FCLR), a clear at the sequencer from the cycle it is sent until its end (abandoned:
+    // low from the clr_fail cycle), and FAULT left at the sequencer before the state follows
+    sts_o.busy = ((state_i != ST_IDLE) && (state_i != ST_FAULT)) || clr_pend_i ||
+        (seq_clr_i && fault_lvl) || (clr_act_q && !seq_rsp_i.clr_fail) ||
+        ((state_i == ST_FAULT) && !fault_lvl);
     sts_o.fault = (state_i == ST_FAULT) || fault_lvl;
     sts_o.last_result = last_result_q;
     sts_o.q_level = q_level_i;
@@ -146,8 +153,11 @@ module arp_pd_sts
   `ARP_ASSERT_EXPR(a_evt_excl, !(evt_q.done && evt_q.denied), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_EXPR(a_evt_abort_excl, !(evt_q.aborted && (evt_q.done || evt_q.denied)), aon_clk_i,
                    aon_rst_ni)
-  // A fault clear is in progress at the sequencer only while the domain waits in FAULT
+  // A fault clear is in progress at the sequencer only while the domain waits in FAULT; one kept
+  // during the exit only in EXIT or the FAULT cycle that follows it
   `ARP_ASSERT_EXPR(a_clr_act_fault, !clr_act_q || (state_i == ST_FAULT), aon_clk_i, aon_rst_ni)
+  `ARP_ASSERT_EXPR(a_clr_pend_st, !clr_pend_i || (state_i inside {ST_EXIT, ST_FAULT}), aon_clk_i,
+                   aon_rst_ni)
   `ARP_ASSERT_EXPR(a_clr_denied_alone, !(res_i.clr_denied && cmpl), aon_clk_i, aon_rst_ni)
   `ARP_ASSERT_KNOWN(a_known_sts, {sts_o, evt_o}, aon_clk_i, aon_rst_ni)
   // The cause is taken in a start's cycle and held until the next start

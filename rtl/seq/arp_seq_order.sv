@@ -200,15 +200,17 @@ module arp_seq_order
   // and waits for it. If that wait times out the clear is abandoned: back to PH_FAULT with the
   // switches, isolation, reset and the clock request as they are, the report naming the clear's
   // switch-off (STEP_LGC_OFF) and the clocks (FLT_CLK); software may clear again. Power is never
-  // removed under clocks that have not reported stopped.
+  // removed under clocks that have not reported stopped. A timeout of PH_CLR's wait for every
+  // segment acknowledge low ends the clear the same way (its switch step and code reported).
   assign clr_start = (ph_q == PH_FAULT) && fault_clr_i;
   assign clk_safe  = (clk_req_i == CLKD_STOP) && clk_stopped;
   assign flt_now   = to_expired_i;
   assign via_next  = (ph_q == PH_EXIT) && via_q && clk_run && !iso_i && !flt_now;
 
-  // The abandon of a clear: the clock stop wait of PH_CLR_CLK timed out
+  // The abandon of a clear: the clock stop wait of PH_CLR_CLK or the switch-off wait of PH_CLR
+  // timed out (both back to PH_FAULT, the fault level kept high)
   always_comb begin : p_clr_fail
-    clr_fail_d = (ph_q == PH_CLR_CLK) && flt_now;
+    clr_fail_d = ((ph_q == PH_CLR_CLK) || (ph_q == PH_CLR)) && flt_now;
   end
 
   // A cancel's undo runs the way up from PH_CLK_OPEN: the clocks open with isolation on and the

@@ -337,8 +337,6 @@ Release 1.0 (none is a data corruption or a hang):
 - An abort's undo of a cancelled down leg waits for the clock controller's OPEN and, after a save,
   the restore, with no specified limit, and its RUN wait starts its timeout only after the
   isolation delay: the order the sequences section requires.
-- A fault clear that waits in the policy unit's exit state shows one cycle of FAULT with PD_STATUS
-  busy low before it moves on to the clear; the tests accept that one cycle.
 - The reference model compares CLK_STATUS from each change's window and does not follow the DVFS
   ratio, a PLL fallback or a stopped source (`clkrst_stop` and `pdt_pll_mux` poll unchecked);
   PD_STATUS busy is compared only where the pins fix it (low with no transition possible, high
