@@ -71,8 +71,9 @@ Release 1.0:
   paper "Low Power Design Using Arm Low Power IP Components" (Section 6.2, Tables 1 to 3),
   rollback on a device or bridge deny, FAULT on an acknowledge timeout with a software clear to
   OFF that quiesces the devices first (a deny refuses the clear) and never removes power under
-  clocks that did not stop (the clear is then abandoned, FAULT kept); a clear's outcome is
-  reported by PD_FCLR_DONE or PD_FCLR_FAIL and its interrupt source; emergency OFF from the
+  clocks that did not stop (the clear is then abandoned, FAULT kept, as after a switch-off
+  acknowledge timeout of the clear); a clear's outcome is reported by PD_FCLR_DONE or
+  PD_FCLR_FAIL and its interrupt source, with PD_STATUS busy high until it; emergency OFF from the
   thermal manager above every other target, and no new transition after the thermal trip.
 - Device channel controller: P-Channel, Q-Channel or absent slots by register (type 3 is written
   as absent), bridge slots, expander and sequencer distributor modes, back-out of exactly the
