@@ -46,6 +46,8 @@ class arp_ref_reads;
   int unsigned n_busy_pins;
   int          clk_cert_c;
   int          busy_pin_d;
+  // Earliest execute cycle of the PD_STATUS read being compared (read_post to read_done), -1 none
+  longint      pd_rd_lo;
   // Software reset release (RST_CFG [8] written 0 after 1): command number of the last one per
   // reset domain (-1 none)
   int          rst_rel_cmd   [NUM_RST];
@@ -63,6 +65,7 @@ class arp_ref_reads;
     clk_rd_c   = -1;
     clk_cert_c = -1;
     busy_pin_d = -1;
+    pd_rd_lo   = -1;
     foreach (rst_rel_cmd[r]) rst_rel_cmd[r] = -1;
   endfunction
 
@@ -234,6 +237,10 @@ class arp_ref_reads;
       if (m.fclr.behind_clear(d)) begin
         v[PD_ST_BUSY]    = 1'b1;
         mask[PD_ST_BUSY] = 1'b1;
+      end
+      // The step and code while a fault clear's abandon may change them
+      if (m.fclr.report_open(d, (pd_rd_lo >= 0) ? pd_rd_lo : m.now)) begin
+        mask[PD_ST_FCODE_LSB+2:PD_ST_FSTEP_LSB] = '0;
       end
     end
     // Last result bit 2 (ABORTED) and the abort stage of the last ABORTED result
@@ -427,6 +434,7 @@ class arp_ref_reads;
           m.doms.hyp[i] = o;
           m.trans.stage_read(i);
         end
+        pd_rd_lo = -1;
       end
       arp_reg_model::K_PD_DONE, arp_reg_model::K_PD_DENY, arp_reg_model::K_PD_FAULT: begin
         int w;
@@ -599,10 +607,18 @@ class arp_ref_reads;
         // Busy (the policy unit's state ENTRY, SEQ, EXIT or FCLR: its microarchitecture's status)
         // while the pins show the domain's transition in progress over the read's whole window
         busy_pin_d = -1;
+        pd_rd_lo   = x_lo;
         if (busy_at_pins(i, x_lo)) begin
           v[PD_ST_BUSY]    = 1'b1;
           mask[PD_ST_BUSY] = 1'b1;
           busy_pin_d       = int'(i);
+        end
+        // In FAULT behind a fault clear: busy while the clear certainly goes on, low once its
+        // abandon is certainly over
+        m.fclr.busy_read(i, n, x_lo, x_hi, b, known);
+        if (known) begin
+          v[PD_ST_BUSY]    = b;
+          mask[PD_ST_BUSY] = 1'b1;
         end
         // A cluster domain in software mode: the own target (every state agreeing) lowered by a
         // hold that was certainly high, or certainly low, over the read's window

@@ -1,7 +1,7 @@
 // Top-level power-path tests (dynamic mode, wake latency, the requirements' power corner cases,
 // device channel timeout, slot types, staged reset release across power domains, the fault
-// clear after the device exit, the fault clear's interrupts), one class per included file, and
-// their selection by name.
+// clear after the device exit, the fault clear's interrupts and busy), one class per included
+// file, and their selection by name.
 `include "arp_test_dyn_base.svh"
 `include "arp_test_wakelat.svh"
 `include "arp_test_dyn_act.svh"
@@ -16,6 +16,7 @@
 `include "arp_test_rststage_pd.svh"
 `include "arp_test_faultexit.svh"
 `include "arp_test_fclr.svh"
+`include "arp_test_fclr_busy.svh"
 `include "arp_test_abort_sweep.svh"
 
 // The power-path test named name; null for any other name.
@@ -89,6 +90,11 @@ function automatic arp_test_base create_power_test(string name, arp_env env);
     "fclr": begin
       arp_test_fclr t;
       t = new(env);
+      return t;
+    end
+    "fclr_busy_to", "fclr_busy_exit": begin
+      arp_test_fclr_busy t;
+      t = new(env, name);
       return t;
     end
     default: return null;
