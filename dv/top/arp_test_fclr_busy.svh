@@ -1,23 +1,22 @@
-// PD_STATUS busy through a fault clear and the clear's switch-off acknowledge timeout (the register
-// section: PD_FAULT_CLR, PD_STATUS, PD_FCLR_DONE, PD_FCLR_FAIL, read behind a command; the
-// sequences section, FAULT, fault clear steps 1 and 2). Two cases, by name:
+// PD_STATUS busy through a fault clear and the clear's switch-off acknowledge timeout (register
+// section: PD_FAULT_CLR, PD_STATUS, PD_FCLR_DONE, PD_FCLR_FAIL, read behind a command; sequences
+// section, FAULT, fault clear steps 1 and 2). Two cases, by name:
 // - fclr_busy_to: domain 0 ON, one logic segment keeps its acknowledge high after its enable
-//   falls, PD_REQ OFF: FAULT at LGC_OFF (code SW_LGC), busy low. A clear with the acknowledge
-//   still high: busy at every read behind it until the switch-off wait can time out; after the
-//   timeout FAULT again (LGC_OFF, SW_LGC), busy low, PD_FCLR_FAIL names the domain and IRQ_RAW
-//   bit 14 is set, no PD_FCLR_DONE. A second clear, the acknowledge released in its wait, reaches
-//   OFF (PD_FCLR_DONE, fault low, mode OFF, busy low), and ON and OFF work again.
+//   falls, PD_REQ OFF: FAULT at LGC_OFF (SW_LGC), busy low. A clear with the acknowledge still
+//   high: busy at every read until its switch-off wait can time out; after it FAULT again
+//   (LGC_OFF, SW_LGC), busy low, PD_FCLR_FAIL and IRQ_RAW bit 14 set, no PD_FCLR_DONE. A second
+//   clear, the acknowledge released in its wait, reaches OFF (PD_FCLR_DONE, fault low, mode OFF,
+//   busy low); ON and OFF work again.
 // - fclr_busy_exit: the last domain, Q-Channel and P-Channel slots alternating, devices answering
-//   their exit Lat cycles after the request, its first clock's Q-Channel never answering its exit:
-//   PD_REQ ON times out at the clocks' RUN (FAULT, ISO, CLK) while the devices still exit; a clear
-//   a few cycles later waits for the exit's answer, runs the device entry, then waits for the
-//   clocks, which cannot stop: abandoned (PD_FCLR_FAIL). PD_STATUS is read back to back from the
-//   clear: busy high at every read that completes before the earliest abandon (the devices'
-//   quiesce at the pins plus ACK_TIMEOUT), low at every read issued after its latest. Lat sweeps
-//   NumLat consecutive values, so the reads fall at every phase against the exit's answer: every
-//   cycle of the Cover cycles from the answer at the pins holds a read's completion in some round.
-// Every read and status is also compared with the reference model (busy inside the clear's span
-// and after a certain abandon, the fault report, PD_FCLR_DONE, PD_FCLR_FAIL, IRQ_RAW).
+//   their exit late, its first clock's Q-Channel never answering its exit: PD_REQ ON times out at
+//   the clocks' RUN (ISO, CLK) while the devices exit; a clear then waits for the answer, runs the
+//   device entry and waits for the clocks, which cannot stop: abandoned (PD_FCLR_FAIL). PD_STATUS
+//   read back to back from the clear: busy high at every read that completes before the earliest
+//   abandon (the devices' quiesce at the pins plus ACK_TIMEOUT), low at every read issued after
+//   its latest. The exit latency sweeps NumLat consecutive values, so that every cycle of the
+//   Cover cycles from the answer at the pins holds a read's completion in some round.
+// The reads are also compared with the reference model (in fclr_busy_exit from ModelFrom cycles
+// after the answer: the model takes the FAULT as complete from the clear on).
 class arp_test_fclr_busy extends arp_test_base;
   localparam int unsigned StepLgcOff = 2;  // arp_step_e STEP_LGC_OFF
   localparam int unsigned FltSwLgc = 1;  // arp_fault_e FLT_SW_LGC
@@ -31,6 +30,13 @@ class arp_test_fclr_busy extends arp_test_base;
   localparam int unsigned EndMargin = 30;
   localparam int unsigned Cover = 32;  // cycles after the exit's answer every phase is read in
   localparam int unsigned MaxReads = 200;  // reads of one clear
+  // The clear's write, cycles after the devices' exit request at the pins: after the clocks' RUN
+  // timeout (ExTimeout from about that request), before the exit's answer (LatLo)
+  localparam int unsigned ClrAt = ExTimeout + 24;
+  // Reads compared with the model from this many cycles after the exit's answer at the pins: the
+  // model takes the FAULT as complete (result FAULT, request popped), which the policy unit
+  // reports once it has the answer (EXIT to FAULT)
+  localparam int unsigned ModelFrom = 8;
 
   bit          exit_case;
   int unsigned d;
@@ -228,7 +234,7 @@ class arp_test_fclr_busy extends arp_test_base;
       end
       if (t_req >= 0 && t_ans < 0 && env.mon.dev_exited(d)) t_ans = env.cycle();
       if (t_ans >= 0 && t_q < 0 && env.mon.dev_quiesced(d)) t_q = env.cycle();
-      if (!env.mon.c_cqreqn[clk0] && !env.mon.c_cqacc[clk0]) clk0_stopped = 1'b1;
+      if (t_q >= 0 && !env.mon.c_cqreqn[clk0] && !env.mon.c_cqacc[clk0]) clk0_stopped = 1'b1;
     end
   endtask
 
@@ -264,8 +270,16 @@ class arp_test_fclr_busy extends arp_test_base;
           t_req,
           t_ans
           ));
+    check(env.cycle() < t_req + ClrAt, $sformatf(
+          "%s: FAULT seen %0d cycles after the devices' exit request, not before %0d",
+          w,
+          env.cycle() - t_req,
+          ClrAt
+          ));
     env.model.enter_fault(d, int'(arp_pkg::STEP_ISO), int'(arp_pkg::FLT_CLK));
-    env.wait_cycles(3);
+    // The clear at a fixed distance from the exit request, so the reads' phase against the
+    // answer moves by one cycle a round
+    `ARP_WAIT_UNTIL(env.cycle() >= t_req + ClrAt, ClrAt, {w, ": the clear's cycle"})
     env.wr(env.regs.pd_addr(d, PD_FAULT_CLR), 32'h1);
     t_w     = env.cycle();
     t_prev  = t_w;
@@ -274,7 +288,7 @@ class arp_test_fclr_busy extends arp_test_base;
     env.drv.wait_begin({w, ": PD_STATUS read back to back through the clear"});
     while (n_after < 3 && n < MaxReads) begin
       t_i = env.cycle();
-      env.read(env.regs.pd_addr(d, PD_STATUS), v);
+      env.read(env.regs.pd_addr(d, PD_STATUS), v, t_ans >= 0 && t_i >= t_ans + ModelFrom);
       t_c = env.cycle();
       n++;
       done_q.push_back(t_c);
