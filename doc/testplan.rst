@@ -151,7 +151,15 @@ only the specification's timing bounds:
   while the domain's record at the pins opened before the read's earliest execute cycle and is
   still open when the read completes (the policy unit is then in ENTRY, SEQ or EXIT; not in FAULT,
   a fault clear, after the thermal trip or in a system reset), and high for a read right behind a
-  fault clear of a domain in FAULT (the clear cannot end within the ordering rule's hold);
+  fault clear of a domain in FAULT (the clear cannot end within the ordering rule's hold); in
+  FAULT behind a clear (PD_FAULT_CLR: busy from the clear until it ends) high for a read that
+  completes while the pins show no end possible: no device or bridge deny since the clear's
+  earliest arrival, and the devices not yet quiesced, or quiesced at t_q with the clocks not
+  stopped at the pins and the read completing before t_q + ACK_TIMEOUT, or the clocks stopped at
+  t_s with one segment acknowledge high at the pins since and the read completing before t_s +
+  ACK_TIMEOUT; low for a read whose earliest execute cycle is past the window of an abandon
+  predicted certain (below), with no clear of the domain since; not compared otherwise (a second
+  clear written while one is followed ends the prediction for it);
 - CLK_STATUS change in flight, source and ratio in use, from the read's window: per clock the
   settings written since the last one certainly complete, each change starting once its write
   has executed (its latest arrival) and the previous change is complete, and ending within the
@@ -279,11 +287,22 @@ Interpretations of the specification used by the model:
   once), from the first such cycle t_q after the clear's earliest arrival; the clear is abandoned
   (PD_FCLR_FAIL and bit 14, within 15 cycles after t_q plus ACK_TIMEOUT) certainly when the
   domain's clocks are not all stopped at the pins (QREQn and QACCEPTn low) by t_q + ACK_TIMEOUT +
-  12, not abandoned when they stop before t_q + ACK_TIMEOUT - 4, possibly in between. A clear
-  whose device entry is denied never quiesces the devices and is not abandoned. The model learns
-  a completion from the clear's record: a clear that changed nothing at the pins (a FAULT with
-  every switch already off, as a switch-off acknowledge timeout could leave) would close none and
-  the model would not expect its PD_FCLR_DONE bit; no test provokes such a FAULT.
+  12, not abandoned when they stop before t_q + ACK_TIMEOUT - 4, possibly in between. Once the
+  clocks are stopped at the pins (from t_q on, at t_s) the clear's switch-off waits for every
+  segment acknowledge low: abandoned (the same bits, within 15 cycles after t_s plus
+  ACK_TIMEOUT) certainly when one segment acknowledge stays high at the pins from t_s through
+  t_s + ACK_TIMEOUT + 12, not abandoned when every acknowledge is low before t_s + ACK_TIMEOUT -
+  4, possibly otherwise. A certain abandon sets the fault report (STEP_LGC_OFF with FLT_CLK at
+  the clocks; the held chain's switch-off step with FLT_SW_LGC or FLT_SW_RAM, not predicted with
+  both chains held); the step and code are not compared for a read that may execute while the
+  abandon is possible or inside its window, nor after a possible one until the domain leaves
+  FAULT. A clear whose device entry is denied never quiesces the devices and is not abandoned.
+  With ACK_TIMEOUT 0 no abandon is predicted. The model learns a completion from the clear's
+  record: a clear that changes nothing at the pins (a FAULT with every switch off and every
+  acknowledge already low, as a switch-off acknowledge timeout whose acknowledge falls before the
+  clear leaves) closes none and the model would not expect its PD_FCLR_DONE bit; no test
+  provokes such a clear (``fclr_busy_to`` writes its second clear before it releases the
+  acknowledge).
 
 Register port checks (every test): a posted write that meets APB wait states while no PD_REQ
 could have found its queue full fails. After such a request is taken the APB side sees room again

@@ -122,6 +122,39 @@ fclr                 Interrupts of the fault clear's outcomes (the register sect
                      repository with source 14 raised by the clear-done pulse instead of the
                      abandon pulse it fails (IRQ_RAW 0x6000 after a clear that reached OFF,
                      irq_o high with only source 13 disabled, no source 14 after the abandon).
+fclr_busy_to         PD_STATUS busy and the clear's switch-off acknowledge timeout (the
+                     register section: PD_FAULT_CLR, PD_FCLR_FAIL, read behind a command; the
+                     sequences section, FAULT, fault clear step 2): domain 0 ON, ACK_TIMEOUT
+                     80, its first logic segment keeps its acknowledge high after its enable
+                     falls, PD_REQ OFF: FAULT at STEP_LGC_OFF with FLT_SW_LGC, busy low. A
+                     clear with the acknowledge still high: every read completing before the
+                     clear's APB completion plus ACK_TIMEOUT reads busy and fault high, every
+                     read issued 30 cycles past that busy low and fault high; 100 cycles later
+                     still FAULT (STEP_LGC_OFF, FLT_SW_LGC), PD_FCLR_FAIL exactly the domain's
+                     bit, IRQ_RAW bit 14, no PD_FCLR_DONE. A second clear, the acknowledge
+                     released 10 cycles after it, reaches OFF: PD_FCLR_DONE the domain's bit,
+                     fault and busy low, mode OFF; ON and OFF work again. Every read is also
+                     compared with the model (busy inside the clear and after the certain
+                     abandon: both must have been predicted).
+fclr_busy_exit       PD_STATUS busy for the whole clear after the device exit (the same
+                     sections, fault clear steps 1 and 2): the last domain, slots alternating
+                     Q-Channel and P-Channel, ACK_TIMEOUT 60, its first clock device never
+                     answers the clock Q-Channel exit, the devices answer their exit Lat cycles
+                     after the request (then every handshake at 2). PD_REQ ON: FAULT at the
+                     clocks' RUN timeout (STEP_ISO, FLT_CLK) with the exit still unanswered
+                     (checked, else the case is not provoked); the clear 84 cycles after the
+                     exit request, then PD_STATUS read back to back: every read completing
+                     before the devices' quiesce at the pins after the clear's entry plus
+                     ACK_TIMEOUT reads busy high, every read issued 30 cycles past that busy
+                     low, fault high throughout; the clock never stopped, the domain switched
+                     ON, the report STEP_LGC_OFF with FLT_CLK, PD_FCLR_FAIL the domain's bit,
+                     IRQ_RAW bit 14. The clock device then answers and a second clear reaches
+                     OFF (PD_FCLR_DONE). Lat sweeps 140 to 155, so the reads' phase against the
+                     exit's answer moves one cycle a round: every cycle of the 32 from the
+                     answer at the pins must hold a read's completion in some round (the test
+                     prints the count per cycle and the number of reads). The model compares
+                     the reads from 8 cycles after the answer (it takes the FAULT as complete
+                     from the clear on, the policy unit once it has the answer), busy included.
 abort_sweep          The undo of a cancelled down leg (the sequences section, "Abort of a down
                      leg and its undo"): domain 0 in dynamic mode with the abort enable, floor
                      FULL_RET and then OFF, hysteresis 8 and 20 with SAVE, RESTORE and ISO

@@ -51,31 +51,31 @@ class arp_ref_fclr;
   localparam int F_SW_RAM = 2;
   localparam int F_CLK = 3;
 
-  arp_ref_model    m;
+  arp_ref_model m;
   arp_ref_evt_bits done_bits;  // PD_FCLR_DONE
   arp_ref_evt_bits fail_bits;  // PD_FCLR_FAIL
   arp_ref_evt_bits irq_bits;  // IRQ_RAW bits FCLR_DONE (0) and FCLR_FAIL (1)
   // A clear of the domain in FAULT is being watched for its abandon: command, quiesced cycle,
   // clocks stopped cycle (-1 not yet), the clock stop near its deadline (the clock abandon
   // possible), the segment acknowledges ({RAM, logic}) high at the pins at every cycle from t_s
-  int              clr_cmd                                                   [NUM_PD];
-  longint          t_q                                                       [NUM_PD];
-  longint          t_s                                                       [NUM_PD];
-  bit              clk_late                                                  [NUM_PD];
-  logic   [31:0]   ack_held                                                  [NUM_PD];
+  int clr_cmd[NUM_PD];
+  longint t_q[NUM_PD];
+  longint t_s[NUM_PD];
+  bit clk_late[NUM_PD];
+  logic [31:0] ack_held[NUM_PD];
   // The last fault clear of each domain written in FAULT (command number), -1 none
-  int              clr_n                                                     [NUM_PD];
+  int clr_n[NUM_PD];
   // Busy of the watched clear predictable (no device deny, no second clear since it)
-  bit              busy_ok                                                   [NUM_PD];
+  bit busy_ok[NUM_PD];
   // The clear (command) whose abandon was predicted certain, and its window's end
-  int              end_n                                                     [NUM_PD];
-  longint          end_hi                                                    [NUM_PD];
+  int end_n[NUM_PD];
+  longint end_hi[NUM_PD];
   // The fault report may differ from the states' until this cycle (INF: not known), -1 none
-  longint          rep_hi                                                    [NUM_PD];
-  int unsigned     n_fail_pred;  // abandons predicted certain
-  int unsigned     n_done_pred;  // completions predicted
-  int unsigned     n_busy_hi;  // PD_STATUS reads inside a clear with busy predicted high
-  int unsigned     n_busy_lo;  // PD_STATUS reads after a certain abandon with busy predicted low
+  longint rep_hi[NUM_PD];
+  int unsigned n_fail_pred;  // abandons predicted certain
+  int unsigned n_done_pred;  // completions predicted
+  int unsigned n_busy_hi;  // PD_STATUS reads inside a clear with busy predicted high
+  int unsigned n_busy_lo;  // PD_STATUS reads after a certain abandon with busy predicted low
 
   function new(arp_ref_model m);
     this.m    = m;

@@ -48,8 +48,9 @@ class arp_test_fclr_busy extends arp_test_base;
   longint      t_ans;
   longint      t_q;
   bit          clk0_stopped;
+
   // Reads of the sweep: completion minus the exit's answer, hits per cycle of Cover
-  int unsigned hit         [Cover];
+  int unsigned hit                                                                [Cover];
   int unsigned n_reads;
   int unsigned n_busy_hi;
   int unsigned n_busy_lo;
@@ -106,7 +107,8 @@ class arp_test_fclr_busy extends arp_test_base;
     longint        t0;
     t0 = env.cycle();
     env.drv.wait_begin(what);
-    do env.read(env.regs.pd_addr(d, PD_STATUS), v, 1'b0);
+    do
+      env.read(env.regs.pd_addr(d, PD_STATUS), v, 1'b0);
     while (!v[PD_ST_FAULT] && env.cycle() - t0 < max);
     env.drv.wait_end(what);
     check(v[PD_ST_FAULT], $sformatf("%s: PD%0d not in FAULT after %0d cycles", what, d, max));
@@ -130,11 +132,11 @@ class arp_test_fclr_busy extends arp_test_base;
 
   // ---- fclr_busy_to ---------------------------------------------------------------------------
   task case_to();
-    logic   [31:0] v;
-    longint        t_w;
-    longint        t_i;
-    int unsigned   n_in;
-    int unsigned   n_out;
+    logic        [31:0] v;
+    longint             t_w;
+    longint             t_i;
+    int unsigned        n_in;
+    int unsigned        n_out;
     d = 0;
     env.wr(REG_ACK_TIMEOUT, 32'(ToTimeout));
     req(d, 3);
@@ -244,7 +246,7 @@ class arp_test_fclr_busy extends arp_test_base;
     longint             t_i;
     longint             t_c;
     longint             t_prev;
-    longint             done_q    [$];
+    longint             done_q  [$];
     int unsigned        n_after;
     int unsigned        n;
     string              w;
@@ -339,8 +341,8 @@ class arp_test_fclr_busy extends arp_test_base;
     check(env.mon.c_tup[d] == 4'b0101 && env.mon.segs_on(d), $sformatf(
           "%s: switched by a clear whose clocks did not stop (controls %b)", w, env.mon.c_tup[d]));
     env.model.fault_report(d, int'(arp_pkg::STEP_LGC_OFF), int'(arp_pkg::FLT_CLK));
-    expect_status(1'b1, 1'b0, int'(arp_pkg::STEP_LGC_OFF), int'(arp_pkg::FLT_CLK),
-                  {w, ": clear abandoned"});
+    expect_status(1'b1, 1'b0, int'(arp_pkg::STEP_LGC_OFF), int'(arp_pkg::FLT_CLK), {
+                  w, ": clear abandoned"});
     check_fclr(32'h0, 32'h1 << d, {w, ": clear abandoned"});
     env.check_status();
     // The clock answers; a second clear reaches OFF
@@ -359,8 +361,8 @@ class arp_test_fclr_busy extends arp_test_base;
   endtask
 
   task case_exit();
-    logic [31:0] slots;
-    string       miss;
+    logic  [31:0] slots;
+    string        miss;
     d     = NUM_PD - 1;
     clk0  = env.mon.dom_clks[d][0];
     slots = '0;
@@ -380,8 +382,9 @@ class arp_test_fclr_busy extends arp_test_base;
           miss,
           max_gap
           ));
-    $display("%s: %0d PD_STATUS reads in %0d rounds (busy checked high %0d, low %0d), longest gap %0d",
-             name, n_reads, NumLat, n_busy_hi, n_busy_lo, max_gap);
+    $display(
+        "%s: %0d PD_STATUS reads in %0d rounds (busy checked high %0d, low %0d), longest gap %0d",
+        name, n_reads, NumLat, n_busy_hi, n_busy_lo, max_gap);
     for (int c = 0; c < Cover; c++) begin
       $display("%s: %0d cycles after the exit's answer: %0d reads completed", name, c, hit[c]);
     end
@@ -406,7 +409,7 @@ class arp_test_fclr_busy extends arp_test_base;
     $display("%s: model busy predictions inside a clear %0d, after an abandon %0d", name,
              env.model.fclr.n_busy_hi, env.model.fclr.n_busy_lo);
     check(env.model.fclr.n_busy_hi > 0 && env.model.fclr.n_busy_lo > 0, $sformatf(
-          "the model predicted busy inside a clear %0d times, after an abandon %0d: both must be some",
+          "model busy predictions inside a clear %0d, after an abandon %0d: both must be some",
           env.model.fclr.n_busy_hi,
           env.model.fclr.n_busy_lo
           ));
