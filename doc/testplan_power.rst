@@ -136,6 +136,10 @@ fclr_busy_to         PD_STATUS busy and the clear's switch-off acknowledge timeo
                      fault and busy low, mode OFF; ON and OFF work again. Every read is also
                      compared with the model (busy inside the clear and after the certain
                      abandon: both must have been predicted).
+                     Passed on both configurations; on Bring-up against the RTL before the
+                     switch-off wait of the clear was bounded it fails: PD_STATUS 0x001240f3
+                     (busy high) at every read from 112 cycles after the clear on, PD_FCLR_FAIL
+                     and IRQ_RAW bit 14 zero.
 fclr_busy_exit       PD_STATUS busy for the whole clear after the device exit (the same
                      sections, fault clear steps 1 and 2): the last domain, slots alternating
                      Q-Channel and P-Channel, ACK_TIMEOUT 60, its first clock device never
@@ -155,6 +159,11 @@ fclr_busy_exit       PD_STATUS busy for the whole clear after the device exit (t
                      prints the count per cycle and the number of reads). The model compares
                      the reads from 8 cycles after the answer (it takes the FAULT as complete
                      from the clear on, the policy unit once it has the answer), busy included.
+                     Passed on both configurations (394 reads in 16 rounds, every cycle of the
+                     32 read twice, reads 8 cycles apart); on Bring-up against the RTL whose
+                     busy fell in the FAULT cycle before the clear's device entry it fails in
+                     two rounds (latencies 147 and 155): PD_STATUS 0x003f40e0 (busy low) in the
+                     read completing 8 cycles after the exit's answer.
 abort_sweep          The undo of a cancelled down leg (the sequences section, "Abort of a down
                      leg and its undo"): domain 0 in dynamic mode with the abort enable, floor
                      FULL_RET and then OFF, hysteresis 8 and 20 with SAVE, RESTORE and ISO
