@@ -150,13 +150,13 @@ generators.
 =====================  ==================  ==================
 Figure                 Phone               Bring-up
 =====================  ==================  ==================
-commit                 7c54a72             c1a9ee8
-cells                  483,095             85,831
-area (um^2)            73,104.1            12,642.4
+commit                 7c54a72             98c459e
+cells                  483,095             85,934
+area (um^2)            73,104.1            12,644.3
 aon_clk WNS            +1577.7             +2335.4
-apb_clk WNS            +1007.3             +923.9
-PLL source WNS         +599.4              +614.8
-``ref_clk`` WNS        +599.4              +614.8
+apb_clk WNS            +1007.3             +1021.5
+PLL source WNS         +599.4              +618.5
+``ref_clk`` WNS        +599.4              +618.5
 crossing paths         204,369 (92 pairs)  2,835 (14 pairs)
 unconstrained          64 ``gclk_o``       8 ``gclk_o``
 run time               2 h 27 min          7 min
@@ -170,8 +170,9 @@ unit layouts and simulations beside it (load average 10 to 18 on 8 cores). Its t
 crossing path from one PLL source to another through a clock generator is the worst of the
 source groups.
 
-Bring-up, commit c1a9ee8: the same RTL, constraints and flow files as the Phone run and the
-layout (``SYN_CORES=4``, beside one test run pinned to two CPUs). Its worst aon_clk path is a
+Bring-up, commit 98c459e: the RTL of the latest layout run and of the test command's run below,
+with the fault clear's status and abandon (``SYN_CORES=2``, beside ``make synth`` on Phone). Its
+worst aon_clk path is a
 crossing from ``apb_clk`` (78 such endpoint paths) under its maximum delay; the worst source-clock
 path is a crossing from one PLL source to another through a clock generator under its 1600 ps
 bound. The flattened timing of this run is the only timing of the paths between units and of
@@ -620,7 +621,12 @@ synthesis and after layout (clock tree, buffers and hold repair; tap, end cap an
 counted), the area of the routed cells in um^2, signal nets (none without routing in any row),
 router DRC violations, the worst slack in ps per clock, check and corner (TNS 0 and no failing
 endpoint in every row; recovery and removal in the setup and hold columns; Set and Hld: setup and
-hold), and the layout's minutes:
+hold), and the layout's minutes. The rows ``pd_policy`` and ``pd_seq`` are from a later run of
+the same target on commit 98c459e, whose RTL differs from c1a9ee8 in those two units (the fault
+clear's status and abandon) and in two comments of the shared package: ``make pnr
+PNR_UNITS="pd_policy pd_seq" PNR_CORES=4`` laid out the two units with the same settings and
+constraints (17 minutes, both passed the same checks) and then ran ``make gate`` (passed, below).
+The other 38 units were not laid out again: their sources are those of c1a9ee8.
 
   ============== ====== ====== ======= ====== === ========= ======= ======= ====== ====== ====
   Unit           Cells  Routed um^2    Nets   DRC Clock     Set WC  Set BC  Hld WC Hld BC Min
@@ -654,8 +660,8 @@ hold), and the layout's minutes:
   dvfs_req_merge 38     67     7.8     78     0   aon_clk   1738.2  1877.4  44.6   19.3   4
   energy         9,033  9,928  1289.8  10,097 0   aon_clk   1527.1  1770.3  31.2   19.3   31
   inrush_arb     4,639  4,614  537.7   4,687  0   aon_clk   1325.7  2516.2  34.5   15.2   50
-  pd_policy      760    945    112.7   1,165  0   aon_clk   1427.2  1730.2  40.2   18.4   6
-  pd_seq         1,575  1,841  212.1   1,987  0   aon_clk   1074.1  1575.4  38.6   20.8   14
+  pd_policy      765    953    113.4   1,171  0   aon_clk   1369.1  1711.5  42.9   19.5   10
+  pd_seq         1,495  1,780  201.2   1,928  0   aon_clk   1047.3  1565.5  42.0   18.2   16
   pll_mgr        1,248  1,547  191.1   1,612  0   aon_clk   1657.0  1840.3  28.4   16.4   14
   pll_regs       537    853    95.8    948    0   aon_clk   3001.6  3276.6  42.8   19.4   8
   qch_combiner_0 71     107    14.4    114    0   aon_clk   3231.5  3377.8  52.2   26.1   6
@@ -689,8 +695,8 @@ the port for some of them) are superseded by this run.
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gate`` in the ``make pnr`` run above (commit c1a9ee8): the flow's synthesis of the whole
-block gave 85,831 cells and 12,642.4 um^2 (``build/pnr_bringup/reports/.../synth_stat.txt``); in
+``make gate`` in the ``make pnr`` run on commit 98c459e above: the flow's synthesis of the whole
+block gave 85,934 cells and 12,644.3 um^2 (``build/pnr_bringup/reports/.../synth_stat.txt``); in
 Icarus from X every control output was at its reset value in reset, every output known and at its
 reset value 100 cycles after reset, the DONE interrupt came 39 aon_clk cycles after the PD_REQ
 write to ON and 40 after the write to OFF, every check of the directed sequence held: PASS.
