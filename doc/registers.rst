@@ -118,8 +118,8 @@ granted alone), 5 WAKE, 6 PLL (a PLL_EVT bit set; event bit p of the PLL range f
 (a DVFS_EVT bit set; event bit k of the DVFS range for DVFS domain k), 8 THERM_WARN, 9 THERM_HOT,
 10 THERM_CRIT, 11 SENSOR_FAIL (event bits 0 to 3 of the thermal range), 12 DEVCH_TO (a device
 channel timeout pulse), 13 FCLR_DONE (a fault clear reached OFF), 14 FCLR_FAIL (a fault clear was
-abandoned: FAULT kept), 15 SEC_VIOL (a violation of the security split), 16 AVS (an AVS_EVT bit set; event
-bit k of the AVS range for DVFS domain k), 17 GOV (a GOV_EVT bit set; event bit k of the governor
+abandoned: FAULT kept), 15 SEC_VIOL (a violation of the security split), 16 AVS (an AVS_EVT bit
+set; event bit k of the AVS range for DVFS domain k), 17 GOV (a GOV_EVT bit set; event bit k of the governor
 range), 18 CLUSTER (a CL_EVT bit set; event bit c of the cluster range for cluster c), 19 ENERGY
 (an EB_EVT bit set by a budget decision; event bit k of the second energy range for DVFS domain
 k), 20 SYS (a SYS_EVT bit set; event bit 0 of the system range), 21 WKUP (a comparator match;
@@ -167,7 +167,8 @@ Offset   Name             Class     Reset        Fields
                                                  (a denied device entry refuses the clear, a
                                                  clock stop timeout abandons it, a switch-off
                                                  acknowledge timeout re-enters FAULT: FAULT
-                                                 stays; see the sequences' FAULT section).
+                                                 stays, no new fault event; see the sequences'
+                                                 FAULT section).
                                                  PD_STATUS busy is high from the clear until
                                                  it ends: FAULT left at OFF, refused, abandoned
                                                  at the clock stop, or FAULT re-entered at the

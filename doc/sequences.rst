@@ -239,8 +239,9 @@ reach the requested state, or for the reset controller's acknowledge puts the do
      fault clears and the mode reads OFF once every segment acknowledge is low. A timeout of that
      wait re-enters FAULT and abandons the clear the same way: the fault report becomes the
      segment's switch-off step and code (``STEP_LGC_OFF`` with ``FLT_SW_LGC``, or ``STEP_RAM_OFF``
-     with ``FLT_SW_RAM``), the fault level stays high, and the domain's ``PD_FCLR_FAIL`` bit and
-     interrupt source FCLR_FAIL report the abandon; software may write ``PD_FAULT_CLR`` again. In the cycle the domain leaves FAULT at OFF the policy unit reports
+     with ``FLT_SW_RAM``), the fault level stays high (no new fault event), and the domain's
+     ``PD_FCLR_FAIL`` bit and interrupt source FCLR_FAIL report the abandon; software may write
+     ``PD_FAULT_CLR`` again. In the cycle the domain leaves FAULT at OFF the policy unit reports
      the clear's completion: the domain's ``PD_FCLR_DONE`` bit and interrupt source FCLR_DONE.
 
   So power is removed only with the devices quiesced and the clocks requested and reported

@@ -121,7 +121,8 @@ State              Action (at entry, visible in its first cycle)        Leaves w
                    strobes low; enables and controls held               timeout -> ``PH_FAULT``
 ``PH_CLR``         isolation on, reset requested, CLKD_STOP requested,  both chains idle (every
                    every enable low, controls high, strobes low         acknowledge low): fault
-                                                                        low, mode OFF, ``PH_IDLE``
+                                                                        low, mode OFF, ``PH_IDLE``;
+                                                                        timeout -> ``PH_FAULT``
 =================  ===================================================  =========================
 
 "next" after the isolation stage is ``PH_SAVE`` for a leg to FULL_RET, ``PH_RST_ON`` otherwise.

@@ -63,8 +63,9 @@ Input           Value in cycle t
 ``k[d](t)``     state class: ``arp_en_cls(cur_mode, clk_idle)``: OFF, MEM_RET,
                 FULL_RET by ``cur_mode``; ``cur_mode`` ON is ON_IDLE when ``clk_idle``
                 is 1 (every clock of the domain idle-gated), else ON_RUN
-``b[d](t)``     ``busy``: a transition is in progress (a fault clear's device entry,
-                ST_FCLR, included)
+``b[d](t)``     ``busy``: a transition or a fault clear is in progress (the clear's
+                device entry and its wait at the sequencer included; a clear written
+                during a faulted exit continues the exit's run)
 ``u[d](t)``     ``tgt_mode > cur_mode`` (numeric order ON > FULL_RET > MEM_RET > OFF)
 ``ed[d](t)``    ``evt.denied``: a DENIED result (a refused fault clear included)
 ``ea[d](t)``    ``evt.aborted``: an ABORTED result

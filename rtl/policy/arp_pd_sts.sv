@@ -71,9 +71,10 @@ module arp_pd_sts
   assign fault_lvl = seq_rsp_i.fault;
 
   // Fault clear in progress: from the cycle after the clear reaches the sequencer while it
-  // reports FAULT (it then always takes it) until the FAULT level falls (left at OFF) or the
-  // clear is abandoned (clr_fail pulse, in the first cycle of FAULT again: a clear sent in that
-  // cycle is taken and starts anew). A clear the sequencer ignores (no FAULT) sets nothing.
+  // reports FAULT (taken in its FAULT stage; during a running clear it merges into that clear)
+  // until the FAULT level falls (left at OFF) or the clear is abandoned (clr_fail pulse, in the
+  // first cycle of FAULT again: a clear sent in that cycle is taken and starts anew). A clear
+  // the sequencer ignores (no FAULT) sets nothing.
   always_comb begin : p_clr_act
     clr_act_d = fault_lvl && (seq_clr_i || (clr_act_q && !seq_rsp_i.clr_fail));
   end
