@@ -150,25 +150,25 @@ generators.
 =====================  ==================  ==================
 Figure                 Phone               Bring-up
 =====================  ==================  ==================
-commit                 7c54a72             98c459e
-cells                  483,095             85,934
-area (um^2)            73,104.1            12,644.3
-aon_clk WNS            +1577.7             +2335.4
-apb_clk WNS            +1007.3             +1021.5
-PLL source WNS         +599.4              +618.5
-``ref_clk`` WNS        +599.4              +618.5
+commit                 98c459e             98c459e
+cells                  484,325             85,934
+area (um^2)            73,106.0            12,644.3
+aon_clk WNS            +1577.5             +2335.4
+apb_clk WNS            +885.1              +1021.5
+PLL source WNS         +622.2              +618.5
+``ref_clk`` WNS        +622.2              +618.5
 crossing paths         204,369 (92 pairs)  2,835 (14 pairs)
 unconstrained          64 ``gclk_o``       8 ``gclk_o``
-run time               2 h 27 min          7 min
+run time               2 h 18 min          7 min
 =====================  ==================  ==================
 
-Phone, commit 7c54a72: the RTL of the layout and of the test command's run below, with every
-feature after release 2.0 (statistics unit, trace buffer and its RAM macros, clock monitors, droop
-throttle, stall bound) and the inrush arbiter's several grants per cycle; ``SYN_CORES=2``, with
-unit layouts and simulations beside it (load average 10 to 18 on 8 cores). Its technology mapping
-(ABC with the flow's speed script) took 6,470 s of the synthesis step's 2 hours 25 minutes; a
-crossing path from one PLL source to another through a clock generator is the worst of the
-source groups.
+Phone, commit 98c459e: the RTL of the latest layout run and of the test command's run below, with
+every feature after release 2.0 (statistics unit, trace buffer and its RAM macros, clock monitors,
+droop throttle, stall bound), the inrush arbiter's several grants per cycle and the fault clear's
+status and abandon; ``SYN_CORES=2``, with the test command's run beside it. The flow's synthesis
+step took 2 hours 8 minutes, most of it in the technology mapping (ABC with the flow's speed
+script); a crossing path from one PLL source to another through a clock generator is the worst of
+the source groups.
 
 Bring-up, commit 98c459e: the RTL of the latest layout run and of the test command's run below,
 with the fault clear's status and abandon (``SYN_CORES=2``, beside ``make synth`` on Phone). Its
@@ -188,6 +188,7 @@ Earlier ``make synth`` runs on Phone, each passed with TNS 0 in every group and 
 =======  =======================================  =======  ========  =======  =======  =======
 Commit   Main line                                Cells    um^2      aon_clk  apb_clk  sources
 =======  =======================================  =======  ========  =======  =======  =======
+7c54a72  inrush grants per cycle, later features  483,095  73,104.1  +1577.7  +1007.3  +599.4
 7bea822  release 2.0's RTL, no later features     361,111  50,006.8  +2771.3  +871.3   +637.1
 b2e42d1  policy unit split, DVFS request merge    360,289  49,927.6  +2621.5  +965.8   +637.2
 d12e0c4  register block rework, ranges 9 to 11    361,703  50,060.0  +2733.8  +1038.6  +640.3
@@ -354,7 +355,7 @@ Layout and gate-level check
 ``make pnr`` lays out the smallest shipped configuration, Bring-up (``arp_pmu_bringup``), and then
 runs ``make gate``; it fails if either fails. It is not part of the per-change checks and needs
 the flow in ``$FLOW_HOME`` and slang. The flow's synthesis of the whole Bring-up block gave
-85,831 cells (12,642.4 um^2) on commit c1a9ee8 (``make gate``, below), above the 40,000 cells up
+85,934 cells (12,644.3 um^2) on commit 98c459e (``make gate``, below), above the 40,000 cells up
 to which the block is laid out whole, so ``make pnr`` lays it out unit by unit (``make
 pnr-units``), every unit from one settings file and one constraints file, a repeated unit once.
 ``make pnr-flow`` lays out the whole block as before (its last result, release 1.0, at the end of
@@ -608,8 +609,8 @@ unknown ``dft_test_en_i``, which leaves the clock gates and outputs unknown).
 Result of ``make pnr``
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr PNR_CORES=5`` on commit c1a9ee8 (the RTL, constraints and flow files of the test
-command's run and of ``make synth`` on Phone, commits a161699 and 7c54a72), one command: ``make
+``make pnr PNR_CORES=5`` on commit c1a9ee8 (the constraints and flow files of the test command's
+run and of ``make synth`` above, and their RTL but for the two units below), one command: ``make
 pnr-units`` laid out all 40 units from one settings file and one constraints file (the input
 delays from a register's clock arrival, as described above) in 3 hours 39 minutes, then ``make
 gate`` passed (below); 3 hours 46 minutes in all, with ``make synth`` on Phone and simulations
@@ -626,7 +627,8 @@ the same target on commit 98c459e, whose RTL differs from c1a9ee8 in those two u
 clear's status and abandon) and in two comments of the shared package: ``make pnr
 PNR_UNITS="pd_policy pd_seq" PNR_CORES=4`` laid out the two units with the same settings and
 constraints (17 minutes, both passed the same checks) and then ran ``make gate`` (passed, below).
-The other 38 units were not laid out again: their sources are those of c1a9ee8.
+The other 38 units were not laid out again: their sources are those of c1a9ee8 but for the two
+comments.
 
   ============== ====== ====== ======= ====== === ========= ======= ======= ====== ====== ====
   Unit           Cells  Routed um^2    Nets   DRC Clock     Set WC  Set BC  Hld WC Hld BC Min
@@ -704,7 +706,7 @@ write to ON and 40 after the write to OFF, every check of the directed sequence 
 What was not run: a simulation of a routed netlist (clock tree and hold buffers) and any
 simulation with cell delays; the timing of the paths between units and of the top-level glue
 after placement (the units are timed alone, against their port budgets; the flattened timing of
-``make synth CONFIG=bringup`` before placement covers them, on c1a9ee8 above); the Phone layout
+``make synth CONFIG=bringup`` before placement covers them, on 98c459e above); the Phone layout
 (outside the requirement).
 
 Whole-block layout of release 1.0 (``make pnr-flow``)

@@ -98,8 +98,8 @@ Exclusions in the list
 Results
 -------
 
-``make coverage`` in the test command's run of commit a161699 (``.ci/run``): the data files of
-the 557 passing tests (unit benches, formal benches and the Bring-up top level; the Phone
+``make coverage`` in the test command's run of commit f3aaf0e (``.ci/run``): the data files of
+the 561 passing tests (unit benches, formal benches and the Bring-up top level; the Phone
 top-level build is not instrumented), per unit:
 
 =========  ======================  ======================

@@ -255,39 +255,41 @@ configurations.
 
 What was run on the main line's RTL of this record (the read ordering, the abort undo, the
 inrush arbiter's several grants per cycle, the clock generator's forced release and gate enable,
-the crossing and port constraints, and the features after release 2.0). Commits c1a9ee8, 7c54a72
-and a161699 have the same RTL, constraints and flow files; between them only tests, the test
-runners, the order of the test command's goals in the Makefile and documents changed.
+the crossing and port constraints, the features after release 2.0, and PD_STATUS busy through a
+fault clear with a clear's switch-off timeout reported as its abandon). Commits 98c459e and
+f3aaf0e have the same RTL, constraints and flow files (between them tests, the reference model
+and documents changed); the commits after f3aaf0e change one RTL comment, test times and
+documents only.
 
-- `.ci/run` (the test command) in a fresh clone with an empty HOME on a161699, on this 8-core
-  machine with `make pnr` and formal runs beside it: passed in 42 minutes 23 seconds. Lint and
-  elab passed; `make test` ran 558 tests (31 builds, the proofs in the same pool) in 2,258 s: 557
+- `.ci/run` (the test command) in a fresh clone with an empty HOME on f3aaf0e, on this 8-core
+  machine with `make synth` on Phone beside it: passed in 45 minutes 15 seconds. Lint and elab
+  passed; `make test` ran 562 tests (31 builds, the proofs in the same pool) in 2,252 s: 561
   passed and the listed known failure `top_inrush_rate_b11_phone` failed; the functional coverage
   check passed (every mode pair on every domain, a deny at every chain position, the six corner
   cases, every trace record type 0 to 12); line and branch coverage 1520 of 1536 lines (99.0 %)
   and 1758 of 1790 branches (98.2 %), lowest `top` (3 of 4 branches) and `pll` (70 of 74);
   `make formal`: 43 proof tasks passed (the inrush arbiter's three-domain proof in nine tasks),
-  the slowest 149 s; `make mutants`: 60 run, 54 killed by their named tests, 6 proved equivalent
-  (each proof passed in the run), none waived, in 266 s. The same `.ci/run` of a161699 in a
-  fresh clone pinned to two CPUs (`taskset -c 0,1`; the machine otherwise quiet but for a
-  synthesis on other CPUs in its first minutes) passed in 100 minutes 54 seconds: `make test`
-  5,411 s with the same verdicts, coverage and proofs, `make mutants` 624 s. The commits after
-  a161699 change only documents and remove a stray coverage data file from the repository root.
-- `make pnr` on Bring-up, one command on c1a9ee8 (`PNR_CORES=5`, 3 hours 46 minutes with `make
-  synth` beside it): all 40 units laid out from one settings file and one constraints file
-  (the block's flattened synthesis, 85,831 cells, is above the 40,000 cells up to which it is laid
+  the slowest 194 s; `make mutants`: 60 run, 54 killed by their named tests, 6 proved equivalent
+  (each proof passed in the run), none waived, in 430 s. {CI2}
+- `make pnr` on Bring-up: all 40 units laid out from one settings file and one constraints file
+  (the block's flattened synthesis, 85,934 cells, is above the 40,000 cells up to which it is laid
   out whole), every one passed: every net routed, 0 router DRC violations, no negative setup or
   hold slack at WC and BC (worst setup +368.8 ps, the reset controller's target clock; worst hold
-  +13.2 ps at BC, the register block), every crossing under its maximum delay; then `make gate`
-  passed: in Icarus from X every control output at its reset value in reset and known after it,
-  the DONE interrupt 39 and 40 aon_clk cycles after the PD_REQ writes to ON and OFF, every check
-  of the directed sequence (`doc/synthesis.rst`).
-- `make synth` on Phone of 7c54a72 (`SYN_CORES=2`, 2 hours 27 minutes with layouts beside it)
-  passed: 483,095 cells, 73,104.1 um^2, setup WNS aon_clk +1577.7, apb_clk +1007.3, `ref_clk` and
-  every PLL source +599.4 ps, TNS 0, every crossing under its maximum delay, only the 64 named
-  `gclk_o` endpoints unconstrained. `make synth CONFIG=bringup` of c1a9ee8 passed: 85,831 cells,
-  12,642.4 um^2, setup WNS aon_clk +2335.4, apb_clk +923.9, `ref_clk` and every PLL source
-  +614.8 ps, TNS 0 (the flattened timing of the paths between the laid-out units).
+  +13.2 ps at BC, the register block), every crossing under its maximum delay. 38 units are from
+  the one-command run on c1a9ee8 (`PNR_CORES=5`, 3 hours 46 minutes), whose sources they still
+  are but for two comments in the shared package; the policy unit and the switch sequencer,
+  whose RTL changed, were laid out again on 98c459e with `make pnr PNR_UNITS="pd_policy pd_seq"
+  PNR_CORES=4` (17 minutes for the two units, both passed the same checks), which then ran `make
+  gate`: passed, in Icarus from X every control output at its reset value in reset and known
+  after it, the DONE interrupt 39 and 40 aon_clk cycles after the PD_REQ writes to ON and OFF,
+  every check of the directed sequence (`doc/synthesis.rst`).
+- `make synth` on Phone of 98c459e (`SYN_CORES=2`, 2 hours 18 minutes with the test command's
+  run beside it) passed: 484,325 cells, 73,106.0 um^2, setup WNS aon_clk +1577.5, apb_clk +885.1,
+  `ref_clk` and every PLL source +622.2 ps, TNS 0, every crossing under its maximum delay, only
+  the 64 named `gclk_o` endpoints unconstrained. `make synth CONFIG=bringup` of 98c459e passed
+  (7 minutes): 85,934 cells, 12,644.3 um^2, setup WNS aon_clk +2335.4, apb_clk +1021.5, `ref_clk`
+  and every PLL source +618.5 ps, TNS 0 (the flattened timing of the paths between the laid-out
+  units).
 
 Release 1.0's sign-off record (commit 7bb4ae9 for its layout of the whole Bring-up block: 34,088
 cells after synthesis, every net routed, 0 DRC violations, no negative slack at either corner)
@@ -341,7 +343,8 @@ Release 1.0 (none is a data corruption or a hang):
 - The reference model compares CLK_STATUS from each change's window and does not follow the DVFS
   ratio, a PLL fallback or a stopped source (`clkrst_stop` and `pdt_pll_mux` poll unchecked);
   PD_STATUS busy is compared only where the pins fix it (low with no transition possible, high
-  while the domain's record spans the read), and only `top_order_pd` reads it high.
+  while the domain's record spans the read or a fault clear can have no end yet), and only
+  `top_order_pd` and the fault clear tests (`top_fclr_busy_*`) read it high.
 - The scoreboard's bound on a software reset's release (14 cycles, releases seen at 6 to 10)
   includes the command's arrival window and no sequencer's lower-stage release, since no test runs
   a transition while software holds a reset domain (`clkrst_rstswon_*` releases with it ON).
