@@ -343,8 +343,8 @@ Release 1.0 (none is a data corruption or a hang):
 - The reference model compares CLK_STATUS from each change's window and does not follow the DVFS
   ratio, a PLL fallback or a stopped source (`clkrst_stop` and `pdt_pll_mux` poll unchecked);
   PD_STATUS busy is compared only where the pins fix it (low with no transition possible, high
-  while the domain's record spans the read or a fault clear can have no end yet), and only
-  `top_order_pd` and the fault clear tests (`top_fclr_busy_*`) read it high.
+  while the domain's record spans the read or a fault clear can have no end yet); the tests that
+  read it high on purpose are `top_order_pd` and the fault clear tests (`top_fclr_busy_*`).
 - The scoreboard's bound on a software reset's release (14 cycles, releases seen at 6 to 10)
   includes the command's arrival window and no sequencer's lower-stage release, since no test runs
   a transition while software holds a reset domain (`clkrst_rstswon_*` releases with it ON).
