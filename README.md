@@ -270,7 +270,11 @@ documents only.
   and 1758 of 1790 branches (98.2 %), lowest `top` (3 of 4 branches) and `pll` (70 of 74);
   `make formal`: 43 proof tasks passed (the inrush arbiter's three-domain proof in nine tasks),
   the slowest 194 s; `make mutants`: 60 run, 54 killed by their named tests, 6 proved equivalent
-  (each proof passed in the run), none waived, in 430 s. {CI2}
+  (each proof passed in the run), none waived, in 430 s. The same `.ci/run` of c5bf3f7 (the RTL
+  of f3aaf0e but for one comment) in a fresh clone pinned to two CPUs (`taskset -c 0,1`, the
+  machine otherwise quiet but for `make synth` on other CPUs in its first 38 minutes) passed in
+  159 minutes 43 seconds, above CI's 120 minutes: `make test` 8,652 s with the same verdicts,
+  coverage and proofs, `make mutants` 903 s.
 - `make pnr` on Bring-up: all 40 units laid out from one settings file and one constraints file
   (the block's flattened synthesis, 85,934 cells, is above the 40,000 cells up to which it is laid
   out whole), every one passed: every net routed, 0 router DRC violations, no negative setup or
@@ -310,9 +314,10 @@ Release 2.0's closure:
   (`make synth CONFIG=bringup`), and its hold budget between units assumes a balanced clock
   tree: the block's flattened synthesis is above the 40,000 cells up to which it is laid out
   whole (`doc/synthesis.rst`).
-- The test command misses its time aims: `.ci/run` took 42 minutes 23 seconds on 8 cores (aim
-  about 30; `make pnr` beside it) and 100 minutes 54 seconds pinned to two CPUs (aim within 100),
-  since the Phone builds and tests take 11,523 of the 14,922 slot-seconds of `make test`.
+- The test command misses its time aims: `.ci/run` took 45 minutes 15 seconds on 8 cores (aim
+  about 30; `make synth` beside it) and 159 minutes 43 seconds pinned to two CPUs (aim within
+  100), above CI's 120-minute limit, so a two-core CI machine would stop it; the Phone builds and
+  tests take 14,648 of the 17,491 slot-seconds of that run's `make test`.
 - The identification register reads version 1.0: release 2.0's closure is not declared while the
   test command misses its time aims (above); changing it is an RTL change after this layout.
 - The shared packages are kept out of the line and branch figures: with the ranges 12 to 14
