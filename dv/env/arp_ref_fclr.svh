@@ -45,11 +45,11 @@ class arp_ref_fclr;
   localparam int SYNC = 4;
   localparam int PULSE = 3;
   // Fault report (arp_step_e, arp_fault_e of the sequencer's waits)
-  localparam int S_LGC_OFF = 2;
-  localparam int S_RAM_OFF = 8;
-  localparam int F_SW_LGC = 1;
-  localparam int F_SW_RAM = 2;
-  localparam int F_CLK = 3;
+  localparam int S_LGC_OFF = int'(arp_pkg::STEP_LGC_OFF);
+  localparam int S_RAM_OFF = int'(arp_pkg::STEP_RAM_OFF);
+  localparam int F_SW_LGC = int'(arp_pkg::FLT_SW_LGC);
+  localparam int F_SW_RAM = int'(arp_pkg::FLT_SW_RAM);
+  localparam int F_CLK = int'(arp_pkg::FLT_CLK);
 
   arp_ref_model m;
   arp_ref_evt_bits done_bits;  // PD_FCLR_DONE
@@ -156,8 +156,7 @@ class arp_ref_fclr;
   // An abandon of d's watched clear in lo .. hi (certain or possible) with fault report step and
   // code (step -1: not known); the watch ends.
   function void fail_event(int unsigned d, longint lo, longint hi, bit sure, int step, int code);
-    void'(fail_bits.add(d, lo, hi, sure));
-    void'(irq_bits.add(1, lo, hi, sure));
+    fail_window(d, lo, hi, sure);
     if (sure) begin
       n_fail_pred++;
       end_n[d]  = clr_cmd[d];
@@ -171,6 +170,12 @@ class arp_ref_fclr;
     end
     clr_cmd[d] = -1;
     busy_ok[d] = 1'b0;
+  endfunction
+
+  // The PD_FCLR_FAIL bit of d and IRQ_RAW bit FCLR_FAIL set in lo .. hi (certain or possible)
+  function void fail_window(int unsigned d, longint lo, longint hi, bit sure);
+    void'(fail_bits.add(d, lo, hi, sure));
+    void'(irq_bits.add(1, lo, hi, sure));
   endfunction
 
   // The fault report of d may be changed by a clear's abandon for a read executing from lo on
@@ -216,8 +221,7 @@ class arp_ref_fclr;
           if (m.now >= t_q[d] + tmo - SYNC) begin
             clk_late[d] = 1'b1;
             rep_hi[d]   = INF;
-            void'(fail_bits.add(d, t_q[d] + tmo, t_q[d] + tmo + START_MAX + PULSE, 1'b0));
-            void'(irq_bits.add(1, t_q[d] + tmo, t_q[d] + tmo + START_MAX + PULSE, 1'b0));
+            fail_window(d, t_q[d] + tmo, t_q[d] + tmo + START_MAX + PULSE, 1'b0);
           end
         end else if (m.now > t_q[d] + tmo + START_MAX) begin
           fail_event(d, t_q[d] + tmo, t_q[d] + tmo + START_MAX + PULSE, 1'b1, S_LGC_OFF, F_CLK);

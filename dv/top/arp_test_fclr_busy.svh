@@ -18,8 +18,8 @@
 // The reads are also compared with the reference model (in fclr_busy_exit from ModelFrom cycles
 // after the answer: the model takes the FAULT as complete from the clear on).
 class arp_test_fclr_busy extends arp_test_base;
-  localparam int unsigned StepLgcOff = 2;  // arp_step_e STEP_LGC_OFF
-  localparam int unsigned FltSwLgc = 1;  // arp_fault_e FLT_SW_LGC
+  localparam int unsigned StepLgcOff = int'(arp_pkg::STEP_LGC_OFF);
+  localparam int unsigned FltSwLgc = int'(arp_pkg::FLT_SW_LGC);
   localparam int unsigned ToTimeout = 80;  // ACK_TIMEOUT of fclr_busy_to
   localparam int unsigned ExTimeout = 60;  // ACK_TIMEOUT of fclr_busy_exit
   localparam int unsigned LatLo = 140;  // device exit latency of the first round
