@@ -218,7 +218,8 @@ int arp_pmu_clear_fault(arp_pmu_t *pmu, unsigned pd, uint32_t max_polls) {
     return rc;
   }
   /* Each outcome sets its per-domain flag (and interrupt source): reached OFF, or abandoned
-   * because the domain's clocks did not stop (FAULT kept); a denied device entry sets PD_DENY. */
+   * because the domain's clocks did not stop or a switch acknowledge did not fall (FAULT kept:
+   * PD_FCLR_FAIL); a denied device entry sets PD_DENY. */
   for (n = 0u; n < max_polls; n++) {
     rc = rd(pmu, ARP_REG_PD_FCLR_DONE, &v);
     if (rc != ARP_PMU_OK) {

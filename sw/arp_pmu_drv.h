@@ -38,7 +38,8 @@
 #define ARP_PMU_ERR_CYCLE   (-6) /* dependency write refused: it would create a cycle */
 #define ARP_PMU_ERR_ID      (-7) /* identification register does not match */
 #define ARP_PMU_ERR_PLL     (-8) /* the PLL ended in its lock-error state */
-#define ARP_PMU_ERR_ABANDONED (-9) /* a fault clear was abandoned: clocks did not stop */
+/* A fault clear was abandoned: the clocks did not stop or a switch acknowledge did not fall */
+#define ARP_PMU_ERR_ABANDONED (-9)
 #define ARP_PMU_ERR_WORLD   (-10) /* the call needs the secure view */
 #define ARP_PMU_ERR_LOCKED  (-11) /* the attributes are locked: the write had no effect */
 
@@ -106,9 +107,9 @@ int arp_pmu_set_parents(arp_pmu_t *pmu, unsigned pd, uint32_t parents);
 
 /* Clears the FAULT of domain pd (the block then drives the domain to OFF) and polls at most
  * max_polls times for the clear's outcome: ARP_PMU_OK (OFF reached, PD_FCLR_DONE),
- * ARP_PMU_ERR_ABANDONED (the clocks did not stop, FAULT kept: PD_FCLR_FAIL), ARP_PMU_ERR_DENIED
- * (a device denied the entry owed first, FAULT kept) or ARP_PMU_ERR_TIMEOUT. The flag found is
- * cleared. */
+ * ARP_PMU_ERR_ABANDONED (abandoned: the clocks did not stop or a switch acknowledge did not
+ * fall, FAULT kept: PD_FCLR_FAIL), ARP_PMU_ERR_DENIED (a device denied the entry owed first,
+ * FAULT kept) or ARP_PMU_ERR_TIMEOUT. The flag found is cleared. */
 int arp_pmu_clear_fault(arp_pmu_t *pmu, unsigned pd, uint32_t max_polls);
 
 /* Interrupts of the instance's world (its bank of IRQ_RAW, IRQ_EN, IRQ_STATUS and its line): sets
