@@ -121,22 +121,25 @@ the unit starts again from RUN.
 
 **The error is judged only on causes of the configuration in force.** The causes come out of
 the pipeline (see "Pipeline") two cycles after the registers they are computed from, and the
-shared-domain cause three (the register file registers its flag once more). A write that
-changes the cluster domain, the member set or the idle mode therefore leaves the old
-configuration's causes in the pipeline for a while: after a change of the member set or the
-idle mode the causes are judged again from the second cycle after the change, after a change of
-the cluster domain from the third, each counted from the last such change when writes follow
-each other. Until then the error and its CL_STATUS causes keep the value they had in the cycle
-before the change (0 if the cluster was disabled then) and the state neither leaves IDLE nor
-starts a residency count (COUNT and HOLD meet such a cycle only after a change of the idle mode
-alone, and continue: the hold follows the new idle mode at once). So a write that enables a
-cluster and names a new cluster domain, member set or idle mode raises no error, event or
-interrupt from the causes of the configuration named before; a valid configuration raises none
-at all; an invalid one raises the error and the CFG_ERR event once judged, within the cycle
-counts below; and rewriting a cluster in error neither drops nor raises the error in between.
-Without a change of these fields the causes are judged every cycle: an enable write on an
-unchanged configuration, a dependency row or the other cluster reaches the error with the
-pipeline's latency alone.
+shared-domain cause three (the register file registers its flag, from every cluster's enable
+and cluster domain, once more). A write that changes the cluster domain, the member set or the
+idle mode, or that sets the enable, therefore leaves causes of the configuration before it in
+the pipeline for a while: after a change of the member set or the idle mode the causes are
+judged again from the second cycle after the change, after a change of the cluster domain or a
+rise of the enable (the unit's first cycle enabled) from the third, each counted from the last
+such change when writes follow each other. Until then the error and its CL_STATUS causes keep
+the value they had in the cycle before the change (0 if the cluster was disabled then) and the
+state neither leaves IDLE nor starts a residency count (COUNT and HOLD meet such a cycle only
+after a change of the idle mode alone, and continue: the hold follows the new idle mode at
+once). So a cluster enabled on a cluster domain that another enabled cluster names holds
+nothing: its first judged causes include the shared domain, and the other cluster keeps its
+hold until the same cause reaches it. A write that enables a cluster and names a new cluster
+domain, member set or idle mode raises no error, event or interrupt from the causes of the
+configuration named before; a valid configuration raises none at all; an invalid one raises
+the error and the CFG_ERR event once judged, within the cycle counts below; and rewriting a
+cluster in error neither drops nor raises the error in between. Without a change of these
+fields or of the enable the causes are judged every cycle: a dependency row or the other
+cluster reaches the error with the pipeline's latency alone.
 
 State machine
 -------------
@@ -292,9 +295,10 @@ unit's output (or the register's new value, for a configuration write).
 | register or dependency-row change to the configuration error   | 2 (its status bit, and the    |
 |                                                                | state IDLE one cycle later);  |
 |                                                                | 3 for a change of the cluster |
-|                                                                | domain or a shared domain;    |
-|                                                                | counted from the last change  |
-|                                                                | of CL_CTRL or CL_MEMBERS      |
+|                                                                | domain, a rise of the enable  |
+|                                                                | or a shared domain; counted   |
+|                                                                | from the last change of       |
+|                                                                | CL_CTRL or CL_MEMBERS         |
 +----------------------------------------------------------------+-------------------------------+
 | cluster domain's result event or settled-mode change (seen     | the unit's event in s + 2,    |
 | in s) to the count and CL_EVT                                  | CL_COUNT and CL_EVT in s + 3  |

@@ -11,8 +11,9 @@
 //            reductions and error, state): a member's need_on in cycle t drops the hold in t+3;
 //            the last member down in t raises it in t + 2 + max(1, hyst). The error is judged
 //            only on causes of the configuration in force: 2 cycles after the last change of the
-//            member set or idle mode, 3 after one of the cluster domain (the shared flag lags it
-//            by a cycle); meanwhile it holds. Events follow the decision by one cycle.
+//            member set or idle mode, 3 after one of the cluster domain or a rise of the enable
+//            (the shared flag lags them by a cycle); meanwhile it holds. Events follow the
+//            decision by one cycle.
 // Handshake: none: hold_o is a level decoded from flops; evt_o fields are one-cycle pulses.
 module arp_cluster
   import arp_pkg::*;
@@ -80,6 +81,10 @@ module arp_cluster
   logic                     cfg_new_q;  // ... in the previous cycle
   logic                     dom_new_q;  // the domain changed in the previous cycle
   logic                     dom_new2_q;  // ... two cycles ago
+  logic                     en_q;  // the enable of the previous cycle
+  logic                     en_new_d;  // the enable rose in this cycle
+  logic                     en_new_q;  // ... in the previous cycle
+  logic                     en_new2_q;  // ... two cycles ago
   logic                     dom_bad_q;
   logic                     mode_bad_q;
   logic                     cnt_bad_q;
@@ -149,6 +154,7 @@ module arp_cluster
 
   assign chg_d     = (cfg_i.dom != dom_q) || (members != mem_q);
   assign cfg_new_d = chg_d || (cfg_i.idle_mode != mode_q);
+  assign en_new_d  = cfg_i.enable && !en_q;
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
@@ -162,6 +168,9 @@ module arp_cluster
       cfg_new_q  <= 1'b0;
       dom_new_q  <= 1'b0;
       dom_new2_q <= 1'b0;
+      en_q       <= 1'b0;
+      en_new_q   <= 1'b0;
+      en_new2_q  <= 1'b0;
       dom_bad_q  <= 1'b0;
       mode_bad_q <= 1'b0;
       cnt_bad_q  <= 1'b0;
@@ -177,6 +186,9 @@ module arp_cluster
       cfg_new_q  <= cfg_new_d;
       dom_new_q  <= (cfg_i.dom != dom_q);
       dom_new2_q <= dom_new_q;
+      en_q       <= cfg_i.enable;
+      en_new_q   <= en_new_d;
+      en_new2_q  <= en_new_q;
       dom_bad_q  <= !dom_in || |(members & dom_sel);
       mode_bad_q <= (cfg_i.idle_mode == MODE_ON);
       cnt_bad_q  <= (nmem_d == '0) || (nmem_d > MEMBER_MAX);
@@ -252,13 +264,15 @@ module arp_cluster
   arp_cl_evt_t                   evt_q;
   arp_cl_evt_t                   evt_d;
 
-  // cause_q of cycle c is computed from the configuration of c-2 (and the shared flag from that
-  // of c-3, one register in the register file). After a change of the domain, member set or
-  // idle mode the causes are judged only once the pipeline holds the new configuration's; until
-  // then the presented causes keep their previous value (zero if the cluster was disabled), so a
-  // write that enables a cluster and names a new domain raises nothing from the old domain's
-  // causes, and a rewrite of a cluster in error does not drop and raise the error again.
-  assign stale = cfg_new_d || cfg_new_q || dom_new2_q;
+  // cause_q of cycle c is computed from the configuration of c-2 (and the shared flag from the
+  // enables and domains of c-3, one register in the register file). After a change of the
+  // domain, member set or idle mode, and after a rise of the enable, the causes are judged only
+  // once the pipeline holds the new configuration's; until then the presented causes keep their
+  // previous value (zero if the cluster was disabled), so a write that enables a cluster and
+  // names a new domain raises nothing from the old domain's causes, a cluster enabled on a
+  // domain another cluster holds leaves IDLE only if the shared flag is still low once it counts
+  // the new enable, and a rewrite of a cluster in error does not drop and raise the error again.
+  assign stale = cfg_new_d || cfg_new_q || dom_new2_q || en_new_d || en_new_q || en_new2_q;
 
   always_comb begin : p_cause_pres
     if (!cfg_i.enable) begin

@@ -112,6 +112,9 @@ module arp_cluster_miter
     if (started) i_dom_new2_q : assert (u_gold.dom_new2_q == u_gate.dom_new2_q);
     if (started) i_dom_new_q : assert (u_gold.dom_new_q == u_gate.dom_new_q);
     if (started) i_dom_q : assert (u_gold.dom_q == u_gate.dom_q);
+    if (started) i_en_new2_q : assert (u_gold.en_new2_q == u_gate.en_new2_q);
+    if (started) i_en_new_q : assert (u_gold.en_new_q == u_gate.en_new_q);
+    if (started) i_en_q : assert (u_gold.en_q == u_gate.en_q);
     if (started) i_evt_q : assert (u_gold.evt_q == u_gate.evt_q);
     if (started) i_mdown_q : assert (u_gold.mdown_q == u_gate.mdown_q);
     if (started) i_mem_q : assert (u_gold.mem_q == u_gate.mem_q);
