@@ -71,115 +71,114 @@ Tests
 -----
 
 Every test is listed in ``dv/tests/cluster/tests.txt`` as ``top_<test>_phone`` and
-``top_<test>_bringup`` (the random test with ``_s1``; ``cluster_shared_en`` on Phone only), but
-``mix_random``, which is in
-``dv/tests/mix/tests.txt`` (``top_mix_random_phone_s1``, ``top_mix_random_bringup_s1`` and
-``top_mix_random_bringup_s2``). Layout: Bring-up has one cluster, domain 0
-with members 1 and 2; Phone four, domain 8 with members 9 to 16, domain 17 with 18 and 19, domain
-20 with 21, domain 22 with 23. Members are in dynamic mode, woken by their own wake input; the
-cluster domains ask for ON in software mode.
+``top_<test>_bringup`` (the random test with ``_s1``; ``cluster_share_en`` on Phone only), but
+``mix_random``, which is in ``dv/tests/mix/tests.txt`` (``top_mix_random_phone_s1``,
+``top_mix_random_bringup_s1`` and ``top_mix_random_bringup_s2``). Layout: Bring-up has one
+cluster, domain 0 with members 1 and 2; Phone four, domain 8 with members 9 to 16, domain 17 with
+18 and 19, domain 20 with 21, domain 22 with 23. Members are in dynamic mode, woken by their own
+wake input; the cluster domains ask for ON in software mode.
 
-=================  =================================================================================
-Test               What it covers
-=================  =================================================================================
-cluster_idle       Last man down in each idle mode: CL_STATUS HOLD with members down and cluster
-                   down, PD_STATUS settled and effective target at the idle mode, CL_COUNT entries,
-                   CL_EVT DOWN, IRQ_RAW bit 18, the events cleared. The residency hysteresis
-                   measured at the pins: the cycles from the member's record closing to the cluster
-                   domain's entry at CL_HYST 2, 3, 17 and 0 against 1 must differ by exactly max(1,
-                   CL_HYST) - 1. The hold released: after the member went up and down again the
-                   entry waits the whole hysteresis. A member waking during the count (COUNT, then
-                   RUN; the domain never leaves ON; the next count starts from the beginning). The
-                   idle mode changed while held (the domain follows). The cluster domain's entry
-                   denied: the count starts again (HOLD to RUN), the next attempt no sooner than the
-                   hysteresis. CL_CMD clears the counts; disabled, the domain returns to its own
-                   target.
-cluster_devch      Abort in the device channel entry (devices answering after 40 cycles, the wake 5
-                   cycles into the entry), each idle mode, both distributor modes: ABORTED, stage
-                   DEVCH, no clock stop or isolation at the pins, every slot exits, no PD_DONE or
-                   PD_DENY bit, CL_COUNT aborts, CL_EVT ABORT, interrupt. A device deny with the
-                   abort pending: DENIED. Two members waking in the same cycle during the entry: one
-                   abort.
-cluster_stage      Abort at each sequencer stage: clock Q-Channels answering after 30 cycles,
-                   isolation and save delays of 30 ticks. A reference run gives the cycles of each
-                   stage at the pins; the wake is placed so that the cancel lands in the middle of
-                   the clock stop, isolation and save stages (ABORTED with that stage), at every
-                   cycle from before the reset assertion to the first switch step (a reset-stage
-                   abort must be among them) and after the first switch step (past the point). The
-                   outcomes must follow the stage order over the offsets. Idle modes FULL_RET and
-                   OFF. Every run also checks the point of no return (below).
-cluster_past       A wake just after the cluster domain's first switch step of the way down (that
-                   step's delay 100 ticks): the transition completes (settled at the idle mode, DONE,
-                   PD_DONE bit, DONE interrupt, CL_COUNT entries, CL_EVT DOWN, no abort) and the
-                   domain comes straight back up (its transition to ON opens within 40 cycles). Each
-                   idle mode.
-cluster_two        Two members waking in the same cycle with the cluster down: the cluster domain
-                   comes up once, both members ON, CL_STATUS RUN, CL_MDOWN the members still down;
-                   every member at once; all down again and held after the hysteresis. Each idle
-                   mode.
-cluster_cfg        Each configuration error cause with its CL_STATUS bit, [4], state IDLE, CFG_ERR
-                   and the interrupt: empty member set, more than the most members, idle mode 3, the
-                   cluster domain in its member set, domain index 31, members not dependency children
-                   (enabled before the rows; the rows written clear it and the cluster holds its
-                   domain), a later row removing a member's parent bit (the hold falls, the domain
-                   returns ON), two clusters naming the same domain (Phone; both report it, the error
-                   clears when one is disabled); disabled, no cause reads.
-cluster_random     Every cluster of the layout with random idle modes and hysteresis, random wake
-                   pulses of the members, random device and clock latencies, the registers rewritten
-                   and read at random times (model-checked). At the end every cluster held at its
-                   idle mode, CL_COUNT equal to the entries and aborts the records at the pins show.
-cluster_lat        The wake latency target (80 aon_clk cycles plus both domains' programmed step
-                   delays): every idle mode against every member low mode at the four phases of the
-                   wake edge against the reference clock, and LGC_ON delays of 12 on the cluster
-                   domain and 8 on the member, which must add exactly their sum. The worst figure is
-                   printed; the test fails on a miss. Phone: cluster domain 22, member 23 (the
-                   cluster domain's slots at their reset types, two of them P-Channel); Bring-up: 0
-                   and 1.
-cluster_fault      A FAULT of the held cluster domain (idle mode OFF, CL_HYST 600, ACK_TIMEOUT 150):
-                   its logic segments withhold the switch-off acknowledge, so the way down under the
-                   hold ends in FAULT (PD_STATUS fault, step LGC_OFF, code logic switch, checked
-                   against the model). The hold falls and the count starts again: CL_STATUS COUNT
-                   with the member down and the cluster not down, and HOLD again only after the whole
-                   hysteresis, with the domain still in FAULT (no clear without software). The
-                   software clear takes it to OFF under the hold (CL_STATUS HOLD, cluster down); the
-                   member's wake raises it (RUN); software asks for ON again (the own target after a
-                   FAULT is OFF); the member down again holds it no sooner than the hysteresis after
-                   the member's record closed.
-cluster_restart    Restarts and stops of an enabled cluster (CL_HYST 300): a member set change while
-                   held (member b, down and a dependency child, added): the domain's transition up
-                   opens within 40 cycles of the write, CL_STATUS COUNT, and the next entry 300 to
-                   360 cycles after the write; a cluster domain change in the middle of a count (to
-                   the first member, now in software mode ON and a parent of member b as well): the
-                   new domain's entry 300 to 360 cycles after the write (not the rest of the old
-                   count), the old domain never leaves ON; the enable cleared while counting:
-                   CL_STATUS IDLE and the domain stays ON for 360 cycles; enabled again and held,
-                   idle mode 3 written: the hold falls (the domain's transition up within 40 cycles),
-                   CL_STATUS IDLE with cause [9]; the idle mode written back: the error clears and
-                   the domain is held again 300 to 360 cycles after the write.
-cluster_shared_en  A cluster (k1) enabled on the cluster domain that another enabled cluster (k0)
-                   holds (Phone only: Bring-up has one cluster). The members OFF in software mode,
-                   dependency children of the cluster domain, which is at FULL_RET; k1 written
-                   disabled on it with idle mode MEM_RET, then k0 enabled with idle mode OFF,
-                   CL_HYST 0 on both: k0 holds the domain at OFF. Then the CL_CTRL write of k1
-                   that changes only the enable: at once, after an enable and a disable (k0
-                   holding the domain again before the second enable), or as an enable, a disable
-                   and an enable written in a row (the disable kept 0, 4 or 8 cycles). After each
-                   enable k1 holds nothing: PD_STATUS of the domain read back to back until it
-                   settles, its settled mode and effective target OFF or FULL_RET in every read,
-                   never MEM_RET; at the pins never settled at MEM_RET; in its transition up (k0's
-                   hold fallen on the shared-domain error) within 40 cycles of the write;
-                   settled at FULL_RET at the end, and still 200 cycles later; CL_STATUS of both
-                   clusters IDLE with [4] and cause [12] alone, CL_EVT CFG_ERR on both. Cluster
-                   domains 0 (the CL_CTRL field's reset value), 13 and 22; cluster pairs with k1
-                   below and above k0.
-mix_random         Clusters, energy counting and budget throttling under power traffic in one run
-                   (below, "Clusters with the energy unit"): episodes in which every member goes down
-                   and a member's wake follows the cluster domain's transition down by a random
-                   offset (ABORTED in a random stage, past the point of no return, or after the
-                   entry), member wake pulses and software requests, idle mode and hysteresis
-                   rewrites, with every energy counter counting, weights changed, every throttle
-                   down to its floor and back, a thermal cap in some rounds; every model at once.
-=================  =================================================================================
+================  ==================================================================================
+Test              What it covers
+================  ==================================================================================
+cluster_idle      Last man down in each idle mode: CL_STATUS HOLD with members down and cluster
+                  down, PD_STATUS settled and effective target at the idle mode, CL_COUNT entries,
+                  CL_EVT DOWN, IRQ_RAW bit 18, the events cleared. The residency hysteresis
+                  measured at the pins: the cycles from the member's record closing to the cluster
+                  domain's entry at CL_HYST 2, 3, 17 and 0 against 1 must differ by exactly max(1,
+                  CL_HYST) - 1. The hold released: after the member went up and down again the
+                  entry waits the whole hysteresis. A member waking during the count (COUNT, then
+                  RUN; the domain never leaves ON; the next count starts from the beginning). The
+                  idle mode changed while held (the domain follows). The cluster domain's entry
+                  denied: the count starts again (HOLD to RUN), the next attempt no sooner than the
+                  hysteresis. CL_CMD clears the counts; disabled, the domain returns to its own
+                  target.
+cluster_devch     Abort in the device channel entry (devices answering after 40 cycles, the wake 5
+                  cycles into the entry), each idle mode, both distributor modes: ABORTED, stage
+                  DEVCH, no clock stop or isolation at the pins, every slot exits, no PD_DONE or
+                  PD_DENY bit, CL_COUNT aborts, CL_EVT ABORT, interrupt. A device deny with the
+                  abort pending: DENIED. Two members waking in the same cycle during the entry: one
+                  abort.
+cluster_stage     Abort at each sequencer stage: clock Q-Channels answering after 30 cycles,
+                  isolation and save delays of 30 ticks. A reference run gives the cycles of each
+                  stage at the pins; the wake is placed so that the cancel lands in the middle of
+                  the clock stop, isolation and save stages (ABORTED with that stage), at every
+                  cycle from before the reset assertion to the first switch step (a reset-stage
+                  abort must be among them) and after the first switch step (past the point). The
+                  outcomes must follow the stage order over the offsets. Idle modes FULL_RET and
+                  OFF. Every run also checks the point of no return (below).
+cluster_past      A wake just after the cluster domain's first switch step of the way down (that
+                  step's delay 100 ticks): the transition completes (settled at the idle mode, DONE,
+                  PD_DONE bit, DONE interrupt, CL_COUNT entries, CL_EVT DOWN, no abort) and the
+                  domain comes straight back up (its transition to ON opens within 40 cycles). Each
+                  idle mode.
+cluster_two       Two members waking in the same cycle with the cluster down: the cluster domain
+                  comes up once, both members ON, CL_STATUS RUN, CL_MDOWN the members still down;
+                  every member at once; all down again and held after the hysteresis. Each idle
+                  mode.
+cluster_cfg       Each configuration error cause with its CL_STATUS bit, [4], state IDLE, CFG_ERR
+                  and the interrupt: empty member set, more than the most members, idle mode 3, the
+                  cluster domain in its member set, domain index 31, members not dependency children
+                  (enabled before the rows; the rows written clear it and the cluster holds its
+                  domain), a later row removing a member's parent bit (the hold falls, the domain
+                  returns ON), two clusters naming the same domain (Phone; both report it, the error
+                  clears when one is disabled); disabled, no cause reads.
+cluster_random    Every cluster of the layout with random idle modes and hysteresis, random wake
+                  pulses of the members, random device and clock latencies, the registers rewritten
+                  and read at random times (model-checked). At the end every cluster held at its
+                  idle mode, CL_COUNT equal to the entries and aborts the records at the pins show.
+cluster_lat       The wake latency target (80 aon_clk cycles plus both domains' programmed step
+                  delays): every idle mode against every member low mode at the four phases of the
+                  wake edge against the reference clock, and LGC_ON delays of 12 on the cluster
+                  domain and 8 on the member, which must add exactly their sum. The worst figure is
+                  printed; the test fails on a miss. Phone: cluster domain 22, member 23 (the
+                  cluster domain's slots at their reset types, two of them P-Channel); Bring-up: 0
+                  and 1.
+cluster_fault     A FAULT of the held cluster domain (idle mode OFF, CL_HYST 600, ACK_TIMEOUT 150):
+                  its logic segments withhold the switch-off acknowledge, so the way down under the
+                  hold ends in FAULT (PD_STATUS fault, step LGC_OFF, code logic switch, checked
+                  against the model). The hold falls and the count starts again: CL_STATUS COUNT
+                  with the member down and the cluster not down, and HOLD again only after the whole
+                  hysteresis, with the domain still in FAULT (no clear without software). The
+                  software clear takes it to OFF under the hold (CL_STATUS HOLD, cluster down); the
+                  member's wake raises it (RUN); software asks for ON again (the own target after a
+                  FAULT is OFF); the member down again holds it no sooner than the hysteresis after
+                  the member's record closed.
+cluster_restart   Restarts and stops of an enabled cluster (CL_HYST 300): a member set change while
+                  held (member b, down and a dependency child, added): the domain's transition up
+                  opens within 40 cycles of the write, CL_STATUS COUNT, and the next entry 300 to
+                  360 cycles after the write; a cluster domain change in the middle of a count (to
+                  the first member, now in software mode ON and a parent of member b as well): the
+                  new domain's entry 300 to 360 cycles after the write (not the rest of the old
+                  count), the old domain never leaves ON; the enable cleared while counting:
+                  CL_STATUS IDLE and the domain stays ON for 360 cycles; enabled again and held,
+                  idle mode 3 written: the hold falls (the domain's transition up within 40 cycles),
+                  CL_STATUS IDLE with cause [9]; the idle mode written back: the error clears and
+                  the domain is held again 300 to 360 cycles after the write.
+cluster_share_en  A cluster (k1) enabled on the cluster domain that another enabled cluster (k0)
+                  holds (Phone only: Bring-up has one cluster). The members OFF in software mode,
+                  dependency children of the cluster domain, which is at FULL_RET; k1 written
+                  disabled on it with idle mode MEM_RET, then k0 enabled with idle mode OFF,
+                  CL_HYST 0 on both: k0 holds the domain at OFF. Then the CL_CTRL write of k1
+                  that changes only the enable: at once, after an enable and a disable (k0
+                  holding the domain again before the second enable), or as an enable, a disable
+                  and an enable written in a row (the disable kept 0, 4 or 8 cycles). After each
+                  enable k1 holds nothing: PD_STATUS of the domain read back to back until it
+                  settles, its settled mode and effective target OFF or FULL_RET in every read,
+                  never MEM_RET; at the pins never settled at MEM_RET; in its transition up (k0's
+                  hold fallen on the shared-domain error) within 40 cycles of the write;
+                  settled at FULL_RET at the end, and still 200 cycles later; CL_STATUS of both
+                  clusters IDLE with [4] and cause [12] alone, CL_EVT CFG_ERR on both. Cluster
+                  domains 0 (the CL_CTRL field's reset value), 13 and 22; cluster pairs with k1
+                  below and above k0.
+mix_random        Clusters, energy counting and budget throttling under power traffic in one run
+                  (below, "Clusters with the energy unit"): episodes in which every member goes down
+                  and a member's wake follows the cluster domain's transition down by a random
+                  offset (ABORTED in a random stage, past the point of no return, or after the
+                  entry), member wake pulses and software requests, idle mode and hysteresis
+                  rewrites, with every energy counter counting, weights changed, every throttle
+                  down to its floor and back, a thermal cap in some rounds; every model at once.
+================  ==================================================================================
 
 Point of no return (cluster_devch, cluster_stage, cluster_past): a wake reaches the cluster
 domain's sequencer as a cancel within 10 cycles of the pin's edge (wake synchronizer, the member's

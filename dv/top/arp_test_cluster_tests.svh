@@ -12,21 +12,21 @@
 `include "arp_test_cluster_lat.svh"
 `include "arp_test_cluster_fault.svh"
 `include "arp_test_cluster_restart.svh"
-`include "arp_test_cluster_shared_en.svh"
+`include "arp_test_cluster_share_en.svh"
 
 // The cluster test named name; null for any other name.
 function automatic arp_test_base create_cluster_test(string name, arp_env env);
-  arp_test_cluster_idle      t_idle;
-  arp_test_cluster_devch     t_devch;
-  arp_test_cluster_stage     t_stage;
-  arp_test_cluster_past      t_past;
-  arp_test_cluster_two       t_two;
-  arp_test_cluster_cfg       t_cfg;
-  arp_test_cluster_random    t_random;
-  arp_test_cluster_lat       t_lat;
-  arp_test_cluster_fault     t_fault;
-  arp_test_cluster_restart   t_restart;
-  arp_test_cluster_shared_en t_shared_en;
+  arp_test_cluster_idle     t_idle;
+  arp_test_cluster_devch    t_devch;
+  arp_test_cluster_stage    t_stage;
+  arp_test_cluster_past     t_past;
+  arp_test_cluster_two      t_two;
+  arp_test_cluster_cfg      t_cfg;
+  arp_test_cluster_random   t_random;
+  arp_test_cluster_lat      t_lat;
+  arp_test_cluster_fault    t_fault;
+  arp_test_cluster_restart  t_restart;
+  arp_test_cluster_share_en t_share_en;
   case (name)
     "cluster_idle": begin
       t_idle = new(env);
@@ -68,9 +68,9 @@ function automatic arp_test_base create_cluster_test(string name, arp_env env);
       t_restart = new(env);
       return t_restart;
     end
-    "cluster_shared_en": begin
-      t_shared_en = new(env);
-      return t_shared_en;
+    "cluster_share_en": begin
+      t_share_en = new(env);
+      return t_share_en;
     end
     default: return null;
   endcase

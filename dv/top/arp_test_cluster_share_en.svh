@@ -14,7 +14,7 @@
 // the write; c ends settled at FULL_RET; CL_STATUS of both clusters state IDLE, [4] and cause
 // [12] alone, CL_EVT CFG_ERR set. Cluster domains 0 (the CL_CTRL field's reset value), 13 and 22;
 // cluster pairs with k1 below and above k0.
-class arp_test_cluster_shared_en extends arp_test_cluster_base;
+class arp_test_cluster_share_en extends arp_test_cluster_base;
   localparam int MaxUp = 40;  // write to the cluster domain's transition up at the pins
   localparam int unsigned Window = 4000;  // cycles of PD_STATUS reads after an enable, at most
   localparam int CaseFirst = 0;
@@ -31,7 +31,7 @@ class arp_test_cluster_shared_en extends arp_test_cluster_base;
   longint      t_up;  // first cycle after it with a transition of wd open (-1 none)
 
   function new(arp_env env);
-    super.new(env, "cluster_shared_en");
+    super.new(env, "cluster_share_en");
     armed = 1'b0;
     t_w   = -1;
     t_up  = -1;
