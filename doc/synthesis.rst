@@ -150,30 +150,29 @@ generators.
 =====================  ==================  ==================
 Figure                 Phone               Bring-up
 =====================  ==================  ==================
-commit                 98c459e             98c459e
-cells                  484,325             85,934
-area (um^2)            73,106.0            12,644.3
-aon_clk WNS            +1577.5             +2335.4
-apb_clk WNS            +885.1              +1021.5
-PLL source WNS         +622.2              +618.5
-``ref_clk`` WNS        +622.2              +618.5
+commit                 e179ba2             e179ba2
+cells                  483,890             85,995
+area (um^2)            73,186.5            12,658.8
+aon_clk WNS            +1538.2             +2335.4
+apb_clk WNS            +943.6              +921.3
+PLL source WNS         +622.7              +614.8
+``ref_clk`` WNS        +622.7              +614.8
 crossing paths         204,369 (92 pairs)  2,835 (14 pairs)
 unconstrained          64 ``gclk_o``       8 ``gclk_o``
-run time               2 h 18 min          7 min
+run time               63 min              4 min
 =====================  ==================  ==================
 
-Phone, commit 98c459e: the RTL of the latest layout run and of the test command's run below, with
+Phone, commit e179ba2: the RTL of the latest layout run and of the test command's run below, with
 every feature after release 2.0 (statistics unit, trace buffer and its RAM macros, clock monitors,
-droop throttle, stall bound), the inrush arbiter's several grants per cycle and the fault clear's
-status and abandon; ``SYN_CORES=2``, with the test command's run beside it. The flow's synthesis
-step took 2 hours 8 minutes, most of it in the technology mapping (ABC with the flow's speed
-script); a crossing path from one PLL source to another through a clock generator is the worst of
-the source groups.
+droop throttle, stall bound), the inrush arbiter's several grants per cycle, the fault clear's
+status and abandon and the cluster unit's judging after a rise of the enable; ``SYN_CORES=2``,
+with the cluster unit's layout and the test command's run beside it for part of the time. The
+flow's synthesis step took 51 minutes; a crossing path from one PLL source to another through a
+clock generator is the worst of the source groups.
 
-Bring-up, commit 98c459e: the RTL of the latest layout run and of the test command's run below,
-with the fault clear's status and abandon (``SYN_CORES=2``, beside ``make synth`` on Phone). Its
-worst aon_clk path is a
-crossing from ``apb_clk`` (78 such endpoint paths) under its maximum delay; the worst source-clock
+Bring-up, commit e179ba2: the RTL of the latest layout run and of the test command's run below
+(``SYN_CORES=2``, beside ``make synth`` on Phone). Its worst aon_clk path is a crossing from
+``apb_clk`` (78 such endpoint paths) under its maximum delay; the worst source-clock
 path is a crossing from one PLL source to another through a clock generator under its 1600 ps
 bound. The flattened timing of this run is the only timing of the paths between units and of
 the top-level glue (the layout below times each unit alone). The Bring-up cell count decides how
@@ -188,6 +187,7 @@ Earlier ``make synth`` runs on Phone, each passed with TNS 0 in every group and 
 =======  =======================================  =======  ========  =======  =======  =======
 Commit   Main line                                Cells    um^2      aon_clk  apb_clk  sources
 =======  =======================================  =======  ========  =======  =======  =======
+98c459e  fault clear's status and abandon         484,325  73,106.0  +1577.5  +885.1   +622.2
 7c54a72  inrush grants per cycle, later features  483,095  73,104.1  +1577.7  +1007.3  +599.4
 7bea822  release 2.0's RTL, no later features     361,111  50,006.8  +2771.3  +871.3   +637.1
 b2e42d1  policy unit split, DVFS request merge    360,289  49,927.6  +2621.5  +965.8   +637.2
@@ -197,9 +197,9 @@ f7e3b77  security split, AVS, governor, cluster   344,263  47,768.0  +2765.1  +1
 =======  =======================================  =======  ========  =======  =======  =======
 
 "sources" is the worst of ``ref_clk`` and the PLL sources. The runs took 20 to 85 minutes on this
-machine, depending on its load; on 8febde2 the units of ranges 9 to 11 saw no register write (their
-ranges not served), so the flow removed most of their logic. Release 1.0's figures (225,972 cells
-on Phone, 34,247 on Bring-up) are superseded.
+machine, depending on its load, and 2 hours 18 minutes on 98c459e; on 8febde2 the units of ranges
+9 to 11 saw no register write (their ranges not served), so the flow removed most of their logic.
+Release 1.0's figures (225,972 cells on Phone, 34,247 on Bring-up) are superseded.
 
 Cells per unit
 --------------
@@ -355,7 +355,7 @@ Layout and gate-level check
 ``make pnr`` lays out the smallest shipped configuration, Bring-up (``arp_pmu_bringup``), and then
 runs ``make gate``; it fails if either fails. It is not part of the per-change checks and needs
 the flow in ``$FLOW_HOME`` and slang. The flow's synthesis of the whole Bring-up block gave
-85,934 cells (12,644.3 um^2) on commit 98c459e (``make gate``, below), above the 40,000 cells up
+85,995 cells (12,658.8 um^2) on commit e179ba2 (``make gate``, below), above the 40,000 cells up
 to which the block is laid out whole, so ``make pnr`` lays it out unit by unit (``make
 pnr-units``), every unit from one settings file and one constraints file, a repeated unit once.
 ``make pnr-flow`` lays out the whole block as before (its last result, release 1.0, at the end of
@@ -626,9 +626,12 @@ hold), and the layout's minutes. The rows ``pd_policy`` and ``pd_seq`` are from 
 the same target on commit 98c459e, whose RTL differs from c1a9ee8 in those two units (the fault
 clear's status and abandon) and in two comments of the shared package: ``make pnr
 PNR_UNITS="pd_policy pd_seq" PNR_CORES=4`` laid out the two units with the same settings and
-constraints (17 minutes, both passed the same checks) and then ran ``make gate`` (passed, below).
-The other 38 units were not laid out again: their sources are those of c1a9ee8 but for the two
-comments.
+constraints (17 minutes, both passed the same checks). The row ``cluster`` is from a run on
+commit e179ba2, whose RTL differs from 98c459e in the cluster unit alone (its judging after a rise
+of the enable) and in one comment of the policy unit: ``make pnr PNR_UNITS="cluster" PNR_CORES=4``
+laid it out with the same settings and constraints (4.7 minutes, passed the same checks) and
+then ran ``make gate`` (passed, below). The other 37 units were not laid out again: their sources
+are those of c1a9ee8 but for the two comments.
 
   ============== ====== ====== ======= ====== === ========= ======= ======= ====== ====== ====
   Unit           Cells  Routed um^2    Nets   DRC Clock     Set WC  Set BC  Hld WC Hld BC Min
@@ -647,7 +650,7 @@ comments.
   clk_mon_1      885    1,135  150.5   1,193  0   aon_clk   1802.3  1906.1  52.4   26.5   18
                                                   mon_clk   685.5   913.0   67.9   30.5
   clkmon_regs    1,415  1,921  221.4   2,051  0   aon_clk   1746.1  1876.9  33.1   16.3   13
-  cluster        657    837    98.1    1,017  0   aon_clk   1306.8  1682.8  41.4   17.4   9
+  cluster        696    872    103.8   1,052  0   aon_clk   1331.8  1694.2  39.7   19.2   4
   cluster_regs   726    1,029  117.2   1,181  0   aon_clk   1265.1  1665.0  42.8   18.7   8
   dbg            152    239    24.6    381    0   aon_clk   3226.4  3379.2  39.2   19.8   5
   dep_matrix     240    320    38.7    363    0   aon_clk   3080.4  3306.3  39.8   17.3   6
@@ -697,8 +700,8 @@ the port for some of them) are superseded by this run.
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gate`` in the ``make pnr`` run on commit 98c459e above: the flow's synthesis of the whole
-block gave 85,934 cells and 12,644.3 um^2 (``build/pnr_bringup/reports/.../synth_stat.txt``); in
+``make gate`` in the ``make pnr`` run on commit e179ba2 above: the flow's synthesis of the whole
+block gave 85,995 cells and 12,658.8 um^2 (``build/pnr_bringup/reports/.../synth_stat.txt``); in
 Icarus from X every control output was at its reset value in reset, every output known and at its
 reset value 100 cycles after reset, the DONE interrupt came 39 aon_clk cycles after the PD_REQ
 write to ON and 40 after the write to OFF, every check of the directed sequence held: PASS.
@@ -706,7 +709,7 @@ write to ON and 40 after the write to OFF, every check of the directed sequence 
 What was not run: a simulation of a routed netlist (clock tree and hold buffers) and any
 simulation with cell delays; the timing of the paths between units and of the top-level glue
 after placement (the units are timed alone, against their port budgets; the flattened timing of
-``make synth CONFIG=bringup`` before placement covers them, on 98c459e above); the Phone layout
+``make synth CONFIG=bringup`` before placement covers them, on e179ba2 above); the Phone layout
 (outside the requirement).
 
 Whole-block layout of release 1.0 (``make pnr-flow``)

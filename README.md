@@ -143,7 +143,7 @@ tests of `dv/top/tests.txt`, on both configurations):
   both configurations and the DVFS figure's test with both enabled.
 - Last-man-down cluster idle (`arp_cluster`) with the policy unit's ABORTED result: a transition
   down is cancelled up to the first switch step, the stage in PD_STATUS [26:24]; a cluster
-  reference model and 20 top-level tests, among them an abort at every stage and past the point
+  reference model and 21 top-level tests, among them an abort at every stage and past the point
   of no return and the member wake latency; with the energy unit, a random test of clusters,
   energy counting and budget throttling under power traffic, every model at once
   (`top_mix_random_*`).
@@ -255,45 +255,47 @@ configurations.
 
 What was run on the main line's RTL of this record (the read ordering, the abort undo, the
 inrush arbiter's several grants per cycle, the clock generator's forced release and gate enable,
-the crossing and port constraints, the features after release 2.0, and PD_STATUS busy through a
-fault clear with a clear's switch-off timeout reported as its abandon). Commits 98c459e and
-f3aaf0e have the same RTL, constraints and flow files (between them tests, the reference model
-and documents changed); the commits after f3aaf0e change one RTL comment, test times and
-documents only.
+the crossing and port constraints, the features after release 2.0, PD_STATUS busy through a
+fault clear with a clear's switch-off timeout reported as its abandon, and the cluster unit's
+judging after a rise of the enable). Commits e179ba2 and 0fb3680 have the same RTL, constraints
+and flow files (between them a test, its test plan row and test times); the commits after
+0fb3680 change documents only.
 
-- `.ci/run` (the test command) in a fresh clone with an empty HOME on f3aaf0e, on this 8-core
-  machine with `make synth` on Phone beside it: passed in 45 minutes 15 seconds. Lint and elab
-  passed; `make test` ran 562 tests (31 builds, the proofs in the same pool) in 2,252 s: 561
-  passed and the listed known failure `top_inrush_rate_b11_phone` failed; the functional coverage
-  check passed (every mode pair on every domain, a deny at every chain position, the six corner
-  cases, every trace record type 0 to 12); line and branch coverage 1520 of 1536 lines (99.0 %)
-  and 1758 of 1790 branches (98.2 %), lowest `top` (3 of 4 branches) and `pll` (70 of 74);
-  `make formal`: 43 proof tasks passed (the inrush arbiter's three-domain proof in nine tasks),
-  the slowest 194 s; `make mutants`: 60 run, 54 killed by their named tests, 6 proved equivalent
-  (each proof passed in the run), none waived, in 430 s. The same `.ci/run` of c5bf3f7 (the RTL
-  of f3aaf0e but for one comment) in a fresh clone pinned to two CPUs (`taskset -c 0,1`, the
-  machine otherwise quiet but for `make synth` on other CPUs in its first 38 minutes) passed in
-  159 minutes 43 seconds, above CI's 120 minutes: `make test` 8,652 s with the same verdicts,
-  coverage and proofs, `make mutants` 903 s.
+- `.ci/run` (the test command) in a fresh clone with an empty HOME on 0fb3680, on this 8-core
+  machine (AMD EPYC; the same command of f3aaf0e took 45 minutes 15 seconds on the Intel Xeon at
+  2.00 GHz of the earlier records) with `make synth` on Phone beside it for its first 17 minutes:
+  passed in 18 minutes 58 seconds. Lint and elab passed; `make test` ran 563 tests (31
+  builds, the proofs in the same pool) in 961 s: 562 passed and the listed known failure
+  `top_inrush_rate_b11_phone` failed; the functional coverage check passed (every mode pair on
+  every domain, a deny at every chain position, the six corner cases, every trace record type 0
+  to 12); line and branch coverage 1520 of 1536 lines (99.0 %) and 1758 of 1790 branches
+  (98.2 %), lowest `top` (3 of 4 branches) and `pll` (70 of 74); `make formal`: 43 proof tasks
+  passed (the inrush arbiter's three-domain proof in nine tasks), the slowest 67 s; `make
+  mutants`: 60 run, 54 killed by their named tests, 6 proved equivalent (each proof passed in the
+  run), none waived, in 165 s. The same `.ci/run` of c5bf3f7 (the fault clear's RTL, one test
+  fewer) in a fresh clone pinned to two CPUs (`taskset -c 0,1`) on the Intel machine passed in
+  159 minutes 43 seconds, above CI's 120 minutes (`make test` 8,652 s, `make mutants` 903 s).
 - `make pnr` on Bring-up: all 40 units laid out from one settings file and one constraints file
-  (the block's flattened synthesis, 85,934 cells, is above the 40,000 cells up to which it is laid
+  (the block's flattened synthesis, 85,995 cells, is above the 40,000 cells up to which it is laid
   out whole), every one passed: every net routed, 0 router DRC violations, no negative setup or
   hold slack at WC and BC (worst setup +368.8 ps, the reset controller's target clock; worst hold
-  +13.2 ps at BC, the register block), every crossing under its maximum delay. 38 units are from
+  +13.2 ps at BC, the register block), every crossing under its maximum delay. 37 units are from
   the one-command run on c1a9ee8 (`PNR_CORES=5`, 3 hours 46 minutes), whose sources they still
-  are but for two comments in the shared package; the policy unit and the switch sequencer,
-  whose RTL changed, were laid out again on 98c459e with `make pnr PNR_UNITS="pd_policy pd_seq"
-  PNR_CORES=4` (17 minutes for the two units, both passed the same checks), which then ran `make
-  gate`: passed, in Icarus from X every control output at its reset value in reset and known
-  after it, the DONE interrupt 39 and 40 aon_clk cycles after the PD_REQ writes to ON and OFF,
-  every check of the directed sequence (`doc/synthesis.rst`).
-- `make synth` on Phone of 98c459e (`SYN_CORES=2`, 2 hours 18 minutes with the test command's
-  run beside it) passed: 484,325 cells, 73,106.0 um^2, setup WNS aon_clk +1577.5, apb_clk +885.1,
-  `ref_clk` and every PLL source +622.2 ps, TNS 0, every crossing under its maximum delay, only
-  the 64 named `gclk_o` endpoints unconstrained. `make synth CONFIG=bringup` of 98c459e passed
-  (7 minutes): 85,934 cells, 12,644.3 um^2, setup WNS aon_clk +2335.4, apb_clk +1021.5, `ref_clk`
-  and every PLL source +618.5 ps, TNS 0 (the flattened timing of the paths between the laid-out
-  units).
+  are but for two comments in the shared package; the policy unit and the switch sequencer were
+  laid out again on 98c459e (`make pnr PNR_UNITS="pd_policy pd_seq" PNR_CORES=4`, 17 minutes,
+  both passed the same checks; the policy unit's RTL has changed by one comment since), and the
+  cluster unit, whose RTL changed, on e179ba2 with `make pnr PNR_UNITS="cluster" PNR_CORES=4`
+  (4.7 minutes; passed the same checks: setup WC +1331.8 ps, hold BC +19.2 ps), which then ran
+  `make gate`: passed, in Icarus from X every control output at its reset value in reset and
+  known after it, the DONE interrupt 39 and 40 aon_clk cycles after the PD_REQ writes to ON and
+  OFF, every check of the directed sequence (`doc/synthesis.rst`).
+- `make synth` on Phone of e179ba2 (`SYN_CORES=2`, 63 minutes, with the cluster unit's layout and
+  the test command's run beside it for part of the time) passed: 483,890 cells, 73,186.5 um^2,
+  setup WNS aon_clk +1538.2, apb_clk +943.6, `ref_clk` and every PLL source +622.7 ps, TNS 0,
+  every crossing under its maximum delay, only the 64 named `gclk_o` endpoints unconstrained.
+  `make synth CONFIG=bringup` of e179ba2 passed (4 minutes): 85,995 cells, 12,658.8 um^2, setup
+  WNS aon_clk +2335.4, apb_clk +921.3, `ref_clk` and every PLL source +614.8 ps, TNS 0 (the
+  flattened timing of the paths between the laid-out units).
 
 Release 1.0's sign-off record (commit 7bb4ae9 for its layout of the whole Bring-up block: 34,088
 cells after synthesis, every net routed, 0 DRC violations, no negative slack at either corner)
@@ -386,6 +388,15 @@ Release 2.0 units:
 - Cluster idle: the member wake latency is 79 of 80 cycles worst (a margin of one cycle), and no
   test checks the configuration error's absence after a valid CL_CTRL write naming a new domain on
   Bring-up (the fix's assertions check it in every test).
+- Cluster idle: CL_CTRL idle-mode writes at least every second cycle keep a cluster's causes
+  unjudged (the configuration error section's rule, counted from the last change), so an error
+  arising meanwhile (a shared domain, a removed parent bit) is not presented while they last and
+  a cluster in COUNT or HOLD goes on (a scratch proof found it; no second holder: the other
+  cluster stays in IDLE).
+- Cluster idle: the reference model takes the causes from the cycle a write is certainly in force,
+  without the judging window after it, so a CL_STATUS read within about four cycles of the write
+  could be mispredicted (no test reads that early); in `top_cluster_share_en_phone` a double hold
+  in the rounds with the enable written on, off and on is caught by `a_one_holder` alone.
 - Energy counters: saturation is tested from a bench deposit a few counts below 2^48 - 1, not by
   counting (about 16.8 million cycles); a budget group's window energy includes its secure
   domains' energy, shown to the owner of its DVFS domain (the register section's rule).
