@@ -270,8 +270,9 @@ module arp_cluster
   // once the pipeline holds the new configuration's; until then the presented causes keep their
   // previous value (zero if the cluster was disabled), so a write that enables a cluster and
   // names a new domain raises nothing from the old domain's causes, a cluster enabled on a
-  // domain another cluster holds leaves IDLE only if the shared flag is still low once it counts
-  // the new enable, and a rewrite of a cluster in error does not drop and raise the error again.
+  // domain that another enabled cluster names stays in IDLE until the shared flag counts its
+  // enable (so it never holds that domain), and a rewrite of a cluster in error does not drop
+  // and raise the error again.
   assign stale = cfg_new_d || cfg_new_q || dom_new2_q || en_new_d || en_new_q || en_new2_q;
 
   always_comb begin : p_cause_pres

@@ -259,7 +259,7 @@ the crossing and port constraints, the features after release 2.0, PD_STATUS bus
 fault clear with a clear's switch-off timeout reported as its abandon, and the cluster unit's
 judging after a rise of the enable). Commits e179ba2 and 0fb3680 have the same RTL, constraints
 and flow files (between them a test, its test plan row and test times); the commits after
-0fb3680 change documents only.
+0fb3680 change one RTL comment (the cluster unit's) and documents only.
 
 - `.ci/run` (the test command) in a fresh clone with an empty HOME on 0fb3680, on this 8-core
   machine (AMD EPYC; the same command of f3aaf0e took 45 minutes 15 seconds on the Intel Xeon at
