@@ -272,9 +272,11 @@ and flow files (between them a test, its test plan row and test times); the comm
   (98.2 %), lowest `top` (3 of 4 branches) and `pll` (70 of 74); `make formal`: 43 proof tasks
   passed (the inrush arbiter's three-domain proof in nine tasks), the slowest 67 s; `make
   mutants`: 60 run, 54 killed by their named tests, 6 proved equivalent (each proof passed in the
-  run), none waived, in 165 s. The same `.ci/run` of c5bf3f7 (the fault clear's RTL, one test
-  fewer) in a fresh clone pinned to two CPUs (`taskset -c 0,1`) on the Intel machine passed in
-  159 minutes 43 seconds, above CI's 120 minutes (`make test` 8,652 s, `make mutants` 903 s).
+  run), none waived, in 165 s. The same `.ci/run` of 0fb3680 in a fresh clone pinned to two CPUs
+  (`taskset -c 0,1`, the machine otherwise quiet) passed in 61 minutes 57 seconds with the same
+  verdicts, coverage and proofs (`make test` 3,276 s, `make mutants` 428 s); that of c5bf3f7 (the
+  fault clear's RTL, one test fewer) pinned to two CPUs of the Intel machine took 159 minutes 43
+  seconds, above CI's 120 minutes (`make test` 8,652 s, `make mutants` 903 s).
 - `make pnr` on Bring-up: all 40 units laid out from one settings file and one constraints file
   (the block's flattened synthesis, 85,995 cells, is above the 40,000 cells up to which it is laid
   out whole), every one passed: every net routed, 0 router DRC violations, no negative setup or
@@ -316,12 +318,15 @@ Release 2.0's closure:
   (`make synth CONFIG=bringup`), and its hold budget between units assumes a balanced clock
   tree: the block's flattened synthesis is above the 40,000 cells up to which it is laid out
   whole (`doc/synthesis.rst`).
-- The test command misses its time aims: `.ci/run` took 45 minutes 15 seconds on 8 cores (aim
-  about 30; `make synth` beside it) and 159 minutes 43 seconds pinned to two CPUs (aim within
-  100), above CI's 120-minute limit, so a two-core CI machine would stop it; the Phone builds and
-  tests take 14,648 of the 17,491 slot-seconds of that run's `make test`.
+- The test command's time depends on the machine, and no speed work was done: on this AMD EPYC
+  machine `.ci/run` took 18 minutes 58 seconds on 8 cores and 61 minutes 57 seconds pinned to two
+  CPUs (within the aims of about 30 and 100), but on the Intel Xeon at 2.00 GHz of the earlier
+  records 45 minutes 15 seconds and 159 minutes 43 seconds, above CI's 120-minute limit, so a
+  two-core CI machine as slow as that one would stop it; the Phone build and tests take 5,123 of
+  the 6,115 slot-seconds of the two-CPU run's `make test` here.
 - The identification register reads version 1.0: release 2.0's closure is not declared while the
-  test command misses its time aims (above); changing it is an RTL change after this layout.
+  test command's time aims are met on one machine and missed on the other (above); changing it is
+  an RTL change after this layout.
 - The shared packages are kept out of the line and branch figures: with the ranges 12 to 14
   served, Verilator placed 184 points in the register package's decode functions (24 hit, line
   figure 89.0 %), for a reason not found; the modules that call them are covered.
